@@ -1,0 +1,37 @@
+# Bulrush-GPS build and test targets
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+TOP := bul_baseband
+
+SIM_F := rtl/bul_sim.f
+SYN_F := rtl/bul_syn.f
+
+# Every folder holding a testbench top is a test
+TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
+
+.PHONY: all lint test elab synth clean list-tests
+
+all: lint elab test
+
+list-tests:
+	@echo $(TESTS)
+
+lint:
+	@bash syn/lint.sh
+
+elab:
+	@bash syn/elab.sh
+
+test:
+	@bash dv/scripts/run_suite.sh $(TESTS)
+
+test-%:
+	@bash dv/scripts/run_test.sh $*
+
+synth:
+	@bash syn/synth.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,511 @@
+Bulrush-GPS interface specification
+====================================
+
+Bulrush-GPS is a GPS L1 C/A baseband with 24 tracking channels and an FFT
+search engine that searches samples stored in a 1 Mbit capture buffer. It runs
+on one clock, ``clk_i``, at 98.208 MHz. The RF front end delivers real low-IF
+samples at 16.368 MS/s as an enable on one clock in six, so every rate in the
+block is a whole number of clocks and no signal crosses a clock boundary. The
+only asynchronous inputs are ``rst_ni`` and ``time_mark_i``.
+
+You configure the block through AXI4-Lite registers and exchange commands and
+records with it through rings in host memory, which the block reads and writes
+as an AXI4 manager. This document gives everything that is visible at the
+ports. The register fields are listed in *Bulrush-GPS register map*, and the
+arithmetic of each unit in its unit document.
+
+Ports
+-----
+
+============== ====== ====== ===============================================
+Port           Dir    Width  Description
+============== ====== ====== ===============================================
+clk_i          in     1      Clock, 98.208 MHz, from the front-end PLL
+rst_ni         in     1      Asynchronous reset, active low
+fe_valid_i     in     1      Front-end sample enable, one clock in six
+fe_sample_i    in     3      Sign (bit 2) and magnitude (bits 1:0)
+fe_gain_o      out    6      Gain code to the RF front end
+time_mark_i    in     1      Asynchronous time-mark pulse
+pps_o          out    1      Pulse per second
+s_axil_*       both   32/16  AXI4-Lite slave, 32-bit data, 16-bit address
+m_axi_*        both   64/32  AXI4 manager, 64-bit data, 32-bit address, 4-bit ID
+irq_o          out    1      Level interrupt, active high
+============== ====== ====== ===============================================
+
+The AXI4-Lite slave has the signals AW (addr, prot, valid, ready), W (data,
+strb, valid, ready), B (resp, valid, ready), AR (addr, prot, valid, ready)
+and R (data, resp, valid, ready). The AXI4 manager has AW (id, addr, len,
+size, burst, cache, prot, valid, ready), W (data, strb, last, valid, ready),
+B (id, resp, valid, ready), AR (id, addr, len, size, burst, cache, prot,
+valid, ready) and R (id, data, resp, last, valid, ready). Port names are
+``s_axil_<channel><signal>_i`` or ``_o`` and ``m_axi_<channel><signal>_i`` or
+``_o``, for example ``m_axi_awvalid_o``.
+
+Front-end samples
+~~~~~~~~~~~~~~~~~
+
+A sample is taken on every clock with ``fe_valid_i`` high. The valid must
+come exactly once every six clocks. In 3-bit mode the sample value is
+``(2 * mag + 1) * (sign ? -1 : 1)``, that is ±1, ±3, ±5 or ±7. In 2-bit mode
+``fe_sample_i[0]`` is ignored and the value is ±1 or ±3. ``fe_gain_o`` is
+the gain code for the front end. Until the AGC is built it is the manual gain
+from the DFE control register.
+
+Clock and reset
+---------------
+
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer, so the logic leaves reset on the second rising edge of
+``clk_i`` after ``rst_ni`` rises. Reset clears every control register,
+counter, queue, bank and state machine. RAM contents are never assumed, so
+the capture buffer holds no valid region after reset.
+
+While the logic is in reset no port accepts a transfer. ``s_axil_awready_o``,
+``s_axil_wready_o`` and ``s_axil_arready_o`` are low, every manager valid is
+low and ``irq_o`` and ``pps_o`` are low. An AXI4-Lite access presented in the
+first cycle after ``rst_ni`` rises waits with its valid asserted until the
+logic has left reset and is then accepted normally.
+
+Responses in flight
+~~~~~~~~~~~~~~~~~~~
+
+When ``rst_ni`` is asserted while the manager has transactions outstanding,
+those transactions are forgotten. You should reset the interconnect and the
+memory together with the block. If the interconnect still delivers a B or R
+response after reset, the manager accepts it with ready high and discards it
+because no transaction with that ID is outstanding. A ring that was being
+written at the time of reset restarts from the reset values of its registers,
+so the host must set it up again.
+
+Register access
+---------------
+
+Accesses must be 32-bit aligned. A write or read of an unmapped address gets
+an SLVERR response. The write has no effect and the read returns zero.
+Reserved bits read as zero and are ignored on write. Registers that are not
+listed as read-only or write-one are plain read-write registers. The complete
+map is in *Bulrush-GPS register map*. Its blocks are:
+
+======== ==================================================================
+Base     Block
+======== ==================================================================
+0x0000   Global control, commit, interrupts, abort, performance counters
+0x0100   DFE
+0x0200   Time base
+0x0300   Capture buffer regions, 0x20 bytes each
+0x0400   Rings, 0x40 bytes each (command, result, measurement, dump)
+0x0800   Search bank, shadow
+0x0900   Search bank, active, read-only
+0x1000   Assistance table, shadow, 0x10 bytes per PRN
+0x1400   Assistance table, active, read-only
+0x2000   Channel shadow banks, 0x80 bytes per channel
+0x4000   Channel pending banks, read-only
+0x6000   Channel active banks, read-only
+0x8000   Channel status, 0x10 bytes per channel, read-only
+======== ==================================================================
+
+Commits and generations
+-----------------------
+
+Every per-channel field and every search field is written to a shadow bank.
+Writing a generation number to ``COMMIT`` copies every shadow bank written
+since the previous commit into its pending bank, together with that
+generation, and marks it pending. Later shadow writes belong to the next
+commit. A commit that reaches a bank whose previous commit is still pending
+replaces it, so the older generation never becomes active on that bank.
+
+A channel's pending bank becomes active at the channel's next code epoch.
+If that epoch does not end the running dump interval (N > 1), the channel
+closes the interval there as a partial dump under the old generation and
+starts a new interval under the new generation. The new interval runs to the
+next regular boundary. The tracking loops use the new coefficients from the
+first dump processed after the epoch. NCO phases stay continuous and the loop
+integrators are kept, unless the commit reassigns the channel.
+
+A commit reassigns a channel when it changes the PRN, sets the reload bit, or
+enables a disabled channel. A reassignment restarts the channel's NCOs from
+the start fields at the sample given by ``START_SAMPLE`` (or at the next
+sample if that time has passed), increments the channel's assignment count
+and resets its loop state. The old assignment's running interval is closed as
+a dump marked superseded. The samples before the new assignment's first code
+epoch are folded into its first dump.
+
+Coherent-length changes apply at the next code epoch like any other change,
+because bit synchronization is not built yet. A channel that is stopped or
+disabled has no code epochs, so it applies a pending commit at its next DFE
+sample.
+
+A search bank commit (search fields and the assistance table) becomes active
+when the next command starts. A running command keeps the search bank it
+started with, so all its result records carry one generation.
+
+Every output record carries the generation that was active for all of its
+data. A dump closed by a commit carries the old generation and the next dump
+the new one.
+
+Handoff
+~~~~~~~
+
+When a search command asks for handoff, each detection is handed to a
+channel of the handoff pool (``HANDOFF_POOL`` in the search bank) through
+that channel's pending bank. The pending bank gets the channel's active bank
+with the PRN, start sample, carrier frequency, code rate and code phase
+replaced, enable set and the handoff bit set. It is stamped with the newest
+committed generation and reassigns the channel at its next DFE sample or code
+epoch. The PRN and start fields are also copied into the channel's shadow
+bank, so a later host commit to that channel (for example a new loop
+bandwidth) keeps it on the handed-off satellite.
+
+While a command that hands off is running, the pool channels belong to the
+scheduler. A host commit that touches a pool channel is refused for that
+channel. The channel's bit is set in ``COMMIT_REFUSED``, the commit-refused
+interrupt is raised, and the shadow bank stays marked as written, so the next
+commit after the command applies it. Channels outside the pool are committed
+normally.
+
+Capture buffer
+--------------
+
+The buffer holds 16 segments of 8 ms, 262,144 samples at 2.048 MS/s in all,
+each sample two 2-bit components. You define up to four regions, each a run
+of whole segments (``first_segment``, ``num_segments``). Regions may share
+segments, but a capture into one region is refused while a region sharing a
+segment with it is owned.
+
+=============== ===========================================================
+State           Meaning
+=============== ===========================================================
+Idle            Nothing valid (after reset)
+Capturing       The writer fills the region
+Valid           The region holds samples with a known time tag
+Owned           Valid and in use by a command, owner count above zero
+=============== ===========================================================
+
+A snapshot command fills the region once, starting with the millisecond
+``REGION_START_MS`` (or the next millisecond if that has passed), and makes
+it valid with that millisecond as its time tag. A ring command writes the
+region round and round from the next millisecond. A freeze command stops a
+capturing ring at the end of the current millisecond and makes it valid. Its
+time tag is the receiver millisecond of the oldest sample and ``REGION_WRAP``
+gives the buffer offset of that sample. Offsets in commands count from the
+oldest sample of the region.
+
+A command owns its search region and its verification region from its start
+until its last result record or its abort. A capture command (snapshot or
+ring) on an owned region is refused. ``REGION_STATUS.refused`` is set and the
+capture-refused interrupt is raised. The region keeps its samples. A command
+whose region is not valid gets an error result and owns nothing.
+
+A region command and the release of the region's last owner on the same
+clock are ordered as follows. The command sees the state at the start of that
+clock, so it is refused, and the host must issue it again.
+
+Rings
+-----
+
+Every ring is a power-of-two array of 64-byte records in host memory at
+``BASE`` with ``2^SIZE_LOG2`` records. ``PRODUCER`` and ``CONSUMER`` are
+free-running 32-bit record counts and record ``i`` lives at
+``BASE + (i mod 2^SIZE_LOG2) * 64``. The ring is empty when they are equal and
+full when ``PRODUCER - CONSUMER`` equals the size.
+
+For the command ring you write commands and advance ``PRODUCER``. The block
+reads each command with one 8-beat burst and advances ``CONSUMER``. For the
+result, measurement and dump rings the block writes records and advances
+``PRODUCER``, and you advance ``CONSUMER`` after reading them.
+
+Each written record carries a sequence number in word 0. The number counts
+every record the ring was offered since reset or restart, including dropped
+ones, so a gap in the sequence shows a loss.
+
+=========================== ================================================
+Condition                   Outcome
+=========================== ================================================
+Ring full                   Records wait in the ring's FIFO. When the FIFO
+                            is full, new records are dropped and counted in
+                            ``DROPPED``, and the sequence gap shows it.
+AXI error response          That ring stops. ``STATUS`` gives the response,
+                            the ring-error interrupt is raised, and the ring
+                            stays stopped until you write the restart bit.
+Ring disabled               Records offered to it are dropped and counted.
+=========================== ================================================
+
+Record formats
+--------------
+
+Every record is eight 64-bit words, little-endian, with word 0 at the lowest
+address. Bits are numbered within each word.
+
+Word 0 of every written record:
+
+======= ============== ====================================================
+Bits    Field          Meaning
+======= ============== ====================================================
+31:0    seq_number     Sequence number of the ring
+47:32   generation     Generation active for all the record's data
+55:48   record_type    1 result, 2 measurement, 3 dump
+63:56   flags          Result status, or dump flags
+======= ============== ====================================================
+
+Command
+~~~~~~~
+
+====== ======= ================ ===========================================
+Word   Bits    Field            Meaning
+====== ======= ================ ===========================================
+0      31:0    host_sequence    Free for the host, not checked
+0      47:32   command_id       Copied into every result record
+0      55:48   opcode           0 no operation, 1 cold search, 2 assisted
+                                search, 3 capture-out
+0      63:56   flags            Bit 0 hands detections off to tracking
+1      31:0    prn_mask         Bit p searches PRN p + 1
+1      33:32   search_region    Region searched, or streamed by capture-out
+1      35:34   verify_region    Region of the verification span
+1      36      verify_enable    A verification span is given
+2      15:0    search_start_ms  Span start, ms after the oldest sample
+2      31:16   search_length_ms Span length in ms
+2      47:32   verify_start_ms  Verification span start
+2      63:48   verify_length_ms Verification span length
+3      7:0     k_ms             Coherent length K in ms
+3      15:8    n                Non-coherent blocks N
+3      23:16   verify_k_ms      K of the verification dwell
+3      31:24   verify_n         N of the verification dwell
+4      63:0    capture_address  Host byte address for capture-out
+5      31:0    capture_words    64-bit words to stream for capture-out
+====== ======= ================ ===========================================
+
+A search command must give a verification span. One without it is refused at
+its start with status 3 and owns nothing. A command with an unknown opcode,
+an empty PRN mask, K or N of zero, or a span outside its region gets a result
+with status 1.
+
+Result
+~~~~~~
+
+One result record is written per searched Doppler bin.
+
+====== ======= ================ ===========================================
+Word   Bits    Field            Meaning
+====== ======= ================ ===========================================
+0      63:56   flags            Status: 0 ok, 1 malformed, 2 region not
+                                valid, 3 no verification span, 4 aborted,
+                                5 bus error
+1      15:0    command_id       From the command
+1      23:16   bin_slot         Bin index within the PRN's grid
+1      28:24   prn              PRN number minus one
+1      30:29   phase            0 search, 1 check, 2 verification
+1      31      detected         Strongest peak above the threshold
+1      32      saturated        The accumulator saturated in this pass
+1      33      last_of_command  Final record of the command
+2      31:0    time_tag_ms      Receiver ms of the span's first sample
+2      63:32   doppler_hz       Bin Doppler in Hz, signed
+3      31:0    floor            Noise floor of the pass
+3      63:32   threshold        Floor times the threshold factor
+4..7   23:0    power            Peak power, strongest peak in word 4
+4..7   34:24   code_cell        Peak code cell, 2,048 cells per code period
+====== ======= ================ ===========================================
+
+Measurement
+~~~~~~~~~~~
+
+One measurement record is written per active channel at each measurement
+epoch.
+
+====== ======= ================== =========================================
+Word   Bits    Field              Meaning
+====== ======= ================== =========================================
+0      63:56   flags              Zero
+1      31:0    epoch_number       Measurement epoch count
+1      39:32   channel            Channel 0 to 23
+1      47:40   prn                PRN number minus one
+1      55:48   assignment         Assignment count
+1      57:56   mode               0 FLL pull-in, 1 PLL, 2 weak signal,
+                                  3 stopped
+1      58      pll_lock           PLL lock flag
+1      59      fll_lock           FLL lock flag
+2      47:0    sample_count       Front-end sample count of the epoch
+3      19:0    code_phase_1024    Code phase in 1/1,024 chip
+3      63:32   code_epochs        Code epochs since the assignment
+4      63:0    carrier_phase_1024 Accumulated carrier phase, 1/1,024 cycle
+5      31:0    carrier_freq       Carrier NCO word, phase advance per DFE
+                                  sample (Doppler = word x 8.184 MHz / 2^32)
+5      63:32   code_rate          Code NCO word, chip fraction per DFE
+                                  sample (2^29 is the nominal rate)
+6      15:0    cn0                C/N0 in 0.01 dB-Hz, zero until the
+                                  estimator is built
+====== ======= ================== =========================================
+
+Correlator dump
+~~~~~~~~~~~~~~~
+
+Every dump of every channel is written to the dump ring.
+
+====== ======= ================ ===========================================
+Word   Bits    Field            Meaning
+====== ======= ================ ===========================================
+0      56      stale            The dump's assignment was replaced, nothing
+                                was written back from it
+0      57      partial          The interval was closed early by a commit
+1      31:0    epoch_count      Code epochs since the assignment
+1      39:32   channel          Channel 0 to 23
+1      47:40   prn              PRN number minus one
+1      55:48   assignment       Assignment count
+1      60:56   length_ms        Dump length in ms
+2      31:0    i                Very-early in-phase sum, sign-extended
+2      63:32   q                Very-early quadrature sum
+3              early            Same layout
+4              prompt           Same layout
+5              late             Same layout
+6              very_late        Same layout
+7      47:0    close_sample     Front-end sample count of the closing epoch
+====== ======= ================ ===========================================
+
+Search commands
+---------------
+
+A search command runs over the PRNs of its mask using the search bank that
+became active at its start. Each PRN is searched over a grid of Doppler bins
+and code cells. The bins of a cold search cover ±``COLD_RANGE`` in 1 kHz
+rotations of the spectrum plus ``FINE_STEPS`` fine frequencies. An assisted
+search takes the Doppler and code windows of the PRN's assistance entry.
+Detection compares the strongest peak of each bin with the noise floor of the
+pass times ``THRESHOLD_FACTOR``.
+
+The check and verification phases of the architecture are not built yet, so a
+detection is a search-phase detection (phase 0). When the command asks for
+handoff, detections are handed to the pool channels as described above.
+
+A capture-out command streams ``capture_words`` words of its search region,
+starting at ``search_start_ms``, to ``capture_address`` and writes one result
+record.
+
+Abort
+~~~~~
+
+Writing ``ABORT`` stops the running command. The block stops issuing FFT
+frames, drains the pipeline, releases every region the command owns and
+writes a result record with status 4, all within 8,192 clocks of the write.
+The abort-done interrupt is raised when the regions are released. Handoffs
+that the host interface accepted before the abort stand, and no handoff
+follows the abort. Commands still queued behind the aborted one run normally.
+
+Tracking
+--------
+
+Channel ``c`` runs on lane ``c / 12`` in slot ``c mod 12``. A channel's
+dumps close every N code epochs, N in {1, 2, 4, 5, 10, 20}, counted from the
+assignment's first epoch. New NCO words computed from a dump take effect
+exactly 1,024 DFE samples (2,048 front-end samples) after the epoch that
+closed it. An NCO update or a dump that belongs to a replaced assignment is
+dropped or marked stale.
+
+Measurement epochs
+~~~~~~~~~~~~~~~~~~
+
+A measurement epoch comes from the programmed period, from the time mark or
+from a write to ``MEAS_REQUEST``. Requests that arrive before the same DFE
+sample merge into one epoch. At an epoch every channel latches its state on
+the same DFE sample, so all 24 channels are measured simultaneously. A latch
+on the sample of a code epoch that applies a commit reports the state before
+the commit.
+
+The block buffers one epoch's measurements. When a new epoch arrives before
+all records of the previous one have entered the measurement ring's FIFO,
+the new epoch is dropped and counted, and the epoch numbers in the records
+show the gap.
+
+Time mark and PPS
+~~~~~~~~~~~~~~~~~
+
+A rising edge on ``time_mark_i`` is synchronized and latches the front-end
+sample count into ``TIME_MARK``. ``pps_o`` is high for ``PPS_WIDTH``
+front-end samples starting each time the sample counter passes
+``PPS_PHASE`` plus a multiple of ``PPS_PERIOD``.
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit of ``IRQ_STATUS`` with its ``IRQ_ENABLE`` bit
+is set. Status bits are set by events and cleared by writing one.
+
+==== ======================================================================
+Bit  Event
+==== ======================================================================
+0    Result ring progress (a record was written)
+1    Measurement ring progress
+2    Dump ring progress
+3    Command ring consumed a command
+4    Command done
+5    Ring error, any ring stopped on an AXI error
+6    Loss of lock on any channel (``LOCK_LOST`` says which)
+7    Time mark
+8    PPS
+9    Measurement epoch
+10   Capture done
+11   Capture refused
+12   Commit refused
+13   Abort done
+==== ======================================================================
+
+Error outcomes
+--------------
+
+=============================== ===========================================
+Condition                       Outcome
+=============================== ===========================================
+Ring full                       Records wait in the ring's FIFO, then are
+                                dropped and counted, and the sequence gap
+                                shows it
+AXI error response              That ring stops, ``STATUS`` and the
+                                ring-error interrupt say which, and you
+                                restart it
+Malformed command               Result record with status 1
+Search without verification     Result record with status 3, nothing owned
+span
+Capture on an owned region      Refused, ``REGION_STATUS.refused`` and the
+                                capture-refused interrupt
+Command on a region that is     Result record with status 2, nothing owned
+not valid
+NCA saturation                  ``saturated`` set in the pass's result
+                                records
+Unmapped AXI4-Lite address      SLVERR
+Host commit to a pool channel   Refused for that channel, ``COMMIT_REFUSED``
+during a handing-off command    and the commit-refused interrupt
+Loss of lock                    Channel status, ``LOCK_LOST``, interrupt,
+                                and the configured fallback (FLL pull-in or
+                                stop)
+=============================== ===========================================
+
+Where requests meet
+-------------------
+
+================================== ========================================
+Requests                           Outcome
+================================== ========================================
+Commit, code epoch and measurement A commit copied into the pending bank
+latch on one sample                before the channel's epoch slot reads it
+                                   applies at that epoch. One copied in the
+                                   same clock or later applies at the next
+                                   epoch. The latch reports the state before
+                                   the commit.
+Commit replaces a pending commit   The newer generation replaces the older,
+                                   which never becomes active
+Two commits to one bank before its The last one wins
+epoch
+NCO update and commit on one       A reassignment drops the update (stale
+sample                             assignment). Otherwise both apply.
+Capture command and release of     The command sees the region as owned and
+the last owner on one clock        is refused
+Capture command on a capturing     The new command restarts the capture
+region
+Abort and handoff                  Handoffs accepted before the abort stand,
+                                   none follows it
+Back-to-back measurement epochs    One epoch is buffered. A newer epoch is
+                                   dropped and counted while the previous
+                                   epoch's records are still being queued.
+Ring full and FIFO full            New records are dropped and counted
+AXI error on one ring              Only that ring stops
+AXI responses in flight at reset   Discarded after reset
+Access in the first cycle after    Held until the logic leaves reset, then
+reset                              accepted
+================================== ========================================

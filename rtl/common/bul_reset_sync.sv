@@ -1,0 +1,22 @@
+// Reset synchronizer
+
+module bul_reset_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  logic [1:0] stage_q;
+
+  // Assert asynchronously, release after two clock edges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= 2'b00;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[1];
+
+endmodule
