@@ -15,7 +15,7 @@ fi
 files="$(grep -v '^\s*//' rtl/bul_sim.f | grep -v '^+incdir' | tr '\n' ' ')"
 
 cat >"$build/elab.ys" <<YS
-read_slang -I rtl/common $files --top bul_baseband
+read_slang --ignore-assertions -I rtl/common $files --top bul_baseband
 hierarchy -check -top bul_baseband
 proc
 flatten

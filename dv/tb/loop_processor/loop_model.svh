@@ -1,0 +1,277 @@
+// Loop processor reference model
+
+typedef struct {
+  bit valid;
+  bit [7:0] assignment;
+  bit prev_valid;
+  track_mode_e mode;
+  bit pll_lock;
+  bit fll_lock;
+  longint freq;
+  longint rate;
+  longint code;
+  int unsigned prev_angle;
+  int unsigned pll_metric;
+  int unsigned fll_metric;
+  int unsigned pll_count;
+  int unsigned fll_count;
+  longint carrier_word;
+  longint unsigned code_word;
+} model_chan_t;
+
+typedef struct {
+  int unsigned channel;
+  bit has_update;
+  nco_update_t update;
+  bit lost;
+  dump_record_t record;
+  bit live;
+  model_chan_t state;
+} model_result_t;
+
+class loop_model;
+  model_chan_t chan[NumChannels];
+
+  static int angle_table[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    model_chan_t blank;
+    blank.valid = 0;
+    blank.assignment = 0;
+    blank.prev_valid = 0;
+    blank.mode = TrackFll;
+    blank.pll_lock = 0;
+    blank.fll_lock = 0;
+    blank.freq = 0;
+    blank.rate = 0;
+    blank.code = 0;
+    blank.prev_angle = 0;
+    blank.pll_metric = 0;
+    blank.fll_metric = 0;
+    blank.pll_count = 0;
+    blank.fll_count = 0;
+    blank.carrier_word = 0;
+    blank.code_word = 0;
+    foreach (chan[c]) chan[c] = blank;
+  endfunction
+
+  // Rounded scaled product
+  static function longint sp(longint x, longint m, int s);
+    return (x * m + (longint'(1) <<< (s - 1))) >>> s;
+  endfunction
+
+  static function longint sat32(longint v);
+    if (v > 64'sh7fff_ffff) return 64'sh7fff_ffff;
+    if (v < -64'sh8000_0000) return -64'sh8000_0000;
+    return v;
+  endfunction
+
+  static function longint fold(longint angle);
+    longint v;
+    v = angle & 16'h7fff;
+    if (v >= 16384) v -= 32768;
+    return v;
+  endfunction
+
+  static function void cordic(longint i, longint q, output longint angle, output longint magnitude);
+    longint x, y, z, x_next;
+    if (i < 0) begin
+      x = -i;
+      y = -q;
+      z = 32768;
+    end else begin
+      x = i;
+      y = q;
+      z = 0;
+    end
+    for (int k = 0; k < 14; k++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> k);
+        y = y - (x >>> k);
+        z = z + angle_table[k];
+      end else begin
+        x_next = x - (y >>> k);
+        y = y + (x >>> k);
+        z = z - angle_table[k];
+      end
+      x = x_next;
+    end
+    angle = z & 16'hffff;
+    magnitude = x;
+  endfunction
+
+  static function longint abs64(longint v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  static function void debounce(bit in_lock, inout bit lock, inout int unsigned count,
+                                input int unsigned needed);
+    if (in_lock == lock) begin
+      count = 0;
+    end else begin
+      count++;
+      if (count >= needed) begin
+        lock  = in_lock;
+        count = 0;
+      end
+    end
+  endfunction
+
+  static function longint sext24(logic [CorrW-1:0] v);
+    return longint'(signed'(v));
+  endfunction
+
+  static function dump_record_t make_record(dump_t d);
+    dump_record_t r;
+    r = '0;
+    r.header.flags = {6'b0, d.partial, d.superseded};
+    r.header.record_type = RecordDump;
+    r.header.generation = d.generation;
+    r.epoch_count = d.epoch_count;
+    r.channel = 8'(d.channel);
+    r.prn = 8'(d.prn);
+    r.assignment = d.assignment;
+    r.length_ms = d.length_ms;
+    r.very_early.i = 32'(sext24(d.very_early.i));
+    r.very_early.q = 32'(sext24(d.very_early.q));
+    r.early.i = 32'(sext24(d.early.i));
+    r.early.q = 32'(sext24(d.early.q));
+    r.prompt.i = 32'(sext24(d.prompt.i));
+    r.prompt.q = 32'(sext24(d.prompt.q));
+    r.late.i = 32'(sext24(d.late.i));
+    r.late.q = 32'(sext24(d.late.q));
+    r.very_late.i = 32'(sext24(d.very_late.i));
+    r.very_late.q = 32'(sext24(d.very_late.q));
+    r.close_sample = d.close_sample;
+    return r;
+  endfunction
+
+  // One dump through the processing order of the specification
+  function model_result_t process(dump_t d, chan_cfg_t cfg);
+    model_result_t res;
+    model_chan_t s;
+    bit new_assignment;
+    bit pll;
+    bit had_prev;
+    bit old_pll_lock, old_fll_lock;
+    longint theta, mag_e, mag_l, unused_angle;
+    longint diff, sum, quotient, disc, e_c, e_p, d_f, length;
+    longint prop, cprop, aid, v;
+    int unsigned needed;
+
+    res.has_update = 0;
+    res.update = '0;
+    res.lost = 0;
+    res.live = 0;
+    res.channel = d.channel;
+    res.record = make_record(d);
+    s = chan[d.channel];
+    res.state = s;
+    if (d.superseded) return res;
+
+    new_assignment = !s.valid || s.assignment != d.assignment;
+    if (!new_assignment && s.mode == TrackStopped) return res;
+    res.live = 1;
+
+    if (new_assignment) begin
+      longint aid0, offset;
+      s.freq = sat32(longint'(cfg.carrier_freq) * 256);
+      s.rate = 0;
+      aid0 = (sp(longint'(cfg.carrier_freq), 43577, 16) + 512) >>> 10;
+      offset = longint'(cfg.code_rate) - (longint'(1) << 29) - aid0;
+      s.code = (offset > 32767) ? 64'sh7fff_ffff : (offset < -32768) ? -64'sh8000_0000 :
+          offset * 65536;
+      s.prev_valid = 0;
+      s.prev_angle = 0;
+      s.pll_metric = 16384;
+      s.fll_metric = 16384;
+      s.pll_count = 0;
+      s.fll_count = 0;
+      s.pll_lock = 0;
+      s.fll_lock = 0;
+      s.mode = TrackFll;
+      s.assignment = d.assignment;
+      s.valid = 1;
+    end
+
+    pll = (s.mode == TrackPll);
+    had_prev = s.prev_valid;
+    length = d.length_ms;
+
+    // Discriminators
+    cordic(sext24(d.prompt.i), sext24(d.prompt.q), theta, unused_angle);
+    cordic(sext24(d.early.i), sext24(d.early.q), unused_angle, mag_e);
+    cordic(sext24(d.late.i), sext24(d.late.q), unused_angle, mag_l);
+    diff = mag_e - mag_l;
+    sum = mag_e + mag_l;
+    quotient = (sum == 0) ? 0 : (abs64(diff) * 32768) / sum;
+    disc = (diff >= 0) ? quotient : -quotient;
+    e_c = disc - (disc >>> (int'(cfg.spacing) + 1));
+    e_p = fold(theta);
+    d_f = had_prev ? fold((theta - s.prev_angle) & 16'hffff) : 0;
+
+    // Loop filters
+    if (!pll || cfg.pll_third_order) s.rate = sat32(s.rate + sp(d_f, cfg.fll_k2, 2));
+    if (pll && cfg.pll_third_order) s.rate = sat32(s.rate + sp(e_p * length, cfg.pll_k3, 9));
+    s.freq = sat32(s.freq + sp(d_f, cfg.fll_k1, 8));
+    if (pll) s.freq = sat32(s.freq + sp(e_p * length, cfg.pll_k2, 12));
+    if (!pll || cfg.pll_third_order) s.freq = sat32(s.freq + sp(s.rate, length, 12));
+    prop = pll ? sp(e_p, cfg.pll_k1, 16) : 0;
+    s.code = sat32(s.code + sp(e_c * length, cfg.dll_k2, 12));
+    cprop = sp(e_c, cfg.dll_k1, 2);
+
+    // NCO words
+    s.carrier_word = (s.freq >>> 8) + prop;
+    aid = (sp(s.carrier_word, 43577, 16) + 512) >>> 10;
+    v = sat32(s.code + cprop);
+    s.code_word = ((longint'(1) << 29) + aid + (v >>> 16)) & 32'hffff_ffff;
+
+    // Lock detectors
+    s.pll_metric = 16'(longint'(s.pll_metric) + ((abs64(e_p) - longint'(s.pll_metric)) >>> 3));
+    if (had_prev) begin
+      s.fll_metric = 16'(longint'(s.fll_metric) + ((abs64(d_f) - longint'(s.fll_metric)) >>> 3));
+    end
+    s.prev_angle = int'(theta);
+    s.prev_valid = 1;
+
+    needed = (cfg.lock_count == 0) ? 1 : cfg.lock_count;
+    old_pll_lock = s.pll_lock;
+    old_fll_lock = s.fll_lock;
+    debounce(s.pll_metric < cfg.pll_lock_threshold, s.pll_lock, s.pll_count, needed);
+    if (had_prev) begin
+      debounce(s.fll_metric < cfg.fll_lock_threshold, s.fll_lock, s.fll_count, needed);
+    end
+    res.lost = (s.mode == TrackPll) && ((old_pll_lock && !s.pll_lock) ||
+                                        (old_fll_lock && !s.fll_lock));
+
+    res.update.stop = 0;
+    if (s.mode == TrackFll && s.fll_lock) begin
+      s.mode = TrackPll;
+    end else if (res.lost && cfg.fallback_stop) begin
+      s.mode = TrackStopped;
+      res.update.stop = 1;
+    end else if (res.lost) begin
+      s.mode = TrackFll;
+      s.pll_lock = 0;
+      s.fll_lock = 0;
+      s.pll_count = 0;
+      s.fll_count = 0;
+      s.pll_metric = 16384;
+      s.fll_metric = 16384;
+    end
+
+    res.has_update = 1;
+    res.update.channel = d.channel;
+    res.update.assignment = d.assignment;
+    res.update.apply_sample = d.close_sample[31:0] + 32'd2048;
+    res.update.carrier_freq = 32'(s.carrier_word);
+    res.update.code_rate = 32'(s.code_word);
+    chan[d.channel] = s;
+    res.state = s;
+    return res;
+  endfunction
+endclass

@@ -1,0 +1,133 @@
+// Loop filter product unit
+
+module bul_loop_filter (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               start_i,
+    input  logic signed [31:0] x_i,
+    input  logic               scale_i,
+    input  logic        [ 4:0] length_i,
+    input  logic        [15:0] coef_i,
+    input  logic        [ 4:0] shift_i,
+    output logic               done_o,
+    output logic signed [31:0] result_o
+);
+
+  `include "bul_assert.svh"
+
+  localparam int unsigned WordW = 32;
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned MulW = HalfW + 1;
+
+  typedef enum logic [2:0] {
+    PhaseIdle,
+    PhaseScale,
+    PhaseHigh,
+    PhaseLow,
+    PhaseRound,
+    PhaseSum
+  } phase_e;
+
+  phase_e phase_q;
+  logic done_q;
+  logic signed [WordW-1:0] x_q;
+  logic [4:0] length_q;
+  logic [HalfW-1:0] coef_q;
+  logic [4:0] shift_q;
+  logic signed [WordW-1:0] high_q;
+  logic [WordW-1:0] low_q;
+  logic [WordW-1:0] rounded_q;
+  logic signed [WordW-1:0] result_q;
+
+  logic signed [MulW-1:0] mul_a, mul_b;
+  logic signed [WordW-1:0] mul_p;
+  logic [WordW:0] round_bit;
+  logic [4:0] high_shift;
+
+  // Share one 17 x 17 signed multiplier
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    unique case (phase_q)
+      PhaseScale: begin
+        mul_a = $signed({x_q[HalfW-1], x_q[HalfW-1:0]});
+        mul_b = $signed({12'b0, length_q});
+      end
+      PhaseHigh: begin
+        mul_a = $signed({x_q[WordW-1], x_q[WordW-1:HalfW]});
+        mul_b = $signed({1'b0, coef_q});
+      end
+      PhaseLow: begin
+        mul_a = $signed({1'b0, x_q[HalfW-1:0]});
+        mul_b = $signed({1'b0, coef_q});
+      end
+      PhaseIdle, PhaseRound, PhaseSum: ;
+    endcase
+  end
+
+  assign mul_p = WordW'(mul_a * mul_b);
+  assign round_bit = {{WordW{1'b0}}, 1'b1} << (shift_q - 5'd1);
+  assign high_shift = 5'd16 - shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseIdle;
+      done_q <= 1'b0;
+      x_q <= '0;
+      length_q <= '0;
+      coef_q <= '0;
+      shift_q <= 5'd1;
+      high_q <= '0;
+      low_q <= '0;
+      rounded_q <= '0;
+      result_q <= '0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (phase_q)
+        PhaseIdle: begin
+          if (start_i) begin
+            x_q <= x_i;
+            length_q <= length_i;
+            coef_q <= coef_i;
+            shift_q <= shift_i;
+            phase_q <= scale_i ? PhaseScale : PhaseHigh;
+          end
+        end
+
+        // Scale the error by the dump length
+        PhaseScale: begin
+          x_q <= mul_p;
+          phase_q <= PhaseHigh;
+        end
+
+        // Multiply the two halves
+        PhaseHigh: begin
+          high_q  <= mul_p;
+          phase_q <= PhaseLow;
+        end
+        PhaseLow: begin
+          low_q   <= $unsigned(mul_p);
+          phase_q <= PhaseRound;
+        end
+
+        // Round the low half and add the high half
+        PhaseRound: begin
+          rounded_q <= WordW'(({1'b0, low_q} + round_bit) >> shift_q);
+          phase_q   <= PhaseSum;
+        end
+        PhaseSum: begin
+          result_q <= (high_q <<< high_shift) + $signed(rounded_q);
+          done_q   <= 1'b1;
+          phase_q  <= PhaseIdle;
+        end
+      endcase
+    end
+  end
+
+  assign done_o   = done_q;
+  assign result_o = result_q;
+
+  `BUL_ASSERT(FilterStartIdle, start_i |-> (phase_q == PhaseIdle), clk_i, rst_ni)
+  `BUL_ASSERT(FilterShiftRange, start_i |-> (shift_i >= 5'd1 && shift_i <= 5'd16), clk_i, rst_ni)
+
+endmodule

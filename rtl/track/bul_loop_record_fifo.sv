@@ -1,0 +1,79 @@
+// Dump record FIFO that drops on overflow
+
+module bul_loop_record_fifo
+  import bul_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         push_i,
+    input  dump_record_t record_i,
+    output logic         valid_o,
+    input  logic         ready_i,
+    output dump_record_t record_o
+);
+
+  `include "bul_assert.svh"
+
+  localparam int unsigned Depth = 4;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = PtrW + 1;
+  localparam logic [PtrW-1:0] PtrStep = 1;
+  localparam logic [CountW-1:0] CountStep = 1;
+  localparam logic [15:0] DropStep = 1;
+
+  dump_record_t [Depth-1:0] entries_q;
+  logic [PtrW-1:0] write_ptr_q;
+  logic [PtrW-1:0] read_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic [15:0] drop_count_q;
+  logic pop;
+  logic full;
+  logic write;
+
+  assign pop   = valid_o & ready_i;
+  assign full  = (count_q == CountW'(Depth));
+
+  // A pop in the same clock makes room
+  assign write = push_i & (!full | pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+      drop_count_q <= '0;
+    end else begin
+      if (write) begin
+        write_ptr_q <= write_ptr_q + PtrStep;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + PtrStep;
+      end
+      if (write && !pop) begin
+        count_q <= count_q + CountStep;
+      end else if (pop && !write) begin
+        count_q <= count_q - CountStep;
+      end
+      if (push_i && !write && drop_count_q != '1) begin
+        drop_count_q <= drop_count_q + DropStep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      entries_q[write_ptr_q] <= record_i;
+    end
+  end
+
+  assign valid_o  = (count_q != '0);
+  assign record_o = entries_q[read_ptr_q];
+
+  `BUL_ASSERT(RecordCountRange, count_q <= CountW'(Depth), clk_i, rst_ni)
+  `BUL_ASSERT(RecordHeldUntilTaken, valid_o && !ready_i |=> valid_o && $stable(record_o), clk_i,
+              rst_ni)
+  `BUL_ASSERT(RecordDropCounted, push_i && !write && drop_count_q != '1 |=> drop_count_q == $past
+                                 (drop_count_q) + DropStep, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(RecordKnown, valid_o ? record_o : '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,35 @@
+# OpenROAD flow configuration for IHP SG13G2
+
+export DESIGN_NAME ?= bul_baseband
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export PLATFORM = ihp-sg13g2
+
+BUL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist
+
+BUL_FILELIST ?= $(BUL_ROOT)/rtl/bul_syn.f
+export VERILOG_FILES = $(addprefix $(BUL_ROOT)/,$(shell grep -v -e '^\s*//' -e '^+' $(BUL_FILELIST)))
+export VERILOG_INCLUDE_DIRS = $(BUL_ROOT)/rtl/common
+export VERILOG_DEFINES = -DBUL_SYNTH
+export SDC_FILE = $(BUL_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+# Constant tables such as the FFT twiddle ROM are inferred as memories and
+# map to logic, so the guard sits above the largest table.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export CORNERS = slow fast
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 0.2

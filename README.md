@@ -1,0 +1,76 @@
+# Bulrush-GPS
+
+Bulrush-GPS is a GPS L1 C/A acquisition and tracking baseband written in
+SystemVerilog for IHP SG13G2. It runs on one 98.208 MHz clock, six times the
+16.368 MS/s front-end sample rate, so front-end samples arrive as an enable
+and nothing crosses a clock boundary.
+
+```
+ fe_sample_i ──► bul_dfe ──┬──► bul_acq_resampler ──► bul_capture_buffer ◄── regions, ownership
+ (2/3-bit, 16.368 MS/s)    │        2.048 MS/s, 2-bit     16 x 1024x64 SRAM
+                           │                                    │ 2 read ports, DMA port
+                           │                                    ▼
+                           │        bul_search_scheduler ──► bul_search_datapath ◄──► bul_fft
+                           │        (commands, passes,          (sums, spectra,        (2,048-point
+                           │         results, handoff)           products, power)       radix-2^2 SDF)
+                           │              │                           │
+                           │              │                           ▼
+                           │              │                        bul_nca (floor, threshold, peaks)
+                           │              ▼ handoff
+                           └──► bul_corr_lane x2 (24 channels) ◄──► bul_loop_processor
+                                     ▲ measurement latch              (FLL, PLL, DLL, lock)
+                           bul_time_base (sample counter, epochs, time mark, PPS)
+
+ bul_host_if: AXI4-Lite registers with shadow, pending and active banks, generation
+ commits, AXI4 manager for the command, result, measurement and dump rings and
+ capture-out, interrupts
+```
+
+## Features
+
+- Front end: 2- or 3-bit sign and magnitude input, 32-bit IF NCO mix,
+  half-band decimation to 8.184 MS/s complex, 4-bit requantization.
+- Acquisition: resampling to exactly 2,048 two-bit samples per millisecond,
+  a 1 Mbit capture buffer with snapshot and ring regions and ownership, a
+  2,048-point FFT with block floating point, coherent summing before
+  FFT-IFFT with two fine-frequency lanes, Doppler by spectrum rotation, a
+  non-coherent accumulator with code-Doppler compensation, noise floor,
+  threshold and top-four peaks per bin, and a command-driven scheduler.
+- Tracking: 24 channels on two time-shared correlator lanes with carrier and
+  code NCOs, five complex correlators with a soft replica at chip edges,
+  FLL, PLL and DLL loops with lock detection, and simultaneous measurement of
+  all channels.
+- Safe reconfiguration: every channel and search field is written to a
+  shadow bank and committed by one generation write. Channel changes apply at
+  the channel's next code epoch, search changes at the next command, and
+  every record carries its generation.
+
+The specification is in `doc/interface.rst` and `doc/registers.rst`, with one
+document per unit in `doc/units/`. The C register header is
+`sw/include/bul_regs.h`.
+
+## Building and testing
+
+The project needs Verilator 5.052, slang, Yosys with read_slang, Python 3 with
+NumPy and SciPy, and for `make synth` the OpenROAD flow with the IHP SG13G2
+platform (`FLOW_HOME`, `PDK_ROOT`).
+
+| Command | What it does |
+| --- | --- |
+| `make lint elab test` | The CI checks. `.ci/run` installs what they need and runs this. |
+| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
+| `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. |
+| `make test-NAME` | One test, for example `make test-fft`. |
+| `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only. |
+
+## Measured results
+
+Figures are filled in only from runs of the named make target.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+
+## Known issues
+
+See `doc/known_issues.rst`.
