@@ -375,6 +375,7 @@ module bul_baseband
     .search_generation_i (search_generation),
     .search_take_o       (search_take),
     .time_status_i       (time_status),
+    .region_cfg_i        (region_cfg),
     .region_status_i     (region_status),
     .acquire_valid_o     (acquire_valid),
     .acquire_region_o    (acquire_region),

@@ -1,0 +1,551 @@
+Search scheduler (bul_search_scheduler)
+=======================================
+
+The search scheduler runs the acquisition commands that the host places in the
+command ring. It queues them, takes a copy of the search bank for each one,
+owns the capture-buffer regions that a command reads, plans the Doppler and
+code grid of every PRN, and issues the operations of the search datapath and
+the passes of the accumulator in an order that keeps the FFT busy. It turns
+every accumulator bin into a result record, hands detected satellites to
+tracking channels when the command asks for it, and streams regions to host
+memory for capture-out commands.
+
+A command runs in one search phase. The check phase (cross-correlation against
+stronger sources, with leakage passes) and the verification dwell are not built
+yet, so every detection in a result record is a search-phase detection that
+has not been checked or verified, and the ``phase`` field is always 0. The
+verification span is checked and owned but not read. The candidate table that
+those phases will read holds only the best bin of the running PRN, and the
+``check_margin`` and ``verify_margin`` fields of the search bank are not used.
+The high-sensitivity modes (data-bit wipe-off, K beyond 20 ms with host bits)
+are not built either: every sum carries zero data signs.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Clock and asynchronous active-low reset
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in, out, in
+     - logic, logic, ``command_t``
+     - Commands from the command ring
+   * - ``abort_i``
+     - in
+     - logic
+     - One-clock abort request
+   * - ``abort_done_o``
+     - out
+     - logic
+     - One-clock pulse when an abort has released every region
+   * - ``cmd_done_o``
+     - out
+     - logic
+     - One-clock pulse when the last record of a command is accepted
+   * - ``active_o``
+     - out
+     - logic
+     - High while a command runs
+   * - ``search_cfg_i``, ``assist_i``, ``search_generation_i``
+     - in
+     - ``search_cfg_t``, ``assist_entry_t`` [31:0], logic [15:0]
+     - Active search bank
+   * - ``search_take_o``
+     - out
+     - logic
+     - One-clock pulse at each command start
+   * - ``time_status_i``
+     - in
+     - ``time_status_t``
+     - Live time counters (``ms_count`` is used)
+   * - ``region_cfg_i``
+     - in
+     - ``region_cfg_t`` [3:0]
+     - Region sizes (``num_segments`` is used)
+   * - ``region_status_i``
+     - in
+     - ``region_status_t`` [3:0]
+     - Region time tags
+   * - ``acquire_valid_o``, ``acquire_region_o``, ``acquire_ok_i``
+     - out, out, in
+     - logic, logic [1:0], logic
+     - Ownership request, answered in the same clock
+   * - ``release_valid_o``, ``release_region_o``
+     - out
+     - logic, logic [1:0]
+     - Ownership release
+   * - ``dp_abort_o``
+     - out
+     - logic
+     - One-clock abort to the datapath and the accumulator
+   * - ``dp_op_valid_o``, ``dp_op_ready_i``, ``dp_op_o``
+     - out, in, out
+     - logic, logic, ``dp_op_t``
+     - Datapath operations
+   * - ``dp_done_valid_i``, ``dp_done_i``, ``dp_idle_i``
+     - in
+     - logic, ``dp_done_t``, logic
+     - Operation completions and datapath idle
+   * - ``nca_pass_valid_o``, ``nca_pass_o``
+     - out
+     - logic, ``nca_pass_t``
+     - Accumulator pass start, one clock
+   * - ``nca_result_valid_i``, ``nca_result_ready_o``, ``nca_result_i``
+     - in, out, in
+     - logic, logic, ``nca_bin_result_t``
+     - Bin results
+   * - ``nca_pass_done_i``, ``nca_idle_i``
+     - in
+     - logic
+     - End of a pass and accumulator idle
+   * - ``result_valid_o``, ``result_ready_i``, ``result_o``
+     - out, in, out
+     - logic, logic, ``result_record_t``
+     - Result records to the result ring
+   * - ``capout_valid_o``, ``capout_ready_i``
+     - out, in
+     - logic
+     - Capture-out request
+   * - ``capout_region_o``, ``capout_word_offset_o``, ``capout_words_o``, ``capout_address_o``
+     - out
+     - logic [1:0], [13:0], [14:0], [63:0]
+     - Region, word offset from the oldest sample, words, host address
+   * - ``capout_done_i``, ``capout_error_i``
+     - in
+     - logic
+     - End of the transfer, and a bus error in it (valid with done)
+   * - ``handoff_valid_o``, ``handoff_ready_i``, ``handoff_o``
+     - out, in, out
+     - logic, logic, ``handoff_t``
+     - Detections handed to tracking channels
+   * - ``pool_busy_o``
+     - out
+     - logic [23:0]
+     - Channels that belong to the scheduler
+
+Every valid/ready pair follows the usual rule: a transfer happens in a clock
+where both are high, and a valid output keeps its data until it is taken.
+
+Commands
+--------
+
+The queue holds four commands. ``cmd_ready_o`` is high while it has room, and
+is low during reset and in the first clock after it. Commands run one at a
+time in queue order. A command starts when the scheduler is idle and the queue
+is not empty. The start pulses ``search_take_o`` for one clock, on which the
+host interface makes its pending search bank active. The scheduler reads
+``search_cfg_i``, ``assist_i`` and ``search_generation_i`` from the second clock
+after the pulse on, and uses them for the whole command, so a search commit
+made while a command runs applies from the next command. Every command takes
+the bank, including one that is then refused, and every record of a command
+carries the ``search_generation_i`` of its own take.
+
+.. list-table:: Command fields used
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``opcode``
+     - ``CmdSearchCold``, ``CmdSearchAssisted`` or ``CmdCaptureOut``
+   * - ``command_id``
+     - Copied into every record of the command
+   * - ``flags`` bit 0
+     - Hand off detections (search commands)
+   * - ``prn_mask``
+     - Bit p searches PRN p + 1 (search commands)
+   * - ``search_region``, ``search_start_ms``, ``search_length_ms``
+     - The search span, in ms from the region's oldest sample. Capture-out
+       uses ``search_region`` and ``search_start_ms`` only.
+   * - ``k_ms``, ``n``
+     - K, ms per coherent block, and N, blocks per pass
+   * - ``verify_enable``, ``verify_region``, ``verify_start_ms``, ``verify_length_ms``, ``verify_k_ms``, ``verify_n``
+     - The verification span. It is checked and owned but not searched yet.
+   * - ``capture_words``, ``capture_address``
+     - Capture-out length in 64-bit words and host byte address
+
+Checks and refusals
+-------------------
+
+After the take the command is checked in this order. The first failing check
+gives the command a single result record with that status, and the command
+owns nothing. M is the size of a region in ms, 8 x ``num_segments`` of its
+``region_cfg_i`` entry. The size is read from the configuration, so the host
+must not change a region's configuration between its capture and the
+commands that use it.
+
+#. Opcode not one of the three above: ``ResultMalformed``.
+#. Capture-out: ``capture_words`` is 0 or above 16,384, or
+   ``search_start_ms`` x 128 + ``capture_words`` is above 128 x M:
+   ``ResultMalformed``.
+#. Search: ``k_ms`` or ``n`` is 0, ``search_length_ms`` is 0,
+   ``search_start_ms`` + ``search_length_ms`` is above M, or ``k_ms`` x ``n``
+   is above ``search_length_ms``: ``ResultMalformed``.
+#. Search: the PRN set is empty. The set is ``prn_mask`` for a cold search and
+   ``prn_mask`` with every PRN whose assistance entry has ``enable`` low
+   removed for an assisted search: ``ResultMalformed``.
+#. Search: ``verify_enable`` is 0: ``ResultNoVerifySpan``.
+#. Search: ``verify_k_ms``, ``verify_n`` or ``verify_length_ms`` is 0,
+   ``verify_start_ms`` + ``verify_length_ms`` is above the size of the
+   verification region, ``verify_k_ms`` x ``verify_n`` is above
+   ``verify_length_ms``, or the verification region is the search region and
+   the two spans overlap: ``ResultMalformed``.
+#. The search region is acquired (``acquire_valid_o`` for one clock). If
+   ``acquire_ok_i`` is low: ``ResultRegionNotValid``.
+#. Search with a verification region other than the search region: that region
+   is acquired in the next clock. If it is refused, the search region is
+   released and the result is ``ResultRegionNotValid``.
+
+A verification region equal to the search region is acquired once. Ownership
+lasts until the command's final record is ready to leave: the regions are
+released one per clock (search region first) and only then is the final
+record presented, so no region is owned when ``cmd_done_o`` pulses.
+
+Grid planning
+-------------
+
+A search command runs one job per PRN of its set, in increasing PRN order. A
+job searches a grid of Doppler bins by code cells, split into accumulator
+passes. All arithmetic below is on integers. ``>>>`` is an arithmetic shift
+(floor), and Hz values are 32-bit two's complement.
+
+Per job the scheduler computes:
+
+* F = ``fine_steps``, or 1 if it is 0. s = ``fine_step_hz``.
+* Cold search: c = 0, cells_log2 = 11, window_start = 0, and
+  C = 2 x min(16, ceil(``cold_range_hz`` / 1000)), or 1 if that is 0.
+* Assisted search, from the PRN's entry of ``assist_i``: c =
+  ``doppler_center_hz``, C = min(32, ceil(2 x ``doppler_half_width_hz`` /
+  1000)), or 1 if that is 0. W = 2^cells_log2 is the smallest power of two
+  from 64 to 2,048 that is at least 2 x ``code_half_width`` (2,048 if none
+  is). window_start = (``code_center`` - W / 2) mod 2,048.
+* B = min(32, 2,048 / W), the bins a pass can hold.
+* If C <= B: Cp = C, and Fp = min(F, floor(B / C)). If Fp is then less than F
+  and at least 2, it is rounded down to an even number. If C > B: Cp = B and
+  Fp = 1.
+* D0 = c - 500 x C + (s >> 1), and h0 = floor((C - 1) / 2).
+
+Bin (k, j), with coarse index k from 0 to C - 1 and fine index j from 0 to
+F - 1, has the Doppler D(k, j) = D0 + 1000 x k + s x j Hz. It is searched with
+``rotate_bins`` = r(k) = h0 - k (from -16 to 15) and the fine frequency
+f(j) = D0 + 1000 x h0 + s x j, so that f(j) - 1000 x r(k) = D(k, j), which is
+the Doppler that the datapath finds in that frame. The fine NCO word of fine
+index j is
+
+* Sf = (s x 137,438,953 + 2^15) >>> 16
+* Bf = ((D0 + 1000 x h0) x 137,438,953 + 2^15) >>> 16
+* fine word(j) = Bf + j x Sf, modulo 2^32
+
+which is f(j) x 2^32 / 2.048 MHz rounded. For the benchmark search (assisted,
+F = 8, s = 125, C = 3, W = 128) B is 16, Cp is 3 and Fp is 4, and each job
+makes two passes of 12 bins with D0 = -1,438 Hz and h0 = 1.
+
+The passes of a job are taken in the order fine group outer, coarse group
+inner. Fine group g holds the fine indices from j = g x Fp up to but not
+including min(F, (g + 1) x Fp), and coarse group q holds the coarse indices
+from k = q x Cp up to but not including min(C, (q + 1) x Cp). In a
+pass with Fn fine and Cn coarse indices, fine index number h of the pass (the
+h-th hypothesis) and coarse index number m take the accumulator slot
+h x Cn + m, and the pass has Fn x Cn bins.
+
+Operation order
+---------------
+
+Each pass runs N blocks. Block b (0 to N - 1) of every pass reads the K ms
+from ``search_start_ms`` + b x K. The hypotheses of a block pair up for the
+two summing lanes: sum number u of the block carries hypothesis 2u in lane 0
+and 2u + 1 in lane 1. Per block the pass needs ceil(Fn / 2) sums, Fn forward
+frames and Fn x Cn inverse frames, and each job one code frame.
+
+The scheduler keeps two issue streams that share ``dp_op_o``. When both have an
+operation ready the frame stream goes first.
+
+* The sum stream issues the sums of every pass in the order pass, block, sum.
+* The frame stream walks the hypotheses of the command in the order pass,
+  block, hypothesis. It issues the forward frame of each hypothesis before the
+  inverse frames of the one before it, so the order inside a pass is F0, F1,
+  I0 x Cn, F2, I1 x Cn and so on. The look-ahead crosses block, pass and job
+  boundaries, so the first forward frame of the next pass comes before the
+  inverse frames of the last hypothesis of the current one. The code frame of
+  a job is issued just before the forward frame of its first hypothesis, which
+  for every job but the first is while the previous job's last pass runs.
+
+An operation is issued only when its operands are complete and the limits
+below allow it:
+
+* A sum goes to a sum bank whose previous forward frames have all been
+  issued (the datapath holds the sum until they have been fed).
+* A forward frame reads a sum bank whose sum is done.
+* An inverse frame reads a spectrum bank whose forward frame is done and a code
+  bank whose code frame is done, and its pass must have started in the
+  accumulator.
+* At most four frame operations are outstanding (issued and not done), so
+  the datapath's frame queue always has room for the operation presented.
+* At most three inverse frames with ``last_block`` set are outstanding, counted
+  from their issue to the acceptance of their result record, so the
+  accumulator's result queue of two never overflows when the result ring
+  stalls.
+
+Sum banks alternate with every sum, spectrum banks with every forward frame and
+code banks with every code frame, each starting from bank 0 at every command
+start. A sum reads through the read port of its bank number, so two sums can
+run at once. The first inverse frame of a pass waits until the accumulator
+has no open pass (``nca_pass_done_i`` of the previous pass has been seen, so
+all its results have been taken), then
+``nca_pass_valid_o`` pulses for one clock with the pass, and the inverse frame
+follows at the earliest in the next clock.
+
+.. list-table:: Operation fields (fields not listed are 0)
+   :header-rows: 1
+
+   * - Operation
+     - Fields
+   * - ``DpOpSum``
+     - ``read_port`` = ``sum_bank``, ``region`` = ``search_region``, ``start_offset`` =
+       (``search_start_ms`` + b x K) x 2,048, ``k_ms`` = K, ``sum_bank``,
+       ``fine_freq0`` = fine word(j), ``fine_freq1`` = fine word(j) + Sf
+       (also when the pass has no hypothesis 2u + 1), ``code_drift`` =
+       -e(Ds), ``prn``
+   * - ``DpOpCode``
+     - ``prn``, ``code_bank``
+   * - ``DpOpForward``
+     - ``sum_lane`` = h mod 2, ``sum_bank`` of its sum, ``spectrum_bank``,
+       ``prn``
+   * - ``DpOpInverse``
+     - ``spectrum_bank`` of its hypothesis, ``code_bank`` of the job, ``prn``,
+       ``rotate_bins`` = r(k), ``bin_slot``, ``cell_offset``, ``first_block``
+       = (b = 0), ``last_block`` = (b = N - 1)
+
+Here j is the fine index of lane 0, and Ds is the Doppler of that fine index at
+the middle coarse index of the pass, k = q x Cp + floor((Cn - 1) / 2). The code
+Doppler terms are
+
+* e(D) = (D x 178,667 + 2^15) >>> 16, which is 2^32 x D / 1,575.42 MHz
+* ``code_drift`` = -e(Ds) modulo 2^32, because the datapath counts the drift
+  as a growing code delay, which a positive Doppler makes negative
+* ``cell_offset`` = ((b x K x e(D(k, j)) + 2^20) >>> 21) mod 2,048, with
+  the Doppler of the inverse frame's own bin
+
+A signal with positive Doppler has its correlation peak move to lower output
+indices by b x K x 2,048 x D / 1,575.42 MHz samples at block b, so adding this
+offset keeps the peak in the code cell it had in block 0, across the wrap at
+2,048 as well.
+
+.. list-table:: Accumulator pass
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``num_bins``
+     - Fn x Cn
+   * - ``cells_log2``
+     - 11 for cold, log2 W for assisted
+   * - ``window_start``
+     - 0 for cold, window_start for assisted
+   * - ``threshold_factor``
+     - ``search_cfg_i.threshold_factor``
+
+Result records
+--------------
+
+The scheduler takes the accumulator's bin results in slot order and writes one
+record per bin, in the order jobs, passes, slots. ``nca_result_ready_o`` is
+high when the record register is free and no handoff request is waiting to
+be taken by the handoff unit.
+
+.. list-table:: Search result record
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``header.flags``
+     - ``ResultOk``
+   * - ``header.record_type``
+     - ``RecordResult``
+   * - ``header.generation``
+     - The command's search generation
+   * - ``header.seq_number``
+     - 0 (filled by the ring writer)
+   * - ``command_id``
+     - From the command
+   * - ``prn``
+     - PRN - 1 of the job
+   * - ``bin_slot``
+     - Accumulator slot of the bin in its pass
+   * - ``phase``
+     - 0
+   * - ``detected``
+     - ``peaks[0].power`` > ``threshold`` (24-bit power zero-extended)
+   * - ``saturated``
+     - The bin result's ``saturated``
+   * - ``last_of_command``
+     - 1 on the last record of the command
+   * - ``time_tag_ms``
+     - ``time_tag_ms`` of the search region + ``search_start_ms``, read when
+       the region is acquired
+   * - ``doppler_hz``
+     - D(k, j) of the bin
+   * - ``floor``, ``threshold``
+     - From the bin result
+   * - ``peaks``
+     - The four peaks of the bin result, reserved bits 0
+
+A command that ends without search records (a refusal, an abort, a
+capture-out) writes one record with ``header`` and ``command_id`` as above,
+``header.flags`` the status, ``last_of_command`` 1, and every other field 0.
+
+Handoff
+-------
+
+When ``flags`` bit 0 is set, ``pool_busy_o`` equals
+``search_cfg_i.handoff_pool`` from the clock after the checks pass to the clock
+of ``cmd_done_o``, and 0 otherwise. A bin of a job is detected as above. The
+best bin of a job is its detected bin with the largest ``peaks[0].power`` (the earliest on a tie). After
+the job's last record has been formed, a job with a best bin is handed to the
+lowest-numbered channel of the pool that this command has not used yet. When
+every pool channel has been used, the detection is only reported.
+
+The handoff of the command's last job is completed before its last record is
+presented. The fields are computed from the best bin's Doppler D (Hz) and code
+cell c (``peaks[0].code_cell``), T0 = ``time_tag_ms`` + ``search_start_ms`` of
+the records, and Tn, the ``time_status_i.ms_count`` sampled when the handoff
+unit takes the request. That is the clock after the job's last record is
+formed, unless an earlier handoff is still waiting for ``handoff_ready_i``. All
+products are exact and the results are taken modulo 2^32 unless stated. The
+handoff unit carries D in 17 bits, so the fields are as below only for a D
+below 65,536 Hz in magnitude.
+
+.. list-table:: Handoff fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``channel``
+     - Lowest unused channel of the pool
+   * - ``prn``
+     - PRN - 1 of the job
+   * - ``start_sample``
+     - Ts x 16,368, with Ts = Tn + 4 (the start of a receiver ms 3 to 4 ms
+       ahead)
+   * - ``carrier_freq``
+     - (D x 34,393,326 + 2^15) >>> 16, that is 2^32 x D / 8.184 MHz
+   * - ``code_rate``
+     - 2^29 + dr, with dr = (D x 5,717,332 + 2^23) >>> 24, that is
+       2^29 x D / 1,575.42 MHz
+   * - ``code_chip``, ``code_frac``
+     - P >> 32 and P mod 2^32, where P is defined below
+
+The code phase is carried in units of 2^-32 chip. Acquisition sample c of a
+millisecond represents the DFE stream at (1,023 x c + 511) / 256 DFE samples
+after the millisecond's first DFE sample, because each sample is the sum of
+an interval of about four DFE samples whose mean centroid is 511/256 DFE
+samples late. A code epoch at cell c therefore puts the code phase at the
+first DFE sample of receiver ms T0 at
+
+* P0 = (-(1,023 x c + 511) x 2^21) mod (1,023 x 2^32)
+
+From there the phase is carried to ``start_sample`` with the rate that the
+tracking channel will use. Over Ts - T0 whole milliseconds (taken as an
+unsigned 32-bit difference) the code advances 1,023 chips plus
+(Ts - T0) x 8,184 x dr, so
+
+* P = (P0 + (Ts - T0) x 8,184 x dr) mod (1,023 x 2^32)
+
+with the product signed and at least 64 bits wide and the modulo giving a value
+from 0 to 1,023 x 2^32 - 1. The mapping of receiver ms to sample count,
+``start_sample`` = Ts x 16,368, holds while ``ms_count`` has not wrapped since
+reset.
+
+Command timing
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clock
+   * - Command leaves the queue
+     - t, the first clock with the scheduler idle and the queue not empty
+   * - ``search_take_o``
+     - t + 1
+   * - Checks, on the bank taken at t + 1
+     - t + 3
+   * - ``acquire_valid_o`` for the search region
+     - t + 4, when the checks pass
+   * - ``acquire_valid_o`` for a separate verification region
+     - t + 5
+   * - Refusal record presented
+     - t + 4 for a failed check, t + 5 or t + 7 for a refused acquire
+   * - Release of each owned region
+     - one per clock, starting in the clock after the last record of a
+       search is formed and the last handoff has left
+   * - Final record presented
+     - the clock after the last release
+   * - ``cmd_done_o``
+     - the clock in which ``result_ready_i`` takes the final record
+
+Capture-out
+-----------
+
+A capture-out command acquires ``search_region``, then presents
+``capout_valid_o`` with ``capout_region_o`` = ``search_region``,
+``capout_word_offset_o`` = ``search_start_ms`` x 128, ``capout_words_o`` =
+``capture_words`` and ``capout_address_o`` = ``capture_address`` until
+``capout_ready_i``. It waits for ``capout_done_i``, releases the region and
+writes one record with ``ResultOk``, or ``ResultBusError`` when
+``capout_error_i`` is high with ``capout_done_i``.
+
+Abort
+-----
+
+An ``abort_i`` pulse stops the running command. The scheduler stops issuing at
+once (no ``dp_op_valid_o`` and no ``nca_pass_valid_o`` from the clock after the
+pulse), pulses ``dp_abort_o`` in the clock after the pulse, and stops taking bin
+results. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both high, a
+handoff in flight has been taken, and a capture-out transfer that was accepted
+has ended with ``capout_done_i``. It then releases every region the command
+owns, one per clock, and pulses ``abort_done_o`` in the clock after the last
+release. For a search command the regions are released and ``abort_done_o``
+pulses within 8,192 clocks of ``abort_i``, which an assertion checks. A
+capture-out transfer cannot be cut, because the DMA has no abort input, so
+this bound does not hold for a capture-out command.
+
+After the release the command writes its final record with ``ResultAborted``
+(when a search record is still waiting in the record register, that record
+leaves first). Records the accumulator had not delivered are dropped, and so
+is the rest of the grid and a handoff that had not reached the port.
+``cmd_done_o`` pulses when the aborted record is accepted. The queue is not
+affected, and the next command starts after that.
+
+The other cases are:
+
+* No command runs: ``abort_done_o`` pulses in the next clock and nothing else
+  changes.
+* The command is releasing its regions at its normal end, or its final record
+  is waiting to leave: ``abort_done_o`` pulses in the next clock and the
+  command ends with its own final record.
+* The command is between its take and its checks, so nothing is owned: the
+  command still reaches its checks, so that the record carries the generation
+  of its take, and then ends with the aborted record at once instead.
+  ``abort_done_o`` pulses in the clock after the checks.
+* An acquire is refused in the clock of the abort: the command ends with
+  ``ResultRegionNotValid`` as it would without the abort, and ``abort_done_o``
+  pulses in the next clock.
+
+Activity and reset
+------------------
+
+``active_o`` is high from the clock of the take pulse to the clock in which
+``cmd_done_o`` pulses.
+
+Reset empties the queue, drops the running command and every plan, forgets
+every owned region (the capture buffer is reset with it) and holds every
+valid output and pulse low. ``cmd_ready_o`` is low in reset and in the first
+clock after it.

@@ -1,0 +1,1221 @@
+// Search scheduler unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_search_scheduler;
+
+  import bul_pkg::*;
+  import tb_search_scheduler_ref::*;
+
+  localparam int unsigned Watchdog = 8_000_000;
+  localparam int unsigned FullWatchdog = 20_000_000;
+  localparam int unsigned MsClocks = 700;
+  localparam int unsigned FftLatency = 2106;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic cmd_valid;
+  logic cmd_ready;
+  command_t cmd;
+  logic abort;
+  logic abort_done;
+  logic cmd_done;
+  logic active;
+  search_cfg_t search_cfg;
+  assist_entry_t [NumPrns-1:0] assist;
+  logic [GenW-1:0] generation;
+  logic search_take;
+  time_status_t time_status;
+  region_cfg_t [NumRegions-1:0] region_cfg;
+  region_status_t [NumRegions-1:0] region_status;
+  logic acquire_valid;
+  logic [RegionW-1:0] acquire_region;
+  logic acquire_ok;
+  logic release_valid;
+  logic [RegionW-1:0] release_region;
+  logic dp_abort;
+  logic dp_op_valid;
+  logic dp_op_ready;
+  dp_op_t dp_op;
+  logic dp_done_valid;
+  dp_done_t dp_done;
+  logic dp_idle;
+  logic nca_pass_valid;
+  nca_pass_t nca_pass;
+  logic nca_result_valid;
+  logic nca_result_ready;
+  nca_bin_result_t nca_result;
+  logic nca_pass_done;
+  logic nca_idle;
+  logic result_valid;
+  logic result_ready;
+  result_record_t result;
+  logic capout_valid;
+  logic capout_ready;
+  logic [RegionW-1:0] capout_region;
+  logic [WordAddrW-1:0] capout_word_offset;
+  logic [WordAddrW:0] capout_words;
+  logic [63:0] capout_address;
+  logic capout_done;
+  logic capout_error;
+  logic handoff_valid;
+  logic handoff_ready;
+  handoff_t handoff;
+  logic [NumChannels-1:0] pool_busy;
+
+  bul_search_scheduler dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cmd_valid_i         (cmd_valid),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd),
+      .abort_i             (abort),
+      .abort_done_o        (abort_done),
+      .cmd_done_o          (cmd_done),
+      .active_o            (active),
+      .search_cfg_i        (search_cfg),
+      .assist_i            (assist),
+      .search_generation_i (generation),
+      .search_take_o       (search_take),
+      .time_status_i       (time_status),
+      .region_cfg_i        (region_cfg),
+      .region_status_i     (region_status),
+      .acquire_valid_o     (acquire_valid),
+      .acquire_region_o    (acquire_region),
+      .acquire_ok_i        (acquire_ok),
+      .release_valid_o     (release_valid),
+      .release_region_o    (release_region),
+      .dp_abort_o          (dp_abort),
+      .dp_op_valid_o       (dp_op_valid),
+      .dp_op_ready_i       (dp_op_ready),
+      .dp_op_o             (dp_op),
+      .dp_done_valid_i     (dp_done_valid),
+      .dp_done_i           (dp_done),
+      .dp_idle_i           (dp_idle),
+      .nca_pass_valid_o    (nca_pass_valid),
+      .nca_pass_o          (nca_pass),
+      .nca_result_valid_i  (nca_result_valid),
+      .nca_result_ready_o  (nca_result_ready),
+      .nca_result_i        (nca_result),
+      .nca_pass_done_i     (nca_pass_done),
+      .nca_idle_i          (nca_idle),
+      .result_valid_o      (result_valid),
+      .result_ready_i      (result_ready),
+      .result_o            (result),
+      .capout_valid_o      (capout_valid),
+      .capout_ready_i      (capout_ready),
+      .capout_region_o     (capout_region),
+      .capout_word_offset_o(capout_word_offset),
+      .capout_words_o      (capout_words),
+      .capout_address_o    (capout_address),
+      .capout_done_i       (capout_done),
+      .capout_error_i      (capout_error),
+      .handoff_valid_o     (handoff_valid),
+      .handoff_ready_i     (handoff_ready),
+      .handoff_o           (handoff),
+      .pool_busy_o         (pool_busy)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  task automatic fail(string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    errors++;
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog
+  initial begin
+    int limit = $test$plusargs("full_benchmark") ? FullWatchdog : Watchdog;
+    repeat (limit) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d clocks", limit);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+
+  int ms_divider = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_status <= '0;
+      ms_divider  <= 0;
+    end else if (ms_divider == MsClocks - 1) begin
+      ms_divider <= 0;
+      time_status.ms_count <= time_status.ms_count + 1;
+      time_status.sample_count <= time_status.sample_count + 16368;
+    end else begin
+      ms_divider <= ms_divider + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search bank with pending and active copies
+  // ---------------------------------------------------------------------------
+
+  search_cfg_t pending_cfg;
+  assist_entry_t pending_assist[NumPrns];
+  logic [GenW-1:0] pending_generation;
+  bit pending_valid = 1'b0;
+  int takes = 0;
+
+  task automatic commit_bank(search_cfg_t cfg, assist_entry_t entries[NumPrns], int gen);
+    @(negedge clk);
+    pending_cfg = cfg;
+    pending_assist = entries;
+    pending_generation = GenW'(gen);
+    pending_valid = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      takes <= 0;
+    end else if (search_take) begin
+      takes <= takes + 1;
+      if (pending_valid) begin
+        search_cfg <= pending_cfg;
+        for (int p = 0; p < NumPrns; p++) assist[p] <= pending_assist[p];
+        generation <= pending_generation;
+        pending_valid = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer ownership
+  // ---------------------------------------------------------------------------
+
+  bit region_valid[NumRegions];
+  int owners[NumRegions];
+
+  assign acquire_ok = acquire_valid && rst_n && region_valid[acquire_region] &&
+      owners[acquire_region] < 7;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NumRegions; r++) owners[r] <= 0;
+    end else begin
+      if (acquire_valid && acquire_ok) owners[acquire_region] <= owners[acquire_region] + 1;
+      if (release_valid) begin
+        if (owners[release_region] == 0)
+          fail($sformatf("release of unowned region %0d", release_region));
+        else owners[release_region] <= owners[release_region] - 1;
+      end
+    end
+  end
+
+  function automatic int owned_total();
+    int total = 0;
+    for (int r = 0; r < NumRegions; r++) total += owners[r];
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Datapath model
+  // ---------------------------------------------------------------------------
+
+  dp_op_t sum_queue[$];
+  dp_op_t frame_queue[$];
+  dp_op_t issued_sums[$];
+  dp_op_t issued_frames[$];
+  bit sum_filled[2];
+  bit spectrum_filled[2];
+  bit code_filled[2];
+  longint unit_end[2];
+  dp_op_t unit_op[2];
+  bit unit_busy[2];
+  bit feeding;
+  longint feed_end;
+  dp_op_t feed_op;
+  typedef struct {
+    longint at;
+    dp_op_t op;
+  } event_t;
+  event_t pending_done[$];
+  dp_done_t done_queue[$];
+  longint fft_busy_cycles = 0;
+  int shifted_offsets = 0;
+  int wrapped_offsets = 0;
+  bit aborting;
+  longint abort_idle_at;
+  event_t nca_events[$];
+
+  // Drive every model output from registers so the DUT samples settled values
+  logic sum_room_q;
+  logic frame_room_q;
+  logic aborting_q;
+  logic dp_idle_q;
+  assign dp_op_ready = rst_n && !aborting_q && ((dp_op.kind == DpOpSum) ? sum_room_q :
+                                                frame_room_q);
+
+  function automatic bit forward_reads(bit bank);
+    foreach (frame_queue[i]) begin
+      if (frame_queue[i].kind == DpOpForward && frame_queue[i].sum_bank == bank) return 1'b1;
+    end
+    return feeding && feed_op.kind == DpOpForward && feed_op.sum_bank == bank;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_queue = {};
+      frame_queue = {};
+      pending_done = {};
+      done_queue = {};
+      nca_events = {};
+      for (int b = 0; b < 2; b++) begin
+        sum_filled[b] = 0;
+        spectrum_filled[b] = 0;
+        code_filled[b] = 0;
+        unit_busy[b] = 0;
+      end
+      feeding  = 0;
+      aborting = 0;
+      dp_done_valid <= 1'b0;
+    end else begin
+      // Accept and check an operation
+      if (dp_op_valid && dp_op_ready) begin
+        automatic dp_op_t op = dp_op;
+        unique case (op.kind)
+          DpOpSum: begin
+            if (op.k_ms == 0) fail("sum with k_ms 0");
+            sum_filled[op.sum_bank] = 0;
+            sum_queue.push_back(op);
+            issued_sums.push_back(op);
+          end
+          DpOpForward: begin
+            if (!sum_filled[op.sum_bank]) fail("forward issued before its sum is done");
+            spectrum_filled[op.spectrum_bank] = 0;
+            frame_queue.push_back(op);
+            issued_frames.push_back(op);
+          end
+          DpOpCode: begin
+            code_filled[op.code_bank] = 0;
+            frame_queue.push_back(op);
+            issued_frames.push_back(op);
+          end
+          DpOpInverse: begin
+            if (!spectrum_filled[op.spectrum_bank]) fail("inverse before its forward is done");
+            if (!code_filled[op.code_bank]) fail("inverse before its code frame is done");
+            if ($signed(op.rotate_bins) < -16 || $signed(op.rotate_bins) > 15)
+              fail("rotate_bins out of range");
+            if (op.cell_offset != 0) shifted_offsets++;
+            if (op.cell_offset >= 1024) wrapped_offsets++;
+            frame_queue.push_back(op);
+            issued_frames.push_back(op);
+          end
+          default: fail("unexpected operation kind");
+        endcase
+      end
+      if (dp_op_valid && aborting_q) fail("operation presented during abort");
+
+      // Start sums in order on their read ports
+      if (sum_queue.size() > 0) begin
+        automatic dp_op_t head = sum_queue[0];
+        automatic bit other = !head.read_port;
+        if (!unit_busy[head.read_port] && !forward_reads(
+                head.sum_bank
+            ) && !(unit_busy[other] && unit_op[other].sum_bank == head.sum_bank)) begin
+          unit_busy[head.read_port] = 1;
+          unit_op[head.read_port]   = head;
+          unit_end[head.read_port]  = cycle + 2048 * head.k_ms + 20;
+          void'(sum_queue.pop_front());
+        end
+      end
+      for (int u = 0; u < 2; u++) begin
+        if (unit_busy[u] && cycle >= unit_end[u]) begin
+          unit_busy[u] = 0;
+          sum_filled[unit_op[u].sum_bank] = 1;
+          done_queue.push_back('{kind: DpOpSum, sum_bank: unit_op[u].sum_bank,
+                               spectrum_bank: unit_op[u].spectrum_bank,
+                               code_bank: unit_op[u].code_bank});
+        end
+      end
+
+      // Feed frames back to back
+      if (feeding && cycle >= feed_end) feeding = 0;
+      if (!feeding && frame_queue.size() > 0) begin
+        feed_op  = frame_queue.pop_front();
+        feeding  = 1;
+        feed_end = cycle + 2048;
+        pending_done.push_back(
+            '{at: cycle + 2048 + FftLatency + ((feed_op.kind == DpOpInverse) ? 6 : 2), op: feed_op
+            });
+      end
+      if (feeding) fft_busy_cycles++;
+      while (pending_done.size() > 0 && pending_done[0].at <= cycle) begin
+        automatic event_t ev = pending_done.pop_front();
+        if (ev.op.kind == DpOpForward) spectrum_filled[ev.op.spectrum_bank] = 1;
+        if (ev.op.kind == DpOpCode) code_filled[ev.op.code_bank] = 1;
+        if (ev.op.kind == DpOpInverse && ev.op.last_block) nca_events.push_back(ev);
+        done_queue.push_back('{kind: ev.op.kind, sum_bank: ev.op.sum_bank,
+                             spectrum_bank: ev.op.spectrum_bank, code_bank: ev.op.code_bank});
+      end
+
+      // Report one completion per clock
+      if (done_queue.size() > 0) begin
+        dp_done_valid <= 1'b1;
+        dp_done <= done_queue.pop_front();
+      end else begin
+        dp_done_valid <= 1'b0;
+      end
+
+      // Drop everything on an abort
+      if (dp_abort) begin
+        automatic longint idle_at = cycle + 8;
+        aborting = 1;
+        sum_queue = {};
+        frame_queue = {};
+        pending_done = {};
+        done_queue = {};
+        nca_events = {};
+        for (int u = 0; u < 2; u++) begin
+          if (unit_busy[u] && unit_end[u] - cycle < 4096)
+            idle_at = (unit_end[u] > idle_at) ? unit_end[u] : idle_at;
+          unit_busy[u] = 0;
+        end
+        if (feeding && feed_end > idle_at) idle_at = feed_end;
+        for (int b = 0; b < 2; b++) begin
+          sum_filled[b] = 0;
+          spectrum_filled[b] = 0;
+          code_filled[b] = 0;
+        end
+        abort_idle_at = idle_at;
+        dp_done_valid <= 1'b0;
+      end
+      if (aborting && cycle >= abort_idle_at) begin
+        aborting = 0;
+        feeding  = 0;
+      end
+    end
+    sum_room_q <= sum_queue.size() < 2;
+    frame_room_q <= frame_queue.size() < 4;
+    aborting_q <= aborting;
+    dp_idle_q <= !aborting && sum_queue.size() == 0 && frame_queue.size() == 0 && !unit_busy[0] &&
+        !unit_busy[1] && !feeding && pending_done.size() == 0 && done_queue.size() == 0;
+  end
+
+  assign dp_idle = rst_n ? dp_idle_q : 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Accumulator model with scripted results
+  // ---------------------------------------------------------------------------
+
+  bit nca_open;
+  int nca_bins;
+  int nca_last_frames;
+  int nca_taken;
+  int nca_pass_seq = 0;
+  nca_bin_result_t nca_queue[$];
+  nca_bin_result_t nca_log[$];
+  int detect_percent = 30;
+
+  function automatic nca_bin_result_t script_result(int prn, int slot, int seq);
+    nca_bin_result_t r = '0;
+    int unsigned h = (prn * 7919 + slot * 104729 + seq * 1299709) ^ 32'h5bd1e995;
+    h = h * 1103515245 + 12345;
+    r.bin_slot = BinSlotW'(slot);
+    r.floor = 32'd1000 + (h % 97);
+    r.threshold = r.floor * 4;
+    for (int p = 0; p < 4; p++) begin
+      h = h * 1103515245 + 12345;
+      r.peaks[p].code_cell = CellW'(h >> 8);
+      r.peaks[p].power = NcaW'(3000 - 200 * p + (h % 150));
+    end
+    h = h * 1103515245 + 12345;
+    if ((h >> 4) % 100 < detect_percent) r.peaks[0].power = NcaW'(r.threshold + 1 + (h % 20000));
+    r.saturated = ((h >> 12) % 16) == 0;
+    return r;
+  endfunction
+
+  logic nca_valid_q;
+  nca_bin_result_t nca_head_q;
+  logic nca_idle_q;
+  assign nca_result_valid = rst_n && nca_valid_q;
+  assign nca_result = nca_head_q;
+  assign nca_idle = rst_n ? nca_idle_q : 1'b1;
+
+  always @(posedge clk) begin
+    nca_pass_done <= 1'b0;
+    if (!rst_n) begin
+      nca_open  = 0;
+      nca_queue = {};
+    end else begin
+      if (nca_valid_q && nca_result_ready) begin
+        void'(nca_queue.pop_front());
+        nca_taken++;
+        if (nca_taken == nca_bins) begin
+          nca_pass_done <= 1'b1;
+          nca_open = 0;
+        end
+      end
+      if (nca_pass_valid) begin
+        if (nca_open && nca_last_frames < nca_bins) fail("pass started while accumulating");
+        if (nca_pass.num_bins == 0 || nca_pass.num_bins * (1 << nca_pass.cells_log2) > 2048)
+          fail("pass shape out of range");
+        nca_open = 1;
+        nca_bins = nca_pass.num_bins;
+        nca_last_frames = 0;
+        nca_taken = 0;
+        nca_pass_seq++;
+      end
+      while (nca_events.size() > 0) begin
+        automatic event_t ev = nca_events.pop_front();
+        automatic nca_bin_result_t r = script_result(ev.op.prn, ev.op.bin_slot, nca_pass_seq);
+        if (!nca_open) fail("inverse frame outside a pass");
+        nca_last_frames++;
+        nca_queue.push_back(r);
+        nca_log.push_back(r);
+        if (nca_queue.size() > 2) fail("accumulator result queue overflow");
+      end
+      if (dp_abort) begin
+        nca_open  = 0;
+        nca_queue = {};
+      end
+    end
+    nca_valid_q <= nca_queue.size() > 0;
+    nca_head_q  <= (nca_queue.size() > 0) ? nca_queue[0] : '0;
+    nca_idle_q  <= !nca_open && nca_queue.size() == 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host side: results, handoffs, capture-out
+  // ---------------------------------------------------------------------------
+
+  result_record_t records[$];
+  handoff_t handoffs[$];
+  longint handoff_low_ms[$];
+  longint handoff_high_ms[$];
+  longint last_take_ms[$];
+  int result_stall_percent = 20;
+  int capout_delay = 200;
+  bit capout_fail = 0;
+  int capout_requests = 0;
+  bit capout_busy = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_ready <= 1'b0;
+    end else begin
+      result_ready <= ($urandom % 100) >= result_stall_percent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready) records.push_back(result);
+    if (rst_n && nca_result_valid && nca_result_ready) last_take_ms.push_back(time_status.ms_count);
+    if (rst_n && handoff_valid && handoff_ready) begin
+      handoffs.push_back(handoff);
+      handoff_high_ms.push_back(time_status.ms_count);
+    end
+  end
+  assign handoff_ready = rst_n;
+
+  // Finish a capture-out transfer after a delay
+  initial begin
+    capout_ready = 1'b0;
+    capout_done  = 1'b0;
+    capout_error = 1'b0;
+    forever begin
+      @(posedge clk);
+      capout_done  <= 1'b0;
+      capout_error <= 1'b0;
+      capout_ready <= rst_n;
+      if (rst_n && capout_valid && capout_ready) begin
+        capout_requests++;
+        capout_busy = 1;
+        capout_ready <= 1'b0;
+        repeat (capout_delay) @(posedge clk);
+        capout_busy = 0;
+        capout_done  <= 1'b1;
+        capout_error <= capout_fail;
+      end
+    end
+  end
+
+  // Check that the search bank is only taken at a command start
+  bit was_active;
+  always @(posedge clk) begin
+    was_active <= rst_n && active;
+    if (rst_n && search_take && was_active) fail("search bank taken during a command");
+  end
+
+  // Report progress
+  always @(posedge clk) begin
+    if (cycle % 200000 == 0 && cycle > 0)
+      $display(
+          "[%0d] progress: state %0d, %0d sums and %0d frames issued, %0d records",
+          cycle,
+          dut.state_q,
+          issued_sums.size(),
+          issued_frames.size(),
+          records.size()
+      );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  int done_count = 0;
+  int abort_done_count = 0;
+  int push_snapshot = 0;
+  always @(posedge clk) begin
+    if (rst_n && cmd_done) done_count <= done_count + 1;
+    if (rst_n && abort_done) abort_done_count <= abort_done_count + 1;
+  end
+
+  task automatic push_command(command_t c);
+    @(negedge clk);
+    push_snapshot = done_count;
+    cmd = c;
+    cmd_valid = 1'b1;
+    do @(posedge clk); while (!cmd_ready);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  // Wait at falling edges so every posedge update has settled
+  task automatic wait_done(output longint clocks);
+    longint start = cycle;
+    while (done_count <= push_snapshot) @(negedge clk);
+    clocks = cycle - start;
+  endtask
+
+  function automatic command_t base_command(int id, cmd_opcode_e opcode);
+    command_t c = '0;
+    c.command_id = CmdIdW'(id);
+    c.opcode = opcode;
+    c.host_sequence = 32'(id);
+    return c;
+  endfunction
+
+  // Compare the streams of one command with the reference
+  task automatic check_streams(string name, dp_op_t sums[$], dp_op_t frames[$], bit prefix);
+    if (!prefix && issued_sums.size() != sums.size())
+      fail($sformatf("%s: %0d sums issued, %0d expected", name, issued_sums.size(), sums.size()));
+    if (!prefix && issued_frames.size() != frames.size())
+      fail($sformatf(
+           "%s: %0d frames issued, %0d expected", name, issued_frames.size(), frames.size()));
+    if (issued_sums.size() > sums.size()) fail($sformatf("%s: too many sums", name));
+    if (issued_frames.size() > frames.size()) fail($sformatf("%s: too many frames", name));
+    foreach (issued_sums[i]) begin
+      if (i < sums.size() && issued_sums[i] !== sums[i]) begin
+        fail($sformatf("%s: sum %0d differs: got %p expected %p", name, i, issued_sums[i], sums[i]
+             ));
+        break;
+      end
+    end
+    foreach (issued_frames[i]) begin
+      if (i < frames.size() && issued_frames[i] !== frames[i]) begin
+        fail($sformatf(
+             "%s: frame %0d differs: got %p expected %p", name, i, issued_frames[i], frames[i]));
+        break;
+      end
+    end
+  endtask
+
+  function automatic result_record_t status_record(int id, result_status_e status, int gen);
+    result_record_t r = '0;
+    r.header.flags = status;
+    r.header.record_type = RecordResult;
+    r.header.generation = GenW'(gen);
+    r.command_id = CmdIdW'(id);
+    r.last_of_command = 1'b1;
+    return r;
+  endfunction
+
+  task automatic check_status(string name, int id, result_status_e status, int gen);
+    result_record_t expected = status_record(id, status, gen);
+    if (records.size() != 1) fail($sformatf("%s: %0d records, expected 1", name, records.size()));
+    else if (records[0] !== expected)
+      fail($sformatf("%s: record %p, expected %p", name, records[0], expected));
+    if (owned_total() != 0) fail($sformatf("%s: regions still owned", name));
+    records = {};
+  endtask
+
+  // Check the records and handoffs of a search command
+  task automatic check_search(string name, command_t c, bin_t bin_list[$], int gen, longint tag,
+                              bit [NumChannels-1:0] pool);
+    int used = 0;
+    int best_power = -1;
+    int best_index = -1;
+    int handoff_index = 0;
+    if (records.size() != bin_list.size() || nca_log.size() != bin_list.size())
+      fail($sformatf(
+           "%s: %0d records and %0d results, %0d bin_list expected",
+           name,
+           records.size(),
+           nca_log.size(),
+           bin_list.size()
+           ));
+    foreach (records[i]) begin
+      result_record_t  e = '0;
+      nca_bin_result_t r;
+      if (i >= bin_list.size() || i >= nca_log.size()) break;
+      r = nca_log[i];
+      e.header.flags = ResultOk;
+      e.header.record_type = RecordResult;
+      e.header.generation = GenW'(gen);
+      e.command_id = c.command_id;
+      e.prn = PrnW'(bin_list[i].prn);
+      e.bin_slot = 8'(bin_list[i].slot);
+      e.detected = {8'd0, r.peaks[0].power} > r.threshold;
+      e.saturated = r.saturated;
+      e.last_of_command = (i == bin_list.size() - 1);
+      e.time_tag_ms = MsW'(tag + c.search_start_ms);
+      e.doppler_hz = bin_list[i].doppler;
+      e.floor = r.floor;
+      e.threshold = r.threshold;
+      for (int p = 0; p < 4; p++) e.peaks[p].peak = r.peaks[p];
+      if (records[i] !== e) begin
+        fail($sformatf("%s: record %0d is %p, expected %p", name, i, records[i], e));
+        break;
+      end
+
+      // Follow the best detected bin of each job
+      if (e.detected && int'(r.peaks[0].power) > best_power) begin
+        best_power = int'(r.peaks[0].power);
+        best_index = i;
+      end
+      if (bin_list[i].job_last_bin) begin
+        if (c.flags[0] && best_index >= 0 && used < $countones(pool)) begin
+          int channel = -1;
+          int seen = 0;
+          for (int ch = 0; ch < NumChannels; ch++) begin
+            if (pool[ch] && channel < 0) begin
+              if (seen == used) channel = ch;
+              seen++;
+            end
+          end
+          if (handoff_index >= handoffs.size()) begin
+            fail($sformatf("%s: handoff %0d missing", name, handoff_index));
+          end else begin
+            handoff_t got = handoffs[handoff_index];
+            longint ts = longint'(got.start_sample) / 16368;
+            longint tn = ts - 4;
+            handoff_t expected = expected_handoff(
+                channel,
+                bin_list[best_index].prn,
+                bin_list[best_index].doppler,
+                int'(nca_log[best_index].peaks[0].code_cell),
+                tag + c.search_start_ms,
+                tn
+            );
+            if (longint'(got.start_sample) % 16368 != 0 || tn < last_take_ms[i] ||
+                tn > handoff_high_ms[handoff_index])
+              fail($sformatf(
+                   "%s: handoff start sample %0d outside [%0d, %0d] + 4 ms",
+                   name,
+                   got.start_sample,
+                   last_take_ms[i],
+                   handoff_high_ms[handoff_index]
+                   ));
+            if (got !== expected)
+              fail($sformatf("%s: handoff %p, expected %p", name, got, expected));
+          end
+          handoff_index++;
+          used++;
+        end
+        best_power = -1;
+        best_index = -1;
+      end
+    end
+    if (handoff_index != handoffs.size())
+      fail($sformatf("%s: %0d handoffs, %0d expected", name, handoffs.size(), handoff_index));
+    if (owned_total() != 0) fail($sformatf("%s: regions still owned", name));
+    $display("[%0d] %s: %0d records, %0d handoffs checked", cycle, name, records.size(),
+             handoffs.size());
+  endtask
+
+  task automatic clear_logs();
+    records = {};
+    handoffs = {};
+    handoff_high_ms = {};
+    last_take_ms = {};
+    nca_log = {};
+    issued_sums = {};
+    issued_frames = {};
+  endtask
+
+  // Run one search command against the reference plan
+  task automatic run_search(string name, command_t c, search_cfg_t cfg,
+                            assist_entry_t entries[NumPrns], int gen, longint tag,
+                            output longint clocks);
+    pass_t passes[$];
+    dp_op_t sums[$];
+    dp_op_t frames[$];
+    bin_t bin_list[$];
+    clear_logs();
+    plan(c, cfg, entries, passes);
+    streams(c, passes, sums, frames, bin_list);
+    $display("[%0d] %s: %0d passes, %0d sums, %0d frames planned", cycle, name, passes.size(),
+             sums.size(), frames.size());
+    push_command(c);
+    wait_done(clocks);
+    repeat (4) @(posedge clk);
+    check_streams(name, sums, frames, 0);
+    check_search(name, c, bin_list, gen, tag, cfg.handoff_pool);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  search_cfg_t cfg_a;
+  search_cfg_t cfg_b;
+  assist_entry_t entries_a[NumPrns];
+  assist_entry_t entries_b[NumPrns];
+  // Region 0 was captured before the handoffs, region 2 after them, so the
+  // elapsed time of the handoff wraps
+  longint tags[NumRegions] = '{100, 50, 3000, 4000};
+
+  task automatic setup_regions();
+    region_cfg = '0;
+    region_status = '0;
+    region_cfg[0].num_segments = 5'd4;
+    region_cfg[1].num_segments = 5'd2;
+    region_cfg[2].num_segments = 5'd16;
+    region_cfg[3].num_segments = 5'd1;
+    for (int r = 0; r < NumRegions; r++) begin
+      region_status[r].time_tag_ms = MsW'(tags[r]);
+      region_valid[r] = (r != 3);
+    end
+  endtask
+
+  function automatic command_t search_command(
+      int id, cmd_opcode_e opcode, int region, int start, int length, int k, int n,
+      int verify_region, int verify_start, int verify_length, bit [31:0] mask, bit hand);
+    command_t c = base_command(id, opcode);
+    c.search_region = RegionW'(region);
+    c.search_start_ms = 16'(start);
+    c.search_length_ms = 16'(length);
+    c.k_ms = 8'(k);
+    c.n = 8'(n);
+    c.verify_enable = 1'b1;
+    c.verify_region = RegionW'(verify_region);
+    c.verify_start_ms = 16'(verify_start);
+    c.verify_length_ms = 16'(verify_length);
+    c.verify_k_ms = 8'd1;
+    c.verify_n = 8'(verify_length);
+    c.prn_mask = mask;
+    c.flags = {7'd0, hand};
+    return c;
+  endfunction
+
+  initial begin
+    longint clocks;
+    int take_count;
+    command_t c;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    abort = 1'b0;
+    search_cfg = '0;
+    assist = '0;
+    generation = '0;
+    setup_regions();
+
+    // Banks for the two searches
+    cfg_a = '0;
+    cfg_a.threshold_factor = 16'h0400;
+    cfg_a.fine_step_hz = 16'd500;
+    cfg_a.fine_steps = 4'd2;
+    cfg_a.cold_range_hz = 16'd1500;
+    cfg_a.handoff_pool = 24'h000220;
+    foreach (entries_a[p]) entries_a[p] = '0;
+    cfg_b = cfg_a;
+    cfg_b.fine_step_hz = 16'd125;
+    cfg_b.fine_steps = 4'd8;
+    cfg_b.threshold_factor = 16'h0380;
+    cfg_b.handoff_pool = 24'h800001;
+    foreach (entries_b[p]) entries_b[p] = '0;
+    entries_b[1] = '{
+        enable: 1'b1,
+        doppler_center_hz: 16'sd1200,
+        doppler_half_width_hz: 16'd1500,
+        code_center: 11'd300,
+        code_half_width: 11'd64
+    };
+    entries_b[6] = '{
+        enable: 1'b1,
+        doppler_center_hz: -16'sd3000,
+        doppler_half_width_hz: 16'd400,
+        code_center: 11'd2040,
+        code_half_width: 11'd20
+    };
+    entries_b[29] = '{
+        enable: 1'b1,
+        doppler_center_hz: 16'sd250,
+        doppler_half_width_hz: 16'd1100,
+        code_center: 11'd10,
+        code_half_width: 11'd300
+    };
+    entries_b[12] = '{
+        enable: 1'b0,
+        doppler_center_hz: 16'sd0,
+        doppler_half_width_hz: 16'd100,
+        code_center: 11'd10,
+        code_half_width: 11'd30
+    };
+
+    repeat (5) @(posedge clk);
+    if (cmd_ready || result_valid || dp_op_valid || acquire_valid || handoff_valid || capout_valid)
+      fail("outputs active in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    commit_bank(cfg_a, entries_a, 3);
+
+    // Cold search with handoff
+    $display("[%0d] cold search", cycle);
+    c = search_command(1, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0004, 1'b1);
+    fork
+      run_search("cold", c, cfg_a, entries_a, 3, tags[0], clocks);
+      begin
+        // Commit a new bank in mid-command, which must wait for the next take
+        repeat (3000) @(posedge clk);
+        commit_bank(cfg_b, entries_b, 4);
+        if (pool_busy !== cfg_a.handoff_pool) fail("pool not busy during a handing-off command");
+      end
+    join
+    if (takes != 1) fail($sformatf("%0d takes after one command", takes));
+    if (pool_busy !== '0) fail("pool still busy after the command");
+
+    // Assisted search on the new bank, verification span in the same region
+    $display("[%0d] assisted search", cycle);
+    c = search_command(2, CmdSearchAssisted, 2, 10, 40, 2, 2, 2, 60, 20, 32'h2000_1042, 1'b1);
+    run_search("assisted", c, cfg_b, entries_b, 4, tags[2], clocks);
+    if (takes != 2) fail($sformatf("%0d takes after two commands", takes));
+
+    // Large code Doppler, so the cell offsets grow and wrap
+    $display("[%0d] code Doppler search", cycle);
+    begin
+      search_cfg_t   cfg_c;
+      assist_entry_t entries_c[NumPrns];
+      cfg_c = cfg_b;
+      cfg_c.fine_steps = 4'd2;
+      cfg_c.fine_step_hz = 16'd500;
+      foreach (entries_c[p]) entries_c[p] = '0;
+      entries_c[4] = '{
+          enable: 1'b1,
+          doppler_center_hz: 16'sd30000,
+          doppler_half_width_hz: 16'd400,
+          code_center: 11'd2040,
+          code_half_width: 11'd20
+      };
+      entries_c[8] = '{
+          enable: 1'b1,
+          doppler_center_hz: -16'sd30000,
+          doppler_half_width_hz: 16'd400,
+          code_center: 11'd5,
+          code_half_width: 11'd20
+      };
+      commit_bank(cfg_c, entries_c, 7);
+      c = search_command(3, CmdSearchAssisted, 2, 0, 120, 10, 12, 2, 120, 8, 32'h0000_0110, 1'b1);
+      shifted_offsets = 0;
+      wrapped_offsets = 0;
+      run_search("code Doppler", c, cfg_c, entries_c, 7, tags[2], clocks);
+      $display("[%0d] code Doppler: %0d inverse frames with a cell offset, %0d wrapped", cycle,
+               shifted_offsets, wrapped_offsets);
+      if (shifted_offsets == 0 || wrapped_offsets == 0)
+        fail("code Doppler: no cell offsets exercised");
+      commit_bank(cfg_b, entries_b, 4);
+    end
+
+    // Refusals
+    $display("[%0d] refusals", cycle);
+    clear_logs();
+    c = search_command(10, CmdSearchCold, 0, 0, 10, 1, 2, 1, 0, 8, 32'h1, 1'b0);
+    c.verify_enable = 1'b0;
+    push_command(c);
+    wait_done(clocks);
+    check_status("no verification span", 10, ResultNoVerifySpan, 4);
+    c = search_command(11, CmdSearchCold, 3, 0, 8, 1, 2, 1, 0, 8, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("search region not valid", 11, ResultRegionNotValid, 4);
+    region_valid[1] = 0;
+    c = search_command(12, CmdSearchCold, 0, 0, 8, 1, 2, 1, 0, 8, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("verification region not valid", 12, ResultRegionNotValid, 4);
+    region_valid[1] = 1;
+    c = base_command(13, cmd_opcode_e'(8'h07));
+    push_command(c);
+    wait_done(clocks);
+    check_status("bad opcode", 13, ResultMalformed, 4);
+    c = search_command(14, CmdSearchCold, 0, 0, 8, 0, 2, 1, 0, 8, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("K zero", 14, ResultMalformed, 4);
+    c = search_command(15, CmdSearchCold, 0, 0, 8, 1, 0, 1, 0, 8, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("N zero", 15, ResultMalformed, 4);
+    c = search_command(16, CmdSearchCold, 0, 20, 13, 1, 2, 1, 0, 8, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("span outside the region", 16, ResultMalformed, 4);
+    c = search_command(17, CmdSearchCold, 0, 0, 8, 1, 2, 1, 0, 8, 32'h0, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("empty PRN mask", 17, ResultMalformed, 4);
+    c = search_command(18, CmdSearchAssisted, 0, 0, 8, 1, 2, 1, 0, 8, 32'h0000_1000, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("no enabled assistance", 18, ResultMalformed, 4);
+    c = search_command(19, CmdSearchCold, 2, 10, 20, 1, 2, 2, 25, 10, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("overlapping verification span", 19, ResultMalformed, 4);
+    c = search_command(20, CmdSearchCold, 0, 4, 8, 3, 3, 1, 0, 8, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("K x N beyond the span", 20, ResultMalformed, 4);
+    if (takes != 14) fail($sformatf("%0d takes after 14 commands", takes));
+
+    // Capture-out with a bus error, then a good one, then one past the region
+    $display("[%0d] capture-out", cycle);
+    capout_fail = 1;
+    c = base_command(30, CmdCaptureOut);
+    c.search_region = 2'd1;
+    c.search_start_ms = 16'd3;
+    c.capture_words = 32'd512;
+    c.capture_address = 64'h8000_1000;
+    fork
+      push_command(c);
+      begin
+        @(posedge clk iff (capout_valid && capout_ready));
+        if (capout_region !== 2'd1 || capout_word_offset !== 14'd384 || capout_words !== 15'd512 ||
+            capout_address !== 64'h8000_1000)
+          fail("capture-out request fields");
+        if (owners[1] != 1) fail("capture-out region not owned during the transfer");
+      end
+    join
+    wait_done(clocks);
+    check_status("capture-out bus error", 30, ResultBusError, 4);
+    capout_fail  = 0;
+    c.command_id = 16'd31;
+    push_command(c);
+    wait_done(clocks);
+    check_status("capture-out", 31, ResultOk, 4);
+    c.command_id = 16'd32;
+    c.capture_words = 32'd1700;
+    push_command(c);
+    wait_done(clocks);
+    check_status("capture-out past the region", 32, ResultMalformed, 4);
+
+    // Abort during a capture-out transfer waits for the end of the transfer
+    $display("[%0d] abort during capture-out", cycle);
+    begin
+      int aborts;
+      aborts = abort_done_count;
+      capout_delay = 3000;
+      c.command_id = 16'd33;
+      c.capture_words = 32'd256;
+      push_command(c);
+      @(posedge clk iff (capout_valid && capout_ready));
+      repeat (10) @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      while (abort_done_count == aborts) begin
+        @(negedge clk);
+        if (owners[1] != 1 && capout_busy)
+          fail("capture-out region released before the transfer ended");
+      end
+      wait_done(clocks);
+      check_status("abort during capture-out", 33, ResultAborted, 4);
+      capout_delay = 200;
+    end
+
+    // Abort with no command running
+    $display("[%0d] abort while idle", cycle);
+    begin
+      int aborts;
+      int takes_seen;
+      aborts = abort_done_count;
+      takes_seen = takes;
+      @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      repeat (3) @(negedge clk);
+      if (abort_done_count != aborts + 1) fail("abort while idle: no abort_done pulse");
+      if (records.size() != 0 || takes != takes_seen || active)
+        fail("abort while idle changed state");
+    end
+
+    // Abort in the clock of the take, with a new bank pending
+    $display("[%0d] abort at the take", cycle);
+    begin
+      int aborts;
+      aborts = abort_done_count;
+      commit_bank(cfg_b, entries_b, 6);
+      push_command(search_command(34, CmdSearchCold, 0, 0, 10, 1, 2, 1, 0, 8, 32'h1, 1'b1));
+      while (!search_take) @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      wait_done(clocks);
+      if (abort_done_count != aborts + 1) fail("abort at the take: no abort_done pulse");
+      check_status("abort at the take", 34, ResultAborted, 6);
+      commit_bank(cfg_b, entries_b, 4);
+    end
+
+    // Abort in mid-search, with a command queued behind it
+    $display("[%0d] abort", cycle);
+    begin
+      longint abort_at;
+      int dones;
+      int aborts;
+      pass_t passes[$];
+      dp_op_t sums[$];
+      dp_op_t frames[$];
+      bin_t bin_list[$];
+      clear_logs();
+      c = search_command(40, CmdSearchCold, 2, 0, 60, 2, 4, 1, 0, 8, 32'hffff_ffff, 1'b1);
+      plan(c, cfg_b, entries_b, passes);
+      streams(c, passes, sums, frames, bin_list);
+      dones  = done_count;
+      aborts = abort_done_count;
+      push_command(c);
+      push_command(search_command(
+                   41, CmdSearchAssisted, 0, 0, 20, 1, 2, 1, 0, 8, 32'h0000_0040, 1'b0));
+      repeat (40000) @(posedge clk);
+      if (owned_total() != 2) fail("abort: search and verification regions not owned");
+      @(negedge clk);
+      abort = 1'b1;
+      abort_at = cycle;
+      @(negedge clk);
+      abort = 1'b0;
+      while (abort_done_count == aborts) @(negedge clk);
+      $display("[%0d] abort done after %0d clocks", cycle, cycle - abort_at);
+      if (cycle - abort_at > 8192) fail("abort took more than 8,192 clocks");
+      if (owned_total() != 0) fail("abort: regions still owned");
+      while (done_count == dones) @(negedge clk);
+      if (dp_op_valid) fail("abort: operation presented after the aborted record");
+      check_streams("abort", sums, frames, 1);
+      if (records.size() == 0 || records[$] !== status_record(40, ResultAborted, 4))
+        fail("abort: last record is not the aborted record");
+      foreach (records[i])
+      if (i < records.size() - 1 && records[i].last_of_command) fail("abort: early last record");
+      $display("[%0d] abort: %0d records before the aborted one", cycle, records.size() - 1);
+      clear_logs();
+      while (done_count < dones + 2) @(negedge clk);
+      $display("[%0d] command after the abort finished with %0d records", cycle, records.size());
+      if (records.size() != 8 || records[$].command_id != 16'd41 || !records[$].last_of_command)
+        fail("command after the abort");
+      repeat (4) @(posedge clk);
+    end
+
+    // Reset in mid-command, then a command in the first clock after reset
+    $display("[%0d] reset in mid-command", cycle);
+    clear_logs();
+    c = search_command(50, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0000_0100, 1'b1);
+    push_command(c);
+    repeat (20000) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    if (cmd_ready || result_valid || dp_op_valid || acquire_valid || release_valid ||
+        handoff_valid || capout_valid || nca_pass_valid || search_take || active || pool_busy != 0)
+      fail("outputs active in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    cmd = search_command(51, CmdSearchAssisted, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0000_0042, 1'b1);
+    push_snapshot = done_count;
+    cmd_valid = 1'b1;
+    #1;
+    if (cmd_ready) fail("command ready in the first clock after reset");
+    @(posedge clk);
+    #1;
+    if (dut.u_queue.count_q != 0) fail("command taken at the first clock edge after reset");
+    while (!cmd_ready) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    begin
+      pass_t passes[$];
+      dp_op_t sums[$];
+      dp_op_t frames[$];
+      bin_t bin_list[$];
+      clear_logs();
+      plan(cmd, cfg_b, entries_b, passes);
+      streams(cmd, passes, sums, frames, bin_list);
+      wait_done(clocks);
+      repeat (4) @(posedge clk);
+      check_streams("after reset", sums, frames, 0);
+      check_search("after reset", cmd, bin_list, 4, tags[0], cfg_b.handoff_pool);
+    end
+
+    // Benchmark shape: FFT busy over an assisted command. The default run
+    // searches 2 PRNs with N = 12, +full_benchmark the 8 PRNs with N = 24.
+    begin
+      longint busy_start;
+      real busy;
+      bit full;
+      full = $test$plusargs("full_benchmark");
+      $display("[%0d] benchmark shape, %0d PRNs, K = 4, N = %0d", cycle, full ? 8 : 2,
+               full ? 24 : 12);
+      entries_b[1] = '{
+          enable: 1'b1,
+          doppler_center_hz: 16'sd0,
+          doppler_half_width_hz: 16'd1500,
+          code_center: 11'd700,
+          code_half_width: 11'd64
+      };
+      entries_b[6] = '{
+          enable: 1'b1,
+          doppler_center_hz: 16'sd2000,
+          doppler_half_width_hz: 16'd1500,
+          code_center: 11'd100,
+          code_half_width: 11'd64
+      };
+      if (full) begin
+        for (int p = 0; p < NumPrns; p++) entries_b[p].enable = 1'b0;
+        for (int p = 0; p < 8; p++) begin
+          entries_b[3*p+1] = '{
+              enable: 1'b1,
+              doppler_center_hz: 16'(250 * p - 1000),
+              doppler_half_width_hz: 16'd1500,
+              code_center: 11'(251 * p),
+              code_half_width: 11'd64
+          };
+        end
+      end
+      commit_bank(cfg_b, entries_b, 5);
+      result_stall_percent = 0;
+      busy_start = fft_busy_cycles;
+      c = search_command(
+          60,
+          CmdSearchAssisted,
+          2,
+          0,
+          96,
+          4,
+          full ? 24 : 12,
+          2,
+          96,
+          32,
+          full ? 32'h0049_2492 : 32'h0000_0042,
+          1'b0
+      );
+      run_search("benchmark", c, cfg_b, entries_b, 5, tags[2], clocks);
+      busy = 100.0 * real'(fft_busy_cycles - busy_start) / real'(clocks);
+      $display("[%0d] benchmark: FFT busy %0.2f%% of %0d clocks (search phase only)", cycle, busy,
+               clocks);
+      if (busy < 90.0) fail("FFT busy below 90% on the benchmark shape");
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

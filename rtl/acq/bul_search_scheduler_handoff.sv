@@ -1,0 +1,231 @@
+// Search scheduler handoff to tracking
+
+module bul_search_scheduler_handoff
+  import bul_pkg::*;
+  import bul_search_scheduler_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic clear_i,
+    input logic start_i,
+
+    input  logic       detection_valid_i,
+    output logic       detection_ready_o,
+    input  detection_t detection_i,
+
+    input logic [NumChannels-1:0] pool_i,
+    input logic [        MsW-1:0] time_tag_i,
+    input logic [        MsW-1:0] ms_count_i,
+
+    output logic     handoff_valid_o,
+    input  logic     handoff_ready_i,
+    output handoff_t handoff_o,
+    output logic     idle_o
+);
+
+  `include "bul_assert.svh"
+
+  typedef enum logic [2:0] {
+    HandoffIdle,
+    HandoffProducts,
+    HandoffPhase,
+    HandoffMultiply,
+    HandoffSum,
+    HandoffReduce,
+    HandoffPresent
+  } handoff_state_e;
+
+  localparam int unsigned DopplerW = 17;
+  localparam int unsigned PhaseW = 64;
+  localparam int unsigned RateW = 30;
+  localparam int unsigned MultiplyW = 6;
+  localparam logic [PhaseW-1:0] CodePeriod = 64'd1023 << 32;
+  localparam logic [31:0] ChipBias = 32'd1023 << 20;
+
+  handoff_state_e state_q;
+  logic [NumChannels-1:0] used_q;
+  logic [NumChannels-1:0] free;
+  logic [ChanW-1:0] channel;
+
+  logic [ChanW-1:0] channel_q;
+  logic [PrnW-1:0] prn_q;
+  logic signed [DopplerW-1:0] doppler_q;
+  logic [CellW-1:0] cell_q;
+  logic [MsW-1:0] start_ms_q;
+  logic [MsW-1:0] delta_ms_q;
+  logic signed [NcoW-1:0] carrier_q;
+  logic signed [NcoW-1:0] rate_offset_q;
+  logic signed [RateW-1:0] rate_per_ms_q;
+  logic [PhaseW-1:0] epoch_phase_q;
+  logic [PhaseW-1:0] phase_q;
+  logic [MsW-1:0] multiplier_q;
+  logic signed [PhaseW-1:0] multiplicand_q;
+  logic signed [PhaseW-1:0] product_q;
+  logic [MultiplyW-1:0] steps_q;
+  logic [ChipW-1:0] chip_q;
+  logic [NcoW-1:0] frac_q;
+  logic [StartSampleW-1:0] start_sample_q;
+
+  logic signed [63:0] carrier_product;
+  logic signed [63:0] rate_product;
+  logic [PhaseW-1:0] epoch_delay;
+  logic [PhaseW-1:0] epoch_folded;
+  logic signed [PhaseW-1:0] phase_sum;
+  logic [31:0] chips_biased;
+  logic [11:0] digit_sum;
+  logic [ChipW:0] chip_folded;
+
+  // Pick the lowest unused channel of the pool
+  assign free = pool_i & ~used_q;
+  always_comb begin
+    channel = '0;
+    for (int unsigned c = NumChannels; c > 0; c--) begin
+      if (free[c-1]) begin
+        channel = ChanW'(c - 1);
+      end
+    end
+  end
+
+  assign detection_ready_o = (state_q == HandoffIdle) && !clear_i;
+
+  // Scale the Doppler for the carrier and code NCOs
+  assign carrier_product = 64'(doppler_q) * CarrierPerHz + RoundShift16;
+  assign rate_product = 64'(doppler_q) * CodeRatePerHz + RoundShift24;
+
+  // Place the code epoch of cell c at the first DFE sample of the ms
+  assign epoch_delay = (PhaseW'(cell_q) * 64'd1023 + 64'd511) << 21;
+  assign epoch_folded = (epoch_delay >= CodePeriod) ? epoch_delay - CodePeriod : epoch_delay;
+
+  // Reduce whole chips modulo 1023 by folding 10-bit digits
+  assign phase_sum = signed'(epoch_phase_q) + product_q;
+  assign chips_biased = phase_q[63:32] + ChipBias;
+  assign digit_sum = 12'(chips_biased[9:0]) + 12'(chips_biased[19:10]) +
+      12'(chips_biased[29:20]) + 12'(chips_biased[31:30]);
+  always_comb begin
+    chip_folded = (ChipW + 1)'(digit_sum[9:0]) + (ChipW + 1)'(digit_sum[11:10]);
+    if (chip_folded >= (ChipW + 1)'(CaChips)) begin
+      chip_folded = chip_folded - (ChipW + 1)'(CaChips);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= HandoffIdle;
+      used_q <= '0;
+      channel_q <= '0;
+      prn_q <= '0;
+      doppler_q <= '0;
+      cell_q <= '0;
+      start_ms_q <= '0;
+      delta_ms_q <= '0;
+      carrier_q <= '0;
+      rate_offset_q <= '0;
+      rate_per_ms_q <= '0;
+      epoch_phase_q <= '0;
+      phase_q <= '0;
+      multiplier_q <= '0;
+      multiplicand_q <= '0;
+      product_q <= '0;
+      steps_q <= '0;
+      chip_q <= '0;
+      frac_q <= '0;
+      start_sample_q <= '0;
+    end else if (start_i) begin
+      state_q <= HandoffIdle;
+      used_q  <= '0;
+    end else if (clear_i && state_q != HandoffPresent) begin
+      state_q <= HandoffIdle;
+    end else begin
+      case (state_q)
+        // Latch a detection when a pool channel is free
+        HandoffIdle: begin
+          if (detection_valid_i && detection_ready_o && free != '0) begin
+            used_q[channel] <= 1'b1;
+            channel_q <= channel;
+            prn_q <= detection_i.prn;
+            doppler_q <= DopplerW'(detection_i.doppler_hz);
+            cell_q <= detection_i.code_cell;
+            start_ms_q <= ms_count_i + HandoffMarginMs;
+            delta_ms_q <= ms_count_i + HandoffMarginMs - time_tag_i;
+            state_q <= HandoffProducts;
+          end
+        end
+
+        HandoffProducts: begin
+          carrier_q <= NcoW'(carrier_product >>> 16);
+          rate_offset_q <= NcoW'(rate_product >>> 24);
+          epoch_phase_q <= (epoch_folded == '0) ? '0 : CodePeriod - epoch_folded;
+          start_sample_q <= start_ms_q * 32'd16368;
+          state_q <= HandoffPhase;
+        end
+
+        HandoffPhase: begin
+          rate_per_ms_q <= RateW'(rate_offset_q * 32'sd8184);
+          state_q <= HandoffMultiply;
+          product_q <= '0;
+          steps_q <= '0;
+          multiplier_q <= delta_ms_q;
+        end
+
+        // Multiply the elapsed ms by the code advance per ms, one bit a clock
+        HandoffMultiply: begin
+          if (steps_q == '0) begin
+            multiplicand_q <= PhaseW'(rate_per_ms_q);
+            steps_q <= steps_q + 1'b1;
+          end else begin
+            if (multiplier_q[0]) begin
+              product_q <= product_q + multiplicand_q;
+            end
+            multiplier_q <= multiplier_q >> 1;
+            multiplicand_q <= multiplicand_q <<< 1;
+            steps_q <= steps_q + 1'b1;
+            if (steps_q == MultiplyW'(MsW)) begin
+              state_q <= HandoffSum;
+            end
+          end
+        end
+
+        HandoffSum: begin
+          phase_q <= $unsigned(phase_sum);
+          state_q <= HandoffReduce;
+        end
+
+        HandoffReduce: begin
+          chip_q  <= chip_folded[ChipW-1:0];
+          frac_q  <= phase_q[31:0];
+          state_q <= HandoffPresent;
+        end
+
+        HandoffPresent: begin
+          if (handoff_ready_i) begin
+            state_q <= HandoffIdle;
+          end
+        end
+
+        default: begin
+          state_q <= HandoffIdle;
+        end
+      endcase
+    end
+  end
+
+  assign handoff_valid_o = (state_q == HandoffPresent);
+  assign handoff_o = '{
+          channel: channel_q,
+          prn: prn_q,
+          start_sample: start_sample_q,
+          carrier_freq: carrier_q,
+          code_rate: CodeRateNominal + $unsigned(rate_offset_q),
+          code_chip: chip_q,
+          code_frac: frac_q
+      };
+  assign idle_o = (state_q == HandoffIdle);
+
+  `BUL_ASSERT(HandoffStable, (handoff_valid_o && !handoff_ready_i) |=> (handoff_valid_o && $stable
+                             (handoff_o)), clk_i, rst_ni)
+  `BUL_ASSERT(HandoffChipRange, !handoff_valid_o || handoff_o.code_chip < ChipW'(CaChips), clk_i,
+              rst_ni)
+  `BUL_ASSERT(HandoffPoolChannel, !handoff_valid_o || pool_i[handoff_o.channel], clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,61 @@
+// Search scheduler internal types
+
+package bul_search_scheduler_pkg;
+
+  import bul_pkg::*;
+
+  // Pass descriptor ring
+  localparam int unsigned RingDepth = 4;
+  localparam int unsigned RingIndexW = 2;
+  localparam int unsigned RingPtrW = 3;
+
+  // Grid sizes
+  localparam int unsigned FineCountW = 5;  // 1 to 15
+  localparam int unsigned CoarseW = 6;  // coarse indices and counts up to 32
+  localparam int unsigned HzW = 32;
+
+  // Conversion constants
+  localparam logic [CoarseW-1:0] MaxCoarse = 6'd32;
+  localparam logic [CoarseW-1:0] MaxColdHalfCoarse = 6'd16;
+  localparam logic signed [HzW-1:0] CoarseHz = 32'sd1000;
+  localparam logic signed [HzW-1:0] HalfCoarseHz = 32'sd500;
+  localparam logic signed [63:0] FineWordPerHz = 64'sd137438953;  // 2^48 / 2.048 MHz
+  localparam logic signed [63:0] CodeDriftPerHz = 64'sd178667;  // 2^48 / 1575.42 MHz
+  localparam logic signed [63:0] CarrierPerHz = 64'sd34393326;  // 2^48 / 8.184 MHz
+  localparam logic signed [63:0] CodeRatePerHz = 64'sd5717332;  // 2^53 / 1575.42 MHz
+  localparam logic signed [63:0] RoundShift16 = 64'sd32768;
+  localparam logic signed [63:0] RoundShift21 = 64'sd1048576;
+  localparam logic signed [63:0] RoundShift24 = 64'sd8388608;
+  localparam logic [NcoW-1:0] CodeRateNominal = 32'h2000_0000;
+  localparam logic [MsW-1:0] HandoffMarginMs = 32'd4;
+
+  // Widen unsigned counts for signed Hz arithmetic
+  function automatic logic signed [HzW-1:0] hz_count(logic [CoarseW-1:0] count);
+    return $signed({{(HzW - CoarseW) {1'b0}}, count});
+  endfunction
+
+  // One accumulator pass of one job
+  typedef struct packed {
+    logic [PrnW-1:0] prn;
+    logic job_first;
+    logic job_last;
+    logic command_last;
+    logic [3:0] cells_log2;
+    logic [CellW-1:0] window_start;
+    logic [FineCountW-1:0] fine_count;
+    logic [CoarseW-1:0] coarse_count;
+    logic [BinSlotW:0] num_bins;
+    logic signed [CoarseW-1:0] rotate_first;  // rotate_bins of coarse index 0 of the pass
+    logic signed [HzW-1:0] doppler_first;  // Doppler of slot 0
+    logic signed [HzW-1:0] doppler_sum_first;  // Doppler for the code drift of hypothesis 0
+    logic [NcoW-1:0] fine_word_first;  // fine NCO word of hypothesis 0
+  } pass_desc_t;
+
+  // Best bin of a job, and a request to hand it off
+  typedef struct packed {
+    logic [PrnW-1:0] prn;
+    logic signed [HzW-1:0] doppler_hz;
+    logic [CellW-1:0] code_cell;
+  } detection_t;
+
+endpackage

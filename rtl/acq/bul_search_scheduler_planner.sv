@@ -1,0 +1,385 @@
+// Search scheduler grid and pass planner
+
+module bul_search_scheduler_planner
+  import bul_pkg::*;
+  import bul_search_scheduler_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                        start_i,
+    input logic                        clear_i,
+    input logic                        assisted_i,
+    input logic          [NumPrns-1:0] prn_set_i,
+    input logic          [        3:0] fine_steps_i,
+    input logic          [       15:0] fine_step_hz_i,
+    input logic          [       15:0] cold_range_hz_i,
+    input assist_entry_t [NumPrns-1:0] assist_i,
+
+    input  logic       [ RingPtrW-1:0] result_ptr_i,
+    output pass_desc_t [RingDepth-1:0] ring_o,
+    output logic       [ RingPtrW-1:0] write_ptr_o,
+    output logic       [     NcoW-1:0] fine_step_word_o,
+    output logic                       done_o
+);
+
+  `include "bul_assert.svh"
+
+  typedef enum logic [2:0] {
+    PlanIdle,
+    PlanPick,
+    PlanCoarse,
+    PlanQuotient,
+    PlanShape,
+    PlanBase,
+    PlanEmit,
+    PlanDone
+  } plan_state_e;
+
+  localparam int unsigned TargetW = 18;
+
+  plan_state_e state_q, state_d;
+  logic assisted_q;
+  logic [NumPrns-1:0] remaining_q, remaining_d;
+  logic [PrnW-1:0] prn_q, prn_d;
+  logic [PrnW-1:0] lowest_prn;
+  logic signed [15:0] doppler_center;
+  logic [CellW-1:0] code_center;
+  logic [CellW-1:0] code_half_width;
+
+  logic [TargetW-1:0] target_q, target_d;
+  logic [TargetW-1:0] count_acc_q, count_acc_d;
+  logic [CoarseW-1:0] count_q, count_d;
+  logic [CoarseW-1:0] count_limit;
+  logic [CoarseW-1:0] coarse_total_q, coarse_total_d;
+  logic [CoarseW-1:0] coarse_half_q, coarse_half_d;
+  logic [3:0] cells_log2_q, cells_log2_d;
+  logic [CellW-1:0] window_start_q, window_start_d;
+  logic [CoarseW-1:0] bins_per_pass_q, bins_per_pass_d;
+  logic [CoarseW:0] quotient_acc_q, quotient_acc_d;
+  logic [CoarseW-1:0] quotient_q, quotient_d;
+  logic [FineCountW-1:0] fine_total;
+  logic [FineCountW-1:0] fine_per_pass_q, fine_per_pass_d;
+  logic [CoarseW-1:0] coarse_per_pass_q, coarse_per_pass_d;
+  logic signed [HzW-1:0] step_hz;
+  logic signed [HzW-1:0] d0_q, d0_d;
+  logic [NcoW-1:0] step_word_q, step_word_d;
+  logic [NcoW-1:0] word_group_q, word_group_d;
+  logic signed [HzW-1:0] doppler_group_q, doppler_group_d;
+  logic signed [HzW-1:0] fine_group_hz_q, fine_group_hz_d;
+  logic [NcoW-1:0] fine_group_word_q, fine_group_word_d;
+  logic [FineCountW-1:0] fine_index_q, fine_index_d;
+  logic [CoarseW:0] coarse_index_q, coarse_index_d;
+
+  pass_desc_t [RingDepth-1:0] ring_q;
+  logic [RingPtrW-1:0] write_ptr_q;
+  logic ring_full;
+  logic emit;
+  pass_desc_t desc;
+
+  logic [FineCountW-1:0] fine_left;
+  logic [CoarseW:0] coarse_left;
+  logic [FineCountW-1:0] fine_count;
+  logic [CoarseW-1:0] coarse_count;
+  logic fine_group_last;
+  logic coarse_group_last;
+  logic signed [HzW-1:0] doppler_first;
+  logic signed [HzW-1:0] fine_base_hz;
+  logic signed [63:0] fine_base_product;
+  logic signed [63:0] step_product;
+  logic [CellW:0] double_half_width;
+  logic [FineCountW-1:0] fine_fit;
+  logic signed [CoarseW:0] rotate_last;
+
+  // Pick the lowest remaining PRN
+  always_comb begin
+    lowest_prn = '0;
+    for (int unsigned p = NumPrns; p > 0; p--) begin
+      if (remaining_q[p-1]) begin
+        lowest_prn = PrnW'(p - 1);
+      end
+    end
+  end
+
+  assign doppler_center = assist_i[prn_q].doppler_center_hz;
+  assign code_center = assist_i[prn_q].code_center;
+  assign code_half_width = assist_i[prn_q].code_half_width;
+  assign fine_total = (fine_steps_i == '0) ? FineCountW'(1) : FineCountW'(fine_steps_i);
+  assign step_hz = HzW'(signed'({1'b0, fine_step_hz_i}));
+  assign count_limit = assisted_q ? MaxCoarse : MaxColdHalfCoarse;
+  assign double_half_width = {code_half_width, 1'b0};
+
+  // Round the fine NCO words
+  assign fine_base_hz = d0_q + CoarseHz * hz_count(coarse_half_q);
+  assign fine_base_product = 64'(fine_base_hz) * FineWordPerHz + RoundShift16;
+  assign step_product = 64'(step_hz) * FineWordPerHz + RoundShift16;
+
+  // Shape the pass at the group cursor
+  assign fine_left = fine_total - fine_index_q;
+  assign coarse_left = (CoarseW + 1)'(coarse_total_q) - coarse_index_q;
+  assign fine_count = (fine_left < fine_per_pass_q) ? fine_left : fine_per_pass_q;
+  assign coarse_count = (coarse_left < (CoarseW + 1)'(coarse_per_pass_q)) ?
+      CoarseW'(coarse_left) : coarse_per_pass_q;
+  assign fine_group_last = (fine_left <= fine_per_pass_q);
+  assign coarse_group_last = (coarse_left <= (CoarseW + 1)'(coarse_per_pass_q));
+  assign doppler_first = doppler_group_q + CoarseHz * hz_count(coarse_index_q[CoarseW-1:0]);
+
+  always_comb begin
+    desc = '0;
+    desc.prn = prn_q;
+    desc.job_first = (fine_index_q == '0) && (coarse_index_q == '0);
+    desc.job_last = fine_group_last && coarse_group_last;
+    desc.command_last = desc.job_last && (remaining_q == '0);
+    desc.cells_log2 = cells_log2_q;
+    desc.window_start = window_start_q;
+    desc.fine_count = fine_count;
+    desc.coarse_count = coarse_count;
+    desc.num_bins = (BinSlotW + 1)'({1'b0, fine_count} * coarse_count);
+    desc.rotate_first = $signed(coarse_half_q - coarse_index_q[CoarseW-1:0]);
+    desc.doppler_first = doppler_first;
+    desc.doppler_sum_first = doppler_first + CoarseHz * hz_count((coarse_count - 6'd1) >> 1);
+    desc.fine_word_first = word_group_q;
+  end
+
+  assign rotate_last = $signed(
+      {desc.rotate_first[CoarseW-1], desc.rotate_first}
+  ) - $signed(
+      {1'b0, desc.coarse_count}
+  ) + 7'sd1;
+
+  assign ring_full = ((write_ptr_q - result_ptr_i) == RingPtrW'(RingDepth));
+  assign emit = (state_q == PlanEmit) && !ring_full && !clear_i;
+
+  // Fit fine groups into the pass, even when split
+  always_comb begin
+    fine_fit = (quotient_q < CoarseW'(fine_total)) ? FineCountW'(quotient_q) : fine_total;
+    if (fine_fit < fine_total && fine_fit >= 5'd2) begin
+      fine_fit[0] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    remaining_d = remaining_q;
+    prn_d = prn_q;
+    target_d = target_q;
+    count_acc_d = count_acc_q;
+    count_d = count_q;
+    coarse_total_d = coarse_total_q;
+    coarse_half_d = coarse_half_q;
+    cells_log2_d = cells_log2_q;
+    window_start_d = window_start_q;
+    bins_per_pass_d = bins_per_pass_q;
+    quotient_acc_d = quotient_acc_q;
+    quotient_d = quotient_q;
+    fine_per_pass_d = fine_per_pass_q;
+    coarse_per_pass_d = coarse_per_pass_q;
+    d0_d = d0_q;
+    step_word_d = step_word_q;
+    word_group_d = word_group_q;
+    doppler_group_d = doppler_group_q;
+    fine_group_hz_d = fine_group_hz_q;
+    fine_group_word_d = fine_group_word_q;
+    fine_index_d = fine_index_q;
+    coarse_index_d = coarse_index_q;
+
+    case (state_q)
+      PlanIdle: begin
+        if (start_i) begin
+          remaining_d = prn_set_i;
+          step_word_d = $unsigned(NcoW'(step_product >>> 16));
+          state_d = PlanPick;
+        end
+      end
+
+      // Start a job on the lowest remaining PRN
+      PlanPick: begin
+        if (remaining_q == '0) begin
+          state_d = PlanDone;
+        end else begin
+          prn_d = lowest_prn;
+          remaining_d = remaining_q & ~(32'd1 << lowest_prn);
+          target_d = assisted_q ? TargetW'({assist_i[lowest_prn].doppler_half_width_hz, 1'b0}) :
+              TargetW'(cold_range_hz_i);
+          count_acc_d = '0;
+          count_d = '0;
+          state_d = PlanCoarse;
+        end
+      end
+
+      // Count the 1 kHz coarse cells of the Doppler window
+      PlanCoarse: begin
+        if (count_acc_q < target_q && count_q < count_limit) begin
+          count_acc_d = count_acc_q + 18'd1000;
+          count_d = count_q + 1'b1;
+        end else begin
+          coarse_total_d = assisted_q ? count_q : CoarseW'({count_q, 1'b0});
+          if (coarse_total_d == '0) begin
+            coarse_total_d = CoarseW'(1);
+          end
+          coarse_half_d = (coarse_total_d - 1'b1) >> 1;
+          if (!assisted_q) begin
+            cells_log2_d   = 4'd11;
+            window_start_d = '0;
+          end else begin
+            cells_log2_d = 4'd11;
+            for (int unsigned l = 10; l >= 6; l--) begin
+              if (double_half_width <= (CellW + 1)'(32'd1 << l)) begin
+                cells_log2_d = 4'(l);
+              end
+            end
+            window_start_d = code_center - CellW'(12'd1 << (cells_log2_d - 4'd1));
+          end
+          bins_per_pass_d = (cells_log2_d <= 4'd6) ? MaxCoarse : (6'd1 << (4'd11 - cells_log2_d));
+          quotient_acc_d = (CoarseW + 1)'(coarse_total_d);
+          quotient_d = '0;
+          state_d = PlanQuotient;
+        end
+      end
+
+      // Divide the pass bins by the coarse count
+      PlanQuotient: begin
+        if (quotient_acc_q <= (CoarseW + 1)'(bins_per_pass_q)) begin
+          quotient_acc_d = quotient_acc_q + (CoarseW + 1)'(coarse_total_q);
+          quotient_d = quotient_q + 1'b1;
+        end else begin
+          state_d = PlanShape;
+        end
+      end
+
+      // Choose the pass shape and the low Doppler edge
+      PlanShape: begin
+        if (quotient_q != '0) begin
+          coarse_per_pass_d = coarse_total_q;
+          fine_per_pass_d   = fine_fit;
+        end else begin
+          coarse_per_pass_d = bins_per_pass_q;
+          fine_per_pass_d   = FineCountW'(1);
+        end
+        d0_d = (assisted_q ? HzW'(doppler_center) : 32'sd0) -
+            HalfCoarseHz * hz_count(coarse_total_q) + (step_hz >>> 1);
+        state_d = PlanBase;
+      end
+
+      // Round the base fine word and clear the group cursor
+      PlanBase: begin
+        word_group_d = $unsigned(NcoW'(fine_base_product >>> 16));
+        doppler_group_d = d0_q;
+        fine_group_hz_d = step_hz * signed'(HzW'(fine_per_pass_q));
+        fine_group_word_d = step_word_q * NcoW'(fine_per_pass_q);
+        fine_index_d = '0;
+        coarse_index_d = '0;
+        state_d = PlanEmit;
+      end
+
+      // Write one pass per clock while the ring has room
+      PlanEmit: begin
+        if (emit) begin
+          if (!coarse_group_last) begin
+            coarse_index_d = coarse_index_q + (CoarseW + 1)'(coarse_per_pass_q);
+          end else begin
+            coarse_index_d = '0;
+            fine_index_d = fine_index_q + fine_per_pass_q;
+            doppler_group_d = doppler_group_q + fine_group_hz_q;
+            word_group_d = word_group_q + fine_group_word_q;
+            if (fine_group_last) begin
+              state_d = PlanPick;
+            end
+          end
+        end
+      end
+
+      PlanDone: begin
+      end
+
+      default: begin
+        state_d = PlanIdle;
+      end
+    endcase
+
+    if (clear_i) begin
+      state_d = PlanIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PlanIdle;
+      assisted_q <= 1'b0;
+      remaining_q <= '0;
+      prn_q <= '0;
+      target_q <= '0;
+      count_acc_q <= '0;
+      count_q <= '0;
+      coarse_total_q <= CoarseW'(1);
+      coarse_half_q <= '0;
+      cells_log2_q <= 4'd11;
+      window_start_q <= '0;
+      bins_per_pass_q <= CoarseW'(1);
+      quotient_acc_q <= '0;
+      quotient_q <= '0;
+      fine_per_pass_q <= FineCountW'(1);
+      coarse_per_pass_q <= CoarseW'(1);
+      d0_q <= '0;
+      step_word_q <= '0;
+      word_group_q <= '0;
+      doppler_group_q <= '0;
+      fine_group_hz_q <= '0;
+      fine_group_word_q <= '0;
+      fine_index_q <= '0;
+      coarse_index_q <= '0;
+      write_ptr_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (start_i && state_q == PlanIdle) begin
+        assisted_q <= assisted_i;
+      end
+      remaining_q <= remaining_d;
+      prn_q <= prn_d;
+      target_q <= target_d;
+      count_acc_q <= count_acc_d;
+      count_q <= count_d;
+      coarse_total_q <= coarse_total_d;
+      coarse_half_q <= coarse_half_d;
+      cells_log2_q <= cells_log2_d;
+      window_start_q <= window_start_d;
+      bins_per_pass_q <= bins_per_pass_d;
+      quotient_acc_q <= quotient_acc_d;
+      quotient_q <= quotient_d;
+      fine_per_pass_q <= fine_per_pass_d;
+      coarse_per_pass_q <= coarse_per_pass_d;
+      d0_q <= d0_d;
+      step_word_q <= step_word_d;
+      word_group_q <= word_group_d;
+      doppler_group_q <= doppler_group_d;
+      fine_group_hz_q <= fine_group_hz_d;
+      fine_group_word_q <= fine_group_word_d;
+      fine_index_q <= fine_index_d;
+      coarse_index_q <= coarse_index_d;
+      if (clear_i) begin
+        write_ptr_q <= '0;
+      end else if (emit) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Store emitted passes
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      ring_q[write_ptr_q[RingIndexW-1:0]] <= desc;
+    end
+  end
+
+  assign ring_o = ring_q;
+  assign write_ptr_o = write_ptr_q;
+  assign fine_step_word_o = step_word_q;
+  assign done_o = (state_q == PlanDone);
+
+  `BUL_ASSERT(PlannerRingNoOverflow, !emit || !ring_full, clk_i, rst_ni)
+  `BUL_ASSERT(PlannerBinsFit, !emit || (desc.num_bins != '0 && desc.num_bins <= {1'b0, MaxCoarse}),
+              clk_i, rst_ni)
+  `BUL_ASSERT(PlannerRotateRange,
+              !emit || (desc.rotate_first <= 6'sd15 && (rotate_last >= -7'sd16)), clk_i, rst_ni)
+
+endmodule
