@@ -1,9 +1,9 @@
 // Reset synchronizer
 
 module bul_reset_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] stage_q;

@@ -1,16 +1,16 @@
 // Single-port SRAM wrapper
 
 module bul_sram_1p #(
-  parameter int unsigned Depth = 1024,
-  parameter int unsigned Width = 64,
-  localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Depth = 1024,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = $clog2(Depth)
 ) (
-  input  logic             clk_i,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
 `ifdef BUL_SYNTH
@@ -18,43 +18,43 @@ module bul_sram_1p #(
   // Map to an IHP SG13G2 macro, BIST port tied off and A_DLY tied high
   if (Depth == 1024 && Width == 64) begin : gen_1024x64
     RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-      .A_CLK      (clk_i),
-      .A_MEN      (req_i),
-      .A_WEN      (req_i & we_i),
-      .A_REN      (req_i & ~we_i),
-      .A_ADDR     (addr_i),
-      .A_DIN      (wdata_i),
-      .A_DLY      (1'b1),
-      .A_DOUT     (rdata_o),
-      .A_BM       ({Width{1'b1}}),
-      .A_BIST_CLK (1'b0),
-      .A_BIST_EN  (1'b0),
-      .A_BIST_MEN (1'b0),
-      .A_BIST_WEN (1'b0),
-      .A_BIST_REN (1'b0),
-      .A_BIST_ADDR('0),
-      .A_BIST_DIN ('0),
-      .A_BIST_BM  ('0)
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (req_i & we_i),
+        .A_REN      (req_i & ~we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       ({Width{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
     );
   end else if (Depth == 1024 && Width == 32) begin : gen_1024x32
     RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
-      .A_CLK      (clk_i),
-      .A_MEN      (req_i),
-      .A_WEN      (req_i & we_i),
-      .A_REN      (req_i & ~we_i),
-      .A_ADDR     (addr_i),
-      .A_DIN      (wdata_i),
-      .A_DLY      (1'b1),
-      .A_DOUT     (rdata_o),
-      .A_BM       ({Width{1'b1}}),
-      .A_BIST_CLK (1'b0),
-      .A_BIST_EN  (1'b0),
-      .A_BIST_MEN (1'b0),
-      .A_BIST_WEN (1'b0),
-      .A_BIST_REN (1'b0),
-      .A_BIST_ADDR('0),
-      .A_BIST_DIN ('0),
-      .A_BIST_BM  ('0)
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (req_i & we_i),
+        .A_REN      (req_i & ~we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       ({Width{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
     );
   end else begin : gen_unsupported
     $error("bul_sram_1p: no SG13G2 macro for this size");
