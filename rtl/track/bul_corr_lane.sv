@@ -1,0 +1,699 @@
+// Correlator lane
+
+module bul_corr_lane
+  import bul_pkg::*;
+#(
+    parameter int unsigned LaneIndex = 0
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      dfe_valid_i,
+    input  dfe_sample_t                               dfe_sample_i,
+    input  sample_time_t                              sample_time_i,
+    input  chan_cfg_t    [SlotsPerLane-1:0]           pending_cfg_i,
+    input  logic         [SlotsPerLane-1:0][GenW-1:0] pending_generation_i,
+    input  logic         [SlotsPerLane-1:0]           pending_valid_i,
+    output bank_apply_t                               apply_o,
+    input  logic                                      nco_update_valid_i,
+    input  nco_update_t                               nco_update_i,
+    output logic                                      dump_push_valid_o,
+    output logic         [       SlotW-1:0]           dump_push_slot_o,
+    input  logic         [       SlotW-1:0]           dump_read_slot_i,
+    output dump_t                                     dump_read_o,
+    output logic                                      meas_valid_o,
+    output meas_entry_t                               meas_entry_o
+);
+
+  `include "bul_assert.svh"
+
+  localparam int unsigned NumTaps = 5;
+  localparam int unsigned TapPhaseW = 6;
+  localparam int unsigned WipeW = 7;
+  localparam int unsigned WindowChips = 4;
+  localparam int unsigned WeightFracW = 5;
+  localparam int unsigned TableW = 3;
+  localparam int unsigned TableIndexW = 4;
+  localparam int unsigned IntervalW = 5;
+  localparam int unsigned EpochPhaseW = 5;
+  localparam int unsigned OffsetW = 5;
+  localparam int unsigned MeasFracW = 10;
+  localparam int unsigned FirstChannel = LaneIndex * SlotsPerLane;
+  localparam logic [ChipW-1:0] LastChip = ChipW'(CaChips - 1);
+  localparam logic [EpochPhaseW-1:0] EpochPhaseLast = EpochPhaseW'(19);
+  localparam logic [OffsetW-1:0] MaxOffset = OffsetW'(16);
+  localparam logic [EpochPhaseW-1:0] PhaseZero = '0;
+  localparam logic [EpochPhaseW-1:0] PhaseFive = EpochPhaseW'(5);
+  localparam logic [EpochPhaseW-1:0] PhaseTen = EpochPhaseW'(10);
+  localparam logic [EpochPhaseW-1:0] PhaseFifteen = EpochPhaseW'(15);
+
+  // Tap order shared with the accumulator
+  localparam int unsigned TapVeryEarly = 0;
+  localparam int unsigned TapEarly = 1;
+  localparam int unsigned TapPrompt = 2;
+  localparam int unsigned TapLate = 3;
+  localparam int unsigned TapVeryLate = 4;
+
+  typedef enum logic [1:0] {
+    SlotDisabled = 2'd0,
+    SlotWaiting  = 2'd1,
+    SlotRunning  = 2'd2,
+    SlotStopped  = 2'd3
+  } slot_mode_e;
+
+  // Carrier table, round(3.5 cos) and round(3.5 sin) at the centre of each sixteenth
+  localparam logic signed [TableW-1:0] CosTable[16] = '{
+      3'sd3,
+      3'sd3,
+      3'sd2,
+      3'sd1,
+      -3'sd1,
+      -3'sd2,
+      -3'sd3,
+      -3'sd3,
+      -3'sd3,
+      -3'sd3,
+      -3'sd2,
+      -3'sd1,
+      3'sd1,
+      3'sd2,
+      3'sd3,
+      3'sd3
+  };
+  localparam logic signed [TableW-1:0] SinTable[16] = '{
+      3'sd1,
+      3'sd2,
+      3'sd3,
+      3'sd3,
+      3'sd3,
+      3'sd3,
+      3'sd2,
+      3'sd1,
+      -3'sd1,
+      -3'sd2,
+      -3'sd3,
+      -3'sd3,
+      -3'sd3,
+      -3'sd3,
+      -3'sd2,
+      -3'sd1
+  };
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------------
+  slot_mode_e mode_q[SlotsPerLane];
+  logic [GenW-1:0] generation_q[SlotsPerLane];
+  logic [AssignW-1:0] assignment_q[SlotsPerLane];
+
+  // Configuration taken from the pending bank
+  logic [PrnW-1:0] prn_q[SlotsPerLane];
+  dump_len_e dump_len_q[SlotsPerLane];
+  spacing_e spacing_q[SlotsPerLane];
+  logic [OffsetW-1:0] very_early_offset_q[SlotsPerLane];
+  logic [OffsetW-1:0] very_late_offset_q[SlotsPerLane];
+  logic [StartSampleW-1:0] start_sample_q[SlotsPerLane];
+  logic signed [NcoW-1:0] start_carrier_freq_q[SlotsPerLane];
+  logic [NcoW-1:0] start_code_rate_q[SlotsPerLane];
+  logic [ChipW-1:0] start_chip_q[SlotsPerLane];
+  logic [NcoW-1:0] start_frac_q[SlotsPerLane];
+
+  // NCOs and epoch counters
+  logic [NcoW-1:0] carrier_phase_q[SlotsPerLane];
+  logic [NcoW-1:0] carrier_cycles_q[SlotsPerLane];
+  logic signed [NcoW-1:0] carrier_freq_q[SlotsPerLane];
+  logic [ChipW-1:0] code_chip_q[SlotsPerLane];
+  logic [NcoW-1:0] code_frac_q[SlotsPerLane];
+  logic [NcoW-1:0] code_rate_q[SlotsPerLane];
+  logic [EpochCountW-1:0] epochs_q[SlotsPerLane];
+  logic [SlotsPerLane-1:0] first_seen_q;
+  logic [EpochPhaseW-1:0] epoch_phase_q[SlotsPerLane];
+  logic [IntervalW-1:0] interval_epochs_q[SlotsPerLane];
+
+  // Newest NCO update per slot
+  logic [SlotsPerLane-1:0] update_valid_q;
+  logic [AssignW-1:0] update_assignment_q[SlotsPerLane];
+  logic [SlotsPerLane-1:0] update_stop_q;
+  logic [StartSampleW-1:0] update_sample_q[SlotsPerLane];
+  logic signed [NcoW-1:0] update_carrier_freq_q[SlotsPerLane];
+  logic [NcoW-1:0] update_code_rate_q[SlotsPerLane];
+
+  // ---------------------------------------------------------------------------
+  // Sample hold and slot sequence
+  // ---------------------------------------------------------------------------
+  logic run_q;
+  logic [SlotW-1:0] slot_q;
+  dfe_sample_t hold_sample_q;
+  sample_time_t hold_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      slot_q <= '0;
+      hold_sample_q <= '0;
+      hold_time_q <= '0;
+    end else if (dfe_valid_i) begin
+      run_q <= 1'b1;
+      slot_q <= '0;
+      hold_sample_q <= dfe_sample_i;
+      hold_time_q <= sample_time_i;
+    end else if (run_q) begin
+      run_q  <= slot_q != SlotW'(SlotsPerLane - 1);
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: update and start checks
+  // ---------------------------------------------------------------------------
+  logic [StartSampleW-1:0] update_distance;
+  logic [StartSampleW-1:0] start_distance;
+  logic update_reached;
+  logic update_due;
+  logic restart_candidate;
+  logic update_arrival;
+  logic [SlotW-1:0] update_arrival_slot;
+  logic [ChanW:0] update_offset;
+
+  assign update_distance = hold_time_q.sample_count[StartSampleW-1:0] - update_sample_q[slot_q];
+  assign start_distance = hold_time_q.sample_count[StartSampleW-1:0] - start_sample_q[slot_q];
+  assign update_reached = run_q && update_valid_q[slot_q] && !update_distance[StartSampleW-1];
+  assign update_due = update_reached && update_distance == '0 &&
+                      mode_q[slot_q] == SlotRunning &&
+                      update_assignment_q[slot_q] == assignment_q[slot_q];
+  assign restart_candidate = mode_q[slot_q] == SlotWaiting && !start_distance[StartSampleW-1];
+
+  // Take updates addressed to this lane
+  assign update_offset = {1'b0, nco_update_i.channel} - (ChanW + 1)'(FirstChannel);
+  assign update_arrival = nco_update_valid_i && update_offset < (ChanW + 1)'(SlotsPerLane);
+  assign update_arrival_slot = update_offset[SlotW-1:0];
+
+  // Store arrivals ahead of the first-stage clear. An update that arrives in the
+  // clock that consumes the previous one must survive it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= '0;
+      update_stop_q  <= '0;
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        update_assignment_q[slot] <= '0;
+        update_sample_q[slot] <= '0;
+        update_carrier_freq_q[slot] <= '0;
+        update_code_rate_q[slot] <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        if (update_arrival && update_arrival_slot == SlotW'(slot)) begin
+          update_valid_q[slot] <= 1'b1;
+          update_stop_q[slot] <= nco_update_i.stop;
+          update_assignment_q[slot] <= nco_update_i.assignment;
+          update_sample_q[slot] <= nco_update_i.apply_sample;
+          update_carrier_freq_q[slot] <= nco_update_i.carrier_freq;
+          update_code_rate_q[slot] <= nco_update_i.code_rate;
+        end else if (update_reached && slot_q == SlotW'(slot)) begin
+          update_valid_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage 0 to stage 1 registers
+  logic s1_valid_q;
+  logic [SlotW-1:0] s1_slot_q;
+  dfe_sample_t s1_sample_q;
+  sample_time_t s1_time_q;
+  logic s1_candidate_q;
+  logic s1_due_q;
+  logic s1_stop_q;
+  logic signed [NcoW-1:0] s1_update_carrier_freq_q;
+  logic [NcoW-1:0] s1_update_code_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_slot_q <= '0;
+      s1_sample_q <= '0;
+      s1_time_q <= '0;
+      s1_candidate_q <= 1'b0;
+      s1_due_q <= 1'b0;
+      s1_stop_q <= 1'b0;
+      s1_update_carrier_freq_q <= '0;
+      s1_update_code_rate_q <= '0;
+    end else begin
+      s1_valid_q <= run_q;
+      s1_slot_q <= slot_q;
+      s1_sample_q <= hold_sample_q;
+      s1_time_q <= hold_time_q;
+      s1_candidate_q <= run_q && restart_candidate;
+      s1_due_q <= update_due;
+      s1_stop_q <= update_stop_q[slot_q];
+      s1_update_carrier_freq_q <= update_carrier_freq_q[slot_q];
+      s1_update_code_rate_q <= update_code_rate_q[slot_q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: phases of the sample, advance, wipe-off and tap positions
+  // ---------------------------------------------------------------------------
+  logic [ChipW-1:0] s1_chip;
+  logic [NcoW-1:0] s1_frac;
+  logic [NcoW-1:0] s1_carrier_phase;
+  logic [NcoW-1:0] s1_carrier_cycles;
+  logic signed [NcoW-1:0] s1_carrier_freq;
+  logic [NcoW-1:0] s1_code_rate;
+  logic signed [NcoW-1:0] s1_advance_carrier_freq;
+  logic [NcoW-1:0] s1_advance_code_rate;
+  logic [EpochCountW-1:0] s1_epochs;
+  logic s1_first_seen;
+  logic [EpochPhaseW-1:0] s1_epoch_phase;
+  logic [IntervalW-1:0] s1_interval_epochs;
+  logic [NcoW:0] s1_code_sum;
+  logic [NcoW:0] s1_carrier_sum;
+  logic signed [WipeW-1:0] s1_wipe_i;
+  logic signed [WipeW-1:0] s1_wipe_q;
+  logic [NumTaps-1:0][TapPhaseW-1:0] s1_tap_phase;
+
+  // Select start values on a restart candidate
+  always_comb begin
+    if (s1_candidate_q) begin
+      s1_chip = (start_chip_q[s1_slot_q] > LastChip) ? '0 : start_chip_q[s1_slot_q];
+      s1_frac = start_frac_q[s1_slot_q];
+      s1_carrier_phase = '0;
+      s1_carrier_cycles = '0;
+      s1_carrier_freq = start_carrier_freq_q[s1_slot_q];
+      s1_code_rate = start_code_rate_q[s1_slot_q];
+      s1_epochs = '0;
+      s1_first_seen = 1'b0;
+      s1_epoch_phase = EpochPhaseLast;
+      s1_interval_epochs = '0;
+    end else begin
+      s1_chip = code_chip_q[s1_slot_q];
+      s1_frac = code_frac_q[s1_slot_q];
+      s1_carrier_phase = carrier_phase_q[s1_slot_q];
+      s1_carrier_cycles = carrier_cycles_q[s1_slot_q];
+      s1_carrier_freq = carrier_freq_q[s1_slot_q];
+      s1_code_rate = code_rate_q[s1_slot_q];
+      s1_epochs = epochs_q[s1_slot_q];
+      s1_first_seen = first_seen_q[s1_slot_q];
+      s1_epoch_phase = epoch_phase_q[s1_slot_q];
+      s1_interval_epochs = interval_epochs_q[s1_slot_q];
+    end
+  end
+
+  // Advance with the new words when an update is due
+  assign s1_advance_carrier_freq = (s1_due_q && !s1_stop_q) ? s1_update_carrier_freq_q
+                                                           : s1_carrier_freq;
+  assign s1_advance_code_rate = (s1_due_q && !s1_stop_q) ? s1_update_code_rate_q : s1_code_rate;
+  assign s1_code_sum = {1'b0, s1_frac} + {1'b0, s1_advance_code_rate};
+  assign s1_carrier_sum = {1'b0, s1_carrier_phase} + {1'b0, unsigned'(s1_advance_carrier_freq)};
+
+  // Remove the carrier
+  always_comb begin
+    logic [TableIndexW-1:0] index;
+    logic signed [WipeW-1:0] sample_i;
+    logic signed [WipeW-1:0] sample_q;
+    logic signed [WipeW-1:0] cosine;
+    logic signed [WipeW-1:0] sine;
+    index = s1_carrier_phase[NcoW-1-:TableIndexW];
+    sample_i = WipeW'(s1_sample_q.i);
+    sample_q = WipeW'(s1_sample_q.q);
+    cosine = WipeW'(CosTable[index]);
+    sine = WipeW'(SinTable[index]);
+    s1_wipe_i = sample_i * cosine + sample_q * sine;
+    s1_wipe_q = sample_q * cosine - sample_i * sine;
+  end
+
+  // Place the taps in sixteenths of a chip
+  always_comb begin
+    logic [TapPhaseW-1:0] base;
+    logic [TapPhaseW-1:0] very_early;
+    logic [TapPhaseW-1:0] very_late;
+    logic [TapPhaseW-1:0] half_spacing;
+    base = TapPhaseW'(s1_frac[NcoW-1-:4]);
+    very_early = TapPhaseW'((very_early_offset_q[s1_slot_q] > MaxOffset) ? MaxOffset
+                                                                         : very_early_offset_q[s1_slot_q]);
+    very_late = TapPhaseW'((very_late_offset_q[s1_slot_q] > MaxOffset) ? MaxOffset
+                                                                       : very_late_offset_q[s1_slot_q]);
+    case (spacing_q[s1_slot_q])
+      Spacing1: half_spacing = TapPhaseW'(8);
+      SpacingHalf: half_spacing = TapPhaseW'(4);
+      SpacingQuarter: half_spacing = TapPhaseW'(2);
+      SpacingEighth: half_spacing = TapPhaseW'(1);
+      default: half_spacing = TapPhaseW'(1);
+    endcase
+    s1_tap_phase[TapVeryEarly] = base + very_early;
+    s1_tap_phase[TapEarly] = base + half_spacing;
+    s1_tap_phase[TapPrompt] = base;
+    s1_tap_phase[TapLate] = base - half_spacing;
+    s1_tap_phase[TapVeryLate] = base - very_late;
+  end
+
+  // Stage 1 to stage 2 registers
+  logic s2_valid_q;
+  logic [SlotW-1:0] s2_slot_q;
+  sample_time_t s2_time_q;
+  logic s2_candidate_q;
+  logic s2_due_q;
+  logic s2_stop_q;
+  logic [ChipW-1:0] s2_chip_q;
+  logic [MeasFracW-1:0] s2_frac_top_q;
+  logic [MeasFracW-1:0] s2_carrier_phase_top_q;
+  logic [NcoW:0] s2_code_sum_q;
+  logic [NcoW:0] s2_carrier_sum_q;
+  logic [NcoW-1:0] s2_carrier_cycles_q;
+  logic signed [NcoW-1:0] s2_carrier_freq_q;
+  logic [NcoW-1:0] s2_code_rate_q;
+  logic signed [NcoW-1:0] s2_advance_carrier_freq_q;
+  logic [NcoW-1:0] s2_advance_code_rate_q;
+  logic [EpochCountW-1:0] s2_epochs_q;
+  logic s2_first_seen_q;
+  logic [EpochPhaseW-1:0] s2_epoch_phase_q;
+  logic [IntervalW-1:0] s2_interval_epochs_q;
+  logic signed [WipeW-1:0] s2_wipe_i_q;
+  logic signed [WipeW-1:0] s2_wipe_q_q;
+  logic [NumTaps-1:0][TapPhaseW-1:0] s2_tap_phase_q;
+  logic [WeightFracW-1:0] s2_weight_frac_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_slot_q <= '0;
+      s2_time_q <= '0;
+      s2_candidate_q <= 1'b0;
+      s2_due_q <= 1'b0;
+      s2_stop_q <= 1'b0;
+      s2_chip_q <= '0;
+      s2_frac_top_q <= '0;
+      s2_carrier_phase_top_q <= '0;
+      s2_code_sum_q <= '0;
+      s2_carrier_sum_q <= '0;
+      s2_carrier_cycles_q <= '0;
+      s2_carrier_freq_q <= '0;
+      s2_code_rate_q <= '0;
+      s2_advance_carrier_freq_q <= '0;
+      s2_advance_code_rate_q <= '0;
+      s2_epochs_q <= '0;
+      s2_first_seen_q <= 1'b0;
+      s2_epoch_phase_q <= '0;
+      s2_interval_epochs_q <= '0;
+      s2_wipe_i_q <= '0;
+      s2_wipe_q_q <= '0;
+      s2_tap_phase_q <= '0;
+      s2_weight_frac_q <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_slot_q <= s1_slot_q;
+      s2_time_q <= s1_time_q;
+      s2_candidate_q <= s1_candidate_q;
+      s2_due_q <= s1_due_q;
+      s2_stop_q <= s1_stop_q;
+      s2_chip_q <= s1_chip;
+      s2_frac_top_q <= s1_frac[NcoW-1-:MeasFracW];
+      s2_carrier_phase_top_q <= s1_carrier_phase[NcoW-1-:MeasFracW];
+      s2_code_sum_q <= s1_code_sum;
+      s2_carrier_sum_q <= s1_carrier_sum;
+      s2_carrier_cycles_q <= s1_carrier_cycles;
+      s2_carrier_freq_q <= s1_carrier_freq;
+      s2_code_rate_q <= s1_code_rate;
+      s2_advance_carrier_freq_q <= s1_advance_carrier_freq;
+      s2_advance_code_rate_q <= s1_advance_code_rate;
+      s2_epochs_q <= s1_epochs;
+      s2_first_seen_q <= s1_first_seen;
+      s2_epoch_phase_q <= s1_epoch_phase;
+      s2_interval_epochs_q <= s1_interval_epochs;
+      s2_wipe_i_q <= s1_wipe_i;
+      s2_wipe_q_q <= s1_wipe_q;
+      s2_tap_phase_q <= s1_tap_phase;
+      s2_weight_frac_q <= s1_frac[NcoW-5-:WeightFracW];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: epoch, commit, dump decisions and write-back
+  // ---------------------------------------------------------------------------
+  slot_mode_e s2_mode;
+  chan_cfg_t s2_pending;
+  logic s2_epoch;
+  logic s2_running;
+  logic s2_take;
+  logic s2_restart;
+  logic s2_run;
+  logic s2_reassign;
+  logic s2_boundary;
+  logic s2_stop_now;
+  logic s2_close;
+  logic s2_partial;
+  logic s2_superseded;
+  logic [ChipW-1:0] s2_next_chip;
+  logic [NcoW-1:0] s2_next_cycles;
+  logic [EpochCountW-1:0] s2_next_epochs;
+  logic [EpochPhaseW-1:0] s2_next_epoch_phase;
+  logic [IntervalW-1:0] s2_next_interval_epochs;
+  slot_mode_e s2_next_mode;
+
+  // Test an epoch phase against the dump length
+  function automatic logic on_boundary(input logic [EpochPhaseW-1:0] phase,
+                                       input dump_len_e length);
+    case (length)
+      DumpLen1: return 1'b1;
+      DumpLen2: return !phase[0];
+      DumpLen4: return phase[1:0] == 2'd0;
+      DumpLen5:
+      return phase == PhaseZero || phase == PhaseFive || phase == PhaseTen || phase == PhaseFifteen;
+      DumpLen10: return phase == PhaseZero || phase == PhaseTen;
+      DumpLen20: return phase == PhaseZero;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Fields the lane does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{s2_time_q.ms_count, s2_time_q.ms_start,
+                           s2_pending.pll_third_order, s2_pending.fallback_stop, s2_pending.fll_k1,
+                           s2_pending.fll_k2, s2_pending.pll_k1, s2_pending.pll_k2,
+                           s2_pending.pll_k3, s2_pending.dll_k1, s2_pending.dll_k2,
+                           s2_pending.pll_lock_threshold, s2_pending.fll_lock_threshold,
+                           s2_pending.lock_count};
+
+  assign s2_mode = mode_q[s2_slot_q];
+  assign s2_pending = pending_cfg_i[s2_slot_q];
+  assign s2_running = s2_mode == SlotRunning;
+  assign s2_epoch = s2_code_sum_q[NcoW] && s2_chip_q == LastChip;
+
+  // Take the pending bank at an epoch, or at once when not running
+  assign s2_take = s2_valid_q && pending_valid_i[s2_slot_q] &&
+                   (!s2_running || (s2_epoch && s2_first_seen_q));
+  assign s2_restart = s2_candidate_q && !s2_take;
+  assign s2_run = s2_valid_q && (s2_running || s2_restart);
+  assign s2_reassign = s2_pending.enable && (s2_mode == SlotDisabled ||
+                                             s2_pending.prn != prn_q[s2_slot_q] ||
+                                             s2_pending.reload || s2_pending.handoff);
+
+  // Advance the epoch counters
+  assign s2_next_chip = !s2_code_sum_q[NcoW] ? s2_chip_q :
+                        (s2_chip_q == LastChip) ? '0 : s2_chip_q + 1'b1;
+  assign s2_next_epochs = s2_epochs_q + EpochCountW'(s2_epoch);
+  assign s2_next_epoch_phase = !s2_epoch ? s2_epoch_phase_q :
+                               (s2_epoch_phase_q == EpochPhaseLast) ? '0 :
+                               s2_epoch_phase_q + 1'b1;
+  assign s2_next_interval_epochs = s2_interval_epochs_q + IntervalW'(s2_epoch);
+
+  // Carry or borrow into the carrier cycle count
+  always_comb begin
+    s2_next_cycles = s2_carrier_cycles_q;
+    if (s2_carrier_sum_q[NcoW] && !s2_advance_carrier_freq_q[NcoW-1]) begin
+      s2_next_cycles = s2_carrier_cycles_q + 1'b1;
+    end else if (!s2_carrier_sum_q[NcoW] && s2_advance_carrier_freq_q[NcoW-1]) begin
+      s2_next_cycles = s2_carrier_cycles_q - 1'b1;
+    end
+  end
+
+  // Decide the dump
+  assign s2_boundary = s2_epoch && s2_first_seen_q && on_boundary(
+      s2_next_epoch_phase, dump_len_q[s2_slot_q]
+  );
+  assign s2_stop_now = s2_due_q && s2_stop_q;
+  assign s2_close = s2_valid_q && s2_running && (s2_boundary || s2_take || s2_stop_now);
+  assign s2_partial = s2_take && !s2_boundary;
+  assign s2_superseded = s2_stop_now || (s2_take && (s2_reassign || !s2_pending.enable));
+
+  // Choose the next mode
+  always_comb begin
+    s2_next_mode = s2_mode;
+    if (s2_take) begin
+      if (!s2_pending.enable) begin
+        s2_next_mode = SlotDisabled;
+      end else if (s2_reassign) begin
+        s2_next_mode = SlotWaiting;
+      end else if (s2_stop_now) begin
+        s2_next_mode = SlotStopped;
+      end
+    end else if (s2_restart) begin
+      s2_next_mode = SlotRunning;
+    end else if (s2_stop_now) begin
+      s2_next_mode = SlotStopped;
+    end
+  end
+
+  // Report the taken bank in the same clock
+  always_comb begin
+    apply_o = '0;
+    if (s2_take) begin
+      apply_o.valid = 1'b1;
+      apply_o.channel = ChanW'(FirstChannel) + ChanW'(s2_slot_q);
+      apply_o.generation = pending_generation_i[s2_slot_q];
+    end
+  end
+
+  // Write back the slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_seen_q <= '0;
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        mode_q[slot] <= SlotDisabled;
+        generation_q[slot] <= '0;
+        assignment_q[slot] <= '0;
+        prn_q[slot] <= '0;
+        dump_len_q[slot] <= DumpLen1;
+        spacing_q[slot] <= Spacing1;
+        very_early_offset_q[slot] <= '0;
+        very_late_offset_q[slot] <= '0;
+        start_sample_q[slot] <= '0;
+        start_carrier_freq_q[slot] <= '0;
+        start_code_rate_q[slot] <= '0;
+        start_chip_q[slot] <= '0;
+        start_frac_q[slot] <= '0;
+        carrier_phase_q[slot] <= '0;
+        carrier_cycles_q[slot] <= '0;
+        carrier_freq_q[slot] <= '0;
+        code_chip_q[slot] <= '0;
+        code_frac_q[slot] <= '0;
+        code_rate_q[slot] <= '0;
+        epochs_q[slot] <= '0;
+        epoch_phase_q[slot] <= '0;
+        interval_epochs_q[slot] <= '0;
+      end
+    end else if (s2_valid_q) begin
+      mode_q[s2_slot_q] <= s2_next_mode;
+
+      if (s2_run) begin
+        carrier_phase_q[s2_slot_q] <= s2_carrier_sum_q[NcoW-1:0];
+        carrier_cycles_q[s2_slot_q] <= s2_next_cycles;
+        carrier_freq_q[s2_slot_q] <= s2_advance_carrier_freq_q;
+        code_chip_q[s2_slot_q] <= s2_next_chip;
+        code_frac_q[s2_slot_q] <= s2_code_sum_q[NcoW-1:0];
+        code_rate_q[s2_slot_q] <= s2_advance_code_rate_q;
+        epochs_q[s2_slot_q] <= s2_next_epochs;
+        first_seen_q[s2_slot_q] <= s2_first_seen_q || s2_epoch;
+        epoch_phase_q[s2_slot_q] <= s2_next_epoch_phase;
+        interval_epochs_q[s2_slot_q] <= s2_close ? '0 : s2_next_interval_epochs;
+      end
+
+      if (s2_take) begin
+        generation_q[s2_slot_q] <= pending_generation_i[s2_slot_q];
+        assignment_q[s2_slot_q] <= assignment_q[s2_slot_q] + AssignW'(s2_reassign);
+        prn_q[s2_slot_q] <= s2_pending.prn;
+        dump_len_q[s2_slot_q] <= s2_pending.dump_len;
+        spacing_q[s2_slot_q] <= s2_pending.spacing;
+        very_early_offset_q[s2_slot_q] <= s2_pending.very_early_offset;
+        very_late_offset_q[s2_slot_q] <= s2_pending.very_late_offset;
+        start_sample_q[s2_slot_q] <= s2_pending.start_sample;
+        start_carrier_freq_q[s2_slot_q] <= s2_pending.carrier_freq;
+        start_code_rate_q[s2_slot_q] <= s2_pending.code_rate;
+        start_chip_q[s2_slot_q] <= s2_pending.code_chip;
+        start_frac_q[s2_slot_q] <= s2_pending.code_frac;
+      end
+    end
+  end
+
+  // Latch the measurement entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meas_valid_o <= 1'b0;
+      meas_entry_o <= '0;
+    end else begin
+      meas_valid_o <= s2_valid_q && s2_time_q.meas_epoch;
+      if (s2_valid_q && s2_time_q.meas_epoch) begin
+        meas_entry_o <= '0;
+        meas_entry_o.active <= s2_run;
+        meas_entry_o.channel <= ChanW'(FirstChannel) + ChanW'(s2_slot_q);
+        meas_entry_o.prn <= prn_q[s2_slot_q];
+        meas_entry_o.generation <= generation_q[s2_slot_q];
+        meas_entry_o.assignment <= assignment_q[s2_slot_q];
+        meas_entry_o.epoch_number <= s2_time_q.epoch_number;
+        meas_entry_o.sample_count <= s2_time_q.sample_count;
+        if (s2_run) begin
+          meas_entry_o.code_chip <= s2_chip_q;
+          meas_entry_o.code_frac_1024 <= s2_frac_top_q;
+          meas_entry_o.code_epochs <= s2_epochs_q;
+          meas_entry_o.carrier_phase_1024 <= $signed({s2_carrier_cycles_q, s2_carrier_phase_top_q});
+          meas_entry_o.carrier_freq <= s2_carrier_freq_q;
+          meas_entry_o.code_rate <= s2_code_rate_q;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 3 to 5: code window, replica, products and accumulators
+  // ---------------------------------------------------------------------------
+  logic [WindowChips-1:0] s3_window;
+
+  bul_ca_gen #(
+      .WindowChips(WindowChips)
+  ) u_ca_gen (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (s2_valid_q),
+      .prn_i   (prn_q[s2_slot_q]),
+      .chip_i  (s2_chip_q),
+      .window_o(s3_window)
+  );
+
+  bul_corr_lane_accum #(
+      .LaneIndex  (LaneIndex),
+      .NumTaps    (NumTaps),
+      .TapPhaseW  (TapPhaseW),
+      .WipeW      (WipeW),
+      .WindowChips(WindowChips),
+      .WeightFracW(WeightFracW)
+  ) u_accum (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (s2_run),
+      .slot_i           (s2_slot_q),
+      .fresh_i          (s2_restart),
+      .close_i          (s2_close),
+      .prn_i            (prn_q[s2_slot_q]),
+      .generation_i     (generation_q[s2_slot_q]),
+      .assignment_i     (assignment_q[s2_slot_q]),
+      .length_ms_i      (s2_next_interval_epochs),
+      .partial_i        (s2_partial),
+      .superseded_i     (s2_superseded),
+      .epoch_count_i    (s2_next_epochs),
+      .close_sample_i   (s2_time_q.sample_count),
+      .wipe_i_i         (s2_wipe_i_q),
+      .wipe_q_i         (s2_wipe_q_q),
+      .tap_phase_i      (s2_tap_phase_q),
+      .weight_frac_i    (s2_weight_frac_q),
+      .window_i         (s3_window),
+      .dump_push_valid_o(dump_push_valid_o),
+      .dump_push_slot_o (dump_push_slot_o),
+      .dump_read_slot_i (dump_read_slot_i),
+      .dump_read_o      (dump_read_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `BUL_ASSERT(DfeSpacing, dfe_valid_i |-> !run_q || slot_q == SlotW'(SlotsPerLane - 1), clk_i,
+              rst_ni)
+  `BUL_ASSERT(TakeOnlyWithPending, apply_o.valid |-> pending_valid_i[s2_slot_q], clk_i, rst_ni)
+  `BUL_ASSERT(RunningTakesAtEpoch, s2_take && s2_running |-> s2_epoch, clk_i, rst_ni)
+  `BUL_ASSERT(CloseOnlyWhenRunning, s2_close |-> s2_running, clk_i, rst_ni)
+  `BUL_ASSERT(RestartNeverCloses, !(s2_restart && s2_close), clk_i, rst_ni)
+  `BUL_ASSERT(UpdateDueWhenRunning, s2_due_q && s2_valid_q |-> s2_running, clk_i, rst_ni)
+  `BUL_ASSERT(SlotInRange, run_q |-> slot_q < SlotW'(SlotsPerLane), clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(ApplyKnown, apply_o.valid, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(MeasValidKnown, meas_valid_o, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(PushValidKnown, dump_push_valid_o, clk_i, rst_ni)
+
+endmodule
