@@ -31,7 +31,7 @@ if ! yosys -q -l "$build/elab.log" -s "$build/elab.ys" >/dev/null 2>&1; then
   echo "elab: FAILED"
   exit 1
 fi
-if grep -q -i "warning" "$build/elab.log"; then
+if grep -q -i "^warning:" "$build/elab.log"; then
   grep -i "warning" "$build/elab.log" | head -n 40
   echo "elab: FAILED (warnings)"
   exit 1

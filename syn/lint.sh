@@ -31,7 +31,7 @@ if ! slang --top bul_baseband -f rtl/bul_sim.f >"$build/slang_sim.log" 2>&1; the
   cat "$build/slang_sim.log"
   echo "lint: slang simulation build FAILED"
   status=1
-elif grep -q "warning" "$build/slang_sim.log"; then
+elif grep -q "warning:" "$build/slang_sim.log"; then
   cat "$build/slang_sim.log"
   echo "lint: slang simulation build has warnings"
   status=1

@@ -1,0 +1,309 @@
+===========
+bul_host_if
+===========
+
+bul_host_if connects the baseband to the host. An AXI4-Lite slave gives the
+host the registers of the register map, including the shadow, pending and
+active configuration banks of the 24 channels and of the search engine. An
+AXI4 manager reads search commands from a command ring in host memory, writes
+acquisition results, measurements and correlator dumps into three record rings,
+and streams capture-buffer regions to host memory for the scheduler. Interrupt
+status is collected into one level interrupt.
+
+The unit is built from these modules:
+
+.. csv-table::
+   :header: "module", "job"
+   :widths: 26, 74
+
+   "bul_host_if", "top of the unit, interrupt and performance counters"
+   "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
+   "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
+   "bul_host_banks", "channel and search banks, commit, apply, handoff and take"
+   "bul_host_meas_packer", "measurement epoch buffer and measurement records"
+   "bul_host_record_fifo", "four-record FIFO of one output ring"
+   "bul_host_ring_writer", "sequence numbers, drops and bursts of one output ring"
+   "bul_host_cmd_reader", "command ring reads"
+   "bul_host_capture_out", "capture-out stream from the buffer DMA port"
+   "bul_host_axi_arbiter", "write burst arbitration and response routing"
+
+Ports
+=====
+
+Every port type is from ``bul_pkg``. The ``s_axil_*`` and ``m_axi_*`` ports are
+the AXI4-Lite and AXI4 signals of the same names at the top level.
+
+.. csv-table::
+   :header: "port", "dir", "type", "meaning"
+   :widths: 26, 5, 24, 45
+
+   "clk_i, rst_ni", "in", "logic", "clock, asynchronous active-low reset"
+   "s_axil_*", "", "", "AXI4-Lite slave, 16-bit address, 32-bit data"
+   "m_axi_*", "", "", "AXI4 manager, 32-bit address, 64-bit data, 4-bit ID"
+   "irq_o", "out", "logic", "level interrupt"
+   "dfe_cfg_o", "out", "dfe_cfg_t", "DFE registers"
+   "time_cfg_o", "out", "time_cfg_t", "time base registers"
+   "meas_request_o", "out", "logic", "one-clock pulse per MEAS_REQUEST write"
+   "time_status_i", "in", "time_status_t", "counters for the time base registers"
+   "epoch_event_i, time_mark_event_i, pps_event_i", "in", "logic", "interrupt events"
+   "region_cfg_o", "out", "region_cfg_t [4]", "region registers"
+   "region_cmd_valid_o, region_cmd_region_o, region_cmd_o", "out", "logic, [1:0], region_cmd_e", "one-clock pulse per REGION_COMMAND write"
+   "region_status_i", "in", "region_status_t [4]", "region state"
+   "capture_done_i, capture_refused_i", "in", "logic [4]", "interrupt events, one bit per region"
+   "chan_pending_o, chan_pending_generation_o, chan_pending_valid_o", "out", "chan_cfg_t [24], [24][15:0], [24]", "pending channel banks"
+   "chan_active_o", "out", "chan_cfg_t [24]", "active channel banks"
+   "bank_apply_i", "in", "bank_apply_t [2]", "a lane takes a pending bank"
+   "chan_status_i", "in", "chan_status_t [24]", "tracking state"
+   "lock_lost_i", "in", "logic [24]", "one-clock loss-of-lock events"
+   "meas_valid_i, meas_entry_i", "in", "logic [2], meas_entry_t [2]", "measurement entries, 12 per lane and epoch"
+   "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump records"
+   "search_cfg_o, assist_o, search_generation_o", "out", "search_cfg_t, assist_entry_t [32], [15:0]", "active search bank"
+   "search_take_i", "in", "logic", "a command starts"
+   "cmd_valid_o, cmd_ready_i, cmd_o", "", "command_t", "commands to the scheduler"
+   "abort_o", "out", "logic", "one-clock pulse per ABORT write"
+   "abort_done_i, cmd_done_i", "in", "logic", "interrupt events"
+   "search_active_i, fft_busy_i", "in", "logic", "performance counter inputs"
+   "result_valid_i, result_ready_o, result_i", "", "result_record_t", "result records"
+   "handoff_valid_i, handoff_ready_o, handoff_i", "", "handoff_t", "handoffs to channels"
+   "pool_busy_i", "in", "logic [24]", "channels that belong to the scheduler"
+   "capout_valid_i, capout_ready_o, capout_region_i, capout_word_offset_i, capout_words_i, capout_address_i", "", "", "capture-out requests"
+   "capout_done_o, capout_error_o", "out", "logic", "capture-out completion"
+   "dma_req_valid_o, dma_req_ready_i, dma_req_region_o, dma_req_word_offset_o, dma_req_words_o", "", "", "buffer DMA request"
+   "dma_valid_i, dma_ready_o, dma_data_i, dma_last_i", "", "", "buffer DMA data"
+
+AXI4-Lite slave
+===============
+
+The slave holds one write and one read. The write address and the write data are
+accepted in either order, or in one clock, and are held until both are
+present. The write is then performed in the next clock, and BVALID rises at the
+end of that clock. The slave takes no new write address or data until the
+response has been accepted. A read address is held for one clock, the read is
+performed in the following clock, and RVALID rises at its end. ARREADY stays low
+until RDATA has been accepted. A read and a write performed in the same clock
+are independent, and the read returns the value from before the write.
+
+AWREADY, WREADY and ARREADY are low while ``rst_ni`` is low and in the first
+clock after it rises. BVALID and RVALID are low in reset.
+
+Banks
+=====
+
+Each of the 24 channels has a shadow, a pending and an active ``chan_cfg_t``
+bank, and the search engine has a shadow, a pending and an active search bank
+(``search_cfg_t`` and 32 ``assist_entry_t``). The host writes the shadow banks,
+and a COMMIT write copies the dirty ones to the pending banks as described in
+the register map under Commits. The pending channel banks, their generations
+and their valid bits are driven on ``chan_pending_o``,
+``chan_pending_generation_o`` and ``chan_pending_valid_o`` from registers.
+
+Channel apply
+-------------
+
+At a channel's code epoch its lane samples the pending outputs of that channel
+and, if the valid bit was set, asserts ``bank_apply_i[lane]`` in the same clock
+with ``valid``, the channel number (0 to 23, lane 0 applies channels 0 to 11 and
+lane 1 channels 12 to 23) and the generation it read. At the end of that clock
+the pending bank and its generation are copied to the active bank and the active
+generation, and the pending valid bit is cleared. If a commit copy or a handoff
+lands on the same channel in the same clock, the new bank is written into the
+pending bank and its valid bit stays set, so it applies at the channel's
+following epoch. The active bank then holds the older pending bank, and the
+newer one is never lost. Both lanes can apply in the same clock. A lane must
+apply only a channel of its own whose valid bit it read as set, with the
+generation it read, and the unit checks this with assertions.
+
+Handoff
+-------
+
+``handoff_ready_o`` is high outside reset, so a handoff is taken in the clock of
+``handoff_valid_i``. For channel c = ``handoff_i.channel`` the unit writes the
+pending bank of c with:
+
+* all fields of the pending bank of c if its valid bit is set, and otherwise of
+  the active bank of c,
+* ``prn``, ``start_sample``, ``carrier_freq``, ``code_rate``, ``code_chip`` and
+  ``code_frac`` from the handoff,
+* ``enable`` = 1 and ``handoff`` = 1,
+* the newest committed generation, which is the last value written to COMMIT
+  before the clock of the handoff, and the valid bit set.
+
+Taking the fields of a pending bank keeps a committed change that has not yet
+reached the channel. In the same clock the shadow bank of c takes ``prn``,
+``start_sample``, ``carrier_freq``, ``code_rate``, ``code_chip`` and
+``code_frac`` from the handoff and ``enable`` = 1, so the host's next commit
+keeps the channel on its new satellite. The dirty bit of c is not changed. When
+a host write to the same shadow word lands in the same clock, the handoff
+values win for the fields it copies. A host commit in the same clock is refused
+for channel c.
+
+Pool refusal
+------------
+
+While ``pool_busy_i[c]`` is high, a commit that finds channel c dirty refuses it.
+COMMIT_REFUSED[c] and IRQ_STATUS bit 12 are set, and the shadow bank of c keeps
+its contents and stays dirty, so the next commit after the pool is released
+carries it. The other channels of the same commit are not affected.
+
+Search take
+-----------
+
+The scheduler pulses ``search_take_i`` at each command start. If the pending
+search bank is valid, at the end of that clock it is copied to the active search
+bank and the active search generation, and the pending valid bit is cleared. A
+commit of the search bank in the same clock stays pending for the next command.
+``search_cfg_o``, ``assist_o`` and ``search_generation_o`` are the active bank
+from registers and change only at a take.
+
+AXI4 manager
+============
+
+Every transaction uses INCR bursts of 64-bit beats (AxSIZE = 3), AxCACHE =
+0b0011, AxPROT = 0 and, for writes, all eight strobes. Each source has its own
+ID.
+
+.. csv-table::
+   :header: "ID", "source", "transactions", "outstanding"
+   :widths: 6, 30, 40, 24
+
+   "0", "command ring reader", "8-beat read per command", "1"
+   "1", "result ring writer", "8-beat write per record", "1"
+   "2", "measurement ring writer", "8-beat write per record", "1"
+   "3", "dump ring writer", "8-beat write per record", "1"
+   "4", "capture-out", "writes of 1 to 16 beats", "4"
+
+The write sources are granted in round-robin order. A granted source sends its
+write address and then every beat of its burst before the next source is
+granted, so write data always follows write address order. The first beat can
+be presented before or in the same clock as the address, as AXI4 allows. The
+record writers drive WVALID from registers. The capture-out stream passes
+``dma_valid_i`` through to WVALID and WREADY through to ``dma_ready_o`` while
+its burst holds the grant. Other sources can be granted while earlier
+bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
+are high outside reset, because every source can always take its responses.
+
+Responses left over from before a reset
+---------------------------------------
+
+A reset can cut transactions that the interconnect completes afterwards. After
+reset the manager accepts every B response and R beat, and it discards one
+whose ID has no transaction outstanding. An ID that starts a new transaction
+after reset can still meet such a leftover response and take it as its own, so
+the host should only reset the block when the interconnect is idle or is reset
+with it.
+
+Rings
+=====
+
+Record k of a ring is at BASE_LO + (k mod 2^SIZE_LOG2) x 64, word 0 (the least
+significant 64 bits of the record type) at the lowest address. A ring is full
+when PRODUCER - CONSUMER is 2^SIZE_LOG2 or more.
+
+Output rings
+------------
+
+The result, measurement and dump rings each have a FIFO of four records and a
+sequence counter (SEQUENCE). Each record offered to an enabled ring receives the
+next sequence number in ``header.seq_number``, whether it is kept or dropped, so
+a dropped record leaves a gap. A record offered while the FIFO has room enters
+the FIFO. When the FIFO is full, the record is held (``result_ready_o`` or
+``dump_record_ready_o`` low) while the ring drains, which is while the ring is
+enabled, not stopped and not full. When the FIFO is full and the ring does not
+drain, the record is taken and dropped, and DROPPED counts it. A disabled ring
+takes and discards every record without giving it a number.
+
+The writer takes the oldest FIFO record when the ring is enabled, not stopped
+and not full, and writes it with one 8-beat burst at the PRODUCER index. On an
+OKAY response the record leaves the FIFO, PRODUCER advances by one and the
+ring's progress interrupt bit is set. On any other response the ring stops.
+STATUS shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set,
+PRODUCER does not move, and the record stays in the FIFO. A stopped ring writes
+nothing more. Writing ``restart`` to CONTROL clears STATUS and removes every
+record from the FIFO that is not being written, and DROPPED counts the removed
+records. Clearing ``enable`` lets a burst in flight finish and keeps the FIFO
+contents.
+
+Result records (``result_record_t``) and dump records (``dump_record_t``) arrive
+complete, and only ``header.seq_number`` is filled in.
+
+Each output ring has one burst in flight at a time, so a ring writes about one
+record per memory write round trip. The four rings and the capture-out stream
+share the write channels, so one ring never waits for another ring's response.
+
+Measurement records
+-------------------
+
+At an epoch each lane gives 12 ``meas_entry_t`` on ``meas_valid_i[lane]``, one
+per clock, and there is no backpressure. The epoch begins in the first clock in
+which either lane gives an entry and ends when both lanes have given 12. The
+unit stores the epoch with the ``chan_status_i`` value of each entry's channel
+in the clock the entry arrives. One epoch is buffered.
+
+After the epoch ends, the unit forms one ``meas_record_t`` for each entry whose
+``active`` bit is set, lane 0 entries first, each lane in arrival order, and
+offers one record per clock to the measurement ring as above. While the FIFO is
+full and the ring drains, the next record waits in the epoch buffer.
+
+.. csv-table::
+   :header: "record field", "value"
+   :widths: 30, 70
+
+   "header.seq_number", "from the ring"
+   "header.generation", "``generation``"
+   "header.record_type", "0x02 (measurement)"
+   "header.flags", "0"
+   "epoch_number, assignment, sample_count, code_epochs, carrier_freq, code_rate", "the entry fields"
+   "channel, prn", "the entry fields, zero-extended (``prn`` is PRN minus one)"
+   "mode, pll_lock, fll_lock, cn0", "``chan_status_i`` of the entry's channel"
+   "code_phase_1024", "``code_chip`` x 1024 + ``code_frac_1024``"
+   "carrier_phase_1024", "``carrier_phase_1024`` sign-extended to 64 bits"
+   "reserved fields", "0"
+
+If an epoch begins before every record of the previous epoch has been offered to
+the ring, the whole new epoch is dropped. EPOCHS_DROPPED counts it, no sequence
+number is used, and the gap shows in the ``epoch_number`` of the records. Epochs
+closer together than the time taken to write the previous epoch's records are
+therefore not all reported.
+
+Command ring
+------------
+
+The reader reads the record at the CONSUMER index when the ring is enabled, not
+stopped, PRODUCER differs from CONSUMER, and the previous command has been
+taken. It gives the eight beats as ``command_t`` on ``cmd_o`` with ``cmd_valid_o``
+held until ``cmd_ready_i``. At that handshake CONSUMER advances by one and
+IRQ_STATUS bit 3 is set. If any beat of the read has an error response, the
+command is discarded, the ring stops and reports it as an output ring does, and
+CONSUMER does not move. ``restart`` clears the stop.
+
+Capture-out
+===========
+
+``capout_ready_o`` is high while no capture-out stream runs. A request is taken
+with the region, the first word offset, the number of 64-bit words and the host
+address (bits [2:0] are ignored). The unit passes the region, offset and number
+of words to the buffer on ``dma_req_*`` and writes the words it receives to the
+host address and the following addresses. Bursts are at most 16 beats and never
+cross a 4 KB address boundary. When the last response has arrived,
+``capout_done_o`` pulses for one clock, with ``capout_error_o`` high in the same
+clock if any response was not OKAY. A stream always runs to its end, and a
+request of 0 words completes at once without a DMA request.
+
+Interrupts and counters
+=======================
+
+The event inputs (``epoch_event_i``, ``time_mark_event_i``, ``pps_event_i``,
+``capture_done_i``, ``capture_refused_i``, ``cmd_done_i``, ``abort_done_i`` and
+``lock_lost_i``) are one-clock pulses, and each sets its IRQ_STATUS bit at the
+end of the clock. ``lock_lost_i[c]`` also sets LOCK_LOST[c]. ``irq_o`` is a
+register, so it rises one clock after the status bit.
+
+Reset
+=====
+
+``rst_ni`` clears every register to its reset value, empties every FIFO and the
+measurement buffer, and ends every transfer. During reset the AXI4-Lite ready
+signals, every AXI4 manager valid signal, ``cmd_valid_o``, ``result_ready_o``,
+``dump_record_ready_o``, ``handoff_ready_o``, ``capout_ready_o`` and
+``dma_req_valid_o`` are low, and all pulses are low. After reset the rings are
+disabled and every bank is at its reset value.

@@ -1,0 +1,2053 @@
+// Host interface unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_host_if;
+  import bul_pkg::*;
+
+  localparam int unsigned ChanWords = 13;
+  localparam longint WatchdogCycles = 150_000;
+
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b0;
+  logic                                       mem_drop_partial = 1'b0;
+
+  // AXI4-Lite
+  logic           [  AxilAddrW-1:0]           awaddr = '0;
+  logic                                       awvalid = 1'b0;
+  logic                                       awready;
+  logic           [  AxilDataW-1:0]           wdata = '0;
+  logic           [            3:0]           wstrb = '0;
+  logic                                       wvalid = 1'b0;
+  logic                                       wready;
+  logic           [            1:0]           bresp;
+  logic                                       bvalid;
+  logic                                       bready = 1'b0;
+  logic           [  AxilAddrW-1:0]           araddr = '0;
+  logic                                       arvalid = 1'b0;
+  logic                                       arready;
+  logic           [  AxilDataW-1:0]           rdata;
+  logic           [            1:0]           rresp;
+  logic                                       rvalid;
+  logic                                       rready = 1'b0;
+
+  // AXI4
+  logic           [     AxiIdW-1:0]           m_awid;
+  logic           [   AxiAddrW-1:0]           m_awaddr;
+  logic           [            7:0]           m_awlen;
+  logic           [            2:0]           m_awsize;
+  logic           [            1:0]           m_awburst;
+  logic           [            3:0]           m_awcache;
+  logic           [            2:0]           m_awprot;
+  logic                                       m_awvalid;
+  logic                                       m_awready;
+  logic           [   AxiDataW-1:0]           m_wdata;
+  logic           [            7:0]           m_wstrb;
+  logic                                       m_wlast;
+  logic                                       m_wvalid;
+  logic                                       m_wready;
+  logic           [     AxiIdW-1:0]           m_bid;
+  logic           [            1:0]           m_bresp;
+  logic                                       m_bvalid;
+  logic                                       m_bready;
+  logic           [     AxiIdW-1:0]           m_arid;
+  logic           [   AxiAddrW-1:0]           m_araddr;
+  logic           [            7:0]           m_arlen;
+  logic           [            2:0]           m_arsize;
+  logic           [            1:0]           m_arburst;
+  logic           [            3:0]           m_arcache;
+  logic           [            2:0]           m_arprot;
+  logic                                       m_arvalid;
+  logic                                       m_arready;
+  logic           [     AxiIdW-1:0]           m_rid;
+  logic           [   AxiDataW-1:0]           m_rdata;
+  logic           [            1:0]           m_rresp;
+  logic                                       m_rlast;
+  logic                                       m_rvalid;
+  logic                                       m_rready;
+  logic                                       irq;
+
+  // Block-side ports
+  dfe_cfg_t                                   dfe_cfg;
+  time_cfg_t                                  time_cfg;
+  logic                                       meas_request;
+  time_status_t                               time_status = '0;
+  logic                                       epoch_event = 1'b0;
+  logic                                       time_mark_event = 1'b0;
+  logic                                       pps_event = 1'b0;
+  region_cfg_t    [ NumRegions-1:0]           region_cfg;
+  logic                                       region_cmd_valid;
+  logic           [    RegionW-1:0]           region_cmd_region;
+  region_cmd_e                                region_cmd;
+  region_status_t [ NumRegions-1:0]           region_status = '0;
+  logic           [ NumRegions-1:0]           capture_done = '0;
+  logic           [ NumRegions-1:0]           capture_refused = '0;
+  chan_cfg_t      [NumChannels-1:0]           chan_pending;
+  logic           [NumChannels-1:0][GenW-1:0] chan_pending_generation;
+  logic           [NumChannels-1:0]           chan_pending_valid;
+  chan_cfg_t      [NumChannels-1:0]           chan_active;
+  bank_apply_t    [   NumLanes-1:0]           bank_apply = '0;
+  chan_status_t   [NumChannels-1:0]           chan_status = '0;
+  logic           [NumChannels-1:0]           lock_lost = '0;
+  logic           [   NumLanes-1:0]           meas_valid = '0;
+  meas_entry_t    [   NumLanes-1:0]           meas_entry = '0;
+  logic                                       dump_record_valid = 1'b0;
+  logic                                       dump_record_ready;
+  dump_record_t                               dump_record = '0;
+  search_cfg_t                                search_cfg;
+  assist_entry_t  [    NumPrns-1:0]           assist;
+  logic           [       GenW-1:0]           search_generation;
+  logic                                       search_take = 1'b0;
+  logic                                       cmd_valid;
+  logic                                       cmd_ready = 1'b0;
+  command_t                                   command;
+  logic                                       abort_request;
+  logic                                       abort_done = 1'b0;
+  logic                                       cmd_done = 1'b0;
+  logic                                       search_active = 1'b0;
+  logic                                       fft_busy = 1'b0;
+  logic                                       result_valid = 1'b0;
+  logic                                       result_ready;
+  result_record_t                             result = '0;
+  logic                                       handoff_valid = 1'b0;
+  logic                                       handoff_ready;
+  handoff_t                                   handoff = '0;
+  logic           [NumChannels-1:0]           pool_busy = '0;
+  logic                                       capout_valid = 1'b0;
+  logic                                       capout_ready;
+  logic           [    RegionW-1:0]           capout_region = '0;
+  logic           [  WordAddrW-1:0]           capout_word_offset = '0;
+  logic           [    WordAddrW:0]           capout_words = '0;
+  logic           [           63:0]           capout_address = '0;
+  logic                                       capout_done;
+  logic                                       capout_error;
+  logic                                       dma_req_valid;
+  logic                                       dma_req_ready = 1'b0;
+  logic           [    RegionW-1:0]           dma_req_region;
+  logic           [  WordAddrW-1:0]           dma_req_word_offset;
+  logic           [    WordAddrW:0]           dma_req_words;
+  logic                                       dma_valid = 1'b0;
+  logic                                       dma_ready;
+  logic           [   AxiDataW-1:0]           dma_data = '0;
+  logic                                       dma_last = 1'b0;
+
+  int                                         errors = 0;
+  int                                         checks = 0;
+  longint                                     cycle = 0;
+
+  always #5 clk = ~clk;
+
+  bul_host_if u_dut (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .s_axil_awaddr_i          (awaddr),
+      .s_axil_awprot_i          (3'b000),
+      .s_axil_awvalid_i         (awvalid),
+      .s_axil_awready_o         (awready),
+      .s_axil_wdata_i           (wdata),
+      .s_axil_wstrb_i           (wstrb),
+      .s_axil_wvalid_i          (wvalid),
+      .s_axil_wready_o          (wready),
+      .s_axil_bresp_o           (bresp),
+      .s_axil_bvalid_o          (bvalid),
+      .s_axil_bready_i          (bready),
+      .s_axil_araddr_i          (araddr),
+      .s_axil_arprot_i          (3'b000),
+      .s_axil_arvalid_i         (arvalid),
+      .s_axil_arready_o         (arready),
+      .s_axil_rdata_o           (rdata),
+      .s_axil_rresp_o           (rresp),
+      .s_axil_rvalid_o          (rvalid),
+      .s_axil_rready_i          (rready),
+      .m_axi_awid_o             (m_awid),
+      .m_axi_awaddr_o           (m_awaddr),
+      .m_axi_awlen_o            (m_awlen),
+      .m_axi_awsize_o           (m_awsize),
+      .m_axi_awburst_o          (m_awburst),
+      .m_axi_awcache_o          (m_awcache),
+      .m_axi_awprot_o           (m_awprot),
+      .m_axi_awvalid_o          (m_awvalid),
+      .m_axi_awready_i          (m_awready),
+      .m_axi_wdata_o            (m_wdata),
+      .m_axi_wstrb_o            (m_wstrb),
+      .m_axi_wlast_o            (m_wlast),
+      .m_axi_wvalid_o           (m_wvalid),
+      .m_axi_wready_i           (m_wready),
+      .m_axi_bid_i              (m_bid),
+      .m_axi_bresp_i            (m_bresp),
+      .m_axi_bvalid_i           (m_bvalid),
+      .m_axi_bready_o           (m_bready),
+      .m_axi_arid_o             (m_arid),
+      .m_axi_araddr_o           (m_araddr),
+      .m_axi_arlen_o            (m_arlen),
+      .m_axi_arsize_o           (m_arsize),
+      .m_axi_arburst_o          (m_arburst),
+      .m_axi_arcache_o          (m_arcache),
+      .m_axi_arprot_o           (m_arprot),
+      .m_axi_arvalid_o          (m_arvalid),
+      .m_axi_arready_i          (m_arready),
+      .m_axi_rid_i              (m_rid),
+      .m_axi_rdata_i            (m_rdata),
+      .m_axi_rresp_i            (m_rresp),
+      .m_axi_rlast_i            (m_rlast),
+      .m_axi_rvalid_i           (m_rvalid),
+      .m_axi_rready_o           (m_rready),
+      .irq_o                    (irq),
+      .dfe_cfg_o                (dfe_cfg),
+      .time_cfg_o               (time_cfg),
+      .meas_request_o           (meas_request),
+      .time_status_i            (time_status),
+      .epoch_event_i            (epoch_event),
+      .time_mark_event_i        (time_mark_event),
+      .pps_event_i              (pps_event),
+      .region_cfg_o             (region_cfg),
+      .region_cmd_valid_o       (region_cmd_valid),
+      .region_cmd_region_o      (region_cmd_region),
+      .region_cmd_o             (region_cmd),
+      .region_status_i          (region_status),
+      .capture_done_i           (capture_done),
+      .capture_refused_i        (capture_refused),
+      .chan_pending_o           (chan_pending),
+      .chan_pending_generation_o(chan_pending_generation),
+      .chan_pending_valid_o     (chan_pending_valid),
+      .chan_active_o            (chan_active),
+      .bank_apply_i             (bank_apply),
+      .chan_status_i            (chan_status),
+      .lock_lost_i              (lock_lost),
+      .meas_valid_i             (meas_valid),
+      .meas_entry_i             (meas_entry),
+      .dump_record_valid_i      (dump_record_valid),
+      .dump_record_ready_o      (dump_record_ready),
+      .dump_record_i            (dump_record),
+      .search_cfg_o             (search_cfg),
+      .assist_o                 (assist),
+      .search_generation_o      (search_generation),
+      .search_take_i            (search_take),
+      .cmd_valid_o              (cmd_valid),
+      .cmd_ready_i              (cmd_ready),
+      .cmd_o                    (command),
+      .abort_o                  (abort_request),
+      .abort_done_i             (abort_done),
+      .cmd_done_i               (cmd_done),
+      .search_active_i          (search_active),
+      .fft_busy_i               (fft_busy),
+      .result_valid_i           (result_valid),
+      .result_ready_o           (result_ready),
+      .result_i                 (result),
+      .handoff_valid_i          (handoff_valid),
+      .handoff_ready_o          (handoff_ready),
+      .handoff_i                (handoff),
+      .pool_busy_i              (pool_busy),
+      .capout_valid_i           (capout_valid),
+      .capout_ready_o           (capout_ready),
+      .capout_region_i          (capout_region),
+      .capout_word_offset_i     (capout_word_offset),
+      .capout_words_i           (capout_words),
+      .capout_address_i         (capout_address),
+      .capout_done_o            (capout_done),
+      .capout_error_o           (capout_error),
+      .dma_req_valid_o          (dma_req_valid),
+      .dma_req_ready_i          (dma_req_ready),
+      .dma_req_region_o         (dma_req_region),
+      .dma_req_word_offset_o    (dma_req_word_offset),
+      .dma_req_words_o          (dma_req_words),
+      .dma_valid_i              (dma_valid),
+      .dma_ready_o              (dma_ready),
+      .dma_data_i               (dma_data),
+      .dma_last_i               (dma_last)
+  );
+
+  tb_host_if_axi_mem u_mem (
+      .clk_i         (clk),
+      .drop_partial_i(mem_drop_partial),
+      .awid_i        (m_awid),
+      .awaddr_i      (m_awaddr),
+      .awlen_i       (m_awlen),
+      .awsize_i      (m_awsize),
+      .awburst_i     (m_awburst),
+      .awvalid_i     (m_awvalid),
+      .awready_o     (m_awready),
+      .wdata_i       (m_wdata),
+      .wstrb_i       (m_wstrb),
+      .wlast_i       (m_wlast),
+      .wvalid_i      (m_wvalid),
+      .wready_o      (m_wready),
+      .bid_o         (m_bid),
+      .bresp_o       (m_bresp),
+      .bvalid_o      (m_bvalid),
+      .bready_i      (m_bready),
+      .arid_i        (m_arid),
+      .araddr_i      (m_araddr),
+      .arlen_i       (m_arlen),
+      .arvalid_i     (m_arvalid),
+      .arready_o     (m_arready),
+      .rid_o         (m_rid),
+      .rdata_o       (m_rdata),
+      .rresp_o       (m_rresp),
+      .rlast_o       (m_rlast),
+      .rvalid_o      (m_rvalid),
+      .rready_i      (m_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void expect_eq(string what, longint unsigned got, longint unsigned want);
+    checks++;
+    if (got != want) begin
+      fail($sformatf("%s: got %h, expected %h", what, got, want));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register model, written from the register map
+  // ---------------------------------------------------------------------------
+  typedef logic [31:0] chan_words_t[ChanWords];
+
+  const
+  logic [31:0]
+  ChanMask[ChanWords] = '{
+      32'h0337_1F03,
+      32'h0000_1F1F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_03FF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF
+  };
+  const logic [31:0] SearchMask[5] = '{32'hFFFF, 32'hF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'hFFFF};
+  const logic [31:0] AssistMask[3] = '{32'hFFFF_FFFF, 32'h07FF_07FF, 32'h1};
+
+  logic [31:0] m_shadow[NumChannels][ChanWords];
+  logic [31:0] m_pending[NumChannels][ChanWords];
+  logic [31:0] m_active[NumChannels][ChanWords];
+  logic [15:0] m_pgen[NumChannels];
+  logic [15:0] m_agen[NumChannels];
+  logic m_pvalid[NumChannels];
+  logic m_dirty[NumChannels];
+  logic [23:0] m_refused;
+  logic [15:0] m_last_gen;
+  logic [31:0] m_sshadow[5];
+  logic [31:0] m_spending[5];
+  logic [31:0] m_sactive[5];
+  logic [31:0] m_ashadow[NumPrns][3];
+  logic [31:0] m_apending[NumPrns][3];
+  logic [31:0] m_aactive[NumPrns][3];
+  logic m_sdirty;
+  logic m_spvalid;
+  logic [15:0] m_spgen;
+  logic [15:0] m_sagen;
+  logic [31:0] m_rw[logic [15:0]];
+  logic [31:0] m_rw_mask[logic [15:0]];
+  logic [13:0] m_irq_status;
+  logic [23:0] m_lock_lost;
+  logic [31:0] m_perf_fft;
+  logic [31:0] m_perf_search;
+  logic [15:0] m_sample_hi;
+  logic m_expect_abort;
+  logic m_expect_meas_request;
+  logic m_expect_region_cmd;
+  logic [1:0] m_expect_region;
+  logic [1:0] m_expect_region_value;
+  int commit_apply_coincidences = 0;
+  int commit_take_coincidences = 0;
+  int commit_refusals = 0;
+
+  function automatic void model_reset();
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int w = 0; w < ChanWords; w++) begin
+        m_shadow[c][w]  = (w == 4) ? 32'h2000_0000 : 32'h0;
+        m_pending[c][w] = m_shadow[c][w];
+        m_active[c][w]  = m_shadow[c][w];
+      end
+      m_pgen[c]   = '0;
+      m_agen[c]   = '0;
+      m_pvalid[c] = 1'b0;
+      m_dirty[c]  = 1'b0;
+    end
+    m_refused  = '0;
+    m_last_gen = '0;
+    for (int w = 0; w < 5; w++) begin
+      m_sshadow[w]  = '0;
+      m_spending[w] = '0;
+      m_sactive[w]  = '0;
+    end
+    for (int p = 0; p < NumPrns; p++) begin
+      for (int w = 0; w < 3; w++) begin
+        m_ashadow[p][w]  = '0;
+        m_apending[p][w] = '0;
+        m_aactive[p][w]  = '0;
+      end
+    end
+    m_sdirty = 1'b0;
+    m_spvalid = 1'b0;
+    m_spgen = '0;
+    m_sagen = '0;
+    m_irq_status = '0;
+    m_lock_lost = '0;
+    m_perf_fft = '0;
+    m_perf_search = '0;
+    m_sample_hi = '0;
+    m_expect_abort = 1'b0;
+    m_expect_meas_request = 1'b0;
+    m_expect_region_cmd = 1'b0;
+    m_rw.delete();
+    m_rw_mask.delete();
+
+    // Plain read-write registers with their reset values
+    m_rw[16'h01C] = 32'h0;
+    m_rw_mask[16'h01C] = 32'h3FFF;
+    m_rw[16'h100] = 32'h0;
+    m_rw_mask[16'h100] = 32'h003F_0F1F;
+    m_rw[16'h104] = 32'h4000_0000;
+    m_rw_mask[16'h104] = 32'hFFFF_FFFF;
+    m_rw[16'h108] = 32'h0;
+    m_rw_mask[16'h108] = 32'hFFFF;
+    m_rw[16'h10C] = 32'h0;
+    m_rw_mask[16'h10C] = 32'hFFFF_FFFF;
+    m_rw[16'h110] = 32'h0;
+    m_rw_mask[16'h110] = 32'hFFFF_FFFF;
+    m_rw[16'h200] = 32'h0;
+    m_rw_mask[16'h200] = 32'h7;
+    m_rw[16'h204] = 32'h3E8;
+    m_rw_mask[16'h204] = 32'hFFFF;
+    m_rw[16'h208] = 32'h00F9_C180;
+    m_rw_mask[16'h208] = 32'hFFFF_FFFF;
+    m_rw[16'h20C] = 32'h0;
+    m_rw_mask[16'h20C] = 32'hFFFF_FFFF;
+    m_rw[16'h210] = 32'h3FF0;
+    m_rw_mask[16'h210] = 32'hFFFF_FFFF;
+    for (int r = 0; r < 4; r++) begin
+      m_rw[16'h300+16'(32*r)] = 32'h40 + 32'(4 * r);
+      m_rw_mask[16'h300+16'(32*r)] = 32'h1FF;
+      m_rw[16'h304+16'(32*r)] = 32'h0;
+      m_rw_mask[16'h304+16'(32*r)] = 32'hFFFF_FFFF;
+    end
+    for (int n = 0; n < 4; n++) begin
+      m_rw[16'h400+16'(64*n)] = 32'h0;
+      m_rw_mask[16'h400+16'(64*n)] = 32'hFFFF_FFC0;
+      m_rw[16'h404+16'(64*n)] = 32'h0;
+      m_rw_mask[16'h404+16'(64*n)] = 32'hFFFF_FFFF;
+      m_rw[16'h408+16'(64*n)] = 32'h4;
+      m_rw_mask[16'h408+16'(64*n)] = 32'h1F;
+      m_rw[16'h40C+16'(64*n)] = 32'h0;
+      m_rw_mask[16'h40C+16'(64*n)] = 32'h1;
+      m_rw[(n==0)?16'h410 : 16'h414+16'(64*n)] = 32'h0;
+      m_rw_mask[(n==0)?16'h410 : 16'h414+16'(64*n)] = 32'hFFFF_FFFF;
+    end
+  endfunction
+
+  function automatic logic [31:0] strobe_merge(logic [31:0] old_data, logic [31:0] new_data,
+                                               logic [3:0] strb, logic [31:0] mask);
+    logic [31:0] byte_mask;
+    for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = strb[b] ? 8'hFF : 8'h00;
+    return (old_data & ~(byte_mask & mask)) | (new_data & byte_mask & mask);
+  endfunction
+
+  // Decode an address: kind and index, or unmapped
+  typedef enum {
+    KindNone,
+    KindGlobal,
+    KindRw,
+    KindTime,
+    KindRegion,
+    KindRing,
+    KindSearchShadow,
+    KindSearchActive,
+    KindAssistShadow,
+    KindAssistActive,
+    KindChanShadow,
+    KindChanPending,
+    KindChanActive,
+    KindChanStatus
+  } kind_e;
+
+  function automatic kind_e decode(logic [15:0] addr);
+    int unsigned a = addr;
+    if (a[1:0] != 0) return KindNone;
+    if (a <= 'h038) return KindGlobal;
+    if (a >= 'h100 && a <= 'h110) return KindRw;
+    if (a >= 'h200 && a <= 'h210) return KindRw;
+    if (a >= 'h214 && a <= 'h228) return KindTime;
+    if (a >= 'h300 && a < 'h380 && (a % 32) <= 'h14) return KindRegion;
+    if (a >= 'h400 && a < 'h500 && ((a % 64) <= 'h20 || (a == 'h4A4))) return KindRing;
+    if (a >= 'h800 && a <= 'h810) return KindSearchShadow;
+    if (a >= 'h900 && a <= 'h914) return KindSearchActive;
+    if (a >= 'h1000 && a < 'h1200 && (a % 16) <= 8) return KindAssistShadow;
+    if (a >= 'h1400 && a < 'h1600 && (a % 16) <= 8) return KindAssistActive;
+    if (a >= 'h2000 && a < 'h2C00 && (a % 128) <= 'h30) return KindChanShadow;
+    if (a >= 'h4000 && a < 'h4C00 && (a % 128) <= 'h38) return KindChanPending;
+    if (a >= 'h6000 && a < 'h6C00 && (a % 128) <= 'h34) return KindChanActive;
+    if (a >= 'h8000 && a < 'h8180 && (a % 16) == 0) return KindChanStatus;
+    return KindNone;
+  endfunction
+
+  // Read value and the bits the model knows exactly
+  function automatic void model_read(logic [15:0] addr, output logic [31:0] data,
+                                     output logic [31:0] mask, output logic slverr);
+    kind_e kind = decode(addr);
+    int unsigned a = addr;
+    int c;
+    int w;
+    data   = '0;
+    mask   = 32'hFFFF_FFFF;
+    slverr = kind == KindNone;
+    unique case (kind)
+      KindNone: ;
+      KindGlobal: begin
+        unique case (a)
+          'h000:   data = 32'h4255_4C47;
+          'h004:   data = 32'h0001_0000;
+          'h008:   data = 32'(m_last_gen);
+          'h00C:   for (int k = 0; k < NumChannels; k++) data[k] = m_pvalid[k];
+          'h010:   data = 32'(m_refused);
+          'h014:   data = {m_sagen, 13'b0, m_sdirty, search_active, m_spvalid};
+          'h018: begin
+            data = 32'(m_irq_status);
+            mask = 32'h3FD0;
+          end
+          'h01C:   data = m_rw[16'h01C];
+          'h020:   data = 32'(m_lock_lost);
+          'h030:   data = m_perf_fft;
+          'h034:   data = m_perf_search;
+          'h038:   for (int k = 0; k < NumChannels; k++) data[k] = m_dirty[k];
+          default: data = '0;
+        endcase
+      end
+      KindRw: data = m_rw[addr];
+      KindTime: begin
+        unique case (a)
+          'h214:   data = time_status.sample_count[31:0];
+          'h218:   data = 32'(m_sample_hi);
+          'h21C:   data = time_status.ms_count;
+          'h220:   data = time_status.time_mark_count[31:0];
+          'h224:   data = {time_status.time_mark_valid, 15'b0, time_status.time_mark_count[47:32]};
+          default: data = time_status.epoch_number;
+        endcase
+      end
+      KindRegion: begin
+        int r = (a - 'h300) / 32;
+        unique case (a % 32)
+          0, 4: data = m_rw[addr];
+          8: data = '0;
+          'hC:
+          data = {
+            23'b0,
+            region_status[r].refused,
+            1'b0,
+            region_status[r].owners,
+            2'b0,
+            region_status[r].state
+          };
+          'h10: data = region_status[r].time_tag_ms;
+          default: data = 32'(region_status[r].wrap_offset);
+        endcase
+      end
+      KindRing: begin
+        int n = (a - 'h400) / 64;
+        int o = a % 64;
+        if (o <= 'hC || (n == 0 && o == 'h10) || (n != 0 && o == 'h14)) begin
+          data = m_rw[16'h400+16'(64*n)+16'(o)];
+        end else if (n == 0 && (o == 'h1C || o == 'h20)) begin
+          data = '0;
+        end else begin
+          mask = '0;
+        end
+      end
+      KindSearchShadow: data = m_sshadow[(a-'h800)/4];
+      KindSearchActive: data = (a == 'h914) ? 32'(m_sagen) : m_sactive[(a-'h900)/4];
+      KindAssistShadow: data = m_ashadow[(a-'h1000)/16][(a%16)/4];
+      KindAssistActive: data = m_aactive[(a-'h1400)/16][(a%16)/4];
+      KindChanShadow: data = m_shadow[(a-'h2000)/128][(a%128)/4];
+      KindChanPending: begin
+        c = (a - 'h4000) / 128;
+        w = (a % 128) / 4;
+        data = (w == 13) ? 32'(m_pgen[c]) : (w == 14) ? 32'(m_pvalid[c]) : m_pending[c][w];
+      end
+      KindChanActive: begin
+        c = (a - 'h6000) / 128;
+        w = (a % 128) / 4;
+        data = (w == 13) ? 32'(m_agen[c]) : m_active[c][w];
+      end
+      KindChanStatus: begin
+        c = (a - 'h8000) / 16;
+        data = {
+          chan_status[c].cn0,
+          10'b0,
+          chan_status[c].fll_lock,
+          chan_status[c].pll_lock,
+          2'b0,
+          chan_status[c].mode
+        };
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Words of a channel bank as the register map lays them out
+  function automatic logic [31:0] chan_port_word(chan_cfg_t cfg, int w);
+    logic [31:0] d = '0;
+    case (w)
+      0: begin
+        d[0] = cfg.enable;
+        d[1] = cfg.reload;
+        d[2] = cfg.handoff;
+        d[12:8] = cfg.prn;
+        d[18:16] = cfg.dump_len;
+        d[21:20] = cfg.spacing;
+        d[24] = cfg.pll_third_order;
+        d[25] = cfg.fallback_stop;
+      end
+      1: d = {19'b0, cfg.very_late_offset, 3'b0, cfg.very_early_offset};
+      2: d = cfg.start_sample;
+      3: d = cfg.carrier_freq;
+      4: d = cfg.code_rate;
+      5: d = 32'(cfg.code_chip);
+      6: d = cfg.code_frac;
+      7: d = {cfg.fll_k2, cfg.fll_k1};
+      8: d = {cfg.pll_k2, cfg.pll_k1};
+      9: d = 32'(cfg.pll_k3);
+      10: d = {cfg.dll_k2, cfg.dll_k1};
+      11: d = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
+      default: d = 32'(cfg.lock_count);
+    endcase
+    return d;
+  endfunction
+
+  function automatic logic [31:0] search_port_word(search_cfg_t cfg, int w);
+    case (w)
+      0: return 32'(cfg.threshold_factor);
+      1: return {12'b0, cfg.fine_steps, cfg.fine_step_hz};
+      2: return 32'(cfg.cold_range_hz);
+      3: return 32'(cfg.handoff_pool);
+      default: return {16'b0, cfg.verify_margin, cfg.check_margin};
+    endcase
+  endfunction
+
+  function automatic logic [31:0] assist_port_word(assist_entry_t e, int w);
+    case (w)
+      0: return {e.doppler_half_width_hz, e.doppler_center_hz};
+      1: return {5'b0, e.code_half_width, 5'b0, e.code_center};
+      default: return 32'(e.enable);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocked monitor: AXI4-Lite timing of the slave and the bank rules
+  // ---------------------------------------------------------------------------
+  logic m_aw_held = 1'b0;
+  logic m_w_held = 1'b0;
+  logic [15:0] m_aw_addr;
+  logic [31:0] m_w_data;
+  logic [3:0] m_w_strb;
+  logic m_rd_held = 1'b0;
+  logic [15:0] m_rd_addr;
+  logic [31:0] rd_exp_data[$];
+  logic [31:0] rd_exp_mask[$];
+  logic rd_exp_err[$];
+  logic [15:0] rd_exp_addr[$];
+  logic wr_exp_err[$];
+  logic [31:0] last_read_data;
+  logic [1:0] last_read_resp;
+  logic [1:0] last_write_resp;
+  bit monitor_on = 1'b0;
+  bit check_irq_pin = 1'b0;
+  logic m_irq_expected = 1'b0;
+  event aw_accepted;
+
+  function automatic void check_outputs();
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int w = 0; w < ChanWords; w++) begin
+        if (chan_port_word(chan_pending[c], w) != m_pending[c][w]) begin
+          fail($sformatf(
+               "pending ch %0d word %0d: %h, model %h",
+               c,
+               w,
+               chan_port_word(
+                   chan_pending[c], w
+               ),
+               m_pending[c][w]
+               ));
+        end
+        if (chan_port_word(chan_active[c], w) != m_active[c][w]) begin
+          fail($sformatf(
+               "active ch %0d word %0d: %h, model %h",
+               c,
+               w,
+               chan_port_word(
+                   chan_active[c], w
+               ),
+               m_active[c][w]
+               ));
+        end
+      end
+      if (chan_pending_valid[c] != m_pvalid[c]) begin
+        fail($sformatf("pending valid ch %0d: %b, model %b", c, chan_pending_valid[c], m_pvalid[c]
+             ));
+      end
+      if (chan_pending_generation[c] != m_pgen[c]) begin
+        fail($sformatf(
+             "pending generation ch %0d: %h, model %h", c, chan_pending_generation[c], m_pgen[c]));
+      end
+    end
+    for (int w = 0; w < 5; w++) begin
+      if (search_port_word(search_cfg, w) != m_sactive[w]) begin
+        fail(
+            $sformatf(
+            "active search word %0d: %h, model %h", w, search_port_word(search_cfg, w), m_sactive[w]
+            ));
+      end
+    end
+    for (int p = 0; p < NumPrns; p++) begin
+      for (int w = 0; w < 3; w++) begin
+        if (assist_port_word(assist[p], w) != m_aactive[p][w]) begin
+          fail($sformatf(
+               "active assist %0d word %0d: %h, model %h",
+               p,
+               w,
+               assist_port_word(
+                   assist[p], w
+               ),
+               m_aactive[p][w]
+               ));
+        end
+      end
+    end
+    if (search_generation != m_sagen) fail("search generation differs from the model");
+    if (abort_request != m_expect_abort) fail("abort pulse differs from the model");
+    if (meas_request != m_expect_meas_request) fail("measurement request differs from the model");
+    if (region_cmd_valid != m_expect_region_cmd) fail("region command pulse differs");
+    if (m_expect_region_cmd && (region_cmd_region != m_expect_region ||
+                                region_cmd != region_cmd_e'(m_expect_region_value))) begin
+      fail("region command fields differ");
+    end
+    if (dfe_cfg.if_freq != m_rw[16'h104] || dfe_cfg.requant_shift != m_rw[16'h100][11:8] ||
+        dfe_cfg.manual_gain != m_rw[16'h100][21:16] || dfe_cfg.three_bit != m_rw[16'h100][0]) begin
+      fail("DFE configuration differs from the model");
+    end
+    if (time_cfg.epoch_period_ms != m_rw[16'h204][15:0] ||
+        time_cfg.pps_period != m_rw[16'h208] || time_cfg.pps_enable != m_rw[16'h200][2]) begin
+      fail("time base configuration differs from the model");
+    end
+    for (int r = 0; r < 4; r++) begin
+      if ({region_cfg[r].num_segments, region_cfg[r].first_segment} !=
+          m_rw[16'h300+16'(32*r)][8:0] || region_cfg[r].start_ms != m_rw[16'h304+16'(32*r)]) begin
+        fail($sformatf("region %0d configuration differs", r));
+      end
+    end
+    if (check_irq_pin && irq != m_irq_expected) begin
+      fail("irq_o differs from the model");
+    end
+    checks++;
+  endfunction
+
+  // Apply one clock of events to the model, in the order the rules give
+  function automatic void model_step();
+    logic [31:0] old_pending[NumChannels][ChanWords] = m_pending;
+    logic [31:0] old_active[NumChannels][ChanWords] = m_active;
+    logic [31:0] old_shadow[NumChannels][ChanWords] = m_shadow;
+    logic old_pvalid[NumChannels] = m_pvalid;
+    logic old_dirty[NumChannels] = m_dirty;
+    logic [15:0] old_last_gen = m_last_gen;
+    logic write_now = m_aw_held && m_w_held;
+    logic [15:0] wa = m_aw_addr;
+    kind_e kind = decode(wa);
+    int unsigned a = wa;
+    logic commit_now = write_now && a == 'h008;
+    logic [15:0] g = m_w_data[15:0];
+    logic handoff_now = handoff_valid && handoff_ready;
+    int hc = handoff.channel;
+    logic [13:0] irq_set = '0;
+    logic [13:0] irq_clear = '0;
+    logic [23:0] lock_clear = '0;
+    logic [23:0] refuse = '0;
+    logic perf_clear = 1'b0;
+
+    m_expect_abort = 1'b0;
+    m_expect_meas_request = 1'b0;
+    m_expect_region_cmd = 1'b0;
+
+    // Apply at code epochs
+    for (int l = 0; l < NumLanes; l++) begin
+      if (bank_apply[l].valid) begin
+        int c = bank_apply[l].channel;
+        m_active[c] = old_pending[c];
+        m_agen[c]   = m_pgen[c];
+        m_pvalid[c] = 1'b0;
+        for (int k = 0; k < NumChannels; k++) begin
+          if (commit_now && old_dirty[k] && k == c) commit_apply_coincidences++;
+        end
+      end
+    end
+
+    // Search take
+    if (search_take && m_spvalid) begin
+      m_sactive = m_spending;
+      m_aactive = m_apending;
+      m_sagen   = m_spgen;
+      m_spvalid = 1'b0;
+      if (commit_now && m_sdirty) commit_take_coincidences++;
+    end
+
+    // Register write
+    if (write_now && kind != KindNone) begin
+      unique case (kind)
+        KindRw:  m_rw[wa] = strobe_merge(m_rw[wa], m_w_data, m_w_strb, m_rw_mask[wa]);
+        KindRegion: begin
+          if (a % 32 == 8) begin
+            m_expect_region_cmd = 1'b1;
+            m_expect_region = 2'((a - 'h300) / 32);
+            m_expect_region_value = m_w_data[1:0];
+          end else if (a % 32 <= 4) begin
+            m_rw[wa] = strobe_merge(m_rw[wa], m_w_data, m_w_strb, m_rw_mask[wa]);
+          end
+        end
+        KindRing: begin
+          int n = (a - 'h400) / 64;
+          int o = a % 64;
+          if (o <= 'hC || (n == 0 && o == 'h10) || (n != 0 && o == 'h14)) begin
+            m_rw[wa] = strobe_merge(m_rw[wa], m_w_data, m_w_strb, m_rw_mask[wa]);
+          end
+        end
+        KindGlobal: begin
+          unique case (a)
+            'h01C:   m_rw[wa] = strobe_merge(m_rw[wa], m_w_data, m_w_strb, m_rw_mask[wa]);
+            'h010:   m_refused &= ~m_w_data[23:0];
+            'h018:   irq_clear = m_w_data[13:0];
+            'h020:   lock_clear = m_w_data[23:0];
+            'h024:   m_expect_abort = m_w_data[0];
+            'h028:   m_expect_meas_request = m_w_data[0];
+            'h02C:   perf_clear = m_w_data[0];
+            default: ;
+          endcase
+        end
+        KindSearchShadow: begin
+          m_sshadow[(a-'h800)/4] =
+              strobe_merge(m_sshadow[(a-'h800)/4], m_w_data, m_w_strb, SearchMask[(a-'h800)/4]);
+          m_sdirty = 1'b1;
+        end
+        KindAssistShadow: begin
+          int p = (a - 'h1000) / 16;
+          int w = (a % 16) / 4;
+          m_ashadow[p][w] = strobe_merge(m_ashadow[p][w], m_w_data, m_w_strb, AssistMask[w]);
+          m_sdirty = 1'b1;
+        end
+        KindChanShadow: begin
+          int c = (a - 'h2000) / 128;
+          int w = (a % 128) / 4;
+          m_shadow[c][w] = strobe_merge(m_shadow[c][w], m_w_data, m_w_strb, ChanMask[w]);
+          m_dirty[c] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+
+    // Commit
+    if (commit_now) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (old_dirty[c]) begin
+          if (pool_busy[c] || (handoff_now && hc == c)) begin
+            refuse[c] = 1'b1;
+            commit_refusals++;
+          end else begin
+            m_pending[c] = old_shadow[c];
+            m_pending[c][0][2] = 1'b0;
+            m_pgen[c] = g;
+            m_pvalid[c] = 1'b1;
+            m_dirty[c] = 1'b0;
+          end
+        end
+      end
+      if (m_sdirty) begin
+        m_spending = m_sshadow;
+        m_apending = m_ashadow;
+        m_spgen = g;
+        m_spvalid = 1'b1;
+        m_sdirty = 1'b0;
+      end
+      m_last_gen = g;
+    end
+    m_refused |= refuse;
+
+    // Handoff
+    if (handoff_now) begin
+      logic [31:0] base[ChanWords];
+      base = old_pvalid[hc] ? old_pending[hc] : old_active[hc];
+      base[0] = (base[0] & ~32'h0000_1F05) | {19'b0, handoff.prn, 8'h05};
+      base[2] = handoff.start_sample;
+      base[3] = handoff.carrier_freq;
+      base[4] = handoff.code_rate;
+      base[5] = 32'(handoff.code_chip);
+      base[6] = handoff.code_frac;
+      m_pending[hc] = base;
+      m_pgen[hc] = old_last_gen;
+      m_pvalid[hc] = 1'b1;
+      m_shadow[hc][0] = (m_shadow[hc][0] & ~32'h0000_1F01) | {19'b0, handoff.prn, 8'h01};
+      m_shadow[hc][2] = handoff.start_sample;
+      m_shadow[hc][3] = handoff.carrier_freq;
+      m_shadow[hc][4] = handoff.code_rate;
+      m_shadow[hc][5] = 32'(handoff.code_chip);
+      m_shadow[hc][6] = handoff.code_frac;
+    end
+
+    // Interrupt events the model sees at the ports
+    irq_set[4]   = cmd_done;
+    irq_set[6]   = |lock_lost;
+    irq_set[7]   = time_mark_event;
+    irq_set[8]   = pps_event;
+    irq_set[9]   = epoch_event;
+    irq_set[10]  = |capture_done;
+    irq_set[11]  = |capture_refused;
+    irq_set[12]  = |refuse;
+    irq_set[13]  = abort_done;
+    m_irq_status = (m_irq_status & ~irq_clear & 14'h3FD0) | irq_set;
+    m_lock_lost  = (m_lock_lost & ~lock_clear) | lock_lost;
+
+    // Performance counters
+    if (perf_clear) begin
+      m_perf_fft = '0;
+      m_perf_search = '0;
+    end else begin
+      m_perf_fft += 32'(fft_busy);
+      m_perf_search += 32'(search_active);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+      m_aw_held = 1'b0;
+      m_w_held  = 1'b0;
+      m_rd_held = 1'b0;
+      rd_exp_data.delete();
+      rd_exp_mask.delete();
+      rd_exp_err.delete();
+      rd_exp_addr.delete();
+      wr_exp_err.delete();
+    end else if (monitor_on) begin
+      logic [31:0] d;
+      logic [31:0] m;
+      logic e;
+      check_outputs();
+
+      // Reads see the state before this clock's updates
+      if (m_rd_held) begin
+        model_read(m_rd_addr, d, m, e);
+        rd_exp_data.push_back(d);
+        rd_exp_mask.push_back(m);
+        rd_exp_err.push_back(e);
+        rd_exp_addr.push_back(m_rd_addr);
+        if (m_rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
+        m_rd_held = 1'b0;
+      end
+      if (m_aw_held && m_w_held) begin
+        wr_exp_err.push_back(decode(m_aw_addr) == KindNone);
+      end
+      // The pin is a register of the status and enable before this edge
+      m_irq_expected = |(m_irq_status & m_rw[16'h01C][13:0]);
+      model_step();
+      if (m_aw_held && m_w_held) begin
+        m_aw_held = 1'b0;
+        m_w_held  = 1'b0;
+      end
+
+      // Track the slave handshakes
+      if (awvalid && awready) begin
+        m_aw_held = 1'b1;
+        m_aw_addr = awaddr;
+        ->aw_accepted;
+      end
+      if (wvalid && wready) begin
+        m_w_held = 1'b1;
+        m_w_data = wdata;
+        m_w_strb = wstrb;
+      end
+      if (arvalid && arready) begin
+        m_rd_held = 1'b1;
+        m_rd_addr = araddr;
+      end
+
+      // Compare responses
+      if (rvalid && rready) begin
+        if (rd_exp_data.size() == 0) begin
+          fail("read response with no read performed");
+        end else begin
+          d = rd_exp_data.pop_front();
+          m = rd_exp_mask.pop_front();
+          e = rd_exp_err.pop_front();
+          checks++;
+          if (((rdata & m) != (d & m)) || (rresp != (e ? 2'b10 : 2'b00))) begin
+            fail($sformatf(
+                 "read %h: data %h resp %0d, model %h (mask %h) resp %0d",
+                 rd_exp_addr[0],
+                 rdata,
+                 rresp,
+                 d,
+                 m,
+                 e ? 2 : 0
+                 ));
+          end
+          void'(rd_exp_addr.pop_front());
+        end
+      end
+      if (bvalid && bready) begin
+        if (wr_exp_err.size() == 0) begin
+          fail("write response with no write performed");
+        end else begin
+          e = wr_exp_err.pop_front();
+          checks++;
+          if (bresp != (e ? 2'b10 : 2'b00)) fail($sformatf("write response %0d", bresp));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Handshakes sampled at the clock edge for the driver tasks
+  // ---------------------------------------------------------------------------
+  event sampled;
+  logic s_aw, s_w, s_b, s_ar, s_r, s_cmd, s_result, s_dump, s_capout, s_capout_done;
+  logic s_capout_error, s_any_ready, s_awready, s_wready;
+  logic [31:0] s_rdata;
+  logic [1:0] s_rresp, s_bresp;
+  command_t s_command;
+
+  always @(posedge clk) begin
+    s_aw = awvalid && awready;
+    s_w = wvalid && wready;
+    s_b = bvalid && bready;
+    s_bresp = bresp;
+    s_ar = arvalid && arready;
+    s_r = rvalid && rready;
+    s_rdata = rdata;
+    s_rresp = rresp;
+    s_cmd = cmd_valid && cmd_ready;
+    s_command = command;
+    s_result = result_valid && result_ready;
+    s_dump = dump_record_valid && dump_record_ready;
+    s_capout = capout_valid && capout_ready;
+    s_capout_done = capout_done;
+    s_capout_error = capout_error;
+    s_awready = awready;
+    s_wready = wready;
+    s_any_ready = awready || wready || arready || m_awvalid || m_wvalid || m_arvalid ||
+        cmd_valid || capout_ready || dma_req_valid || result_ready || handoff_ready ||
+        dump_record_ready;
+    ->sampled;
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite driver
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    int          order;
+  } axil_request_t;
+
+  axil_request_t axil_queue[$];
+  int axil_issued = 0;
+  int axil_served = 0;
+  logic [31:0] axil_read_data[int];
+
+  // Queue an access for the driver process and wait for it
+  task automatic axil_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                            int order = 0);
+    int ticket;
+    ticket = axil_issued++;
+    axil_queue.push_back('{write: 1'b1, addr: addr, data: data, strb: strb, order: order});
+    wait (axil_served > ticket);
+  endtask
+
+  task automatic axil_read(logic [15:0] addr, output logic [31:0] data);
+    int ticket;
+    ticket = axil_issued++;
+    axil_queue.push_back('{write: 1'b0, addr: addr, data: '0, strb: '0, order: 0});
+    wait (axil_served > ticket);
+    data = axil_read_data[ticket];
+    axil_read_data.delete(ticket);
+  endtask
+
+  // Drive one access at a time; order 0 gives address and data together, 1 the
+  // address first and 2 the data first
+  initial begin
+    axil_request_t request;
+    bit aw_done;
+    bit w_done;
+    bit aw_fire;
+    bit w_fire;
+    forever begin
+      wait (axil_queue.size() > 0);
+      request = axil_queue.pop_front();
+      @(negedge clk);
+      if (request.write) begin
+        aw_done = 0;
+        w_done  = 0;
+        if (request.order != 2) begin
+          awaddr  <= request.addr;
+          awvalid <= 1'b1;
+        end
+        if (request.order != 1) begin
+          wdata  <= request.data;
+          wstrb  <= request.strb;
+          wvalid <= 1'b1;
+        end
+        while (!(aw_done && w_done)) begin
+          @(sampled);
+          aw_fire = s_aw;
+          w_fire  = s_w;
+          @(negedge clk);
+          if (aw_fire) begin
+            awvalid <= 1'b0;
+            aw_done = 1;
+            if (request.order == 1) begin
+              repeat ($urandom_range(0, 3)) @(negedge clk);
+              wdata  <= request.data;
+              wstrb  <= request.strb;
+              wvalid <= 1'b1;
+            end
+          end
+          if (w_fire) begin
+            wvalid <= 1'b0;
+            w_done = 1;
+            if (request.order == 2) begin
+              repeat ($urandom_range(0, 3)) @(negedge clk);
+              awaddr  <= request.addr;
+              awvalid <= 1'b1;
+            end
+          end
+        end
+        bready <= 1'b1;
+        do @(sampled); while (!s_b);
+        last_write_resp = s_bresp;
+        @(negedge clk);
+        bready <= 1'b0;
+      end else begin
+        araddr  <= request.addr;
+        arvalid <= 1'b1;
+        do @(sampled); while (!s_ar);
+        @(negedge clk);
+        arvalid <= 1'b0;
+        rready  <= 1'b1;
+        do @(sampled); while (!s_r);
+        axil_read_data[axil_served] = s_rdata;
+        last_read_data = s_rdata;
+        last_read_resp = s_rresp;
+        @(negedge clk);
+        rready <= 1'b0;
+      end
+      axil_served++;
+    end
+  end
+
+  task automatic read_expect(logic [15:0] addr, logic [31:0] want, string what);
+    logic [31:0] data;
+    axil_read(addr, data);
+    expect_eq(what, data, want);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lane model: apply pending banks at random code epochs
+  // ---------------------------------------------------------------------------
+  bit auto_apply = 1'b0;
+  int apply_percent = 15;
+  bit force_apply = 1'b0;
+  int force_apply_channel = 0;
+
+  always @(negedge clk) begin
+    bank_apply_t [NumLanes-1:0] next;
+    next = '0;
+    if (rst_n) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        int c;
+        c = l * SlotsPerLane + $urandom_range(0, SlotsPerLane - 1);
+        if (force_apply && force_apply_channel / SlotsPerLane == l) begin
+          c = force_apply_channel;
+          if (chan_pending_valid[c]) begin
+            next[l] = '{valid: 1'b1, channel: ChanW'(c), generation: chan_pending_generation[c]};
+          end
+        end else if (auto_apply && $urandom_range(
+                0, 99
+            ) < apply_percent && chan_pending_valid[c]) begin
+          next[l] = '{valid: 1'b1, channel: ChanW'(c), generation: chan_pending_generation[c]};
+        end
+      end
+    end
+    bank_apply <= next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer DMA port model
+  // ---------------------------------------------------------------------------
+  function automatic logic [63:0] dma_word(logic [1:0] region, int index);
+    return {8'hD5, 6'b0, region, 16'h0, 32'(index) * 32'h9E37_79B9};
+  endfunction
+
+  bit dma_busy = 1'b0;
+  int dma_index;
+  int dma_end;
+  logic [1:0] dma_region_q;
+  int dma_requests = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_busy = 1'b0;
+    end else begin
+      if (dma_req_valid && dma_req_ready) begin
+        dma_busy = 1'b1;
+        dma_index = dma_req_word_offset;
+        dma_end = dma_req_word_offset + dma_req_words;
+        dma_region_q = dma_req_region;
+        dma_requests++;
+      end
+      if (dma_valid && dma_ready) begin
+        dma_index++;
+        if (dma_index == dma_end) dma_busy = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    dma_req_ready <= rst_n && !dma_busy && $urandom_range(0, 3) != 0;
+    if (rst_n && dma_busy && (dma_valid && !dma_ready || $urandom_range(0, 4) != 0)) begin
+      dma_valid <= 1'b1;
+      dma_data  <= dma_word(dma_region_q, dma_index);
+      dma_last  <= dma_index == dma_end - 1;
+    end else begin
+      dma_valid <= 1'b0;
+      dma_last  <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record sources and ring checks
+  // ---------------------------------------------------------------------------
+  function automatic record_t random_record(logic [7:0] record_type, int tag);
+    record_t r;
+    for (int k = 0; k < 16; k++) r[32*k+:32] = $urandom();
+    r[31:0]  = 32'hDEAD_0000 + 32'(tag);
+    r[55:48] = record_type;
+    return r;
+  endfunction
+
+  task automatic offer_result(record_t r);
+    @(negedge clk);
+    result <= result_record_t'(r);
+    result_valid <= 1'b1;
+    do @(sampled); while (!s_result);
+    @(negedge clk);
+    result_valid <= 1'b0;
+  endtask
+
+  task automatic offer_dump(record_t r);
+    @(negedge clk);
+    dump_record <= dump_record_t'(r);
+    dump_record_valid <= 1'b1;
+    do @(sampled); while (!s_dump);
+    @(negedge clk);
+    dump_record_valid <= 1'b0;
+  endtask
+
+  function automatic record_t mem_record(logic [31:0] addr);
+    record_t r;
+    for (int k = 0; k < 8; k++) r[64*k+:64] = u_mem.read_word(addr + 32'(8 * k));
+    return r;
+  endfunction
+
+  function automatic record_t with_seq(record_t r, int seq);
+    r[31:0] = 32'(seq);
+    return r;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until a register reads a value, or fail
+  task automatic wait_reg(logic [15:0] addr, logic [31:0] want, string what, int limit = 4000);
+    logic [31:0] data;
+    for (int k = 0; k < limit; k++) begin
+      axil_read(addr, data);
+      if (data == want) begin
+        checks++;
+        return;
+      end
+      wait_cycles(4);
+    end
+    fail($sformatf("%s: register %h stays %h, expected %h", what, addr, data, want));
+  endtask
+
+  task automatic ring_setup(int n, logic [31:0] base, int size_log2);
+    logic [15:0] r = 16'h400 + 16'(64 * n);
+    axil_write(r + 16'h0C, 32'h0);
+    axil_write(r + 16'h00, base);
+    axil_write(r + 16'h08, 32'(size_log2));
+    axil_write(r + 16'h0C, 32'h1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic test_reset_values();
+    logic [31:0] d;
+    logic [15:0] addrs[$];
+    $display("[%0d] test: reset values and the map", cycle);
+    for (int a = 0; a <= 'h240; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h300; a < 'h500; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h800; a < 'h920; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h1000; a < 'h1020; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h11F0; a < 'h1200; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h1400; a < 'h1420; a += 4) addrs.push_back(16'(a));
+    foreach (addrs[i]) axil_read(addrs[i], d);
+    for (int c = 0; c < NumChannels; c += 23) begin
+      for (int o = 0; o < 'h80; o += 4) begin
+        axil_read(16'h2000 + 16'(128 * c + o), d);
+        axil_read(16'h4000 + 16'(128 * c + o), d);
+        axil_read(16'h6000 + 16'(128 * c + o), d);
+      end
+    end
+    axil_read(16'h2C00, d);
+    expect_eq("channel 24 SLVERR", last_read_resp, 2'b10);
+    axil_read(16'h8170, d);
+    axil_read(16'h8180, d);
+    expect_eq("status 24 SLVERR", last_read_resp, 2'b10);
+    axil_read(16'h0002, d);
+    expect_eq("misaligned SLVERR", last_read_resp, 2'b10);
+    axil_read(16'hFFFC, d);
+    expect_eq("top SLVERR", last_read_resp, 2'b10);
+    axil_write(16'h003C, 32'hFFFF_FFFF);
+    expect_eq("unmapped write SLVERR", last_write_resp, 2'b10);
+    axil_write(16'h2034, 32'hFFFF_FFFF);
+    expect_eq("unmapped bank word SLVERR", last_write_resp, 2'b10);
+    axil_write(16'h0424, 32'hFFFF_FFFF);
+    expect_eq("ring 0 +0x24 SLVERR", last_write_resp, 2'b10);
+    axil_read(16'h0000, d);
+    expect_eq("ID", d, 32'h4255_4C47);
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] d;
+    logic [15:0] rw[$] = '{
+        16'h100,
+        16'h104,
+        16'h108,
+        16'h10C,
+        16'h110,
+        16'h200,
+        16'h204,
+        16'h208,
+        16'h20C,
+        16'h210,
+        16'h300,
+        16'h324,
+        16'h360,
+        16'h01C
+    };
+    $display("[%0d] test: read-write registers, strobes and write orders", cycle);
+    for (int k = 0; k < 60; k++) begin
+      logic [15:0] a = rw[$urandom_range(0, rw.size()-1)];
+      axil_write(a, $urandom(), 4'($urandom_range(0, 15)), $urandom_range(0, 2));
+      axil_read(a, d);
+    end
+    axil_write(16'h01C, 32'h0);
+    // Command registers
+    axil_write(16'h024, 32'h1);
+    axil_write(16'h028, 32'h1);
+    axil_write(16'h348, 32'h2);
+    axil_write(16'h308, 32'h3, 4'h0);
+    axil_write(16'h214, 32'h0);
+    time_status.sample_count = 48'hABCD_1234_5678;
+    time_status.ms_count = 32'd777;
+    time_status.time_mark_count = 48'h0011_2233_4455;
+    time_status.time_mark_valid = 1'b1;
+    time_status.epoch_number = 32'd42;
+    axil_read(16'h214, d);
+    axil_read(16'h218, d);
+    expect_eq("SAMPLE_COUNT_HI", d, 32'hABCD);
+    time_status.sample_count = 48'h0001_0000_0000;
+    axil_read(16'h218, d);
+    expect_eq("SAMPLE_COUNT_HI holds", d, 32'hABCD);
+    for (int a = 'h21C; a <= 'h228; a += 4) axil_read(16'(a), d);
+    region_status[2] = '{
+        state: RegionOwned,
+        owners: 3'b101,
+        time_tag_ms: 32'd99,
+        wrap_offset: 18'h2_1234,
+        refused: 1'b1
+    };
+    for (int a = 'h34C; a <= 'h354; a += 4) axil_read(16'(a), d);
+    chan_status[17] = '{mode: TrackWeak, pll_lock: 1'b1, fll_lock: 1'b0, cn0: 16'd4512};
+    axil_read(16'h8110, d);
+    expect_eq("channel 17 status", d, 32'h11A0_0012);
+  endtask
+
+  task automatic write_random_shadow(int c);
+    for (int w = 0; w < ChanWords; w++) begin
+      if ($urandom_range(0, 2) == 0) begin
+        axil_write(16'h2000 + 16'(128 * c + 4 * w), $urandom(), 4'($urandom_range(1, 15)),
+                   $urandom_range(0, 2));
+      end
+    end
+  endtask
+
+  task automatic test_commits();
+    logic [31:0] d;
+    logic [15:0] gen = 16'h100;
+    $display("[%0d] test: channel commits under random applies", cycle);
+    auto_apply = 1'b1;
+    apply_percent = 60;
+    for (int k = 0; k < 40; k++) begin
+      int n = $urandom_range(1, 4);
+      for (int j = 0; j < n; j++) write_random_shadow($urandom_range(0, NumChannels - 1));
+      gen += 16'($urandom_range(1, 3));
+      axil_write(16'h008, 32'(gen));
+      axil_read(16'h00C, d);
+      axil_read(16'h038, d);
+      if (k % 8 == 0) begin
+        int c = $urandom_range(0, NumChannels - 1);
+        for (int o = 0; o <= 'h38; o += 4) axil_read(16'h4000 + 16'(128 * c + o), d);
+        for (int o = 0; o <= 'h34; o += 4) axil_read(16'h6000 + 16'(128 * c + o), d);
+      end
+    end
+    auto_apply = 1'b0;
+    apply_percent = 15;
+
+    // Sweep an apply of channel 9 across the clock of a commit to it
+    $display("[%0d] test: commit in the same clock as an apply", cycle);
+    force_apply_channel = 9;
+    for (int delay = 0; delay < SlotsPerLane; delay++) begin
+      write_random_shadow(9);
+      axil_write(16'h2000 + 16'(128 * 9 + 4 * 3), $urandom());
+      gen++;
+      axil_write(16'h008, 32'(gen));
+      write_random_shadow(9);
+      axil_write(16'h2000 + 16'(128 * 9 + 4 * 3), $urandom());
+      gen++;
+      fork
+        axil_write(16'h008, 32'(gen));
+        begin
+          // Set the request at a clock edge so the lane model sees it at the next negedge
+          repeat (delay) @(sampled);
+          force_apply = 1'b1;
+          @(sampled);
+          force_apply = 1'b0;
+        end
+      join
+      wait_cycles(2);
+      force_apply = 1'b1;
+      wait_cycles(3);
+      force_apply = 1'b0;
+    end
+    expect_eq("commit and apply met in one clock", commit_apply_coincidences > 0, 1);
+  endtask
+
+  task automatic drain_pending();
+    auto_apply = 1'b1;
+    apply_percent = 100;
+    wait_reg(16'h00C, 32'h0, "every pending bank applied");
+    auto_apply = 1'b0;
+    apply_percent = 15;
+  endtask
+
+  task automatic test_refusal();
+    $display("[%0d] test: commit refused on a pool channel", cycle);
+    drain_pending();
+    axil_write(16'h2000 + 16'(128 * 3), 32'h0000_0501);
+    axil_write(16'h2000 + 16'(128 * 4), 32'h0000_0601);
+    @(negedge clk);
+    pool_busy[3] = 1'b1;
+    axil_write(16'h008, 32'h0200);
+    read_expect(16'h010, 32'h0000_0008, "COMMIT_REFUSED after refusal");
+    read_expect(16'h038, 32'h0000_0008, "channel 3 still dirty");
+    begin
+      logic [31:0] d;
+      axil_read(16'h00C, d);
+      expect_eq("channel 3 not pending, channel 4 pending", d[4:3], 2'b10);
+    end
+    expect_eq("IRQ 12 set", m_irq_status[12], 1);
+    @(negedge clk);
+    pool_busy[3] = 1'b0;
+    axil_write(16'h008, 32'h0201);
+    read_expect(16'h4000 + 16'(128 * 3 + 'h34), 32'h0201, "later commit carries channel 3");
+    axil_write(16'h010, 32'h0000_0008);
+    read_expect(16'h010, 32'h0, "COMMIT_REFUSED cleared");
+    axil_write(16'h018, 32'h0000_1000);
+    expect_eq("refusals seen", commit_refusals, 1);
+  endtask
+
+  task automatic test_handoff();
+    logic [31:0] d;
+    $display("[%0d] test: handoff and the shadow copy", cycle);
+    // Channel 20 with a committed bank still pending
+    axil_write(16'h2000 + 16'(128 * 20 + 'h1C), 32'h1234_5678);
+    axil_write(16'h008, 32'h0300);
+    axil_write(16'h2000 + 16'(128 * 20 + 'h2C), 32'h0BAD_F00D);
+    @(negedge clk);
+    handoff <= '{
+        channel: 5'd20,
+        prn: 5'd25,
+        start_sample: 32'h00AB_CDEF,
+        carrier_freq: -32'sd123456,
+        code_rate: 32'h2000_1234,
+        code_chip: 10'd604,
+        code_frac: 32'h8000_0000
+    };
+    handoff_valid <= 1'b1;
+    @(negedge clk);
+    handoff_valid <= 1'b0;
+    read_expect(16'h4000 + 16'(128 * 20 + 'h1C), 32'h1234_5678, "handoff keeps pending fields");
+    read_expect(16'h4000 + 16'(128 * 20 + 'h00), 32'h0000_1905, "handoff control word");
+    read_expect(16'h4000 + 16'(128 * 20 + 'h34), 32'h0300, "handoff generation");
+    read_expect(16'h2000 + 16'(128 * 20 + 'h00), 32'h0000_1901, "shadow takes the PRN");
+    read_expect(16'h2000 + 16'(128 * 20 + 'h14), 32'd604, "shadow takes the chip");
+    read_expect(16'h038, 32'h0010_0000, "shadow dirty unchanged by the handoff");
+    // Handoff on a channel with nothing pending, in the clock of a commit to it
+    force_apply_channel = 20;
+    force_apply = 1'b1;
+    wait_cycles(3);
+    force_apply = 1'b0;
+    axil_write(16'h2000 + 16'(128 * 21 + 'h08), 32'h5555_0000);
+    fork
+      axil_write(16'h008, 32'h0301);
+      begin
+        @(aw_accepted);
+        @(negedge clk);
+        handoff <= '{
+            channel: 5'd21,
+            prn: 5'd2,
+            start_sample: 32'h0000_1000,
+            carrier_freq: 32'sd1000,
+            code_rate: 32'h2000_0000,
+            code_chip: 10'd1,
+            code_frac: 32'h0
+        };
+        handoff_valid <= 1'b1;
+        @(negedge clk);
+        handoff_valid <= 1'b0;
+      end
+    join
+    axil_read(16'h010, d);
+    expect_eq("commit refused under a handoff", d[21], 1);
+    axil_read(16'h4000 + 16'(128 * 21 + 'h08), d);
+    axil_read(16'h4000 + 16'(128 * 21 + 'h34), d);
+    axil_write(16'h010, 32'hFF_FFFF);
+  endtask
+
+  task automatic test_pool_commit_all();
+    logic [31:0] d;
+    $display("[%0d] test: commit to every channel while a handoff command runs", cycle);
+    drain_pending();
+    axil_write(16'h008, 32'h0500);
+    pool_busy = 24'hF0_0000;
+    for (int c = 0; c < NumChannels; c++) begin
+      axil_write(16'h2000 + 16'(128 * c + 'h20), 32'h0100_0000 + 32'(c));
+    end
+    // Hand channel 21 a satellite, then commit generation 0x501 to all
+    @(negedge clk);
+    handoff <= '{
+        channel: 5'd21,
+        prn: 5'd11,
+        start_sample: 32'h0001_0000,
+        carrier_freq: -32'sd4000,
+        code_rate: 32'h2000_0042,
+        code_chip: 10'd77,
+        code_frac: 32'h1234_0000
+    };
+    handoff_valid <= 1'b1;
+    @(negedge clk);
+    handoff_valid <= 1'b0;
+    axil_write(16'h008, 32'h0501);
+    read_expect(16'h010, 32'hF0_0000, "pool channels refused");
+    read_expect(16'h00C, 32'h2F_FFFF, "every channel pending except the refused ones");
+    read_expect(16'h4000 + 16'(128 * 21 + 'h34), 32'h0500, "handoff keeps the newest generation");
+    axil_read(16'h4000 + 16'(128 * 21 + 'h00), d);
+    expect_eq("handoff PRN, enable and handoff bits", d & 32'h1F05, 32'h0B05);
+    read_expect(16'h4000 + 16'(128 * 5 + 'h34), 32'h0501, "other channel takes the commit");
+    read_expect(16'h4000 + 16'(128 * 5 + 'h20), 32'h0100_0005, "other channel fields");
+    read_expect(16'h038, 32'hF0_0000, "refused channels stay dirty");
+    // Release the pool, the next commit carries the refused banks
+    pool_busy = '0;
+    drain_pending();
+    axil_write(16'h008, 32'h0502);
+    read_expect(16'h00C, 32'hF0_0000, "refused channels committed after release");
+    axil_read(16'h4000 + 16'(128 * 21 + 'h00), d);
+    expect_eq("channel 21 keeps its handed-off PRN", d[12:8], 5'd11);
+    read_expect(16'h4000 + 16'(128 * 21 + 'h20), 32'h0100_0015, "channel 21 host fields");
+    axil_write(16'h010, 32'hFF_FFFF);
+    axil_write(16'h018, 32'h0000_1000);
+  endtask
+
+  task automatic test_search();
+    $display("[%0d] test: search bank commit and take", cycle);
+    for (int w = 0; w < 5; w++) axil_write(16'h800 + 16'(4 * w), $urandom());
+    for (int p = 0; p < NumPrns; p += 7) begin
+      for (int w = 0; w < 3; w++) axil_write(16'h1000 + 16'(16 * p + 4 * w), $urandom());
+    end
+    read_expect(16'h014, 32'h0000_0004, "search dirty");
+    axil_write(16'h008, 32'h0400);
+    read_expect(16'h014, 32'h0000_0001, "search pending");
+    @(negedge clk);
+    search_take   <= 1'b1;
+    search_active <= 1'b1;
+    @(negedge clk);
+    search_take <= 1'b0;
+    read_expect(16'h914, 32'h0400, "active search generation");
+    read_expect(16'h014, 32'h0400_0002, "search status after take");
+    // A take moves the pending bank while a commit in its clock stays pending
+    axil_write(16'h804, 32'h0007_0064);
+    axil_write(16'h008, 32'h0401);
+    axil_write(16'h808, 32'h0000_1234);
+    fork
+      axil_write(16'h008, 32'h0402);
+      begin
+        @(aw_accepted);
+        @(negedge clk);
+        search_take <= 1'b1;
+        @(negedge clk);
+        search_take <= 1'b0;
+      end
+    join
+    read_expect(16'h014, 32'h0401_0003, "commit beside a take stays pending");
+    axil_read(16'h908, last_read_data);
+    @(negedge clk);
+    search_take <= 1'b1;
+    @(negedge clk);
+    search_take   <= 1'b0;
+    search_active <= 1'b0;
+    read_expect(16'h904, 32'h0007_0064, "second take");
+    read_expect(16'h908, 32'h0000_1234, "second take carries the later commit");
+    read_expect(16'h914, 32'h0402, "second take generation");
+    expect_eq("commit and take met in one clock", commit_take_coincidences, 1);
+  endtask
+
+  task automatic test_result_ring();
+    record_t recs[$];
+    $display("[%0d] test: result ring, sequence numbers and full-ring drops", cycle);
+    ring_setup(1, 32'h1000_0000, 2);
+    for (int k = 0; k < 10; k++) begin
+      recs.push_back(random_record(8'h01, k));
+      offer_result(recs[k]);
+    end
+    // Four records fill the ring, four wait in the FIFO and two are dropped
+    wait_reg(16'h450, 32'd4, "result PRODUCER at ring full");
+    wait_cycles(50);
+    read_expect(16'h450, 32'd4, "result PRODUCER holds while full");
+    read_expect(16'h45C, 32'd2, "result DROPPED");
+    read_expect(16'h460, 32'd10, "result SEQUENCE");
+    for (int k = 0; k < 4; k++) begin
+      expect_eq($sformatf("result record %0d", k), mem_record(32'h1000_0000 + 32'(64 * k)
+                ) == with_seq(recs[k], k), 1);
+    end
+    axil_write(16'h454, 32'd4);
+    wait_reg(16'h450, 32'd8, "result PRODUCER after consume");
+    for (int k = 4; k < 8; k++) begin
+      expect_eq($sformatf("result record %0d", k), mem_record(32'h1000_0000 + 32'(64 * (k % 4))
+                ) == with_seq(recs[k], k), 1);
+    end
+    axil_write(16'h454, 32'd8);
+    recs.push_back(random_record(8'h01, 10));
+    offer_result(recs[10]);
+    wait_reg(16'h450, 32'd9, "result PRODUCER after the gap");
+    expect_eq("record after the gap has sequence 10", mem_record(32'h1000_0000) == with_seq(
+              recs[10], 10), 1);
+    begin
+      logic [31:0] d;
+      axil_read(16'h018, d);
+      expect_eq("result progress interrupt", d[0], 1);
+    end
+  endtask
+
+  task automatic test_dump_ring_error();
+    record_t recs  [$];
+    record_t after;
+    $display("[%0d] test: dump ring error stop and restart", cycle);
+    ring_setup(3, 32'h3000_0000, 3);
+    ring_setup(1, 32'h1000_0000, 2);
+    axil_write(16'h454, 32'd9);
+    u_mem.b_errors[3] = 1;
+    for (int k = 0; k < 6; k++) begin
+      recs.push_back(random_record(8'h03, 100 + k));
+      offer_dump(recs[k]);
+    end
+    wait_reg(16'h4D8, 32'h0000_0005, "dump STATUS stopped with SLVERR");
+    read_expect(16'h4D0, 32'd0, "dump PRODUCER stays");
+    // The result ring keeps working while the dump ring is stopped
+    after = random_record(8'h01, 11);
+    offer_result(after);
+    wait_reg(16'h450, 32'd10, "result ring runs beside a stopped ring");
+    expect_eq("result record beside the stop", mem_record(32'h1000_0000 + 64) == with_seq(after, 11
+              ), 1);
+    read_expect(16'h4DC, 32'd2, "dump DROPPED while stopped");
+    begin
+      logic [31:0] d;
+      axil_read(16'h018, d);
+      expect_eq("ring error interrupt", d[5], 1);
+    end
+    axil_write(16'h4CC, 32'h3);
+    read_expect(16'h4D8, 32'h0, "dump STATUS after restart");
+    read_expect(16'h4DC, 32'd6, "dump DROPPED counts the flushed records");
+    read_expect(16'h4E0, 32'd6, "dump SEQUENCE");
+    after = random_record(8'h03, 200);
+    offer_dump(after);
+    wait_reg(16'h4D0, 32'd1, "dump PRODUCER after restart");
+    expect_eq("dump record after restart", mem_record(32'h3000_0000) == with_seq(after, 6), 1);
+  endtask
+
+  function automatic meas_entry_t random_entry(int c, logic active, int epoch);
+    meas_entry_t e;
+    e.active = active;
+    e.channel = ChanW'(c);
+    e.prn = PrnW'($urandom());
+    e.generation = GenW'($urandom());
+    e.assignment = AssignW'($urandom());
+    e.epoch_number = 32'(epoch);
+    e.sample_count = {16'($urandom()), 32'($urandom())};
+    e.code_chip = ChipW'($urandom_range(0, 1022));
+    e.code_frac_1024 = 10'($urandom());
+    e.code_epochs = $urandom();
+    e.carrier_phase_1024 = {10'($urandom()), 32'($urandom())};
+    e.carrier_freq = $urandom();
+    e.code_rate = $urandom();
+    return e;
+  endfunction
+
+  function automatic record_t meas_expected(meas_entry_t e, chan_status_t s, int seq);
+    meas_record_t r = '0;
+    r.header.seq_number = 32'(seq);
+    r.header.generation = e.generation;
+    r.header.record_type = RecordMeasurement;
+    r.epoch_number = e.epoch_number;
+    r.channel = {3'b0, e.channel};
+    r.prn = {3'b0, e.prn};
+    r.assignment = e.assignment;
+    r.mode = s.mode;
+    r.pll_lock = s.pll_lock;
+    r.fll_lock = s.fll_lock;
+    r.sample_count = e.sample_count;
+    r.code_phase_1024 = 20'(e.code_chip) * 20'd1024 + 20'(e.code_frac_1024);
+    r.code_epochs = e.code_epochs;
+    r.carrier_phase_1024 = {{22{e.carrier_phase_1024[41]}}, e.carrier_phase_1024};
+    r.carrier_freq = e.carrier_freq;
+    r.code_rate = e.code_rate;
+    r.cn0 = s.cn0;
+    return record_t'(r);
+  endfunction
+
+  record_t meas_queue[$];
+  int meas_seq = 0;
+
+  task automatic drive_epoch(int epoch, int gap, bit record);
+    meas_entry_t entries[NumChannels];
+    for (int c = 0; c < NumChannels; c++) begin
+      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch);
+      chan_status[c] = '{
+          mode: track_mode_e'($urandom()),
+          pll_lock: 1'($urandom()),
+          fll_lock: 1'($urandom()),
+          cn0: 16'($urandom())
+      };
+    end
+    for (int k = 0; k < SlotsPerLane; k++) begin
+      @(negedge clk);
+      for (int l = 0; l < NumLanes; l++) begin
+        meas_valid[l] <= 1'b1;
+        meas_entry[l] <= entries[l*SlotsPerLane+k];
+      end
+    end
+    @(negedge clk);
+    meas_valid <= '0;
+    if (record) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (entries[c].active) begin
+          meas_queue.push_back(meas_expected(entries[c], chan_status[c], meas_seq));
+          meas_seq++;
+        end
+      end
+    end
+    repeat (gap) @(negedge clk);
+  endtask
+
+  task automatic test_meas_ring();
+    int expected;
+    $display("[%0d] test: measurement records and a dropped epoch", cycle);
+    ring_setup(2, 32'h2000_0000, 6);
+    drive_epoch(1000, 2000, 1'b1);
+    drive_epoch(1001, 0, 1'b1);
+    drive_epoch(1002, 3000, 1'b0);
+    drive_epoch(1003, 0, 1'b1);
+    expected = meas_queue.size();
+    wait_reg(16'h490, 32'(expected), "measurement PRODUCER");
+    read_expect(16'h4A4, 32'd1, "EPOCHS_DROPPED");
+    read_expect(16'h49C, 32'd0, "measurement DROPPED");
+    read_expect(16'h4A0, 32'(expected), "measurement SEQUENCE");
+    foreach (meas_queue[k]) begin
+      record_t got = mem_record(32'h2000_0000 + 32'(64 * k));
+      if (got != meas_queue[k]) begin
+        fail($sformatf("measurement record %0d:\n got  %h\n want %h", k, got, meas_queue[k]));
+      end
+      checks++;
+    end
+  endtask
+
+  task automatic put_command(int slot, record_t cmd);
+    for (int b = 0; b < 8; b++)
+      u_mem.write_word(32'h4000_0000 + 32'(64 * slot + 8 * b), cmd[64*b+:64]);
+  endtask
+
+  task automatic take_command(record_t want, string what);
+    repeat ($urandom_range(0, 20)) @(negedge clk);
+    cmd_ready = 1'b1;
+    do @(sampled); while (!s_cmd);
+    if (s_command != command_t'(want)) begin
+      fail($sformatf("%s:\n got  %h\n want %h", what, s_command, want));
+    end
+    checks++;
+    @(negedge clk);
+    cmd_ready = 1'b0;
+  endtask
+
+  task automatic test_command_ring();
+    record_t cmds[$];
+    logic [31:0] d;
+    $display("[%0d] test: command ring reads", cycle);
+    for (int k = 0; k < 10; k++) cmds.push_back(random_record(8'h00, 300 + k));
+    for (int k = 0; k < 6; k++) put_command(k, cmds[k]);
+    ring_setup(0, 32'h4000_0000, 3);
+    expect_eq("no command while PRODUCER equals CONSUMER", cmd_valid, 0);
+    axil_write(16'h410, 32'd6);
+    for (int k = 0; k < 6; k++) take_command(cmds[k], $sformatf("command %0d", k));
+    read_expect(16'h414, 32'd6, "command CONSUMER");
+    // Wrap round the end of the ring
+    for (int k = 6; k < 10; k++) put_command(k % 8, cmds[k]);
+    axil_write(16'h410, 32'd10);
+    for (int k = 6; k < 10; k++) take_command(cmds[k], $sformatf("command %0d", k));
+    read_expect(16'h414, 32'd10, "command CONSUMER after the wrap");
+    axil_read(16'h018, d);
+    expect_eq("command consumed interrupt", d[3], 1);
+    // A read error stops the ring and a restart resumes it
+    cmds.push_back(random_record(8'h00, 310));
+    put_command(2, cmds[10]);
+    u_mem.r_errors[0] = 1;
+    axil_write(16'h410, 32'd11);
+    wait_reg(16'h418, 32'h0000_0005, "command STATUS stopped");
+    read_expect(16'h414, 32'd10, "command CONSUMER holds after the error");
+    expect_eq("no command given on an error", cmd_valid, 0);
+    axil_write(16'h40C, 32'h3);
+    take_command(cmds[10], "command after restart");
+    read_expect(16'h414, 32'd11, "command CONSUMER after restart");
+  endtask
+
+  task automatic run_capout(logic [1:0] region, int offset, int words, logic [31:0] addr,
+                            bit want_error);
+    bit got_done = 0;
+    bit got_error = 0;
+    @(negedge clk);
+    capout_region <= region;
+    capout_word_offset <= WordAddrW'(offset);
+    capout_words <= (WordAddrW + 1)'(words);
+    capout_address <= {32'h0, addr};
+    capout_valid <= 1'b1;
+    do @(sampled); while (!s_capout);
+    @(negedge clk);
+    capout_valid <= 1'b0;
+    for (int k = 0; k < 20000 && !got_done; k++) begin
+      @(sampled);
+      if (s_capout_done) begin
+        got_done  = 1;
+        got_error = s_capout_error;
+      end
+    end
+    expect_eq("capture-out done", got_done, 1);
+    expect_eq("capture-out error flag", got_error, want_error);
+    if (!want_error) begin
+      for (int k = 0; k < words; k++) begin
+        expect_eq($sformatf("capture-out word %0d", k), u_mem.read_word(addr + 32'(8 * k)),
+                  dma_word(region, offset + k));
+      end
+    end
+  endtask
+
+  task automatic test_capture_out();
+    $display("[%0d] test: capture-out stream", cycle);
+    run_capout(2'd1, 100, 70, 32'h5000_0FC0, 1'b0);
+    run_capout(2'd3, 0, 1, 32'h5001_0008, 1'b0);
+    run_capout(2'd0, 0, 0, 32'h5002_0000, 1'b0);
+    u_mem.b_errors[4] = 1;
+    run_capout(2'd2, 5, 40, 32'h5003_0000, 1'b1);
+  endtask
+
+  task automatic test_reset_in_dma();
+    logic [31:0] d;
+    record_t r;
+    bit ready_seen;
+    $display("[%0d] test: reset in mid-DMA and an access in the first clock after it", cycle);
+    u_mem.max_latency = 40;
+    @(negedge clk);
+    capout_region <= 2'd1;
+    capout_word_offset <= '0;
+    capout_words <= (WordAddrW + 1)'(300);
+    capout_address <= 64'h6000_0000;
+    capout_valid <= 1'b1;
+    do @(sampled); while (!s_capout);
+    @(negedge clk);
+    capout_valid <= 1'b0;
+    begin
+      int base = u_mem.writes_done[4];
+      do @(posedge clk); while (u_mem.writes_done[4] < base + 3);
+    end
+    @(negedge clk);
+    rst_n <= 1'b0;
+    mem_drop_partial <= 1'b1;
+    monitor_on = 1'b0;
+    @(negedge clk);
+    mem_drop_partial <= 1'b0;
+    ready_seen = 0;
+    for (int k = 0; k < 5; k++) begin
+      @(sampled);
+      if (s_any_ready) ready_seen = 1;
+    end
+    expect_eq("nothing accepted or offered in reset", ready_seen, 0);
+    expect_eq("stale responses remain after reset", u_mem.b_queue.size() > 0, 1);
+    // Release reset with an access already presented
+    @(negedge clk);
+    rst_n <= 1'b1;
+    monitor_on = 1'b1;
+    awaddr  <= 16'h104;
+    awvalid <= 1'b1;
+    wdata   <= 32'h1357_9BDF;
+    wstrb   <= 4'hF;
+    wvalid  <= 1'b1;
+    @(sampled);
+    expect_eq("no ready in the first clock after reset", s_awready || s_wready, 0);
+    do @(sampled); while (!(s_aw && s_w));
+    @(negedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(sampled); while (!s_b);
+    @(negedge clk);
+    bready <= 1'b0;
+    read_expect(16'h104, 32'h1357_9BDF, "write from the first clock after reset");
+    read_expect(16'h400 + 16'(64 * 1) + 16'h0C, 32'h0, "rings disabled after reset");
+    wait_cycles(100);
+    expect_eq("stale responses drained", u_mem.b_queue.size(), 0);
+    u_mem.max_latency = 12;
+    // The manager works after reset
+    ring_setup(1, 32'h1100_0000, 4);
+    r = random_record(8'h01, 500);
+    offer_result(r);
+    wait_reg(16'h450, 32'd1, "result ring after reset");
+    expect_eq("record after reset", mem_record(32'h1100_0000) == with_seq(r, 0), 1);
+    run_capout(2'd2, 7, 20, 32'h6100_0000, 1'b0);
+  endtask
+
+  task automatic test_events();
+    logic [31:0] d;
+    $display("[%0d] test: interrupts, lock loss and performance counters", cycle);
+    check_irq_pin = 1'b1;
+    axil_write(16'h018, 32'h3FFF);
+    axil_write(16'h01C, 32'h3FD0);
+    for (int k = 0; k < 300; k++) begin
+      @(negedge clk);
+      fft_busy <= $urandom_range(0, 1);
+      search_active <= $urandom_range(0, 3) == 0;
+      cmd_done <= $urandom_range(0, 40) == 0;
+      abort_done <= $urandom_range(0, 40) == 0;
+      epoch_event <= $urandom_range(0, 40) == 0;
+      time_mark_event <= $urandom_range(0, 40) == 0;
+      pps_event <= $urandom_range(0, 40) == 0;
+      capture_done <= ($urandom_range(0, 40) == 0) ? 4'($urandom()) : 4'h0;
+      capture_refused <= ($urandom_range(0, 40) == 0) ? 4'($urandom()) : 4'h0;
+      lock_lost <= ($urandom_range(0, 40) == 0) ? 24'(1 << $urandom_range(0, 23)) : 24'h0;
+      if (k % 25 == 0) begin
+        fork
+          axil_read(16'h030, d);
+        join_none
+      end
+    end
+    @(negedge clk);
+    {cmd_done, abort_done, epoch_event, time_mark_event, pps_event} <= '0;
+    capture_done <= '0;
+    capture_refused <= '0;
+    lock_lost <= '0;
+    wait_cycles(20);
+    axil_read(16'h018, d);
+    axil_read(16'h020, d);
+    axil_read(16'h030, d);
+    axil_read(16'h034, d);
+    axil_write(16'h02C, 32'h1);
+    axil_read(16'h030, d);
+    axil_write(16'h020, 32'hFF_FFFF);
+    axil_write(16'h018, 32'h3FFF);
+    wait_cycles(4);
+    expect_eq("irq low after clearing", irq, 0);
+    check_irq_pin = 1'b0;
+    fft_busy <= 1'b0;
+    search_active <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence and watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    $display("tb_host_if: start");
+    model_reset();
+    do_reset(5);
+    monitor_on = 1'b1;
+    wait_cycles(2);
+    test_reset_values();
+    test_registers();
+    test_commits();
+    test_refusal();
+    test_handoff();
+    test_pool_commit_all();
+    test_search();
+    test_result_ring();
+    test_dump_ring_error();
+    test_meas_ring();
+    test_command_ring();
+    test_capture_out();
+    test_reset_in_dma();
+    test_events();
+    wait_cycles(10);
+    expect_eq("memory protocol errors", u_mem.protocol_errors, 0);
+    $display("tb_host_if: %0d checks, %0d errors, %0d commit-apply meetings, %0d refusals", checks,
+             errors, commit_apply_coincidences, commit_refusals);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    wait (cycle >= WatchdogCycles);
+    $display("TEST FAILED: watchdog at cycle %0d (aw %b/%b w %b/%b b %b/%b ar %b/%b r %b/%b)",
+             cycle, awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid,
+             rready);
+    $finish;
+  end
+
+endmodule

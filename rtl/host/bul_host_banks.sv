@@ -1,0 +1,576 @@
+// Host channel and search banks
+
+`include "bul_assert.svh"
+
+module bul_host_banks
+  import bul_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                 reg_wr_i,
+    input  logic [AxilAddrW-1:0] reg_wr_addr_i,
+    input  logic [AxilDataW-1:0] reg_wr_data_i,
+    input  logic [          3:0] reg_wr_strb_i,
+    output logic                 wr_hit_o,
+    input  logic [AxilAddrW-1:0] reg_rd_addr_i,
+    output logic [AxilDataW-1:0] rd_data_o,
+    output logic                 rd_hit_o,
+
+    output chan_cfg_t   [NumChannels-1:0]           chan_pending_o,
+    output logic        [NumChannels-1:0][GenW-1:0] chan_pending_generation_o,
+    output logic        [NumChannels-1:0]           chan_pending_valid_o,
+    output chan_cfg_t   [NumChannels-1:0]           chan_active_o,
+    input  bank_apply_t [   NumLanes-1:0]           bank_apply_i,
+
+    output search_cfg_t                 search_cfg_o,
+    output assist_entry_t [NumPrns-1:0] assist_o,
+    output logic          [   GenW-1:0] search_generation_o,
+    input  logic                        search_take_i,
+    input  logic                        search_active_i,
+
+    input  logic                       handoff_valid_i,
+    output logic                       handoff_ready_o,
+    input  handoff_t                   handoff_i,
+    input  logic     [NumChannels-1:0] pool_busy_i,
+
+    output logic commit_refused_o
+);
+
+  localparam logic [4:0] ChanWords = 5'd13;
+  localparam logic [2:0] SearchWords = 3'd5;
+  localparam logic [1:0] AssistWords = 2'd3;
+  localparam logic [ChanW-1:0] ChanCount = ChanW'(NumChannels);
+
+  localparam logic [AxilAddrW-1:0] AddrCommit = 16'h0008;
+  localparam logic [AxilAddrW-1:0] AddrCommitPending = 16'h000C;
+  localparam logic [AxilAddrW-1:0] AddrCommitRefused = 16'h0010;
+  localparam logic [AxilAddrW-1:0] AddrSearchStatus = 16'h0014;
+  localparam logic [AxilAddrW-1:0] AddrShadowDirty = 16'h0038;
+
+  // Channel bank word layout
+  function automatic logic [31:0] chan_word(chan_cfg_t cfg, logic [4:0] word);
+    logic [31:0] data;
+    data = '0;
+    case (word)
+      5'd0: begin
+        data[0]     = cfg.enable;
+        data[1]     = cfg.reload;
+        data[2]     = cfg.handoff;
+        data[12:8]  = cfg.prn;
+        data[18:16] = cfg.dump_len;
+        data[21:20] = cfg.spacing;
+        data[24]    = cfg.pll_third_order;
+        data[25]    = cfg.fallback_stop;
+      end
+      5'd1: begin
+        data[4:0]  = cfg.very_early_offset;
+        data[12:8] = cfg.very_late_offset;
+      end
+      5'd2: data = cfg.start_sample;
+      5'd3: data = $unsigned(cfg.carrier_freq);
+      5'd4: data = cfg.code_rate;
+      5'd5: data[ChipW-1:0] = cfg.code_chip;
+      5'd6: data = cfg.code_frac;
+      5'd7: data = {cfg.fll_k2, cfg.fll_k1};
+      5'd8: data = {cfg.pll_k2, cfg.pll_k1};
+      5'd9: data[15:0] = cfg.pll_k3;
+      5'd10: data = {cfg.dll_k2, cfg.dll_k1};
+      5'd11: data = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
+      5'd12: data[7:0] = cfg.lock_count;
+      default: data = '0;
+    endcase
+    return data;
+  endfunction
+
+  function automatic chan_cfg_t chan_word_set(chan_cfg_t cfg, logic [4:0] word, logic [31:0] data);
+    chan_cfg_t result;
+    result = cfg;
+    case (word)
+      5'd0: begin
+        result.enable          = data[0];
+        result.reload          = data[1];
+        result.prn             = data[12:8];
+        result.dump_len        = dump_len_e'(data[18:16]);
+        result.spacing         = spacing_e'(data[21:20]);
+        result.pll_third_order = data[24];
+        result.fallback_stop   = data[25];
+      end
+      5'd1: begin
+        result.very_early_offset = data[4:0];
+        result.very_late_offset  = data[12:8];
+      end
+      5'd2: result.start_sample = data;
+      5'd3: result.carrier_freq = $signed(data);
+      5'd4: result.code_rate = data;
+      5'd5: result.code_chip = data[ChipW-1:0];
+      5'd6: result.code_frac = data;
+      5'd7: {result.fll_k2, result.fll_k1} = data;
+      5'd8: {result.pll_k2, result.pll_k1} = data;
+      5'd9: result.pll_k3 = data[15:0];
+      5'd10: {result.dll_k2, result.dll_k1} = data;
+      5'd11: {result.fll_lock_threshold, result.pll_lock_threshold} = data;
+      5'd12: result.lock_count = data[7:0];
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // Search bank word layout
+  function automatic logic [31:0] search_word(search_cfg_t cfg, logic [2:0] word);
+    logic [31:0] data;
+    data = '0;
+    case (word)
+      3'd0: data[15:0] = cfg.threshold_factor;
+      3'd1: data[19:0] = {cfg.fine_steps, cfg.fine_step_hz};
+      3'd2: data[15:0] = cfg.cold_range_hz;
+      3'd3: data[NumChannels-1:0] = cfg.handoff_pool;
+      3'd4: data[15:0] = {cfg.verify_margin, cfg.check_margin};
+      default: data = '0;
+    endcase
+    return data;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic search_cfg_t search_word_set(search_cfg_t cfg, logic [2:0] word,
+                                                  logic [31:0] data);
+    search_cfg_t result;
+    result = cfg;
+    case (word)
+      3'd0: result.threshold_factor = data[15:0];
+      3'd1: {result.fine_steps, result.fine_step_hz} = data[19:0];
+      3'd2: result.cold_range_hz = data[15:0];
+      3'd3: result.handoff_pool = data[NumChannels-1:0];
+      3'd4: {result.verify_margin, result.check_margin} = data[15:0];
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [31:0] assist_word(assist_entry_t entry, logic [1:0] word);
+    logic [31:0] data;
+    data = '0;
+    case (word)
+      2'd0:    data = {entry.doppler_half_width_hz, entry.doppler_center_hz};
+      2'd1: begin
+        data[CellW-1:0]     = entry.code_center;
+        data[16+CellW-1:16] = entry.code_half_width;
+      end
+      2'd2:    data[0] = entry.enable;
+      default: data = '0;
+    endcase
+    return data;
+  endfunction
+
+  function automatic assist_entry_t assist_word_set(assist_entry_t entry, logic [1:0] word,
+                                                    logic [31:0] data);
+    assist_entry_t result;
+    result = entry;
+    case (word)
+      2'd0:    {result.doppler_half_width_hz, result.doppler_center_hz} = data;
+      2'd1: begin
+        result.code_center     = data[CellW-1:0];
+        result.code_half_width = data[16+CellW-1:16];
+      end
+      2'd2:    result.enable = data[0];
+      default: result = entry;
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic [31:0] strobe_merge(logic [31:0] old_data, logic [31:0] new_data,
+                                               logic [3:0] strb);
+    logic [31:0] data;
+    for (int unsigned b = 0; b < 4; b++) begin
+      data[8*b+:8] = strb[b] ? new_data[8*b+:8] : old_data[8*b+:8];
+    end
+    return data;
+  endfunction
+
+  function automatic chan_cfg_t chan_reset();
+    chan_cfg_t cfg;
+    cfg = '0;
+    cfg.code_rate = 32'h2000_0000;
+    return cfg;
+  endfunction
+
+  localparam chan_cfg_t ChanReset = chan_reset();
+
+  // Bank state
+  chan_cfg_t     [NumChannels-1:0]           shadow_q;
+  chan_cfg_t     [NumChannels-1:0]           shadow_d;
+  logic          [NumChannels-1:0]           dirty_q;
+  logic          [NumChannels-1:0]           dirty_d;
+  chan_cfg_t     [NumChannels-1:0]           pending_q;
+  chan_cfg_t     [NumChannels-1:0]           pending_d;
+  logic          [NumChannels-1:0][GenW-1:0] pending_gen_q;
+  logic          [NumChannels-1:0][GenW-1:0] pending_gen_d;
+  logic          [NumChannels-1:0]           pending_valid_q;
+  logic          [NumChannels-1:0]           pending_valid_d;
+  chan_cfg_t     [NumChannels-1:0]           active_q;
+  chan_cfg_t     [NumChannels-1:0]           active_d;
+  logic          [NumChannels-1:0][GenW-1:0] active_gen_q;
+  logic          [NumChannels-1:0][GenW-1:0] active_gen_d;
+  logic          [NumChannels-1:0]           refused_q;
+  logic          [NumChannels-1:0]           refused_d;
+  logic          [NumChannels-1:0]           refuse;
+  logic          [NumChannels-1:0]           apply;
+  logic          [       GenW-1:0]           last_gen_q;
+
+  search_cfg_t                               search_shadow_q;
+  search_cfg_t                               search_shadow_d;
+  assist_entry_t [    NumPrns-1:0]           assist_shadow_q;
+  assist_entry_t [    NumPrns-1:0]           assist_shadow_d;
+  logic                                      search_dirty_q;
+  search_cfg_t                               search_pending_q;
+  assist_entry_t [    NumPrns-1:0]           assist_pending_q;
+  logic          [       GenW-1:0]           search_pending_gen_q;
+  logic                                      search_pending_valid_q;
+  search_cfg_t                               search_active_q;
+  assist_entry_t [    NumPrns-1:0]           assist_active_q;
+  logic          [       GenW-1:0]           search_active_gen_q;
+
+  // Decode the write address
+  logic                                      wr_aligned;
+  logic                                      wr_commit;
+  logic                                      wr_refused;
+  logic                                      wr_chan;
+  logic          [      ChanW-1:0]           wr_chan_index;
+  logic          [            4:0]           wr_chan_word;
+  logic                                      wr_search;
+  logic                                      wr_assist;
+  logic          [       PrnW-1:0]           wr_assist_index;
+  logic          [       GenW-1:0]           commit_gen;
+  logic                                      commit;
+  logic                                      handoff_take;
+
+  assign wr_aligned = reg_wr_addr_i[1:0] == 2'b00;
+  assign wr_chan_index = reg_wr_addr_i[11:7];
+  assign wr_chan_word = reg_wr_addr_i[6:2];
+  assign wr_assist_index = reg_wr_addr_i[8:4];
+  assign wr_commit = reg_wr_addr_i == AddrCommit;
+  assign wr_refused = reg_wr_addr_i == AddrCommitRefused;
+  assign wr_chan = wr_aligned && reg_wr_addr_i[15:12] == 4'h2 && wr_chan_index < ChanCount &&
+      wr_chan_word < ChanWords;
+  assign wr_search = wr_aligned && reg_wr_addr_i[15:5] == 11'h040 &&
+      reg_wr_addr_i[4:2] < SearchWords;
+  assign wr_assist = wr_aligned && reg_wr_addr_i[15:9] == 7'h08 && reg_wr_addr_i[3:2] < AssistWords;
+
+  assign commit = reg_wr_i && wr_commit;
+  assign commit_gen = reg_wr_data_i[GenW-1:0];
+  assign handoff_take = handoff_valid_i && handoff_ready_o;
+
+  // Next state of the channel banks
+  always_comb begin
+    shadow_d        = shadow_q;
+    dirty_d         = dirty_q;
+    pending_d       = pending_q;
+    pending_gen_d   = pending_gen_q;
+    pending_valid_d = pending_valid_q;
+    active_d        = active_q;
+    active_gen_d    = active_gen_q;
+    refuse          = '0;
+    apply           = '0;
+
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (bank_apply_i[l].valid) begin
+        apply[bank_apply_i[l].channel] = 1'b1;
+      end
+    end
+
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      logic      handoff_here;
+      chan_cfg_t handoff_cfg;
+
+      handoff_here = handoff_take && handoff_i.channel == ChanW'(c);
+
+      // Apply at the channel's code epoch
+      if (apply[c]) begin
+        active_d[c]        = pending_q[c];
+        active_gen_d[c]    = pending_gen_q[c];
+        pending_valid_d[c] = 1'b0;
+      end
+
+      // Write the shadow bank
+      if (reg_wr_i && wr_chan && wr_chan_index == ChanW'(c)) begin
+        shadow_d[c] = chan_word_set(
+          shadow_q[c],
+          wr_chan_word,
+          strobe_merge(
+            chan_word(shadow_q[c], wr_chan_word), reg_wr_data_i, reg_wr_strb_i)
+        );
+        dirty_d[c] = 1'b1;
+      end
+
+      // Commit or refuse the dirty bank
+      if (commit && dirty_q[c]) begin
+        if (pool_busy_i[c] || handoff_here) begin
+          refuse[c] = 1'b1;
+        end else begin
+          pending_d[c]         = shadow_q[c];
+          pending_d[c].handoff = 1'b0;
+          pending_gen_d[c]     = commit_gen;
+          pending_valid_d[c]   = 1'b1;
+          dirty_d[c]           = 1'b0;
+        end
+      end
+
+      // Hand off on top of the newest bank of the channel
+      handoff_cfg              = pending_valid_q[c] ? pending_q[c] : active_q[c];
+      handoff_cfg.prn          = handoff_i.prn;
+      handoff_cfg.start_sample = handoff_i.start_sample;
+      handoff_cfg.carrier_freq = handoff_i.carrier_freq;
+      handoff_cfg.code_rate    = handoff_i.code_rate;
+      handoff_cfg.code_chip    = handoff_i.code_chip;
+      handoff_cfg.code_frac    = handoff_i.code_frac;
+      handoff_cfg.enable       = 1'b1;
+      handoff_cfg.handoff      = 1'b1;
+      if (handoff_here) begin
+        pending_d[c]             = handoff_cfg;
+        pending_gen_d[c]         = last_gen_q;
+        pending_valid_d[c]       = 1'b1;
+        shadow_d[c].prn          = handoff_i.prn;
+        shadow_d[c].start_sample = handoff_i.start_sample;
+        shadow_d[c].carrier_freq = handoff_i.carrier_freq;
+        shadow_d[c].code_rate    = handoff_i.code_rate;
+        shadow_d[c].code_chip    = handoff_i.code_chip;
+        shadow_d[c].code_frac    = handoff_i.code_frac;
+        shadow_d[c].enable       = 1'b1;
+      end
+    end
+
+    // Clear refusals, a new refusal wins
+    refused_d = refused_q;
+    if (reg_wr_i && wr_refused) begin
+      refused_d = refused_q & ~reg_wr_data_i[NumChannels-1:0];
+    end
+    refused_d = refused_d | refuse;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q        <= '{default: ChanReset};
+      dirty_q         <= '0;
+      pending_q       <= '{default: ChanReset};
+      pending_gen_q   <= '0;
+      pending_valid_q <= '0;
+      active_q        <= '{default: ChanReset};
+      active_gen_q    <= '0;
+      refused_q       <= '0;
+      last_gen_q      <= '0;
+    end else begin
+      shadow_q        <= shadow_d;
+      dirty_q         <= dirty_d;
+      pending_q       <= pending_d;
+      pending_gen_q   <= pending_gen_d;
+      pending_valid_q <= pending_valid_d;
+      active_q        <= active_d;
+      active_gen_q    <= active_gen_d;
+      refused_q       <= refused_d;
+      if (commit) begin
+        last_gen_q <= commit_gen;
+      end
+    end
+  end
+
+  // Write the search shadow bank
+  always_comb begin
+    search_shadow_d = search_shadow_q;
+    assist_shadow_d = assist_shadow_q;
+    if (reg_wr_i && wr_search) begin
+      search_shadow_d = search_word_set(
+        search_shadow_q,
+        reg_wr_addr_i[4:2],
+        strobe_merge(
+          search_word(search_shadow_q, reg_wr_addr_i[4:2]), reg_wr_data_i, reg_wr_strb_i)
+      );
+    end
+    if (reg_wr_i && wr_assist) begin
+      assist_shadow_d[wr_assist_index] = assist_word_set(
+        assist_shadow_q[wr_assist_index],
+        reg_wr_addr_i[3:2],
+        strobe_merge(
+          assist_word(
+            assist_shadow_q[wr_assist_index], reg_wr_addr_i[3:2]
+          ),
+          reg_wr_data_i,
+          reg_wr_strb_i)
+      );
+    end
+  end
+
+  // Commit and take the search bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_shadow_q        <= '0;
+      assist_shadow_q        <= '0;
+      search_dirty_q         <= 1'b0;
+      search_pending_q       <= '0;
+      assist_pending_q       <= '0;
+      search_pending_gen_q   <= '0;
+      search_pending_valid_q <= 1'b0;
+      search_active_q        <= '0;
+      assist_active_q        <= '0;
+      search_active_gen_q    <= '0;
+    end else begin
+      search_shadow_q <= search_shadow_d;
+      assist_shadow_q <= assist_shadow_d;
+      if (reg_wr_i && (wr_search || wr_assist)) begin
+        search_dirty_q <= 1'b1;
+      end
+      if (search_take_i && search_pending_valid_q) begin
+        search_active_q        <= search_pending_q;
+        assist_active_q        <= assist_pending_q;
+        search_active_gen_q    <= search_pending_gen_q;
+        search_pending_valid_q <= 1'b0;
+      end
+      if (commit && search_dirty_q) begin
+        search_pending_q       <= search_shadow_q;
+        assist_pending_q       <= assist_shadow_q;
+        search_pending_gen_q   <= commit_gen;
+        search_pending_valid_q <= 1'b1;
+        search_dirty_q         <= 1'b0;
+      end
+    end
+  end
+
+  // Decode every address of the banks
+  function automatic logic bank_hit(logic [AxilAddrW-1:0] addr);
+    logic [ChanW-1:0] channel;
+    logic [4:0] word;
+    logic hit;
+    channel = addr[11:7];
+    word = addr[6:2];
+    hit = addr == AddrCommit || addr == AddrCommitPending || addr == AddrCommitRefused ||
+        addr == AddrSearchStatus || addr == AddrShadowDirty;
+    if (addr[1:0] == 2'b00) begin
+      if (addr[15:12] == 4'h2 && channel < ChanCount && word < ChanWords) begin
+        hit = 1'b1;
+      end
+      if (addr[15:12] == 4'h4 && channel < ChanCount && word < ChanWords + 5'd2) begin
+        hit = 1'b1;
+      end
+      if (addr[15:12] == 4'h6 && channel < ChanCount && word < ChanWords + 5'd1) begin
+        hit = 1'b1;
+      end
+      if (addr[15:5] == 11'h040 && addr[4:2] < SearchWords) begin
+        hit = 1'b1;
+      end
+      if (addr[15:5] == 11'h048 && addr[4:2] < SearchWords + 3'd1) begin
+        hit = 1'b1;
+      end
+      if ((addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) && addr[3:2] < AssistWords) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  assign wr_hit_o = bank_hit(reg_wr_addr_i);
+  assign rd_hit_o = bank_hit(reg_rd_addr_i);
+
+  // Read multiplexer
+  always_comb begin
+    logic [ChanW-1:0] channel;
+    logic [4:0] word;
+    logic [PrnW-1:0] prn;
+    channel   = reg_rd_addr_i[11:7];
+    word      = reg_rd_addr_i[6:2];
+    prn       = reg_rd_addr_i[8:4];
+    rd_data_o = '0;
+    if (reg_rd_addr_i == AddrCommit) begin
+      rd_data_o = 32'(last_gen_q);
+    end else if (reg_rd_addr_i == AddrCommitPending) begin
+      rd_data_o = 32'(pending_valid_q);
+    end else if (reg_rd_addr_i == AddrCommitRefused) begin
+      rd_data_o = 32'(refused_q);
+    end else if (reg_rd_addr_i == AddrSearchStatus) begin
+      rd_data_o = {
+        search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
+      };
+    end else if (reg_rd_addr_i == AddrShadowDirty) begin
+      rd_data_o = 32'(dirty_q);
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
+                 reg_rd_addr_i[15:12] == 4'h2 && word < ChanWords) begin
+      rd_data_o = chan_word(shadow_q[channel], word);
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
+                 reg_rd_addr_i[15:12] == 4'h4 && word < ChanWords + 5'd2) begin
+      if (word == ChanWords) begin
+        rd_data_o = 32'(pending_gen_q[channel]);
+      end else if (word == ChanWords + 5'd1) begin
+        rd_data_o = 32'(pending_valid_q[channel]);
+      end else begin
+        rd_data_o = chan_word(pending_q[channel], word);
+      end
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
+                 reg_rd_addr_i[15:12] == 4'h6 && word < ChanWords + 5'd1) begin
+      if (word == ChanWords) begin
+        rd_data_o = 32'(active_gen_q[channel]);
+      end else begin
+        rd_data_o = chan_word(active_q[channel], word);
+      end
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:5] == 11'h040 &&
+                 reg_rd_addr_i[4:2] < SearchWords) begin
+      rd_data_o = search_word(search_shadow_q, reg_rd_addr_i[4:2]);
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:5] == 11'h048 &&
+                 reg_rd_addr_i[4:2] < SearchWords + 3'd1) begin
+      if (reg_rd_addr_i[4:2] == SearchWords) begin
+        rd_data_o = 32'(search_active_gen_q);
+      end else begin
+        rd_data_o = search_word(search_active_q, reg_rd_addr_i[4:2]);
+      end
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:9] == 7'h08 &&
+                 reg_rd_addr_i[3:2] < AssistWords) begin
+      rd_data_o = assist_word(assist_shadow_q[prn], reg_rd_addr_i[3:2]);
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:9] == 7'h0A &&
+                 reg_rd_addr_i[3:2] < AssistWords) begin
+      rd_data_o = assist_word(assist_active_q[prn], reg_rd_addr_i[3:2]);
+    end
+  end
+
+  // Outputs
+  assign chan_pending_o            = pending_q;
+  assign chan_pending_generation_o = pending_gen_q;
+  assign chan_pending_valid_o      = pending_valid_q;
+  assign chan_active_o             = active_q;
+  assign search_cfg_o              = search_active_q;
+  assign assist_o                  = assist_active_q;
+  assign search_generation_o       = search_active_gen_q;
+  assign commit_refused_o          = |refuse;
+
+  // Accept handoffs whenever out of reset
+  logic handoff_enable_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handoff_enable_q <= 1'b0;
+    end else begin
+      handoff_enable_q <= 1'b1;
+    end
+  end
+  assign handoff_ready_o = handoff_enable_q;
+
+  // Invariants of the apply protocol
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_apply_checks
+    `BUL_ASSERT(ApplyChannelInRange, bank_apply_i[l].valid |-> bank_apply_i[l].channel < ChanCount,
+                clk_i, rst_ni)
+    `BUL_ASSERT(
+        ApplyOwnLane,
+        bank_apply_i[l].valid |-> (bank_apply_i[l].channel >= ChanW'(SlotsPerLane)) == (l == 1),
+        clk_i, rst_ni)
+    `BUL_ASSERT(ApplyPendingValid,
+                bank_apply_i[l].valid |-> pending_valid_q[bank_apply_i[l].channel], clk_i, rst_ni)
+    `BUL_ASSERT(ApplyGenerationMatches,
+                bank_apply_i[l].valid |->
+                bank_apply_i[l].generation == pending_gen_q[bank_apply_i[l].channel],
+                clk_i, rst_ni)
+  end
+  `BUL_ASSERT(HandoffChannelInRange, handoff_valid_i |-> handoff_i.channel < ChanCount, clk_i,
+              rst_ni)
+  `BUL_ASSERT(
+      CommitNeverDropped,
+      commit |=> (pending_valid_q | refused_q | dirty_q) == ((pending_valid_q | refused_q | dirty_q) | $past
+      (dirty_q)), clk_i, rst_ni)
+
+endmodule

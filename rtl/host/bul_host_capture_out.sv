@@ -1,0 +1,189 @@
+// Host capture-out stream
+
+`include "bul_assert.svh"
+
+module bul_host_capture_out
+  import bul_pkg::*;
+#(
+    parameter int unsigned MaxOutstanding = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                 capout_valid_i,
+    output logic                 capout_ready_o,
+    input  logic [  RegionW-1:0] capout_region_i,
+    input  logic [WordAddrW-1:0] capout_word_offset_i,
+    input  logic [  WordAddrW:0] capout_words_i,
+    input  logic [         63:0] capout_address_i,
+    output logic                 capout_done_o,
+    output logic                 capout_error_o,
+
+    output logic                 dma_req_valid_o,
+    input  logic                 dma_req_ready_i,
+    output logic [  RegionW-1:0] dma_req_region_o,
+    output logic [WordAddrW-1:0] dma_req_word_offset_o,
+    output logic [  WordAddrW:0] dma_req_words_o,
+    input  logic                 dma_valid_i,
+    output logic                 dma_ready_o,
+    input  logic [ AxiDataW-1:0] dma_data_i,
+    input  logic                 dma_last_i,
+
+    output logic                aw_valid_o,
+    input  logic                aw_ready_i,
+    output logic [AxiAddrW-1:0] aw_addr_o,
+    output logic [         7:0] aw_len_o,
+    output logic                w_valid_o,
+    input  logic                w_ready_i,
+    output logic [AxiDataW-1:0] w_data_o,
+    output logic                w_last_o,
+    input  logic                b_valid_i,
+    input  logic [         1:0] b_resp_i
+);
+
+  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned OutW = $clog2(MaxOutstanding + 1);
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  logic                 ready_enable_q;
+  logic                 active_q;
+  logic                 req_pending_q;
+  logic [  RegionW-1:0] region_q;
+  logic [WordAddrW-1:0] offset_q;
+  logic [  WordAddrW:0] words_q;
+  logic [  WordAddrW:0] words_left_q;
+  logic [ AxiAddrW-1:0] addr_q;
+  logic [ AxiAddrW-1:0] burst_addr_q;
+  logic                 aw_pending_q;
+  logic                 w_active_q;
+  logic [          3:0] beat_q;
+  logic [          3:0] last_beat_q;
+  logic [     OutW-1:0] outstanding_q;
+  logic                 error_q;
+  logic                 done_q;
+  logic                 done_error_q;
+
+  logic [  WordAddrW:0] to_boundary;
+  logic [  WordAddrW:0] beats;
+  logic                 start;
+  logic                 response;
+  logic                 finish;
+  logic                 w_beat;
+
+  // Cut bursts at 16 beats and at 4 KB boundaries
+  always_comb begin
+    to_boundary = (WordAddrW + 1)'(10'd512 - {1'b0, addr_q[11:3]});
+    beats = words_left_q;
+    if (beats > (WordAddrW + 1)'(MaxBurst)) begin
+      beats = (WordAddrW + 1)'(MaxBurst);
+    end
+    if (beats > to_boundary) begin
+      beats = to_boundary;
+    end
+  end
+
+  assign start = active_q && !req_pending_q && words_left_q != '0 && !aw_pending_q &&
+      !w_active_q && outstanding_q < OutW'(MaxOutstanding);
+  assign response = b_valid_i && outstanding_q != '0;
+  assign w_beat = w_valid_o && w_ready_i;
+  assign finish = active_q && !req_pending_q && words_left_q == '0 && !aw_pending_q &&
+      !w_active_q && outstanding_q == OutW'(response);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_enable_q <= 1'b0;
+      active_q       <= 1'b0;
+      req_pending_q  <= 1'b0;
+      region_q       <= '0;
+      offset_q       <= '0;
+      words_q        <= '0;
+      words_left_q   <= '0;
+      addr_q         <= '0;
+      burst_addr_q   <= '0;
+      aw_pending_q   <= 1'b0;
+      w_active_q     <= 1'b0;
+      beat_q         <= '0;
+      last_beat_q    <= '0;
+      outstanding_q  <= '0;
+      error_q        <= 1'b0;
+      done_q         <= 1'b0;
+      done_error_q   <= 1'b0;
+    end else begin
+      ready_enable_q <= 1'b1;
+      done_q         <= finish;
+      done_error_q   <= finish && (error_q || (response && b_resp_i != RespOkay));
+
+      // Take a request
+      if (capout_valid_i && capout_ready_o) begin
+        active_q      <= 1'b1;
+        req_pending_q <= capout_words_i != '0;
+        region_q      <= capout_region_i;
+        offset_q      <= capout_word_offset_i;
+        words_q       <= capout_words_i;
+        words_left_q  <= capout_words_i;
+        addr_q        <= {capout_address_i[AxiAddrW-1:3], 3'b000};
+        error_q       <= 1'b0;
+      end
+      if (dma_req_valid_o && dma_req_ready_i) begin
+        req_pending_q <= 1'b0;
+      end
+
+      // Issue the next burst
+      if (start) begin
+        aw_pending_q <= 1'b1;
+        w_active_q   <= 1'b1;
+        beat_q       <= '0;
+        last_beat_q  <= 4'(beats - (WordAddrW + 1)'(1'b1));
+        burst_addr_q <= addr_q;
+        addr_q       <= addr_q + (AxiAddrW'(beats) << 3);
+        words_left_q <= words_left_q - beats;
+      end
+      if (aw_valid_o && aw_ready_i) begin
+        aw_pending_q <= 1'b0;
+      end
+      if (w_beat) begin
+        beat_q <= beat_q + 4'd1;
+        if (w_last_o) begin
+          w_active_q <= 1'b0;
+        end
+      end
+
+      // Count responses
+      outstanding_q <= outstanding_q + OutW'(start) - OutW'(response);
+      if (response && b_resp_i != RespOkay) begin
+        error_q <= 1'b1;
+      end
+      if (finish) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign capout_ready_o        = ready_enable_q && !active_q;
+  assign capout_done_o         = done_q;
+  assign capout_error_o        = done_error_q;
+  assign dma_req_valid_o       = req_pending_q;
+  assign dma_req_region_o      = region_q;
+  assign dma_req_word_offset_o = offset_q;
+  assign dma_req_words_o       = words_q;
+  assign dma_ready_o           = w_active_q && w_ready_i;
+  assign aw_valid_o            = aw_pending_q;
+  assign aw_addr_o             = burst_addr_q;
+  assign aw_len_o              = 8'(last_beat_q);
+  assign w_valid_o             = w_active_q && dma_valid_i;
+  assign w_data_o              = dma_data_i;
+  assign w_last_o              = beat_q == last_beat_q;
+
+  // Only the low word of the host address reaches the 32-bit bus
+  `BUL_ASSERT_KNOWN(AddressKnown, capout_valid_i ? capout_address_i : '0, clk_i, rst_ni)
+  `BUL_ASSERT(AwHeld, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_addr_o), clk_i, rst_ni)
+  `BUL_ASSERT(DmaReqHeld, dma_req_valid_o && !dma_req_ready_i |=> dma_req_valid_o, clk_i, rst_ni)
+  `BUL_ASSERT(DmaLastOnLastWord, w_beat && w_last_o && words_left_q == '0 |-> dma_last_i, clk_i,
+              rst_ni)
+  `BUL_ASSERT(NoDmaLastEarly, w_beat && dma_last_i |-> w_last_o && words_left_q == '0, clk_i,
+              rst_ni)
+  `BUL_ASSERT(OutstandingInRange, outstanding_q <= OutW'(MaxOutstanding), clk_i, rst_ni)
+  `BUL_ASSERT(BurstInsidePage, start |-> {1'b0, addr_q[11:3]} + 10'(beats) <= 10'd512, clk_i,
+              rst_ni)
+
+endmodule

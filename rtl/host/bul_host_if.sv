@@ -1,0 +1,514 @@
+// Host interface
+
+`include "bul_assert.svh"
+
+module bul_host_if
+  import bul_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Lite register slave
+    input  logic [AxilAddrW-1:0] s_axil_awaddr_i,
+    input  logic [          2:0] s_axil_awprot_i,
+    input  logic                 s_axil_awvalid_i,
+    output logic                 s_axil_awready_o,
+    input  logic [AxilDataW-1:0] s_axil_wdata_i,
+    input  logic [          3:0] s_axil_wstrb_i,
+    input  logic                 s_axil_wvalid_i,
+    output logic                 s_axil_wready_o,
+    output logic [          1:0] s_axil_bresp_o,
+    output logic                 s_axil_bvalid_o,
+    input  logic                 s_axil_bready_i,
+    input  logic [AxilAddrW-1:0] s_axil_araddr_i,
+    input  logic [          2:0] s_axil_arprot_i,
+    input  logic                 s_axil_arvalid_i,
+    output logic                 s_axil_arready_o,
+    output logic [AxilDataW-1:0] s_axil_rdata_o,
+    output logic [          1:0] s_axil_rresp_o,
+    output logic                 s_axil_rvalid_o,
+    input  logic                 s_axil_rready_i,
+
+    // AXI4 manager
+    output logic [  AxiIdW-1:0] m_axi_awid_o,
+    output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [         7:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic [         3:0] m_axi_awcache_o,
+    output logic [         2:0] m_axi_awprot_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [AxiDataW-1:0] m_axi_wdata_o,
+    output logic [         7:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    input  logic [  AxiIdW-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
+    output logic [  AxiIdW-1:0] m_axi_arid_o,
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [         7:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    output logic [         3:0] m_axi_arcache_o,
+    output logic [         2:0] m_axi_arprot_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o,
+
+    output logic irq_o,
+
+    // DFE and time base
+    output dfe_cfg_t     dfe_cfg_o,
+    output time_cfg_t    time_cfg_o,
+    output logic         meas_request_o,
+    input  time_status_t time_status_i,
+    input  logic         epoch_event_i,
+    input  logic         time_mark_event_i,
+    input  logic         pps_event_i,
+
+    // Regions
+    output region_cfg_t    [NumRegions-1:0] region_cfg_o,
+    output logic                            region_cmd_valid_o,
+    output logic           [   RegionW-1:0] region_cmd_region_o,
+    output region_cmd_e                     region_cmd_o,
+    input  region_status_t [NumRegions-1:0] region_status_i,
+    input  logic           [NumRegions-1:0] capture_done_i,
+    input  logic           [NumRegions-1:0] capture_refused_i,
+
+    // Channel banks and tracking
+    output chan_cfg_t    [NumChannels-1:0]           chan_pending_o,
+    output logic         [NumChannels-1:0][GenW-1:0] chan_pending_generation_o,
+    output logic         [NumChannels-1:0]           chan_pending_valid_o,
+    output chan_cfg_t    [NumChannels-1:0]           chan_active_o,
+    input  bank_apply_t  [   NumLanes-1:0]           bank_apply_i,
+    input  chan_status_t [NumChannels-1:0]           chan_status_i,
+    input  logic         [NumChannels-1:0]           lock_lost_i,
+    input  logic         [   NumLanes-1:0]           meas_valid_i,
+    input  meas_entry_t  [   NumLanes-1:0]           meas_entry_i,
+    input  logic                                     dump_record_valid_i,
+    output logic                                     dump_record_ready_o,
+    input  dump_record_t                             dump_record_i,
+
+    // Search
+    output search_cfg_t                      search_cfg_o,
+    output assist_entry_t  [    NumPrns-1:0] assist_o,
+    output logic           [       GenW-1:0] search_generation_o,
+    input  logic                             search_take_i,
+    output logic                             cmd_valid_o,
+    input  logic                             cmd_ready_i,
+    output command_t                         cmd_o,
+    output logic                             abort_o,
+    input  logic                             abort_done_i,
+    input  logic                             cmd_done_i,
+    input  logic                             search_active_i,
+    input  logic                             fft_busy_i,
+    input  logic                             result_valid_i,
+    output logic                             result_ready_o,
+    input  result_record_t                   result_i,
+    input  logic                             handoff_valid_i,
+    output logic                             handoff_ready_o,
+    input  handoff_t                         handoff_i,
+    input  logic           [NumChannels-1:0] pool_busy_i,
+
+    // Capture-out
+    input  logic                 capout_valid_i,
+    output logic                 capout_ready_o,
+    input  logic [  RegionW-1:0] capout_region_i,
+    input  logic [WordAddrW-1:0] capout_word_offset_i,
+    input  logic [  WordAddrW:0] capout_words_i,
+    input  logic [         63:0] capout_address_i,
+    output logic                 capout_done_o,
+    output logic                 capout_error_o,
+    output logic                 dma_req_valid_o,
+    input  logic                 dma_req_ready_i,
+    output logic [  RegionW-1:0] dma_req_region_o,
+    output logic [WordAddrW-1:0] dma_req_word_offset_o,
+    output logic [  WordAddrW:0] dma_req_words_o,
+    input  logic                 dma_valid_i,
+    output logic                 dma_ready_o,
+    input  logic [ AxiDataW-1:0] dma_data_i,
+    input  logic                 dma_last_i
+);
+
+  localparam int unsigned NumRings = 4;
+  localparam int unsigned NumWriters = 4;
+  localparam int unsigned NumIrqs = 14;
+  localparam int unsigned CmdRing = 0;
+  localparam int unsigned ResultRing = 1;
+  localparam int unsigned MeasRing = 2;
+  localparam int unsigned DumpRing = 3;
+  localparam int unsigned CaptureWriter = 3;
+
+  // Register bus
+  logic                                               reg_wr;
+  logic         [        AxilAddrW-1:0]               reg_wr_addr;
+  logic         [        AxilDataW-1:0]               reg_wr_data;
+  logic         [                  3:0]               reg_wr_strb;
+  logic                                               reg_rd;
+  logic         [        AxilAddrW-1:0]               reg_rd_addr;
+  logic         [        AxilDataW-1:0]               regs_rd_data;
+  logic         [        AxilDataW-1:0]               banks_rd_data;
+  logic                                               regs_wr_hit;
+  logic                                               banks_wr_hit;
+  logic                                               regs_rd_hit;
+  logic                                               banks_rd_hit;
+  logic                                               commit_refused;
+  logic         [          NumIrqs-1:0]               irq_set;
+
+  // Ring control and status
+  logic         [         NumRings-1:0][AxiAddrW-1:0] ring_base;
+  logic         [         NumRings-1:0][         4:0] ring_size_log2;
+  logic         [         NumRings-1:0]               ring_enable;
+  logic         [         NumRings-1:0]               ring_restart;
+  logic         [         NumRings-1:0][        31:0] ring_host_index;
+  logic         [         NumRings-1:0][        31:0] ring_block_index;
+  logic         [         NumRings-1:0]               ring_stopped;
+  logic         [         NumRings-1:0][         1:0] ring_resp;
+  logic         [         NumRings-1:0][        31:0] ring_dropped;
+  logic         [         NumRings-1:0][        31:0] ring_sequence;
+  logic         [         NumRings-1:0]               ring_progress;
+  logic         [         NumRings-1:0]               ring_error;
+  logic         [                 31:0]               epochs_dropped;
+
+  // Records into the output rings
+  logic         [NumRings-1:ResultRing]               rec_valid;
+  logic         [NumRings-1:ResultRing]               rec_ready;
+  record_t      [NumRings-1:ResultRing]               rec;
+  logic                                               meas_rec_valid;
+  logic                                               meas_rec_ready;
+  meas_record_t                                       meas_rec;
+
+  // Manager channels
+  logic         [       NumWriters-1:0]               wr_aw_valid;
+  logic         [       NumWriters-1:0]               wr_aw_ready;
+  logic         [       NumWriters-1:0][AxiAddrW-1:0] wr_aw_addr;
+  logic         [       NumWriters-1:0][         7:0] wr_aw_len;
+  logic         [       NumWriters-1:0]               wr_w_valid;
+  logic         [       NumWriters-1:0]               wr_w_ready;
+  logic         [       NumWriters-1:0][AxiDataW-1:0] wr_w_data;
+  logic         [       NumWriters-1:0]               wr_w_last;
+  logic         [       NumWriters-1:0]               wr_b_valid;
+  logic         [                  1:0]               b_resp;
+  logic                                               rd_ar_valid;
+  logic                                               rd_ar_ready;
+  logic         [         AxiAddrW-1:0]               rd_ar_addr;
+  logic                                               rd_r_valid;
+  logic         [         AxiDataW-1:0]               r_data;
+  logic         [                  1:0]               r_resp;
+  logic                                               r_last;
+
+  bul_host_axil_slave u_axil_slave (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .reg_wr_o        (reg_wr),
+      .reg_wr_addr_o   (reg_wr_addr),
+      .reg_wr_data_o   (reg_wr_data),
+      .reg_wr_strb_o   (reg_wr_strb),
+      .reg_wr_error_i  (!(regs_wr_hit || banks_wr_hit)),
+      .reg_rd_o        (reg_rd),
+      .reg_rd_addr_o   (reg_rd_addr),
+      .reg_rd_data_i   (regs_rd_hit ? regs_rd_data : banks_rd_data),
+      .reg_rd_error_i  (!(regs_rd_hit || banks_rd_hit))
+  );
+
+  // Interrupt events
+  always_comb begin
+    irq_set     = '0;
+    irq_set[0]  = ring_progress[ResultRing];
+    irq_set[1]  = ring_progress[MeasRing];
+    irq_set[2]  = ring_progress[DumpRing];
+    irq_set[3]  = ring_progress[CmdRing];
+    irq_set[4]  = cmd_done_i;
+    irq_set[5]  = |ring_error;
+    irq_set[6]  = |lock_lost_i;
+    irq_set[7]  = time_mark_event_i;
+    irq_set[8]  = pps_event_i;
+    irq_set[9]  = epoch_event_i;
+    irq_set[10] = |capture_done_i;
+    irq_set[11] = |capture_refused_i;
+    irq_set[12] = commit_refused;
+    irq_set[13] = abort_done_i;
+  end
+
+  bul_host_regs #(
+      .NumRings(NumRings),
+      .NumIrqs (NumIrqs)
+  ) u_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .reg_wr_i           (reg_wr),
+      .reg_wr_addr_i      (reg_wr_addr),
+      .reg_wr_data_i      (reg_wr_data),
+      .reg_wr_strb_i      (reg_wr_strb),
+      .wr_hit_o           (regs_wr_hit),
+      .reg_rd_i           (reg_rd),
+      .reg_rd_addr_i      (reg_rd_addr),
+      .rd_data_o          (regs_rd_data),
+      .rd_hit_o           (regs_rd_hit),
+      .dfe_cfg_o          (dfe_cfg_o),
+      .time_cfg_o         (time_cfg_o),
+      .meas_request_o     (meas_request_o),
+      .time_status_i      (time_status_i),
+      .region_cfg_o       (region_cfg_o),
+      .region_cmd_valid_o (region_cmd_valid_o),
+      .region_cmd_region_o(region_cmd_region_o),
+      .region_cmd_o       (region_cmd_o),
+      .region_status_i    (region_status_i),
+      .chan_status_i      (chan_status_i),
+      .lock_lost_i        (lock_lost_i),
+      .irq_set_i          (irq_set),
+      .fft_busy_i         (fft_busy_i),
+      .search_active_i    (search_active_i),
+      .abort_o            (abort_o),
+      .irq_o              (irq_o),
+      .ring_base_o        (ring_base),
+      .ring_size_log2_o   (ring_size_log2),
+      .ring_enable_o      (ring_enable),
+      .ring_restart_o     (ring_restart),
+      .ring_host_index_o  (ring_host_index),
+      .ring_block_index_i (ring_block_index),
+      .ring_stopped_i     (ring_stopped),
+      .ring_resp_i        (ring_resp),
+      .ring_dropped_i     (ring_dropped),
+      .ring_sequence_i    (ring_sequence),
+      .epochs_dropped_i   (epochs_dropped)
+  );
+
+  bul_host_banks u_banks (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .reg_wr_i                 (reg_wr),
+      .reg_wr_addr_i            (reg_wr_addr),
+      .reg_wr_data_i            (reg_wr_data),
+      .reg_wr_strb_i            (reg_wr_strb),
+      .wr_hit_o                 (banks_wr_hit),
+      .reg_rd_addr_i            (reg_rd_addr),
+      .rd_data_o                (banks_rd_data),
+      .rd_hit_o                 (banks_rd_hit),
+      .chan_pending_o           (chan_pending_o),
+      .chan_pending_generation_o(chan_pending_generation_o),
+      .chan_pending_valid_o     (chan_pending_valid_o),
+      .chan_active_o            (chan_active_o),
+      .bank_apply_i             (bank_apply_i),
+      .search_cfg_o             (search_cfg_o),
+      .assist_o                 (assist_o),
+      .search_generation_o      (search_generation_o),
+      .search_take_i            (search_take_i),
+      .search_active_i          (search_active_i),
+      .handoff_valid_i          (handoff_valid_i),
+      .handoff_ready_o          (handoff_ready_o),
+      .handoff_i                (handoff_i),
+      .pool_busy_i              (pool_busy_i),
+      .commit_refused_o         (commit_refused)
+  );
+
+  // Command ring
+  bul_host_cmd_reader u_cmd_reader (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .base_i     (ring_base[CmdRing]),
+      .size_log2_i(ring_size_log2[CmdRing]),
+      .enable_i   (ring_enable[CmdRing]),
+      .restart_i  (ring_restart[CmdRing]),
+      .producer_i (ring_host_index[CmdRing]),
+      .consumer_o (ring_block_index[CmdRing]),
+      .stopped_o  (ring_stopped[CmdRing]),
+      .resp_o     (ring_resp[CmdRing]),
+      .consumed_o (ring_progress[CmdRing]),
+      .error_o    (ring_error[CmdRing]),
+      .ar_valid_o (rd_ar_valid),
+      .ar_ready_i (rd_ar_ready),
+      .ar_addr_o  (rd_ar_addr),
+      .r_valid_i  (rd_r_valid),
+      .r_data_i   (r_data),
+      .r_resp_i   (r_resp),
+      .r_last_i   (r_last),
+      .cmd_valid_o(cmd_valid_o),
+      .cmd_ready_i(cmd_ready_i),
+      .cmd_o      (cmd_o)
+  );
+
+  assign ring_dropped[CmdRing]  = '0;
+  assign ring_sequence[CmdRing] = '0;
+
+  // Output ring sources
+  bul_host_meas_packer u_meas_packer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .meas_valid_i    (meas_valid_i),
+      .meas_entry_i    (meas_entry_i),
+      .chan_status_i   (chan_status_i),
+      .rec_valid_o     (meas_rec_valid),
+      .rec_ready_i     (meas_rec_ready),
+      .rec_o           (meas_rec),
+      .epochs_dropped_o(epochs_dropped)
+  );
+
+  assign rec_valid[ResultRing] = result_valid_i;
+  assign rec[ResultRing]       = record_t'(result_i);
+  assign result_ready_o        = rec_ready[ResultRing];
+  assign rec_valid[MeasRing]   = meas_rec_valid;
+  assign rec[MeasRing]         = record_t'(meas_rec);
+  assign meas_rec_ready        = rec_ready[MeasRing];
+  assign rec_valid[DumpRing]   = dump_record_valid_i;
+  assign rec[DumpRing]         = record_t'(dump_record_i);
+  assign dump_record_ready_o   = rec_ready[DumpRing];
+
+  // Output rings
+  for (genvar n = ResultRing; n < NumRings; n++) begin : gen_ring
+    bul_host_ring_writer u_writer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .rec_valid_i(rec_valid[n]),
+        .rec_ready_o(rec_ready[n]),
+        .rec_i      (rec[n]),
+        .base_i     (ring_base[n]),
+        .size_log2_i(ring_size_log2[n]),
+        .enable_i   (ring_enable[n]),
+        .restart_i  (ring_restart[n]),
+        .consumer_i (ring_host_index[n]),
+        .producer_o (ring_block_index[n]),
+        .stopped_o  (ring_stopped[n]),
+        .resp_o     (ring_resp[n]),
+        .dropped_o  (ring_dropped[n]),
+        .sequence_o (ring_sequence[n]),
+        .progress_o (ring_progress[n]),
+        .error_o    (ring_error[n]),
+        .aw_valid_o (wr_aw_valid[n-1]),
+        .aw_ready_i (wr_aw_ready[n-1]),
+        .aw_addr_o  (wr_aw_addr[n-1]),
+        .w_valid_o  (wr_w_valid[n-1]),
+        .w_ready_i  (wr_w_ready[n-1]),
+        .w_data_o   (wr_w_data[n-1]),
+        .w_last_o   (wr_w_last[n-1]),
+        .b_valid_i  (wr_b_valid[n-1]),
+        .b_resp_i   (b_resp)
+    );
+    assign wr_aw_len[n-1] = 8'(RecordBeats - 1);
+  end
+
+  // Capture-out
+  bul_host_capture_out u_capture_out (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .capout_valid_i       (capout_valid_i),
+      .capout_ready_o       (capout_ready_o),
+      .capout_region_i      (capout_region_i),
+      .capout_word_offset_i (capout_word_offset_i),
+      .capout_words_i       (capout_words_i),
+      .capout_address_i     (capout_address_i),
+      .capout_done_o        (capout_done_o),
+      .capout_error_o       (capout_error_o),
+      .dma_req_valid_o      (dma_req_valid_o),
+      .dma_req_ready_i      (dma_req_ready_i),
+      .dma_req_region_o     (dma_req_region_o),
+      .dma_req_word_offset_o(dma_req_word_offset_o),
+      .dma_req_words_o      (dma_req_words_o),
+      .dma_valid_i          (dma_valid_i),
+      .dma_ready_o          (dma_ready_o),
+      .dma_data_i           (dma_data_i),
+      .dma_last_i           (dma_last_i),
+      .aw_valid_o           (wr_aw_valid[CaptureWriter]),
+      .aw_ready_i           (wr_aw_ready[CaptureWriter]),
+      .aw_addr_o            (wr_aw_addr[CaptureWriter]),
+      .aw_len_o             (wr_aw_len[CaptureWriter]),
+      .w_valid_o            (wr_w_valid[CaptureWriter]),
+      .w_ready_i            (wr_w_ready[CaptureWriter]),
+      .w_data_o             (wr_w_data[CaptureWriter]),
+      .w_last_o             (wr_w_last[CaptureWriter]),
+      .b_valid_i            (wr_b_valid[CaptureWriter]),
+      .b_resp_i             (b_resp)
+  );
+
+  // Manager
+  bul_host_axi_arbiter #(
+      .NumWriters(NumWriters)
+  ) u_axi_arbiter (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_aw_valid_i  (wr_aw_valid),
+      .wr_aw_ready_o  (wr_aw_ready),
+      .wr_aw_addr_i   (wr_aw_addr),
+      .wr_aw_len_i    (wr_aw_len),
+      .wr_w_valid_i   (wr_w_valid),
+      .wr_w_ready_o   (wr_w_ready),
+      .wr_w_data_i    (wr_w_data),
+      .wr_w_last_i    (wr_w_last),
+      .wr_b_valid_o   (wr_b_valid),
+      .b_resp_o       (b_resp),
+      .rd_ar_valid_i  (rd_ar_valid),
+      .rd_ar_ready_o  (rd_ar_ready),
+      .rd_ar_addr_i   (rd_ar_addr),
+      .rd_r_valid_o   (rd_r_valid),
+      .r_data_o       (r_data),
+      .r_resp_o       (r_resp),
+      .r_last_o       (r_last),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o)
+  );
+
+  // Invariants, the protection bits are otherwise ignored
+  `BUL_ASSERT_KNOWN(AwProtKnown, s_axil_awvalid_i ? s_axil_awprot_i : '0, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(ArProtKnown, s_axil_arvalid_i ? s_axil_arprot_i : '0, clk_i, rst_ni)
+  `BUL_ASSERT(OneRegisterOwner, !(regs_rd_hit && banks_rd_hit), clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
+
+endmodule
