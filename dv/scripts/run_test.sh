@@ -21,15 +21,35 @@ log="$build/run.log"
 seed="${SEED:-1}"
 jobs="${BUILD_JOBS:-2}"
 
-echo "run_test: $name: building"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -x-assign unique -x-initial unique -j "$jobs" \
-  --top-module "tb_$name" -Mdir "$build/obj" -o sim \
-  -f "$dir/tb.f" >"$build/build.log" 2>&1; then
-  tail -n 30 "$build/build.log"
-  echo "run_test: $name: TEST FAILED (build error)"
-  exit 1
+top="tb_$name"
+if [ -f "$dir/top" ]; then
+  top="$(tr -d '[:space:]' <"$dir/top")"
 fi
+
+# Share one build among tests with the same top and sources
+key="$(python3 dv/scripts/build_key.py "$top" "$dir/tb.f")" || {
+  echo "run_test: $name: TEST FAILED (cannot read the file list)"
+  exit 1
+}
+obj="build/test/_obj/$key"
+mkdir -p "$obj"
+exec 9>"$obj.lock"
+flock 9
+if [ ! -x "$obj/sim" ]; then
+  echo "run_test: $name: building $top"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -x-assign unique -x-initial unique -j "$jobs" \
+    --top-module "$top" -Mdir "$obj" -o sim \
+    -f "$dir/tb.f" >"$build/build.log" 2>&1; then
+    tail -n 30 "$build/build.log"
+    rm -f "$obj/sim"
+    echo "run_test: $name: TEST FAILED (build error)"
+    exit 1
+  fi
+else
+  echo "run_test: $name: reusing the build of $top"
+fi
+flock -u 9
 
 if [ -f "$dir/pre_run.sh" ]; then
   echo "run_test: $name: preparing inputs"
@@ -47,7 +67,7 @@ fi
 
 echo "run_test: $name: running (seed $seed)"
 # shellcheck disable=SC2086
-"$build/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$build" $plusargs 2>&1 | tee "$log"
+"$obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$build" $plusargs 2>&1 | tee "$log"
 status=${PIPESTATUS[0]}
 
 if [ "$status" -ne 0 ]; then
