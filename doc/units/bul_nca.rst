@@ -1,0 +1,220 @@
+=======
+bul_nca
+=======
+
+bul_nca is the non-coherent accumulator of the search engine. It adds the
+power samples of the inverse FFT frames into 2,048 cells of 24 bits, one
+read-modify-write per clock, and after the last block of a pass it reports the
+noise floor, the detection threshold and the four strongest cells of every
+Doppler bin.
+
+A pass is a set of num_bins Doppler bins times W = 2\ :sup:`cells_log2` code
+cells, with W from 64 to 2,048 and num_bins x W at most 2,048. The search
+datapath sends one frame of 2,048 power samples per bin and block. Only the W
+cells of the code window are kept.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 20 52
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - clk_i
+     - in
+     - logic
+     - clock
+   * - rst_ni
+     - in
+     - logic
+     - asynchronous active-low reset
+   * - abort_i
+     - in
+     - logic
+     - clear the pass (see Abort)
+   * - pass_valid_i
+     - in
+     - logic
+     - start a pass with pass_i, one clock
+   * - pass_i
+     - in
+     - nca_pass_t
+     - pass shape and threshold factor
+   * - in_valid_i, in_sample_i
+     - in
+     - logic, nca_sample_t
+     - power samples, one per clock at most, no backpressure
+   * - result_valid_o, result_ready_i
+     - out, in
+     - logic
+     - bin result handshake
+   * - result_o
+     - out
+     - nca_bin_result_t
+     - bin result
+   * - pass_done_o
+     - out
+     - logic
+     - one pulse after the last result of the pass has been taken
+   * - idle_o
+     - out
+     - logic
+     - no pass active, no result waiting, pipeline empty
+
+Pass
+====
+
+pass_valid_i starts a pass. It is taken when the unit is not accumulating,
+that is before the first frame of the pass and after the last-block frame of
+every bin of the previous pass has entered, and it must come at least one
+clock before the first sample of the pass. Results of the previous pass may still be
+waiting. pass_valid_i while a pass is accumulating is ignored and reported by
+an assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - pass_i field
+     - meaning
+   * - num_bins
+     - number of bins, 1 to 32
+   * - cells_log2
+     - log2 of W, 6 to 11, with num_bins x W <= 2,048
+   * - window_start
+     - first code cell of the window
+   * - threshold_factor
+     - Q8.8 factor for the threshold
+
+Accumulation
+============
+
+For a sample with code cell c and bin slot k, the window offset is
+v = (c - window_start) mod 2,048. The sample is kept when v < W and then goes
+to cell a = k x W + v. Samples outside the window are ignored, apart from
+frame_last. The datapath has already added the code-Doppler offset of the
+block to the code cell, so a peak that code Doppler carries along stays in one
+cell of the window, also across the wrap from 2,047 to 0.
+
+A kept sample with first_block set writes its power to cell a. A kept sample
+without first_block writes min(old + power, 2\ :sup:`24` - 1) and, when the
+sum exceeds 2\ :sup:`24` - 1, sets the saturated flag of bin k. The flags are
+sticky for the pass.
+
+Cell a lives in bank a[10] at word a[9:0], each bank a bul_sram_1p of
+1,024 x 32 with 24 bits used. The FFT gives its output in bit-reversed index
+order, so frame positions 2p and 2p + 1 carry code cells exactly 1,024 apart.
+With W = 2,048 the two samples of such a pair therefore always fall into
+different banks, and with W <= 1,024 at most one of them is kept. The unit
+works on these pairs:
+
+* The sample at an even frame position is held for one clock and both cells
+  of the pair are read in the same clock, one from each bank. First-block
+  samples read nothing.
+* The registered read data is added two clocks after the read, and the new
+  values go to a two-entry write queue per bank.
+* A queue writes its head in any clock in which its bank is not read. Reads
+  happen at most every other clock, so a value waits at most three clocks.
+* A value that is still queued, or was written after the read was issued, is
+  taken from the values computed in the last six clocks instead of the
+  memory, the newest one first. The same cell can therefore be hit by
+  consecutive frames without error.
+
+The pair phase restarts with every pass and follows the frame, so frames may
+be separated by gaps of any length. Every frame must contain exactly 2,048
+consecutive samples in bit-reversed order, as the FFT delivers them.
+Assertions check that the two cells read in one clock are in different banks
+and that no write queue overflows.
+
+Bin results
+===========
+
+The frames with last_block set are the last block of the pass. While such a
+frame passes, the unit adds the final values of the bin's W cells into the
+bin's sum and keeps its four largest cells. When the frame's frame_last sample
+has been processed, the bin result is formed and put into a two-entry result
+queue. The result of a bin is therefore available as soon as its last frame
+has passed, and the results leave in the order of the last-block frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - result_o field
+     - value
+   * - bin_slot
+     - bin slot of the last-block frame
+   * - floor
+     - (sum of the W final values of the bin) >> cells_log2
+   * - threshold
+     - (floor x threshold_factor) >> 8, exact in 32 bits
+   * - peaks[0..3]
+     - the four largest final values of the bin with their code cells,
+       peaks[0] the largest
+   * - saturated
+     - sticky saturated flag of the bin
+
+The floor is the mean cell power of the bin, so it is a power-of-two shift of
+a sum and needs no division. It is per bin: each bin of a pass reports its own
+floor and threshold.
+
+The peak list starts empty, with every entry at power 0 and code cell 0. A
+final value enters the list only when it is strictly larger than the fourth
+entry, and it is placed below every entry of equal power, so among equal
+values the one that arrived first ranks higher. The code cell of an entry is
+window_start + v (mod 2,048), the cell of the window. Neighbours of a peak are
+not excluded, so the main lobe of a strong signal can fill more than one entry,
+and a user of the list must pick distinct candidates itself.
+
+pass_done_o pulses in the clock after the result of the last bin (the
+num_bins-th last-block frame) has been taken. result_valid_o stays high until
+result_ready_i. The consumer must take each result before two further
+last-block frames have ended, which is at least 4,096 clocks, and an
+assertion checks that the queue never overflows.
+
+Timing
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - event
+     - clocks
+   * - odd-position input sample to the memory read of its pair
+     - 1
+   * - odd-position input sample to the computed values of its pair
+     - 3
+   * - frame_last sample on the input to result_valid_o
+     - 9
+
+Abort
+=====
+
+abort_i clears the pass within one clock: the accumulation stops, samples are
+ignored until the next pass_valid_i, the result queue is emptied and no
+pass_done_o is given. The write queues finish their writes, which are
+harmless, and idle_o rises when they are empty, at most 3 clocks later. The
+memory is not cleared because the next pass starts with first-block writes.
+
+Reset
+=====
+
+rst_ni clears all control state. result_valid_o and pass_done_o are low in
+reset and idle_o is high after it. The memory is not cleared. A pass can start
+in the first clock after reset.
+
+Differences from the operation contract
+=======================================
+
+The operation contract of the search engine asks for a noise floor over all
+cells of the pass and for the results after the last frame of the pass. This
+document decides otherwise: the floor and threshold are per bin, because a
+bin always has a power-of-two number of cells while a pass of, for example,
+12 bins of 128 cells does not, and each bin result leaves as soon as its
+last-block frame has passed, because holding 32 results would need more than
+4,096 bits of flops. pass_done_o still follows the last result.

@@ -1,0 +1,459 @@
+===================
+bul_search_datapath
+===================
+
+bul_search_datapath holds every piece of the FFT search except the FFT itself
+and the non-coherent accumulator. It reads K ms of 2-bit samples from the
+capture buffer, sums them coherently into 2,048-sample blocks for two fine
+frequencies at once, and feeds the FFT with forward frames of those blocks,
+forward frames of the C/A replica, and inverse frames of the rotated
+conjugate product. The power of every inverse output sample leaves for the
+accumulator on a common scale.
+
+The unit has two engines that run concurrently. The read engine executes Sum
+operations through two summing units, one per capture-buffer read port. The
+frame engine executes Code, Forward and Inverse operations, one FFT frame each,
+and starts a frame in the clock after the previous frame's last input sample
+whenever its next operation is ready, so frames reach the FFT back to back.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 20 52
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - clk_i
+     - in
+     - logic
+     - clock
+   * - rst_ni
+     - in
+     - logic
+     - asynchronous active-low reset
+   * - abort_i
+     - in
+     - logic
+     - drop all work (see Abort)
+   * - op_valid_i, op_ready_o
+     - in, out
+     - logic
+     - operation handshake
+   * - op_i
+     - in
+     - dp_op_t
+     - operation
+   * - done_valid_o
+     - out
+     - logic
+     - one pulse per completed operation
+   * - done_o
+     - out
+     - dp_done_t
+     - kind and banks of the completed operation
+   * - idle_o
+     - out
+     - logic
+     - no operation queued or running
+   * - read_req_valid_o, read_req_ready_i
+     - out, in
+     - logic [1:0]
+     - capture-buffer read request, one per port
+   * - read_req_region_o, read_req_offset_o, read_req_length_o
+     - out
+     - [1:0] of region, sample offset, length
+     - request fields
+   * - read_valid_i, read_ready_o, read_sample_i, read_last_i
+     - in, out, in, in
+     - logic [1:0], acq_sample_t [1:0]
+     - sample streams
+   * - fft_in_valid_o, fft_in_first_o, fft_in_data_o, fft_in_tag_o
+     - out
+     - logic, fft_cplx_t, fft_tag_t
+     - FFT input
+   * - fft_out_valid_i, fft_out_first_i, fft_out_last_i, fft_out_index_i,
+       fft_out_data_i, fft_out_tag_i
+     - in
+     - logic, logic [10:0], fft_cplx_t, fft_tag_t
+     - FFT output
+   * - nca_valid_o, nca_sample_o
+     - out
+     - logic, nca_sample_t
+     - power samples to the accumulator, no backpressure
+
+Operations
+==========
+
+An operation is accepted when op_valid_i and op_ready_o are both high.
+op_ready_o is high when the queue of the engine that op_i.kind addresses has
+room: the read engine queue holds two Sum operations and the frame engine
+queue holds four frame operations. op_ready_o therefore depends on op_i.kind.
+Every accepted operation that is not aborted gives exactly one done_valid_o
+pulse, with done_o.kind and the bank fields copied from the operation (for a
+Sum, spectrum_bank and code_bank are 0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - kind
+     - fields used
+     - effect
+   * - DpOpSum
+     - read_port, region, start_offset, k_ms, sum_bank, fine_freq0,
+       fine_freq1, code_drift, data_signs, bit_edge_ms, bit_edge_sample
+     - sums K = k_ms blocks into sum bank sum_bank of both lanes
+   * - DpOpCode
+     - prn, code_bank
+     - code spectrum of PRN prn + 1 into code bank code_bank
+   * - DpOpForward
+     - sum_lane, sum_bank, spectrum_bank
+     - spectrum of lane sum_lane, bank sum_bank into spectrum bank
+       spectrum_bank
+   * - DpOpInverse
+     - spectrum_bank, code_bank, rotate_bins, bin_slot, cell_offset,
+       first_block, last_block
+     - one inverse frame, power samples to the accumulator
+   * - DpOpLeak
+     - none
+     - not built; see Limitations
+
+Ordering rules
+--------------
+
+Operations of one engine start in issue order. Frame operations also finish in
+issue order. The two summing units run concurrently, so a Sum on one read port
+can finish before an earlier Sum on the other port.
+
+You must keep to the following rules. The datapath checks the first three
+with assertions, and the capture buffer checks that every request offset lies
+inside the region.
+
+* A Forward is issued only after the Sum that fills its sum bank is done.
+* An Inverse is issued only after the Forward that fills its spectrum bank
+  and the Code that fills its code bank are done.
+* k_ms is at least 1, rotate_bins lies in -16 to 15, and start_offset +
+  2,048 x k_ms does not exceed the region length (a span never wraps past
+  the end of the region).
+
+The datapath resolves two hazards itself. A Sum waits at the head of the read
+engine queue while a Forward that reads its sum bank is queued or feeding, and
+while the other summing unit works on the same sum bank. Refilling a spectrum
+or code bank is safe once the Inverse operations that read it have been issued,
+because the FFT output of the refilling frame is written after every earlier
+frame has been fed.
+
+Summing
+=======
+
+A Sum reads N\ :sub:`s` = 2,048 x K samples from the read port read_port,
+starting start_offset samples after the oldest sample of the region. It
+requests them as K requests of 2,048 samples at offsets start_offset + 2,048 j
+(j = 0 to K - 1), which the buffer streams without a gap. Stream sample n
+(n = 0 to N\ :sub:`s` - 1) is processed in four steps, identical for the two
+lanes apart from the fine frequency.
+
+Input value
+-----------
+
+A sample component with sign bit s and magnitude bit g has the value
+(g ? 3 : 1) x (s ? -1 : +1). Call the components x\ :sub:`i` and
+x\ :sub:`q`.
+
+Fine NCO and mixing
+-------------------
+
+Lane 0 uses f = fine_freq0 and lane 1 f = fine_freq1. The NCO phase of sample n
+is φ(n) = (n · f) mod 2\ :sup:`32`, so the phase is 0 at the first sample and
+advances by f for every stream sample, including dropped samples. The table
+index is p = φ(n) >> 26, the top six bits. The table gives
+
+   c(p) = round(63 · cos(2πp/64)),   s(p) = round(63 · sin(2πp/64))
+
+rounded to nearest (no entry is within 0.03 of a tie). For p = 0 to 16,
+c(p) is 63, 63, 62, 60, 58, 56, 52, 49, 45, 40, 35, 30, 24, 18, 12, 6, 0,
+and the rest follows from the symmetry of cos and sin. The mixed sample is
+x · (c - js):
+
+   y\ :sub:`re` = x\ :sub:`i` · c(p) + x\ :sub:`q` · s(p)
+
+   y\ :sub:`im` = x\ :sub:`q` · c(p) - x\ :sub:`i` · s(p)
+
+Both components lie in -270 to 270. A received carrier exp(+j2πf\ :sub:`d`\ t)
+is removed when f = f\ :sub:`d` · 2\ :sup:`32` / 2.048 MHz.
+
+Data-bit wipe-off
+-----------------
+
+The first bit edge is at E = 2,048 x bit_edge_ms + bit_edge_sample samples
+after the first sample of the span. Sample n belongs to bit period
+
+   b(n) = 0 for n < E, otherwise min(7, 1 + floor((n - E) / 40,960))
+
+and when data_signs[b(n)] is 1 both components of y are negated. With E = 0
+period 0 is empty and data_signs[0] is unused.
+
+Code-Doppler slip
+-----------------
+
+code_drift d is the growth of the received code delay in samples per sample,
+Q0.32 signed (d > 0 for a code that arrives later and later, that is for a
+negative Doppler). The slip count of sample n is
+
+   s(n) = floor((n · d + 2\ :sup:`31`) / 2\ :sup:`32`)
+
+computed exactly, so s(0) = 0 and s changes by at most one from sample to
+sample. Sample n goes to cell m(n) = n - s(n), except when s(n) = s(n - 1) + 1,
+in which case the sample is dropped. When s(n) = s(n - 1) - 1, cell
+m(n) - 1 receives no sample in that pass over the block. The code therefore
+stays at the delay it had at the first sample of the span.
+
+Accumulation
+------------
+
+Cell m belongs to block B = floor(m / 2,048) and sits at position m mod 2,048
+of the sum block. The sum memory stores two cells per 64-bit word, so the unit
+works on global words G = floor(m / 2), with cells 2G and 2G + 1. Let m\
+:sub:`last` be the cell of the last sample that is not dropped. Every global
+word from G = 0 to floor(m\ :sub:`last` / 2) is written exactly once, in
+increasing order, and the contribution of each of its two cells is the mixed,
+sign-corrected sample that landed there, or 0 if none did. If the last word is
+below 1,023 (possible only with K = 1 and a positive drift), the words up to
+1,023 are then written with two zero contributions.
+
+A word of block 0 is written with its contributions. A word of a later block
+is written with old value plus contribution for each of its four components,
+saturated to -32,767 to 32,767. The sum block of a lane is the memory content
+after the Sum, cell c = 0 to 2,047, as 16-bit complex values.
+
+For each lane the unit tracks M, the largest component magnitude of every
+word written during the Sum, intermediate blocks and zero words included. The
+bit count of M, b(M) = the number of bits in the binary form of M (0 for
+M = 0), is the lane's mag_bits for its Forward frame.
+
+The Sum is done when both lanes have written their last word. The two lanes of
+a summing unit share the stream, the slip and the wipe-off, so a Sum always
+fills both lanes of its bank.
+
+Frames
+======
+
+Replica and code spectrum
+-------------------------
+
+The C/A code of PRN prn + 1 is generated by the G1 and G2 registers of the
+GPS interface specification, both started at all ones, with the G2 delay of
+that PRN. Chip value 0 maps to +1 and chip value 1 to -1. Replica sample n
+(n = 0 to 2,047) carries chip floor(1,023 n / 2,048), so code phase 0 is at
+sample 0. The Code frame input is (r(n), 0) with tag mag_bits = 1 and
+exponent = 0.
+
+The FFT output frame is stored conjugated in code bank code_bank: C(k) =
+(re, -im) of the output with index k. The bank also keeps the output exponent
+e\ :sub:`C` and m\ :sub:`C` = b(largest component magnitude of the stored
+frame).
+
+Forward frame
+-------------
+
+The Forward frame input is the sum block of lane sum_lane, bank sum_bank, in
+cell order c = 0 to 2,047, unshifted, with tag mag_bits = b(M) of that lane
+and exponent = 0. The FFT normalizes the block itself, so the datapath applies
+no shift. Output sample k is stored as S(k) in spectrum bank spectrum_bank,
+which also keeps the output exponent e\ :sub:`S` and m\ :sub:`S` = b(largest
+component magnitude of S).
+
+Inverse frame
+-------------
+
+Input sample n (n = 0 to 2,047) of an Inverse frame with rotation k =
+rotate_bins is the exact complex product
+
+   P(n) = S((n - k) mod 2,048) · C(n)
+
+with 32-bit signed components. Let q = m\ :sub:`S` + m\ :sub:`C` + 1, which
+bounds the bit count of any product component, and h = max(0, q - 13). Each
+component v of P(n) is rounded to v for h = 0 and to floor((v + 2\ :sup:`h-1`)
+/ 2\ :sup:`h`) for h >= 1 (round half up), then limited to -32,767 to 32,767
+(never active, because the bound keeps it within 8,192). The frame tag is
+mag_bits = min(q, 13) and exponent = e\ :sub:`S` + e\ :sub:`C` + h. mag_bits is
+this bound, computed from the stored maxima before the frame starts, and can
+exceed the bit count of the actual largest product by a few bits.
+
+With the FFT's sign convention a rotation by k multiplies the summed signal by
+exp(+j2πkn/2,048), that is +k kHz. A received Doppler f\ :sub:`d` therefore
+peaks in the frame whose
+
+   f\ :sub:`d` = f\ :sub:`fine` - 1,000 Hz x rotate_bins
+
+where f\ :sub:`fine` = fine_freq x 2.048 MHz / 2\ :sup:`32` of the lane that
+made the block.
+
+Power and code cell
+-------------------
+
+The inverse output sample with time index i is the circular correlation of the
+sum block with the replica at lag i, times 2,048. Lag i is the code delay: the
+received code in the sum block lags the replica by i samples, that is, the
+first replica chip starts at cell i of the sum block. Output index i is sent
+as code_cell = (i + cell_offset) mod 2,048.
+
+For output data (re, im) with frame exponent e (out_tag.exponent), the power
+is computed as
+
+   P = re\ :sup:`2` + im\ :sup:`2`  (exact, below 2\ :sup:`31`)
+
+   r = 42 - 2e
+
+   power = floor((P + 2\ :sup:`r-1`) / 2\ :sup:`r`) for r >= 1, P · 2\
+   :sup:`-r` for r <= 0
+
+   power = min(power, 2\ :sup:`24` - 1)
+
+so every frame leaves on the common scale of 2\ :sup:`-42` times the squared
+output value. By calculation, noise-only input whose components have a mean
+square of 5 gives an expected cell power of about 78 K per block on this
+scale (2 x 5 x 63\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - nca_sample_o field
+     - value
+   * - bin_slot
+     - op bin_slot
+   * - code_cell
+     - (i + cell_offset) mod 2,048
+   * - power
+     - as above
+   * - first_block, last_block
+     - op fields
+   * - frame_last
+     - high on the frame's last output sample
+
+Samples leave in the FFT output order (bit-reversed index order), one per
+clock, exactly 5 clocks after the FFT output sample.
+
+FFT tag
+-------
+
+The datapath uses the user field of the FFT tag for itself. Bits 15:12 hold an
+epoch that advances with every abort, so that the output of a frame fed before
+an abort can be recognized and dropped, and bits 3:0 hold a frame sequence
+number that an assertion compares with the frame record at the output. The
+other bits are 0.
+
+Timing
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - event
+     - clocks
+   * - frame operation accepted in clock t with the frame engine idle
+     - first FFT input sample in clock t + 8
+   * - frame spacing at the FFT input with operations queued
+     - 2,048, no gap
+   * - FFT output sample to its power sample on nca_sample_o
+     - 5
+   * - Code or Forward done_valid_o after the FFT out_last_o
+     - 4
+   * - Inverse done_valid_o after its frame_last power sample
+     - 3
+   * - Sum of K ms on an otherwise idle port
+     - about 2,048 K + 20
+
+Every frame source goes through the same six-stage pipeline from the sample
+counter to the FFT input register, so frames of any kind follow each other
+without a gap. The summing unit requests 2,048 samples per request, so a Sum
+reads at one sample per clock unless the buffer stalls or the word queue of the
+unit is full. When several operations complete in the same clock, their done
+pulses leave one per clock (Sum of port 0, Sum of port 1, Code or Forward,
+Leak, Inverse).
+
+FFT load
+--------
+
+The search_datapath test of make test feeds a sequence shaped like the
+benchmark search: Sums of 4 ms alternating between the two read ports and the
+two sum banks, and for every pair of fine frequencies two Forward frames and
+six Inverse frames, with the next Forward issued before the inverse frames of
+the current one. The FFT input was busy in 98,304 of the 98,389 clocks from the
+first to the last frame (99.9 %). The requirement for the whole benchmark
+command is 90 %, which also depends on the scheduler.
+
+Memories
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - memory
+     - macros
+     - layout
+   * - sum memory
+     - 4 x bul_sram_1p 1024x64
+     - one macro per lane and bank; word w holds cells 2w (bits 31:0) and
+       2w + 1 (bits 63:32), each as im in the upper and re in the lower 16
+       bits
+   * - spectrum store
+     - 4 x bul_sram_1p 1024x32
+     - two macros per bank, index bit 10 selects the macro
+   * - code store
+     - 4 x bul_sram_1p 1024x32
+     - as the spectrum store
+
+Every macro output is registered before any logic. A summing unit reads a
+word, adds the contributions to the registered read data two clocks later, and
+writes the word back three clocks after the read. A word whose write slot
+would meet a read waits in an eight-entry queue between the sample stream and
+the memory, and the unit stops taking samples while that queue holds five or
+more words. Block-0 words are written without a read.
+
+Abort
+=====
+
+When abort_i is high for one clock the unit drops every queued operation and
+issues no further read request. Each summing unit keeps read_ready_o high
+until the last sample of every request already accepted has arrived and
+discards those samples, so the buffer streams end. A frame that is being fed
+to the FFT is fed to its end, because the FFT needs whole frames, and the FFT
+output of every frame fed before the abort is ignored. No done pulse is given
+for an aborted operation. op_ready_o is low from abort_i until the streams have
+ended and the feed has stopped, and idle_o rises in the same clock, at most
+about 4,200 clocks after abort_i (two requests of 2,048 samples and one frame,
+in parallel). The memory contents and the bank exponents are kept but no
+longer count as filled.
+
+Reset
+=====
+
+rst_ni clears all control state. op_ready_o, read_req_valid_o, read_ready_o,
+fft_in_valid_o, nca_valid_o and done_valid_o are low during reset, and
+op_ready_o also stays low in the first clock after reset, so an operation
+offered in that clock is accepted in the next one. idle_o is high after reset.
+The memories are not cleared and no bank counts as filled after reset.
+
+Differences from the operation contract
+=======================================
+
+The search engine's operation contract asks for the summed block to be
+normalized to a block exponent before the Forward frame. This document
+decides otherwise: the block enters the FFT unshifted with exponent 0, and the
+FFT normalizes it from mag_bits, which gives the same precision without a
+second pass over the block. op_ready_o is also low while an abort drains, which
+the contract does not mention.
+
+Limitations
+===========
+
+DpOpLeak is not built. A Leak operation is completed at once without a frame,
+and an assertion reports it.

@@ -1,0 +1,434 @@
+// NCA unit testbench
+
+module tb_nca;
+  import bul_pkg::*;
+
+  localparam int unsigned Cells = 2048;
+  localparam int unsigned PowerMax = (1 << NcaW) - 1;
+  localparam int unsigned WatchdogCycles = 3_000_000;
+
+  typedef enum int {
+    PowerNoise,
+    PowerSaturate,
+    PowerTies
+  } power_mode_e;
+
+  logic clk;
+  logic rst_n;
+  logic abort;
+  logic pass_valid;
+  nca_pass_t pass_cfg;
+  logic in_valid;
+  nca_sample_t in_sample;
+  logic result_valid;
+  logic result_ready;
+  nca_bin_result_t result;
+  logic pass_done;
+  logic idle;
+
+  bul_nca u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .abort_i       (abort),
+      .pass_valid_i  (pass_valid),
+      .pass_i        (pass_cfg),
+      .in_valid_i    (in_valid),
+      .in_sample_i   (in_sample),
+      .result_valid_o(result_valid),
+      .result_ready_i(result_ready),
+      .result_o      (result),
+      .pass_done_o   (pass_done),
+      .idle_o        (idle)
+  );
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // Reference model, written from the unit document
+  int unsigned model_cell[Cells];
+  bit model_saturated[64];
+  int model_bins;
+  int model_log2;
+  int model_window_start;
+  int model_factor;
+  int model_frames_done;
+  longint unsigned model_sum;
+  peak_t model_peaks[4];
+  nca_bin_result_t expected_q[$];
+  bit expected_last_q[$];
+  int errors = 0;
+  int results_checked = 0;
+  int passes_done = 0;
+  int pass_done_expected = 0;
+  bit pass_done_due = 0;
+
+  function automatic int bitrev11(int p);
+    int r = 0;
+    for (int b = 0; b < 11; b++) begin
+      r |= ((p >> b) & 1) << (10 - b);
+    end
+    return r;
+  endfunction
+
+  function automatic void model_start_pass(nca_pass_t p);
+    model_bins = int'(p.num_bins);
+    model_log2 = int'(p.cells_log2);
+    model_window_start = int'(p.window_start);
+    model_factor = int'(p.threshold_factor);
+    model_frames_done = 0;
+    foreach (model_saturated[i]) model_saturated[i] = 0;
+  endfunction
+
+  function automatic void model_clear_frame();
+    model_sum = 0;
+    foreach (model_peaks[i]) model_peaks[i] = '0;
+  endfunction
+
+  function automatic void model_sample(nca_sample_t s);
+    int v = (int'(s.code_cell) - model_window_start + Cells) % Cells;
+    int w = 1 << model_log2;
+    int a;
+    longint unsigned total;
+    int unsigned value;
+    int pos;
+    if (v < w) begin
+      a = int'(s.bin_slot) * w + v;
+      if (s.first_block) begin
+        value = s.power;
+      end else begin
+        total = longint'(model_cell[a]) + longint'(s.power);
+        if (total > PowerMax) begin
+          value = PowerMax;
+          model_saturated[s.bin_slot] = 1;
+        end else begin
+          value = int'(total);
+        end
+      end
+      model_cell[a] = value;
+      if (s.last_block) begin
+        model_sum += value;
+        pos = 4;
+        for (int i = 3; i >= 0; i--) begin
+          if (value > model_peaks[i].power) pos = i;
+        end
+        if (pos < 4) begin
+          for (int i = 3; i > pos; i--) model_peaks[i] = model_peaks[i-1];
+          model_peaks[pos].power = value;
+          model_peaks[pos].code_cell = s.code_cell;
+        end
+      end
+    end
+    if (s.frame_last && s.last_block) begin
+      nca_bin_result_t r;
+      longint unsigned floor_value = model_sum >> model_log2;
+      r.bin_slot = s.bin_slot;
+      r.floor = 32'(floor_value);
+      r.threshold = 32'((floor_value * longint'(model_factor)) >> 8);
+      for (int i = 0; i < 4; i++) r.peaks[i] = model_peaks[i];
+      r.saturated = model_saturated[s.bin_slot];
+      model_frames_done++;
+      expected_q.push_back(r);
+      expected_last_q.push_back(model_frames_done == model_bins);
+      model_clear_frame();
+    end
+  endfunction
+
+  function automatic int unsigned make_power(power_mode_e mode);
+    case (mode)
+      PowerSaturate: return $urandom_range(1 << 21, 1 << 23);
+      PowerTies: return $urandom_range(0, 3);
+      default: begin
+        if ($urandom_range(0, 255) == 0) return $urandom_range(1 << 18, 1 << 20);
+        return $urandom_range(0, 4095);
+      end
+    endcase
+  endfunction
+
+  // Stimulus tasks
+  task automatic idle_inputs();
+    in_valid <= 1'b0;
+    in_sample <= '0;
+    pass_valid <= 1'b0;
+    abort <= 1'b0;
+  endtask
+
+  task automatic start_pass(int bin_count, int log2, int window_start, int factor, bit now = 0);
+    nca_pass_t p;
+    p.num_bins = 7'(bin_count);
+    p.cells_log2 = 4'(log2);
+    p.window_start = 11'(window_start);
+    p.threshold_factor = 16'(factor);
+    if (!now) @(posedge clk);
+    pass_valid <= 1'b1;
+    pass_cfg   <= p;
+    in_valid   <= 1'b0;
+    model_start_pass(p);
+    model_clear_frame();
+    @(posedge clk);
+    pass_valid <= 1'b0;
+  endtask
+
+  // Drive one frame; stop_at cuts it for abort and reset cases
+  int last_offset = 0;
+
+  // A chained frame starts on the cells where the previous frame ended, so the
+  // first reads of a frame meet the last writes of the one before
+  task automatic drive_frame(int bin, bit first, bit last, power_mode_e mode, int stop_at = Cells,
+                             bit chained = 0);
+    int offset = chained ? (last_offset + 1023) % Cells : $urandom_range(0, Cells - 1);
+    nca_sample_t s;
+    last_offset = offset;
+    for (int p = 0; p < stop_at; p++) begin
+      s.bin_slot = 6'(bin);
+      s.code_cell = 11'((bitrev11(p) + offset) % Cells);
+      s.power = 24'(make_power(mode));
+      s.first_block = first;
+      s.last_block = last;
+      s.frame_last = p == Cells - 1;
+      in_valid  <= 1'b1;
+      in_sample <= s;
+      if (stop_at == Cells) model_sample(s);
+      @(posedge clk);
+    end
+    if (stop_at != Cells) in_valid <= 1'b0;
+  endtask
+
+  // Leave the input idle for a number of clocks
+  task automatic gap(int clocks);
+    if (clocks != 0) begin
+      in_valid <= 1'b0;
+      repeat (clocks) @(posedge clk);
+    end
+  endtask
+
+  task automatic run_pass(int bin_count, int log2, int blocks, power_mode_e mode, int max_gap,
+                          bit wait_done = 1, bit now = 0, bit chained = 0);
+    int order[$];
+    int window_start = $urandom_range(0, Cells - 1);
+    int factor = $urandom_range(256, 2048);
+    $display("[%0d] pass: %0d bins x %0d cells, %0d blocks, mode %s, window start %0d", cycle,
+             bin_count, 1 << log2, blocks, mode.name(), window_start);
+    start_pass(bin_count, log2, window_start, factor, now);
+    for (int b = 0; b < blocks; b++) begin
+      order.delete();
+      for (int k = 0; k < bin_count; k++) order.push_back(k);
+      order.shuffle();
+      foreach (order[k]) begin
+        drive_frame(order[k], b == 0, b == blocks - 1, mode, Cells, chained);
+        gap($urandom_range(0, max_gap));
+      end
+    end
+    in_valid <= 1'b0;
+    if (wait_done) wait_results();
+  endtask
+
+  task automatic wait_results();
+    int guard = 0;
+    while (expected_q.size() != 0 || pass_done_due) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        $display("TEST FAILED: results missing, %0d still expected", expected_q.size());
+        $finish;
+      end
+    end
+  endtask
+
+  // Result monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pass_done) begin
+        if (!pass_done_due) begin
+          $display("TEST FAILED: unexpected pass_done at cycle %0d", cycle);
+          errors++;
+        end
+        pass_done_due <= 0;
+        passes_done++;
+      end else if (pass_done_due) begin
+        $display("TEST FAILED: pass_done missing at cycle %0d", cycle);
+        errors++;
+        pass_done_due <= 0;
+      end
+      if (result_valid && result_ready) begin
+        if (expected_q.size() == 0) begin
+          $display("TEST FAILED: unexpected result for bin %0d", result.bin_slot);
+          errors++;
+        end else begin
+          nca_bin_result_t e;
+          bit last;
+          e = expected_q.pop_front();
+          last = expected_last_q.pop_front();
+          if (result !== e) begin
+            $display("TEST FAILED: bin %0d result mismatch", e.bin_slot);
+            $display("  got      bin %0d floor %0d threshold %0d sat %0d", result.bin_slot,
+                     result.floor, result.threshold, result.saturated);
+            $display("  expected bin %0d floor %0d threshold %0d sat %0d", e.bin_slot, e.floor,
+                     e.threshold, e.saturated);
+            for (int i = 0; i < 4; i++) begin
+              $display("  peak %0d got %0d@%0d expected %0d@%0d", i, result.peaks[i].power,
+                       result.peaks[i].code_cell, e.peaks[i].power, e.peaks[i].code_cell);
+            end
+            errors++;
+          end
+          results_checked++;
+          if (last) pass_done_due <= 1;
+        end
+      end
+    end
+  end
+
+  // Measure the result latency once
+  longint unsigned frame_end_cycle = 0;
+  int latency = -1;
+  int saturated_results = 0;
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_sample.frame_last && in_sample.last_block && !result_valid &&
+        latency < 0) begin
+      frame_end_cycle <= cycle;
+    end
+    if (rst_n && result_valid && latency < 0 && frame_end_cycle != 0) begin
+      latency = int'(cycle - frame_end_cycle);
+      $display("[%0d] frame_last to result_valid_o: %0d clocks", cycle, latency);
+    end
+    if (result_valid && result_ready && result.saturated) saturated_results++;
+  end
+
+  // No result is offered in reset
+  always @(negedge clk) begin
+    if (!rst_n && cycle > 0 && (result_valid || pass_done)) begin
+      $display("TEST FAILED: result offered in reset at cycle %0d", cycle);
+      errors++;
+    end
+  end
+
+  // Random consumer
+  always @(posedge clk) begin
+    result_ready <= $urandom_range(0, 9) < 7;
+  end
+
+  task automatic check_idle(int limit);
+    int n = 0;
+    while (!idle) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        $display("TEST FAILED: idle_o not high limit %0d clocks", limit);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  initial begin
+    int shapes[$];
+    rst_n = 1'b0;
+    idle_inputs();
+    pass_cfg = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!idle) begin
+      $display("TEST FAILED: not idle after reset");
+      errors++;
+    end
+
+    // Fixed shapes, the first with frames chained on the same cells
+    run_pass(1, 11, 4, PowerNoise, 0, 1, 0, 1);
+    run_pass(2, 10, 3, PowerNoise, 0, 1, 0, 1);
+    run_pass(12, 7, 2, PowerNoise, 0);
+    run_pass(32, 6, 2, PowerTies, 0);
+    run_pass(2, 10, 4, PowerSaturate, 0);
+    run_pass(3, 9, 2, PowerNoise, 40);
+
+    // Passes back to back, the next one starting while results drain
+    $display("[%0d] back-to-back passes", cycle);
+    run_pass(4, 8, 2, PowerNoise, 0, 0);
+    run_pass(1, 11, 2, PowerNoise, 0, 0);
+    run_pass(8, 8, 2, PowerTies, 0);
+
+    // Random shapes
+    for (int r = 0; r < 6; r++) begin
+      int log2;
+      int max_bin_count;
+      int bin_count;
+      int blocks;
+      log2 = $urandom_range(6, 11);
+      max_bin_count = 2048 >> log2;
+      bin_count = $urandom_range(1, max_bin_count > 32 ? 32 : max_bin_count);
+      blocks = $urandom_range(1, 3);
+      if (bin_count * blocks > 40) blocks = 1;
+      run_pass(bin_count, log2, blocks, power_mode_e'($urandom_range(0, 2)), 3);
+    end
+    check_idle(10);
+
+    // Abort in the middle of a frame
+    $display("[%0d] abort in mid-pass", cycle);
+    start_pass(4, 8, 100, 512);
+    for (int k = 0; k < 4; k++) drive_frame(k, 1, 0, PowerNoise);
+    gap(3);
+    drive_frame(2, 0, 0, PowerNoise, 700);
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    expected_q.delete();
+    expected_last_q.delete();
+    check_idle(8);
+    run_pass(4, 8, 2, PowerNoise, 0);
+
+    // Abort while a result waits
+    $display("[%0d] abort with a result waiting", cycle);
+    start_pass(2, 10, 7, 300);
+    drive_frame(0, 1, 1, PowerNoise);
+    in_valid <= 1'b0;
+    force result_ready = 1'b0;
+    repeat (12) @(posedge clk);
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    expected_q.delete();
+    expected_last_q.delete();
+    @(posedge clk);
+    if (result_valid) begin
+      $display("TEST FAILED: result still valid after abort");
+      errors++;
+    end
+    release result_ready;
+    check_idle(8);
+
+    // Reset in mid-traffic, then a pass in the first clock after reset
+    $display("[%0d] reset in mid-pass", cycle);
+    start_pass(2, 10, 5, 256);
+    drive_frame(0, 1, 0, PowerNoise);
+    drive_frame(1, 1, 0, PowerNoise, 300);
+    rst_n <= 1'b0;
+    expected_q.delete();
+    expected_last_q.delete();
+    pass_done_due <= 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    run_pass(2, 10, 2, PowerNoise, 0, 1, 1);
+    check_idle(10);
+
+    repeat (20) @(posedge clk);
+    $display("[%0d] %0d results checked, %0d passes done", cycle, results_checked, passes_done);
+    if (results_checked < 60 || passes_done != 17 || saturated_results == 0) begin
+      $display("TEST FAILED: coverage short (%0d results, %0d passes, %0d saturated)",
+               results_checked, passes_done, saturated_results);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,508 @@
+// Non-coherent accumulator
+
+module bul_nca
+  import bul_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i,
+
+    input logic      pass_valid_i,
+    input nca_pass_t pass_i,
+
+    input logic        in_valid_i,
+    input nca_sample_t in_sample_i,
+
+    output logic            result_valid_o,
+    input  logic            result_ready_i,
+    output nca_bin_result_t result_o,
+    output logic            pass_done_o,
+    output logic            idle_o
+);
+
+  `include "bul_assert.svh"
+
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned BankAddrW = CellW - 1;
+  localparam int unsigned RamW = 32;
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned HistoryDepth = 6;
+  localparam int unsigned MaxBins = 2 ** BinSlotW;
+  localparam int unsigned ResultDepth = 2;
+  localparam logic [NcaW-1:0] PowerMax = '1;
+
+  typedef struct packed {
+    logic [CellW-1:0] addr;
+    logic [CellW-1:0] code_cell;
+    logic [BinSlotW-1:0] bin;
+    logic [NcaW-1:0] power;
+    logic keep;
+    logic generation;
+    logic pass_last;
+    logic first_block;
+    logic last_block;
+    logic frame_last;
+  } sample_t;
+
+  typedef struct packed {
+    logic [CellW-1:0] addr;
+    logic [NcaW-1:0]  value;
+  } write_t;
+
+  // Pass state, two generations so that a pass can start while the last
+  // frame of the previous one is still in the pipeline
+  logic [BinSlotW:0] num_bins_q;
+  logic [CellW-1:0] window_start_q;
+  logic generation_q;
+  logic [1:0][3:0] cells_log2_q;
+  logic [1:0][15:0] factor_q;
+  logic accumulating_q;
+  logic [BinSlotW:0] frames_done_q;
+  logic [1:0][MaxBins-1:0] saturated_q;
+  logic pass_start;
+  logic input_accept;
+  logic input_frame_end;
+
+  // Input pairing
+  sample_t sample_d;
+  logic [CellW-1:0] window_offset;
+  logic [CellW:0] cells;
+  logic pair_phase_q;
+  sample_t even_q;
+
+  // Pair pipeline, slot 0 is the earlier sample
+  logic s1_valid_q;
+  sample_t [NumSlots-1:0] s1_q;
+  logic s2_valid_q;
+  sample_t [NumSlots-1:0] s2_q;
+  logic s3_valid_q;
+  sample_t [NumSlots-1:0] s3_q;
+  logic s4_valid_q;
+  sample_t [NumSlots-1:0] s4_q;
+  logic [NumSlots-1:0][NcaW-1:0] s4_value_q;
+  logic [NumSlots-1:0] s4_saturated_q;
+  logic s5_valid_q;
+  sample_t s5_q;
+  logic [NcaW-1:0] s5_value_q;
+  logic s5_saturated_q;
+
+  // Banks
+  logic [NumSlots-1:0] slot_read;
+  logic [NumBanks-1:0] bank_read;
+  logic [NumBanks-1:0][BankAddrW-1:0] read_addr;
+  logic [NumBanks-1:0] bank_req;
+  logic [NumBanks-1:0] bank_we;
+  logic [NumBanks-1:0][BankAddrW-1:0] bank_addr;
+  logic [NumBanks-1:0][RamW-1:0] bank_wdata;
+  logic [NumBanks-1:0][RamW-1:0] bank_rdata;
+  logic [NumBanks-1:0][NcaW-1:0] bank_rdata_q;
+
+  // Write queues
+  write_t [NumBanks-1:0][QueueDepth-1:0] queue_q;
+  logic [NumBanks-1:0][QueueDepth-1:0] queue_full_q;
+  logic [NumBanks-1:0] queue_push;
+  write_t [NumBanks-1:0] queue_push_entry;
+  logic [NumBanks-1:0] queue_pop;
+
+  // Forwarding history, entry 0 newest
+  logic [HistoryDepth-1:0][NumSlots-1:0] history_valid_q;
+  write_t [HistoryDepth-1:0][NumSlots-1:0] history_q;
+
+  logic [NumSlots-1:0][NcaW-1:0] old_value;
+  logic [NumSlots-1:0][NcaW:0] add_full;
+  logic [NumSlots-1:0][NcaW-1:0] new_value;
+  logic [NumSlots-1:0] new_saturated;
+
+  // Value stream in arrival order
+  logic stream_valid;
+  sample_t stream;
+  logic [NcaW-1:0] stream_value;
+  logic stream_saturated;
+
+  // Results
+  logic frame_end;
+  logic bin_result_valid;
+  nca_bin_result_t bin_result;
+  logic bin_result_pass_last;
+  nca_bin_result_t [ResultDepth-1:0] result_q;
+  logic [ResultDepth-1:0] result_last_q;
+  logic [ResultDepth-1:0] result_full_q;
+  logic result_pop;
+  logic pass_done_q;
+
+  assign pass_start = pass_valid_i && !accumulating_q;
+  assign input_accept = in_valid_i && accumulating_q;
+  assign input_frame_end = input_accept && in_sample_i.frame_last && in_sample_i.last_block;
+  assign cells = (CellW + 1)'(1) << cells_log2_q[generation_q];
+
+  // Map the code cell into the window
+  assign window_offset = in_sample_i.code_cell - window_start_q;
+
+  always_comb begin
+    sample_d.code_cell = in_sample_i.code_cell;
+    sample_d.bin = in_sample_i.bin_slot;
+    sample_d.power = in_sample_i.power;
+    sample_d.first_block = in_sample_i.first_block;
+    sample_d.last_block = in_sample_i.last_block;
+    sample_d.frame_last = in_sample_i.frame_last;
+    sample_d.keep = (CellW + 1)'(window_offset) < cells;
+    sample_d.generation = generation_q;
+    sample_d.pass_last = frames_done_q + 1'b1 == num_bins_q;
+    sample_d.addr = CellW'((CellW'(in_sample_i.bin_slot) << cells_log2_q[generation_q]) |
+                           window_offset);
+  end
+
+  // Pass control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      num_bins_q <= '0;
+      window_start_q <= '0;
+      generation_q <= 1'b0;
+      cells_log2_q <= '0;
+      factor_q <= '0;
+      accumulating_q <= 1'b0;
+      frames_done_q <= '0;
+      saturated_q <= '0;
+    end else if (abort_i) begin
+      accumulating_q <= 1'b0;
+      frames_done_q  <= '0;
+    end else begin
+      if (pass_start) begin
+        num_bins_q <= pass_i.num_bins;
+        window_start_q <= pass_i.window_start;
+        generation_q <= !generation_q;
+        cells_log2_q[!generation_q] <= pass_i.cells_log2;
+        factor_q[!generation_q] <= pass_i.threshold_factor;
+        saturated_q[!generation_q] <= '0;
+        accumulating_q <= 1'b1;
+        frames_done_q <= '0;
+      end else if (input_frame_end) begin
+        frames_done_q <= frames_done_q + 1'b1;
+        if (frames_done_q + 1'b1 == num_bins_q) begin
+          accumulating_q <= 1'b0;
+        end
+      end
+      if (stream_valid && stream_saturated) begin
+        saturated_q[stream.generation][stream.bin] <= 1'b1;
+      end
+    end
+  end
+
+  // Pair each even frame position with the next sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_phase_q <= 1'b0;
+    end else if (abort_i || pass_start) begin
+      pair_phase_q <= 1'b0;
+    end else if (input_accept) begin
+      pair_phase_q <= !pair_phase_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (input_accept && !pair_phase_q) begin
+      even_q <= sample_d;
+    end
+  end
+
+  // Advance the pair pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= input_accept && pair_phase_q;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q <= {sample_d, even_q};
+    s2_q <= s1_q;
+    s3_q <= s2_q;
+    s4_q <= s3_q;
+    s4_value_q <= new_value;
+    s5_q <= s4_q[1];
+    s5_value_q <= s4_value_q[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_saturated_q <= '0;
+      s5_saturated_q <= 1'b0;
+    end else begin
+      for (int k = 0; k < NumSlots; k++) begin
+        s4_saturated_q[k] <= s3_valid_q && s3_q[k].keep && new_saturated[k];
+      end
+      s5_saturated_q <= s4_saturated_q[1];
+    end
+  end
+
+  // Read both cells of the pair in one clock, first-block samples read nothing
+  always_comb begin
+    bank_read = '0;
+    read_addr = '0;
+    for (int k = 0; k < NumSlots; k++) begin
+      slot_read[k] = s1_valid_q && s1_q[k].keep && !s1_q[k].first_block;
+      if (slot_read[k]) begin
+        bank_read[s1_q[k].addr[CellW-1]] = 1'b1;
+        read_addr[s1_q[k].addr[CellW-1]] = s1_q[k].addr[BankAddrW-1:0];
+      end
+    end
+  end
+
+  // Register both macro outputs before the mux
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_rdata_q[b] <= bank_rdata[b][NcaW-1:0];
+    end
+  end
+
+  // Take the newest value still in flight, else the memory
+  always_comb begin
+    for (int k = 0; k < NumSlots; k++) begin
+      old_value[k] = bank_rdata_q[s3_q[k].addr[CellW-1]];
+      for (int h = HistoryDepth - 1; h >= 0; h--) begin
+        for (int j = 0; j < NumSlots; j++) begin
+          if (history_valid_q[h][j] && history_q[h][j].addr == s3_q[k].addr) begin
+            old_value[k] = history_q[h][j].value;
+          end
+        end
+      end
+      add_full[k] = {1'b0, old_value[k]} + {1'b0, s3_q[k].power};
+      new_saturated[k] = 1'b0;
+      if (s3_q[k].first_block) begin
+        new_value[k] = s3_q[k].power;
+      end else if (add_full[k][NcaW]) begin
+        new_value[k] = PowerMax;
+        new_saturated[k] = 1'b1;
+      end else begin
+        new_value[k] = add_full[k][NcaW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else begin
+      history_valid_q[0] <= {s3_valid_q && s3_q[1].keep, s3_valid_q && s3_q[0].keep};
+      for (int h = 1; h < HistoryDepth; h++) begin
+        history_valid_q[h] <= history_valid_q[h-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_q[0] <= {{s3_q[1].addr, new_value[1]}, {s3_q[0].addr, new_value[0]}};
+    for (int h = 1; h < HistoryDepth; h++) begin
+      history_q[h] <= history_q[h-1];
+    end
+  end
+
+  // Queue each computed value for its bank
+  always_comb begin
+    queue_push = '0;
+    queue_push_entry = '0;
+    for (int k = 0; k < NumSlots; k++) begin
+      if (s3_valid_q && s3_q[k].keep) begin
+        queue_push[s3_q[k].addr[CellW-1]] = 1'b1;
+        queue_push_entry[s3_q[k].addr[CellW-1]] = '{addr: s3_q[k].addr, value: new_value[k]};
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      queue_pop[b] = queue_full_q[b][0] && !bank_read[b];
+    end
+  end
+
+  // Two-entry queue per bank, entry 0 is the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_full_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (queue_pop[b]) begin
+          queue_full_q[b][0] <= queue_full_q[b][1] || queue_push[b];
+          queue_full_q[b][1] <= queue_full_q[b][1] && queue_push[b];
+        end else if (queue_push[b]) begin
+          queue_full_q[b][0] <= 1'b1;
+          queue_full_q[b][1] <= queue_full_q[b][0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (queue_pop[b]) begin
+        queue_q[b][0] <= queue_full_q[b][1] ? queue_q[b][1] : queue_push_entry[b];
+        queue_q[b][1] <= queue_push_entry[b];
+      end else if (queue_push[b]) begin
+        if (!queue_full_q[b][0]) begin
+          queue_q[b][0] <= queue_push_entry[b];
+        end else begin
+          queue_q[b][1] <= queue_push_entry[b];
+        end
+      end
+    end
+  end
+
+  // Drive the banks, reads first
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_req[b] = bank_read[b] || queue_pop[b];
+      bank_we[b] = !bank_read[b];
+      bank_addr[b] = bank_read[b] ? read_addr[b] : queue_q[b][0].addr[BankAddrW-1:0];
+      bank_wdata[b] = RamW'(queue_q[b][0].value);
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    bul_sram_1p #(
+        .Depth(1024),
+        .Width(RamW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // Put the pair back into arrival order
+  always_comb begin
+    stream_valid = s4_valid_q || s5_valid_q;
+    if (s4_valid_q) begin
+      stream = s4_q[0];
+      stream_value = s4_value_q[0];
+      stream_saturated = s4_saturated_q[0];
+    end else begin
+      stream = s5_q;
+      stream_value = s5_value_q;
+      stream_saturated = s5_saturated_q;
+    end
+  end
+
+  // Unused stream fields
+  logic unused_fields;
+  assign unused_fields = ^{stream.addr, stream.power, stream.first_block};
+
+  // Collect the last block of each bin
+  assign frame_end = stream_valid && stream.frame_last && stream.last_block;
+
+  bul_nca_bin_result u_bin_result (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (abort_i),
+      .value_valid_i     (stream_valid && stream.keep && stream.last_block),
+      .value_i           (stream_value),
+      .value_cell_i      (stream.code_cell),
+      .frame_end_i       (frame_end),
+      .frame_bin_i       (stream.bin),
+      .frame_saturated_i (saturated_q[stream.generation][stream.bin] || stream_saturated),
+      .frame_pass_last_i (stream.pass_last),
+      .cells_log2_i      (cells_log2_q[stream.generation]),
+      .threshold_factor_i(factor_q[stream.generation]),
+      .result_valid_o    (bin_result_valid),
+      .result_o          (bin_result),
+      .result_pass_last_o(bin_result_pass_last)
+  );
+
+  // Result queue, entry 0 is the head
+  assign result_pop = result_valid_o && result_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_full_q <= '0;
+      result_last_q <= '0;
+      pass_done_q   <= 1'b0;
+    end else if (abort_i) begin
+      result_full_q <= '0;
+      result_last_q <= '0;
+      pass_done_q   <= 1'b0;
+    end else begin
+      pass_done_q <= result_pop && result_last_q[0];
+      if (result_pop) begin
+        result_full_q[0] <= result_full_q[1] || bin_result_valid;
+        result_full_q[1] <= result_full_q[1] && bin_result_valid;
+        result_last_q[0] <= result_full_q[1] ? result_last_q[1] : bin_result_pass_last;
+        result_last_q[1] <= bin_result_pass_last;
+      end else if (bin_result_valid) begin
+        if (!result_full_q[0]) begin
+          result_full_q[0] <= 1'b1;
+          result_last_q[0] <= bin_result_pass_last;
+        end else begin
+          result_full_q[1] <= 1'b1;
+          result_last_q[1] <= bin_result_pass_last;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_pop) begin
+      result_q[0] <= result_full_q[1] ? result_q[1] : bin_result;
+      result_q[1] <= bin_result;
+    end else if (bin_result_valid) begin
+      if (!result_full_q[0]) begin
+        result_q[0] <= bin_result;
+      end else begin
+        result_q[1] <= bin_result;
+      end
+    end
+  end
+
+  assign result_valid_o = result_full_q[0];
+  assign result_o = result_q[0];
+  assign pass_done_o = pass_done_q;
+
+  assign idle_o = !accumulating_q && result_full_q == '0 && !bin_result_valid &&
+      !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q &&
+      queue_full_q == '0 && !pass_done_q;
+
+  `BUL_ASSERT(PassWhileAccumulating, !(pass_valid_i && accumulating_q), clk_i, rst_ni)
+  `BUL_ASSERT(
+      PassShape,
+      !pass_start || (pass_i.cells_log2 >= 4'd6 && pass_i.cells_log2 <= 4'd11 && pass_i.num_bins != '0 && (18'(pass_i.num_bins) << pass_i.cells_log2) <= 18'd2048),
+      clk_i, rst_ni)
+  `BUL_ASSERT(FrameLastOnOddPosition, !(input_accept && in_sample_i.frame_last) || pair_phase_q,
+              clk_i, rst_ni)
+  `BUL_ASSERT(BinInPass, !(s1_valid_q && s1_q[0].keep) || {1'b0, s1_q[0].bin} < num_bins_q, clk_i,
+              rst_ni)
+  `BUL_ASSERT(PairBanksDiffer,
+              !(slot_read[0] && slot_read[1] && s1_q[0].addr[CellW-1] == s1_q[1].addr[CellW-1]),
+              clk_i, rst_ni)
+  `BUL_ASSERT(
+      PairPushBanksDiffer,
+      !(s3_valid_q && s3_q[0].keep && s3_q[1].keep && s3_q[0].addr[CellW-1] == s3_q[1].addr[CellW-1]),
+      clk_i, rst_ni)
+  `BUL_ASSERT(StreamNoOverlap, !(s4_valid_q && s5_valid_q), clk_i, rst_ni)
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_queue_assert
+    `BUL_ASSERT(WriteQueueNoOverflow, !(queue_push[b] && !queue_pop[b] && queue_full_q[b][1]),
+                clk_i, rst_ni)
+  end
+  `BUL_ASSERT(ResultQueueNoOverflow, !(bin_result_valid && !result_pop && result_full_q[1]), clk_i,
+              rst_ni)
+  `BUL_ASSERT_KNOWN(ResultValidKnown, result_valid_o, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(PassDoneKnown, pass_done_o, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(IdleKnown, idle_o, clk_i, rst_ni)
+  `BUL_ASSERT(
+      ResultStable, result_valid_o && !result_ready_i && !abort_i |=> result_valid_o && $stable
+                    (result_o), clk_i, rst_ni)
+
+endmodule
