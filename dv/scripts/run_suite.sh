@@ -6,7 +6,8 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root"
 
 known_file="dv/known_failures.txt"
-jobs="${TEST_JOBS:-2}"
+cores="$(nproc 2>/dev/null || echo 2)"
+jobs="${TEST_JOBS:-$(( cores > 3 ? cores / 2 : 2 ))}"
 mkdir -p build/test
 
 is_known() {
