@@ -53,7 +53,7 @@ flock -u 9
 
 if [ -f "$dir/pre_run.sh" ]; then
   echo "run_test: $name: preparing inputs"
-  if ! BUILD="$build" bash "$dir/pre_run.sh" >"$build/pre_run.log" 2>&1; then
+  if ! BUILD="$build" SIM="$obj/sim" bash "$dir/pre_run.sh" >"$build/pre_run.log" 2>&1; then
     tail -n 30 "$build/pre_run.log"
     echo "run_test: $name: TEST FAILED (pre_run.sh failed)"
     exit 1

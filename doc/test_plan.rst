@@ -1,0 +1,593 @@
+Top-level test plan
+===================
+
+The top-level tests drive the whole block through its ports only. A testbench
+harness instantiates ``bul_baseband`` with a front-end model on the sample
+input, an AXI4-Lite driver on the register slave and a memory model on the
+AXI4 manager. Every expected value comes from a transaction-level reference
+model or from an independent NumPy computation, both written from the
+specifications (*Bulrush-GPS interface specification*, *Register map* and the
+unit documents), never from the RTL. Where the RTL and a specification
+disagree, the specification decides and the test stays as written.
+
+You run a test with ``dv/scripts/run_test.sh <name>``. Each test prints its
+progress and ends with ``TEST PASSED`` or ``TEST FAILED``. Seeds are fixed in
+the tests, and the runner starts every flop from a random value.
+
+Models
+------
+
+The models are plain SystemVerilog classes in the package ``bul_dv_pkg``
+(``dv/models``). The harness in ``dv/tests/common`` holds the clock, the reset,
+the interfaces, the device and the port assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Model
+     - What it does
+     - Used by
+   * - ``bul_dv_rng``
+     - Seeded xorshift64* source with uniform and Box-Muller Gaussian draws,
+       so every stimulus repeats exactly for a seed
+     - every test
+   * - ``bul_ca_code``
+     - C/A codes of PRN 1 to 32 from the G1 and G2 registers with the phase
+       selector taps, written independently of the RTL generator
+     - ``model_selftest``, ``top_search``
+   * - ``bul_fe_model``
+     - Real low-IF samples at 16.368 MS/s quantized to 2 or 3 bits in sign and
+       magnitude, one strobe in six clocks. Any number of satellites with PRN,
+       code delay, Doppler, Doppler rate, 50 bps data, C/N0 and multipath
+       echoes, plus thermal noise, a narrowband jammer and pulses. The code
+       and carrier phase of each satellite are exact functions of the sample
+       number (the truth) and are logged every millisecond.
+     - every top-level test and ``model_selftest``. The ``top_search``
+       scenario uses every feature: data bits, Doppler rate, an echo, a
+       jammer at -10 dB J/N and pulses.
+   * - ``bul_ref_dfe``
+     - DFE arithmetic: input decoding, IF NCO table, mixer, half-band filter
+       and requantizer, bit-exact
+     - ``model_selftest``, ``top_search``, ``top_acq``, ``top_false_alarm``
+   * - ``bul_ref_resampler``
+     - Interval sums, adaptive 2-bit requantizer and block tags, bit-exact
+     - ``model_selftest``, ``top_search``, ``top_acq``, ``top_false_alarm``
+   * - ``bul_ref_fft``
+     - The 2,048-point block floating point FFT, forward and inverse, with
+       the documented normalization, roundings, saturation and output order
+     - ``model_selftest``, ``top_search``, ``top_false_alarm``
+   * - ``bul_ref_search``
+     - Grid and pass planning of the scheduler, summing lanes with fine NCO,
+       wipe-off and code-Doppler slip, code, forward and inverse frames,
+       power scaling, accumulator with window, floor, threshold and top-four
+       peaks, and the result records of a search command
+     - ``model_selftest``, ``top_search``, ``top_false_alarm``
+   * - ``bul_ref_model``
+     - Runs the front-end samples through the DFE, time base and resampler
+       models into a capture stream and forms regions and buffer words
+     - ``top_search``, ``top_acq``, ``top_false_alarm``
+   * - ``bul_axil_driver``
+     - AXI4-Lite writes and reads with random valid and ready delays, response
+       checks (SLVERR expected on unmapped addresses) and masked compares
+     - every top-level test
+   * - ``bul_axi_mem``
+     - AXI4 slave of 64-bit INCR bursts with random latency, random ready on
+       AW, W and AR, random B and R valid, several outstanding transactions,
+       B responses out of order across IDs, one-shot SLVERR or DECERR on a
+       chosen transaction, and a sparse memory. It checks burst size, type,
+       alignment, 4 KB crossings, cache and prot values, strobes and WLAST.
+     - every top-level test
+   * - ``bul_host_model``
+     - Ring setup, command producer, consumers of the result, measurement and
+       dump rings with a random service delay, region commands and status
+     - every top-level test
+   * - ``bul_ring_scoreboard``
+     - Record type, sequence numbers with no repeat, gaps compared with
+       ``DROPPED`` and ``SEQUENCE``, and record compare against a prediction
+     - every top-level test
+   * - ``bul_search_scenario``
+     - The search stimulus shared by ``model_selftest``, ``top_search`` and
+       ``top_acq``, the files for the NumPy search and the comparison with its
+       result
+     - ``model_selftest``, ``top_search``, ``top_acq``
+
+The NumPy scripts in ``dv/scripts`` are ``model_selftest_ref.py`` (C/A codes by
+the G2 delay method, floating-point FFTs, and the DFE and resampler arithmetic
+in vectorized form) and ``float_search.py`` (the floating-point search map of a
+2-bit capture with the ideal replica). A test's ``pre_run.sh`` runs the test's
+own simulation binary with ``+gen_search`` to write the capture that the
+front-end and reference models will produce, and then runs the NumPy search on
+it. ``detection_stats.py`` gives the threshold factor for a per-cell
+false-alarm rate from the chi-square law of a sum of N block powers, the
+window of alarmed bins that puts the per-cell rate within 0.5 to 2 times the
+target, and the detection chance from the non-central chi-square law. It
+needs SciPy.
+
+Checks and invariants
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Check
+     - Where
+     - Tests
+   * - AXI4-Lite ready and response valids low in reset, ready low in the
+       first clock after reset, B and R held with stable payload until taken
+     - SVA in ``bul_port_checks``
+     - ``top_host``, ``top_search``
+   * - AXI4 manager valids low in reset, AW, W and AR held with stable
+       payload until taken, BREADY and RREADY high outside reset, WLAST on
+       the last beat of every burst
+     - SVA and a beat counter in ``bul_port_checks``
+     - ``top_host``, ``top_search``
+   * - ``irq_o`` and ``pps_o`` low in reset
+     - SVA in ``bul_port_checks``
+     - ``top_host``, ``top_search``
+   * - Burst attributes, strobes, 4 KB boundary
+     - ``bul_axi_mem``
+     - ``top_host``, ``top_search``
+   * - Register reset values, SLVERR and no effect on unmapped or misaligned
+       addresses, byte strobes, RO registers ignore writes
+     - ``top_host``
+     - ``top_host``
+   * - An access in the first clock after reset is held and then accepted
+     - ``top_host``
+     - ``top_host``
+   * - A commit applies at the channel's next code epoch: the last dump under
+       the old generation closes on the first epoch after the commit write,
+       the next dump one millisecond later carries the new generation, and
+       untouched channels keep their generation
+     - dump records and active-bank registers
+     - ``top_host``
+   * - No record lost or repeated: the sequence gaps of each ring equal
+       ``DROPPED`` and the last number equals ``SEQUENCE``
+     - ``bul_ring_scoreboard``
+     - ``top_host``
+   * - An error response stops only its ring, sets ``STATUS`` and the
+       ring-error interrupt, and ``restart`` resumes it
+     - ``top_host`` (SLVERR on a dump write, DECERR on a command read)
+     - ``top_host``
+   * - Status records of refused and malformed commands match the prediction
+     - ``bul_ring_scoreboard``
+     - ``top_host``
+   * - Reset in mid-DMA with responses delivered after the reset
+     - ``top_host``
+     - ``top_host``
+   * - Captured region streamed out by capture-out equals the reference
+       capture word for word
+     - ``top_search``
+     - ``top_search``
+   * - Search result records equal the reference prediction in every field
+       but the sequence number (peaks, floor, threshold, Doppler, detection,
+       saturation)
+     - ``bul_ring_scoreboard``
+     - ``top_search``
+   * - The predicted best bin and cell equal the NumPy float search of the
+       same 2-bit capture (cell within one), and the float cell is within 1.5
+       cells of the truth
+     - ``bul_search_scenario``
+     - ``top_search``, ``model_selftest``
+   * - A search releases its regions
+     - region status register
+     - ``top_search``
+   * - Capture-out with an error response ends with status 5, and the next
+       one streams the region correctly
+     - ``top_acq``
+     - ``top_acq``
+   * - Abort of a running search: the region returns to Valid with no owner
+       within 8,192 clocks of the ABORT write (measured by polling
+       ``REGION_STATUS``), the command ends with status 4 and the abort-done
+       interrupt is set
+     - ``top_acq``
+     - ``top_acq``
+   * - A snapshot command on an owned region is refused (``refused`` set,
+       capture-refused interrupt, state stays Owned) and the samples stay in
+       place
+     - ``top_acq``
+     - ``top_acq``
+   * - An error response on a result write stops the result ring with
+       ``STATUS`` 5, and the sequence numbers missing after the restart equal
+       ``DROPPED``
+     - ``bul_ring_scoreboard``
+     - ``top_acq``
+   * - Reset during a capture and during a capture-out DMA: regions Idle, an
+       access in the first clock after reset, and a new capture that matches
+       the reference
+     - ``top_acq``
+     - ``top_acq``
+   * - Per-cell false alarms on noise alone within 0.5 to 2 times 10^-4, and
+       every record equal to the reference prediction
+     - ``top_false_alarm``
+     - ``top_false_alarm``
+
+The sequence check counts the numbers missing between received records and
+the numbers given after the last received record (``SEQUENCE`` minus the next
+expected number), and their sum must equal ``DROPPED`` once the sources have
+stopped.
+
+The false-alarm rate is measured through the ``detected`` bit of the result
+records, because a record reports only the four strongest cells of a bin. A bin
+alarms when any of its W cells exceeds the threshold, so k alarmed bins out of
+B give the per-cell estimate 1 - (1 - k/B)^(1/W). With B = 96 bins of 2,048
+cells (196,608 cells) the window 0.5 to 2 times 10^-4 is 10 to 32 bins.
+
+The invariant that no output record mixes two generations is checked through
+the dump records of ``top_host`` (every dump of a channel before the switch
+carries the old generation, every dump after it the new one). The invariant
+that the writer never enters an owned region is checked in ``top_acq``: a
+snapshot command on an owned region is refused, the region stays Owned, and
+its samples equal the reference afterwards. The invariant that every sample enters exactly
+one dump is checked by the tracking tests, whose dump sums must equal the
+correlator reference model bit for bit.
+
+Tests
+-----
+
+The results below are from runs of ``dv/scripts/run_test.sh`` (or the same
+Verilator command on the same file list) with the seeds in the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Scope
+     - Result
+   * - ``model_selftest``
+     - C/A codes of all 32 PRNs against the ICD first ten chips and the G2
+       delay method, the FFT model against NumPy within the documented error
+       bounds, the DFE and resampler models against NumPy bit for bit, the
+       Gaussian source, and the reference search against the NumPy float
+       search of the same capture
+     - passes
+   * - ``top_host``
+     - Register access, reset values, SLVERR, first-clock accesses after two
+       resets, channel commits applied at the code epoch, three output rings
+       and the command ring through the memory model with backpressure and
+       random latency, a stalled consumer with drops, SLVERR on a dump write,
+       DECERR on a command read, refused and malformed commands, reset in
+       mid-DMA with leftover responses
+     - passes (31 ms of block time, about 150 s)
+   * - ``top_search``
+     - Snapshot capture of two satellites in noise, capture-out to host
+       memory compared with the reference, an assisted search compared with
+       the reference model record for record and with the NumPy search
+     - passes (12 records equal, best bin 1,375 Hz and cell 601 as in the
+       NumPy search, 35 s)
+   * - ``top_search_cold3``
+     - The ``top_search`` testbench with 3-bit input and a cold search of
+       PRN 7 and PRN 19 over ±3 kHz with two fine steps of 500 Hz, every
+       record compared with the reference and PRN 7 with the NumPy search
+     - passes (24 records equal, PRN 7 best at 1,250 Hz and cell 601 as in
+       the NumPy search, 40 s)
+   * - ``top_search_wrap``
+     - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
+       9,500 Hz, its code cell 0.25 at the region start, and an assisted
+       search of K = 4 ms, N = 12 over 48 ms with a 64-cell window across the
+       code wrap. Code Doppler moves the peak by 0.54 cell, so the last block
+       is accumulated with a cell offset of 1 and its raw peak at index 2,047
+       lands in cell 0. A 7-segment capture-out is compared as well.
+     - passes (record equal, peak in cell 0 as in the NumPy search, 210 s,
+       long)
+   * - ``top_acq``
+     - Reset during capture, capture-out with and without an error response,
+       abort in mid-search with the release time, capture refused on an owned
+       region, error response on a result write, reset during capture-out,
+       search without a verification span
+     - passes (26 ms of block time, about 100 s)
+   * - ``top_false_alarm``
+     - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
+       2,048 cells, N = 2), records compared with the reference, alarm count
+       against the chi-square window
+     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
+       70 s)
+
+Design review findings
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Finding
+     - Test
+     - Status
+   * - 1
+     - Reassignment of a tracking channel with NCO words and loop state
+       against the reference model
+     - ``top_reassign``
+   * - 2
+     - Cross-correlation case as cold and assisted commands
+     - not built (check phase not in the RTL)
+   * - 3
+     - Command without a verification span gives status 3 and owns nothing
+     - ``top_host`` (status record), ``top_acq`` (status record and the
+       searched region still Valid with no owner)
+   * - 4
+     - Random commits across 1 ms, N ms and weak-signal channels
+     - ``top_commits`` (1,000 commits, dump lengths 1 to 20 ms). Weak-signal
+       mode is not built.
+   * - 5
+     - Commit to all channels during a handing-off command
+     - not built
+   * - 6
+     - Commit swept over a 12-clock window around an epoch with a latch
+     - ``top_commits`` (20-clock sweep around the epoch slot, once per
+       millisecond)
+   * - 7
+     - All 24 channels closing dumps on one sample
+     - ``top_epoch24``
+   * - 8
+     - Code jitter at 0 Hz, 1 kHz and high Doppler
+     - ``top_code_jitter`` (0 Hz and 1 kHz). High Doppler is not run.
+
+Tracking
+--------
+
+The tracking tests compare every dump record and every measurement record
+that reaches host memory with a transaction-level model of the time base, the
+two correlator lanes, the loop processor and the channel banks. The model is
+written from *Correlator lane*, *Loop processor*, *Time base*, *Digital front
+end*, *bul_host_if* and the register map, and it is bit-exact: a record must
+equal the prediction in every bit but the sequence number, which must count
+up from zero without a gap.
+
+The model is fed from the pins. A monitor samples the front-end strobe and
+sample in the middle of every clock, and it logs each register write with the
+clock in which the slave performs it, which is the clock after both the
+address and the data handshakes (*bul_host_if*, AXI4-Lite slave). It also
+checks that BVALID rises in the following clock. With these clocks the model
+applies each write to the shadow, pending and active banks in the same order
+as the block does. DFE sample n is strobed to the lanes 11 clocks after the
+front-end strobe of sample 2n + 1, slot s reads the pending bank in clock
+T + 3 + s, and a commit performed in that clock or later waits for the next
+epoch. A dump goes through the loop model as soon as it closes, and its NCO
+update is stored in the slot at once. This is exact because every update is
+applied 1,024 DFE samples later and the slot cannot close another dump in
+between.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Model
+     - What it does
+     - Used by
+   * - ``bul_ref_track_monitor``
+     - Logs front-end samples and register writes with their clock, and
+       resets, in segments between resets
+     - every tracking test
+   * - ``bul_ref_track``
+     - Register banks and commits, DFE samples through ``bul_ref_dfe``, time
+       base and measurement epochs, the pass of every slot in the order of
+       the lane document (update check, restart, soft replica, wipe-off,
+       saturating accumulators, dump close, measurement latch, take), and the
+       predicted dump and measurement records
+     - every tracking test
+   * - ``bul_ref_loop``
+     - CORDIC, divider, carrier and code discriminators, loop filters, NCO
+       words, lock detectors, mode changes and stale-dump rule of the loop
+       processor, with the loop state kept per channel
+     - every tracking test
+   * - ``bul_ref_track_env``
+     - Loop coefficients from the bandwidth table of the loop processor,
+       start fields from the front-end truth, ring setup, record comparison,
+       dump stream checks and truth errors
+     - every tracking test
+
+The truth of a measurement is taken at front-end sample ``sample_count - 4``,
+the centre of the half-band filter. A locked prompt replica sits 1/16 chip
+behind the received code, because the soft replica of a sample spans the 1/8
+chip after the prompt phase. The carrier check uses the accumulated carrier
+phase against the front-end carrier phase, with the constant offset of the
+Costas loop removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Limits
+   * - ``top_track``
+     - One satellite (PRN 7, 1,520 Hz, 0.8 Hz/s, 48 dB-Hz) assigned by a
+       commit 0.03 chip and 8 Hz off, with FLL 20 Hz, PLL 46 Hz and DLL 2 Hz
+       from the bandwidth table (lock thresholds 8,000 for the FLL and 6,000
+       for the PLL, lock count 1), and a second channel with no signal on the
+       other lane (2 ms dumps, 1/4 chip spacing, very early and very late
+       taps). The start sample is chosen where the signal carrier phase is
+       within 0.01 cycle of a multiple of half a cycle, because a 40 ms run
+       cannot wait for a PLL that starts on the Costas boundary. Every record
+       bit-exact. The tracked channel must go from FLL to PLL mode and hold
+       PLL lock at the end, and over the last 8 ms its code and carrier must
+       follow the truth.
+     - code error below 0.05 chip, mean Doppler error below 1.5 Hz and every
+       carrier word within 12 Hz (the proportional term of a 46 Hz PLL moves
+       the word by about 2 Hz rms), carrier phase within 0.1 cycle of its mean
+   * - ``top_reassign``
+     - A running channel moved to another satellite, then reloaded, then
+       moved again while it waits for its start sample, next to an untouched
+       channel. Every record bit-exact, so the NCO words and loop state of
+       each new assignment match the model. The reassigned channel shows
+       assignments 1, 2 and 4 (3 is replaced before it starts), each ending
+       in a stale dump, epoch counts that add up within each assignment, and
+       no dump after a stale one. The untouched channel keeps its assignment.
+     - code error of each new assignment below 0.1 chip
+   * - ``top_commits``
+     - 1,000 commits under traffic on seven channels of both lanes: loop
+       coefficients, spacing, dump length, early and late offsets, new
+       satellites, reloads and disables. Once per millisecond a commit is aimed
+       at the epoch of a channel whose code epochs fall on the millisecond
+       start, which is also a measurement epoch, with offsets swept from 3
+       clocks before the strobe to 16 after it. Every record bit-exact,
+       measurement epoch numbers without a gap, and the dumps of two untouched
+       channels equal to a model run without any of the other channels' writes.
+     - both the last clock before and the first clock of the slot must be hit
+   * - ``top_epoch24``
+     - All 24 channels start on one sample with one code phase and rate, so
+       they close dumps on one sample every millisecond. The code rate runs
+       a quarter sample per millisecond fast, so the update sample walks over
+       the millisecond start and the measurement epochs fall on the update
+       sample and on the sample after it. Every record bit-exact, which puts
+       each NCO update on its sample. No dump missing from any channel.
+     - at least 16 samples with 24 dumps, 24 latches on and 24 after an
+       update sample
+   * - ``top_code_jitter``
+     - Four satellites at 0 Hz and 50 dB-Hz whose chip edges lie 1/64, 3/64,
+       5/64 and 7/64 chip before a DFE sample, and one at 1 kHz. Three
+       channels per 0 Hz satellite are held at code offsets of -1/16, 0 and
+       +1/16 chip with the code loop open (1/8 chip spacing), and the zero of
+       their mean code discriminator (formed from the early and late sums of
+       the dump records as the loop processor forms it) gives the resting
+       point of a DLL at that delay. A 1/8-chip staircase makes the resting
+       point follow the edge position, so its spread over the four positions
+       is checked. Two closed code loops (k1 56,000, k2 61,200, noise bandwidth
+       3.6 Hz) on a 0 Hz and the 1 kHz satellite give the rms code error
+       against the truth after 4 ms. The bound is three times the thermal
+       expression for a non-coherent early-minus-late DLL,
+       sqrt(B d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))) = 0.0015 chip. The
+       front-end model samples the code at 16 samples per chip with no RF
+       filter, which by itself would put a 1/16-chip staircase into the
+       stimulus, so each satellite is sent as 16 equal paths 1/128 chip apart,
+       a code edge 0.12 chip wide, and the truth is moved to their mean delay.
+     - resting-point spread and rms errors below 0.0045 chip
+   * - ``top_track_reset``
+     - Two channels track, the block is reset in mid-tracking while rings
+       write, a write to ``DFE_CONTROL`` is presented in the first clock after
+       the reset and a read of ``ID`` follows. The write must be performed at
+       least two clocks after the release and take effect. After the channels
+       are assigned again, every record is bit-exact with a model that
+       restarted at the reset, and both channels follow their satellites.
+     - code error below 0.06 chip
+
+Open points of the tracking tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The exact processing time of a dump in the loop processor is not stated, so
+  the mode and lock flags that a measurement record takes from the channel
+  status are not fixed for a short time after a dump closes. For 420 DFE
+  samples (24 dumps of 200 clocks) after a dump the test accepts the flags
+  from before or after that dump.
+* The loop processor reads the active bank after the lane took a pending bank
+  at the closing epoch, so a dump closed by a commit is processed with the new
+  coefficients. This follows from the slot timing and agrees with the
+  interface specification (the first dump processed after the epoch).
+* A ``MEAS_REQUEST`` pulse is taken to be in the clock in which the write is
+  performed, so its epoch is the first DFE sample strobed at least one clock
+  later. The tests use the periodic source and do not depend on this.
+* ``TB_CONTROL`` is taken to enable the periodic source from the clock after
+  the write.
+* ``dump_len`` values 6 and 7 are not defined and are not used.
+* The model does not follow DFE configuration changes while samples run, so
+  the tests write ``DFE_CONTROL`` before the first front-end sample.
+* A record dropped by the loop processor's record FIFO leaves no sequence
+  gap, so the tests count records against the model instead.
+
+Limits of the tracking runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole block simulates at about 4.5 s per millisecond of signal on a
+loaded machine, so each tracking test covers 22 to 40 ms. The loops are set
+wide (FLL 20 Hz, PLL 25 to 46 Hz) and the channels start close to the truth, so
+that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only part
+of its initial 0.03 chip offset in the run. The closed code loops of
+``top_code_jitter`` run for about 0.4 of their time constant, so the rms error
+measured there is a short-window figure, not the steady-state jitter. The
+staircase check with the held channels does not depend on the loop time
+constant.
+
+Long tests
+----------
+
+``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
+acquisition test beyond the three-minute budget of a CI test. Mark it long when
+the suite is split. The detection test (200 trials at the C/N0 where the NumPy
+search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
+simulation per millisecond of signal, 200 trials of even a short capture take
+hours, so it belongs in a separate long run. ``detection_stats.py`` already
+gives its non-central chi-square prediction.
+
+Open points
+-----------
+
+The specifications leave these points open. The tests assume the answer given.
+
+* An unmapped address inside a register block, such as word 0x918 after
+  ``SEARCH_GENERATION``, is taken to be unmapped like any other unlisted word.
+* A disabled channel that is enabled by a commit is taken to produce its
+  first dump one code period after the commit applies. The test does not rely
+  on the exact time of that first dump.
+* Whether a channel disabled by a commit writes a final dump is not stated.
+  The test accepts a final dump under either generation.
+* The front-end strobe is started 16 clocks after ``rst_ni`` rises, so the DFE
+  numbers its first sample 0 as the DFE document requires.
+* The datapath document says the noise power of one block is about 79 K on
+  the common power scale. The arithmetic of the same document gives about 79
+  (2-bit input of mean square 5, 2,048 samples, scale 2^-42). The reference
+  model follows the arithmetic. The bound q = m_S + m_C + 1 of an inverse
+  frame lies about six bits above the actual products in these tests, so
+  noise leaves the inverse FFT at about 4 LSB and the power of a noise cell
+  is quantized to steps of a few percent of its mean.
+* At time zero the harness drives ``rst_ni`` high and then low, because a
+  simulator does not see a reset that starts low as an edge. The reset checks
+  skip the first two clock edges.
+
+Checks against planted errors
+-----------------------------
+
+Each check was shown to fail by a copy of a test, kept outside the
+repository, with one expected value made wrong. The copies were built and run
+like the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Check
+     - Wrong expected value in the copy
+     - Caught by
+   * - Register read compare
+     - ``IF_FREQ`` reset value 0x40000001
+     - ``top_host`` copy, register mismatch
+   * - Response check of the AXI4-Lite driver
+     - SLVERR expected at the mapped address 0x810
+     - ``top_host`` copy, write and read response errors
+   * - Result record compare
+     - status 1 instead of 3 for the command without a verification span
+     - ``top_host`` copy, status record differs
+   * - Sequence and drop count
+     - ``DROPPED`` taken as one more than read
+     - ``top_host`` copy, every ring reports the count mismatch
+   * - Generation switch at the epoch
+     - generation 9 expected after the commit of 8
+     - ``top_host`` copy, no dump of the expected generation
+   * - Memory model burst checks
+     - AxCACHE 0b0010 expected
+     - ``top_host`` copy, every burst reported
+   * - Port assertions
+     - a ready or valid expected high in reset
+     - ``top_host`` copy, ``irq_reset`` assertion fails at the first reset
+   * - Capture word compare
+     - expected buffer word with bit 0 inverted
+     - ``top_acq`` copy, every compared word differs
+   * - Abort release bound
+     - bound of 1,000 clocks instead of 8,192
+     - ``top_acq`` copy, release after 1,824 clocks reported
+   * - C/A generator, FFT bound, float comparison
+     - PRN 3 first chips 1711, FFT error bound 1 LSB, float cell plus 3
+     - ``model_selftest`` copy, all three reported
+   * - False-alarm window and reference compare
+     - lower bound of the window raised by 20 bins, floor of one predicted
+       record plus 1
+     - ``top_false_alarm`` copy, both reported
+
+Known issues
+------------
+
+No test of the acquisition and host sections fails with the RTL as run.
+``top_host`` checks the dump and measurement records for their headers,
+sequence, generation and epoch timing only. Their sums and phases are checked
+by the tracking tests.

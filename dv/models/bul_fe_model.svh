@@ -1,0 +1,243 @@
+// RF front-end model
+
+class bul_sat;
+  int prn = 1;
+  real code_delay_chips = 0.0;  // delay of the received code at sample 0
+  real doppler_hz = 0.0;
+  real doppler_rate_hz_s = 0.0;
+  real cn0_dbhz = 45.0;
+  real carrier_phase_cycles = 0.0;  // carrier phase at sample 0
+  bit data_enable = 0;
+  int data_offset_ms = 0;  // code period at which data bit 0 starts
+  bit data_bits[$];  // repeated when exhausted
+  bit enable = 1;
+
+  // Multipath echoes, delay and gain relative to the direct path
+  real echo_delay_chips[$];
+  real echo_gain_db[$];
+  real echo_phase_cycles[$];
+
+  function new(int prn = 1, real code_delay_chips = 0.0, real doppler_hz = 0.0,
+               real cn0_dbhz = 45.0);
+    this.prn = prn;
+    this.code_delay_chips = code_delay_chips;
+    this.doppler_hz = doppler_hz;
+    this.cn0_dbhz = cn0_dbhz;
+  endfunction
+
+  function void add_echo(real delay_chips, real gain_db, real phase_cycles);
+    echo_delay_chips.push_back(delay_chips);
+    echo_gain_db.push_back(gain_db);
+    echo_phase_cycles.push_back(phase_cycles);
+  endfunction
+
+  function void random_bits(bul_dv_rng rng, int count);
+    data_bits.delete();
+    repeat (count) data_bits.push_back(rng.next32() & 1);
+    data_enable = 1;
+  endfunction
+endclass
+
+// Truth of one satellite at one front-end sample
+typedef struct {
+  longint sample;
+  int prn;
+  real code_phase_chips;  // received code phase, 0 to 1023
+  real code_chips_total;  // unwrapped, from sample 0
+  real carrier_cycles;  // accumulated Doppler phase, IF excluded
+  real doppler_hz;
+} bul_sat_truth_t;
+
+class bul_fe_model;
+  localparam real SampleRate = 16.368e6;
+  localparam real ChipRate = 1.023e6;
+  localparam real CarrierHz = 1575.42e6;
+  localparam real TwoPi = 6.283185307179586;
+
+  virtual bul_fe_if vif;
+  bul_dv_rng rng;
+
+  // Scenario
+  bul_sat sats[$];
+  real if_hz = 4.092e6;
+  bit three_bit = 0;
+  real noise_sigma = 1.0;
+  real threshold = 1.0;  // 2-bit magnitude threshold, 3-bit step, in noise sigma
+  real jammer_jn_db = -200.0;  // jammer to noise power
+  real jammer_hz = 4.2e6;
+  int pulse_period = 0;  // samples, 0 for no pulses
+  int pulse_width = 0;
+  real pulse_amplitude = 0.0;  // in noise sigma
+
+  // Driver state
+  int start_gap = 16;  // clocks after reset release before sample 0
+  bit run_in_reset = 0;  // keep the strobe going while reset is asserted
+  bit hold = 0;
+  longint sample_index = 0;  // front-end sample number since the stream started
+  longint samples_since_reset = 0;
+  bit [2:0] produced[$];  // samples since the last reset, for the reference model
+  bit keep_samples = 1;
+
+  // Truth log at a fixed interval
+  int truth_interval = 16368;
+  bul_sat_truth_t truth_log[$];
+
+  function new(virtual bul_fe_if vif, bit [63:0] seed);
+    this.vif = vif;
+    rng = new(seed);
+  endfunction
+
+  function void add_sat(bul_sat sat);
+    sats.push_back(sat);
+  endfunction
+
+  // Compute the unwrapped received code phase at a sample
+  function real code_chips(bul_sat sat, longint k, real extra_delay = 0.0);
+    real t;
+    t = real'(k) / SampleRate;
+    return ChipRate * (t + (sat.doppler_hz * t + 0.5 * sat.doppler_rate_hz_s * t * t) / CarrierHz)
+        - sat.code_delay_chips - extra_delay;
+  endfunction
+
+  // Compute the accumulated Doppler phase in cycles at a sample
+  function real doppler_cycles(bul_sat sat, longint k);
+    real t;
+    t = real'(k) / SampleRate;
+    return sat.carrier_phase_cycles + sat.doppler_hz * t + 0.5 * sat.doppler_rate_hz_s * t * t;
+  endfunction
+
+  function bul_sat_truth_t truth(int index, longint k);
+    bul_sat_truth_t entry;
+    real chips;
+    chips = code_chips(sats[index], k);
+    entry.sample = k;
+    entry.prn = sats[index].prn;
+    entry.code_chips_total = chips;
+    entry.code_phase_chips = chips - 1023.0 * $floor(chips / 1023.0);
+    entry.carrier_cycles = doppler_cycles(sats[index], k);
+    entry.doppler_hz = sats[index].doppler_hz
+        + sats[index].doppler_rate_hz_s * real'(k) / SampleRate;
+    return entry;
+  endfunction
+
+  // Return the data and code product of one path
+  local function int path_code(bul_sat sat, real chips);
+    longint total;
+    int bit_index;
+    int value;
+    total = longint'($floor(chips));
+    value = bul_ca_code::value(sat.prn, int'(((total % 1023) + 1023) % 1023));
+    if (sat.data_enable && sat.data_bits.size() > 0) begin
+      bit_index = int'($floor((chips - 1023.0 * sat.data_offset_ms) / 20460.0));
+      bit_index = ((bit_index % sat.data_bits.size()) + sat.data_bits.size()) % sat.data_bits.size();
+      if (sat.data_bits[bit_index]) value = -value;
+    end
+    return value;
+  endfunction
+
+  // Compute the analog input at a sample
+  function real input_value(longint k);
+    real value;
+    real t;
+    real amplitude;
+    real phase;
+    t = real'(k) / SampleRate;
+    value = noise_sigma * rng.gauss();
+    foreach (sats[s]) begin
+      bul_sat sat;
+      sat = sats[s];
+      if (!sat.enable) continue;
+      amplitude = 2.0 * noise_sigma * $sqrt($pow(10.0, sat.cn0_dbhz / 10.0) / SampleRate);
+      phase = if_hz * t + doppler_cycles(sat, k);
+      phase = phase - $floor(phase);
+      value += amplitude * real'(path_code(sat, code_chips(sat, k))) * $cos(TwoPi * phase);
+      foreach (sat.echo_delay_chips[e]) begin
+        real echo_phase;
+        echo_phase = phase + sat.echo_phase_cycles[e];
+        value += amplitude * $pow(
+            10.0, sat.echo_gain_db[e] / 20.0
+        ) * real'(path_code(
+            sat, code_chips(sat, k, sat.echo_delay_chips[e])
+        )) * $cos(
+            TwoPi * echo_phase
+        );
+      end
+    end
+    if (jammer_jn_db > -100.0) begin
+      real jam_phase;
+      jam_phase = jammer_hz * t;
+      jam_phase = jam_phase - $floor(jam_phase);
+      value += noise_sigma * $sqrt(2.0 * $pow(10.0, jammer_jn_db / 10.0)) * $cos(TwoPi * jam_phase);
+    end
+    if (pulse_period > 0 && (k % pulse_period) < pulse_width)
+      value += pulse_amplitude * noise_sigma;
+    return value;
+  endfunction
+
+  // Quantize to {sign, mag1, mag0}
+  function bit [2:0] quantize(real value);
+    real magnitude;
+    int  level;
+    bit  sign;
+    sign = value < 0.0;
+    magnitude = sign ? -value : value;
+    if (three_bit) begin
+      level = int'($floor(magnitude / (threshold * noise_sigma)));
+      if (level > 3) level = 3;
+      return {sign, 2'(level)};
+    end
+    // The low bit is ignored in 2-bit mode, so fill it with noise
+    return {sign, magnitude > threshold * noise_sigma, 1'(rng.next32())};
+  endfunction
+
+  // Produce the next sample and its truth
+  function bit [2:0] next_sample();
+    bit [2:0] code;
+    if (truth_interval > 0 && sample_index % truth_interval == 0)
+      foreach (sats[s]) truth_log.push_back(truth(s, sample_index));
+    code = quantize(input_value(sample_index));
+    sample_index++;
+    samples_since_reset++;
+    if (keep_samples) produced.push_back(code);
+    return code;
+  endfunction
+
+  // Drive one strobe every six clocks, restarting the count after each reset
+  task run();
+    int phase;
+    int gap;
+    vif.fe_valid  <= 1'b0;
+    vif.fe_sample <= '0;
+    phase = 0;
+    gap   = start_gap;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        gap = start_gap;
+        samples_since_reset = 0;
+        produced.delete();
+        if (!run_in_reset) begin
+          phase = 0;
+          vif.fe_valid <= 1'b0;
+          continue;
+        end
+      end else if (gap > 0) begin
+        gap--;
+        vif.fe_valid <= 1'b0;
+        if (gap == 0) phase = 0;
+        else continue;
+      end
+      if (hold) begin
+        vif.fe_valid <= 1'b0;
+        continue;
+      end
+      if (phase == 0) begin
+        vif.fe_sample <= next_sample();
+        vif.fe_valid  <= 1'b1;
+      end else begin
+        vif.fe_valid <= 1'b0;
+      end
+      phase = (phase + 1) % 6;
+    end
+  endtask
+endclass
