@@ -68,25 +68,29 @@ module bul_capture_buffer_regions
   end
 
   // Grant an acquire against the state at the start of the clock
-  logic capture_overlap;
+  logic [NumRegions-1:0] acquire_allowed;
 
+  // Decide every region from the flops so the request only selects one bit,
+  // because the acquire inputs arrive late and acquire_ok_o leaves in the same clock.
   always_comb begin
-    capture_overlap = 1'b0;
-    for (int unsigned r = 0; r < NumRegions; r++) begin
-      if (capturing[r] && (mask_q[r] & mask_q[acquire_region_i]) != '0) begin
-        capture_overlap = 1'b1;
+    for (int unsigned a = 0; a < NumRegions; a++) begin
+      acquire_allowed[a] = readable[a] && owners_q[a] < OwnersW'(MaxOwners);
+      for (int unsigned r = 0; r < NumRegions; r++) begin
+        if (capturing[r] && (mask_q[r] & mask_q[a]) != '0) begin
+          acquire_allowed[a] = 1'b0;
+        end
       end
     end
   end
 
-  assign acquire_ok_o = acquire_valid_i & readable[acquire_region_i] &
-      (owners_q[acquire_region_i] < OwnersW'(MaxOwners)) & ~capture_overlap;
+  assign acquire_ok_o = acquire_valid_i & acquire_allowed[acquire_region_i];
 
   // Check a capture command after any acquire of the same clock
   logic cmd_capture;
   logic cmd_freeze;
   logic [NumSegments-1:0] cmd_mask;
   logic cmd_count_ok;
+  logic [NumRegions-1:0] cmd_overlap;
   logic cmd_owned_conflict;
   logic cmd_refuse;
   logic cmd_accept;
@@ -100,14 +104,20 @@ module bul_capture_buffer_regions
   assign cmd_count_ok = region_cfg_i[cmd_region_i].num_segments != '0 &&
       region_cfg_i[cmd_region_i].num_segments <= (SegmentW + 1)'(NumSegments);
 
+  // Compare the command segments with every region once
+  always_comb begin
+    for (int unsigned r = 0; r < NumRegions; r++) begin
+      cmd_overlap[r] = (mask_q[r] & cmd_mask) != '0;
+    end
+  end
+
   always_comb begin
     cmd_owned_conflict = owned[cmd_region_i];
-    if (acquire_ok_o &&
-        (acquire_region_i == cmd_region_i || (mask_q[acquire_region_i] & cmd_mask) != '0)) begin
+    if (acquire_ok_o && (acquire_region_i == cmd_region_i || cmd_overlap[acquire_region_i])) begin
       cmd_owned_conflict = 1'b1;
     end
     for (int unsigned r = 0; r < NumRegions; r++) begin
-      if (owned[r] && (mask_q[r] & cmd_mask) != '0) begin
+      if (owned[r] && cmd_overlap[r]) begin
         cmd_owned_conflict = 1'b1;
       end
     end
@@ -120,7 +130,7 @@ module bul_capture_buffer_regions
   always_comb begin
     for (int unsigned r = 0; r < NumRegions; r++) begin
       cmd_clear[r] = cmd_accept && RegionW'(r) != cmd_region_i &&
-          (capturing[r] || state_q[r] == RegionValid) && (mask_q[r] & cmd_mask) != '0;
+          (capturing[r] || state_q[r] == RegionValid) && cmd_overlap[r];
     end
   end
 

@@ -30,8 +30,7 @@ module bul_loop_filter (
 
   phase_e phase_q;
   logic done_q;
-  logic signed [WordW-1:0] x_q;
-  logic [4:0] length_q;
+  logic [HalfW-1:0] x_low_q;
   logic [HalfW-1:0] coef_q;
   logic [4:0] shift_q;
   logic signed [WordW-1:0] high_q;
@@ -39,33 +38,14 @@ module bul_loop_filter (
   logic [WordW-1:0] rounded_q;
   logic signed [WordW-1:0] result_q;
 
-  logic signed [MulW-1:0] mul_a, mul_b;
+  logic signed [MulW-1:0] mul_a_q, mul_b_q;
   logic signed [WordW-1:0] mul_p;
   logic [WordW:0] round_bit;
   logic [4:0] high_shift;
 
-  // Share one 17 x 17 signed multiplier
-  always_comb begin
-    mul_a = '0;
-    mul_b = '0;
-    unique case (phase_q)
-      PhaseScale: begin
-        mul_a = $signed({x_q[HalfW-1], x_q[HalfW-1:0]});
-        mul_b = $signed({12'b0, length_q});
-      end
-      PhaseHigh: begin
-        mul_a = $signed({x_q[WordW-1], x_q[WordW-1:HalfW]});
-        mul_b = $signed({1'b0, coef_q});
-      end
-      PhaseLow: begin
-        mul_a = $signed({1'b0, x_q[HalfW-1:0]});
-        mul_b = $signed({1'b0, coef_q});
-      end
-      PhaseIdle, PhaseRound, PhaseSum: ;
-    endcase
-  end
-
-  assign mul_p = WordW'(mul_a * mul_b);
+  // Share one 17 x 17 signed multiplier. Each phase loads the operands of the
+  // next one, so the product starts from flops instead of the phase decode.
+  assign mul_p = WordW'(mul_a_q * mul_b_q);
   assign round_bit = {{WordW{1'b0}}, 1'b1} << (shift_q - 5'd1);
   assign high_shift = 5'd16 - shift_q;
 
@@ -73,10 +53,11 @@ module bul_loop_filter (
     if (!rst_ni) begin
       phase_q <= PhaseIdle;
       done_q <= 1'b0;
-      x_q <= '0;
-      length_q <= '0;
+      x_low_q <= '0;
       coef_q <= '0;
       shift_q <= 5'd1;
+      mul_a_q <= '0;
+      mul_b_q <= '0;
       high_q <= '0;
       low_q <= '0;
       rounded_q <= '0;
@@ -86,23 +67,33 @@ module bul_loop_filter (
       unique case (phase_q)
         PhaseIdle: begin
           if (start_i) begin
-            x_q <= x_i;
-            length_q <= length_i;
-            coef_q <= coef_i;
+            x_low_q <= x_i[HalfW-1:0];
+            coef_q  <= coef_i;
             shift_q <= shift_i;
-            phase_q <= scale_i ? PhaseScale : PhaseHigh;
+            if (scale_i) begin
+              mul_a_q <= $signed({x_i[HalfW-1], x_i[HalfW-1:0]});
+              mul_b_q <= $signed({12'b0, length_i});
+              phase_q <= PhaseScale;
+            end else begin
+              mul_a_q <= $signed({x_i[WordW-1], x_i[WordW-1:HalfW]});
+              mul_b_q <= $signed({1'b0, coef_i});
+              phase_q <= PhaseHigh;
+            end
           end
         end
 
         // Scale the error by the dump length
         PhaseScale: begin
-          x_q <= mul_p;
+          x_low_q <= mul_p[HalfW-1:0];
+          mul_a_q <= $signed({mul_p[WordW-1], mul_p[WordW-1:HalfW]});
+          mul_b_q <= $signed({1'b0, coef_q});
           phase_q <= PhaseHigh;
         end
 
         // Multiply the two halves
         PhaseHigh: begin
           high_q  <= mul_p;
+          mul_a_q <= $signed({1'b0, x_low_q});
           phase_q <= PhaseLow;
         end
         PhaseLow: begin
