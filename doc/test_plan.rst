@@ -322,7 +322,9 @@ Design review findings
      - ``top_epoch24``
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
-     - ``top_code_jitter`` (0 Hz and 1 kHz). High Doppler is not run.
+     - ``top_code_jitter`` (0 Hz and 1 kHz), fails: at 0 Hz the DLL resting
+       point still depends on the chip edge position by 0.023 chip. High
+       Doppler is not run.
 
 Tracking
 --------
@@ -433,7 +435,7 @@ Costas loop removed.
        the millisecond start and the measurement epochs fall on the update
        sample and on the sample after it. Every record bit-exact, which puts
        each NCO update on its sample. No dump missing from any channel.
-     - at least 16 samples with 24 dumps, 24 latches on and 24 after an
+     - at least 14 samples with 24 dumps, 24 latches on and 24 after an
        update sample
    * - ``top_code_jitter``
      - Four satellites at 0 Hz and 50 dB-Hz whose chip edges lie 1/64, 3/64,
@@ -486,11 +488,68 @@ Open points of the tracking tests
 * A record dropped by the loop processor's record FIFO leaves no sequence
   gap, so the tests count records against the model instead.
 
+Results of the tracking tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Result
+     - Status
+   * - ``top_track``
+     - 55 dumps and 76 measurements bit-exact. FLL to PLL 8 ms after the
+       start, PLL lock 7 ms later. Last 8 ms: code error up to 0.026 chip,
+       mean Doppler error -0.56 Hz, carrier words within 6.7 Hz, carrier
+       phase within 0.006 cycle.
+     - passes
+   * - ``top_reassign``
+     - 40 dumps and 43 measurements bit-exact. Assignments 1, 2 and 4 with six
+       dumps each, the first two ending stale. Code errors 0.018 and -0.021
+       chip on the new satellites.
+     - passes
+   * - ``top_commits``
+     - 1,000 commits, 779 banks taken, 51 restarts, 146 dumps and 178
+       measurements bit-exact. Aimed commits landed from 4 clocks before to
+       16 clocks after the epoch strobe, each clock at least once. 51 dumps of
+       the untouched channels equal the run without commits.
+     - passes
+   * - ``top_epoch24``
+     - 384 dumps and 432 measurements bit-exact. 16 samples closed 24 dumps
+       and none closed fewer. 96 latches on an update sample and 96 on the
+       sample after it.
+     - passes
+   * - ``top_code_jitter``
+     - 377 dumps and 392 measurements bit-exact. DLL resting point at edge
+       positions 1/64, 3/64, 5/64 and 7/64 chip: -0.0109, -0.0118, +0.0114 and
+       +0.0069 chip, a spread of 0.0232 chip against the bound of 0.0045 chip.
+       The noise of each resting point is about 0.003 chip. Closed loops:
+       0.0025 chip rms at 0 Hz and 0.0009 chip rms at 1 kHz.
+     - fails (see below)
+   * - ``top_track_reset``
+     - Records before the reset match the model up to the reset, the write
+       of the first clock is held and takes effect, and 12 dumps and 14
+       measurements after the reset are bit-exact. Code errors 0.029 and
+       -0.031 chip.
+     - passes
+
+The failure of ``top_code_jitter`` is not a difference between the RTL and
+the correlator lane document, because every dump matches the model. It shows
+that at 0 Hz, where the code holds still against the 8.184 MHz sample grid,
+the resting point of the DLL still depends on where the chip edges fall
+between two samples. The spread shrinks as the stimulus edges are made
+smoother, so part of it may still come from the front-end model, which has no
+RF filter. Whether the rest is a property of the soft replica with 1/8 chip
+spacing is open.
+
 Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole block simulates at about 4.5 s per millisecond of signal on a
-loaded machine, so each tracking test covers 22 to 40 ms. The loops are set
+The whole block simulates at about 4 s per millisecond of signal on a shared
+machine, so each tracking test covers 16 to 40 ms. The loops are set
 wide (FLL 20 Hz, PLL 25 to 46 Hz) and the channels start close to the truth, so
 that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only part
 of its initial 0.03 chip offset in the run. The closed code loops of

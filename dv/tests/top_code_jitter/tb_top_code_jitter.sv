@@ -1,0 +1,234 @@
+// Code tracking jitter and discriminator staircase top-level test
+
+module tb_top_code_jitter;
+  import bul_pkg::*;
+  import bul_dv_pkg::*;
+
+  localparam int RunMs = 30;
+  localparam int SkipMs = 4;
+  localparam int NumOffsets = 3;
+  localparam int NumDelays = 4;
+  localparam int ClosedStatic = 12;
+  localparam int ClosedMoving = 13;
+  localparam real Cn0Dbhz = 50.0;
+  localparam real Spacing = 0.125;  // early-late spacing in chips
+  localparam real BoundFactor = 3.0;
+  localparam int SmoothPaths = 16;
+  localparam real SmoothStep = 1.0 / 128.0;
+  localparam bit [15:0] DllK1 = 16'd56000;
+  localparam bit [15:0] DllK2 = 16'd61200;
+
+  bul_tb_harness #(.MaxCycles(64'd4_600_000)) u_harness ();
+
+  bul_axil_driver axil;
+  bul_axi_mem mem;
+  bul_host_model host;
+  bul_fe_model fe;
+  bul_ref_track_monitor monitor;
+  bul_ref_track_env env;
+  bul_sat sat_static[NumDelays];
+  bul_sat sat_moving;
+  real offsets[NumOffsets] = '{-0.0625, 0.0, 0.0625};
+
+  // Noise bandwidth of the second-order DLL for the two coefficients
+  function automatic real dll_bandwidth();
+    real kp, ki, omega, zeta;
+    kp = real'(DllK1) * 8184.0 / (8.0 * 4294967296.0) * 1000.0;
+    ki = real'(DllK2) * 8184.0 / (8192.0 * 4294967296.0) * 1.0e6;
+    omega = $sqrt(ki);
+    zeta = kp / (2.0 * omega);
+    return omega / 2.0 * (zeta + 1.0 / (4.0 * zeta));
+  endfunction
+
+  // Thermal code jitter of a non-coherent early-minus-late DLL in chips
+  function automatic real thermal_jitter(real bandwidth);
+    real cn0, t;
+    cn0 = $pow(10.0, Cn0Dbhz / 10.0);
+    t   = 1.0e-3;
+    return $sqrt(bandwidth * Spacing / (2.0 * cn0) * (1.0 + 2.0 / ((2.0 - Spacing) * t * cn0)));
+  endfunction
+
+  // Write a channel on a satellite with the code loop either closed or held
+  task automatic write_channel(int channel, bul_sat sat, real code_offset, bit closed,
+                               longint start);
+    bul_loop_settings_t settings;
+    settings = env.default_settings();
+    settings.fll_hz = 20.0;
+    settings.pll_hz = 25.0;
+    settings.dll_hz = 0.0;
+    settings.spacing = SpacingEighth;
+    env.write_loop(channel, settings);
+    if (closed) axil.write(host.chan_reg(16'h2000, channel, 16'h28), {DllK2, DllK1});
+    env.write_start(channel, sat, start, code_offset, 0.0);
+    axil.write(host.chan_reg(16'h2000, channel, 16'h00), env.control_word(1, 0, sat.prn, settings));
+  endtask
+
+  // Return the root-mean-square code error of a channel after the settling time
+  function automatic real rms_error(int channel, bul_sat sat, output int count, output real mean);
+    real sum, square;
+    longint first;
+    sum = 0.0;
+    square = 0.0;
+    count = 0;
+    first = -1;
+    foreach (host.received[host.RingMeas][r]) begin
+      meas_record_t record;
+      bul_track_error_t error_seen;
+      record = meas_record_t'(host.received[host.RingMeas][r]);
+      if (record.channel != channel) continue;
+      if (first < 0) first = longint'(record.sample_count);
+      if (longint'(record.sample_count) < first + 2 * FeSamplesPerMs * SkipMs) continue;
+      error_seen = env.truth_error(record, sat);
+      sum += error_seen.code_error_chips;
+      square += error_seen.code_error_chips * error_seen.code_error_chips;
+      count++;
+    end
+    mean = count > 0 ? sum / real'(count) : 0.0;
+    return count > 0 ? $sqrt(square / real'(count)) : 99.0;
+  endfunction
+
+  // Average the code discriminator of a channel's dumps, as the loop forms it
+  function automatic void discriminator(int channel, output real mean, output real spread,
+                                        output int count);
+    real sum, square;
+    sum = 0.0;
+    square = 0.0;
+    count = 0;
+    foreach (host.received[host.RingDump][r]) begin
+      dump_record_t dump;
+      bit [15:0] angle;
+      int early, late, q, diff;
+      real value;
+      dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (int'(dump.channel) != channel || dump.header.flags[0]) continue;
+      bul_ref_loop::cordic(dump.early.i, dump.early.q, angle, early);
+      bul_ref_loop::cordic(dump.late.i, dump.late.q, angle, late);
+      diff = early - late;
+      q = early + late == 0 ? 0 : int'(longint'(diff < 0 ? -diff : diff) * 32768
+                                       / longint'(early + late));
+      value = real'(diff < 0 ? -q : q);
+      sum += value;
+      square += value * value;
+      count++;
+    end
+    mean   = sum / real'(count);
+    spread = $sqrt((square / real'(count) - mean * mean) / real'(count));
+  endfunction
+
+  // Find where the mean discriminator of one delay's held channels crosses zero
+  function automatic bit zero_crossing(real means[NumOffsets], output real crossing);
+    for (int j = 0; j + 1 < NumOffsets; j++) begin
+      if (means[j] >= 0.0 && means[j+1] < 0.0) begin
+        crossing = offsets[j] + means[j] / (means[j] - means[j+1]) * (offsets[j+1] - offsets[j]);
+        return 1;
+      end
+    end
+    crossing = 0.0;
+    return 0;
+  endfunction
+
+  initial begin
+    longint now, start, moving_start;
+    real bandwidth, bound, rms_static, rms_moving, mean_static, mean_moving;
+    real means[NumOffsets], spreads[NumOffsets], crossings[NumDelays];
+    real lowest, highest;
+    int count_static, count_moving, counts[NumOffsets];
+    axil = new(u_harness.axil_if, 64'd701);
+    mem = new(u_harness.axi_if, 64'd702);
+    host = new(axil, mem, 64'd703);
+    fe = new(u_harness.fe_if, 64'd704);
+    monitor = new(u_harness.fe_if, u_harness.axil_if);
+    env = new("top_code_jitter", axil, host, fe, monitor);
+
+    // Place the chip edges of four 0 Hz satellites at four points of the 1/8-chip sample grid
+    for (int i = 0; i < NumDelays; i++) begin
+      sat_static[i] = new(11 + i, 402.0 + 100.0 * i - (real'(i) / 32.0 + 1.0 / 64.0), 0.0, Cn0Dbhz);
+      fe.add_sat(sat_static[i]);
+    end
+    sat_moving = new(24, 130.6047, 1000.0, Cn0Dbhz);
+    fe.add_sat(sat_moving);
+
+    // Smooth the code edges, which the front-end model would otherwise sample on a 1/16-chip grid
+    foreach (sat_static[i]) env.smooth_edges(sat_static[i], SmoothPaths, SmoothStep);
+    env.smooth_edges(sat_moving, SmoothPaths, SmoothStep);
+    env.smear_chips = SmoothStep * real'(SmoothPaths - 1) / 2.0;
+    fe.keep_samples = 0;
+    fe.truth_interval = 0;
+    fe.start_gap = 400;
+    axil.idle();
+    fork
+      mem.run();
+      fe.run();
+      monitor.run();
+    join_none
+
+    $display("top_code_jitter: reset, then configure the DFE, epochs and rings");
+    u_harness.reset(10);
+    env.configure(1);
+    env.sample_count(now);
+    start = now + 2 * FeSamplesPerMs;
+
+    // Start the replica carriers on the signal phases, modulo half a cycle
+    foreach (sat_static[i]) sat_static[i].carrier_phase_cycles = -0.25 * real'(env.fe_origin % 4);
+    moving_start = env.aligned_start(sat_moving, start + 500);
+
+    // Hold three channels per delay at fixed offsets and close the loop on two
+    for (int i = 0; i < NumDelays; i++)
+    for (int j = 0; j < NumOffsets; j++)
+    write_channel(NumOffsets * i + j, sat_static[i], offsets[j], 0, start + 64 * j);
+    write_channel(ClosedStatic, sat_static[0], 0.0, 1, start + 400);
+    write_channel(ClosedMoving, sat_moving, 0.0, 1, moving_start);
+    axil.write(16'h0008, 32'd1);
+    env.run_ms(RunMs);
+    env.drain();
+
+    // Find the discriminator zero of each delay
+    for (int i = 0; i < NumDelays; i++) begin
+      for (int j = 0; j < NumOffsets; j++) begin
+        discriminator(NumOffsets * i + j, means[j], spreads[j], counts[j]);
+        env.check(counts[j] >= RunMs - 4, $sformatf(
+                  "channel %0d has %0d dumps", NumOffsets * i + j, counts[j]));
+      end
+      env.check(
+          zero_crossing(means, crossings[i]), $sformatf(
+          "discriminator of edge position %0d/64 does not cross zero within 1/16 chip", 2 * i + 1));
+      $display(
+          "top_code_jitter: edges %0d/64 chip before a sample: discriminator %.0f, %.0f, %.0f at offsets -1/16, 0, +1/16, zero at %.5f chip",
+          2 * i + 1, means[0], means[1], means[2], crossings[i]);
+    end
+    lowest  = crossings[0];
+    highest = crossings[0];
+    foreach (crossings[i]) begin
+      if (crossings[i] < lowest) lowest = crossings[i];
+      if (crossings[i] > highest) highest = crossings[i];
+    end
+
+    // Check the staircase and the closed-loop jitter against the thermal figure
+    bandwidth = dll_bandwidth();
+    bound = BoundFactor * thermal_jitter(bandwidth);
+    rms_static = rms_error(ClosedStatic, sat_static[0], count_static, mean_static);
+    rms_moving = rms_error(ClosedMoving, sat_moving, count_moving, mean_moving);
+    $display(
+        "top_code_jitter: DLL noise bandwidth %.2f Hz, thermal jitter %.5f chip, bound %.5f chip",
+        bandwidth, thermal_jitter(bandwidth), bound);
+    $display("top_code_jitter: code error at rest moves by %.5f chip over the edge positions",
+             highest - lowest);
+    $display("top_code_jitter: 0 Hz: rms code error %.5f chip (mean %.5f) over %0d epochs",
+             rms_static, mean_static, count_static);
+    $display("top_code_jitter: 1 kHz: rms code error %.5f chip (mean %.5f) over %0d epochs",
+             rms_moving, mean_moving, count_moving);
+    env.check(highest - lowest < bound, $sformatf(
+              "code error at rest depends on the edge position by %.5f chip, bound %.5f",
+              highest - lowest,
+              bound
+              ));
+    env.check(count_static >= RunMs - SkipMs - 10 && count_moving >= RunMs - SkipMs - 10,
+              "too few measurement epochs");
+    env.check(rms_static < bound, "code jitter at 0 Hz above the bound");
+    env.check(rms_moving < bound, "code jitter at 1 kHz above the bound");
+
+    if (env.total_errors() == 0 && env.checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", env.total_errors());
+    $finish;
+  end
+endmodule
