@@ -4,6 +4,7 @@ SHELL := /bin/bash
 ROOT := $(abspath .)
 BUILD := $(ROOT)/build
 TOP := bul_baseband
+DESIGN_NAME ?= $(TOP)
 
 SIM_F := rtl/bul_sim.f
 SYN_F := rtl/bul_syn.f
@@ -30,8 +31,9 @@ test:
 test-%:
 	@bash dv/scripts/run_test.sh $*
 
+# make synth DESIGN_NAME=bul_fft synthesizes and times one unit
 synth:
-	@bash syn/synth.sh
+	@DESIGN_NAME=$(DESIGN_NAME) bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)

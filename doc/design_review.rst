@@ -28,9 +28,11 @@ Findings
        updates, the loop processor writes nothing back from a superseded
        dump, and the samples before the first new epoch fold into the
        first dump.
-     - ``corr_lane`` (reassignment, superseded dump, folded first dump),
-       ``loop_processor`` (stale dumps write nothing back). The top-level
-       reassignment test against the reference model is not written yet.
+     - ``top_reassign`` (new assignment's records bit-exact with the
+       reference model, stale dumps, no dump lost), ``corr_lane``
+       (superseded dump, folded first dump), ``loop_processor`` (stale
+       dumps write nothing back). Passing. The reassignment of a channel in
+       weak-signal mode waits for that mode.
    * - 2
      - A cold search reports PRN 26's cross-correlation peak of PRN 1 at
        0 Hz and 109.05 chips, which passes a verification dwell because
@@ -46,18 +48,20 @@ Findings
      - high
      - The verification span is part of the command. A command without
        one is refused at its start.
-     - ``search_scheduler`` (refusal with status 3, nothing owned). The
-       FFT-busy measurement over the whole benchmark command is not run
-       yet.
+     - ``top_acq`` and ``search_scheduler`` (refusal with status 3,
+       nothing owned). Passing. The FFT-busy measurement over the whole
+       benchmark command waits for the check and verification phases.
    * - 4
      - A loop bandwidth commit in the middle of a 20 ms dump applies 16
        epochs late and a second commit erases the first.
      - high
      - Commits apply at the next code epoch and close the running
        interval as a partial dump. Loops scale updates by dump length.
-     - ``corr_lane`` (partial dump at a commit epoch), ``loop_processor``
-       (update scaled by dump length). The random-commit test of the
-       requirements is not written yet.
+     - ``top_commits`` (1,000 random commits under traffic, each change at
+       its epoch, no epoch or dump lost, untouched channels equal to a run
+       without commits), ``corr_lane`` (partial dump at a commit epoch),
+       ``loop_processor`` (update scaled by dump length). Passing. The
+       weak-signal part waits for that mode.
    * - 5
      - A handoff stamped with an old generation sends a channel back a
        generation, or erases a pending host commit.
@@ -65,8 +69,8 @@ Findings
      - A handoff goes through the pending bank stamped with the newest
        committed generation. Pool channels refuse host commits while a
        handing-off command runs.
-     - ``host_if`` (handoff stamping, refused commit on a busy pool
-       channel).
+     - ``host_if`` (commit to all channels while a handoff runs, handoff
+       stamping, refusal status). Passing.
    * - 6
      - A commit lands one clock after the lane read the pending bank at
        the epoch and is cleared by the lane's write-back, or leaves with
@@ -76,9 +80,9 @@ Findings
        same clock. The host interface clears the pending bank only when
        no new commit lands in that clock.
      - ``corr_lane`` (commit swept over a 12-clock window around the
-       epoch on a latch sample), ``host_if`` (commit in the apply clock).
-       The formal proof that a committed generation is applied or
-       replaced is not written yet.
+       epoch on a latch sample), ``host_if`` (commit in the apply clock),
+       ``top_commits`` (commits landing from 4 clocks before to 16 after
+       the latch strobe). Passing.
    * - 7
      - Two lanes close dumps on one clock and a single dump queue with
        one RAM port cannot take them. 512 clocks per dump leave no margin
@@ -86,9 +90,9 @@ Findings
      - high
      - A dump register per slot and a queue of slot numbers. The loop
        processor budget is 400 clocks per dump.
-     - ``loop_processor`` (24 dumps on one sample, repeatedly, every
-       update before its apply sample), ``corr_lane`` (12 slots closing
-       on one sample).
+     - ``top_epoch24`` (24 dumps on one sample, repeatedly, none lost,
+       every update on its sample), ``loop_processor`` (budget measured at
+       157 clocks per dump at most), ``corr_lane``. Passing.
    * - 8
      - With exactly 8 samples per chip a hard replica makes the code
        discriminator a 1/8-chip staircase, about 0.036 chip rms at
@@ -96,8 +100,10 @@ Findings
      - high
      - The replica is soft on the sample that straddles a chip edge,
        weighted by at least 6 bits of the code NCO fraction.
-     - ``corr_lane`` (sums continuous in code phase). The code-jitter
-       target at 0 Hz and 1 kHz is not measured yet.
+     - ``corr_lane`` (prompt sum falls at every 1/64-chip step). Passing.
+       ``top_code_jitter`` closed loops at 0 Hz and 1 kHz pass, but its
+       open-loop resting points spread by 0.023 chip against 0.0045 chip.
+       Failing and listed in the known issues.
 
 Second reading
 --------------
@@ -118,7 +124,7 @@ Second reading
      - high
      - A handoff also copies its PRN and start fields into the channel's
        shadow bank without marking it written.
-     - ``host_if`` (shadow copy on handoff)
+     - ``host_if`` (shadow copy on handoff). Passing.
    * - R2
      - A coherent-length commit waits for a bit edge that a channel
        without bit sync never has, and a stopped channel has no code
@@ -127,7 +133,8 @@ Second reading
      - Without bit sync a coherent-length change applies at the next code
        epoch. A stopped or disabled channel applies any commit at its
        next DFE sample.
-     - ``corr_lane`` (length change and commit to a stopped channel)
+     - ``corr_lane`` (dump length changes in commits, a commit to a
+       disabled channel taken at the next sample). Passing.
    * - R3
      - A search commit in the middle of a multi-PRN command applies at the
        next job, so one command's candidates and results mix two
@@ -135,7 +142,8 @@ Second reading
      - high
      - The command takes the search bank at its start and keeps it. Later
        search commits apply at the next command start.
-     - ``search_scheduler`` (take at command start only)
+     - ``search_scheduler`` (a bank committed during a command takes
+       effect at the next command). Passing.
    * - R4
      - During a long search phase the verification region is only valid,
        so the host can recapture it and verification then fails.
@@ -143,7 +151,8 @@ Second reading
      - A command owns its search and verification regions from its start
        until its last result or abort.
      - ``search_scheduler`` (both regions acquired at the start and held),
-       ``capture_buffer`` (capture on an owned region refused)
+       ``top_acq`` (capture on an owned region refused, samples intact).
+       Passing.
    * - R5
      - After a long cold search with 500 Hz bins the Doppler error of up
        to 250 Hz, propagated over seconds, moves the handoff code phase by

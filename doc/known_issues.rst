@@ -1,0 +1,242 @@
+Known issues
+============
+
+Every feature not yet built, every test that fails, every target not met and
+every weakness found so far is listed here with its reason. Tests that fail
+are also listed in ``dv/known_failures.txt``, so they run in ``make test``
+without failing it.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State and reason
+   * - Pulse blanker, AGC histograms and gain, two adaptive notch filters
+     - Their place in the DFE pipeline and their register fields exist, and
+       the stages pass samples through unchanged. ``fe_gain_o`` is the
+       manual gain. They are the next front-end work.
+   * - C/N0 estimator, bit-edge histogram, bit sync, data-bit records,
+       weak-signal mode
+     - Not built. ``cn0`` reads zero and a channel never enters weak-signal
+       mode. Without bit sync, dump intervals of N ms end every N code
+       epochs counted from the assignment, not on bit edges, and
+       coherent-length commits apply at the next code epoch.
+   * - Check and verification phases of a search command, high-sensitivity
+       search
+     - Not built. Detections are search-phase detections, so the
+       cross-correlation case of the requirements is not handled and the
+       handoff uses the search grid's Doppler resolution.
+   * - Loop processor record drop count
+     - The loop processor counts dump records it drops when the dump ring
+       stalls, but the count has no register.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Failure and reason
+   * - ``top_code_jitter``
+     - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
+       3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
+       loop held open at three offsets. The DLL resting points are -0.0109,
+       -0.0118, +0.0114 and +0.0069 chip, a spread of 0.023 chip against a
+       bound of 0.0045 chip (three times the thermal figure of the 3.6 Hz
+       loop). The closed loops pass (0.0025 chip rms at 0 Hz, 0.0009 chip rms
+       at 1 kHz). The front-end model has no RF filter, so the test smooths
+       the code edges with 16 paths 1/128 chip apart. Without smoothing the
+       resting point followed the edge almost fully. How much of the
+       remaining spread comes from the stimulus and how much from the soft
+       replica is not yet separated.
+
+Weaknesses and limits
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State and reason
+   * - Correlator dump registers in flops
+     - Each lane holds 4,272 bits of dump registers in flops, split into
+       per-field arrays of at most 4,096 bits, because the loop processor
+       reads a dump register through a combinational multiplexer.
+   * - Dump closed by a stop
+     - A dump closed because the loop processor stopped the channel can be
+       shorter than one code period.
+   * - Commit on an assignment's first epoch
+     - A running channel does not take a commit on its assignment's first
+       code epoch and waits for the second, so that a partial dump never
+       holds less than one code period. The commit therefore applies one
+       epoch later than the next epoch in that case.
+   * - Resampler three-sample intervals
+     - Eight of the 2,048 output intervals of each millisecond sum three DFE
+       samples instead of four and get no gain correction, about 2.5 dB
+       less for those samples.
+   * - Search-region size taken from the register
+     - The scheduler reads a region's size from the region configuration
+       register. If the host rewrites it after the capture, the scheduler
+       and the buffer disagree about the region's length.
+   * - Capture-out abort
+     - The capture-out DMA has no abort input, so an abort during a
+       capture-out waits for the transfer and can exceed the 8,192-clock
+       bound for long transfers.
+   * - Handoff Doppler range
+     - The handoff arithmetic is exact for Doppler magnitudes below
+       65,536 Hz, far above the GPS range.
+   * - Channel banks in flops
+     - The shadow, pending and active channel banks are flop arrays of
+       7,560 bits each. The pending and active banks are full-width ports to
+       the lanes and the loop processor, which the architecture allows in
+       flops. The shadow bank could move to a two-port macro with a
+       sequential commit copy.
+   * - Host register read path and capture-out handshake
+     - The register read multiplexer and the capture-out path, where the
+       DMA valid and the AXI write ready pass straight through, have not been
+       timed on their own. A skid buffer may be needed after synthesis.
+   * - Ring write throughput
+     - Each output ring keeps one burst in flight, so it writes about one
+       record per memory round trip. No throughput figure has been measured.
+   * - Responses after reset with a reused ID
+     - A response left over from before a reset that carries an ID the
+       manager has reused since can be taken as the new transaction's
+       response. The interconnect should be reset with the block.
+   * - Host interface cases not tested
+     - Ring size clamping, disabling a ring in mid-burst, all rings loaded
+       at once, a full measurement ring, counter wrap and capture addresses
+       above 4 GB are not covered by a test.
+   * - Accumulator noise floor per bin
+     - The architecture forms the noise floor over all cells of a pass. The
+       accumulator forms it per bin, because a pass such as 12 bins of 128
+       cells is not a power of two in size and the floor is taken by a
+       shift. A strong signal raises its own bin's floor (about three times
+       with 512-cell windows in the unit test), which lowers the detection
+       margin in narrow assisted windows.
+   * - Accumulator result timing
+     - Bin results leave as each bin's last frame passes, not after the
+       pass, because holding 32 results needs more than 4,096 bits of
+       flops. The scheduler must take each result within about 4,096
+       clocks.
+   * - Leakage operation
+     - ``DpOpLeak`` is not built. It completes at once with no frame and an
+       assertion reports it. It belongs to the check phase.
+   * - Inverse-frame input bound
+     - For inverse frames the FFT input magnitude bound comes from the
+       stored maxima of the operands and can overstate the true maximum by
+       a few bits, which costs FFT input precision.
+   * - Sum memory width
+     - The sum memories hold 16-bit components, two samples per 64-bit
+       word, instead of the 22 bits of the architecture's RAM table, and
+       saturate at ±32,767. Long coherent sums of strong signals clip.
+   * - Forward-frame normalization
+     - The datapath sends a sum block to the FFT unshifted and lets the FFT
+       normalize it from the magnitude bound.
+   * - Read requests near the region end
+     - A Sum's read requests assume that the span does not wrap past the
+       end of its region. The buffer asserts the offset, and the scheduler
+       refuses spans outside the region.
+   * - Independence of unit reference models
+     - The reference models inside the unit testbenches of the lane, the
+       loop processor, the datapath, the accumulator and the scheduler were
+       written from the same unit documents by the unit's designer. The
+       block's own reference model under ``dv/models/`` was written from the
+       documents alone.
+   * - Inverse-frame precision
+     - The magnitude bound used for inverse frames sits about 6 bits above
+       the actual products, so noise leaves the inverse FFT at about 4 LSB
+       and cell powers come in steps of 4. The false-alarm rate on noise
+       measured by ``make test-top_false_alarm`` was inside the required
+       window but on its high side.
+   * - Detection probability test
+     - The comparison of the RTL's detection rate over 200 trials with a
+       NumPy float search at the C/N0 of P_D 0.95 is not built, because it
+       needs hours of simulation at the top level.
+
+Timing
+------
+
+Each unit was synthesized with the OpenROAD flow for IHP SG13G2 and timed at
+the slow corner (1.08 V, 125 C) before placement, data pins only, with
+``make synth DESIGN_NAME=<unit>``. Slack before placement has no wire delay,
+and high-fanout nets are not yet buffered, so a path dominated by one net
+with a fanout of hundreds is a placement-stage item and not logic depth. The
+whole design has not been synthesized in one run yet, so paths between units
+are judged from the unit port budgets. No placement or routing has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Unit
+     - Worst slack
+     - Worst paths and cause
+   * - ``bul_dfe``
+     - +2.08 ns
+     - Requantization shift, rounding and saturation
+   * - ``bul_acq_resampler``
+     - +3.79 ns
+     - Interval sum
+   * - ``bul_capture_buffer``
+     - +0.64 ns
+     - Acquire request to grant, same clock
+   * - ``bul_fft``
+     - +0.49 ns
+     - Twiddle multiply, split into two 16x8 halves
+   * - ``bul_nca``
+     - +2.10 ns
+     - Forward and add
+   * - ``bul_loop_processor``
+     - +2.75 ns
+     - Shared 17x17 multiply
+   * - ``bul_time_base``
+     - +1.11 ns
+     - Configuration to the epoch flag of the sample time
+   * - ``bul_corr_lane``
+     - -0.25 ns
+     - Input-to-output paths only (pending valid to apply, the 12-way dump
+       read multiplexer), which sit between flops of two units in the
+       chip. The worst register-to-register path has +1.59 ns.
+   * - ``bul_search_scheduler``
+     - -5.81 ns
+     - Single-clock wide multiplies and adds in the planner (fine-step word,
+       word groups), the handoff (time difference, Doppler times a constant)
+       and the bin Doppler. Logic depth, to be pipelined.
+   * - ``bul_search_datapath``
+     - -3.61 ns
+     - Magnitude maximum tree in one clock, bank select before a 16x16
+       multiply, squaring. Logic depth, to be pipelined.
+   * - ``bul_host_if``
+     - -262 ns
+     - Dominated by unbuffered nets with fanouts up to 7,301 (the register
+       read address into a multiplexer over about 7,000 register bits, the
+       measurement packer index, the ring FIFO pointers). Even buffered, the
+       register read multiplexer is too deep for one clock and needs a
+       pipelined read.
+   * - Short tracking runs
+     - The full design simulates about 4 s of wall clock per millisecond of
+       signal, so the tracking tests set the loops wide and start close to
+       the truth, and the jitter runs cover about 0.4 of the loop time
+       constant. The jitter targets of the requirements at 25 dB-Hz are not
+       measured.
+   * - Lock flags in measurement records
+     - The mode and lock flags in a measurement record come from the loop
+       processor's state when the record is written, which may be before or
+       after the processing of a dump that closed up to 420 DFE samples
+       earlier.
+   * - Dropped dump records leave no sequence gap
+     - A dump record dropped by the loop processor's record FIFO never
+       reaches the ring writer, so it leaves no gap in the dump ring's
+       sequence numbers.
+   * - Area
+     - Before placement each correlator lane is about 133,000 cells
+       (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most
+       of it flop banks and their multiplexers. Moving the shadow banks and
+       the slot state to two-port macros would reduce both.
