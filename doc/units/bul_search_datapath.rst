@@ -337,7 +337,7 @@ scale (2 x 5 x 63\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
      - high on the frame's last output sample
 
 Samples leave in the FFT output order (bit-reversed index order), one per
-clock, exactly 5 clocks after the FFT output sample.
+clock, exactly 6 clocks after the FFT output sample.
 
 FFT tag
 -------
@@ -358,11 +358,11 @@ Timing
    * - event
      - clocks
    * - frame operation accepted in clock t with the frame engine idle
-     - first FFT input sample in clock t + 8
+     - first FFT input sample in clock t + 10
    * - frame spacing at the FFT input with operations queued
      - 2,048, no gap
    * - FFT output sample to its power sample on nca_sample_o
-     - 5
+     - 6
    * - Code or Forward done_valid_o after the FFT out_last_o
      - 4
    * - Inverse done_valid_o after its frame_last power sample
@@ -370,7 +370,7 @@ Timing
    * - Sum of K ms on an otherwise idle port
      - about 2,048 K + 20
 
-Every frame source goes through the same six-stage pipeline from the sample
+Every frame source goes through the same eight-stage pipeline from the sample
 counter to the FFT input register, so frames of any kind follow each other
 without a gap. The summing unit requests 2,048 samples per request, so a Sum
 reads at one sample per clock unless the buffer stalls or the word queue of the
@@ -385,7 +385,7 @@ The search_datapath test of make test feeds a sequence shaped like the
 benchmark search: Sums of 4 ms alternating between the two read ports and the
 two sum banks, and for every pair of fine frequencies two Forward frames and
 six Inverse frames, with the next Forward issued before the inverse frames of
-the current one. The FFT input was busy in 98,304 of the 98,389 clocks from the
+the current one. The FFT input was busy in 98,304 of the 98,393 clocks from the
 first to the last frame (99.9 %). The requirement for the whole benchmark
 command is 90 %, which also depends on the scheduler.
 

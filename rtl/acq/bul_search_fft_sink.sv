@@ -78,9 +78,9 @@ module bul_search_fft_sink
   fft_cplx_t out_data_q;
   fft_tag_t out_tag_q;
   fft_cplx_t stored;
-  logic [MagW-1:0] frame_max_q;
-  logic [MagW-1:0] frame_max;
-  logic [MagW-1:0] sample_max;
+  logic [MagW-1:0] frame_mask_q;
+  logic [MagW-1:0] frame_mask;
+  logic [MagW-1:0] sample_mask;
 
   function automatic logic [MagW-1:0] magnitude(input logic signed [FftW-1:0] value);
     return value[FftW-1] ? MagW'(-(MagW + 1)'(value)) : MagW'(value);
@@ -171,23 +171,18 @@ module bul_search_fft_sink
   assign code_index_o = out_index_q;
   assign code_data_o = stored;
 
-  // Track the largest stored component of the frame
-  assign sample_max = magnitude(
-      stored.re
-  ) > magnitude(
-      stored.im
-  ) ? magnitude(
-      stored.re
-  ) : magnitude(
-      stored.im
-  );
-  assign frame_max = out_first_q || sample_max > frame_max_q ? sample_max : frame_max_q;
+  // Collect the magnitude bits of the frame
+  // The magnitudes are ORed rather than compared, because only the bit count of the largest is
+  // kept and the OR has the same bit count. Conjugation never changes a magnitude, so the
+  // output register is used directly.
+  assign sample_mask = magnitude(out_data_q.re) | magnitude(out_data_q.im);
+  assign frame_mask = out_first_q ? sample_mask : sample_mask | frame_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_max_q <= '0;
+      frame_mask_q <= '0;
     end else if (out_valid_q) begin
-      frame_max_q <= frame_max;
+      frame_mask_q <= frame_mask;
     end
   end
 
@@ -204,10 +199,10 @@ module bul_search_fft_sink
       done_valid_o <= 1'b0;
       if (pop && head.op.kind != DpOpInverse && !abort_i) begin
         if (head.op.kind == DpOpForward) begin
-          spectrum_bits_o[head.op.spectrum_bank] <= bit_count(frame_max);
+          spectrum_bits_o[head.op.spectrum_bank] <= bit_count(frame_mask);
           spectrum_exponent_o[head.op.spectrum_bank] <= out_tag_q.exponent;
         end else begin
-          code_bits_o[head.op.code_bank] <= bit_count(frame_max);
+          code_bits_o[head.op.code_bank] <= bit_count(frame_mask);
           code_exponent_o[head.op.code_bank] <= out_tag_q.exponent;
         end
         done_valid_o <= 1'b1;

@@ -64,7 +64,9 @@ module bul_search_frame_feed
   localparam int unsigned ProductW = 2 * FftW;
   localparam int unsigned WideW = ProductW + 1;
   localparam int unsigned ShiftW = 5;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned HalfW = FftW / 2;
+  localparam int unsigned PartialW = FftW + HalfW + 1;
+  localparam int unsigned Stages = 8;
   localparam logic [FftIndexW-1:0] LastIndex = '1;
   localparam logic signed [FftW-1:0] ReplicaOne = 16'sd1;
   localparam logic signed [FftW-1:0] FftMax = 16'sd32767;
@@ -78,6 +80,11 @@ module bul_search_frame_feed
     logic [ShiftW-1:0] shift;
     fft_tag_t tag;
   } stage_t;
+
+  typedef struct packed {
+    logic signed [PartialW-1:0] high;
+    logic signed [PartialW-1:0] low;
+  } partial_t;
 
   // Sequencer
   logic feeding_q;
@@ -108,6 +115,14 @@ module bul_search_frame_feed
   fft_cplx_t plain_q3;
   fft_cplx_t plain_q4;
   fft_cplx_t plain_q5;
+  fft_cplx_t plain_q6;
+  fft_cplx_t plain_q7;
+  partial_t rr_partial_q;
+  partial_t ii_partial_q;
+  partial_t ri_partial_q;
+  partial_t ir_partial_q;
+  fft_cplx_t spectrum_q3;
+  fft_cplx_t code_q3;
   logic signed [ProductW-1:0] rr_q;
   logic signed [ProductW-1:0] ii_q;
   logic signed [ProductW-1:0] ri_q;
@@ -129,6 +144,20 @@ module bul_search_frame_feed
       end
     end
     return count;
+  endfunction
+
+  // Split b as high * 2^8 + low with a signed high and an unsigned low byte
+  function automatic partial_t partial_products(input logic signed [FftW-1:0] a,
+                                                input logic signed [FftW-1:0] b);
+    logic signed [HalfW-1:0] high;
+    logic signed [  HalfW:0] low;
+    high = b[FftW-1:HalfW];
+    low  = {1'b0, b[HalfW-1:0]};
+    return '{high: PartialW'(a * high), low: PartialW'(a * low)};
+  endfunction
+
+  function automatic logic signed [ProductW-1:0] join_partials(input partial_t partial);
+    return (ProductW'(partial.high) <<< HalfW) + ProductW'(partial.low);
   endfunction
 
   function automatic logic signed [WideW-1:0] round_shift(input logic signed [WideW-1:0] value,
@@ -246,7 +275,7 @@ module bul_search_frame_feed
       .chip_o (chip)
   );
 
-  // Carry the control through six stages
+  // Carry the control through eight stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -283,54 +312,70 @@ module bul_search_frame_feed
     end
   end
 
-  // Stage 3: four products
+  // Stage 3: register the bank-selected operands
   always_ff @(posedge clk_i) begin
     plain_q3 <= plain_f2;
-    rr_q <= spectrum_data_i.re * code_data_i.re;
-    ii_q <= spectrum_data_i.im * code_data_i.im;
-    ri_q <= spectrum_data_i.re * code_data_i.im;
-    ir_q <= spectrum_data_i.im * code_data_i.re;
+    spectrum_q3 <= spectrum_data_i;
+    code_q3 <= code_data_i;
   end
 
-  // Stage 4: sums
+  // Stage 4: eight partial products
   always_ff @(posedge clk_i) begin
     plain_q4 <= plain_q3;
+    rr_partial_q <= partial_products(spectrum_q3.re, code_q3.re);
+    ii_partial_q <= partial_products(spectrum_q3.im, code_q3.im);
+    ri_partial_q <= partial_products(spectrum_q3.re, code_q3.im);
+    ir_partial_q <= partial_products(spectrum_q3.im, code_q3.re);
+  end
+
+  // Stage 5: four products
+  always_ff @(posedge clk_i) begin
+    plain_q5 <= plain_q4;
+    rr_q <= join_partials(rr_partial_q);
+    ii_q <= join_partials(ii_partial_q);
+    ri_q <= join_partials(ri_partial_q);
+    ir_q <= join_partials(ir_partial_q);
+  end
+
+  // Stage 6: sums
+  always_ff @(posedge clk_i) begin
+    plain_q6 <= plain_q5;
     product_re_q <= WideW'(rr_q) - WideW'(ii_q);
     product_im_q <= WideW'(ri_q) + WideW'(ir_q);
   end
 
-  // Stage 5: round by the frame shift
+  // Stage 7: round by the frame shift
   always_ff @(posedge clk_i) begin
-    plain_q5 <= plain_q4;
-    rounded_re_q <= round_shift(product_re_q, stage_q[4].shift);
-    rounded_im_q <= round_shift(product_im_q, stage_q[4].shift);
+    plain_q7 <= plain_q6;
+    rounded_re_q <= round_shift(product_re_q, stage_q[6].shift);
+    rounded_im_q <= round_shift(product_im_q, stage_q[6].shift);
   end
 
-  // Stage 6: FFT input register
+  // Stage 8: FFT input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fft_in_valid_o <= 1'b0;
       fft_in_first_o <= 1'b0;
     end else begin
-      fft_in_valid_o <= valid_q[5];
-      fft_in_first_o <= valid_q[5] && stage_q[5].first;
+      fft_in_valid_o <= valid_q[7];
+      fft_in_first_o <= valid_q[7] && stage_q[7].first;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_q[5].kind == DpOpInverse) begin
+    if (stage_q[7].kind == DpOpInverse) begin
       fft_in_data_o.re <= limit(rounded_re_q);
       fft_in_data_o.im <= limit(rounded_im_q);
     end else begin
-      fft_in_data_o <= plain_q5;
+      fft_in_data_o <= plain_q7;
     end
-    fft_in_tag_o <= stage_q[5].tag;
+    fft_in_tag_o <= stage_q[7].tag;
   end
 
   `BUL_ASSERT(LoadOnlyAtBoundary, !load || !feeding_q || frame_end, clk_i, rst_ni)
   `BUL_ASSERT(
       InverseWithinBound,
-      !(valid_q[5] && stage_q[5].kind == DpOpInverse) || (rounded_re_q <= WideW'(8192) && rounded_re_q >= -WideW'(8192) && rounded_im_q <= WideW'(8192) && rounded_im_q >= -WideW'(8192)),
+      !(valid_q[7] && stage_q[7].kind == DpOpInverse) || (rounded_re_q <= WideW'(8192) && rounded_re_q >= -WideW'(8192) && rounded_im_q <= WideW'(8192) && rounded_im_q >= -WideW'(8192)),
       clk_i, rst_ni)
   `BUL_ASSERT(LeakNotBuilt, !(head_valid_i && head_op_i.kind == DpOpLeak), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(FftValidKnown, fft_in_valid_o, clk_i, rst_ni)

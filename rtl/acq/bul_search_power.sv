@@ -26,6 +26,8 @@ module bul_search_power
 
   localparam int unsigned SquareW = 2 * FftW - 1;
   localparam int unsigned PowerW = 2 * FftW;
+  localparam int unsigned HalfW = FftW / 2;
+  localparam int unsigned PartialW = FftW + HalfW;
   localparam int unsigned ShiftW = FftExpW + 2;
   localparam logic signed [FftExpW+1:0] CommonShift = 10'sd42;
   localparam logic signed [FftExpW+1:0] MaxRightShift = 10'sd32;
@@ -40,23 +42,42 @@ module bul_search_power
     dp_done_t done;
   } info_t;
 
-  logic [3:1] valid_q;
-  info_t [3:1] info_q;
+  logic [4:1] valid_q;
+  info_t [4:1] info_q;
+  logic signed [PartialW-1:0] re_high_q;
+  logic signed [PartialW-1:0] re_low_q;
+  logic signed [PartialW-1:0] im_high_q;
+  logic signed [PartialW-1:0] im_low_q;
   logic [SquareW-1:0] re_square_q;
   logic [SquareW-1:0] im_square_q;
   logic signed [ShiftW-1:0] shift_q1;
   logic signed [ShiftW-1:0] shift_q2;
-  logic [PowerW-1:0] power_q2;
-  logic [PowerW:0] scaled_q3;
-  logic saturate_q3;
+  logic signed [ShiftW-1:0] shift_q3;
+  logic [PowerW-1:0] power_q3;
+  logic [PowerW:0] scaled_q4;
+  logic saturate_q4;
   info_t info_d;
   logic [PowerW:0] scaled;
   logic saturate;
   logic frame_done_q;
   dp_done_t frame_done_info_q;
 
-  function automatic logic [SquareW-1:0] square(input logic signed [FftW-1:0] value);
-    return SquareW'(SquareW'(value) * SquareW'(value));
+  // Split value as high * 2^8 + low with a signed high and an unsigned low byte
+  function automatic logic signed [PartialW-1:0] high_partial(input logic signed [FftW-1:0] value);
+    logic signed [HalfW-1:0] high;
+    high = value[FftW-1:HalfW];
+    return PartialW'(value * high);
+  endfunction
+
+  function automatic logic signed [PartialW-1:0] low_partial(input logic signed [FftW-1:0] value);
+    logic signed [HalfW:0] low;
+    low = {1'b0, value[HalfW-1:0]};
+    return PartialW'(value * low);
+  endfunction
+
+  function automatic logic [SquareW-1:0] join_partials(input logic signed [PartialW-1:0] high,
+                                                       input logic signed [PartialW-1:0] low);
+    return (SquareW'(high) << HalfW) + SquareW'(low);
   endfunction
 
   // Unused operation fields
@@ -77,41 +98,51 @@ module bul_search_power
     };
   end
 
-  // Stage 1: squares and the right shift 42 - 2e
+  // Stage 1: partial products and the right shift 42 - 2e
   always_ff @(posedge clk_i) begin
-    re_square_q <= square(data_i.re);
-    im_square_q <= square(data_i.im);
-    shift_q1 <= CommonShift - (ShiftW'(exponent_i) <<< 1);
+    re_high_q <= high_partial(data_i.re);
+    re_low_q  <= low_partial(data_i.re);
+    im_high_q <= high_partial(data_i.im);
+    im_low_q  <= low_partial(data_i.im);
+    shift_q1  <= CommonShift - (ShiftW'(exponent_i) <<< 1);
     info_q[1] <= info_d;
   end
 
-  // Stage 2: sum
+  // Stage 2: squares
   always_ff @(posedge clk_i) begin
-    power_q2  <= PowerW'(re_square_q) + PowerW'(im_square_q);
-    shift_q2  <= shift_q1;
+    re_square_q <= join_partials(re_high_q, re_low_q);
+    im_square_q <= join_partials(im_high_q, im_low_q);
+    shift_q2 <= shift_q1;
     info_q[2] <= info_q[1];
   end
 
-  // Stage 3: round half up, or shift left and saturate
+  // Stage 3: sum
+  always_ff @(posedge clk_i) begin
+    power_q3  <= PowerW'(re_square_q) + PowerW'(im_square_q);
+    shift_q3  <= shift_q2;
+    info_q[3] <= info_q[2];
+  end
+
+  // Stage 4: round half up, or shift left and saturate
   always_comb begin
     saturate = 1'b0;
     scaled   = '0;
-    if (shift_q2 > MaxRightShift) begin
+    if (shift_q3 > MaxRightShift) begin
       scaled = '0;
-    end else if (shift_q2 > 10'sd0) begin
-      scaled = ((PowerW + 1)'(power_q2) + ((PowerW + 1)'(1) << (shift_q2 - 10'sd1))) >> shift_q2;
-    end else if (shift_q2 > -MaxLeftShift) begin
-      scaled   = (PowerW + 1)'(power_q2) << (-shift_q2);
-      saturate = (power_q2 >> (MaxLeftShift + shift_q2)) != '0;
+    end else if (shift_q3 > 10'sd0) begin
+      scaled = ((PowerW + 1)'(power_q3) + ((PowerW + 1)'(1) << (shift_q3 - 10'sd1))) >> shift_q3;
+    end else if (shift_q3 > -MaxLeftShift) begin
+      scaled   = (PowerW + 1)'(power_q3) << (-shift_q3);
+      saturate = (power_q3 >> (MaxLeftShift + shift_q3)) != '0;
     end else begin
-      saturate = power_q2 != '0;
+      saturate = power_q3 != '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    scaled_q3   <= scaled;
-    saturate_q3 <= saturate;
-    info_q[3]   <= info_q[2];
+    scaled_q4   <= scaled;
+    saturate_q4 <= saturate;
+    info_q[4]   <= info_q[3];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,31 +151,31 @@ module bul_search_power
     end else if (abort_i) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:1], valid_i};
+      valid_q <= {valid_q[3:1], valid_i};
     end
   end
 
-  // Stage 4: saturate to 24 bits into the output register
+  // Stage 5: saturate to 24 bits into the output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nca_valid_o <= 1'b0;
     end else if (abort_i) begin
       nca_valid_o <= 1'b0;
     end else begin
-      nca_valid_o <= valid_q[3];
+      nca_valid_o <= valid_q[4];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    nca_sample_o.bin_slot <= info_q[3].bin_slot;
-    nca_sample_o.code_cell <= info_q[3].code_cell;
-    nca_sample_o.first_block <= info_q[3].first_block;
-    nca_sample_o.last_block <= info_q[3].last_block;
-    nca_sample_o.frame_last <= info_q[3].frame_last;
-    if (saturate_q3 || scaled_q3[PowerW:NcaW] != '0) begin
+    nca_sample_o.bin_slot <= info_q[4].bin_slot;
+    nca_sample_o.code_cell <= info_q[4].code_cell;
+    nca_sample_o.first_block <= info_q[4].first_block;
+    nca_sample_o.last_block <= info_q[4].last_block;
+    nca_sample_o.frame_last <= info_q[4].frame_last;
+    if (saturate_q4 || scaled_q4[PowerW:NcaW] != '0) begin
       nca_sample_o.power <= '1;
     end else begin
-      nca_sample_o.power <= scaled_q3[NcaW-1:0];
+      nca_sample_o.power <= scaled_q4[NcaW-1:0];
     end
   end
 
@@ -159,8 +190,8 @@ module bul_search_power
       frame_done_q <= 1'b0;
       done_valid_o <= 1'b0;
     end else begin
-      frame_done_q <= valid_q[3] && info_q[3].frame_last;
-      frame_done_info_q <= info_q[3].done;
+      frame_done_q <= valid_q[4] && info_q[4].frame_last;
+      frame_done_info_q <= info_q[4].done;
       done_valid_o <= frame_done_q;
       done_o <= frame_done_info_q;
     end
@@ -169,6 +200,6 @@ module bul_search_power
   assign busy_o = valid_q != '0 || nca_valid_o || frame_done_q || done_valid_o;
 
   `BUL_ASSERT_KNOWN(NcaValidKnown, nca_valid_o, clk_i, rst_ni)
-  `BUL_ASSERT(PowerFitsSquare, !valid_q[2] || power_q2[PowerW-1] == 1'b0, clk_i, rst_ni)
+  `BUL_ASSERT(PowerFitsSquare, !valid_q[3] || power_q3[PowerW-1] == 1'b0, clk_i, rst_ni)
 
 endmodule

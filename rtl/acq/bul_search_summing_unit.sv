@@ -49,6 +49,7 @@ module bul_search_summing_unit
   localparam int unsigned ReadyLimit = 5;
   localparam logic signed [SumW-1:0] SumMax = 16'sd32767;
   localparam logic [GlobalWordW-1:0] LastBlockZeroWord = GlobalWordW'(1023);
+  localparam int unsigned ComponentsPerWord = MemW / SumW;
 
   typedef struct packed {
     logic signed [MixW-1:0] re;
@@ -91,6 +92,7 @@ module bul_search_summing_unit
   logic stream_done_q;
   logic [NcoW-1:0] drift_frac_q;
   logic [CellPtrW-1:0] next_cell_q;
+  logic [CellPtrW-1:0] next_cell_d;
   logic [2:0] period_q;
   logic [PeriodW-1:0] period_left_q;
   logic accept;
@@ -141,8 +143,15 @@ module bul_search_summing_unit
   logic [SumAddrW-1:0] w3_addr_q;
   logic [NumLanes-1:0][MemW-1:0] w3_data_q;
   logic [NumLanes-1:0][MemW-1:0] new_word;
-  logic [NumLanes-1:0][MagW-1:0] word_max;
   logic [NumLanes-1:0][MagW-1:0] max_q;
+
+  // Magnitude tracking pipeline
+  logic m4_valid_q;
+  logic m5_valid_q;
+  logic m6_valid_q;
+  logic [NumLanes-1:0][ComponentsPerWord-1:0][MagW-1:0] magnitude_q;
+  logic [NumLanes-1:0][1:0][MagW-1:0] pair_max_q;
+  logic [NumLanes-1:0][MagW-1:0] word_max_q;
 
   function automatic logic signed [SumW-1:0] saturate_add(input logic signed [SumW-1:0] old_value,
                                                           input logic signed [MixW-1:0] add_value);
@@ -223,16 +232,20 @@ module bul_search_summing_unit
   assign drift_sum = $signed({2'b00, drift_frac_q}) + (NcoW + 2)'(code_drift_q);
   assign slip = first_sample ? 2'sd0 : drift_sum[NcoW+1:NcoW];
 
+  // Form both increments before the slip is known to keep the drift add off the cell adder
   always_comb begin
     control_a.valid = accept;
     control_a.drop  = slip == 2'sd1;
     control_a.last  = count_q == total_q - 1'b1;
     if (first_sample) begin
       control_a.position = '0;
+      next_cell_d = CellPtrW'(1);
     end else if (slip == -2'sd1) begin
       control_a.position = next_cell_q + 1'b1;
+      next_cell_d = next_cell_q + CellPtrW'(2);
     end else begin
       control_a.position = next_cell_q;
+      next_cell_d = next_cell_q + 1'b1;
     end
   end
 
@@ -265,7 +278,7 @@ module bul_search_summing_unit
         drift_frac_q <= drift_sum[NcoW-1:0];
       end
       if (!control_a.drop) begin
-        next_cell_q <= control_a.position + 1'b1;
+        next_cell_q <= next_cell_d;
       end
       if (period_left_q == PeriodW'(1)) begin
         period_left_q <= BitPeriod;
@@ -455,20 +468,45 @@ module bul_search_summing_unit
         high_im = SumW'(r2_q.high[l].im);
       end
       new_word[l] = {high_im, high_re, low_im, low_re};
-      word_max[l] = larger(larger(magnitude(low_re), magnitude(low_im)),
-                           larger(magnitude(high_re), magnitude(high_im)));
     end
   end
 
-  // Track the largest component written
+  // Track the largest component written, one compare level per stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m4_valid_q <= 1'b0;
+      m5_valid_q <= 1'b0;
+      m6_valid_q <= 1'b0;
+    end else if (abort_i || start_i) begin
+      m4_valid_q <= 1'b0;
+      m5_valid_q <= 1'b0;
+      m6_valid_q <= 1'b0;
+    end else begin
+      m4_valid_q <= w3_valid_q;
+      m5_valid_q <= m4_valid_q;
+      m6_valid_q <= m5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int c = 0; c < ComponentsPerWord; c++) begin
+        magnitude_q[l][c] <= magnitude(w3_data_q[l][c*SumW+:SumW]);
+      end
+      pair_max_q[l][0] <= larger(magnitude_q[l][0], magnitude_q[l][1]);
+      pair_max_q[l][1] <= larger(magnitude_q[l][2], magnitude_q[l][3]);
+      word_max_q[l] <= larger(pair_max_q[l][0], pair_max_q[l][1]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       max_q <= '0;
     end else if (start_i) begin
       max_q <= '0;
-    end else if (r2_valid_q) begin
+    end else if (m6_valid_q) begin
       for (int l = 0; l < NumLanes; l++) begin
-        max_q[l] <= larger(max_q[l], word_max[l]);
+        max_q[l] <= larger(max_q[l], word_max_q[l]);
       end
     end
   end
@@ -501,7 +539,8 @@ module bul_search_summing_unit
         end
       end else if (active_q && stream_done_q && !control_b_q.valid && !control_c_q.valid &&
                    !flush_pending_q && !fill_active_q && fifo_count_q == '0 &&
-                   !r1_valid_q && !r2_valid_q && !w3_valid_q) begin
+                   !r1_valid_q && !r2_valid_q && !w3_valid_q && !m4_valid_q && !m5_valid_q &&
+                   !m6_valid_q) begin
         active_q <= 1'b0;
         done_o   <= 1'b1;
       end
