@@ -464,6 +464,28 @@ Costas loop removed.
        are assigned again, every record is bit-exact with a model that
        restarted at the reset, and both channels follow their satellites.
      - code error below 0.06 chip
+   * - ``top_handoff``
+     - One satellite (PRN 7, 1,537 Hz, 3 Hz/s, 48 dB-Hz) is captured in one
+       segment and found by an assisted search with handoff (K = 6 ms, 15
+       fine bins 50 Hz apart, pool of channels 5 and 6, both disabled with
+       the ``top_track`` loop bank). A commit to pool channel 6 and to
+       channel 10 while the command runs must be refused for channel 6 only
+       (``COMMIT_REFUSED``, interrupt bit 12, shadow still dirty). Channel 5
+       must get the detection: pending and active banks with the PRN,
+       ``enable``, ``handoff`` and the newest committed generation, start
+       fields equal to the handoff arithmetic of the search scheduler applied
+       to the best bin of the result records, the loop words of its active
+       bank kept, and the PRN and start fields in its shadow bank. The
+       channel must start in FLL mode, reach PLL mode with PLL lock, and
+       follow the truth. A commit of narrower loops (PLL 30 Hz, FLL 10 Hz)
+       must then leave the assignment count, the lock and the start fields
+       unchanged, with no stale dump and the new generation in later dumps.
+     - best bin within 75 Hz (1.5 fine steps) and 1.5 cells of the truth,
+       handoff code phase within 0.30 chip (half a cell plus 0.05 chip). Over
+       the last 8 ms before and the 8 ms after the commit, every record in PLL
+       lock, code error below 0.30 chip because the 2 Hz DLL removes little
+       of the handoff error in the run, carrier words within 12 Hz and their
+       mean within 1.5 Hz as in ``top_track``
 
 Open points of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
