@@ -55,6 +55,15 @@ Failing tests
        resting point followed the edge almost fully. How much of the
        remaining spread comes from the stimulus and how much from the soft
        replica is not yet separated.
+   * - ``top_handoff``
+     - An assisted search hands PRN 7 (48 dB-Hz, 1,537 Hz, 3 Hz/s) to a
+       pool channel, which pulls in and locks. After a commit that narrows
+       the loops (PLL 30 Hz, FLL 10 Hz), the mean carrier Doppler error over
+       the next 8 ms is +2.06 Hz against a limit of 1.5 Hz, taken from the
+       wider loop of ``top_track``. Before the commit it was -0.57 Hz. Every
+       search, handoff, bank, refusal and lock check passes. Whether the
+       limit suits the narrower loop or the commit causes a step has not
+       been analysed.
 
 Weaknesses and limits
 ---------------------
@@ -210,9 +219,8 @@ are judged from the unit port budgets. No placement or routing has been run.
        word groups), the handoff (time difference, Doppler times a constant)
        and the bin Doppler. Logic depth, to be pipelined.
    * - ``bul_search_datapath``
-     - -3.61 ns
-     - Magnitude maximum tree in one clock, bank select before a 16x16
-       multiply, squaring. Logic depth, to be pipelined.
+     - +0.76 ns
+     - Partial products of the frame feed multiply
    * - ``bul_host_if``
      - -262 ns
      - Dominated by unbuffered nets with fanouts up to 7,301 (the register
@@ -240,3 +248,8 @@ are judged from the unit port budgets. No placement or routing has been run.
        (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most
        of it flop banks and their multiplexers. Moving the shadow banks and
        the slot state to two-port macros would reduce both.
+   * - Handoff code phase offset
+     - In ``top_handoff`` the handed-off code phase was 0.24 chip from the
+       truth, inside the half-cell tolerance. About 0.06 chip of it may be a
+       systematic offset between the search cell and the tracking replica
+       centre that the handoff arithmetic does not include.
