@@ -176,9 +176,14 @@ Each unit was synthesized with the OpenROAD flow for IHP SG13G2 and timed at
 the slow corner (1.08 V, 125 C) before placement, data pins only, with
 ``make synth DESIGN_NAME=<unit>``. Slack before placement has no wire delay,
 and high-fanout nets are not yet buffered, so a path dominated by one net
-with a fanout of hundreds is a placement-stage item and not logic depth. The
-whole design has not been synthesized in one run yet, so paths between units
-are judged from the unit port budgets. No placement or routing has been run.
+with a fanout of hundreds is a placement-stage item and not logic depth.
+
+The whole design was synthesized once with ``make synth``: about 1,012,000
+cells and 20.8 mm2 before placement, worst data slack -258 ns. All of its ten
+worst paths start at the host interface's register read address, which drives
+7,660 loads unbuffered into the register read multiplexer, so the paths
+between units are still judged from the unit port budgets. No placement or
+routing has been run.
 
 .. list-table::
    :header-rows: 1

@@ -41,6 +41,8 @@ foreach lib [glob $sram_dir/RM_IHPSG13_*_1024x64_c2_bm_bist_slow_1p08V_125C.lib 
 read_verilog $netlist
 link_design $design
 read_sdc $root/syn/constraint.sdc
+# Time data pins only, because the reset tree is not buffered before placement
+set_false_path -to [get_pins -hierarchical */RESET_B]
 puts "worst setup slack at the slow corner:"
 report_worst_slack -max -digits 3
 report_tns -digits 3
