@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth clean list-tests
+.PHONY: all lint test elab synth mutants formal clean list-tests
 
 all: lint elab test
 
@@ -27,6 +27,12 @@ elab:
 
 test:
 	@bash dv/scripts/run_suite.sh $(TESTS)
+
+mutants:
+	@bash dv/scripts/mutants_run.sh
+
+formal:
+	@bash dv/scripts/formal_run.sh
 
 test-%:
 	@bash dv/scripts/run_test.sh $*

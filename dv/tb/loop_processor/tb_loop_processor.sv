@@ -101,6 +101,13 @@ module tb_loop_processor;
     if (got != exp) fail($sformatf("%s got 0x%0h expected 0x%0h", what, got, exp));
   endfunction
 
+  // Compare values wider than 64 bits, such as whole updates and records
+  function automatic void check_wide(string what, logic [RecordBits-1:0] got,
+                                     logic [RecordBits-1:0] exp);
+    checks++;
+    if (got !== exp) fail($sformatf("%s got 0x%0h expected 0x%0h", what, got, exp));
+  endfunction
+
   function automatic longint unsigned u32(longint v);
     return v & 64'hffff_ffff;
   endfunction
@@ -165,7 +172,7 @@ module tb_loop_processor;
           model_result_t e;
           e = expected[index];
           expected[index].has_update = 0;
-          check("update", nco_update, e.update);
+          check_wide("update", RecordBits'(nco_update), RecordBits'(e.update));
           check("lock_lost", lock_lost, e.lost ? (24'd1 << e.channel) : 24'd0);
           if (e.lost) lost_seen++;
           if (e.update.stop) stops_seen++;
@@ -206,7 +213,7 @@ module tb_loop_processor;
           model_result_t e;
           e = expected[0];
           if (e.has_update) fail("record ahead of its update");
-          check("record", record, e.record);
+          check_wide("record", RecordBits'(record), RecordBits'(e.record));
           if (record.header.flags[0]) begin
             stale_seen++;
             if (model.chan[e.channel].valid) check_state(e.channel, model.chan[e.channel]);

@@ -1213,6 +1213,25 @@ module tb_search_scheduler;
       if (busy < 90.0) fail("FFT busy below 90% on the benchmark shape");
     end
 
+    // A Doppler window of zero width still gets one coarse bin
+    $display("[%0d] zero-width Doppler window", cycle);
+    begin
+      search_cfg_t   cfg_z;
+      assist_entry_t entries_z[NumPrns];
+      cfg_z = cfg_b;
+      foreach (entries_z[p]) entries_z[p] = '0;
+      entries_z[3] = '{
+          enable: 1'b1,
+          doppler_center_hz: 16'sd500,
+          doppler_half_width_hz: 16'd0,
+          code_center: 11'd400,
+          code_half_width: 11'd20
+      };
+      commit_bank(cfg_z, entries_z, 8);
+      c = search_command(61, CmdSearchAssisted, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0000_0008, 1'b0);
+      run_search("zero-width window", c, cfg_z, entries_z, 8, tags[0], clocks);
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
