@@ -57,11 +57,13 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test` | The CI checks. `.ci/run` installs what they need and runs this. |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. |
 | `make test-NAME` | One test, for example `make test-fft`. |
+| `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
+| `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, for the units listed in `dv/mutants/units_in_ci.txt`. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only. |
 
 ## Measured results
