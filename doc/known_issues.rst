@@ -219,10 +219,12 @@ routing has been run.
        read multiplexer), which sit between flops of two units in the
        chip. The worst register-to-register path has +1.59 ns.
    * - ``bul_search_scheduler``
-     - -5.81 ns
-     - Single-clock wide multiplies and adds in the planner (fine-step word,
-       word groups), the handoff (time difference, Doppler times a constant)
-       and the bin Doppler. Logic depth, to be pipelined.
+     - -2.36 ns
+     - Two attempts took it from -5.81 ns. The code-drift products (sum and
+       inverse Doppler times the drift constant in one clock, -2.36 and
+       -1.30 ns), the accumulator result ready (-1.29 ns), the sum word and
+       the descriptor Doppler adds still fail and need the same partial
+       product pipelining as the planner and the handoff now have.
    * - ``bul_search_datapath``
      - +0.76 ns
      - Partial products of the frame feed multiply

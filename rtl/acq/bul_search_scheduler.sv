@@ -122,7 +122,8 @@ module bul_search_scheduler
   logic assisted_q, assisted_d;
   logic [NumPrns-1:0] prn_set_q, prn_set_d;
   logic [GenW-1:0] generation_q, generation_d;
-  logic [MsW-1:0] time_tag_q, time_tag_d;
+  logic [MsW-1:0] region_tag_q, region_tag_d;
+  logic [MsW-1:0] time_tag_q;
   logic abort_timing_q;
   logic [AbortCountW-1:0] abort_clocks_q;
 
@@ -239,7 +240,7 @@ module bul_search_scheduler
     assisted_d = assisted_q;
     prn_set_d = prn_set_q;
     generation_d = generation_q;
-    time_tag_d = time_tag_q;
+    region_tag_d = region_tag_q;
     run_start = 1'b0;
 
     case (state_q)
@@ -298,8 +299,7 @@ module bul_search_scheduler
       CmdAcquireSearch: begin
         if (acquire_ok_i) begin
           own_search_d = 1'b1;
-          time_tag_d = region_status_i[cmd_q.search_region].time_tag_ms +
-              MsW'(cmd_q.search_start_ms);
+          region_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
           if (is_search && !same_region) begin
             state_d = CmdAcquireVerify;
           end else if (is_search) begin
@@ -446,6 +446,7 @@ module bul_search_scheduler
       assisted_q <= 1'b0;
       prn_set_q <= '0;
       generation_q <= '0;
+      region_tag_q <= '0;
       time_tag_q <= '0;
     end else begin
       state_q <= state_d;
@@ -463,7 +464,10 @@ module bul_search_scheduler
       assisted_q <= assisted_d;
       prn_set_q <= prn_set_d;
       generation_q <= generation_d;
-      time_tag_q <= time_tag_d;
+      region_tag_q <= region_tag_d;
+
+      // Add the start offset a clock after the acquire, long before a record needs it
+      time_tag_q <= region_tag_q + MsW'(cmd_q.search_start_ms);
     end
   end
 
@@ -488,7 +492,6 @@ module bul_search_scheduler
   assign capout_address_o = cmd_q.capture_address;
 
   assign pool_busy_o = handoff_cmd_q ? search_cfg_i.handoff_pool : '0;
-  assign step_hz = HzW'(signed'({1'b0, search_cfg_i.fine_step_hz}));
 
   // ---------------------------------------------------------------------------
   // Search engine
@@ -508,6 +511,7 @@ module bul_search_scheduler
       .result_ptr_i    (result_ptr),
       .ring_o          (ring),
       .write_ptr_o     (write_ptr),
+      .fine_step_hz_o  (step_hz),
       .fine_step_word_o(step_word),
       .done_o          (planner_done)
   );

@@ -26,9 +26,11 @@ module bul_search_scheduler_handoff
 
   `include "bul_assert.svh"
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     HandoffIdle,
     HandoffProducts,
+    HandoffPairs,
+    HandoffScale,
     HandoffPhase,
     HandoffMultiply,
     HandoffSum,
@@ -42,6 +44,25 @@ module bul_search_scheduler_handoff
   localparam int unsigned MultiplyW = 6;
   localparam logic [PhaseW-1:0] CodePeriod = 64'd1023 << 32;
   localparam logic [31:0] ChipBias = 32'd1023 << 20;
+  localparam int unsigned SliceW = 9;
+  localparam int unsigned PartialW = DopplerW + SliceW + 1;
+  localparam int unsigned PairW = DopplerW + 2 * SliceW + 1;
+  localparam int unsigned CarrierSumW = 48;
+  localparam int unsigned RateSumW = 56;
+  localparam int unsigned ScaleCarrier = 0;
+  localparam int unsigned ScaleRate = 1;
+  localparam logic signed [SliceW:0] ScaleSlice[2][3] = '{
+      '{
+          (SliceW + 1)'(CarrierPerHz[8:0]),
+          (SliceW + 1)'(CarrierPerHz[17:9]),
+          (SliceW + 1)'(CarrierPerHz[26:18])
+      },
+      '{
+          (SliceW + 1)'(CodeRatePerHz[8:0]),
+          (SliceW + 1)'(CodeRatePerHz[17:9]),
+          (SliceW + 1)'(CodeRatePerHz[26:18])
+      }
+  };
 
   handoff_state_e state_q;
   logic [NumChannels-1:0] used_q;
@@ -54,6 +75,7 @@ module bul_search_scheduler_handoff
   logic [CellW-1:0] cell_q;
   logic [MsW-1:0] start_ms_q;
   logic [MsW-1:0] delta_ms_q;
+  logic [MsW/2:0] delta_low_q;
   logic signed [NcoW-1:0] carrier_q;
   logic signed [NcoW-1:0] rate_offset_q;
   logic signed [RateW-1:0] rate_per_ms_q;
@@ -66,9 +88,15 @@ module bul_search_scheduler_handoff
   logic [ChipW-1:0] chip_q;
   logic [NcoW-1:0] frac_q;
   logic [StartSampleW-1:0] start_sample_q;
+  logic [StartSampleW/2:0] sample_low_q;
+  logic [StartSampleW-1:0] sample_major;
+  logic [StartSampleW-1:0] sample_minor;
 
-  logic signed [63:0] carrier_product;
-  logic signed [63:0] rate_product;
+  logic signed [PartialW-1:0] partial_q[2][3];
+  logic signed [PairW-1:0] pair_q[2];
+  logic signed [PartialW-1:0] top_q[2];
+  logic signed [CarrierSumW-1:0] carrier_sum;
+  logic signed [RateSumW-1:0] rate_sum;
   logic [PhaseW-1:0] epoch_delay;
   logic [PhaseW-1:0] epoch_folded;
   logic signed [PhaseW-1:0] phase_sum;
@@ -89,9 +117,15 @@ module bul_search_scheduler_handoff
 
   assign detection_ready_o = (state_q == HandoffIdle) && !clear_i;
 
-  // Scale the Doppler for the carrier and code NCOs
-  assign carrier_product = 64'(doppler_q) * CarrierPerHz + RoundShift16;
-  assign rate_product = 64'(doppler_q) * CodeRatePerHz + RoundShift24;
+  // Scale the Doppler for the carrier and code NCOs from partial products
+  assign carrier_sum = (CarrierSumW'(top_q[ScaleCarrier]) <<< (2 * SliceW)) +
+      CarrierSumW'(pair_q[ScaleCarrier]) + CarrierSumW'(RoundShift16);
+  assign rate_sum = (RateSumW'(top_q[ScaleRate]) <<< (2 * SliceW)) +
+      RateSumW'(pair_q[ScaleRate]) + RateSumW'(RoundShift24);
+
+  // Split 16,368 into 2^14 - 2^4 for the start sample
+  assign sample_major = StartSampleW'(start_ms_q) << 14;
+  assign sample_minor = StartSampleW'(start_ms_q) << 4;
 
   // Place the code epoch of cell c at the first DFE sample of the ms
   assign epoch_delay = (PhaseW'(cell_q) * 64'd1023 + 64'd511) << 21;
@@ -119,8 +153,16 @@ module bul_search_scheduler_handoff
       cell_q <= '0;
       start_ms_q <= '0;
       delta_ms_q <= '0;
+      delta_low_q <= '0;
       carrier_q <= '0;
       rate_offset_q <= '0;
+      for (int unsigned w = 0; w < 2; w++) begin
+        for (int unsigned k = 0; k < 3; k++) begin
+          partial_q[w][k] <= '0;
+        end
+        pair_q[w] <= '0;
+        top_q[w]  <= '0;
+      end
       rate_per_ms_q <= '0;
       epoch_phase_q <= '0;
       phase_q <= '0;
@@ -131,6 +173,7 @@ module bul_search_scheduler_handoff
       chip_q <= '0;
       frac_q <= '0;
       start_sample_q <= '0;
+      sample_low_q <= '0;
     end else if (start_i) begin
       state_q <= HandoffIdle;
       used_q  <= '0;
@@ -147,16 +190,43 @@ module bul_search_scheduler_handoff
             doppler_q <= DopplerW'(detection_i.doppler_hz);
             cell_q <= detection_i.code_cell;
             start_ms_q <= ms_count_i + HandoffMarginMs;
-            delta_ms_q <= ms_count_i + HandoffMarginMs - time_tag_i;
             state_q <= HandoffProducts;
           end
         end
 
         HandoffProducts: begin
-          carrier_q <= NcoW'(carrier_product >>> 16);
-          rate_offset_q <= NcoW'(rate_product >>> 24);
+          for (int unsigned w = 0; w < 2; w++) begin
+            for (int unsigned k = 0; k < 3; k++) begin
+              partial_q[w][k] <= doppler_q * ScaleSlice[w][k];
+            end
+          end
+          delta_low_q <= {1'b0, start_ms_q[MsW/2-1:0]} - {1'b0, time_tag_i[MsW/2-1:0]};
           epoch_phase_q <= (epoch_folded == '0) ? '0 : CodePeriod - epoch_folded;
-          start_sample_q <= start_ms_q * 32'd16368;
+          sample_low_q <= {1'b0, sample_major[StartSampleW/2-1:0]} -
+              {1'b0, sample_minor[StartSampleW/2-1:0]};
+          state_q <= HandoffPairs;
+        end
+
+        HandoffPairs: begin
+          for (int unsigned w = 0; w < 2; w++) begin
+            pair_q[w] <= (PairW'(partial_q[w][1]) <<< SliceW) + PairW'(partial_q[w][0]);
+            top_q[w]  <= partial_q[w][2];
+          end
+          start_sample_q <= {
+            sample_major[StartSampleW-1:StartSampleW/2] - sample_minor[StartSampleW-1:StartSampleW/2] -
+                (StartSampleW / 2)'(sample_low_q[StartSampleW/2]),
+            sample_low_q[StartSampleW/2-1:0]
+          };
+          delta_ms_q <= {
+            start_ms_q[MsW-1:MsW/2] - time_tag_i[MsW-1:MsW/2] - (MsW / 2)'(delta_low_q[MsW/2]),
+            delta_low_q[MsW/2-1:0]
+          };
+          state_q <= HandoffScale;
+        end
+
+        HandoffScale: begin
+          carrier_q <= NcoW'(carrier_sum >>> 16);
+          rate_offset_q <= NcoW'(rate_sum >>> 24);
           state_q <= HandoffPhase;
         end
 

@@ -101,6 +101,9 @@ module bul_search_scheduler_issue
   logic inv_code_bank_q;
   logic pass_started_q;
   logic [1:0] inv_settle_q;
+  logic signed [HzW-1:0] step_hz_q;
+  logic signed [HzW-1:0] inv_hyp_hz_q;
+  logic signed [HzW-1:0] inv_bin_hz_q;
   logic signed [HzW-1:0] inv_doppler_q;
   logic signed [HzW-1:0] inv_drift_q;
   logic signed [HzW-1:0] inv_doppler;
@@ -140,6 +143,15 @@ module bul_search_scheduler_issue
   // ---------------------------------------------------------------------------
   // Sum stream
   // ---------------------------------------------------------------------------
+
+  // Copy the fine step near its adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_hz_q <= '0;
+    end else begin
+      step_hz_q <= step_hz_i;
+    end
+  end
 
   assign sum_desc = ring_i[sum_ptr_q[RingIndexW-1:0]];
   assign sum_word = (sum_pair_q == '0) ? sum_desc.fine_word_first : sum_word_q;
@@ -194,7 +206,7 @@ module bul_search_scheduler_issue
         sum_op_q.prn <= sum_desc.prn;
         sum_bank_q <= !sum_bank_q;
         sum_word_q <= sum_word + {step_word_i[NcoW-2:0], 1'b0};
-        sum_doppler_q <= sum_doppler + (step_hz_i <<< 1);
+        sum_doppler_q <= sum_doppler + (step_hz_q <<< 1);
 
         // Step to the next pair, block or pass
         if (!sum_block_end) begin
@@ -237,10 +249,7 @@ module bul_search_scheduler_issue
   assign inv_pass_end = inv_block_end && inv_last_block;
 
   // Doppler of the bin at the inverse cursor, two clocks to settle
-  assign inv_doppler = inv_desc.doppler_first + step_hz_i * signed'(HzW'(inv_hyp_q)) +
-      CoarseHz * hz_count(
-      inv_coarse_q
-  );
+  assign inv_doppler = inv_desc.doppler_first + inv_bin_hz_q;
   assign inv_drift_product = 64'(inv_doppler_q) * CodeDriftPerHz + RoundShift16;
   assign inv_offset_product = 64'(signed'({1'b0, inv_block_ms_q})) * 64'(inv_drift_q) +
       RoundShift21;
@@ -274,6 +283,8 @@ module bul_search_scheduler_issue
       inv_hyp_q <= '0;
       inv_coarse_q <= '0;
       inv_slot_q <= '0;
+      inv_hyp_hz_q <= '0;
+      inv_bin_hz_q <= '0;
       inv_block_ms_q <= '0;
       inv_spec_bank_q <= 1'b0;
       inv_code_bank_q <= 1'b0;
@@ -306,6 +317,8 @@ module bul_search_scheduler_issue
       inv_hyp_q <= '0;
       inv_coarse_q <= '0;
       inv_slot_q <= '0;
+      inv_hyp_hz_q <= '0;
+      inv_bin_hz_q <= '0;
       inv_block_ms_q <= '0;
       inv_spec_bank_q <= 1'b0;
       inv_code_bank_q <= 1'b0;
@@ -398,15 +411,20 @@ module bul_search_scheduler_issue
         if (!inv_group_end) begin
           inv_coarse_q <= inv_coarse_q + 1'b1;
           inv_slot_q   <= inv_slot_q + 1'b1;
+          inv_bin_hz_q <= inv_bin_hz_q + CoarseHz;
         end else begin
           inv_coarse_q <= '0;
           inv_spec_bank_q <= !inv_spec_bank_q;
           if (!inv_block_end) begin
-            inv_hyp_q  <= inv_hyp_q + 1'b1;
+            inv_hyp_q <= inv_hyp_q + 1'b1;
             inv_slot_q <= inv_slot_q + 1'b1;
+            inv_hyp_hz_q <= inv_hyp_hz_q + step_hz_q;
+            inv_bin_hz_q <= inv_hyp_hz_q + step_hz_q;
           end else begin
-            inv_hyp_q  <= '0;
+            inv_hyp_q <= '0;
             inv_slot_q <= '0;
+            inv_hyp_hz_q <= '0;
+            inv_bin_hz_q <= '0;
             if (!inv_pass_end) begin
               inv_block_q <= inv_block_q + 1'b1;
               inv_block_ms_q <= inv_block_ms_q + BlockMs'(k_ms_i);

@@ -16,11 +16,12 @@ module bul_search_scheduler_planner
     input logic          [       15:0] cold_range_hz_i,
     input assist_entry_t [NumPrns-1:0] assist_i,
 
-    input  logic       [ RingPtrW-1:0] result_ptr_i,
-    output pass_desc_t [RingDepth-1:0] ring_o,
-    output logic       [ RingPtrW-1:0] write_ptr_o,
-    output logic       [     NcoW-1:0] fine_step_word_o,
-    output logic                       done_o
+    input  logic        [ RingPtrW-1:0] result_ptr_i,
+    output pass_desc_t  [RingDepth-1:0] ring_o,
+    output logic        [ RingPtrW-1:0] write_ptr_o,
+    output logic signed [      HzW-1:0] fine_step_hz_o,
+    output logic        [     NcoW-1:0] fine_step_word_o,
+    output logic                        done_o
 );
 
   `include "bul_assert.svh"
@@ -37,6 +38,20 @@ module bul_search_scheduler_planner
   } plan_state_e;
 
   localparam int unsigned TargetW = 18;
+  localparam int unsigned ScaleW = 18;
+  localparam int unsigned SliceW = 7;
+  localparam int unsigned PartialW = ScaleW + SliceW + 1;
+  localparam int unsigned PairW = ScaleW + 2 * SliceW + 1;
+  localparam int unsigned WordSumW = 48;
+  localparam int unsigned ScaleStep = 0;
+  localparam int unsigned ScaleBase = 1;
+  localparam logic signed [SliceW:0] WordPerHzSlice[4] = '{
+      (SliceW + 1)'(FineWordPerHz[6:0]),
+      (SliceW + 1)'(FineWordPerHz[13:7]),
+      (SliceW + 1)'(FineWordPerHz[20:14]),
+      (SliceW + 1)'(FineWordPerHz[27:21])
+  };
+  localparam int unsigned BaseWait = 4;
 
   plan_state_e state_q, state_d;
   logic assisted_q;
@@ -62,8 +77,21 @@ module bul_search_scheduler_planner
   logic [FineCountW-1:0] fine_per_pass_q, fine_per_pass_d;
   logic [CoarseW-1:0] coarse_per_pass_q, coarse_per_pass_d;
   logic signed [HzW-1:0] step_hz;
+  logic [15:0] step_hz_q;
+  logic [2:0] base_wait_q, base_wait_d;
+  logic [1:0] base_bit;
+  logic signed [ScaleW-1:0] base_hz_q;
+  logic signed [ScaleW-1:0] scale_in[2];
+  logic signed [PartialW-1:0] partial_q[2][4];
+  logic signed [PairW-1:0] pair_q[2][2];
+  logic signed [WordSumW-1:0] word_sum[2];
+  logic [NcoW-1:0] word_q[2];
   logic signed [HzW-1:0] d0_q, d0_d;
-  logic [NcoW-1:0] step_word_q, step_word_d;
+  logic signed [HzW-1:0] center_hz_q;
+  logic signed [HzW-1:0] edge_hz_q;
+  logic signed [HzW-1:0] half_span_hz_q;
+  logic [NcoW-1:0] step_word;
+  logic [NcoW-1:0] base_word;
   logic [NcoW-1:0] word_group_q, word_group_d;
   logic signed [HzW-1:0] doppler_group_q, doppler_group_d;
   logic signed [HzW-1:0] fine_group_hz_q, fine_group_hz_d;
@@ -85,8 +113,6 @@ module bul_search_scheduler_planner
   logic coarse_group_last;
   logic signed [HzW-1:0] doppler_first;
   logic signed [HzW-1:0] fine_base_hz;
-  logic signed [63:0] fine_base_product;
-  logic signed [63:0] step_product;
   logic [CellW:0] double_half_width;
   logic [FineCountW-1:0] fine_fit;
   logic signed [CoarseW:0] rotate_last;
@@ -105,14 +131,74 @@ module bul_search_scheduler_planner
   assign code_center = assist_i[prn_q].code_center;
   assign code_half_width = assist_i[prn_q].code_half_width;
   assign fine_total = (fine_steps_i == '0) ? FineCountW'(1) : FineCountW'(fine_steps_i);
-  assign step_hz = HzW'(signed'({1'b0, fine_step_hz_i}));
+  assign step_hz = HzW'(signed'({1'b0, step_hz_q}));
   assign count_limit = assisted_q ? MaxCoarse : MaxColdHalfCoarse;
   assign double_half_width = {code_half_width, 1'b0};
 
-  // Round the fine NCO words
+  // Round the fine NCO words over three clocks
   assign fine_base_hz = d0_q + CoarseHz * hz_count(coarse_half_q);
-  assign fine_base_product = 64'(fine_base_hz) * FineWordPerHz + RoundShift16;
-  assign step_product = 64'(step_hz) * FineWordPerHz + RoundShift16;
+  assign scale_in[ScaleStep] = ScaleW'(step_hz);
+  assign scale_in[ScaleBase] = base_hz_q;
+
+  // Multiply by four 7-bit slices of the constant, add the slices back in two clocks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_hz_q <= '0;
+      base_hz_q <= '0;
+      for (int unsigned w = 0; w < 2; w++) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          partial_q[w][k] <= '0;
+        end
+        pair_q[w][0] <= '0;
+        pair_q[w][1] <= '0;
+        word_q[w] <= '0;
+      end
+    end else begin
+      if (start_i && state_q == PlanIdle) begin
+        step_hz_q <= fine_step_hz_i;
+      end
+      base_hz_q <= ScaleW'(fine_base_hz);
+      for (int unsigned w = 0; w < 2; w++) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          partial_q[w][k] <= scale_in[w] * WordPerHzSlice[k];
+        end
+        for (int unsigned h = 0; h < 2; h++) begin
+          pair_q[w][h] <= (PairW'(partial_q[w][2*h+1]) <<< SliceW) + PairW'(partial_q[w][2*h]);
+        end
+        word_q[w] <= $unsigned(NcoW'(word_sum[w] >>> 16));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < 2; w++) begin
+      word_sum[w] = (WordSumW'(pair_q[w][1]) <<< (2 * SliceW)) + WordSumW'(pair_q[w][0]) +
+          WordSumW'(RoundShift16);
+    end
+  end
+
+  assign step_word = word_q[ScaleStep];
+  assign base_word = word_q[ScaleBase];
+
+  // Prepare the terms of the low Doppler edge while the grid is counted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      center_hz_q <= '0;
+      edge_hz_q <= '0;
+      half_span_hz_q <= '0;
+    end else begin
+      if (state_q == PlanCoarse) begin
+        center_hz_q <= assisted_q ? HzW'(doppler_center) : 32'sd0;
+      end
+      if (state_q == PlanQuotient) begin
+        edge_hz_q <= center_hz_q + (step_hz >>> 1);
+        half_span_hz_q <= HalfCoarseHz * hz_count(coarse_total_q);
+      end
+    end
+  end
+
+  // Multiply the group steps by the fine groups one bit per wait clock
+  assign base_bit = 2'(3'(BaseWait) - base_wait_q);
 
   // Shape the pass at the group cursor
   assign fine_left = fine_total - fine_index_q;
@@ -175,7 +261,7 @@ module bul_search_scheduler_planner
     fine_per_pass_d = fine_per_pass_q;
     coarse_per_pass_d = coarse_per_pass_q;
     d0_d = d0_q;
-    step_word_d = step_word_q;
+    base_wait_d = base_wait_q;
     word_group_d = word_group_q;
     doppler_group_d = doppler_group_q;
     fine_group_hz_d = fine_group_hz_q;
@@ -187,7 +273,6 @@ module bul_search_scheduler_planner
       PlanIdle: begin
         if (start_i) begin
           remaining_d = prn_set_i;
-          step_word_d = $unsigned(NcoW'(step_product >>> 16));
           state_d = PlanPick;
         end
       end
@@ -256,20 +341,28 @@ module bul_search_scheduler_planner
           coarse_per_pass_d = bins_per_pass_q;
           fine_per_pass_d   = FineCountW'(1);
         end
-        d0_d = (assisted_q ? HzW'(doppler_center) : 32'sd0) -
-            HalfCoarseHz * hz_count(coarse_total_q) + (step_hz >>> 1);
+        d0_d = edge_hz_q - half_span_hz_q;
+        fine_group_hz_d = '0;
+        fine_group_word_d = '0;
+        base_wait_d = 3'(BaseWait);
         state_d = PlanBase;
       end
 
-      // Round the base fine word and clear the group cursor
+      // Wait for the base fine word, then clear the group cursor
       PlanBase: begin
-        word_group_d = $unsigned(NcoW'(fine_base_product >>> 16));
-        doppler_group_d = d0_q;
-        fine_group_hz_d = step_hz * signed'(HzW'(fine_per_pass_q));
-        fine_group_word_d = step_word_q * NcoW'(fine_per_pass_q);
-        fine_index_d = '0;
-        coarse_index_d = '0;
-        state_d = PlanEmit;
+        if (base_wait_q != '0) begin
+          base_wait_d = base_wait_q - 1'b1;
+          if (fine_per_pass_q[{1'b0, base_bit}]) begin
+            fine_group_hz_d   = fine_group_hz_q + (step_hz <<< base_bit);
+            fine_group_word_d = fine_group_word_q + (step_word << base_bit);
+          end
+        end else begin
+          word_group_d = base_word;
+          doppler_group_d = d0_q;
+          fine_index_d = '0;
+          coarse_index_d = '0;
+          state_d = PlanEmit;
+        end
       end
 
       // Write one pass per clock while the ring has room
@@ -321,7 +414,7 @@ module bul_search_scheduler_planner
       fine_per_pass_q <= FineCountW'(1);
       coarse_per_pass_q <= CoarseW'(1);
       d0_q <= '0;
-      step_word_q <= '0;
+      base_wait_q <= '0;
       word_group_q <= '0;
       doppler_group_q <= '0;
       fine_group_hz_q <= '0;
@@ -349,7 +442,7 @@ module bul_search_scheduler_planner
       fine_per_pass_q <= fine_per_pass_d;
       coarse_per_pass_q <= coarse_per_pass_d;
       d0_q <= d0_d;
-      step_word_q <= step_word_d;
+      base_wait_q <= base_wait_d;
       word_group_q <= word_group_d;
       doppler_group_q <= doppler_group_d;
       fine_group_hz_q <= fine_group_hz_d;
@@ -373,9 +466,13 @@ module bul_search_scheduler_planner
 
   assign ring_o = ring_q;
   assign write_ptr_o = write_ptr_q;
-  assign fine_step_word_o = step_word_q;
+  assign fine_step_hz_o = step_hz;
+  assign fine_step_word_o = step_word;
   assign done_o = (state_q == PlanDone);
 
+  `BUL_ASSERT(PlannerBaseRange, state_q != PlanBase || fine_base_hz == HzW'(ScaleW'(fine_base_hz)),
+              clk_i, rst_ni)
+  `BUL_ASSERT(PlannerGroupBits, state_q != PlanBase || fine_per_pass_q < 5'd16, clk_i, rst_ni)
   `BUL_ASSERT(PlannerRingNoOverflow, !emit || !ring_full, clk_i, rst_ni)
   `BUL_ASSERT(PlannerBinsFit, !emit || (desc.num_bins != '0 && desc.num_bins <= {1'b0, MaxCoarse}),
               clk_i, rst_ni)

@@ -47,6 +47,10 @@ module bul_search_scheduler_results
   logic group_end;
   logic pass_end;
   logic signed [HzW-1:0] doppler;
+  logic signed [HzW-1:0] step_hz_q;
+  logic signed [HzW-1:0] first_hz_q;
+  logic signed [HzW-1:0] hyp_hz_q;
+  logic signed [HzW-1:0] bin_hz_q;
 
   logic record_valid_q;
   logic record_last_q;
@@ -65,10 +69,19 @@ module bul_search_scheduler_results
   assign detected = {8'd0, nca_result_i.peaks[0].power} > nca_result_i.threshold;
   assign group_end = (coarse_q + 1'b1) == desc.coarse_count;
   assign pass_end = group_end && ((hyp_q + 1'b1) == desc.fine_count);
-  assign doppler = desc.doppler_first + step_hz_i * signed'(HzW'(hyp_q)) + CoarseHz * hz_count(
-      coarse_q
-  );
+  assign doppler = first_hz_q + bin_hz_q;
   assign better = detected && (!best_valid_q || nca_result_i.peaks[0].power > best_power_q);
+
+  // Copy the fine step and the pass Doppler near their adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_hz_q  <= '0;
+      first_hz_q <= '0;
+    end else begin
+      step_hz_q  <= step_hz_i;
+      first_hz_q <= desc.doppler_first;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,6 +89,8 @@ module bul_search_scheduler_results
       hyp_q <= '0;
       coarse_q <= '0;
       slot_q <= '0;
+      hyp_hz_q <= '0;
+      bin_hz_q <= '0;
       record_valid_q <= 1'b0;
       record_last_q <= 1'b0;
       record_q <= '0;
@@ -89,6 +104,8 @@ module bul_search_scheduler_results
       hyp_q <= '0;
       coarse_q <= '0;
       slot_q <= '0;
+      hyp_hz_q <= '0;
+      bin_hz_q <= '0;
       best_valid_q <= 1'b0;
       detection_valid_q <= 1'b0;
 
@@ -141,14 +158,19 @@ module bul_search_scheduler_results
         if (!group_end) begin
           coarse_q <= coarse_q + 1'b1;
           slot_q   <= slot_q + 1'b1;
+          bin_hz_q <= bin_hz_q + CoarseHz;
         end else if (!pass_end) begin
           coarse_q <= '0;
           hyp_q <= hyp_q + 1'b1;
           slot_q <= slot_q + 1'b1;
+          hyp_hz_q <= hyp_hz_q + step_hz_q;
+          bin_hz_q <= hyp_hz_q + step_hz_q;
         end else begin
           coarse_q <= '0;
           hyp_q <= '0;
           slot_q <= '0;
+          hyp_hz_q <= '0;
+          bin_hz_q <= '0;
           ptr_q <= ptr_q + 1'b1;
 
           // Hand off the job's best bin
@@ -173,6 +195,8 @@ module bul_search_scheduler_results
   assign detection_valid_o = detection_valid_q;
   assign detection_o = detection_q;
 
+  // The copy lags a pointer step by a clock, and a take never follows a take directly
+  `BUL_ASSERT(ResultsPassDoppler, !take || first_hz_q == desc.doppler_first, clk_i, rst_ni)
   `BUL_ASSERT(ResultsSlotOrder, !take || nca_result_i.bin_slot == slot_q, clk_i, rst_ni)
   `BUL_ASSERT(ResultsAcceptValid, !record_accept_i || record_valid_q, clk_i, rst_ni)
   `BUL_ASSERT(
