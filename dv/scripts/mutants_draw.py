@@ -389,7 +389,8 @@ def main():
 
     # Shuffle each kind with its own draw string and take the first lines
     new_rows = []
-    next_id = 1 + len(rows)
+    # Number after the highest id ever used, so a removed row's id is never reused
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + [0])
     draw_notes = []
     for kind, wanted in (("control", args.control), ("data", args.data)):
         keys = sorted(key for key, entry in by_key.items() if entry[4] == kind)
