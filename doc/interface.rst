@@ -371,9 +371,20 @@ search takes the Doppler and code windows of the PRN's assistance entry.
 Detection compares the strongest peak of each bin with the noise floor of the
 pass times ``THRESHOLD_FACTOR``.
 
-The check and verification phases of the architecture are not built yet, so a
-detection is a search-phase detection (phase 0). When the command asks for
-handoff, detections are handed to the pool channels as described above.
+The check and verification phases are not built yet, so a detection is a
+search-phase detection (phase 0). When the command asks for handoff,
+detections are handed to the pool channels as described above. When the two
+phases are built they follow these rules:
+
+* The check phase tests each candidate against tracked channels and against
+  stronger candidates of the same command. For a ring region the channels
+  are latched when the ring is frozen, and each channel's code phase is
+  propagated back to the region's time tag with its Doppler before the
+  leakage pass.
+* The verification phase searches a fine Doppler grid around each candidate
+  on the verification span and interpolates the peak to within 25 Hz. A
+  handoff propagates the refined Doppler and code phase, not the values of
+  the search grid.
 
 A capture-out command streams ``capture_words`` words of its search region,
 starting at ``search_start_ms``, to ``capture_address`` and writes one result

@@ -312,7 +312,8 @@ Design review findings
        mode is not built.
    * - 5
      - Commit to all channels during a handing-off command
-     - not built
+     - ``top_handoff`` (commit to a pool channel refused, a channel outside
+       the pool committed, handoff stamped with the newest generation)
    * - 6
      - Commit swept over a 12-clock window around an epoch with a latch
      - ``top_commits`` (20-clock sweep around the epoch slot, once per
@@ -325,6 +326,33 @@ Design review findings
      - ``top_code_jitter`` (0 Hz and 1 kHz), fails: at 0 Hz the DLL resting
        point still depends on the chip edge position by 0.023 chip. High
        Doppler is not run.
+   * - R1
+     - Host bandwidth commit after a handoff keeps the handed-off satellite
+     - ``top_handoff`` (assignment count unchanged, no stale dump)
+   * - R2
+     - Coherent-length commit on a channel without bit sync, commit on a
+       stopped channel
+     - unit test ``corr_lane``. A top-level case waits for bit sync.
+   * - R3
+     - Search commit in the middle of a multi-PRN command
+     - unit test ``search_scheduler``. Planned at the top level: commit a new
+       search bank while a command of several PRNs runs and check that every
+       record of the command carries the old generation.
+   * - R4
+     - Recapture of a command's verification region during its search
+       phase
+     - unit test ``search_scheduler``, ``top_acq`` (capture on an owned
+       region refused). Planned at the top level: a capture command on the
+       verification region while the search phase runs.
+   * - R5
+     - Handoff after a long cold search with 500 Hz bins
+     - not built. Planned: a cold search of 32 PRNs with 500 Hz bins and a
+       weak satellite, handoff code phase within 0.1 chip after the
+       verification phase refines Doppler to 25 Hz.
+   * - R6
+     - Cross-correlation check on a ring region frozen long after its start
+     - not built. Planned: the requirements' cross-correlation case on a
+       128 ms ring frozen at ms 10,000 with PRN 1 tracked at 3,080 Hz.
 
 Tracking
 --------
