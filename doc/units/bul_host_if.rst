@@ -172,7 +172,7 @@ ID.
    "3", "dump ring writer", "8-beat write per record", "1"
    "4", "capture-out", "writes of 1 to 16 beats", "4"
 
-The write sources are granted in round-robin order. A granted source sends its
+The write sources are granted in round-robin order. The order among sources that are ready together is free, and software must not rely on it. A granted source sends its
 write address and then every beat of its burst before the next source is
 granted, so write data always follows write address order. The first beat can
 be presented before or in the same clock as the address, as AXI4 allows. The

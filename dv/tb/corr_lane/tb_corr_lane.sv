@@ -750,6 +750,7 @@ module tb_corr_lane;
     check_phase_one();
     reset_and_align();
     soft_edge_sweep();
+    reset_idle_latch();
     finish_test();
   end
 
@@ -1302,6 +1303,74 @@ module tb_corr_lane;
              ));
       end
     end
+  endtask
+
+  // Entries latched while no slot has been assigned since the last reset
+  bit idle_capture = 1'b0;
+  meas_entry_t idle_entries[$];
+
+  always @(posedge clk) begin
+    if (rst_n && idle_capture && meas_valid) begin
+      idle_entries.push_back(meas_entry);
+    end
+  end
+
+  // Reset clears every slot register (prn is part of cfg), so a latch before any
+  // assignment shows prn 0, generation 0, assignment 0 and an inactive entry
+  task automatic reset_idle_latch();
+    longint first;
+    int seen[Slots];
+
+    $display("[corr_lane] reset, then a measurement latch before any assignment");
+    @(negedge clk);
+    reset_at   = cyc + 5;
+    release_at = cyc + 13;
+    wait_cycle(reset_at + 1);
+    first = next_index;
+    for (longint i = first; i < first + 4; i++) begin
+      meas_at[i] = 1'b1;
+    end
+    if (copy_queue.size() != 0 || pending_valid != '0) begin
+      fail("a bank is pending across the idle reset");
+    end
+    idle_entries.delete();
+    idle_capture = 1'b1;
+    wait_index(first + 6);
+    repeat (40) @(negedge clk);
+    idle_capture = 1'b0;
+    foreach (seen[s]) begin
+      seen[s] = 0;
+    end
+    foreach (idle_entries[k]) begin
+      meas_entry_t entry;
+      int s;
+      entry = idle_entries[k];
+      s = int'(entry.channel) - LaneUnderTest * Slots;
+      if (s < 0 || s >= Slots) begin
+        fail($sformatf("idle latch: channel %0d outside the lane", entry.channel));
+        continue;
+      end
+      seen[s]++;
+      if (entry.prn !== '0 || entry.generation !== '0 || entry.assignment !== '0 ||
+          entry.active !== 1'b0 || entry.code_chip !== '0 || entry.code_frac_1024 !== '0 ||
+          entry.code_epochs !== '0 || entry.carrier_phase_1024 !== '0 ||
+          entry.carrier_freq !== '0 || entry.code_rate !== '0) begin
+        fail($sformatf(
+             "idle latch: slot %0d prn %0d generation %0d assignment %0d active %0b, expected 0",
+             s,
+             entry.prn,
+             entry.generation,
+             entry.assignment,
+             entry.active
+             ));
+      end
+    end
+    foreach (seen[s]) begin
+      if (seen[s] == 0) begin
+        fail($sformatf("idle latch: no entry for slot %0d", s));
+      end
+    end
+    $display("[corr_lane] idle latch after reset: %0d entries checked", idle_entries.size());
   endtask
 
   task automatic finish_test();
