@@ -692,6 +692,11 @@ like the tests.
      - lower bound of the window raised by 20 bins, floor of one predicted
        record plus 1
      - ``top_false_alarm`` copy, both reported
+   * - Tracking dump and measurement record compare
+     - prompt in-phase sum of every predicted dump plus 1, lowest bit of
+       every predicted accumulated carrier phase inverted
+     - ``top_epoch24`` copy, all 384 dump records and 432 measurement
+       records reported
 
 Known issues
 ------------
