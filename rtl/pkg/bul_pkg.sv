@@ -238,7 +238,7 @@ package bul_pkg;
 
   typedef struct packed {
     logic [CellW-1:0] code_cell;
-    logic [NcaW-1:0] power;
+    logic [NcaW-1:0]  power;
   } peak_t;
 
   typedef struct packed {
@@ -253,10 +253,10 @@ package bul_pkg;
   // Channel banks
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    DumpLen1 = 3'd0,
-    DumpLen2 = 3'd1,
-    DumpLen4 = 3'd2,
-    DumpLen5 = 3'd3,
+    DumpLen1  = 3'd0,
+    DumpLen2  = 3'd1,
+    DumpLen4  = 3'd2,
+    DumpLen5  = 3'd3,
     DumpLen10 = 3'd4,
     DumpLen20 = 3'd5
   } dump_len_e;
