@@ -18,7 +18,8 @@ cd "$root"
 table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
 units="${MUTANT_UNITS:-dv/mutants/units_in_ci.txt}"
 out="build/mutants"
-jobs="${MUTANT_JOBS:-2}"
+cores="$(nproc 2>/dev/null || echo 2)"
+jobs="${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 2 ))}"
 limit="${MUTANT_TIMEOUT:-600}"
 proofs="${MUTANT_PROOFS:-dv/mutants/equivalence}"
 
@@ -60,8 +61,19 @@ run_in() {
 
 # Run the unchanged test once
 run_baseline() {
-  local test="$1" dir
+  local test="$1" dir status_file
   dir="$out/baseline/$1"
+  mkdir -p "$dir"
+
+  # Take a pass of make test from this tree when no source changed since
+  status_file="build/test/$test.status"
+  if [ -f "$status_file" ] && [ "$(cat "$status_file")" = "0" ] &&
+    [ -z "$(find rtl dv -type f -newer "$status_file" -print -quit)" ]; then
+    echo "passed" >"$dir/result"
+    echo "mutants: baseline $test: passed in make test on the same sources"
+    return
+  fi
+
   make_copy "$dir"
   run_in "$dir" "$test" "$dir/test.log" >"$dir/result"
   echo "mutants: baseline $test: $(cat "$dir/result")"
