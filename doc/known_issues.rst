@@ -30,6 +30,12 @@ Features not built
      - Not built. Detections are search-phase detections, so the
        cross-correlation case of the requirements is not handled and the
        handoff uses the search grid's Doppler resolution.
+   * - Coverage target
+     - ``make coverage`` (90% of lines and branches, with the test plan's
+       cover points) is not built. The formal proofs and the mutants run in
+       CI.
+   * - Placement and routing
+     - ``make pnr`` is not built and no layout has been run.
    * - Loop processor record drop count
      - The loop processor counts dump records it drops when the dump ring
        stalls, but the count has no register.
