@@ -1232,6 +1232,29 @@ module tb_search_scheduler;
       run_search("zero-width window", c, cfg_z, entries_z, 8, tags[0], clocks);
     end
 
+    // Four fine steps with large code Doppler, so every fine hypothesis sets its own cell offsets
+    $display("[%0d] code Doppler with four fine steps", cycle);
+    begin
+      search_cfg_t   cfg_f;
+      assist_entry_t entries_f[NumPrns];
+      cfg_f = cfg_b;
+      cfg_f.fine_steps = 4'd4;
+      cfg_f.fine_step_hz = 16'd250;
+      foreach (entries_f[p]) entries_f[p] = '0;
+      entries_f[6] = '{
+          enable: 1'b1,
+          doppler_center_hz: 16'sd30000,
+          doppler_half_width_hz: 16'd1400,
+          code_center: 11'd1000,
+          code_half_width: 11'd20
+      };
+      commit_bank(cfg_f, entries_f, 9);
+      c = search_command(62, CmdSearchAssisted, 2, 0, 120, 10, 12, 2, 120, 8, 32'h0000_0040, 1'b0);
+      shifted_offsets = 0;
+      run_search("four fine steps", c, cfg_f, entries_f, 9, tags[2], clocks);
+      if (shifted_offsets == 0) fail("four fine steps: no cell offsets exercised");
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
