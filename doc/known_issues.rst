@@ -266,3 +266,9 @@ routing has been run.
        truth, inside the half-cell tolerance. About 0.06 chip of it may be a
        systematic offset between the search cell and the tracking replica
        centre that the handoff arithmetic does not include.
+   * - CI run time
+     - One run of ``.ci/run`` took 39 minutes on an 8-core machine and
+       118 minutes of processor time, so it is expected to take about an
+       hour on a 2-core machine, above the half hour that the CI aims at.
+       Each top-level test builds the whole design on its own, and each
+       mutant builds its unit test again.
