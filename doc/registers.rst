@@ -104,20 +104,56 @@ set one clock after the ring index advances or the ring stops.
 DFE registers (0x0100)
 ======================
 
-These registers drive the DFE configuration directly and are not banked.
+The registers from 0x100 to 0x15C drive the DFE directly and are not banked.
+The notch registers form the notch bank, which is committed by generation like
+the channel and search banks.
 
 .. csv-table::
    :header: "offset", "name", "type", "bits", "reset", "description"
    :widths: 8, 20, 6, 8, 12, 46
 
-   "0x100", "DFE_CONTROL", "RW", "see below", "00000000", "input and requantizer control"
+   "0x100", "DFE_CONTROL", "RW", "see below", "00000000", "input, AGC, blanker and requantizer control"
    "0x104", "IF_FREQ", "RW", "31:0", "40000000", "IF NCO phase advance per front-end sample (4.092 MHz at reset)"
-   "0x108", "BLANKER_THRESHOLD", "RW", "15:0", "0000", "pulse blanker threshold"
-   "0x10C", "NOTCH0_FREQ", "RW", "31:0", "00000000", "notch 0 frequency"
-   "0x110", "NOTCH1_FREQ", "RW", "31:0", "00000000", "notch 1 frequency"
+   "0x108", "BLANKER_THRESHOLD", "RW", "15:0", "0000", "large-magnitude samples within the window that declare a pulse"
+   "0x10C", "BLANKER_WINDOW", "RW", "15:0", "0000", "blanker window in front-end samples"
+   "0x110", "BLANKER_HOLD", "RW", "15:0", "0000", "front-end samples blanked after the pulse ends"
+   "0x114", "BLANKED_COUNT", "RO", "31:0", "00000000", "front-end samples blanked, wraps at 2^32"
+   "0x118", "AGC_WINDOW", "RW", "23:0", "000000", "front-end samples per histogram window"
+   "0x11C", "AGC_TARGET", "RW", "15:0", "0000", "target share of samples with the largest magnitude code, Q0.16"
+   "0x120", "AGC_LIMITS", "RW", "24:0", "00003F00", "``gain_min`` [5:0], ``gain_max`` [13:8], ``step`` [19:16], ``hold`` [24]"
+   "0x124", "AGC_STATUS", "RO", "31:16, 5:0", "0", "``gain`` [5:0], ``window_count`` [31:16]"
+   "0x140", "AGC_HIST0 to AGC_HIST7", "RO", "23:0", "000000", "count of input code k = {sign, mag1, mag0} in the last complete window, at 0x140 + 4k"
 
 DFE_CONTROL fields: ``three_bit`` [0], ``agc_enable`` [1], ``blanker_enable``
-[2], ``notch_enable`` [4:3], ``requant_shift`` [11:8], ``manual_gain`` [21:16].
+[2], ``requant_shift`` [11:8], ``manual_gain`` [21:16].
+
+Notch bank (0x0160 shadow, 0x0180 active)
+-----------------------------------------
+
+Notch n (0 or 1) has two words at 0x160 + 8n in the shadow bank and the same
+layout at 0x180 + 8n in the active bank, which is RO.
+
+.. csv-table::
+   :header: "offset", "name", "type", "bits", "reset", "description"
+   :widths: 8, 20, 6, 8, 12, 46
+
+   "+0x0", "NOTCH_CONTROL", "RW", "19:0", "00000000", "``enable`` [0], ``adapt`` [1], ``bandwidth_log2`` [11:8], ``rate_log2`` [19:16]"
+   "+0x4", "NOTCH_FREQ", "RW", "31:0", "00000000", "initial frequency, signed phase advance per DFE sample"
+
+.. csv-table::
+   :header: "offset", "name", "type", "bits", "reset", "description"
+   :widths: 8, 20, 6, 8, 12, 46
+
+   "0x190", "NOTCH_GENERATION", "RO", "15:0", "0000", "generation of the active notch bank"
+   "0x194", "NOTCH_PENDING", "RO", "0", "0", "a committed notch bank waits for its apply sample"
+   "0x1A0", "NOTCH0_FOUND", "RO", "31:0", "00000000", "frequency notch 0 follows, same format as NOTCH_FREQ"
+   "0x1A4", "NOTCH0_POWER", "RO", "31:0", "00000000", "interferer power seen by notch 0"
+   "0x1A8", "NOTCH1_FOUND", "RO", "31:0", "00000000", "frequency notch 1 follows"
+   "0x1AC", "NOTCH1_POWER", "RO", "31:0", "00000000", "interferer power seen by notch 1"
+
+A write to a notch shadow register marks the notch bank dirty. A commit copies
+a dirty notch bank to the pending notch bank with its generation, and the DFE
+makes it active at the apply sample given in the bul_dfe unit document.
 
 Time base registers (0x0200)
 ============================
@@ -214,8 +250,10 @@ A write to any of them marks the search bank dirty.
    "0x808", "SEARCH_COLD_RANGE", "RW", "15:0", "0000", "``cold_range_hz``"
    "0x80C", "SEARCH_POOL", "RW", "23:0", "000000", "``handoff_pool``, bit c for channel c"
    "0x810", "SEARCH_MARGIN", "RW", "15:0", "0000", "``check_margin`` [7:0], ``verify_margin`` [15:8], dB/4"
+   "0x820", "SEARCH_CHECK", "RW", "26:0", "0000000", "``doppler_tolerance_hz`` [15:0], ``leak_margin`` [23:16] dB/4, ``max_candidates`` [26:24] (0 acts as 1, above 4 as 4)"
+   "0x824", "SEARCH_VERIFY", "RW", "19:0", "00000", "``verify_step_hz`` [15:0], ``verify_steps`` [19:16], fine steps each side of the candidate"
 
-The active bank at 0x900 to 0x910 has the same layout and is RO. The word at
+The active bank at 0x900 to 0x910, 0x920 and 0x924 has the same layout and is RO. The word at
 0x914 (SEARCH_GENERATION, RO, bits [15:0], reset 0) is the generation of the
 active search bank.
 
@@ -235,7 +273,7 @@ Entry p (0 to 31) is for PRN p + 1. The active entries at 0x1400 are RO.
 Channel banks (0x2000 shadow, 0x4000 pending, 0x6000 active, + 0x80 c)
 ======================================================================
 
-Channel c is 0 to 23. The three banks share one layout of 13 words. The pending
+Channel c is 0 to 23. The three banks share one layout of 18 words. The pending
 and active banks are RO. Every bank, including the pending and active banks,
 resets to the values in the table.
 
@@ -256,6 +294,11 @@ resets to the values in the table.
    "+0x28", "CH_DLL_COEF", "31:0", "00000000", "``dll_k1`` [15:0], ``dll_k2`` [31:16]"
    "+0x2C", "CH_LOCK", "31:0", "00000000", "``pll_lock_threshold`` [15:0], ``fll_lock_threshold`` [31:16]"
    "+0x30", "CH_LOCK_COUNT", "7:0", "00", "``lock_count``"
+   "+0x40", "CH_BIT_SYNC", "23:0", "000000", "``bit_sync_min_count`` [15:0], ``bit_sync_threshold`` [23:16] Q0.8"
+   "+0x44", "CH_WEAK", "0", "0", "``weak_enable`` [0]"
+   "+0x48", "CH_WEAK_CN0", "31:0", "00000000", "``weak_enter_cn0`` [15:0], ``weak_exit_cn0`` [31:16], 0.01 dB-Hz"
+   "+0x4C", "CH_WEAK_PLL_COEF", "31:0", "00000000", "``weak_pll_k1`` [15:0], ``weak_pll_k2`` [31:16]"
+   "+0x50", "CH_WEAK_DLL_COEF", "31:0", "00000000", "``weak_dll_k1`` [15:0], ``weak_dll_k2`` [31:16]"
 
 ``handoff`` is written only by a search handoff. In the shadow bank it reads 0
 and ignores writes, and a host commit copies it to the pending bank as 0.
@@ -277,7 +320,7 @@ Channel status (0x8000 + 0x10 c)
    :header: "offset", "name", "type", "bits", "description"
    :widths: 8, 16, 6, 10, 60
 
-   "+0x0", "CH_STATUS", "RO", "31:16, 5:0", "``mode`` [1:0] (0 FLL, 1 PLL, 2 weak signal, 3 stopped), ``pll_lock`` [4], ``fll_lock`` [5], ``cn0`` [31:16] in 0.01 dB-Hz"
+   "+0x0", "CH_STATUS", "RO", "31:16, 12:0", "``mode`` [1:0] (0 FLL, 1 PLL, 2 weak signal, 3 stopped), ``pll_lock`` [4], ``fll_lock`` [5], ``bit_sync`` [6], ``bit_edge_ms`` [12:8], ``cn0`` [31:16] in 0.01 dB-Hz"
 
 Commits
 =======

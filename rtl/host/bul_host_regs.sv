@@ -453,13 +453,10 @@ module bul_host_regs
     dfe_cfg_o.three_bit           = dfe_control_q[0];
     dfe_cfg_o.agc_enable          = dfe_control_q[1];
     dfe_cfg_o.blanker_enable      = dfe_control_q[2];
-    dfe_cfg_o.notch_enable        = dfe_control_q[4:3];
     dfe_cfg_o.requant_shift       = dfe_control_q[11:8];
     dfe_cfg_o.manual_gain         = dfe_control_q[21:16];
     dfe_cfg_o.if_freq             = if_freq_q;
     dfe_cfg_o.blanker_threshold   = blanker_threshold_q;
-    dfe_cfg_o.notch0_freq         = notch0_freq_q;
-    dfe_cfg_o.notch1_freq         = notch1_freq_q;
 
     time_cfg_o                    = '0;
     time_cfg_o.epoch_enable       = tb_control_q[0];

@@ -94,6 +94,11 @@ package bul_pkg;
   // ---------------------------------------------------------------------------
   // DFE configuration
   // ---------------------------------------------------------------------------
+  localparam int unsigned NumNotches = 2;
+  localparam int unsigned AgcCodes = 8;  // {sign, mag1, mag0}
+  localparam int unsigned AgcCountW = 24;
+
+  // Direct registers, not banked
   typedef struct packed {
     logic three_bit;
     logic [NcoW-1:0] if_freq;  // phase advance per front-end sample
@@ -101,11 +106,39 @@ package bul_pkg;
     logic [5:0] manual_gain;
     logic agc_enable;
     logic blanker_enable;
-    logic [1:0] notch_enable;
-    logic [15:0] blanker_threshold;
-    logic [NcoW-1:0] notch0_freq;
-    logic [NcoW-1:0] notch1_freq;
+    logic [15:0] blanker_threshold;  // large-magnitude samples in the window that declare a pulse
+    logic [15:0] blanker_window;  // front-end samples
+    logic [15:0] blanker_hold;  // front-end samples blanked after the pulse ends
+    logic [AgcCountW-1:0] agc_window;  // front-end samples per histogram window
+    logic [15:0] agc_target;  // target share of samples with the largest magnitude code, Q0.16
+    logic [5:0] agc_gain_min;
+    logic [5:0] agc_gain_max;
+    logic [3:0] agc_step;  // gain codes per window at most
+    logic agc_hold;  // keep the gain, histograms still run
   } dfe_cfg_t;
+
+  // One notch, banked and committed by generation
+  typedef struct packed {
+    logic enable;
+    logic adapt;  // follow the interferer, else hold the given frequency
+    logic [3:0] bandwidth_log2;  // pole radius 1 - 2^-bandwidth_log2
+    logic [3:0] rate_log2;  // adaptation step 2^-rate_log2
+    logic signed [NcoW-1:0] freq;  // initial frequency, phase advance per DFE sample
+  } notch_cfg_t;
+
+  typedef struct packed {
+    logic signed [NcoW-1:0] freq;  // frequency the notch follows
+    logic [31:0] power;  // interferer power estimate
+  } notch_status_t;
+
+  typedef struct packed {
+    logic [5:0] gain;
+    logic [15:0] window_count;  // complete histogram windows, wraps
+    logic [AgcCodes-1:0][AgcCountW-1:0] histogram;  // last complete window, index {sign, mag1, mag0}
+    logic [31:0] blanked_count;  // front-end samples blanked, wraps
+    notch_status_t [NumNotches-1:0] notch;
+    logic [GenW-1:0] notch_generation;  // generation of the active notch bank
+  } dfe_status_t;
 
   // ---------------------------------------------------------------------------
   // Time base configuration and status
@@ -301,6 +334,17 @@ package bul_pkg;
     logic [CoefW-1:0] pll_lock_threshold;
     logic [CoefW-1:0] fll_lock_threshold;
     logic [7:0] lock_count;
+    // bit sync
+    logic [15:0] bit_sync_min_count;  // prompt sign changes before a decision
+    logic [7:0] bit_sync_threshold;  // share of the changes in the winning bin, Q0.8
+    // weak-signal mode
+    logic weak_enable;
+    logic [15:0] weak_enter_cn0;  // 0.01 dB-Hz
+    logic [15:0] weak_exit_cn0;
+    logic [CoefW-1:0] weak_pll_k1;
+    logic [CoefW-1:0] weak_pll_k2;
+    logic [CoefW-1:0] weak_dll_k1;
+    logic [CoefW-1:0] weak_dll_k2;
   } chan_cfg_t;
 
   // Lane to host interface: the pending bank of one channel was taken this cycle
@@ -340,6 +384,13 @@ package bul_pkg;
     logic [NumChannels-1:0] handoff_pool;
     logic [7:0] check_margin;  // dB/4
     logic [7:0] verify_margin;
+    // check phase
+    logic [15:0] doppler_tolerance_hz;  // distance from a whole number of kHz
+    logic [7:0] leak_margin;  // dB/4 above the predicted leakage
+    logic [2:0] max_candidates;  // candidates per PRN, 1 to 4
+    // verification phase
+    logic [15:0] verify_step_hz;
+    logic [3:0] verify_steps;  // fine steps each side of the candidate
   } search_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -396,7 +447,9 @@ package bul_pkg;
     track_mode_e mode;
     logic pll_lock;
     logic fll_lock;
-    logic [15:0] cn0;  // 0.01 dB-Hz, zero until the estimator is built
+    logic [15:0] cn0;  // 0.01 dB-Hz
+    logic bit_sync;
+    logic [4:0] bit_edge_ms;  // code epoch of the bit edge, 0 to 19
   } chan_status_t;
 
   // ---------------------------------------------------------------------------
@@ -406,7 +459,8 @@ package bul_pkg;
   typedef enum logic [7:0] {
     RecordResult = 8'h01,
     RecordMeasurement = 8'h02,
-    RecordDump = 8'h03
+    RecordDump = 8'h03,
+    RecordSoftBit = 8'h04
   } record_type_e;
 
   typedef enum logic [7:0] {
@@ -422,7 +476,9 @@ package bul_pkg;
     ResultRegionNotValid = 8'h02,
     ResultNoVerifySpan = 8'h03,
     ResultAborted = 8'h04,
-    ResultBusError = 8'h05
+    ResultBusError = 8'h05,
+    ResultCrossRejected = 8'h06,
+    ResultNotConfirmed = 8'h07
   } result_status_e;
 
   typedef logic [RecordBits-1:0] record_t;
@@ -527,5 +583,24 @@ package bul_pkg;
     logic [EpochCountW-1:0] epoch_count;
     record_header_t header;  // flags bit 0 stale, bit 1 partial
   } dump_record_t;
+
+  // Soft bit, written to the dump ring
+  typedef struct packed {
+    logic [63:0] reserved7;
+    logic [63:0] reserved6;
+    logic [63:0] reserved5;
+    logic [31:0] reserved4;
+    logic [31:0] bit_number;  // data bits since bit sync
+    logic [15:0] reserved3;
+    logic [SampleCountW-1:0] close_sample;  // sample count of the epoch that ends the bit
+    corr_word_t prompt;  // prompt sum over the bit
+    logic [2:0] reserved1;
+    logic [4:0] length_ms;
+    logic [AssignW-1:0] assignment;
+    logic [7:0] prn;
+    logic [7:0] channel;
+    logic [EpochCountW-1:0] epoch_count;
+    record_header_t header;  // flags bit 1 partial
+  } softbit_record_t;
 
 endpackage

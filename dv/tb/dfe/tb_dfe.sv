@@ -230,10 +230,7 @@ module tb_dfe;
     cfg = '0;
     cfg.agc_enable = 1'b1;
     cfg.blanker_enable = 1'b1;
-    cfg.notch_enable = 2'b11;
     cfg.blanker_threshold = 16'hffff;
-    cfg.notch0_freq = 32'h1234_5678;
-    cfg.notch1_freq = 32'h8765_4321;
     repeat (3) @(negedge clk);
 
     // Run both input modes at working shifts
