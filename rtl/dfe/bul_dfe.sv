@@ -5,14 +5,20 @@
 module bul_dfe
   import bul_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  dfe_cfg_t          cfg_i,
-    input  logic              fe_valid_i,
-    input  logic        [2:0] fe_sample_i,
-    output logic        [5:0] fe_gain_o,
-    output logic              dfe_valid_o,
-    output dfe_sample_t       dfe_sample_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  dfe_cfg_t                     cfg_i,
+    input  notch_cfg_t  [NumNotches-1:0] notch_pending_i,
+    input  logic                         notch_pending_valid_i,
+    input  logic        [      GenW-1:0] notch_pending_generation_i,
+    output logic                         notch_apply_o,
+    output logic        [      GenW-1:0] notch_apply_generation_o,
+    output dfe_status_t                  status_o,
+    input  logic                         fe_valid_i,
+    input  logic        [           2:0] fe_sample_i,
+    output logic        [           5:0] fe_gain_o,
+    output logic                         dfe_valid_o,
+    output dfe_sample_t                  dfe_sample_o
 );
 
   localparam int unsigned InputW = 4;
@@ -323,6 +329,14 @@ module bul_dfe
   logic [ShiftW:0] requant_shift;
 
   assign requant_shift = {1'b0, cfg_i.requant_shift};
+
+  // Notch bank and status, not built yet
+  assign notch_apply_o = 1'b0;
+  assign notch_apply_generation_o = '0;
+  always_comb begin
+    status_o = '0;
+    status_o.gain = fe_gain_o;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

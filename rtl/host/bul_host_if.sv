@@ -67,13 +67,19 @@ module bul_host_if
     output logic irq_o,
 
     // DFE and time base
-    output dfe_cfg_t     dfe_cfg_o,
-    output time_cfg_t    time_cfg_o,
-    output logic         meas_request_o,
-    input  time_status_t time_status_i,
-    input  logic         epoch_event_i,
-    input  logic         time_mark_event_i,
-    input  logic         pps_event_i,
+    output dfe_cfg_t                      dfe_cfg_o,
+    input  dfe_status_t                   dfe_status_i,
+    output notch_cfg_t   [NumNotches-1:0] notch_pending_o,
+    output logic                          notch_pending_valid_o,
+    output logic         [      GenW-1:0] notch_pending_generation_o,
+    input  logic                          notch_apply_i,
+    input  logic         [      GenW-1:0] notch_apply_generation_i,
+    output time_cfg_t                     time_cfg_o,
+    output logic                          meas_request_o,
+    input  time_status_t                  time_status_i,
+    input  logic                          epoch_event_i,
+    input  logic                          time_mark_event_i,
+    input  logic                          pps_event_i,
 
     // Regions
     output region_cfg_t    [NumRegions-1:0] region_cfg_o,
@@ -97,6 +103,7 @@ module bul_host_if
     input  logic                                     dump_record_valid_i,
     output logic                                     dump_record_ready_o,
     input  dump_record_t                             dump_record_i,
+    input  logic                                     dump_record_dropped_i,
 
     // Search
     output search_cfg_t                      search_cfg_o,
@@ -510,5 +517,10 @@ module bul_host_if
   `BUL_ASSERT(OneRegisterOwner, !(regs_rd_hit && banks_rd_hit), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
+
+  // Notch bank, not built yet
+  assign notch_pending_o = '0;
+  assign notch_pending_valid_o = 1'b0;
+  assign notch_pending_generation_o = '0;
 
 endmodule

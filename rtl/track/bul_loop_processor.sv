@@ -20,7 +20,8 @@ module bul_loop_processor
     input  logic                                      dump_record_ready_i,
     output dump_record_t                              dump_record_o,
     output chan_status_t [NumChannels-1:0]            chan_status_o,
-    output logic         [NumChannels-1:0]            lock_lost_o
+    output logic         [NumChannels-1:0]            lock_lost_o,
+    output logic                                      dump_record_dropped_o
 );
 
   `include "bul_assert.svh"
@@ -683,6 +684,9 @@ module bul_loop_processor
   assign nco_update_valid_o = nco_valid_q;
   assign nco_update_o = nco_update_q;
   assign lock_lost_o = lock_lost_q;
+
+  // Drop report to the dump ring, not built yet
+  assign dump_record_dropped_o = 1'b0;
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_status
     assign chan_status_o[c].mode = chan_mode_q[c];
