@@ -216,7 +216,8 @@ result, measurement and dump rings the block writes records and advances
 
 Each written record carries a sequence number in word 0. The number counts
 every record the ring was offered since reset or restart, including dropped
-ones, so a gap in the sequence shows a loss.
+ones, so a gap in the sequence shows a loss. For the dump ring this includes
+records that the loop processor dropped before they reached the ring.
 
 =========================== ================================================
 Condition                   Outcome
@@ -227,7 +228,8 @@ Ring full                   Records wait in the ring's FIFO. When the FIFO
 AXI error response          That ring stops. ``STATUS`` gives the response,
                             the ring-error interrupt is raised, and the ring
                             stays stopped until you write the restart bit.
-Ring disabled               Records offered to it are dropped and counted.
+Ring disabled               Records offered to it are discarded without
+                            a sequence number or a count.
 =========================== ================================================
 
 Record formats
@@ -243,7 +245,7 @@ Bits    Field          Meaning
 ======= ============== ====================================================
 31:0    seq_number     Sequence number of the ring
 47:32   generation     Generation active for all the record's data
-55:48   record_type    1 result, 2 measurement, 3 dump
+55:48   record_type    1 result, 2 measurement, 3 dump, 4 soft bit
 63:56   flags          Result status, or dump flags
 ======= ============== ====================================================
 

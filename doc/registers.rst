@@ -153,7 +153,9 @@ layout at 0x180 + 8n in the active bank, which is RO.
 
 A write to a notch shadow register marks the notch bank dirty. A commit copies
 a dirty notch bank to the pending notch bank with its generation, and the DFE
-makes it active at the apply sample given in the bul_dfe unit document.
+makes it active at the apply sample given in the bul_dfe unit document. The
+active bank at 0x180 is the bank the DFE took at that sample, and
+NOTCH_GENERATION is the generation the DFE reports as applied.
 
 Time base registers (0x0200)
 ============================
@@ -336,9 +338,10 @@ for every bank that is dirty:
   and ``handoff`` = 0. Its pending valid bit is set and its dirty bit cleared.
   A bank already pending on that channel is replaced.
 * A dirty search bank is copied to the pending search bank with generation G.
+* A dirty notch bank is copied to the pending notch bank with generation G.
 
 COMMIT then reads back G, and G becomes the newest committed generation that a
 handoff is stamped with, even when no bank was dirty. A pending channel bank
-becomes active at the channel's next code epoch, and a pending search bank at
-the next command start. The rules for commits that meet an epoch, a handoff or
+becomes active at the channel's next code epoch, a pending search bank at
+the next command start, and a pending notch bank at the DFE's apply sample. The rules for commits that meet an epoch, a handoff or
 a command start in one clock are given in bul_host_if under Banks.

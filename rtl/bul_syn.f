@@ -43,6 +43,7 @@ rtl/host/bul_host_capture_out.sv
 rtl/host/bul_host_cmd_reader.sv
 rtl/host/bul_host_if.sv
 rtl/host/bul_host_meas_packer.sv
+rtl/host/bul_host_notch_bank.sv
 rtl/host/bul_host_record_fifo.sv
 rtl/host/bul_host_regs.sv
 rtl/host/bul_host_ring_writer.sv

@@ -20,6 +20,7 @@ The unit is built from these modules:
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
    "bul_host_banks", "channel and search banks, commit, apply, handoff and take"
+   "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
    "bul_host_record_fifo", "four-record FIFO of one output ring"
    "bul_host_ring_writer", "sequence numbers, drops and bursts of one output ring"
@@ -42,6 +43,9 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "m_axi_*", "", "", "AXI4 manager, 32-bit address, 64-bit data, 4-bit ID"
    "irq_o", "out", "logic", "level interrupt"
    "dfe_cfg_o", "out", "dfe_cfg_t", "DFE registers"
+   "dfe_status_i", "in", "dfe_status_t", "AGC, blanker and notch status for the DFE registers"
+   "notch_pending_o, notch_pending_valid_o, notch_pending_generation_o", "out", "notch_cfg_t [2], logic, [15:0]", "pending notch bank"
+   "notch_apply_i, notch_apply_generation_i", "in", "logic, [15:0]", "the DFE takes the pending notch bank"
    "time_cfg_o", "out", "time_cfg_t", "time base registers"
    "meas_request_o", "out", "logic", "one-clock pulse per MEAS_REQUEST write"
    "time_status_i", "in", "time_status_t", "counters for the time base registers"
@@ -56,7 +60,8 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "chan_status_i", "in", "chan_status_t [24]", "tracking state"
    "lock_lost_i", "in", "logic [24]", "one-clock loss-of-lock events"
    "meas_valid_i, meas_entry_i", "in", "logic [2], meas_entry_t [2]", "measurement entries, 12 per lane and epoch"
-   "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump records"
+   "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump and soft-bit records"
+   "dump_record_dropped_i", "in", "logic", "one-clock pulse per record the loop processor dropped"
    "search_cfg_o, assist_o, search_generation_o", "out", "search_cfg_t, assist_entry_t [32], [15:0]", "active search bank"
    "search_take_i", "in", "logic", "a command starts"
    "cmd_valid_o, cmd_ready_i, cmd_o", "", "command_t", "commands to the scheduler"
@@ -145,6 +150,22 @@ COMMIT_REFUSED[c] and IRQ_STATUS bit 12 are set, and the shadow bank of c keeps
 its contents and stays dirty, so the next commit after the pool is released
 carries it. The other channels of the same commit are not affected.
 
+Notch apply
+-----------
+
+The notch bank follows the channel rule with one taker. The pending notch bank,
+its generation and its valid bit are driven on ``notch_pending_o``,
+``notch_pending_generation_o`` and ``notch_pending_valid_o`` from registers.
+At its apply sample the DFE takes the pending outputs and asserts
+``notch_apply_i`` in the same clock with the generation it took on
+``notch_apply_generation_i``. If that generation equals the pending generation,
+the pending bank is copied to the active notch bank (0x180) at the end of the
+clock and the valid bit is cleared. A commit of the notch bank in the same clock
+writes the new bank into the pending bank and leaves the valid bit set, so it
+applies at the following apply sample. The DFE must assert ``notch_apply_i``
+only while the valid bit is set, and the unit checks this and the generation
+with assertions.
+
 Search take
 -----------
 
@@ -224,7 +245,16 @@ records. Clearing ``enable`` lets a burst in flight finish and keeps the FIFO
 contents.
 
 Result records (``result_record_t``) and dump records (``dump_record_t``) arrive
-complete, and only ``header.seq_number`` is filled in.
+complete, and only ``header.seq_number`` is filled in. The dump ring also
+carries soft-bit records (``softbit_record_t``, record type 4), which the loop
+processor passes in a ``dump_record_t`` with its own header, and they are
+written unchanged apart from the sequence number.
+
+A pulse on ``dump_record_dropped_i`` is a record that the loop processor
+offered and dropped itself. While the dump ring is enabled it takes the next
+sequence number and DROPPED counts it, so it leaves a gap like a record
+dropped here. When a record is taken in the same clock, the taken record gets
+the lower number. A disabled ring ignores the pulse.
 
 Each output ring has one burst in flight at a time, so a ring writes about one
 record per memory write round trip. The four rings and the capture-out stream

@@ -38,7 +38,15 @@ module bul_host_banks
 );
 
   localparam logic [4:0] ChanWords = 5'd13;
-  localparam logic [2:0] SearchWords = 3'd5;
+  localparam logic [4:0] ChanPendingGen = 5'd13;
+  localparam logic [4:0] ChanPendingValid = 5'd14;
+  localparam logic [4:0] ChanActiveGen = 5'd13;
+  localparam logic [4:0] ChanExtraFirst = 5'd16;
+  localparam logic [4:0] ChanExtraLast = 5'd20;
+  localparam logic [3:0] SearchWords = 4'd5;
+  localparam logic [3:0] SearchGeneration = 4'd5;
+  localparam logic [3:0] SearchCheck = 4'd8;
+  localparam logic [3:0] SearchVerify = 4'd9;
   localparam logic [1:0] AssistWords = 2'd3;
   localparam logic [ChanW-1:0] ChanCount = ChanW'(NumChannels);
 
@@ -78,6 +86,11 @@ module bul_host_banks
       5'd10: data = {cfg.dll_k2, cfg.dll_k1};
       5'd11: data = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
       5'd12: data[7:0] = cfg.lock_count;
+      5'd16: data[23:0] = {cfg.bit_sync_threshold, cfg.bit_sync_min_count};
+      5'd17: data[0] = cfg.weak_enable;
+      5'd18: data = {cfg.weak_exit_cn0, cfg.weak_enter_cn0};
+      5'd19: data = {cfg.weak_pll_k2, cfg.weak_pll_k1};
+      5'd20: data = {cfg.weak_dll_k2, cfg.weak_dll_k1};
       default: data = '0;
     endcase
     return data;
@@ -111,37 +124,46 @@ module bul_host_banks
       5'd10: {result.dll_k2, result.dll_k1} = data;
       5'd11: {result.fll_lock_threshold, result.pll_lock_threshold} = data;
       5'd12: result.lock_count = data[7:0];
+      5'd16: {result.bit_sync_threshold, result.bit_sync_min_count} = data[23:0];
+      5'd17: result.weak_enable = data[0];
+      5'd18: {result.weak_exit_cn0, result.weak_enter_cn0} = data;
+      5'd19: {result.weak_pll_k2, result.weak_pll_k1} = data;
+      5'd20: {result.weak_dll_k2, result.weak_dll_k1} = data;
       default: result = cfg;
     endcase
     return result;
   endfunction
 
   // Search bank word layout
-  function automatic logic [31:0] search_word(search_cfg_t cfg, logic [2:0] word);
+  function automatic logic [31:0] search_word(search_cfg_t cfg, logic [3:0] word);
     logic [31:0] data;
     data = '0;
     case (word)
-      3'd0: data[15:0] = cfg.threshold_factor;
-      3'd1: data[19:0] = {cfg.fine_steps, cfg.fine_step_hz};
-      3'd2: data[15:0] = cfg.cold_range_hz;
-      3'd3: data[NumChannels-1:0] = cfg.handoff_pool;
-      3'd4: data[15:0] = {cfg.verify_margin, cfg.check_margin};
+      4'd0: data[15:0] = cfg.threshold_factor;
+      4'd1: data[19:0] = {cfg.fine_steps, cfg.fine_step_hz};
+      4'd2: data[15:0] = cfg.cold_range_hz;
+      4'd3: data[NumChannels-1:0] = cfg.handoff_pool;
+      4'd4: data[15:0] = {cfg.verify_margin, cfg.check_margin};
+      4'd8: data[26:0] = {cfg.max_candidates, cfg.leak_margin, cfg.doppler_tolerance_hz};
+      4'd9: data[19:0] = {cfg.verify_steps, cfg.verify_step_hz};
       default: data = '0;
     endcase
     return data;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic search_cfg_t search_word_set(search_cfg_t cfg, logic [2:0] word,
+  function automatic search_cfg_t search_word_set(search_cfg_t cfg, logic [3:0] word,
                                                   logic [31:0] data);
     search_cfg_t result;
     result = cfg;
     case (word)
-      3'd0: result.threshold_factor = data[15:0];
-      3'd1: {result.fine_steps, result.fine_step_hz} = data[19:0];
-      3'd2: result.cold_range_hz = data[15:0];
-      3'd3: result.handoff_pool = data[NumChannels-1:0];
-      3'd4: {result.verify_margin, result.check_margin} = data[15:0];
+      4'd0: result.threshold_factor = data[15:0];
+      4'd1: {result.fine_steps, result.fine_step_hz} = data[19:0];
+      4'd2: result.cold_range_hz = data[15:0];
+      4'd3: result.handoff_pool = data[NumChannels-1:0];
+      4'd4: {result.verify_margin, result.check_margin} = data[15:0];
+      4'd8: {result.max_candidates, result.leak_margin, result.doppler_tolerance_hz} = data[26:0];
+      4'd9: {result.verify_steps, result.verify_step_hz} = data[19:0];
       default: result = cfg;
     endcase
     return result;
@@ -198,6 +220,15 @@ module bul_host_banks
 
   localparam chan_cfg_t ChanReset = chan_reset();
 
+  // Word classes of the bank layouts
+  function automatic logic chan_field_word(logic [4:0] word);
+    return word < ChanWords || (word >= ChanExtraFirst && word <= ChanExtraLast);
+  endfunction
+
+  function automatic logic search_field_word(logic [3:0] word);
+    return word < SearchWords || word == SearchCheck || word == SearchVerify;
+  endfunction
+
   // Bank state
   chan_cfg_t     [NumChannels-1:0]           shadow_q;
   chan_cfg_t     [NumChannels-1:0]           shadow_d;
@@ -253,9 +284,12 @@ module bul_host_banks
   assign wr_commit = reg_wr_addr_i == AddrCommit;
   assign wr_refused = reg_wr_addr_i == AddrCommitRefused;
   assign wr_chan = wr_aligned && reg_wr_addr_i[15:12] == 4'h2 && wr_chan_index < ChanCount &&
-      wr_chan_word < ChanWords;
-  assign wr_search = wr_aligned && reg_wr_addr_i[15:5] == 11'h040 &&
-      reg_wr_addr_i[4:2] < SearchWords;
+      chan_field_word(
+      wr_chan_word
+  );
+  assign wr_search = wr_aligned && reg_wr_addr_i[15:6] == 10'h020 && search_field_word(
+      reg_wr_addr_i[5:2]
+  );
   assign wr_assist = wr_aligned && reg_wr_addr_i[15:9] == 7'h08 && reg_wr_addr_i[3:2] < AssistWords;
 
   assign commit = reg_wr_i && wr_commit;
@@ -382,9 +416,9 @@ module bul_host_banks
     if (reg_wr_i && wr_search) begin
       search_shadow_d = search_word_set(
         search_shadow_q,
-        reg_wr_addr_i[4:2],
+        reg_wr_addr_i[5:2],
         strobe_merge(
-          search_word(search_shadow_q, reg_wr_addr_i[4:2]), reg_wr_data_i, reg_wr_strb_i)
+          search_word(search_shadow_q, reg_wr_addr_i[5:2]), reg_wr_data_i, reg_wr_strb_i)
       );
     end
     if (reg_wr_i && wr_assist) begin
@@ -446,19 +480,25 @@ module bul_host_banks
     hit = addr == AddrCommit || addr == AddrCommitPending || addr == AddrCommitRefused ||
         addr == AddrSearchStatus || addr == AddrShadowDirty;
     if (addr[1:0] == 2'b00) begin
-      if (addr[15:12] == 4'h2 && channel < ChanCount && word < ChanWords) begin
+      if (addr[15:12] == 4'h2 && channel < ChanCount && chan_field_word(word)) begin
         hit = 1'b1;
       end
-      if (addr[15:12] == 4'h4 && channel < ChanCount && word < ChanWords + 5'd2) begin
+      if (addr[15:12] == 4'h4 && channel < ChanCount && (chan_field_word(
+              word
+          ) || word == ChanPendingGen || word == ChanPendingValid)) begin
         hit = 1'b1;
       end
-      if (addr[15:12] == 4'h6 && channel < ChanCount && word < ChanWords + 5'd1) begin
+      if (addr[15:12] == 4'h6 && channel < ChanCount && (chan_field_word(
+              word
+          ) || word == ChanActiveGen)) begin
         hit = 1'b1;
       end
-      if (addr[15:5] == 11'h040 && addr[4:2] < SearchWords) begin
+      if (addr[15:6] == 10'h020 && search_field_word(addr[5:2])) begin
         hit = 1'b1;
       end
-      if (addr[15:5] == 11'h048 && addr[4:2] < SearchWords + 3'd1) begin
+      if (addr[15:6] == 10'h024 && (search_field_word(
+              addr[5:2]
+          ) || addr[5:2] == SearchGeneration)) begin
         hit = 1'b1;
       end
       if ((addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) && addr[3:2] < AssistWords) begin
@@ -493,33 +533,33 @@ module bul_host_banks
     end else if (reg_rd_addr_i == AddrShadowDirty) begin
       rd_data_o = 32'(dirty_q);
     end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
-                 reg_rd_addr_i[15:12] == 4'h2 && word < ChanWords) begin
+                 reg_rd_addr_i[15:12] == 4'h2 && chan_field_word(
+            word
+        )) begin
       rd_data_o = chan_word(shadow_q[channel], word);
     end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
-                 reg_rd_addr_i[15:12] == 4'h4 && word < ChanWords + 5'd2) begin
-      if (word == ChanWords) begin
+                 reg_rd_addr_i[15:12] == 4'h4) begin
+      if (word == ChanPendingGen) begin
         rd_data_o = 32'(pending_gen_q[channel]);
-      end else if (word == ChanWords + 5'd1) begin
+      end else if (word == ChanPendingValid) begin
         rd_data_o = 32'(pending_valid_q[channel]);
       end else begin
         rd_data_o = chan_word(pending_q[channel], word);
       end
     end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
-                 reg_rd_addr_i[15:12] == 4'h6 && word < ChanWords + 5'd1) begin
-      if (word == ChanWords) begin
+                 reg_rd_addr_i[15:12] == 4'h6) begin
+      if (word == ChanActiveGen) begin
         rd_data_o = 32'(active_gen_q[channel]);
       end else begin
         rd_data_o = chan_word(active_q[channel], word);
       end
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:5] == 11'h040 &&
-                 reg_rd_addr_i[4:2] < SearchWords) begin
-      rd_data_o = search_word(search_shadow_q, reg_rd_addr_i[4:2]);
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:5] == 11'h048 &&
-                 reg_rd_addr_i[4:2] < SearchWords + 3'd1) begin
-      if (reg_rd_addr_i[4:2] == SearchWords) begin
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:6] == 10'h020) begin
+      rd_data_o = search_word(search_shadow_q, reg_rd_addr_i[5:2]);
+    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:6] == 10'h024) begin
+      if (reg_rd_addr_i[5:2] == SearchGeneration) begin
         rd_data_o = 32'(search_active_gen_q);
       end else begin
-        rd_data_o = search_word(search_active_q, reg_rd_addr_i[4:2]);
+        rd_data_o = search_word(search_active_q, reg_rd_addr_i[5:2]);
       end
     end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:9] == 7'h08 &&
                  reg_rd_addr_i[3:2] < AssistWords) begin

@@ -164,6 +164,10 @@ module bul_host_if
   logic         [        AxilAddrW-1:0]               reg_rd_addr;
   logic         [        AxilDataW-1:0]               regs_rd_data;
   logic         [        AxilDataW-1:0]               banks_rd_data;
+  logic         [        AxilDataW-1:0]               notch_rd_data;
+  logic         [        AxilDataW-1:0]               rd_data;
+  logic                                               notch_wr_hit;
+  logic                                               notch_rd_hit;
   logic                                               regs_wr_hit;
   logic                                               banks_wr_hit;
   logic                                               regs_rd_hit;
@@ -188,6 +192,7 @@ module bul_host_if
 
   // Records into the output rings
   logic         [NumRings-1:ResultRing]               rec_valid;
+  logic         [NumRings-1:ResultRing]               rec_dropped;
   logic         [NumRings-1:ResultRing]               rec_ready;
   record_t      [NumRings-1:ResultRing]               rec;
   logic                                               meas_rec_valid;
@@ -237,12 +242,22 @@ module bul_host_if
       .reg_wr_addr_o   (reg_wr_addr),
       .reg_wr_data_o   (reg_wr_data),
       .reg_wr_strb_o   (reg_wr_strb),
-      .reg_wr_error_i  (!(regs_wr_hit || banks_wr_hit)),
+      .reg_wr_error_i  (!(regs_wr_hit || banks_wr_hit || notch_wr_hit)),
       .reg_rd_o        (reg_rd),
       .reg_rd_addr_o   (reg_rd_addr),
-      .reg_rd_data_i   (regs_rd_hit ? regs_rd_data : banks_rd_data),
-      .reg_rd_error_i  (!(regs_rd_hit || banks_rd_hit))
+      .reg_rd_data_i   (rd_data),
+      .reg_rd_error_i  (!(regs_rd_hit || banks_rd_hit || notch_rd_hit))
   );
+
+  // Select the read source
+  always_comb begin
+    rd_data = banks_rd_data;
+    if (regs_rd_hit) begin
+      rd_data = regs_rd_data;
+    end else if (notch_rd_hit) begin
+      rd_data = notch_rd_data;
+    end
+  end
 
   // Interrupt events
   always_comb begin
@@ -279,6 +294,7 @@ module bul_host_if
       .rd_data_o          (regs_rd_data),
       .rd_hit_o           (regs_rd_hit),
       .dfe_cfg_o          (dfe_cfg_o),
+      .dfe_status_i       (dfe_status_i),
       .time_cfg_o         (time_cfg_o),
       .meas_request_o     (meas_request_o),
       .time_status_i      (time_status_i),
@@ -335,6 +351,26 @@ module bul_host_if
       .commit_refused_o         (commit_refused)
   );
 
+  bul_host_notch_bank u_notch_bank (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .reg_wr_i                  (reg_wr),
+      .reg_wr_addr_i             (reg_wr_addr),
+      .reg_wr_data_i             (reg_wr_data),
+      .reg_wr_strb_i             (reg_wr_strb),
+      .wr_hit_o                  (notch_wr_hit),
+      .reg_rd_addr_i             (reg_rd_addr),
+      .rd_data_o                 (notch_rd_data),
+      .rd_hit_o                  (notch_rd_hit),
+      .notch_status_i            (dfe_status_i.notch),
+      .notch_generation_i        (dfe_status_i.notch_generation),
+      .notch_pending_o           (notch_pending_o),
+      .notch_pending_valid_o     (notch_pending_valid_o),
+      .notch_pending_generation_o(notch_pending_generation_o),
+      .notch_apply_i             (notch_apply_i),
+      .notch_apply_generation_i  (notch_apply_generation_i)
+  );
+
   // Command ring
   bul_host_cmd_reader u_cmd_reader (
       .clk_i      (clk_i),
@@ -377,45 +413,49 @@ module bul_host_if
       .epochs_dropped_o(epochs_dropped)
   );
 
-  assign rec_valid[ResultRing] = result_valid_i;
-  assign rec[ResultRing]       = record_t'(result_i);
-  assign result_ready_o        = rec_ready[ResultRing];
-  assign rec_valid[MeasRing]   = meas_rec_valid;
-  assign rec[MeasRing]         = record_t'(meas_rec);
-  assign meas_rec_ready        = rec_ready[MeasRing];
-  assign rec_valid[DumpRing]   = dump_record_valid_i;
-  assign rec[DumpRing]         = record_t'(dump_record_i);
-  assign dump_record_ready_o   = rec_ready[DumpRing];
+  assign rec_dropped[ResultRing] = 1'b0;
+  assign rec_dropped[MeasRing]   = 1'b0;
+  assign rec_dropped[DumpRing]   = dump_record_dropped_i;
+  assign rec_valid[ResultRing]   = result_valid_i;
+  assign rec[ResultRing]         = record_t'(result_i);
+  assign result_ready_o          = rec_ready[ResultRing];
+  assign rec_valid[MeasRing]     = meas_rec_valid;
+  assign rec[MeasRing]           = record_t'(meas_rec);
+  assign meas_rec_ready          = rec_ready[MeasRing];
+  assign rec_valid[DumpRing]     = dump_record_valid_i;
+  assign rec[DumpRing]           = record_t'(dump_record_i);
+  assign dump_record_ready_o     = rec_ready[DumpRing];
 
   // Output rings
   for (genvar n = ResultRing; n < NumRings; n++) begin : gen_ring
     bul_host_ring_writer u_writer (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .rec_valid_i(rec_valid[n]),
-        .rec_ready_o(rec_ready[n]),
-        .rec_i      (rec[n]),
-        .base_i     (ring_base[n]),
-        .size_log2_i(ring_size_log2[n]),
-        .enable_i   (ring_enable[n]),
-        .restart_i  (ring_restart[n]),
-        .consumer_i (ring_host_index[n]),
-        .producer_o (ring_block_index[n]),
-        .stopped_o  (ring_stopped[n]),
-        .resp_o     (ring_resp[n]),
-        .dropped_o  (ring_dropped[n]),
-        .sequence_o (ring_sequence[n]),
-        .progress_o (ring_progress[n]),
-        .error_o    (ring_error[n]),
-        .aw_valid_o (wr_aw_valid[n-1]),
-        .aw_ready_i (wr_aw_ready[n-1]),
-        .aw_addr_o  (wr_aw_addr[n-1]),
-        .w_valid_o  (wr_w_valid[n-1]),
-        .w_ready_i  (wr_w_ready[n-1]),
-        .w_data_o   (wr_w_data[n-1]),
-        .w_last_o   (wr_w_last[n-1]),
-        .b_valid_i  (wr_b_valid[n-1]),
-        .b_resp_i   (b_resp)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .rec_valid_i  (rec_valid[n]),
+        .rec_ready_o  (rec_ready[n]),
+        .rec_i        (rec[n]),
+        .rec_dropped_i(rec_dropped[n]),
+        .base_i       (ring_base[n]),
+        .size_log2_i  (ring_size_log2[n]),
+        .enable_i     (ring_enable[n]),
+        .restart_i    (ring_restart[n]),
+        .consumer_i   (ring_host_index[n]),
+        .producer_o   (ring_block_index[n]),
+        .stopped_o    (ring_stopped[n]),
+        .resp_o       (ring_resp[n]),
+        .dropped_o    (ring_dropped[n]),
+        .sequence_o   (ring_sequence[n]),
+        .progress_o   (ring_progress[n]),
+        .error_o      (ring_error[n]),
+        .aw_valid_o   (wr_aw_valid[n-1]),
+        .aw_ready_i   (wr_aw_ready[n-1]),
+        .aw_addr_o    (wr_aw_addr[n-1]),
+        .w_valid_o    (wr_w_valid[n-1]),
+        .w_ready_i    (wr_w_ready[n-1]),
+        .w_data_o     (wr_w_data[n-1]),
+        .w_last_o     (wr_w_last[n-1]),
+        .b_valid_i    (wr_b_valid[n-1]),
+        .b_resp_i     (b_resp)
     );
     assign wr_aw_len[n-1] = 8'(RecordBeats - 1);
   end
@@ -514,13 +554,8 @@ module bul_host_if
   // Invariants, the protection bits are otherwise ignored
   `BUL_ASSERT_KNOWN(AwProtKnown, s_axil_awvalid_i ? s_axil_awprot_i : '0, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ArProtKnown, s_axil_arvalid_i ? s_axil_arprot_i : '0, clk_i, rst_ni)
-  `BUL_ASSERT(OneRegisterOwner, !(regs_rd_hit && banks_rd_hit), clk_i, rst_ni)
+  `BUL_ASSERT(OneRegisterOwner, $onehot0({regs_rd_hit, banks_rd_hit, notch_rd_hit}), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
-
-  // Notch bank, not built yet
-  assign notch_pending_o = '0;
-  assign notch_pending_valid_o = 1'b0;
-  assign notch_pending_generation_o = '0;
 
 endmodule

@@ -22,6 +22,10 @@ module bul_host_regs
     output logic                 rd_hit_o,
 
     output dfe_cfg_t     dfe_cfg_o,
+    // The notch status is read in the notch bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dfe_status_t  dfe_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output time_cfg_t    time_cfg_o,
     output logic         meas_request_o,
     input  time_status_t time_status_i,
@@ -73,8 +77,16 @@ module bul_host_regs
   localparam logic [AxilAddrW-1:0] AddrDfeControl = 16'h0100;
   localparam logic [AxilAddrW-1:0] AddrIfFreq = 16'h0104;
   localparam logic [AxilAddrW-1:0] AddrBlankerThreshold = 16'h0108;
-  localparam logic [AxilAddrW-1:0] AddrNotch0Freq = 16'h010C;
-  localparam logic [AxilAddrW-1:0] AddrNotch1Freq = 16'h0110;
+  localparam logic [AxilAddrW-1:0] AddrBlankerWindow = 16'h010C;
+  localparam logic [AxilAddrW-1:0] AddrBlankerHold = 16'h0110;
+  localparam logic [AxilAddrW-1:0] AddrBlankedCount = 16'h0114;
+  localparam logic [AxilAddrW-1:0] AddrAgcWindow = 16'h0118;
+  localparam logic [AxilAddrW-1:0] AddrAgcTarget = 16'h011C;
+  localparam logic [AxilAddrW-1:0] AddrAgcLimits = 16'h0120;
+  localparam logic [AxilAddrW-1:0] AddrAgcStatus = 16'h0124;
+  localparam logic [31:0] DfeControlMask = 32'h003F_0F07;
+  localparam logic [31:0] AgcLimitsMask = 32'h010F_3F3F;
+  localparam logic [31:0] AgcLimitsReset = 32'h0000_3F00;
 
   // Time base
   localparam logic [AxilAddrW-1:0] AddrTbControl = 16'h0200;
@@ -127,6 +139,10 @@ module bul_host_regs
     return addr[15:8] == 8'h04 && addr[1:0] == 2'b00;
   endfunction
 
+  function automatic logic agc_hist_block(logic [AxilAddrW-1:0] addr);
+    return addr[15:5] == 11'h00A && addr[1:0] == 2'b00;
+  endfunction
+
   function automatic logic status_block(logic [AxilAddrW-1:0] addr);
     return addr[15:9] == 7'h40 && addr[8:4] < 5'(NumChannels) && addr[3:0] == 4'h0;
   endfunction
@@ -136,8 +152,11 @@ module bul_host_regs
   logic        [           31:0]               dfe_control_q;
   logic        [           31:0]               if_freq_q;
   logic        [           15:0]               blanker_threshold_q;
-  logic        [           31:0]               notch0_freq_q;
-  logic        [           31:0]               notch1_freq_q;
+  logic        [           15:0]               blanker_window_q;
+  logic        [           15:0]               blanker_hold_q;
+  logic        [  AgcCountW-1:0]               agc_window_q;
+  logic        [           15:0]               agc_target_q;
+  logic        [           31:0]               agc_limits_q;
   logic        [            2:0]               tb_control_q;
   logic        [           15:0]               epoch_period_q;
   logic        [           31:0]               pps_period_q;
@@ -184,8 +203,11 @@ module bul_host_regs
       dfe_control_q       <= '0;
       if_freq_q           <= 32'h4000_0000;
       blanker_threshold_q <= '0;
-      notch0_freq_q       <= '0;
-      notch1_freq_q       <= '0;
+      blanker_window_q    <= '0;
+      blanker_hold_q      <= '0;
+      agc_window_q        <= '0;
+      agc_target_q        <= '0;
+      agc_limits_q        <= AgcLimitsReset;
       tb_control_q        <= '0;
       epoch_period_q      <= 16'd1000;
       pps_period_q        <= 32'd16_368_000;
@@ -206,14 +228,23 @@ module bul_host_regs
       case (reg_wr_addr_i)
         AddrIrqEnable:
         irq_enable_q <= NumIrqs'(strobe_merge(32'(irq_enable_q), reg_wr_data_i, reg_wr_strb_i));
-        AddrDfeControl: dfe_control_q <= strobe_merge(dfe_control_q, reg_wr_data_i, reg_wr_strb_i);
+        AddrDfeControl:
+        dfe_control_q <= strobe_merge(dfe_control_q, reg_wr_data_i, reg_wr_strb_i) & DfeControlMask;
         AddrIfFreq: if_freq_q <= strobe_merge(if_freq_q, reg_wr_data_i, reg_wr_strb_i);
         AddrBlankerThreshold:
         blanker_threshold_q <= 16'(strobe_merge(
             32'(blanker_threshold_q), reg_wr_data_i, reg_wr_strb_i
         ));
-        AddrNotch0Freq: notch0_freq_q <= strobe_merge(notch0_freq_q, reg_wr_data_i, reg_wr_strb_i);
-        AddrNotch1Freq: notch1_freq_q <= strobe_merge(notch1_freq_q, reg_wr_data_i, reg_wr_strb_i);
+        AddrBlankerWindow:
+        blanker_window_q <= 16'(strobe_merge(32'(blanker_window_q), reg_wr_data_i, reg_wr_strb_i));
+        AddrBlankerHold:
+        blanker_hold_q <= 16'(strobe_merge(32'(blanker_hold_q), reg_wr_data_i, reg_wr_strb_i));
+        AddrAgcWindow:
+        agc_window_q <= AgcCountW'(strobe_merge(32'(agc_window_q), reg_wr_data_i, reg_wr_strb_i));
+        AddrAgcTarget:
+        agc_target_q <= 16'(strobe_merge(32'(agc_target_q), reg_wr_data_i, reg_wr_strb_i));
+        AddrAgcLimits:
+        agc_limits_q <= strobe_merge(agc_limits_q, reg_wr_data_i, reg_wr_strb_i) & AgcLimitsMask;
         AddrTbControl:
         tb_control_q <= 3'(strobe_merge(32'(tb_control_q), reg_wr_data_i, reg_wr_strb_i));
         AddrEpochPeriod:
@@ -345,7 +376,8 @@ module bul_host_regs
     case (addr)
       AddrId, AddrVersion, AddrIrqStatus, AddrIrqEnable, AddrLockLost, AddrAbort,
           AddrMeasRequest, AddrPerfControl, AddrPerfFftBusy, AddrPerfSearchActive,
-          AddrDfeControl, AddrIfFreq, AddrBlankerThreshold, AddrNotch0Freq, AddrNotch1Freq,
+          AddrDfeControl, AddrIfFreq, AddrBlankerThreshold, AddrBlankerWindow, AddrBlankerHold,
+          AddrBlankedCount, AddrAgcWindow, AddrAgcTarget, AddrAgcLimits, AddrAgcStatus,
           AddrTbControl, AddrEpochPeriod, AddrPpsPeriod, AddrPpsPhase, AddrPpsWidth,
           AddrSampleCountLo, AddrSampleCountHi, AddrMsCount, AddrTimeMarkLo, AddrTimeMarkHi,
           AddrEpochNumber:
@@ -361,7 +393,7 @@ module bul_host_regs
     if (ring_block(addr) && addr[5:2] == RingEpochsDropped && addr[7:6] == 2'(MeasRing)) begin
       hit = 1'b1;
     end
-    if (status_block(addr)) begin
+    if (status_block(addr) || agc_hist_block(addr)) begin
       hit = 1'b1;
     end
     return hit;
@@ -387,11 +419,16 @@ module bul_host_regs
       AddrLockLost: rd_data_o = 32'(lock_lost_q);
       AddrPerfFftBusy: rd_data_o = perf_fft_busy_q;
       AddrPerfSearchActive: rd_data_o = perf_search_active_q;
-      AddrDfeControl: rd_data_o = dfe_control_q & 32'h003F_0F1F;
+      AddrDfeControl: rd_data_o = dfe_control_q;
       AddrIfFreq: rd_data_o = if_freq_q;
       AddrBlankerThreshold: rd_data_o = 32'(blanker_threshold_q);
-      AddrNotch0Freq: rd_data_o = notch0_freq_q;
-      AddrNotch1Freq: rd_data_o = notch1_freq_q;
+      AddrBlankerWindow: rd_data_o = 32'(blanker_window_q);
+      AddrBlankerHold: rd_data_o = 32'(blanker_hold_q);
+      AddrBlankedCount: rd_data_o = dfe_status_i.blanked_count;
+      AddrAgcWindow: rd_data_o = 32'(agc_window_q);
+      AddrAgcTarget: rd_data_o = 32'(agc_target_q);
+      AddrAgcLimits: rd_data_o = agc_limits_q;
+      AddrAgcStatus: rd_data_o = {dfe_status_i.window_count, 10'b0, dfe_status_i.gain};
       AddrTbControl: rd_data_o = 32'(tb_control_q);
       AddrEpochPeriod: rd_data_o = 32'(epoch_period_q);
       AddrPpsPeriod: rd_data_o = pps_period_q;
@@ -439,10 +476,16 @@ module bul_host_regs
       endcase
     end
 
+    if (agc_hist_block(reg_rd_addr_i)) begin
+      rd_data_o = 32'(dfe_status_i.histogram[reg_rd_addr_i[4:2]]);
+    end
+
     if (status_block(reg_rd_addr_i)) begin
       rd_data_o[1:0]   = chan_status_i[channel].mode;
       rd_data_o[4]     = chan_status_i[channel].pll_lock;
       rd_data_o[5]     = chan_status_i[channel].fll_lock;
+      rd_data_o[6]     = chan_status_i[channel].bit_sync;
+      rd_data_o[12:8]  = chan_status_i[channel].bit_edge_ms;
       rd_data_o[31:16] = chan_status_i[channel].cn0;
     end
   end
@@ -457,6 +500,14 @@ module bul_host_regs
     dfe_cfg_o.manual_gain         = dfe_control_q[21:16];
     dfe_cfg_o.if_freq             = if_freq_q;
     dfe_cfg_o.blanker_threshold   = blanker_threshold_q;
+    dfe_cfg_o.blanker_window      = blanker_window_q;
+    dfe_cfg_o.blanker_hold        = blanker_hold_q;
+    dfe_cfg_o.agc_window          = agc_window_q;
+    dfe_cfg_o.agc_target          = agc_target_q;
+    dfe_cfg_o.agc_gain_min        = agc_limits_q[5:0];
+    dfe_cfg_o.agc_gain_max        = agc_limits_q[13:8];
+    dfe_cfg_o.agc_step            = agc_limits_q[19:16];
+    dfe_cfg_o.agc_hold            = agc_limits_q[24];
 
     time_cfg_o                    = '0;
     time_cfg_o.epoch_enable       = tb_control_q[0];

@@ -13,6 +13,7 @@ module bul_host_ring_writer
     input  logic    rec_valid_i,
     output logic    rec_ready_o,
     input  record_t rec_i,
+    input  logic    rec_dropped_i,
 
     input  logic [AxiAddrW-1:0] base_i,
     input  logic [         4:0] size_log2_i,
@@ -62,6 +63,7 @@ module bul_host_ring_writer
   logic                   take;
   logic                   push;
   logic                   drop;
+  logic                   dropped_outside;
   logic                   start;
   logic                   done;
   logic                   done_ok;
@@ -74,17 +76,20 @@ module bul_host_ring_writer
   logic    [        31:0] index_mask;
 
   // Ring fill level
-  assign used        = producer_q - consumer_i;
-  assign ring_full   = (used >> size_log2_i) != '0;
-  assign drain       = enable_i && !stopped_q && !ring_full;
-  assign index_mask  = ~(32'hFFFF_FFFF << size_log2_i);
+  assign used            = producer_q - consumer_i;
+  assign ring_full       = (used >> size_log2_i) != '0;
+  assign drain           = enable_i && !stopped_q && !ring_full;
+  assign index_mask      = ~(32'hFFFF_FFFF << size_log2_i);
 
   // Take, hold or drop the offered record
-  assign fifo_full   = count == CountW'(FifoDepth);
-  assign rec_ready_o = ready_enable_q && (!enable_i || !fifo_full || !drain);
-  assign take        = rec_valid_i && rec_ready_o;
-  assign push        = take && enable_i && !fifo_full;
-  assign drop        = take && enable_i && fifo_full;
+  assign fifo_full       = count == CountW'(FifoDepth);
+  assign rec_ready_o     = ready_enable_q && (!enable_i || !fifo_full || !drain);
+  assign take            = rec_valid_i && rec_ready_o;
+  assign push            = take && enable_i && !fifo_full;
+  assign drop            = take && enable_i && fifo_full;
+
+  // A record the source dropped itself takes the number after the one taken
+  assign dropped_outside = rec_dropped_i && enable_i;
 
   always_comb begin
     numbered = rec_i;
@@ -133,10 +138,8 @@ module bul_host_ring_writer
       error_q        <= done && !done_ok;
 
       // Number every record offered to an enabled ring
-      if (take && enable_i) begin
-        sequence_q <= sequence_q + 32'd1;
-      end
-      dropped_q <= dropped_q + 32'(drop) + 32'(flushed);
+      sequence_q     <= sequence_q + 32'(take && enable_i) + 32'(dropped_outside);
+      dropped_q      <= dropped_q + 32'(drop) + 32'(flushed) + 32'(dropped_outside);
 
       // Start a burst at the producer index
       if (start) begin

@@ -52,18 +52,51 @@
 #define BUL_DFE_CONTROL            0x0100u
 #define BUL_IF_FREQ                0x0104u
 #define BUL_BLANKER_THRESHOLD      0x0108u
-#define BUL_NOTCH0_FREQ            0x010Cu
-#define BUL_NOTCH1_FREQ            0x0110u
+#define BUL_BLANKER_WINDOW         0x010Cu
+#define BUL_BLANKER_HOLD           0x0110u
+#define BUL_BLANKED_COUNT          0x0114u
+#define BUL_AGC_WINDOW             0x0118u
+#define BUL_AGC_TARGET             0x011Cu
+#define BUL_AGC_LIMITS             0x0120u
+#define BUL_AGC_STATUS             0x0124u
+#define BUL_AGC_HIST(k)            (0x0140u + 0x4u * (k))
 
 #define BUL_DFE_THREE_BIT          (1u << 0)
 #define BUL_DFE_AGC_ENABLE         (1u << 1)
 #define BUL_DFE_BLANKER_ENABLE     (1u << 2)
-#define BUL_DFE_NOTCH_ENABLE_SHIFT 3
-#define BUL_DFE_NOTCH_ENABLE_MASK  0x00000018u
 #define BUL_DFE_REQUANT_SHIFT      8
 #define BUL_DFE_REQUANT_MASK       0x00000F00u
 #define BUL_DFE_MANUAL_GAIN_SHIFT  16
 #define BUL_DFE_MANUAL_GAIN_MASK   0x003F0000u
+
+#define BUL_AGC_GAIN_MIN_MASK      0x0000003Fu
+#define BUL_AGC_GAIN_MAX_SHIFT     8
+#define BUL_AGC_GAIN_MAX_MASK      0x00003F00u
+#define BUL_AGC_STEP_SHIFT         16
+#define BUL_AGC_STEP_MASK          0x000F0000u
+#define BUL_AGC_HOLD               (1u << 24)
+#define BUL_AGC_STATUS_GAIN_MASK   0x0000003Fu
+#define BUL_AGC_STATUS_WINDOWS_SHIFT 16
+#define BUL_AGC_STATUS_WINDOWS_MASK 0xFFFF0000u
+#define BUL_AGC_HIST_MASK          0x00FFFFFFu
+
+/* Notch bank, notch n in 0 and 1 */
+#define BUL_NUM_NOTCHES            2u
+#define BUL_NOTCH_SHADOW(n)        (0x0160u + 0x8u * (n))
+#define BUL_NOTCH_ACTIVE(n)        (0x0180u + 0x8u * (n))
+#define BUL_NOTCH_CONTROL          0x0u
+#define BUL_NOTCH_FREQ             0x4u
+#define BUL_NOTCH_GENERATION       0x0190u
+#define BUL_NOTCH_PENDING          0x0194u
+#define BUL_NOTCH_FOUND(n)         (0x01A0u + 0x8u * (n))
+#define BUL_NOTCH_POWER(n)         (0x01A4u + 0x8u * (n))
+
+#define BUL_NOTCH_ENABLE           (1u << 0)
+#define BUL_NOTCH_ADAPT            (1u << 1)
+#define BUL_NOTCH_BANDWIDTH_SHIFT  8
+#define BUL_NOTCH_BANDWIDTH_MASK   0x00000F00u
+#define BUL_NOTCH_RATE_SHIFT       16
+#define BUL_NOTCH_RATE_MASK        0x000F0000u
 
 /* Time base */
 #define BUL_TB_CONTROL             0x0200u
@@ -139,6 +172,8 @@
 #define BUL_SEARCH_POOL            0x0Cu
 #define BUL_SEARCH_MARGIN          0x10u
 #define BUL_SEARCH_GENERATION      0x14u
+#define BUL_SEARCH_CHECK           0x20u
+#define BUL_SEARCH_VERIFY          0x24u
 
 #define BUL_SEARCH_FINE_STEP_MASK  0x0000FFFFu
 #define BUL_SEARCH_FINE_STEPS_SHIFT 16
@@ -146,6 +181,14 @@
 #define BUL_SEARCH_CHECK_MARGIN_MASK  0x000000FFu
 #define BUL_SEARCH_VERIFY_MARGIN_SHIFT 8
 #define BUL_SEARCH_VERIFY_MARGIN_MASK 0x0000FF00u
+#define BUL_SEARCH_DOPPLER_TOLERANCE_MASK 0x0000FFFFu
+#define BUL_SEARCH_LEAK_MARGIN_SHIFT 16
+#define BUL_SEARCH_LEAK_MARGIN_MASK 0x00FF0000u
+#define BUL_SEARCH_MAX_CANDIDATES_SHIFT 24
+#define BUL_SEARCH_MAX_CANDIDATES_MASK 0x07000000u
+#define BUL_SEARCH_VERIFY_STEP_MASK 0x0000FFFFu
+#define BUL_SEARCH_VERIFY_STEPS_SHIFT 16
+#define BUL_SEARCH_VERIFY_STEPS_MASK 0x000F0000u
 
 /* Assistance entries, entry p is PRN p + 1 */
 #define BUL_NUM_PRNS               32u
@@ -182,6 +225,11 @@
 #define BUL_CH_DLL_COEF            0x28u
 #define BUL_CH_LOCK                0x2Cu
 #define BUL_CH_LOCK_COUNT          0x30u
+#define BUL_CH_BIT_SYNC            0x40u
+#define BUL_CH_WEAK                0x44u
+#define BUL_CH_WEAK_CN0            0x48u
+#define BUL_CH_WEAK_PLL_COEF       0x4Cu
+#define BUL_CH_WEAK_DLL_COEF       0x50u
 #define BUL_CH_PENDING_GENERATION  0x34u
 #define BUL_CH_PENDING_VALID       0x38u
 #define BUL_CH_ACTIVE_GENERATION   0x34u
@@ -205,10 +253,20 @@
 #define BUL_CH_COEF_K2_SHIFT       16
 #define BUL_CH_COEF_K2_MASK        0xFFFF0000u
 #define BUL_CH_LOCK_COUNT_MASK     0x000000FFu
+#define BUL_CH_BIT_SYNC_MIN_COUNT_MASK 0x0000FFFFu
+#define BUL_CH_BIT_SYNC_THRESHOLD_SHIFT 16
+#define BUL_CH_BIT_SYNC_THRESHOLD_MASK 0x00FF0000u
+#define BUL_CH_WEAK_ENABLE         (1u << 0)
+#define BUL_CH_WEAK_ENTER_CN0_MASK 0x0000FFFFu
+#define BUL_CH_WEAK_EXIT_CN0_SHIFT 16
+#define BUL_CH_WEAK_EXIT_CN0_MASK  0xFFFF0000u
 
 #define BUL_CH_MODE_MASK           0x00000003u
 #define BUL_CH_PLL_LOCK            (1u << 4)
 #define BUL_CH_FLL_LOCK            (1u << 5)
+#define BUL_CH_BIT_SYNC_FOUND      (1u << 6)
+#define BUL_CH_BIT_EDGE_MS_SHIFT   8
+#define BUL_CH_BIT_EDGE_MS_MASK    0x00001F00u
 #define BUL_CH_CN0_SHIFT           16
 #define BUL_CH_CN0_MASK            0xFFFF0000u
 
@@ -216,6 +274,7 @@
 #define BUL_RECORD_RESULT          0x01u
 #define BUL_RECORD_MEASUREMENT     0x02u
 #define BUL_RECORD_DUMP            0x03u
+#define BUL_RECORD_SOFT_BIT        0x04u
 
 #define BUL_CMD_NOP                0x00u
 #define BUL_CMD_SEARCH_COLD        0x01u
@@ -228,6 +287,8 @@
 #define BUL_RESULT_NO_VERIFY_SPAN  0x03u
 #define BUL_RESULT_ABORTED         0x04u
 #define BUL_RESULT_BUS_ERROR       0x05u
+#define BUL_RESULT_CROSS_REJECTED  0x06u
+#define BUL_RESULT_NOT_CONFIRMED   0x07u
 
 /*
  * Records are 64 bytes in little-endian host memory. The bit fields below
@@ -333,6 +394,24 @@ struct bul_dump_record {
   struct bul_corr_word very_late;
   uint64_t close_sample : 48;
   uint64_t reserved7 : 16;
+};
+
+struct bul_softbit_record {
+  struct bul_record_header header;   /* flags bit 1 partial */
+  uint32_t epoch_count;
+  uint8_t channel;
+  uint8_t prn;
+  uint8_t assignment;
+  uint8_t length_ms : 5;
+  uint8_t reserved1 : 3;
+  struct bul_corr_word prompt;       /* prompt sum over the bit */
+  uint64_t close_sample : 48;
+  uint64_t reserved3 : 16;
+  uint32_t bit_number;               /* data bits since bit sync */
+  uint32_t reserved4;
+  uint64_t reserved5;
+  uint64_t reserved6;
+  uint64_t reserved7;
 };
 
 #endif /* BUL_REGS_H */

@@ -5,7 +5,8 @@
 module tb_host_if;
   import bul_pkg::*;
 
-  localparam int unsigned ChanWords = 13;
+  localparam int unsigned ChanWords = 21;
+  localparam int unsigned SearchWords = 10;
   localparam longint WatchdogCycles = 150_000;
 
   logic                                       clk = 1'b0;
@@ -69,6 +70,13 @@ module tb_host_if;
 
   // Block-side ports
   dfe_cfg_t                                   dfe_cfg;
+  dfe_status_t                                dfe_status = '0;
+  notch_cfg_t     [ NumNotches-1:0]           notch_pending;
+  logic                                       notch_pending_valid;
+  logic           [       GenW-1:0]           notch_pending_generation;
+  logic                                       notch_apply = 1'b0;
+  logic           [       GenW-1:0]           notch_apply_generation = '0;
+  logic                                       dump_record_dropped = 1'b0;
   time_cfg_t                                  time_cfg;
   logic                                       meas_request;
   time_status_t                               time_status = '0;
@@ -138,123 +146,130 @@ module tb_host_if;
   always #5 clk = ~clk;
 
   bul_host_if u_dut (
-      .clk_i                    (clk),
-      .rst_ni                   (rst_n),
-      .s_axil_awaddr_i          (awaddr),
-      .s_axil_awprot_i          (3'b000),
-      .s_axil_awvalid_i         (awvalid),
-      .s_axil_awready_o         (awready),
-      .s_axil_wdata_i           (wdata),
-      .s_axil_wstrb_i           (wstrb),
-      .s_axil_wvalid_i          (wvalid),
-      .s_axil_wready_o          (wready),
-      .s_axil_bresp_o           (bresp),
-      .s_axil_bvalid_o          (bvalid),
-      .s_axil_bready_i          (bready),
-      .s_axil_araddr_i          (araddr),
-      .s_axil_arprot_i          (3'b000),
-      .s_axil_arvalid_i         (arvalid),
-      .s_axil_arready_o         (arready),
-      .s_axil_rdata_o           (rdata),
-      .s_axil_rresp_o           (rresp),
-      .s_axil_rvalid_o          (rvalid),
-      .s_axil_rready_i          (rready),
-      .m_axi_awid_o             (m_awid),
-      .m_axi_awaddr_o           (m_awaddr),
-      .m_axi_awlen_o            (m_awlen),
-      .m_axi_awsize_o           (m_awsize),
-      .m_axi_awburst_o          (m_awburst),
-      .m_axi_awcache_o          (m_awcache),
-      .m_axi_awprot_o           (m_awprot),
-      .m_axi_awvalid_o          (m_awvalid),
-      .m_axi_awready_i          (m_awready),
-      .m_axi_wdata_o            (m_wdata),
-      .m_axi_wstrb_o            (m_wstrb),
-      .m_axi_wlast_o            (m_wlast),
-      .m_axi_wvalid_o           (m_wvalid),
-      .m_axi_wready_i           (m_wready),
-      .m_axi_bid_i              (m_bid),
-      .m_axi_bresp_i            (m_bresp),
-      .m_axi_bvalid_i           (m_bvalid),
-      .m_axi_bready_o           (m_bready),
-      .m_axi_arid_o             (m_arid),
-      .m_axi_araddr_o           (m_araddr),
-      .m_axi_arlen_o            (m_arlen),
-      .m_axi_arsize_o           (m_arsize),
-      .m_axi_arburst_o          (m_arburst),
-      .m_axi_arcache_o          (m_arcache),
-      .m_axi_arprot_o           (m_arprot),
-      .m_axi_arvalid_o          (m_arvalid),
-      .m_axi_arready_i          (m_arready),
-      .m_axi_rid_i              (m_rid),
-      .m_axi_rdata_i            (m_rdata),
-      .m_axi_rresp_i            (m_rresp),
-      .m_axi_rlast_i            (m_rlast),
-      .m_axi_rvalid_i           (m_rvalid),
-      .m_axi_rready_o           (m_rready),
-      .irq_o                    (irq),
-      .dfe_cfg_o                (dfe_cfg),
-      .time_cfg_o               (time_cfg),
-      .meas_request_o           (meas_request),
-      .time_status_i            (time_status),
-      .epoch_event_i            (epoch_event),
-      .time_mark_event_i        (time_mark_event),
-      .pps_event_i              (pps_event),
-      .region_cfg_o             (region_cfg),
-      .region_cmd_valid_o       (region_cmd_valid),
-      .region_cmd_region_o      (region_cmd_region),
-      .region_cmd_o             (region_cmd),
-      .region_status_i          (region_status),
-      .capture_done_i           (capture_done),
-      .capture_refused_i        (capture_refused),
-      .chan_pending_o           (chan_pending),
-      .chan_pending_generation_o(chan_pending_generation),
-      .chan_pending_valid_o     (chan_pending_valid),
-      .chan_active_o            (chan_active),
-      .bank_apply_i             (bank_apply),
-      .chan_status_i            (chan_status),
-      .lock_lost_i              (lock_lost),
-      .meas_valid_i             (meas_valid),
-      .meas_entry_i             (meas_entry),
-      .dump_record_valid_i      (dump_record_valid),
-      .dump_record_ready_o      (dump_record_ready),
-      .dump_record_i            (dump_record),
-      .search_cfg_o             (search_cfg),
-      .assist_o                 (assist),
-      .search_generation_o      (search_generation),
-      .search_take_i            (search_take),
-      .cmd_valid_o              (cmd_valid),
-      .cmd_ready_i              (cmd_ready),
-      .cmd_o                    (command),
-      .abort_o                  (abort_request),
-      .abort_done_i             (abort_done),
-      .cmd_done_i               (cmd_done),
-      .search_active_i          (search_active),
-      .fft_busy_i               (fft_busy),
-      .result_valid_i           (result_valid),
-      .result_ready_o           (result_ready),
-      .result_i                 (result),
-      .handoff_valid_i          (handoff_valid),
-      .handoff_ready_o          (handoff_ready),
-      .handoff_i                (handoff),
-      .pool_busy_i              (pool_busy),
-      .capout_valid_i           (capout_valid),
-      .capout_ready_o           (capout_ready),
-      .capout_region_i          (capout_region),
-      .capout_word_offset_i     (capout_word_offset),
-      .capout_words_i           (capout_words),
-      .capout_address_i         (capout_address),
-      .capout_done_o            (capout_done),
-      .capout_error_o           (capout_error),
-      .dma_req_valid_o          (dma_req_valid),
-      .dma_req_ready_i          (dma_req_ready),
-      .dma_req_region_o         (dma_req_region),
-      .dma_req_word_offset_o    (dma_req_word_offset),
-      .dma_req_words_o          (dma_req_words),
-      .dma_valid_i              (dma_valid),
-      .dma_ready_o              (dma_ready),
-      .dma_data_i               (dma_data),
-      .dma_last_i               (dma_last)
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .s_axil_awaddr_i           (awaddr),
+      .s_axil_awprot_i           (3'b000),
+      .s_axil_awvalid_i          (awvalid),
+      .s_axil_awready_o          (awready),
+      .s_axil_wdata_i            (wdata),
+      .s_axil_wstrb_i            (wstrb),
+      .s_axil_wvalid_i           (wvalid),
+      .s_axil_wready_o           (wready),
+      .s_axil_bresp_o            (bresp),
+      .s_axil_bvalid_o           (bvalid),
+      .s_axil_bready_i           (bready),
+      .s_axil_araddr_i           (araddr),
+      .s_axil_arprot_i           (3'b000),
+      .s_axil_arvalid_i          (arvalid),
+      .s_axil_arready_o          (arready),
+      .s_axil_rdata_o            (rdata),
+      .s_axil_rresp_o            (rresp),
+      .s_axil_rvalid_o           (rvalid),
+      .s_axil_rready_i           (rready),
+      .m_axi_awid_o              (m_awid),
+      .m_axi_awaddr_o            (m_awaddr),
+      .m_axi_awlen_o             (m_awlen),
+      .m_axi_awsize_o            (m_awsize),
+      .m_axi_awburst_o           (m_awburst),
+      .m_axi_awcache_o           (m_awcache),
+      .m_axi_awprot_o            (m_awprot),
+      .m_axi_awvalid_o           (m_awvalid),
+      .m_axi_awready_i           (m_awready),
+      .m_axi_wdata_o             (m_wdata),
+      .m_axi_wstrb_o             (m_wstrb),
+      .m_axi_wlast_o             (m_wlast),
+      .m_axi_wvalid_o            (m_wvalid),
+      .m_axi_wready_i            (m_wready),
+      .m_axi_bid_i               (m_bid),
+      .m_axi_bresp_i             (m_bresp),
+      .m_axi_bvalid_i            (m_bvalid),
+      .m_axi_bready_o            (m_bready),
+      .m_axi_arid_o              (m_arid),
+      .m_axi_araddr_o            (m_araddr),
+      .m_axi_arlen_o             (m_arlen),
+      .m_axi_arsize_o            (m_arsize),
+      .m_axi_arburst_o           (m_arburst),
+      .m_axi_arcache_o           (m_arcache),
+      .m_axi_arprot_o            (m_arprot),
+      .m_axi_arvalid_o           (m_arvalid),
+      .m_axi_arready_i           (m_arready),
+      .m_axi_rid_i               (m_rid),
+      .m_axi_rdata_i             (m_rdata),
+      .m_axi_rresp_i             (m_rresp),
+      .m_axi_rlast_i             (m_rlast),
+      .m_axi_rvalid_i            (m_rvalid),
+      .m_axi_rready_o            (m_rready),
+      .irq_o                     (irq),
+      .dfe_cfg_o                 (dfe_cfg),
+      .dfe_status_i              (dfe_status),
+      .notch_pending_o           (notch_pending),
+      .notch_pending_valid_o     (notch_pending_valid),
+      .notch_pending_generation_o(notch_pending_generation),
+      .notch_apply_i             (notch_apply),
+      .notch_apply_generation_i  (notch_apply_generation),
+      .time_cfg_o                (time_cfg),
+      .meas_request_o            (meas_request),
+      .time_status_i             (time_status),
+      .epoch_event_i             (epoch_event),
+      .time_mark_event_i         (time_mark_event),
+      .pps_event_i               (pps_event),
+      .region_cfg_o              (region_cfg),
+      .region_cmd_valid_o        (region_cmd_valid),
+      .region_cmd_region_o       (region_cmd_region),
+      .region_cmd_o              (region_cmd),
+      .region_status_i           (region_status),
+      .capture_done_i            (capture_done),
+      .capture_refused_i         (capture_refused),
+      .chan_pending_o            (chan_pending),
+      .chan_pending_generation_o (chan_pending_generation),
+      .chan_pending_valid_o      (chan_pending_valid),
+      .chan_active_o             (chan_active),
+      .bank_apply_i              (bank_apply),
+      .chan_status_i             (chan_status),
+      .lock_lost_i               (lock_lost),
+      .meas_valid_i              (meas_valid),
+      .meas_entry_i              (meas_entry),
+      .dump_record_valid_i       (dump_record_valid),
+      .dump_record_ready_o       (dump_record_ready),
+      .dump_record_i             (dump_record),
+      .dump_record_dropped_i     (dump_record_dropped),
+      .search_cfg_o              (search_cfg),
+      .assist_o                  (assist),
+      .search_generation_o       (search_generation),
+      .search_take_i             (search_take),
+      .cmd_valid_o               (cmd_valid),
+      .cmd_ready_i               (cmd_ready),
+      .cmd_o                     (command),
+      .abort_o                   (abort_request),
+      .abort_done_i              (abort_done),
+      .cmd_done_i                (cmd_done),
+      .search_active_i           (search_active),
+      .fft_busy_i                (fft_busy),
+      .result_valid_i            (result_valid),
+      .result_ready_o            (result_ready),
+      .result_i                  (result),
+      .handoff_valid_i           (handoff_valid),
+      .handoff_ready_o           (handoff_ready),
+      .handoff_i                 (handoff),
+      .pool_busy_i               (pool_busy),
+      .capout_valid_i            (capout_valid),
+      .capout_ready_o            (capout_ready),
+      .capout_region_i           (capout_region),
+      .capout_word_offset_i      (capout_word_offset),
+      .capout_words_i            (capout_words),
+      .capout_address_i          (capout_address),
+      .capout_done_o             (capout_done),
+      .capout_error_o            (capout_error),
+      .dma_req_valid_o           (dma_req_valid),
+      .dma_req_ready_i           (dma_req_ready),
+      .dma_req_region_o          (dma_req_region),
+      .dma_req_word_offset_o     (dma_req_word_offset),
+      .dma_req_words_o           (dma_req_words),
+      .dma_valid_i               (dma_valid),
+      .dma_ready_o               (dma_ready),
+      .dma_data_i                (dma_data),
+      .dma_last_i                (dma_last)
   );
 
   tb_host_if_axi_mem u_mem (
@@ -324,9 +339,31 @@ module tb_host_if;
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_00FF
+      32'h0000_00FF,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h00FF_FFFF,
+      32'h0000_0001,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
   };
-  const logic [31:0] SearchMask[5] = '{32'hFFFF, 32'hF_FFFF, 32'hFFFF, 32'hFF_FFFF, 32'hFFFF};
+  const
+  logic [31:0]
+  SearchMask[SearchWords] = '{
+      32'hFFFF,
+      32'hF_FFFF,
+      32'hFFFF,
+      32'hFF_FFFF,
+      32'hFFFF,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h07FF_FFFF,
+      32'h000F_FFFF
+  };
+  const logic [31:0] NotchMask[2] = '{32'h000F_0F03, 32'hFFFF_FFFF};
   const logic [31:0] AssistMask[3] = '{32'hFFFF_FFFF, 32'h07FF_07FF, 32'h1};
 
   logic [31:0] m_shadow[NumChannels][ChanWords];
@@ -338,9 +375,16 @@ module tb_host_if;
   logic m_dirty[NumChannels];
   logic [23:0] m_refused;
   logic [15:0] m_last_gen;
-  logic [31:0] m_sshadow[5];
-  logic [31:0] m_spending[5];
-  logic [31:0] m_sactive[5];
+  logic [31:0] m_sshadow[SearchWords];
+  logic [31:0] m_spending[SearchWords];
+  logic [31:0] m_sactive[SearchWords];
+  logic [31:0] m_nshadow[NumNotches][2];
+  logic [31:0] m_npending[NumNotches][2];
+  logic [31:0] m_nactive[NumNotches][2];
+  logic m_ndirty;
+  logic m_npvalid;
+  logic [15:0] m_npgen;
+  int commit_notch_apply_coincidences = 0;
   logic [31:0] m_ashadow[NumPrns][3];
   logic [31:0] m_apending[NumPrns][3];
   logic [31:0] m_aactive[NumPrns][3];
@@ -378,7 +422,17 @@ module tb_host_if;
     end
     m_refused  = '0;
     m_last_gen = '0;
-    for (int w = 0; w < 5; w++) begin
+    for (int n = 0; n < NumNotches; n++) begin
+      for (int w = 0; w < 2; w++) begin
+        m_nshadow[n][w]  = '0;
+        m_npending[n][w] = '0;
+        m_nactive[n][w]  = '0;
+      end
+    end
+    m_ndirty  = 1'b0;
+    m_npvalid = 1'b0;
+    m_npgen   = '0;
+    for (int w = 0; w < SearchWords; w++) begin
       m_sshadow[w]  = '0;
       m_spending[w] = '0;
       m_sactive[w]  = '0;
@@ -409,15 +463,21 @@ module tb_host_if;
     m_rw[16'h01C] = 32'h0;
     m_rw_mask[16'h01C] = 32'h3FFF;
     m_rw[16'h100] = 32'h0;
-    m_rw_mask[16'h100] = 32'h003F_0F1F;
+    m_rw_mask[16'h100] = 32'h003F_0F07;
     m_rw[16'h104] = 32'h4000_0000;
     m_rw_mask[16'h104] = 32'hFFFF_FFFF;
     m_rw[16'h108] = 32'h0;
     m_rw_mask[16'h108] = 32'hFFFF;
     m_rw[16'h10C] = 32'h0;
-    m_rw_mask[16'h10C] = 32'hFFFF_FFFF;
+    m_rw_mask[16'h10C] = 32'hFFFF;
     m_rw[16'h110] = 32'h0;
-    m_rw_mask[16'h110] = 32'hFFFF_FFFF;
+    m_rw_mask[16'h110] = 32'hFFFF;
+    m_rw[16'h118] = 32'h0;
+    m_rw_mask[16'h118] = 32'hFF_FFFF;
+    m_rw[16'h11C] = 32'h0;
+    m_rw_mask[16'h11C] = 32'hFFFF;
+    m_rw[16'h120] = 32'h3F00;
+    m_rw_mask[16'h120] = 32'h010F_3F3F;
     m_rw[16'h200] = 32'h0;
     m_rw_mask[16'h200] = 32'h7;
     m_rw[16'h204] = 32'h3E8;
@@ -460,6 +520,10 @@ module tb_host_if;
     KindNone,
     KindGlobal,
     KindRw,
+    KindDfeStatus,
+    KindNotchShadow,
+    KindNotchActive,
+    KindNotchStatus,
     KindTime,
     KindRegion,
     KindRing,
@@ -477,18 +541,25 @@ module tb_host_if;
     int unsigned a = addr;
     if (a[1:0] != 0) return KindNone;
     if (a <= 'h038) return KindGlobal;
-    if (a >= 'h100 && a <= 'h110) return KindRw;
+    if (a >= 'h100 && a <= 'h120 && a != 'h114) return KindRw;
+    if (a == 'h114 || a == 'h124 || (a >= 'h140 && a <= 'h15C)) return KindDfeStatus;
+    if (a >= 'h160 && a <= 'h16C) return KindNotchShadow;
+    if (a >= 'h180 && a <= 'h18C) return KindNotchActive;
+    if (a == 'h190 || a == 'h194 || (a >= 'h1A0 && a <= 'h1AC)) return KindNotchStatus;
     if (a >= 'h200 && a <= 'h210) return KindRw;
     if (a >= 'h214 && a <= 'h228) return KindTime;
     if (a >= 'h300 && a < 'h380 && (a % 32) <= 'h14) return KindRegion;
     if (a >= 'h400 && a < 'h500 && ((a % 64) <= 'h20 || (a == 'h4A4))) return KindRing;
-    if (a >= 'h800 && a <= 'h810) return KindSearchShadow;
-    if (a >= 'h900 && a <= 'h914) return KindSearchActive;
+    if ((a >= 'h800 && a <= 'h810) || a == 'h820 || a == 'h824) return KindSearchShadow;
+    if ((a >= 'h900 && a <= 'h914) || a == 'h920 || a == 'h924) return KindSearchActive;
     if (a >= 'h1000 && a < 'h1200 && (a % 16) <= 8) return KindAssistShadow;
     if (a >= 'h1400 && a < 'h1600 && (a % 16) <= 8) return KindAssistActive;
-    if (a >= 'h2000 && a < 'h2C00 && (a % 128) <= 'h30) return KindChanShadow;
-    if (a >= 'h4000 && a < 'h4C00 && (a % 128) <= 'h38) return KindChanPending;
-    if (a >= 'h6000 && a < 'h6C00 && (a % 128) <= 'h34) return KindChanActive;
+    if (a >= 'h2000 && a < 'h2C00 && ((a % 128) <= 'h30 || ((a % 128) >= 'h40 && (a % 128) <= 'h50)))
+      return KindChanShadow;
+    if (a >= 'h4000 && a < 'h4C00 && ((a % 128) <= 'h38 || ((a % 128) >= 'h40 && (a % 128) <= 'h50)))
+      return KindChanPending;
+    if (a >= 'h6000 && a < 'h6C00 && ((a % 128) <= 'h34 || ((a % 128) >= 'h40 && (a % 128) <= 'h50)))
+      return KindChanActive;
     if (a >= 'h8000 && a < 'h8180 && (a % 16) == 0) return KindChanStatus;
     return KindNone;
   endfunction
@@ -526,6 +597,19 @@ module tb_host_if;
         endcase
       end
       KindRw: data = m_rw[addr];
+      KindDfeStatus: begin
+        if (a == 'h114) data = dfe_status.blanked_count;
+        else if (a == 'h124) data = {dfe_status.window_count, 10'b0, dfe_status.gain};
+        else data = 32'(dfe_status.histogram[(a-'h140)/4]);
+      end
+      KindNotchShadow: data = m_nshadow[(a-'h160)/8][(a%8)/4];
+      KindNotchActive: data = m_nactive[(a-'h180)/8][(a%8)/4];
+      KindNotchStatus: begin
+        if (a == 'h190) data = 32'(dfe_status.notch_generation);
+        else if (a == 'h194) data = 32'(m_npvalid);
+        else if (a % 8 == 0) data = dfe_status.notch[(a-'h1A0)/8].freq;
+        else data = dfe_status.notch[(a-'h1A0)/8].power;
+      end
       KindTime: begin
         unique case (a)
           'h214:   data = time_status.sample_count[31:0];
@@ -584,7 +668,10 @@ module tb_host_if;
         c = (a - 'h8000) / 16;
         data = {
           chan_status[c].cn0,
-          10'b0,
+          3'b0,
+          chan_status[c].bit_edge_ms,
+          1'b0,
+          chan_status[c].bit_sync,
           chan_status[c].fll_lock,
           chan_status[c].pll_lock,
           2'b0,
@@ -620,7 +707,13 @@ module tb_host_if;
       9: d = 32'(cfg.pll_k3);
       10: d = {cfg.dll_k2, cfg.dll_k1};
       11: d = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
-      default: d = 32'(cfg.lock_count);
+      12: d = 32'(cfg.lock_count);
+      16: d = {8'b0, cfg.bit_sync_threshold, cfg.bit_sync_min_count};
+      17: d = 32'(cfg.weak_enable);
+      18: d = {cfg.weak_exit_cn0, cfg.weak_enter_cn0};
+      19: d = {cfg.weak_pll_k2, cfg.weak_pll_k1};
+      20: d = {cfg.weak_dll_k2, cfg.weak_dll_k1};
+      default: d = '0;
     endcase
     return d;
   endfunction
@@ -631,7 +724,10 @@ module tb_host_if;
       1: return {12'b0, cfg.fine_steps, cfg.fine_step_hz};
       2: return 32'(cfg.cold_range_hz);
       3: return 32'(cfg.handoff_pool);
-      default: return {16'b0, cfg.verify_margin, cfg.check_margin};
+      4: return {16'b0, cfg.verify_margin, cfg.check_margin};
+      8: return {5'b0, cfg.max_candidates, cfg.leak_margin, cfg.doppler_tolerance_hz};
+      9: return {12'b0, cfg.verify_steps, cfg.verify_step_hz};
+      default: return '0;
     endcase
   endfunction
 
@@ -701,7 +797,17 @@ module tb_host_if;
              "pending generation ch %0d: %h, model %h", c, chan_pending_generation[c], m_pgen[c]));
       end
     end
-    for (int w = 0; w < 5; w++) begin
+    for (int n = 0; n < NumNotches; n++) begin
+      if ({12'b0, notch_pending[n].rate_log2, 4'b0, notch_pending[n].bandwidth_log2, 6'b0,
+           notch_pending[n].adapt, notch_pending[n].enable} != m_npending[n][0] ||
+          notch_pending[n].freq != m_npending[n][1]) begin
+        fail($sformatf("pending notch %0d differs from the model", n));
+      end
+    end
+    if (notch_pending_valid != m_npvalid || notch_pending_generation != m_npgen) begin
+      fail("pending notch valid or generation differs from the model");
+    end
+    for (int w = 0; w < SearchWords; w++) begin
       if (search_port_word(search_cfg, w) != m_sactive[w]) begin
         fail(
             $sformatf(
@@ -733,7 +839,14 @@ module tb_host_if;
       fail("region command fields differ");
     end
     if (dfe_cfg.if_freq != m_rw[16'h104] || dfe_cfg.requant_shift != m_rw[16'h100][11:8] ||
-        dfe_cfg.manual_gain != m_rw[16'h100][21:16] || dfe_cfg.three_bit != m_rw[16'h100][0]) begin
+        dfe_cfg.manual_gain != m_rw[16'h100][21:16] || dfe_cfg.three_bit != m_rw[16'h100][0] ||
+        dfe_cfg.agc_enable != m_rw[16'h100][1] || dfe_cfg.blanker_enable != m_rw[16'h100][2] ||
+        dfe_cfg.blanker_threshold != m_rw[16'h108][15:0] ||
+        dfe_cfg.blanker_window != m_rw[16'h10C][15:0] ||
+        dfe_cfg.blanker_hold != m_rw[16'h110][15:0] ||
+        dfe_cfg.agc_window != m_rw[16'h118][23:0] || dfe_cfg.agc_target != m_rw[16'h11C][15:0] ||
+        dfe_cfg.agc_gain_min != m_rw[16'h120][5:0] || dfe_cfg.agc_gain_max != m_rw[16'h120][13:8] ||
+        dfe_cfg.agc_step != m_rw[16'h120][19:16] || dfe_cfg.agc_hold != m_rw[16'h120][24]) begin
       fail("DFE configuration differs from the model");
     end
     if (time_cfg.epoch_period_ms != m_rw[16'h204][15:0] ||
@@ -791,6 +904,13 @@ module tb_host_if;
       end
     end
 
+    // Notch apply by the DFE, only for the generation still pending
+    if (notch_apply && m_npvalid && notch_apply_generation == m_npgen) begin
+      m_nactive = m_npending;
+      m_npvalid = 1'b0;
+      if (commit_now && m_ndirty) commit_notch_apply_coincidences++;
+    end
+
     // Search take
     if (search_take && m_spvalid) begin
       m_sactive = m_spending;
@@ -832,6 +952,12 @@ module tb_host_if;
             default: ;
           endcase
         end
+        KindNotchShadow: begin
+          int n = (a - 'h160) / 8;
+          int w = (a % 8) / 4;
+          m_nshadow[n][w] = strobe_merge(m_nshadow[n][w], m_w_data, m_w_strb, NotchMask[w]);
+          m_ndirty = 1'b1;
+        end
         KindSearchShadow: begin
           m_sshadow[(a-'h800)/4] =
               strobe_merge(m_sshadow[(a-'h800)/4], m_w_data, m_w_strb, SearchMask[(a-'h800)/4]);
@@ -868,6 +994,12 @@ module tb_host_if;
             m_dirty[c] = 1'b0;
           end
         end
+      end
+      if (m_ndirty) begin
+        m_npending = m_nshadow;
+        m_npgen = g;
+        m_npvalid = 1'b1;
+        m_ndirty = 1'b0;
       end
       if (m_sdirty) begin
         m_spending = m_sshadow;
@@ -1191,6 +1323,21 @@ module tb_host_if;
   end
 
   // ---------------------------------------------------------------------------
+  // DFE model: take the pending notch bank on request
+  // ---------------------------------------------------------------------------
+  bit force_notch_apply = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && force_notch_apply && notch_pending_valid) begin
+      notch_apply <= 1'b1;
+      notch_apply_generation <= notch_pending_generation;
+    end else begin
+      notch_apply <= 1'b0;
+      notch_apply_generation <= 16'($urandom());
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Buffer DMA port model
   // ---------------------------------------------------------------------------
   function automatic logic [63:0] dma_word(logic [1:0] region, int index);
@@ -1315,7 +1462,7 @@ module tb_host_if;
     $display("[%0d] test: reset values and the map", cycle);
     for (int a = 0; a <= 'h240; a += 4) addrs.push_back(16'(a));
     for (int a = 'h300; a < 'h500; a += 4) addrs.push_back(16'(a));
-    for (int a = 'h800; a < 'h920; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h800; a < 'h930; a += 4) addrs.push_back(16'(a));
     for (int a = 'h1000; a < 'h1020; a += 4) addrs.push_back(16'(a));
     for (int a = 'h11F0; a < 'h1200; a += 4) addrs.push_back(16'(a));
     for (int a = 'h1400; a < 'h1420; a += 4) addrs.push_back(16'(a));
@@ -1354,6 +1501,9 @@ module tb_host_if;
         16'h108,
         16'h10C,
         16'h110,
+        16'h118,
+        16'h11C,
+        16'h120,
         16'h200,
         16'h204,
         16'h208,
@@ -1397,9 +1547,34 @@ module tb_host_if;
         refused: 1'b1
     };
     for (int a = 'h34C; a <= 'h354; a += 4) axil_read(16'(a), d);
-    chan_status[17] = '{mode: TrackWeak, pll_lock: 1'b1, fll_lock: 1'b0, cn0: 16'd4512};
+    chan_status[17] = '{
+        mode: TrackWeak,
+        pll_lock: 1'b1,
+        fll_lock: 1'b0,
+        cn0: 16'd4512,
+        bit_sync: 1'b1,
+        bit_edge_ms: 5'd13
+    };
     axil_read(16'h8110, d);
-    expect_eq("channel 17 status", d, 32'h11A0_0012);
+    expect_eq("channel 17 status", d, 32'h11A0_0D52);
+    // DFE status words
+    for (int k = 0; k < 3; k++) begin
+      dfe_status.gain = 6'($urandom());
+      dfe_status.window_count = 16'($urandom());
+      dfe_status.blanked_count = $urandom();
+      for (int h = 0; h < AgcCodes; h++) dfe_status.histogram[h] = AgcCountW'($urandom());
+      for (int n = 0; n < NumNotches; n++) begin
+        dfe_status.notch[n].freq  = $urandom();
+        dfe_status.notch[n].power = $urandom();
+      end
+      dfe_status.notch_generation = 16'($urandom());
+      for (int a = 'h114; a <= 'h124; a += 4) axil_read(16'(a), d);
+      for (int a = 'h140; a <= 'h1AC; a += 4) axil_read(16'(a), d);
+    end
+    axil_read(16'h1A4, d);
+    expect_eq("NOTCH0_POWER", d, dfe_status.notch[0].power);
+    axil_read(16'h15C, d);
+    expect_eq("AGC_HIST7", d, 32'(dfe_status.histogram[7]));
   endtask
 
   task automatic write_random_shadow(int c);
@@ -1462,6 +1637,61 @@ module tb_host_if;
     expect_eq("commit and apply met in one clock", commit_apply_coincidences > 0, 1);
   endtask
 
+  task automatic test_notch_bank();
+    logic [31:0] d;
+    logic [15:0] gen = 16'h700;
+    $display("[%0d] test: notch bank commit and apply", cycle);
+    for (int a = 'h160; a <= 'h16C; a += 4) begin
+      axil_write(16'(a), $urandom(), 4'($urandom_range(1, 15)), $urandom_range(0, 2));
+    end
+    for (int a = 'h160; a <= 'h194; a += 4) axil_read(16'(a), d);
+    read_expect(16'h194, 32'h0, "no notch bank pending before the commit");
+    axil_write(16'h008, 32'(gen));
+    read_expect(16'h194, 32'h1, "notch bank pending after the commit");
+    expect_eq("pending notch generation", notch_pending_generation, gen);
+    // A shadow write after the commit belongs to the next one
+    axil_write(16'h164, 32'h1234_5678);
+    force_notch_apply = 1'b1;
+    wait_cycles(3);
+    force_notch_apply = 1'b0;
+    read_expect(16'h194, 32'h0, "notch bank applied");
+    for (int a = 'h180; a <= 'h18C; a += 4) axil_read(16'(a), d);
+    read_expect(16'h184, m_npending[0][1], "active NOTCH0_FREQ from the applied bank");
+    // A commit that finds the notch bank clean leaves nothing pending
+    axil_write(16'h008, 32'(gen + 1));
+    read_expect(16'h194, 32'h1, "notch commit of the later write");
+    force_notch_apply = 1'b1;
+    wait_cycles(3);
+    force_notch_apply = 1'b0;
+    axil_write(16'h008, 32'(gen + 2));
+    read_expect(16'h194, 32'h0, "commit of a clean notch bank");
+
+    // Sweep a DFE apply across the clock of a commit
+    gen += 16'h10;
+    for (int delay = 0; delay < 8; delay++) begin
+      axil_write(16'h168, $urandom());
+      gen++;
+      axil_write(16'h008, 32'(gen));
+      axil_write(16'h16C, $urandom());
+      gen++;
+      fork
+        axil_write(16'h008, 32'(gen));
+        begin
+          repeat (delay) @(sampled);
+          force_notch_apply = 1'b1;
+          @(sampled);
+          force_notch_apply = 1'b0;
+        end
+      join
+      wait_cycles(2);
+      force_notch_apply = 1'b1;
+      wait_cycles(3);
+      force_notch_apply = 1'b0;
+      read_expect(16'h18C, m_nshadow[1][1], "active NOTCH1_FREQ after the sweep step");
+    end
+    expect_eq("commit and notch apply met in one clock", commit_notch_apply_coincidences > 0, 1);
+  endtask
+
   task automatic drain_pending();
     auto_apply = 1'b1;
     apply_percent = 100;
@@ -1517,9 +1747,11 @@ module tb_host_if;
     @(negedge clk);
     handoff_valid <= 1'b0;
     read_expect(16'h4000 + 16'(128 * 20 + 'h1C), 32'h1234_5678, "handoff keeps pending fields");
-    read_expect(16'h4000 + 16'(128 * 20 + 'h00), 32'h0000_1905, "handoff control word");
+    axil_read(16'h4000 + 16'(128 * 20 + 'h00), d);
+    expect_eq("handoff control word", d & 32'h0000_1F07, 32'h0000_1905);
     read_expect(16'h4000 + 16'(128 * 20 + 'h34), 32'h0300, "handoff generation");
-    read_expect(16'h2000 + 16'(128 * 20 + 'h00), 32'h0000_1901, "shadow takes the PRN");
+    axil_read(16'h2000 + 16'(128 * 20 + 'h00), d);
+    expect_eq("shadow takes the PRN", d & 32'h0000_1F07, 32'h0000_1901);
     read_expect(16'h2000 + 16'(128 * 20 + 'h14), 32'd604, "shadow takes the chip");
     read_expect(16'h038, 32'h0010_0000, "shadow dirty unchanged by the handoff");
     // Handoff on a channel with nothing pending, in the clock of a commit to it
@@ -1601,6 +1833,8 @@ module tb_host_if;
   task automatic test_search();
     $display("[%0d] test: search bank commit and take", cycle);
     for (int w = 0; w < 5; w++) axil_write(16'h800 + 16'(4 * w), $urandom());
+    axil_write(16'h820, $urandom());
+    axil_write(16'h824, $urandom());
     for (int p = 0; p < NumPrns; p += 7) begin
       for (int w = 0; w < 3; w++) axil_write(16'h1000 + 16'(16 * p + 4 * w), $urandom());
     end
@@ -1613,6 +1847,8 @@ module tb_host_if;
     @(negedge clk);
     search_take <= 1'b0;
     read_expect(16'h914, 32'h0400, "active search generation");
+    read_expect(16'h920, m_sshadow[8], "active SEARCH_CHECK");
+    read_expect(16'h924, m_sshadow[9], "active SEARCH_VERIFY");
     read_expect(16'h014, 32'h0400_0002, "search status after take");
     // A take moves the pending bank while a commit in its clock stays pending
     axil_write(16'h804, 32'h0007_0064);
@@ -1714,6 +1950,60 @@ module tb_host_if;
     expect_eq("dump record after restart", mem_record(32'h3000_0000) == with_seq(after, 6), 1);
   endtask
 
+  task automatic test_dump_drops();
+    record_t recs[$];
+    record_t softbit;
+    logic [31:0] d;
+    int seq;
+    logic [31:0] producer;
+    logic [31:0] slot;
+    $display("[%0d] test: dump records dropped by the loop processor, soft-bit records", cycle);
+    ring_setup(3, 32'h3100_0000, 4);
+    axil_read(16'h4D0, producer);
+    axil_write(16'h4D4, producer);
+    slot = 32'h3100_0000 + 32'(64 * (producer % 16));
+    axil_read(16'h4E0, d);
+    seq = d;
+    axil_read(16'h4DC, d);
+    // A pulse on its own takes one number and counts one drop
+    recs.push_back(random_record(8'h03, 400));
+    offer_dump(recs[0]);
+    @(negedge clk);
+    dump_record_dropped <= 1'b1;
+    @(negedge clk);
+    dump_record_dropped <= 1'b0;
+    // A pulse in the clock of a taken record numbers after it
+    softbit = random_record(8'h04, 401);
+    @(negedge clk);
+    wait (dump_record_ready);
+    dump_record <= dump_record_t'(softbit);
+    dump_record_valid <= 1'b1;
+    dump_record_dropped <= 1'b1;
+    @(sampled);
+    expect_eq("soft-bit record taken in its first clock", s_dump, 1);
+    @(negedge clk);
+    dump_record_valid   <= 1'b0;
+    dump_record_dropped <= 1'b0;
+    recs.push_back(random_record(8'h03, 402));
+    offer_dump(recs[1]);
+    wait_reg(16'h4D0, producer + 32'd3, "dump PRODUCER after three records");
+    expect_eq("dump record before the drop", mem_record(slot) == with_seq(recs[0], seq), 1);
+    expect_eq("soft-bit record unchanged apart from its sequence", mem_record(slot + 32'h40
+              ) == with_seq(softbit, seq + 2), 1);
+    expect_eq("dump record after two drops", mem_record(slot + 32'h80) == with_seq(recs[1], seq + 4
+              ), 1);
+    read_expect(16'h4E0, 32'(seq + 5), "dump SEQUENCE counts the dropped records");
+    read_expect(16'h4DC, d + 32'd2, "dump DROPPED counts the loop processor drops");
+    // A disabled ring neither numbers nor counts a drop
+    axil_write(16'h4CC, 32'h0);
+    @(negedge clk);
+    dump_record_dropped <= 1'b1;
+    @(negedge clk);
+    dump_record_dropped <= 1'b0;
+    read_expect(16'h4E0, 32'(seq + 5), "disabled dump ring keeps its SEQUENCE");
+    read_expect(16'h4DC, d + 32'd2, "disabled dump ring keeps its DROPPED");
+  endtask
+
   function automatic meas_entry_t random_entry(int c, logic active, int epoch);
     meas_entry_t e;
     e.active = active;
@@ -1765,7 +2055,9 @@ module tb_host_if;
           mode: track_mode_e'($urandom()),
           pll_lock: 1'($urandom()),
           fll_lock: 1'($urandom()),
-          cn0: 16'($urandom())
+          cn0: 16'($urandom()),
+          bit_sync: 1'($urandom()),
+          bit_edge_ms: 5'($urandom_range(0, 19))
       };
     end
     for (int k = 0; k < SlotsPerLane; k++) begin
@@ -2023,8 +2315,10 @@ module tb_host_if;
     test_handoff();
     test_pool_commit_all();
     test_search();
+    test_notch_bank();
     test_result_ring();
     test_dump_ring_error();
+    test_dump_drops();
     test_meas_ring();
     test_command_ring();
     test_capture_out();
