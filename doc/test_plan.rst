@@ -10,9 +10,55 @@ specifications (*Bulrush-GPS interface specification*, *Register map* and the
 unit documents), never from the RTL. Where the RTL and a specification
 disagree, the specification decides and the test stays as written.
 
-You run a test with ``dv/scripts/run_test.sh <name>``. Each test prints its
-progress and ends with ``TEST PASSED`` or ``TEST FAILED``. Seeds are fixed in
-the tests, and the runner starts every flop from a random value.
+You run a test with ``make test-<name>`` or ``dv/scripts/run_test.sh <name>``.
+Each test prints its progress and ends with ``TEST PASSED`` or ``TEST
+FAILED``. Seeds are fixed in the tests, and the runner starts every flop from
+a random value.
+
+Combined build
+--------------
+
+Every top-level test is compiled into one Verilator build, whose top module
+``bul_tb_top`` (``dv/tests/common/bul_tb_top.sv``) instantiates the module of
+each test. The runner chooses the test at run time with ``+test=<name>``. The
+harness of the chosen test starts its clock and its reset, and the harnesses
+of the other tests never do, so their devices and their tests stay idle at no
+cost. A run whose ``+test`` selects no harness fails, so a test that is missing
+from ``bul_tb_top`` fails the suite and is never skipped. The build is shared
+by every top-level test and rebuilt only when a source or an option changes.
+``TEST_BUILD=own make test-<name>`` builds the test alone for debugging.
+
+A top-level test joins the combined build when it has this shape:
+
+* The folder is ``dv/tests/<name>`` and holds ``tb.f`` and
+  ``tb_<name>.sv``, which defines the module ``tb_<name>``. The folder name is
+  the test name.
+* ``tb.f`` lists ``dv/tests/common/bul_tb_harness.sv`` (that line marks a
+  top-level test) and the same common files as the other tests, followed by
+  the test's own files. The combined file list takes every line of every
+  ``tb.f`` once, so two tests must not define modules, packages or
+  ``define`` macros of the same name, and a test's own helper modules and
+  include files must have names of their own.
+* The module ``tb_<name>`` has no ports and no parameters, instantiates
+  ``bul_tb_harness`` once as ``u_harness`` and waits on ``u_harness.clk``
+  before it touches the device. The watchdog limit is the harness parameter
+  ``MaxCycles`` or, at run time, ``u_harness.watchdog_limit`` (``+max_cycles=``
+  overrides both).
+* An initial block that does anything before its first clock edge (reading
+  files, printing, ``$finish``, a ``+gen_search`` mode for ``pre_run.sh``)
+  begins with ``wait (u_harness.selected);``. Creating model objects may come
+  before it.
+* ``pre_run.sh`` calls the simulator as ``"$SIM"``, which already carries the
+  test's ``+test`` selection, and writes only under ``$BUILD``.
+* The test ends with ``$finish`` after it prints ``TEST PASSED`` or ``TEST
+  FAILED``.
+* The test is listed in ``bul_tb_top`` with one line,
+  ``tb_<name> tb_<name> ();``. That line is the only change outside the
+  test's folder.
+
+A folder with a ``top`` file (``top_search_cold3``, ``top_search_wrap``) runs
+the module named there with the plusargs in its ``plusargs`` file, and needs
+no line of its own.
 
 Models
 ------

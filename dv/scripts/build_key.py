@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print a key for a Verilator build: the top module, the file list and every file's contents."""
+"""Print a key for a Verilator build: the top module, the file list, every file's contents and the options."""
 
 import hashlib
 import os
@@ -39,9 +39,10 @@ def expand(path, digest, seen):
 
 
 def main():
-    top, file_list = sys.argv[1], sys.argv[2]
+    top, file_list, options = sys.argv[1], sys.argv[2], sys.argv[3:]
     digest = hashlib.sha1(top.encode())
     expand(file_list, digest, set())
+    digest.update(" ".join(options).encode())
     print(digest.hexdigest()[:16])
 
 

@@ -14,14 +14,37 @@ is_known() {
   grep -v '^\s*#' "$known_file" 2>/dev/null | awk '{print $1}' | grep -qx "$1"
 }
 
+is_top_level() {
+  [ -f "dv/tests/$1/tb.f" ] && grep -q "bul_tb_harness.sv" "dv/tests/$1/tb.f"
+}
+
 if [ "$#" -eq 0 ]; then
   echo "run_suite: no tests found"
+  echo "0 passed, 1 failed"
   exit 1
 fi
 
-echo "run_suite: $# tests, $jobs at a time"
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c \
+# Start the combined top-level build at once, it is the longest single step
+unit=()
+top=()
+for t in "$@"; do
+  if is_top_level "$t"; then top+=("$t"); else unit+=("$t"); fi
+  rm -f "build/test/$t.status"
+done
+echo "run_suite: $# tests ($((${#top[@]})) in the combined top-level build), $jobs at a time"
+if [ "${#top[@]}" -gt 0 ]; then
+  (
+    start=$SECONDS
+    BUILD_ONLY=1 BUILD_JOBS="$jobs" bash dv/scripts/run_test.sh "${top[0]}" \
+      >build/test/combined_build.out 2>&1
+    echo "run_suite: combined top-level build done in $((SECONDS - start)) s"
+  ) &
+fi
+
+# Run the unit tests first, the top-level tests wait for their build
+printf '%s\n' "${unit[@]}" "${top[@]}" | xargs -P "$jobs" -I{} bash -c \
   'bash dv/scripts/run_test.sh {} > build/test/{}.out 2>&1; echo $? > build/test/{}.status; tail -n 1 build/test/{}.out'
+wait
 
 passed=0
 failed=0
@@ -44,6 +67,7 @@ for t in "$@"; do
 done
 
 echo "run_suite: $known known failures, listed in $known_file and not counted below"
+echo "run_suite: $SECONDS s in all"
 echo "$passed passed, $failed failed"
 if [ "$failed" -ne 0 ]; then
   exit 1

@@ -1,5 +1,11 @@
 #!/usr/bin/env bash
 # Build and run one testbench with Verilator
+#
+# Usage: dv/scripts/run_test.sh <name>, with BUILD_ONLY=1 to build and stop.
+# A top-level test (a folder under dv/tests whose tb.f names the harness) runs
+# in the combined build of every top-level test, with +test=<name> choosing
+# its module. TEST_BUILD=own builds it alone instead. Unit testbenches and
+# other tests build on their own, shared among tests with the same sources.
 set -u -o pipefail
 
 name="$1"
@@ -16,18 +22,44 @@ else
 fi
 
 build="build/test/$name"
-mkdir -p "$build"
+mkdir -p "$build" build/test/_obj
 log="$build/run.log"
 seed="${SEED:-1}"
 jobs="${BUILD_JOBS:-2}"
+start=$SECONDS
 
-top="tb_$name"
+module="tb_$name"
 if [ -f "$dir/top" ]; then
-  top="$(tr -d '[:space:]' <"$dir/top")"
+  module="$(tr -d '[:space:]' <"$dir/top")"
 fi
 
-# Share one build among tests with the same top and sources
-key="$(python3 dv/scripts/build_key.py "$top" "$dir/tb.f")" || {
+# Pick the combined build for top-level tests
+top="$module"
+file_list="$dir/tb.f"
+if [ "${TEST_BUILD:-combined}" != "own" ] && [[ "$dir" == dv/tests/* ]] &&
+  grep -q "bul_tb_harness.sv" "$dir/tb.f"; then
+  top="bul_tb_top"
+  file_list="$(bash dv/scripts/top_file_list.sh)" || {
+    echo "run_test: $name: TEST FAILED (cannot form the combined file list)"
+    exit 1
+  }
+fi
+
+# Options of every build, top-level builds also get the speed options
+options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  -x-assign unique -x-initial unique)
+if [[ "$dir" == dv/tests/* ]]; then
+  # shellcheck disable=SC2206
+  options+=(${TOP_SIM_OPTIONS:-})
+fi
+
+# Verilator joins its C++ files into one per build job unless told otherwise
+if [ -n "${BUILD_GROUPS:-}" ]; then
+  options+=(--output-groups "$BUILD_GROUPS")
+fi
+
+# Share one build among tests with the same top, sources and options
+key="$(python3 dv/scripts/build_key.py "$top" "$file_list" "${options[@]}")" || {
   echo "run_test: $name: TEST FAILED (cannot read the file list)"
   exit 1
 }
@@ -37,23 +69,34 @@ exec 9>"$obj.lock"
 flock 9
 if [ ! -x "$obj/sim" ]; then
   echo "run_test: $name: building $top"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -x-assign unique -x-initial unique -j "$jobs" \
+  build_start=$SECONDS
+  if ! verilator "${options[@]}" -j "$jobs" \
     --top-module "$top" -Mdir "$obj" -o sim \
-    -f "$dir/tb.f" >"$build/build.log" 2>&1; then
+    -f "$file_list" >"$obj/build.log" 2>&1; then
+    cp "$obj/build.log" "$build/build.log"
     tail -n 30 "$build/build.log"
     rm -f "$obj/sim"
     echo "run_test: $name: TEST FAILED (build error)"
     exit 1
   fi
+  echo "run_test: $name: built $top in $((SECONDS - build_start)) s"
 else
   echo "run_test: $name: reusing the build of $top"
 fi
+cp "$obj/build.log" "$build/build.log" 2>/dev/null
 flock -u 9
+if [ -n "${BUILD_ONLY:-}" ]; then
+  exit 0
+fi
+
+# Give pre_run.sh a simulator that already selects this test
+selection="+test=${module#tb_}"
+printf '#!/usr/bin/env bash\nexec "%s" %s "$@"\n' "$root/$obj/sim" "$selection" >"$build/sim"
+chmod +x "$build/sim"
 
 if [ -f "$dir/pre_run.sh" ]; then
   echo "run_test: $name: preparing inputs"
-  if ! BUILD="$build" SIM="$obj/sim" bash "$dir/pre_run.sh" >"$build/pre_run.log" 2>&1; then
+  if ! BUILD="$build" SIM="$build/sim" bash "$dir/pre_run.sh" >"$build/pre_run.log" 2>&1; then
     tail -n 30 "$build/pre_run.log"
     echo "run_test: $name: TEST FAILED (pre_run.sh failed)"
     exit 1
@@ -66,21 +109,24 @@ if [ -f "$dir/plusargs" ]; then
 fi
 
 echo "run_test: $name: running (seed $seed)"
+run_start=$SECONDS
 # shellcheck disable=SC2086
-"$obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$build" $plusargs 2>&1 | tee "$log"
+"$obj/sim" "$selection" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$build" \
+  $plusargs 2>&1 | tee "$log"
 status=${PIPESTATUS[0]}
+timing="run $((SECONDS - run_start)) s, total $((SECONDS - start)) s"
 
 if [ "$status" -ne 0 ]; then
-  echo "run_test: $name: TEST FAILED (exit status $status)"
+  echo "run_test: $name: TEST FAILED (exit status $status, $timing)"
   exit 1
 fi
 if grep -q -E "TEST FAILED|%Error|%Fatal|Assertion failed|assertion .* failed" "$log"; then
-  echo "run_test: $name: TEST FAILED"
+  echo "run_test: $name: TEST FAILED ($timing)"
   exit 1
 fi
 if ! grep -q "TEST PASSED" "$log"; then
-  echo "run_test: $name: TEST FAILED (no pass line)"
+  echo "run_test: $name: TEST FAILED (no pass line, $timing)"
   exit 1
 fi
-echo "run_test: $name: TEST PASSED"
+echo "run_test: $name: TEST PASSED ($timing)"
 exit 0

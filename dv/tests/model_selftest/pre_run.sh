@@ -3,10 +3,6 @@ set -e
 python3 dv/scripts/model_selftest_ref.py --out "$BUILD"
 
 # Write the search capture with the models, then search it in floating point
-sim="$BUILD/obj/sim"
-if [ ! -x "$sim" ]; then
-  sim="build/test/_obj/$(python3 dv/scripts/build_key.py tb_model_selftest dv/tests/model_selftest/tb.f)/sim"
-fi
-"$sim" +gen_search +build="$BUILD"
+"$SIM" +gen_search +build="$BUILD"
 python3 dv/scripts/float_search.py --capture "$BUILD/capture.txt" --grid "$BUILD/grid.json" \
   --out "$BUILD/float_search.txt"

@@ -1,9 +1,5 @@
 # Write the capture that the test will make, then search it in floating point
 set -e
-sim="$BUILD/obj/sim"
-if [ ! -x "$sim" ]; then
-  sim="build/test/_obj/$(python3 dv/scripts/build_key.py tb_top_search dv/tests/top_search/tb.f)/sim"
-fi
-"$sim" +gen_search +build="$BUILD"
+"$SIM" +gen_search +build="$BUILD"
 python3 dv/scripts/float_search.py --capture "$BUILD/capture.txt" --grid "$BUILD/grid.json" \
   --out "$BUILD/float_search.txt"

@@ -1,6 +1,5 @@
 # Write the capture that the test will make, then search it in floating point
 set -e
-sim="build/test/_obj/$(python3 dv/scripts/build_key.py tb_top_search dv/tests/top_search_wrap/tb.f)/sim"
-"$sim" +gen_search +build="$BUILD" $(cat dv/tests/top_search_wrap/plusargs)
+"$SIM" +gen_search +build="$BUILD" $(cat dv/tests/top_search_wrap/plusargs)
 python3 dv/scripts/float_search.py --capture "$BUILD/capture.txt" --grid "$BUILD/grid.json" \
   --out "$BUILD/float_search.txt"
