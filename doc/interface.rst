@@ -398,6 +398,12 @@ Abort
 Writing ``ABORT`` stops the running command. The block stops issuing FFT
 frames, drains the pipeline, releases every region the command owns and
 writes a result record with status 4, all within 8,192 clocks of the write.
+A capture-out command that is aborted stops starting write bursts on the AXI4
+manager. Bursts already started are completed and their responses awaited,
+and the region is released after the last response, so the bound holds for
+any ``capture_words`` as long as the memory answers a write within about
+8,000 clocks. The host memory then holds a whole number of bursts from the
+start of the transfer, and the words after them are not written.
 The abort-done interrupt is raised when the regions are released. Handoffs
 that the host interface accepted before the abort stand, and no handoff
 follows the abort. Commands still queued behind the aborted one run normally.

@@ -16,6 +16,7 @@ module bul_host_capture_out
     input  logic [WordAddrW-1:0] capout_word_offset_i,
     input  logic [  WordAddrW:0] capout_words_i,
     input  logic [         63:0] capout_address_i,
+    input  logic                 capout_abort_i,
     output logic                 capout_done_o,
     output logic                 capout_error_o,
 
@@ -47,6 +48,7 @@ module bul_host_capture_out
 
   logic                 ready_enable_q;
   logic                 active_q;
+  logic                 aborting_q;
   logic                 req_pending_q;
   logic [  RegionW-1:0] region_q;
   logic [WordAddrW-1:0] offset_q;
@@ -65,6 +67,8 @@ module bul_host_capture_out
 
   logic [  WordAddrW:0] to_boundary;
   logic [  WordAddrW:0] beats;
+  logic                 take;
+  logic                 stop;
   logic                 start;
   logic                 response;
   logic                 finish;
@@ -82,17 +86,21 @@ module bul_host_capture_out
     end
   end
 
-  assign start = active_q && !req_pending_q && words_left_q != '0 && !aw_pending_q &&
+  // An abort stops new bursts, the bursts in flight run to their responses
+  assign take = capout_valid_i && capout_ready_o;
+  assign stop = aborting_q || capout_abort_i;
+  assign start = active_q && !stop && !req_pending_q && words_left_q != '0 && !aw_pending_q &&
       !w_active_q && outstanding_q < OutW'(MaxOutstanding);
   assign response = b_valid_i && outstanding_q != '0;
   assign w_beat = w_valid_o && w_ready_i;
-  assign finish = active_q && !req_pending_q && words_left_q == '0 && !aw_pending_q &&
+  assign finish = active_q && (words_left_q == '0 || stop) && !req_pending_q && !aw_pending_q &&
       !w_active_q && outstanding_q == OutW'(response);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_enable_q <= 1'b0;
       active_q       <= 1'b0;
+      aborting_q     <= 1'b0;
       req_pending_q  <= 1'b0;
       region_q       <= '0;
       offset_q       <= '0;
@@ -113,30 +121,36 @@ module bul_host_capture_out
       done_q         <= finish;
       done_error_q   <= finish && (error_q || (response && b_resp_i != RespOkay));
 
-      // Take a request
-      if (capout_valid_i && capout_ready_o) begin
-        active_q      <= 1'b1;
-        req_pending_q <= capout_words_i != '0;
-        region_q      <= capout_region_i;
-        offset_q      <= capout_word_offset_i;
-        words_q       <= capout_words_i;
-        words_left_q  <= capout_words_i;
-        addr_q        <= {capout_address_i[AxiAddrW-1:3], 3'b000};
-        error_q       <= 1'b0;
+      // Take a request, an abort in the same clock applies to it
+      if (take) begin
+        active_q     <= 1'b1;
+        aborting_q   <= capout_abort_i;
+        region_q     <= capout_region_i;
+        offset_q     <= capout_word_offset_i;
+        words_left_q <= capout_words_i;
+        addr_q       <= {capout_address_i[AxiAddrW-1:3], 3'b000};
+        error_q      <= 1'b0;
+      end else if (active_q && capout_abort_i) begin
+        aborting_q <= 1'b1;
       end
       if (dma_req_valid_o && dma_req_ready_i) begin
         req_pending_q <= 1'b0;
       end
 
-      // Issue the next burst
+      // Issue the next burst with its own buffer read
       if (start) begin
-        aw_pending_q <= 1'b1;
-        w_active_q   <= 1'b1;
-        beat_q       <= '0;
-        last_beat_q  <= 4'(beats - (WordAddrW + 1)'(1'b1));
-        burst_addr_q <= addr_q;
-        addr_q       <= addr_q + (AxiAddrW'(beats) << 3);
-        words_left_q <= words_left_q - beats;
+        req_pending_q <= 1'b1;
+        words_q       <= beats;
+        aw_pending_q  <= 1'b1;
+        w_active_q    <= 1'b1;
+        beat_q        <= '0;
+        last_beat_q   <= 4'(beats - (WordAddrW + 1)'(1'b1));
+        burst_addr_q  <= addr_q;
+        addr_q        <= addr_q + (AxiAddrW'(beats) << 3);
+        words_left_q  <= words_left_q - beats;
+      end
+      if (dma_req_valid_o && dma_req_ready_i) begin
+        offset_q <= offset_q + WordAddrW'(words_q);
       end
       if (aw_valid_o && aw_ready_i) begin
         aw_pending_q <= 1'b0;
@@ -154,7 +168,8 @@ module bul_host_capture_out
         error_q <= 1'b1;
       end
       if (finish) begin
-        active_q <= 1'b0;
+        active_q   <= 1'b0;
+        aborting_q <= 1'b0;
       end
     end
   end
@@ -178,10 +193,9 @@ module bul_host_capture_out
   `BUL_ASSERT_KNOWN(AddressKnown, capout_valid_i ? capout_address_i : '0, clk_i, rst_ni)
   `BUL_ASSERT(AwHeld, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_addr_o), clk_i, rst_ni)
   `BUL_ASSERT(DmaReqHeld, dma_req_valid_o && !dma_req_ready_i |=> dma_req_valid_o, clk_i, rst_ni)
-  `BUL_ASSERT(DmaLastOnLastWord, w_beat && w_last_o && words_left_q == '0 |-> dma_last_i, clk_i,
-              rst_ni)
-  `BUL_ASSERT(NoDmaLastEarly, w_beat && dma_last_i |-> w_last_o && words_left_q == '0, clk_i,
-              rst_ni)
+  `BUL_ASSERT(DmaLastOnLastBeat, w_beat && w_last_o |-> dma_last_i, clk_i, rst_ni)
+  `BUL_ASSERT(NoDmaLastEarly, w_beat && dma_last_i |-> w_last_o, clk_i, rst_ni)
+  `BUL_ASSERT(NoBurstAfterAbort, aborting_q |-> !start, clk_i, rst_ni)
   `BUL_ASSERT(OutstandingInRange, outstanding_q <= OutW'(MaxOutstanding), clk_i, rst_ni)
   `BUL_ASSERT(BurstInsidePage, start |-> {1'b0, addr_q[11:3]} + 10'(beats) <= 10'd512, clk_i,
               rst_ni)

@@ -127,6 +127,7 @@ module tb_host_if;
   logic           [  WordAddrW-1:0]           capout_word_offset = '0;
   logic           [    WordAddrW:0]           capout_words = '0;
   logic           [           63:0]           capout_address = '0;
+  logic                                       capout_abort = 1'b0;
   logic                                       capout_done;
   logic                                       capout_error;
   logic                                       dma_req_valid;
@@ -259,6 +260,7 @@ module tb_host_if;
       .capout_word_offset_i      (capout_word_offset),
       .capout_words_i            (capout_words),
       .capout_address_i          (capout_address),
+      .capout_abort_i            (capout_abort),
       .capout_done_o             (capout_done),
       .capout_error_o            (capout_error),
       .dma_req_valid_o           (dma_req_valid),
@@ -2180,6 +2182,70 @@ module tb_host_if;
     end
   endtask
 
+  // Abort a long stream after a number of clocks and check the bound
+  int capout_abort_worst = 0;
+
+  task automatic run_capout_abort(int words, int abort_after, logic [31:0] addr);
+    int start_aw;
+    int clocks;
+    bit got_done = 0;
+    int aw_after = 0;
+    @(negedge clk);
+    capout_region <= 2'd1;
+    capout_word_offset <= WordAddrW'(3);
+    capout_words <= (WordAddrW + 1)'(words);
+    capout_address <= {32'h0, addr};
+    capout_valid <= 1'b1;
+    do @(sampled); while (!s_capout);
+    @(negedge clk);
+    capout_valid <= 1'b0;
+    repeat (abort_after) @(negedge clk);
+    capout_abort <= 1'b1;
+    @(negedge clk);
+    capout_abort <= 1'b0;
+    clocks = 0;
+    while (!got_done && clocks < 20000) begin
+      @(sampled);
+      clocks++;
+      if (m_awvalid && m_awready && clocks > 1) aw_after++;
+      if (s_capout_done) got_done = 1;
+    end
+    expect_eq("capture-out done after an abort", got_done, 1);
+    expect_eq("no burst starts after the abort", aw_after <= 1, 1);
+    if (clocks > capout_abort_worst) capout_abort_worst = clocks;
+    $display("[%0d] capture-out abort after %0d clocks of %0d words: done %0d clocks later", cycle,
+             abort_after, words, clocks);
+    // Every word written before the abort is the stream's own word
+    for (int k = 0; k < words; k++) begin
+      logic [63:0] got = u_mem.read_word(addr + 32'(8 * k));
+      if (got != 64'h0 && got != dma_word(2'd1, 3 + k)) begin
+        fail($sformatf("capture-out word %0d after an abort: %h", k, got));
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic test_capture_out_abort();
+    $display("[%0d] test: capture-out abort", cycle);
+    u_mem.max_latency   = 200;
+    u_mem.ready_percent = 30;
+    run_capout_abort(16000, 40, 32'h5800_0000);
+    run_capout_abort(16384, 600, 32'h5900_0000);
+    run_capout_abort(300, 0, 32'h5A00_0000);
+    u_mem.max_latency   = 12;
+    u_mem.ready_percent = 70;
+    // An abort without a stream has no effect
+    @(negedge clk);
+    capout_abort <= 1'b1;
+    @(negedge clk);
+    capout_abort <= 1'b0;
+    run_capout(2'd3, 9, 33, 32'h5B00_0000, 1'b0);
+    $display(
+        "[%0d] capture-out abort: worst %0d clocks from abort to done (memory latency up to 200)",
+        cycle, capout_abort_worst);
+    expect_eq("capture-out abort within 8,192 clocks", capout_abort_worst <= 8192, 1);
+  endtask
+
   task automatic test_capture_out();
     $display("[%0d] test: capture-out stream", cycle);
     run_capout(2'd1, 100, 70, 32'h5000_0FC0, 1'b0);
@@ -2322,6 +2388,7 @@ module tb_host_if;
     test_meas_ring();
     test_command_ring();
     test_capture_out();
+    test_capture_out_abort();
     test_reset_in_dma();
     test_events();
     wait_cycles(10);
