@@ -189,9 +189,9 @@ ID.
    :widths: 6, 30, 40, 24
 
    "0", "command ring reader", "8-beat read per command", "1"
-   "1", "result ring writer", "8-beat write per record", "1"
-   "2", "measurement ring writer", "8-beat write per record", "1"
-   "3", "dump ring writer", "8-beat write per record", "1"
+   "1", "result ring writer", "8-beat write per record", "4"
+   "2", "measurement ring writer", "8-beat write per record", "4"
+   "3", "dump ring writer", "8-beat write per record", "4"
    "4", "capture-out", "writes of 1 to 16 beats", "4"
 
 The write sources are granted in round-robin order. The order among sources that are ready together is free, and software must not rely on it. A granted source sends its
@@ -234,16 +234,23 @@ enabled, not stopped and not full. When the FIFO is full and the ring does not
 drain, the record is taken and dropped, and DROPPED counts it. A disabled ring
 takes and discards every record without giving it a number.
 
-The writer takes the oldest FIFO record when the ring is enabled, not stopped
-and not full, and writes it with one 8-beat burst at the PRODUCER index. On an
-OKAY response the record leaves the FIFO, PRODUCER advances by one and the
-ring's progress interrupt bit is set. On any other response the ring stops.
-STATUS shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set,
-PRODUCER does not move, and the record stays in the FIFO. A stopped ring writes
-nothing more. Writing ``restart`` to CONTROL clears STATUS and removes every
-record from the FIFO that is not being written, and DROPPED counts the removed
-records. Clearing ``enable`` lets a burst in flight finish and keeps the FIFO
-contents.
+The writer writes the FIFO records in order, each with one 8-beat burst at
+the next ring index, while the ring is enabled and not stopped and the index
+is not a full ring ahead of CONSUMER. Every FIFO record can be in flight at
+once, so up to four bursts of one ring wait for their responses, and they are
+answered in order because they share the ring's ID. On an OKAY response the
+oldest record leaves the FIFO, PRODUCER advances by one and the ring's
+progress interrupt bit is set. On any other response the ring stops. STATUS
+shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set, PRODUCER does
+not move, and the record stays in the FIFO. The bursts already started behind
+it still get their responses, which are discarded, and their records stay in
+the FIFO too, because they were written past the failed index. A stopped ring
+starts no burst. Writing ``restart`` to CONTROL clears STATUS and removes every
+record from the FIFO that is not in flight, and DROPPED counts the removed
+records. A discarded burst that is still in flight at the restart is removed
+when its response arrives and counted then, and the next record is written at
+PRODUCER. Clearing ``enable`` lets the bursts in flight finish and keeps the
+FIFO contents.
 
 Result records (``result_record_t``) and dump records (``dump_record_t``) arrive
 complete, and only ``header.seq_number`` is filled in. The dump ring also
@@ -257,9 +264,37 @@ sequence number and DROPPED counts it, so it leaves a gap like a record
 dropped here. When a record is taken in the same clock, the taken record gets
 the lower number. A disabled ring ignores the pulse.
 
-Each output ring has one burst in flight at a time, so a ring writes about one
-record per memory write round trip. The four rings and the capture-out stream
-share the write channels, so one ring never waits for another ring's response.
+Record rate
+-----------
+
+A ring writes a record in 8 W beats and keeps up to four records in flight, so
+its sustained rate is set either by the W channel or by the write response
+latency L of the memory, counted in clocks from the last W beat of a burst to
+its B response. With the W channel always ready, one ring alone sustains at
+least
+
+.. math::
+
+   R(L) = \min\left(\frac{1}{10}, \frac{4}{L + 16}\right) \text{ records per clock}
+
+which is 9.8 million records per second up to L = 24 and 1.8 million records
+per second at L = 200. The rings and the capture-out stream share the W
+channel, so their records together never exceed one per 10 clocks. The unit
+test measures the rate of the result ring with the memory model at a fixed
+response latency (``make test-host_if``):
+
+.. csv-table::
+   :header: "memory latency L", "W ready", "stated R(L)", "measured"
+   :widths: 20, 15, 25, 25
+
+   "1", "100%", "0.100", "0.100"
+   "12", "100%", "0.100", "0.100"
+   "40", "100%", "0.071", "0.077"
+   "200", "100%", "0.0185", "0.0189"
+   "200", "70%", "0.0130 (70% of R)", "0.0185"
+
+The rings share the write channels, so one ring never waits for another ring's
+response.
 
 Measurement records
 -------------------

@@ -7,37 +7,41 @@ module bul_host_record_fifo
 #(
     parameter  int unsigned Depth  = 4,
     localparam int unsigned PtrW   = $clog2(Depth),
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned BeatW  = $clog2(RecordBeats)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                 push_i,
-    input  record_t              push_data_i,
-    input  logic                 pop_i,
-    input  logic                 flush_i,
-    input  logic                 keep_head_i,
-    output record_t              head_o,
-    output logic    [CountW-1:0] count_o,
-    output logic    [CountW-1:0] flushed_o
+    input  logic                   push_i,
+    input  record_t                push_data_i,
+    input  logic                   pop_i,
+    input  logic                   flush_i,
+    input  logic    [  CountW-1:0] keep_i,
+    output logic    [    PtrW-1:0] head_slot_o,
+    input  logic    [    PtrW-1:0] read_slot_i,
+    input  logic    [   BeatW-1:0] read_beat_i,
+    output logic    [AxiDataW-1:0] read_data_o,
+    output logic    [  CountW-1:0] count_o,
+    output logic    [  CountW-1:0] flushed_o
 );
 
-  record_t [Depth-1:0] entry_q;
-  logic    [ PtrW-1:0] read_ptr_q;
-  logic    [ PtrW-1:0] read_ptr_d;
+  record_t [ Depth-1:0] entry_q;
+  logic    [  PtrW-1:0] read_ptr_q;
+  logic    [  PtrW-1:0] read_ptr_d;
   logic    [CountW-1:0] count_q;
   logic    [CountW-1:0] count_kept;
-  logic    [ PtrW-1:0] write_ptr;
+  logic    [  PtrW-1:0] write_ptr;
 
-  // Drop every entry on a flush except a head that is still in use
+  // Drop every entry on a flush except the first ones still in use
   always_comb begin
     read_ptr_d = read_ptr_q + PtrW'(pop_i);
     if (flush_i) begin
-      count_kept = CountW'(keep_head_i);
+      count_kept = keep_i;
     end else begin
       count_kept = count_q - CountW'(pop_i);
     end
-    flushed_o = flush_i ? count_q - CountW'(pop_i) - CountW'(keep_head_i) : '0;
+    flushed_o = flush_i ? count_q - CountW'(pop_i) - keep_i : '0;
     write_ptr = read_ptr_d + PtrW'(count_kept);
   end
 
@@ -58,12 +62,22 @@ module bul_host_record_fifo
     end
   end
 
-  assign head_o  = entry_q[read_ptr_q];
-  assign count_o = count_q;
+  // Select the beat inside each entry first, then the entry
+  logic [Depth-1:0][AxiDataW-1:0] beat_data;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      beat_data[e] = entry_q[e][{read_beat_i, 6'd0}+:AxiDataW];
+    end
+  end
+
+  assign read_data_o = beat_data[read_slot_i];
+  assign head_slot_o = read_ptr_q;
+  assign count_o     = count_q;
 
   `BUL_ASSERT(NoOverflow, push_i |-> count_kept < CountW'(Depth), clk_i, rst_ni)
   `BUL_ASSERT(NoUnderflow, pop_i |-> count_q != '0, clk_i, rst_ni)
-  `BUL_ASSERT(KeepOnlyHead, flush_i && keep_head_i |-> count_q != '0 && !pop_i, clk_i, rst_ni)
+  `BUL_ASSERT(KeepOnlyPresent, flush_i |-> keep_i <= count_q - CountW'(pop_i), clk_i, rst_ni)
   `BUL_ASSERT(CountInRange, count_q <= CountW'(Depth), clk_i, rst_ni)
 
 endmodule

@@ -5,7 +5,8 @@
 module bul_host_ring_writer
   import bul_pkg::*;
 #(
-    parameter int unsigned FifoDepth = 4
+    parameter int unsigned FifoDepth = 4,
+    parameter int unsigned MaxOutstanding = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,6 +41,7 @@ module bul_host_ring_writer
 );
 
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
+  localparam int unsigned PtrW = $clog2(FifoDepth);
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam logic [1:0] RespOkay = 2'b00;
 
@@ -49,15 +51,19 @@ module bul_host_ring_writer
   logic    [        31:0] dropped_q;
   logic                   stopped_q;
   logic    [         1:0] resp_q;
-  logic                   busy_q;
+  logic    [  CountW-1:0] issued_q;
+  logic    [  CountW-1:0] discard_q;
+  logic    [  CountW-1:0] held_q;
   logic                   aw_pending_q;
   logic                   w_active_q;
   logic    [   BeatW-1:0] beat_q;
+  logic    [    PtrW-1:0] slot_q;
   logic    [AxiAddrW-1:0] addr_q;
   logic                   progress_q;
   logic                   error_q;
 
   logic                   ring_full;
+  logic                   window_full;
   logic                   drain;
   logic                   fifo_full;
   logic                   take;
@@ -65,24 +71,33 @@ module bul_host_ring_writer
   logic                   drop;
   logic                   dropped_outside;
   logic                   start;
-  logic                   done;
-  logic                   done_ok;
-  logic                   pop;
+  logic                   response;
+  logic                   response_kept;
+  logic                   response_ok;
+  logic                   response_error;
+  logic                   response_held;
   record_t                numbered;
-  record_t                head;
+  logic    [    PtrW-1:0] head_slot;
   logic    [  CountW-1:0] count;
   logic    [  CountW-1:0] flushed;
+  logic    [  CountW-1:0] keep;
+  logic    [  CountW-1:0] held_next;
   logic    [        31:0] used;
+  logic    [        31:0] used_issued;
+  logic    [        31:0] next_index;
   logic    [        31:0] index_mask;
 
-  // Ring fill level
+  // Ring fill level, with and without the records in flight
   assign used            = producer_q - consumer_i;
+  assign next_index      = producer_q + 32'(issued_q - discard_q);
+  assign used_issued     = next_index - consumer_i;
   assign ring_full       = (used >> size_log2_i) != '0;
+  assign window_full     = (used_issued >> size_log2_i) != '0;
   assign drain           = enable_i && !stopped_q && !ring_full;
   assign index_mask      = ~(32'hFFFF_FFFF << size_log2_i);
 
-  // Take, hold or drop the offered record
-  assign fifo_full       = count == CountW'(FifoDepth);
+  // Take, hold or drop the offered record, held records still take room
+  assign fifo_full       = count + held_q == CountW'(FifoDepth);
   assign rec_ready_o     = ready_enable_q && (!enable_i || !fifo_full || !drain);
   assign take            = rec_valid_i && rec_ready_o;
   assign push            = take && enable_i && !fifo_full;
@@ -96,11 +111,22 @@ module bul_host_ring_writer
     numbered[31:0] = sequence_q;
   end
 
-  // Finish a burst on its response
-  assign done    = busy_q && !aw_pending_q && !w_active_q && b_valid_i;
-  assign done_ok = done && b_resp_i == RespOkay;
-  assign pop     = done_ok;
-  assign start   = !busy_q && count != '0 && drain && !restart_i;
+  // Responses arrive in burst order on the ring's own ID. After an error the
+  // bursts behind the failed one are discarded, because their records sit past
+  // a hole in the ring.
+  assign response = b_valid_i && issued_q != '0;
+  assign response_kept = response && discard_q != '0;
+  assign response_ok = response && discard_q == '0 && b_resp_i == RespOkay && !stopped_q;
+  assign response_error = response && discard_q == '0 && !response_ok;
+  assign response_held = (response_kept && stopped_q) || response_error;
+
+  // Start the next burst while another waits for its response
+  assign start = count > issued_q && issued_q < CountW'(MaxOutstanding) && !aw_pending_q &&
+      !w_active_q && enable_i && !stopped_q && !window_full && !restart_i;
+
+  // Keep the records in flight on a restart
+  assign keep = issued_q - CountW'(response);
+  assign held_next = held_q + CountW'(response_held);
 
   bul_host_record_fifo #(
       .Depth(FifoDepth)
@@ -109,10 +135,13 @@ module bul_host_ring_writer
       .rst_ni     (rst_ni),
       .push_i     (push),
       .push_data_i(numbered),
-      .pop_i      (pop),
+      .pop_i      (response),
       .flush_i    (restart_i),
-      .keep_head_i(busy_q && !pop),
-      .head_o     (head),
+      .keep_i     (keep),
+      .head_slot_o(head_slot),
+      .read_slot_i(slot_q),
+      .read_beat_i(beat_q),
+      .read_data_o(w_data_o),
       .count_o    (count),
       .flushed_o  (flushed)
   );
@@ -125,29 +154,31 @@ module bul_host_ring_writer
       dropped_q      <= '0;
       stopped_q      <= 1'b0;
       resp_q         <= RespOkay;
-      busy_q         <= 1'b0;
+      issued_q       <= '0;
+      discard_q      <= '0;
+      held_q         <= '0;
       aw_pending_q   <= 1'b0;
       w_active_q     <= 1'b0;
       beat_q         <= '0;
+      slot_q         <= '0;
       addr_q         <= '0;
       progress_q     <= 1'b0;
       error_q        <= 1'b0;
     end else begin
       ready_enable_q <= 1'b1;
-      progress_q     <= done_ok;
-      error_q        <= done && !done_ok;
+      progress_q     <= response_ok;
+      error_q        <= response_error;
 
       // Number every record offered to an enabled ring
       sequence_q     <= sequence_q + 32'(take && enable_i) + 32'(dropped_outside);
-      dropped_q      <= dropped_q + 32'(drop) + 32'(flushed) + 32'(dropped_outside);
 
-      // Start a burst at the producer index
+      // Start a burst at the next free index
       if (start) begin
-        busy_q       <= 1'b1;
         aw_pending_q <= 1'b1;
         w_active_q   <= 1'b1;
         beat_q       <= '0;
-        addr_q       <= base_i + ((producer_q & index_mask) << 6);
+        slot_q       <= head_slot + PtrW'(issued_q);
+        addr_q       <= base_i + ((next_index & index_mask) << 6);
       end
       if (aw_valid_o && aw_ready_i) begin
         aw_pending_q <= 1'b0;
@@ -158,20 +189,32 @@ module bul_host_ring_writer
           w_active_q <= 1'b0;
         end
       end
+      issued_q <= issued_q + CountW'(start) - CountW'(response);
 
-      // Advance or stop on the response
-      if (done) begin
-        busy_q <= 1'b0;
-        if (done_ok) begin
-          producer_q <= producer_q + 32'd1;
-        end else begin
-          stopped_q <= 1'b1;
-          resp_q    <= b_resp_i;
-        end
+      // Advance, or stop and discard the bursts behind the failed one
+      if (response_ok) begin
+        producer_q <= producer_q + 32'd1;
       end
+      if (response_kept) begin
+        discard_q <= discard_q - CountW'(1'b1);
+      end
+      if (response_error) begin
+        stopped_q <= 1'b1;
+        resp_q    <= b_resp_i;
+        discard_q <= issued_q - CountW'(1'b1) + CountW'(start);
+      end
+
+      // Count drops, held records leave on a restart
       if (restart_i) begin
         stopped_q <= 1'b0;
-        resp_q    <= RespOkay;
+        resp_q <= RespOkay;
+        held_q <= '0;
+        dropped_q <= dropped_q + 32'(drop) + 32'(dropped_outside) + 32'(flushed) +
+            32'(held_next) + 32'(response_kept && !stopped_q);
+      end else begin
+        held_q <= held_next;
+        dropped_q <= dropped_q + 32'(drop) + 32'(dropped_outside) +
+            32'(response_kept && !stopped_q);
       end
     end
   end
@@ -179,7 +222,6 @@ module bul_host_ring_writer
   assign aw_valid_o = aw_pending_q;
   assign aw_addr_o  = addr_q;
   assign w_valid_o  = w_active_q;
-  assign w_data_o   = head[{beat_q, 6'd0}+:AxiDataW];
   assign w_last_o   = beat_q == BeatW'(RecordBeats - 1);
   assign producer_o = producer_q;
   assign stopped_o  = stopped_q;
@@ -191,7 +233,10 @@ module bul_host_ring_writer
 
   `BUL_ASSERT(AwHeld, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_addr_o), clk_i, rst_ni)
   `BUL_ASSERT(WHeld, w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_data_o), clk_i, rst_ni)
-  `BUL_ASSERT(HeadPresentInFlight, busy_q |-> count != '0, clk_i, rst_ni)
+  `BUL_ASSERT(InFlightPresent, issued_q <= count, clk_i, rst_ni)
+  `BUL_ASSERT(OutstandingInRange, issued_q <= CountW'(MaxOutstanding), clk_i, rst_ni)
+  `BUL_ASSERT(DiscardInFlight, discard_q <= issued_q, clk_i, rst_ni)
+  `BUL_ASSERT(RoomInRange, count + held_q <= CountW'(FifoDepth), clk_i, rst_ni)
   `BUL_ASSERT(HoldOnlyWhileDraining, rec_valid_i && !rec_ready_o |-> enable_i && drain, clk_i,
               rst_ni)
 

@@ -9,6 +9,19 @@ module tb_host_if;
   localparam int unsigned SearchWords = 10;
   localparam longint WatchdogCycles = 150_000;
 
+  // Stated record rate of one output ring: one record per RecordClocks while
+  // the W channel limits it, four records per round trip of L + RoundTrip
+  // clocks while the memory latency L limits it
+  localparam int RecordClocks = 10;
+  localparam int RoundTrip = 16;
+  localparam int RateLatency[4] = '{1, 12, 40, 200};
+
+  function automatic real stated_rate(int latency);
+    real w_bound = 1.0 / RecordClocks;
+    real l_bound = 4.0 / (latency + RoundTrip);
+    return (w_bound < l_bound) ? w_bound : l_bound;
+  endfunction
+
   logic                                       clk = 1'b0;
   logic                                       rst_n = 1'b0;
   logic                                       mem_drop_partial = 1'b0;
@@ -2006,6 +2019,91 @@ module tb_host_if;
     read_expect(16'h4DC, d + 32'd2, "disabled dump ring keeps its DROPPED");
   endtask
 
+  // An error on a later burst while earlier ones are in flight
+  task automatic test_ring_error_in_flight();
+    record_t recs[$];
+    logic [31:0] producer;
+    logic [31:0] dropped;
+    logic [31:0] seq;
+    $display("[%0d] test: result ring error behind bursts in flight", cycle);
+    ring_setup(1, 32'h1200_0000, 6);
+    axil_read(16'h450, producer);
+    axil_write(16'h454, producer);
+    axil_read(16'h45C, dropped);
+    axil_read(16'h460, seq);
+    u_mem.min_latency = 30;
+    u_mem.max_latency = 30;
+    u_mem.b_error_skip[1] = 2;
+    u_mem.b_errors[1] = 1;
+    for (int k = 0; k < 4; k++) begin
+      recs.push_back(random_record(8'h01, 600 + k));
+      offer_result(recs[k]);
+    end
+    wait_reg(16'h458, 32'h0000_0005, "result ring stopped on the third record");
+    wait_cycles(100);
+    read_expect(16'h450, producer + 32'd2, "PRODUCER after the two records before the error");
+    for (int k = 0; k < 2; k++) begin
+      expect_eq($sformatf("result record %0d before the error", k), mem_record(
+                32'h1200_0000 + 32'(64 * ((producer + k) % 64))) == with_seq(recs[k], seq + k), 1);
+    end
+    axil_write(16'h44C, 32'h3);
+    read_expect(16'h45C, dropped + 32'd2, "the failed and the discarded record are dropped");
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 12;
+    recs.push_back(random_record(8'h01, 604));
+    offer_result(recs[4]);
+    wait_reg(16'h450, producer + 32'd3, "PRODUCER after restart");
+    expect_eq("record after restart fills the failed index", mem_record(
+              32'h1200_0000 + 32'(64 * ((producer + 2) % 64))) == with_seq(recs[4], seq + 4), 1);
+  endtask
+
+  // Sustained result-ring record rate at a fixed memory response latency
+  real ring_rate[int];
+
+  task automatic measure_ring_rate(int latency, int ready, output real rate);
+    int done_base;
+    longint t_first;
+    longint t_last;
+    logic [31:0] producer;
+    u_mem.min_latency   = latency;
+    u_mem.max_latency   = latency;
+    u_mem.ready_percent = ready;
+    ring_setup(1, 32'h1300_0000, 8);
+    axil_read(16'h450, producer);
+    axil_write(16'h454, producer);
+    done_base = u_mem.writes_done[1];
+    fork
+      for (int k = 0; k < 48; k++) offer_result(random_record(8'h01, 700 + k));
+      begin
+        wait (u_mem.writes_done[1] == done_base + 8);
+        t_first = cycle;
+        wait (u_mem.writes_done[1] == done_base + 40);
+        t_last = cycle;
+      end
+    join
+    rate = 32.0 / real'(t_last - t_first);
+    wait_reg(16'h450, producer + 32'd48, "PRODUCER after the rate run");
+    $display(
+        "[%0d] result ring at memory latency %0d clocks and %0d%% ready: %0.4f records per clock",
+        cycle, latency, ready, rate);
+    u_mem.min_latency   = 1;
+    u_mem.max_latency   = 12;
+    u_mem.ready_percent = 70;
+  endtask
+
+  task automatic test_ring_rate();
+    real rate;
+    $display("[%0d] test: sustained output ring record rate", cycle);
+    foreach (RateLatency[i]) begin
+      measure_ring_rate(RateLatency[i], 100, rate);
+      expect_eq($sformatf("record rate at latency %0d meets the stated figure", RateLatency[i]),
+                rate >= stated_rate(RateLatency[i]), 1);
+    end
+    measure_ring_rate(200, 70, rate);
+    expect_eq("record rate at latency 200 and 70% ready meets the stated figure",
+              rate >= 0.7 * stated_rate(200), 1);
+  endtask
+
   function automatic meas_entry_t random_entry(int c, logic active, int epoch);
     meas_entry_t e;
     e.active = active;
@@ -2385,6 +2483,8 @@ module tb_host_if;
     test_result_ring();
     test_dump_ring_error();
     test_dump_drops();
+    test_ring_error_in_flight();
+    test_ring_rate();
     test_meas_ring();
     test_command_ring();
     test_capture_out();

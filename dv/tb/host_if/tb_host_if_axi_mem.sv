@@ -54,9 +54,11 @@ module tb_host_if_axi_mem
   resp_t b_queue[$];
   burst_t ar_queue[$];
   int b_errors[16];
+  int b_error_skip[16];
   int r_errors[16];
   int ready_percent = 70;
   int max_latency = 12;
+  int min_latency = 1;
   longint cycle = 0;
   int r_beat = 0;
   longint r_due = 0;
@@ -123,12 +125,15 @@ module tb_host_if_axi_mem
           write_word(b.addr + AxiAddrW'(8 * k), data);
         end
         resp = 2'b00;
-        if (b_errors[b.id] > 0) begin
+        if (b_error_skip[b.id] > 0) begin
+          b_error_skip[b.id]--;
+        end else if (b_errors[b.id] > 0) begin
           b_errors[b.id]--;
           resp = 2'b10;
         end
         writes_done[b.id]++;
-        b_queue.push_back('{id: b.id, resp: resp, due: cycle + $urandom_range(1, max_latency)});
+        b_queue.push_back('{id: b.id, resp: resp,
+                          due: cycle + $urandom_range(min_latency, max_latency)});
       end
       if (arvalid_i && arready_o) begin
         check_burst(araddr_i, int'(arlen_i) + 1, 3'd3, 2'b01);
@@ -164,7 +169,7 @@ module tb_host_if_axi_mem
     end
     if (ar_queue.size() > 0 && !r_active) begin
       r_active = 1'b1;
-      r_due = cycle + $urandom_range(1, max_latency);
+      r_due = cycle + $urandom_range(min_latency, max_latency);
       r_burst_resp = 2'b00;
       if (r_errors[ar_queue[0].id] > 0) begin
         r_errors[ar_queue[0].id]--;
@@ -199,6 +204,7 @@ module tb_host_if_axi_mem
     rlast_o   = 1'b0;
     for (int i = 0; i < 16; i++) begin
       b_errors[i] = 0;
+      b_error_skip[i] = 0;
       r_errors[i] = 0;
       writes_done[i] = 0;
     end
