@@ -84,10 +84,19 @@ The slave holds one write and one read. The write address and the write data are
 accepted in either order, or in one clock, and are held until both are
 present. The write is then performed in the next clock, and BVALID rises at the
 end of that clock. The slave takes no new write address or data until the
-response has been accepted. A read address is held for one clock, the read is
-performed in the following clock, and RVALID rises at its end. ARREADY stays low
-until RDATA has been accepted. A read and a write performed in the same clock
-are independent, and the read returns the value from before the write.
+response has been accepted.
+
+Reads pass through a pipeline of three clocks after the read address is
+accepted. In the first clock the address is held. In the second the address is
+decoded, and the decode and a copy of the address are registered for the part
+of the unit that owns the register. In the third clock the read is performed,
+that is, the owning part selects the register through its multiplexer and the
+value is registered at the end of the clock. The slave then registers the data
+and the response, and RVALID rises one clock later, four clocks after the
+address handshake. ARREADY stays low from the address handshake until RDATA has
+been accepted, so one read is in the pipeline at a time. A read and a write
+performed in the same clock are independent, and the read returns the value
+from before the write.
 
 AWREADY, WREADY and ARREADY are low while ``rst_ni`` is low and in the first
 clock after it rises. BVALID and RVALID are low in reset.

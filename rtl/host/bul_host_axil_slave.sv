@@ -33,6 +33,7 @@ module bul_host_axil_slave
     input  logic                 reg_wr_error_i,
     output logic                 reg_rd_o,
     output logic [AxilAddrW-1:0] reg_rd_addr_o,
+    input  logic                 reg_rd_done_i,
     input  logic [AxilDataW-1:0] reg_rd_data_i,
     input  logic                 reg_rd_error_i
 );
@@ -49,6 +50,7 @@ module bul_host_axil_slave
   logic                 bvalid_q;
   logic [          1:0] bresp_q;
   logic                 rd_held_q;
+  logic                 rd_busy_q;
   logic [AxilAddrW-1:0] ar_addr_q;
   logic                 rvalid_q;
   logic [AxilDataW-1:0] rdata_q;
@@ -65,13 +67,15 @@ module bul_host_axil_slave
 
   assign s_axil_awready_o = ready_enable_q && !aw_held_q && !bvalid_q;
   assign s_axil_wready_o  = ready_enable_q && !w_held_q && !bvalid_q;
-  assign s_axil_arready_o = ready_enable_q && !rd_held_q && !rvalid_q;
+  assign s_axil_arready_o = ready_enable_q && !rd_busy_q;
 
-  // Perform the write once address and data are both held
+  // Perform the write once address and data are both held. The write fields
+  // are gated by the write so that they leave through logic that synthesis
+  // can buffer, because they fan out to every shadow bank.
   assign reg_wr_o         = aw_held_q && w_held_q && !bvalid_q;
-  assign reg_wr_addr_o    = aw_addr_q;
-  assign reg_wr_data_o    = w_data_q;
-  assign reg_wr_strb_o    = w_strb_q;
+  assign reg_wr_addr_o    = reg_wr_o ? aw_addr_q : '0;
+  assign reg_wr_data_o    = reg_wr_o ? w_data_q : '0;
+  assign reg_wr_strb_o    = reg_wr_o ? w_strb_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,29 +107,31 @@ module bul_host_axil_slave
     end
   end
 
-  // Hold the read address one clock, then read
+  // Hold the read address one clock, then wait for the read pipeline
   assign reg_rd_o      = rd_held_q;
   assign reg_rd_addr_o = ar_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_held_q <= 1'b0;
+      rd_busy_q <= 1'b0;
       ar_addr_q <= '0;
       rvalid_q  <= 1'b0;
       rdata_q   <= '0;
       rresp_q   <= RespOkay;
     end else begin
+      rd_held_q <= s_axil_arvalid_i && s_axil_arready_o;
       if (s_axil_arvalid_i && s_axil_arready_o) begin
-        rd_held_q <= 1'b1;
+        rd_busy_q <= 1'b1;
         ar_addr_q <= s_axil_araddr_i;
       end
-      if (rd_held_q) begin
-        rd_held_q <= 1'b0;
-        rvalid_q  <= 1'b1;
-        rdata_q   <= reg_rd_error_i ? '0 : reg_rd_data_i;
-        rresp_q   <= reg_rd_error_i ? RespSlverr : RespOkay;
+      if (reg_rd_done_i) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= reg_rd_error_i ? '0 : reg_rd_data_i;
+        rresp_q  <= reg_rd_error_i ? RespSlverr : RespOkay;
       end else if (rvalid_q && s_axil_rready_i) begin
-        rvalid_q <= 1'b0;
+        rvalid_q  <= 1'b0;
+        rd_busy_q <= 1'b0;
       end
     end
   end
@@ -141,6 +147,7 @@ module bul_host_axil_slave
   `BUL_ASSERT(RValidHeld, rvalid_q && !s_axil_rready_i |=> rvalid_q && $stable(rdata_q), clk_i,
               rst_ni)
   `BUL_ASSERT(OneReadAtATime, !(rd_held_q && rvalid_q), clk_i, rst_ni)
+  `BUL_ASSERT(DoneOnlyWhileBusy, reg_rd_done_i |-> rd_busy_q && !rvalid_q, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(BValidKnown, bvalid_q, clk_i, rst_ni)
 
 endmodule

@@ -13,6 +13,7 @@ module bul_host_banks
     input  logic [AxilDataW-1:0] reg_wr_data_i,
     input  logic [          3:0] reg_wr_strb_i,
     output logic                 wr_hit_o,
+    input  logic [AxilAddrW-1:0] hit_addr_i,
     input  logic [AxilAddrW-1:0] reg_rd_addr_i,
     output logic [AxilDataW-1:0] rd_data_o,
     output logic                 rd_hit_o,
@@ -351,8 +352,9 @@ module bul_host_banks
         end
       end
 
-      // Hand off on top of the newest bank of the channel
-      handoff_cfg              = pending_valid_q[c] ? pending_q[c] : active_q[c];
+      // Hand off on top of the newest bank of the channel, the select is
+      // qualified by the handoff so that it is not a flop with a wide fanout
+      handoff_cfg              = (handoff_here && pending_valid_q[c]) ? pending_q[c] : active_q[c];
       handoff_cfg.prn          = handoff_i.prn;
       handoff_cfg.start_sample = handoff_i.start_sample;
       handoff_cfg.carrier_freq = handoff_i.carrier_freq;
@@ -509,7 +511,7 @@ module bul_host_banks
   endfunction
 
   assign wr_hit_o = bank_hit(reg_wr_addr_i);
-  assign rd_hit_o = bank_hit(reg_rd_addr_i);
+  assign rd_hit_o = bank_hit(hit_addr_i);
 
   // Read multiplexer
   always_comb begin

@@ -166,7 +166,9 @@ module bul_host_if
   logic         [        AxilDataW-1:0]               regs_rd_data;
   logic         [        AxilDataW-1:0]               banks_rd_data;
   logic         [        AxilDataW-1:0]               notch_rd_data;
-  logic         [        AxilDataW-1:0]               rd_data;
+  logic                                               reg_rd_done;
+  logic         [        AxilDataW-1:0]               reg_rd_data;
+  logic                                               reg_rd_error;
   logic                                               notch_wr_hit;
   logic                                               notch_rd_hit;
   logic                                               regs_wr_hit;
@@ -246,19 +248,78 @@ module bul_host_if
       .reg_wr_error_i  (!(regs_wr_hit || banks_wr_hit || notch_wr_hit)),
       .reg_rd_o        (reg_rd),
       .reg_rd_addr_o   (reg_rd_addr),
-      .reg_rd_data_i   (rd_data),
-      .reg_rd_error_i  (!(regs_rd_hit || banks_rd_hit || notch_rd_hit))
+      .reg_rd_done_i   (reg_rd_done),
+      .reg_rd_data_i   (reg_rd_data),
+      .reg_rd_error_i  (reg_rd_error)
   );
 
-  // Select the read source
-  always_comb begin
-    rd_data = banks_rd_data;
-    if (regs_rd_hit) begin
-      rd_data = regs_rd_data;
-    end else if (notch_rd_hit) begin
-      rd_data = notch_rd_data;
+  // Read pipeline. The clock after the address is held registers the decode
+  // and a copy of the address for the source that owns it. In the next clock
+  // the source reads its registers through its multiplexer and the value is
+  // registered, and the slave registers the merged value one clock later.
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceRegs = 0;
+  localparam int unsigned SourceBanks = 1;
+  localparam int unsigned SourceNotch = 2;
+
+  logic [NumSources-1:0]                rd_hit;
+  logic [NumSources-1:0][AxilDataW-1:0] rd_source_data;
+  logic                                 rd_b_valid_q;
+  logic [NumSources-1:0]                rd_b_hit_q;
+  logic [NumSources-1:0][AxilAddrW-1:0] rd_b_addr_q;
+  logic [NumSources-1:0][AxilAddrW-1:0] rd_b_addr;
+  logic                                 rd_c_valid_q;
+  logic                                 rd_c_error_q;
+  logic [NumSources-1:0][AxilDataW-1:0] rd_c_data_q;
+
+  assign rd_hit = {notch_rd_hit, banks_rd_hit, regs_rd_hit};
+  assign rd_source_data = {notch_rd_data, banks_rd_data, regs_rd_data};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_b_valid_q <= 1'b0;
+      rd_b_hit_q   <= '0;
+      rd_b_addr_q  <= '0;
+      rd_c_valid_q <= 1'b0;
+      rd_c_error_q <= 1'b0;
+      rd_c_data_q  <= '0;
+    end else begin
+      // Decode
+      rd_b_valid_q <= reg_rd;
+      for (int unsigned k = 0; k < NumSources; k++) begin
+        rd_b_hit_q[k] <= reg_rd && rd_hit[k];
+        if (reg_rd && rd_hit[k]) begin
+          rd_b_addr_q[k] <= reg_rd_addr;
+        end
+      end
+
+      // Read the owning source
+      rd_c_valid_q <= rd_b_valid_q;
+      rd_c_error_q <= rd_b_valid_q && rd_b_hit_q == '0;
+      for (int unsigned k = 0; k < NumSources; k++) begin
+        rd_c_data_q[k] <= rd_b_hit_q[k] ? rd_source_data[k] : '0;
+      end
     end
   end
+
+  // Gate each address copy with its hit so that it reaches the multiplexer
+  // through logic that synthesis can buffer
+  always_comb begin
+    for (int unsigned k = 0; k < NumSources; k++) begin
+      rd_b_addr[k] = rd_b_hit_q[k] ? rd_b_addr_q[k] : '0;
+    end
+  end
+
+  // Merge the sources
+  always_comb begin
+    reg_rd_data = '0;
+    for (int unsigned k = 0; k < NumSources; k++) begin
+      reg_rd_data = reg_rd_data | rd_c_data_q[k];
+    end
+  end
+
+  assign reg_rd_done  = rd_c_valid_q;
+  assign reg_rd_error = rd_c_error_q;
 
   // Interrupt events
   always_comb begin
@@ -290,8 +351,9 @@ module bul_host_if
       .reg_wr_data_i      (reg_wr_data),
       .reg_wr_strb_i      (reg_wr_strb),
       .wr_hit_o           (regs_wr_hit),
-      .reg_rd_i           (reg_rd),
-      .reg_rd_addr_i      (reg_rd_addr),
+      .reg_rd_i           (rd_b_hit_q[SourceRegs]),
+      .hit_addr_i         (reg_rd_addr),
+      .reg_rd_addr_i      (rd_b_addr[SourceRegs]),
       .rd_data_o          (regs_rd_data),
       .rd_hit_o           (regs_rd_hit),
       .dfe_cfg_o          (dfe_cfg_o),
@@ -332,7 +394,8 @@ module bul_host_if
       .reg_wr_data_i            (reg_wr_data),
       .reg_wr_strb_i            (reg_wr_strb),
       .wr_hit_o                 (banks_wr_hit),
-      .reg_rd_addr_i            (reg_rd_addr),
+      .hit_addr_i               (reg_rd_addr),
+      .reg_rd_addr_i            (rd_b_addr[SourceBanks]),
       .rd_data_o                (banks_rd_data),
       .rd_hit_o                 (banks_rd_hit),
       .chan_pending_o           (chan_pending_o),
@@ -360,7 +423,8 @@ module bul_host_if
       .reg_wr_data_i             (reg_wr_data),
       .reg_wr_strb_i             (reg_wr_strb),
       .wr_hit_o                  (notch_wr_hit),
-      .reg_rd_addr_i             (reg_rd_addr),
+      .hit_addr_i                (reg_rd_addr),
+      .reg_rd_addr_i             (rd_b_addr[SourceNotch]),
       .rd_data_o                 (notch_rd_data),
       .rd_hit_o                  (notch_rd_hit),
       .notch_status_i            (dfe_status_i.notch),
@@ -556,7 +620,7 @@ module bul_host_if
   // Invariants, the protection bits are otherwise ignored
   `BUL_ASSERT_KNOWN(AwProtKnown, s_axil_awvalid_i ? s_axil_awprot_i : '0, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ArProtKnown, s_axil_arvalid_i ? s_axil_arprot_i : '0, clk_i, rst_ni)
-  `BUL_ASSERT(OneRegisterOwner, $onehot0({regs_rd_hit, banks_rd_hit, notch_rd_hit}), clk_i, rst_ni)
+  `BUL_ASSERT(OneRegisterOwner, $onehot0(rd_hit), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
 

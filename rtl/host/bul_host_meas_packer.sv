@@ -43,6 +43,7 @@ module bul_host_meas_packer
   logic                                         closing;
   logic                                         advance;
   stored_entry_t                                current;
+  logic          [      IndexW-1:0]             index;
 
   // Open an epoch at its first entry, drop it while the last one is offered
   assign opening  = |meas_valid_i && !open_q;
@@ -111,10 +112,12 @@ module bul_host_meas_packer
 
   // Form the record of the current entry
   always_comb begin
-    if (index_q < IndexW'(SlotsPerLane)) begin
-      current = lane0_q[index_q];
+    // Qualify the index by the walk so that its fanout is buffered
+    index = walk_q ? index_q : '0;
+    if (index < IndexW'(SlotsPerLane)) begin
+      current = lane0_q[index];
     end else begin
-      current = lane1_q[index_q-IndexW'(SlotsPerLane)];
+      current = lane1_q[index-IndexW'(SlotsPerLane)];
     end
 
     rec_o                    = '0;

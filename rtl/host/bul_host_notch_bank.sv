@@ -13,6 +13,7 @@ module bul_host_notch_bank
     input  logic [AxilDataW-1:0] reg_wr_data_i,
     input  logic [          3:0] reg_wr_strb_i,
     output logic                 wr_hit_o,
+    input  logic [AxilAddrW-1:0] hit_addr_i,
     input  logic [AxilAddrW-1:0] reg_rd_addr_i,
     output logic [AxilDataW-1:0] rd_data_o,
     output logic                 rd_hit_o,
@@ -149,7 +150,7 @@ module bul_host_notch_bank
   end
 
   assign wr_hit_o = notch_hit(reg_wr_addr_i);
-  assign rd_hit_o = notch_hit(reg_rd_addr_i);
+  assign rd_hit_o = notch_hit(hit_addr_i);
 
   // Read multiplexer
   always_comb begin

@@ -17,6 +17,7 @@ module bul_host_regs
     input  logic [          3:0] reg_wr_strb_i,
     output logic                 wr_hit_o,
     input  logic                 reg_rd_i,
+    input  logic [AxilAddrW-1:0] hit_addr_i,
     input  logic [AxilAddrW-1:0] reg_rd_addr_i,
     output logic [AxilDataW-1:0] rd_data_o,
     output logic                 rd_hit_o,
@@ -400,7 +401,7 @@ module bul_host_regs
   endfunction
 
   assign wr_hit_o = regs_hit(reg_wr_addr_i);
-  assign rd_hit_o = regs_hit(reg_rd_addr_i);
+  assign rd_hit_o = regs_hit(hit_addr_i);
 
   // Read multiplexer
   always_comb begin

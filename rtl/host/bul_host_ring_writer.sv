@@ -128,6 +128,13 @@ module bul_host_ring_writer
   assign keep = issued_q - CountW'(response);
   assign held_next = held_q + CountW'(response_held);
 
+  // Qualify the beat select by the burst so that its fanout is buffered
+  logic [ PtrW-1:0] read_slot;
+  logic [BeatW-1:0] read_beat;
+
+  assign read_slot = w_active_q ? slot_q : '0;
+  assign read_beat = w_active_q ? beat_q : '0;
+
   bul_host_record_fifo #(
       .Depth(FifoDepth)
   ) u_fifo (
@@ -139,8 +146,8 @@ module bul_host_ring_writer
       .flush_i    (restart_i),
       .keep_i     (keep),
       .head_slot_o(head_slot),
-      .read_slot_i(slot_q),
-      .read_beat_i(beat_q),
+      .read_slot_i(read_slot),
+      .read_beat_i(read_beat),
       .read_data_o(w_data_o),
       .count_o    (count),
       .flushed_o  (flushed)

@@ -42,6 +42,7 @@ module formal_host_banks
       .reg_wr_data_i            (reg_wr_data_i),
       .reg_wr_strb_i            (reg_wr_strb_i),
       .wr_hit_o                 (wr_hit),
+      .hit_addr_i               (reg_rd_addr_i),
       .reg_rd_addr_i            (reg_rd_addr_i),
       .rd_data_o                (rd_data),
       .rd_hit_o                 (rd_hit),

@@ -763,6 +763,7 @@ module tb_host_if;
   logic [31:0] m_w_data;
   logic [3:0] m_w_strb;
   logic m_rd_held = 1'b0;
+  logic m_rd_decode = 1'b0;
   logic [15:0] m_rd_addr;
   logic [31:0] rd_exp_data[$];
   logic [31:0] rd_exp_mask[$];
@@ -1076,8 +1077,9 @@ module tb_host_if;
     if (!rst_n) begin
       model_reset();
       m_aw_held = 1'b0;
-      m_w_held  = 1'b0;
+      m_w_held = 1'b0;
       m_rd_held = 1'b0;
+      m_rd_decode = 1'b0;
       rd_exp_data.delete();
       rd_exp_mask.delete();
       rd_exp_err.delete();
@@ -1089,15 +1091,19 @@ module tb_host_if;
       logic e;
       check_outputs();
 
-      // Reads see the state before this clock's updates
-      if (m_rd_held) begin
+      // Reads see the state before the updates of the clock after the decode
+      if (m_rd_decode) begin
         model_read(m_rd_addr, d, m, e);
         rd_exp_data.push_back(d);
         rd_exp_mask.push_back(m);
         rd_exp_err.push_back(e);
         rd_exp_addr.push_back(m_rd_addr);
         if (m_rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
-        m_rd_held = 1'b0;
+        m_rd_decode = 1'b0;
+      end
+      if (m_rd_held) begin
+        m_rd_decode = 1'b1;
+        m_rd_held   = 1'b0;
       end
       if (m_aw_held && m_w_held) begin
         wr_exp_err.push_back(decode(m_aw_addr) == KindNone);
