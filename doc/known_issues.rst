@@ -101,33 +101,48 @@ Weaknesses and limits
        register. If the host rewrites it after the capture, the scheduler
        and the buffer disagree about the region's length.
    * - Capture-out abort
-     - The capture-out DMA has no abort input, so an abort during a
-       capture-out waits for the transfer and can exceed the 8,192-clock
-       bound for long transfers.
+     - The host interface stops a capture-out stream on ``capout_abort_i``
+       and reports done once the bursts in flight are answered, so the bound
+       holds for any length while the memory answers a write within about
+       8,000 clocks. At the top level ``capout_abort_i`` is driven by the
+       ABORT register pulse until the scheduler drives it from its own abort
+       path, and the scheduler's result record for an aborted capture-out
+       has not been checked at the top level.
    * - Handoff Doppler range
      - The handoff arithmetic is exact for Doppler magnitudes below
        65,536 Hz, far above the GPS range.
    * - Channel banks in flops
      - The shadow, pending and active channel banks are flop arrays of
-       7,560 bits each. The pending and active banks are full-width ports to
-       the lanes and the loop processor, which the architecture allows in
-       flops. The shadow bank could move to a two-port macro with a
-       sequential commit copy.
-   * - Host register read path and capture-out handshake
-     - The register read multiplexer and the capture-out path, where the
-       DMA valid and the AXI write ready pass straight through, have not been
-       timed on their own. A skid buffer may be needed after synthesis.
-   * - Ring write throughput
-     - Each output ring keeps one burst in flight, so it writes about one
-       record per memory round trip. No throughput figure has been measured.
+       10,464 bits each (436 bits a channel). The pending and active banks
+       are full-width ports to the lanes and the loop processor. The shadow
+       bank stays in flops because a commit copies every dirty shadow bank
+       to its pending bank in the clock of the COMMIT write, also when it
+       replaces a pending bank that a lane may take in the next clock. From
+       a two-port macro the copy would take up to 24 x 18 word reads, which
+       moves each channel's commit by up to about 450 clocks and changes the
+       commit timing that the interface specifies and ``top_commits``
+       checks. The search and notch banks and the assistance tables are each
+       below 4,096 bits and stay in flops.
+   * - Capture-out handshake
+     - The capture-out stream passes the DMA valid to WVALID and WREADY to
+       the DMA ready in the same clock, so the path between the buffer and
+       the AXI4 port has no register and may need a skid buffer in the chip.
    * - Responses after reset with a reused ID
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's
        response. The interconnect should be reset with the block.
    * - Host interface cases not tested
      - Ring size clamping, disabling a ring in mid-burst, all rings loaded
-       at once, a full measurement ring, counter wrap and capture addresses
-       above 4 GB are not covered by a test.
+       at once, a full measurement ring, counter wrap, capture addresses
+       above 4 GB, a restart while discarded bursts are still in flight and
+       a notch apply whose generation differs from the pending one are not
+       covered by a test.
+   * - Notch apply with a stale generation
+     - The notch bank takes an apply only when its generation equals the
+       pending generation, and an assertion requires the DFE to report the
+       generation it took in the same clock. A DFE that took the pending
+       bank earlier and reports it after a newer commit would leave the
+       active copy at 0x180 on the older bank it did not replace.
    * - Accumulator noise floor per bin
      - The architecture forms the noise floor over all cells of a pass. The
        accumulator forms it per bin, because a pass such as 12 bins of 128
@@ -253,9 +268,9 @@ routing has been run.
        after the processing of a dump that closed up to 420 DFE samples
        earlier.
    * - Dropped dump records leave no sequence gap
-     - A dump record dropped by the loop processor's record FIFO never
-       reaches the ring writer, so it leaves no gap in the dump ring's
-       sequence numbers.
+     - The dump ring numbers and counts a record for every pulse on
+       ``dump_record_dropped_i``, but the loop processor does not pulse
+       ``dump_record_dropped_o`` yet, so a record it drops leaves no gap.
    * - Area
      - Before placement each correlator lane is about 133,000 cells
        (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most

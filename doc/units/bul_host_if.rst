@@ -312,7 +312,10 @@ At an epoch each lane gives 12 ``meas_entry_t`` on ``meas_valid_i[lane]``, one
 per clock, and there is no backpressure. The epoch begins in the first clock in
 which either lane gives an entry and ends when both lanes have given 12. The
 unit stores the epoch with the ``chan_status_i`` value of each entry's channel
-in the clock the entry arrives. One epoch is buffered.
+in the clock the entry arrives. One epoch is buffered. Every entry of an epoch
+carries the same ``epoch_number`` and ``sample_count``, because all channels
+latch on one DFE sample, so the unit stores them once from the first entry
+and checks the other entries against them with an assertion.
 
 After the epoch ends, the unit forms one ``meas_record_t`` for each entry whose
 ``active`` bit is set, lane 0 entries first, each lane in arrival order, and

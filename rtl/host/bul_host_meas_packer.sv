@@ -21,10 +21,41 @@ module bul_host_meas_packer
   localparam int unsigned CountW = $clog2(SlotsPerLane + 1);
   localparam int unsigned IndexW = $clog2(NumChannels);
 
+  // Entry fields that differ between channels, the epoch number and sample
+  // count are the same for every entry of an epoch and are stored once
   typedef struct packed {
-    meas_entry_t  entry;
+    logic active;
+    logic [ChanW-1:0] channel;
+    logic [PrnW-1:0] prn;
+    logic [GenW-1:0] generation;
+    logic [AssignW-1:0] assignment;
+    logic [ChipW-1:0] code_chip;
+    logic [9:0] code_frac_1024;
+    logic [EpochCountW-1:0] code_epochs;
+    logic signed [41:0] carrier_phase_1024;
+    logic signed [NcoW-1:0] carrier_freq;
+    logic [NcoW-1:0] code_rate;
     chan_status_t status;
   } stored_entry_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic stored_entry_t store(meas_entry_t entry, chan_status_t status);
+    stored_entry_t stored;
+    stored.active             = entry.active;
+    stored.channel            = entry.channel;
+    stored.prn                = entry.prn;
+    stored.generation         = entry.generation;
+    stored.assignment         = entry.assignment;
+    stored.code_chip          = entry.code_chip;
+    stored.code_frac_1024     = entry.code_frac_1024;
+    stored.code_epochs        = entry.code_epochs;
+    stored.carrier_phase_1024 = entry.carrier_phase_1024;
+    stored.carrier_freq       = entry.carrier_freq;
+    stored.code_rate          = entry.code_rate;
+    stored.status             = status;
+    return stored;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // One buffer per lane keeps each array under the flop limit
   stored_entry_t [SlotsPerLane-1:0]             lane0_q;
@@ -37,6 +68,10 @@ module bul_host_meas_packer
   logic                                         walk_q;
   logic          [      IndexW-1:0]             index_q;
   logic          [            31:0]             epochs_dropped_q;
+  logic          [ EpochCountW-1:0]             epoch_number_q;
+  logic          [SampleCountW-1:0]             sample_count_q;
+  logic          [ EpochCountW-1:0]             first_epoch_number;
+  logic          [SampleCountW-1:0]             first_sample_count;
 
   logic                                         opening;
   logic                                         dropping;
@@ -95,18 +130,21 @@ module bul_host_meas_packer
   end
 
   // Store entries with the channel status of their clock
+  assign first_epoch_number = meas_valid_i[0] ? meas_entry_i[0].epoch_number :
+      meas_entry_i[1].epoch_number;
+  assign first_sample_count = meas_valid_i[0] ? meas_entry_i[0].sample_count :
+      meas_entry_i[1].sample_count;
+
   always_ff @(posedge clk_i) begin
+    if (opening && !dropping) begin
+      epoch_number_q <= first_epoch_number;
+      sample_count_q <= first_sample_count;
+    end
     if (meas_valid_i[0] && !dropping) begin
-      lane0_q[count_q[0]] <= '{
-          entry: meas_entry_i[0],
-          status: chan_status_i[meas_entry_i[0].channel]
-      };
+      lane0_q[count_q[0]] <= store(meas_entry_i[0], chan_status_i[meas_entry_i[0].channel]);
     end
     if (meas_valid_i[1] && !dropping) begin
-      lane1_q[count_q[1]] <= '{
-          entry: meas_entry_i[1],
-          status: chan_status_i[meas_entry_i[1].channel]
-      };
+      lane1_q[count_q[1]] <= store(meas_entry_i[1], chan_status_i[meas_entry_i[1].channel]);
     end
   end
 
@@ -121,31 +159,36 @@ module bul_host_meas_packer
     end
 
     rec_o                    = '0;
-    rec_o.header.generation  = current.entry.generation;
+    rec_o.header.generation  = current.generation;
     rec_o.header.record_type = RecordMeasurement;
-    rec_o.epoch_number       = current.entry.epoch_number;
-    rec_o.channel            = 8'(current.entry.channel);
-    rec_o.prn                = 8'(current.entry.prn);
-    rec_o.assignment         = current.entry.assignment;
+    rec_o.epoch_number       = epoch_number_q;
+    rec_o.channel            = 8'(current.channel);
+    rec_o.prn                = 8'(current.prn);
+    rec_o.assignment         = current.assignment;
     rec_o.mode               = current.status.mode;
     rec_o.pll_lock           = current.status.pll_lock;
     rec_o.fll_lock           = current.status.fll_lock;
-    rec_o.sample_count       = current.entry.sample_count;
-    rec_o.code_phase_1024    = {current.entry.code_chip, current.entry.code_frac_1024};
-    rec_o.code_epochs        = current.entry.code_epochs;
-    rec_o.carrier_phase_1024 = 64'(current.entry.carrier_phase_1024);
-    rec_o.carrier_freq       = current.entry.carrier_freq;
-    rec_o.code_rate          = current.entry.code_rate;
+    rec_o.sample_count       = sample_count_q;
+    rec_o.code_phase_1024    = {current.code_chip, current.code_frac_1024};
+    rec_o.code_epochs        = current.code_epochs;
+    rec_o.carrier_phase_1024 = 64'(current.carrier_phase_1024);
+    rec_o.carrier_freq       = current.carrier_freq;
+    rec_o.code_rate          = current.code_rate;
     rec_o.cn0                = current.status.cn0;
   end
 
-  assign rec_valid_o      = walk_q && current.entry.active;
-  assign advance          = walk_q && (!current.entry.active || rec_ready_i);
+  assign rec_valid_o      = walk_q && current.active;
+  assign advance          = walk_q && (!current.active || rec_ready_i);
   assign epochs_dropped_o = epochs_dropped_q;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_checks
     `BUL_ASSERT(TwelvePerLane, meas_valid_i[l] |-> count_q[l] < CountW'(SlotsPerLane), clk_i,
                 rst_ni)
+    `BUL_ASSERT(SameEpochNumber,
+                meas_valid_i[l] && open_q && !drop_q |->
+                meas_entry_i[l].epoch_number == epoch_number_q &&
+                meas_entry_i[l].sample_count == sample_count_q,
+                clk_i, rst_ni)
     `BUL_ASSERT(EntryChannelInRange,
                 meas_valid_i[l] |-> meas_entry_i[l].channel < ChanW'(NumChannels), clk_i, rst_ni)
   end

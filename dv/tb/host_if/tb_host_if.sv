@@ -2110,7 +2110,8 @@ module tb_host_if;
               rate >= 0.7 * stated_rate(200), 1);
   endtask
 
-  function automatic meas_entry_t random_entry(int c, logic active, int epoch);
+  function automatic meas_entry_t random_entry(int c, logic active, int epoch,
+                                               logic [47:0] sample_count);
     meas_entry_t e;
     e.active = active;
     e.channel = ChanW'(c);
@@ -2118,7 +2119,7 @@ module tb_host_if;
     e.generation = GenW'($urandom());
     e.assignment = AssignW'($urandom());
     e.epoch_number = 32'(epoch);
-    e.sample_count = {16'($urandom()), 32'($urandom())};
+    e.sample_count = sample_count;
     e.code_chip = ChipW'($urandom_range(0, 1022));
     e.code_frac_1024 = 10'($urandom());
     e.code_epochs = $urandom();
@@ -2155,8 +2156,10 @@ module tb_host_if;
 
   task automatic drive_epoch(int epoch, int gap, bit record);
     meas_entry_t entries[NumChannels];
+    // Every channel latches on the same sample
+    logic [47:0] epoch_sample = {16'($urandom()), 32'($urandom())};
     for (int c = 0; c < NumChannels; c++) begin
-      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch);
+      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch, epoch_sample);
       chan_status[c] = '{
           mode: track_mode_e'($urandom()),
           pll_lock: 1'($urandom()),
