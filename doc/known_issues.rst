@@ -123,10 +123,6 @@ Weaknesses and limits
        commit timing that the interface specifies and ``top_commits``
        checks. The search and notch banks and the assistance tables are each
        below 4,096 bits and stay in flops.
-   * - Capture-out handshake
-     - The capture-out stream passes the DMA valid to WVALID and WREADY to
-       the DMA ready in the same clock, so the path between the buffer and
-       the AXI4 port has no register and may need a skid buffer in the chip.
    * - Responses after reset with a reused ID
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's

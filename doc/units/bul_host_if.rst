@@ -207,9 +207,10 @@ The write sources are granted in round-robin order. The order among sources that
 write address and then every beat of its burst before the next source is
 granted, so write data always follows write address order. The first beat can
 be presented before or in the same clock as the address, as AXI4 allows. The
-record writers drive WVALID from registers. The capture-out stream passes
-``dma_valid_i`` through to WVALID and WREADY through to ``dma_ready_o`` while
-its burst holds the grant. Other sources can be granted while earlier
+record writers drive WVALID from registers. The capture-out stream holds up to
+two DMA words in a buffer and drives WVALID from it, and ``dma_ready_o`` is
+high while the buffer has room, so no handshake passes straight from the
+buffer DMA port to the AXI4 port. Other sources can be granted while earlier
 bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
 are high outside reset, because every source can always take its responses.
 

@@ -174,6 +174,42 @@ module bul_host_capture_out
     end
   end
 
+  // Buffer two DMA words so that neither handshake passes straight through
+  localparam int unsigned SkidDepth = 2;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic last;
+  } skid_entry_t;
+
+  skid_entry_t [SkidDepth-1:0] skid_q;
+  logic                        skid_head_q;
+  logic        [          1:0] skid_count_q;
+  logic                        skid_push;
+  logic                        skid_pop;
+  logic                        skid_tail;
+
+  assign skid_push = dma_valid_i && dma_ready_o;
+  assign skid_pop  = w_beat;
+  assign skid_tail = skid_head_q + 1'(skid_count_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_head_q  <= 1'b0;
+      skid_count_q <= '0;
+    end else begin
+      skid_head_q  <= skid_head_q ^ skid_pop;
+      skid_count_q <= skid_count_q + 2'(skid_push) - 2'(skid_pop);
+    end
+  end
+
+  // Store words, contents need no reset
+  always_ff @(posedge clk_i) begin
+    if (skid_push) begin
+      skid_q[skid_tail] <= '{data: dma_data_i, last: dma_last_i};
+    end
+  end
+
   assign capout_ready_o        = ready_enable_q && !active_q;
   assign capout_done_o         = done_q;
   assign capout_error_o        = done_error_q;
@@ -181,20 +217,22 @@ module bul_host_capture_out
   assign dma_req_region_o      = region_q;
   assign dma_req_word_offset_o = offset_q;
   assign dma_req_words_o       = words_q;
-  assign dma_ready_o           = w_active_q && w_ready_i;
+  assign dma_ready_o           = ready_enable_q && skid_count_q != 2'(SkidDepth);
   assign aw_valid_o            = aw_pending_q;
   assign aw_addr_o             = burst_addr_q;
   assign aw_len_o              = 8'(last_beat_q);
-  assign w_valid_o             = w_active_q && dma_valid_i;
-  assign w_data_o              = dma_data_i;
+  assign w_valid_o             = w_active_q && skid_count_q != '0;
+  assign w_data_o              = skid_q[skid_head_q].data;
   assign w_last_o              = beat_q == last_beat_q;
 
   // Only the low word of the host address reaches the 32-bit bus
   `BUL_ASSERT_KNOWN(AddressKnown, capout_valid_i ? capout_address_i : '0, clk_i, rst_ni)
   `BUL_ASSERT(AwHeld, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_addr_o), clk_i, rst_ni)
   `BUL_ASSERT(DmaReqHeld, dma_req_valid_o && !dma_req_ready_i |=> dma_req_valid_o, clk_i, rst_ni)
-  `BUL_ASSERT(DmaLastOnLastBeat, w_beat && w_last_o |-> dma_last_i, clk_i, rst_ni)
-  `BUL_ASSERT(NoDmaLastEarly, w_beat && dma_last_i |-> w_last_o, clk_i, rst_ni)
+  `BUL_ASSERT(DmaLastOnLastBeat, w_beat && w_last_o |-> skid_q[skid_head_q].last, clk_i, rst_ni)
+  `BUL_ASSERT(NoDmaLastEarly, w_beat && skid_q[skid_head_q].last |-> w_last_o, clk_i, rst_ni)
+  `BUL_ASSERT(SkidInRange, skid_count_q <= 2'(SkidDepth), clk_i, rst_ni)
+  `BUL_ASSERT(NoDmaWordOutsideBurst, skid_push |-> w_active_q, clk_i, rst_ni)
   `BUL_ASSERT(NoBurstAfterAbort, aborting_q |-> !start, clk_i, rst_ni)
   `BUL_ASSERT(OutstandingInRange, outstanding_q <= OutW'(MaxOutstanding), clk_i, rst_ni)
   `BUL_ASSERT(BurstInsidePage, start |-> {1'b0, addr_q[11:3]} + 10'(beats) <= 10'd512, clk_i,
