@@ -13,8 +13,8 @@ module bul_host_banks
     input  logic [AxilDataW-1:0] reg_wr_data_i,
     input  logic [          3:0] reg_wr_strb_i,
     output logic                 wr_hit_o,
+    input  logic                 rd_start_i,
     input  logic [AxilAddrW-1:0] hit_addr_i,
-    input  logic [AxilAddrW-1:0] reg_rd_addr_i,
     output logic [AxilDataW-1:0] rd_data_o,
     output logic                 rd_hit_o,
 
@@ -513,64 +513,176 @@ module bul_host_banks
   assign wr_hit_o = bank_hit(reg_wr_addr_i);
   assign rd_hit_o = bank_hit(hit_addr_i);
 
-  // Read multiplexer
-  always_comb begin
-    logic [ChanW-1:0] channel;
-    logic [4:0] word;
-    logic [PrnW-1:0] prn;
-    channel   = reg_rd_addr_i[11:7];
-    word      = reg_rd_addr_i[6:2];
-    prn       = reg_rd_addr_i[8:4];
-    rd_data_o = '0;
-    if (reg_rd_addr_i == AddrCommit) begin
-      rd_data_o = 32'(last_gen_q);
-    end else if (reg_rd_addr_i == AddrCommitPending) begin
-      rd_data_o = 32'(pending_valid_q);
-    end else if (reg_rd_addr_i == AddrCommitRefused) begin
-      rd_data_o = 32'(refused_q);
-    end else if (reg_rd_addr_i == AddrSearchStatus) begin
-      rd_data_o = {
-        search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
-      };
-    end else if (reg_rd_addr_i == AddrShadowDirty) begin
-      rd_data_o = 32'(dirty_q);
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
-                 reg_rd_addr_i[15:12] == 4'h2 && chan_field_word(
-            word
-        )) begin
-      rd_data_o = chan_word(shadow_q[channel], word);
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
-                 reg_rd_addr_i[15:12] == 4'h4) begin
-      if (word == ChanPendingGen) begin
-        rd_data_o = 32'(pending_gen_q[channel]);
-      end else if (word == ChanPendingValid) begin
-        rd_data_o = 32'(pending_valid_q[channel]);
-      end else begin
-        rd_data_o = chan_word(pending_q[channel], word);
+  // Read pipeline. The clock after the address is held registers one-hot
+  // selects of the bank, channel and word, the next clock registers one
+  // enable per register word, and the third clock registers the AND-OR of
+  // every word with its enable. No select then drives more than a few dozen
+  // loads, because synthesis does not buffer the outputs of flops.
+  localparam int unsigned ChanBanks = 3;
+  localparam int unsigned ChanSlots = 21;
+  localparam int unsigned GlobalWords = 5;
+  localparam int unsigned SearchBanks = 2;
+  localparam int unsigned SearchSlots = 10;
+  localparam int unsigned AssistBanks = 2;
+  localparam int unsigned BankShadow = 0;
+  localparam int unsigned BankPending = 1;
+  localparam int unsigned BankActive = 2;
+
+  function automatic logic chan_readable(int unsigned bank, logic [4:0] word);
+    logic readable;
+    readable = chan_field_word(word);
+    if (bank == BankPending && (word == ChanPendingGen || word == ChanPendingValid)) begin
+      readable = 1'b1;
+    end
+    if (bank == BankActive && word == ChanActiveGen) begin
+      readable = 1'b1;
+    end
+    return readable;
+  endfunction
+
+  logic                                                     rd_start;
+  logic [  ChanBanks-1:0][NumChannels-1:0]                  chan_sel_q;
+  logic [  ChanSlots-1:0]                                   chan_word_sel_q;
+  logic [GlobalWords-1:0]                                   global_sel_q;
+  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_sel_q;
+  logic [AssistBanks-1:0][    NumPrns-1:0]                  assist_sel_q;
+  logic [AssistWords-1:0]                                   assist_word_sel_q;
+  logic [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en_q;
+  logic [GlobalWords-1:0]                                   global_en_q;
+  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_en_q;
+  logic [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en_q;
+  logic [  AxilDataW-1:0]                                   rd_data_q;
+  logic [  AxilDataW-1:0]                                   rd_data_d;
+
+  assign rd_start = rd_start_i && bank_hit(hit_addr_i);
+
+  // Decode into one-hot selects
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_sel_q        <= '0;
+      chan_word_sel_q   <= '0;
+      global_sel_q      <= '0;
+      search_sel_q      <= '0;
+      assist_sel_q      <= '0;
+      assist_word_sel_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < ChanBanks; b++) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          chan_sel_q[b][c] <= rd_start && hit_addr_i[15:12] == 4'(2 + 2 * b) &&
+              hit_addr_i[11:7] == ChanW'(c) && chan_readable(b, hit_addr_i[6:2]);
+        end
       end
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && channel < ChanCount &&
-                 reg_rd_addr_i[15:12] == 4'h6) begin
-      if (word == ChanActiveGen) begin
-        rd_data_o = 32'(active_gen_q[channel]);
-      end else begin
-        rd_data_o = chan_word(active_q[channel], word);
+      for (int unsigned w = 0; w < ChanSlots; w++) begin
+        chan_word_sel_q[w] <= rd_start && hit_addr_i[6:2] == 5'(w);
       end
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:6] == 10'h020) begin
-      rd_data_o = search_word(search_shadow_q, reg_rd_addr_i[5:2]);
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:6] == 10'h024) begin
-      if (reg_rd_addr_i[5:2] == SearchGeneration) begin
-        rd_data_o = 32'(search_active_gen_q);
-      end else begin
-        rd_data_o = search_word(search_active_q, reg_rd_addr_i[5:2]);
+      global_sel_q[0] <= rd_start && hit_addr_i == AddrCommit;
+      global_sel_q[1] <= rd_start && hit_addr_i == AddrCommitPending;
+      global_sel_q[2] <= rd_start && hit_addr_i == AddrCommitRefused;
+      global_sel_q[3] <= rd_start && hit_addr_i == AddrSearchStatus;
+      global_sel_q[4] <= rd_start && hit_addr_i == AddrShadowDirty;
+      for (int unsigned w = 0; w < SearchSlots; w++) begin
+        search_sel_q[0][w] <= rd_start && hit_addr_i[15:6] == 10'h020 && hit_addr_i[5:2] == 4'(w);
+        search_sel_q[1][w] <= rd_start && hit_addr_i[15:6] == 10'h024 && hit_addr_i[5:2] == 4'(w);
       end
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:9] == 7'h08 &&
-                 reg_rd_addr_i[3:2] < AssistWords) begin
-      rd_data_o = assist_word(assist_shadow_q[prn], reg_rd_addr_i[3:2]);
-    end else if (reg_rd_addr_i[1:0] == 2'b00 && reg_rd_addr_i[15:9] == 7'h0A &&
-                 reg_rd_addr_i[3:2] < AssistWords) begin
-      rd_data_o = assist_word(assist_active_q[prn], reg_rd_addr_i[3:2]);
+      for (int unsigned p = 0; p < NumPrns; p++) begin
+        assist_sel_q[0][p] <= rd_start && hit_addr_i[15:9] == 7'h08 && hit_addr_i[8:4] == PrnW'(p);
+        assist_sel_q[1][p] <= rd_start && hit_addr_i[15:9] == 7'h0A && hit_addr_i[8:4] == PrnW'(p);
+      end
+      for (int unsigned w = 0; w < AssistWords; w++) begin
+        assist_word_sel_q[w] <= rd_start && hit_addr_i[3:2] == 2'(w);
+      end
     end
   end
+
+  // Form one enable per register word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_en_q   <= '0;
+      global_en_q <= '0;
+      search_en_q <= '0;
+      assist_en_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < ChanBanks; b++) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          for (int unsigned w = 0; w < ChanSlots; w++) begin
+            chan_en_q[b][c][w] <= chan_sel_q[b][c] && chan_word_sel_q[w];
+          end
+        end
+      end
+      global_en_q <= global_sel_q;
+      search_en_q <= search_sel_q;
+      for (int unsigned k = 0; k < AssistBanks; k++) begin
+        for (int unsigned p = 0; p < NumPrns; p++) begin
+          for (int unsigned w = 0; w < AssistWords; w++) begin
+            assist_en_q[k][p][w] <= assist_sel_q[k][p] && assist_word_sel_q[w];
+          end
+        end
+      end
+    end
+  end
+
+  // Merge every enabled word
+  always_comb begin
+    rd_data_d = '0;
+    if (global_en_q[0]) rd_data_d = rd_data_d | 32'(last_gen_q);
+    if (global_en_q[1]) rd_data_d = rd_data_d | 32'(pending_valid_q);
+    if (global_en_q[2]) rd_data_d = rd_data_d | 32'(refused_q);
+    if (global_en_q[3]) begin
+      rd_data_d = rd_data_d | {
+        search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
+      };
+    end
+    if (global_en_q[4]) rd_data_d = rd_data_d | 32'(dirty_q);
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      for (int unsigned w = 0; w < ChanSlots; w++) begin
+        if (chan_en_q[BankShadow][c][w]) begin
+          rd_data_d = rd_data_d | chan_word(shadow_q[c], 5'(w));
+        end
+        if (chan_en_q[BankPending][c][w]) begin
+          if (5'(w) == ChanPendingGen) begin
+            rd_data_d = rd_data_d | 32'(pending_gen_q[c]);
+          end else if (5'(w) == ChanPendingValid) begin
+            rd_data_d = rd_data_d | 32'(pending_valid_q[c]);
+          end else begin
+            rd_data_d = rd_data_d | chan_word(pending_q[c], 5'(w));
+          end
+        end
+        if (chan_en_q[BankActive][c][w]) begin
+          if (5'(w) == ChanActiveGen) begin
+            rd_data_d = rd_data_d | 32'(active_gen_q[c]);
+          end else begin
+            rd_data_d = rd_data_d | chan_word(active_q[c], 5'(w));
+          end
+        end
+      end
+    end
+    for (int unsigned w = 0; w < SearchSlots; w++) begin
+      if (search_en_q[0][w]) rd_data_d = rd_data_d | search_word(search_shadow_q, 4'(w));
+      if (search_en_q[1][w]) begin
+        if (4'(w) == SearchGeneration) begin
+          rd_data_d = rd_data_d | 32'(search_active_gen_q);
+        end else begin
+          rd_data_d = rd_data_d | search_word(search_active_q, 4'(w));
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NumPrns; p++) begin
+      for (int unsigned w = 0; w < AssistWords; w++) begin
+        if (assist_en_q[0][p][w]) rd_data_d = rd_data_d | assist_word(assist_shadow_q[p], 2'(w));
+        if (assist_en_q[1][p][w]) rd_data_d = rd_data_d | assist_word(assist_active_q[p], 2'(w));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_q <= '0;
+    end else begin
+      rd_data_q <= rd_data_d;
+    end
+  end
+
+  assign rd_data_o                 = rd_data_q;
 
   // Outputs
   assign chan_pending_o            = pending_q;

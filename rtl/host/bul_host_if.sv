@@ -254,26 +254,29 @@ module bul_host_if
   );
 
   // Read pipeline. The clock after the address is held registers the decode
-  // and a copy of the address for the source that owns it. In the next clock
-  // the source reads its registers through its multiplexer and the value is
-  // registered, and the slave registers the merged value one clock later.
+  // and a copy of the address for the part that owns the register. The banks
+  // form one-hot word enables in the next clock, and the other parts register
+  // a second copy of the address. In the third clock every part reads its
+  // register and registers the value, and the slave registers the merged
+  // value one clock later.
   localparam int unsigned NumSources = 3;
   localparam int unsigned SourceRegs = 0;
-  localparam int unsigned SourceBanks = 1;
   localparam int unsigned SourceNotch = 2;
 
   logic [NumSources-1:0]                rd_hit;
-  logic [NumSources-1:0][AxilDataW-1:0] rd_source_data;
   logic                                 rd_b_valid_q;
   logic [NumSources-1:0]                rd_b_hit_q;
   logic [NumSources-1:0][AxilAddrW-1:0] rd_b_addr_q;
-  logic [NumSources-1:0][AxilAddrW-1:0] rd_b_addr;
   logic                                 rd_c_valid_q;
-  logic                                 rd_c_error_q;
-  logic [NumSources-1:0][AxilDataW-1:0] rd_c_data_q;
+  logic [NumSources-1:0]                rd_c_hit_q;
+  logic [NumSources-1:0][AxilAddrW-1:0] rd_c_addr_q;
+  logic [NumSources-1:0][AxilAddrW-1:0] rd_c_addr;
+  logic                                 rd_d_valid_q;
+  logic                                 rd_d_error_q;
+  logic [ AxilDataW-1:0]                rd_d_regs_q;
+  logic [ AxilDataW-1:0]                rd_d_notch_q;
 
   assign rd_hit = {notch_rd_hit, banks_rd_hit, regs_rd_hit};
-  assign rd_source_data = {notch_rd_data, banks_rd_data, regs_rd_data};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,8 +284,12 @@ module bul_host_if
       rd_b_hit_q   <= '0;
       rd_b_addr_q  <= '0;
       rd_c_valid_q <= 1'b0;
-      rd_c_error_q <= 1'b0;
-      rd_c_data_q  <= '0;
+      rd_c_hit_q   <= '0;
+      rd_c_addr_q  <= '0;
+      rd_d_valid_q <= 1'b0;
+      rd_d_error_q <= 1'b0;
+      rd_d_regs_q  <= '0;
+      rd_d_notch_q <= '0;
     end else begin
       // Decode
       rd_b_valid_q <= reg_rd;
@@ -293,33 +300,34 @@ module bul_host_if
         end
       end
 
-      // Read the owning source
+      // Copy the address again for the parts without one-hot selects
       rd_c_valid_q <= rd_b_valid_q;
-      rd_c_error_q <= rd_b_valid_q && rd_b_hit_q == '0;
+      rd_c_hit_q   <= rd_b_hit_q;
       for (int unsigned k = 0; k < NumSources; k++) begin
-        rd_c_data_q[k] <= rd_b_hit_q[k] ? rd_source_data[k] : '0;
+        if (rd_b_hit_q[k]) begin
+          rd_c_addr_q[k] <= rd_b_addr_q[k];
+        end
       end
+
+      // Read the owning part
+      rd_d_valid_q <= rd_c_valid_q;
+      rd_d_error_q <= rd_c_valid_q && rd_c_hit_q == '0;
+      rd_d_regs_q  <= rd_c_hit_q[SourceRegs] ? regs_rd_data : '0;
+      rd_d_notch_q <= rd_c_hit_q[SourceNotch] ? notch_rd_data : '0;
     end
   end
 
-  // Gate each address copy with its hit so that it reaches the multiplexer
-  // through logic that synthesis can buffer
+  // Gate each address copy with its hit so that an idle part sees zero
   always_comb begin
     for (int unsigned k = 0; k < NumSources; k++) begin
-      rd_b_addr[k] = rd_b_hit_q[k] ? rd_b_addr_q[k] : '0;
+      rd_c_addr[k] = rd_c_hit_q[k] ? rd_c_addr_q[k] : '0;
     end
   end
 
-  // Merge the sources
-  always_comb begin
-    reg_rd_data = '0;
-    for (int unsigned k = 0; k < NumSources; k++) begin
-      reg_rd_data = reg_rd_data | rd_c_data_q[k];
-    end
-  end
-
-  assign reg_rd_done  = rd_c_valid_q;
-  assign reg_rd_error = rd_c_error_q;
+  // Merge the parts, the banks give zero when not read (source 1)
+  assign reg_rd_data  = rd_d_regs_q | rd_d_notch_q | banks_rd_data;
+  assign reg_rd_done  = rd_d_valid_q;
+  assign reg_rd_error = rd_d_error_q;
 
   // Interrupt events
   always_comb begin
@@ -351,9 +359,9 @@ module bul_host_if
       .reg_wr_data_i      (reg_wr_data),
       .reg_wr_strb_i      (reg_wr_strb),
       .wr_hit_o           (regs_wr_hit),
-      .reg_rd_i           (rd_b_hit_q[SourceRegs]),
+      .reg_rd_i           (rd_c_hit_q[SourceRegs]),
       .hit_addr_i         (reg_rd_addr),
-      .reg_rd_addr_i      (rd_b_addr[SourceRegs]),
+      .reg_rd_addr_i      (rd_c_addr[SourceRegs]),
       .rd_data_o          (regs_rd_data),
       .rd_hit_o           (regs_rd_hit),
       .dfe_cfg_o          (dfe_cfg_o),
@@ -394,8 +402,8 @@ module bul_host_if
       .reg_wr_data_i            (reg_wr_data),
       .reg_wr_strb_i            (reg_wr_strb),
       .wr_hit_o                 (banks_wr_hit),
+      .rd_start_i               (reg_rd),
       .hit_addr_i               (reg_rd_addr),
-      .reg_rd_addr_i            (rd_b_addr[SourceBanks]),
       .rd_data_o                (banks_rd_data),
       .rd_hit_o                 (banks_rd_hit),
       .chan_pending_o           (chan_pending_o),
@@ -424,7 +432,7 @@ module bul_host_if
       .reg_wr_strb_i             (reg_wr_strb),
       .wr_hit_o                  (notch_wr_hit),
       .hit_addr_i                (reg_rd_addr),
-      .reg_rd_addr_i             (rd_b_addr[SourceNotch]),
+      .reg_rd_addr_i             (rd_c_addr[SourceNotch]),
       .rd_data_o                 (notch_rd_data),
       .rd_hit_o                  (notch_rd_hit),
       .notch_status_i            (dfe_status_i.notch),

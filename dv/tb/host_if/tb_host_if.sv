@@ -764,6 +764,7 @@ module tb_host_if;
   logic [3:0] m_w_strb;
   logic m_rd_held = 1'b0;
   logic m_rd_decode = 1'b0;
+  logic m_rd_select = 1'b0;
   logic [15:0] m_rd_addr;
   logic [31:0] rd_exp_data[$];
   logic [31:0] rd_exp_mask[$];
@@ -1080,6 +1081,7 @@ module tb_host_if;
       m_w_held = 1'b0;
       m_rd_held = 1'b0;
       m_rd_decode = 1'b0;
+      m_rd_select = 1'b0;
       rd_exp_data.delete();
       rd_exp_mask.delete();
       rd_exp_err.delete();
@@ -1091,14 +1093,18 @@ module tb_host_if;
       logic e;
       check_outputs();
 
-      // Reads see the state before the updates of the clock after the decode
-      if (m_rd_decode) begin
+      // Reads see the state before the updates of the second clock after the decode
+      if (m_rd_select) begin
         model_read(m_rd_addr, d, m, e);
         rd_exp_data.push_back(d);
         rd_exp_mask.push_back(m);
         rd_exp_err.push_back(e);
         rd_exp_addr.push_back(m_rd_addr);
         if (m_rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
+        m_rd_select = 1'b0;
+      end
+      if (m_rd_decode) begin
+        m_rd_select = 1'b1;
         m_rd_decode = 1'b0;
       end
       if (m_rd_held) begin
