@@ -136,9 +136,10 @@ Weaknesses and limits
    * - Notch apply with a stale generation
      - The notch bank takes an apply only when its generation equals the
        pending generation, and an assertion requires the DFE to report the
-       generation it took in the same clock. A DFE that took the pending
-       bank earlier and reports it after a newer commit would leave the
-       active copy at 0x180 on the older bank it did not replace.
+       apply in the clock in which it takes the pending outputs. If a DFE
+       took the bank in an earlier clock and a newer commit landed before
+       its apply, the newer bank would stay pending and the active copy at
+       0x180 would not show the bank the DFE applied.
    * - Accumulator noise floor per bin
      - The architecture forms the noise floor over all cells of a pass. The
        accumulator forms it per bin, because a pass such as 12 bins of 128

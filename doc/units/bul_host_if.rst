@@ -86,15 +86,18 @@ present. The write is then performed in the next clock, and BVALID rises at the
 end of that clock. The slave takes no new write address or data until the
 response has been accepted.
 
-Reads pass through a pipeline of three clocks after the read address is
-accepted. In the first clock the address is held. In the second the address is
-decoded, and the decode and a copy of the address are registered for the part
-of the unit that owns the register. In the third clock the read is performed,
-that is, the owning part selects the register through its multiplexer and the
-value is registered at the end of the clock. The slave then registers the data
-and the response, and RVALID rises one clock later, four clocks after the
-address handshake. ARREADY stays low from the address handshake until RDATA has
-been accepted, so one read is in the pipeline at a time. A read and a write
+Reads pass through a pipeline. In the first clock after the address handshake
+the address is held. In the second the address is decoded, and the part of the
+unit that owns the register registers its decode. The channel, search and
+assistance banks register one-hot selects of the bank, the channel or entry
+and the word, and the other parts register a copy of the address. In the third
+clock the banks register one enable per register word and the other parts
+copy the address again. In the fourth clock the read is performed, that is,
+every part selects its register and registers the value at the end of the
+clock. In the fifth clock the slave registers the data and the response, and
+RVALID is high from the end of that clock. ARREADY stays low from the address
+handshake until RDATA has been accepted, so one read is in the pipeline at a
+time. A read and a write
 performed in the same clock are independent, and the read returns the value
 from before the write.
 
