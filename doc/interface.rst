@@ -272,7 +272,9 @@ Word   Bits    Field            Meaning
 3      15:8    n                Non-coherent blocks N
 3      23:16   verify_k_ms      K of the verification dwell
 3      31:24   verify_n         N of the verification dwell
-4      63:0    capture_address  Host byte address for capture-out
+4      63:0    capture_address  Host byte address for capture-out. The
+                                manager drives bits [31:3] and ignores
+                                bits [63:32] and [2:0]
 5      31:0    capture_words    64-bit words to stream for capture-out
 ====== ======= ================ ===========================================
 

@@ -363,7 +363,9 @@ Capture-out
 
 ``capout_ready_o`` is high while no capture-out stream runs. A request is taken
 with the region, the first word offset, the number of 64-bit words and the host
-address (bits [2:0] are ignored). The unit cuts the stream into bursts of at
+address (bits [2:0] are ignored, and bits [63:32] are ignored because the
+manager has a 32-bit address, so an address above 4 GB wraps into the low
+4 GB). The unit cuts the stream into bursts of at
 most 16 beats that never cross a 4 KB address boundary. For each burst it
 passes the region, the burst's first word offset and its number of words to
 the buffer on ``dma_req_*``, and writes the words it receives to the burst's

@@ -324,7 +324,7 @@ module bul_host_if
     end
   end
 
-  // Merge the parts, the banks give zero when not read (source 1)
+  // Merge the parts, the banks read zero when they are not addressed
   assign reg_rd_data  = rd_d_regs_q | rd_d_notch_q | banks_rd_data;
   assign reg_rd_done  = rd_d_valid_q;
   assign reg_rd_error = rd_d_error_q;
