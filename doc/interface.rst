@@ -272,7 +272,9 @@ Word   Bits    Field            Meaning
 3      15:8    n                Non-coherent blocks N
 3      23:16   verify_k_ms      K of the verification dwell
 3      31:24   verify_n         N of the verification dwell
-4      63:0    capture_address  Host byte address for capture-out
+4      63:0    capture_address  Host byte address for capture-out. The
+                                manager drives bits [31:3] and ignores
+                                bits [63:32] and [2:0]
 5      31:0    capture_words    64-bit words to stream for capture-out
 ====== ======= ================ ===========================================
 
@@ -398,6 +400,12 @@ Abort
 Writing ``ABORT`` stops the running command. The block stops issuing FFT
 frames, drains the pipeline, releases every region the command owns and
 writes a result record with status 4, all within 8,192 clocks of the write.
+A capture-out command that is aborted stops starting write bursts on the AXI4
+manager. Bursts already started are completed and their responses awaited,
+and the region is released after the last response, so the bound holds for
+any ``capture_words`` as long as the memory answers a write within about
+8,000 clocks. The host memory then holds a whole number of bursts from the
+start of the transfer, and the words after them are not written.
 The abort-done interrupt is raised when the regions are released. Handoffs
 that the host interface accepted before the abort stand, and no handoff
 follows the abort. Commands still queued behind the aborted one run normally.

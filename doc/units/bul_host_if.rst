@@ -72,6 +72,7 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "handoff_valid_i, handoff_ready_o, handoff_i", "", "handoff_t", "handoffs to channels"
    "pool_busy_i", "in", "logic [24]", "channels that belong to the scheduler"
    "capout_valid_i, capout_ready_o, capout_region_i, capout_word_offset_i, capout_words_i, capout_address_i", "", "", "capture-out requests"
+   "capout_abort_i", "in", "logic", "one-clock pulse, stop the running capture-out stream"
    "capout_done_o, capout_error_o", "out", "logic", "capture-out completion"
    "dma_req_valid_o, dma_req_ready_i, dma_req_region_o, dma_req_word_offset_o, dma_req_words_o", "", "", "buffer DMA request"
    "dma_valid_i, dma_ready_o, dma_data_i, dma_last_i", "", "", "buffer DMA data"
@@ -83,10 +84,22 @@ The slave holds one write and one read. The write address and the write data are
 accepted in either order, or in one clock, and are held until both are
 present. The write is then performed in the next clock, and BVALID rises at the
 end of that clock. The slave takes no new write address or data until the
-response has been accepted. A read address is held for one clock, the read is
-performed in the following clock, and RVALID rises at its end. ARREADY stays low
-until RDATA has been accepted. A read and a write performed in the same clock
-are independent, and the read returns the value from before the write.
+response has been accepted.
+
+Reads pass through a pipeline. In the first clock after the address handshake
+the address is held. In the second the address is decoded, and the part of the
+unit that owns the register registers its decode. The channel, search and
+assistance banks register one-hot selects of the bank, the channel or entry
+and the word, and the other parts register a copy of the address. In the third
+clock the banks register one enable per register word and the other parts
+copy the address again. In the fourth clock the read is performed, that is,
+every part selects its register and registers the value at the end of the
+clock. In the fifth clock the slave registers the data and the response, and
+RVALID is high from the end of that clock. ARREADY stays low from the address
+handshake until RDATA has been accepted, so one read is in the pipeline at a
+time. A read and a write
+performed in the same clock are independent, and the read returns the value
+from before the write.
 
 AWREADY, WREADY and ARREADY are low while ``rst_ni`` is low and in the first
 clock after it rises. BVALID and RVALID are low in reset.
@@ -188,18 +201,19 @@ ID.
    :widths: 6, 30, 40, 24
 
    "0", "command ring reader", "8-beat read per command", "1"
-   "1", "result ring writer", "8-beat write per record", "1"
-   "2", "measurement ring writer", "8-beat write per record", "1"
-   "3", "dump ring writer", "8-beat write per record", "1"
+   "1", "result ring writer", "8-beat write per record", "4"
+   "2", "measurement ring writer", "8-beat write per record", "4"
+   "3", "dump ring writer", "8-beat write per record", "4"
    "4", "capture-out", "writes of 1 to 16 beats", "4"
 
 The write sources are granted in round-robin order. The order among sources that are ready together is free, and software must not rely on it. A granted source sends its
 write address and then every beat of its burst before the next source is
 granted, so write data always follows write address order. The first beat can
 be presented before or in the same clock as the address, as AXI4 allows. The
-record writers drive WVALID from registers. The capture-out stream passes
-``dma_valid_i`` through to WVALID and WREADY through to ``dma_ready_o`` while
-its burst holds the grant. Other sources can be granted while earlier
+record writers drive WVALID from registers. The capture-out stream holds up to
+two DMA words in a buffer and drives WVALID from it, and ``dma_ready_o`` is
+high while the buffer has room, so no handshake passes straight from the
+buffer DMA port to the AXI4 port. Other sources can be granted while earlier
 bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
 are high outside reset, because every source can always take its responses.
 
@@ -233,16 +247,23 @@ enabled, not stopped and not full. When the FIFO is full and the ring does not
 drain, the record is taken and dropped, and DROPPED counts it. A disabled ring
 takes and discards every record without giving it a number.
 
-The writer takes the oldest FIFO record when the ring is enabled, not stopped
-and not full, and writes it with one 8-beat burst at the PRODUCER index. On an
-OKAY response the record leaves the FIFO, PRODUCER advances by one and the
-ring's progress interrupt bit is set. On any other response the ring stops.
-STATUS shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set,
-PRODUCER does not move, and the record stays in the FIFO. A stopped ring writes
-nothing more. Writing ``restart`` to CONTROL clears STATUS and removes every
-record from the FIFO that is not being written, and DROPPED counts the removed
-records. Clearing ``enable`` lets a burst in flight finish and keeps the FIFO
-contents.
+The writer writes the FIFO records in order, each with one 8-beat burst at
+the next ring index, while the ring is enabled and not stopped and the index
+is not a full ring ahead of CONSUMER. Every FIFO record can be in flight at
+once, so up to four bursts of one ring wait for their responses, and they are
+answered in order because they share the ring's ID. On an OKAY response the
+oldest record leaves the FIFO, PRODUCER advances by one and the ring's
+progress interrupt bit is set. On any other response the ring stops. STATUS
+shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set, PRODUCER does
+not move, and the record stays in the FIFO. The bursts already started behind
+it still get their responses, which are discarded, and their records stay in
+the FIFO too, because they were written past the failed index. A stopped ring
+starts no burst. Writing ``restart`` to CONTROL clears STATUS and removes every
+record from the FIFO that is not in flight, and DROPPED counts the removed
+records. A discarded burst that is still in flight at the restart is removed
+when its response arrives and counted then, and the next record is written at
+PRODUCER. Clearing ``enable`` lets the bursts in flight finish and keeps the
+FIFO contents.
 
 Result records (``result_record_t``) and dump records (``dump_record_t``) arrive
 complete, and only ``header.seq_number`` is filled in. The dump ring also
@@ -256,9 +277,37 @@ sequence number and DROPPED counts it, so it leaves a gap like a record
 dropped here. When a record is taken in the same clock, the taken record gets
 the lower number. A disabled ring ignores the pulse.
 
-Each output ring has one burst in flight at a time, so a ring writes about one
-record per memory write round trip. The four rings and the capture-out stream
-share the write channels, so one ring never waits for another ring's response.
+Record rate
+-----------
+
+A ring writes a record in 8 W beats and keeps up to four records in flight, so
+its sustained rate is set either by the W channel or by the write response
+latency L of the memory, counted in clocks from the last W beat of a burst to
+its B response. With the W channel always ready, one ring alone sustains at
+least
+
+.. math::
+
+   R(L) = \min\left(\frac{1}{10}, \frac{4}{L + 16}\right) \text{ records per clock}
+
+which is 9.8 million records per second up to L = 24 and 1.8 million records
+per second at L = 200. The rings and the capture-out stream share the W
+channel, so their records together never exceed one per 10 clocks. The unit
+test measures the rate of the result ring with the memory model at a fixed
+response latency (``make test-host_if``):
+
+.. csv-table::
+   :header: "memory latency L", "W ready", "stated R(L)", "measured"
+   :widths: 20, 15, 25, 25
+
+   "1", "100%", "0.100", "0.100"
+   "12", "100%", "0.100", "0.100"
+   "40", "100%", "0.071", "0.077"
+   "200", "100%", "0.0185", "0.0189"
+   "200", "70%", "0.0130 (70% of R)", "0.0185"
+
+The rings share the write channels, so one ring never waits for another ring's
+response.
 
 Measurement records
 -------------------
@@ -267,7 +316,10 @@ At an epoch each lane gives 12 ``meas_entry_t`` on ``meas_valid_i[lane]``, one
 per clock, and there is no backpressure. The epoch begins in the first clock in
 which either lane gives an entry and ends when both lanes have given 12. The
 unit stores the epoch with the ``chan_status_i`` value of each entry's channel
-in the clock the entry arrives. One epoch is buffered.
+in the clock the entry arrives. One epoch is buffered. Every entry of an epoch
+carries the same ``epoch_number`` and ``sample_count``, because all channels
+latch on one DFE sample, so the unit stores them once from the first entry
+and checks the other entries against them with an assertion.
 
 After the epoch ends, the unit forms one ``meas_record_t`` for each entry whose
 ``active`` bit is set, lane 0 entries first, each lane in arrival order, and
@@ -311,13 +363,28 @@ Capture-out
 
 ``capout_ready_o`` is high while no capture-out stream runs. A request is taken
 with the region, the first word offset, the number of 64-bit words and the host
-address (bits [2:0] are ignored). The unit passes the region, offset and number
-of words to the buffer on ``dma_req_*`` and writes the words it receives to the
-host address and the following addresses. Bursts are at most 16 beats and never
-cross a 4 KB address boundary. When the last response has arrived,
-``capout_done_o`` pulses for one clock, with ``capout_error_o`` high in the same
-clock if any response was not OKAY. A stream always runs to its end, and a
+address (bits [2:0] are ignored, and bits [63:32] are ignored because the
+manager has a 32-bit address, so an address above 4 GB wraps into the low
+4 GB). The unit cuts the stream into bursts of at
+most 16 beats that never cross a 4 KB address boundary. For each burst it
+passes the region, the burst's first word offset and its number of words to
+the buffer on ``dma_req_*``, and writes the words it receives to the burst's
+host address. Up to four bursts wait for their responses at a time. When the
+last response has arrived, ``capout_done_o`` pulses for one clock, with
+``capout_error_o`` high in the same clock if any response was not OKAY. A
 request of 0 words completes at once without a DMA request.
+
+A pulse on ``capout_abort_i`` while a stream runs, or in the clock its request
+is taken, stops the stream. No burst and no DMA request starts after the clock
+of the pulse. The burst whose data is being sent is completed with the words it
+has requested, every burst in flight waits for its response, and then
+``capout_done_o`` pulses as at the end of a stream. Words after the last
+completed burst are not written. The time from the pulse to done is at most the
+time to send the remaining beats of one burst plus the write response latency
+of the memory for the last burst, and it does not depend on the length of the
+stream. The unit test measures it with the memory model at a response latency of
+up to 200 clocks and 30% ready (``make test-host_if``): the worst case seen was
+167 clocks. A pulse while no stream runs has no effect.
 
 Interrupts and counters
 =======================

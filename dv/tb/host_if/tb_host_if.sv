@@ -9,6 +9,19 @@ module tb_host_if;
   localparam int unsigned SearchWords = 10;
   localparam longint WatchdogCycles = 150_000;
 
+  // Stated record rate of one output ring: one record per RecordClocks while
+  // the W channel limits it, four records per round trip of L + RoundTrip
+  // clocks while the memory latency L limits it
+  localparam int RecordClocks = 10;
+  localparam int RoundTrip = 16;
+  localparam int RateLatency[4] = '{1, 12, 40, 200};
+
+  function automatic real stated_rate(int latency);
+    real w_bound = 1.0 / RecordClocks;
+    real l_bound = 4.0 / (latency + RoundTrip);
+    return (w_bound < l_bound) ? w_bound : l_bound;
+  endfunction
+
   logic                                       clk = 1'b0;
   logic                                       rst_n = 1'b0;
   logic                                       mem_drop_partial = 1'b0;
@@ -127,6 +140,7 @@ module tb_host_if;
   logic           [  WordAddrW-1:0]           capout_word_offset = '0;
   logic           [    WordAddrW:0]           capout_words = '0;
   logic           [           63:0]           capout_address = '0;
+  logic                                       capout_abort = 1'b0;
   logic                                       capout_done;
   logic                                       capout_error;
   logic                                       dma_req_valid;
@@ -259,6 +273,7 @@ module tb_host_if;
       .capout_word_offset_i      (capout_word_offset),
       .capout_words_i            (capout_words),
       .capout_address_i          (capout_address),
+      .capout_abort_i            (capout_abort),
       .capout_done_o             (capout_done),
       .capout_error_o            (capout_error),
       .dma_req_valid_o           (dma_req_valid),
@@ -748,6 +763,8 @@ module tb_host_if;
   logic [31:0] m_w_data;
   logic [3:0] m_w_strb;
   logic m_rd_held = 1'b0;
+  logic m_rd_decode = 1'b0;
+  logic m_rd_select = 1'b0;
   logic [15:0] m_rd_addr;
   logic [31:0] rd_exp_data[$];
   logic [31:0] rd_exp_mask[$];
@@ -1061,8 +1078,10 @@ module tb_host_if;
     if (!rst_n) begin
       model_reset();
       m_aw_held = 1'b0;
-      m_w_held  = 1'b0;
+      m_w_held = 1'b0;
       m_rd_held = 1'b0;
+      m_rd_decode = 1'b0;
+      m_rd_select = 1'b0;
       rd_exp_data.delete();
       rd_exp_mask.delete();
       rd_exp_err.delete();
@@ -1074,15 +1093,23 @@ module tb_host_if;
       logic e;
       check_outputs();
 
-      // Reads see the state before this clock's updates
-      if (m_rd_held) begin
+      // Reads see the state before the updates of the second clock after the decode
+      if (m_rd_select) begin
         model_read(m_rd_addr, d, m, e);
         rd_exp_data.push_back(d);
         rd_exp_mask.push_back(m);
         rd_exp_err.push_back(e);
         rd_exp_addr.push_back(m_rd_addr);
         if (m_rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
-        m_rd_held = 1'b0;
+        m_rd_select = 1'b0;
+      end
+      if (m_rd_decode) begin
+        m_rd_select = 1'b1;
+        m_rd_decode = 1'b0;
+      end
+      if (m_rd_held) begin
+        m_rd_decode = 1'b1;
+        m_rd_held   = 1'b0;
       end
       if (m_aw_held && m_w_held) begin
         wr_exp_err.push_back(decode(m_aw_addr) == KindNone);
@@ -2004,7 +2031,93 @@ module tb_host_if;
     read_expect(16'h4DC, d + 32'd2, "disabled dump ring keeps its DROPPED");
   endtask
 
-  function automatic meas_entry_t random_entry(int c, logic active, int epoch);
+  // An error on a later burst while earlier ones are in flight
+  task automatic test_ring_error_in_flight();
+    record_t recs[$];
+    logic [31:0] producer;
+    logic [31:0] dropped;
+    logic [31:0] seq;
+    $display("[%0d] test: result ring error behind bursts in flight", cycle);
+    ring_setup(1, 32'h1200_0000, 6);
+    axil_read(16'h450, producer);
+    axil_write(16'h454, producer);
+    axil_read(16'h45C, dropped);
+    axil_read(16'h460, seq);
+    u_mem.min_latency = 30;
+    u_mem.max_latency = 30;
+    u_mem.b_error_skip[1] = 2;
+    u_mem.b_errors[1] = 1;
+    for (int k = 0; k < 4; k++) begin
+      recs.push_back(random_record(8'h01, 600 + k));
+      offer_result(recs[k]);
+    end
+    wait_reg(16'h458, 32'h0000_0005, "result ring stopped on the third record");
+    wait_cycles(100);
+    read_expect(16'h450, producer + 32'd2, "PRODUCER after the two records before the error");
+    for (int k = 0; k < 2; k++) begin
+      expect_eq($sformatf("result record %0d before the error", k), mem_record(
+                32'h1200_0000 + 32'(64 * ((producer + k) % 64))) == with_seq(recs[k], seq + k), 1);
+    end
+    axil_write(16'h44C, 32'h3);
+    read_expect(16'h45C, dropped + 32'd2, "the failed and the discarded record are dropped");
+    u_mem.min_latency = 1;
+    u_mem.max_latency = 12;
+    recs.push_back(random_record(8'h01, 604));
+    offer_result(recs[4]);
+    wait_reg(16'h450, producer + 32'd3, "PRODUCER after restart");
+    expect_eq("record after restart fills the failed index", mem_record(
+              32'h1200_0000 + 32'(64 * ((producer + 2) % 64))) == with_seq(recs[4], seq + 4), 1);
+  endtask
+
+  // Sustained result-ring record rate at a fixed memory response latency
+  real ring_rate[int];
+
+  task automatic measure_ring_rate(int latency, int ready, output real rate);
+    int done_base;
+    longint t_first;
+    longint t_last;
+    logic [31:0] producer;
+    u_mem.min_latency   = latency;
+    u_mem.max_latency   = latency;
+    u_mem.ready_percent = ready;
+    ring_setup(1, 32'h1300_0000, 8);
+    axil_read(16'h450, producer);
+    axil_write(16'h454, producer);
+    done_base = u_mem.writes_done[1];
+    fork
+      for (int k = 0; k < 48; k++) offer_result(random_record(8'h01, 700 + k));
+      begin
+        wait (u_mem.writes_done[1] == done_base + 8);
+        t_first = cycle;
+        wait (u_mem.writes_done[1] == done_base + 40);
+        t_last = cycle;
+      end
+    join
+    rate = 32.0 / real'(t_last - t_first);
+    wait_reg(16'h450, producer + 32'd48, "PRODUCER after the rate run");
+    $display(
+        "[%0d] result ring at memory latency %0d clocks and %0d%% ready: %0.4f records per clock",
+        cycle, latency, ready, rate);
+    u_mem.min_latency   = 1;
+    u_mem.max_latency   = 12;
+    u_mem.ready_percent = 70;
+  endtask
+
+  task automatic test_ring_rate();
+    real rate;
+    $display("[%0d] test: sustained output ring record rate", cycle);
+    foreach (RateLatency[i]) begin
+      measure_ring_rate(RateLatency[i], 100, rate);
+      expect_eq($sformatf("record rate at latency %0d meets the stated figure", RateLatency[i]),
+                rate >= stated_rate(RateLatency[i]), 1);
+    end
+    measure_ring_rate(200, 70, rate);
+    expect_eq("record rate at latency 200 and 70% ready meets the stated figure",
+              rate >= 0.7 * stated_rate(200), 1);
+  endtask
+
+  function automatic meas_entry_t random_entry(int c, logic active, int epoch,
+                                               logic [47:0] sample_count);
     meas_entry_t e;
     e.active = active;
     e.channel = ChanW'(c);
@@ -2012,7 +2125,7 @@ module tb_host_if;
     e.generation = GenW'($urandom());
     e.assignment = AssignW'($urandom());
     e.epoch_number = 32'(epoch);
-    e.sample_count = {16'($urandom()), 32'($urandom())};
+    e.sample_count = sample_count;
     e.code_chip = ChipW'($urandom_range(0, 1022));
     e.code_frac_1024 = 10'($urandom());
     e.code_epochs = $urandom();
@@ -2049,8 +2162,10 @@ module tb_host_if;
 
   task automatic drive_epoch(int epoch, int gap, bit record);
     meas_entry_t entries[NumChannels];
+    // Every channel latches on the same sample
+    logic [47:0] epoch_sample = {16'($urandom()), 32'($urandom())};
     for (int c = 0; c < NumChannels; c++) begin
-      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch);
+      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch, epoch_sample);
       chan_status[c] = '{
           mode: track_mode_e'($urandom()),
           pll_lock: 1'($urandom()),
@@ -2178,6 +2293,70 @@ module tb_host_if;
                   dma_word(region, offset + k));
       end
     end
+  endtask
+
+  // Abort a long stream after a number of clocks and check the bound
+  int capout_abort_worst = 0;
+
+  task automatic run_capout_abort(int words, int abort_after, logic [31:0] addr);
+    int start_aw;
+    int clocks;
+    bit got_done = 0;
+    int aw_after = 0;
+    @(negedge clk);
+    capout_region <= 2'd1;
+    capout_word_offset <= WordAddrW'(3);
+    capout_words <= (WordAddrW + 1)'(words);
+    capout_address <= {32'h0, addr};
+    capout_valid <= 1'b1;
+    do @(sampled); while (!s_capout);
+    @(negedge clk);
+    capout_valid <= 1'b0;
+    repeat (abort_after) @(negedge clk);
+    capout_abort <= 1'b1;
+    @(negedge clk);
+    capout_abort <= 1'b0;
+    clocks = 0;
+    while (!got_done && clocks < 20000) begin
+      @(sampled);
+      clocks++;
+      if (m_awvalid && m_awready && clocks > 1) aw_after++;
+      if (s_capout_done) got_done = 1;
+    end
+    expect_eq("capture-out done after an abort", got_done, 1);
+    expect_eq("no burst starts after the abort", aw_after <= 1, 1);
+    if (clocks > capout_abort_worst) capout_abort_worst = clocks;
+    $display("[%0d] capture-out abort after %0d clocks of %0d words: done %0d clocks later", cycle,
+             abort_after, words, clocks);
+    // Every word written before the abort is the stream's own word
+    for (int k = 0; k < words; k++) begin
+      logic [63:0] got = u_mem.read_word(addr + 32'(8 * k));
+      if (got != 64'h0 && got != dma_word(2'd1, 3 + k)) begin
+        fail($sformatf("capture-out word %0d after an abort: %h", k, got));
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic test_capture_out_abort();
+    $display("[%0d] test: capture-out abort", cycle);
+    u_mem.max_latency   = 200;
+    u_mem.ready_percent = 30;
+    run_capout_abort(16000, 40, 32'h5800_0000);
+    run_capout_abort(16384, 600, 32'h5900_0000);
+    run_capout_abort(300, 0, 32'h5A00_0000);
+    u_mem.max_latency   = 12;
+    u_mem.ready_percent = 70;
+    // An abort without a stream has no effect
+    @(negedge clk);
+    capout_abort <= 1'b1;
+    @(negedge clk);
+    capout_abort <= 1'b0;
+    run_capout(2'd3, 9, 33, 32'h5B00_0000, 1'b0);
+    $display(
+        "[%0d] capture-out abort: worst %0d clocks from abort to done (memory latency up to 200)",
+        cycle, capout_abort_worst);
+    expect_eq("capture-out abort within 8,192 clocks", capout_abort_worst <= 8192, 1);
   endtask
 
   task automatic test_capture_out();
@@ -2319,9 +2498,12 @@ module tb_host_if;
     test_result_ring();
     test_dump_ring_error();
     test_dump_drops();
+    test_ring_error_in_flight();
+    test_ring_rate();
     test_meas_ring();
     test_command_ring();
     test_capture_out();
+    test_capture_out_abort();
     test_reset_in_dma();
     test_events();
     wait_cycles(10);
