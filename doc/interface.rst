@@ -47,9 +47,35 @@ Front-end samples
 A sample is taken on every clock with ``fe_valid_i`` high. The valid must
 come exactly once every six clocks. In 3-bit mode the sample value is
 ``(2 * mag + 1) * (sign ? -1 : 1)``, that is ±1, ±3, ±5 or ±7. In 2-bit mode
-``fe_sample_i[0]`` is ignored and the value is ±1 or ±3. ``fe_gain_o`` is
-the gain code for the front end. Until the AGC is built it is the manual gain
-from the DFE control register.
+``fe_sample_i[0]`` is ignored and the value is ±1 or ±3.
+
+``fe_gain_o`` is the gain code for the front end, and a higher code must
+raise the signal at the converter. With ``agc_enable`` clear it is
+``manual_gain`` from ``DFE_CONTROL``. With ``agc_enable`` set the AGC moves it
+by at most ``step`` codes at the end of every window of ``AGC_WINDOW``
+counted samples, 7 clocks after the strobe of the sample that completes the
+window, so that the share of samples with the largest magnitude approaches
+``AGC_TARGET``. It stays between ``gain_min`` and ``gain_max``. ``AGC_HIST0``
+to ``AGC_HIST7`` give the count of each input code in the last window. In
+2-bit mode a sample of ±1 is counted in bin 0 or 4 and a sample of ±3 in bin
+3 or 7.
+
+The pulse blanker declares a pulse when ``BLANKER_THRESHOLD`` of the last
+``BLANKER_WINDOW`` samples (at most 64) have the largest magnitude, and
+replaces the samples from there until ``BLANKER_HOLD`` samples after the
+pulse by zero before the IF mixer. Blanked samples are counted in
+``BLANKED_COUNT`` and are left out of the AGC histograms. Every correlator
+and the capture buffer see the zeros through the DFE filter.
+
+The two notch filters take their configuration from the notch bank. A
+commit that finds the notch bank written copies it to the pending notch bank,
+and the DFE makes it active between two DFE samples, within 12 clocks. A new
+notch frequency is approached at no more than 31.2 Hz per DFE sample, and the
+filter state is kept, so a retune causes no step in the phase or gain of the
+signal. ``NOTCH_GENERATION`` gives the generation of the active notch bank,
+and ``NOTCHn_FOUND`` and ``NOTCHn_POWER`` give the frequency that notch n
+follows and the interferer power it sees. The arithmetic is given in the
+bul_dfe unit document.
 
 Clock and reset
 ---------------
@@ -519,4 +545,11 @@ AXI error on one ring              Only that ring stops
 AXI responses in flight at reset   Discarded after reset
 Access in the first cycle after    Held until the logic leaves reset, then
 reset                              accepted
+Notch commit and notch apply on    The DFE reads the pending notch bank once
+one clock                          per DFE sample. A commit that reaches the
+                                   pending bank in the clock of that read or
+                                   later is not applied, keeps its pending
+                                   state because its generation differs from
+                                   the applied one, and applies at the next
+                                   DFE sample.
 ================================== ========================================
