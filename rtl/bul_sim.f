@@ -36,6 +36,10 @@ rtl/acq/bul_search_summing_lane.sv
 rtl/acq/bul_search_summing_unit.sv
 rtl/dfe/bul_dfe.sv
 rtl/dfe/bul_dfe_nco_table.sv
+rtl/dfe/bul_dfe_blanker.sv
+rtl/dfe/bul_dfe_agc.sv
+rtl/dfe/bul_dfe_notch.sv
+rtl/dfe/bul_dfe_cordic.sv
 rtl/host/bul_host_axi_arbiter.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_banks.sv

@@ -62,17 +62,52 @@ module bul_dfe
     return DfeW'(value);
   endfunction
 
+  // Register the blanker and AGC settings
+  typedef struct packed {
+    logic blanker_enable;
+    logic [15:0] blanker_threshold;
+    logic [15:0] blanker_window;
+    logic [15:0] blanker_hold;
+    logic [AgcCountW-1:0] agc_window;
+    logic [15:0] agc_target;
+    logic [5:0] agc_gain_min;
+    logic [5:0] agc_gain_max;
+    logic [3:0] agc_step;
+    logic agc_hold;
+  } side_cfg_t;
+
+  side_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q.blanker_enable <= cfg_i.blanker_enable;
+      cfg_q.blanker_threshold <= cfg_i.blanker_threshold;
+      cfg_q.blanker_window <= cfg_i.blanker_window;
+      cfg_q.blanker_hold <= cfg_i.blanker_hold;
+      cfg_q.agc_window <= cfg_i.agc_window;
+      cfg_q.agc_target <= cfg_i.agc_target;
+      cfg_q.agc_gain_min <= cfg_i.agc_gain_min;
+      cfg_q.agc_gain_max <= cfg_i.agc_gain_max;
+      cfg_q.agc_step <= cfg_i.agc_step;
+      cfg_q.agc_hold <= cfg_i.agc_hold;
+    end
+  end
+
   // Decode the front-end sample and step the NCO
   logic [NcoW-1:0] phase_q;
   logic input_valid_q;
   logic signed [InputW-1:0] input_value_q;
   logic [TableIndexW-1:0] input_index_q;
+  logic [2:0] input_code_q;
+  logic input_large_q;
   logic [1:0] magnitude;
   logic signed [InputW-1:0] decoded;
 
   always_comb begin
-    magnitude = cfg_i.three_bit ? fe_sample_i[1:0] : {1'b0, fe_sample_i[1]};
-    decoded   = signed'({1'b0, magnitude, 1'b1});
+    magnitude = cfg_i.three_bit ? fe_sample_i[1:0] : {fe_sample_i[1], fe_sample_i[1]};
+    decoded   = signed'({1'b0, cfg_i.three_bit ? magnitude : {1'b0, fe_sample_i[1]}, 1'b1});
     if (fe_sample_i[2]) begin
       decoded = -decoded;
     end
@@ -84,17 +119,37 @@ module bul_dfe
       input_valid_q <= 1'b0;
       input_value_q <= '0;
       input_index_q <= '0;
+      input_code_q <= '0;
+      input_large_q <= 1'b0;
     end else begin
       input_valid_q <= fe_valid_i;
       if (fe_valid_i) begin
         phase_q <= phase_q + cfg_i.if_freq;
         input_value_q <= decoded;
         input_index_q <= phase_q[NcoW-1-:TableIndexW];
+        input_code_q <= {fe_sample_i[2], magnitude};
+        input_large_q <= magnitude == 2'b11;
       end
     end
   end
 
-  // Pulse blanker stage, pass-through until the blanker is built
+  // Blank pulses
+  logic blank;
+  logic [31:0] blanked_count;
+
+  bul_dfe_blanker u_blanker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (cfg_q.blanker_enable),
+      .threshold_i    (cfg_q.blanker_threshold),
+      .window_i       (cfg_q.blanker_window),
+      .hold_i         (cfg_q.blanker_hold),
+      .valid_i        (input_valid_q),
+      .large_i        (input_large_q),
+      .blank_o        (blank),
+      .blanked_count_o(blanked_count)
+  );
+
   logic blank_valid_q;
   logic signed [InputW-1:0] blank_value_q;
   logic [TableIndexW-1:0] blank_index_q;
@@ -107,20 +162,33 @@ module bul_dfe
     end else begin
       blank_valid_q <= input_valid_q;
       if (input_valid_q) begin
-        blank_value_q <= input_value_q;
+        blank_value_q <= blank ? '0 : input_value_q;
         blank_index_q <= input_index_q;
       end
     end
   end
 
-  // AGC histogram tap, gain code from the manual setting until the AGC is built
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fe_gain_o <= '0;
-    end else begin
-      fe_gain_o <= cfg_i.manual_gain;
-    end
-  end
+  // Count the input codes and steer the gain
+  logic [15:0] window_count;
+  logic [AgcCodes-1:0][AgcCountW-1:0] histogram;
+
+  bul_dfe_agc u_agc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (cfg_i.agc_enable),
+      .hold_i        (cfg_q.agc_hold),
+      .manual_gain_i (cfg_i.manual_gain),
+      .window_i      (cfg_q.agc_window),
+      .target_i      (cfg_q.agc_target),
+      .gain_min_i    (cfg_q.agc_gain_min),
+      .gain_max_i    (cfg_q.agc_gain_max),
+      .step_i        (cfg_q.agc_step),
+      .valid_i       (input_valid_q && !blank),
+      .code_i        (input_code_q),
+      .gain_o        (fe_gain_o),
+      .window_count_o(window_count),
+      .histogram_o   (histogram)
+  );
 
   // Look up cosine and sine
   logic signed [TableW-1:0] table_cos;
@@ -301,28 +369,85 @@ module bul_dfe
     end
   end
 
-  // Notch filter stages, pass-through until the notches are built
-  logic notch0_valid_q;
-  filter_sample_t notch0_q;
-  logic notch1_valid_q;
-  filter_sample_t notch1_q;
+  // Apply the pending notch bank between two DFE samples
+  localparam int unsigned ApplyDelay = 4;
+
+  logic [ApplyDelay-1:0] apply_point_q;
+  logic apply;
+  notch_cfg_t [NumNotches-1:0] bank_q;
+  notch_cfg_t bank_late_q;
+  logic [GenW-1:0] bank_generation_q;
+
+  assign apply = apply_point_q[ApplyDelay-1] && notch_pending_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      notch0_valid_q <= 1'b0;
-      notch0_q <= '0;
-      notch1_valid_q <= 1'b0;
-      notch1_q <= '0;
+      apply_point_q <= '0;
+      bank_q <= '0;
+      bank_late_q <= '0;
+      bank_generation_q <= '0;
+      notch_apply_o <= 1'b0;
+      notch_apply_generation_o <= '0;
     end else begin
-      notch0_valid_q <= filter_valid_q;
-      notch1_valid_q <= notch0_valid_q;
-      if (filter_valid_q) begin
-        notch0_q <= filter_q;
-      end
-      if (notch0_valid_q) begin
-        notch1_q <= notch0_q;
+      apply_point_q <= {apply_point_q[ApplyDelay-2:0], filter_valid_q};
+      bank_late_q   <= bank_q[1];
+      notch_apply_o <= apply;
+      if (apply) begin
+        bank_q <= notch_pending_i;
+        bank_generation_q <= notch_pending_generation_i;
+        notch_apply_generation_o <= notch_pending_generation_i;
       end
     end
+  end
+
+  // Remove up to two narrowband interferers
+  logic notch0_valid;
+  logic signed [FilterW-1:0] notch0_i;
+  logic signed [FilterW-1:0] notch0_q;
+  logic notch1_valid;
+  logic signed [FilterW-1:0] notch1_i;
+  logic signed [FilterW-1:0] notch1_q;
+  notch_status_t [NumNotches-1:0] notch_status;
+
+  bul_dfe_notch #(
+      .SampleW(FilterW)
+  ) u_notch0 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cfg_i   (bank_q[0]),
+      .valid_i (filter_valid_q),
+      .in_i_i  (filter_q.i),
+      .in_q_i  (filter_q.q),
+      .valid_o (notch0_valid),
+      .out_i_o (notch0_i),
+      .out_q_o (notch0_q),
+      .status_o(notch_status[0])
+  );
+
+  bul_dfe_notch #(
+      .SampleW(FilterW)
+  ) u_notch1 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cfg_i   (bank_late_q),
+      .valid_i (notch0_valid),
+      .in_i_i  (notch0_i),
+      .in_q_i  (notch0_q),
+      .valid_o (notch1_valid),
+      .out_i_o (notch1_i),
+      .out_q_o (notch1_q),
+      .status_o(notch_status[1])
+  );
+
+  // Report the status
+  always_comb begin
+    status_o = '0;
+    status_o.gain = fe_gain_o;
+    status_o.window_count = window_count;
+    status_o.histogram = histogram;
+    status_o.blanked_count = blanked_count;
+    status_o.notch = notch_status;
+    status_o.notch_generation = bank_generation_q;
   end
 
   // Requantize to 4-bit I and Q
@@ -330,29 +455,27 @@ module bul_dfe
 
   assign requant_shift = {1'b0, cfg_i.requant_shift};
 
-  // Notch bank and status, not built yet
-  assign notch_apply_o = 1'b0;
-  assign notch_apply_generation_o = '0;
-  always_comb begin
-    status_o = '0;
-    status_o.gain = fe_gain_o;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dfe_valid_o  <= 1'b0;
       dfe_sample_o <= '0;
     end else begin
-      dfe_valid_o <= notch1_valid_q;
-      if (notch1_valid_q) begin
-        dfe_sample_o.i <= saturate(round_shift(SumW'(notch1_q.i), requant_shift));
-        dfe_sample_o.q <= saturate(round_shift(SumW'(notch1_q.q), requant_shift));
+      dfe_valid_o <= notch1_valid;
+      if (notch1_valid) begin
+        dfe_sample_o.i <= saturate(round_shift(SumW'(notch1_i), requant_shift));
+        dfe_sample_o.q <= saturate(round_shift(SumW'(notch1_q), requant_shift));
       end
     end
   end
 
   // Check the strobe rates and outputs
-  `BUL_ASSERT(FeValidSpacing, fe_valid_i |=> !fe_valid_i, clk_i, rst_ni)
+  `BUL_ASSERT(FeValidSpacing,
+              fe_valid_i |-> !($past(fe_valid_i, 1) || $past(fe_valid_i, 2) || $past(fe_valid_i, 3)
+              || $past(fe_valid_i, 4) || $past(fe_valid_i, 5)), clk_i, rst_ni)
+  `BUL_ASSERT(ApplyPulse, notch_apply_o |=> !notch_apply_o, clk_i, rst_ni)
+  `BUL_ASSERT(ApplyBetweenSamples, apply |-> !filter_valid_q && !notch0_valid && !notch1_valid,
+              clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(ApplyKnown, notch_apply_o, clk_i, rst_ni)
   `BUL_ASSERT(DfeValidSpacing, dfe_valid_o |=> !dfe_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ConfigKnown, cfg_i, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(DfeValidKnown, dfe_valid_o, clk_i, rst_ni)
