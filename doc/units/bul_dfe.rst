@@ -140,9 +140,11 @@ The notch bank holds one ``notch_cfg_t`` per notch.
      - Initial or held frequency, signed phase advance per DFE sample in
        units of 2^-32 cycle (1.905 mHz)
 
-A direct configuration field is used in the clock in which a sample passes
-the stage that needs it. You should change ``three_bit``, ``if_freq``, the
-blanker fields and the AGC window and target only while the output is not in
+``three_bit``, ``if_freq`` and ``requant_shift`` are used in the clock in which
+a sample passes the stage that needs them. The blanker fields and
+``agc_window`` are read ahead of the sample, in the clocks between it and the
+previous sample. The other AGC fields pass one register and are used by the
+gain update. You should change these fields only while the output is not in
 use, because a sample in flight can see old and new values. The notch fields
 change only through the notch bank, which is applied between two DFE samples.
 
@@ -250,6 +252,12 @@ applied. If ``agc_gain_min`` exceeds ``agc_gain_max``, the result is
 samples above the target lowers the code. The band of ±1/8 of the target
 around it gives no change, and the loop moves by one code until the error
 exceeds half the target.
+
+A step of ``agc_step`` codes must not carry the share from beyond one edge of
+the half-target band to beyond the other, or the loop hunts between two coarse
+steps. With a front end of 1 dB per code, the band is about ±2.8 dB wide for a
+2-bit input and ±1.3 dB for a 3-bit input at the usual targets, so
+``agc_step`` should be at most 4 for a 2-bit input and 2 for a 3-bit input.
 
 The update runs only when ``agc_enable`` is 1 and ``agc_hold`` is 0. While
 ``agc_enable`` is 0, gain follows ``manual_gain`` one clock later, so an
@@ -365,9 +373,10 @@ n + 1, B = B_{n+1}, with F = B.freq and b and R taken from B:
   clear, w[n+2] = w[n+1] + 2^(26 - 2b) (sweep).
 
 Additions to w wrap modulo 2^32. The update then records B.enable and F as
-the fields seen. For n = 0 and 1, w[n] = 0 and p[n] = (0, 0), which has no
-effect because the bank of DFE sample 0 is the reset bank, with the notch
-disabled.
+the fields seen, and p[n+2] = cis(w[n+2]). The update runs after every DFE
+sample, also when no further sample follows. w[0] = w[1] = 0 and p[0] = p[1]
+= (0, 0), which has no effect because the bank of DFE sample 0 is the reset
+bank, with the notch disabled.
 
 The gradient is that of abs(y)^2 with respect to w, with the recursion ignored,
 so a tone at w0 pulls w towards w0 from either side. Far from the tone the
@@ -386,6 +395,13 @@ its output is its input, bit for bit, and it costs nothing. An engaged notch
 removes the signal power within its bandwidth (about 2^-b fs / pi), which is
 a calculated loss of about 0.3 dB of C/N0 for a notch on the carrier of a C/A
 signal at b = 6 and 0.08 dB at b = 8, and less away from the carrier.
+
+Engaging and releasing switch the output between x and y at once. The
+interferer appears or disappears in the output in that sample, and a wideband
+signal sees its gain change by the notch loss above. Away from the notch, the
+response to a single tone at an offset d (in radians per sample) changes by
+about 2^-b / (2 sin(d / 2)), which is 0.2 dB and 1.3 degrees at b = 6 and
+930 kHz.
 
 Complex exponential
 ~~~~~~~~~~~~~~~~~~~
@@ -418,17 +434,21 @@ Notch bank
 
 The bank is applied between two DFE samples. Clock j of DFE sample n is the
 clock j clocks after the one in which ``fe_valid_i`` carries front-end sample
-2n + 1. In clock 0 of DFE sample n, for n >= 1, the DFE reads
+2n + 1. In clock 12 of DFE sample n, the DFE reads
 ``notch_pending_valid_i``. If it is high, ``notch_pending_i`` becomes the
-bank B_n and its generation becomes ``status_o.notch_generation``, and
-``notch_apply_o`` is high in clock 1 with ``notch_apply_generation_o`` equal
-to ``notch_pending_generation_i`` as read in clock 0. Otherwise
-B_n = B_{n-1}. B_0 is the reset bank, all fields zero, generation zero.
+bank B_{n+1} and its generation becomes ``status_o.notch_generation``, and
+``notch_apply_o`` is high in clock 13 with ``notch_apply_generation_o`` equal
+to ``notch_pending_generation_i`` as read in clock 12. Otherwise
+B_{n+1} = B_n. B_0 is the reset bank, all fields zero, generation zero. With
+the regular strobe, clock 12 of DFE sample n is clock 0 of DFE sample n + 1,
+the clock in which ``fe_valid_i`` carries front-end sample 2n + 3. The read
+follows every DFE sample, also when no further sample follows.
 
 The host clears its pending bank when it sees ``notch_apply_o`` and the
-generation is unchanged. A commit that reaches the pending bank in clock 0 or
-later is not read, so it applies at the next DFE sample. As the pending bank
-is read once per DFE sample, the apply comes within 12 clocks of the commit.
+generation is unchanged. A commit that reaches the pending bank in the clock
+of the read or later is not read, so it applies at the next DFE sample. As
+the pending bank is read once per DFE sample, the apply comes within 12
+clocks of the commit.
 
 A retune keeps the filter state. A change of ``bandwidth_log2`` or
 ``rate_log2`` moves only the coefficients. A new ``freq`` moves w towards it
@@ -472,15 +492,15 @@ Status
      - Blanked front-end samples, wraps at 2^32
      - Clock 2 of the blanked front-end sample
    * - ``notch[i].freq``
-     - w[n+1] of notch i
-     - Clock 2 + i of DFE sample n
+     - w[n+2] of notch i
+     - Clock 14 + i of DFE sample n
    * - ``notch[i].power``
-     - floor(A[n] / 2^10) of notch i, the mean of abs(g)^2 over about 1,024
-       DFE samples
-     - Clock i of DFE sample n
+     - floor(A[n+1] / 2^10) of notch i, the mean of abs(g)^2 over about
+       1,024 DFE samples
+     - Clock 12 + i of DFE sample n
    * - ``notch_generation``
-     - Generation of B_n
-     - Clock 1 of DFE sample n, when the bank is applied
+     - Generation of B_{n+1}
+     - Clock 13 of DFE sample n, when the bank is applied
 
 The clock of a front-end sample counts from the clock in which
 ``fe_valid_i`` carries it. The clocks of DFE sample n count from the clock
@@ -519,21 +539,26 @@ clock of the front-end strobe is 0.
      - requantized output registered
 
 The side paths use the clocks between samples. The blanker forms the window
-count of the previous W - 1 samples in clocks 2 and 3, so that only the new
-flag is added in clock 1 of the next sample. The AGC gain update takes clocks
-2 to 6 after a completed window. Each notch has 12 clocks per DFE sample.
-Counting from its output clock (9 for notch 0, 10 for notch 1) as its clock
-0, it forms e and the squares and gradient products in clock 0, the power
-sums and the gradient in clock 1, A, P and D in clock 2, the products of
-step 6 in clock 2 and g[n+1] by clock 4, E in clock 3 and w in clock 4.
-The CORDIC then runs two iterations per clock from clock 5 to clock 12 and
-rounds and rotates in clock 13, which is clock 1 of the next DFE sample,
-in time for the products of step 6 in clock 2. This gives the one-sample
-delay between the gradient D[n] and the frequency w[n+2] that it moves.
+count of the previous W - 1 samples in clocks 2 and 3 and compares it with
+the threshold in clock 4, so that only the new flag selects the result in
+clock 1 of the next sample. The AGC decides in the same way whether the next
+counted sample completes the window, and clears the running histogram in
+clock 2. The gain update takes clocks 2 to 6 after a completed window.
 
-The pipeline requires the regular strobe of one front-end sample in six
-clocks, because the blanker count and the notch loop use the clocks between
-samples. ``dfe_sample_o`` holds its value between strobes.
+Each notch has 12 clocks per DFE sample. Counting from its output clock (9
+for notch 0, 10 for notch 1) as its clock 0, it forms e and the squares and
+gradient products in clock 0, the power sums and the gradient in clock 1, A,
+P and D in clock 2, the products of step 6 in clock 2 and g[n+1] by clock 4,
+E in clock 3 and w in clock 4. The CORDIC then runs two iterations per clock
+from clock 5 to clock 12 and rounds and rotates in clock 13, which is clock 1
+of the next DFE sample, in time for the products of step 6 in clock 2. This
+gives the one-sample delay between the gradient D[n] and the frequency w[n+2]
+that it moves. The bank is read in clock 3 of notch 0, and notch 1 takes its
+copy one clock later, so both see the new bank from their clock 4.
+
+The front-end strobe must come at most once in six clocks, because the
+blanker count, the AGC and the notch loop use the clocks between samples.
+``dfe_sample_o`` holds its value between strobes.
 
 Reset
 -----

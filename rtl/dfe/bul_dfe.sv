@@ -62,31 +62,21 @@ module bul_dfe
     return DfeW'(value);
   endfunction
 
-  // Register the blanker and AGC settings
+  // Register the settings of the gain update
   typedef struct packed {
-    logic blanker_enable;
-    logic [15:0] blanker_threshold;
-    logic [15:0] blanker_window;
-    logic [15:0] blanker_hold;
-    logic [AgcCountW-1:0] agc_window;
     logic [15:0] agc_target;
     logic [5:0] agc_gain_min;
     logic [5:0] agc_gain_max;
     logic [3:0] agc_step;
     logic agc_hold;
-  } side_cfg_t;
+  } gain_cfg_t;
 
-  side_cfg_t cfg_q;
+  gain_cfg_t cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
     end else begin
-      cfg_q.blanker_enable <= cfg_i.blanker_enable;
-      cfg_q.blanker_threshold <= cfg_i.blanker_threshold;
-      cfg_q.blanker_window <= cfg_i.blanker_window;
-      cfg_q.blanker_hold <= cfg_i.blanker_hold;
-      cfg_q.agc_window <= cfg_i.agc_window;
       cfg_q.agc_target <= cfg_i.agc_target;
       cfg_q.agc_gain_min <= cfg_i.agc_gain_min;
       cfg_q.agc_gain_max <= cfg_i.agc_gain_max;
@@ -140,10 +130,10 @@ module bul_dfe
   bul_dfe_blanker u_blanker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .enable_i       (cfg_q.blanker_enable),
-      .threshold_i    (cfg_q.blanker_threshold),
-      .window_i       (cfg_q.blanker_window),
-      .hold_i         (cfg_q.blanker_hold),
+      .enable_i       (cfg_i.blanker_enable),
+      .threshold_i    (cfg_i.blanker_threshold),
+      .window_i       (cfg_i.blanker_window),
+      .hold_i         (cfg_i.blanker_hold),
       .valid_i        (input_valid_q),
       .large_i        (input_large_q),
       .blank_o        (blank),
@@ -178,7 +168,7 @@ module bul_dfe
       .enable_i      (cfg_i.agc_enable),
       .hold_i        (cfg_q.agc_hold),
       .manual_gain_i (cfg_i.manual_gain),
-      .window_i      (cfg_q.agc_window),
+      .window_i      (cfg_i.agc_window),
       .target_i      (cfg_q.agc_target),
       .gain_min_i    (cfg_q.agc_gain_min),
       .gain_max_i    (cfg_q.agc_gain_max),
@@ -469,9 +459,21 @@ module bul_dfe
   end
 
   // Check the strobe rates and outputs
-  `BUL_ASSERT(FeValidSpacing,
-              fe_valid_i |-> !($past(fe_valid_i, 1) || $past(fe_valid_i, 2) || $past(fe_valid_i, 3)
-              || $past(fe_valid_i, 4) || $past(fe_valid_i, 5)), clk_i, rst_ni)
+  localparam int unsigned StrobeGap = 5;
+
+  logic [2:0] fe_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_gap_q <= 3'(StrobeGap);
+    end else if (fe_valid_i) begin
+      fe_gap_q <= '0;
+    end else if (fe_gap_q != 3'(StrobeGap)) begin
+      fe_gap_q <= fe_gap_q + 3'd1;
+    end
+  end
+
+  `BUL_ASSERT(FeValidSpacing, fe_valid_i |-> fe_gap_q == 3'(StrobeGap), clk_i, rst_ni)
   `BUL_ASSERT(ApplyPulse, notch_apply_o |=> !notch_apply_o, clk_i, rst_ni)
   `BUL_ASSERT(ApplyBetweenSamples, apply |-> !filter_valid_q && !notch0_valid && !notch1_valid,
               clk_i, rst_ni)

@@ -33,14 +33,31 @@ module bul_dfe_agc
   localparam int unsigned LargeCodeNegative = 7;
   localparam int unsigned LargeCodePositive = 3;
 
-  // Count the codes of the running window
+  // Count the codes of the running window. Whether the next counted sample
+  // ends the window is known ahead, and the running counts are cleared in the
+  // clock after the copy, which keeps the copy strobe short.
   logic [AgcCodes-1:0][AgcCountW-1:0] running_q;
+  logic [AgcCodes-1:0][AgcCountW-1:0] running_next;
   logic [AgcCountW-1:0] fill_q;
+  logic last_q;
   logic complete;
   logic complete_q;
   logic [AgcCountW-1:0] samples_q;
 
-  assign complete = valid_i && ((AgcCountW + 1)'(fill_q) + 1'b1 >= (AgcCountW + 1)'(window_i));
+  assign complete = valid_i && last_q;
+
+  always_comb begin
+    running_next = running_q;
+    running_next[code_i] = running_q[code_i] + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= 1'b0;
+    end else begin
+      last_q <= (AgcCountW + 1)'(fill_q) + 1'b1 >= (AgcCountW + 1)'(window_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,16 +69,17 @@ module bul_dfe_agc
       window_count_o <= '0;
     end else begin
       complete_q <= complete;
-      if (complete) begin
-        histogram_o <= running_q;
-        histogram_o[code_i] <= running_q[code_i] + 1'b1;
+      if (complete_q) begin
         running_q <= '0;
         fill_q <= '0;
+      end else if (valid_i) begin
+        running_q[code_i] <= running_next[code_i];
+        fill_q <= fill_q + 1'b1;
+      end
+      if (complete) begin
+        histogram_o <= running_next;
         samples_q <= fill_q + 1'b1;
         window_count_o <= window_count_o + 16'd1;
-      end else if (valid_i) begin
-        running_q[code_i] <= running_q[code_i] + 1'b1;
-        fill_q <= fill_q + 1'b1;
       end
     end
   end

@@ -78,13 +78,25 @@ module bul_dfe_blanker (
     end
   end
 
-  // Declare a pulse and stretch it by the hold count
-  logic [CountW-1:0] count;
+  // Decide ahead for both values of the new flag, then declare a pulse and
+  // stretch it by the hold count
+  logic detect_large_q;
+  logic detect_small_q;
   logic detect;
   logic [15:0] hold_q;
 
-  assign count   = previous_count_q + CountW'(large_i);
-  assign detect  = enable_i && (threshold_i != '0) && (16'(count) >= threshold_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detect_large_q <= 1'b0;
+      detect_small_q <= 1'b0;
+    end else begin
+      detect_large_q <= enable_i && (threshold_i != '0) &&
+          (16'(previous_count_q) + 16'd1 >= threshold_i);
+      detect_small_q <= enable_i && (threshold_i != '0) && (16'(previous_count_q) >= threshold_i);
+    end
+  end
+
+  assign detect  = large_i ? detect_large_q : detect_small_q;
   assign blank_o = enable_i && (detect || hold_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,8 +130,8 @@ module bul_dfe_blanker (
     end
   end
 
-  `BUL_ASSERT(CountSettled, valid_i |-> since_valid_q >= 3'd2, clk_i, rst_ni)
-  `BUL_ASSERT(CountInWindow, valid_i |-> count <= CountW'(window), clk_i, rst_ni)
+  `BUL_ASSERT(CountSettled, valid_i |-> since_valid_q >= 3'd3, clk_i, rst_ni)
+  `BUL_ASSERT(CountInWindow, valid_i |-> previous_count_q < CountW'(window), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(BlankKnown, blank_o, clk_i, rst_ni)
 
 endmodule

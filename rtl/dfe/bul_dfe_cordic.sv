@@ -105,6 +105,7 @@ module bul_dfe_cordic
       assign valid_in = valid_q[stage-1];
     end
 
+    // Run every clock, so only the output register needs the strobe
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[stage] <= 1'b0;
@@ -112,10 +113,8 @@ module bul_dfe_cordic
         quadrant_q[stage] <= '0;
       end else begin
         valid_q[stage] <= valid_in;
-        if (valid_in) begin
-          vector_q[stage]   <= rotate(rotate(stage_in, 2 * stage), 2 * stage + 1);
-          quadrant_q[stage] <= quadrant_in;
-        end
+        vector_q[stage] <= rotate(rotate(stage_in, 2 * stage), 2 * stage + 1);
+        quadrant_q[stage] <= quadrant_in;
       end
     end
   end

@@ -126,7 +126,9 @@ module bul_dfe_notch
     end
   end
 
-  // Form the pole feedback, the gradient products and the squares
+  // Form the pole feedback, the gradient products and the squares. The datapath
+  // registers run every clock, so each stage only has to read its inputs in
+  // its own clock, and only the state below takes a stage strobe.
   logic signed [ErrorW-1:0] error_i_q;
   logic signed [ErrorW-1:0] error_q_q;
   logic signed [GradientW-1:0] gradient_a_q;
@@ -151,7 +153,7 @@ module bul_dfe_notch
       narrow_square_q_q <= '0;
       input_square_i_q <= '0;
       input_square_q_q <= '0;
-    end else if (stage_q[0]) begin
+    end else begin
       if (cfg_i.enable) begin
         error_i_q <= pole_i - ErrorW'(x_i_q);
         error_q_q <= pole_q - ErrorW'(x_q_q);
@@ -178,7 +180,7 @@ module bul_dfe_notch
       gradient_q <= '0;
       narrow_energy_q <= '0;
       input_energy_q <= '0;
-    end else if (stage_q[1]) begin
+    end else begin
       gradient_q <= gradient_a_q - gradient_b_q;
       narrow_energy_q <= (NarrowSquareW + 1)'(narrow_square_i_q) + (NarrowSquareW + 1)'(narrow_square_q_q);
       input_energy_q <= (InputSquareW + 1)'(input_square_i_q) + (InputSquareW + 1)'(input_square_q_q);
@@ -199,14 +201,24 @@ module bul_dfe_notch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= '0;
-      narrow_power_q <= '0;
-      input_power_q <= '0;
       product_ii_q <= '0;
       product_qq_q <= '0;
       product_iq_q <= '0;
       product_qi_q <= '0;
-    end else if (stage_q[2]) begin
+    end else begin
       step_q <= (cfg_i.enable && cfg_i.adapt) ? round_shift(gradient_q, cfg_i.rate_log2) : '0;
+      product_ii_q <= ProductW'(cis_cos) * ProductW'(error_i_q);
+      product_qq_q <= ProductW'(cis_sin) * ProductW'(error_q_q);
+      product_iq_q <= ProductW'(cis_cos) * ProductW'(error_q_q);
+      product_qi_q <= ProductW'(cis_sin) * ProductW'(error_i_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      narrow_power_q <= '0;
+      input_power_q  <= '0;
+    end else if (stage_q[2]) begin
       if (cfg_i.enable) begin
         narrow_power_q <= narrow_power_q - (narrow_power_q >> PowerShift) +
             NarrowPowerW'(narrow_energy_q);
@@ -216,10 +228,6 @@ module bul_dfe_notch
         narrow_power_q <= '0;
         input_power_q  <= '0;
       end
-      product_ii_q <= ProductW'(cis_cos) * ProductW'(error_i_q);
-      product_qq_q <= ProductW'(cis_sin) * ProductW'(error_q_q);
-      product_iq_q <= ProductW'(cis_cos) * ProductW'(error_q_q);
-      product_qi_q <= ProductW'(cis_sin) * ProductW'(error_i_q);
     end
   end
 
@@ -232,9 +240,17 @@ module bul_dfe_notch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      engaged_q   <= 1'b0;
       rotated_i_q <= '0;
       rotated_q_q <= '0;
+    end else begin
+      rotated_i_q <= RotatedW'(product_ii_q) - RotatedW'(product_qq_q);
+      rotated_q_q <= RotatedW'(product_iq_q) + RotatedW'(product_qi_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engaged_q <= 1'b0;
     end else if (stage_q[3]) begin
       if (!cfg_i.enable) begin
         engaged_q <= 1'b0;
@@ -243,8 +259,6 @@ module bul_dfe_notch
       end else begin
         engaged_q <= (narrow_scaled >> 1) > (NarrowPowerW + 4)'(input_power_q);
       end
-      rotated_i_q <= RotatedW'(product_ii_q) - RotatedW'(product_qq_q);
-      rotated_q_q <= RotatedW'(product_iq_q) + RotatedW'(product_qi_q);
     end
   end
 
@@ -319,7 +333,8 @@ module bul_dfe_notch
 
   // Check the stage spacing and the value ranges
   `BUL_ASSERT(SampleSpacing, valid_i |-> (stage_q == '0 && !valid_o), clk_i, rst_ni)
-  `BUL_ASSERT(CisOnProductClock, cis_valid |-> stage_q[2], clk_i, rst_ni)
+  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[3] || stage_q[4] || stage_q[5]), clk_i,
+              rst_ni)
   `BUL_ASSERT(InputSymmetric, valid_i |-> (in_i_i != -SampleMax - 1 && in_q_i != -SampleMax - 1),
               clk_i, rst_ni)
   `BUL_ASSERT(
