@@ -15,10 +15,6 @@ Features not built
 
    * - Feature
      - State and reason
-   * - Pulse blanker, AGC histograms and gain, two adaptive notch filters
-     - Their place in the DFE pipeline and their register fields exist, and
-       the stages pass samples through unchanged. ``fe_gain_o`` is the
-       manual gain. They are the next front-end work.
    * - C/N0 estimator, bit-edge histogram, bit sync, data-bit records,
        weak-signal mode
      - Not built. ``cn0`` reads zero and a channel never enters weak-signal
@@ -80,6 +76,54 @@ Weaknesses and limits
 
    * - Item
      - State and reason
+   * - Blanker window
+     - The blanker counts large samples over at most 64 front-end samples
+       (3.9 us), because the window is a 63-bit shift register. Longer
+       settings act as 64. The first ``BLANKER_THRESHOLD`` - 1 large samples
+       of a pulse pass unblanked, because the blanker adds no delay to the
+       signal path.
+   * - Blanked samples in the AGC
+     - Blanked samples are left out of the AGC histograms, so a window spans
+       more than ``AGC_WINDOW`` front-end samples while pulses are blanked.
+   * - AGC coarse step
+     - With a front end of 1 dB per gain code, a step above 2 codes makes the
+       loop hunt between two coarse steps for a 3-bit input (the share of the
+       largest code changes by about 40% per dB). The unit test uses a step
+       of 2 for 3-bit and 4 for 2-bit input, and the unit document gives the
+       rule. The loop has no hysteresis beyond its ±1/8 band.
+   * - Notch search time
+     - A notch that has not found an interferer sweeps upward at
+       2^(26 - 2b) per DFE sample, which covers the band in 32 ms at
+       ``bandwidth_log2`` = 6 and 0.5 s at 8. Narrow notches rely on an
+       initial frequency near the interferer.
+   * - Notch detector threshold
+     - A notch engages only when the interferer holds more than 1/8 of the
+       power at its input, so a continuous-wave interferer weaker than about
+       -8.5 dB relative to the noise is left in the stream.
+   * - Notch depth
+     - The CORDIC places the zero within about 1.5 x 10^-5 rad of the
+       tracked frequency, which limits the depth to about 60 dB at
+       ``bandwidth_log2`` = 6 and 36 dB at 10 (calculated). The unit test
+       measured 64 dB of suppression of one interferer at 5.
+   * - Notch engage and release
+     - Engaging or releasing a notch switches its output between the input
+       and the filtered stream in one sample. For a tone 930 kHz from a notch
+       at ``bandwidth_log2`` = 6 the gain changes by about 0.2 dB and the
+       phase by 1.3 degrees (calculated). A retune that keeps the notch
+       engaged was measured in the unit test at 0.49 degrees and 0.026 dB
+       between 256-sample blocks, most of it from narrowing the notch.
+   * - Notch loss figures
+     - The loss of an engaged notch on a C/A signal (about 0.3 dB at
+       ``bandwidth_log2`` = 6 on the carrier) is calculated, not measured.
+   * - Rewriting a notch frequency
+     - A commit that leaves ``NOTCH_FREQ`` unchanged does not move an
+       adapting notch, so the host cannot re-centre a notch on the frequency
+       it already holds in the register without writing a different value
+       first.
+   * - DFE unit reference model
+     - The reference model in the DFE unit testbench was written from the
+       unit document by the unit's designer, like the other unit
+       testbenches. Its front-end model assumes 1 dB per gain code.
    * - Correlator dump registers in flops
      - Each lane holds 4,272 bits of dump registers in flops, split into
        per-field arrays of at most 4,096 bits, because the loop processor

@@ -62,8 +62,10 @@ module bul_dfe
     return DfeW'(value);
   endfunction
 
-  // Register the settings of the gain update
+  // Register the settings used after the input clock
   typedef struct packed {
+    logic [NcoW-1:0] if_freq;
+    logic [3:0] requant_shift;
     logic [15:0] agc_target;
     logic [5:0] agc_gain_min;
     logic [5:0] agc_gain_max;
@@ -77,6 +79,8 @@ module bul_dfe
     if (!rst_ni) begin
       cfg_q <= '0;
     end else begin
+      cfg_q.if_freq <= cfg_i.if_freq;
+      cfg_q.requant_shift <= cfg_i.requant_shift;
       cfg_q.agc_target <= cfg_i.agc_target;
       cfg_q.agc_gain_min <= cfg_i.agc_gain_min;
       cfg_q.agc_gain_max <= cfg_i.agc_gain_max;
@@ -113,11 +117,14 @@ module bul_dfe
       input_large_q <= 1'b0;
     end else begin
       input_valid_q <= fe_valid_i;
+      // Step the phase in the clock after the strobe, with the frequency of the strobe clock
+      if (input_valid_q) begin
+        phase_q <= phase_q + cfg_q.if_freq;
+      end
       if (fe_valid_i) begin
-        phase_q <= phase_q + cfg_i.if_freq;
         input_value_q <= decoded;
         input_index_q <= phase_q[NcoW-1-:TableIndexW];
-        input_code_q <= {fe_sample_i[2], magnitude};
+        input_code_q  <= {fe_sample_i[2], magnitude};
         input_large_q <= magnitude == 2'b11;
       end
     end
@@ -443,7 +450,7 @@ module bul_dfe
   // Requantize to 4-bit I and Q
   logic [ShiftW:0] requant_shift;
 
-  assign requant_shift = {1'b0, cfg_i.requant_shift};
+  assign requant_shift = {1'b0, cfg_q.requant_shift};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

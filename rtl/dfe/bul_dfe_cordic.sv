@@ -17,7 +17,7 @@ module bul_dfe_cordic
 );
 
   localparam int unsigned Iterations = 16;
-  localparam int unsigned Stages = Iterations / 2;
+  localparam int unsigned Stages = Iterations / 2 + 1;
   localparam int unsigned VectorW = 22;
   localparam int unsigned AngleW = 24;
   localparam int unsigned ResidualW = 22;
@@ -27,7 +27,6 @@ module bul_dfe_cordic
   typedef struct packed {
     logic signed [VectorW-1:0] x;
     logic signed [VectorW-1:0] y;
-    logic signed [AngleW-1:0]  z;
   } vector_t;
 
   // Angle of each micro-rotation in 2^-24 cycle
@@ -52,17 +51,22 @@ module bul_dfe_cordic
     endcase
   endfunction
 
-  // Rotate towards zero residual angle
-  function automatic vector_t rotate(input vector_t value, input int unsigned step);
+  // Turn the residual angle by one micro-rotation, towards zero
+  function automatic logic signed [AngleW-1:0] turn_angle(input logic signed [AngleW-1:0] angle,
+                                                          input int unsigned step);
+    return angle[AngleW-1] ? angle + micro_angle(step) : angle - micro_angle(step);
+  endfunction
+
+  // Rotate the vector by one micro-rotation, positive when the angle was not negative
+  function automatic vector_t rotate(input vector_t value, input int unsigned step,
+                                     input logic positive);
     vector_t result;
-    if (!value.z[AngleW-1]) begin
+    if (positive) begin
       result.x = value.x - (value.y >>> step);
       result.y = value.y + (value.x >>> step);
-      result.z = value.z - micro_angle(step);
     end else begin
       result.x = value.x + (value.y >>> step);
       result.y = value.y - (value.x >>> step);
-      result.z = value.z + micro_angle(step);
     end
     return result;
   endfunction
@@ -75,46 +79,64 @@ module bul_dfe_cordic
   endfunction
 
   // Split the phase into a quarter turn and a residual of at most 45 degrees
-  vector_t start;
   logic [1:0] start_quadrant;
+  logic signed [AngleW-1:0] start_angle;
 
-  always_comb begin
-    start_quadrant = phase_i[NcoW-1-:2] + {1'b0, phase_i[NcoW-3]};
-    start.x = StartX;
-    start.y = '0;
-    start.z = AngleW'(signed'(phase_i[NcoW-3-:ResidualW]));
-  end
+  assign start_quadrant = phase_i[NcoW-1-:2] + {1'b0, phase_i[NcoW-3]};
+  assign start_angle = AngleW'(signed'(phase_i[NcoW-3-:ResidualW]));
 
-  // Two micro-rotations per stage
+  // Two micro-rotations per stage. The directions come from the residual
+  // angle one stage ahead, so no stage waits for an angle sum before its
+  // vector sums.
   logic [Stages-1:0] valid_q;
   vector_t vector_q[Stages];
+  logic signed [AngleW-1:0] angle_q[Stages];
+  logic [1:0] direction_q[Stages];
   logic [1:0] quadrant_q[Stages];
 
   for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
-    vector_t stage_in;
+    vector_t vector_in;
+    logic signed [AngleW-1:0] angle_in;
+    logic signed [AngleW-1:0] angle_mid;
     logic [1:0] quadrant_in;
     logic valid_in;
 
     if (stage == 0) begin : g_first
-      assign stage_in = start;
+      assign vector_in = '{x: StartX, y: '0};
+      assign angle_in = start_angle;
       assign quadrant_in = start_quadrant;
       assign valid_in = valid_i;
     end else begin : g_next
-      assign stage_in = vector_q[stage-1];
+      assign vector_in = rotate(
+          rotate(
+              vector_q[stage-1], 2 * stage - 2, direction_q[stage-1][0]
+          ),
+          2 * stage - 1,
+          direction_q[stage-1][1]
+      );
+      assign angle_in = angle_q[stage-1];
       assign quadrant_in = quadrant_q[stage-1];
       assign valid_in = valid_q[stage-1];
     end
+
+    assign angle_mid = turn_angle(angle_in, 2 * stage);
 
     // Run every clock, so only the output register needs the strobe
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[stage] <= 1'b0;
         vector_q[stage] <= '0;
+        angle_q[stage] <= '0;
+        direction_q[stage] <= '0;
         quadrant_q[stage] <= '0;
       end else begin
         valid_q[stage] <= valid_in;
-        vector_q[stage] <= rotate(rotate(stage_in, 2 * stage), 2 * stage + 1);
+        vector_q[stage] <= vector_in;
         quadrant_q[stage] <= quadrant_in;
+        if (stage < Stages - 1) begin
+          angle_q[stage] <= turn_angle(angle_mid, 2 * stage + 1);
+          direction_q[stage] <= {!angle_mid[AngleW-1], !angle_in[AngleW-1]};
+        end
       end
     end
   end
@@ -159,7 +181,7 @@ module bul_dfe_cordic
   // Check the residual angle and the output range
   `BUL_ASSERT(
       ResidualConverged,
-      valid_q[Stages-1] |-> (vector_q[Stages-1].z < AngleW'(200) && vector_q[Stages-1].z > -AngleW'(200)),
+      valid_q[Stages-2] |-> (angle_q[Stages-2] < AngleW'(200) && angle_q[Stages-2] > -AngleW'(200)),
       clk_i, rst_ni)
   `BUL_ASSERT(
       OutputInRange,

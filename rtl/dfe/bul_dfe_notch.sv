@@ -262,7 +262,7 @@ module bul_dfe_notch
     end
   end
 
-  // Round the next narrowband estimate and move the frequency
+  // Move the frequency, round the next narrowband estimate
   logic [NcoW-1:0] freq_q;
   logic [NcoW-1:0] freq_d;
   logic slewing_q;
@@ -297,19 +297,25 @@ module bul_dfe_notch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      narrow_i_q <= '0;
-      narrow_q_q <= '0;
       freq_q <= '0;
       slewing_q <= 1'b0;
       seen_enable_q <= 1'b0;
       seen_freq_q <= '0;
     end else if (stage_q[4]) begin
-      narrow_i_q <= round_product(rotated_i_q);
-      narrow_q_q <= round_product(rotated_q_q);
       freq_q <= freq_d;
       slewing_q <= slewing_d;
       seen_enable_q <= cfg_i.enable;
       seen_freq_q <= cfg_i.freq;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      narrow_i_q <= '0;
+      narrow_q_q <= '0;
+    end else if (stage_q[5]) begin
+      narrow_i_q <= round_product(rotated_i_q);
+      narrow_q_q <= round_product(rotated_q_q);
     end
   end
 
@@ -333,8 +339,7 @@ module bul_dfe_notch
 
   // Check the stage spacing and the value ranges
   `BUL_ASSERT(SampleSpacing, valid_i |-> (stage_q == '0 && !valid_o), clk_i, rst_ni)
-  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[3] || stage_q[4] || stage_q[5]), clk_i,
-              rst_ni)
+  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[4] || stage_q[5]), clk_i, rst_ni)
   `BUL_ASSERT(InputSymmetric, valid_i |-> (in_i_i != -SampleMax - 1 && in_q_i != -SampleMax - 1),
               clk_i, rst_ni)
   `BUL_ASSERT(
