@@ -140,11 +140,11 @@ The notch bank holds one ``notch_cfg_t`` per notch.
      - Initial or held frequency, signed phase advance per DFE sample in
        units of 2^-32 cycle (1.905 mHz)
 
-``three_bit``, ``if_freq`` and ``requant_shift`` are used in the clock in which
-a sample passes the stage that needs them. The blanker fields and
-``agc_window`` are read ahead of the sample, in the clocks between it and the
-previous sample. The other AGC fields pass one register and are used by the
-gain update. You should change these fields only while the output is not in
+``three_bit`` and ``if_freq`` are used as they are in the clock of the
+front-end strobe, and ``requant_shift`` as it is 9 clocks after the strobe of
+front-end sample 2n + 1. The blanker fields and ``agc_window`` are read ahead
+of the sample, in the clocks between it and the previous sample. The other
+AGC fields pass one register and are used by the gain update. You should change these fields only while the output is not in
 use, because a sample in flight can see old and new values. The notch fields
 change only through the notch bank, which is applied between two DFE samples.
 
@@ -548,12 +548,13 @@ clock 2. The gain update takes clocks 2 to 6 after a completed window.
 Each notch has 12 clocks per DFE sample. Counting from its output clock (9
 for notch 0, 10 for notch 1) as its clock 0, it forms e and the squares and
 gradient products in clock 0, the power sums and the gradient in clock 1, A,
-P and D in clock 2, the products of step 6 in clock 2 and g[n+1] by clock 4,
-E in clock 3 and w in clock 4. The CORDIC then runs two iterations per clock
-from clock 5 to clock 12 and rounds and rotates in clock 13, which is clock 1
-of the next DFE sample, in time for the products of step 6 in clock 2. This
-gives the one-sample delay between the gradient D[n] and the frequency w[n+2]
-that it moves. The bank is read in clock 3 of notch 0, and notch 1 takes its
+P and D in clock 2, E in clock 3, w in clock 4, the products of step 6 in
+clock 3 and g[n+1] in clock 5. The CORDIC starts in clock 5. Its residual
+angle runs one stage ahead of the vector, so each of its nine stages adds at
+most two terms in series, and it rounds and rotates in clock 14, which is
+clock 2 of the next DFE sample, in time for the products of step 6 in clock
+3. This gives the one-sample delay between the gradient D[n] and the
+frequency w[n+2] that it moves. The bank is read in clock 3 of notch 0, and notch 1 takes its
 copy one clock later, so both see the new bank from their clock 4.
 
 The front-end strobe must come at most once in six clocks, because the
