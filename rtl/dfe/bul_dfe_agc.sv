@@ -38,7 +38,7 @@ module bul_dfe_agc
   // clock after the copy, which keeps the copy strobe short.
   logic [AgcCodes-1:0][AgcCountW-1:0] running_q;
   logic [AgcCodes-1:0][AgcCountW-1:0] running_next;
-  logic [AgcCountW-1:0] fill_q;
+  logic [AgcCountW:0] fill_q;  // samples of the window with the next one
   logic last_q;
   logic complete;
   logic complete_q;
@@ -55,14 +55,14 @@ module bul_dfe_agc
     if (!rst_ni) begin
       last_q <= 1'b0;
     end else begin
-      last_q <= (AgcCountW + 1)'(fill_q) + 1'b1 >= (AgcCountW + 1)'(window_i);
+      last_q <= fill_q >= (AgcCountW + 1)'(window_i);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= '0;
-      fill_q <= '0;
+      fill_q <= (AgcCountW + 1)'(1);
       complete_q <= 1'b0;
       samples_q <= '0;
       histogram_o <= '0;
@@ -71,14 +71,14 @@ module bul_dfe_agc
       complete_q <= complete;
       if (complete_q) begin
         running_q <= '0;
-        fill_q <= '0;
+        fill_q <= (AgcCountW + 1)'(1);
       end else if (valid_i) begin
         running_q[code_i] <= running_next[code_i];
         fill_q <= fill_q + 1'b1;
       end
       if (complete) begin
         histogram_o <= running_next;
-        samples_q <= fill_q + 1'b1;
+        samples_q <= AgcCountW'(fill_q);
         window_count_o <= window_count_o + 16'd1;
       end
     end

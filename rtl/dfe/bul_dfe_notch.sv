@@ -27,7 +27,8 @@ module bul_dfe_notch
   localparam int unsigned ProductW = ErrorW + CisW;
   localparam int unsigned RotatedW = ProductW + 1;
   localparam int unsigned GradientW = 26;
-  localparam int unsigned NarrowSquareW = 2 * NarrowW - 1;
+  localparam int unsigned NarrowSquareW = 2 * NarrowW;
+  localparam int unsigned PartW = 7;
   localparam int unsigned InputSquareW = 2 * SampleW - 1;
   localparam int unsigned NarrowPowerW = 38;
   localparam int unsigned InputPowerW = 34;
@@ -68,11 +69,21 @@ module bul_dfe_notch
     return SampleW'(value);
   endfunction
 
-  // Limit the bandwidth exponent
+  // Limit the bandwidth exponent, and register it for the pole feedback, which
+  // reads it long after a bank change
   logic [BandwidthW-1:0] bandwidth;
+  logic [BandwidthW-1:0] bandwidth_q;
 
   assign bandwidth = (cfg_i.bandwidth_log2 > BandwidthW'(MaxBandwidth)) ?
       BandwidthW'(MaxBandwidth) : cfg_i.bandwidth_log2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bandwidth_q <= '0;
+    end else begin
+      bandwidth_q <= bandwidth;
+    end
+  end
 
   // Stage strobes, index = clock after the output register
   logic [Stages-1:0] stage_q;
@@ -131,26 +142,45 @@ module bul_dfe_notch
   // its own clock, and only the state below takes a stage strobe.
   logic signed [ErrorW-1:0] error_i_q;
   logic signed [ErrorW-1:0] error_q_q;
-  logic signed [GradientW-1:0] gradient_a_q;
-  logic signed [GradientW-1:0] gradient_b_q;
-  logic [NarrowSquareW-1:0] narrow_square_i_q;
-  logic [NarrowSquareW-1:0] narrow_square_q_q;
+  logic signed [GradientW-1:0] gradient_a_high_q;
+  logic signed [GradientW-1:0] gradient_a_low_q;
+  logic signed [GradientW-1:0] gradient_b_high_q;
+  logic signed [GradientW-1:0] gradient_b_low_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_i_high_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_i_low_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_q_high_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_q_low_q;
   logic [InputSquareW-1:0] input_square_i_q;
   logic [InputSquareW-1:0] input_square_q_q;
   logic signed [ErrorW-1:0] pole_i;
   logic signed [ErrorW-1:0] pole_q;
 
-  assign pole_i = ErrorW'(y_i_q) - ErrorW'(round_shift(GradientW'(y_i_q), bandwidth));
-  assign pole_q = ErrorW'(y_q_q) - ErrorW'(round_shift(GradientW'(y_q_q), bandwidth));
+  assign pole_i = ErrorW'(y_i_q) - ErrorW'(round_shift(GradientW'(y_i_q), bandwidth_q));
+  assign pole_q = ErrorW'(y_q_q) - ErrorW'(round_shift(GradientW'(y_q_q), bandwidth_q));
+
+  // Split the narrowband estimate, so each product by it is two short ones
+  logic signed [NarrowW-PartW-1:0] narrow_i_high;
+  logic signed [NarrowW-PartW-1:0] narrow_q_high;
+  logic signed [PartW:0] narrow_i_low;
+  logic signed [PartW:0] narrow_q_low;
+
+  assign narrow_i_high = narrow_i_q[NarrowW-1:PartW];
+  assign narrow_q_high = narrow_q_q[NarrowW-1:PartW];
+  assign narrow_i_low  = {1'b0, narrow_i_q[PartW-1:0]};
+  assign narrow_q_low  = {1'b0, narrow_q_q[PartW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_i_q <= '0;
       error_q_q <= '0;
-      gradient_a_q <= '0;
-      gradient_b_q <= '0;
-      narrow_square_i_q <= '0;
-      narrow_square_q_q <= '0;
+      gradient_a_high_q <= '0;
+      gradient_a_low_q <= '0;
+      gradient_b_high_q <= '0;
+      gradient_b_low_q <= '0;
+      narrow_square_i_high_q <= '0;
+      narrow_square_i_low_q <= '0;
+      narrow_square_q_high_q <= '0;
+      narrow_square_q_low_q <= '0;
       input_square_i_q <= '0;
       input_square_q_q <= '0;
     end else begin
@@ -161,10 +191,14 @@ module bul_dfe_notch
         error_i_q <= '0;
         error_q_q <= '0;
       end
-      gradient_a_q <= GradientW'(y_i_q) * GradientW'(narrow_q_q);
-      gradient_b_q <= GradientW'(y_q_q) * GradientW'(narrow_i_q);
-      narrow_square_i_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_q);
-      narrow_square_q_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_q);
+      gradient_a_high_q <= GradientW'(y_i_q) * GradientW'(narrow_q_high);
+      gradient_a_low_q <= GradientW'(y_i_q) * GradientW'(narrow_q_low);
+      gradient_b_high_q <= GradientW'(y_q_q) * GradientW'(narrow_i_high);
+      gradient_b_low_q <= GradientW'(y_q_q) * GradientW'(narrow_i_low);
+      narrow_square_i_high_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_high);
+      narrow_square_i_low_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_low);
+      narrow_square_q_high_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_high);
+      narrow_square_q_low_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_low);
       input_square_i_q <= InputSquareW'(x_i_q) * InputSquareW'(x_i_q);
       input_square_q_q <= InputSquareW'(x_q_q) * InputSquareW'(x_q_q);
     end
@@ -172,7 +206,7 @@ module bul_dfe_notch
 
   // Sum the gradient and the powers
   logic signed [GradientW-1:0] gradient_q;
-  logic [NarrowSquareW:0] narrow_energy_q;
+  logic [NarrowSquareW-1:0] narrow_energy_q;
   logic [InputSquareW:0] input_energy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,8 +215,10 @@ module bul_dfe_notch
       narrow_energy_q <= '0;
       input_energy_q <= '0;
     end else begin
-      gradient_q <= gradient_a_q - gradient_b_q;
-      narrow_energy_q <= (NarrowSquareW + 1)'(narrow_square_i_q) + (NarrowSquareW + 1)'(narrow_square_q_q);
+      gradient_q <= (gradient_a_high_q <<< PartW) + gradient_a_low_q -
+          (gradient_b_high_q <<< PartW) - gradient_b_low_q;
+      narrow_energy_q <= (narrow_square_i_high_q <<< PartW) + narrow_square_i_low_q +
+          (narrow_square_q_high_q <<< PartW) + narrow_square_q_low_q;
       input_energy_q <= (InputSquareW + 1)'(input_square_i_q) + (InputSquareW + 1)'(input_square_q_q);
     end
   end
