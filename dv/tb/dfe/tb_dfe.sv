@@ -447,6 +447,7 @@ module tb_dfe;
 
   // Pulses of several widths against the blanker window, threshold and hold
   task automatic run_pulses(bit three_bit, int threshold, int window, int hold);
+    int effective, missed, spurious;
     start_phase(three_bit, 7);
     cfg.blanker_enable = 1'b1;
     cfg.blanker_threshold = 16'(threshold);
@@ -459,12 +460,27 @@ module tb_dfe;
     pulse_width = 40;
     pulse_amplitude = 30.0;
     repeat (2) @(negedge clk);
-    drive_analog(8000);
+    effective = (window < 1) ? 1 : (window > 64) ? 64 : window;
+    missed = 0;
+    spurious = 0;
+    for (int n = 0; n < 8000; n++) begin
+      int position;
+      position = int'(analog_k % pulse_period);
+      drive_one(next_code(int'(fe_gain), three_bit));
+      // Every pulse sample from the threshold-th on must be blanked
+      if (position < pulse_width && position >= threshold - 1 && effective >= threshold &&
+          !model.blanked)
+        missed++;
+      // Nothing may be blanked well after a pulse, unless noise alone can reach the threshold
+      if (position >= pulse_width + effective + hold + 8 && model.blanked && threshold >= 4)
+        spurious++;
+    end
     settle();
     $display("phase pulses: three_bit %0d threshold %0d window %0d hold %0d, %0d samples blanked",
              three_bit, threshold, window, hold, model.blanked_count);
-    // About 8 pulses of 40 samples, each blanked from its threshold-th sample plus the hold
-    if (model.blanked_count < 8 * (40 - threshold + hold) / 2)
+    if (missed != 0) fail($sformatf("%0d pulse samples not blanked", missed));
+    if (spurious != 0) fail($sformatf("%0d samples blanked away from the pulses", spurious));
+    if (model.blanked_count < 8 * (pulse_width - threshold + 1 + hold))
       fail($sformatf("too few samples blanked (%0d)", model.blanked_count));
   endtask
 
@@ -488,7 +504,8 @@ module tb_dfe;
     share = real'(model.histogram[3] + model.histogram[7]) / 2000.0;
     $display("phase AGC: three_bit %0d level %0.1f dB target %0.3f step %0d: gain %0d, share %0.3f",
              three_bit, level_db, real'(target) / 65536.0, step, fe_gain, share);
-    check_range("share / target", share / (real'(target) / 65536.0), 0.5, 1.8);
+    // One code of 1 dB moves the 3-bit share by about 40%
+    check_range("share / target", share / (real'(target) / 65536.0), 0.6, 1.5);
     check_range("gain error in dB", real'(fe_gain) - real'(gain_reference) + level_db, -2.0, 2.0);
   endtask
 
