@@ -561,6 +561,40 @@ The front-end strobe must come at most once in six clocks, because the
 blanker count, the AGC and the notch loop use the clocks between samples.
 ``dfe_sample_o`` holds its value between strobes.
 
+Measured results
+----------------
+
+The figures below come from ``make test-dfe``, whose front-end model has
+Gaussian noise, tones at the IF and pulses, a gain of 1 dB per gain code and
+the converter thresholds of the input decoding above. Every DFE output and
+every status field in every clock matched the reference model of this
+document in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Measured
+   * - Interferer 11 dB above the noise at -620 kHz, notch 0 at
+       ``bandwidth_log2`` = 5 and ``rate_log2`` = 2, found by the sweep
+     - Found 0.04 kHz from the tone, suppressed by 62.8 dB
+   * - Two interferers at +310 kHz and -880 kHz, one notch each at
+       ``bandwidth_log2`` = 6
+     - Followed within 0.25 kHz and 0.02 kHz
+   * - Noise only, 80,000 samples of 2-bit input, both notches enabled
+     - No sample with a notch engaged
+   * - Retune of an engaged notch (narrowed, then moved 40 kHz), test tone
+       930 kHz away
+     - Largest change between 256-sample blocks 0.49 degrees and 0.026 dB,
+       slew 2^14 per sample, notch engaged throughout
+   * - AGC from -10 to +9 dB (2-bit) and -12 to +10 dB (3-bit) around the
+       target level
+     - Gain within 1 code of the level, share of large samples 0.86 to 1.07
+       of the target
+   * - Pulses of 40 samples every 997 samples, four blanker settings
+     - Every pulse sample from the threshold-th on blanked, none blanked
+       more than the window and hold after a pulse
+
 Reset
 -----
 

@@ -80,6 +80,7 @@ module bul_dfe_blanker (
 
   // Decide ahead for both values of the new flag, then declare a pulse and
   // stretch it by the hold count
+  logic enable_q;
   logic detect_large_q;
   logic detect_small_q;
   logic detect;
@@ -87,9 +88,11 @@ module bul_dfe_blanker (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      enable_q <= 1'b0;
       detect_large_q <= 1'b0;
       detect_small_q <= 1'b0;
     end else begin
+      enable_q <= enable_i;
       detect_large_q <= enable_i && (threshold_i != '0) &&
           (16'(previous_count_q) + 16'd1 >= threshold_i);
       detect_small_q <= enable_i && (threshold_i != '0) && (16'(previous_count_q) >= threshold_i);
@@ -97,14 +100,14 @@ module bul_dfe_blanker (
   end
 
   assign detect  = large_i ? detect_large_q : detect_small_q;
-  assign blank_o = enable_i && (detect || hold_q != '0);
+  assign blank_o = enable_q && (detect || hold_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '0;
       blanked_count_o <= '0;
     end else if (valid_i) begin
-      if (!enable_i) begin
+      if (!enable_q) begin
         hold_q <= '0;
       end else if (detect) begin
         hold_q <= hold_i;
