@@ -57,18 +57,18 @@ module bul_dfe_cordic
     return angle[AngleW-1] ? angle + micro_angle(step) : angle - micro_angle(step);
   endfunction
 
-  // Rotate the vector by one micro-rotation, positive when the angle was not negative
+  // Rotate the vector by one micro-rotation, positive when the angle was not
+  // negative. Both sums are formed and the direction only selects, because it
+  // fans out to every bit of the stage.
   function automatic vector_t rotate(input vector_t value, input int unsigned step,
                                      input logic positive);
-    vector_t result;
-    if (positive) begin
-      result.x = value.x - (value.y >>> step);
-      result.y = value.y + (value.x >>> step);
-    end else begin
-      result.x = value.x + (value.y >>> step);
-      result.y = value.y - (value.x >>> step);
-    end
-    return result;
+    vector_t plus;
+    vector_t minus;
+    plus.x  = value.x - (value.y >>> step);
+    plus.y  = value.y + (value.x >>> step);
+    minus.x = value.x + (value.y >>> step);
+    minus.y = value.y - (value.x >>> step);
+    return positive ? plus : minus;
   endfunction
 
   // Round half away from zero to the output unit

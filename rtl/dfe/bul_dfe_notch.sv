@@ -40,16 +40,19 @@ module bul_dfe_notch
   localparam int unsigned Stages = 6;
   localparam logic signed [SampleW-1:0] SampleMax = {1'b0, {(SampleW - 1) {1'b1}}};
 
-  // Round half away from zero by a variable shift
+  // Add the half step of a rounding shift, halves away from zero
+  function automatic logic signed [GradientW:0] round_bias(input logic signed [GradientW-1:0] value,
+                                                           input logic [3:0] shift);
+    if (shift == '0) begin
+      return (GradientW + 1)'(value);
+    end
+    return (GradientW + 1)'(value) + ((GradientW + 1)'(1) <<< (shift - 1'b1)) -
+        ((value < 0) ? (GradientW + 1)'(1) : (GradientW + 1)'(0));
+  endfunction
+
   function automatic logic signed [GradientW-1:0] round_shift(
       input logic signed [GradientW-1:0] value, input logic [3:0] shift);
-    logic signed [GradientW:0] biased;
-    if (shift == '0) begin
-      return value;
-    end
-    biased = (GradientW + 1)'(value) + ((GradientW + 1)'(1) <<< (shift - 1'b1)) -
-        ((value < 0) ? (GradientW + 1)'(1) : (GradientW + 1)'(0));
-    return GradientW'(biased >>> shift);
+    return GradientW'(round_bias(value, shift) >>> shift);
   endfunction
 
   function automatic logic signed [NarrowW-1:0] round_product(
@@ -152,11 +155,8 @@ module bul_dfe_notch
   logic signed [NarrowSquareW-1:0] narrow_square_q_low_q;
   logic [InputSquareW-1:0] input_square_i_q;
   logic [InputSquareW-1:0] input_square_q_q;
-  logic signed [ErrorW-1:0] pole_i;
-  logic signed [ErrorW-1:0] pole_q;
-
-  assign pole_i = ErrorW'(y_i_q) - ErrorW'(round_shift(GradientW'(y_i_q), bandwidth_q));
-  assign pole_q = ErrorW'(y_q_q) - ErrorW'(round_shift(GradientW'(y_q_q), bandwidth_q));
+  logic signed [SampleW-1:0] rounded_i_q;
+  logic signed [SampleW-1:0] rounded_q_q;
 
   // Split the narrowband estimate, so each product by it is two short ones
   logic signed [NarrowW-PartW-1:0] narrow_i_high;
@@ -171,8 +171,8 @@ module bul_dfe_notch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_i_q <= '0;
-      error_q_q <= '0;
+      rounded_i_q <= '0;
+      rounded_q_q <= '0;
       gradient_a_high_q <= '0;
       gradient_a_low_q <= '0;
       gradient_b_high_q <= '0;
@@ -184,13 +184,8 @@ module bul_dfe_notch
       input_square_i_q <= '0;
       input_square_q_q <= '0;
     end else begin
-      if (cfg_i.enable) begin
-        error_i_q <= pole_i - ErrorW'(x_i_q);
-        error_q_q <= pole_q - ErrorW'(x_q_q);
-      end else begin
-        error_i_q <= '0;
-        error_q_q <= '0;
-      end
+      rounded_i_q <= SampleW'(round_shift(GradientW'(y_i_q), bandwidth_q));
+      rounded_q_q <= SampleW'(round_shift(GradientW'(y_q_q), bandwidth_q));
       gradient_a_high_q <= GradientW'(y_i_q) * GradientW'(narrow_q_high);
       gradient_a_low_q <= GradientW'(y_i_q) * GradientW'(narrow_q_low);
       gradient_b_high_q <= GradientW'(y_q_q) * GradientW'(narrow_i_high);
@@ -204,17 +199,26 @@ module bul_dfe_notch
     end
   end
 
-  // Sum the gradient and the powers
+  // Sum the gradient and the powers, finish the pole feedback
   logic signed [GradientW-1:0] gradient_q;
   logic [NarrowSquareW-1:0] narrow_energy_q;
   logic [InputSquareW:0] input_energy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      error_i_q <= '0;
+      error_q_q <= '0;
       gradient_q <= '0;
       narrow_energy_q <= '0;
       input_energy_q <= '0;
     end else begin
+      if (cfg_i.enable) begin
+        error_i_q <= ErrorW'(y_i_q) - ErrorW'(rounded_i_q) - ErrorW'(x_i_q);
+        error_q_q <= ErrorW'(y_q_q) - ErrorW'(rounded_q_q) - ErrorW'(x_q_q);
+      end else begin
+        error_i_q <= '0;
+        error_q_q <= '0;
+      end
       gradient_q <= (gradient_a_high_q <<< PartW) + gradient_a_low_q -
           (gradient_b_high_q <<< PartW) - gradient_b_low_q;
       narrow_energy_q <= (narrow_square_i_high_q <<< PartW) + narrow_square_i_low_q +
@@ -224,6 +228,7 @@ module bul_dfe_notch
   end
 
   // Scale the gradient, average the powers, rotate the pole feedback
+  logic signed [GradientW:0] step_biased_q;
   logic signed [GradientW-1:0] step_q;
   logic [NarrowPowerW-1:0] narrow_power_q;
   logic [InputPowerW-1:0] input_power_q;
@@ -236,13 +241,15 @@ module bul_dfe_notch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_biased_q <= '0;
       step_q <= '0;
       product_ii_q <= '0;
       product_qq_q <= '0;
       product_iq_q <= '0;
       product_qi_q <= '0;
     end else begin
-      step_q <= (cfg_i.enable && cfg_i.adapt) ? round_shift(gradient_q, cfg_i.rate_log2) : '0;
+      step_biased_q <= round_bias(gradient_q, cfg_i.rate_log2);
+      step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
       product_ii_q <= ProductW'(cis_cos) * ProductW'(error_i_q);
       product_qq_q <= ProductW'(cis_sin) * ProductW'(error_q_q);
       product_iq_q <= ProductW'(cis_cos) * ProductW'(error_q_q);
