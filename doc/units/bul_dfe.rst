@@ -546,10 +546,10 @@ counted sample completes the window, and clears the running histogram in
 clock 2. The gain update takes clocks 2 to 6 after a completed window.
 
 Each notch has 12 clocks per DFE sample. Counting from its output clock (9
-for notch 0, 10 for notch 1) as its clock 0, it forms e and the squares and
-gradient products in clock 0, the power sums and the gradient in clock 1, A,
-P and D in clock 2, E in clock 3, w in clock 4, the products of step 6 in
-clock 3 and g[n+1] in clock 5. The CORDIC starts in clock 5. Its residual
+for notch 0, 10 for notch 1) as its clock 0, it forms rnd(y, b) and the
+squares and gradient products in clock 0, e, the power sums and the gradient
+in clock 1, A and P in clock 2, D in clocks 2 and 3, E in clock 3, w in clock
+4, the products of step 6 in clock 3 and g[n+1] in clock 5. The CORDIC starts in clock 5. Its residual
 angle runs one stage ahead of the vector, so each of its nine stages adds at
 most two terms in series, and it rounds and rotates in clock 14, which is
 clock 2 of the next DFE sample, in time for the products of step 6 in clock

@@ -58,17 +58,15 @@ module bul_dfe_cordic
   endfunction
 
   // Rotate the vector by one micro-rotation, positive when the angle was not
-  // negative. Both sums are formed and the direction only selects, because it
-  // fans out to every bit of the stage.
+  // negative. The x and y sums take the direction from separate flops, one of
+  // them inverted so that synthesis keeps both, because each fans out to a
+  // whole sum.
   function automatic vector_t rotate(input vector_t value, input int unsigned step,
-                                     input logic positive);
-    vector_t plus;
-    vector_t minus;
-    plus.x  = value.x - (value.y >>> step);
-    plus.y  = value.y + (value.x >>> step);
-    minus.x = value.x + (value.y >>> step);
-    minus.y = value.y - (value.x >>> step);
-    return positive ? plus : minus;
+                                     input logic positive_x, input logic negative_y);
+    vector_t result;
+    result.x = positive_x ? value.x - (value.y >>> step) : value.x + (value.y >>> step);
+    result.y = negative_y ? value.y - (value.x >>> step) : value.y + (value.x >>> step);
+    return result;
   endfunction
 
   // Round half away from zero to the output unit
@@ -92,6 +90,7 @@ module bul_dfe_cordic
   vector_t vector_q[Stages];
   logic signed [AngleW-1:0] angle_q[Stages];
   logic [1:0] direction_q[Stages];
+  logic [1:0] direction_n_q[Stages];
   logic [1:0] quadrant_q[Stages];
 
   for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
@@ -109,10 +108,11 @@ module bul_dfe_cordic
     end else begin : g_next
       assign vector_in = rotate(
           rotate(
-              vector_q[stage-1], 2 * stage - 2, direction_q[stage-1][0]
+              vector_q[stage-1], 2 * stage - 2, direction_q[stage-1][0], direction_n_q[stage-1][0]
           ),
           2 * stage - 1,
-          direction_q[stage-1][1]
+          direction_q[stage-1][1],
+          direction_n_q[stage-1][1]
       );
       assign angle_in = angle_q[stage-1];
       assign quadrant_in = quadrant_q[stage-1];
@@ -128,6 +128,7 @@ module bul_dfe_cordic
         vector_q[stage] <= '0;
         angle_q[stage] <= '0;
         direction_q[stage] <= '0;
+        direction_n_q[stage] <= '0;
         quadrant_q[stage] <= '0;
       end else begin
         valid_q[stage] <= valid_in;
@@ -136,6 +137,7 @@ module bul_dfe_cordic
         if (stage < Stages - 1) begin
           angle_q[stage] <= turn_angle(angle_mid, 2 * stage + 1);
           direction_q[stage] <= {!angle_mid[AngleW-1], !angle_in[AngleW-1]};
+          direction_n_q[stage] <= {angle_mid[AngleW-1], angle_in[AngleW-1]};
         end
       end
     end

@@ -234,26 +234,49 @@ module bul_dfe_notch
   logic [InputPowerW-1:0] input_power_q;
   logic signed [CisW-1:0] cis_cos;
   logic signed [CisW-1:0] cis_sin;
-  logic signed [ProductW-1:0] product_ii_q;
-  logic signed [ProductW-1:0] product_qq_q;
-  logic signed [ProductW-1:0] product_iq_q;
-  logic signed [ProductW-1:0] product_qi_q;
+  logic signed [ProductW-1:0] product_ii_high_q;
+  logic signed [ProductW-1:0] product_ii_low_q;
+  logic signed [ProductW-1:0] product_qq_high_q;
+  logic signed [ProductW-1:0] product_qq_low_q;
+  logic signed [ProductW-1:0] product_iq_high_q;
+  logic signed [ProductW-1:0] product_iq_low_q;
+  logic signed [ProductW-1:0] product_qi_high_q;
+  logic signed [ProductW-1:0] product_qi_low_q;
+
+  // Split the pole feedback, so each product by it is two short ones
+  logic signed [ErrorW-PartW-1:0] error_i_high;
+  logic signed [ErrorW-PartW-1:0] error_q_high;
+  logic signed [PartW:0] error_i_low;
+  logic signed [PartW:0] error_q_low;
+
+  assign error_i_high = error_i_q[ErrorW-1:PartW];
+  assign error_q_high = error_q_q[ErrorW-1:PartW];
+  assign error_i_low  = {1'b0, error_i_q[PartW-1:0]};
+  assign error_q_low  = {1'b0, error_q_q[PartW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_biased_q <= '0;
       step_q <= '0;
-      product_ii_q <= '0;
-      product_qq_q <= '0;
-      product_iq_q <= '0;
-      product_qi_q <= '0;
+      product_ii_high_q <= '0;
+      product_ii_low_q <= '0;
+      product_qq_high_q <= '0;
+      product_qq_low_q <= '0;
+      product_iq_high_q <= '0;
+      product_iq_low_q <= '0;
+      product_qi_high_q <= '0;
+      product_qi_low_q <= '0;
     end else begin
       step_biased_q <= round_bias(gradient_q, cfg_i.rate_log2);
       step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
-      product_ii_q <= ProductW'(cis_cos) * ProductW'(error_i_q);
-      product_qq_q <= ProductW'(cis_sin) * ProductW'(error_q_q);
-      product_iq_q <= ProductW'(cis_cos) * ProductW'(error_q_q);
-      product_qi_q <= ProductW'(cis_sin) * ProductW'(error_i_q);
+      product_ii_high_q <= ProductW'(cis_cos) * ProductW'(error_i_high);
+      product_ii_low_q <= ProductW'(cis_cos) * ProductW'(error_i_low);
+      product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_high);
+      product_qq_low_q <= ProductW'(cis_sin) * ProductW'(error_q_low);
+      product_iq_high_q <= ProductW'(cis_cos) * ProductW'(error_q_high);
+      product_iq_low_q <= ProductW'(cis_cos) * ProductW'(error_q_low);
+      product_qi_high_q <= ProductW'(cis_sin) * ProductW'(error_i_high);
+      product_qi_low_q <= ProductW'(cis_sin) * ProductW'(error_i_low);
     end
   end
 
@@ -286,8 +309,10 @@ module bul_dfe_notch
       rotated_i_q <= '0;
       rotated_q_q <= '0;
     end else begin
-      rotated_i_q <= RotatedW'(product_ii_q) - RotatedW'(product_qq_q);
-      rotated_q_q <= RotatedW'(product_iq_q) + RotatedW'(product_qi_q);
+      rotated_i_q <= (RotatedW'(product_ii_high_q) <<< PartW) + RotatedW'(product_ii_low_q) -
+          (RotatedW'(product_qq_high_q) <<< PartW) - RotatedW'(product_qq_low_q);
+      rotated_q_q <= (RotatedW'(product_iq_high_q) <<< PartW) + RotatedW'(product_iq_low_q) +
+          (RotatedW'(product_qi_high_q) <<< PartW) + RotatedW'(product_qi_low_q);
     end
   end
 
