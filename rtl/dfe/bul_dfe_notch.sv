@@ -145,6 +145,8 @@ module bul_dfe_notch
   // its own clock, and only the state below takes a stage strobe.
   logic signed [ErrorW-1:0] error_i_q;
   logic signed [ErrorW-1:0] error_q_q;
+  logic signed [ErrorW-1:0] error_i_negated_q;
+  logic signed [ErrorW-1:0] error_q_negated_q;
   logic signed [GradientW-1:0] gradient_a_high_q;
   logic signed [GradientW-1:0] gradient_a_low_q;
   logic signed [GradientW-1:0] gradient_b_high_q;
@@ -208,6 +210,8 @@ module bul_dfe_notch
     if (!rst_ni) begin
       error_i_q <= '0;
       error_q_q <= '0;
+      error_i_negated_q <= '0;
+      error_q_negated_q <= '0;
       gradient_q <= '0;
       narrow_energy_q <= '0;
       input_energy_q <= '0;
@@ -215,9 +219,13 @@ module bul_dfe_notch
       if (cfg_i.enable) begin
         error_i_q <= ErrorW'(y_i_q) - ErrorW'(rounded_i_q) - ErrorW'(x_i_q);
         error_q_q <= ErrorW'(y_q_q) - ErrorW'(rounded_q_q) - ErrorW'(x_q_q);
+        error_i_negated_q <= ErrorW'(x_i_q) + ErrorW'(rounded_i_q) - ErrorW'(y_i_q);
+        error_q_negated_q <= ErrorW'(x_q_q) + ErrorW'(rounded_q_q) - ErrorW'(y_q_q);
       end else begin
         error_i_q <= '0;
         error_q_q <= '0;
+        error_i_negated_q <= '0;
+        error_q_negated_q <= '0;
       end
       gradient_q <= (gradient_a_high_q <<< PartW) + gradient_a_low_q -
           (gradient_b_high_q <<< PartW) - gradient_b_low_q;
@@ -243,16 +251,26 @@ module bul_dfe_notch
   logic signed [ProductW-1:0] product_qi_high_q;
   logic signed [ProductW-1:0] product_qi_low_q;
 
-  // Split the pole feedback, so each product by it is two short ones
+  // Split the pole feedback, so each product by it is two short ones. The
+  // sine products take the negated copy, which synthesis cannot merge with
+  // the other, so each copy drives half the multiplier inputs.
   logic signed [ErrorW-PartW-1:0] error_i_high;
   logic signed [ErrorW-PartW-1:0] error_q_high;
   logic signed [PartW:0] error_i_low;
   logic signed [PartW:0] error_q_low;
+  logic signed [ErrorW-PartW-1:0] error_i_negated_high;
+  logic signed [ErrorW-PartW-1:0] error_q_negated_high;
+  logic signed [PartW:0] error_i_negated_low;
+  logic signed [PartW:0] error_q_negated_low;
 
   assign error_i_high = error_i_q[ErrorW-1:PartW];
   assign error_q_high = error_q_q[ErrorW-1:PartW];
-  assign error_i_low  = {1'b0, error_i_q[PartW-1:0]};
-  assign error_q_low  = {1'b0, error_q_q[PartW-1:0]};
+  assign error_i_low = {1'b0, error_i_q[PartW-1:0]};
+  assign error_q_low = {1'b0, error_q_q[PartW-1:0]};
+  assign error_i_negated_high = error_i_negated_q[ErrorW-1:PartW];
+  assign error_q_negated_high = error_q_negated_q[ErrorW-1:PartW];
+  assign error_i_negated_low = {1'b0, error_i_negated_q[PartW-1:0]};
+  assign error_q_negated_low = {1'b0, error_q_negated_q[PartW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,12 +289,12 @@ module bul_dfe_notch
       step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
       product_ii_high_q <= ProductW'(cis_cos) * ProductW'(error_i_high);
       product_ii_low_q <= ProductW'(cis_cos) * ProductW'(error_i_low);
-      product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_high);
-      product_qq_low_q <= ProductW'(cis_sin) * ProductW'(error_q_low);
+      product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_negated_high);
+      product_qq_low_q <= ProductW'(cis_sin) * ProductW'(error_q_negated_low);
       product_iq_high_q <= ProductW'(cis_cos) * ProductW'(error_q_high);
       product_iq_low_q <= ProductW'(cis_cos) * ProductW'(error_q_low);
-      product_qi_high_q <= ProductW'(cis_sin) * ProductW'(error_i_high);
-      product_qi_low_q <= ProductW'(cis_sin) * ProductW'(error_i_low);
+      product_qi_high_q <= ProductW'(cis_sin) * ProductW'(error_i_negated_high);
+      product_qi_low_q <= ProductW'(cis_sin) * ProductW'(error_i_negated_low);
     end
   end
 
@@ -309,10 +327,10 @@ module bul_dfe_notch
       rotated_i_q <= '0;
       rotated_q_q <= '0;
     end else begin
-      rotated_i_q <= (RotatedW'(product_ii_high_q) <<< PartW) + RotatedW'(product_ii_low_q) -
-          (RotatedW'(product_qq_high_q) <<< PartW) - RotatedW'(product_qq_low_q);
-      rotated_q_q <= (RotatedW'(product_iq_high_q) <<< PartW) + RotatedW'(product_iq_low_q) +
-          (RotatedW'(product_qi_high_q) <<< PartW) + RotatedW'(product_qi_low_q);
+      rotated_i_q <= (RotatedW'(product_ii_high_q) <<< PartW) + RotatedW'(product_ii_low_q) +
+          (RotatedW'(product_qq_high_q) <<< PartW) + RotatedW'(product_qq_low_q);
+      rotated_q_q <= (RotatedW'(product_iq_high_q) <<< PartW) + RotatedW'(product_iq_low_q) -
+          (RotatedW'(product_qi_high_q) <<< PartW) - RotatedW'(product_qi_low_q);
     end
   end
 
