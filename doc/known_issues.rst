@@ -243,8 +243,15 @@ routing has been run.
      - Worst slack
      - Worst paths and cause
    * - ``bul_dfe``
-     - +2.08 ns
-     - Requantization shift, rounding and saturation
+     - -0.34 ns
+     - Missed by 13 paths, total -2.1 ns, about 143,000 cells (1.42 mm2).
+       The notch products of the CORDIC output and the pole feedback
+       (-0.34 ns), where one flop bit drives about 100 multiplier inputs
+       unbuffered, the CORDIC stages of two micro-rotations each (-0.26 ns)
+       and the AGC target times the window (-0.20 ns). Five synthesis runs
+       of the same structure varied by about 0.5 ns. Two CORDICs unrolled
+       in nine stages are most of the area, and one CORDIC shared by both
+       notches would halve it.
    * - ``bul_acq_resampler``
      - +3.79 ns
      - Interval sum
