@@ -248,10 +248,10 @@ routing has been run.
        The notch products of the CORDIC output and the pole feedback
        (-0.34 ns), where one flop bit drives about 100 multiplier inputs
        unbuffered, the CORDIC stages of two micro-rotations each (-0.26 ns)
-       and the AGC target times the window (-0.20 ns). Five synthesis runs
-       of the same structure varied by about 0.5 ns. Two CORDICs unrolled
-       in nine stages are most of the area, and one CORDIC shared by both
-       notches would halve it.
+       and the AGC target times the window (-0.20 ns). Between successive
+       runs, small RTL changes moved unrelated paths by up to about 0.5 ns.
+       The two CORDICs, unrolled in nine stages each, are a large part of
+       the area, and one CORDIC shared by both notches would halve them.
    * - ``bul_acq_resampler``
      - +3.79 ns
      - Interval sum
