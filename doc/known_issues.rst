@@ -250,8 +250,9 @@ routing has been run.
        unbuffered, the CORDIC stages of two micro-rotations each (-0.26 ns)
        and the AGC target times the window (-0.20 ns). Between successive
        runs, small RTL changes moved unrelated paths by up to about 0.5 ns.
-       The two CORDICs, unrolled in nine stages each, are a large part of
-       the area, and one CORDIC shared by both notches would halve them.
+       The area has not been broken down by module. Each notch has its own
+       CORDIC unrolled in nine stages, and one CORDIC shared by both notches
+       would remove one of them.
    * - ``bul_acq_resampler``
      - +3.79 ns
      - Interval sum
