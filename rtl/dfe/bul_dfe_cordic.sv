@@ -1,0 +1,194 @@
+// Notch CORDIC
+
+`include "bul_assert.svh"
+
+module bul_dfe_cordic
+  import bul_pkg::*;
+#(
+    parameter int unsigned CisW = 18
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   valid_i,
+    input  logic        [NcoW-1:0] phase_i,
+    output logic                   valid_o,
+    output logic signed [CisW-1:0] cos_o,
+    output logic signed [CisW-1:0] sin_o
+);
+
+  localparam int unsigned Iterations = 16;
+  localparam int unsigned Stages = Iterations / 2 + 1;
+  localparam int unsigned VectorW = 22;
+  localparam int unsigned AngleW = 24;
+  localparam int unsigned ResidualW = 22;
+  localparam int unsigned GuardBits = 4;
+  localparam logic signed [VectorW-1:0] StartX = VectorW'(636751);
+
+  typedef struct packed {
+    logic signed [VectorW-1:0] x;
+    logic signed [VectorW-1:0] y;
+  } vector_t;
+
+  // Angle of each micro-rotation in 2^-24 cycle
+  function automatic logic signed [AngleW-1:0] micro_angle(input int unsigned step);
+    case (step)
+      0: return AngleW'(2097152);
+      1: return AngleW'(1238021);
+      2: return AngleW'(654136);
+      3: return AngleW'(332050);
+      4: return AngleW'(166669);
+      5: return AngleW'(83416);
+      6: return AngleW'(41718);
+      7: return AngleW'(20860);
+      8: return AngleW'(10430);
+      9: return AngleW'(5215);
+      10: return AngleW'(2608);
+      11: return AngleW'(1304);
+      12: return AngleW'(652);
+      13: return AngleW'(326);
+      14: return AngleW'(163);
+      default: return AngleW'(81);
+    endcase
+  endfunction
+
+  // Turn the residual angle by one micro-rotation, towards zero
+  function automatic logic signed [AngleW-1:0] turn_angle(input logic signed [AngleW-1:0] angle,
+                                                          input int unsigned step);
+    return angle[AngleW-1] ? angle + micro_angle(step) : angle - micro_angle(step);
+  endfunction
+
+  // Rotate the vector by one micro-rotation, positive when the angle was not
+  // negative. The x and y sums take the direction from separate flops, one of
+  // them inverted so that synthesis keeps both, because each fans out to a
+  // whole sum.
+  function automatic vector_t rotate(input vector_t value, input int unsigned step,
+                                     input logic positive_x, input logic negative_y);
+    vector_t result;
+    result.x = positive_x ? value.x - (value.y >>> step) : value.x + (value.y >>> step);
+    result.y = negative_y ? value.y - (value.x >>> step) : value.y + (value.x >>> step);
+    return result;
+  endfunction
+
+  // Round half away from zero to the output unit
+  function automatic logic signed [CisW-1:0] round_out(input logic signed [VectorW-1:0] value);
+    logic signed [VectorW-1:0] biased;
+    biased = value + VectorW'(1 << (GuardBits - 1)) - ((value < 0) ? VectorW'(1) : VectorW'(0));
+    return CisW'(biased >>> GuardBits);
+  endfunction
+
+  // Split the phase into a quarter turn and a residual of at most 45 degrees
+  logic [1:0] start_quadrant;
+  logic signed [AngleW-1:0] start_angle;
+
+  assign start_quadrant = phase_i[NcoW-1-:2] + {1'b0, phase_i[NcoW-3]};
+  assign start_angle = AngleW'(signed'(phase_i[NcoW-3-:ResidualW]));
+
+  // Two micro-rotations per stage. The directions come from the residual
+  // angle one stage ahead, so no stage waits for an angle sum before its
+  // vector sums.
+  logic [Stages-1:0] valid_q;
+  vector_t vector_q[Stages];
+  logic signed [AngleW-1:0] angle_q[Stages];
+  logic [1:0] direction_q[Stages];
+  logic [1:0] direction_n_q[Stages];
+  logic [1:0] quadrant_q[Stages];
+
+  for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
+    vector_t vector_in;
+    logic signed [AngleW-1:0] angle_in;
+    logic signed [AngleW-1:0] angle_mid;
+    logic [1:0] quadrant_in;
+    logic valid_in;
+
+    if (stage == 0) begin : g_first
+      assign vector_in = '{x: StartX, y: '0};
+      assign angle_in = start_angle;
+      assign quadrant_in = start_quadrant;
+      assign valid_in = valid_i;
+    end else begin : g_next
+      assign vector_in = rotate(
+          rotate(
+              vector_q[stage-1], 2 * stage - 2, direction_q[stage-1][0], direction_n_q[stage-1][0]
+          ),
+          2 * stage - 1,
+          direction_q[stage-1][1],
+          direction_n_q[stage-1][1]
+      );
+      assign angle_in = angle_q[stage-1];
+      assign quadrant_in = quadrant_q[stage-1];
+      assign valid_in = valid_q[stage-1];
+    end
+
+    assign angle_mid = turn_angle(angle_in, 2 * stage);
+
+    // Run every clock, so only the output register needs the strobe
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[stage] <= 1'b0;
+        vector_q[stage] <= '0;
+        angle_q[stage] <= '0;
+        direction_q[stage] <= '0;
+        direction_n_q[stage] <= '0;
+        quadrant_q[stage] <= '0;
+      end else begin
+        valid_q[stage] <= valid_in;
+        vector_q[stage] <= vector_in;
+        quadrant_q[stage] <= quadrant_in;
+        if (stage < Stages - 1) begin
+          angle_q[stage] <= turn_angle(angle_mid, 2 * stage + 1);
+          direction_q[stage] <= {!angle_mid[AngleW-1], !angle_in[AngleW-1]};
+          direction_n_q[stage] <= {angle_mid[AngleW-1], angle_in[AngleW-1]};
+        end
+      end
+    end
+  end
+
+  // Round and turn by the quarter
+  logic signed [CisW-1:0] cos_rounded;
+  logic signed [CisW-1:0] sin_rounded;
+
+  assign cos_rounded = round_out(vector_q[Stages-1].x);
+  assign sin_rounded = round_out(vector_q[Stages-1].y);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+      cos_o   <= '0;
+      sin_o   <= '0;
+    end else begin
+      valid_o <= valid_q[Stages-1];
+      if (valid_q[Stages-1]) begin
+        unique case (quadrant_q[Stages-1])
+          2'd0: begin
+            cos_o <= cos_rounded;
+            sin_o <= sin_rounded;
+          end
+          2'd1: begin
+            cos_o <= -sin_rounded;
+            sin_o <= cos_rounded;
+          end
+          2'd2: begin
+            cos_o <= -cos_rounded;
+            sin_o <= -sin_rounded;
+          end
+          default: begin
+            cos_o <= sin_rounded;
+            sin_o <= -cos_rounded;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Check the residual angle and the output range
+  `BUL_ASSERT(
+      ResidualConverged,
+      valid_q[Stages-2] |-> (angle_q[Stages-2] < AngleW'(200) && angle_q[Stages-2] > -AngleW'(200)),
+      clk_i, rst_ni)
+  `BUL_ASSERT(
+      OutputInRange,
+      valid_o |-> (cos_o <= CisW'(65600) && cos_o >= -CisW'(65600) && sin_o <= CisW'(65600) && sin_o >= -CisW'(65600)),
+      clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
+
+endmodule
