@@ -130,10 +130,12 @@ and resets its loop state. The old assignment's running interval is closed as
 a dump marked superseded. The samples before the new assignment's first code
 epoch are folded into its first dump.
 
-Coherent-length changes apply at the next code epoch like any other change,
-because bit synchronization is not built yet. A channel that is stopped or
-disabled has no code epochs, so it applies a pending commit at its next DFE
-sample.
+A commit that changes a channel's coherent length (``dump_len``) applies as a
+whole, every field of the bank with it, at the channel's next data-bit edge
+once the channel has bit sync. The bit edge is a regular dump boundary, so
+such a commit never closes a partial dump. Without bit sync it applies at the
+next code epoch like any other commit. A channel that is stopped or disabled
+has no code epochs, so it applies a pending commit at its next DFE sample.
 
 A search bank commit (search fields and the assistance table) becomes active
 when the next command starts. A running command keeps the search bank it
@@ -243,7 +245,7 @@ Bits    Field          Meaning
 ======= ============== ====================================================
 31:0    seq_number     Sequence number of the ring
 47:32   generation     Generation active for all the record's data
-55:48   record_type    1 result, 2 measurement, 3 dump
+55:48   record_type    1 result, 2 measurement, 3 dump, 4 soft bit
 63:56   flags          Result status, or dump flags
 ======= ============== ====================================================
 
@@ -320,7 +322,8 @@ Word   Bits    Field              Meaning
 1      47:40   prn                PRN number minus one
 1      55:48   assignment         Assignment count
 1      57:56   mode               0 FLL pull-in, 1 PLL, 2 weak signal,
-                                  3 stopped
+                                  3 stopped, as of the epoch (see
+                                  Measurement epochs)
 1      58      pll_lock           PLL lock flag
 1      59      fll_lock           FLL lock flag
 2      47:0    sample_count       Front-end sample count of the epoch
@@ -331,8 +334,8 @@ Word   Bits    Field              Meaning
                                   sample (Doppler = word x 8.184 MHz / 2^32)
 5      63:32   code_rate          Code NCO word, chip fraction per DFE
                                   sample (2^29 is the nominal rate)
-6      15:0    cn0                C/N0 in 0.01 dB-Hz, zero until the
-                                  estimator is built
+6      15:0    cn0                C/N0 in 0.01 dB-Hz, zero in FLL
+                                  pull-in
 ====== ======= ================== =========================================
 
 Correlator dump
@@ -359,6 +362,40 @@ Word   Bits    Field            Meaning
 6              very_late        Same layout
 7      47:0    close_sample     Front-end sample count of the closing epoch
 ====== ======= ================ ===========================================
+
+Soft bit
+~~~~~~~~
+
+After bit sync, every data bit of a channel is written to the dump ring as a
+soft-bit record, right after the dump record of the dump that ends it. A bit
+that a commit splits gives one record per generation, each marked partial.
+
+====== ======= ================ ===========================================
+Word   Bits    Field            Meaning
+====== ======= ================ ===========================================
+0      57      partial          The bit was split by a commit, and this
+                                record holds only the part of one
+                                generation
+0      58      pll_lock         PLL lock flag after the bit's last dump
+1      31:0    epoch_count      Code epochs since the assignment at the
+                                end of the record's last dump
+1      39:32   channel          Channel 0 to 23
+1      47:40   prn              PRN number minus one
+1      55:48   assignment       Assignment count
+1      60:56   length_ms        Code periods in the record
+2      31:0    i                Prompt in-phase sum over the bit,
+                                sign-extended
+2      63:32   q                Prompt quadrature sum over the bit
+3      47:0    close_sample     Front-end sample count of the last epoch
+4      31:0    bit_number       Bit edges passed since bit sync before the
+                                bit's end, equal for the records of a
+                                split bit
+====== ======= ================ ===========================================
+
+The data bit is the sign of ``i`` once the channel is in PLL or weak-signal
+tracking, with the usual half-cycle ambiguity of a Costas loop. Bit sync, the
+accumulation rule and the bit numbering are specified in *Loop processor*,
+Soft bits.
 
 Search commands
 ---------------
@@ -403,12 +440,61 @@ follows the abort. Commands still queued behind the aborted one run normally.
 Tracking
 --------
 
-Channel ``c`` runs on lane ``c / 12`` in slot ``c mod 12``. A channel's
-dumps close every N code epochs, N in {1, 2, 4, 5, 10, 20}, counted from the
-assignment's first epoch. New NCO words computed from a dump take effect
-exactly 1,024 DFE samples (2,048 front-end samples) after the epoch that
-closed it. An NCO update or a dump that belongs to a replaced assignment is
-dropped or marked stale.
+Channel ``c`` runs on lane ``c / 12`` in slot ``c mod 12``. New NCO words
+computed from a dump take effect exactly 1,024 DFE samples (2,048 front-end
+samples) after the epoch that closed it. An NCO update or a dump that belongs
+to a replaced assignment is dropped or marked stale.
+
+A channel starts every assignment in FLL pull-in and moves to PLL tracking
+when its FLL locks. Its dumps close every N code epochs, N in {1, 2, 4, 5, 10,
+20} from ``dump_len``, counted from the assignment's first epoch. You should
+use N = 1 until bit sync, because the bit-edge histogram counts prompt sign
+changes only between consecutive 1 ms dumps. Once the histogram has
+``bit_sync_min_count`` changes and its strongest bin holds at least
+``bit_sync_threshold`` / 256 of them, the channel has bit sync, and
+``CH_STATUS`` shows ``bit_sync`` and ``bit_edge_ms``, the epoch count modulo
+20 of the epochs that end a data bit. From the NCO update that carries bit sync
+on, the dump intervals end on bit edges (the next epoch closes the running
+interval to align them), and soft-bit records are written.
+
+The C/N0 estimate is formed in PLL and weak-signal tracking from the power of
+the in-phase and quadrature prompt sums, averaged over about 255 dumps of one
+length, and it is published once 64 dumps of that length have been counted.
+Its arithmetic and accuracy are given in *Loop processor*, C/N0 estimator.
+
+Weak-signal mode needs ``weak_enable`` and bit sync. The modes change as
+follows, and a change applies from the channel's next dump:
+
+============== ================================================= ==============
+Mode           Event                                             Next mode
+============== ================================================= ==============
+FLL pull-in    FLL lock                                          PLL
+PLL, weak      loss of lock, ``fallback_stop`` set               Stopped
+PLL, weak      loss of lock, ``fallback_stop`` clear             FLL pull-in
+PLL            ``weak_enable``, bit sync and a new C/N0          Weak signal
+               estimate below ``weak_enter_cn0``
+Weak signal    ``weak_enable`` clear, or a new C/N0 estimate     PLL
+               above ``weak_exit_cn0``
+Stopped        none, only a commit that reassigns the channel    
+============== ================================================= ==============
+
+In weak-signal mode the channel closes 20 ms coherent dumps on bit edges,
+whatever ``dump_len`` is, and its loops use ``weak_pll_k1``, ``weak_pll_k2``,
+``weak_dll_k1`` and ``weak_dll_k2`` in place of the PLL and DLL coefficients.
+The 20 ms intervals start from the NCO update of the first dump processed in
+weak-signal mode. A loss of lock raises the loss-of-lock interrupt and sets
+the channel's ``LOCK_LOST`` bit. A fall back to FLL pull-in keeps bit sync and
+the loop integrators.
+
+A commit that reassigns a channel in weak-signal mode restarts it like any
+reassignment. The old assignment's last dump is marked stale and writes
+nothing back, its NCO updates are dropped even when they carry the 20 ms
+intervals, the bit in progress is discarded, and the new assignment starts in
+FLL pull-in without bit sync.
+
+Every dump and soft-bit record that the loop processor cannot queue because
+the dump ring's FIFO is full is counted in the dump ring's ``DROPPED`` and
+takes a sequence number, so the ring's sequence shows the gap.
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~
@@ -419,6 +505,16 @@ sample merge into one epoch. At an epoch every channel latches its state on
 the same DFE sample, so all 24 channels are measured simultaneously. A latch
 on the sample of a code epoch that applies a commit reports the state before
 the commit.
+
+The mode, lock flags and C/N0 of a measurement record belong to the epoch.
+They are the status computed from the last dump whose NCO update applied
+before the epoch sample, so they change together with the NCO words and do not
+depend on when the record is written. A measurement on the sample where an
+update applies reports the words and the status from before that update.
+After a reassignment the status of the old assignment is shown until
+2,048 front-end samples after the close of its stale dump, and the reset
+status (FLL pull-in, no flags, C/N0 zero) after that until the new
+assignment's first update applies.
 
 The block buffers one epoch's measurements. When a new epoch arrives before
 all records of the previous one have entered the measurement ring's FIFO,
@@ -505,6 +601,28 @@ Two commits to one bank before its The last one wins
 epoch
 NCO update and commit on one       A reassignment drops the update (stale
 sample                             assignment). Otherwise both apply.
+Coherent-length commit after bit   Waits for the next bit edge with every
+sync                               field of its bank. A newer commit that
+                                   keeps ``dump_len`` replaces it and
+                                   applies at the next code epoch.
+Coherent-length commit and the     The commit is judged by the bit sync
+update that brings bit sync on     that the channel had before the sample,
+one sample                         so it applies at that epoch
+Commit inside a data bit           The partial dump ends the bit's first
+                                   soft-bit record under the old
+                                   generation, and the bit's end writes a
+                                   second one under the new generation,
+                                   both marked partial
+Commit and a mode change on one    The commit's coefficients are used from
+dump                               the first dump read after its epoch,
+                                   the new mode from the next dump, each
+                                   as soon as it is there
+Reassignment in weak-signal mode   The stale dump writes nothing back, the
+and an NCO update with 20 ms       update is dropped, the new assignment
+intervals                          starts in FLL pull-in with ``dump_len``
+Dump or soft-bit record and a      The record is dropped, counted in the
+full dump-ring FIFO                dump ring's ``DROPPED``, and the
+                                   sequence gap shows it
 Capture command and release of     The command sees the region as owned and
 the last owner on one clock        is refused
 Capture command on a capturing     The new command restarts the capture

@@ -65,7 +65,8 @@ Ports
    * - ``apply_o``
      - out
      - ``bank_apply_t``
-     - The lane took a pending bank in this clock
+     - The lane took a pending bank in this clock (channel and generation are
+       meaningful only with ``valid``)
    * - ``nco_update_valid_i``
      - in
      - logic
@@ -89,7 +90,7 @@ Ports
    * - ``dump_read_o``
      - out
      - ``dump_t``
-     - Contents of the selected dump register, combinational
+     - Contents of the dump register selected in the previous clock
    * - ``meas_valid_o``
      - out
      - logic
@@ -126,8 +127,9 @@ gaps are allowed.
        was set
    * - T + 7 + s
      - ``dump_push_valid_o`` with ``dump_push_slot_o = s``, if the pass closed
-       a dump. ``dump_read_o`` shows the new dump from this clock on.
-       ``dump_push_slot_o`` is zero in clocks without a push.
+       a dump. The dump register holds the new dump from this clock on, and
+       ``dump_read_o`` shows it one clock after ``dump_read_slot_i`` selects
+       it. ``dump_push_slot_o`` is zero in clocks without a push.
 
 A measurement epoch therefore gives 12 entries in 12 consecutive clocks
 (T + 4 to T + 15), and they are finished before the entries of the next sample
@@ -191,11 +193,22 @@ starts disabled with generation 0 and assignment count 0.
    * - interval epochs L
      - 5
      - Code epochs in the running dump interval
+   * - bit sync, bit edge
+     - 1, 5
+     - Bit edges known, and the epoch count modulo 20 of the epochs that end a
+       data bit
+   * - weak
+     - 1
+     - 20 ms dumps of weak-signal mode
+   * - realign
+     - 1
+     - Bit sync arrived, the next epoch closes the interval
    * - accumulators
      - 10 x 30, signed
      - I and Q of the five taps, 6 bits below the dump value
    * - stored update
-     - ``nco_update_t`` fields and a valid bit
+     - ``nco_update_t`` fields and a valid bit, including ``weak``,
+       ``bit_sync`` and ``bit_edge``
      - Newest NCO update for the slot
    * - dump register
      - ``dump_t`` without ``channel``
@@ -398,13 +411,27 @@ Dump intervals
 
 A restart begins an assignment. The samples before its first code epoch are
 folded into the first interval, and after that the intervals end on regular
-boundaries counted from the first epoch. Epoch number ``E'`` (the value of E
-after the epoch) is a regular boundary when it is not the first epoch and
-``R' mod N = 0``, where ``R' = (E' - 1) mod 20`` and N comes from
-``dump_len`` (1, 2, 4, 5, 10 or 20, and 1 for the unused codes 6 and 7). A first interval has ``N + 1`` epochs and
-every later regular interval has N. Bit sync is not built yet, so the
-boundaries do not follow data-bit edges, and with N above 1 a dump can hold a
-data-bit transition.
+boundaries. With ``P' = E' mod 20``, the epoch count after the epoch modulo 20
+(equal to ``(R' + 1) mod 20``), epoch number ``E'`` is a regular boundary when
+it is not the first epoch and one of these holds:
+
+* realign is set,
+* bit sync is clear and ``R' mod N = 0``,
+* bit sync is set and ``((P' - bit_edge) mod 20) mod N = 0``.
+
+N is 20 while weak is set. Otherwise it comes from ``dump_len`` (1, 2, 4, 5,
+10 or 20, and 1 for the unused codes 6 and 7). Without bit sync a first
+interval has ``N + 1`` epochs and every later regular interval has N, counted
+from the first epoch, so with N above 1 a dump can hold a data-bit transition.
+With bit sync every bit edge is a regular boundary for every N, so no dump
+holds a bit edge inside it.
+
+Bit sync, bit edge and weak come from the NCO updates. An update that applies
+(see NCO updates) also writes its ``weak``, ``bit_sync`` and ``bit_edge``
+fields. When it sets bit sync on a slot that had it clear, realign is set, and
+the next epoch closes the running interval as a regular dump and clears
+realign. From there the intervals are aligned to the bit edges and last at
+most 20 epochs. A restart clears bit sync, bit edge, weak and realign.
 
 A dump also closes on the epoch where a bank is taken (see Commits) and on a
 stop. L counts the epochs of the running interval, and the dump reports it as
@@ -438,12 +465,15 @@ fields are:
        reassigns it
    * - ``epoch_count``
      - E after this pass
+   * - ``epoch_phase``
+     - ``E mod 20`` after this pass (0 to 19)
    * - ``close_sample``
      - ``sample_time_i.sample_count`` of the closing sample
    * - five ``corr_t`` sums
      - accumulators including the closing sample, bits 29 to 6
 
-``dump_read_o`` is a combinational multiplexer of the 12 dump registers.
+``dump_read_o`` is a register loaded every clock from the dump register that
+``dump_read_slot_i`` selects, so it shows that register one clock later.
 ``dump_read_slot_i`` values 12 to 15 read all zeros. A dump register holds its
 value until the slot closes its next dump.
 
@@ -460,13 +490,20 @@ The host interface shows every channel's pending bank. The lane samples
 ``pending_valid_i[s]`` in clock T + 3 + s of every pass and takes the bank
 when:
 
-* the slot is Running, the sample is a code epoch, and it is not the
-  assignment's first epoch, or
+* the slot is Running, the sample is a code epoch, it is not the
+  assignment's first epoch, and either the bank keeps ``dump_len``, bit sync
+  is clear, or the epoch ends a data bit (``P' = bit_edge``), or
 * the slot is Disabled, Waiting or Stopped (any sample).
+
+A bank that changes ``dump_len`` is a coherent-length change. After bit sync
+it waits as a whole, every field with it, for the next epoch that ends a data
+bit, and because every bit edge is a regular boundary it never closes a
+partial dump. Without bit sync it applies at the next code epoch like any
+other bank.
 
 In the clock where it takes the bank, ``apply_o`` carries ``valid = 1``, the
 channel and ``pending_generation_i[s]`` as sampled. In other clocks
-``apply_o`` is all zeros. The host interface clears the pending bank unless a
+``apply_o.valid`` is 0 and the other fields are undefined. The host interface clears the pending bank unless a
 new commit lands on that channel in the same clock. A bank that lands later
 is taken at the following epoch.
 
@@ -477,9 +514,8 @@ boundary, the regular dump closes under the old generation. If it is not, the
 interval is closed there as a partial dump under the old generation, and a new
 interval under the new generation runs to the next regular boundary.
 
-A change of ``dump_len`` is a bank like any other and applies at the next
-taken epoch. The closing dump is judged against the old N, and the next
-boundary against the new N.
+The closing dump is judged against the old N, and the next boundary against
+the new N.
 
 The bank is not taken on an assignment's first epoch. That epoch ends the
 fold, and a partial dump there could hold less than one code period.
@@ -526,7 +562,10 @@ first stage of a pass (clock T + 1 + s) a stored update with
 An update that arrives in that same clock is stored and kept.
 
 An update applied on a sample replaces CF and CR from the phase advance after
-that sample, so the sample itself keeps the phases it had. If ``stop`` is set,
+that sample, so the sample itself keeps the phases it had. Its ``weak``,
+``bit_sync`` and ``bit_edge`` take effect for the epoch tests of the next
+sample on, so an epoch on the apply sample itself is judged with the old
+values. If ``stop`` is set,
 the words are not changed. The sample is the last one correlated, the interval
 closes as a superseded dump in that pass, and the slot becomes Stopped. Such a
 dump can be shorter than a code period. A Stopped slot holds its NCOs and
@@ -580,15 +619,19 @@ the pending inputs at T + 3 + s.
    Words ``CF0, CR0``: the start words if ``cand``, else CF and CR.
    Advance words: U's words if ``due`` and not ``U.stop``, else ``CF0, CR0``.
 #. Epoch: chip 1,022 and a carry from ``F + CR_advance``.
-#. Take: as in Commits, from the mode before the pass. ``restart = cand and
-   not take``. ``run = mode = Running or restart``.
+#. Take: as in Commits, from the mode, bit sync and bit edge before the pass.
+   ``restart = cand and not take``. ``run = mode = Running or restart``.
 #. Correlate if ``run``. A restart starts from zero accumulators.
-#. Close if ``mode = Running`` and any of: a regular boundary, a take, or
+#. Close if ``mode = Running`` and any of: a regular boundary (from realign,
+   bit sync, bit edge, weak and ``dump_len`` before the pass), a take, or
    ``due and U.stop``.
 #. Measurement entry, from the phases, words, mode, ``cfg``, generation and
    assignment count as they were before the write-back below.
 #. Write back if ``run``: advanced phases, the advance words, E, first seen,
-   R, and L (zero after a close). On a take write ``cfg``, generation and the
+   R, and L (zero after a close). If ``due``, write U's ``weak``, ``bit_sync``
+   and ``bit_edge``, and set realign when ``U.bit_sync`` is set and bit sync
+   was clear. Otherwise realign is cleared on an epoch. A restart clears bit sync, bit
+   edge, weak and realign. On a take write ``cfg``, generation and the
    assignment count, and set the mode: Disabled if ``enable`` is clear, Waiting
    for a reassignment, else Stopped on a stop, else unchanged. Without a take,
    a restart sets Running and a stop sets Stopped.
@@ -639,11 +682,8 @@ and the commit, update, restart and reset rules below:
 Known limitations
 -----------------
 
-* Bit sync is not built. Dump intervals end every N epochs counted from the
-  assignment's first epoch, not on data-bit edges, so a commit that changes the
-  coherent length applies at the next taken code epoch and not at a bit edge.
 * A dump closed by a stop can be shorter than one code period.
-* The dump registers of a lane hold 4,272 bits in flops, kept as per-field
-  arrays of 4,096 bits or less because the read port is combinational.
+* The dump registers of a lane hold 4,332 bits in flops, kept as per-field
+  arrays of 4,096 bits or less.
 * The port has no read strobe, so the unread-dump assertion counts any clock in
   which ``dump_read_slot_i`` selects a slot as a read of it.

@@ -13,34 +13,34 @@ leaves as a correlator-dump record towards the host's dump ring.
 
 Channel c is slot c mod 12 of lane c / 12.
 
-The C/N0 estimator, the bit-edge histogram, bit synchronization, data-bit
-records and the weak-signal mode are not built. ``chan_status_o.cn0`` is 0, the
-mode ``TrackWeak`` is never entered, and no soft-bit record is produced. Their
-place in the processing order is after the lock detectors (see Processing
-order).
+The loop processor also estimates C/N0, finds the data-bit edges from a
+histogram of prompt sign changes, forms soft data bits, and moves a channel
+between FLL pull-in, PLL and weak-signal tracking.
 
 Ports
 -----
 
-=======================  =========  =============================  ================================================
-Port                     Direction  Type                           Description
-=======================  =========  =============================  ================================================
-``clk_i``                in         logic                          98.208 MHz clock
-``rst_ni``               in         logic                          Asynchronous active-low reset
-``dump_push_valid_i``    in         logic [1:0]                    Lane closed a dump this clock
-``dump_push_slot_i``     in         logic [1:0][3:0]               Slot of that dump
-``dump_read_slot_o``     out        logic [1:0][3:0]               Slot whose dump register the lane shows
-``dump_read_i``          in         ``dump_t`` [1:0]               Dump register of that slot, combinational
-``active_cfg_i``         in         ``chan_cfg_t`` [23:0]          Active bank of every channel
-``sample_time_i``        in         ``sample_time_t``              Time base, used for the update-deadline check
-``nco_update_valid_o``   out        logic                          One-clock strobe of a new NCO update
-``nco_update_o``         out        ``nco_update_t``               Channel, assignment, stop, apply sample, words
-``dump_record_valid_o``  out        logic                          Dump record available
-``dump_record_ready_i``  in         logic                          Ring writer takes the record
-``dump_record_o``        out        ``dump_record_t``              Dump record
-``chan_status_o``        out        ``chan_status_t`` [23:0]       Mode and lock flags per channel
-``lock_lost_o``          out        logic [23:0]                   One-clock pulse on loss of lock
-=======================  =========  =============================  ================================================
+=========================  =========  ========================  ================================================
+Port                       Direction  Type                      Description
+=========================  =========  ========================  ================================================
+``clk_i``                  in         logic                     98.208 MHz clock
+``rst_ni``                 in         logic                     Asynchronous active-low reset
+``dump_push_valid_i``      in         logic [1:0]               Lane closed a dump this clock
+``dump_push_slot_i``       in         logic [1:0][3:0]          Slot of that dump
+``dump_read_slot_o``       out        logic [1:0][3:0]          Slot whose dump register the lane shows
+``dump_read_i``            in         ``dump_t`` [1:0]          Dump register of that slot, one clock later
+``active_cfg_i``           in         ``chan_cfg_t`` [23:0]     Active bank of every channel
+``dfe_valid_i``            in         logic                     DFE sample strobe, marks a new ``sample_time_i``
+``sample_time_i``          in         ``sample_time_t``         Time base, for the deadline check and the status
+``nco_update_valid_o``     out        logic                     One-clock strobe of a new NCO update
+``nco_update_o``           out        ``nco_update_t``          Channel, assignment, stop, apply sample, words
+``dump_record_valid_o``    out        logic                     Dump record available
+``dump_record_ready_i``    in         logic                     Ring writer takes the record
+``dump_record_o``          out        ``dump_record_t``         Dump or soft-bit record (``softbit_record_t``)
+``dump_record_dropped_o``  out        logic                     One-clock pulse for each record dropped
+``chan_status_o``          out        ``chan_status_t`` [23:0]  Status per channel (see Channel status)
+``lock_lost_o``            out        logic [23:0]              One-clock pulse on loss of lock
+=========================  =========  ========================  ================================================
 
 Dump queue
 ----------
@@ -52,8 +52,9 @@ one dump waiting or in processing, the queue can never overflow, and an
 assertion checks it.
 
 To process a dump, the loop processor pops the head, drives the slot on
-``dump_read_slot_o`` of that lane from a register, and one clock later
-registers ``dump_read_i`` and the channel's ``active_cfg_i`` entry. The lane
+``dump_read_slot_o`` of that lane from a register, and two clocks later
+registers ``dump_read_i`` (which the lane registers once) and the channel's
+``active_cfg_i`` entry. The lane
 must hold the dump register until the next dump of that slot, at least one
 millisecond later. The loop processor uses the active bank as it stands when it
 reads the dump.
@@ -65,19 +66,23 @@ Each dump goes through these steps:
 
 1. Read the dump and the active bank.
 2. If the dump has ``superseded`` set, it is stale. It goes to the record
-   FIFO with flag bit 0 set, and nothing else happens: no state is written and
-   no NCO update is sent.
+   FIFO with flag bit 0 set, no loop state is written and no NCO update is
+   sent. Unless the channel is in ``TrackStopped``, the dump stages the reset
+   status (see Channel status).
 3. If the channel holds no loop state since reset, or the dump's
    ``assignment`` differs from the stored one, the dump starts a new
    assignment and the loop state is initialized (see New assignment).
 4. If the channel is in ``TrackStopped`` (and the assignment is not new), the
    dump goes to the record FIFO and nothing else happens.
-5. Otherwise the discriminators, loop filters, NCO words, lock detectors and
-   mode change are computed, the loop state is written back, the NCO update is
-   sent and the record is pushed.
+5. Otherwise the discriminators, loop filters and NCO words are computed,
+   then the lock detectors, the C/N0 estimator, the bit-edge histogram, the
+   soft bit and the mode change, in that order. The loop state is written
+   back, the NCO update is sent, the status is staged and the dump record is
+   pushed, followed by a soft-bit record when the dump ends one.
 
-The C/N0 estimator, bit-edge histogram and data bits would run between the lock
-detectors and the write-back.
+Each step below uses the values left by the steps before it on the same dump,
+except where it says otherwise. "The mode" of a dump is the channel's mode when
+the dump is read, and the mode change takes effect from the next dump.
 
 Fixed-point conventions
 -----------------------
@@ -95,7 +100,12 @@ following notation is used below.
   32-bit range.
 * L is the dump's ``length_ms`` (1 to 31, unsigned).
 * The coefficients ``fll_k1``, ``fll_k2``, ``pll_k1``, ``pll_k2``, ``pll_k3``,
-  ``dll_k1`` and ``dll_k2`` are unsigned 16-bit values.
+  ``dll_k1`` and ``dll_k2`` are unsigned 16-bit values. In ``TrackWeak``,
+  ``pll_k1``, ``pll_k2``, ``dll_k1`` and ``dll_k2`` are replaced by
+  ``weak_pll_k1``, ``weak_pll_k2``, ``weak_dll_k1`` and ``weak_dll_k2``
+  everywhere below.
+* ``P`` is the dump's ``epoch_phase``, the epoch count of its closing epoch
+  modulo 20 (0 to 19). ``(x - y) mod 20`` is taken in 0 to 19.
 
 The carrier NCO unit is one 2^-32 cycle per DFE sample (8.184 MHz / 2^32, about
 1.905 mHz). The code NCO unit is one 2^-32 chip per DFE sample.
@@ -126,9 +136,9 @@ Field              Bits    Unit                                            Initi
 The range of ``freq`` is about +/-16 kHz, of ``rate`` about +/-3.9 Hz per ms,
 and of ``code`` about +/-62 chip/s around the carrier-aided rate.
 
-The integrators, the previous angle, the metrics, the counts and the last words
-are held in a 256 x 32 two-port RAM behind ``bul_sram_2p``, eight words per
-channel at address 8 c + w.
+The estimator, histogram and soft-bit state of the sections below is added to
+it. The wide values are held in a 1,024 x 32 two-port RAM behind
+``bul_sram_2p``, 32 words per channel at address 32 c + w.
 
 =====  ==========================================================
 Word   Contents
@@ -140,12 +150,22 @@ Word   Contents
 4      ``{fll_metric, pll_count, fll_count}``
 5      ``carrier_word``
 6      ``code_word``
-7      unused
+7      ``bit_number``
+8, 9   ``power_i``, low word first
+10, 11 ``power_q``, low word first
+12     ``soft_i``
+13     ``soft_q``
+14     ``{hist_max, hist_total}``
+16-25  ``hist[2 j + 1]`` in bits 31:16 and ``hist[2 j]`` in bits 15:0 of
+       word 16 + j
 =====  ==========================================================
 
-The valid flag, ``assignment``, ``prev_valid``, ``mode`` and the lock flags are
-held in flops, so that reset clears them. The RAM contents are never assumed
-after reset.
+The valid flag, ``assignment``, ``prev_valid``, ``mode``, the lock flags,
+``cn0``, ``cn0_count``, ``cn0_length``, ``bit_sync``, ``bit_edge``,
+``hist_bin``, ``prev_one``, ``soft_armed``, ``soft_split`` and
+``soft_length`` are held in flops, so that reset clears them. The RAM contents
+are never assumed after reset. Every field of a new assignment starts at zero
+unless this document gives another initial value.
 
 New assignment
 --------------
@@ -160,6 +180,11 @@ With ``carrier_freq`` and ``code_rate`` the start fields of the active bank:
 4. The previous angle is marked invalid, both metrics are set to 16,384, both
    counts and both lock flags to 0, the mode to ``TrackFll``, and the stored
    assignment to the dump's.
+5. The estimator, the histogram, bit sync and the soft bit start empty:
+   ``cn0``, ``cn0_count``, ``cn0_length``, ``power_i``, ``power_q``, every
+   ``hist`` bin, ``hist_total``, ``hist_max``, ``hist_bin``, ``prev_one``,
+   ``bit_sync``, ``bit_edge``, ``bit_number``, ``soft_armed``, ``soft_split``,
+   ``soft_length``, ``soft_i`` and ``soft_q`` are 0.
 
 The dump is then processed as an ordinary dump.
 
@@ -222,9 +247,8 @@ Loop filters
 ------------
 
 The filter steps run in this order, and each step uses the values left by
-the steps before it. "PLL" means that the channel's mode was ``TrackPll`` when
-the dump was read. In ``TrackFll`` the PLL steps are skipped and
-``prop`` is 0.
+the steps before it. "PLL" means that the mode of the dump is ``TrackPll`` or
+``TrackWeak``. In ``TrackFll`` the PLL steps are skipped and ``prop`` is 0.
 
 =====  ============================================================  ============================
 Step   Operation                                                     Condition
@@ -317,19 +341,24 @@ Field              Value
 ``apply_sample``   ``close_sample[31:0] + 2048`` (mod 2^32)
 ``carrier_freq``   ``carrier_word``
 ``code_rate``      ``code_word``
+``weak``           1 when the mode after this dump is ``TrackWeak``
+``bit_sync``       ``bit_sync`` after this dump
+``bit_edge``       ``bit_edge`` after this dump
 =================  ===================================================
+
+The lane applies ``weak``, ``bit_sync`` and ``bit_edge`` together with the
+words (see *Correlator lane*, Dump intervals).
 
 The apply sample is exactly 1,024 DFE samples after the epoch that closed the
 dump. The processing budget is 400 clocks per dump, so 24 dumps closing on one
 sample are answered within 9,600 of the 12,288 clocks of the delay. A live dump
 needs about 150 clocks from the pop to the update (the most for a channel in
-``TrackPll`` with a third-order PLL), and a stale or stopped dump 4. The
-``loop_processor`` unit test (``make test``) measured at most 157 clocks per
-dump, 135 on average, and a smallest margin of 1,494 front-end samples between
-an update and its apply sample when 24 dumps close together. An assertion
+``TrackPll`` with a third-order PLL and a published C/N0 estimate), and a
+stale or stopped dump a few. The figures measured by ``make
+test-loop_processor`` are listed in the README. An assertion
 checks that every update leaves before ``sample_time_i.sample_count`` reaches
 its apply sample, and another that no dump takes 400 clocks or more.
-``sample_time_i`` is used for nothing else.
+``sample_time_i`` is otherwise used only for the channel status.
 
 Lock detectors and mode
 -----------------------
@@ -349,20 +378,244 @@ and when it reaches n the lock flag takes the value of ``in`` and the count is
 set to 0. The FLL detector keeps its flag and count on a dump where its metric
 is not updated.
 
-The mode changes after the detectors, and the new mode applies from the next
-dump.
+C/N0 estimator
+--------------
 
-* ``TrackFll``: when ``fll_lock`` is set, the mode becomes ``TrackPll``.
-* ``TrackPll``: a fall of ``pll_lock`` or of ``fll_lock`` on this dump is a
-  loss of lock. ``lock_lost_o[c]`` is asserted for one clock. If the bank's
-  ``fallback_stop`` is set, the mode becomes ``TrackStopped`` and this dump's
-  update is sent with ``stop`` set. Otherwise the mode becomes ``TrackFll``,
-  both lock flags and counts are cleared and both metrics are set to 16,384.
-  The integrators are kept.
+The estimator compares the power of the in-phase and quadrature prompt sums
+while the carrier is phase locked. The signal is then in I, and Q holds noise
+only, so with I and Q the prompt sums of dumps of T ms
 
-``chan_status_o[c]`` gives ``mode``, ``pll_lock`` and ``fll_lock`` from the
-flops and ``cn0 = 0``. After reset every channel shows ``TrackFll`` with both
-flags clear.
+  C/N0 = (E[I^2] - E[Q^2]) / (2 E[Q^2] T)
+
+The expectations are exponentially weighted sums with a time constant of 128
+dumps, about 255 dumps' worth of averaging. The logarithm is formed from the
+position of the leading one and a fraction found by repeated squaring, so no
+divide and no table is needed.
+
+Every dump of a live channel takes one of these steps, with ``a = |I|`` and
+``b = |Q|`` of the prompt (24-bit unsigned, squares exact):
+
+=======================================  ==================================================
+Dump                                     Step
+=======================================  ==================================================
+mode ``TrackFll``                        ``power_i = power_q = 0``, ``cn0_count = 0``,
+                                         ``cn0_length = 0``, ``cn0 = 0``
+mode ``TrackPll`` or ``TrackWeak``,      none, the dump is skipped
+``partial`` set
+mode ``TrackPll`` or ``TrackWeak``,      ``power_i = power_q = 0``, ``cn0_count = 0``,
+L different from ``cn0_length``          ``cn0_length = L``, then as the row below
+mode ``TrackPll`` or ``TrackWeak``,      ``power_i = power_i - (power_i >> 7) + a^2``,
+L equal to ``cn0_length``                ``power_q = power_q - (power_q >> 7) + b^2``,
+                                         ``cn0_count = min(cn0_count + 1, 64)``
+=======================================  ==================================================
+
+``power_i`` and ``power_q`` are unsigned 54-bit values. A counted dump that
+leaves ``cn0_count`` at 64 publishes a new estimate:
+
+* If ``power_i <= power_q``, ``cn0 = 0``.
+* Otherwise, if ``power_q = 0``, ``cn0 = 65,535``.
+* Otherwise ``D = LG(power_i - power_q) - LG(power_q) - LG(cn0_length)``,
+  ``v = ((D * 19266 + 8192) >>> 14) + 2699``, and ``cn0`` is v clamped to 0 to
+  65,535, in 0.01 dB-Hz.
+
+``LG(x)`` of an unsigned integer x >= 1 is log2(x) in units of 1/256, formed
+exactly as follows:
+
+#. e is the bit position of the leading one of x (0 to 53).
+#. ``y = x >> (e - 15)`` if e >= 15, else ``y = x << (15 - e)``, so that
+   2^15 <= y < 2^16.
+#. For k = 1 to 8: ``y = (y * y) >> 15``. If ``y >= 2^16``, then ``f_k = 1``
+   and ``y = y >> 1``, else ``f_k = 0``.
+#. ``LG(x) = 256 e + f``, where f is the 8-bit number ``f_1 f_2 ... f_8``
+   with ``f_1`` the most significant bit.
+
+The constant 19,266 is 2^14 x 100 x 10 log10(2) / 256, and 2,699 is 3,000
+(the ms to s step) less 301 (the factor 2 of the formula). ``cn0`` holds its
+value between estimates and while ``cn0_count`` is below 64.
+
+Accuracy
+~~~~~~~~
+
+The arithmetic truncates LG by less than 2/256 on each of its three terms,
+which keeps the rounding error of ``cn0`` under 0.03 dB. The statistical
+error comes from the averaging. With rho = C/N0 x T the dump's signal-to-noise
+ratio and 255 dumps of averaging, the standard deviation of the estimate in dB
+is about
+
+  4.34 sqrt(((1 + 2 rho) / rho^2 + 2 + 2 / rho) / 255)
+
+========  ===================================  ===================================
+C/N0      1 ms dumps (rho = C/N0 x 0.001 s)    20 ms dumps (rho = C/N0 x 0.02 s)
+========  ===================================  ===================================
+20 dB-Hz  3.2 dB                               0.56 dB
+25 dB-Hz  1.35 dB                              0.44 dB
+30 dB-Hz  0.72 dB                              0.40 dB
+40 dB-Hz  0.42 dB                              0.39 dB
+55 dB-Hz  0.39 dB                              0.38 dB
+========  ===================================  ===================================
+
+The figures assume a perfect phase lock. A carrier phase error phi moves
+signal power into Q and biases the estimate by -10 log10(1 + 2 rho
+E[sin^2 phi]), for example -0.13 dB at 55 dB-Hz with 1 ms dumps and 0.4 degree
+rms of thermal phase jitter. Below about 25 dB-Hz you should use 20 ms dumps,
+which weak-signal mode provides. The estimator is not used in ``TrackFll``,
+where the carrier phase is not locked, so ``cn0`` reads 0 there.
+
+Bit synchronization
+-------------------
+
+Data bits last 20 code periods. Before bit sync the loop processor counts, for
+each pair of consecutive 1 ms dumps, whether the prompt changed sign, in a
+histogram of 20 bins indexed by the code epoch at which the change happened.
+The bin of the data-bit edge collects the changes, and the other bins only
+noise.
+
+The histogram step runs on every live dump while ``bit_sync`` is 0. A dump
+counts when ``prev_valid`` was set before it, its length L is 1 and
+``prev_one`` is set (the previous live dump of the assignment had L = 1). A
+counted dump changes sign when ``t[15] != t[14]``, where ``t = theta -
+prev_angle`` is the 16-bit wrapping difference of the prompt angles, that is
+when the prompt turned by more than a quarter cycle. The change lies on the
+epoch that closed the previous dump, so its bin is ``b = (P - 1) mod 20``. On
+a change:
+
+#. ``hist[b] = hist[b] + 1`` and ``hist_total = hist_total + 1`` (16-bit,
+   saturating).
+#. If ``hist[b] > hist_max``, then ``hist_max = hist[b]`` and ``hist_bin = b``.
+#. If ``hist_total >= max(bit_sync_min_count, 1)``, a decision is made. If
+   ``256 * hist_max >= bit_sync_threshold * hist_total``, then ``bit_sync = 1``
+   and ``bit_edge = hist_bin``. Otherwise every bin, ``hist_total``,
+   ``hist_max`` and ``hist_bin`` are cleared and counting starts again.
+
+After the step, ``prev_one = (L = 1)``. ``bit_sync`` stays set until the next
+new assignment, including a fall back to ``TrackFll``.
+
+``bit_edge`` is the epoch count modulo 20 of the epochs on which a data bit
+ends. The lane closes dump intervals on them once the update carrying
+``bit_sync`` applies.
+
+Soft bits
+---------
+
+After bit sync the prompt sums of the dumps inside one data bit are added into
+one soft bit, which leaves as a soft-bit record after the dump record of the
+dump that ends it. A commit that closes a partial dump inside a bit splits the
+bit into one record per generation, each marked partial.
+
+The soft-bit step runs on every live dump with ``bit_sync`` set after the
+histogram step. With ``dist = (P - bit_edge) mod 20``, the dump closes on a bit
+edge when ``dist = 0``, and it holds a bit edge inside it when L is larger
+than ``span`` (``span = 20`` if ``dist = 0``, else ``dist``). The second case
+can only happen while the lane does not yet know the bit edge.
+
+=========================================  ==================================================
+Case                                       Step
+=========================================  ==================================================
+A bit edge inside the dump                 ``soft_armed = 0``, then as the next row
+``soft_armed = 0``                         if ``dist = 0``: ``soft_armed = 1``,
+                                           ``soft_i = soft_q = 0``, ``soft_length = 0``,
+                                           ``soft_split = 0``
+``soft_armed = 1``                         ``soft_i += I``, ``soft_q += Q``,
+                                           ``soft_length += L``. If ``dist = 0`` or the dump
+                                           is ``partial``, a record is written and
+                                           ``soft_i = soft_q = 0``, ``soft_length = 0``,
+                                           ``soft_split = partial``
+=========================================  ==================================================
+
+In every case a dump with ``dist = 0`` then increments ``bit_number``. ``soft_i``
+and ``soft_q`` are signed 32-bit sums. The soft bits of an assignment that is
+replaced or stopped in the middle of a bit are discarded.
+
+The soft-bit record (``softbit_record_t``) has these fields:
+
+==========================  ==============================================
+Field                       Value
+==========================  ==============================================
+``header.seq_number``       0 (the ring writer fills it)
+``header.generation``       dump's generation
+``header.record_type``      ``RecordSoftBit``
+``header.flags``            bit 1 partial (``soft_split`` before the dump, or
+                            the dump's ``partial``), bit 2 ``pll_lock`` after
+                            the dump, other bits 0
+``epoch_count``             dump's epoch count
+``channel``, ``prn``        dump's channel and PRN field, zero-extended
+``assignment``              dump's assignment
+``length_ms``               ``soft_length`` including this dump
+``prompt``                  ``soft_i`` and ``soft_q`` including this dump
+``close_sample``            dump's close sample
+``bit_number``              ``bit_number`` before this dump
+reserved fields             0
+==========================  ==============================================
+
+The data bit is the sign of ``prompt.i`` in ``TrackPll`` and ``TrackWeak``,
+with the Costas loop's half-cycle ambiguity.
+
+Tracking modes
+--------------
+
+The mode changes after the soft-bit step and applies from the next dump. A
+loss of lock is a fall of ``pll_lock`` or of ``fll_lock`` on this dump in mode
+``TrackPll`` or ``TrackWeak``. A C/N0 condition is tested only on a dump that
+publishes an estimate. The first row that matches is taken.
+
+=================  =================================================  ================
+Mode               Condition                                          Next mode
+=================  =================================================  ================
+``TrackFll``       ``fll_lock`` set                                   ``TrackPll``
+``TrackPll``,      loss of lock, ``fallback_stop`` set                ``TrackStopped``
+``TrackWeak``
+``TrackPll``,      loss of lock, ``fallback_stop`` clear              ``TrackFll``
+``TrackWeak``
+``TrackPll``       ``weak_enable``, ``bit_sync``, an estimate with    ``TrackWeak``
+                   ``cn0 < weak_enter_cn0``
+``TrackWeak``      ``weak_enable`` clear, or an estimate with         ``TrackPll``
+                   ``cn0 > weak_exit_cn0``
+=================  =================================================  ================
+
+On a loss of lock, ``lock_lost_o[c]`` is asserted for one clock. A fall back
+to ``TrackFll`` clears both lock flags and counts and sets both metrics to
+16,384. The integrators, ``bit_sync`` and ``bit_edge`` are kept. A stop sends
+this dump's update with ``stop`` set, and a stopped channel leaves
+``TrackStopped`` only through a new assignment.
+
+In ``TrackWeak`` the lane closes a dump on every bit edge (20 ms coherent
+dumps) from the sample where the update with ``weak`` set applies, and the
+loops use the weak coefficients from the first dump read after the mode
+change. Coefficients are per millisecond, so the 1 ms dumps that close before
+the lane switches are scaled correctly. The change of dump length restarts the
+C/N0 averaging, and the next decision on C/N0 waits for 64 dumps of the new
+length.
+
+A reassignment of a channel in ``TrackWeak`` starts a new assignment like any
+other. Its superseded dump writes nothing back, the lane drops every update of
+the old assignment, including one with ``weak`` set, and the new assignment
+starts in ``TrackFll`` without bit sync, with 1 ms intervals or those of its
+``dump_len``.
+
+Channel status
+--------------
+
+``chan_status_o[c]`` gives ``mode``, ``pll_lock``, ``fll_lock``, ``cn0``,
+``bit_sync`` and ``bit_edge_ms`` (``bit_edge``) of channel c. They change
+together with the NCO words that the same dump produced, so that a
+measurement record shows the status that belongs to its epoch and not the
+status at the time the record is written.
+
+Every live dump stages its status after processing, with its apply sample A
+(``close_sample[31:0] + 2048``). A superseded dump of a channel that is not in
+``TrackStopped`` stages the reset status (``TrackFll``, flags 0, ``cn0`` 0,
+no bit sync) with the same rule. A staged status becomes the shown status in
+the third clock after the ``dfe_valid_i`` of the first DFE sample whose
+``sample_count[31:0]`` lies after A (``sample_count[31:0] - A > 0`` as a
+32-bit signed number), so a measurement entry of that sample, which reaches
+the host interface in the fourth to fifteenth clock after ``dfe_valid_i``,
+sees it. A measurement on the apply sample itself reports the previous status,
+just as it reports the words before the update.
+
+One status is staged per channel. A second one is never staged before the
+first is shown, because a channel closes dumps at least one code period apart
+(an assertion checks it). After reset every channel shows ``TrackFll`` with
+all flags and ``cn0`` clear.
 
 Dump records
 ------------
@@ -388,20 +641,25 @@ reserved fields             0
 
 Records go into a four-entry FIFO that drives ``dump_record_valid_o`` and
 ``dump_record_o``, and a record is taken when ``dump_record_ready_i`` is high
-in a clock with valid set. NCO updates never wait for the FIFO. If the FIFO is
-full when a record is pushed, that record is dropped and an internal 16-bit
-drop counter (saturating) increments. The counter has no port, so a dropped
-record is not visible to the host as a sequence gap.
+in a clock with valid set. A soft-bit record travels on the same port as a
+``softbit_record_t`` cast to ``dump_record_t`` and is told apart by
+``header.record_type``. NCO updates never wait for the FIFO. If the FIFO is
+full when a record is pushed and no record leaves in that clock, the record is
+dropped and ``dump_record_dropped_o`` is high for one clock. The host
+interface counts it as a record of the dump ring, so the ring's sequence
+numbers show the gap.
 
-Records leave in the order the dumps were read. A record enters the FIFO at
-the clock edge that raises ``nco_update_valid_o`` for the same dump, so it can
-be offered in the same clock as the update.
+Records leave in the order the dumps were read, a soft-bit record right after
+the dump record of the same dump. A dump record enters the FIFO at the clock
+edge that raises ``nco_update_valid_o`` for the same dump, so it can be offered
+in the same clock as the update.
 
 Reset
 -----
 
-Reset empties the queue and the record FIFO, clears the valid flags, modes and
-lock flags of all channels, and stops any dump in processing. No NCO update and
+Reset empties the queue and the record FIFO, clears the valid flags, modes,
+lock flags, staged and shown status and estimator flops of all channels, and
+stops any dump in processing. No NCO update and
 no record leaves while reset is asserted or for a dump read before it. The
 first dump of every channel after reset starts a new assignment.
 

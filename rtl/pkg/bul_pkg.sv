@@ -410,6 +410,7 @@ package bul_pkg;
     logic partial;  // closed early by a commit
     logic superseded;  // last dump of an assignment that was replaced or stopped
     logic [EpochCountW-1:0] epoch_count;  // code epochs since the assignment
+    logic [4:0] epoch_phase;  // epoch_count modulo 20
     logic [SampleCountW-1:0] close_sample;  // sample count of the closing epoch
     corr_t very_early;
     corr_t early;
@@ -425,6 +426,9 @@ package bul_pkg;
     logic [StartSampleW-1:0] apply_sample;
     logic signed [NcoW-1:0] carrier_freq;
     logic [NcoW-1:0] code_rate;
+    logic weak;  // 20 ms dumps on bit edges
+    logic bit_sync;
+    logic [4:0] bit_edge;  // epoch count modulo 20 of the epochs that end a bit
   } nco_update_t;
 
   typedef struct packed {
