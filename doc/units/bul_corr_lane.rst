@@ -207,7 +207,7 @@ starts disabled with generation 0 and assignment count 0.
      - 10 x 30, signed
      - I and Q of the five taps, 6 bits below the dump value
    * - stored update
-     - ``nco_update_t`` fields and a valid bit, including ``weak``,
+     - ``nco_update_t`` fields and a valid bit, including ``weak_mode``,
        ``bit_sync`` and ``bit_edge``
      - Newest NCO update for the slot
    * - dump register
@@ -427,7 +427,7 @@ With bit sync every bit edge is a regular boundary for every N, so no dump
 holds a bit edge inside it.
 
 Bit sync, bit edge and weak come from the NCO updates. An update that applies
-(see NCO updates) also writes its ``weak``, ``bit_sync`` and ``bit_edge``
+(see NCO updates) also writes its ``weak_mode``, ``bit_sync`` and ``bit_edge``
 fields. When it sets bit sync on a slot that had it clear, realign is set, and
 the next epoch closes the running interval as a regular dump and clears
 realign. From there the intervals are aligned to the bit edges and last at
@@ -562,7 +562,7 @@ first stage of a pass (clock T + 1 + s) a stored update with
 An update that arrives in that same clock is stored and kept.
 
 An update applied on a sample replaces CF and CR from the phase advance after
-that sample, so the sample itself keeps the phases it had. Its ``weak``,
+that sample, so the sample itself keeps the phases it had. Its ``weak_mode``,
 ``bit_sync`` and ``bit_edge`` take effect for the epoch tests of the next
 sample on, so an epoch on the apply sample itself is judged with the old
 values. If ``stop`` is set,
@@ -628,7 +628,7 @@ the pending inputs at T + 3 + s.
 #. Measurement entry, from the phases, words, mode, ``cfg``, generation and
    assignment count as they were before the write-back below.
 #. Write back if ``run``: advanced phases, the advance words, E, first seen,
-   R, and L (zero after a close). If ``due``, write U's ``weak``, ``bit_sync``
+   R, and L (zero after a close). If ``due``, write U's ``weak_mode``, ``bit_sync``
    and ``bit_edge``, and set realign when ``U.bit_sync`` is set and bit sync
    was clear. Otherwise realign is cleared on an epoch. A restart clears bit sync, bit
    edge, weak and realign. On a take write ``cfg``, generation and the

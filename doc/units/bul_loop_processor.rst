@@ -341,12 +341,12 @@ Field              Value
 ``apply_sample``   ``close_sample[31:0] + 2048`` (mod 2^32)
 ``carrier_freq``   ``carrier_word``
 ``code_rate``      ``code_word``
-``weak``           1 when the mode after this dump is ``TrackWeak``
+``weak_mode``      1 when the mode after this dump is ``TrackWeak``
 ``bit_sync``       ``bit_sync`` after this dump
 ``bit_edge``       ``bit_edge`` after this dump
 =================  ===================================================
 
-The lane applies ``weak``, ``bit_sync`` and ``bit_edge`` together with the
+The lane applies ``weak_mode``, ``bit_sync`` and ``bit_edge`` together with the
 words (see *Correlator lane*, Dump intervals).
 
 The apply sample is exactly 1,024 DFE samples after the epoch that closed the
@@ -579,7 +579,7 @@ this dump's update with ``stop`` set, and a stopped channel leaves
 ``TrackStopped`` only through a new assignment.
 
 In ``TrackWeak`` the lane closes a dump on every bit edge (20 ms coherent
-dumps) from the sample where the update with ``weak`` set applies, and the
+dumps) from the sample where the update with ``weak_mode`` set applies, and the
 loops use the weak coefficients from the first dump read after the mode
 change. Coefficients are per millisecond, so the 1 ms dumps that close before
 the lane switches are scaled correctly. The change of dump length restarts the
@@ -588,7 +588,7 @@ length.
 
 A reassignment of a channel in ``TrackWeak`` starts a new assignment like any
 other. Its superseded dump writes nothing back, the lane drops every update of
-the old assignment, including one with ``weak`` set, and the new assignment
+the old assignment, including one with ``weak_mode`` set, and the new assignment
 starts in ``TrackFll`` without bit sync, with 1 ms intervals or those of its
 ``dump_len``.
 

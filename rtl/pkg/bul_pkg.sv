@@ -426,7 +426,7 @@ package bul_pkg;
     logic [StartSampleW-1:0] apply_sample;
     logic signed [NcoW-1:0] carrier_freq;
     logic [NcoW-1:0] code_rate;
-    logic weak;  // 20 ms dumps on bit edges
+    logic weak_mode;  // 20 ms dumps on bit edges
     logic bit_sync;
     logic [4:0] bit_edge;  // epoch count modulo 20 of the epochs that end a bit
   } nco_update_t;

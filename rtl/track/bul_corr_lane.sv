@@ -129,6 +129,12 @@ module bul_corr_lane
   logic [EpochPhaseW-1:0] epoch_phase_q[SlotsPerLane];
   logic [IntervalW-1:0] interval_epochs_q[SlotsPerLane];
 
+  // Bit edges and weak-signal intervals from the loop processor
+  logic [SlotsPerLane-1:0] bit_sync_q;
+  logic [EpochPhaseW-1:0] bit_edge_q[SlotsPerLane];
+  logic [SlotsPerLane-1:0] weak_q;
+  logic [SlotsPerLane-1:0] realign_q;
+
   // Newest NCO update per slot
   logic [SlotsPerLane-1:0] update_valid_q;
   logic [AssignW-1:0] update_assignment_q[SlotsPerLane];
@@ -136,6 +142,9 @@ module bul_corr_lane
   logic [StartSampleW-1:0] update_sample_q[SlotsPerLane];
   logic signed [NcoW-1:0] update_carrier_freq_q[SlotsPerLane];
   logic [NcoW-1:0] update_code_rate_q[SlotsPerLane];
+  logic [SlotsPerLane-1:0] update_weak_q;
+  logic [SlotsPerLane-1:0] update_bit_sync_q;
+  logic [EpochPhaseW-1:0] update_bit_edge_q[SlotsPerLane];
 
   // ---------------------------------------------------------------------------
   // Sample hold and slot sequence
@@ -192,12 +201,15 @@ module bul_corr_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_valid_q <= '0;
-      update_stop_q  <= '0;
+      update_stop_q <= '0;
+      update_weak_q <= '0;
+      update_bit_sync_q <= '0;
       for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
         update_assignment_q[slot] <= '0;
         update_sample_q[slot] <= '0;
         update_carrier_freq_q[slot] <= '0;
         update_code_rate_q[slot] <= '0;
+        update_bit_edge_q[slot] <= '0;
       end
     end else begin
       for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
@@ -208,6 +220,9 @@ module bul_corr_lane
           update_sample_q[slot] <= nco_update_i.apply_sample;
           update_carrier_freq_q[slot] <= nco_update_i.carrier_freq;
           update_code_rate_q[slot] <= nco_update_i.code_rate;
+          update_weak_q[slot] <= nco_update_i.weak_mode;
+          update_bit_sync_q[slot] <= nco_update_i.bit_sync;
+          update_bit_edge_q[slot] <= nco_update_i.bit_edge;
         end else if (update_reached && slot_q == SlotW'(slot)) begin
           update_valid_q[slot] <= 1'b0;
         end
@@ -225,6 +240,9 @@ module bul_corr_lane
   logic s1_stop_q;
   logic signed [NcoW-1:0] s1_update_carrier_freq_q;
   logic [NcoW-1:0] s1_update_code_rate_q;
+  logic s1_update_weak_q;
+  logic s1_update_bit_sync_q;
+  logic [EpochPhaseW-1:0] s1_update_bit_edge_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,6 +255,9 @@ module bul_corr_lane
       s1_stop_q <= 1'b0;
       s1_update_carrier_freq_q <= '0;
       s1_update_code_rate_q <= '0;
+      s1_update_weak_q <= 1'b0;
+      s1_update_bit_sync_q <= 1'b0;
+      s1_update_bit_edge_q <= '0;
     end else begin
       s1_valid_q <= run_q;
       s1_slot_q <= slot_q;
@@ -247,12 +268,35 @@ module bul_corr_lane
       s1_stop_q <= update_stop_q[slot_q];
       s1_update_carrier_freq_q <= update_carrier_freq_q[slot_q];
       s1_update_code_rate_q <= update_code_rate_q[slot_q];
+      s1_update_weak_q <= update_weak_q[slot_q];
+      s1_update_bit_sync_q <= update_bit_sync_q[slot_q];
+      s1_update_bit_edge_q <= update_bit_edge_q[slot_q];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 1: phases of the sample, advance, wipe-off and tap positions
   // ---------------------------------------------------------------------------
+  // Test an epoch phase against the dump length
+  function automatic logic on_boundary(input logic [EpochPhaseW-1:0] phase,
+                                       input dump_len_e length);
+    case (length)
+      DumpLen1: return 1'b1;
+      DumpLen2: return !phase[0];
+      DumpLen4: return phase[1:0] == 2'd0;
+      DumpLen5:
+      return phase == PhaseZero || phase == PhaseFive || phase == PhaseTen || phase == PhaseFifteen;
+      DumpLen10: return phase == PhaseZero || phase == PhaseTen;
+      DumpLen20: return phase == PhaseZero;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Count an epoch modulo 20 from the epoch phase
+  function automatic logic [EpochPhaseW-1:0] epoch_modulo(input logic [EpochPhaseW-1:0] phase);
+    return (phase == EpochPhaseLast) ? '0 : phase + 1'b1;
+  endfunction
+
   logic [ChipW-1:0] s1_chip;
   logic [NcoW-1:0] s1_frac;
   logic [NcoW-1:0] s1_carrier_phase;
@@ -270,6 +314,17 @@ module bul_corr_lane
   logic signed [WipeW-1:0] s1_wipe_i;
   logic signed [WipeW-1:0] s1_wipe_q;
   logic [NumTaps-1:0][TapPhaseW-1:0] s1_tap_phase;
+  logic s1_running;
+  logic s1_epoch;
+  logic [EpochPhaseW-1:0] s1_next_epoch_phase;
+  logic [EpochPhaseW-1:0] s1_epoch_modulo;
+  logic [EpochPhaseW-1:0] s1_bit_phase;
+  logic [EpochPhaseW-1:0] s1_boundary_phase;
+  dump_len_e s1_length;
+  logic s1_bit_edge;
+  logic s1_boundary;
+  logic s1_allow;
+  logic s1_allow_length;
 
   // Select start values on a restart candidate
   always_comb begin
@@ -346,6 +401,29 @@ module bul_corr_lane
     s1_tap_phase[TapVeryLate] = base - very_late;
   end
 
+  // Find the epoch and the dump boundary ahead of the decision stage
+  assign s1_running = mode_q[s1_slot_q] == SlotRunning;
+  assign s1_epoch = s1_code_sum[NcoW] && s1_chip == LastChip;
+  assign s1_next_epoch_phase = !s1_epoch ? s1_epoch_phase :
+                               (s1_epoch_phase == EpochPhaseLast) ? '0 :
+                               s1_epoch_phase + 1'b1;
+  assign s1_epoch_modulo = epoch_modulo(s1_next_epoch_phase);
+
+  // Count epochs from the bit edge once it is known
+  assign s1_bit_phase = (s1_epoch_modulo >= bit_edge_q[s1_slot_q]) ?
+      s1_epoch_modulo - bit_edge_q[s1_slot_q] :
+      s1_epoch_modulo + EpochPhaseW'(20) - bit_edge_q[s1_slot_q];
+  assign s1_boundary_phase = bit_sync_q[s1_slot_q] ? s1_bit_phase : s1_next_epoch_phase;
+  assign s1_length = weak_q[s1_slot_q] ? DumpLen20 : dump_len_q[s1_slot_q];
+  assign s1_bit_edge = bit_sync_q[s1_slot_q] && s1_bit_phase == '0;
+  assign s1_boundary = s1_epoch && s1_first_seen &&
+                       (realign_q[s1_slot_q] || on_boundary(s1_boundary_phase, s1_length));
+
+  // A coherent-length change waits for a bit edge after bit sync
+  assign s1_allow = !s1_running || (s1_epoch && s1_first_seen);
+  assign s1_allow_length = !s1_running || (s1_epoch && s1_first_seen &&
+                                           (!bit_sync_q[s1_slot_q] || s1_bit_edge));
+
   // Stage 1 to stage 2 registers
   logic s2_valid_q;
   logic [SlotW-1:0] s2_slot_q;
@@ -365,12 +443,21 @@ module bul_corr_lane
   logic [NcoW-1:0] s2_advance_code_rate_q;
   logic [EpochCountW-1:0] s2_epochs_q;
   logic s2_first_seen_q;
-  logic [EpochPhaseW-1:0] s2_epoch_phase_q;
   logic [IntervalW-1:0] s2_interval_epochs_q;
   logic signed [WipeW-1:0] s2_wipe_i_q;
   logic signed [WipeW-1:0] s2_wipe_q_q;
   logic [NumTaps-1:0][TapPhaseW-1:0] s2_tap_phase_q;
   logic [WeightFracW-1:0] s2_weight_frac_q;
+  logic s2_epoch_q;
+  logic [EpochPhaseW-1:0] s2_next_epoch_phase_q;
+  logic [EpochPhaseW-1:0] s2_epoch_modulo_q;
+  logic s2_boundary_q;
+  logic [SlotsPerLane-1:0] s2_slot_select_q;
+  logic [SlotsPerLane-1:0] s2_allow_q;
+  logic [SlotsPerLane-1:0] s2_allow_length_q;
+  logic s2_update_weak_q;
+  logic s2_update_bit_sync_q;
+  logic [EpochPhaseW-1:0] s2_update_bit_edge_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,12 +479,21 @@ module bul_corr_lane
       s2_advance_code_rate_q <= '0;
       s2_epochs_q <= '0;
       s2_first_seen_q <= 1'b0;
-      s2_epoch_phase_q <= '0;
       s2_interval_epochs_q <= '0;
       s2_wipe_i_q <= '0;
       s2_wipe_q_q <= '0;
       s2_tap_phase_q <= '0;
       s2_weight_frac_q <= '0;
+      s2_epoch_q <= 1'b0;
+      s2_next_epoch_phase_q <= '0;
+      s2_epoch_modulo_q <= '0;
+      s2_boundary_q <= 1'b0;
+      s2_slot_select_q <= '0;
+      s2_allow_q <= '0;
+      s2_allow_length_q <= '0;
+      s2_update_weak_q <= 1'b0;
+      s2_update_bit_sync_q <= 1'b0;
+      s2_update_bit_edge_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_slot_q <= s1_slot_q;
@@ -417,12 +513,25 @@ module bul_corr_lane
       s2_advance_code_rate_q <= s1_advance_code_rate;
       s2_epochs_q <= s1_epochs;
       s2_first_seen_q <= s1_first_seen;
-      s2_epoch_phase_q <= s1_epoch_phase;
       s2_interval_epochs_q <= s1_interval_epochs;
       s2_wipe_i_q <= s1_wipe_i;
       s2_wipe_q_q <= s1_wipe_q;
       s2_tap_phase_q <= s1_tap_phase;
       s2_weight_frac_q <= s1_frac[NcoW-5-:WeightFracW];
+      s2_epoch_q <= s1_epoch;
+      s2_next_epoch_phase_q <= s1_next_epoch_phase;
+      s2_epoch_modulo_q <= s1_epoch_modulo;
+      s2_boundary_q <= s1_boundary;
+      s2_update_weak_q <= s1_update_weak_q;
+      s2_update_bit_sync_q <= s1_update_bit_sync_q;
+      s2_update_bit_edge_q <= s1_update_bit_edge_q;
+
+      // One-hot slot select, so that the pending inputs need no multiplexer
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        s2_slot_select_q[slot] <= s1_valid_q && s1_slot_q == SlotW'(slot);
+        s2_allow_q[slot] <= s1_valid_q && s1_slot_q == SlotW'(slot) && s1_allow;
+        s2_allow_length_q[slot] <= s1_valid_q && s1_slot_q == SlotW'(slot) && s1_allow_length;
+      end
     end
   end
 
@@ -433,6 +542,8 @@ module bul_corr_lane
   chan_cfg_t s2_pending;
   logic s2_epoch;
   logic s2_running;
+  logic [SlotsPerLane-1:0] s2_length_kept;
+  logic [SlotsPerLane-1:0] s2_take_slot;
   logic s2_take;
   logic s2_restart;
   logic s2_run;
@@ -445,24 +556,9 @@ module bul_corr_lane
   logic [ChipW-1:0] s2_next_chip;
   logic [NcoW-1:0] s2_next_cycles;
   logic [EpochCountW-1:0] s2_next_epochs;
-  logic [EpochPhaseW-1:0] s2_next_epoch_phase;
   logic [IntervalW-1:0] s2_next_interval_epochs;
   slot_mode_e s2_next_mode;
 
-  // Test an epoch phase against the dump length
-  function automatic logic on_boundary(input logic [EpochPhaseW-1:0] phase,
-                                       input dump_len_e length);
-    case (length)
-      DumpLen1: return 1'b1;
-      DumpLen2: return !phase[0];
-      DumpLen4: return phase[1:0] == 2'd0;
-      DumpLen5:
-      return phase == PhaseZero || phase == PhaseFive || phase == PhaseTen || phase == PhaseFifteen;
-      DumpLen10: return phase == PhaseZero || phase == PhaseTen;
-      DumpLen20: return phase == PhaseZero;
-      default: return 1'b1;
-    endcase
-  endfunction
 
   // Fields the lane does not use
   logic unused_inputs;
@@ -476,11 +572,19 @@ module bul_corr_lane
   assign s2_mode = mode_q[s2_slot_q];
   assign s2_pending = pending_cfg_i[s2_slot_q];
   assign s2_running = s2_mode == SlotRunning;
-  assign s2_epoch = s2_code_sum_q[NcoW] && s2_chip_q == LastChip;
+  assign s2_epoch = s2_epoch_q;
 
-  // Take the pending bank at an epoch, or at once when not running
-  assign s2_take = s2_valid_q && pending_valid_i[s2_slot_q] &&
-                   (!s2_running || (s2_epoch && s2_first_seen_q));
+  // Take the pending bank at an epoch, or at once when not running. The
+  // allowed slot is one-hot, so pending_valid_i passes through only an AND-OR
+  // on its way to apply_o.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+      s2_length_kept[slot] = pending_cfg_i[slot].dump_len == dump_len_q[slot];
+    end
+  end
+  assign s2_take_slot = pending_valid_i &
+      ((s2_length_kept & s2_allow_q) | (~s2_length_kept & s2_allow_length_q));
+  assign s2_take = |s2_take_slot;
   assign s2_restart = s2_candidate_q && !s2_take;
   assign s2_run = s2_valid_q && (s2_running || s2_restart);
   assign s2_reassign = s2_pending.enable && (s2_mode == SlotDisabled ||
@@ -491,9 +595,6 @@ module bul_corr_lane
   assign s2_next_chip = !s2_code_sum_q[NcoW] ? s2_chip_q :
                         (s2_chip_q == LastChip) ? '0 : s2_chip_q + 1'b1;
   assign s2_next_epochs = s2_epochs_q + EpochCountW'(s2_epoch);
-  assign s2_next_epoch_phase = !s2_epoch ? s2_epoch_phase_q :
-                               (s2_epoch_phase_q == EpochPhaseLast) ? '0 :
-                               s2_epoch_phase_q + 1'b1;
   assign s2_next_interval_epochs = s2_interval_epochs_q + IntervalW'(s2_epoch);
 
   // Carry or borrow into the carrier cycle count
@@ -507,9 +608,7 @@ module bul_corr_lane
   end
 
   // Decide the dump
-  assign s2_boundary = s2_epoch && s2_first_seen_q && on_boundary(
-      s2_next_epoch_phase, dump_len_q[s2_slot_q]
-  );
+  assign s2_boundary = s2_boundary_q;
   assign s2_stop_now = s2_due_q && s2_stop_q;
   assign s2_close = s2_valid_q && s2_running && (s2_boundary || s2_take || s2_stop_now);
   assign s2_partial = s2_take && !s2_boundary;
@@ -535,11 +634,11 @@ module bul_corr_lane
 
   // Report the taken bank in the same clock
   always_comb begin
-    apply_o = '0;
-    if (s2_take) begin
-      apply_o.valid = 1'b1;
-      apply_o.channel = ChanW'(FirstChannel) + ChanW'(s2_slot_q);
-      apply_o.generation = pending_generation_i[s2_slot_q];
+    apply_o.valid = s2_take;
+    apply_o.channel = ChanW'(FirstChannel) + ChanW'(s2_slot_q);
+    apply_o.generation = '0;
+    for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+      apply_o.generation |= pending_generation_i[slot] & {GenW{s2_slot_select_q[slot]}};
     end
   end
 
@@ -570,7 +669,11 @@ module bul_corr_lane
         epochs_q[slot] <= '0;
         epoch_phase_q[slot] <= '0;
         interval_epochs_q[slot] <= '0;
+        bit_edge_q[slot] <= '0;
       end
+      bit_sync_q <= '0;
+      weak_q <= '0;
+      realign_q <= '0;
     end else if (s2_valid_q) begin
       mode_q[s2_slot_q] <= s2_next_mode;
 
@@ -583,8 +686,23 @@ module bul_corr_lane
         code_rate_q[s2_slot_q] <= s2_advance_code_rate_q;
         epochs_q[s2_slot_q] <= s2_next_epochs;
         first_seen_q[s2_slot_q] <= s2_first_seen_q || s2_epoch;
-        epoch_phase_q[s2_slot_q] <= s2_next_epoch_phase;
+        epoch_phase_q[s2_slot_q] <= s2_next_epoch_phase_q;
         interval_epochs_q[s2_slot_q] <= s2_close ? '0 : s2_next_interval_epochs;
+
+        // Take bit sync and weak-signal intervals with the update
+        if (s2_restart) begin
+          bit_sync_q[s2_slot_q] <= 1'b0;
+          bit_edge_q[s2_slot_q] <= '0;
+          weak_q[s2_slot_q] <= 1'b0;
+          realign_q[s2_slot_q] <= 1'b0;
+        end else if (s2_due_q) begin
+          bit_sync_q[s2_slot_q] <= s2_update_bit_sync_q;
+          bit_edge_q[s2_slot_q] <= s2_update_bit_edge_q;
+          weak_q[s2_slot_q] <= s2_update_weak_q;
+          realign_q[s2_slot_q] <= s2_update_bit_sync_q && !bit_sync_q[s2_slot_q];
+        end else if (s2_epoch) begin
+          realign_q[s2_slot_q] <= 1'b0;
+        end
       end
 
       if (s2_take) begin
@@ -669,6 +787,7 @@ module bul_corr_lane
       .partial_i        (s2_partial),
       .superseded_i     (s2_superseded),
       .epoch_count_i    (s2_next_epochs),
+      .epoch_phase_i    (s2_epoch_modulo_q),
       .close_sample_i   (s2_time_q.sample_count),
       .wipe_i_i         (s2_wipe_i_q),
       .wipe_q_i         (s2_wipe_q_q),
@@ -687,6 +806,12 @@ module bul_corr_lane
   `BUL_ASSERT(DfeSpacing, dfe_valid_i |-> !run_q || slot_q == SlotW'(SlotsPerLane - 1), clk_i,
               rst_ni)
   `BUL_ASSERT(TakeOnlyWithPending, apply_o.valid |-> pending_valid_i[s2_slot_q], clk_i, rst_ni)
+  `BUL_ASSERT(TakeInPassSlot, s2_take_slot == '0 || s2_take_slot == (SlotsPerLane'(1) << s2_slot_q),
+              clk_i, rst_ni)
+  `BUL_ASSERT(LengthWaitsForBitEdge,
+              s2_take && s2_running && bit_sync_q[s2_slot_q] &&
+              s2_pending.dump_len != dump_len_q[s2_slot_q] |-> s2_epoch_modulo_q == bit_edge_q[s2_slot_q],
+              clk_i, rst_ni)
   `BUL_ASSERT(RunningTakesAtEpoch, s2_take && s2_running |-> s2_epoch, clk_i, rst_ni)
   `BUL_ASSERT(CloseOnlyWhenRunning, s2_close |-> s2_running, clk_i, rst_ni)
   `BUL_ASSERT(RestartNeverCloses, !(s2_restart && s2_close), clk_i, rst_ni)

@@ -24,6 +24,7 @@ module bul_corr_lane_accum
     input  logic                                          partial_i,
     input  logic                                          superseded_i,
     input  logic        [ EpochCountW-1:0]                epoch_count_i,
+    input  logic        [             4:0]                epoch_phase_i,
     input  logic        [SampleCountW-1:0]                close_sample_i,
     input  logic signed [       WipeW-1:0]                wipe_i_i,
     input  logic signed [       WipeW-1:0]                wipe_q_i,
@@ -65,6 +66,7 @@ module bul_corr_lane_accum
     logic partial;
     logic superseded;
     logic [EpochCountW-1:0] epoch_count;
+    logic [4:0] epoch_phase;
     logic [SampleCountW-1:0] close_sample;
   } dump_meta_t;
 
@@ -127,6 +129,7 @@ module bul_corr_lane_accum
           partial: partial_i,
           superseded: superseded_i,
           epoch_count: epoch_count_i,
+          epoch_phase: epoch_phase_i,
           close_sample: close_sample_i
       };
       replica_wipe_i_q <= wipe_i_i;
@@ -279,24 +282,36 @@ module bul_corr_lane_accum
     end
   end
 
-  // Select a dump register for the reader
+  // Select a dump register for the reader and register it, so that the read
+  // port starts and ends at flops
+  dump_t dump_read_d;
+
   always_comb begin
-    dump_read_o = '0;
+    dump_read_d = '0;
     if (dump_read_slot_i < SlotW'(SlotsPerLane)) begin
-      dump_read_o.channel = ChanW'(LaneIndex * SlotsPerLane) + ChanW'(dump_read_slot_i);
-      dump_read_o.prn = dump_meta_q[dump_read_slot_i].prn;
-      dump_read_o.generation = dump_meta_q[dump_read_slot_i].generation;
-      dump_read_o.assignment = dump_meta_q[dump_read_slot_i].assignment;
-      dump_read_o.length_ms = dump_meta_q[dump_read_slot_i].length_ms;
-      dump_read_o.partial = dump_meta_q[dump_read_slot_i].partial;
-      dump_read_o.superseded = dump_meta_q[dump_read_slot_i].superseded;
-      dump_read_o.epoch_count = dump_meta_q[dump_read_slot_i].epoch_count;
-      dump_read_o.close_sample = dump_meta_q[dump_read_slot_i].close_sample;
-      dump_read_o.very_early = dump_sums_q[dump_read_slot_i][TapVeryEarly];
-      dump_read_o.early = dump_sums_q[dump_read_slot_i][TapEarly];
-      dump_read_o.prompt = dump_sums_q[dump_read_slot_i][TapPrompt];
-      dump_read_o.late = dump_sums_q[dump_read_slot_i][TapLate];
-      dump_read_o.very_late = dump_sums_q[dump_read_slot_i][TapVeryLate];
+      dump_read_d.channel = ChanW'(LaneIndex * SlotsPerLane) + ChanW'(dump_read_slot_i);
+      dump_read_d.prn = dump_meta_q[dump_read_slot_i].prn;
+      dump_read_d.generation = dump_meta_q[dump_read_slot_i].generation;
+      dump_read_d.assignment = dump_meta_q[dump_read_slot_i].assignment;
+      dump_read_d.length_ms = dump_meta_q[dump_read_slot_i].length_ms;
+      dump_read_d.partial = dump_meta_q[dump_read_slot_i].partial;
+      dump_read_d.superseded = dump_meta_q[dump_read_slot_i].superseded;
+      dump_read_d.epoch_count = dump_meta_q[dump_read_slot_i].epoch_count;
+      dump_read_d.epoch_phase = dump_meta_q[dump_read_slot_i].epoch_phase;
+      dump_read_d.close_sample = dump_meta_q[dump_read_slot_i].close_sample;
+      dump_read_d.very_early = dump_sums_q[dump_read_slot_i][TapVeryEarly];
+      dump_read_d.early = dump_sums_q[dump_read_slot_i][TapEarly];
+      dump_read_d.prompt = dump_sums_q[dump_read_slot_i][TapPrompt];
+      dump_read_d.late = dump_sums_q[dump_read_slot_i][TapLate];
+      dump_read_d.very_late = dump_sums_q[dump_read_slot_i][TapVeryLate];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dump_read_o <= '0;
+    end else begin
+      dump_read_o <= dump_read_d;
     end
   end
 

@@ -38,12 +38,17 @@ class lane_model;
   int interval_epochs[Slots];
   int acc_i[Slots][Taps];
   int acc_q[Slots][Taps];
+  bit bit_sync[Slots];
+  int bit_edge[Slots];
+  bit weak_mode[Slots];
+  bit realign[Slots];
 
   // Stored updates and the first-stage view of each pass
   bit update_valid[Slots];
   bul_pkg::nco_update_t update[Slots];
   bit pass_due[Slots];
   bit pass_stop[Slots];
+  bul_pkg::nco_update_t pass_update[Slots];
   bit pass_candidate[Slots];
   bit [31:0] pass_carrier_freq[Slots];
   bit [31:0] pass_code_rate[Slots];
@@ -141,6 +146,10 @@ class lane_model;
       first_seen[s] = 0;
       epoch_phase[s] = 0;
       interval_epochs[s] = 0;
+      bit_sync[s] = 0;
+      bit_edge[s] = 0;
+      weak_mode[s] = 0;
+      realign[s] = 0;
       update_valid[s] = 0;
       update[s] = '0;
       pass_due[s] = 0;
@@ -171,6 +180,7 @@ class lane_model;
     pass_stop[slot] = update[slot].stop;
     pass_carrier_freq[slot] = update[slot].carrier_freq;
     pass_code_rate[slot] = update[slot].code_rate;
+    pass_update[slot] = update[slot];
     if (update_valid[slot] && !distance[31]) begin
       if (distance == 0 && mode[slot] == ModeRunning &&
           update[slot].assignment == assignment[slot]) begin
@@ -293,6 +303,9 @@ class lane_model;
     bit [31:0] next_epochs;
     int next_phase20;
     int next_interval;
+    int modulo20;
+    int bit_phase;
+    bul_pkg::dump_len_e length;
 
     // Phases of the sample
     if (candidate) begin
@@ -324,8 +337,21 @@ class lane_model;
     carrier_sum = {1'b0, phase} + {1'b0, advance_carrier};
     epoch = code_sum[32] && chip == 10'd1022;
 
-    // Commit
+    // Epoch phases and the boundary, from the state before the pass
+    next_epochs = epoch_count + epoch;
+    next_phase20 = epoch ? (phase20 == 19 ? 0 : phase20 + 1) : phase20;
+    next_interval = interval + epoch;
+    modulo20 = (next_phase20 + 1) % 20;
+    bit_phase = (modulo20 - bit_edge[slot] + 20) % 20;
+    length = weak_mode[slot] ? bul_pkg::DumpLen20 : cfg[slot].dump_len;
+    boundary = epoch && seen && (realign[slot] ||
+                                 on_boundary(bit_sync[slot] ? bit_phase : next_phase20, length));
+
+    // Commit, a coherent-length change waits for a bit edge after bit sync
     take = pending_valid && (!running || (epoch && seen));
+    if (running && bit_sync[slot] && pending.dump_len != cfg[slot].dump_len && bit_phase != 0) begin
+      take = 0;
+    end
     restart = candidate && !take;
     run = running || restart;
     reassign = pending.enable && (mode[slot] == ModeDisabled || pending.prn != cfg[slot].prn ||
@@ -365,10 +391,6 @@ class lane_model;
     end
 
     // Dump decision
-    next_epochs = epoch_count + epoch;
-    next_phase20 = epoch ? (phase20 == 19 ? 0 : phase20 + 1) : phase20;
-    next_interval = interval + epoch;
-    boundary = epoch && seen && on_boundary(next_phase20, cfg[slot].dump_len);
     close = running && (boundary || take || stop_now);
     dump = '0;
     if (close) begin
@@ -380,6 +402,7 @@ class lane_model;
       dump.partial = take && !boundary;
       dump.superseded = stop_now || (take && (reassign || !pending.enable));
       dump.epoch_count = next_epochs;
+      dump.epoch_phase = 5'(modulo20);
       dump.close_sample = time_value.sample_count;
       dump.very_early = dump_sum(slot, 0);
       dump.early = dump_sum(slot, 1);
@@ -404,6 +427,19 @@ class lane_model;
       first_seen[slot] = seen || epoch;
       epoch_phase[slot] = next_phase20;
       interval_epochs[slot] = close ? 0 : next_interval;
+      if (restart) begin
+        bit_sync[slot] = 0;
+        bit_edge[slot] = 0;
+        weak_mode[slot] = 0;
+        realign[slot] = 0;
+      end else if (due) begin
+        realign[slot] = pass_update[slot].bit_sync && !bit_sync[slot];
+        bit_sync[slot] = pass_update[slot].bit_sync;
+        bit_edge[slot] = int'(pass_update[slot].bit_edge);
+        weak_mode[slot] = pass_update[slot].weak_mode;
+      end else if (epoch) begin
+        realign[slot] = 0;
+      end
     end
     if (take) begin
       if (!pending.enable) begin

@@ -144,6 +144,7 @@ module tb_corr_lane;
   dump_t expected_dumps[Slots][$];
   int push_queue[$];
   bit reader_active = 1'b0;
+  bit reader_loaded = 1'b0;
   int reader_slot = 0;
   int reader_wait = 0;
   dump_t read_dumps[Slots][$];
@@ -253,6 +254,7 @@ module tb_corr_lane;
         expected_dumps[s].delete();
       end
       reader_active = 1'b0;
+      reader_loaded = 1'b0;
       reader_wait   = 0;
     end else begin
       monitor_cycle();
@@ -307,7 +309,7 @@ module tb_corr_lane;
                      dump_value);
         decided = 1'b1;
         last_decided_index[s] = passes[p].index;
-        if (apply !== expected_apply) begin
+        if (apply.valid !== expected_apply.valid || (apply.valid && apply !== expected_apply)) begin
           fail($sformatf("slot %0d apply %p, expected %p", s, apply, expected_apply));
         end
         if (apply.valid) begin
@@ -357,10 +359,13 @@ module tb_corr_lane;
       pushes_seen++;
     end
 
-    // Reader
-    if (reader_active) begin
+    // Reader, one clock for the registered read port
+    if (reader_active && !reader_loaded) begin
+      reader_loaded = 1'b1;
+    end else if (reader_active) begin
       check_read();
       reader_active = 1'b0;
+      reader_loaded = 1'b0;
       reader_wait   = int'($urandom % 28);
     end else if (reader_wait > 0) begin
       reader_wait--;
