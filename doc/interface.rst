@@ -449,8 +449,8 @@ A channel starts every assignment in FLL pull-in and moves to PLL tracking
 when its FLL locks. Its dumps close every N code epochs, N in {1, 2, 4, 5, 10,
 20} from ``dump_len``, counted from the assignment's first epoch. You should
 use N = 1 until bit sync, because the bit-edge histogram counts prompt sign
-changes only between consecutive 1 ms dumps. Once the histogram has
-``bit_sync_min_count`` changes and its strongest bin holds at least
+changes only between consecutive 1 ms dumps. The histogram runs while
+``bit_sync_min_count`` is not zero. Once it has ``bit_sync_min_count`` changes and its strongest bin holds at least
 ``bit_sync_threshold`` / 256 of them, the channel has bit sync, and
 ``CH_STATUS`` shows ``bit_sync`` and ``bit_edge_ms``, the epoch count modulo
 20 of the epochs that end a data bit. From the NCO update that carries bit sync

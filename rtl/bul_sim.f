@@ -49,12 +49,14 @@ rtl/host/bul_host_ring_writer.sv
 rtl/track/bul_ca_gen.sv
 rtl/track/bul_corr_lane.sv
 rtl/track/bul_corr_lane_accum.sv
+rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_cordic.sv
 rtl/track/bul_loop_divider.sv
 rtl/track/bul_loop_dump_queue.sv
 rtl/track/bul_loop_filter.sv
 rtl/track/bul_loop_processor.sv
 rtl/track/bul_loop_record_fifo.sv
+rtl/track/bul_loop_status.sv
 rtl/track/bul_loop_update.sv
 rtl/track/bul_time_base.sv
 rtl/top/bul_baseband.sv

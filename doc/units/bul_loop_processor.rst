@@ -82,7 +82,8 @@ Each dump goes through these steps:
 
 Each step below uses the values left by the steps before it on the same dump,
 except where it says otherwise. "The mode" of a dump is the channel's mode when
-the dump is read, and the mode change takes effect from the next dump.
+the dump is read (``TrackFll`` for a dump that starts a new assignment), and
+the mode change takes effect from the next dump.
 
 Fixed-point conventions
 -----------------------
@@ -162,8 +163,8 @@ Word   Contents
 
 The valid flag, ``assignment``, ``prev_valid``, ``mode``, the lock flags,
 ``cn0``, ``cn0_count``, ``cn0_length``, ``bit_sync``, ``bit_edge``,
-``hist_bin``, ``prev_one``, ``soft_armed``, ``soft_split`` and
-``soft_length`` are held in flops, so that reset clears them. The RAM contents
+``hist_bin``, ``prev_one``, ``prev_partial``, ``soft_armed``, ``soft_split``
+and ``soft_length`` are held in flops, so that reset clears them. The RAM contents
 are never assumed after reset. Every field of a new assignment starts at zero
 unless this document gives another initial value.
 
@@ -183,7 +184,8 @@ With ``carrier_freq`` and ``code_rate`` the start fields of the active bank:
 5. The estimator, the histogram, bit sync and the soft bit start empty:
    ``cn0``, ``cn0_count``, ``cn0_length``, ``power_i``, ``power_q``, every
    ``hist`` bin, ``hist_total``, ``hist_max``, ``hist_bin``, ``prev_one``,
-   ``bit_sync``, ``bit_edge``, ``bit_number``, ``soft_armed``, ``soft_split``,
+   ``prev_partial``, ``bit_sync``, ``bit_edge``, ``bit_number``, ``soft_armed``,
+   ``soft_split``,
    ``soft_length``, ``soft_i`` and ``soft_q`` are 0.
 
 The dump is then processed as an ordinary dump.
@@ -401,7 +403,8 @@ Dump                                     Step
 mode ``TrackFll``                        ``power_i = power_q = 0``, ``cn0_count = 0``,
                                          ``cn0_length = 0``, ``cn0 = 0``
 mode ``TrackPll`` or ``TrackWeak``,      none, the dump is skipped
-``partial`` set
+``partial`` set on this dump or on the
+previous live dump
 mode ``TrackPll`` or ``TrackWeak``,      ``power_i = power_q = 0``, ``cn0_count = 0``,
 L different from ``cn0_length``          ``cn0_length = L``, then as the row below
 mode ``TrackPll`` or ``TrackWeak``,      ``power_i = power_i - (power_i >> 7) + a^2``,
@@ -470,8 +473,9 @@ histogram of 20 bins indexed by the code epoch at which the change happened.
 The bin of the data-bit edge collects the changes, and the other bins only
 noise.
 
-The histogram step runs on every live dump while ``bit_sync`` is 0. A dump
-counts when ``prev_valid`` was set before it, its length L is 1 and
+The histogram step runs on every live dump while ``bit_sync`` is 0 and
+``bit_sync_min_count`` is not 0, so a bank that leaves ``bit_sync_min_count``
+at its reset value of 0 never gets bit sync. A dump counts when ``prev_valid`` was set before it, its length L is 1 and
 ``prev_one`` is set (the previous live dump of the assignment had L = 1). A
 counted dump changes sign when ``t[15] != t[14]``, where ``t = theta -
 prev_angle`` is the 16-bit wrapping difference of the prompt angles, that is
@@ -482,12 +486,13 @@ a change:
 #. ``hist[b] = hist[b] + 1`` and ``hist_total = hist_total + 1`` (16-bit,
    saturating).
 #. If ``hist[b] > hist_max``, then ``hist_max = hist[b]`` and ``hist_bin = b``.
-#. If ``hist_total >= max(bit_sync_min_count, 1)``, a decision is made. If
+#. If ``hist_total >= bit_sync_min_count``, a decision is made. If
    ``256 * hist_max >= bit_sync_threshold * hist_total``, then ``bit_sync = 1``
    and ``bit_edge = hist_bin``. Otherwise every bin, ``hist_total``,
    ``hist_max`` and ``hist_bin`` are cleared and counting starts again.
 
-After the step, ``prev_one = (L = 1)``. ``bit_sync`` stays set until the next
+After the step, ``prev_one = (L = 1)`` and ``prev_partial`` is the dump's
+``partial`` flag, on every live dump. ``bit_sync`` stays set until the next
 new assignment, including a fall back to ``TrackFll``.
 
 ``bit_edge`` is the epoch count modulo 20 of the epochs on which a data bit

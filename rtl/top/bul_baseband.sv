@@ -481,6 +481,7 @@ module bul_baseband
       .dump_read_slot_o     (dump_read_slot),
       .dump_read_i          (dump_read),
       .active_cfg_i         (chan_active),
+      .dfe_valid_i          (dfe_valid),
       .sample_time_i        (sample_time),
       .nco_update_valid_o   (nco_update_valid),
       .nco_update_o         (nco_update),

@@ -12,6 +12,7 @@ module bul_loop_processor
     // The lane and start fields of the bank and most of the time base are not used here
     // verilator lint_off UNUSEDSIGNAL
     input  chan_cfg_t    [NumChannels-1:0]            active_cfg_i,
+    input  logic                                      dfe_valid_i,
     input  sample_time_t                              sample_time_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                      nco_update_valid_o,
@@ -31,11 +32,18 @@ module bul_loop_processor
   localparam int unsigned ErrorW = 16;
   localparam int unsigned MagW = CorrW + 3;
   localparam int unsigned QuotientW = 16;
-  localparam int unsigned WordSelW = 3;
+  localparam int unsigned WordSelW = 5;
   localparam int unsigned RamAddrW = ChanW + WordSelW;
-  localparam int unsigned RamDepth = 256;
-  localparam int unsigned StateWords = 7;
-  localparam int unsigned ReadWords = 5;
+  localparam int unsigned RamDepth = 1024;
+  localparam int unsigned StateWords = 26;
+  localparam int unsigned ReadWords = 26;
+  localparam int unsigned PowerW = 54;
+  localparam int unsigned HistBins = 20;
+  localparam int unsigned HistW = 16;
+  localparam int unsigned PhaseW = 5;
+  localparam int unsigned SoftW = 32;
+  localparam int unsigned HistFirstWord = 16;
+  localparam int unsigned HistPairW = 4;
   localparam int unsigned BudgetW = 9;
   localparam int unsigned DumpBudgetClocks = 400;
 
@@ -46,10 +54,15 @@ module bul_loop_processor
   localparam logic [WordSelW-1:0] IntegratorWords = 3;
   localparam logic [BudgetW-1:0] BudgetStep = 1;
   localparam logic [7:0] CountStep = 1;
+  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(HistBins - 1);
+  localparam logic [PhaseW-1:0] PhaseBins = PhaseW'(HistBins);
+  localparam logic [HistW-1:0] HistStep = 1;
+  localparam logic [31:0] BitStep = 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StSelect,
+    StFetch,
     StCheck,
     StRead,
     StCordic,
@@ -58,8 +71,14 @@ module bul_loop_processor
     StStep,
     StMetric,
     StLock,
+    StEstimate,
+    StHistogram,
+    StDecide,
+    StSoft,
+    StMode,
     StWrite,
-    StSend
+    StSend,
+    StSoftSend
   } state_e;
 
   // Control flops per channel
@@ -69,6 +88,17 @@ module bul_loop_processor
   track_mode_e [NumChannels-1:0] chan_mode_q;
   logic [NumChannels-1:0] chan_pll_lock_q;
   logic [NumChannels-1:0] chan_fll_lock_q;
+  logic [NumChannels-1:0][15:0] chan_cn0_q;
+  logic [NumChannels-1:0][6:0] chan_cn0_count_q;
+  logic [NumChannels-1:0][4:0] chan_cn0_length_q;
+  logic [NumChannels-1:0] chan_bit_sync_q;
+  logic [NumChannels-1:0][PhaseW-1:0] chan_bit_edge_q;
+  logic [NumChannels-1:0][PhaseW-1:0] chan_hist_bin_q;
+  logic [NumChannels-1:0] chan_prev_one_q;
+  logic [NumChannels-1:0] chan_prev_partial_q;
+  logic [NumChannels-1:0] chan_soft_armed_q;
+  logic [NumChannels-1:0] chan_soft_split_q;
+  logic [NumChannels-1:0][4:0] chan_soft_length_q;
 
   // Sequencer
   state_e state_q;
@@ -109,6 +139,11 @@ module bul_loop_processor
   logic third_order_q;
   logic fallback_stop_q;
   spacing_e spacing_q;
+  logic [15:0] sync_min_count_q;
+  logic [7:0] sync_threshold_q;
+  logic weak_enable_q;
+  logic [15:0] weak_enter_q;
+  logic [15:0] weak_exit_q;
 
   // Loop state of the channel in processing
   logic [AngleW-1:0] prev_angle_q;
@@ -121,6 +156,32 @@ module bul_loop_processor
   track_mode_e mode_q;
   logic lost_q;
   logic stop_q;
+
+  // Estimator, histogram and soft-bit state of the channel in processing
+  logic [15:0] cn0_q;
+  logic [6:0] cn0_count_q;
+  logic [4:0] cn0_length_q;
+  logic [PowerW-1:0] power_i_q;
+  logic [PowerW-1:0] power_q_q;
+  logic published_q;
+  logic bit_sync_q;
+  logic [PhaseW-1:0] bit_edge_q;
+  logic [31:0] bit_number_q;
+  logic [HistBins-1:0][HistW-1:0] hist_q;
+  logic [HistW-1:0] hist_total_q;
+  logic [HistW-1:0] hist_max_q;
+  logic [PhaseW-1:0] hist_bin_q;
+  logic prev_one_q;
+  logic prev_partial_q;
+  logic sign_change_q;
+  logic decide_q;
+  logic soft_armed_q;
+  logic soft_split_q;
+  logic [4:0] soft_length_q;
+  logic signed [SoftW-1:0] soft_i_q;
+  logic signed [SoftW-1:0] soft_q_q;
+  logic soft_emit_q;
+  softbit_record_t softbit_q;
 
   // Discriminator results and filter terms
   logic [AngleW-1:0] theta_q;
@@ -167,6 +228,26 @@ module bul_loop_processor
   logic [WordW-1:0] ram_read_data;
   logic record_push;
   dump_record_t record;
+  dump_record_t record_in;
+  logic cn0_start;
+  logic cn0_done;
+  logic [PowerW-1:0] cn0_power_i;
+  logic [PowerW-1:0] cn0_power_q;
+  logic [6:0] cn0_count;
+  logic [4:0] cn0_length;
+  logic [15:0] cn0_value;
+  logic cn0_published;
+  logic status_stage;
+  chan_status_t status_value;
+  logic locked_mode;
+  logic [PhaseW-1:0] change_bin;
+  logic [HistW-1:0] bin_next;
+  logic [PhaseW-1:0] edge_distance;
+  logic [PhaseW-1:0] edge_span;
+  logic on_edge;
+  logic [AngleW-1:0] angle_step;
+  logic [23:0] share;
+  logic [HistBins/2-1:0][WordW-1:0] hist_words;
 
   // Detector results
   logic [7:0] lock_needed;
@@ -320,21 +401,82 @@ module bul_loop_processor
   assign quotient_signed = $signed({1'b0, quotient_q});
   assign early_late = (mag_early_q >= mag_late_q) ? quotient_signed : -quotient_signed;
 
-  assign lock_lost = (mode_q == TrackPll) &&
+  assign locked_mode = (mode_q == TrackPll) || (mode_q == TrackWeak);
+  assign lock_lost = locked_mode &&
       ((pll_lock_q && !pll_lock_next) || (fll_lock_q && !fll_lock_next));
 
-  // Loop state RAM, eight words per channel
+  // C/N0 from the prompt power of phase-locked dumps
+  assign cn0_start = (state_q == StEstimate) && !launched_q;
+
+  bul_loop_cn0 #(
+      .PowerW(PowerW)
+  ) u_cn0 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (cn0_start),
+      .locked_i      (locked_mode),
+      .partial_i     (dump_q.partial || prev_partial_q),
+      .length_i      (dump_q.length_ms),
+      .prompt_i      (dump_q.prompt),
+      .power_i_i     (power_i_q),
+      .power_q_i     (power_q_q),
+      .count_i       (cn0_count_q),
+      .count_length_i(cn0_length_q),
+      .cn0_i         (cn0_q),
+      .done_o        (cn0_done),
+      .power_i_o     (cn0_power_i),
+      .power_q_o     (cn0_power_q),
+      .count_o       (cn0_count),
+      .count_length_o(cn0_length),
+      .cn0_o         (cn0_value),
+      .published_o   (cn0_published)
+  );
+
+  // Two histogram bins per RAM word
+  for (genvar pair = 0; pair < HistBins / 2; pair++) begin : gen_hist_words
+    assign hist_words[pair] = {hist_q[2*pair+1], hist_q[2*pair]};
+  end
+
+  // Share of the changes that the strongest bin must hold
+  assign share = 24'(sync_threshold_q) * 24'(hist_total_q);
+
+  // A turn of more than a quarter cycle is a sign change
+  assign angle_step = theta_q - prev_angle_q;
+
+  // Bin of a sign change, at the epoch that closed the previous dump
+  assign change_bin = (dump_q.epoch_phase == '0) ? PhaseLast : dump_q.epoch_phase - 1'b1;
+  assign bin_next = (hist_q[change_bin] == '1) ? hist_q[change_bin] : hist_q[change_bin] + HistStep;
+
+  // Distance of the closing epoch from the last bit edge
+  assign edge_distance = (dump_q.epoch_phase >= bit_edge_q) ? dump_q.epoch_phase - bit_edge_q :
+      dump_q.epoch_phase + PhaseBins - bit_edge_q;
+  assign on_edge = edge_distance == '0;
+  assign edge_span = on_edge ? PhaseBins : edge_distance;
+
+  // Loop state RAM, 32 words per channel
   always_comb begin
     ram_write_data = '0;
     case (word_q)
-      3'd0: ram_write_data = $unsigned(freq);
-      3'd1: ram_write_data = $unsigned(rate);
-      3'd2: ram_write_data = $unsigned(code);
-      3'd3: ram_write_data = {prev_angle_q, pll_metric_q};
-      3'd4: ram_write_data = {fll_metric_q, pll_count_q, fll_count_q};
-      3'd5: ram_write_data = $unsigned(carrier_word);
-      3'd6: ram_write_data = code_word;
-      default: ram_write_data = '0;
+      5'd0:  ram_write_data = $unsigned(freq);
+      5'd1:  ram_write_data = $unsigned(rate);
+      5'd2:  ram_write_data = $unsigned(code);
+      5'd3:  ram_write_data = {prev_angle_q, pll_metric_q};
+      5'd4:  ram_write_data = {fll_metric_q, pll_count_q, fll_count_q};
+      5'd5:  ram_write_data = $unsigned(carrier_word);
+      5'd6:  ram_write_data = code_word;
+      5'd7:  ram_write_data = bit_number_q;
+      5'd8:  ram_write_data = power_i_q[WordW-1:0];
+      5'd9:  ram_write_data = WordW'(power_i_q[PowerW-1:WordW]);
+      5'd10: ram_write_data = power_q_q[WordW-1:0];
+      5'd11: ram_write_data = WordW'(power_q_q[PowerW-1:WordW]);
+      5'd12: ram_write_data = $unsigned(soft_i_q);
+      5'd13: ram_write_data = $unsigned(soft_q_q);
+      5'd14: ram_write_data = {hist_max_q, hist_total_q};
+      default: begin
+        if (word_q >= WordSelW'(HistFirstWord)) begin
+          ram_write_data = hist_words[HistPairW'(word_q-WordSelW'(HistFirstWord))];
+        end
+      end
     endcase
   end
 
@@ -413,6 +555,35 @@ module bul_loop_processor
       nco_valid_q <= 1'b0;
       nco_update_q <= '0;
       lock_lost_q <= '0;
+      sync_min_count_q <= '0;
+      sync_threshold_q <= '0;
+      weak_enable_q <= 1'b0;
+      weak_enter_q <= '0;
+      weak_exit_q <= '0;
+      cn0_q <= '0;
+      cn0_count_q <= '0;
+      cn0_length_q <= '0;
+      power_i_q <= '0;
+      power_q_q <= '0;
+      published_q <= 1'b0;
+      bit_sync_q <= 1'b0;
+      bit_edge_q <= '0;
+      bit_number_q <= '0;
+      hist_q <= '0;
+      hist_total_q <= '0;
+      hist_max_q <= '0;
+      hist_bin_q <= '0;
+      prev_one_q <= 1'b0;
+      prev_partial_q <= 1'b0;
+      sign_change_q <= 1'b0;
+      decide_q <= 1'b0;
+      soft_armed_q <= 1'b0;
+      soft_split_q <= 1'b0;
+      soft_length_q <= '0;
+      soft_i_q <= '0;
+      soft_q_q <= '0;
+      soft_emit_q <= 1'b0;
+      softbit_q <= '0;
       chan_valid_q <= '0;
       chan_assignment_q <= '0;
       chan_prev_valid_q <= '0;
@@ -421,6 +592,17 @@ module bul_loop_processor
       end
       chan_pll_lock_q <= '0;
       chan_fll_lock_q <= '0;
+      chan_cn0_q <= '0;
+      chan_cn0_count_q <= '0;
+      chan_cn0_length_q <= '0;
+      chan_bit_sync_q <= '0;
+      chan_bit_edge_q <= '0;
+      chan_hist_bin_q <= '0;
+      chan_prev_one_q <= '0;
+      chan_prev_partial_q <= '0;
+      chan_soft_armed_q <= '0;
+      chan_soft_split_q <= '0;
+      chan_soft_length_q <= '0;
     end else begin
       nco_valid_q <= 1'b0;
       lock_lost_q <= '0;
@@ -449,18 +631,35 @@ module bul_loop_processor
           end
         end
 
+        // The lane registers the selected dump
+        StSelect: state_q <= StFetch;
+
         // Register the dump and the active bank
-        StSelect: begin
+        StFetch: begin
           dump_q <= dump_read_i[lane_q];
           start_carrier_q <= active_cfg_i[channel_q].carrier_freq;
           start_code_q <= active_cfg_i[channel_q].code_rate;
           fll_k1_q <= active_cfg_i[channel_q].fll_k1;
           fll_k2_q <= active_cfg_i[channel_q].fll_k2;
-          pll_k1_q <= active_cfg_i[channel_q].pll_k1;
-          pll_k2_q <= active_cfg_i[channel_q].pll_k2;
           pll_k3_q <= active_cfg_i[channel_q].pll_k3;
-          dll_k1_q <= active_cfg_i[channel_q].dll_k1;
-          dll_k2_q <= active_cfg_i[channel_q].dll_k2;
+          // A new assignment starts in FLL pull-in and never uses the weak set
+          if (chan_mode_q[channel_q] == TrackWeak && chan_valid_q[channel_q] &&
+              chan_assignment_q[channel_q] == dump_read_i[lane_q].assignment) begin
+            pll_k1_q <= active_cfg_i[channel_q].weak_pll_k1;
+            pll_k2_q <= active_cfg_i[channel_q].weak_pll_k2;
+            dll_k1_q <= active_cfg_i[channel_q].weak_dll_k1;
+            dll_k2_q <= active_cfg_i[channel_q].weak_dll_k2;
+          end else begin
+            pll_k1_q <= active_cfg_i[channel_q].pll_k1;
+            pll_k2_q <= active_cfg_i[channel_q].pll_k2;
+            dll_k1_q <= active_cfg_i[channel_q].dll_k1;
+            dll_k2_q <= active_cfg_i[channel_q].dll_k2;
+          end
+          sync_min_count_q <= active_cfg_i[channel_q].bit_sync_min_count;
+          sync_threshold_q <= active_cfg_i[channel_q].bit_sync_threshold;
+          weak_enable_q <= active_cfg_i[channel_q].weak_enable;
+          weak_enter_q <= active_cfg_i[channel_q].weak_enter_cn0;
+          weak_exit_q <= active_cfg_i[channel_q].weak_exit_cn0;
           pll_threshold_q <= active_cfg_i[channel_q].pll_lock_threshold;
           fll_threshold_q <= active_cfg_i[channel_q].fll_lock_threshold;
           lock_count_q <= active_cfg_i[channel_q].lock_count;
@@ -477,6 +676,8 @@ module bul_loop_processor
           launched_q <= 1'b0;
           vector_q <= '0;
           word_q <= '0;
+          soft_emit_q <= 1'b0;
+          decide_q <= 1'b0;
           if (dump_q.superseded) begin
             live_q  <= 1'b0;
             state_q <= StSend;
@@ -494,6 +695,25 @@ module bul_loop_processor
             fll_metric_q <= MetricInit;
             pll_count_q <= '0;
             fll_count_q <= '0;
+            cn0_q <= '0;
+            cn0_count_q <= '0;
+            cn0_length_q <= '0;
+            power_i_q <= '0;
+            power_q_q <= '0;
+            bit_sync_q <= 1'b0;
+            bit_edge_q <= '0;
+            bit_number_q <= '0;
+            hist_q <= '0;
+            hist_total_q <= '0;
+            hist_max_q <= '0;
+            hist_bin_q <= '0;
+            prev_one_q <= 1'b0;
+            prev_partial_q <= 1'b0;
+            soft_armed_q <= 1'b0;
+            soft_split_q <= 1'b0;
+            soft_length_q <= '0;
+            soft_i_q <= '0;
+            soft_q_q <= '0;
             state_q <= StCordic;
           end else if (chan_mode_q[channel_q] == TrackStopped) begin
             live_q  <= 1'b0;
@@ -501,11 +721,23 @@ module bul_loop_processor
           end else begin
             live_q <= 1'b1;
             new_q <= 1'b0;
-            pll_mode_q <= (chan_mode_q[channel_q] == TrackPll);
+            pll_mode_q <= (chan_mode_q[channel_q] == TrackPll) ||
+                (chan_mode_q[channel_q] == TrackWeak);
             had_prev_q <= chan_prev_valid_q[channel_q];
             mode_q <= chan_mode_q[channel_q];
             pll_lock_q <= chan_pll_lock_q[channel_q];
             fll_lock_q <= chan_fll_lock_q[channel_q];
+            cn0_q <= chan_cn0_q[channel_q];
+            cn0_count_q <= chan_cn0_count_q[channel_q];
+            cn0_length_q <= chan_cn0_length_q[channel_q];
+            bit_sync_q <= chan_bit_sync_q[channel_q];
+            bit_edge_q <= chan_bit_edge_q[channel_q];
+            hist_bin_q <= chan_hist_bin_q[channel_q];
+            prev_one_q <= chan_prev_one_q[channel_q];
+            prev_partial_q <= chan_prev_partial_q[channel_q];
+            soft_armed_q <= chan_soft_armed_q[channel_q];
+            soft_split_q <= chan_soft_split_q[channel_q];
+            soft_length_q <= chan_soft_length_q[channel_q];
             read_issue_q <= 1'b1;
             state_q <= StRead;
           end
@@ -521,9 +753,24 @@ module bul_loop_processor
           end
           if (read_valid2_q) begin
             case (read_word2_q)
-              3'd0, 3'd1, 3'd2: ;
-              3'd3: {prev_angle_q, pll_metric_q} <= read_data_q;
-              default: {fll_metric_q, pll_count_q, fll_count_q} <= read_data_q;
+              5'd0, 5'd1, 5'd2, 5'd5, 5'd6, 5'd15: ;
+              5'd3: {prev_angle_q, pll_metric_q} <= read_data_q;
+              5'd4: {fll_metric_q, pll_count_q, fll_count_q} <= read_data_q;
+              5'd7: bit_number_q <= read_data_q;
+              5'd8: power_i_q[WordW-1:0] <= read_data_q;
+              5'd9: power_i_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd10: power_q_q[WordW-1:0] <= read_data_q;
+              5'd11: power_q_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd12: soft_i_q <= $signed(read_data_q);
+              5'd13: soft_q_q <= $signed(read_data_q);
+              5'd14: {hist_max_q, hist_total_q} <= read_data_q;
+              default: begin
+                for (int unsigned pair = 0; pair < HistBins / 2; pair++) begin
+                  if (read_word2_q == WordSelW'(HistFirstWord + pair)) begin
+                    {hist_q[2*pair+1], hist_q[2*pair]} <= read_data_q;
+                  end
+                end
+              end
             endcase
             if (read_word2_q == WordSelW'(ReadWords - 1)) begin
               state_q <= StCordic;
@@ -561,6 +808,7 @@ module bul_loop_processor
         StError: begin
           phase_error_q <= fold(theta_q);
           freq_error_q <= fold(had_prev_q ? theta_q - prev_angle_q : '0);
+          sign_change_q <= angle_step[AngleW-1] != angle_step[AngleW-2];
           code_error_q <= ErrorW'(early_late - (early_late >>> ({1'b0, spacing_q} + 3'd1)));
           state_q <= StStep;
         end
@@ -584,19 +832,112 @@ module bul_loop_processor
           state_q <= StLock;
         end
 
-        // Debounce the lock flags and change mode
+        // Debounce the lock flags
         StLock: begin
           pll_lock_q <= pll_lock_next;
           fll_lock_q <= fll_lock_next;
           pll_count_q <= pll_count_next;
           fll_count_q <= fll_count_next;
           lost_q <= lock_lost;
-          if (mode_q == TrackFll && fll_lock_next) begin
+          state_q <= StEstimate;
+        end
+
+        // Estimate C/N0
+        StEstimate: begin
+          launched_q <= 1'b1;
+          if (cn0_done) begin
+            launched_q <= 1'b0;
+            cn0_q <= cn0_value;
+            cn0_count_q <= cn0_count;
+            cn0_length_q <= cn0_length;
+            power_i_q <= cn0_power_i;
+            power_q_q <= cn0_power_q;
+            published_q <= cn0_published;
+            state_q <= StHistogram;
+          end
+        end
+
+        // Count sign changes between consecutive 1 ms dumps
+        StHistogram: begin
+          if (!bit_sync_q && sync_min_count_q != '0 && had_prev_q && prev_one_q &&
+              dump_q.length_ms == 5'd1 && sign_change_q) begin
+            hist_q[change_bin] <= bin_next;
+            hist_total_q <= (hist_total_q == '1) ? hist_total_q : hist_total_q + HistStep;
+            if (bin_next > hist_max_q) begin
+              hist_max_q <= bin_next;
+              hist_bin_q <= change_bin;
+            end
+            decide_q <= 1'b1;
+          end
+          prev_one_q <= dump_q.length_ms == 5'd1;
+          state_q <= StDecide;
+        end
+
+        // Declare bit sync once the strongest bin holds its share
+        StDecide: begin
+          if (decide_q && hist_total_q >= sync_min_count_q) begin
+            if ({hist_max_q, 8'b0} >= share) begin
+              bit_sync_q <= 1'b1;
+              bit_edge_q <= hist_bin_q;
+            end else begin
+              hist_q <= '0;
+              hist_total_q <= '0;
+              hist_max_q <= '0;
+              hist_bin_q <= '0;
+            end
+          end
+          state_q <= StSoft;
+        end
+
+        // Add the prompt into the soft bit
+        StSoft: begin
+          if (bit_sync_q) begin
+            if (!soft_armed_q || dump_q.length_ms > edge_span) begin
+              soft_armed_q <= on_edge;
+              soft_i_q <= '0;
+              soft_q_q <= '0;
+              soft_length_q <= '0;
+              soft_split_q <= 1'b0;
+            end else begin
+              soft_i_q <= soft_i_q + SoftW'(dump_q.prompt.i);
+              soft_q_q <= soft_q_q + SoftW'(dump_q.prompt.q);
+              soft_length_q <= soft_length_q + dump_q.length_ms;
+              if (on_edge || dump_q.partial) begin
+                soft_emit_q <= 1'b1;
+                soft_i_q <= '0;
+                soft_q_q <= '0;
+                soft_length_q <= '0;
+                soft_split_q <= dump_q.partial;
+              end
+            end
+            if (on_edge) begin
+              bit_number_q <= bit_number_q + BitStep;
+            end
+          end
+          softbit_q <= '0;
+          softbit_q.header.flags <= {5'b0, pll_lock_q, soft_split_q || dump_q.partial, 1'b0};
+          softbit_q.header.record_type <= RecordSoftBit;
+          softbit_q.header.generation <= dump_q.generation;
+          softbit_q.epoch_count <= dump_q.epoch_count;
+          softbit_q.channel <= {3'b0, dump_q.channel};
+          softbit_q.prn <= {3'b0, dump_q.prn};
+          softbit_q.assignment <= dump_q.assignment;
+          softbit_q.length_ms <= soft_length_q + dump_q.length_ms;
+          softbit_q.prompt.i <= soft_i_q + SoftW'(dump_q.prompt.i);
+          softbit_q.prompt.q <= soft_q_q + SoftW'(dump_q.prompt.q);
+          softbit_q.close_sample <= dump_q.close_sample;
+          softbit_q.bit_number <= bit_number_q;
+          state_q <= StMode;
+        end
+
+        // Change mode
+        StMode: begin
+          if (mode_q == TrackFll && fll_lock_q) begin
             mode_q <= TrackPll;
-          end else if (lock_lost && fallback_stop_q) begin
+          end else if (lost_q && fallback_stop_q) begin
             mode_q <= TrackStopped;
             stop_q <= 1'b1;
-          end else if (lock_lost) begin
+          end else if (lost_q) begin
             mode_q <= TrackFll;
             pll_lock_q <= 1'b0;
             fll_lock_q <= 1'b0;
@@ -604,6 +945,12 @@ module bul_loop_processor
             fll_count_q <= '0;
             pll_metric_q <= MetricInit;
             fll_metric_q <= MetricInit;
+          end else if (mode_q == TrackPll && weak_enable_q && bit_sync_q && published_q &&
+                       cn0_q < weak_enter_q) begin
+            mode_q <= TrackWeak;
+          end else if (mode_q == TrackWeak &&
+                       (!weak_enable_q || (published_q && cn0_q > weak_exit_q))) begin
+            mode_q <= TrackPll;
           end
           word_q  <= '0;
           state_q <= StWrite;
@@ -627,6 +974,9 @@ module bul_loop_processor
             nco_update_q.apply_sample <= dump_q.close_sample[StartSampleW-1:0] + ApplyDelay;
             nco_update_q.carrier_freq <= carrier_word;
             nco_update_q.code_rate <= code_word;
+            nco_update_q.weak_mode <= mode_q == TrackWeak;
+            nco_update_q.bit_sync <= bit_sync_q;
+            nco_update_q.bit_edge <= bit_edge_q;
             lock_lost_q[channel_q] <= lost_q;
             chan_valid_q[channel_q] <= 1'b1;
             chan_assignment_q[channel_q] <= dump_q.assignment;
@@ -634,9 +984,23 @@ module bul_loop_processor
             chan_mode_q[channel_q] <= mode_q;
             chan_pll_lock_q[channel_q] <= pll_lock_q;
             chan_fll_lock_q[channel_q] <= fll_lock_q;
+            chan_cn0_q[channel_q] <= cn0_q;
+            chan_cn0_count_q[channel_q] <= cn0_count_q;
+            chan_cn0_length_q[channel_q] <= cn0_length_q;
+            chan_bit_sync_q[channel_q] <= bit_sync_q;
+            chan_bit_edge_q[channel_q] <= bit_edge_q;
+            chan_hist_bin_q[channel_q] <= hist_bin_q;
+            chan_prev_one_q[channel_q] <= prev_one_q;
+            chan_prev_partial_q[channel_q] <= dump_q.partial;
+            chan_soft_armed_q[channel_q] <= soft_armed_q;
+            chan_soft_split_q[channel_q] <= soft_split_q;
+            chan_soft_length_q[channel_q] <= soft_length_q;
           end
-          state_q <= StIdle;
+          state_q <= (live_q && soft_emit_q) ? StSoftSend : StIdle;
         end
+
+        // Queue the soft bit after the dump record
+        StSoftSend: state_q <= StIdle;
 
       endcase
     end
@@ -667,16 +1031,47 @@ module bul_loop_processor
     record.close_sample = dump_q.close_sample;
   end
 
-  assign record_push = (state_q == StSend);
+  // Queue the dump record, then the soft bit that the dump ends
+  assign record_push = (state_q == StSend) || (state_q == StSoftSend);
+  assign record_in   = (state_q == StSoftSend) ? dump_record_t'(softbit_q) : record;
 
   bul_loop_record_fifo u_record_fifo (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .push_i  (record_push),
-      .record_i(record),
-      .valid_o (dump_record_valid_o),
-      .ready_i (dump_record_ready_i),
-      .record_o(dump_record_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .push_i   (record_push),
+      .record_i (record_in),
+      .valid_o  (dump_record_valid_o),
+      .ready_i  (dump_record_ready_i),
+      .record_o (dump_record_o),
+      .dropped_o(dump_record_dropped_o)
+  );
+
+  // Stage the status with the update, or the reset status with a stale dump
+  assign status_stage = (state_q == StSend) &&
+      (live_q || (dump_q.superseded && chan_mode_q[channel_q] != TrackStopped));
+
+  always_comb begin
+    status_value = '{mode: TrackFll, default: '0};
+    if (live_q) begin
+      status_value.mode = mode_q;
+      status_value.pll_lock = pll_lock_q;
+      status_value.fll_lock = fll_lock_q;
+      status_value.cn0 = cn0_q;
+      status_value.bit_sync = bit_sync_q;
+      status_value.bit_edge_ms = bit_edge_q;
+    end
+  end
+
+  bul_loop_status u_status (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stage_i        (status_stage),
+      .stage_channel_i(channel_q),
+      .stage_status_i (status_value),
+      .stage_sample_i (dump_q.close_sample[StartSampleW-1:0] + ApplyDelay),
+      .dfe_valid_i    (dfe_valid_i),
+      .sample_count_i (sample_time_i.sample_count[StartSampleW-1:0]),
+      .status_o       (chan_status_o)
   );
 
   // Outputs
@@ -685,15 +1080,6 @@ module bul_loop_processor
   assign nco_update_o = nco_update_q;
   assign lock_lost_o = lock_lost_q;
 
-  // Drop report to the dump ring, not built yet
-  assign dump_record_dropped_o = 1'b0;
-
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_status
-    assign chan_status_o[c].mode = chan_mode_q[c];
-    assign chan_status_o[c].pll_lock = chan_pll_lock_q[c];
-    assign chan_status_o[c].fll_lock = chan_fll_lock_q[c];
-    assign chan_status_o[c].cn0 = '0;
-  end
 
   // Invariants
   `BUL_ASSERT(DumpBudget, budget_q < BudgetW'(DumpBudgetClocks), clk_i, rst_ni)

@@ -9,7 +9,8 @@ module bul_loop_record_fifo
     input  dump_record_t record_i,
     output logic         valid_o,
     input  logic         ready_i,
-    output dump_record_t record_o
+    output dump_record_t record_o,
+    output logic         dropped_o
 );
 
   `include "bul_assert.svh"
@@ -19,13 +20,12 @@ module bul_loop_record_fifo
   localparam int unsigned CountW = PtrW + 1;
   localparam logic [PtrW-1:0] PtrStep = 1;
   localparam logic [CountW-1:0] CountStep = 1;
-  localparam logic [15:0] DropStep = 1;
 
   dump_record_t [Depth-1:0] entries_q;
   logic [PtrW-1:0] write_ptr_q;
   logic [PtrW-1:0] read_ptr_q;
   logic [CountW-1:0] count_q;
-  logic [15:0] drop_count_q;
+  logic dropped_q;
   logic pop;
   logic full;
   logic write;
@@ -41,7 +41,7 @@ module bul_loop_record_fifo
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
-      drop_count_q <= '0;
+      dropped_q <= 1'b0;
     end else begin
       if (write) begin
         write_ptr_q <= write_ptr_q + PtrStep;
@@ -54,9 +54,7 @@ module bul_loop_record_fifo
       end else if (pop && !write) begin
         count_q <= count_q - CountStep;
       end
-      if (push_i && !write && drop_count_q != '1) begin
-        drop_count_q <= drop_count_q + DropStep;
-      end
+      dropped_q <= push_i && !write;
     end
   end
 
@@ -66,14 +64,15 @@ module bul_loop_record_fifo
     end
   end
 
-  assign valid_o  = (count_q != '0);
-  assign record_o = entries_q[read_ptr_q];
+  assign valid_o   = (count_q != '0);
+  assign record_o  = entries_q[read_ptr_q];
+  assign dropped_o = dropped_q;
 
   `BUL_ASSERT(RecordCountRange, count_q <= CountW'(Depth), clk_i, rst_ni)
   `BUL_ASSERT(RecordHeldUntilTaken, valid_o && !ready_i |=> valid_o && $stable(record_o), clk_i,
               rst_ni)
-  `BUL_ASSERT(RecordDropCounted, push_i && !write && drop_count_q != '1 |=> drop_count_q == $past
-                                 (drop_count_q) + DropStep, clk_i, rst_ni)
+  `BUL_ASSERT(RecordDropReported, push_i && !write |=> dropped_o, clk_i, rst_ni)
+  `BUL_ASSERT(RecordDropOnlyWhenFull, push_i && !write |-> full && !pop, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(RecordKnown, valid_o ? record_o : '0, clk_i, rst_ni)
 
 endmodule

@@ -17,6 +17,25 @@ typedef struct {
   int unsigned fll_count;
   longint carrier_word;
   longint unsigned code_word;
+  int unsigned cn0;
+  int unsigned cn0_count;
+  int unsigned cn0_length;
+  longint unsigned power_i;
+  longint unsigned power_q;
+  bit bit_sync;
+  int unsigned bit_edge;
+  int unsigned bit_number;
+  int unsigned hist[20];
+  int unsigned hist_total;
+  int unsigned hist_max;
+  int unsigned hist_bin;
+  bit prev_one;
+  bit prev_partial;
+  bit soft_armed;
+  bit soft_split;
+  int unsigned soft_length;
+  int soft_i;
+  int soft_q;
 } model_chan_t;
 
 typedef struct {
@@ -27,6 +46,12 @@ typedef struct {
   dump_record_t record;
   bit live;
   model_chan_t state;
+  bit has_soft;
+  bit record_taken;
+  softbit_record_t softbit;
+  bit stage;
+  chan_status_t status;
+  bit published;
 } model_result_t;
 
 class loop_model;
@@ -56,7 +81,93 @@ class loop_model;
     blank.fll_count = 0;
     blank.carrier_word = 0;
     blank.code_word = 0;
+    clear_tracking(blank);
     foreach (chan[c]) chan[c] = blank;
+  endfunction
+
+  // Estimator, histogram and soft-bit state of a new assignment
+  static function void clear_tracking(inout model_chan_t s);
+    s.cn0 = 0;
+    s.cn0_count = 0;
+    s.cn0_length = 0;
+    s.power_i = 0;
+    s.power_q = 0;
+    s.bit_sync = 0;
+    s.bit_edge = 0;
+    s.bit_number = 0;
+    foreach (s.hist[b]) s.hist[b] = 0;
+    s.hist_total = 0;
+    s.hist_max = 0;
+    s.hist_bin = 0;
+    s.prev_one = 0;
+    s.prev_partial = 0;
+    s.soft_armed = 0;
+    s.soft_split = 0;
+    s.soft_length = 0;
+    s.soft_i = 0;
+    s.soft_q = 0;
+  endfunction
+
+  // Base-2 logarithm in 1/256 by leading one and repeated squaring
+  static function longint lg(longint unsigned x);
+    int e;
+    longint unsigned y;
+    int f;
+    e = 0;
+    for (int b = 0; b < 64; b++) if (x[b]) e = b;
+    y = (e >= 15) ? (x >> (e - 15)) : (x << (15 - e));
+    f = 0;
+    for (int k = 0; k < 8; k++) begin
+      y = (y * y) >> 15;
+      if (y >= 65536) begin
+        f = 2 * f + 1;
+        y = y >> 1;
+      end else begin
+        f = 2 * f;
+      end
+    end
+    return 256 * e + f;
+  endfunction
+
+  localparam longint unsigned PowerMask = (longint'(1) << 54) - 1;
+
+  // C/N0 step of one dump
+  static function void estimate(inout model_chan_t s, input dump_t d, input bit locked,
+                                output bit published);
+    longint unsigned a, b;
+    published = 0;
+    if (!locked) begin
+      s.power_i = 0;
+      s.power_q = 0;
+      s.cn0_count = 0;
+      s.cn0_length = 0;
+      s.cn0 = 0;
+      return;
+    end
+    if (d.partial || s.prev_partial) return;
+    if (d.length_ms != s.cn0_length) begin
+      s.power_i = 0;
+      s.power_q = 0;
+      s.cn0_count = 0;
+      s.cn0_length = d.length_ms;
+    end
+    a = abs64(sext24(d.prompt.i));
+    b = abs64(sext24(d.prompt.q));
+    s.power_i = (s.power_i - (s.power_i >> 7) + a * a) & PowerMask;
+    s.power_q = (s.power_q - (s.power_q >> 7) + b * b) & PowerMask;
+    s.cn0_count = (s.cn0_count >= 64) ? 64 : s.cn0_count + 1;
+    if (s.cn0_count < 64) return;
+    published = 1;
+    if (s.power_i <= s.power_q) begin
+      s.cn0 = 0;
+    end else if (s.power_q == 0) begin
+      s.cn0 = 65535;
+    end else begin
+      longint dl, v;
+      dl = lg(s.power_i - s.power_q) - lg(s.power_q) - lg(s.cn0_length);
+      v = ((dl * 19266 + 8192) >>> 14) + 2699;
+      s.cn0 = (v < 0) ? 0 : (v > 65535) ? 65535 : int'(v);
+    end
   endfunction
 
   // Rounded scaled product
@@ -162,6 +273,9 @@ class loop_model;
     longint diff, sum, quotient, disc, e_c, e_p, d_f, length;
     longint prop, cprop, aid, v;
     int unsigned needed;
+    bit sign_change;
+    bit published;
+    int unsigned phase;
 
     res.has_update = 0;
     res.update = '0;
@@ -169,9 +283,18 @@ class loop_model;
     res.live = 0;
     res.channel = d.channel;
     res.record = make_record(d);
+    res.has_soft = 0;
+    res.record_taken = 0;
+    res.softbit = '0;
+    res.published = 0;
     s = chan[d.channel];
     res.state = s;
-    if (d.superseded) return res;
+    res.stage = 0;
+    res.status = '{mode: TrackFll, default: '0};
+    if (d.superseded) begin
+      res.stage = s.mode != TrackStopped;
+      return res;
+    end
 
     new_assignment = !s.valid || s.assignment != d.assignment;
     if (!new_assignment && s.mode == TrackStopped) return res;
@@ -196,9 +319,17 @@ class loop_model;
       s.mode = TrackFll;
       s.assignment = d.assignment;
       s.valid = 1;
+      clear_tracking(s);
     end
 
-    pll = (s.mode == TrackPll);
+    // Weak-signal coefficients
+    if (s.mode == TrackWeak) begin
+      cfg.pll_k1 = cfg.weak_pll_k1;
+      cfg.pll_k2 = cfg.weak_pll_k2;
+      cfg.dll_k1 = cfg.weak_dll_k1;
+      cfg.dll_k2 = cfg.weak_dll_k2;
+    end
+    pll = (s.mode == TrackPll) || (s.mode == TrackWeak);
     had_prev = s.prev_valid;
     length = d.length_ms;
 
@@ -235,6 +366,8 @@ class loop_model;
     if (had_prev) begin
       s.fll_metric = 16'(longint'(s.fll_metric) + ((abs64(d_f) - longint'(s.fll_metric)) >>> 3));
     end
+    sign_change = had_prev && (((theta - s.prev_angle) & 16'hc000) == 16'h4000 ||
+                               ((theta - s.prev_angle) & 16'hc000) == 16'h8000);
     s.prev_angle = int'(theta);
     s.prev_valid = 1;
 
@@ -245,9 +378,80 @@ class loop_model;
     if (had_prev) begin
       debounce(s.fll_metric < cfg.fll_lock_threshold, s.fll_lock, s.fll_count, needed);
     end
-    res.lost = (s.mode == TrackPll) && ((old_pll_lock && !s.pll_lock) ||
-                                        (old_fll_lock && !s.fll_lock));
+    res.lost = pll && ((old_pll_lock && !s.pll_lock) || (old_fll_lock && !s.fll_lock));
 
+    // C/N0
+    estimate(s, d, pll, published);
+    res.published = published;
+
+    // Bit-edge histogram
+    phase = int'(d.epoch_phase);
+    if (!s.bit_sync && cfg.bit_sync_min_count != 0 && had_prev && s.prev_one &&
+        d.length_ms == 1 && sign_change) begin
+      int unsigned bin;
+      bin = (phase == 0) ? 19 : phase - 1;
+      if (s.hist[bin] < 65535) s.hist[bin]++;
+      if (s.hist_total < 65535) s.hist_total++;
+      if (s.hist[bin] > s.hist_max) begin
+        s.hist_max = s.hist[bin];
+        s.hist_bin = bin;
+      end
+      if (s.hist_total >= cfg.bit_sync_min_count) begin
+        if (256 * s.hist_max >= int'(cfg.bit_sync_threshold) * s.hist_total) begin
+          s.bit_sync = 1;
+          s.bit_edge = s.hist_bin;
+        end else begin
+          foreach (s.hist[k]) s.hist[k] = 0;
+          s.hist_total = 0;
+          s.hist_max = 0;
+          s.hist_bin = 0;
+        end
+      end
+    end
+    s.prev_one = d.length_ms == 1;
+    s.prev_partial = d.partial;
+
+    // Soft bit
+    if (s.bit_sync) begin
+      int unsigned distance, span;
+      bit on_edge;
+      distance = (phase + 20 - s.bit_edge) % 20;
+      on_edge = distance == 0;
+      span = on_edge ? 20 : distance;
+      res.softbit.header.flags = {5'b0, s.pll_lock, s.soft_split || d.partial, 1'b0};
+      res.softbit.header.record_type = RecordSoftBit;
+      res.softbit.header.generation = d.generation;
+      res.softbit.epoch_count = d.epoch_count;
+      res.softbit.channel = 8'(d.channel);
+      res.softbit.prn = 8'(d.prn);
+      res.softbit.assignment = d.assignment;
+      res.softbit.length_ms = 5'(s.soft_length + d.length_ms);
+      res.softbit.prompt.i = 32'(s.soft_i + int'(sext24(d.prompt.i)));
+      res.softbit.prompt.q = 32'(s.soft_q + int'(sext24(d.prompt.q)));
+      res.softbit.close_sample = d.close_sample;
+      res.softbit.bit_number = s.bit_number;
+      if (!s.soft_armed || d.length_ms > span) begin
+        s.soft_armed = on_edge;
+        s.soft_i = 0;
+        s.soft_q = 0;
+        s.soft_length = 0;
+        s.soft_split = 0;
+      end else begin
+        s.soft_i += int'(sext24(d.prompt.i));
+        s.soft_q += int'(sext24(d.prompt.q));
+        s.soft_length = (s.soft_length + d.length_ms) % 32;
+        if (on_edge || d.partial) begin
+          res.has_soft = 1;
+          s.soft_i = 0;
+          s.soft_q = 0;
+          s.soft_length = 0;
+          s.soft_split = d.partial;
+        end
+      end
+      if (on_edge) s.bit_number++;
+    end
+
+    // Mode
     res.update.stop = 0;
     if (s.mode == TrackFll && s.fll_lock) begin
       s.mode = TrackPll;
@@ -262,6 +466,12 @@ class loop_model;
       s.fll_count = 0;
       s.pll_metric = 16384;
       s.fll_metric = 16384;
+    end else if (s.mode == TrackPll && cfg.weak_enable && s.bit_sync && published &&
+                 s.cn0 < cfg.weak_enter_cn0) begin
+      s.mode = TrackWeak;
+    end else if (s.mode == TrackWeak && (!cfg.weak_enable ||
+                                         (published && s.cn0 > cfg.weak_exit_cn0))) begin
+      s.mode = TrackPll;
     end
 
     res.has_update = 1;
@@ -270,6 +480,16 @@ class loop_model;
     res.update.apply_sample = d.close_sample[31:0] + 32'd2048;
     res.update.carrier_freq = 32'(s.carrier_word);
     res.update.code_rate = 32'(s.code_word);
+    res.update.weak_mode = s.mode == TrackWeak;
+    res.update.bit_sync = s.bit_sync;
+    res.update.bit_edge = 5'(s.bit_edge);
+    res.stage = 1;
+    res.status.mode = s.mode;
+    res.status.pll_lock = s.pll_lock;
+    res.status.fll_lock = s.fll_lock;
+    res.status.cn0 = 16'(s.cn0);
+    res.status.bit_sync = s.bit_sync;
+    res.status.bit_edge_ms = 5'(s.bit_edge);
     chan[d.channel] = s;
     res.state = s;
     return res;

@@ -7,6 +7,8 @@ rtl/track/bul_loop_cordic.sv
 rtl/track/bul_loop_divider.sv
 rtl/track/bul_loop_filter.sv
 rtl/track/bul_loop_update.sv
+rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_record_fifo.sv
+rtl/track/bul_loop_status.sv
 rtl/track/bul_loop_processor.sv
 dv/tb/loop_processor/tb_loop_processor.sv

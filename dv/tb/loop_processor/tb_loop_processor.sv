@@ -26,6 +26,8 @@ module tb_loop_processor;
   dump_record_t record;
   chan_status_t [NumChannels-1:0] chan_status;
   logic [NumChannels-1:0] lock_lost;
+  logic dfe_valid;
+  logic record_dropped;
 
   bul_loop_processor dut (
       .clk_i              (clk),
@@ -35,6 +37,7 @@ module tb_loop_processor;
       .dump_read_slot_o   (read_slot),
       .dump_read_i        (read_dump),
       .active_cfg_i       (cfg),
+      .dfe_valid_i        (dfe_valid),
       .sample_time_i      (sample_time),
       .nco_update_valid_o (nco_valid),
       .nco_update_o       (nco_update),
@@ -42,7 +45,8 @@ module tb_loop_processor;
       .dump_record_ready_i(record_ready),
       .dump_record_o      (record),
       .chan_status_o      (chan_status),
-      .lock_lost_o        (lock_lost)
+      .lock_lost_o        (lock_lost),
+      .dump_record_dropped_o(record_dropped)
   );
 
   initial begin
@@ -50,11 +54,11 @@ module tb_loop_processor;
     forever #(ClockPeriod / 2) clk = ~clk;
   end
 
-  // Two lanes of dump registers, read combinationally
+  // Two lanes of dump registers, read through a register as the lane does
   dump_t lane_regs[NumLanes][SlotsPerLane];
-  always_comb begin
+  always @(posedge clk) begin
     for (int l = 0; l < NumLanes; l++) begin
-      read_dump[l] = (read_slot[l] < SlotsPerLane) ? lane_regs[l][read_slot[l]] : '0;
+      read_dump[l] <= (read_slot[l] < SlotsPerLane) ? lane_regs[l][read_slot[l]] : '0;
     end
   end
 
@@ -69,6 +73,66 @@ module tb_loop_processor;
     sample_time = '0;
     sample_time.sample_count = sample_count;
   end
+  assign dfe_valid = rst_n && strobe_phase == 11;
+
+  // Status the RTL should show: staged with each result, shown from the
+  // first sample after the apply sample, three clocks after the strobe
+  typedef struct {
+    chan_status_t status;
+    logic [31:0] apply;
+  } staged_t;
+  staged_t staged[NumChannels][$];
+  chan_status_t shown[NumChannels];
+  logic [31:0] strobe_sample[4];
+  bit strobe_seen[4];
+  int unsigned status_checks;
+  int unsigned drops_seen;
+
+  function automatic void reset_status();
+    for (int c = 0; c < NumChannels; c++) begin
+      staged[c].delete();
+      shown[c] = '{mode: TrackFll, default: '0};
+    end
+    foreach (strobe_seen[k]) strobe_seen[k] = 0;
+  endfunction
+
+  function automatic void stage_result(model_result_t r);
+    if (r.stage) begin
+      staged[r.channel].push_back('{r.status, r.update.apply_sample});
+      if (!r.live) staged[r.channel][$].apply = r.record.close_sample[31:0] + 32'd2048;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_status();
+    end else begin
+      if (strobe_seen[3]) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          while (staged[c].size() > 0 &&
+                 $signed(strobe_sample[3] - staged[c][0].apply) > 0) begin
+            shown[c] = staged[c][0].status;
+            void'(staged[c].pop_front());
+          end
+          if (chan_status[c] !== shown[c]) begin
+            errors++;
+            if (errors <= 30) begin
+              $display("ERROR cycle %0d: ch%0d status %p expected %p", cycles, c, chan_status[c],
+                       shown[c]);
+            end
+          end
+          status_checks++;
+        end
+      end
+      for (int k = 3; k > 0; k--) begin
+        strobe_seen[k] = strobe_seen[k-1];
+        strobe_sample[k] = strobe_sample[k-1];
+      end
+      strobe_seen[0] = dfe_valid;
+      strobe_sample[0] = 32'(sample_count);
+      if (record_dropped) drops_seen++;
+    end
+  end
 
   loop_model model;
   model_result_t expected[$];
@@ -81,6 +145,8 @@ module tb_loop_processor;
   int unsigned lost_seen;
   int unsigned stops_seen;
   int unsigned ready_percent;
+  int unsigned softbits_seen;
+  int unsigned split_softbits_seen;
   longint min_margin;
 
   // Per-dump timing inside a burst
@@ -113,7 +179,7 @@ module tb_loop_processor;
   endfunction
 
   function automatic longint unsigned ram_word(int unsigned channel, int unsigned word);
-    return longint'(dut.u_state_ram.mem_q[channel*8+word]);
+    return longint'(dut.u_state_ram.mem_q[channel*32+word]);
   endfunction
 
   // Compare the stored loop state with the model
@@ -130,16 +196,12 @@ module tb_loop_processor;
   endfunction
 
   // Match the outputs against the model, in dump order
-  int unsigned status_channel;
-  model_chan_t status_state;
-  bit status_pending;
   int unsigned update_index;
   int unsigned record_index;
 
   bit reset_held;
   always @(posedge clk) begin
     if (!rst_n) begin
-      status_pending <= 1'b0;
       if (reset_held && (nco_valid || record_valid || lock_lost != '0)) begin
         fail("output active in reset");
       end
@@ -147,13 +209,6 @@ module tb_loop_processor;
     end else begin
       cycles++;
       reset_held = 1'b0;
-      if (status_pending) begin
-        check("status mode", chan_status[status_channel].mode, status_state.mode);
-        check("status pll_lock", chan_status[status_channel].pll_lock, status_state.pll_lock);
-        check("status fll_lock", chan_status[status_channel].fll_lock, status_state.fll_lock);
-        check("status cn0", chan_status[status_channel].cn0, 0);
-        status_pending <= 1'b0;
-      end
 
       if (nco_valid) begin
         longint margin;
@@ -177,9 +232,7 @@ module tb_loop_processor;
           if (e.lost) lost_seen++;
           if (e.update.stop) stops_seen++;
           check_state(e.channel, e.state);
-          status_channel <= e.channel;
-          status_state   <= e.state;
-          status_pending <= 1'b1;
+          last_update[e.channel] = nco_update;
         end
         margin = longint'(signed'(nco_update.apply_sample - 32'(sample_count)));
         if (margin < min_margin) min_margin = margin;
@@ -213,12 +266,20 @@ module tb_loop_processor;
           model_result_t e;
           e = expected[0];
           if (e.has_update) fail("record ahead of its update");
-          check_wide("record", RecordBits'(record), RecordBits'(e.record));
-          if (record.header.flags[0]) begin
-            stale_seen++;
-            if (model.chan[e.channel].valid) check_state(e.channel, model.chan[e.channel]);
+          if (e.record_taken) begin
+            check_wide("soft-bit record", RecordBits'(record), RecordBits'(e.softbit));
+            softbits_seen++;
+            if (record.header.flags[1]) split_softbits_seen++;
+            void'(expected.pop_front());
+          end else begin
+            check_wide("record", RecordBits'(record), RecordBits'(e.record));
+            if (record.header.flags[0]) begin
+              stale_seen++;
+              if (model.chan[e.channel].valid) check_state(e.channel, model.chan[e.channel]);
+            end
+            if (e.has_soft) expected[0].record_taken = 1;
+            else void'(expected.pop_front());
           end
-          void'(expected.pop_front());
         end
       end
       record_ready <= ($urandom_range(0, 99) < ready_percent);
@@ -251,6 +312,8 @@ module tb_loop_processor;
     c.pll_lock_threshold = 16'($urandom_range(1000, 12000));
     c.fll_lock_threshold = 16'($urandom_range(1000, 12000));
     c.lock_count = 8'($urandom_range(0, 3));
+    c.bit_sync_min_count = 16'($urandom_range(0, 3));
+    c.bit_sync_threshold = 8'($urandom_range(0, 255));
     return c;
   endfunction
 
@@ -271,6 +334,7 @@ module tb_loop_processor;
     d.length_ms = 5'(length);
     d.partial = $urandom_range(0, 1);
     d.epoch_count = $urandom;
+    d.epoch_phase = 5'($urandom_range(0, 19));
     d.close_sample = 48'(close);
     big = (1 << 23) - 1;
     if ($urandom_range(0, 2) == 0) begin
@@ -301,6 +365,9 @@ module tb_loop_processor;
                             longint unsigned close);
     sample_count = close;
     burst_done   = 0;
+
+    // Let the time base show the closing sample before the lane pushes
+    repeat (26) @(negedge clk);
     for (int s = 0; s < SlotsPerLane; s++) begin
       @(negedge clk);
       push_valid = '0;
@@ -312,6 +379,7 @@ module tb_loop_processor;
           push_valid[l] = 1'b1;
           push_slot[l] = SlotW'(s);
           expected.push_back(model.process(dumps[c], cfg[c]));
+          stage_result(expected[$]);
         end
       end
       if (s == 0) burst_push_cycle = cycles + 1;
@@ -462,24 +530,234 @@ module tb_loop_processor;
         new_freq_hz   = real'(signed'(32'(model.chan[channel].carrier_word))) * fs / 4294967296.0;
         new_code_rate = real'(model.chan[channel].code_word) * fs / 4294967296.0;
       end
-      if (fll_lock_at < 0 && chan_status[channel].fll_lock) fll_lock_at = k;
-      if (pll_at < 0 && chan_status[channel].mode == TrackPll) begin
+      if (fll_lock_at < 0 && model.chan[channel].fll_lock) fll_lock_at = k;
+      if (pll_at < 0 && model.chan[channel].mode == TrackPll) begin
         pll_at = k;
 
         // Narrow the FLL assistance once the PLL runs, as a host would
         cfg[channel].fll_k1 = 16'd2100;
         cfg[channel].fll_k2 = 16'd134;
       end
-      if (pll_lock_at < 0 && chan_status[channel].pll_lock) pll_lock_at = k;
+      if (pll_lock_at < 0 && model.chan[channel].pll_lock) pll_lock_at = k;
       if (k % 50 == 0 || k == num_dumps - 1) begin
         $display("loop_processor:   dump %0d: error %0.2f Hz, %0.3f chip, metrics %0d %0d, %s%s%s",
                  k, plant_freq_hz - new_freq_hz, plant_tau, model.chan[channel].pll_metric,
-                 model.chan[channel].fll_metric, chan_status[channel].mode.name(),
-                 chan_status[channel].fll_lock ? " fll_lock" : "",
-                 chan_status[channel].pll_lock ? " pll_lock" : "");
+                 model.chan[channel].fll_metric, model.chan[channel].mode.name(),
+                 model.chan[channel].fll_lock ? " fll_lock" : "",
+                 model.chan[channel].pll_lock ? " pll_lock" : "");
       end
     end
     final_error_hz = plant_freq_hz - new_freq_hz;
+  endtask
+
+  // Bank for the directed tracking tests, quick to lock on a clean prompt
+  function automatic chan_cfg_t tracking_cfg();
+    chan_cfg_t c;
+    c = '0;
+    c.spacing = SpacingHalf;
+    c.code_rate = 32'h2000_0000;
+    c.fll_k1 = 16'd2100;
+    c.fll_k2 = 16'd134;
+    c.pll_k1 = 16'd21000;
+    c.pll_k2 = 16'd6700;
+    c.dll_k1 = 16'd11200;
+    c.dll_k2 = 16'd15300;
+    c.pll_lock_threshold = 16'd20000;
+    c.fll_lock_threshold = 16'd20000;
+    c.lock_count = 8'd1;
+    c.weak_pll_k1 = 16'd8000;
+    c.weak_pll_k2 = 16'd900;
+    c.weak_dll_k1 = 16'd2000;
+    c.weak_dll_k2 = 16'd400;
+    return c;
+  endfunction
+
+  // One dump of a phase-locked signal in noise: amplitude and noise per
+  // component in sum units, data bit taken from the epoch count
+  longint unsigned track_epoch[NumChannels];
+  bit track_bits[NumChannels][int];
+  int unsigned track_generation[NumChannels];
+  nco_update_t last_update[NumChannels];
+
+  function automatic int data_bit(int unsigned channel, longint unsigned epoch, int unsigned edge_phase);
+    longint bit_index;
+    bit_index = (longint'(epoch) - longint'(edge_phase) - 1 + 2000) / 20;
+    if (!track_bits[channel].exists(int'(bit_index))) begin
+      track_bits[channel][int'(bit_index)] = ($urandom_range(0, 99) < 80) ?
+          !track_bits[channel][int'(bit_index)-1] : track_bits[channel][int'(bit_index)-1];
+    end
+    return track_bits[channel][int'(bit_index)] ? -1 : 1;
+  endfunction
+
+  task automatic track_dump(int unsigned channel, int unsigned length, bit partial, real cn0_dbhz,
+                            real sigma_ms, int unsigned edge_phase);
+    dump_t d;
+    dump_t dumps[NumChannels];
+    bit present[NumChannels];
+    real sigma, amplitude_ms, sum_i;
+    foreach (present[c]) present[c] = (c == channel);
+    sigma = sigma_ms * $sqrt(real'(length));
+    amplitude_ms = sigma_ms * $sqrt(2.0 * $pow(10.0, cn0_dbhz / 10.0) * 0.001);
+    sum_i = 0.0;
+    for (int k = 1; k <= length; k++) begin
+      sum_i += amplitude_ms * real'(data_bit(channel, track_epoch[channel] + k, edge_phase));
+    end
+    track_epoch[channel] += length;
+    d = '0;
+    d.channel = ChanW'(channel);
+    d.prn = PrnW'(channel);
+    d.generation = GenW'(track_generation[channel]);
+    d.assignment = assignment[channel];
+    d.length_ms = 5'(length);
+    d.partial = partial;
+    d.epoch_count = 32'(track_epoch[channel]);
+    d.epoch_phase = 5'(track_epoch[channel] % 20);
+    d.close_sample = 48'(next_close);
+    d.prompt.i = CorrW'(longint'(sum_i + sigma * gauss()));
+    d.prompt.q = CorrW'(longint'(sigma * gauss()));
+    d.early.i = CorrW'(longint'(0.75 * sum_i + sigma * gauss()));
+    d.early.q = CorrW'(longint'(sigma * gauss()));
+    d.late.i = CorrW'(longint'(0.75 * sum_i + sigma * gauss()));
+    d.late.q = CorrW'(longint'(sigma * gauss()));
+    dumps[channel] = d;
+    push_burst(dumps, present, next_close);
+    wait_drained();
+    next_close += length * MsSamples;
+  endtask
+
+  // Length of the next dump as the lane would close it
+  function automatic int unsigned lane_length(int unsigned channel);
+    if (model.chan[channel].mode == TrackWeak && model.chan[channel].bit_sync) begin
+      return 20 - int'((track_epoch[channel] + 20 - model.chan[channel].bit_edge) % 20);
+    end
+    return 1;
+  endfunction
+
+  // Bit sync, soft bits, weak-signal entry and exit, a split bit and a
+  // reassignment in weak-signal mode on one channel
+  task automatic weak_signal_test();
+    int unsigned channel;
+    int unsigned sync_at, weak_at, exit_at, reenter_at;
+    int unsigned soft_before, split_before, edge_phase;
+    int cn0_pll, cn0_weak;
+    channel = 3;
+    edge_phase = 7;
+    cfg[channel] = tracking_cfg();
+    cfg[channel].bit_sync_min_count = 16'd20;
+    cfg[channel].bit_sync_threshold = 8'd179;
+    cfg[channel].weak_enable = 1'b1;
+    cfg[channel].weak_enter_cn0 = 16'd5000;
+    cfg[channel].weak_exit_cn0 = 16'd3000;
+    assignment[channel] = assignment[channel] + 1;
+    track_epoch[channel] = 0;
+    track_bits[channel].delete();
+    track_bits[channel][99] = 1'b0;
+    track_generation[channel] = 40;
+    soft_before = softbits_seen;
+    split_before = split_softbits_seen;
+    sync_at = 0;
+    weak_at = 0;
+    exit_at = 0;
+    reenter_at = 0;
+    cn0_pll = -1;
+    cn0_weak = -1;
+    for (int k = 0; k < 3000 && reenter_at == 0; k++) begin
+      int unsigned length;
+      track_mode_e mode_before;
+      mode_before = model.chan[channel].mode;
+      length = lane_length(channel);
+
+      // A commit inside the second 20 ms bit splits it
+      if (weak_at != 0 && k == weak_at + 2 && length == 20) begin
+        track_dump(channel, 6, 1'b1, 40.0, 2000.0, edge_phase);
+        track_generation[channel]++;
+        length = 14;
+      end
+      track_dump(channel, length, 1'b0, 40.0, 2000.0, edge_phase);
+      if (sync_at == 0 && model.chan[channel].bit_sync) begin
+        sync_at = k;
+        $display("loop_processor:   bit sync at dump %0d, bit edge %0d", k,
+                 model.chan[channel].bit_edge);
+        if (model.chan[channel].bit_edge != edge_phase) fail("bit sync on the wrong epoch");
+      end
+      if (mode_before == TrackPll && model.chan[channel].mode == TrackWeak) begin
+        if (weak_at == 0) begin
+          weak_at = k;
+          cn0_pll = int'(model.chan[channel].cn0);
+          $display("loop_processor:   weak-signal mode at dump %0d, C/N0 %0d (0.01 dB-Hz)", k,
+                   cn0_pll);
+        end else begin
+          reenter_at = k;
+        end
+      end
+      if (mode_before == TrackWeak && model.chan[channel].mode == TrackPll) begin
+        exit_at = k;
+        cn0_weak = int'(model.chan[channel].cn0);
+        $display("loop_processor:   back to PLL at dump %0d, C/N0 %0d (0.01 dB-Hz)", k, cn0_weak);
+      end
+    end
+    $display("loop_processor:   %0d soft-bit records, %0d marked partial",
+             softbits_seen - soft_before, split_softbits_seen - split_before);
+    if (sync_at == 0 || weak_at == 0 || exit_at == 0 || reenter_at == 0) begin
+      fail("weak-signal entry and exit not seen");
+    end
+    if (split_softbits_seen - split_before != 2) fail("split bit did not give two partial records");
+    if (softbits_seen - soft_before < 60) fail("too few soft-bit records");
+
+    // C/N0 of a 40 dB-Hz signal, from 1 ms and from 20 ms dumps, within three
+    // standard deviations of the estimator (0.42 and 0.39 dB)
+    if (cn0_pll < 4000 - 130 || cn0_pll > 4000 + 130) fail("C/N0 from 1 ms dumps off");
+    if (cn0_weak < 4000 - 120 || cn0_weak > 4000 + 120) fail("C/N0 from 20 ms dumps off");
+
+    // Reassign the channel in weak-signal mode: the stale dump writes nothing
+    // back and the new assignment starts in FLL pull-in with 1 ms dumps
+    if (model.chan[channel].mode != TrackWeak) fail("channel not in weak-signal mode");
+    begin
+      dump_t dumps[NumChannels];
+      bit present[NumChannels];
+      foreach (present[c]) present[c] = (c == channel);
+      dumps[channel] = random_dump(channel, assignment[channel], next_close, 20);
+      dumps[channel].superseded = 1'b1;
+      push_burst(dumps, present, next_close);
+      wait_drained();
+      next_close += 20 * MsSamples;
+    end
+    assignment[channel] = assignment[channel] + 1;
+    track_epoch[channel] = 0;
+    track_dump(channel, 1, 1'b0, 40.0, 2000.0, edge_phase);
+    if (last_update[channel].weak_mode || last_update[channel].bit_sync) begin
+      fail("reassigned channel kept weak-signal mode or bit sync");
+    end
+    if (model.chan[channel].mode != TrackFll || model.chan[channel].cn0 != 0) begin
+      fail("reassigned channel did not restart in FLL pull-in");
+    end
+    repeat (2100 * 6) @(posedge clk);
+    if (chan_status[channel].mode != TrackFll || chan_status[channel].bit_sync ||
+        chan_status[channel].cn0 != 0) begin
+      fail("status of the reassigned channel not reset");
+    end
+  endtask
+
+  // C/N0 estimate against the signal's C/N0, over 400 dumps after lock
+  task automatic cn0_point(int unsigned channel, real cn0_dbhz, int unsigned length,
+                           real tolerance_db);
+    int estimate;
+    cfg[channel] = tracking_cfg();
+    assignment[channel] = assignment[channel] + 1;
+    track_epoch[channel] = 0;
+    track_bits[channel].delete();
+    track_bits[channel][99] = 1'b0;
+    for (int k = 0; k < 400; k++) begin
+      track_dump(channel, length, 1'b0, cn0_dbhz, 2000.0, 0);
+    end
+    estimate = int'(model.chan[channel].cn0);
+    $display("loop_processor:   %0.0f dB-Hz, %0d ms dumps: C/N0 %0.2f dB-Hz (tolerance %0.2f dB)",
+             cn0_dbhz, length, real'(estimate) / 100.0, tolerance_db);
+    if (model.chan[channel].mode != TrackPll) fail("C/N0 channel not in PLL");
+    if (real'(estimate) / 100.0 - cn0_dbhz > tolerance_db ||
+        cn0_dbhz - real'(estimate) / 100.0 > tolerance_db) begin
+      fail("C/N0 estimate off");
+    end
   endtask
 
   initial begin
@@ -583,25 +861,40 @@ module tb_loop_processor;
       int unsigned drops_before;
       int unsigned updates_before;
       int unsigned live_updates;
-      drops_before   = dut.u_record_fifo.drop_count_q;
+      int unsigned offered;
+      int unsigned kept;
+      model_result_t held[$];
+      drops_before   = drops_seen;
       updates_before = updates_seen;
       for (int c = 0; c < NumChannels; c++) begin
         dumps[c] = random_dump(c, assignment[c], next_close, 1);
       end
       push_burst(dumps, present, next_close);
       live_updates = 0;
-      foreach (expected[k]) if (expected[k].has_update) live_updates++;
-      repeat (24 * Budget) @(posedge clk);
-      $display("loop_processor:   %0d of %0d updates, %0d records dropped",
-               updates_seen - updates_before, live_updates,
-               dut.u_record_fifo.drop_count_q - drops_before);
-      if (updates_seen - updates_before != live_updates) fail("updates held by the dump ring");
-      if (dut.u_record_fifo.drop_count_q - drops_before != NumChannels - 4) begin
-        fail("drop count wrong");
+      offered = 0;
+      foreach (expected[k]) begin
+        if (expected[k].has_update) live_updates++;
+        offered += expected[k].has_soft ? 2 : 1;
       end
+      repeat (24 * Budget) @(posedge clk);
+      $display("loop_processor:   %0d of %0d updates, %0d of %0d records dropped",
+               updates_seen - updates_before, live_updates, drops_seen - drops_before, offered);
+      if (updates_seen - updates_before != live_updates) fail("updates held by the dump ring");
+      if (drops_seen - drops_before != offered - 4) fail("dropped record pulses wrong");
 
       // Only the four oldest records remain
-      for (int k = 0; k < NumChannels - 4; k++) void'(expected.pop_back());
+      kept = 0;
+      foreach (expected[k]) begin
+        if (kept < 4) begin
+          kept++;
+          if (expected[k].has_soft) begin
+            if (kept < 4) kept++;
+            else expected[k].has_soft = 0;
+          end
+          held.push_back(expected[k]);
+        end
+      end
+      expected = held;
       ready_percent = 100;
       wait_drained();
       next_close += MsSamples;
@@ -630,6 +923,7 @@ module tb_loop_processor;
     push_valid[0] = 1'b1;
     push_slot[0] = 4'd5;
     expected.push_back(model.process(dumps[5], cfg[5]));
+    stage_result(expected[$]);
     burst_done = 1;
     last_done_cycle = cycles;
     @(negedge clk);
@@ -638,6 +932,18 @@ module tb_loop_processor;
     next_close += 2 * MsSamples;
     for (int c = 0; c < NumChannels; c++) present[c] = 1'b1;
     random_bursts(3, 1'b0, 5);
+
+    // Tracking features on channel 3
+    $display("loop_processor: bit sync, soft bits and weak-signal mode");
+    weak_signal_test();
+
+    // C/N0 accuracy, tolerance three standard deviations of the estimator
+    $display("loop_processor: C/N0 estimate against the signal");
+    cn0_point(4, 30.0, 1, 2.2);
+    cn0_point(4, 45.0, 1, 1.3);
+    cn0_point(4, 55.0, 1, 1.2);
+    cn0_point(4, 20.0, 20, 1.7);
+    cn0_point(4, 30.0, 20, 1.2);
 
     // Closed loop with a simple plant
     $display("loop_processor: closed loop, FLL pull-in then PLL");
@@ -675,11 +981,14 @@ module tb_loop_processor;
       if (lost_seen - lost_at_step != 1 || stops_seen - stops_before != 1) begin
         fail("frequency step did not stop the channel");
       end
+      repeat (2100 * 6) @(posedge clk);
       if (chan_status[0].mode != TrackStopped) fail("channel not stopped after the loss");
     end
 
     $display("loop_processor: %0d checks, %0d updates, %0d records, %0d stale, %0d losses", checks,
              updates_seen, records_seen, stale_seen, lost_seen);
+    $display("loop_processor: %0d soft-bit records (%0d split), %0d status checks", softbits_seen,
+             split_softbits_seen, status_checks);
     $display("loop_processor: clocks per dump max %0d mean %0d over %0d dumps (budget %0d)",
              max_dump_clocks, int'(sum_dump_clocks / timed_dumps), timed_dumps, Budget);
     if (max_dump_clocks >= Budget) fail("dump budget exceeded");
