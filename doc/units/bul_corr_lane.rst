@@ -204,8 +204,8 @@ starts disabled with generation 0 and assignment count 0.
      - 1
      - Bit sync arrived, the next epoch closes the interval
    * - accumulators
-     - 10 x 30, signed
-     - I and Q of the five taps, 6 bits below the dump value
+     - 10 x 32, signed
+     - I and Q of the five taps, 8 bits below the dump value
    * - stored update
      - ``nco_update_t`` fields and a valid bit, including ``weak_mode``,
        ``bit_sync`` and ``bit_edge``
@@ -373,20 +373,22 @@ The DFE gives exactly 8 samples per chip. A hard replica would leave every sum
 unchanged while the code phase moves inside a 1/8-chip cell, so the replica is
 the mean of the code over the sample, taken as 1/8 chip from the tap's phase.
 Only the sample whose 1/8 chip straddles a chip edge is affected, and there
-the two chips are weighted with 6 bits of the code fraction. The sums are then
-a continuous function of code phase with 1/512-chip steps. For one tap:
+the two chips are weighted with 8 bits of the code fraction. The sums are then
+a continuous function of code phase with 1/2,048-chip steps, finer than the
+thermal code jitter of a 1 Hz DLL at 50 dB-Hz (about 0.0008 chip). For one
+tap:
 
 #. ``u = F[31:28] + o``, a signed sum in -16 to 31.
 #. ``n = -1`` if ``u < 0``, ``n = 0`` if ``u < 16``, otherwise ``n = 1``.
    ``sub = u mod 16``.
 #. ``A = W[n + 1]`` and ``B = W[n + 2]`` (the tap's chip and the next chip),
    each mapped to +1 or -1.
-#. If ``sub >= 14`` the sample straddles the edge. With the 6-bit weight
-   ``w = {sub[0], F[27:23]}`` (0 to 63), the replica is
-   ``r = A * (64 - w) + B * w``.
-#. Otherwise ``r = 64 * A``.
+#. If ``sub >= 14`` the sample straddles the edge. With the 8-bit weight
+   ``w = {sub[0], F[27:21]}`` (0 to 255), the replica is
+   ``r = A * (256 - w) + B * w``.
+#. Otherwise ``r = 256 * A``.
 
-The replica r lies in -64 to 64 and is the same for the I and Q sums of the
+The replica r lies in -256 to 256 and is the same for the I and Q sums of the
 tap. The window is fixed at the last 1/8 chip of every chip and does not
 follow CR.
 
@@ -394,13 +396,13 @@ Correlators and saturation
 --------------------------
 
 In a pass whose sample belongs to a running assignment, each tap's I and Q
-accumulators add ``WI * r`` and ``WQ * r``. The accumulators are 30 bits
-(CorrW + 6), and each addition saturates to -2^29 or 2^29 - 1. A dump reports
-bits 29 to 6 of the accumulator (the value divided by 64 and rounded toward
+accumulators add ``WI * r`` and ``WQ * r``. The accumulators are 32 bits
+(CorrW + 8), and each addition saturates to -2^31 or 2^31 - 1. A dump reports
+bits 31 to 8 of the accumulator (the value divided by 256 and rounded toward
 minus infinity) as the CorrW-bit sum.
 
-A product is at most 48 * 64 = 3,072 in magnitude, so saturation needs more
-than (2^29 - 1) / 3,072 = 174,762 samples of full-scale input in phase with
+A product is at most 48 * 256 = 12,288 in magnitude, so saturation needs more
+than (2^31 - 1) / 12,288 = 174,762 samples of full-scale input in phase with
 the replica, which is 21.35 ms. Any dump of up to 21 code periods (the largest
 is a first dump of 20 epochs plus its fold) does not saturate while CR stays
 within 1.6 % of 2^29. The saturation logic covers configurations outside that
@@ -470,7 +472,7 @@ fields are:
    * - ``close_sample``
      - ``sample_time_i.sample_count`` of the closing sample
    * - five ``corr_t`` sums
-     - accumulators including the closing sample, bits 29 to 6
+     - accumulators including the closing sample, bits 31 to 8
 
 ``dump_read_o`` is a register loaded every clock from the dump register that
 ``dump_read_slot_i`` selects, so it shows that register one clock later.
@@ -677,7 +679,12 @@ and the commit, update, restart and reset rules below:
 * a bank taken on a start sample, which delays the restart by one sample,
 * reset in mid-tracking, an update during reset (refused), and commits, an
   update and a sample in the first clock after each reset,
-* all 12 slots closing dumps on the same sample for five epochs in a row.
+* all 12 slots closing dumps on the same sample for five epochs in a row,
+* bit sync and weak-signal intervals carried by the updates: a coherent-length
+  commit that waits for the bit edge and is followed by 4 ms dumps on the
+  bit edges, 20 ms dumps on the bit edges, a reassignment that returns to
+  1 ms dumps without bit sync, and a return to 1 ms dumps that again waits
+  for a bit edge.
 
 Known limitations
 -----------------

@@ -30,7 +30,7 @@ module bul_corr_lane
   localparam int unsigned TapPhaseW = 6;
   localparam int unsigned WipeW = 7;
   localparam int unsigned WindowChips = 4;
-  localparam int unsigned WeightFracW = 5;
+  localparam int unsigned WeightFracW = 7;
   localparam int unsigned TableW = 3;
   localparam int unsigned TableIndexW = 4;
   localparam int unsigned IntervalW = 5;
@@ -416,8 +416,9 @@ module bul_corr_lane
   assign s1_boundary_phase = bit_sync_q[s1_slot_q] ? s1_bit_phase : s1_next_epoch_phase;
   assign s1_length = weak_q[s1_slot_q] ? DumpLen20 : dump_len_q[s1_slot_q];
   assign s1_bit_edge = bit_sync_q[s1_slot_q] && s1_bit_phase == '0;
-  assign s1_boundary = s1_epoch && s1_first_seen &&
-                       (realign_q[s1_slot_q] || on_boundary(s1_boundary_phase, s1_length));
+  assign s1_boundary = s1_epoch && s1_first_seen && (realign_q[s1_slot_q] || on_boundary(
+      s1_boundary_phase, s1_length
+  ));
 
   // A coherent-length change waits for a bit edge after bit sync
   assign s1_allow = !s1_running || (s1_epoch && s1_first_seen);
@@ -455,6 +456,8 @@ module bul_corr_lane
   logic [SlotsPerLane-1:0] s2_slot_select_q;
   logic [SlotsPerLane-1:0] s2_allow_q;
   logic [SlotsPerLane-1:0] s2_allow_length_q;
+  logic s2_allow_one_q;
+  logic s2_allow_length_one_q;
   logic s2_update_weak_q;
   logic s2_update_bit_sync_q;
   logic [EpochPhaseW-1:0] s2_update_bit_edge_q;
@@ -491,6 +494,8 @@ module bul_corr_lane
       s2_slot_select_q <= '0;
       s2_allow_q <= '0;
       s2_allow_length_q <= '0;
+      s2_allow_one_q <= 1'b0;
+      s2_allow_length_one_q <= 1'b0;
       s2_update_weak_q <= 1'b0;
       s2_update_bit_sync_q <= 1'b0;
       s2_update_bit_edge_q <= '0;
@@ -525,6 +530,9 @@ module bul_corr_lane
       s2_update_weak_q <= s1_update_weak_q;
       s2_update_bit_sync_q <= s1_update_bit_sync_q;
       s2_update_bit_edge_q <= s1_update_bit_edge_q;
+
+      s2_allow_one_q <= s1_allow;
+      s2_allow_length_one_q <= s1_allow_length;
 
       // One-hot slot select, so that the pending inputs need no multiplexer
       for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
@@ -567,7 +575,11 @@ module bul_corr_lane
                            s2_pending.fll_k2, s2_pending.pll_k1, s2_pending.pll_k2,
                            s2_pending.pll_k3, s2_pending.dll_k1, s2_pending.dll_k2,
                            s2_pending.pll_lock_threshold, s2_pending.fll_lock_threshold,
-                           s2_pending.lock_count};
+                           s2_pending.lock_count, s2_pending.bit_sync_min_count,
+                           s2_pending.bit_sync_threshold, s2_pending.weak_enable,
+                           s2_pending.weak_enter_cn0, s2_pending.weak_exit_cn0,
+                           s2_pending.weak_pll_k1, s2_pending.weak_pll_k2, s2_pending.weak_dll_k1,
+                           s2_pending.weak_dll_k2};
 
   assign s2_mode = mode_q[s2_slot_q];
   assign s2_pending = pending_cfg_i[s2_slot_q];
@@ -576,15 +588,20 @@ module bul_corr_lane
 
   // Take the pending bank at an epoch, or at once when not running. The
   // allowed slot is one-hot, so pending_valid_i passes through only an AND-OR
-  // on its way to apply_o.
+  // on its way to apply_o. An epoch that allows a coherent-length change also
+  // allows any other bank.
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
       s2_length_kept[slot] = pending_cfg_i[slot].dump_len == dump_len_q[slot];
     end
   end
-  assign s2_take_slot = pending_valid_i &
-      ((s2_length_kept & s2_allow_q) | (~s2_length_kept & s2_allow_length_q));
-  assign s2_take = |s2_take_slot;
+  assign s2_take_slot = pending_valid_i & (s2_allow_length_q | (s2_length_kept & s2_allow_q));
+
+  // Decide the take a second time through the slot multiplexer for the slot
+  // state, so that its fanout does not load the apply_o path
+  assign s2_take = s2_valid_q && pending_valid_i[s2_slot_q] &&
+      (s2_allow_length_one_q ||
+       (s2_allow_one_q && s2_pending.dump_len == dump_len_q[s2_slot_q]));
   assign s2_restart = s2_candidate_q && !s2_take;
   assign s2_run = s2_valid_q && (s2_running || s2_restart);
   assign s2_reassign = s2_pending.enable && (s2_mode == SlotDisabled ||
@@ -634,7 +651,7 @@ module bul_corr_lane
 
   // Report the taken bank in the same clock
   always_comb begin
-    apply_o.valid = s2_take;
+    apply_o.valid = |s2_take_slot;
     apply_o.channel = ChanW'(FirstChannel) + ChanW'(s2_slot_q);
     apply_o.generation = '0;
     for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
@@ -805,13 +822,14 @@ module bul_corr_lane
   // ---------------------------------------------------------------------------
   `BUL_ASSERT(DfeSpacing, dfe_valid_i |-> !run_q || slot_q == SlotW'(SlotsPerLane - 1), clk_i,
               rst_ni)
+  `BUL_ASSERT(TakeDecidedTwiceAlike, s2_take == |s2_take_slot, clk_i, rst_ni)
   `BUL_ASSERT(TakeOnlyWithPending, apply_o.valid |-> pending_valid_i[s2_slot_q], clk_i, rst_ni)
-  `BUL_ASSERT(TakeInPassSlot, s2_take_slot == '0 || s2_take_slot == (SlotsPerLane'(1) << s2_slot_q),
-              clk_i, rst_ni)
-  `BUL_ASSERT(LengthWaitsForBitEdge,
-              s2_take && s2_running && bit_sync_q[s2_slot_q] &&
-              s2_pending.dump_len != dump_len_q[s2_slot_q] |-> s2_epoch_modulo_q == bit_edge_q[s2_slot_q],
-              clk_i, rst_ni)
+  `BUL_ASSERT(TakeInPassSlot,
+              s2_take_slot == '0 || s2_take_slot == (SlotsPerLane'(1) << s2_slot_q), clk_i, rst_ni)
+  `BUL_ASSERT(
+      LengthWaitsForBitEdge,
+      s2_take && s2_running && bit_sync_q[s2_slot_q] && s2_pending.dump_len != dump_len_q[s2_slot_q] |-> s2_epoch_modulo_q == bit_edge_q[s2_slot_q],
+      clk_i, rst_ni)
   `BUL_ASSERT(RunningTakesAtEpoch, s2_take && s2_running |-> s2_epoch, clk_i, rst_ni)
   `BUL_ASSERT(CloseOnlyWhenRunning, s2_close |-> s2_running, clk_i, rst_ni)
   `BUL_ASSERT(RestartNeverCloses, !(s2_restart && s2_close), clk_i, rst_ni)

@@ -8,7 +8,7 @@ module bul_corr_lane_accum
     parameter int unsigned TapPhaseW = 6,
     parameter int unsigned WipeW = 7,
     parameter int unsigned WindowChips = 4,
-    parameter int unsigned WeightFracW = 5
+    parameter int unsigned WeightFracW = 7
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -41,7 +41,7 @@ module bul_corr_lane_accum
 
   `include "bul_assert.svh"
 
-  localparam int unsigned FracBits = 6;
+  localparam int unsigned FracBits = 8;
   localparam int unsigned AccW = CorrW + FracBits;
   localparam int unsigned ReplicaW = FracBits + 2;
   localparam int unsigned ProductW = WipeW + ReplicaW - 1;
@@ -100,6 +100,10 @@ module bul_corr_lane_accum
   logic signed [ProductW-1:0] accum_product_q_q[NumTaps];
   logic signed [AccW-1:0] accum_sum_i_d[NumTaps];
   logic signed [AccW-1:0] accum_sum_q_d[NumTaps];
+
+  // Slot number copies at the accumulate stage
+  logic [SlotW-1:0] slot_i_q[NumTaps];
+  logic [SlotW-1:0] slot_q_q[NumTaps];
 
   // Slot arrays
   logic signed [AccW-1:0] acc_i_q[SlotsPerLane][NumTaps];
@@ -230,13 +234,30 @@ module bul_corr_lane_accum
     return $signed(sum[AccW-1:0]);
   endfunction
 
+  // Keep one copy of the slot number per tap and component, which splits the
+  // fanout of the accumulator multiplexers and write enables. Each copy takes
+  // its own value in idle passes, so that synthesis does not merge the copies.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tap = 0; tap < NumTaps; tap++) begin
+        slot_i_q[tap] <= '0;
+        slot_q_q[tap] <= '0;
+      end
+    end else begin
+      for (int unsigned tap = 0; tap < NumTaps; tap++) begin
+        slot_i_q[tap] <= product_pass_q.valid ? product_pass_q.slot : SlotW'(2 * tap);
+        slot_q_q[tap] <= product_pass_q.valid ? product_pass_q.slot : SlotW'(2 * tap + 1);
+      end
+    end
+  end
+
   // Accumulate the slot, from zero on a restart
   always_comb begin
     for (int unsigned tap = 0; tap < NumTaps; tap++) begin
       logic signed [AccW-1:0] base_i;
       logic signed [AccW-1:0] base_q;
-      base_i = acc_i_q[accum_pass_q.slot][tap];
-      base_q = acc_q_q[accum_pass_q.slot][tap];
+      base_i = acc_i_q[slot_i_q[tap]][tap];
+      base_q = acc_q_q[slot_q_q[tap]][tap];
       if (accum_pass_q.fresh) begin
         base_i = '0;
         base_q = '0;
@@ -257,16 +278,18 @@ module bul_corr_lane_accum
       end
     end else if (accum_pass_q.valid) begin
       if (accum_pass_q.close) begin
-        acc_i_q[accum_pass_q.slot] <= '{default: '0};
-        acc_q_q[accum_pass_q.slot] <= '{default: '0};
         dump_meta_q[accum_pass_q.slot] <= accum_pass_q.meta;
-        for (int unsigned tap = 0; tap < NumTaps; tap++) begin
-          dump_sums_q[accum_pass_q.slot][tap].i <= $signed(accum_sum_i_d[tap][AccW-1:FracBits]);
-          dump_sums_q[accum_pass_q.slot][tap].q <= $signed(accum_sum_q_d[tap][AccW-1:FracBits]);
+      end
+      for (int unsigned tap = 0; tap < NumTaps; tap++) begin
+        if (accum_pass_q.close) begin
+          acc_i_q[slot_i_q[tap]][tap] <= '0;
+          acc_q_q[slot_q_q[tap]][tap] <= '0;
+          dump_sums_q[slot_i_q[tap]][tap].i <= $signed(accum_sum_i_d[tap][AccW-1:FracBits]);
+          dump_sums_q[slot_q_q[tap]][tap].q <= $signed(accum_sum_q_d[tap][AccW-1:FracBits]);
+        end else begin
+          acc_i_q[slot_i_q[tap]][tap] <= accum_sum_i_d[tap];
+          acc_q_q[slot_q_q[tap]][tap] <= accum_sum_q_d[tap];
         end
-      end else begin
-        acc_i_q[accum_pass_q.slot] <= accum_sum_i_d;
-        acc_q_q[accum_pass_q.slot] <= accum_sum_q_d;
       end
     end
   end
@@ -335,6 +358,12 @@ module bul_corr_lane_accum
                         unread_q[accum_pass_q.slot] && dump_read_slot_i != accum_pass_q.slot;
 
   `BUL_ASSERT(DumpReadBeforeOverwrite, !close_unread, clk_i, rst_ni)
+  for (genvar tap = 0; tap < NumTaps; tap++) begin : gen_slot_copies
+    `BUL_ASSERT(SlotCopiesAgree,
+                accum_pass_q.valid |-> slot_i_q[tap] == accum_pass_q.slot &&
+                slot_q_q[tap] == accum_pass_q.slot,
+                clk_i, rst_ni)
+  end
   `BUL_ASSERT(PushSlotInRange, dump_push_valid_o |-> dump_push_slot_o < SlotW'(SlotsPerLane),
               clk_i, rst_ni)
   `BUL_ASSERT(AccumSlotInRange, accum_pass_q.valid |-> accum_pass_q.slot < SlotW'(SlotsPerLane),

@@ -11,8 +11,8 @@ class lane_model;
 
   localparam int Slots = bul_pkg::SlotsPerLane;
   localparam int Taps = 5;
-  localparam int AccMax = (1 << 29) - 1;
-  localparam int AccMin = -(1 << 29);
+  localparam longint AccMax = (longint'(1) << 31) - 1;
+  localparam longint AccMin = -(longint'(1) << 31);
 
   // Carrier table and C/A codes, built from their definitions
   int cos_table[16];
@@ -249,10 +249,10 @@ class lane_model;
       int b = code_table[prn][chip_b] ? -1 : 1;
       int replica;
       if (sub >= 14) begin
-        int w = (sub % 2) * 32 + int'(frac[27:23]);
-        replica = a * (64 - w) + b * w;
+        int w = (sub % 2) * 128 + int'(frac[27:21]);
+        replica = a * (256 - w) + b * w;
       end else begin
-        replica = 64 * a;
+        replica = 256 * a;
       end
       if (fresh) begin
         acc_i[slot][t] = 0;
@@ -265,8 +265,8 @@ class lane_model;
 
   function bul_pkg::corr_t dump_sum(int slot, int tap);
     bul_pkg::corr_t sum;
-    sum.i = 24'(acc_i[slot][tap] >>> 6);
-    sum.q = 24'(acc_q[slot][tap] >>> 6);
+    sum.i = 24'(acc_i[slot][tap] >>> 8);
+    sum.q = 24'(acc_q[slot][tap] >>> 8);
     return sum;
   endfunction
 

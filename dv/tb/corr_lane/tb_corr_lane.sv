@@ -11,7 +11,7 @@ module tb_corr_lane;
   localparam int LaneUnderTest = 1;
   localparam int Slots = SlotsPerLane;
   localparam int SamplesPerMs = 8184;
-  localparam longint WatchdogCycles = 6_000_000;
+  localparam longint WatchdogCycles = 30_000_000;
   localparam longint UpdateDelaySamples = 1024;
   localparam bit [31:0] NominalCodeRate = 32'd536870912;
 
@@ -133,6 +133,9 @@ module tb_corr_lane;
   // Loop processor stand-in
   update_t update_queue[$];
   bit [Slots-1:0] loop_slots = '0;
+  bit [Slots-1:0] loop_bit_sync = '0;
+  bit [Slots-1:0] loop_weak = '0;
+  int loop_bit_edge[Slots];
   bit [31:0] truth_carrier_freq[Slots];
   bit [31:0] truth_code_rate[Slots];
 
@@ -406,6 +409,9 @@ module tb_corr_lane;
       item.update.apply_sample = dump_read.close_sample[31:0] + 32'(2 * UpdateDelaySamples);
       item.update.carrier_freq = truth_carrier_freq[reader_slot] + 32'($urandom % 4001) - 32'd2000;
       item.update.code_rate = truth_code_rate[reader_slot];
+      item.update.bit_sync = loop_bit_sync[reader_slot];
+      item.update.bit_edge = 5'(loop_bit_edge[reader_slot]);
+      item.update.weak_mode = loop_weak[reader_slot];
       if (!phase_two) begin
         item.update.code_rate = item.update.code_rate + 32'($urandom % 201) - 32'd100;
       end
@@ -734,7 +740,8 @@ module tb_corr_lane;
                         stop: 1'b0,
                         apply_sample: 32'(2 * 3000 + 1000),
                         carrier_freq: signal_carrier[0] + 32'd500,
-                        code_rate: signal_code[0]
+                        code_rate: signal_code[0],
+                        default: '0
                     }
                     });
     meas_at[2999] = 1'b1;
@@ -754,6 +761,7 @@ module tb_corr_lane;
 
     check_phase_one();
     reset_and_align();
+    bit_edge_events();
     soft_edge_sweep();
     reset_idle_latch();
     finish_test();
@@ -885,7 +893,8 @@ module tb_corr_lane;
                         stop: 1'b0,
                         apply_sample: 32'(2 * (next_index + 1000) + 1000),
                         carrier_freq: 32'd123456789,
-                        code_rate: 32'd536000000
+                        code_rate: 32'd536000000,
+                        default: '0
                     }
                     });
     schedule_update('{cyc + 3,
@@ -895,7 +904,8 @@ module tb_corr_lane;
                         stop: 1'b1,
                         apply_sample: 32'(2 * (next_index + 500) + 1000),
                         carrier_freq: 32'd0,
-                        code_rate: 32'd0
+                        code_rate: 32'd0,
+                        default: '0
                     }
                     });
 
@@ -974,7 +984,8 @@ module tb_corr_lane;
                         stop: 1'b1,
                         apply_sample: 32'(2 * (next_index + 777) + 1000),
                         carrier_freq: 32'd0,
-                        code_rate: 32'd0
+                        code_rate: 32'd0,
+                        default: '0
                     }
                     });
 
@@ -1025,7 +1036,8 @@ module tb_corr_lane;
                         stop: 1'b0,
                         apply_sample: 32'(2 * now + 1000),
                         carrier_freq: signal_carrier[0] - 32'd300,
-                        code_rate: signal_code[0] + 32'd7
+                        code_rate: signal_code[0] + 32'd7,
+                        default: '0
                     }
                     });
     wait_index(now + 20);
@@ -1198,7 +1210,8 @@ module tb_corr_lane;
                         stop: 1'b0,
                         apply_sample: 32'(2 * (start + 1000) + 1000),
                         carrier_freq: 32'd99999999,
-                        code_rate: NominalCodeRate
+                        code_rate: NominalCodeRate,
+                        default: '0
                     }
                     });
     schedule_update('{release_at,
@@ -1208,7 +1221,8 @@ module tb_corr_lane;
                         stop: 1'b0,
                         apply_sample: 32'(2 * (start + 2000) + 1000),
                         carrier_freq: signal_carrier[1] + 32'd700,
-                        code_rate: NominalCodeRate
+                        code_rate: NominalCodeRate,
+                        default: '0
                     }
                     });
     wait_cycle(release_at - 1);
@@ -1249,6 +1263,107 @@ module tb_corr_lane;
       fail($sformatf("only %0d common closing samples", checked));
     end
     $display("[corr_lane] aligned slots: %0d closing samples with 12 dumps each", checked);
+  endtask
+
+  // Dumps of one slot and assignment after a close sample, in read order
+  function automatic int regular_dumps(int slot, longint after, int length, int edge_phase,
+                                       int step, output int others);
+    int matching = 0;
+    others = 0;
+    foreach (read_dumps[slot][k]) begin
+      dump_t d = read_dumps[slot][k];
+      if (longint'(d.close_sample) > after && !d.partial && !d.superseded) begin
+        if (int'(d.length_ms) == length &&
+            ((int'(d.epoch_phase) - edge_phase + 20) % 20) % step == 0) begin
+          matching++;
+        end else begin
+          others++;
+          $display("[corr_lane]   slot %0d dump at sample %0d: %0d ms, epoch phase %0d", slot,
+                   d.close_sample, d.length_ms, d.epoch_phase);
+        end
+      end
+    end
+    return matching;
+  endfunction
+
+  // Bit sync and weak-signal intervals from the loop stand-in's updates, and a
+  // coherent-length commit that waits for a bit edge
+  task automatic bit_edge_events();
+    chan_cfg_t cfg;
+    logic [GenW-1:0] length_gen;
+    longint length_sample;
+    longint weak_sample;
+    longint reassign_sample;
+    int matching, others;
+    bit found = 1'b0;
+
+    $display("[corr_lane] bit sync, coherent-length commit and weak-signal intervals");
+    loop_bit_edge[4] = 7;
+    loop_bit_edge[5] = 13;
+    loop_bit_sync[4] = 1'b1;
+    loop_bit_sync[5] = 1'b1;
+    wait_index(next_index + 6 * SamplesPerMs);
+
+    // Slot 4 goes to 4 ms dumps, which must wait for a bit edge
+    @(negedge clk);
+    cfg = model.cfg[4];
+    cfg.dump_len = DumpLen4;
+    commit_at(4, cfg, cyc + 1, length_gen);
+    wait_index(next_index + 40 * SamplesPerMs);
+    foreach (apply_events[k]) begin
+      if (apply_events[k].slot == 4 && apply_events[k].generation == length_gen) begin
+        length_sample = 2 * apply_events[k].index + 1000;
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail("coherent-length commit never applied");
+    end else begin
+      foreach (read_dumps[4][k]) begin
+        if (longint'(read_dumps[4][k].close_sample) == length_sample &&
+            read_dumps[4][k].epoch_phase != 5'd7) begin
+          fail($sformatf("coherent-length commit applied at epoch phase %0d, bit edge 7",
+                         read_dumps[4][k].epoch_phase));
+        end
+      end
+      matching = regular_dumps(4, length_sample, 4, 7, 4, others);
+      $display("[corr_lane] slot 4: length commit at sample %0d, then %0d 4 ms dumps on bit edges",
+               length_sample, matching);
+      if (matching < 3 || others != 0) fail("4 ms dumps not aligned to the bit edges");
+    end
+
+    // Slot 5 goes to 20 ms weak-signal dumps on its bit edges
+    weak_sample = 2 * next_index + 1000;
+    loop_weak[5] = 1'b1;
+    wait_index(next_index + 70 * SamplesPerMs);
+    matching = regular_dumps(5, weak_sample + 4 * SamplesPerMs, 20, 13, 20, others);
+    $display("[corr_lane] slot 5: %0d 20 ms dumps closing on bit edges, %0d others", matching,
+             others);
+    if (matching < 2 || others > 1) fail("weak-signal dumps not 20 ms on bit edges");
+
+    // A reassignment in weak-signal mode returns to 1 ms intervals without bit sync
+    loop_bit_sync[5] = 1'b0;
+    loop_weak[5] = 1'b0;
+    @(negedge clk);
+    cfg = model.cfg[5];
+    cfg.prn = cfg.prn + 5'd1;
+    cfg.start_sample = 32'(next_index + 100);
+    reassign_sample = 2 * next_index + 1000;
+    commit(5, cfg);
+    wait_index(next_index + 30 * SamplesPerMs);
+    matching = regular_dumps(5, reassign_sample + 21 * 2 * SamplesPerMs, 1, 0, 1, others);
+    $display("[corr_lane] slot 5 after reassignment: %0d 1 ms dumps, %0d others", matching, others);
+    if (matching < 3 || others != 0) fail("reassigned slot kept weak-signal intervals");
+    if (model.bit_sync[5] || model.weak_mode[5]) fail("reassigned slot kept bit sync");
+
+    // Return slot 4 to 1 ms dumps, which again waits for a bit edge
+    loop_bit_sync = '0;
+    @(negedge clk);
+    cfg = model.cfg[4];
+    cfg.dump_len = DumpLen1;
+    commit(4, cfg);
+    wait_index(next_index + 25 * SamplesPerMs);
+    if (model.cfg[4].dump_len != DumpLen1) fail("slot 4 did not return to 1 ms dumps");
   endtask
 
   // Eight slots 1/64 chip apart on one signal: the prompt sum must fall at every step
