@@ -19,12 +19,6 @@ Features not built
      - Their place in the DFE pipeline and their register fields exist, and
        the stages pass samples through unchanged. ``fe_gain_o`` is the
        manual gain. They are the next front-end work.
-   * - C/N0 estimator, bit-edge histogram, bit sync, data-bit records,
-       weak-signal mode
-     - Not built. ``cn0`` reads zero and a channel never enters weak-signal
-       mode. Without bit sync, dump intervals of N ms end every N code
-       epochs counted from the assignment, not on bit edges, and
-       coherent-length commits apply at the next code epoch.
    * - Check and verification phases of a search command, high-sensitivity
        search
      - Not built. Detections are search-phase detections, so the
@@ -36,9 +30,6 @@ Features not built
        CI.
    * - Placement and routing
      - ``make pnr`` is not built and no layout has been run.
-   * - Loop processor record drop count
-     - The loop processor counts dump records it drops when the dump ring
-       stalls, but the count has no register.
 
 Failing tests
 -------------
@@ -52,15 +43,13 @@ Failing tests
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
        3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
-       loop held open at three offsets. The DLL resting points are -0.0109,
-       -0.0118, +0.0114 and +0.0069 chip, a spread of 0.023 chip against a
-       bound of 0.0045 chip (three times the thermal figure of the 3.6 Hz
-       loop). The closed loops pass (0.0025 chip rms at 0 Hz, 0.0009 chip rms
-       at 1 kHz). The front-end model has no RF filter, so the test smooths
-       the code edges with 16 paths 1/128 chip apart. Without smoothing the
-       resting point followed the edge almost fully. How much of the
-       remaining spread comes from the stimulus and how much from the soft
-       replica is not yet separated.
+       loop held open at three offsets. Behind a 2 MHz front-end filter the
+       DLL resting points spread by 0.0025 chip against a bound of
+       0.00075 chip, half the thermal jitter. Most of the spread was the
+       6-bit replica weight, which put the replica on 1/512-chip steps. The
+       weight now has 8 bits (1/2,048-chip steps). The test has not been
+       rerun with the 8-bit replica, because the tracking reference model of
+       this branch still computes the 6-bit replica.
    * - ``top_handoff``
      - An assisted search hands PRN 7 (48 dB-Hz, 1,537 Hz, 3 Hz/s) to a
        pool channel, which pulls in and locks. After a commit that narrows
@@ -247,15 +236,35 @@ routing has been run.
        the truth, and the jitter runs cover about 0.4 of the loop time
        constant. The jitter targets of the requirements at 25 dB-Hz are not
        measured.
-   * - Lock flags in measurement records
-     - The mode and lock flags in a measurement record come from the loop
-       processor's state when the record is written, which may be before or
-       after the processing of a dump that closed up to 420 DFE samples
-       earlier.
-   * - Dropped dump records leave no sequence gap
-     - A dump record dropped by the loop processor's record FIFO never
-       reaches the ring writer, so it leaves no gap in the dump ring's
-       sequence numbers.
+   * - Status after a reassignment
+     - A channel's mode, lock flags and C/N0 follow the NCO words, so after a
+       reassignment the old assignment's status is shown until 2,048
+       front-end samples after its stale dump closed. A measurement of the
+       new assignment inside that window reports the old flags.
+   * - C/N0 below 25 dB-Hz with 1 ms dumps
+     - The in-phase and quadrature power estimator averages about 255 dumps,
+       which gives 1.35 dB standard deviation at 25 dB-Hz and 3.2 dB at
+       20 dB-Hz with 1 ms dumps. Weak-signal mode's 20 ms dumps bring it to
+       0.56 dB at 20 dB-Hz, but the decision to enter that mode is made on
+       1 ms dumps. The estimate reads 0 in FLL pull-in, and a carrier phase
+       error biases it low (-10 log10(1 + 2 rho E[sin^2 phi])).
+   * - C/N0 after a change of dump length
+     - A change of dump length (a coherent-length commit, or weak-signal mode
+       entry and exit) restarts the averaging, so the next C/N0 decision
+       waits 64 dumps of the new length, 1.28 s in weak-signal mode.
+   * - Bit sync only from 1 ms dumps
+     - The histogram counts sign changes between consecutive 1 ms dumps only,
+       so a channel configured with N above 1 before bit sync never gets it.
+       Bit sync is kept until the next reassignment, also through a fall back
+       to FLL pull-in, and is never checked again.
+   * - Soft replica edge width
+     - The soft replica averages the code over exactly one DFE sample (1/8
+       chip). A floating-point computation of that replica shape behind a
+       2 MHz front-end filter puts the DLL resting points of different
+       chip-edge positions within about 0.0007 chip of each other, close to
+       half the thermal jitter at 50 dB-Hz. A wider front end leaves sharper
+       code edges, for which a replica tied to one sample's width gives a
+       larger dependence (0.003 chip at 4 MHz).
    * - Area
      - Before placement each correlator lane is about 133,000 cells
        (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most

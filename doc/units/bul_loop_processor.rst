@@ -609,12 +609,12 @@ status at the time the record is written.
 Every live dump stages its status after processing, with its apply sample A
 (``close_sample[31:0] + 2048``). A superseded dump of a channel that is not in
 ``TrackStopped`` stages the reset status (``TrackFll``, flags 0, ``cn0`` 0,
-no bit sync) with the same rule. A staged status becomes the shown status in
-the third clock after the ``dfe_valid_i`` of the first DFE sample whose
+no bit sync) with the same rule. Take the first DFE sample whose
 ``sample_count[31:0]`` lies after A (``sample_count[31:0] - A > 0`` as a
-32-bit signed number), so a measurement entry of that sample, which reaches
-the host interface in the fourth to fifteenth clock after ``dfe_valid_i``,
-sees it. A measurement on the apply sample itself reports the previous status,
+32-bit signed number), with ``dfe_valid_i`` in clock T. ``chan_status_o``
+shows the staged status from clock T + 4 on, so the measurement entries of
+that sample, which reach the host interface in clocks T + 4 to T + 15, see
+it. A measurement on the apply sample itself reports the previous status,
 just as it reports the words before the update.
 
 One status is staged per channel. A second one is never staged before the
@@ -677,5 +677,17 @@ lanes' dump registers and checks every NCO update and the loop state against a
 reference model of this document. It runs 24 channels closing dumps on the
 same sample, repeatedly, and prints the clocks used per dump against the
 budget. It also covers stale dumps, coefficient changes, partial dumps, a
+stalled dump ring with the drop pulses counted, reset in mid-processing, and a
 closed-loop run with a phase and frequency plant that pulls in with the FLL
-and locks the PLL, and reset in mid-processing.
+and locks the PLL. The shown status of all 24 channels is compared with the
+model four clocks after every DFE strobe.
+
+A directed run on one channel feeds a 40 dB-Hz signal with 50 bps data and
+its bit edge on epoch phase 7. It checks that bit sync finds that edge, that
+soft-bit records follow, that the channel enters weak-signal mode below
+``weak_enter_cn0`` and returns above ``weak_exit_cn0``, that a commit inside
+a 20 ms bit gives two partial records, and that a reassignment in
+weak-signal mode restarts in FLL pull-in without bit sync and with the reset
+status. The C/N0 estimate is checked against the signal's C/N0, within three
+standard deviations of the estimator, at 30, 45 and 55 dB-Hz with 1 ms dumps
+and at 20 and 30 dB-Hz with 20 ms dumps.

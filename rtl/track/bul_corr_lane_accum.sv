@@ -101,9 +101,9 @@ module bul_corr_lane_accum
   logic signed [AccW-1:0] accum_sum_i_d[NumTaps];
   logic signed [AccW-1:0] accum_sum_q_d[NumTaps];
 
-  // Slot number copies at the accumulate stage
-  logic [SlotW-1:0] slot_i_q[NumTaps];
-  logic [SlotW-1:0] slot_q_q[NumTaps];
+  // One-hot slot copies at the accumulate stage
+  logic [SlotsPerLane-1:0] select_i_q[NumTaps];
+  logic [SlotsPerLane-1:0] select_q_q[NumTaps];
 
   // Slot arrays
   logic signed [AccW-1:0] acc_i_q[SlotsPerLane][NumTaps];
@@ -234,19 +234,22 @@ module bul_corr_lane_accum
     return $signed(sum[AccW-1:0]);
   endfunction
 
-  // Keep one copy of the slot number per tap and component, which splits the
-  // fanout of the accumulator multiplexers and write enables. Each copy takes
-  // its own value in idle passes, so that synthesis does not merge the copies.
+  // Keep a one-hot copy of the slot per tap and component, which splits the
+  // fanout of the accumulator multiplexers and write enables. Each copy holds
+  // its own bit in idle passes, so that synthesis does not merge the copies,
+  // and every write is also gated by the pass valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned tap = 0; tap < NumTaps; tap++) begin
-        slot_i_q[tap] <= '0;
-        slot_q_q[tap] <= '0;
+        select_i_q[tap] <= '0;
+        select_q_q[tap] <= '0;
       end
     end else begin
       for (int unsigned tap = 0; tap < NumTaps; tap++) begin
-        slot_i_q[tap] <= product_pass_q.valid ? product_pass_q.slot : SlotW'(2 * tap);
-        slot_q_q[tap] <= product_pass_q.valid ? product_pass_q.slot : SlotW'(2 * tap + 1);
+        select_i_q[tap] <= product_pass_q.valid ? SlotsPerLane'(1) << product_pass_q.slot :
+            SlotsPerLane'(1) << (2 * tap);
+        select_q_q[tap] <= product_pass_q.valid ? SlotsPerLane'(1) << product_pass_q.slot :
+            SlotsPerLane'(1) << (2 * tap + 1);
       end
     end
   end
@@ -256,8 +259,12 @@ module bul_corr_lane_accum
     for (int unsigned tap = 0; tap < NumTaps; tap++) begin
       logic signed [AccW-1:0] base_i;
       logic signed [AccW-1:0] base_q;
-      base_i = acc_i_q[slot_i_q[tap]][tap];
-      base_q = acc_q_q[slot_q_q[tap]][tap];
+      base_i = '0;
+      base_q = '0;
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        base_i |= acc_i_q[slot][tap] & {AccW{select_i_q[tap][slot]}};
+        base_q |= acc_q_q[slot][tap] & {AccW{select_q_q[tap][slot]}};
+      end
       if (accum_pass_q.fresh) begin
         base_i = '0;
         base_q = '0;
@@ -280,15 +287,20 @@ module bul_corr_lane_accum
       if (accum_pass_q.close) begin
         dump_meta_q[accum_pass_q.slot] <= accum_pass_q.meta;
       end
-      for (int unsigned tap = 0; tap < NumTaps; tap++) begin
-        if (accum_pass_q.close) begin
-          acc_i_q[slot_i_q[tap]][tap] <= '0;
-          acc_q_q[slot_q_q[tap]][tap] <= '0;
-          dump_sums_q[slot_i_q[tap]][tap].i <= $signed(accum_sum_i_d[tap][AccW-1:FracBits]);
-          dump_sums_q[slot_q_q[tap]][tap].q <= $signed(accum_sum_q_d[tap][AccW-1:FracBits]);
-        end else begin
-          acc_i_q[slot_i_q[tap]][tap] <= accum_sum_i_d[tap];
-          acc_q_q[slot_q_q[tap]][tap] <= accum_sum_q_d[tap];
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        for (int unsigned tap = 0; tap < NumTaps; tap++) begin
+          if (select_i_q[tap][slot]) begin
+            acc_i_q[slot][tap] <= accum_pass_q.close ? '0 : accum_sum_i_d[tap];
+            if (accum_pass_q.close) begin
+              dump_sums_q[slot][tap].i <= $signed(accum_sum_i_d[tap][AccW-1:FracBits]);
+            end
+          end
+          if (select_q_q[tap][slot]) begin
+            acc_q_q[slot][tap] <= accum_pass_q.close ? '0 : accum_sum_q_d[tap];
+            if (accum_pass_q.close) begin
+              dump_sums_q[slot][tap].q <= $signed(accum_sum_q_d[tap][AccW-1:FracBits]);
+            end
+          end
         end
       end
     end
@@ -360,8 +372,8 @@ module bul_corr_lane_accum
   `BUL_ASSERT(DumpReadBeforeOverwrite, !close_unread, clk_i, rst_ni)
   for (genvar tap = 0; tap < NumTaps; tap++) begin : gen_slot_copies
     `BUL_ASSERT(SlotCopiesAgree,
-                accum_pass_q.valid |-> slot_i_q[tap] == accum_pass_q.slot &&
-                slot_q_q[tap] == accum_pass_q.slot,
+                accum_pass_q.valid |-> select_i_q[tap] == SlotsPerLane'(1) << accum_pass_q.slot &&
+                select_q_q[tap] == SlotsPerLane'(1) << accum_pass_q.slot,
                 clk_i, rst_ni)
   end
   `BUL_ASSERT(PushSlotInRange, dump_push_valid_o |-> dump_push_slot_o < SlotW'(SlotsPerLane),
