@@ -25,6 +25,7 @@ module bul_loop_filter (
     PhaseHigh,
     PhaseLow,
     PhaseRound,
+    PhaseShift,
     PhaseSum
   } phase_e;
 
@@ -35,6 +36,7 @@ module bul_loop_filter (
   logic [4:0] shift_q;
   logic signed [WordW-1:0] high_q;
   logic [WordW-1:0] low_q;
+  logic [WordW:0] round_sum_q;
   logic [WordW-1:0] rounded_q;
   logic signed [WordW-1:0] result_q;
 
@@ -60,6 +62,7 @@ module bul_loop_filter (
       mul_b_q <= '0;
       high_q <= '0;
       low_q <= '0;
+      round_sum_q <= '0;
       rounded_q <= '0;
       result_q <= '0;
     end else begin
@@ -101,9 +104,13 @@ module bul_loop_filter (
           phase_q <= PhaseRound;
         end
 
-        // Round the low half and add the high half
+        // Round the low half, shift it and add the high half
         PhaseRound: begin
-          rounded_q <= WordW'(({1'b0, low_q} + round_bit) >> shift_q);
+          round_sum_q <= {1'b0, low_q} + round_bit;
+          phase_q <= PhaseShift;
+        end
+        PhaseShift: begin
+          rounded_q <= WordW'(round_sum_q >> shift_q);
           phase_q   <= PhaseSum;
         end
         PhaseSum: begin
