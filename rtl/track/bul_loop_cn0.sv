@@ -42,11 +42,13 @@ module bul_loop_cn0
   localparam logic signed [31:0] Cn0Offset = 32'sd2699;
   localparam logic [15:0] Cn0Max = 16'hffff;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StSquareHigh,
     StSquareCross,
     StSquareLow,
+    StSquareLast,
+    StForget,
     StAccumulate,
     StDifference,
     StLogStart,
@@ -197,17 +199,29 @@ module bul_loop_cn0
         StSquareLow: begin
           square_q <= square_q + (PowerW'(product[31:0]) << (HalfW + 1));
           mul_a_q  <= $signed({5'b0, magnitude[HalfW-1:0]});
-          state_q  <= StAccumulate;
+          state_q  <= StSquareLast;
+        end
+        StSquareLast: begin
+          square_q <= square_q + PowerW'(product[31:0]);
+          state_q  <= StForget;
         end
 
-        // Forget one part in 128 and add the square
+        // Forget one part in 128 and add the square, one add per clock
+        StForget: begin
+          if (component_q) begin
+            power_q_q <= power_q_q - (power_q_q >> ForgetShift);
+          end else begin
+            power_i_q <= power_i_q - (power_i_q >> ForgetShift);
+          end
+          state_q <= StAccumulate;
+        end
         StAccumulate: begin
           if (component_q) begin
-            power_q_q <= power_q_q - (power_q_q >> ForgetShift) + square_q + PowerW'(product[31:0]);
-            count_q <= (count_q >= PublishCount) ? PublishCount : count_q + 7'd1;
-            state_q <= StDifference;
+            power_q_q <= power_q_q + square_q;
+            count_q   <= (count_q >= PublishCount) ? PublishCount : count_q + 7'd1;
+            state_q   <= StDifference;
           end else begin
-            power_i_q <= power_i_q - (power_i_q >> ForgetShift) + square_q + PowerW'(product[31:0]);
+            power_i_q <= power_i_q + square_q;
             component_q <= 1'b1;
             state_q <= StSquareHigh;
           end

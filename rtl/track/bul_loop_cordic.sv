@@ -24,6 +24,8 @@ module bul_loop_cordic
 
   logic busy_q;
   logic done_q;
+  logic add_q;
+  logic signed [VecW-1:0] x_shift_q, y_shift_q;
   logic [IterW-1:0] iter_q;
   logic signed [VecW-1:0] x_q, y_q;
   logic [AngleW-1:0] z_q;
@@ -54,10 +56,15 @@ module bul_loop_cordic
   assign x_shift = x_q >>> iter_q;
   assign y_shift = y_q >>> iter_q;
 
+  // Shift in one clock and add in the next, so that no clock holds both
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       done_q <= 1'b0;
+      add_q <= 1'b0;
+      x_shift_q <= '0;
+      y_shift_q <= '0;
       iter_q <= '0;
       x_q <= '0;
       y_q <= '0;
@@ -67,6 +74,7 @@ module bul_loop_cordic
       if (start_i) begin
         // Fold the left half plane by half a cycle
         busy_q <= 1'b1;
+        add_q  <= 1'b0;
         iter_q <= '0;
         if (value_i.i[CorrW-1]) begin
           x_q <= -VecW'(value_i.i);
@@ -77,17 +85,22 @@ module bul_loop_cordic
           y_q <= VecW'(value_i.q);
           z_q <= '0;
         end
+      end else if (busy_q && !add_q) begin
+        x_shift_q <= x_shift;
+        y_shift_q <= y_shift;
+        add_q <= 1'b1;
       end else if (busy_q) begin
         // Rotate towards the x axis
         if (!y_q[VecW-1]) begin
-          x_q <= x_q + y_shift;
-          y_q <= y_q - x_shift;
+          x_q <= x_q + y_shift_q;
+          y_q <= y_q - x_shift_q;
           z_q <= z_q + step_angle;
         end else begin
-          x_q <= x_q - y_shift;
-          y_q <= y_q + x_shift;
+          x_q <= x_q - y_shift_q;
+          y_q <= y_q + x_shift_q;
           z_q <= z_q - step_angle;
         end
+        add_q  <= 1'b0;
         iter_q <= iter_q + IterStep;
         if (iter_q == LastIter) begin
           busy_q <= 1'b0;

@@ -22,6 +22,7 @@ module bul_loop_filter (
   typedef enum logic [2:0] {
     PhaseIdle,
     PhaseScale,
+    PhaseScaleLoad,
     PhaseHigh,
     PhaseLow,
     PhaseRound,
@@ -35,6 +36,8 @@ module bul_loop_filter (
   logic [HalfW-1:0] coef_q;
   logic [4:0] shift_q;
   logic signed [WordW-1:0] high_q;
+  logic signed [WordW-1:0] scaled_q;
+  logic signed [WordW-1:0] high_shifted_q;
   logic [WordW-1:0] low_q;
   logic [WordW:0] round_sum_q;
   logic [WordW-1:0] rounded_q;
@@ -61,6 +64,8 @@ module bul_loop_filter (
       mul_a_q <= '0;
       mul_b_q <= '0;
       high_q <= '0;
+      scaled_q <= '0;
+      high_shifted_q <= '0;
       low_q <= '0;
       round_sum_q <= '0;
       rounded_q <= '0;
@@ -87,8 +92,12 @@ module bul_loop_filter (
 
         // Scale the error by the dump length
         PhaseScale: begin
-          x_low_q <= mul_p[HalfW-1:0];
-          mul_a_q <= $signed({mul_p[WordW-1], mul_p[WordW-1:HalfW]});
+          scaled_q <= mul_p;
+          phase_q  <= PhaseScaleLoad;
+        end
+        PhaseScaleLoad: begin
+          x_low_q <= scaled_q[HalfW-1:0];
+          mul_a_q <= $signed({scaled_q[WordW-1], scaled_q[WordW-1:HalfW]});
           mul_b_q <= $signed({1'b0, coef_q});
           phase_q <= PhaseHigh;
         end
@@ -111,10 +120,11 @@ module bul_loop_filter (
         end
         PhaseShift: begin
           rounded_q <= WordW'(round_sum_q >> shift_q);
-          phase_q   <= PhaseSum;
+          high_shifted_q <= high_q <<< high_shift;
+          phase_q <= PhaseSum;
         end
         PhaseSum: begin
-          result_q <= (high_q <<< high_shift) + $signed(rounded_q);
+          result_q <= high_shifted_q + $signed(rounded_q);
           done_q   <= 1'b1;
           phase_q  <= PhaseIdle;
         end

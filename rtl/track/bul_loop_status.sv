@@ -22,6 +22,7 @@ module bul_loop_status
   chan_status_t [NumChannels-1:0] staged_q;
   logic [NumChannels-1:0][StartSampleW-1:0] staged_sample_q;
   logic [NumChannels-1:0] staged_valid_q;
+  logic [NumChannels-1:0] due_q;
   logic [StrobeDelay-1:0] strobe_q;
   logic [StartSampleW-1:0] sample_q;
 
@@ -47,13 +48,17 @@ module bul_loop_status
         staged_q[c] <= '{mode: TrackFll, default: '0};
       end
       staged_sample_q <= '0;
-      staged_valid_q  <= '0;
+      staged_valid_q <= '0;
+      due_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
         logic [StartSampleW-1:0] distance;
+
+        // Compare one clock ahead, then show
         distance = sample_q - staged_sample_q[c];
-        if (strobe_q[StrobeDelay-1] && staged_valid_q[c] && !distance[StartSampleW-1] &&
-            distance != '0) begin
+        due_q[c] <= strobe_q[StrobeDelay-2] && staged_valid_q[c] && !distance[StartSampleW-1] &&
+            distance != '0;
+        if (strobe_q[StrobeDelay-1] && due_q[c]) begin
           shown_q[c] <= staged_q[c];
           staged_valid_q[c] <= 1'b0;
         end
@@ -68,6 +73,7 @@ module bul_loop_status
 
   assign status_o = shown_q;
 
+  `BUL_ASSERT(StatusDueOnlyStaged, (due_q & ~staged_valid_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(StatusStagedOnce, stage_i |-> !staged_valid_q[stage_channel_i], clk_i, rst_ni)
   `BUL_ASSERT(StatusChannelInRange, stage_i |-> stage_channel_i < ChanW'(NumChannels), clk_i,
               rst_ni)
