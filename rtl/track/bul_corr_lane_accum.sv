@@ -235,9 +235,20 @@ module bul_corr_lane_accum
   endfunction
 
   // Keep a one-hot copy of the slot per tap and component, which splits the
-  // fanout of the accumulator multiplexers and write enables. Each copy holds
-  // its own bit in idle passes, so that synthesis does not merge the copies,
-  // and every write is also gated by the pass valid.
+  // fanout of the accumulator multiplexers and write enables. In idle passes
+  // copy k holds the slot k places further on, so that every bit of every
+  // copy is a different function and synthesis does not merge the copies.
+  // Every write is also gated by the pass valid.
+  function automatic logic [SlotsPerLane-1:0] slot_select(logic [SlotW-1:0] slot, bit valid,
+                                                          logic [SlotW-1:0] copy);
+    logic [SlotW:0] idle_slot;
+    idle_slot = {1'b0, slot} + {1'b0, copy};
+    if (idle_slot >= (SlotW + 1)'(SlotsPerLane)) begin
+      idle_slot = idle_slot - (SlotW + 1)'(SlotsPerLane);
+    end
+    return valid ? SlotsPerLane'(1) << slot : SlotsPerLane'(1) << idle_slot;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned tap = 0; tap < NumTaps; tap++) begin
@@ -246,10 +257,12 @@ module bul_corr_lane_accum
       end
     end else begin
       for (int unsigned tap = 0; tap < NumTaps; tap++) begin
-        select_i_q[tap] <= product_pass_q.valid ? SlotsPerLane'(1) << product_pass_q.slot :
-            SlotsPerLane'(1) << (2 * tap);
-        select_q_q[tap] <= product_pass_q.valid ? SlotsPerLane'(1) << product_pass_q.slot :
-            SlotsPerLane'(1) << (2 * tap + 1);
+        select_i_q[tap] <= slot_select(
+            product_pass_q.slot, product_pass_q.valid, SlotW'(2 * tap + 1)
+        );
+        select_q_q[tap] <= slot_select(
+            product_pass_q.slot, product_pass_q.valid, SlotW'(2 * tap + 2)
+        );
       end
     end
   end
