@@ -50,6 +50,17 @@ Failing tests
        weight now has 8 bits (1/2,048-chip steps). The test has not been
        rerun with the 8-bit replica, because the tracking reference model of
        this branch still computes the 6-bit replica.
+   * - ``top_track``, ``top_reassign``, ``top_epoch24``,
+       ``top_track_reset``, ``top_commits``
+     - They compare every dump and measurement record bit-exactly with the
+       tracking reference model under ``dv/models``, which still computes the
+       6-bit soft replica and the earlier status timing and has no C/N0
+       estimator. Against the 8-bit replica the correlator sums differ by a
+       few units (about 10 or less in the records inspected, in sums of a
+       few thousand). ``top_epoch24`` still saw every sample close 24 dumps,
+       and ``top_reassign`` every assignment's dumps and stale dump. They are not in
+       ``dv/known_failures.txt``, because they must pass again once the model
+       follows the specification.
    * - ``top_handoff``
      - An assisted search hands PRN 7 (48 dB-Hz, 1,537 Hz, 3 Hz/s) to a
        pool channel, which pulls in and locks. After a commit that narrows
@@ -209,10 +220,12 @@ routing has been run.
      - +1.11 ns
      - Configuration to the epoch flag of the sample time
    * - ``bul_corr_lane``
-     - -0.25 ns
-     - Input-to-output paths only (pending valid to apply, the 12-way dump
-       read multiplexer), which sit between flops of two units in the
-       chip. The worst register-to-register path has +1.59 ns.
+     - +0.33 ns
+     - Pending inputs to ``apply_o`` through the one-hot take and the
+       coherent-length compare. The dump read port is registered, and the
+       accumulators are selected through one-hot slot copies per tap, which
+       took the accumulate stage from -20.8 ns (one slot register driving
+       878 loads) to positive slack.
    * - ``bul_search_scheduler``
      - -2.36 ns
      - Two attempts took it from -5.81 ns. The code-drift products (sum and

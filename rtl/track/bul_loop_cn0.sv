@@ -79,6 +79,8 @@ module bul_loop_cn0
   logic signed [16:0] mul_a_q;
   logic signed [17:0] mul_b_q;
   logic signed [31:0] product;
+  logic signed [31:0] product_q;
+  logic settle_q;
 
   // Magnitudes of the prompt
   logic [CorrW-1:0] magnitude;
@@ -98,7 +100,8 @@ module bul_loop_cn0
 
   assign magnitude = component_q ? abs_value(prompt_i.q) : abs_value(prompt_i.i);
 
-  // Share one 17 x 18 signed multiplier
+  // Share one 17 x 18 signed multiplier. Its product is registered, so a
+  // state that uses it waits one clock after the operands were loaded.
   assign product   = 32'(mul_a_q * mul_b_q);
 
   // Pick the operand of the next logarithm
@@ -127,8 +130,8 @@ module bul_loop_cn0
   end
 
   // One squaring step of the fraction
-  assign mantissa_next = product[31:15];
-  assign scaled = ($signed(product[31:0]) + ScaleRound) >>> 14;
+  assign mantissa_next = product_q[31:15];
+  assign scaled = (product_q + ScaleRound) >>> 14;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,8 +154,11 @@ module bul_loop_cn0
       log_sum_q <= '0;
       mul_a_q <= '0;
       mul_b_q <= '0;
+      product_q <= '0;
+      settle_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
+      product_q <= product;
       unique case (state_q)
         // Sort the dump, restart the average on a new length
         StIdle: begin
@@ -192,18 +198,33 @@ module bul_loop_cn0
           state_q <= StSquareCross;
         end
         StSquareCross: begin
-          square_q <= PowerW'(product[31:0]) << (2 * HalfW);
-          mul_b_q  <= $signed({6'b0, magnitude[HalfW-1:0]});
-          state_q  <= StSquareLow;
+          if (!settle_q) begin
+            settle_q <= 1'b1;
+          end else begin
+            settle_q <= 1'b0;
+            square_q <= PowerW'(product_q[31:0]) << (2 * HalfW);
+            mul_b_q  <= $signed({6'b0, magnitude[HalfW-1:0]});
+            state_q  <= StSquareLow;
+          end
         end
         StSquareLow: begin
-          square_q <= square_q + (PowerW'(product[31:0]) << (HalfW + 1));
-          mul_a_q  <= $signed({5'b0, magnitude[HalfW-1:0]});
-          state_q  <= StSquareLast;
+          if (!settle_q) begin
+            settle_q <= 1'b1;
+          end else begin
+            settle_q <= 1'b0;
+            square_q <= square_q + (PowerW'(product_q[31:0]) << (HalfW + 1));
+            mul_a_q  <= $signed({5'b0, magnitude[HalfW-1:0]});
+            state_q  <= StSquareLast;
+          end
         end
         StSquareLast: begin
-          square_q <= square_q + PowerW'(product[31:0]);
-          state_q  <= StForget;
+          if (!settle_q) begin
+            settle_q <= 1'b1;
+          end else begin
+            settle_q <= 1'b0;
+            square_q <= square_q + PowerW'(product_q[31:0]);
+            state_q  <= StForget;
+          end
         end
 
         // Forget one part in 128 and add the square, one add per clock
@@ -259,15 +280,20 @@ module bul_loop_cn0
           state_q <= StLogSquare;
         end
         StLogSquare: begin
-          if (mantissa_next[MantW]) begin
-            mantissa_q <= mantissa_next[MantW:1];
-            fraction_q <= {fraction_q[FracBits-2:0], 1'b1};
+          if (!settle_q) begin
+            settle_q <= 1'b1;
           end else begin
-            mantissa_q <= mantissa_next[MantW-1:0];
-            fraction_q <= {fraction_q[FracBits-2:0], 1'b0};
+            settle_q <= 1'b0;
+            if (mantissa_next[MantW]) begin
+              mantissa_q <= mantissa_next[MantW:1];
+              fraction_q <= {fraction_q[FracBits-2:0], 1'b1};
+            end else begin
+              mantissa_q <= mantissa_next[MantW-1:0];
+              fraction_q <= {fraction_q[FracBits-2:0], 1'b0};
+            end
+            log_step_q <= log_step_q + 4'd1;
+            state_q <= StLogNext;
           end
-          log_step_q <= log_step_q + 4'd1;
-          state_q <= StLogNext;
         end
         StLogNext: begin
           if (log_step_q == 4'(FracBits)) begin
@@ -292,14 +318,19 @@ module bul_loop_cn0
           state_q <= StClamp;
         end
         StClamp: begin
-          if (scaled + Cn0Offset < 0) begin
-            cn0_q <= '0;
-          end else if (scaled + Cn0Offset > 32'(Cn0Max)) begin
-            cn0_q <= Cn0Max;
+          if (!settle_q) begin
+            settle_q <= 1'b1;
           end else begin
-            cn0_q <= 16'(scaled + Cn0Offset);
+            settle_q <= 1'b0;
+            if (scaled + Cn0Offset < 0) begin
+              cn0_q <= '0;
+            end else if (scaled + Cn0Offset > 32'(Cn0Max)) begin
+              cn0_q <= Cn0Max;
+            end else begin
+              cn0_q <= 16'(scaled + Cn0Offset);
+            end
+            state_q <= StFinish;
           end
-          state_q <= StFinish;
         end
 
         StFinish: begin
