@@ -376,7 +376,8 @@ Word   Bits    Field            Meaning
 0      57      partial          The bit was split by a commit, and this
                                 record holds only the part of one
                                 generation
-0      58      pll_lock         PLL lock flag after the bit's last dump
+0      58      pll_lock         PLL lock flag from the lock detector of
+                                the record's last dump
 1      31:0    epoch_count      Code epochs since the assignment at the
                                 end of the record's last dump
 1      39:32   channel          Channel 0 to 23

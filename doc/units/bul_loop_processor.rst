@@ -541,7 +541,8 @@ Field                       Value
 ``header.record_type``      ``RecordSoftBit``
 ``header.flags``            bit 1 partial (``soft_split`` before the dump, or
                             the dump's ``partial``), bit 2 ``pll_lock`` after
-                            the dump, other bits 0
+                            the lock detectors of the dump (before a mode
+                            change clears it), other bits 0
 ``epoch_count``             dump's epoch count
 ``channel``, ``prn``        dump's channel and PRN field, zero-extended
 ``assignment``              dump's assignment
