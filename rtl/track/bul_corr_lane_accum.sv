@@ -8,7 +8,7 @@ module bul_corr_lane_accum
     parameter int unsigned TapPhaseW = 6,
     parameter int unsigned WipeW = 7,
     parameter int unsigned WindowChips = 4,
-    parameter int unsigned WeightFracW = 5
+    parameter int unsigned WeightFracW = 7
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -24,6 +24,7 @@ module bul_corr_lane_accum
     input  logic                                          partial_i,
     input  logic                                          superseded_i,
     input  logic        [ EpochCountW-1:0]                epoch_count_i,
+    input  logic        [             4:0]                epoch_phase_i,
     input  logic        [SampleCountW-1:0]                close_sample_i,
     input  logic signed [       WipeW-1:0]                wipe_i_i,
     input  logic signed [       WipeW-1:0]                wipe_q_i,
@@ -40,7 +41,7 @@ module bul_corr_lane_accum
 
   `include "bul_assert.svh"
 
-  localparam int unsigned FracBits = 6;
+  localparam int unsigned FracBits = 8;
   localparam int unsigned AccW = CorrW + FracBits;
   localparam int unsigned ReplicaW = FracBits + 2;
   localparam int unsigned ProductW = WipeW + ReplicaW - 1;
@@ -65,6 +66,7 @@ module bul_corr_lane_accum
     logic partial;
     logic superseded;
     logic [EpochCountW-1:0] epoch_count;
+    logic [4:0] epoch_phase;
     logic [SampleCountW-1:0] close_sample;
   } dump_meta_t;
 
@@ -99,6 +101,10 @@ module bul_corr_lane_accum
   logic signed [AccW-1:0] accum_sum_i_d[NumTaps];
   logic signed [AccW-1:0] accum_sum_q_d[NumTaps];
 
+  // One-hot slot copies at the accumulate stage
+  logic [SlotsPerLane-1:0] select_i_q[NumTaps];
+  logic [SlotsPerLane-1:0] select_q_q[NumTaps];
+
   // Slot arrays
   logic signed [AccW-1:0] acc_i_q[SlotsPerLane][NumTaps];
   logic signed [AccW-1:0] acc_q_q[SlotsPerLane][NumTaps];
@@ -127,6 +133,7 @@ module bul_corr_lane_accum
           partial: partial_i,
           superseded: superseded_i,
           epoch_count: epoch_count_i,
+          epoch_phase: epoch_phase_i,
           close_sample: close_sample_i
       };
       replica_wipe_i_q <= wipe_i_i;
@@ -227,13 +234,50 @@ module bul_corr_lane_accum
     return $signed(sum[AccW-1:0]);
   endfunction
 
+  // Keep a one-hot copy of the slot per tap and component, which splits the
+  // fanout of the accumulator multiplexers and write enables. In idle passes
+  // copy k holds the slot k places further on, so that every bit of every
+  // copy is a different function and synthesis does not merge the copies.
+  // Every write is also gated by the pass valid.
+  function automatic logic [SlotsPerLane-1:0] slot_select(logic [SlotW-1:0] slot, bit valid,
+                                                          logic [SlotW-1:0] copy);
+    logic [SlotW:0] idle_slot;
+    idle_slot = {1'b0, slot} + {1'b0, copy};
+    if (idle_slot >= (SlotW + 1)'(SlotsPerLane)) begin
+      idle_slot = idle_slot - (SlotW + 1)'(SlotsPerLane);
+    end
+    return valid ? SlotsPerLane'(1) << slot : SlotsPerLane'(1) << idle_slot;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tap = 0; tap < NumTaps; tap++) begin
+        select_i_q[tap] <= '0;
+        select_q_q[tap] <= '0;
+      end
+    end else begin
+      for (int unsigned tap = 0; tap < NumTaps; tap++) begin
+        select_i_q[tap] <= slot_select(
+            product_pass_q.slot, product_pass_q.valid, SlotW'(2 * tap + 1)
+        );
+        select_q_q[tap] <= slot_select(
+            product_pass_q.slot, product_pass_q.valid, SlotW'(2 * tap + 2)
+        );
+      end
+    end
+  end
+
   // Accumulate the slot, from zero on a restart
   always_comb begin
     for (int unsigned tap = 0; tap < NumTaps; tap++) begin
       logic signed [AccW-1:0] base_i;
       logic signed [AccW-1:0] base_q;
-      base_i = acc_i_q[accum_pass_q.slot][tap];
-      base_q = acc_q_q[accum_pass_q.slot][tap];
+      base_i = '0;
+      base_q = '0;
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        base_i |= acc_i_q[slot][tap] & {AccW{select_i_q[tap][slot]}};
+        base_q |= acc_q_q[slot][tap] & {AccW{select_q_q[tap][slot]}};
+      end
       if (accum_pass_q.fresh) begin
         base_i = '0;
         base_q = '0;
@@ -254,16 +298,23 @@ module bul_corr_lane_accum
       end
     end else if (accum_pass_q.valid) begin
       if (accum_pass_q.close) begin
-        acc_i_q[accum_pass_q.slot] <= '{default: '0};
-        acc_q_q[accum_pass_q.slot] <= '{default: '0};
         dump_meta_q[accum_pass_q.slot] <= accum_pass_q.meta;
+      end
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
         for (int unsigned tap = 0; tap < NumTaps; tap++) begin
-          dump_sums_q[accum_pass_q.slot][tap].i <= $signed(accum_sum_i_d[tap][AccW-1:FracBits]);
-          dump_sums_q[accum_pass_q.slot][tap].q <= $signed(accum_sum_q_d[tap][AccW-1:FracBits]);
+          if (select_i_q[tap][slot]) begin
+            acc_i_q[slot][tap] <= accum_pass_q.close ? '0 : accum_sum_i_d[tap];
+            if (accum_pass_q.close) begin
+              dump_sums_q[slot][tap].i <= $signed(accum_sum_i_d[tap][AccW-1:FracBits]);
+            end
+          end
+          if (select_q_q[tap][slot]) begin
+            acc_q_q[slot][tap] <= accum_pass_q.close ? '0 : accum_sum_q_d[tap];
+            if (accum_pass_q.close) begin
+              dump_sums_q[slot][tap].q <= $signed(accum_sum_q_d[tap][AccW-1:FracBits]);
+            end
+          end
         end
-      end else begin
-        acc_i_q[accum_pass_q.slot] <= accum_sum_i_d;
-        acc_q_q[accum_pass_q.slot] <= accum_sum_q_d;
       end
     end
   end
@@ -279,24 +330,36 @@ module bul_corr_lane_accum
     end
   end
 
-  // Select a dump register for the reader
+  // Select a dump register for the reader and register it, so that the read
+  // port starts and ends at flops
+  dump_t dump_read_d;
+
   always_comb begin
-    dump_read_o = '0;
+    dump_read_d = '0;
     if (dump_read_slot_i < SlotW'(SlotsPerLane)) begin
-      dump_read_o.channel = ChanW'(LaneIndex * SlotsPerLane) + ChanW'(dump_read_slot_i);
-      dump_read_o.prn = dump_meta_q[dump_read_slot_i].prn;
-      dump_read_o.generation = dump_meta_q[dump_read_slot_i].generation;
-      dump_read_o.assignment = dump_meta_q[dump_read_slot_i].assignment;
-      dump_read_o.length_ms = dump_meta_q[dump_read_slot_i].length_ms;
-      dump_read_o.partial = dump_meta_q[dump_read_slot_i].partial;
-      dump_read_o.superseded = dump_meta_q[dump_read_slot_i].superseded;
-      dump_read_o.epoch_count = dump_meta_q[dump_read_slot_i].epoch_count;
-      dump_read_o.close_sample = dump_meta_q[dump_read_slot_i].close_sample;
-      dump_read_o.very_early = dump_sums_q[dump_read_slot_i][TapVeryEarly];
-      dump_read_o.early = dump_sums_q[dump_read_slot_i][TapEarly];
-      dump_read_o.prompt = dump_sums_q[dump_read_slot_i][TapPrompt];
-      dump_read_o.late = dump_sums_q[dump_read_slot_i][TapLate];
-      dump_read_o.very_late = dump_sums_q[dump_read_slot_i][TapVeryLate];
+      dump_read_d.channel = ChanW'(LaneIndex * SlotsPerLane) + ChanW'(dump_read_slot_i);
+      dump_read_d.prn = dump_meta_q[dump_read_slot_i].prn;
+      dump_read_d.generation = dump_meta_q[dump_read_slot_i].generation;
+      dump_read_d.assignment = dump_meta_q[dump_read_slot_i].assignment;
+      dump_read_d.length_ms = dump_meta_q[dump_read_slot_i].length_ms;
+      dump_read_d.partial = dump_meta_q[dump_read_slot_i].partial;
+      dump_read_d.superseded = dump_meta_q[dump_read_slot_i].superseded;
+      dump_read_d.epoch_count = dump_meta_q[dump_read_slot_i].epoch_count;
+      dump_read_d.epoch_phase = dump_meta_q[dump_read_slot_i].epoch_phase;
+      dump_read_d.close_sample = dump_meta_q[dump_read_slot_i].close_sample;
+      dump_read_d.very_early = dump_sums_q[dump_read_slot_i][TapVeryEarly];
+      dump_read_d.early = dump_sums_q[dump_read_slot_i][TapEarly];
+      dump_read_d.prompt = dump_sums_q[dump_read_slot_i][TapPrompt];
+      dump_read_d.late = dump_sums_q[dump_read_slot_i][TapLate];
+      dump_read_d.very_late = dump_sums_q[dump_read_slot_i][TapVeryLate];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dump_read_o <= '0;
+    end else begin
+      dump_read_o <= dump_read_d;
     end
   end
 
@@ -320,6 +383,12 @@ module bul_corr_lane_accum
                         unread_q[accum_pass_q.slot] && dump_read_slot_i != accum_pass_q.slot;
 
   `BUL_ASSERT(DumpReadBeforeOverwrite, !close_unread, clk_i, rst_ni)
+  for (genvar tap = 0; tap < NumTaps; tap++) begin : gen_slot_copies
+    `BUL_ASSERT(SlotCopiesAgree,
+                accum_pass_q.valid |-> select_i_q[tap] == SlotsPerLane'(1) << accum_pass_q.slot &&
+                select_q_q[tap] == SlotsPerLane'(1) << accum_pass_q.slot,
+                clk_i, rst_ni)
+  end
   `BUL_ASSERT(PushSlotInRange, dump_push_valid_o |-> dump_push_slot_o < SlotW'(SlotsPerLane),
               clk_i, rst_ni)
   `BUL_ASSERT(AccumSlotInRange, accum_pass_q.valid |-> accum_pass_q.slot < SlotW'(SlotsPerLane),
