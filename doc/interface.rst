@@ -146,8 +146,8 @@ the new one.
 Handoff
 ~~~~~~~
 
-When a search command asks for handoff, each detection is handed to a
-channel of the handoff pool (``HANDOFF_POOL`` in the search bank) through
+When a search command asks for handoff, each candidate that the verification
+phase confirms is handed to a channel of the handoff pool (``HANDOFF_POOL`` in the search bank) through
 that channel's pending bank. The pending bank gets the channel's active bank
 with the PRN, start sample, carrier frequency, code rate and code phase
 replaced, enable set and the handoff bit set. It is stamped with the newest
@@ -282,19 +282,27 @@ with status 1.
 Result
 ~~~~~~
 
-One result record is written per searched Doppler bin.
+A search command writes one search record (phase 0) per searched Doppler
+bin, then one check record (phase 1) per checked candidate, then one
+verification record (phase 2) per verified candidate. Words 4 to 7 of a check
+or verification record carry the fields of the second table below in bits
+that are reserved in a search record.
 
 ====== ======= ================ ===========================================
 Word   Bits    Field            Meaning
 ====== ======= ================ ===========================================
 0      63:56   flags            Status: 0 ok, 1 malformed, 2 region not
                                 valid, 3 no verification span, 4 aborted,
-                                5 bus error
+                                5 bus error, 6 rejected as cross-correlation,
+                                7 not confirmed by verification
 1      15:0    command_id       From the command
-1      23:16   bin_slot         Bin index within the PRN's grid
+1      23:16   bin_slot         Accumulator slot of the bin in its pass
+                                (phases 0 and 1), peak hypothesis (phase 2)
 1      28:24   prn              PRN number minus one
 1      30:29   phase            0 search, 1 check, 2 verification
-1      31      detected         Strongest peak above the threshold
+1      31      detected         Phase 0: strongest peak above the
+                                threshold. Phase 1: passed the check.
+                                Phase 2: confirmed.
 1      32      saturated        The accumulator saturated in this pass
 1      33      last_of_command  Final record of the command
 2      31:0    time_tag_ms      Receiver ms of the span's first sample
@@ -303,6 +311,20 @@ Word   Bits    Field            Meaning
 3      63:32   threshold        Floor times the threshold factor
 4..7   23:0    power            Peak power, strongest peak in word 4
 4..7   34:24   code_cell        Peak code cell, 2,048 cells per code period
+====== ======= ================ ===========================================
+
+====== ======= ================ ===========================================
+Phase  Bits    Field            Meaning
+====== ======= ================ ===========================================
+1      w4 36:35 rank            Candidate rank within its PRN, 0 strongest
+1      w5 12:0 leak_log         Largest predicted leakage, 1/256 octave
+1      w5 21:16 sources         Number of qualifying stronger sources
+1      w5 29:24 source          Source of the largest leakage: channel 0 to
+                                23, or 32 + PRN - 1 of a candidate
+1      w5 31   any_source       At least one source qualified
+2      w4 39:35 code_frac       Refined code offset in 1/16 cell, signed,
+                                added to word 4's code_cell
+2      w5 63:35 refined_doppler Interpolated Doppler in Hz, signed
 ====== ======= ================ ===========================================
 
 Measurement
@@ -371,20 +393,30 @@ search takes the Doppler and code windows of the PRN's assistance entry.
 Detection compares the strongest peak of each bin with the noise floor of the
 pass times ``THRESHOLD_FACTOR``.
 
-The check and verification phases are not built yet, so a detection is a
-search-phase detection (phase 0). When the command asks for handoff,
-detections are handed to the pool channels as described above. When the two
-phases are built they follow these rules:
+A command runs in three phases. The search phase searches every PRN and
+keeps each PRN's strongest distinct peaks as candidates (``max_candidates``
+of them). The check phase tests each PRN's best candidate against the
+stronger sources of the same span: channels that were tracking when the
+region was captured, and the best candidates of the other PRNs. A source
+qualifies when it is stronger by ``check_margin`` and its Doppler differs
+from the candidate's by a whole number of kHz within
+``doppler_tolerance_hz``. For each, the block predicts the cross-correlation
+leakage by running the source's replica through the FFT against the
+candidate's code, and rejects the candidate (status 6) when it does not exceed
+the leakage by ``leak_margin``. The PRN's next candidate is then tried. The
+verification phase searches each surviving candidate again on the
+verification span over ±``verify_steps`` steps of ``verify_step_hz``,
+interpolates the peak in Doppler and code phase, and confirms it when the peak
+is ``verify_margin`` above the floor (status 7 otherwise). When the command
+asks for handoff, the confirmed candidates are handed to the pool channels
+with the refined Doppler and code phase. The search scheduler's unit document
+gives the exact rules.
 
-* The check phase tests each candidate against tracked channels and against
-  stronger candidates of the same command. For a ring region the channels
-  are latched when the ring is frozen, and each channel's code phase is
-  propagated back to the region's time tag with its Doppler before the
-  leakage pass.
-* The verification phase searches a fine Doppler grid around each candidate
-  on the verification span and interpolates the peak to within 25 Hz. A
-  handoff propagates the refined Doppler and code phase, not the values of
-  the search grid.
+The capture of a region (the end of a snapshot or a ring freeze) latches the
+state of all channels for the check phase through a measurement epoch, whose
+records also enter the measurement ring. For a ring region the block carries
+each channel's code phase back to the region's time tag with the channel's
+own code rate.
 
 A capture-out command streams ``capture_words`` words of its search region,
 starting at ``search_start_ms``, to ``capture_address`` and writes one result
@@ -393,9 +425,10 @@ record.
 Abort
 ~~~~~
 
-Writing ``ABORT`` stops the running command. The block stops issuing FFT
-frames, drains the pipeline, releases every region the command owns and
-writes a result record with status 4, all within 8,192 clocks of the write.
+Writing ``ABORT`` stops the running command in whichever phase it is. The
+block stops issuing FFT frames, drains the pipeline, releases every region
+the command owns and writes a result record with status 4, all within 8,192
+clocks of the write. A capture-out transfer in progress is ended as well.
 The abort-done interrupt is raised when the regions are released. Handoffs
 that the host interface accepted before the abort stand, and no handoff
 follows the abort. Commands still queued behind the aborted one run normally.
@@ -414,7 +447,8 @@ Measurement epochs
 ~~~~~~~~~~~~~~~~~~
 
 A measurement epoch comes from the programmed period, from the time mark or
-from a write to ``MEAS_REQUEST``. Requests that arrive before the same DFE
+from a write to ``MEAS_REQUEST``, and the search scheduler requests one when a
+capture region becomes valid. Requests that arrive before the same DFE
 sample merge into one epoch. At an epoch every channel latches its state on
 the same DFE sample, so all 24 channels are measured simultaneously. A latch
 on the sample of a code epoch that applies a commit reports the state before

@@ -139,6 +139,9 @@ Region status
    * - ``refused``
      - A capture command on this region was refused, cleared by the next
        accepted command on it
+   * - ``num_segments``
+     - Size of the region in segments, taken from ``region_cfg_i`` when a
+       Snapshot or Ring command is accepted, 0 after reset
 
 ``time_tag_ms`` and ``wrap_offset`` are meaningful in Valid and Owned and keep
 their last values otherwise.

@@ -12,7 +12,8 @@ accumulator on a common scale.
 
 The unit has two engines that run concurrently. The read engine executes Sum
 operations through two summing units, one per capture-buffer read port. The
-frame engine executes Code, Forward and Inverse operations, one FFT frame each,
+frame engine executes Code, Forward, Inverse, Replica and Leak operations, one
+FFT frame each,
 and starts a frame in the clock after the previous frame's last input sample
 whenever its next operation is ready, so frames reach the FFT back to back.
 
@@ -80,6 +81,10 @@ Ports
      - in
      - logic, logic [10:0], fft_cplx_t, fft_tag_t
      - FFT output
+   * - leak_power_o
+     - out
+     - logic [23:0]
+     - leakage power, valid with the done pulse of a Leak
    * - nca_valid_o, nca_sample_o
      - out
      - logic, nca_sample_t
@@ -118,9 +123,14 @@ Sum, spectrum_bank and code_bank are 0).
      - spectrum_bank, code_bank, rotate_bins, bin_slot, cell_offset,
        first_block, last_block
      - one inverse frame, power samples to the accumulator
+   * - DpOpReplica
+     - prn, replica_phase, spectrum_bank
+     - spectrum of the replica of PRN prn + 1 at phase replica_phase into
+       spectrum bank spectrum_bank
    * - DpOpLeak
-     - none
-     - not built; see Limitations
+     - spectrum_bank, code_bank, rotate_bins, cell_offset
+     - one inverse frame whose power at one cell is returned on
+       leak_power_o, nothing to the accumulator
 
 Ordering rules
 --------------
@@ -134,8 +144,8 @@ with assertions, and the capture buffer checks that every request offset lies
 inside the region.
 
 * A Forward is issued only after the Sum that fills its sum bank is done.
-* An Inverse is issued only after the Forward that fills its spectrum bank
-  and the Code that fills its code bank are done.
+* An Inverse or a Leak is issued only after the Forward or Replica that fills
+  its spectrum bank and the Code that fills its code bank are done.
 * k_ms is at least 1, rotate_bins lies in -16 to 15, and start_offset +
   2,048 x k_ms does not exceed the region length (a span never wraps past
   the end of the region).
@@ -293,6 +303,31 @@ peaks in the frame whose
 where f\ :sub:`fine` = fine_freq x 2.048 MHz / 2\ :sup:`32` of the lane that
 made the block.
 
+Replica and leakage frames
+--------------------------
+
+A Replica frame is built like a Code frame from the replica of PRN prn + 1,
+but started at the phase R = replica_phase (0 to 2,095,103, in 1/2,048
+chip): input sample n carries chip floor(((R + 1,023 n) mod 2,095,104) /
+2,048). With R = 0 it is the Code frame's replica. The input tag is
+mag_bits = 1 and exponent = 0. The output is stored unconjugated in spectrum
+bank spectrum_bank, with its e\ :sub:`S` and m\ :sub:`S`, exactly as a
+Forward frame stores S(k).
+
+A Leak frame has the input, rounding and tag of an Inverse frame built from
+spectrum bank spectrum_bank, code bank code_bank and rotation rotate_bins. Its
+output goes nowhere except for one sample: the output with time index i for
+which (i + cell_offset) mod 2,048 = 0. For that sample, with frame exponent e,
+P = re\ :sup:`2` + im\ :sup:`2` and r = 22 - 2e, the leakage power is
+
+   X = min(floor((P + 2\ :sup:`r-1`) / 2\ :sup:`r`), 2\ :sup:`24` - 1) for
+   r >= 1, and min(P · 2\ :sup:`-r`, 2\ :sup:`24` - 1) for r <= 0
+
+which is the power formula below on a scale 2\ :sup:`20` finer. On this
+scale the correlation of a replica frame with the code spectrum of its own
+PRN at zero lag and rotation 0 is about 2\ :sup:`22`. X is presented on
+leak_power_o with the Leak's done pulse and held until the next one.
+
 Power and code cell
 -------------------
 
@@ -363,9 +398,9 @@ Timing
      - 2,048, no gap
    * - FFT output sample to its power sample on nca_sample_o
      - 6
-   * - Code or Forward done_valid_o after the FFT out_last_o
+   * - Code, Forward or Replica done_valid_o after the FFT out_last_o
      - 4
-   * - Inverse done_valid_o after its frame_last power sample
+   * - Inverse or Leak done_valid_o after its frame's last power sample
      - 3
    * - Sum of K ms on an otherwise idle port
      - about 2,048 K + 20
@@ -375,8 +410,8 @@ counter to the FFT input register, so frames of any kind follow each other
 without a gap. The summing unit requests 2,048 samples per request, so a Sum
 reads at one sample per clock unless the buffer stalls or the word queue of the
 unit is full. When several operations complete in the same clock, their done
-pulses leave one per clock (Sum of port 0, Sum of port 1, Code or Forward,
-Leak, Inverse).
+pulses leave one per clock (Sum of port 0, Sum of port 1, Code, Forward or
+Replica, Leak, Inverse).
 
 FFT load
 --------
@@ -452,8 +487,3 @@ FFT normalizes it from mag_bits, which gives the same precision without a
 second pass over the block. op_ready_o is also low while an abort drains, which
 the contract does not mention.
 
-Limitations
-===========
-
-DpOpLeak is not built. A Leak operation is completed at once without a frame,
-and an assertion reports it.

@@ -10,15 +10,17 @@ every accumulator bin into a result record, hands detected satellites to
 tracking channels when the command asks for it, and streams regions to host
 memory for capture-out commands.
 
-A command runs in one search phase. The check phase (cross-correlation against
-stronger sources, with leakage passes) and the verification dwell are not built
-yet, so every detection in a result record is a search-phase detection that
-has not been checked or verified, and the ``phase`` field is always 0. The
-verification span is checked and owned but not read. The candidate table that
-those phases will read holds only the best bin of the running PRN, and the
-``check_margin`` and ``verify_margin`` fields of the search bank are not used.
-The high-sensitivity modes (data-bit wipe-off, K beyond 20 ms with host bits)
-are not built either: every sum carries zero data signs.
+A search command runs in three phases, so that no weak candidate is judged
+before every stronger one is known. The search phase searches every PRN of the
+command and keeps each PRN's best peaks in a candidate table. The check phase
+tests each candidate against the stronger sources it can see (tracked
+channels and the best candidates of other PRNs) by predicting their
+cross-correlation leakage with leakage passes through the FFT. The
+verification phase searches each surviving candidate again on the command's
+verification span over a fine Doppler grid, interpolates the peak in Doppler
+and code phase, and only then reports it as detected and hands it off. The
+high-sensitivity modes (data-bit wipe-off, K beyond 20 ms with host bits) are
+not built: every sum carries zero data signs.
 
 Ports
 -----
@@ -66,14 +68,26 @@ Ports
      - in
      - ``time_status_t``
      - Live time counters (``ms_count`` is used)
-   * - ``region_cfg_i``
-     - in
-     - ``region_cfg_t`` [3:0]
-     - Region sizes (``num_segments`` is used)
    * - ``region_status_i``
      - in
      - ``region_status_t`` [3:0]
-     - Region time tags
+     - Region time tags and sizes at capture
+   * - ``capture_done_i``
+     - in
+     - logic [3:0]
+     - One-clock pulse when a region becomes valid
+   * - ``latch_request_o``
+     - out
+     - logic
+     - Measurement epoch request to the time base, one clock
+   * - ``meas_valid_i``, ``meas_entry_i``
+     - in
+     - logic [1:0], ``meas_entry_t`` [1:0]
+     - Measurement entries of the two correlator lanes
+   * - ``chan_status_i``
+     - in
+     - ``chan_status_t`` [23:0]
+     - Channel status (``cn0`` is used)
    * - ``acquire_valid_o``, ``acquire_region_o``, ``acquire_ok_i``
      - out, out, in
      - logic, logic [1:0], logic
@@ -94,6 +108,10 @@ Ports
      - in
      - logic, ``dp_done_t``, logic
      - Operation completions and datapath idle
+   * - ``dp_leak_power_i``
+     - in
+     - logic [23:0]
+     - Leakage power, valid with the done pulse of a ``DpOpLeak``
    * - ``nca_pass_valid_o``, ``nca_pass_o``
      - out
      - logic, ``nca_pass_t``
@@ -122,6 +140,10 @@ Ports
      - in
      - logic
      - End of the transfer, and a bus error in it (valid with done)
+   * - ``capout_abort_o``
+     - out
+     - logic
+     - One-clock request to end the running capture-out transfer
    * - ``handoff_valid_o``, ``handoff_ready_i``, ``handoff_o``
      - out, in, out
      - logic, logic, ``handoff_t``
@@ -167,7 +189,7 @@ carries the ``search_generation_i`` of its own take.
    * - ``k_ms``, ``n``
      - K, ms per coherent block, and N, blocks per pass
    * - ``verify_enable``, ``verify_region``, ``verify_start_ms``, ``verify_length_ms``, ``verify_k_ms``, ``verify_n``
-     - The verification span. It is checked and owned but not searched yet.
+     - The verification span, searched in the verification phase
    * - ``capture_words``, ``capture_address``
      - Capture-out length in 64-bit words and host byte address
 
@@ -177,9 +199,9 @@ Checks and refusals
 After the take the command is checked in this order. The first failing check
 gives the command a single result record with that status, and the command
 owns nothing. M is the size of a region in ms, 8 x ``num_segments`` of its
-``region_cfg_i`` entry. The size is read from the configuration, so the host
-must not change a region's configuration between its capture and the
-commands that use it.
+``region_status_i`` entry, which the capture buffer takes from the region
+configuration when the capture starts. A later change of the configuration
+register does not change the size of a captured region.
 
 #. Opcode not one of the three above: ``ResultMalformed``.
 #. Capture-out: ``capture_words`` is 0 or above 16,384, or
@@ -322,6 +344,12 @@ follows at the earliest in the next clock.
      - ``spectrum_bank`` of its hypothesis, ``code_bank`` of the job, ``prn``,
        ``rotate_bins`` = r(k), ``bin_slot``, ``cell_offset``, ``first_block``
        = (b = 0), ``last_block`` = (b = N - 1)
+   * - ``DpOpReplica``
+     - ``prn`` of the source, ``replica_phase`` = R, ``spectrum_bank``
+   * - ``DpOpLeak``
+     - ``spectrum_bank`` of its replica frame, ``code_bank`` of the
+       candidate, ``prn`` of the candidate, ``rotate_bins`` = kq,
+       ``cell_offset`` = (2,048 - c) mod 2,048
 
 Here j is the fine index of lane 0, and Ds is the Doppler of that fine index at
 the middle coarse index of the pass, k = q x Cp + floor((Cn - 1) / 2). The code
@@ -355,26 +383,28 @@ offset keeps the peak in the code cell it had in block 0, across the wrap at
 Result records
 --------------
 
-The scheduler takes the accumulator's bin results in slot order and writes one
-record per bin, in the order jobs, passes, slots. ``nca_result_ready_o`` is
-high when the record register is free and no handoff request is waiting to
-be taken by the handoff unit.
+A search command writes its records in three groups, in this order: the
+search records of every bin (``phase`` 0), the check records (``phase`` 1) and
+the verification records (``phase`` 2). ``last_of_command`` is 1 on the last
+record of the command, whichever group it belongs to, and 0 on every other
+record. Every record has ``header.record_type`` = ``RecordResult``,
+``header.generation`` = the command's search generation,
+``header.seq_number`` = 0 (filled by the ring writer) and ``command_id`` from
+the command. Fields not listed below are 0.
 
-.. list-table:: Search result record
+The scheduler takes the accumulator's bin results in slot order and writes one
+search record per bin, in the order jobs, passes, slots.
+``nca_result_ready_o`` is high when the record register is free, the
+candidate table has finished the previous bin and the scheduler is in the
+search phase.
+
+.. list-table:: Search record (phase 0)
    :header-rows: 1
 
    * - Field
      - Value
    * - ``header.flags``
      - ``ResultOk``
-   * - ``header.record_type``
-     - ``RecordResult``
-   * - ``header.generation``
-     - The command's search generation
-   * - ``header.seq_number``
-     - 0 (filled by the ring writer)
-   * - ``command_id``
-     - From the command
    * - ``prn``
      - PRN - 1 of the job
    * - ``bin_slot``
@@ -385,11 +415,9 @@ be taken by the handoff unit.
      - ``peaks[0].power`` > ``threshold`` (24-bit power zero-extended)
    * - ``saturated``
      - The bin result's ``saturated``
-   * - ``last_of_command``
-     - 1 on the last record of the command
    * - ``time_tag_ms``
-     - ``time_tag_ms`` of the search region + ``search_start_ms``, read when
-       the region is acquired
+     - T0 = ``time_tag_ms`` of the search region + ``search_start_ms``, read
+       when the region is acquired
    * - ``doppler_hz``
      - D(k, j) of the bin
    * - ``floor``, ``threshold``
@@ -398,29 +426,273 @@ be taken by the handoff unit.
      - The four peaks of the bin result, reserved bits 0
 
 A command that ends without search records (a refusal, an abort, a
-capture-out) writes one record with ``header`` and ``command_id`` as above,
-``header.flags`` the status, ``last_of_command`` 1, and every other field 0.
+capture-out) writes one record with ``header.flags`` the status,
+``last_of_command`` 1, and every other field 0.
+
+Candidate table
+---------------
+
+The candidate table keeps, for every PRN of the command, up to four distinct
+peaks of that PRN's search phase, strongest first. It is filled while the
+search records are formed and is read by the check and verification phases.
+A candidate entry holds the peak's ``power`` and ``code_cell``, and the
+``doppler_hz``, ``bin_slot``, ``floor`` and ``threshold`` of its bin.
+
+Each job starts with an empty list. The peaks of every bin result are offered
+to the list in record order and, within a bin, in the order ``peaks[0]`` to
+``peaks[3]``. A peak is offered only if its power, zero-extended, is above the
+bin's ``threshold``. Two peaks are near when the cyclic distance of their code
+cells, min(\|a - b\|, 2,048 - \|a - b\|), is 2 or less. An offered peak p is
+handled as follows:
+
+#. If an entry near p has a power equal to or above p's power, p is dropped.
+#. Otherwise every entry near p is removed, and p is inserted below every
+   entry of greater or equal power. If the list then holds five entries, the
+   last is removed.
+
+At the end of the job the first Q entries of the list become the PRN's
+candidates, ranked 0 (strongest) to Q - 1, with Q = ``max_candidates``
+limited to 1 to 4 (0 acts as 1, 5 to 7 act as 4). A PRN without an entry has
+no candidate. The table lasts until the command ends.
+
+Check phase
+-----------
+
+The check phase starts when the last search record has been formed. It walks
+the PRNs that have candidates in increasing PRN order. For a PRN it checks
+candidate rank 0. If the candidate passes, the PRN's remaining candidates are
+not checked and the candidate goes on to the verification phase. If it is
+rejected, rank 1 is checked, and so on. A PRN whose candidates are all
+rejected is not verified.
+
+Log-domain measures
+~~~~~~~~~~~~~~~~~~~
+
+Powers are compared in units of 1/256 octave, with an integer logarithm and
+no divider. For an unsigned x below 2^32:
+
+* λ(x) = 0 for x <= 1. Otherwise, with e = floor(log2 x) (the position of the
+  leading one), λ(x) = 256 x e + floor((x - 2^e) x 256 / 2^e), that is e and
+  the eight bits that follow the leading one.
+* A margin m in dB/4 becomes μ(m) = (m x 5,443 + 128) >> 8.
+* A C/N0 value n in 0.01 dB-Hz becomes γ(n) = (n x 3,483 + 2,048) >> 12.
+
+Stronger sources
+~~~~~~~~~~~~~~~~
+
+The candidate under check has PRN p, power Pc, code cell c, Doppler Dc (its
+``doppler_hz``) and floor Fc. Its sources are taken in this order, and each
+is tested on its own:
+
+#. Tracked channels 0 to 23, from the channel latch of the search region
+   (see Channel latch). A channel is a source when its latched entry is
+   active and its PRN is not p. Its log power is
+   Λs = λ(Fc) + γ(cn0) + λ(K) - 2,548, where cn0 is the latched C/N0, K is
+   ``k_ms`` and 2,548 is λ(1,000). Its Doppler is
+   Ds = (``carrier_freq`` x 8,184,000 + 2^31) >>> 32, with the 32-bit signed
+   word and a 64-bit product. Its replica phase is R as given under Channel
+   latch.
+#. The rank-0 candidates of the other PRNs of the command, in increasing PRN
+   order, whatever their own check outcome. Such a candidate with power Ps,
+   cell cs and Doppler Ds has the log power Λs = λ(Ps) and the replica phase
+   R = 1,023 x ((2,048 - cs) mod 2,048).
+
+A source qualifies when all of the following hold:
+
+* Λs - λ(Pc) >= μ(``check_margin``), signed.
+* With Δ = Ds - Dc and kq = floor((Δ + 500) / 1,000), kq lies in -16 to 15 and
+  \|Δ - 1,000 x kq\| <= ``doppler_tolerance_hz``.
+
+Leakage pass
+~~~~~~~~~~~~
+
+Before the first leakage pass of a candidate the scheduler issues a
+``DpOpCode`` of PRN p into the next code bank. Each qualifying source then
+gets two frames: a ``DpOpReplica`` of the source's PRN at its replica phase R
+into the next spectrum bank, and a ``DpOpLeak`` that reads that spectrum bank
+and the candidate's code bank with ``rotate_bins`` = kq and ``cell_offset`` =
+(2,048 - c) mod 2,048. The datapath returns the leakage power X, the power of
+the inverse output at the candidate's cell c on the leakage scale, on which
+the replica's own correlation peak is about 2^22. The predicted leakage of the
+source into the candidate is
+
+   Λleak = Λs + λ(X) - 5,632
+
+where 5,632 is λ(2^22). When every leakage pass of the candidate is done, Λmax
+is the largest Λleak of its sources (0 when no source qualified). The
+candidate is rejected when a source qualified and
+λ(Pc) - Λmax < μ(``leak_margin``), signed. A rejected candidate gets status
+``ResultCrossRejected``, and a candidate that passes gets ``ResultOk``.
+
+Frames of the check phase are issued like those of the search phase: the
+replica frame of the next source comes before the leakage frame of the
+current one, so the FFT stays fed while a candidate has sources. Code banks
+alternate with every code frame and spectrum banks with every replica frame,
+continuing from the search phase.
+
+.. list-table:: Check record (phase 1), one per checked candidate
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``header.flags``
+     - ``ResultOk`` or ``ResultCrossRejected``
+   * - ``prn``
+     - PRN - 1 of the candidate
+   * - ``bin_slot``
+     - The candidate's ``bin_slot``
+   * - ``phase``
+     - 1
+   * - ``detected``
+     - 1 when the candidate passes
+   * - ``time_tag_ms``
+     - T0, as in the search records
+   * - ``doppler_hz``, ``floor``, ``threshold``
+     - The candidate's Doppler, floor and threshold
+   * - ``peaks[0]``
+     - The candidate's ``code_cell`` and ``power``. Bits 36:35 hold its rank.
+   * - ``peaks[1]`` (word 5)
+     - Bits 12:0 Λmax (0 when no source qualified), bits 21:16 the number of
+       qualifying sources, bits 29:24 the source of Λmax (channel number 0 to
+       23, or 32 + PRN - 1 for a candidate source, 0 when none), bit 31 set
+       when a source qualified
+   * - ``peaks[2]``, ``peaks[3]``
+     - 0
+
+Channel latch
+-------------
+
+When a region becomes valid (``capture_done_i``, at the end of a snapshot or
+at a ring freeze) the scheduler latches all 24 channels for that region. It
+pulses ``latch_request_o``, which the time base treats like a host request for
+a measurement epoch, and stores the 24 entries of the next epoch whose
+entries reach ``meas_valid_i`` after the request. Every entry is stored with
+the region: ``active``, ``prn``, the low 32 bits of ``sample_count`` (S),
+``code_chip``, ``code_frac_1024``, ``carrier_freq``, and the ``cn0`` of the
+channel's ``chan_status_i`` in the clock the entry arrives. Requests of
+several regions are served one at a time in region order, each with its own
+epoch. Because the latch epoch is an ordinary measurement epoch, its records
+also enter the measurement ring. A region's latch stays until the region
+becomes valid again, which cannot happen while a command owns it. Before its
+first latch a region's entries are all inactive.
+
+The check phase carries each tracked channel's code phase from the latched
+sample back, or forward, to the first DFE sample of receiver ms T0 with the
+channel's own code rate. This is what places the replica of a ring region,
+whose time tag is its oldest sample and not the latch, at the right chip.
+
+* Φ = 1,024 x ``code_chip`` + ``code_frac_1024``, the code phase in 1/1,024
+  chip at S
+* ΔD = ((T0 x 16,368 - S) mod 2^32, as a signed 32-bit value) >>> 1, the DFE
+  samples from S to T0
+* Q = 2Φ + ((ΔD x ``code_rate`` + 2^20) >>> 21), with a 64-bit signed
+  product, the code phase at T0 in 1/2,048 chip
+* R = (Q + 511) mod (1,023 x 2,048), from 0 to 2,095,103
+
+The offset of 511 places replica sample n, which represents the DFE stream
+(1,023 n + 511) / 256 DFE samples after the millisecond's first DFE sample,
+at the chip that the channel has there.
+
+Verification phase
+------------------
+
+The verification phase starts when the last check record has been formed.
+It runs one job for every PRN whose candidate passed the check, in increasing
+PRN order. The job searches the verification span around the candidate,
+with cell c and Doppler Dc, in a single accumulator pass:
+
+* V = ``verify_steps``, sv = ``verify_step_hz``, Kv = ``verify_k_ms`` and
+  Nv = ``verify_n``.
+* The pass has Fv = 2V + 1 hypotheses h = 0 to 2V with the Doppler
+  Dv(h) = Dc + sv x (h - V), one coarse index with ``rotate_bins`` 0, and
+  Fv bins, hypothesis h in slot h.
+* ``cells_log2`` = 6 and ``window_start`` = (c - 32) mod 2,048.
+* Block b reads Kv ms of ``verify_region`` from ``verify_start_ms`` + b x Kv.
+* Fine words: Sv = (sv x 137,438,953 + 2^15) >>> 16,
+  Bv = ((Dc - V x sv) x 137,438,953 + 2^15) >>> 16, and
+  word(h) = Bv + h x Sv modulo 2^32.
+
+The operations are those of a search pass with these values: the sum of pair
+u carries ``fine_freq0`` = word(2u), ``fine_freq1`` = word(2u) + Sv and
+``code_drift`` = -e(Dv(2u)), the inverse frame of hypothesis h has
+``cell_offset`` = ((b x Kv x e(Dv(h)) + 2^20) >>> 21) mod 2,048, and the
+pass has ``threshold_factor`` as in the search phase. The verification jobs
+follow each other through the same issue streams as search passes, with the
+same look-ahead across jobs.
+
+Peak and interpolation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The bin results of a job are not written as records. From them the scheduler
+takes Pv(h), the ``peaks[0].power`` of slot h, and picks h*, the slot with the
+largest Pv (the lowest slot on a tie). The bin h* gives P0 = Pv(h*), its floor
+F*, its threshold and its four peaks, with c* = ``peaks[0].code_cell``.
+
+Both interpolations use the same quotient of non-negative integers a and d:
+q(a, d) = min(8, floor(16 a / d)), and 0 when d is 0. It is computed by
+restoring division, one quotient bit per step.
+
+* Doppler: when 0 < h* < 2V, with Pm = Pv(h* - 1) and Pp = Pv(h* + 1),
+  n = Pp - Pm and d = 2 x (2 P0 - Pm - Pp), the offset is
+  δf = sign(n) x q(\|n\|, d) in 1/16 step. At the edges of the grid δf = 0.
+  The refined Doppler is Dr = Dv(h*) + ((δf x sv) >>> 4).
+* Code: Lm is the power of the first of ``peaks[1..3]`` of bin h* whose cell
+  is (c* - 1) mod 2,048, or 0 when there is none, and Lp likewise for
+  (c* + 1) mod 2,048. With n = Lp - Lm and d = 2 x (2 P0 - Lm - Lp), the code
+  fraction is δc = sign(n) x q(\|n\|, d) in 1/16 cell, so the refined code
+  position is c* + δc / 16 cells.
+
+The candidate is confirmed when λ(P0) - λ(F*) >= μ(``verify_margin``),
+signed.
+
+.. list-table:: Verification record (phase 2), one per verified candidate
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``header.flags``
+     - ``ResultOk`` when confirmed, else ``ResultNotConfirmed``
+   * - ``prn``
+     - PRN - 1 of the candidate
+   * - ``bin_slot``
+     - h*
+   * - ``phase``
+     - 2
+   * - ``detected``
+     - 1 when confirmed
+   * - ``saturated``
+     - The ``saturated`` of bin h*
+   * - ``time_tag_ms``
+     - Tv = ``time_tag_ms`` of the verification region + ``verify_start_ms``,
+       read when the region is acquired
+   * - ``doppler_hz``
+     - Dv(h*)
+   * - ``floor``, ``threshold``
+     - F* and the threshold of bin h*
+   * - ``peaks``
+     - The four peaks of bin h*. Word 4 bits 39:35 hold δc (5-bit two's
+       complement) and word 5 bits 63:35 hold Dr (29-bit two's complement).
 
 Handoff
 -------
 
 When ``flags`` bit 0 is set, ``pool_busy_o`` equals
 ``search_cfg_i.handoff_pool`` from the clock after the checks pass to the clock
-of ``cmd_done_o``, and 0 otherwise. A bin of a job is detected as above. The
-best bin of a job is its detected bin with the largest ``peaks[0].power`` (the earliest on a tie). After
-the job's last record has been formed, a job with a best bin is handed to the
-lowest-numbered channel of the pool that this command has not used yet. When
-every pool channel has been used, the detection is only reported.
+of ``cmd_done_o``, and 0 otherwise. Only confirmed candidates are handed off,
+in the order of their verification records. Each goes to the lowest-numbered
+channel of the pool that this command has not used yet. When every pool
+channel has been used, the detection is only reported. The handoff request
+is made in the clock after the candidate's verification record is formed,
+and the handoff of the last one is completed before the command's last record
+is presented.
 
-The handoff of the command's last job is completed before its last record is
-presented. The fields are computed from the best bin's Doppler D (Hz) and code
-cell c (``peaks[0].code_cell``), T0 = ``time_tag_ms`` + ``search_start_ms`` of
-the records, and Tn, the ``time_status_i.ms_count`` sampled when the handoff
-unit takes the request. That is the clock after the job's last record is
-formed, unless an earlier handoff is still waiting for ``handoff_ready_i``. All
-products are exact and the results are taken modulo 2^32 unless stated. The
-handoff unit carries D in 17 bits, so the fields are as below only for a D
-below 65,536 Hz in magnitude.
+The fields are computed from the refined Doppler D = Dr (Hz), the cell c = c*
+with the fraction δc, the verification span's time tag T0 = Tv, and Tn, the
+``time_status_i.ms_count`` sampled when the handoff unit takes the request.
+That is the clock after the request is made, unless an earlier handoff is
+still waiting for ``handoff_ready_i``. All products are exact and the results
+are taken modulo 2^32 unless stated. The handoff unit carries D in 17 bits,
+so the fields are as below only for a D below 65,536 Hz in magnitude.
 
 .. list-table:: Handoff fields
    :header-rows: 1
@@ -430,7 +702,7 @@ below 65,536 Hz in magnitude.
    * - ``channel``
      - Lowest unused channel of the pool
    * - ``prn``
-     - PRN - 1 of the job
+     - PRN - 1 of the candidate
    * - ``start_sample``
      - Ts x 16,368, with Ts = Tn + 4 (the start of a receiver ms 3 to 4 ms
        ahead)
@@ -446,10 +718,10 @@ The code phase is carried in units of 2^-32 chip. Acquisition sample c of a
 millisecond represents the DFE stream at (1,023 x c + 511) / 256 DFE samples
 after the millisecond's first DFE sample, because each sample is the sum of
 an interval of about four DFE samples whose mean centroid is 511/256 DFE
-samples late. A code epoch at cell c therefore puts the code phase at the
-first DFE sample of receiver ms T0 at
+samples late. A code epoch at the refined position c + δc / 16 therefore puts
+the code phase at the first DFE sample of receiver ms T0 at
 
-* P0 = (-(1,023 x c + 511) x 2^21) mod (1,023 x 2^32)
+* P0 = (-(1,023 x (16 c + δc) + 8,176) x 2^17) mod (1,023 x 2^32)
 
 From there the phase is carried to ``start_sample`` with the rate that the
 tracking channel will use. Over Ts - T0 whole milliseconds (taken as an
@@ -462,6 +734,30 @@ with the product signed and at least 64 bits wide and the modulo giving a value
 from 0 to 1,023 x 2^32 - 1. The mapping of receiver ms to sample count,
 ``start_sample`` = Ts x 16,368, holds while ``ms_count`` has not wrapped since
 reset.
+
+Phase order and FFT load
+------------------------
+
+The phases follow each other without overlap in their records, and the FFT
+work of each phase is issued back to back. The search phase issues its frames
+as described under Operation order. The check phase starts as soon as the last
+search record is formed, which is a few hundred clocks after the last inverse
+frame, and issues its code, replica and leakage frames with one frame of
+look-ahead. The verification phase plans its passes from the table and
+issues them through the search streams, so its first sum starts within a few
+clocks of the last check record, and its frames follow each other like those
+of a search pass.
+
+For the benchmark command (8 PRNs, 96 ms search span and 32 ms verification
+span of the same region, ±1.5 kHz, ±32 chips, K = 4, N = 24) the search phase
+feeds 8 x (2 x 24 x 16 + 1) = 6,152 frames, and a verification with Kv = 4,
+Nv = 8 and V = 2 feeds 8 x (8 x 10 + 1) = 648 frames. The gaps are the first
+sum of each phase (about 8,200 clocks each), the drain of the search phase and
+of the last verification pass (about 6,000 clocks each) and the decisions of
+the check phase (about 500 clocks per PRN without a qualifying source), so
+the FFT is busy for about 99% of the command. Each qualifying source adds two
+frames and each checked candidate with sources adds one code frame and about
+6,000 clocks of drain.
 
 Command timing
 --------------
@@ -485,7 +781,8 @@ Command timing
      - t + 4 for a failed check, t + 5 or t + 7 for a refused acquire
    * - Release of each owned region
      - one per clock, starting in the clock after the last record of a
-       search is formed and the last handoff has left
+       search command (of whichever phase) is formed and the last handoff
+       has left
    * - Final record presented
      - the clock after the last release
    * - ``cmd_done_o``
@@ -508,19 +805,29 @@ Abort
 An ``abort_i`` pulse stops the running command. The scheduler stops issuing at
 once (no ``dp_op_valid_o`` and no ``nca_pass_valid_o`` from the clock after the
 pulse), pulses ``dp_abort_o`` in the clock after the pulse, and stops taking bin
-results. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both high, a
-handoff in flight has been taken, and a capture-out transfer that was accepted
-has ended with ``capout_done_i``. It then releases every region the command
-owns, one per clock, and pulses ``abort_done_o`` in the clock after the last
-release. For a search command the regions are released and ``abort_done_o``
-pulses within 8,192 clocks of ``abort_i``, which an assertion checks. A
-capture-out transfer cannot be cut, because the DMA has no abort input, so
-this bound does not hold for a capture-out command.
+results. The abort works the same way in every phase of a search command: in
+the search phase, during a leakage pass of the check phase and in the
+verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
+high and a handoff in flight has been taken. It then releases every region
+the command owns, one per clock, and pulses ``abort_done_o`` in the clock
+after the last release. For a search command the regions are released and
+``abort_done_o`` pulses within 8,192 clocks of ``abort_i``, which an
+assertion checks. The datapath's own drain (at most one frame being fed and
+the read requests already accepted) takes about 4,200 clocks of that bound.
+
+For a capture-out command that has presented ``capout_valid_o`` or whose
+transfer was accepted, ``capout_abort_o`` pulses in the clock after
+``abort_i``, and the scheduler then waits for ``capout_done_i`` as in a normal
+transfer before it releases the region. The host interface ends the transfer
+at the abort request. In the block, ``capout_abort_o`` drives the host
+interface's ``capout_abort_i``, and the 8,192-clock bound holds when the
+host interface ends a transfer within about 8,000 clocks of the request.
 
 After the release the command writes its final record with ``ResultAborted``
-(when a search record is still waiting in the record register, that record
-leaves first). Records the accumulator had not delivered are dropped, and so
-is the rest of the grid and a handoff that had not reached the port.
+(when a record is still waiting in the record register, that record leaves
+first). Records the accumulator had not delivered are dropped, and so are the
+rest of the grid, the rest of the check and verification phases and a handoff
+that had not reached the port.
 ``cmd_done_o`` pulses when the aborted record is accepted. The queue is not
 affected, and the next command starts after that.
 
