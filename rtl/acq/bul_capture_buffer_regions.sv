@@ -295,6 +295,7 @@ module bul_capture_buffer_regions
     assign status_o[r].time_tag_ms = time_tag_q;
     assign status_o[r].wrap_offset = wrap_q;
     assign status_o[r].refused = refused_q;
+    assign status_o[r].num_segments = num_q[r];
     assign capture_done_o[r] = done_q;
     assign capture_refused_o[r] = refused_pulse_q;
     assign first_segment_o[r] = first_q[r];

@@ -29,7 +29,6 @@ module bul_search_scheduler
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Capture buffer ownership
-    input  region_cfg_t    [NumRegions-1:0] region_cfg_i,
     input  region_status_t [NumRegions-1:0] region_status_i,
     output logic                            acquire_valid_o,
     output logic           [   RegionW-1:0] acquire_region_o,
@@ -69,6 +68,7 @@ module bul_search_scheduler
     output logic [         63:0] capout_address_o,
     input  logic                 capout_done_i,
     input  logic                 capout_error_i,
+    output logic                 capout_abort_o,
 
     // Handoff
     output logic                       handoff_valid_o,
@@ -116,6 +116,7 @@ module bul_search_scheduler
   logic abort_seen_q, abort_seen_d;
   logic abort_done_q, abort_done_d;
   logic dp_abort_q, dp_abort_d;
+  logic capout_abort_q, capout_abort_d;
   logic clear;
   logic run_start;
   logic handoff_cmd_q, handoff_cmd_d;
@@ -200,8 +201,8 @@ module bul_search_scheduler
   end
   assign prn_set = is_assisted ? (cmd_q.prn_mask & assist_enabled) : cmd_q.prn_mask;
 
-  assign search_region_ms = SpanW'({region_cfg_i[cmd_q.search_region].num_segments, 3'd0});
-  assign verify_region_ms = SpanW'({region_cfg_i[cmd_q.verify_region].num_segments, 3'd0});
+  assign search_region_ms = SpanW'({region_status_i[cmd_q.search_region].num_segments, 3'd0});
+  assign verify_region_ms = SpanW'({region_status_i[cmd_q.verify_region].num_segments, 3'd0});
   assign search_end = SpanW'(cmd_q.search_start_ms) + SpanW'(cmd_q.search_length_ms);
   assign verify_end = SpanW'(cmd_q.verify_start_ms) + SpanW'(cmd_q.verify_length_ms);
   assign search_kn = cmd_q.k_ms * cmd_q.n;
@@ -236,6 +237,7 @@ module bul_search_scheduler
     abort_seen_d = abort_seen_q;
     abort_done_d = 1'b0;
     dp_abort_d = 1'b0;
+    capout_abort_d = 1'b0;
     handoff_cmd_d = handoff_cmd_q;
     assisted_d = assisted_q;
     prn_set_d = prn_set_q;
@@ -410,7 +412,8 @@ module bul_search_scheduler
           end
         end
         CmdCapture, CmdCaptureWait: begin
-          abort_seen_d = 1'b1;
+          abort_seen_d   = 1'b1;
+          capout_abort_d = 1'b1;
         end
         CmdAbortDrain: begin
         end
@@ -442,6 +445,7 @@ module bul_search_scheduler
       abort_seen_q <= 1'b0;
       abort_done_q <= 1'b0;
       dp_abort_q <= 1'b0;
+      capout_abort_q <= 1'b0;
       handoff_cmd_q <= 1'b0;
       assisted_q <= 1'b0;
       prn_set_q <= '0;
@@ -460,6 +464,7 @@ module bul_search_scheduler
       abort_seen_q <= abort_seen_d;
       abort_done_q <= abort_done_d;
       dp_abort_q <= dp_abort_d;
+      capout_abort_q <= capout_abort_d;
       handoff_cmd_q <= handoff_cmd_d;
       assisted_q <= assisted_d;
       prn_set_q <= prn_set_d;
@@ -478,6 +483,7 @@ module bul_search_scheduler
   assign active_o = (state_q != CmdIdle);
   assign abort_done_o = abort_done_q;
   assign dp_abort_o = dp_abort_q;
+  assign capout_abort_o = capout_abort_q;
 
   assign acquire_valid_o = (state_q == CmdAcquireSearch) || (state_q == CmdAcquireVerify);
   assign acquire_region_o = (state_q == CmdAcquireVerify) ? cmd_q.verify_region :

@@ -190,6 +190,7 @@ package bul_pkg;
     logic [MsW-1:0] time_tag_ms;  // receiver ms of the oldest sample
     logic [BufferAddrW-1:0] wrap_offset;  // buffer offset of the oldest sample
     logic refused;  // sticky, capture refused on an owned region
+    logic [SegmentW:0] num_segments;  // size taken when the capture started
   } region_status_t;
 
   // ---------------------------------------------------------------------------
@@ -215,7 +216,8 @@ package bul_pkg;
     DpOpForward = 3'd1,
     DpOpCode = 3'd2,
     DpOpInverse = 3'd3,
-    DpOpLeak = 3'd4
+    DpOpLeak = 3'd4,
+    DpOpReplica = 3'd5
   } dp_op_kind_e;
 
   typedef struct packed {
@@ -238,6 +240,7 @@ package bul_pkg;
     logic code_bank;
     logic [PrnW-1:0] prn;
     logic signed [5:0] rotate_bins;  // -16 to 15
+    logic [20:0] replica_phase;  // replica start, 1/2048 chip
     // accumulator frame
     logic [BinSlotW-1:0] bin_slot;
     logic [CellW-1:0] cell_offset;

@@ -193,6 +193,7 @@ module bul_baseband
   logic [63:0] capout_address;
   logic capout_done;
   logic capout_error;
+  logic capout_abort;
   logic handoff_valid;
   logic handoff_ready;
   handoff_t handoff;
@@ -390,7 +391,6 @@ module bul_baseband
       .search_generation_i (search_generation),
       .search_take_o       (search_take),
       .time_status_i       (time_status),
-      .region_cfg_i        (region_cfg),
       .region_status_i     (region_status),
       .acquire_valid_o     (acquire_valid),
       .acquire_region_o    (acquire_region),
@@ -422,6 +422,7 @@ module bul_baseband
       .capout_address_o    (capout_address),
       .capout_done_i       (capout_done),
       .capout_error_i      (capout_error),
+      .capout_abort_o      (capout_abort),
       .handoff_valid_o     (handoff_valid),
       .handoff_ready_i     (handoff_ready),
       .handoff_o           (handoff),

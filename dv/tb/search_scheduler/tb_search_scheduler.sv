@@ -29,7 +29,6 @@ module tb_search_scheduler;
   logic [GenW-1:0] generation;
   logic search_take;
   time_status_t time_status;
-  region_cfg_t [NumRegions-1:0] region_cfg;
   region_status_t [NumRegions-1:0] region_status;
   logic acquire_valid;
   logic [RegionW-1:0] acquire_region;
@@ -61,6 +60,7 @@ module tb_search_scheduler;
   logic [63:0] capout_address;
   logic capout_done;
   logic capout_error;
+  logic capout_abort;
   logic handoff_valid;
   logic handoff_ready;
   handoff_t handoff;
@@ -81,7 +81,6 @@ module tb_search_scheduler;
       .search_generation_i (generation),
       .search_take_o       (search_take),
       .time_status_i       (time_status),
-      .region_cfg_i        (region_cfg),
       .region_status_i     (region_status),
       .acquire_valid_o     (acquire_valid),
       .acquire_region_o    (acquire_region),
@@ -113,6 +112,7 @@ module tb_search_scheduler;
       .capout_address_o    (capout_address),
       .capout_done_i       (capout_done),
       .capout_error_i      (capout_error),
+      .capout_abort_o      (capout_abort),
       .handoff_valid_o     (handoff_valid),
       .handoff_ready_i     (handoff_ready),
       .handoff_o           (handoff),
@@ -776,12 +776,11 @@ module tb_search_scheduler;
   longint tags[NumRegions] = '{100, 50, 3000, 4000};
 
   task automatic setup_regions();
-    region_cfg = '0;
     region_status = '0;
-    region_cfg[0].num_segments = 5'd4;
-    region_cfg[1].num_segments = 5'd2;
-    region_cfg[2].num_segments = 5'd16;
-    region_cfg[3].num_segments = 5'd1;
+    region_status[0].num_segments = 5'd4;
+    region_status[1].num_segments = 5'd2;
+    region_status[2].num_segments = 5'd16;
+    region_status[3].num_segments = 5'd1;
     for (int r = 0; r < NumRegions; r++) begin
       region_status[r].time_tag_ms = MsW'(tags[r]);
       region_valid[r] = (r != 3);
