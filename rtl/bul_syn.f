@@ -30,6 +30,10 @@ rtl/acq/bul_search_scheduler_issue.sv
 rtl/acq/bul_search_scheduler_planner.sv
 rtl/acq/bul_search_scheduler_queue.sv
 rtl/acq/bul_search_scheduler_results.sv
+rtl/acq/bul_search_scheduler_candidates.sv
+rtl/acq/bul_search_scheduler_verify.sv
+rtl/acq/bul_search_leak_check.sv
+rtl/acq/bul_search_leak_latch.sv
 rtl/acq/bul_search_spectrum_store.sv
 rtl/acq/bul_search_sum_store.sv
 rtl/acq/bul_search_summing_lane.sv

@@ -16,10 +16,8 @@ module bul_search_scheduler
     output logic     cmd_done_o,
     output logic     active_o,
 
-    // Search bank (the check and verification margins are for the phases not built yet)
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Search bank (the cold and assisted fields are read by the planner)
     input  search_cfg_t                 search_cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  assist_entry_t [NumPrns-1:0] assist_i,
     input  logic          [   GenW-1:0] search_generation_i,
     output logic                        search_take_o,
@@ -28,22 +26,28 @@ module bul_search_scheduler
     input  time_status_t                time_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Capture buffer ownership
-    input  region_status_t [NumRegions-1:0] region_status_i,
-    output logic                            acquire_valid_o,
-    output logic           [   RegionW-1:0] acquire_region_o,
-    input  logic                            acquire_ok_i,
-    output logic                            release_valid_o,
-    output logic           [   RegionW-1:0] release_region_o,
+    // Capture buffer ownership and the channel latch
+    input  region_status_t [ NumRegions-1:0] region_status_i,
+    input  logic           [ NumRegions-1:0] capture_done_i,
+    output logic                             latch_request_o,
+    input  logic           [   NumLanes-1:0] meas_valid_i,
+    input  meas_entry_t    [   NumLanes-1:0] meas_entry_i,
+    input  chan_status_t   [NumChannels-1:0] chan_status_i,
+    output logic                             acquire_valid_o,
+    output logic           [    RegionW-1:0] acquire_region_o,
+    input  logic                             acquire_ok_i,
+    output logic                             release_valid_o,
+    output logic           [    RegionW-1:0] release_region_o,
 
     // Search datapath
-    output logic     dp_abort_o,
-    output logic     dp_op_valid_o,
-    input  logic     dp_op_ready_i,
-    output dp_op_t   dp_op_o,
-    input  logic     dp_done_valid_i,
-    input  dp_done_t dp_done_i,
-    input  logic     dp_idle_i,
+    output logic                dp_abort_o,
+    output logic                dp_op_valid_o,
+    input  logic                dp_op_ready_i,
+    output dp_op_t              dp_op_o,
+    input  logic                dp_done_valid_i,
+    input  dp_done_t            dp_done_i,
+    input  logic                dp_idle_i,
+    input  logic     [NcaW-1:0] dp_leak_power_i,
 
     // Accumulator
     output logic            nca_pass_valid_o,
@@ -86,7 +90,9 @@ module bul_search_scheduler
     CmdCheck,
     CmdAcquireSearch,
     CmdAcquireVerify,
-    CmdRun,
+    CmdSearch,
+    CmdCross,
+    CmdVerify,
     CmdCapture,
     CmdCaptureWait,
     CmdAbortDrain,
@@ -117,14 +123,22 @@ module bul_search_scheduler
   logic abort_done_q, abort_done_d;
   logic dp_abort_q, dp_abort_d;
   logic capout_abort_q, capout_abort_d;
-  logic clear;
+  logic clear_q;
   logic run_start;
+  logic cross_start;
+  logic verify_start;
+  logic verify_phase_q;
+  logic cross_started_q;
+  logic release_wait;
+  logic verify_select;
   logic handoff_cmd_q, handoff_cmd_d;
   logic assisted_q, assisted_d;
   logic [NumPrns-1:0] prn_set_q, prn_set_d;
   logic [GenW-1:0] generation_q, generation_d;
   logic [MsW-1:0] region_tag_q, region_tag_d;
+  logic [MsW-1:0] verify_tag_q, verify_tag_d;
   logic [MsW-1:0] time_tag_q;
+  logic [MsW-1:0] verify_time_tag_q;
   logic abort_timing_q;
   logic [AbortCountW-1:0] abort_clocks_q;
 
@@ -154,9 +168,11 @@ module bul_search_scheduler
   logic [NcoW-1:0] step_word;
   logic planner_done;
   logic issue_idle;
+  logic issue_op_valid;
+  dp_op_t issue_op;
+  logic issue_pass_valid;
   logic record_valid;
-  logic record_last;
-  result_record_t search_record;
+  bin_record_t bin_record;
   logic record_accept;
   logic detection_valid;
   logic detection_ready;
@@ -164,8 +180,47 @@ module bul_search_scheduler
   logic handoff_idle;
   logic signed [HzW-1:0] step_hz;
   result_record_t status_record;
-  logic status_record_valid;
   logic result_accept;
+
+  // Phase links
+  logic engine_run;
+  logic table_ready;
+  logic table_idle;
+  logic table_read_valid;
+  logic [PrnW-1:0] table_read_prn;
+  logic [RankW-1:0] table_read_rank;
+  logic table_read_done;
+  candidate_t table_read_data;
+  logic [NumPrns-1:0][RankCountW-1:0] table_counts;
+  logic check_op_valid;
+  dp_op_t check_op;
+  logic check_record_valid;
+  logic check_record_ready;
+  result_record_t check_record;
+  logic check_done;
+  logic [NumPrns-1:0] survivor_set;
+  logic signed [NumPrns-1:0][HzW-1:0] survivor_doppler;
+  logic [NumPrns-1:0][CellW-1:0] survivor_cell;
+  logic latch_read_valid;
+  logic [ChanW-1:0] latch_read_channel;
+  logic latch_read_done;
+  latch_entry_t latch_read_data;
+  logic verify_bin_ready;
+  logic verify_record_valid;
+  logic verify_record_ready;
+  result_record_t verify_record;
+  logic verify_record_last;
+  logic verify_idle;
+
+  // Output stage, one record held until the next one shows it is not the last
+  logic in_valid;
+  logic in_take;
+  result_record_t in_record;
+  logic held_valid_q;
+  result_record_t held_q;
+  logic status_sent_q;
+  logic status_pending;
+  logic final_ready;
 
   // ---------------------------------------------------------------------------
   // Command queue
@@ -243,7 +298,10 @@ module bul_search_scheduler
     prn_set_d = prn_set_q;
     generation_d = generation_q;
     region_tag_d = region_tag_q;
+    verify_tag_d = verify_tag_q;
     run_start = 1'b0;
+    cross_start = 1'b0;
+    verify_start = 1'b0;
 
     case (state_q)
       CmdIdle: begin
@@ -302,10 +360,11 @@ module bul_search_scheduler
         if (acquire_ok_i) begin
           own_search_d = 1'b1;
           region_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
+          verify_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
           if (is_search && !same_region) begin
             state_d = CmdAcquireVerify;
           end else if (is_search) begin
-            state_d   = CmdRun;
+            state_d   = CmdSearch;
             run_start = 1'b1;
           end else begin
             state_d = CmdCapture;
@@ -319,7 +378,8 @@ module bul_search_scheduler
       CmdAcquireVerify: begin
         if (acquire_ok_i) begin
           own_verify_d = 1'b1;
-          state_d = CmdRun;
+          verify_tag_d = region_status_i[cmd_q.verify_region].time_tag_ms;
+          state_d = CmdSearch;
           run_start = 1'b1;
         end else begin
           status_d = ResultRegionNotValid;
@@ -327,9 +387,30 @@ module bul_search_scheduler
         end
       end
 
-      // Search until the last record is formed and the last handoff is out
-      CmdRun: begin
-        if (record_valid && record_last && !detection_valid && handoff_idle) begin
+      // Search until the last search record has entered the candidate table
+      CmdSearch: begin
+        if (record_accept && bin_record.command_end) begin
+          state_d = CmdCross;
+        end
+      end
+
+      // Check the candidates once the table holds the last job, then verify the ones that passed
+      CmdCross: begin
+        cross_start = table_idle && !cross_started_q;
+        if (check_done) begin
+          if (survivor_set != '0) begin
+            state_d = CmdVerify;
+            verify_start = 1'b1;
+          end else begin
+            final_search_d = 1'b1;
+            state_d = CmdRelease;
+          end
+        end
+      end
+
+      // Verify until the last record is formed and the last handoff is out
+      CmdVerify: begin
+        if (verify_record_valid && verify_record_ready && verify_record_last) begin
           final_search_d = 1'b1;
           state_d = CmdRelease;
         end
@@ -359,13 +440,15 @@ module bul_search_scheduler
         end
       end
 
+      // Release after the last handoff has left
       CmdRelease: begin
-        if (own_search_q) begin
+        if (release_wait) begin
+        end else if (own_search_q) begin
           own_search_d = 1'b0;
         end else if (own_verify_q) begin
           own_verify_d = 1'b0;
         end
-        if (!own_search_d && !own_verify_d) begin
+        if (!release_wait && !own_search_d && !own_verify_d) begin
           state_d = CmdFinal;
           if (abort_seen_q) begin
             abort_done_d = 1'b1;
@@ -400,7 +483,7 @@ module bul_search_scheduler
           state_d = CmdFinal;
           handoff_cmd_d = 1'b0;
         end
-        CmdAcquireSearch, CmdAcquireVerify, CmdRun: begin
+        CmdAcquireSearch, CmdAcquireVerify, CmdSearch, CmdCross, CmdVerify: begin
           if (state_d == CmdFinal) begin
             abort_done_d = 1'b1;
           end else begin
@@ -451,7 +534,12 @@ module bul_search_scheduler
       prn_set_q <= '0;
       generation_q <= '0;
       region_tag_q <= '0;
+      verify_tag_q <= '0;
       time_tag_q <= '0;
+      verify_time_tag_q <= '0;
+      clear_q <= 1'b0;
+      verify_phase_q <= 1'b0;
+      cross_started_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (queue_pop) begin
@@ -470,14 +558,26 @@ module bul_search_scheduler
       prn_set_q <= prn_set_d;
       generation_q <= generation_d;
       region_tag_q <= region_tag_d;
+      verify_tag_q <= verify_tag_d;
 
-      // Add the start offset a clock after the acquire, long before a record needs it
+      // Add the start offsets a clock after the acquire, long before a record needs them
       time_tag_q <= region_tag_q + MsW'(cmd_q.search_start_ms);
+      verify_time_tag_q <= verify_tag_q + MsW'(cmd_q.verify_start_ms);
+
+      // Clear the search engine a clock after an abort or the last record
+      clear_q <= dp_abort_d || cmd_done_o;
+      if (clear_q) begin
+        verify_phase_q <= 1'b0;
+      end else if (verify_start) begin
+        verify_phase_q <= 1'b1;
+      end
+      if (clear_q || run_start) begin
+        cross_started_q <= 1'b0;
+      end else if (cross_start) begin
+        cross_started_q <= 1'b1;
+      end
     end
   end
-
-  // Clear the search engine on an abort and after the last record
-  assign clear = dp_abort_d || cmd_done_o;
 
   assign search_take_o = (state_q == CmdTake);
   assign active_o = (state_q != CmdIdle);
@@ -488,7 +588,8 @@ module bul_search_scheduler
   assign acquire_valid_o = (state_q == CmdAcquireSearch) || (state_q == CmdAcquireVerify);
   assign acquire_region_o = (state_q == CmdAcquireVerify) ? cmd_q.verify_region :
       cmd_q.search_region;
-  assign release_valid_o = (state_q == CmdRelease) && (own_search_q || own_verify_q);
+  assign release_wait = !handoff_idle || detection_valid || !verify_idle;
+  assign release_valid_o = (state_q == CmdRelease) && !release_wait && (own_search_q || own_verify_q);
   assign release_region_o = own_search_q ? cmd_q.search_region : cmd_q.verify_region;
 
   assign capout_valid_o = (state_q == CmdCapture);
@@ -503,17 +604,26 @@ module bul_search_scheduler
   // Search engine
   // ---------------------------------------------------------------------------
 
+  assign verify_select = verify_phase_q || verify_start;
+  assign engine_run = (state_q == CmdSearch) || (state_q == CmdCross) || (state_q == CmdVerify);
+
   bul_search_scheduler_planner u_planner (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (run_start),
-      .clear_i         (clear),
+      .start_i         (run_start || verify_start),
+      .clear_i         (clear_q),
       .assisted_i      (assisted_q),
       .prn_set_i       (prn_set_q),
       .fine_steps_i    (search_cfg_i.fine_steps),
       .fine_step_hz_i  (search_cfg_i.fine_step_hz),
       .cold_range_hz_i (search_cfg_i.cold_range_hz),
       .assist_i        (assist_i),
+      .verify_i        (verify_start),
+      .verify_set_i    (survivor_set),
+      .verify_doppler_i(survivor_doppler),
+      .verify_cell_i   (survivor_cell),
+      .verify_step_hz_i(search_cfg_i.verify_step_hz),
+      .verify_steps_i  (search_cfg_i.verify_steps),
       .result_ptr_i    (result_ptr),
       .ring_o          (ring),
       .write_ptr_o     (write_ptr),
@@ -523,70 +633,169 @@ module bul_search_scheduler
   );
 
   bul_search_scheduler_issue u_issue (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear),
-      .start_i           (run_start),
-      .ring_i            (ring),
-      .write_ptr_i       (write_ptr),
-      .region_i          (cmd_q.search_region),
-      .span_offset_i     (BufferAddrW'({cmd_q.search_start_ms, 11'd0})),
-      .k_ms_i            (cmd_q.k_ms),
-      .blocks_i          (cmd_q.n),
-      .step_hz_i         (step_hz),
-      .step_word_i       (step_word),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(clear_q),
+      .start_i(run_start || verify_start),
+      .ring_i(ring),
+      .write_ptr_i(write_ptr),
+      .region_i(verify_select ? cmd_q.verify_region : cmd_q.search_region),
+      .span_offset_i(BufferAddrW'({
+        verify_select ? cmd_q.verify_start_ms : cmd_q.search_start_ms, 11'd0
+      })),
+      .k_ms_i(verify_select ? cmd_q.verify_k_ms : cmd_q.k_ms),
+      .blocks_i(verify_select ? cmd_q.verify_n : cmd_q.n),
+      .step_hz_i(step_hz),
+      .step_word_i(step_word),
       .threshold_factor_i(search_cfg_i.threshold_factor),
-      .final_release_i   (record_accept),
-      .dp_op_valid_o     (dp_op_valid_o),
-      .dp_op_ready_i     (dp_op_ready_i),
-      .dp_op_o           (dp_op_o),
-      .dp_done_valid_i   (dp_done_valid_i),
-      .dp_done_i         (dp_done_i),
-      .nca_pass_valid_o  (nca_pass_valid_o),
-      .nca_pass_o        (nca_pass_o),
-      .nca_pass_done_i   (nca_pass_done_i),
-      .idle_o            (issue_idle)
+      .final_release_i(record_accept),
+      .dp_op_valid_o(issue_op_valid),
+      .dp_op_ready_i(dp_op_ready_i && (state_q != CmdCross)),
+      .dp_op_o(issue_op),
+      .dp_done_valid_i(dp_done_valid_i && (state_q != CmdCross)),
+      .dp_done_i(dp_done_i),
+      .nca_pass_valid_o(issue_pass_valid),
+      .nca_pass_o(nca_pass_o),
+      .nca_pass_done_i(nca_pass_done_i),
+      .idle_o(issue_idle)
   );
 
   bul_search_scheduler_results u_results (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .clear_i           (clear),
+      .clear_i           (clear_q),
+      .start_i           (verify_start),
+      .enable_i          ((state_q == CmdSearch) || (state_q == CmdVerify)),
       .ring_i            (ring),
       .result_ptr_o      (result_ptr),
       .step_hz_i         (step_hz),
       .command_id_i      (cmd_q.command_id),
       .generation_i      (generation_q),
-      .time_tag_i        (time_tag_q),
-      .handoff_enable_i  (handoff_cmd_q),
+      .time_tag_i        (verify_phase_q ? verify_time_tag_q : time_tag_q),
       .nca_result_valid_i(nca_result_valid_i),
       .nca_result_ready_o(nca_result_ready_o),
       .nca_result_i      (nca_result_i),
       .record_valid_o    (record_valid),
-      .record_last_o     (record_last),
-      .record_o          (search_record),
-      .record_accept_i   (record_accept),
-      .detection_valid_o (detection_valid),
-      .detection_ready_i (detection_ready),
-      .detection_o       (detection)
+      .record_o          (bin_record),
+      .record_accept_i   (record_accept)
+  );
+
+  // Search records go to the host and the table, verification bins to the verify unit
+  assign record_accept = record_valid && (verify_phase_q ? verify_bin_ready :
+      (in_take && (state_q == CmdSearch)));
+
+  bul_search_scheduler_candidates u_candidates (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_q),
+      .start_i         (run_start),
+      .max_candidates_i(search_cfg_i.max_candidates),
+      .offer_valid_i   (record_accept && !verify_phase_q),
+      .offer_ready_o   (table_ready),
+      .offer_i         (bin_record),
+      .read_valid_i    (table_read_valid),
+      .read_prn_i      (table_read_prn),
+      .read_rank_i     (table_read_rank),
+      .read_done_o     (table_read_done),
+      .read_data_o     (table_read_data),
+      .counts_o        (table_counts),
+      .idle_o          (table_idle)
+  );
+
+  bul_search_leak_check u_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_q),
+      .start_i           (cross_start),
+      .command_id_i      (cmd_q.command_id),
+      .generation_i      (generation_q),
+      .time_tag_i        (time_tag_q),
+      .k_ms_i            (cmd_q.k_ms),
+      .check_margin_i    (search_cfg_i.check_margin),
+      .leak_margin_i     (search_cfg_i.leak_margin),
+      .tolerance_hz_i    (search_cfg_i.doppler_tolerance_hz),
+      .counts_i          (table_counts),
+      .table_read_valid_o(table_read_valid),
+      .table_read_prn_o  (table_read_prn),
+      .table_read_rank_o (table_read_rank),
+      .table_read_done_i (table_read_done),
+      .table_read_data_i (table_read_data),
+      .latch_read_valid_o(latch_read_valid),
+      .latch_channel_o   (latch_read_channel),
+      .latch_read_done_i (latch_read_done),
+      .latch_data_i      (latch_read_data),
+      .dp_op_valid_o     (check_op_valid),
+      .dp_op_ready_i     (dp_op_ready_i && (state_q == CmdCross)),
+      .dp_op_o           (check_op),
+      .dp_done_valid_i   (dp_done_valid_i && (state_q == CmdCross)),
+      .dp_done_i         (dp_done_i),
+      .leak_power_i      (dp_leak_power_i),
+      .record_valid_o    (check_record_valid),
+      .record_ready_i    (check_record_ready),
+      .record_o          (check_record),
+      .survivor_set_o    (survivor_set),
+      .survivor_doppler_o(survivor_doppler),
+      .survivor_cell_o   (survivor_cell),
+      .done_o            (check_done)
+  );
+
+  bul_search_leak_latch u_latch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .capture_done_i (capture_done_i),
+      .latch_request_o(latch_request_o),
+      .meas_valid_i   (meas_valid_i),
+      .meas_entry_i   (meas_entry_i),
+      .chan_status_i  (chan_status_i),
+      .read_valid_i   (latch_read_valid),
+      .read_region_i  (cmd_q.search_region),
+      .read_channel_i (latch_read_channel),
+      .read_done_o    (latch_read_done),
+      .read_data_o    (latch_read_data)
+  );
+
+  bul_search_scheduler_verify u_verify (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_q),
+      .step_hz_i        (search_cfg_i.verify_step_hz),
+      .steps_i          (search_cfg_i.verify_steps),
+      .margin_i         (search_cfg_i.verify_margin),
+      .handoff_enable_i (handoff_cmd_q),
+      .bin_valid_i      (record_valid && verify_phase_q),
+      .bin_ready_o      (verify_bin_ready),
+      .bin_i            (bin_record),
+      .record_valid_o   (verify_record_valid),
+      .record_ready_i   (verify_record_ready),
+      .record_o         (verify_record),
+      .record_last_o    (verify_record_last),
+      .detection_valid_o(detection_valid),
+      .detection_ready_i(detection_ready),
+      .detection_o      (detection),
+      .idle_o           (verify_idle)
   );
 
   bul_search_scheduler_handoff u_handoff (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear),
+      .clear_i          (clear_q),
       .start_i          (run_start),
       .detection_valid_i(detection_valid),
       .detection_ready_o(detection_ready),
       .detection_i      (detection),
       .pool_i           (search_cfg_i.handoff_pool),
-      .time_tag_i       (time_tag_q),
+      .time_tag_i       (verify_time_tag_q),
       .ms_count_i       (time_status_i.ms_count),
       .handoff_valid_o  (handoff_valid_o),
       .handoff_ready_i  (handoff_ready_i),
       .handoff_o        (handoff_o),
       .idle_o           (handoff_idle)
   );
+
+  // Operations leave from the issue streams or the check, never while aborting
+  assign dp_op_valid_o = engine_run && ((state_q == CmdCross) ? check_op_valid : issue_op_valid);
+  assign dp_op_o = (state_q == CmdCross) ? check_op : issue_op;
+  assign nca_pass_valid_o = engine_run && issue_pass_valid;
 
   // ---------------------------------------------------------------------------
   // Result records
@@ -598,21 +807,69 @@ module bul_search_scheduler
     status_record.header.record_type = RecordResult;
     status_record.header.generation = generation_q;
     status_record.command_id = cmd_q.command_id;
-    status_record.last_of_command = 1'b1;
   end
 
-  // Search records stream out, the last one only after the release
-  assign status_record_valid = (state_q == CmdFinal) && !final_search_q && !record_valid;
+  // Pick the record source of the phase
+  assign status_pending = (state_q == CmdFinal) && !final_search_q && !status_sent_q;
   always_comb begin
-    if (status_record_valid) begin
-      result_valid_o = 1'b1;
-      result_o = status_record;
+    in_valid  = 1'b0;
+    in_record = status_record;
+    case (state_q)
+      CmdSearch: begin
+        in_valid  = record_valid && !verify_phase_q;
+        in_record = bin_record.record;
+      end
+      CmdCross: begin
+        in_valid  = check_record_valid;
+        in_record = check_record;
+      end
+      CmdVerify: begin
+        in_valid  = verify_record_valid;
+        in_record = verify_record;
+      end
+      CmdFinal: begin
+        in_valid  = status_pending;
+        in_record = status_record;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign final_ready = (state_q == CmdFinal) && !status_pending;
+  assign in_take = in_valid && (!held_valid_q || result_accept) &&
+      ((state_q != CmdSearch) || table_ready);
+  assign check_record_ready = in_take && (state_q == CmdCross);
+  assign verify_record_ready = in_take && (state_q == CmdVerify);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q  <= 1'b0;
+      held_q        <= '0;
+      status_sent_q <= 1'b0;
     end else begin
-      result_valid_o = record_valid && (!record_last || (state_q == CmdFinal && final_search_q));
-      result_o = search_record;
+      if (result_accept) begin
+        held_valid_q <= 1'b0;
+      end
+      if (in_take) begin
+        held_valid_q <= 1'b1;
+        held_q <= in_record;
+        held_q.last_of_command <= 1'b0;
+      end
+      if (state_q == CmdFinal && in_take) begin
+        status_sent_q <= 1'b1;
+      end else if (state_q == CmdIdle) begin
+        status_sent_q <= 1'b0;
+      end
     end
   end
-  assign record_accept = result_accept && !status_record_valid;
+
+  // Present the held record once the next one exists or the command has ended
+  assign result_valid_o = held_valid_q && (in_valid || final_ready);
+  always_comb begin
+    result_o = held_q;
+    result_o.last_of_command = final_ready && !in_valid;
+  end
 
   // ---------------------------------------------------------------------------
   // Abort bound

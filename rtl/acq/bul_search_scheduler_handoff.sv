@@ -73,6 +73,8 @@ module bul_search_scheduler_handoff
   logic [PrnW-1:0] prn_q;
   logic signed [DopplerW-1:0] doppler_q;
   logic [CellW-1:0] cell_q;
+  logic signed [FracStepW-1:0] frac_step_q;
+  logic signed [PhaseW-1:0] epoch_position;
   logic [MsW-1:0] start_ms_q;
   logic [MsW-1:0] delta_ms_q;
   logic [MsW/2:0] delta_low_q;
@@ -127,8 +129,10 @@ module bul_search_scheduler_handoff
   assign sample_major = StartSampleW'(start_ms_q) << 14;
   assign sample_minor = StartSampleW'(start_ms_q) << 4;
 
-  // Place the code epoch of cell c at the first DFE sample of the ms
-  assign epoch_delay = (PhaseW'(cell_q) * 64'd1023 + 64'd511) << 21;
+  // Place the code epoch of cell c plus sixteenths at the first DFE sample of the ms
+  assign epoch_position = ((signed'(PhaseW'(cell_q)) <<< 4) + PhaseW'(frac_step_q)) *
+      64'sd1023 + 64'sd8176;
+  assign epoch_delay = $unsigned(epoch_position <<< 17);
   assign epoch_folded = (epoch_delay >= CodePeriod) ? epoch_delay - CodePeriod : epoch_delay;
 
   // Reduce whole chips modulo 1023 by folding 10-bit digits
@@ -151,6 +155,7 @@ module bul_search_scheduler_handoff
       prn_q <= '0;
       doppler_q <= '0;
       cell_q <= '0;
+      frac_step_q <= '0;
       start_ms_q <= '0;
       delta_ms_q <= '0;
       delta_low_q <= '0;
@@ -189,6 +194,7 @@ module bul_search_scheduler_handoff
             prn_q <= detection_i.prn;
             doppler_q <= DopplerW'(detection_i.doppler_hz);
             cell_q <= detection_i.code_cell;
+            frac_step_q <= detection_i.code_frac;
             start_ms_q <= ms_count_i + HandoffMarginMs;
             state_q <= HandoffProducts;
           end
@@ -201,7 +207,11 @@ module bul_search_scheduler_handoff
             end
           end
           delta_low_q <= {1'b0, start_ms_q[MsW/2-1:0]} - {1'b0, time_tag_i[MsW/2-1:0]};
-          epoch_phase_q <= (epoch_folded == '0) ? '0 : CodePeriod - epoch_folded;
+          if (epoch_position < 0) begin
+            epoch_phase_q <= $unsigned(-(epoch_position <<< 17));
+          end else begin
+            epoch_phase_q <= (epoch_folded == '0) ? '0 : CodePeriod - epoch_folded;
+          end
           sample_low_q <= {1'b0, sample_major[StartSampleW/2-1:0]} -
               {1'b0, sample_minor[StartSampleW/2-1:0]};
           state_q <= HandoffPairs;

@@ -42,6 +42,16 @@ module bul_search_scheduler_issue
   localparam int unsigned OutW = 3;
   localparam int unsigned PairW = 3;
   localparam int unsigned BlockMs = 16;
+  localparam int unsigned SettleW = 3;
+  localparam logic [SettleW-1:0] SumSettle = 3'd3;
+  localparam logic [SettleW-1:0] InvSettle = 3'd5;
+  localparam int unsigned SliceW = 9;
+  localparam int unsigned PartialW = HzW + SliceW + 1;
+  localparam int unsigned DriftSumW = HzW + 2 * SliceW + 1;
+  localparam logic signed [SliceW:0] DriftSlice[2] = '{
+      (SliceW + 1)'(CodeDriftPerHz[8:0]),
+      (SliceW + 1)'(CodeDriftPerHz[17:9])
+  };
 
   typedef enum logic [1:0] {
     FrameIdle,
@@ -69,8 +79,13 @@ module bul_search_scheduler_issue
   logic sum_build;
   logic [NcoW-1:0] sum_word;
   logic signed [HzW-1:0] sum_doppler;
-  logic signed [63:0] sum_drift_product;
-  logic [NcoW-1:0] sum_drift;
+  logic [SettleW-1:0] sum_settle_q;
+  logic [NcoW-1:0] sum_word_r_q;
+  logic [NcoW-1:0] sum_word_next_q;
+  logic signed [HzW-1:0] sum_doppler_r_q;
+  logic signed [PartialW-1:0] sum_partial_q[2];
+  logic signed [DriftSumW-1:0] sum_drift_sum;
+  logic [NcoW-1:0] sum_drift_q;
   logic sum_block_end;
   logic sum_pass_end;
 
@@ -100,14 +115,16 @@ module bul_search_scheduler_issue
   logic inv_spec_bank_q;
   logic inv_code_bank_q;
   logic pass_started_q;
-  logic [1:0] inv_settle_q;
+  logic [SettleW-1:0] inv_settle_q;
+  logic signed [HzW-1:0] inv_first_hz_q;
+  logic signed [PartialW-1:0] inv_partial_q[2];
+  logic signed [DriftSumW-1:0] inv_drift_sum;
+  logic [CellW-1:0] inv_offset_q;
   logic signed [HzW-1:0] step_hz_q;
   logic signed [HzW-1:0] inv_hyp_hz_q;
   logic signed [HzW-1:0] inv_bin_hz_q;
   logic signed [HzW-1:0] inv_doppler_q;
   logic signed [HzW-1:0] inv_drift_q;
-  logic signed [HzW-1:0] inv_doppler;
-  logic signed [63:0] inv_drift_product;
   logic signed [63:0] inv_offset_product;
   logic inv_pass_first;
   logic inv_last_block;
@@ -156,12 +173,32 @@ module bul_search_scheduler_issue
   assign sum_desc = ring_i[sum_ptr_q[RingIndexW-1:0]];
   assign sum_word = (sum_pair_q == '0) ? sum_desc.fine_word_first : sum_word_q;
   assign sum_doppler = (sum_pair_q == '0) ? sum_desc.doppler_sum_first : sum_doppler_q;
-  assign sum_drift_product = 64'(sum_doppler) * CodeDriftPerHz + RoundShift16;
-  assign sum_drift = $unsigned(NcoW'(-(sum_drift_product >>> 16)));
+  // Scale the Doppler to the code drift from two constant slices over three clocks
+  assign sum_drift_sum = (DriftSumW'(sum_partial_q[1]) <<< SliceW) + DriftSumW'(sum_partial_q[0]) +
+      DriftSumW'(RoundShift16);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_word_r_q <= '0;
+      sum_word_next_q <= '0;
+      sum_doppler_r_q <= '0;
+      sum_partial_q[0] <= '0;
+      sum_partial_q[1] <= '0;
+      sum_drift_q <= '0;
+    end else begin
+      sum_word_r_q <= sum_word;
+      sum_word_next_q <= sum_word_r_q + step_word_i;
+      sum_doppler_r_q <= sum_doppler;
+      for (int unsigned k = 0; k < 2; k++) begin
+        sum_partial_q[k] <= sum_doppler_r_q * DriftSlice[k];
+      end
+      sum_drift_q <= $unsigned(NcoW'(-(sum_drift_sum >>> 16)));
+    end
+  end
   assign sum_block_end = ({1'b0, sum_pair_q, 1'b0} + 5'd2) >= sum_desc.fine_count;
   assign sum_pass_end = sum_block_end && (sum_block_q == blocks_i - 1'b1);
   assign sum_build = sum_active_q && !sum_valid_q && (sum_ptr_q != write_ptr_i) &&
-      !sum_busy_q[sum_bank_q] && !clear_i;
+      (sum_settle_q == '0) && !sum_busy_q[sum_bank_q] && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,6 +212,7 @@ module bul_search_scheduler_issue
       sum_bank_q <= 1'b0;
       sum_valid_q <= 1'b0;
       sum_op_q <= '0;
+      sum_settle_q <= SumSettle;
     end else if (clear_i) begin
       sum_active_q <= 1'b0;
       sum_valid_q  <= 1'b0;
@@ -185,9 +223,17 @@ module bul_search_scheduler_issue
       sum_pair_q <= '0;
       sum_offset_q <= span_offset_i;
       sum_bank_q <= 1'b0;
+      sum_settle_q <= SumSettle;
     end else begin
       if (accept && !select_frame) begin
         sum_valid_q <= 1'b0;
+      end
+
+      // Let the word and drift pipeline settle on a new descriptor or pair
+      if (sum_ptr_q == write_ptr_i) begin
+        sum_settle_q <= SumSettle;
+      end else if (sum_settle_q != '0) begin
+        sum_settle_q <= sum_settle_q - 1'b1;
       end
 
       // Build the next sum
@@ -200,13 +246,14 @@ module bul_search_scheduler_issue
         sum_op_q.start_offset <= sum_offset_q;
         sum_op_q.k_ms <= k_ms_i;
         sum_op_q.sum_bank <= sum_bank_q;
-        sum_op_q.fine_freq0 <= $signed(sum_word);
-        sum_op_q.fine_freq1 <= $signed(sum_word + step_word_i);
-        sum_op_q.code_drift <= $signed(sum_drift);
+        sum_op_q.fine_freq0 <= $signed(sum_word_r_q);
+        sum_op_q.fine_freq1 <= $signed(sum_word_next_q);
+        sum_op_q.code_drift <= $signed(sum_drift_q);
         sum_op_q.prn <= sum_desc.prn;
         sum_bank_q <= !sum_bank_q;
-        sum_word_q <= sum_word + {step_word_i[NcoW-2:0], 1'b0};
-        sum_doppler_q <= sum_doppler + (step_hz_q <<< 1);
+        sum_word_q <= sum_word_next_q + step_word_i;
+        sum_doppler_q <= sum_doppler_r_q + (step_hz_q <<< 1);
+        sum_settle_q <= SumSettle;
 
         // Step to the next pair, block or pass
         if (!sum_block_end) begin
@@ -248,9 +295,9 @@ module bul_search_scheduler_issue
   assign inv_block_end = inv_group_end && ((inv_hyp_q + 1'b1) == inv_desc.fine_count);
   assign inv_pass_end = inv_block_end && inv_last_block;
 
-  // Doppler of the bin at the inverse cursor, two clocks to settle
-  assign inv_doppler = inv_desc.doppler_first + inv_bin_hz_q;
-  assign inv_drift_product = 64'(inv_doppler_q) * CodeDriftPerHz + RoundShift16;
+  // Doppler, drift and cell offset of the bin at the inverse cursor, five clocks to settle
+  assign inv_drift_sum = (DriftSumW'(inv_partial_q[1]) <<< SliceW) + DriftSumW'(inv_partial_q[0]) +
+      DriftSumW'(RoundShift16);
   assign inv_offset_product = 64'(signed'({1'b0, inv_block_ms_q})) * 64'(inv_drift_q) +
       RoundShift21;
 
@@ -292,6 +339,10 @@ module bul_search_scheduler_issue
       inv_settle_q <= '0;
       inv_doppler_q <= '0;
       inv_drift_q <= '0;
+      inv_first_hz_q <= '0;
+      inv_partial_q[0] <= '0;
+      inv_partial_q[1] <= '0;
+      inv_offset_q <= '0;
       frame_valid_q <= 1'b0;
       frame_op_q <= '0;
       nca_pass_valid_q <= 1'b0;
@@ -323,7 +374,7 @@ module bul_search_scheduler_issue
       inv_spec_bank_q <= 1'b0;
       inv_code_bank_q <= 1'b0;
       pass_started_q <= 1'b0;
-      inv_settle_q <= 2'd2;
+      inv_settle_q <= InvSettle;
     end else begin
       if (accept && select_frame) begin
         frame_valid_q <= 1'b0;
@@ -331,8 +382,13 @@ module bul_search_scheduler_issue
       nca_pass_valid_q <= 1'b0;
 
       // Track the Doppler and drift of the bin at the inverse cursor
-      inv_doppler_q <= inv_doppler;
-      inv_drift_q <= HzW'(inv_drift_product >>> 16);
+      inv_first_hz_q <= inv_desc.doppler_first;
+      inv_doppler_q <= inv_first_hz_q + inv_bin_hz_q;
+      for (int unsigned k = 0; k < 2; k++) begin
+        inv_partial_q[k] <= inv_doppler_q * DriftSlice[k];
+      end
+      inv_drift_q  <= HzW'(inv_drift_sum >>> 16);
+      inv_offset_q <= $unsigned(CellW'(inv_offset_product >>> 21));
       if (inv_settle_q != '0) begin
         inv_settle_q <= inv_settle_q - 1'b1;
       end
@@ -404,10 +460,10 @@ module bul_search_scheduler_issue
         frame_op_q.prn <= inv_desc.prn;
         frame_op_q.rotate_bins <= inv_desc.rotate_first - signed'(inv_coarse_q);
         frame_op_q.bin_slot <= inv_slot_q;
-        frame_op_q.cell_offset <= $unsigned(CellW'(inv_offset_product >>> 21));
+        frame_op_q.cell_offset <= inv_offset_q;
         frame_op_q.first_block <= (inv_block_q == '0);
         frame_op_q.last_block <= inv_last_block;
-        inv_settle_q <= 2'd2;
+        inv_settle_q <= InvSettle;
         if (!inv_group_end) begin
           inv_coarse_q <= inv_coarse_q + 1'b1;
           inv_slot_q   <= inv_slot_q + 1'b1;

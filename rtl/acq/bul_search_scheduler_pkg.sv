@@ -34,8 +34,76 @@ package bul_search_scheduler_pkg;
     return $signed({{(HzW - CoarseW) {1'b0}}, count});
   endfunction
 
+  // Candidate table
+  localparam int unsigned MaxRanks = 4;
+  localparam int unsigned RankW = 2;
+  localparam int unsigned RankCountW = 3;
+  localparam int unsigned TableWords = 3;
+  localparam int unsigned TableAddrW = 10;
+  localparam int unsigned NearCells = 2;
+
+  // Log-domain measures, 1/256 octave
+  localparam int unsigned LogW = 14;
+  localparam logic [12:0] MarginPerQuarterDb = 13'd5443;
+  localparam logic [11:0] LogPerCentiDbHz = 12'd3483;
+  localparam int unsigned FracStepW = 5;  // signed sixteenths
+
+  // Integer logarithm: the leading-one position and the eight bits below it
+  function automatic logic [LogW-1:0] log2_fixed(logic [31:0] value);
+    logic [ 4:0] lead;
+    // Only the eight bits below the leading one are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] aligned;
+    /* verilator lint_on UNUSEDSIGNAL */
+    lead = '0;
+    for (int unsigned b = 1; b < 32; b++) begin
+      if (value[b]) begin
+        lead = 5'(b);
+      end
+    end
+    aligned = value << (5'd31 - lead);
+    return (value <= 32'd1) ? '0 : {1'b0, lead, aligned[30:23]};
+  endfunction
+
+  // Margin in dB/4 to 1/256 octave
+  function automatic logic [LogW-1:0] margin_log(logic [7:0] margin);
+    logic [20:0] scaled;
+    scaled = 21'(margin) * 21'(MarginPerQuarterDb) + 21'd128;
+    return LogW'(scaled >> 8);
+  endfunction
+
+  // One candidate of the table
+  typedef struct packed {
+    logic [NcaW-1:0] power;
+    logic [CellW-1:0] code_cell;
+    logic [BinSlotW-1:0] bin_slot;
+    logic signed [HzW-1:0] doppler_hz;
+    logic [31:0] floor;
+    logic [31:0] threshold;
+  } candidate_t;
+
+  // One latched channel
+  typedef struct packed {
+    logic active;
+    logic [PrnW-1:0] prn;
+    logic [31:0] sample_low;  // low bits of the sample count of the latch
+    logic [ChipW+9:0] code_phase;  // 1/1024 chip
+    logic signed [NcoW-1:0] carrier_freq;
+    logic [NcoW-1:0] code_rate;
+    logic [15:0] cn0;
+  } latch_entry_t;
+
+  // Bin record handed from the result unit to the phase logic
+  typedef struct packed {
+    logic job_end;
+    logic command_end;
+    logic verify;
+    result_record_t record;
+  } bin_record_t;
+
   // One accumulator pass of one job
   typedef struct packed {
+    logic verify;
     logic [PrnW-1:0] prn;
     logic job_first;
     logic job_last;
@@ -51,11 +119,12 @@ package bul_search_scheduler_pkg;
     logic [NcoW-1:0] fine_word_first;  // fine NCO word of hypothesis 0
   } pass_desc_t;
 
-  // Best bin of a job, and a request to hand it off
+  // Confirmed candidate, and a request to hand it off
   typedef struct packed {
     logic [PrnW-1:0] prn;
     logic signed [HzW-1:0] doppler_hz;
     logic [CellW-1:0] code_cell;
+    logic signed [FracStepW-1:0] code_frac;
   } detection_t;
 
 endpackage

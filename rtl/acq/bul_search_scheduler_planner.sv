@@ -16,6 +16,14 @@ module bul_search_scheduler_planner
     input logic          [       15:0] cold_range_hz_i,
     input assist_entry_t [NumPrns-1:0] assist_i,
 
+    // Verification jobs around the candidates that passed the check
+    input logic                                 verify_i,
+    input logic        [NumPrns-1:0]            verify_set_i,
+    input logic signed [NumPrns-1:0][  HzW-1:0] verify_doppler_i,
+    input logic        [NumPrns-1:0][CellW-1:0] verify_cell_i,
+    input logic        [       15:0]            verify_step_hz_i,
+    input logic        [        3:0]            verify_steps_i,
+
     input  logic        [ RingPtrW-1:0] result_ptr_i,
     output pass_desc_t  [RingDepth-1:0] ring_o,
     output logic        [ RingPtrW-1:0] write_ptr_o,
@@ -26,16 +34,20 @@ module bul_search_scheduler_planner
 
   `include "bul_assert.svh"
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PlanIdle,
     PlanPick,
     PlanCoarse,
     PlanQuotient,
     PlanShape,
+    PlanVerify,
     PlanBase,
     PlanEmit,
     PlanDone
   } plan_state_e;
+
+  localparam int unsigned VerifyHalfCells = 32;
+  localparam logic [3:0] VerifyCellsLog2 = 4'd6;
 
   localparam int unsigned TargetW = 18;
   localparam int unsigned ScaleW = 18;
@@ -55,6 +67,9 @@ module bul_search_scheduler_planner
 
   plan_state_e state_q, state_d;
   logic assisted_q;
+  logic verify_q;
+  logic signed [HzW-1:0] verify_span_hz_q;
+  logic [FineCountW-1:0] verify_fine;
   logic [NumPrns-1:0] remaining_q, remaining_d;
   logic [PrnW-1:0] prn_q, prn_d;
   logic [PrnW-1:0] lowest_prn;
@@ -130,7 +145,9 @@ module bul_search_scheduler_planner
   assign doppler_center = assist_i[prn_q].doppler_center_hz;
   assign code_center = assist_i[prn_q].code_center;
   assign code_half_width = assist_i[prn_q].code_half_width;
-  assign fine_total = (fine_steps_i == '0) ? FineCountW'(1) : FineCountW'(fine_steps_i);
+  assign verify_fine = FineCountW'({verify_steps_i, 1'b1});
+  assign fine_total = verify_q ? verify_fine :
+      (fine_steps_i == '0) ? FineCountW'(1) : FineCountW'(fine_steps_i);
   assign step_hz = HzW'(signed'({1'b0, step_hz_q}));
   assign count_limit = assisted_q ? MaxCoarse : MaxColdHalfCoarse;
   assign double_half_width = {code_half_width, 1'b0};
@@ -154,8 +171,8 @@ module bul_search_scheduler_planner
         word_q[w] <= '0;
       end
     end else begin
-      if (start_i && state_q == PlanIdle) begin
-        step_hz_q <= fine_step_hz_i;
+      if (start_i && (state_q == PlanIdle || state_q == PlanDone)) begin
+        step_hz_q <= verify_i ? verify_step_hz_i : fine_step_hz_i;
       end
       base_hz_q <= ScaleW'(fine_base_hz);
       for (int unsigned w = 0; w < 2; w++) begin
@@ -212,6 +229,7 @@ module bul_search_scheduler_planner
 
   always_comb begin
     desc = '0;
+    desc.verify = verify_q;
     desc.prn = prn_q;
     desc.job_first = (fine_index_q == '0) && (coarse_index_q == '0);
     desc.job_last = fine_group_last && coarse_group_last;
@@ -272,7 +290,7 @@ module bul_search_scheduler_planner
     case (state_q)
       PlanIdle: begin
         if (start_i) begin
-          remaining_d = prn_set_i;
+          remaining_d = verify_i ? verify_set_i : prn_set_i;
           state_d = PlanPick;
         end
       end
@@ -288,7 +306,7 @@ module bul_search_scheduler_planner
               TargetW'(cold_range_hz_i);
           count_acc_d = '0;
           count_d = '0;
-          state_d = PlanCoarse;
+          state_d = verify_q ? PlanVerify : PlanCoarse;
         end
       end
 
@@ -348,11 +366,26 @@ module bul_search_scheduler_planner
         state_d = PlanBase;
       end
 
+      // One pass of 2V + 1 fine hypotheses and one coarse shift around the candidate
+      PlanVerify: begin
+        coarse_total_d = CoarseW'(1);
+        coarse_half_d = '0;
+        cells_log2_d = VerifyCellsLog2;
+        window_start_d = verify_cell_i[prn_q] - CellW'(VerifyHalfCells);
+        coarse_per_pass_d = CoarseW'(1);
+        fine_per_pass_d = verify_fine;
+        d0_d = verify_doppler_i[prn_q] - verify_span_hz_q;
+        fine_group_hz_d = '0;
+        fine_group_word_d = '0;
+        base_wait_d = 3'(BaseWait);
+        state_d = PlanBase;
+      end
+
       // Wait for the base fine word, then clear the group cursor
       PlanBase: begin
         if (base_wait_q != '0) begin
           base_wait_d = base_wait_q - 1'b1;
-          if (fine_per_pass_q[{1'b0, base_bit}]) begin
+          if (fine_per_pass_q[{1'b0, base_bit}] && !verify_q) begin
             fine_group_hz_d   = fine_group_hz_q + (step_hz <<< base_bit);
             fine_group_word_d = fine_group_word_q + (step_word << base_bit);
           end
@@ -382,7 +415,12 @@ module bul_search_scheduler_planner
         end
       end
 
+      // Plan the verification jobs after the search jobs
       PlanDone: begin
+        if (start_i) begin
+          remaining_d = verify_i ? verify_set_i : prn_set_i;
+          state_d = PlanPick;
+        end
       end
 
       default: begin
@@ -399,6 +437,8 @@ module bul_search_scheduler_planner
     if (!rst_ni) begin
       state_q <= PlanIdle;
       assisted_q <= 1'b0;
+      verify_q <= 1'b0;
+      verify_span_hz_q <= '0;
       remaining_q <= '0;
       prn_q <= '0;
       target_q <= '0;
@@ -424,9 +464,11 @@ module bul_search_scheduler_planner
       write_ptr_q <= '0;
     end else begin
       state_q <= state_d;
-      if (start_i && state_q == PlanIdle) begin
+      if (start_i && (state_q == PlanIdle || state_q == PlanDone)) begin
         assisted_q <= assisted_i;
+        verify_q   <= verify_i;
       end
+      verify_span_hz_q <= HzW'(verify_step_hz_i * 20'(verify_steps_i));
       remaining_q <= remaining_d;
       prn_q <= prn_d;
       target_q <= target_d;
@@ -449,7 +491,7 @@ module bul_search_scheduler_planner
       fine_group_word_q <= fine_group_word_d;
       fine_index_q <= fine_index_d;
       coarse_index_q <= coarse_index_d;
-      if (clear_i) begin
+      if (clear_i || (start_i && (state_q == PlanIdle || state_q == PlanDone))) begin
         write_ptr_q <= '0;
       end else if (emit) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -472,7 +514,8 @@ module bul_search_scheduler_planner
 
   `BUL_ASSERT(PlannerBaseRange, state_q != PlanBase || fine_base_hz == HzW'(ScaleW'(fine_base_hz)),
               clk_i, rst_ni)
-  `BUL_ASSERT(PlannerGroupBits, state_q != PlanBase || fine_per_pass_q < 5'd16, clk_i, rst_ni)
+  `BUL_ASSERT(PlannerGroupBits, state_q != PlanBase || verify_q || fine_per_pass_q < 5'd16, clk_i,
+              rst_ni)
   `BUL_ASSERT(PlannerRingNoOverflow, !emit || !ring_full, clk_i, rst_ni)
   `BUL_ASSERT(PlannerBinsFit, !emit || (desc.num_bins != '0 && desc.num_bins <= {1'b0, MaxCoarse}),
               clk_i, rst_ni)

@@ -8,6 +8,8 @@ module bul_search_scheduler_results
     input logic rst_ni,
 
     input logic clear_i,
+    input logic start_i,
+    input logic enable_i,
 
     input  pass_desc_t [RingDepth-1:0] ring_i,
     output logic       [ RingPtrW-1:0] result_ptr_o,
@@ -16,20 +18,14 @@ module bul_search_scheduler_results
     input logic        [CmdIdW-1:0] command_id_i,
     input logic        [  GenW-1:0] generation_i,
     input logic        [   MsW-1:0] time_tag_i,
-    input logic                     handoff_enable_i,
 
     input  logic            nca_result_valid_i,
     output logic            nca_result_ready_o,
     input  nca_bin_result_t nca_result_i,
 
-    output logic           record_valid_o,
-    output logic           record_last_o,
-    output result_record_t record_o,
-    input  logic           record_accept_i,
-
-    output logic       detection_valid_o,
-    input  logic       detection_ready_i,
-    output detection_t detection_o
+    output logic        record_valid_o,
+    output bin_record_t record_o,
+    input  logic        record_accept_i
 );
 
   `include "bul_assert.svh"
@@ -53,24 +49,15 @@ module bul_search_scheduler_results
   logic signed [HzW-1:0] bin_hz_q;
 
   logic record_valid_q;
-  logic record_last_q;
-  result_record_t record_q;
-
-  logic best_valid_q;
-  logic [NcaW-1:0] best_power_q;
-  detection_t best_q;
-  logic detection_valid_q;
-  detection_t detection_q;
-  logic better;
+  bin_record_t record_q;
 
   assign desc = ring_i[ptr_q[RingIndexW-1:0]];
   assign take = nca_result_valid_i && nca_result_ready_o;
-  assign nca_result_ready_o = !record_valid_q && !detection_valid_q && !clear_i;
+  assign nca_result_ready_o = !record_valid_q && enable_i && !clear_i;
   assign detected = {8'd0, nca_result_i.peaks[0].power} > nca_result_i.threshold;
   assign group_end = (coarse_q + 1'b1) == desc.coarse_count;
   assign pass_end = group_end && ((hyp_q + 1'b1) == desc.fine_count);
   assign doppler = first_hz_q + bin_hz_q;
-  assign better = detected && (!best_valid_q || nca_result_i.peaks[0].power > best_power_q);
 
   // Copy the fine step and the pass Doppler near their adders
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,66 +79,45 @@ module bul_search_scheduler_results
       hyp_hz_q <= '0;
       bin_hz_q <= '0;
       record_valid_q <= 1'b0;
-      record_last_q <= 1'b0;
       record_q <= '0;
-      best_valid_q <= 1'b0;
-      best_power_q <= '0;
-      best_q <= '0;
-      detection_valid_q <= 1'b0;
-      detection_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_i || start_i) begin
       ptr_q <= '0;
       hyp_q <= '0;
       coarse_q <= '0;
       slot_q <= '0;
       hyp_hz_q <= '0;
       bin_hz_q <= '0;
-      best_valid_q <= 1'b0;
-      detection_valid_q <= 1'b0;
 
-      // Keep a record that may already be on the port, drop the held last one
-      if (record_last_q || record_accept_i) begin
+      // Keep a record that may already be on the port
+      if (record_accept_i) begin
         record_valid_q <= 1'b0;
-        record_last_q  <= 1'b0;
       end
     end else begin
       if (record_accept_i) begin
         record_valid_q <= 1'b0;
-        record_last_q  <= 1'b0;
-      end
-      if (detection_valid_q && detection_ready_i) begin
-        detection_valid_q <= 1'b0;
       end
 
       if (take) begin
         // Form the record of the bin
         record_valid_q <= 1'b1;
-        record_last_q <= pass_end && desc.command_last;
         record_q <= '0;
-        record_q.header.flags <= ResultOk;
-        record_q.header.record_type <= RecordResult;
-        record_q.header.generation <= generation_i;
-        record_q.command_id <= command_id_i;
-        record_q.prn <= desc.prn;
-        record_q.bin_slot <= 8'(nca_result_i.bin_slot);
-        record_q.detected <= detected;
-        record_q.saturated <= nca_result_i.saturated;
-        record_q.last_of_command <= pass_end && desc.command_last;
-        record_q.time_tag_ms <= time_tag_i;
-        record_q.doppler_hz <= doppler;
-        record_q.floor <= nca_result_i.floor;
-        record_q.threshold <= nca_result_i.threshold;
+        record_q.job_end <= pass_end && desc.job_last;
+        record_q.command_end <= pass_end && desc.command_last;
+        record_q.verify <= desc.verify;
+        record_q.record.header.flags <= ResultOk;
+        record_q.record.header.record_type <= RecordResult;
+        record_q.record.header.generation <= generation_i;
+        record_q.record.command_id <= command_id_i;
+        record_q.record.prn <= desc.prn;
+        record_q.record.bin_slot <= 8'(nca_result_i.bin_slot);
+        record_q.record.detected <= detected;
+        record_q.record.saturated <= nca_result_i.saturated;
+        record_q.record.time_tag_ms <= time_tag_i;
+        record_q.record.doppler_hz <= doppler;
+        record_q.record.floor <= nca_result_i.floor;
+        record_q.record.threshold <= nca_result_i.threshold;
         for (int p = 0; p < 4; p++) begin
-          record_q.peaks[p].peak <= nca_result_i.peaks[p];
-        end
-
-        // Keep the best detected bin of the job
-        if (better) begin
-          best_valid_q <= 1'b1;
-          best_power_q <= nca_result_i.peaks[0].power;
-          best_q.prn <= desc.prn;
-          best_q.doppler_hz <= doppler;
-          best_q.code_cell <= nca_result_i.peaks[0].code_cell;
+          record_q.record.peaks[p].peak <= nca_result_i.peaks[p];
         end
 
         // Step the slot cursor
@@ -172,17 +138,6 @@ module bul_search_scheduler_results
           hyp_hz_q <= '0;
           bin_hz_q <= '0;
           ptr_q <= ptr_q + 1'b1;
-
-          // Hand off the job's best bin
-          if (desc.job_last) begin
-            best_valid_q <= 1'b0;
-            if (handoff_enable_i && (best_valid_q || better)) begin
-              detection_valid_q <= 1'b1;
-              detection_q <= better ?
-              '{prn: desc.prn, doppler_hz: doppler, code_cell: nca_result_i.peaks[0].code_cell}
-              : best_q;
-            end
-          end
         end
       end
     end
@@ -190,18 +145,11 @@ module bul_search_scheduler_results
 
   assign result_ptr_o = ptr_q;
   assign record_valid_o = record_valid_q;
-  assign record_last_o = record_last_q;
   assign record_o = record_q;
-  assign detection_valid_o = detection_valid_q;
-  assign detection_o = detection_q;
 
   // The copy lags a pointer step by a clock, and a take never follows a take directly
   `BUL_ASSERT(ResultsPassDoppler, !take || first_hz_q == desc.doppler_first, clk_i, rst_ni)
   `BUL_ASSERT(ResultsSlotOrder, !take || nca_result_i.bin_slot == slot_q, clk_i, rst_ni)
   `BUL_ASSERT(ResultsAcceptValid, !record_accept_i || record_valid_q, clk_i, rst_ni)
-  `BUL_ASSERT(
-      ResultsDetectionStable,
-      (detection_valid_q && !detection_ready_i && !clear_i) |=> (detection_valid_q && $stable
-      (detection_q)), clk_i, rst_ni)
 
 endmodule

@@ -7,8 +7,8 @@ module tb_search_scheduler;
   import bul_pkg::*;
   import tb_search_scheduler_ref::*;
 
-  localparam int unsigned Watchdog = 8_000_000;
-  localparam int unsigned FullWatchdog = 20_000_000;
+  localparam int unsigned Watchdog = 16_000_000;
+  localparam int unsigned FullWatchdog = 40_000_000;
   localparam int unsigned MsClocks = 700;
   localparam int unsigned FftLatency = 2106;
 
@@ -30,6 +30,12 @@ module tb_search_scheduler;
   logic search_take;
   time_status_t time_status;
   region_status_t [NumRegions-1:0] region_status;
+  logic [NumRegions-1:0] capture_done;
+  logic latch_request;
+  logic [NumLanes-1:0] meas_valid;
+  meas_entry_t [NumLanes-1:0] meas_entry;
+  chan_status_t [NumChannels-1:0] chan_status;
+  logic [NcaW-1:0] dp_leak_power;
   logic acquire_valid;
   logic [RegionW-1:0] acquire_region;
   logic acquire_ok;
@@ -82,6 +88,11 @@ module tb_search_scheduler;
       .search_take_o       (search_take),
       .time_status_i       (time_status),
       .region_status_i     (region_status),
+      .capture_done_i      (capture_done),
+      .latch_request_o     (latch_request),
+      .meas_valid_i        (meas_valid),
+      .meas_entry_i        (meas_entry),
+      .chan_status_i       (chan_status),
       .acquire_valid_o     (acquire_valid),
       .acquire_region_o    (acquire_region),
       .acquire_ok_i        (acquire_ok),
@@ -94,6 +105,7 @@ module tb_search_scheduler;
       .dp_done_valid_i     (dp_done_valid),
       .dp_done_i           (dp_done),
       .dp_idle_i           (dp_idle),
+      .dp_leak_power_i     (dp_leak_power),
       .nca_pass_valid_o    (nca_pass_valid),
       .nca_pass_o          (nca_pass),
       .nca_result_valid_i  (nca_result_valid),
@@ -134,6 +146,14 @@ module tb_search_scheduler;
     int limit = $test$plusargs("full_benchmark") ? FullWatchdog : Watchdog;
     repeat (limit) @(posedge clk);
     $display("TEST FAILED: watchdog after %0d clocks", limit);
+    for (
+        int i = (issued_frames.size() > 14 ? issued_frames.size() - 14 : 0);
+        i < issued_frames.size();
+        i++
+    )
+    $display("  frame %0d: %s", i, op_text(issued_frames[i]));
+    for (int i = (issued_sums.size() > 6 ? issued_sums.size() - 6 : 0); i < issued_sums.size(); i++)
+    $display("  sum %0d: %s", i, op_text(issued_sums[i]));
     $finish;
   end
 
@@ -238,6 +258,7 @@ module tb_search_scheduler;
     dp_op_t op;
   } event_t;
   event_t pending_done[$];
+  int leak_queue[$];
   dp_done_t done_queue[$];
   longint fft_busy_cycles = 0;
   int shifted_offsets = 0;
@@ -266,6 +287,7 @@ module tb_search_scheduler;
       sum_queue = {};
       frame_queue = {};
       pending_done = {};
+      leak_queue = {};
       done_queue = {};
       nca_events = {};
       for (int b = 0; b < 2; b++) begin
@@ -296,6 +318,17 @@ module tb_search_scheduler;
           end
           DpOpCode: begin
             code_filled[op.code_bank] = 0;
+            frame_queue.push_back(op);
+            issued_frames.push_back(op);
+          end
+          DpOpReplica: begin
+            spectrum_filled[op.spectrum_bank] = 0;
+            frame_queue.push_back(op);
+            issued_frames.push_back(op);
+          end
+          DpOpLeak: begin
+            if (!spectrum_filled[op.spectrum_bank]) fail("leak before its replica is done");
+            if (!code_filled[op.code_bank]) fail("leak before its code frame is done");
             frame_queue.push_back(op);
             issued_frames.push_back(op);
           end
@@ -350,17 +383,21 @@ module tb_search_scheduler;
       if (feeding) fft_busy_cycles++;
       while (pending_done.size() > 0 && pending_done[0].at <= cycle) begin
         automatic event_t ev = pending_done.pop_front();
-        if (ev.op.kind == DpOpForward) spectrum_filled[ev.op.spectrum_bank] = 1;
+        if (ev.op.kind == DpOpForward || ev.op.kind == DpOpReplica)
+          spectrum_filled[ev.op.spectrum_bank] = 1;
+        if (ev.op.kind == DpOpLeak) leak_queue.push_back(leak_script(ev.op));
         if (ev.op.kind == DpOpCode) code_filled[ev.op.code_bank] = 1;
         if (ev.op.kind == DpOpInverse && ev.op.last_block) nca_events.push_back(ev);
         done_queue.push_back('{kind: ev.op.kind, sum_bank: ev.op.sum_bank,
                              spectrum_bank: ev.op.spectrum_bank, code_bank: ev.op.code_bank});
       end
 
-      // Report one completion per clock
+      // Report one completion per clock, a leakage power with its leakage frame
       if (done_queue.size() > 0) begin
+        automatic dp_done_t d = done_queue.pop_front();
         dp_done_valid <= 1'b1;
-        dp_done <= done_queue.pop_front();
+        dp_done <= d;
+        if (d.kind == DpOpLeak) dp_leak_power <= NcaW'(leak_queue.pop_front());
       end else begin
         dp_done_valid <= 1'b0;
       end
@@ -373,6 +410,7 @@ module tb_search_scheduler;
         frame_queue = {};
         pending_done = {};
         done_queue = {};
+        leak_queue = {};
         nca_events = {};
         for (int u = 0; u < 2; u++) begin
           if (unit_busy[u] && unit_end[u] - cycle < 4096)
@@ -595,6 +633,56 @@ module tb_search_scheduler;
     return c;
   endfunction
 
+  function automatic string record_text(result_record_t r);
+    return $sformatf(
+        "{status %0d prn %0d slot %0d phase %0d det %0d sat %0d last %0d tag %0d hz %0d floor %0d thr %0d peaks %016h %016h %016h %016h}",
+        r.header.flags,
+        r.prn,
+        r.bin_slot,
+        r.phase,
+        r.detected,
+        r.saturated,
+        r.last_of_command,
+        r.time_tag_ms,
+        $signed(
+            r.doppler_hz
+        ),
+        r.floor,
+        r.threshold,
+        r.peaks[0],
+        r.peaks[1],
+        r.peaks[2],
+        r.peaks[3]
+    );
+  endfunction
+
+  function automatic string op_text(dp_op_t op);
+    return $sformatf(
+        "{%s port %0d region %0d offset %0d k %0d sum %0d fine %08h %08h drift %08h lane %0d spec %0d code %0d prn %0d rot %0d phase %0d slot %0d cell %0d first %0d last %0d}",
+        op.kind.name(),
+        op.read_port,
+        op.region,
+        op.start_offset,
+        op.k_ms,
+        op.sum_bank,
+        op.fine_freq0,
+        op.fine_freq1,
+        op.code_drift,
+        op.sum_lane,
+        op.spectrum_bank,
+        op.code_bank,
+        op.prn,
+        $signed(
+            op.rotate_bins
+        ),
+        op.replica_phase,
+        op.bin_slot,
+        op.cell_offset,
+        op.first_block,
+        op.last_block
+    );
+  endfunction
+
   // Compare the streams of one command with the reference
   task automatic check_streams(string name, dp_op_t sums[$], dp_op_t frames[$], bit prefix);
     if (!prefix && issued_sums.size() != sums.size())
@@ -606,7 +694,16 @@ module tb_search_scheduler;
     if (issued_frames.size() > frames.size()) fail($sformatf("%s: too many frames", name));
     foreach (issued_sums[i]) begin
       if (i < sums.size() && issued_sums[i] !== sums[i]) begin
-        fail($sformatf("%s: sum %0d differs: got %p expected %p", name, i, issued_sums[i], sums[i]
+        fail($sformatf(
+             "%s: sum %0d differs: got %s expected %s",
+             name,
+             i,
+             op_text(
+                 issued_sums[i]
+             ),
+             op_text(
+                 sums[i]
+             )
              ));
         break;
       end
@@ -614,7 +711,16 @@ module tb_search_scheduler;
     foreach (issued_frames[i]) begin
       if (i < frames.size() && issued_frames[i] !== frames[i]) begin
         fail($sformatf(
-             "%s: frame %0d differs: got %p expected %p", name, i, issued_frames[i], frames[i]));
+             "%s: frame %0d differs: got %s expected %s",
+             name,
+             i,
+             op_text(
+                 issued_frames[i]
+             ),
+             op_text(
+                 frames[i]
+             )
+             ));
         break;
       end
     end
@@ -639,25 +745,72 @@ module tb_search_scheduler;
     records = {};
   endtask
 
-  // Check the records and handoffs of a search command
-  task automatic check_search(string name, command_t c, bin_t bin_list[$], int gen, longint tag,
-                              bit [NumChannels-1:0] pool);
+  // Channel latch stimulus: the entries the lanes give at the latch epoch
+  latch_t latch_model[NumRegions][NumChannels];
+
+  task automatic latch_region(int region, latch_t entries[NumChannels]);
+    @(negedge clk);
+    capture_done[region] = 1'b1;
+    @(negedge clk);
+    capture_done[region] = 1'b0;
+    while (!latch_request) @(negedge clk);
+    repeat (30) @(negedge clk);
+    for (int slot = 0; slot < SlotsPerLane; slot++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        int ch = l * SlotsPerLane + slot;
+        meas_entry[l] = '0;
+        meas_entry[l].active = entries[ch].active;
+        meas_entry[l].channel = ChanW'(ch);
+        meas_entry[l].prn = PrnW'(entries[ch].prn);
+        meas_entry[l].sample_count = SampleCountW'(entries[ch].sample_low);
+        meas_entry[l].code_chip = ChipW'(entries[ch].code_phase >> 10);
+        meas_entry[l].code_frac_1024 = 10'(entries[ch].code_phase);
+        meas_entry[l].carrier_freq = NcoW'(entries[ch].carrier_freq);
+        meas_entry[l].code_rate = NcoW'(entries[ch].code_rate);
+        chan_status[ch].cn0 = 16'(entries[ch].cn0);
+      end
+      meas_valid = '1;
+      @(negedge clk);
+    end
+    meas_valid = '0;
+    repeat (200) @(negedge clk);
+    latch_model[region] = entries;
+  endtask
+
+  // Check the records, the check and verification operations and the handoffs of a command
+  task automatic check_command(string name, command_t c, search_cfg_t cfg, bin_t bin_list[$],
+                               pass_t passes[$], int gen, longint tag, longint verify_tag,
+                               bit [NumChannels-1:0] pool);
+    cand_t cands[NumPrns][$];
+    int counts[NumPrns];
+    dp_op_t check_ops[$];
+    result_record_t check_records[$];
+    bit pass_set[NumPrns];
+    cand_t chosen[NumPrns];
+    pass_t vpasses[$];
+    dp_op_t vsums[$];
+    dp_op_t vframes[$];
+    bin_t vbins[$];
+    dp_op_t sums[$];
+    dp_op_t frames[$];
+    bin_t sbins[$];
+    result_record_t expected[$];
+    detect_t detections[$];
+    int search_bins = bin_list.size();
+    int at;
     int used = 0;
-    int best_power = -1;
-    int best_index = -1;
     int handoff_index = 0;
-    if (records.size() != bin_list.size() || nca_log.size() != bin_list.size())
-      fail($sformatf(
-           "%s: %0d records and %0d results, %0d bin_list expected",
-           name,
-           records.size(),
-           nca_log.size(),
-           bin_list.size()
-           ));
-    foreach (records[i]) begin
+    cand_t list[$];
+    int max_keep = (cfg.max_candidates == 0) ? 1 : (cfg.max_candidates > 4) ? 4 :
+        int'(cfg.max_candidates);
+    longint t0 = tag + c.search_start_ms;
+    longint tv = verify_tag + c.verify_start_ms;
+
+    // Search records from the scripted bin results
+    foreach (bin_list[i]) begin
       result_record_t  e = '0;
       nca_bin_result_t r;
-      if (i >= bin_list.size() || i >= nca_log.size()) break;
+      if (i >= nca_log.size()) break;
       r = nca_log[i];
       e.header.flags = ResultOk;
       e.header.record_type = RecordResult;
@@ -667,71 +820,135 @@ module tb_search_scheduler;
       e.bin_slot = 8'(bin_list[i].slot);
       e.detected = {8'd0, r.peaks[0].power} > r.threshold;
       e.saturated = r.saturated;
-      e.last_of_command = (i == bin_list.size() - 1);
-      e.time_tag_ms = MsW'(tag + c.search_start_ms);
+      e.time_tag_ms = MsW'(t0);
       e.doppler_hz = bin_list[i].doppler;
       e.floor = r.floor;
       e.threshold = r.threshold;
       for (int p = 0; p < 4; p++) e.peaks[p].peak = r.peaks[p];
-      if (records[i] !== e) begin
-        fail($sformatf("%s: record %0d is %p, expected %p", name, i, records[i], e));
+      expected.push_back(e);
+
+      // Build the candidate table job by job
+      offer_bin(list, r, bin_list[i].slot, bin_list[i].doppler);
+      if (bin_list[i].job_last_bin) begin
+        while (list.size() > max_keep) void'(list.pop_back());
+        cands[bin_list[i].prn] = list;
+        list = {};
+      end
+    end
+    for (int p = 0; p < NumPrns; p++) counts[p] = cands[p].size();
+
+    // Check phase from the table and the latch of the search region
+    check_expect(cands, counts, latch_model[c.search_region], cfg, c, gen, t0, check_ops,
+                 check_records, pass_set, chosen);
+    foreach (check_records[i]) expected.push_back(check_records[i]);
+
+    // Verification passes and their records
+    plan_verify(cfg, pass_set, chosen, vpasses);
+    streams_of(c.verify_region, int'(c.verify_start_ms), int'(c.verify_k_ms), int'(c.verify_n),
+               vpasses, vsums, vframes, vbins);
+    at = search_bins;
+    foreach (vpasses[i]) begin
+      nca_bin_result_t bin_results[$];
+      result_record_t rec;
+      detect_t det;
+      bit confirmed;
+      for (int h = 0; h < vpasses[i].fine_count; h++) begin
+        if (at < nca_log.size()) bin_results.push_back(nca_log[at]);
+        at++;
+      end
+      if (bin_results.size() != vpasses[i].fine_count) begin
+        fail($sformatf("%s: verification pass %0d has %0d results", name, i, bin_results.size()));
         break;
       end
+      verify_expect(vpasses[i], bin_results, cfg, c, gen, tv, rec, det, confirmed);
+      expected.push_back(rec);
+      if (confirmed) detections.push_back(det);
+    end
+    if (nca_log.size() != at)
+      fail($sformatf("%s: %0d accumulator results, %0d expected", name, nca_log.size(), at));
+    if (expected.size() > 0) expected[$].last_of_command = 1'b1;
 
-      // Follow the best detected bin of each job
-      if (e.detected && int'(r.peaks[0].power) > best_power) begin
-        best_power = int'(r.peaks[0].power);
-        best_index = i;
+    // Operations of all three phases
+    streams(c, passes, sums, frames, sbins);
+    foreach (check_ops[i]) frames.push_back(check_ops[i]);
+    foreach (vsums[i]) sums.push_back(vsums[i]);
+    foreach (vframes[i]) frames.push_back(vframes[i]);
+    check_streams(name, sums, frames, 0);
+
+    // Records in order
+    if (records.size() != expected.size())
+      fail($sformatf("%s: %0d records, %0d expected", name, records.size(), expected.size()));
+    foreach (records[i]) begin
+      if (i >= expected.size()) break;
+      if (records[i] !== expected[i]) begin
+        fail($sformatf(
+             "%s: record %0d (phase %0d) is %s, expected %s",
+             name,
+             i,
+             records[i].phase,
+             record_text(
+                 records[i]
+             ),
+             record_text(
+                 expected[i]
+             )
+             ));
+        break;
       end
-      if (bin_list[i].job_last_bin) begin
-        if (c.flags[0] && best_index >= 0 && used < $countones(pool)) begin
-          int channel = -1;
-          int seen = 0;
-          for (int ch = 0; ch < NumChannels; ch++) begin
-            if (pool[ch] && channel < 0) begin
-              if (seen == used) channel = ch;
-              seen++;
-            end
+    end
+
+    // Handoffs of the confirmed candidates with the refined values
+    if (c.flags[0]) begin
+      foreach (detections[i]) begin
+        int channel = -1;
+        int seen = 0;
+        if (used >= $countones(pool)) break;
+        for (int ch = 0; ch < NumChannels; ch++) begin
+          if (pool[ch] && channel < 0) begin
+            if (seen == used) channel = ch;
+            seen++;
           end
-          if (handoff_index >= handoffs.size()) begin
-            fail($sformatf("%s: handoff %0d missing", name, handoff_index));
-          end else begin
-            handoff_t got = handoffs[handoff_index];
-            longint ts = longint'(got.start_sample) / 16368;
-            longint tn = ts - 4;
-            handoff_t expected = expected_handoff(
-                channel,
-                bin_list[best_index].prn,
-                bin_list[best_index].doppler,
-                int'(nca_log[best_index].peaks[0].code_cell),
-                tag + c.search_start_ms,
-                tn
-            );
-            if (longint'(got.start_sample) % 16368 != 0 || tn < last_take_ms[i] ||
-                tn > handoff_high_ms[handoff_index])
-              fail($sformatf(
-                   "%s: handoff start sample %0d outside [%0d, %0d] + 4 ms",
-                   name,
-                   got.start_sample,
-                   last_take_ms[i],
-                   handoff_high_ms[handoff_index]
-                   ));
-            if (got !== expected)
-              fail($sformatf("%s: handoff %p, expected %p", name, got, expected));
-          end
-          handoff_index++;
-          used++;
         end
-        best_power = -1;
-        best_index = -1;
+        if (handoff_index >= handoffs.size()) begin
+          fail($sformatf("%s: handoff %0d missing", name, handoff_index));
+        end else begin
+          handoff_t got = handoffs[handoff_index];
+          longint ts = longint'(got.start_sample) / 16368;
+          longint tn = ts - 4;
+          handoff_t want = expected_handoff(
+              channel,
+              detections[i].prn,
+              detections[i].doppler,
+              detections[i].peak_cell,
+              detections[i].code_frac,
+              tv,
+              tn
+          );
+          if (longint'(got.start_sample) % 16368 != 0 || tn > handoff_high_ms[handoff_index])
+            fail($sformatf("%s: handoff start sample %0d", name, got.start_sample));
+          if (got !== want) fail($sformatf("%s: handoff %p, expected %p", name, got, want));
+        end
+        handoff_index++;
+        used++;
       end
     end
     if (handoff_index != handoffs.size())
       fail($sformatf("%s: %0d handoffs, %0d expected", name, handoffs.size(), handoff_index));
     if (owned_total() != 0) fail($sformatf("%s: regions still owned", name));
-    $display("[%0d] %s: %0d records, %0d handoffs checked", cycle, name, records.size(),
-             handoffs.size());
+    $display(
+        "[%0d] %s: %0d records (%0d search, %0d check, %0d verification), %0d handoffs checked",
+        cycle, name, records.size(), search_bins, check_records.size(), vpasses.size(),
+        handoffs.size());
+    last_check_ops = check_ops.size();
+    last_verify_jobs = vpasses.size();
+    last_rejected = 0;
+    foreach (check_records[i])
+      if (check_records[i].header.flags == 8'(ResultCrossRejected)) last_rejected++;
   endtask
+
+  int last_check_ops;
+  int last_verify_jobs;
+  int last_rejected;
 
   task automatic clear_logs();
     records = {};
@@ -744,6 +961,8 @@ module tb_search_scheduler;
   endtask
 
   // Run one search command against the reference plan
+  longint verify_tags[NumRegions];
+
   task automatic run_search(string name, command_t c, search_cfg_t cfg,
                             assist_entry_t entries[NumPrns], int gen, longint tag,
                             output longint clocks);
@@ -759,8 +978,8 @@ module tb_search_scheduler;
     push_command(c);
     wait_done(clocks);
     repeat (4) @(posedge clk);
-    check_streams(name, sums, frames, 0);
-    check_search(name, c, bin_list, gen, tag, cfg.handoff_pool);
+    check_command(name, c, cfg, bin_list, passes, gen, tag, verify_tags[c.verify_region],
+                  cfg.handoff_pool);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -784,6 +1003,8 @@ module tb_search_scheduler;
     for (int r = 0; r < NumRegions; r++) begin
       region_status[r].time_tag_ms = MsW'(tags[r]);
       region_valid[r] = (r != 3);
+      verify_tags[r] = tags[r];
+      foreach (latch_model[r][ch]) latch_model[r][ch] = '{default: 0};
     end
   endtask
 
@@ -814,6 +1035,10 @@ module tb_search_scheduler;
     cmd_valid = 1'b0;
     cmd = '0;
     abort = 1'b0;
+    capture_done = '0;
+    meas_valid = '0;
+    meas_entry = '0;
+    chan_status = '0;
     search_cfg = '0;
     assist = '0;
     generation = '0;
@@ -826,12 +1051,26 @@ module tb_search_scheduler;
     cfg_a.fine_steps = 4'd2;
     cfg_a.cold_range_hz = 16'd1500;
     cfg_a.handoff_pool = 24'h000220;
+    cfg_a.max_candidates = 3'd3;
+    cfg_a.check_margin = 8'd8;
+    cfg_a.leak_margin = 8'd12;
+    cfg_a.doppler_tolerance_hz = 16'd100;
+    cfg_a.verify_step_hz = 16'd100;
+    cfg_a.verify_steps = 4'd2;
+    cfg_a.verify_margin = 8'd20;
     foreach (entries_a[p]) entries_a[p] = '0;
     cfg_b = cfg_a;
     cfg_b.fine_step_hz = 16'd125;
     cfg_b.fine_steps = 4'd8;
     cfg_b.threshold_factor = 16'h0380;
     cfg_b.handoff_pool = 24'h800001;
+    cfg_b.max_candidates = 3'd2;
+    cfg_b.check_margin = 8'd4;
+    cfg_b.leak_margin = 8'd20;
+    cfg_b.doppler_tolerance_hz = 16'd200;
+    cfg_b.verify_step_hz = 16'd50;
+    cfg_b.verify_steps = 4'd3;
+    cfg_b.verify_margin = 8'd24;
     foreach (entries_b[p]) entries_b[p] = '0;
     entries_b[1] = '{
         enable: 1'b1,
@@ -1107,8 +1346,12 @@ module tb_search_scheduler;
       clear_logs();
       while (done_count < dones + 2) @(negedge clk);
       $display("[%0d] command after the abort finished with %0d records", cycle, records.size());
-      if (records.size() != 8 || records[$].command_id != 16'd41 || !records[$].last_of_command)
-        fail("command after the abort");
+      begin
+        int search_records = 0;
+        foreach (records[i]) if (records[i].phase == 2'd0) search_records++;
+        if (search_records != 8 || records[$].command_id != 16'd41 || !records[$].last_of_command)
+          fail("command after the abort");
+      end
       repeat (4) @(posedge clk);
     end
 
@@ -1149,8 +1392,8 @@ module tb_search_scheduler;
       streams(cmd, passes, sums, frames, bin_list);
       wait_done(clocks);
       repeat (4) @(posedge clk);
-      check_streams("after reset", sums, frames, 0);
-      check_search("after reset", cmd, bin_list, 4, tags[0], cfg_b.handoff_pool);
+      check_command("after reset", cmd, cfg_b, bin_list, passes, 4, tags[0],
+                    verify_tags[cmd.verify_region], cfg_b.handoff_pool);
     end
 
     // Benchmark shape: FFT busy over an assisted command. The default run
@@ -1207,7 +1450,7 @@ module tb_search_scheduler;
       );
       run_search("benchmark", c, cfg_b, entries_b, 5, tags[2], clocks);
       busy = 100.0 * real'(fft_busy_cycles - busy_start) / real'(clocks);
-      $display("[%0d] benchmark: FFT busy %0.2f%% of %0d clocks (search phase only)", cycle, busy,
+      $display("[%0d] benchmark: FFT busy %0.2f%% of %0d clocks (whole command)", cycle, busy,
                clocks);
       if (busy < 90.0) fail("FFT busy below 90% on the benchmark shape");
     end

@@ -17,9 +17,36 @@ package tb_search_scheduler_ref;
     int cells_log2;
     int window_start;
     bit job_last;
+    bit verify;
     longint unsigned base_word;
     longint unsigned step_word;
   } pass_t;
+
+  typedef struct {
+    int power;
+    int peak_cell;
+    int slot;
+    int doppler;
+    longint floor;
+    longint threshold;
+  } cand_t;
+
+  typedef struct {
+    bit active;
+    int prn;
+    longint sample_low;
+    int code_phase;
+    int carrier_freq;
+    longint code_rate;
+    int cn0;
+  } latch_t;
+
+  typedef struct {
+    int prn;
+    int doppler;
+    int peak_cell;
+    int code_frac;
+  } detect_t;
 
   typedef struct {
     int prn;
@@ -126,10 +153,16 @@ package tb_search_scheduler_ref;
   function automatic void streams(input command_t cmd, input pass_t passes[$],
                                   output dp_op_t sums[$], output dp_op_t frames[$],
                                   output bin_t bin_list[$]);
+    streams_of(cmd.search_region, int'(cmd.search_start_ms), int'(cmd.k_ms), int'(cmd.n), passes,
+               sums, frames, bin_list);
+  endfunction
+
+  function automatic void streams_of(input logic [RegionW-1:0] region, input int start_ms,
+                                     input int k, input int n, input pass_t passes[$],
+                                     output dp_op_t sums[$], output dp_op_t frames[$],
+                                     output bin_t bin_list[$]);
     int sum_count = 0;
     int forward_count = 0;
-    int n = int'(cmd.n);
-    int k = int'(cmd.k_ms);
     hyp_t hyps[$];
     sums = {};
     frames = {};
@@ -144,9 +177,9 @@ package tb_search_scheduler_ref;
           longint unsigned word = (pass.base_word + longint'(j) * pass.step_word) & 64'hffff_ffff;
           op.kind = DpOpSum;
           op.read_port = sum_count[0];
-          op.region = cmd.search_region;
-          op.start_offset = BufferAddrW'((int'(cmd.search_start_ms) + b * k) * 2048);
-          op.k_ms = cmd.k_ms;
+          op.region = region;
+          op.start_offset = BufferAddrW'((start_ms + b * k) * 2048);
+          op.k_ms = 8'(k);
           op.sum_bank = sum_count[0];
           op.fine_freq0 = NcoW'(word);
           op.fine_freq1 = NcoW'(word + pass.step_word);
@@ -213,14 +246,349 @@ package tb_search_scheduler_ref;
     end
   endfunction
 
+
+  // Integer logarithm in 1/256 octave and the margin conversions
+  function automatic int lambda(longint x);
+    int e = 0;
+    if (x <= 1) return 0;
+    while ((longint'(1) << (e + 1)) <= x) e++;
+    return 256 * e + int'(((x - (longint'(1) << e)) * 256) >> e);
+  endfunction
+
+  function automatic int mu(int m);
+    return (m * 5443 + 128) >>> 8;
+  endfunction
+
+  function automatic int gamma_cn0(int n);
+    return (n * 3483 + 2048) >>> 12;
+  endfunction
+
+  function automatic int floor_div(longint a, longint b);
+    longint q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+    return int'(q);
+  endfunction
+
+  function automatic longint pos_mod(longint a, longint m);
+    return ((a % m) + m) % m;
+  endfunction
+
+  // Offer the peaks of one bin to a job's candidate list
+  function automatic void offer_bin(inout cand_t list[$], input nca_bin_result_t r, input int slot,
+                                    input int doppler_hz);
+    for (int p = 0; p < 4; p++) begin
+      cand_t c;
+      bit dominated = 0;
+      cand_t kept[$];
+      int at;
+      c.power = int'(r.peaks[p].power);
+      c.peak_cell = int'(r.peaks[p].code_cell);
+      c.slot = slot;
+      c.doppler = doppler_hz;
+      c.floor = longint'(r.floor);
+      c.threshold = longint'(r.threshold);
+      if (longint'(c.power) <= c.threshold) continue;
+      foreach (list[i]) begin
+        int d = (list[i].peak_cell - c.peak_cell + 2048) % 2048;
+        bit near = (d <= 2) || (d >= 2046);
+        if (near && list[i].power >= c.power) dominated = 1;
+        if (!near) kept.push_back(list[i]);
+      end
+      if (dominated) continue;
+      at = kept.size();
+      foreach (kept[i]) begin
+        if (kept[i].power < c.power) begin
+          at = i;
+          break;
+        end
+      end
+      kept.insert(at, c);
+      if (kept.size() > 4) void'(kept.pop_back());
+      list = kept;
+    end
+  endfunction
+
+  // Scripted leakage power of a leakage frame
+  function automatic int leak_script(dp_op_t op);
+    int unsigned h = (int'(op.prn) * 7919) ^ (int'(op.cell_offset) * 104729) ^ (int'($signed(
+        op.rotate_bins
+    )) * 31) ^ 32'h2f6b_1d35;
+    h = h * 1103515245 + 12345;
+    return int'((32'd1 << (12 + (h >> 8) % 11)) + (h % 4096));
+  endfunction
+
+  // Replica phase of a tracked channel at the span start
+  function automatic int tracked_phase(latch_t e, longint t0);
+    longint ds = (t0 * 16368 - e.sample_low) & 64'hffff_ffff;
+    longint dd;
+    longint q;
+    if (ds >= (longint'(1) << 31)) ds -= (longint'(1) << 32);
+    dd = ds >>> 1;
+    q  = 2 * longint'(e.code_phase) + ((dd * e.code_rate + (longint'(1) << 20)) >>> 21);
+    return int'(pos_mod(q + 511, 2095104));
+  endfunction
+
+  // Expected check phase: operations, records and the candidates that pass
+  function automatic void check_expect(input cand_t cands[NumPrns][$], input int counts[NumPrns],
+                                       input latch_t latch[NumChannels], input search_cfg_t cfg,
+                                       input command_t cmd, input int gen, input longint t0,
+                                       output dp_op_t ops[$], output result_record_t records[$],
+                                       output bit pass_set[NumPrns], output cand_t chosen[NumPrns]);
+    int code_bank = 0;
+    int spectrum_bank = 0;
+    int mu_check = mu(int'(cfg.check_margin));
+    int mu_leak = mu(int'(cfg.leak_margin));
+    ops = {};
+    records = {};
+    for (int p = 0; p < NumPrns; p++) pass_set[p] = 0;
+    for (int p = 0; p < NumPrns; p++) begin
+      for (int r = 0; r < counts[p]; r++) begin
+        cand_t c = cands[p][r];
+        int lc = lambda(longint'(c.power));
+        int base = lambda(c.floor) + lambda(longint'(cmd.k_ms)) - 2548;
+        int sources = 0;
+        bit any = 0;
+        int max_log = 0;
+        int max_id = 0;
+        bit rejected;
+        dp_op_t pending;
+        bit have_pending = 0;
+        int pending_log = 0;
+        int pending_id = 0;
+        int logs[$];
+        int ids[$];
+        dp_op_t leaks[$];
+        bit code_done = 0;
+        result_record_t rec;
+        for (int s = 0; s < NumChannels + NumPrns; s++) begin
+          int ls, ds, rp, sprn, sid;
+          longint delta;
+          int kq, resid;
+          bit in_range;
+          if (s < NumChannels) begin
+            latch_t e = latch[s];
+            longint prod;
+            if (!e.active || e.prn == p) continue;
+            ls   = base + gamma_cn0(e.cn0);
+            prod = longint'(e.carrier_freq) * 8184000 + (longint'(1) << 31);
+            ds   = int'(prod >>> 32);
+            rp   = tracked_phase(e, t0);
+            sprn = e.prn;
+            sid  = s;
+          end else begin
+            int q = s - NumChannels;
+            cand_t o;
+            if (q == p || counts[q] == 0) continue;
+            o = cands[q][0];
+            ls = lambda(longint'(o.power));
+            ds = o.doppler;
+            rp = 1023 * ((2048 - o.peak_cell) % 2048);
+            sprn = q;
+            sid = 32 + q;
+          end
+          delta = longint'(ds) - longint'(c.doppler);
+          if ($test$plusargs("debug_check"))
+            $display(
+                "check prn %0d rank %0d: source %0d log %0d doppler %0d, candidate log %0d doppler %0d",
+                p,
+                r,
+                sid,
+                ls,
+                ds,
+                lc,
+                c.doppler
+            );
+          in_range = (delta <= 17000) && (delta >= -17000);
+          kq = in_range ? floor_div(delta + 500, 1000) : 0;
+          resid = int'(delta) - 1000 * kq;
+          if (!(in_range && kq >= -16 && kq <= 15 && resid <= int'(cfg.doppler_tolerance_hz) &&
+                resid >= -int'(cfg.doppler_tolerance_hz) && ls - lc >= mu_check))
+            continue;
+          if (!code_done) begin
+            dp_op_t op = '0;
+            op.kind = DpOpCode;
+            op.prn = PrnW'(p);
+            op.code_bank = code_bank[0];
+            ops.push_back(op);
+            code_done = 1;
+            code_bank++;
+          end
+          begin
+            dp_op_t op = '0;
+            op.kind = DpOpReplica;
+            op.prn = PrnW'(sprn);
+            op.replica_phase = 21'(rp);
+            op.spectrum_bank = spectrum_bank[0];
+            ops.push_back(op);
+          end
+          if (have_pending) begin
+            ops.push_back(pending);
+            leaks.push_back(pending);
+            logs.push_back(pending_log);
+            ids.push_back(pending_id);
+          end
+          pending = '0;
+          pending.kind = DpOpLeak;
+          pending.prn = PrnW'(p);
+          pending.spectrum_bank = spectrum_bank[0];
+          pending.code_bank = 1'((code_bank - 1));
+          pending.rotate_bins = 6'(kq);
+          pending.cell_offset = CellW'((2048 - c.peak_cell) % 2048);
+          pending_log = ls;
+          pending_id = sid;
+          have_pending = 1;
+          spectrum_bank++;
+        end
+        if (have_pending) begin
+          ops.push_back(pending);
+          leaks.push_back(pending);
+          logs.push_back(pending_log);
+          ids.push_back(pending_id);
+        end
+        foreach (leaks[i]) begin
+          int x = leak_script(leaks[i]);
+          int l = logs[i] + lambda(longint'(x)) - 5632;
+          if (l < 0) l = 0;
+          if (l > 8191) l = 8191;
+          sources++;
+          if (!any || l > max_log) begin
+            max_log = l;
+            max_id  = ids[i];
+          end
+          any = 1;
+        end
+        rejected = any && (lc - max_log < mu_leak);
+        rec = '0;
+        rec.header.flags = rejected ? ResultCrossRejected : ResultOk;
+        rec.header.record_type = RecordResult;
+        rec.header.generation = GenW'(gen);
+        rec.command_id = cmd.command_id;
+        rec.prn = PrnW'(p);
+        rec.bin_slot = 8'(c.slot);
+        rec.phase = 2'd1;
+        rec.detected = !rejected;
+        rec.time_tag_ms = MsW'(t0);
+        rec.doppler_hz = 32'(c.doppler);
+        rec.floor = 32'(c.floor);
+        rec.threshold = 32'(c.threshold);
+        rec.peaks[0].peak.code_cell = CellW'(c.peak_cell);
+        rec.peaks[0].peak.power = NcaW'(c.power);
+        rec.peaks[0].reserved = 29'(r);
+        rec.peaks[1] = peak_word_t'({
+          32'd0, any, 1'b0, 6'(max_id), 2'd0, 6'(sources), 3'd0, 13'(max_log)
+        });
+        records.push_back(rec);
+        if (!rejected) begin
+          pass_set[p] = 1;
+          chosen[p]   = c;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Plan the verification passes around the chosen candidates
+  function automatic void plan_verify(input search_cfg_t cfg, input bit pass_set[NumPrns],
+                                      input cand_t chosen[NumPrns], output pass_t passes[$]);
+    int v = int'(cfg.verify_steps);
+    int sv = int'(cfg.verify_step_hz);
+    int job = 0;
+    passes = {};
+    for (int p = 0; p < NumPrns; p++) begin
+      pass_t pass;
+      if (!pass_set[p]) continue;
+      pass.prn = p;
+      pass.job = job;
+      pass.j0 = 0;
+      pass.fine_count = 2 * v + 1;
+      pass.k0 = 0;
+      pass.coarse_count = 1;
+      pass.d0 = chosen[p].doppler - v * sv;
+      pass.h0 = 0;
+      pass.step = sv;
+      pass.cells_log2 = 6;
+      pass.window_start = (chosen[p].peak_cell - 32 + 2048) % 2048;
+      pass.job_last = 1;
+      pass.verify = 1;
+      pass.step_word = longint'(scale(longint'(sv), 137438953, 16)) & 64'hffff_ffff;
+      pass.base_word = longint'(scale(longint'(pass.d0), 137438953, 16)) & 64'hffff_ffff;
+      passes.push_back(pass);
+      job++;
+    end
+  endfunction
+
+  // Quotient of the interpolations, min(8, floor(16 a / d))
+  function automatic int interp(longint n, longint d);
+    longint a = (n < 0) ? -n : n;
+    longint q;
+    if (d == 0) return 0;
+    q = (16 * a) / d;
+    if (q > 8) q = 8;
+    return (n < 0) ? -int'(q) : int'(q);
+  endfunction
+
+  // Verification record of one job from its bin results
+  function automatic void verify_expect(input pass_t pass, input nca_bin_result_t bin_results[$],
+                                        input search_cfg_t cfg, input command_t cmd, input int gen,
+                                        input longint tv, output result_record_t rec,
+                                        output detect_t det, output bit confirmed);
+    int v = int'(cfg.verify_steps);
+    int best = 0;
+    int df = 0;
+    int dc = 0;
+    longint p0, pm, pp, lm, lp;
+    int peak_cell;
+    int refined;
+    for (int h = 1; h < bin_results.size(); h++) begin
+      if (bin_results[h].peaks[0].power > bin_results[best].peaks[0].power) best = h;
+    end
+    p0 = longint'(bin_results[best].peaks[0].power);
+    if (best > 0 && best < 2 * v) begin
+      pm = longint'(bin_results[best-1].peaks[0].power);
+      pp = longint'(bin_results[best+1].peaks[0].power);
+      df = interp(pp - pm, 2 * (2 * p0 - pm - pp));
+    end
+    peak_cell = int'(bin_results[best].peaks[0].code_cell);
+    lm = 0;
+    lp = 0;
+    for (int q = 3; q >= 1; q--) begin
+      if (int'(bin_results[best].peaks[q].code_cell) == (peak_cell + 2047) % 2048)
+        lm = longint'(bin_results[best].peaks[q].power);
+      if (int'(bin_results[best].peaks[q].code_cell) == (peak_cell + 1) % 2048)
+        lp = longint'(bin_results[best].peaks[q].power);
+    end
+    dc = interp(lp - lm, 2 * (2 * p0 - lm - lp));
+    confirmed = lambda(p0) - lambda(longint'(bin_results[best].floor)) >=
+        mu(int'(cfg.verify_margin));
+    refined = pass.d0 + pass.step * best + ((df * pass.step) >>> 4);
+    rec = '0;
+    rec.header.flags = confirmed ? ResultOk : ResultNotConfirmed;
+    rec.header.record_type = RecordResult;
+    rec.header.generation = GenW'(gen);
+    rec.command_id = cmd.command_id;
+    rec.prn = PrnW'(pass.prn);
+    rec.bin_slot = 8'(best);
+    rec.phase = 2'd2;
+    rec.detected = confirmed;
+    rec.saturated = bin_results[best].saturated;
+    rec.time_tag_ms = MsW'(tv);
+    rec.doppler_hz = 32'(pass.d0 + pass.step * best);
+    rec.floor = bin_results[best].floor;
+    rec.threshold = bin_results[best].threshold;
+    for (int q = 0; q < 4; q++) rec.peaks[q].peak = bin_results[best].peaks[q];
+    rec.peaks[0].reserved = 29'(5'(dc));
+    rec.peaks[1].reserved = 29'(refined);
+    det = '{prn: pass.prn, doppler: refined, peak_cell: peak_cell, code_frac: dc};
+  endfunction
+
   // Expected handoff fields
   function automatic handoff_t expected_handoff(int channel, int prn, int hz, int code_cell,
-                                                longint t0, longint tn);
+                                                int code_frac, longint t0, longint tn);
     handoff_t h;
     longint   m = longint'(1023) <<< 32;
     longint   ts = tn + 4;
     longint   dr = scale(longint'(hz), 5717332, 24);
-    longint   p0 = -((longint'(1023) * code_cell + 511) <<< 21);
+    longint   p0 = -((longint'(1023) * (16 * code_cell + code_frac) + 8176) <<< 17);
     longint   p;
     p0 = ((p0 % m) + m) % m;
     p = p0 + ((ts - t0) & 64'hffff_ffff) * 8184 * dr;

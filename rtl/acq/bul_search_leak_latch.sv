@@ -1,0 +1,244 @@
+// Channel latch of the capture regions
+
+module bul_search_leak_latch
+  import bul_pkg::*;
+  import bul_search_scheduler_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Latch request when a region becomes valid
+    input  logic [NumRegions-1:0] capture_done_i,
+    output logic                  latch_request_o,
+
+    // Entries of the measurement epoch
+    input logic         [   NumLanes-1:0] meas_valid_i,
+    input meas_entry_t  [   NumLanes-1:0] meas_entry_i,
+    input chan_status_t [NumChannels-1:0] chan_status_i,
+
+    // Entry reads for the check phase
+    input  logic                       read_valid_i,
+    input  logic         [RegionW-1:0] read_region_i,
+    input  logic         [  ChanW-1:0] read_channel_i,
+    output logic                       read_done_o,
+    output latch_entry_t               read_data_o
+);
+
+  `include "bul_assert.svh"
+
+  typedef enum logic [2:0] {
+    LatchIdle,
+    LatchWait,
+    LatchCapture,
+    LatchCopy,
+    LatchRead
+  } latch_state_e;
+
+  localparam int unsigned EntryBits = $bits(latch_entry_t);
+  localparam int unsigned PackedBits = TableWords * AxiDataW;
+  localparam int unsigned WordW = 2;
+  localparam int unsigned StepW = 4;
+
+  latch_state_e state_q;
+  logic [NumRegions-1:0] pending_q;
+  logic [NumRegions-1:0] latched_q;
+  logic [RegionW-1:0] region_q;
+  logic [RegionW-1:0] next_region;
+  logic [StepW-1:0] step_q;
+  logic [ChanW-1:0] channel_q;
+  logic [WordW-1:0] word_q;
+  logic request_q;
+  latch_entry_t [NumChannels-1:0] staging_q;
+  logic [RegionW-1:0] read_region_q;
+  logic [ChanW-1:0] read_channel_q;
+  logic [WordW:0] read_step_q;
+  logic [PackedBits-1:0] read_packed_q;
+  logic read_done_q;
+  logic read_request_q;
+
+  logic ram_req;
+  logic ram_we;
+  logic [TableAddrW-1:0] ram_addr;
+  logic [AxiDataW-1:0] ram_wdata;
+  logic [AxiDataW-1:0] ram_rdata;
+  logic [PackedBits-1:0] write_packed;
+
+  // Serve the lowest pending region first
+  always_comb begin
+    next_region = '0;
+    for (int r = NumRegions - 1; r >= 0; r--) begin
+      if (pending_q[r]) begin
+        next_region = RegionW'(r);
+      end
+    end
+  end
+
+  // Convert one lane entry, of which the check needs only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic latch_entry_t convert(meas_entry_t entry, logic [15:0] cn0);
+    latch_entry_t value;
+    value.active = entry.active;
+    value.prn = entry.prn;
+    value.sample_low = entry.sample_count[31:0];
+    value.code_phase = {entry.code_chip, entry.code_frac_1024};
+    value.carrier_freq = entry.carrier_freq;
+    value.code_rate = entry.code_rate;
+    value.cn0 = cn0;
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign write_packed = PackedBits'(staging_q[channel_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LatchIdle;
+      pending_q <= '0;
+      latched_q <= '0;
+      region_q <= '0;
+      step_q <= '0;
+      channel_q <= '0;
+      word_q <= '0;
+      request_q <= 1'b0;
+      staging_q <= '0;
+      read_region_q <= '0;
+      read_channel_q <= '0;
+      read_step_q <= '0;
+      read_packed_q <= '0;
+      read_done_q <= 1'b0;
+      read_request_q <= 1'b0;
+    end else begin
+      request_q   <= 1'b0;
+      read_done_q <= 1'b0;
+      pending_q   <= pending_q | capture_done_i;
+
+      // Hold a read request until the store is idle
+      if (read_valid_i) begin
+        read_request_q <= 1'b1;
+        read_region_q  <= read_region_i;
+        read_channel_q <= read_channel_i;
+      end
+
+      case (state_q)
+        LatchIdle: begin
+          if (read_request_q) begin
+            read_request_q <= 1'b0;
+            read_step_q <= '0;
+            state_q <= LatchRead;
+          end else if (pending_q != '0) begin
+            region_q  <= next_region;
+            request_q <= 1'b1;
+            state_q   <= LatchWait;
+          end
+        end
+
+        // Take the first epoch whose slot 0 entry follows the request
+        LatchWait: begin
+          if (meas_valid_i[0] && meas_entry_i[0].channel == '0) begin
+            for (int unsigned l = 0; l < NumLanes; l++) begin
+              staging_q[meas_entry_i[l].channel] <=
+                  convert(meas_entry_i[l], chan_status_i[meas_entry_i[l].channel].cn0);
+            end
+            step_q  <= StepW'(1);
+            state_q <= LatchCapture;
+          end
+        end
+
+        LatchCapture: begin
+          for (int unsigned l = 0; l < NumLanes; l++) begin
+            if (meas_valid_i[l]) begin
+              staging_q[meas_entry_i[l].channel] <=
+                  convert(meas_entry_i[l], chan_status_i[meas_entry_i[l].channel].cn0);
+            end
+          end
+          step_q <= step_q + 1'b1;
+          if (step_q == StepW'(SlotsPerLane - 1)) begin
+            channel_q <= '0;
+            word_q <= '0;
+            pending_q[region_q] <= capture_done_i[region_q];
+            state_q <= LatchCopy;
+          end
+        end
+
+        // Write the 24 entries of the region, three words each
+        LatchCopy: begin
+          if (word_q == WordW'(TableWords - 1)) begin
+            word_q <= '0;
+            channel_q <= channel_q + 1'b1;
+            if (channel_q == ChanW'(NumChannels - 1)) begin
+              latched_q[region_q] <= 1'b1;
+              state_q <= LatchIdle;
+            end
+          end else begin
+            word_q <= word_q + 1'b1;
+          end
+        end
+
+        LatchRead: begin
+          read_step_q <= read_step_q + 1'b1;
+          if (read_step_q != '0) begin
+            read_packed_q <= {ram_rdata, read_packed_q[PackedBits-1:AxiDataW]};
+          end
+          if (read_step_q == (WordW + 1)'(TableWords)) begin
+            read_done_q <= 1'b1;
+            state_q <= LatchIdle;
+          end
+        end
+
+        default: begin
+          state_q <= LatchIdle;
+        end
+      endcase
+    end
+  end
+
+  // Address {region, channel, word}
+  always_comb begin
+    ram_req = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = '0;
+    ram_wdata = '0;
+    if (state_q == LatchCopy) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = TableAddrW'({region_q, channel_q, word_q});
+      ram_wdata = write_packed[word_q*AxiDataW+:AxiDataW];
+    end else if (state_q == LatchRead && read_step_q < (WordW + 1)'(TableWords)) begin
+      ram_req  = 1'b1;
+      ram_addr = TableAddrW'({read_region_q, read_channel_q, read_step_q[WordW-1:0]});
+    end
+  end
+
+  bul_sram_1p #(
+      .Depth(1024),
+      .Width(AxiDataW)
+  ) u_store (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // A region that was never latched reads as inactive channels
+  always_comb begin
+    read_data_o = latch_entry_t'(read_packed_q[EntryBits-1:0]);
+    if (!latched_q[read_region_q]) begin
+      read_data_o = '0;
+    end
+  end
+
+  assign read_done_o = read_done_q;
+  assign latch_request_o = request_q;
+
+  `BUL_ASSERT(
+      LatchLaneOrder,
+      !(state_q == LatchCapture && meas_valid_i[0]) || meas_entry_i[0].channel == ChanW'(step_q),
+      clk_i, rst_ni)
+  `BUL_ASSERT(LatchOneRead, !read_valid_i || (!read_request_q && state_q != LatchRead), clk_i,
+              rst_ni)
+  `BUL_ASSERT(LatchSecondLane,
+              !(meas_valid_i[1]) || meas_entry_i[1].channel >= ChanW'(SlotsPerLane), clk_i, rst_ni)
+
+endmodule
