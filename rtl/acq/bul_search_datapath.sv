@@ -38,7 +38,10 @@ module bul_search_datapath
     input fft_tag_t                  fft_out_tag_i,
 
     output logic        nca_valid_o,
-    output nca_sample_t nca_sample_o
+    output nca_sample_t nca_sample_o,
+
+    // Leakage power of the last Leak, valid with its done pulse
+    output logic [NcaW-1:0] leak_power_o
 );
 
   `include "bul_assert.svh"
@@ -54,7 +57,9 @@ module bul_search_datapath
   localparam int unsigned SumDepth = 2;
   localparam int unsigned FrameDepth = 4;
   localparam int unsigned FramePtrW = 2;
-  localparam int unsigned NumDoneSources = 5;
+  localparam int unsigned NumDoneSources = 4;
+  localparam int unsigned PowerLatency = 5;
+  localparam logic signed [FftExpW-1:0] LeakScale = 8'sd10;
 
   // Queues
   dp_op_t [SumDepth-1:0] sum_queue_q;
@@ -69,7 +74,7 @@ module bul_search_datapath
   logic sum_pop;
   logic frame_pop;
   dp_op_t frame_head;
-  logic leak_pop;
+  dp_op_t feed_head;
 
   // Bank state
   logic [NumBanks-1:0] sum_filled_q;
@@ -138,6 +143,11 @@ module bul_search_datapath
   logic [FftIndexW-1:0] power_index;
   logic power_last;
   dp_op_t power_op;
+  logic signed [FftExpW-1:0] power_exponent_scaled;
+  logic power_nca_valid;
+  nca_sample_t power_nca_sample;
+  logic [PowerLatency:1] leak_sample_q;
+  logic [NcaW-1:0] leak_power_q;
   logic sink_done_valid;
   dp_done_t sink_done;
   logic sink_pending;
@@ -268,10 +278,18 @@ module bul_search_datapath
 
   // Frame engine queue
   assign frame_head = frame_queue_q[frame_head_q];
-  assign feed_head_valid = frame_count_q != '0 && frame_head.kind != DpOpLeak && !aborting_q;
-  assign leak_pop = frame_count_q != '0 && frame_head.kind == DpOpLeak && !aborting_q &&
-      !done_pending_q[3];
-  assign frame_pop = feed_start || leak_pop;
+  assign feed_head_valid = frame_count_q != '0 && !aborting_q;
+  assign frame_pop = feed_start;
+
+  // The feed builds a Replica like a Code frame and a Leak like an Inverse frame
+  always_comb begin
+    feed_head = frame_head;
+    if (frame_head.kind == DpOpReplica) begin
+      feed_head.kind = DpOpCode;
+    end else if (frame_head.kind == DpOpLeak) begin
+      feed_head.kind = DpOpInverse;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,7 +321,7 @@ module bul_search_datapath
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .head_valid_i       (feed_head_valid),
-      .head_op_i          (frame_head),
+      .head_op_i          (feed_head),
       .hold_i             (aborting_q || abort_i),
       .pop_o              (feed_start),
       .start_seq_o        (feed_seq),
@@ -404,12 +422,12 @@ module bul_search_datapath
       .abort_i     (abort_i),
       .valid_i     (power_valid),
       .data_i      (power_data),
-      .exponent_i  (power_exponent),
+      .exponent_i  (power_exponent_scaled),
       .index_i     (power_index),
       .last_i      (power_last),
       .op_i        (power_op),
-      .nca_valid_o (nca_valid_o),
-      .nca_sample_o(nca_sample_o),
+      .nca_valid_o (power_nca_valid),
+      .nca_sample_o(power_nca_sample),
       .done_valid_o(power_done_valid),
       .done_o      (power_done),
       .busy_o      (power_busy)
@@ -440,13 +458,13 @@ module bul_search_datapath
           end
         end
       end
-      if (frame_accept && op_i.kind == DpOpForward) begin
+      if (frame_accept && (op_i.kind == DpOpForward || op_i.kind == DpOpReplica)) begin
         spectrum_filled_q[op_i.spectrum_bank] <= 1'b0;
       end
       if (frame_accept && op_i.kind == DpOpCode) begin
         code_filled_q[op_i.code_bank] <= 1'b0;
       end
-      if (sink_done_valid && sink_done.kind == DpOpForward) begin
+      if (sink_done_valid && (sink_done.kind == DpOpForward || sink_done.kind == DpOpReplica)) begin
         spectrum_filled_q[sink_done.spectrum_bank] <= 1'b1;
       end
       if (sink_done_valid && sink_done.kind == DpOpCode) begin
@@ -463,7 +481,7 @@ module bul_search_datapath
 
   // Merge the done pulses, one per clock, lowest source first
   always_comb begin
-    done_raise = {power_done_valid, leak_pop, sink_done_valid, unit_done};
+    done_raise = {power_done_valid, sink_done_valid, unit_done};
     for (int u = 0; u < NumUnits; u++) begin
       done_raise_info[u] = '{
           kind: DpOpSum,
@@ -473,13 +491,7 @@ module bul_search_datapath
       };
     end
     done_raise_info[2] = sink_done;
-    done_raise_info[3] = '{
-        kind: DpOpLeak,
-        sum_bank: frame_head.sum_bank,
-        spectrum_bank: frame_head.spectrum_bank,
-        code_bank: frame_head.code_bank
-    };
-    done_raise_info[4] = power_done;
+    done_raise_info[3] = power_done;
     done_take = '0;
     for (int s = NumDoneSources - 1; s >= 0; s--) begin
       if (done_pending_q[s]) begin
@@ -514,6 +526,28 @@ module bul_search_datapath
     end
   end
 
+  // Leakage frames: a scale 2^20 finer, one sample kept, nothing to the accumulator
+  assign power_exponent_scaled = (power_op.kind == DpOpLeak) ? power_exponent + LeakScale :
+      power_exponent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_sample_q <= '0;
+      leak_power_q  <= '0;
+    end else if (abort_i) begin
+      leak_sample_q <= '0;
+    end else begin
+      leak_sample_q <= {leak_sample_q[PowerLatency-1:1], power_valid && power_op.kind == DpOpLeak};
+      if (leak_sample_q[PowerLatency] && power_nca_sample.code_cell == '0) begin
+        leak_power_q <= power_nca_sample.power;
+      end
+    end
+  end
+
+  assign nca_valid_o = power_nca_valid && !leak_sample_q[PowerLatency];
+  assign nca_sample_o = power_nca_sample;
+  assign leak_power_o = leak_power_q;
+
   // Abort: drain the streams and finish the frame being fed
   assign everything_stopped = unit_busy == '0 && !feed_busy;
 
@@ -537,14 +571,14 @@ module bul_search_datapath
               rst_ni)
   `BUL_ASSERT(
       InverseAfterForwardAndCode,
-      !(frame_accept && op_i.kind == DpOpInverse) || (spectrum_filled_q[op_i.spectrum_bank] && code_filled_q[op_i.code_bank]),
+      !(frame_accept && (op_i.kind == DpOpInverse || op_i.kind == DpOpLeak)) || (spectrum_filled_q[op_i.spectrum_bank] && code_filled_q[op_i.code_bank]),
       clk_i, rst_ni)
   `BUL_ASSERT(SumLengthNonZero, !sum_accept || op_i.k_ms != '0, clk_i, rst_ni)
   `BUL_ASSERT(
       RotateInRange,
-      !(frame_accept && op_i.kind == DpOpInverse) || (op_i.rotate_bins >= -6'sd16 && op_i.rotate_bins <= 6'sd15),
+      !(frame_accept && (op_i.kind == DpOpInverse || op_i.kind == DpOpLeak)) || (op_i.rotate_bins >= -6'sd16 && op_i.rotate_bins <= 6'sd15),
       clk_i, rst_ni)
-  `BUL_ASSERT(LeakNotBuilt, !(op_accept && op_i.kind == DpOpLeak), clk_i, rst_ni)
+  `BUL_ASSERT(LeakSampleAligned, !leak_sample_q[PowerLatency] || power_nca_valid, clk_i, rst_ni)
   `BUL_ASSERT(
       FeedOnlyWhenNoSumOnBank,
       !(feed_req && unit_busy[0] && unit_bank_q[0] == feed_bank) && !(feed_req && unit_busy[1] && unit_bank_q[1] == feed_bank),

@@ -162,7 +162,8 @@ module bul_search_fft_sink
     end
   end
 
-  assign spectrum_write_o = out_valid_q && head.op.kind == DpOpForward;
+  assign spectrum_write_o = out_valid_q &&
+      (head.op.kind == DpOpForward || head.op.kind == DpOpReplica);
   assign spectrum_bank_o = head.op.spectrum_bank;
   assign spectrum_index_o = out_index_q;
   assign spectrum_data_o = stored;
@@ -197,8 +198,8 @@ module bul_search_fft_sink
       done_o <= '0;
     end else begin
       done_valid_o <= 1'b0;
-      if (pop && head.op.kind != DpOpInverse && !abort_i) begin
-        if (head.op.kind == DpOpForward) begin
+      if (pop && head.op.kind != DpOpInverse && head.op.kind != DpOpLeak && !abort_i) begin
+        if (head.op.kind == DpOpForward || head.op.kind == DpOpReplica) begin
           spectrum_bits_o[head.op.spectrum_bank] <= bit_count(frame_mask);
           spectrum_exponent_o[head.op.spectrum_bank] <= out_tag_q.exponent;
         end else begin
@@ -217,7 +218,7 @@ module bul_search_fft_sink
   end
 
   // Inverse frames go to the power unit
-  assign power_valid_o = out_valid_q && head.op.kind == DpOpInverse;
+  assign power_valid_o = out_valid_q && (head.op.kind == DpOpInverse || head.op.kind == DpOpLeak);
   assign power_data_o = out_data_q;
   assign power_exponent_o = out_tag_q.exponent;
   assign power_index_o = out_index_q;

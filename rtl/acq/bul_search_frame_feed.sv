@@ -99,6 +99,7 @@ module bul_search_frame_feed
   fft_tag_t tag_q;
   logic [SeqW-1:0] seq_q;
   logic load;
+  logic replica_ready;
   logic frame_end;
 
   // Tag of the head operation
@@ -213,7 +214,7 @@ module bul_search_frame_feed
 
   // Start the next frame in the clock after the last sample of the previous one
   assign frame_end = feeding_q && index_q == LastIndex;
-  assign load = head_valid_i && !hold_i && (!feeding_q || frame_end);
+  assign load = head_valid_i && !hold_i && (!feeding_q || frame_end) && replica_ready;
   assign pop_o = load;
   assign start_seq_o = seq_q;
 
@@ -267,12 +268,16 @@ module bul_search_frame_feed
   assign code_index_o = index_q;
 
   bul_search_replica u_replica (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(load),
-      .prn_i  (head_op_i.prn),
-      .step_i (feeding_q),
-      .chip_o (chip)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .prepare_i(head_valid_i && head_op_i.kind == DpOpCode),
+      .phase_i  (head_op_i.replica_phase),
+      .flush_i  (hold_i),
+      .ready_o  (replica_ready),
+      .start_i  (load),
+      .prn_i    (head_op_i.prn),
+      .step_i   (feeding_q),
+      .chip_o   (chip)
   );
 
   // Carry the control through eight stages
@@ -377,7 +382,6 @@ module bul_search_frame_feed
       InverseWithinBound,
       !(valid_q[7] && stage_q[7].kind == DpOpInverse) || (rounded_re_q <= WideW'(8192) && rounded_re_q >= -WideW'(8192) && rounded_im_q <= WideW'(8192) && rounded_im_q >= -WideW'(8192)),
       clk_i, rst_ni)
-  `BUL_ASSERT(LeakNotBuilt, !(head_valid_i && head_op_i.kind == DpOpLeak), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(FftValidKnown, fft_in_valid_o, clk_i, rst_ni)
 
 endmodule

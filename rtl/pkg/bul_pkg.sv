@@ -52,6 +52,7 @@ package bul_pkg;
   localparam int unsigned FftExpW = 8;
   localparam int unsigned NcaW = 24;
   localparam int unsigned CellW = 11;
+  localparam int unsigned ReplicaPhaseW = 21;  // 1/2048 chip over one code period
   localparam int unsigned BinSlotW = 6;
   localparam int unsigned CoefW = 16;
   localparam int unsigned CmdIdW = 16;
@@ -240,7 +241,7 @@ package bul_pkg;
     logic code_bank;
     logic [PrnW-1:0] prn;
     logic signed [5:0] rotate_bins;  // -16 to 15
-    logic [20:0] replica_phase;  // replica start, 1/2048 chip
+    logic [ReplicaPhaseW-1:0] replica_phase;  // replica start, 1/2048 chip
     // accumulator frame
     logic [BinSlotW-1:0] bin_slot;
     logic [CellW-1:0] cell_offset;

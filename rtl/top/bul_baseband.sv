@@ -85,6 +85,8 @@ module bul_baseband
   time_status_t time_status;
   sample_time_t sample_time;
   logic meas_request;
+  logic latch_request;
+  logic [NcaW-1:0] leak_power;
   logic epoch_event;
   logic time_mark_event;
   logic pps_event;
@@ -193,7 +195,10 @@ module bul_baseband
   logic [63:0] capout_address;
   logic capout_done;
   logic capout_error;
+  // The capture-out abort waits for its input on the host interface
+  /* verilator lint_off UNUSEDSIGNAL */
   logic capout_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic handoff_valid;
   logic handoff_ready;
   handoff_t handoff;
@@ -249,7 +254,7 @@ module bul_baseband
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (time_cfg),
-      .meas_request_i   (meas_request),
+      .meas_request_i   (meas_request || latch_request),
       .time_mark_i      (time_mark_i),
       .dfe_valid_i      (dfe_valid),
       .sample_time_o    (sample_time),
@@ -358,7 +363,8 @@ module bul_baseband
       .fft_out_data_i   (fft_out_data),
       .fft_out_tag_i    (fft_out_tag),
       .nca_valid_o      (nca_in_valid),
-      .nca_sample_o     (nca_in_sample)
+      .nca_sample_o     (nca_in_sample),
+      .leak_power_o     (leak_power)
   );
 
   bul_nca u_nca (
@@ -392,6 +398,11 @@ module bul_baseband
       .search_take_o       (search_take),
       .time_status_i       (time_status),
       .region_status_i     (region_status),
+      .capture_done_i      (capture_done),
+      .latch_request_o     (latch_request),
+      .meas_valid_i        (meas_valid),
+      .meas_entry_i        (meas_entry),
+      .chan_status_i       (chan_status),
       .acquire_valid_o     (acquire_valid),
       .acquire_region_o    (acquire_region),
       .acquire_ok_i        (acquire_ok),
@@ -404,6 +415,7 @@ module bul_baseband
       .dp_done_valid_i     (dp_done_valid),
       .dp_done_i           (dp_done),
       .dp_idle_i           (dp_idle),
+      .dp_leak_power_i     (leak_power),
       .nca_pass_valid_o    (nca_pass_valid),
       .nca_pass_o          (nca_pass),
       .nca_result_valid_i  (nca_result_valid),

@@ -49,6 +49,7 @@ module tb_search_datapath;
   logic fft_busy;
   logic nca_valid;
   nca_sample_t nca_sample;
+  logic [NcaW-1:0] leak_power;
 
   bul_search_datapath u_dut (
       .clk_i            (clk),
@@ -80,7 +81,8 @@ module tb_search_datapath;
       .fft_out_data_i   (fft_out_data),
       .fft_out_tag_i    (fft_out_tag),
       .nca_valid_o      (nca_valid),
-      .nca_sample_o     (nca_sample)
+      .nca_sample_o     (nca_sample),
+      .leak_power_o     (leak_power)
   );
 
   bul_fft u_fft (
@@ -500,10 +502,30 @@ module tb_search_datapath;
                   0);
   endfunction
 
+  // Replica frame at a start phase in 1/2,048 chip, stored unconjugated as a spectrum
+  function automatic void model_replica_op(dp_op_t o);
+    block_t   x;
+    fft_tag_t t;
+    for (int n = 0; n < Points; n++) begin
+      int position = (int'(o.replica_phase) + 1023 * n) % 2095104;
+      x.re[n] = ca_code[o.prn][position/2048] ? -1 : 1;
+      x.im[n] = 0;
+    end
+    t = '0;
+    t.mag_bits = 4'd1;
+    expected_tag.push_back(t);
+    model_forward(x, 1, 0, model_spectrum[o.spectrum_bank],
+                  model_spectrum_exponent[o.spectrum_bank], model_spectrum_bits[o.spectrum_bank],
+                  0);
+  endfunction
+
   function automatic longint round_half_up(longint v, int h);
     if (h == 0) return v;
     return (v + (64'sd1 <<< (h - 1))) >>> h;
   endfunction
+
+  int expected_leak[$];
+  int leak_checked = 0;
 
   function automatic void model_inverse_op(dp_op_t o);
     int in_re[Points];
@@ -515,7 +537,7 @@ module tb_search_datapath;
     int m = q > 13 ? 13 : q;
     int e_in = model_spectrum_exponent[o.spectrum_bank] + model_code_exponent[o.code_bank] + h;
     int e = e_in + m - 3;
-    int r = 42 - 2 * e;
+    int r = (o.kind == DpOpLeak) ? 22 - 2 * e : 42 - 2 * e;
     fft_tag_t t;
     block_t s = model_spectrum[o.spectrum_bank];
     block_t c = model_code[o.code_bank];
@@ -542,6 +564,11 @@ module tb_search_datapath;
         scaled = -r >= 30 ? (power != 0 ? 64'sd1 <<< 40 : 0) : power <<< (-r);
       end
       if (scaled > 24'hFF_FFFF) scaled = 24'hFF_FFFF;
+      if (o.kind == DpOpLeak) begin
+        if ((bitrev11(p) + int'(o.cell_offset)) % Points == 0)
+          expected_leak.push_back(int'(scaled));
+        continue;
+      end
       x.bin_slot = o.bin_slot;
       x.code_cell = 11'((bitrev11(p) + int'(o.cell_offset)) % Points);
       x.power = 24'(scaled);
@@ -724,6 +751,21 @@ module tb_search_datapath;
   int issued_count[8];
   int sum_done_bank[2];
   always @(posedge clk) begin
+    if (rst_n && done_valid && done.kind == DpOpLeak) begin
+      if (expected_leak.size() == 0) begin
+        $display("TEST FAILED: unexpected leakage result");
+        errors++;
+      end else begin
+        int e;
+        e = expected_leak.pop_front();
+        $display("  leakage power %0d, expected %0d", leak_power, e);
+        if (int'(leak_power) != e) begin
+          $display("TEST FAILED: leakage power %0d, expected %0d", leak_power, e);
+          errors++;
+        end
+        leak_checked++;
+      end
+    end
     if (rst_n && done_valid) begin
       done_count[done.kind]++;
       if (done.kind == DpOpSum) sum_done_bank[done.sum_bank]++;
@@ -736,6 +778,8 @@ module tb_search_datapath;
       DpOpCode: model_code_op(o);
       DpOpForward: model_forward_op(o);
       DpOpInverse: model_inverse_op(o);
+      DpOpReplica: model_replica_op(o);
+      DpOpLeak: model_inverse_op(o);
       default: ;
     endcase
     @(negedge clk);
@@ -779,8 +823,29 @@ module tb_search_datapath;
   endtask
 
   task automatic wait_all_done();
-    for (int k = 0; k < 4; k++) wait_done(dp_op_kind_e'(k), issued_count[k]);
+    for (int k = 0; k < 6; k++) wait_done(dp_op_kind_e'(k), issued_count[k]);
   endtask
+
+  function automatic dp_op_t replica_op(int prn, int phase, int spectrum_bank);
+    dp_op_t o = '0;
+    o.kind = DpOpReplica;
+    o.prn = 5'(prn - 1);
+    o.replica_phase = ReplicaPhaseW'(phase);
+    o.spectrum_bank = spectrum_bank[0];
+    return o;
+  endfunction
+
+  function automatic dp_op_t leak_op(int prn, int spectrum_bank, int code_bank, int rotate,
+                                     int peak_cell);
+    dp_op_t o = '0;
+    o.kind = DpOpLeak;
+    o.prn = 5'(prn - 1);
+    o.spectrum_bank = spectrum_bank[0];
+    o.code_bank = code_bank[0];
+    o.rotate_bins = 6'(rotate);
+    o.cell_offset = 11'((Points - peak_cell) % Points);
+    return o;
+  endfunction
 
   function automatic dp_op_t sum_op(int port, int start, int k, int bank, real f0, real f1,
                                     real drift, int signs, int edge_ms, int edge_sample);
@@ -1034,6 +1099,39 @@ module tb_search_datapath;
     end
     port_stall = 1;
     make_capture();
+
+    // Leakage passes: a replica against its own code, then against another PRN's code
+    $display("[%0d] leakage passes", cycle);
+    begin
+      int accepted_at;
+      int leak_busy_start;
+      int leak_busy_window;
+      issue(frame_op(DpOpCode, 0, 0, 0, 1, 0, 0, 0));
+      wait_done(DpOpCode, issued_count[DpOpCode]);
+      leak_busy_start = busy_cycles;
+      leak_busy_window = busy_window;
+      busy_measure = 1;
+      // PRN of the signal at 300 cells (chip 149.85), then PRN 26 at chip 0 with a fraction
+      issue(replica_op(SignalPrn, 1023 * (Points - 300), 0));
+      issue(replica_op(26, 1500, 1));
+      wait_done(DpOpReplica, issued_count[DpOpReplica]);
+      issue(leak_op(SignalPrn, 0, 1, 0, 300));
+      issue(replica_op(26, 1023 * 2048 - 777, 0));
+      issue(leak_op(SignalPrn, 1, 1, 0, 1000));
+      wait_done(DpOpReplica, issued_count[DpOpReplica]);
+      issue(leak_op(SignalPrn, 0, 1, 4, 300));
+      issue(replica_op(5, 1023 * 1300 + 9, 1));
+      wait_done(DpOpReplica, issued_count[DpOpReplica]);
+      issue(leak_op(SignalPrn, 1, 1, -3, 1777));
+      wait_all_done();
+      busy_measure = 0;
+      $display("  %0d leakage powers checked, FFT input busy %0d of %0d clocks", leak_checked,
+               busy_cycles - leak_busy_start, busy_window - leak_busy_window);
+      if (leak_checked != 4 || expected_leak.size() != 0) begin
+        $display("TEST FAILED: leakage results missing");
+        errors++;
+      end
+    end
 
     // Reset in mid-traffic, then an operation in the first clock after reset
     $display("[%0d] reset during a Sum", cycle);
