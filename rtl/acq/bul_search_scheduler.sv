@@ -762,6 +762,7 @@ module bul_search_scheduler
       .steps_i          (search_cfg_i.verify_steps),
       .margin_i         (search_cfg_i.verify_margin),
       .handoff_enable_i (handoff_cmd_q),
+      .checked_cell_i   (survivor_cell),
       .bin_valid_i      (record_valid && verify_phase_q),
       .bin_ready_o      (verify_bin_ready),
       .bin_i            (bin_record),

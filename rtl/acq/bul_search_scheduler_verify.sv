@@ -9,10 +9,11 @@ module bul_search_scheduler_verify
 
     input logic clear_i,
 
-    input logic [15:0] step_hz_i,
-    input logic [ 3:0] steps_i,
-    input logic [ 7:0] margin_i,
-    input logic        handoff_enable_i,
+    input logic [       15:0]            step_hz_i,
+    input logic [        3:0]            steps_i,
+    input logic [        7:0]            margin_i,
+    input logic                          handoff_enable_i,
+    input logic [NumPrns-1:0][CellW-1:0] checked_cell_i,
 
     // Bin records of the verification passes
     input  logic        bin_valid_i,
@@ -86,6 +87,7 @@ module bul_search_scheduler_verify
   logic [LogW-1:0] floor_log_q;
   logic [LogW-1:0] margin_log_q;
   logic confirmed_q;
+  logic near_q;
   logic signed [HzW-1:0] offset_hz_q;
 
   logic record_valid_q;
@@ -152,6 +154,7 @@ module bul_search_scheduler_verify
       floor_log_q <= '0;
       margin_log_q <= '0;
       confirmed_q <= 1'b0;
+      near_q <= 1'b0;
       offset_hz_q <= '0;
       record_valid_q <= 1'b0;
       record_last_q <= 1'b0;
@@ -206,8 +209,12 @@ module bul_search_scheduler_verify
           quotient_q <= '0;
           step_q <= '0;
           if (!second_q) begin
-            peak_log_q   <= log2_fixed(32'(best_power));
-            floor_log_q  <= log2_fixed(best_q.record.floor);
+            logic [CellW-1:0] distance;
+            distance = best_cell - checked_cell_i[best_q.record.prn];
+            near_q <= (distance <= CellW'(NearCells)) ||
+                (distance >= CellW'(FftPoints - NearCells));
+            peak_log_q <= log2_fixed(32'(best_power));
+            floor_log_q <= log2_fixed(best_q.record.floor);
             margin_log_q <= margin_log(margin_i);
           end
           state_q <= VerifyDivide;
@@ -244,13 +251,13 @@ module bul_search_scheduler_verify
 
         // Confirm against the floor and scale the Doppler offset
         VerifyScale: begin
-          confirmed_q <= $signed(
+          confirmed_q <= near_q && ($signed(
               {1'b0, peak_log_q}
           ) - $signed(
               {1'b0, floor_log_q}
           ) >= $signed(
               {1'b0, margin_log_q}
-          );
+          ));
           offset_hz_q <= (HzW'(doppler_frac_q) * $signed({16'd0, step_hz_i})) >>> 4;
           state_q <= VerifyRecord;
         end

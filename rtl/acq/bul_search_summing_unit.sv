@@ -84,6 +84,7 @@ module bul_search_summing_unit
   logic [7:0] requests_issued_q;
   logic [BufferAddrW-1:0] request_offset_q;
   logic [8:0] outstanding_q;
+  logic request_held_q;
   logic request_accept;
   logic last_accept;
 
@@ -198,8 +199,9 @@ module bul_search_summing_unit
     end
   end
 
-  // Request one millisecond at a time so that an abort drains quickly
-  assign read_req_valid_o = active_q && !draining_q && requests_issued_q != k_ms_q;
+  // Request one millisecond at a time so that an abort drains quickly. A request that is
+  // presented when the abort comes stays until it is taken, and its samples are discarded.
+  assign read_req_valid_o = active_q && (draining_q ? request_held_q : requests_issued_q != k_ms_q);
   assign read_req_region_o = region_q;
   assign read_req_offset_o = request_offset_q;
   assign read_req_length_o = RequestLength;
@@ -211,7 +213,9 @@ module bul_search_summing_unit
       requests_issued_q <= '0;
       request_offset_q <= '0;
       outstanding_q <= '0;
+      request_held_q <= 1'b0;
     end else begin
+      request_held_q <= read_req_valid_o && !read_req_ready_i;
       if (start_i) begin
         requests_issued_q <= '0;
         request_offset_q  <= op_i.start_offset;
@@ -533,7 +537,7 @@ module bul_search_summing_unit
       end else if (abort_i && active_q) begin
         draining_q <= 1'b1;
       end else if (draining_q) begin
-        if (outstanding_q == '0 && !request_accept) begin
+        if (outstanding_q == '0 && !request_accept && !request_held_q) begin
           active_q   <= 1'b0;
           draining_q <= 1'b0;
         end
@@ -555,9 +559,8 @@ module bul_search_summing_unit
               !(fifo_push && !fifo_pop && fifo_count_q == (FifoPtrW + 1)'(FifoDepth)), clk_i,
               rst_ni)
   `BUL_ASSERT(SinglePushPerClock, !(emit_old && emit_new), clk_i, rst_ni)
-  `BUL_ASSERT(RequestStable,
-              read_req_valid_o && !read_req_ready_i && !abort_i |=> read_req_valid_o && $stable
-              (read_req_offset_o), clk_i, rst_ni)
+  `BUL_ASSERT(RequestStable, read_req_valid_o && !read_req_ready_i |=> read_req_valid_o && $stable
+                             (read_req_offset_o), clk_i, rst_ni)
   `BUL_ASSERT(StreamEndsWithRequest, !last_accept || outstanding_q != '0, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ReadReadyKnown, read_ready_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(RequestValidKnown, read_req_valid_o, clk_i, rst_ni)

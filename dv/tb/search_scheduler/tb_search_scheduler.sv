@@ -449,11 +449,13 @@ module tb_search_scheduler;
   int nca_last_frames;
   int nca_taken;
   int nca_pass_seq = 0;
+  nca_pass_t nca_current;
   nca_bin_result_t nca_queue[$];
   nca_bin_result_t nca_log[$];
   int detect_percent = 30;
 
-  function automatic nca_bin_result_t script_result(int prn, int slot, int seq);
+  // In a 64-cell window the strongest peak lies near the centre and its neighbours follow it
+  function automatic nca_bin_result_t script_result(int prn, int slot, int seq, nca_pass_t pass);
     nca_bin_result_t r = '0;
     int unsigned h = (prn * 7919 + slot * 104729 + seq * 1299709) ^ 32'h5bd1e995;
     h = h * 1103515245 + 12345;
@@ -467,6 +469,11 @@ module tb_search_scheduler;
     end
     h = h * 1103515245 + 12345;
     if ((h >> 4) % 100 < detect_percent) r.peaks[0].power = NcaW'(r.threshold + 1 + (h % 20000));
+    if (pass.cells_log2 == 4'd6) begin
+      r.peaks[0].code_cell = CellW'(int'(pass.window_start) + 32 + int'((h >> 9) % 7) - 3);
+      r.peaks[1].code_cell = r.peaks[0].code_cell + CellW'((h >> 13) % 2 == 0 ? 1 : 9);
+      r.peaks[2].code_cell = r.peaks[0].code_cell - CellW'((h >> 14) % 2 == 0 ? 1 : 5);
+    end
     r.saturated = ((h >> 12) % 16) == 0;
     return r;
   endfunction
@@ -497,6 +504,7 @@ module tb_search_scheduler;
         if (nca_pass.num_bins == 0 || nca_pass.num_bins * (1 << nca_pass.cells_log2) > 2048)
           fail("pass shape out of range");
         nca_open = 1;
+        nca_current = nca_pass;
         nca_bins = nca_pass.num_bins;
         nca_last_frames = 0;
         nca_taken = 0;
@@ -504,7 +512,11 @@ module tb_search_scheduler;
       end
       while (nca_events.size() > 0) begin
         automatic event_t ev = nca_events.pop_front();
-        automatic nca_bin_result_t r = script_result(ev.op.prn, ev.op.bin_slot, nca_pass_seq);
+        automatic
+        nca_bin_result_t
+        r = script_result(
+            ev.op.prn, ev.op.bin_slot, nca_pass_seq, nca_current
+        );
         if (!nca_open) fail("inverse frame outside a pass");
         nca_last_frames++;
         nca_queue.push_back(r);
@@ -860,7 +872,8 @@ module tb_search_scheduler;
         fail($sformatf("%s: verification pass %0d has %0d results", name, i, bin_results.size()));
         break;
       end
-      verify_expect(vpasses[i], bin_results, cfg, c, gen, tv, rec, det, confirmed);
+      verify_expect(vpasses[i], chosen[vpasses[i].prn].peak_cell, bin_results, cfg, c, gen, tv, rec,
+                    det, confirmed);
       expected.push_back(rec);
       if (confirmed) detections.push_back(det);
     end

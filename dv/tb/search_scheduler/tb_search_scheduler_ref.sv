@@ -528,10 +528,10 @@ package tb_search_scheduler_ref;
   endfunction
 
   // Verification record of one job from its bin results
-  function automatic void verify_expect(input pass_t pass, input nca_bin_result_t bin_results[$],
-                                        input search_cfg_t cfg, input command_t cmd, input int gen,
-                                        input longint tv, output result_record_t rec,
-                                        output detect_t det, output bit confirmed);
+  function automatic void verify_expect(
+      input pass_t pass, input int checked_cell, input nca_bin_result_t bin_results[$],
+      input search_cfg_t cfg, input command_t cmd, input int gen, input longint tv,
+      output result_record_t rec, output detect_t det, output bit confirmed);
     int v = int'(cfg.verify_steps);
     int best = 0;
     int df = 0;
@@ -560,6 +560,10 @@ package tb_search_scheduler_ref;
     dc = interp(lp - lm, 2 * (2 * p0 - lm - lp));
     confirmed = lambda(p0) - lambda(longint'(bin_results[best].floor)) >=
         mu(int'(cfg.verify_margin));
+    begin
+      int distance = (peak_cell - checked_cell + 2048) % 2048;
+      if (distance > 2 && distance < 2046) confirmed = 0;
+    end
     refined = pass.d0 + pass.step * best + ((df * pass.step) >>> 4);
     rec = '0;
     rec.header.flags = confirmed ? ResultOk : ResultNotConfirmed;
