@@ -613,6 +613,8 @@ module tb_search_scheduler;
   // ---------------------------------------------------------------------------
 
   int done_count = 0;
+  int capout_aborts = 0;
+  always @(posedge clk) if (rst_n && capout_abort) capout_aborts <= capout_aborts + 1;
   int abort_done_count = 0;
   int push_snapshot = 0;
   always @(posedge clk) begin
@@ -1271,9 +1273,12 @@ module tb_search_scheduler;
       push_command(c);
       @(posedge clk iff (capout_valid && capout_ready));
       repeat (10) @(negedge clk);
+      capout_aborts = 0;
       abort = 1'b1;
       @(negedge clk);
       abort = 1'b0;
+      @(negedge clk);
+      if (capout_aborts != 1) fail("no capture-out abort pulse in the clock after the abort");
       while (abort_done_count == aborts) begin
         @(negedge clk);
         if (owners[1] != 1 && capout_busy)
@@ -1509,6 +1514,134 @@ module tb_search_scheduler;
       run_search("four fine steps", c, cfg_f, entries_f, 9, tags[2], clocks);
       if (shifted_offsets == 0) fail("four fine steps: no cell offsets exercised");
     end
+
+
+    // Check phase against a tracked channel latched after the span start, as a ring freeze does
+    $display("[%0d] tracked channel from the latch", cycle);
+    begin
+      search_cfg_t cfg_t;
+      latch_t entries[NumChannels];
+      int tracked_sources = 0;
+      longint t0;
+      cfg_t = cfg_a;
+      cfg_t.doppler_tolerance_hz = 16'd500;
+      cfg_t.check_margin = 8'd8;
+      cfg_t.leak_margin = 8'd16;
+      commit_bank(cfg_t, entries_a, 11);
+      t0 = tags[0] + 2;
+      foreach (entries[ch]) entries[ch] = '{default: 0};
+      entries[3] = '{
+          active: 1'b1,
+          prn: 11,
+          sample_low: ((t0 + 20) * 16368 + 1234) & 64'hffff_ffff,
+          code_phase: 123456,
+          carrier_freq: 0,
+          code_rate: (longint'(1) << 29) + 3000,
+          cn0: 6000
+      };
+      entries[17] = '{
+          active: 1'b1,
+          prn: 2,
+          sample_low: ((t0 + 25) * 16368) & 64'hffff_ffff,
+          code_phase: 777,
+          carrier_freq: 2099,
+          code_rate: (longint'(1) << 29) - 500,
+          cn0: 5200
+      };
+      entries[20] = '{
+          active: 1'b0,
+          prn: 4,
+          sample_low: 0,
+          code_phase: 5,
+          carrier_freq: 0,
+          code_rate: longint'(1) << 29,
+          cn0: 6000
+      };
+      latch_region(0, entries);
+      detect_percent = 60;
+      c = search_command(70, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b1);
+      run_search("tracked channel", c, cfg_t, entries_a, 11, tags[0], clocks);
+      foreach (records[i]) begin
+        if (records[i].phase == 2'd1 && records[i].peaks[1][31] &&
+            records[i].peaks[1][29:24] < 6'd24)
+          tracked_sources++;
+      end
+      $display("[%0d] tracked channel: %0d check records with a tracked source, %0d leakage ops",
+               cycle, tracked_sources, last_check_ops);
+      if (tracked_sources == 0) fail("tracked channel: no check against a latched channel");
+      detect_percent = 30;
+    end
+
+    // Every candidate with a source is rejected, so the next ranks are tried
+    $display("[%0d] rejection and next candidates", cycle);
+    begin
+      search_cfg_t cfg_r;
+      int multi_rank = 0;
+      cfg_r = cfg_a;
+      cfg_r.max_candidates = 3'd4;
+      cfg_r.check_margin = 8'd0;
+      cfg_r.leak_margin = 8'd255;
+      cfg_r.doppler_tolerance_hz = 16'd500;
+      commit_bank(cfg_r, entries_a, 12);
+      detect_percent = 70;
+      c = search_command(71, CmdSearchCold, 2, 0, 40, 1, 4, 2, 40, 8, 32'h0000_0f0f, 1'b1);
+      run_search("rejection", c, cfg_r, entries_a, 12, tags[2], clocks);
+      foreach (records[i]) begin
+        if (records[i].phase == 2'd1 && records[i].peaks[0][36:35] != 2'd0) multi_rank++;
+      end
+      $display("[%0d] rejection: %0d rejected, %0d check records past rank 0", cycle,
+               last_rejected, multi_rank);
+      if (last_rejected < 2 || multi_rank == 0) fail("rejection: next candidates not exercised");
+      detect_percent = 30;
+    end
+
+    // Abort during a leakage pass and during the verification phase
+    for (int phase = 0; phase < 2; phase++) begin
+      longint abort_at;
+      int dones;
+      int aborts;
+      search_cfg_t cfg_x;
+      cfg_x = cfg_a;
+      cfg_x.check_margin = 8'd0;
+      cfg_x.leak_margin = 8'd0;
+      cfg_x.doppler_tolerance_hz = 16'd500;
+      commit_bank(cfg_x, entries_a, 13 + phase);
+      detect_percent = 70;
+      if (phase == 0) $display("[%0d] abort in the check phase", cycle);
+      else $display("[%0d] abort in the verification phase", cycle);
+      clear_logs();
+      dones = done_count;
+      aborts = abort_done_count;
+      c = search_command(72 + phase, CmdSearchCold, 2, 0, 40, 1, 4, 1, 0, 8, 32'h0000_0f0f, 1'b1);
+      push_command(c);
+      if (phase == 0) begin
+        while (!(dut.state_q == dut.CmdCross && feeding && feed_op.kind == DpOpLeak))
+        @(negedge clk);
+      end else begin
+        while (!(dut.state_q == dut.CmdVerify && issued_sums.size() > 0 &&
+                 issued_sums[$].region == 2'd1))
+        @(negedge clk);
+        repeat (3000) @(negedge clk);
+      end
+      abort = 1'b1;
+      abort_at = cycle;
+      @(negedge clk);
+      abort = 1'b0;
+      while (abort_done_count == aborts) @(negedge clk);
+      $display("[%0d] abort done after %0d clocks", cycle, cycle - abort_at);
+      if (cycle - abort_at > 8192) fail("abort took more than 8,192 clocks");
+      if (owned_total() != 0) fail("abort: regions still owned");
+      while (done_count == dones) @(negedge clk);
+      if (records.size() == 0 || records[$] !== status_record(
+              72 + phase, ResultAborted, 13 + phase
+          ))
+        fail("abort: last record is not the aborted record");
+      foreach (records[i])
+      if (i < records.size() - 1 && records[i].last_of_command) fail("abort: early last record");
+      repeat (4) @(posedge clk);
+      detect_percent = 30;
+    end
+    commit_bank(cfg_b, entries_b, 4);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
