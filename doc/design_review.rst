@@ -40,8 +40,13 @@ Findings
      - high
      - Search, check and verification phases with a check against tracked
        channels and stronger candidates of the same command.
-     - Not built. The check and verification phases are listed in the
-       known issues.
+     - ``search_scheduler`` at unit level with scripted accumulator
+       results: candidates checked against latched tracked channels and the
+       best candidates of other PRNs, leakage passes issued and judged,
+       rejected candidates followed by the next rank. Passing.
+       ``search_datapath``: leakage power of a replica against its own and
+       another PRN's code, bit-exact with the unit model. Passing. The
+       requirements' case itself is a top-level test.
    * - 3
      - A benchmark command with no disjoint verification span waits
        forever on a capture it blocks, or leaves the FFT idle.
@@ -49,8 +54,10 @@ Findings
      - The verification span is part of the command. A command without
        one is refused at its start.
      - ``top_acq`` and ``search_scheduler`` (refusal with status 3,
-       nothing owned). Passing. The FFT-busy measurement over the whole
-       benchmark command waits for the check and verification phases.
+       nothing owned). Passing. ``search_scheduler`` measures FFT busy over
+       a whole command of the benchmark shape with 2 PRNs and N = 12,
+       including the check and verification phases: 99.66%. Passing. The
+       8-PRN benchmark at the top level is a top-level test.
    * - 4
      - A loop bandwidth commit in the middle of a 20 ms dump applies 16
        epochs late and a second commit erases the first.
@@ -161,7 +168,10 @@ Second reading
      - Verification searches a fine Doppler grid around each candidate and
        interpolates the peak to within 25 Hz. Handoff propagates from the
        refined values.
-     - Not built. The verification phase is listed in the known issues.
+     - ``search_scheduler``: verification grid around each candidate,
+       Doppler and code interpolation, confirmation, and handoff fields
+       computed from the refined Doppler and code fraction. Passing, with
+       scripted accumulator results.
    * - R6
      - A ring region's time tag is its oldest sample, but the channels were
        latched at the capture start, so the leakage replica of a tracked
@@ -170,4 +180,6 @@ Second reading
      - For a ring, the channels are latched at the freeze and their code
        phase is propagated back to the time tag with each channel's
        Doppler before the leakage pass.
-     - Not built. The check phase is listed in the known issues.
+     - ``search_scheduler``: two channels latched 20 and 25 ms after the
+       span start, their replica phases carried back to the span start with
+       their code rates and compared with the reference. Passing.

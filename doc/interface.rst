@@ -407,7 +407,8 @@ the leakage by ``leak_margin``. The PRN's next candidate is then tried. The
 verification phase searches each surviving candidate again on the
 verification span over ±``verify_steps`` steps of ``verify_step_hz``,
 interpolates the peak in Doppler and code phase, and confirms it when the peak
-is ``verify_margin`` above the floor (status 7 otherwise). When the command
+is ``verify_margin`` above the floor and within two cells of the checked peak
+(status 7 otherwise). When the command
 asks for handoff, the confirmed candidates are handed to the pool channels
 with the refined Doppler and code phase. The search scheduler's unit document
 gives the exact rules.

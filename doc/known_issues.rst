@@ -25,11 +25,9 @@ Features not built
        mode. Without bit sync, dump intervals of N ms end every N code
        epochs counted from the assignment, not on bit edges, and
        coherent-length commits apply at the next code epoch.
-   * - Check and verification phases of a search command, high-sensitivity
-       search
-     - Not built. Detections are search-phase detections, so the
-       cross-correlation case of the requirements is not handled and the
-       handoff uses the search grid's Doppler resolution.
+   * - High-sensitivity search
+     - Not built. Every sum carries zero data signs, so data-bit wipe-off
+       and K beyond 20 ms with host data bits are not available.
    * - Coverage target
      - ``make coverage`` (90% of lines and branches, with the test plan's
        cover points) is not built. The formal proofs and the mutants run in
@@ -96,14 +94,34 @@ Weaknesses and limits
      - Eight of the 2,048 output intervals of each millisecond sum three DFE
        samples instead of four and get no gain correction, about 2.5 dB
        less for those samples.
-   * - Search-region size taken from the register
-     - The scheduler reads a region's size from the region configuration
-       register. If the host rewrites it after the capture, the scheduler
-       and the buffer disagree about the region's length.
    * - Capture-out abort
-     - The capture-out DMA has no abort input, so an abort during a
-       capture-out waits for the transfer and can exceed the 8,192-clock
-       bound for long transfers.
+     - The scheduler pulses ``capout_abort_o`` on an abort during a
+       capture-out, but the block does not connect it yet, because the host
+       interface's ``capout_abort_i`` is not on this branch. Until it is, an
+       abort during a capture-out waits for the transfer and can exceed the
+       8,192-clock bound for long transfers.
+   * - Tracked channels in the check phase
+     - A tracked channel's power is taken from its latched C/N0, which the
+       loop processor reports as 0 until its estimator is built. A tracked
+       channel then never qualifies as a stronger source, so only the
+       stronger candidates of the same command are checked at the top level.
+       The unit test drives C/N0 values directly.
+   * - Leakage prediction
+     - The leakage pass replays the source's direct path only. Echoes within
+       a chip raise the real leakage by up to about 3 dB, so the scheduler
+       document advises a ``leak_margin`` of 6 dB or more.
+   * - Verification interpolation inputs
+     - The Doppler interpolation uses the strongest peak of each neighbour
+       bin, which need not be at the peak's cell, and the code interpolation
+       finds a neighbour cell only when it is among the bin's other three
+       peaks (else it counts as power 0). Both are exact to the specification
+       but can be biased on weak signals.
+   * - Check and verification tables
+     - The candidate table and the channel latch each use one 1024x64 SRAM
+       macro of which 384 and 288 words are used, and the latch stages one
+       epoch of 24 entries in about 3,300 flops before it writes them. The
+       latch epoch is an ordinary measurement epoch, so it also writes
+       measurement records.
    * - Handoff Doppler range
      - The handoff arithmetic is exact for Doppler magnitudes below
        65,536 Hz, far above the GPS range.
@@ -140,9 +158,6 @@ Weaknesses and limits
        pass, because holding 32 results needs more than 4,096 bits of
        flops. The scheduler must take each result within about 4,096
        clocks.
-   * - Leakage operation
-     - ``DpOpLeak`` is not built. It completes at once with no frame and an
-       assertion reports it. It belongs to the check phase.
    * - Inverse-frame input bound
      - For inverse frames the FFT input magnitude bound comes from the
        stored maxima of the operands and can overstate the true maximum by

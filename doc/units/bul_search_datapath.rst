@@ -309,7 +309,11 @@ Replica and leakage frames
 A Replica frame is built like a Code frame from the replica of PRN prn + 1,
 but started at the phase R = replica_phase (0 to 2,095,103, in 1/2,048
 chip): input sample n carries chip floor(((R + 1,023 n) mod 2,095,104) /
-2,048). With R = 0 it is the Code frame's replica. The input tag is
+2,048). With R = 0 it is the Code frame's replica. The replica generator
+reaches the start chip floor(R / 2,048) by ten jumps of 2^b chips of its code
+registers, one jump per clock, which it makes while the previous frame is fed.
+A Replica with a start chip other than 0 at the head of an idle frame engine
+therefore starts up to 11 clocks later than other frames. The input tag is
 mag_bits = 1 and exponent = 0. The output is stored unconjugated in spectrum
 bank spectrum_bank, with its e\ :sub:`S` and m\ :sub:`S`, exactly as a
 Forward frame stores S(k).
@@ -411,7 +415,7 @@ without a gap. The summing unit requests 2,048 samples per request, so a Sum
 reads at one sample per clock unless the buffer stalls or the word queue of the
 unit is full. When several operations complete in the same clock, their done
 pulses leave one per clock (Sum of port 0, Sum of port 1, Code, Forward or
-Replica, Leak, Inverse).
+Replica, Inverse or Leak).
 
 FFT load
 --------
@@ -457,7 +461,9 @@ Abort
 =====
 
 When abort_i is high for one clock the unit drops every queued operation and
-issues no further read request. Each summing unit keeps read_ready_o high
+issues no further read request. A read request that is presented when the abort
+comes stays presented until the buffer takes it, as the handshake requires, and
+its samples are discarded like those of the other accepted requests. Each summing unit keeps read_ready_o high
 until the last sample of every request already accepted has arrived and
 discards those samples, so the buffer streams end. A frame that is being fed
 to the FFT is fed to its end, because the FFT needs whole frames, and the FFT

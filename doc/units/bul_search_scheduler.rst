@@ -458,7 +458,8 @@ no candidate. The table lasts until the command ends.
 Check phase
 -----------
 
-The check phase starts when the last search record has been formed. It walks
+The check phase starts when the last search record has been formed and the
+candidate table holds the last job. It walks
 the PRNs that have candidates in increasing PRN order. For a PRN it checks
 candidate rank 0. If the candidate passes, the PRN's remaining candidates are
 not checked and the candidate goes on to the verification phase. If it is
@@ -516,7 +517,7 @@ the inverse output at the candidate's cell c on the leakage scale, on which
 the replica's own correlation peak is about 2^22. The predicted leakage of the
 source into the candidate is
 
-   Λleak = Λs + λ(X) - 5,632
+   Λleak = min(8,191, max(0, Λs + λ(X) - 5,632))
 
 where 5,632 is λ(2^22). When every leakage pass of the candidate is done, Λmax
 is the largest Λleak of its sources (0 when no source qualified). The
@@ -526,9 +527,16 @@ candidate is rejected when a source qualified and
 
 Frames of the check phase are issued like those of the search phase: the
 replica frame of the next source comes before the leakage frame of the
-current one, so the FFT stays fed while a candidate has sources. Code banks
-alternate with every code frame and spectrum banks with every replica frame,
-continuing from the search phase.
+current one, so the FFT stays fed while a candidate has sources. The order is
+therefore C, R0, R1, L0, R2, L1 and so on, ending with the last source's
+leakage frame. Code banks alternate with every code frame and spectrum banks
+with every replica frame, both starting from bank 0 at the start of the check
+phase, and the verification phase starts its banks from 0 again like a
+command start.
+
+The prediction uses the source's direct path only. Echoes within a chip of
+the source can raise the real leakage at the candidate's cell by about 3 dB,
+so a ``leak_margin`` of at least 24 (6 dB) is advised.
 
 .. list-table:: Check record (phase 1), one per checked candidate
    :header-rows: 1
@@ -565,8 +573,9 @@ Channel latch
 When a region becomes valid (``capture_done_i``, at the end of a snapshot or
 at a ring freeze) the scheduler latches all 24 channels for that region. It
 pulses ``latch_request_o``, which the time base treats like a host request for
-a measurement epoch, and stores the 24 entries of the next epoch whose
-entries reach ``meas_valid_i`` after the request. Every entry is stored with
+a measurement epoch, and stores the 24 entries of the first epoch whose
+channel 0 entry reaches ``meas_valid_i`` in the clock after the request or
+later. Every entry is stored with
 the region: ``active``, ``prn``, the low 32 bits of ``sample_count`` (S),
 ``code_chip``, ``code_frac_1024``, ``carrier_freq``, and the ``cn0`` of the
 channel's ``chan_status_i`` in the clock the entry arrives. Requests of
@@ -643,7 +652,10 @@ restoring division, one quotient bit per step.
   position is c* + δc / 16 cells.
 
 The candidate is confirmed when λ(P0) - λ(F*) >= μ(``verify_margin``),
-signed.
+signed, and c* is near the checked cell c (cyclic distance 2 or less). A peak
+elsewhere in the window belongs to another signal, often a leakage lobe of a
+stronger source that the check did not test, so it does not confirm the
+candidate.
 
 .. list-table:: Verification record (phase 2), one per verified candidate
    :header-rows: 1
@@ -778,13 +790,14 @@ Command timing
    * - ``acquire_valid_o`` for a separate verification region
      - t + 5
    * - Refusal record presented
-     - t + 4 for a failed check, t + 5 or t + 7 for a refused acquire
+     - t + 5 for a failed check, t + 6 or t + 8 for a refused acquire
    * - Release of each owned region
      - one per clock, starting in the clock after the last record of a
        search command (of whichever phase) is formed and the last handoff
        has left
    * - Final record presented
-     - the clock after the last release
+     - the clock after the last release, or a clock later when it is a
+       status record (abort, capture-out)
    * - ``cmd_done_o``
      - the clock in which ``result_ready_i`` takes the final record
 
