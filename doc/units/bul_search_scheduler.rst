@@ -771,6 +771,11 @@ the FFT is busy for about 99% of the command. Each qualifying source adds two
 frames and each checked candidate with sources adds one code frame and about
 6,000 clocks of drain.
 
+``make test-search_scheduler`` runs a command of the benchmark shape with 2
+PRNs and N = 12 against a datapath model that feeds frames back to back and
+measures the FFT input busy for 99.66% of the clocks from the command's start
+to its last record, check and verification phases included.
+
 Command timing
 --------------
 
