@@ -56,19 +56,24 @@ module bul_search_leak_check
 
   `include "bul_assert.svh"
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     CheckIdle,
     CheckPick,
     CheckCandidate,
     CheckCandidateLogs,
+    CheckCandidateBase,
     CheckSource,
     CheckTracked,
     CheckTrackedProduct,
-    CheckTrackedSum,
+    CheckTrackedMultiply,
+    CheckTrackedAdvance,
     CheckTrackedPhase,
+    CheckTrackedChips,
     CheckTrackedFold,
     CheckOther,
+    CheckDelta,
     CheckQuotient,
+    CheckScale,
     CheckRemainder,
     CheckQualify,
     CheckIssueCode,
@@ -82,6 +87,7 @@ module bul_search_leak_check
   } check_state_e;
 
   localparam int unsigned SourceW = 6;
+  localparam int unsigned MultiplyStepW = 5;
   localparam int unsigned TrackedSources = NumChannels;
   localparam int unsigned LastSource = NumChannels + NumPrns - 1;
   localparam int unsigned OutW = 3;
@@ -109,6 +115,7 @@ module bul_search_leak_check
   logic [RankW-1:0] rank_q;
   candidate_t candidate_q;
   logic [LogW-1:0] candidate_log_q;
+  logic [LogW-1:0] floor_log_q;
   logic signed [SignedLogW-1:0] tracked_base_q;
   logic [LogW-1:0] check_log_q;
   logic [LogW-1:0] leak_margin_log_q;
@@ -132,6 +139,13 @@ module bul_search_leak_check
   logic signed [ProductW-1:0] doppler_product_q;
   logic signed [ProductW-1:0] partial_q[4];
   logic signed [ProductW-1:0] phase_product_q;
+  logic signed [ProductW-1:0] multiplicand_q;
+  logic [NcoW-1:0] multiplier_q;
+  logic [MultiplyStepW-1:0] multiply_step_q;
+  logic signed [PhaseW-1:0] advance_q;
+  logic signed [PhaseW-1:0] position_q;
+  logic signed [HzW-1:0] delta_full_q;
+  logic [LogW-1:0] gamma_q;
   logic signed [31:0] delta_dfe_q;
   logic signed [DeltaW-1:0] delta_q;
   logic in_range_q;
@@ -221,6 +235,7 @@ module bul_search_leak_check
       rank_q <= '0;
       candidate_q <= '0;
       candidate_log_q <= '0;
+      floor_log_q <= '0;
       tracked_base_q <= '0;
       check_log_q <= '0;
       leak_margin_log_q <= '0;
@@ -241,6 +256,13 @@ module bul_search_leak_check
         partial_q[k] <= '0;
       end
       phase_product_q <= '0;
+      multiplicand_q <= '0;
+      multiplier_q <= '0;
+      multiply_step_q <= '0;
+      advance_q <= '0;
+      position_q <= '0;
+      delta_full_q <= '0;
+      gamma_q <= '0;
       delta_dfe_q <= '0;
       delta_q <= '0;
       in_range_q <= 1'b0;
@@ -321,12 +343,16 @@ module bul_search_leak_check
 
         CheckCandidateLogs: begin
           candidate_log_q <= log2_fixed(32'(candidate_q.power));
-          tracked_base_q <= SignedLogW'({1'b0, log2_fixed(
-              candidate_q.floor
-          )}) + SignedLogW'({1'b0, k_log_q}) - SignedLogW'({1'b0, LogThousand});
+          floor_log_q <= log2_fixed(candidate_q.floor);
           source_q <= '0;
           code_issued_q <= 1'b0;
           previous_valid_q <= 1'b0;
+          state_q <= CheckCandidateBase;
+        end
+
+        CheckCandidateBase: begin
+          tracked_base_q <= SignedLogW'({1'b0, floor_log_q}) + SignedLogW'({1'b0, k_log_q}) -
+              SignedLogW'({1'b0, LogThousand});
           state_q <= CheckSource;
         end
 
@@ -363,7 +389,7 @@ module bul_search_leak_check
           end else begin
             logic [27:0] cn0_scaled;
             cn0_scaled = 28'(entry_q.cn0) * 28'(LogPerCentiDbHz) + 28'd2048;
-            source_log_q <= tracked_base_q + SignedLogW'({1'b0, LogW'(cn0_scaled >> 12)});
+            gamma_q <= LogW'(cn0_scaled >> 12);
             source_prn_q <= entry_q.prn;
             source_id_q <= source_q;
             partial_q[0] <= ProductW'($unsigned(entry_q.carrier_freq[15:0]) * 24'(DopplerPerWord));
@@ -377,51 +403,51 @@ module bul_search_leak_check
           end
         end
 
-        // Split the phase product into four 16 x 16 partial products
+        // Multiply the elapsed DFE samples by the code rate one bit per clock
         CheckTrackedProduct: begin
           doppler_product_q <= partial_q[0] + (partial_q[1] <<< 16) + 64'sd2147483648;
-          partial_q[0] <= ProductW'($unsigned(delta_dfe_q[15:0]) * entry_q.code_rate[15:0]);
-          partial_q[1] <= ProductW'($unsigned(delta_dfe_q[15:0]) * entry_q.code_rate[31:16]);
-          partial_q[2] <= ProductW'($signed(
-              delta_dfe_q[31:16]
-          ) * $signed(
-              {1'b0, entry_q.code_rate[15:0]}
-          ));
-          partial_q[3] <= ProductW'($signed(
-              delta_dfe_q[31:16]
-          ) * $signed(
-              {1'b0, entry_q.code_rate[31:16]}
-          ));
-          state_q <= CheckTrackedSum;
+          source_log_q <= tracked_base_q + SignedLogW'({1'b0, gamma_q});
+          phase_product_q <= '0;
+          multiplicand_q <= ProductW'(delta_dfe_q);
+          multiplier_q <= entry_q.code_rate;
+          multiply_step_q <= '0;
+          state_q <= CheckTrackedMultiply;
         end
 
-        CheckTrackedSum: begin
+        CheckTrackedMultiply: begin
           source_hz_q <= HzW'(doppler_product_q >>> 32);
-          phase_product_q <= partial_q[0] + (partial_q[1] <<< 16) + (partial_q[2] <<< 16) +
-              (partial_q[3] <<< 32);
-          state_q <= CheckTrackedPhase;
+          if (multiplier_q[0]) begin
+            phase_product_q <= phase_product_q + multiplicand_q;
+          end
+          multiplicand_q <= multiplicand_q <<< 1;
+          multiplier_q <= multiplier_q >> 1;
+          multiply_step_q <= multiply_step_q + 1'b1;
+          if (multiply_step_q == MultiplyStepW'(NcoW - 1)) begin
+            state_q <= CheckTrackedAdvance;
+          end
         end
 
         // Q + 511 in 1/2048 chip, split into whole chips and the fraction
+        CheckTrackedAdvance: begin
+          advance_q <= PhaseW'((phase_product_q + 64'sd1048576) >>> 21);
+          state_q   <= CheckTrackedPhase;
+        end
+
         CheckTrackedPhase: begin
-          logic signed [PhaseW-1:0] advance;
-          logic signed [PhaseW-1:0] position;
-          advance  = PhaseW'((phase_product_q + 64'sd1048576) >>> 21);
-          position = (PhaseW'({1'b0, entry_q.code_phase}) <<< 1) + advance + PhaseW'(511);
-          chips_q <= ChipsW'(position >>> 11) + ChipBias;
-          chip_frac_q <= position[10:0];
+          position_q <= (PhaseW'({1'b0, entry_q.code_phase}) <<< 1) + advance_q + PhaseW'(511);
+          state_q <= CheckTrackedChips;
+        end
+
+        CheckTrackedChips: begin
+          chips_q <= ChipsW'(position_q >>> 11) + ChipBias;
+          chip_frac_q <= position_q[10:0];
           state_q <= CheckTrackedFold;
         end
 
         CheckTrackedFold: begin
           replica_phase_q <= {chip_mod[ChipW-1:0], chip_frac_q};
-          delta_q <= DeltaW'(source_hz_q - $signed(candidate_q.doppler_hz));
-          in_range_q <= (source_hz_q - $signed(
-              candidate_q.doppler_hz
-          )) <= HzW'(DeltaLimit) && (source_hz_q - $signed(
-              candidate_q.doppler_hz
-          )) >= -HzW'(DeltaLimit);
-          state_q <= CheckQuotient;
+          delta_full_q <= source_hz_q - $signed(candidate_q.doppler_hz);
+          state_q <= CheckDelta;
         end
 
         // Candidate source: its power, Doppler and the phase of its code epoch
@@ -433,24 +459,25 @@ module bul_search_leak_check
           source_id_q <= CandidateSourceBase + SourceW'(other_prn);
           source_hz_q <= other_q.doppler_hz;
           replica_phase_q <= 21'(back) * 21'(CaChips);
-          delta_q <= DeltaW'($signed(other_q.doppler_hz) - $signed(candidate_q.doppler_hz));
-          in_range_q <= ($signed(
-              other_q.doppler_hz
-          ) - $signed(
-              candidate_q.doppler_hz
-          )) <= HzW'(DeltaLimit) && ($signed(
-              other_q.doppler_hz
-          ) - $signed(
-              candidate_q.doppler_hz
-          )) >= -HzW'(DeltaLimit);
+          delta_full_q <= $signed(other_q.doppler_hz) - $signed(candidate_q.doppler_hz);
+          state_q <= CheckDelta;
+        end
+
+        CheckDelta: begin
+          delta_q <= DeltaW'(delta_full_q);
+          in_range_q <= (delta_full_q <= HzW'(DeltaLimit)) && (delta_full_q >= -HzW'(DeltaLimit));
           state_q <= CheckQuotient;
         end
 
         // Nearest whole kHz, floor((delta + 500) / 1000) by reciprocal and correction
         CheckQuotient: begin
-          logic signed [DeltaW+15:0] scaled;
           shift_q <= delta_q + HalfThousand;
-          scaled = (DeltaW + 16)'(delta_q + HalfThousand) * ThousandReciprocal;
+          state_q <= CheckScale;
+        end
+
+        CheckScale: begin
+          logic signed [DeltaW+15:0] scaled;
+          scaled = (DeltaW + 16)'(shift_q) * ThousandReciprocal;
           quotient_q <= DeltaW'(scaled >>> 24);
           state_q <= CheckRemainder;
         end

@@ -48,7 +48,10 @@ module bul_search_leak_latch
   logic [ChanW-1:0] channel_q;
   logic [WordW-1:0] word_q;
   logic request_q;
-  latch_entry_t [NumChannels-1:0] staging_q;
+  latch_entry_t [NumLanes-1:0][SlotsPerLane-1:0] staging_q;
+  logic [NumLanes-1:0] shift_in;
+  logic [NumLanes-1:0] rotate;
+  logic copy_lane;
   logic [RegionW-1:0] read_region_q;
   logic [ChanW-1:0] read_channel_q;
   logic [WordW:0] read_step_q;
@@ -88,7 +91,31 @@ module bul_search_leak_latch
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign write_packed = PackedBits'(staging_q[channel_q]);
+  // Shift each lane's entries in as they arrive, and rotate them out to the store
+  assign copy_lane = (channel_q >= ChanW'(SlotsPerLane));
+  assign write_packed = PackedBits'(staging_q[copy_lane][0]);
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      shift_in[l] = meas_valid_i[l] && ((state_q == LatchCapture) ||
+                                        (state_q == LatchWait && meas_entry_i[0].channel == '0));
+      rotate[l] = (state_q == LatchCopy) && (copy_lane == l[0]) &&
+          (word_q == WordW'(TableWords - 1));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (shift_in[l]) begin
+        staging_q[l] <= {
+          convert(meas_entry_i[l], chan_status_i[meas_entry_i[l].channel].cn0),
+          staging_q[l][SlotsPerLane-1:1]
+        };
+      end else if (rotate[l]) begin
+        staging_q[l] <= {staging_q[l][0], staging_q[l][SlotsPerLane-1:1]};
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,7 +127,6 @@ module bul_search_leak_latch
       channel_q <= '0;
       word_q <= '0;
       request_q <= 1'b0;
-      staging_q <= '0;
       read_region_q <= '0;
       read_channel_q <= '0;
       read_step_q <= '0;
@@ -135,22 +161,12 @@ module bul_search_leak_latch
         // Take the first epoch whose slot 0 entry follows the request
         LatchWait: begin
           if (meas_valid_i[0] && meas_entry_i[0].channel == '0) begin
-            for (int unsigned l = 0; l < NumLanes; l++) begin
-              staging_q[meas_entry_i[l].channel] <=
-                  convert(meas_entry_i[l], chan_status_i[meas_entry_i[l].channel].cn0);
-            end
             step_q  <= StepW'(1);
             state_q <= LatchCapture;
           end
         end
 
         LatchCapture: begin
-          for (int unsigned l = 0; l < NumLanes; l++) begin
-            if (meas_valid_i[l]) begin
-              staging_q[meas_entry_i[l].channel] <=
-                  convert(meas_entry_i[l], chan_status_i[meas_entry_i[l].channel].cn0);
-            end
-          end
           step_q <= step_q + 1'b1;
           if (step_q == StepW'(SlotsPerLane - 1)) begin
             channel_q <= '0;

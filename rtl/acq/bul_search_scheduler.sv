@@ -129,6 +129,7 @@ module bul_search_scheduler
   logic verify_start;
   logic verify_phase_q;
   logic cross_started_q;
+  search_cfg_t cfg_q;
   logic release_wait;
   logic verify_select;
   logic handoff_cmd_q, handoff_cmd_d;
@@ -540,7 +541,10 @@ module bul_search_scheduler
       clear_q <= 1'b0;
       verify_phase_q <= 1'b0;
       cross_started_q <= 1'b0;
+      cfg_q <= '0;
     end else begin
+      // Copy the search bank, which is stable from the second clock after the take
+      cfg_q   <= search_cfg_i;
       state_q <= state_d;
       if (queue_pop) begin
         cmd_q <= queue_data;
@@ -614,16 +618,16 @@ module bul_search_scheduler
       .clear_i         (clear_q),
       .assisted_i      (assisted_q),
       .prn_set_i       (prn_set_q),
-      .fine_steps_i    (search_cfg_i.fine_steps),
-      .fine_step_hz_i  (search_cfg_i.fine_step_hz),
-      .cold_range_hz_i (search_cfg_i.cold_range_hz),
+      .fine_steps_i    (cfg_q.fine_steps),
+      .fine_step_hz_i  (cfg_q.fine_step_hz),
+      .cold_range_hz_i (cfg_q.cold_range_hz),
       .assist_i        (assist_i),
       .verify_i        (verify_start),
       .verify_set_i    (survivor_set),
       .verify_doppler_i(survivor_doppler),
       .verify_cell_i   (survivor_cell),
-      .verify_step_hz_i(search_cfg_i.verify_step_hz),
-      .verify_steps_i  (search_cfg_i.verify_steps),
+      .verify_step_hz_i(cfg_q.verify_step_hz),
+      .verify_steps_i  (cfg_q.verify_steps),
       .result_ptr_i    (result_ptr),
       .ring_o          (ring),
       .write_ptr_o     (write_ptr),
@@ -647,7 +651,7 @@ module bul_search_scheduler
       .blocks_i(verify_select ? cmd_q.verify_n : cmd_q.n),
       .step_hz_i(step_hz),
       .step_word_i(step_word),
-      .threshold_factor_i(search_cfg_i.threshold_factor),
+      .threshold_factor_i(cfg_q.threshold_factor),
       .final_release_i(record_accept),
       .dp_op_valid_o(issue_op_valid),
       .dp_op_ready_i(dp_op_ready_i && (state_q != CmdCross)),
@@ -689,7 +693,7 @@ module bul_search_scheduler
       .rst_ni          (rst_ni),
       .clear_i         (clear_q),
       .start_i         (run_start),
-      .max_candidates_i(search_cfg_i.max_candidates),
+      .max_candidates_i(cfg_q.max_candidates),
       .offer_valid_i   (record_accept && !verify_phase_q),
       .offer_ready_o   (table_ready),
       .offer_i         (bin_record),
@@ -711,9 +715,9 @@ module bul_search_scheduler
       .generation_i      (generation_q),
       .time_tag_i        (time_tag_q),
       .k_ms_i            (cmd_q.k_ms),
-      .check_margin_i    (search_cfg_i.check_margin),
-      .leak_margin_i     (search_cfg_i.leak_margin),
-      .tolerance_hz_i    (search_cfg_i.doppler_tolerance_hz),
+      .check_margin_i    (cfg_q.check_margin),
+      .leak_margin_i     (cfg_q.leak_margin),
+      .tolerance_hz_i    (cfg_q.doppler_tolerance_hz),
       .counts_i          (table_counts),
       .table_read_valid_o(table_read_valid),
       .table_read_prn_o  (table_read_prn),
@@ -758,9 +762,9 @@ module bul_search_scheduler
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_q),
-      .step_hz_i        (search_cfg_i.verify_step_hz),
-      .steps_i          (search_cfg_i.verify_steps),
-      .margin_i         (search_cfg_i.verify_margin),
+      .step_hz_i        (cfg_q.verify_step_hz),
+      .steps_i          (cfg_q.verify_steps),
+      .margin_i         (cfg_q.verify_margin),
       .handoff_enable_i (handoff_cmd_q),
       .checked_cell_i   (survivor_cell),
       .bin_valid_i      (record_valid && verify_phase_q),
@@ -784,7 +788,7 @@ module bul_search_scheduler
       .detection_valid_i(detection_valid),
       .detection_ready_o(detection_ready),
       .detection_i      (detection),
-      .pool_i           (search_cfg_i.handoff_pool),
+      .pool_i           (cfg_q.handoff_pool),
       .time_tag_i       (verify_time_tag_q),
       .ms_count_i       (time_status_i.ms_count),
       .handoff_valid_o  (handoff_valid_o),

@@ -70,6 +70,11 @@ module bul_search_scheduler_candidates
   logic [MaxRanks:0] merged_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RankCountW-1:0] list_count;
+  logic judged_q;
+  logic keep_q;
+  candidate_t offered_q;
+  logic [MaxRanks-1:0] near_q;
+  logic [MaxRanks-1:0] weaker_q;
   logic [RankCountW-1:0] limit;
 
   // RAM port
@@ -128,9 +133,9 @@ module bul_search_scheduler_candidates
     placed = 1'b0;
     slot = 0;
     for (int unsigned i = 0; i < MaxRanks; i++) begin
-      if (list_valid_q[i] && !near[i]) begin
-        if (!placed && list_q[i].power < offered.power) begin
-          merged[slot] = offered;
+      if (list_valid_q[i] && !near_q[i]) begin
+        if (!placed && weaker_q[i]) begin
+          merged[slot] = offered_q;
           merged_valid[slot] = 1'b1;
           slot = slot + 1;
           placed = 1'b1;
@@ -141,7 +146,7 @@ module bul_search_scheduler_candidates
       end
     end
     if (!placed) begin
-      merged[slot] = offered;
+      merged[slot] = offered_q;
       merged_valid[slot] = 1'b1;
     end
   end
@@ -165,6 +170,11 @@ module bul_search_scheduler_candidates
       list_valid_q <= '0;
       bin_q <= '0;
       peak_q <= '0;
+      judged_q <= 1'b0;
+      keep_q <= 1'b0;
+      offered_q <= '0;
+      near_q <= '0;
+      weaker_q <= '0;
       write_rank_q <= '0;
       word_q <= '0;
       read_prn_q <= '0;
@@ -193,8 +203,9 @@ module bul_search_scheduler_candidates
       case (state_q)
         TableIdle: begin
           if (offer_valid_i) begin
-            bin_q   <= offer_i;
-            peak_q  <= '0;
+            bin_q <= offer_i;
+            peak_q <= '0;
+            judged_q <= 1'b0;
             state_q <= TablePeaks;
           end else if (read_request_q) begin
             read_request_q <= 1'b0;
@@ -204,13 +215,24 @@ module bul_search_scheduler_candidates
         end
 
         // Offer one peak per clock, strongest first
+        // Judge one peak against the list, then merge it in the next clock
         TablePeaks: begin
-          if (above && !dominated) begin
-            list_q <= merged[MaxRanks-1:0];
-            list_valid_q <= merged_valid[MaxRanks-1:0];
+          judged_q <= !judged_q;
+          if (!judged_q) begin
+            offered_q <= offered;
+            keep_q <= above && !dominated;
+            near_q <= near;
+            for (int unsigned i = 0; i < MaxRanks; i++) begin
+              weaker_q[i] <= list_q[i].power < offered.power;
+            end
+          end else begin
+            if (keep_q) begin
+              list_q <= merged[MaxRanks-1:0];
+              list_valid_q <= merged_valid[MaxRanks-1:0];
+            end
+            peak_q <= peak_q + 1'b1;
           end
-          peak_q <= peak_q + 1'b1;
-          if (peak_q == PeakW'(MaxRanks - 1)) begin
+          if (judged_q && peak_q == PeakW'(MaxRanks - 1)) begin
             if (bin_q.job_end) begin
               write_rank_q <= '0;
               word_q <= '0;

@@ -241,7 +241,7 @@ module bul_search_scheduler_handoff
         end
 
         HandoffPhase: begin
-          rate_per_ms_q <= RateW'(rate_offset_q * 32'sd8184);
+          rate_per_ms_q <= RateW'((rate_offset_q <<< 13) - (rate_offset_q <<< 3));
           state_q <= HandoffMultiply;
           product_q <= '0;
           steps_q <= '0;

@@ -37,6 +37,7 @@ module bul_search_scheduler_planner
   typedef enum logic [3:0] {
     PlanIdle,
     PlanPick,
+    PlanTarget,
     PlanCoarse,
     PlanQuotient,
     PlanShape,
@@ -302,12 +303,17 @@ module bul_search_scheduler_planner
         end else begin
           prn_d = lowest_prn;
           remaining_d = remaining_q & ~(32'd1 << lowest_prn);
-          target_d = assisted_q ? TargetW'({assist_i[lowest_prn].doppler_half_width_hz, 1'b0}) :
-              TargetW'(cold_range_hz_i);
-          count_acc_d = '0;
-          count_d = '0;
-          state_d = verify_q ? PlanVerify : PlanCoarse;
+          state_d = verify_q ? PlanVerify : PlanTarget;
         end
+      end
+
+      // Read the Doppler window of the picked PRN a clock after the pick
+      PlanTarget: begin
+        target_d = assisted_q ? TargetW'({assist_i[prn_q].doppler_half_width_hz, 1'b0}) :
+            TargetW'(cold_range_hz_i);
+        count_acc_d = '0;
+        count_d = '0;
+        state_d = PlanCoarse;
       end
 
       // Count the 1 kHz coarse cells of the Doppler window

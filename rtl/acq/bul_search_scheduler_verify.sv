@@ -37,6 +37,7 @@ module bul_search_scheduler_verify
 
   typedef enum logic [3:0] {
     VerifyBins,
+    VerifyNeighbours,
     VerifyTerms,
     VerifyLogs,
     VerifyDivide,
@@ -68,6 +69,8 @@ module bul_search_scheduler_verify
 
   logic [NcaW-1:0] code_minus;
   logic [NcaW-1:0] code_plus;
+  logic [NcaW-1:0] code_minus_q;
+  logic [NcaW-1:0] code_plus_q;
   logic [CellW-1:0] best_cell;
   logic [NcaW-1:0] best_power;
 
@@ -122,9 +125,9 @@ module bul_search_scheduler_verify
       denominator = (PowerSumW'(best_power) <<< 2) - (PowerSumW'(minus_q) <<< 1) -
           (PowerSumW'(plus_q) <<< 1);
     end else begin
-      numerator = PowerSumW'(code_plus) - PowerSumW'(code_minus);
-      denominator = (PowerSumW'(best_power) <<< 2) - (PowerSumW'(code_minus) <<< 1) -
-          (PowerSumW'(code_plus) <<< 1);
+      numerator = PowerSumW'(code_plus_q) - PowerSumW'(code_minus_q);
+      denominator = (PowerSumW'(best_power) <<< 2) - (PowerSumW'(code_minus_q) <<< 1) -
+          (PowerSumW'(code_plus_q) <<< 1);
     end
   end
 
@@ -140,6 +143,8 @@ module bul_search_scheduler_verify
       best_q <= '0;
       minus_q <= '0;
       plus_q <= '0;
+      code_minus_q <= '0;
+      code_plus_q <= '0;
       plus_seen_q <= 1'b0;
       job_command_end_q <= 1'b0;
       second_q <= 1'b0;
@@ -196,9 +201,16 @@ module bul_search_scheduler_verify
             if (bin_i.job_end) begin
               job_command_end_q <= bin_i.command_end;
               second_q <= 1'b0;
-              state_q <= VerifyTerms;
+              state_q <= VerifyNeighbours;
             end
           end
+        end
+
+        // Find the neighbour cells of the peak in the best bin
+        VerifyNeighbours: begin
+          code_minus_q <= code_minus;
+          code_plus_q <= code_plus;
+          state_q <= VerifyTerms;
         end
 
         // Load one division, with the Doppler edges of the grid giving no offset
