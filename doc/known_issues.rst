@@ -47,6 +47,12 @@ Failing tests
 
    * - Test
      - Failure and reason
+   * - ``top_search``, ``top_false_alarm``
+     - A search command now writes check and verification records after its
+       search records, and the block's reference model in ``dv/models``
+       does not predict them yet. Every search record matches the model bit
+       for bit, but the model expects the last search record to end the
+       command and the record count to stop there. ``top_acq`` passes.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
        3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
