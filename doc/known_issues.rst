@@ -246,12 +246,16 @@ routing has been run.
        read multiplexer), which sit between flops of two units in the
        chip. The worst register-to-register path has +1.59 ns.
    * - ``bul_search_scheduler``
-     - -2.36 ns
-     - Two attempts took it from -5.81 ns. The code-drift products (sum and
-       inverse Doppler times the drift constant in one clock, -2.36 and
-       -1.30 ns), the accumulator result ready (-1.29 ns), the sum word and
-       the descriptor Doppler adds still fail and need the same partial
-       product pipelining as the planner and the handoff now have.
+     - -2,009.6 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler`` with the check and
+       verification phases. The worst paths all end on one unbuffered net:
+       the channel latch's staging enable, with a fanout of 5,733, a
+       placement-stage item. The worst path whose nets all have a fanout of
+       64 or less was -2.908 ns (verification divider setup), followed by
+       the check unit's phase products (-1.95 ns) and the candidate merge
+       (-1.79 ns). The code-drift products, the accumulator result ready,
+       the sum word and the descriptor Doppler adds of the issue unit are no
+       longer among the failing paths. The 98.208 MHz target is not met.
    * - ``bul_search_datapath``
      - +0.76 ns
      - Partial products of the frame feed multiply
