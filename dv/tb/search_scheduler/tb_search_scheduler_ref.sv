@@ -580,7 +580,7 @@ package tb_search_scheduler_ref;
     rec.floor = bin_results[best].floor;
     rec.threshold = bin_results[best].threshold;
     for (int q = 0; q < 4; q++) rec.peaks[q].peak = bin_results[best].peaks[q];
-    rec.peaks[0].reserved = 29'(5'(dc));
+    rec.peaks[0].reserved = 29'($unsigned(5'(dc)));
     rec.peaks[1].reserved = 29'(refined);
     det = '{prn: pass.prn, doppler: refined, peak_cell: peak_cell, code_frac: dc};
   endfunction
