@@ -246,16 +246,21 @@ routing has been run.
        read multiplexer), which sit between flops of two units in the
        chip. The worst register-to-register path has +1.59 ns.
    * - ``bul_search_scheduler``
-     - -2,009.6 ns
+     - -36.44 ns
      - ``make synth DESIGN_NAME=bul_search_scheduler`` with the check and
-       verification phases. The worst paths all end on one unbuffered net:
-       the channel latch's staging enable, with a fanout of 5,733, a
-       placement-stage item. The worst path whose nets all have a fanout of
-       64 or less was -2.908 ns (verification divider setup), followed by
-       the check unit's phase products (-1.95 ns) and the candidate merge
-       (-1.79 ns). The code-drift products, the accumulator result ready,
-       the sum word and the descriptor Doppler adds of the issue unit are no
-       longer among the failing paths. The 98.208 MHz target is not met.
+       verification phases, second of two attempts. The worst paths start at
+       the planner's PRN register, which selects the assistance and
+       verification entries and drives 774 loads unbuffered. The worst path
+       whose nets all have a fanout of 64 or less is -3.61 ns, the sum
+       stream's code-drift partial products (a 32 x 9 slice product), then
+       the inverse stream's (-2.31 ns) and the planner's group-step sums
+       (-2.22 ns). The first attempt had a worst slack of -2,009.6 ns on the
+       channel latch's staging enable (fanout 5,733), which the second
+       removed by shifting the entries through two lane registers, and its
+       worst path of fanout 64 or less was -2.91 ns. The issue unit's
+       accumulator result ready, sum word and descriptor Doppler adds no
+       longer fail. The 98.208 MHz target is not met: the drift products
+       need 16 x 16 slices and the PRN selects a registered copy.
    * - ``bul_search_datapath``
      - +0.76 ns
      - Partial products of the frame feed multiply
