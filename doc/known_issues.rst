@@ -30,6 +30,9 @@ Features not built
      - Not built. Detections are search-phase detections, so the
        cross-correlation case of the requirements is not handled and the
        handoff uses the search grid's Doppler resolution.
+   * - High-sensitivity search
+     - Not built. Every sum carries zero data signs, so data-bit wipe-off
+       and K beyond 20 ms with host data bits are not available.
    * - Coverage target
      - ``make coverage`` (90% of lines and branches, with the test plan's
        cover points) is not built. The formal proofs and the mutants run in
@@ -46,6 +49,12 @@ Failing tests
 
    * - Test
      - Failure and reason
+   * - ``top_search``, ``top_false_alarm``
+     - A search command now writes check and verification records after its
+       search records, and the block's reference model in ``dv/models``
+       does not predict them yet. Every search record matches the model bit
+       for bit, but the model expects the last search record to end the
+       command and the record count to stop there. ``top_acq`` passes.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
        3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
@@ -150,10 +159,6 @@ Weaknesses and limits
      - Eight of the 2,048 output intervals of each millisecond sum three DFE
        samples instead of four and get no gain correction, about 2.5 dB
        less for those samples.
-   * - Search-region size taken from the register
-     - The scheduler reads a region's size from the region configuration
-       register. If the host rewrites it after the capture, the scheduler
-       and the buffer disagree about the region's length.
    * - Capture-out abort
      - The host interface stops a capture-out stream on ``capout_abort_i``
        and reports done once the bursts in flight are answered, so the bound
@@ -162,6 +167,33 @@ Weaknesses and limits
        ABORT register pulse until the scheduler drives it from its own abort
        path, and the scheduler's result record for an aborted capture-out
        has not been checked at the top level.
+     - The scheduler pulses ``capout_abort_o`` on an abort during a
+       capture-out, but the block does not connect it yet, because the host
+       interface's ``capout_abort_i`` is not on this branch. Until it is, an
+       abort during a capture-out waits for the transfer and can exceed the
+       8,192-clock bound for long transfers.
+   * - Tracked channels in the check phase
+     - A tracked channel's power is taken from its latched C/N0, which the
+       loop processor reports as 0 until its estimator is built. A tracked
+       channel then never qualifies as a stronger source, so only the
+       stronger candidates of the same command are checked at the top level.
+       The unit test drives C/N0 values directly.
+   * - Leakage prediction
+     - The leakage pass replays the source's direct path only. Echoes within
+       a chip raise the real leakage by up to about 3 dB, so the scheduler
+       document advises a ``leak_margin`` of 6 dB or more.
+   * - Verification interpolation inputs
+     - The Doppler interpolation uses the strongest peak of each neighbour
+       bin, which need not be at the peak's cell, and the code interpolation
+       finds a neighbour cell only when it is among the bin's other three
+       peaks (else it counts as power 0). Both are exact to the specification
+       but can be biased on weak signals.
+   * - Check and verification tables
+     - The candidate table and the channel latch each use one 1024x64 SRAM
+       macro of which 384 and 288 words are used, and the latch stages one
+       epoch of 24 entries in about 3,300 flops before it writes them. The
+       latch epoch is an ordinary measurement epoch, so it also writes
+       measurement records.
    * - Handoff Doppler range
      - The handoff arithmetic is exact for Doppler magnitudes below
        65,536 Hz, far above the GPS range.
@@ -206,9 +238,6 @@ Weaknesses and limits
        pass, because holding 32 results needs more than 4,096 bits of
        flops. The scheduler must take each result within about 4,096
        clocks.
-   * - Leakage operation
-     - ``DpOpLeak`` is not built. It completes at once with no frame and an
-       assertion reports it. It belongs to the check phase.
    * - Inverse-frame input bound
      - For inverse frames the FFT input magnitude bound comes from the
        stored maxima of the operands and can overstate the true maximum by
@@ -301,12 +330,21 @@ routing has been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -2.36 ns
-     - Two attempts took it from -5.81 ns. The code-drift products (sum and
-       inverse Doppler times the drift constant in one clock, -2.36 and
-       -1.30 ns), the accumulator result ready (-1.29 ns), the sum word and
-       the descriptor Doppler adds still fail and need the same partial
-       product pipelining as the planner and the handoff now have.
+     - -36.44 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler`` with the check and
+       verification phases, second of two attempts. The worst paths start at
+       the planner's PRN register, which selects the assistance and
+       verification entries and drives 774 loads unbuffered. The worst path
+       whose nets all have a fanout of 64 or less is -3.61 ns, the sum
+       stream's code-drift partial products (a 32 x 9 slice product), then
+       the inverse stream's (-2.31 ns) and the planner's group-step sums
+       (-2.22 ns). The first attempt had a worst slack of -2,009.6 ns on the
+       channel latch's staging enable (fanout 5,733), which the second
+       removed by shifting the entries through two lane registers, and its
+       worst path of fanout 64 or less was -2.91 ns. The issue unit's
+       accumulator result ready, sum word and descriptor Doppler adds no
+       longer fail. The 98.208 MHz target is not met: the drift products
+       need 16 x 16 slices and the PRN selects a registered copy.
    * - ``bul_search_datapath``
      - +0.76 ns
      - Partial products of the frame feed multiply
