@@ -20,6 +20,7 @@ The unit is built from these modules:
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
    "bul_host_banks", "channel and search banks, commit, apply, handoff and take"
+   "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
    "bul_host_record_fifo", "four-record FIFO of one output ring"
    "bul_host_ring_writer", "sequence numbers, drops and bursts of one output ring"
@@ -42,6 +43,9 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "m_axi_*", "", "", "AXI4 manager, 32-bit address, 64-bit data, 4-bit ID"
    "irq_o", "out", "logic", "level interrupt"
    "dfe_cfg_o", "out", "dfe_cfg_t", "DFE registers"
+   "dfe_status_i", "in", "dfe_status_t", "AGC, blanker and notch status for the DFE registers"
+   "notch_pending_o, notch_pending_valid_o, notch_pending_generation_o", "out", "notch_cfg_t [2], logic, [15:0]", "pending notch bank"
+   "notch_apply_i, notch_apply_generation_i", "in", "logic, [15:0]", "the DFE takes the pending notch bank"
    "time_cfg_o", "out", "time_cfg_t", "time base registers"
    "meas_request_o", "out", "logic", "one-clock pulse per MEAS_REQUEST write"
    "time_status_i", "in", "time_status_t", "counters for the time base registers"
@@ -56,7 +60,8 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "chan_status_i", "in", "chan_status_t [24]", "tracking state"
    "lock_lost_i", "in", "logic [24]", "one-clock loss-of-lock events"
    "meas_valid_i, meas_entry_i", "in", "logic [2], meas_entry_t [2]", "measurement entries, 12 per lane and epoch"
-   "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump records"
+   "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump and soft-bit records"
+   "dump_record_dropped_i", "in", "logic", "one-clock pulse per record the loop processor dropped"
    "search_cfg_o, assist_o, search_generation_o", "out", "search_cfg_t, assist_entry_t [32], [15:0]", "active search bank"
    "search_take_i", "in", "logic", "a command starts"
    "cmd_valid_o, cmd_ready_i, cmd_o", "", "command_t", "commands to the scheduler"
@@ -67,6 +72,7 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "handoff_valid_i, handoff_ready_o, handoff_i", "", "handoff_t", "handoffs to channels"
    "pool_busy_i", "in", "logic [24]", "channels that belong to the scheduler"
    "capout_valid_i, capout_ready_o, capout_region_i, capout_word_offset_i, capout_words_i, capout_address_i", "", "", "capture-out requests"
+   "capout_abort_i", "in", "logic", "one-clock pulse, stop the running capture-out stream"
    "capout_done_o, capout_error_o", "out", "logic", "capture-out completion"
    "dma_req_valid_o, dma_req_ready_i, dma_req_region_o, dma_req_word_offset_o, dma_req_words_o", "", "", "buffer DMA request"
    "dma_valid_i, dma_ready_o, dma_data_i, dma_last_i", "", "", "buffer DMA data"
@@ -78,10 +84,19 @@ The slave holds one write and one read. The write address and the write data are
 accepted in either order, or in one clock, and are held until both are
 present. The write is then performed in the next clock, and BVALID rises at the
 end of that clock. The slave takes no new write address or data until the
-response has been accepted. A read address is held for one clock, the read is
-performed in the following clock, and RVALID rises at its end. ARREADY stays low
-until RDATA has been accepted. A read and a write performed in the same clock
-are independent, and the read returns the value from before the write.
+response has been accepted.
+
+Reads pass through a pipeline of three clocks after the read address is
+accepted. In the first clock the address is held. In the second the address is
+decoded, and the decode and a copy of the address are registered for the part
+of the unit that owns the register. In the third clock the read is performed,
+that is, the owning part selects the register through its multiplexer and the
+value is registered at the end of the clock. The slave then registers the data
+and the response, and RVALID rises one clock later, four clocks after the
+address handshake. ARREADY stays low from the address handshake until RDATA has
+been accepted, so one read is in the pipeline at a time. A read and a write
+performed in the same clock are independent, and the read returns the value
+from before the write.
 
 AWREADY, WREADY and ARREADY are low while ``rst_ni`` is low and in the first
 clock after it rises. BVALID and RVALID are low in reset.
@@ -145,6 +160,22 @@ COMMIT_REFUSED[c] and IRQ_STATUS bit 12 are set, and the shadow bank of c keeps
 its contents and stays dirty, so the next commit after the pool is released
 carries it. The other channels of the same commit are not affected.
 
+Notch apply
+-----------
+
+The notch bank follows the channel rule with one taker. The pending notch bank,
+its generation and its valid bit are driven on ``notch_pending_o``,
+``notch_pending_generation_o`` and ``notch_pending_valid_o`` from registers.
+At its apply sample the DFE takes the pending outputs and asserts
+``notch_apply_i`` in the same clock with the generation it took on
+``notch_apply_generation_i``. If that generation equals the pending generation,
+the pending bank is copied to the active notch bank (0x180) at the end of the
+clock and the valid bit is cleared. A commit of the notch bank in the same clock
+writes the new bank into the pending bank and leaves the valid bit set, so it
+applies at the following apply sample. The DFE must assert ``notch_apply_i``
+only while the valid bit is set, and the unit checks this and the generation
+with assertions.
+
 Search take
 -----------
 
@@ -167,9 +198,9 @@ ID.
    :widths: 6, 30, 40, 24
 
    "0", "command ring reader", "8-beat read per command", "1"
-   "1", "result ring writer", "8-beat write per record", "1"
-   "2", "measurement ring writer", "8-beat write per record", "1"
-   "3", "dump ring writer", "8-beat write per record", "1"
+   "1", "result ring writer", "8-beat write per record", "4"
+   "2", "measurement ring writer", "8-beat write per record", "4"
+   "3", "dump ring writer", "8-beat write per record", "4"
    "4", "capture-out", "writes of 1 to 16 beats", "4"
 
 The write sources are granted in round-robin order. The order among sources that are ready together is free, and software must not rely on it. A granted source sends its
@@ -212,23 +243,67 @@ enabled, not stopped and not full. When the FIFO is full and the ring does not
 drain, the record is taken and dropped, and DROPPED counts it. A disabled ring
 takes and discards every record without giving it a number.
 
-The writer takes the oldest FIFO record when the ring is enabled, not stopped
-and not full, and writes it with one 8-beat burst at the PRODUCER index. On an
-OKAY response the record leaves the FIFO, PRODUCER advances by one and the
-ring's progress interrupt bit is set. On any other response the ring stops.
-STATUS shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set,
-PRODUCER does not move, and the record stays in the FIFO. A stopped ring writes
-nothing more. Writing ``restart`` to CONTROL clears STATUS and removes every
-record from the FIFO that is not being written, and DROPPED counts the removed
-records. Clearing ``enable`` lets a burst in flight finish and keeps the FIFO
-contents.
+The writer writes the FIFO records in order, each with one 8-beat burst at
+the next ring index, while the ring is enabled and not stopped and the index
+is not a full ring ahead of CONSUMER. Every FIFO record can be in flight at
+once, so up to four bursts of one ring wait for their responses, and they are
+answered in order because they share the ring's ID. On an OKAY response the
+oldest record leaves the FIFO, PRODUCER advances by one and the ring's
+progress interrupt bit is set. On any other response the ring stops. STATUS
+shows ``stopped`` and the response code, IRQ_STATUS bit 5 is set, PRODUCER does
+not move, and the record stays in the FIFO. The bursts already started behind
+it still get their responses, which are discarded, and their records stay in
+the FIFO too, because they were written past the failed index. A stopped ring
+starts no burst. Writing ``restart`` to CONTROL clears STATUS and removes every
+record from the FIFO that is not in flight, and DROPPED counts the removed
+records. A discarded burst that is still in flight at the restart is removed
+when its response arrives and counted then, and the next record is written at
+PRODUCER. Clearing ``enable`` lets the bursts in flight finish and keeps the
+FIFO contents.
 
 Result records (``result_record_t``) and dump records (``dump_record_t``) arrive
-complete, and only ``header.seq_number`` is filled in.
+complete, and only ``header.seq_number`` is filled in. The dump ring also
+carries soft-bit records (``softbit_record_t``, record type 4), which the loop
+processor passes in a ``dump_record_t`` with its own header, and they are
+written unchanged apart from the sequence number.
 
-Each output ring has one burst in flight at a time, so a ring writes about one
-record per memory write round trip. The four rings and the capture-out stream
-share the write channels, so one ring never waits for another ring's response.
+A pulse on ``dump_record_dropped_i`` is a record that the loop processor
+offered and dropped itself. While the dump ring is enabled it takes the next
+sequence number and DROPPED counts it, so it leaves a gap like a record
+dropped here. When a record is taken in the same clock, the taken record gets
+the lower number. A disabled ring ignores the pulse.
+
+Record rate
+-----------
+
+A ring writes a record in 8 W beats and keeps up to four records in flight, so
+its sustained rate is set either by the W channel or by the write response
+latency L of the memory, counted in clocks from the last W beat of a burst to
+its B response. With the W channel always ready, one ring alone sustains at
+least
+
+.. math::
+
+   R(L) = \min\left(\frac{1}{10}, \frac{4}{L + 16}\right) \text{ records per clock}
+
+which is 9.8 million records per second up to L = 24 and 1.8 million records
+per second at L = 200. The rings and the capture-out stream share the W
+channel, so their records together never exceed one per 10 clocks. The unit
+test measures the rate of the result ring with the memory model at a fixed
+response latency (``make test-host_if``):
+
+.. csv-table::
+   :header: "memory latency L", "W ready", "stated R(L)", "measured"
+   :widths: 20, 15, 25, 25
+
+   "1", "100%", "0.100", "0.100"
+   "12", "100%", "0.100", "0.100"
+   "40", "100%", "0.071", "0.077"
+   "200", "100%", "0.0185", "0.0189"
+   "200", "70%", "0.0130 (70% of R)", "0.0185"
+
+The rings share the write channels, so one ring never waits for another ring's
+response.
 
 Measurement records
 -------------------
@@ -281,13 +356,26 @@ Capture-out
 
 ``capout_ready_o`` is high while no capture-out stream runs. A request is taken
 with the region, the first word offset, the number of 64-bit words and the host
-address (bits [2:0] are ignored). The unit passes the region, offset and number
-of words to the buffer on ``dma_req_*`` and writes the words it receives to the
-host address and the following addresses. Bursts are at most 16 beats and never
-cross a 4 KB address boundary. When the last response has arrived,
-``capout_done_o`` pulses for one clock, with ``capout_error_o`` high in the same
-clock if any response was not OKAY. A stream always runs to its end, and a
+address (bits [2:0] are ignored). The unit cuts the stream into bursts of at
+most 16 beats that never cross a 4 KB address boundary. For each burst it
+passes the region, the burst's first word offset and its number of words to
+the buffer on ``dma_req_*``, and writes the words it receives to the burst's
+host address. Up to four bursts wait for their responses at a time. When the
+last response has arrived, ``capout_done_o`` pulses for one clock, with
+``capout_error_o`` high in the same clock if any response was not OKAY. A
 request of 0 words completes at once without a DMA request.
+
+A pulse on ``capout_abort_i`` while a stream runs, or in the clock its request
+is taken, stops the stream. No burst and no DMA request starts after the clock
+of the pulse. The burst whose data is being sent is completed with the words it
+has requested, every burst in flight waits for its response, and then
+``capout_done_o`` pulses as at the end of a stream. Words after the last
+completed burst are not written. The time from the pulse to done is at most the
+time to send the remaining beats of one burst plus the write response latency
+of the memory for the last burst, and it does not depend on the length of the
+stream. The unit test measures it with the memory model at a response latency of
+up to 200 clocks and 30% ready (``make test-host_if``): the worst case seen was
+167 clocks. A pulse while no stream runs has no effect.
 
 Interrupts and counters
 =======================
