@@ -124,10 +124,20 @@ Weaknesses and limits
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's
        response. The interconnect should be reset with the block.
-   * - Host interface cases not tested
-     - Ring size clamping, disabling a ring in mid-burst, all rings loaded
-       at once, a full measurement ring, counter wrap and capture addresses
-       above 4 GB are not covered by a test.
+   * - Ring counters near 2^32
+     - ``top_host_rings`` takes CONSUMER of the result ring across 2^32,
+       which the host may write while the ring is disabled. PRODUCER of the
+       output rings, CONSUMER of the command ring and SEQUENCE are read-only
+       and count from reset, so no route through the ports brings them near
+       2^32 in a simulation, and their wrap is not tested.
+   * - Capture-out address above 4 GB
+     - The interface specification does not say what happens to bits
+       [63:32] of ``capture_address`` on the 32-bit bus. In
+       ``top_host_rings`` a capture-out to 0x1_0020_0000 ended with status 0
+       and wrote 0x0020_0000 to 0x0020_1FFF, so the upper word is dropped and
+       the stream overwrites low host memory. The test prints the outcome
+       and checks only the result record until the specification states a
+       rule.
    * - Accumulator noise floor per bin
      - The architecture forms the noise floor over all cells of a pass. The
        accumulator forms it per bin, because a pass such as 12 bins of 128

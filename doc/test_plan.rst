@@ -20,13 +20,21 @@ Combined build
 
 Every top-level test is compiled into one Verilator build, whose top module
 ``bul_tb_top`` (``dv/tests/common/bul_tb_top.sv``) instantiates the module of
-each test. The runner chooses the test at run time with ``+test=<name>``. The
-harness of the chosen test starts its clock and its reset, and the harnesses
-of the other tests never do, so their devices and their tests stay idle at no
-cost. A run whose ``+test`` selects no harness fails, so a test that is missing
-from ``bul_tb_top`` fails the suite and is never skipped. The build is shared
-by every top-level test and rebuilt only when a source or an option changes.
+each test and one device, a harness named ``u_device`` that holds
+``bul_baseband`` and the port assertions. The runner chooses the test at run
+time with ``+test=<name>``. The harness of the chosen test hands the device's
+interfaces to its test, drives the device's clock and reset, and starts its
+own clock. The harnesses of the other tests hand out idle interfaces and never
+start a clock, and their tests wait for selection at no cost. A run
+whose ``+test`` selects no harness fails, so a test that is missing from
+``bul_tb_top`` fails the suite and is never skipped. The build is shared by
+every top-level test and rebuilt only when a source or an option changes.
 ``TEST_BUILD=own make test-<name>`` builds the test alone for debugging.
+
+There is one device rather than one per test because Verilator 5 emits the
+scheduling code of every instance of a module separately. A first version with
+a device in each of the 12 harnesses generated 98 MB of C++ for the design
+instead of 8.6 MB.
 
 A top-level test joins the combined build when it has this shape:
 
@@ -41,13 +49,19 @@ A top-level test joins the combined build when it has this shape:
   include files must have names of their own.
 * The module ``tb_<name>`` has no ports and no parameters, instantiates
   ``bul_tb_harness`` once as ``u_harness`` and waits on ``u_harness.clk``
-  before it touches the device. The watchdog limit is the harness parameter
+  before it touches the device. ``u_harness.fe_if``, ``axil_if`` and
+  ``axi_if`` are virtual interfaces, so the test reads and drives them from
+  procedural code (models, tasks and clocked ``always`` blocks) and never from
+  a continuous assignment. The watchdog limit is the harness parameter
   ``MaxCycles`` or, at run time, ``u_harness.watchdog_limit`` (``+max_cycles=``
   overrides both).
-* An initial block that does anything before its first clock edge (reading
-  files, printing, ``$finish``, a ``+gen_search`` mode for ``pre_run.sh``)
-  begins with ``wait (u_harness.selected);``. Creating model objects may come
-  before it.
+* The test's initial block begins with ``wait (u_harness.selected);``, right
+  after its declarations, and the test has no other initial block. A test
+  that started its models in every copy would read files, print or call
+  ``$finish`` (for example in a ``+gen_search`` mode) in runs of other tests,
+  and its processes waiting on virtual-interface events would be woken at
+  every step: with the models of 12 tests started, ``top_track`` took 2.3
+  times the processor time of its own build.
 * ``pre_run.sh`` calls the simulator as ``"$SIM"``, which already carries the
   test's ``+test`` selection, and writes only under ``$BUILD``.
 * The test ends with ``$finish`` after it prints ``TEST PASSED`` or ``TEST
@@ -330,6 +344,36 @@ Verilator command on the same file list) with the seeds in the tests.
        against the chi-square window
      - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
        70 s)
+   * - ``top_host_rings``
+     - Ring cases from the interface specification and the register map,
+       with malformed commands as the record source: SIZE_LOG2 of 0 (two
+       slots, four records in the FIFO, one dropped, nothing written past
+       slot 1) and of 20 (one free slot of 65,536 takes exactly one record at
+       index 6), CONSUMER written to 2^32 - 6 while disabled and advanced
+       across 2^32 with the ring full on both sides, ``enable`` cleared while
+       a burst waits 600 clocks for its response (the burst completes, no
+       burst starts while disabled, records offered meanwhile get no number
+       and no count, the FIFO records follow in order after the enable),
+       all rings with 24 channels, 1 ms epochs and dumps, status commands
+       and a capture-out at once (no loss, capture equal to the reference),
+       a capture-out to an address above 4 GB, and a measurement ring held
+       full for four epochs (every epoch numbers its 24 records, sequence
+       gaps equal ``DROPPED``, the epoch of each record follows from its
+       sequence number)
+     - RESULT_HOST_RINGS
+   * - ``top_ring_rate``
+     - The record rate of the measurement ring over the 24 records of one
+       epoch and of the dump and result rings over a FIFO of records held
+       back by a full ring, with every write response at a latency of 40
+       clocks and no backpressure, against the stated rate
+       R(L) = min(1/10, 4 / (L + 16)) records per clock for the longest
+       latency L seen. Then the full load: 24 channels with 1 ms dumps,
+       epochs every millisecond, a cold search and a 1,024-word capture-out
+       for 6 ms with 70% ready and a response latency of 40 clocks, where
+       no record may be lost (no sequence gap, ``DROPPED`` and
+       ``EPOCHS_DROPPED`` unchanged) and the capture must equal the
+       reference
+     - RESULT_RING_RATE
 
 Design review findings
 ----------------------

@@ -5,8 +5,10 @@
 # Each row of dv/mutants/mutants.tsv whose unit is listed in
 # dv/mutants/units_in_ci.txt is applied to a copy of rtl/ and dv/ under
 # build/mutants/<id>/ and its test is run there. A failing test kills the
-# mutant. A build error, a changed line or a wall-clock time-out is no kill.
-# Every test named by a row is first run unchanged in build/mutants/baseline/.
+# mutant. A build error, a changed line or a wall-clock time-out is no kill,
+# and a row whose old text is no longer in its file is reported as line gone
+# and fails the run. Every test named by a row is first run unchanged in
+# build/mutants/baseline/, or taken from a make test pass on the same sources.
 # A row marked equivalent is proved again with its eqy or sby file from
 # dv/mutants/equivalence/, where @GOLD@ and @GATE@ stand for the repository
 # and the mutated copy. A waived row is counted, not run.
@@ -43,7 +45,7 @@ row_field() {
 # Run one test in a folder and print its outcome word
 run_in() {
   local dir="$1" test="$2" log="$3" status
-  (cd "$dir" && BUILD_JOBS=1 timeout --kill-after=20 "$limit" \
+  (cd "$dir" && BUILD_JOBS=1 BUILD_GROUPS=0 timeout --kill-after=20 "$limit" \
     bash dv/scripts/run_test.sh "$test") >"$log" 2>&1
   status=$?
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -81,13 +83,14 @@ run_baseline() {
 
 # Apply one mutant to a copy and run its test
 run_mutant() {
-  local id="$1" dir file line old new test outcome
+  local id="$1" dir file line old new test outcome start
   dir="$out/$id"
   file="$(row_field "$id" file)"
   line="$(row_field "$id" line)"
   old="$(row_field "$id" old)"
   new="$(row_field "$id" new)"
   test="$(row_field "$id" test)"
+  start=$SECONDS
   make_copy "$dir"
 
   # Replace the line only if it still holds the drawn text
@@ -108,8 +111,8 @@ lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 EOF
-    echo "line-gone" >"$dir/result"
-    echo "mutants: $id: line gone ($file:$line)"
+    echo "line gone" >"$dir/result"
+    echo "mutants: $id: line gone, the drawn text is not in $file"
     return
   fi
 
@@ -128,7 +131,7 @@ EOF
     passed) echo "survived" >"$dir/result" ;;
     *) echo "$outcome" >"$dir/result" ;;
   esac
-  echo "mutants: $id: $test: $(cat "$dir/result")"
+  echo "mutants: $id: $test: $(cat "$dir/result") in $((SECONDS - start)) s"
 }
 
 # Run the equivalence proof of a mutant on its copy
@@ -208,20 +211,31 @@ mapfile -t tests < <(for id in "${selected[@]}"; do
 done | sort -u)
 echo "mutants: ${#selected[@]} rows to run in ${#tests[@]} tests, ${#waived[@]} waived, ${#later[@]} wait for their units"
 
-# Share compiled C++ between the copies, since a mutant changes few of its files
+# Share compiled C++ between the copies, since a mutant changes few of its files.
+# Every generated file is compiled on its own (BUILD_GROUPS=0 in run_in), so
+# only the files that a mutant changes miss the cache.
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR="$root/$out/ccache"
   export CCACHE_BASEDIR="$root"
   export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=4G
   echo "mutants: compiling through ccache in $out/ccache"
 else
   echo "mutants: ccache not found, every copy is compiled in full"
 fi
 
-# Run the baselines first, then the mutants, two at a time
+# Run the baselines first, then the mutants, several at a time
+stage=$SECONDS
 for test in "${tests[@]}"; do echo "--baseline $test"; done | xargs -P "$jobs" -L 1 bash "$0"
+echo "mutants: baselines took $((SECONDS - stage)) s"
+stage=$SECONDS
 for id in "${selected[@]}"; do echo "--mutant $id"; done | xargs -P "$jobs" -L 1 bash "$0"
+echo "mutants: mutants took $((SECONDS - stage)) s, $jobs at a time"
+if command -v ccache >/dev/null; then
+  ccache --show-stats 2>/dev/null | grep -i -E "hits|misses" | head -n 4 | sed 's/^/mutants: ccache /'
+fi
 
 # Summarize
 passed=0
@@ -252,5 +266,6 @@ for id in "${waived[@]}"; do
 done
 echo
 echo "mutants: ${#waived[@]} waived, ${#later[@]} not yet in CI (${later[*]:-none})"
+echo "mutants: $SECONDS s in all"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -133,6 +133,7 @@ module tb_top_code_jitter;
     real means[NumOffsets], spreads[NumOffsets], crossings[NumDelays];
     real lowest, highest;
     int count_static, count_moving, counts[NumOffsets];
+    wait (u_harness.selected);
     axil = new(u_harness.axil_if, 64'd701);
     mem = new(u_harness.axi_if, 64'd702);
     host = new(axil, mem, 64'd703);
