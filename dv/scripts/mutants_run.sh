@@ -234,7 +234,7 @@ stage=$SECONDS
 for id in "${selected[@]}"; do echo "--mutant $id"; done | xargs -P "$jobs" -L 1 bash "$0"
 echo "mutants: mutants took $((SECONDS - stage)) s, $jobs at a time"
 if command -v ccache >/dev/null; then
-  ccache --show-stats 2>/dev/null | grep -i -E "hits|misses" | head -n 4 | sed 's/^/mutants: ccache /'
+  ccache --show-stats 2>/dev/null | grep -i -E "^ *(hits|misses)" | head -n 2 | sed "s/^ */mutants: ccache /"
 fi
 
 # Summarize
