@@ -277,8 +277,18 @@ routing has been run.
        systematic offset between the search cell and the tracking replica
        centre that the handoff arithmetic does not include.
    * - CI run time
-     - One run of ``.ci/run`` took 39 minutes on an 8-core machine and
-       118 minutes of processor time, so it is expected to take about an
-       hour on a 2-core machine, above the half hour that the CI aims at.
-       Each top-level test builds the whole design on its own, and each
-       mutant builds its unit test again.
+     - CI_TIME_TEXT
+   * - Processor time of a test in the combined build
+     - All top-level tests share one Verilator build with one device. In
+       paired runs of the first 10 ms of ``top_track`` with the same options
+       the combined build took 53.9 s of processor time and the test's own
+       build 35.0 s. Starting the models of the 12 unchosen tests had cost
+       2.3 times, which the wait for selection removed. A profile of the
+       first 300,000 clocks puts most of the remaining 1.5 times in
+       Verilator's trigger evaluation, which tests every event control of
+       every test at every step (24% of the time against 3% in the test's
+       own build). The combined build still saves about ten Verilator runs
+       and C++ compiles of the whole design per suite.
+   * - One build for all top-level tests
+     - A compile error in any top-level test or in the combined file list
+       fails every top-level test of the suite.

@@ -36,6 +36,46 @@ scheduling code of every instance of a module separately. A first version with
 a device in each of the 12 harnesses generated 98 MB of C++ for the design
 instead of 8.6 MB.
 
+Top-level builds compile the hot C++ with ``-O2`` (``OPT_FAST``, Verilator's
+default is ``-Os``) and use ``-x-assign fast``. Initial values stay random
+(``-x-initial unique`` and ``+verilator+rand+reset+2``), assertions stay on,
+and nothing is traced. The table gives the processor time of the first 10 ms
+of ``top_track`` (982,080 clocks, ``+max_cycles=1000000``). Each pair of rows
+ran at the same time on the same loaded machine, so compare rows of one pair
+only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 22 28
+
+   * - Pair
+     - Build
+     - Processor time
+     - Clocks per processor second
+   * - A
+     - test alone, ``-Os``, ``-x-assign unique``
+     - 35.0 s
+     - 28,100
+   * - A
+     - combined, ``-Os``, ``-x-assign unique``
+     - 53.9 s
+     - 18,200
+   * - B
+     - combined, ``-Os``, ``-x-assign unique``
+     - 56.9 s
+     - 17,300
+   * - B
+     - combined, ``-O2``, ``-x-assign fast``
+     - 46.5 s
+     - 21,100
+
+The options take 18% off the processor time. The combined build is still
+about 1.5 times slower per test than a build of the test alone, mostly in the
+evaluation of the event triggers of all tests at every step (see the known
+issues), so a top-level test runs at about 0.8 times the speed of its own
+build with the old options, while the suite builds the design once instead of
+once per test.
+
 A top-level test joins the combined build when it has this shape:
 
 * The folder is ``dv/tests/<name>`` and holds ``tb.f`` and
@@ -360,7 +400,10 @@ Verilator command on the same file list) with the seeds in the tests.
        full for four epochs (every epoch numbers its 24 records, sequence
        gaps equal ``DROPPED``, the epoch of each record follows from its
        sequence number)
-     - RESULT_HOST_RINGS
+     - passes (70 checks, 25 ms of block time, 105 s of processor time).
+       The capture-out above 4 GB ended with status 0 and wrote to
+       0x0020_0000, which the specification does not rule on (see the
+       known issues)
    * - ``top_ring_rate``
      - The record rate of the measurement ring over the 24 records of one
        epoch and of the dump and result rings over a FIFO of records held
@@ -373,7 +416,11 @@ Verilator command on the same file list) with the seeds in the tests.
        no record may be lost (no sequence gap, ``DROPPED`` and
        ``EPOCHS_DROPPED`` unchanged) and the capture must equal the
        reference
-     - RESULT_RING_RATE
+     - passes (43 checks, 19 ms of block time). At a response latency of up
+       to 41 clocks the measurement ring wrote 24 records at 12.6 clocks per
+       record (stated at most 14.2), the dump and result rings 4 records at
+       10.0 clocks per record, the W-channel limit. Under the full load no
+       record was lost (168 measurement, 179 dump and 25 result records)
 
 Design review findings
 ----------------------
