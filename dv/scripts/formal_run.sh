@@ -37,6 +37,7 @@ for sby_file in "${proofs[@]}"; do
     continue
   fi
   echo "formal: $name: running"
+  start=$SECONDS
   log="$out/$name.log"
   timeout --kill-after=10 "$limit" sby -f -d "$out/$name" "$sby_file" >"$log" 2>&1
   status=$?
@@ -51,18 +52,19 @@ for sby_file in "${proofs[@]}"; do
   fi
 
   if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
-    echo "formal: $name: PASS ($kind)"
+    echo "formal: $name: PASS ($kind) in $((SECONDS - start)) s"
     passed=$((passed + 1))
   else
     result="$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -c7-)"
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
       result="TIMEOUT after ${limit} s"
     fi
-    echo "formal: $name: FAIL (${result:-no result}, log $log)"
+    echo "formal: $name: FAIL (${result:-no result}, log $log) in $((SECONDS - start)) s"
     grep -E "failed assertion|ERROR" "$log" | head -n 5
     failed=$((failed + 1))
   fi
 done
 
+echo "formal: $SECONDS s in all"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
