@@ -289,6 +289,13 @@ routing has been run.
        every test at every step (24% of the time against 3% in the test's
        own build). The combined build still saves about ten Verilator runs
        and C++ compiles of the whole design per suite.
+   * - Mutant rows whose lines are gone
+     - After the host interface changes the drawn text of M08
+       (``bul_host_banks.sv``) and M10 (``bul_host_capture_out.sv``) is no
+       longer in its file, and the text of M09 (``bul_loop_processor.sv``)
+       is no longer at its line but appears twice, so the line cannot be
+       followed. ``make mutants`` reports the three as line gone and fails
+       until they are replaced by a new draw.
    * - One build for all top-level tests
      - A compile error in any top-level test or in the combined file list
        fails every top-level test of the suite.

@@ -41,9 +41,13 @@ if [ "${#top[@]}" -gt 0 ]; then
   ) &
 fi
 
-# Run the unit tests first, the top-level tests wait for their build
-printf '%s\n' "${unit[@]}" "${top[@]}" | xargs -P "$jobs" -I{} bash -c \
-  'bash dv/scripts/run_test.sh {} > build/test/{}.out 2>&1; echo $? > build/test/{}.status; tail -n 1 build/test/{}.out'
+# Run the unit tests first at a lower priority, so that the combined build on
+# the critical path gets the processors first. The top-level tests wait for it.
+printf '10 %s\n' "${unit[@]}" | sed '/^10 $/d' >build/test/order.txt
+printf '0 %s\n' "${top[@]}" | sed '/^0 $/d' >>build/test/order.txt
+xargs -P "$jobs" -L 1 bash -c \
+  'nice -n "$0" bash dv/scripts/run_test.sh "$1" > "build/test/$1.out" 2>&1; echo $? > "build/test/$1.status"; tail -n 1 "build/test/$1.out"' \
+  <build/test/order.txt
 wait
 
 passed=0
