@@ -86,15 +86,18 @@ present. The write is then performed in the next clock, and BVALID rises at the
 end of that clock. The slave takes no new write address or data until the
 response has been accepted.
 
-Reads pass through a pipeline of three clocks after the read address is
-accepted. In the first clock the address is held. In the second the address is
-decoded, and the decode and a copy of the address are registered for the part
-of the unit that owns the register. In the third clock the read is performed,
-that is, the owning part selects the register through its multiplexer and the
-value is registered at the end of the clock. The slave then registers the data
-and the response, and RVALID rises one clock later, four clocks after the
-address handshake. ARREADY stays low from the address handshake until RDATA has
-been accepted, so one read is in the pipeline at a time. A read and a write
+Reads pass through a pipeline. In the first clock after the address handshake
+the address is held. In the second the address is decoded, and the part of the
+unit that owns the register registers its decode. The channel, search and
+assistance banks register one-hot selects of the bank, the channel or entry
+and the word, and the other parts register a copy of the address. In the third
+clock the banks register one enable per register word and the other parts
+copy the address again. In the fourth clock the read is performed, that is,
+every part selects its register and registers the value at the end of the
+clock. In the fifth clock the slave registers the data and the response, and
+RVALID is high from the end of that clock. ARREADY stays low from the address
+handshake until RDATA has been accepted, so one read is in the pipeline at a
+time. A read and a write
 performed in the same clock are independent, and the read returns the value
 from before the write.
 
@@ -207,9 +210,10 @@ The write sources are granted in round-robin order. The order among sources that
 write address and then every beat of its burst before the next source is
 granted, so write data always follows write address order. The first beat can
 be presented before or in the same clock as the address, as AXI4 allows. The
-record writers drive WVALID from registers. The capture-out stream passes
-``dma_valid_i`` through to WVALID and WREADY through to ``dma_ready_o`` while
-its burst holds the grant. Other sources can be granted while earlier
+record writers drive WVALID from registers. The capture-out stream holds up to
+two DMA words in a buffer and drives WVALID from it, and ``dma_ready_o`` is
+high while the buffer has room, so no handshake passes straight from the
+buffer DMA port to the AXI4 port. Other sources can be granted while earlier
 bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
 are high outside reset, because every source can always take its responses.
 
@@ -312,7 +316,10 @@ At an epoch each lane gives 12 ``meas_entry_t`` on ``meas_valid_i[lane]``, one
 per clock, and there is no backpressure. The epoch begins in the first clock in
 which either lane gives an entry and ends when both lanes have given 12. The
 unit stores the epoch with the ``chan_status_i`` value of each entry's channel
-in the clock the entry arrives. One epoch is buffered.
+in the clock the entry arrives. One epoch is buffered. Every entry of an epoch
+carries the same ``epoch_number`` and ``sample_count``, because all channels
+latch on one DFE sample, so the unit stores them once from the first entry
+and checks the other entries against them with an assertion.
 
 After the epoch ends, the unit forms one ``meas_record_t`` for each entry whose
 ``active`` bit is set, lane 0 entries first, each lane in arrival order, and
@@ -356,7 +363,9 @@ Capture-out
 
 ``capout_ready_o`` is high while no capture-out stream runs. A request is taken
 with the region, the first word offset, the number of 64-bit words and the host
-address (bits [2:0] are ignored). The unit cuts the stream into bursts of at
+address (bits [2:0] are ignored, and bits [63:32] are ignored because the
+manager has a 32-bit address, so an address above 4 GB wraps into the low
+4 GB). The unit cuts the stream into bursts of at
 most 16 beats that never cross a 4 KB address boundary. For each burst it
 passes the region, the burst's first word offset and its number of words to
 the buffer on ``dma_req_*``, and writes the words it receives to the burst's

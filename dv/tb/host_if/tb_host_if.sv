@@ -764,6 +764,7 @@ module tb_host_if;
   logic [3:0] m_w_strb;
   logic m_rd_held = 1'b0;
   logic m_rd_decode = 1'b0;
+  logic m_rd_select = 1'b0;
   logic [15:0] m_rd_addr;
   logic [31:0] rd_exp_data[$];
   logic [31:0] rd_exp_mask[$];
@@ -1080,6 +1081,7 @@ module tb_host_if;
       m_w_held = 1'b0;
       m_rd_held = 1'b0;
       m_rd_decode = 1'b0;
+      m_rd_select = 1'b0;
       rd_exp_data.delete();
       rd_exp_mask.delete();
       rd_exp_err.delete();
@@ -1091,14 +1093,18 @@ module tb_host_if;
       logic e;
       check_outputs();
 
-      // Reads see the state before the updates of the clock after the decode
-      if (m_rd_decode) begin
+      // Reads see the state before the updates of the second clock after the decode
+      if (m_rd_select) begin
         model_read(m_rd_addr, d, m, e);
         rd_exp_data.push_back(d);
         rd_exp_mask.push_back(m);
         rd_exp_err.push_back(e);
         rd_exp_addr.push_back(m_rd_addr);
         if (m_rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
+        m_rd_select = 1'b0;
+      end
+      if (m_rd_decode) begin
+        m_rd_select = 1'b1;
         m_rd_decode = 1'b0;
       end
       if (m_rd_held) begin
@@ -2110,7 +2116,8 @@ module tb_host_if;
               rate >= 0.7 * stated_rate(200), 1);
   endtask
 
-  function automatic meas_entry_t random_entry(int c, logic active, int epoch);
+  function automatic meas_entry_t random_entry(int c, logic active, int epoch,
+                                               logic [47:0] sample_count);
     meas_entry_t e;
     e.active = active;
     e.channel = ChanW'(c);
@@ -2118,7 +2125,7 @@ module tb_host_if;
     e.generation = GenW'($urandom());
     e.assignment = AssignW'($urandom());
     e.epoch_number = 32'(epoch);
-    e.sample_count = {16'($urandom()), 32'($urandom())};
+    e.sample_count = sample_count;
     e.code_chip = ChipW'($urandom_range(0, 1022));
     e.code_frac_1024 = 10'($urandom());
     e.code_epochs = $urandom();
@@ -2155,8 +2162,10 @@ module tb_host_if;
 
   task automatic drive_epoch(int epoch, int gap, bit record);
     meas_entry_t entries[NumChannels];
+    // Every channel latches on the same sample
+    logic [47:0] epoch_sample = {16'($urandom()), 32'($urandom())};
     for (int c = 0; c < NumChannels; c++) begin
-      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch);
+      entries[c] = random_entry(c, $urandom_range(0, 2) != 0, epoch, epoch_sample);
       chan_status[c] = '{
           mode: track_mode_e'($urandom()),
           pll_lock: 1'($urandom()),
