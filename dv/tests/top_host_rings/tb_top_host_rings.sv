@@ -465,17 +465,18 @@ module tb_top_host_rings;
              captured);
   endtask
 
-  // Capture-out to an address above 4 GB on the 32-bit bus
+  // Capture-out to an address above 4 GB: bits [63:32] are ignored on the 32-bit bus
   task automatic capture_above_4gb();
     command_t command;
     result_record_t record;
     bit found;
     int first;
     int waited;
-    bit [31:0] lowest, highest;
+    int mismatches;
+    bit [31:0] low_address;
     $display("top_host_rings: capture-out to %016h", HighCapture);
+    low_address = HighCapture[31:0];
     host.received[host.RingResult].delete();
-    boards[host.RingResult].restart(longint'(host.ring_consumer[host.RingResult]));
     first   = capture_addresses.size();
     command = capture_out(HighCapture);
     host.push_command(command);
@@ -490,16 +491,26 @@ module tb_top_host_rings;
         if (record.command_id == command.command_id) found = 1;
       end
     end
-    check(found && record.last_of_command, "no result record for the capture-out above 4 GB");
-    lowest  = '1;
-    highest = '0;
-    for (int i = first; i < capture_addresses.size(); i++) begin
-      if (capture_addresses[i] < lowest) lowest = capture_addresses[i];
-      if (capture_addresses[i] > highest) highest = capture_addresses[i];
-    end
-    $display(
-        "top_host_rings: capture-out above 4 GB ended with status %0d, %0d bursts from %08h to %08h",
-        record.header.flags, capture_addresses.size() - first, lowest, highest);
+    check(found && record.last_of_command && record.header.flags == 8'(ResultOk), $sformatf(
+          "capture-out above 4 GB: record found %0d, status %0d", found, record.header.flags));
+    for (int i = first; i < capture_addresses.size(); i++)
+      check(
+          capture_addresses[i] >= low_address
+          && capture_addresses[i] < low_address + 32'(CaptureWords * 8),
+          $sformatf(
+          "capture-out burst at %08h, outside %08h plus %0d words",
+          capture_addresses[i],
+          low_address,
+          CaptureWords
+          ));
+    mismatches = 0;
+    for (int w = 0; w < CaptureWords; w++)
+      if (mem.read_word(low_address + 32'(w * 8)) !== ref_model.region_word(RegionMs, w))
+        mismatches++;
+    check(mismatches == 0, $sformatf(
+          "%0d of %0d words differ at the low 32 bits of the address", mismatches, CaptureWords));
+    $display("top_host_rings: capture-out above 4 GB wrote %0d bursts at %08h",
+             capture_addresses.size() - first, low_address);
   endtask
 
   // A stalled measurement ring: records drop and the sequence shows it
