@@ -38,6 +38,64 @@ class bul_sat;
   endfunction
 endclass
 
+// Narrowband jammer, a carrier whose frequency may drift or sweep
+class bul_jammer;
+  real freq_hz = 4.2e6;  // at sample 0, real input frequency (IF included)
+  real jn_db = 0.0;  // jammer power relative to the noise power
+  real phase_cycles = 0.0;
+  real rate_hz_s = 0.0;  // linear drift
+  real sweep_hz = 0.0;  // peak deviation of a sinusoidal sweep
+  real sweep_period_s = 0.0;
+  bit enable = 1;
+
+  function new(real freq_hz = 4.2e6, real jn_db = 0.0);
+    this.freq_hz = freq_hz;
+    this.jn_db   = jn_db;
+  endfunction
+
+  // Instantaneous frequency at time t
+  function real frequency(real t);
+    real value;
+    value = freq_hz + rate_hz_s * t;
+    if (sweep_period_s > 0.0) value += sweep_hz * $sin(6.283185307179586 * t / sweep_period_s);
+    return value;
+  endfunction
+
+  // Phase in cycles at time t, the integral of the frequency
+  function real cycles(real t);
+    real value;
+    value = phase_cycles + freq_hz * t + 0.5 * rate_hz_s * t * t;
+    if (sweep_period_s > 0.0)
+      value += sweep_hz * sweep_period_s / 6.283185307179586 * (1.0 - $cos(
+          6.283185307179586 * t / sweep_period_s
+      ));
+    return value;
+  endfunction
+endclass
+
+// Train of RF pulses, each a carrier burst of fixed width
+class bul_pulse_train;
+  longint period = 16368;  // front-end samples
+  longint width = 16;
+  longint offset = 0;  // sample of the first pulse
+  real amplitude = 30.0;  // peak, in noise sigma at the reference gain
+  real freq_hz = 4.3e6;
+  bit enable = 1;
+
+  function new(longint period = 16368, longint width = 16, real amplitude = 30.0);
+    this.period = period;
+    this.width = width;
+    this.amplitude = amplitude;
+  endfunction
+
+  function bit active(longint k);
+    longint position;
+    if (!enable || k < offset || period <= 0) return 0;
+    position = (k - offset) % period;
+    return position < width;
+  endfunction
+endclass
+
 // Truth of one satellite at one front-end sample
 typedef struct {
   longint sample;
@@ -77,6 +135,15 @@ class bul_fe_model;
   longint samples_since_reset = 0;
   bit [2:0] produced[$];  // samples since the last reset, for the reference model
   bit keep_samples = 1;
+
+  // Interferers and the gain law of the front end
+  bul_jammer jammers[$];
+  bul_pulse_train pulses[$];
+  bit gain_law = 0;  // scale the input by the gain code on fe_gain_o
+  real gain_db_per_code = 1.0;
+  int gain_reference = 32;  // code at which the input has the level below
+  real input_level_db = 0.0;  // input gain relative to noise_sigma at the reference code
+  logic [5:0] gain_code = '0;  // code on fe_gain_o at the last strobe
 
   // Truth log at a fixed interval
   int truth_interval = 16368;
@@ -195,11 +262,56 @@ class bul_fe_model;
     bit [2:0] code;
     if (truth_interval > 0 && sample_index % truth_interval == 0)
       foreach (sats[s]) truth_log.push_back(truth(s, sample_index));
-    code = quantize(input_value(sample_index));
+    code = quantize(scaled_input(input_value(sample_index) + interference(sample_index)));
     sample_index++;
     samples_since_reset++;
     if (keep_samples) produced.push_back(code);
     return code;
+  endfunction
+
+  function void add_jammer(bul_jammer jammer);
+    jammers.push_back(jammer);
+  endfunction
+
+  function void add_pulses(bul_pulse_train train);
+    pulses.push_back(train);
+  endfunction
+
+  // Sum the jammers and pulse trains at a sample, in units of the reference gain
+  function real interference(longint k);
+    real value;
+    real t;
+    real phase;
+    t = real'(k) / SampleRate;
+    value = 0.0;
+    foreach (jammers[j]) begin
+      if (!jammers[j].enable) continue;
+      phase = jammers[j].cycles(t);
+      phase = phase - $floor(phase);
+      value += noise_sigma * $sqrt(2.0 * $pow(10.0, jammers[j].jn_db / 10.0)) * $cos(TwoPi * phase);
+    end
+    foreach (pulses[p]) begin
+      if (!pulses[p].active(k)) continue;
+      phase = pulses[p].freq_hz * t;
+      phase = phase - $floor(phase);
+      value += pulses[p].amplitude * noise_sigma * $cos(TwoPi * phase);
+    end
+    return value;
+  endfunction
+
+  // Return the input gain of the front end as a voltage ratio
+  function real gain_ratio();
+    if (!gain_law) return 1.0;
+    return $pow(
+        10.0,
+        (input_level_db + gain_db_per_code * (real'(gain_code) - real'(gain_reference))) / 20.0
+    );
+  endfunction
+
+  // Apply the gain law before the converter, whose thresholds stay fixed
+  function real scaled_input(real value);
+    if (!gain_law) return value;
+    return value * gain_ratio();
   endfunction
 
   // Drive one strobe every six clocks, restarting the count after each reset
@@ -232,6 +344,7 @@ class bul_fe_model;
         continue;
       end
       if (phase == 0) begin
+        gain_code = vif.fe_gain;
         vif.fe_sample <= next_sample();
         vif.fe_valid  <= 1'b1;
       end else begin
