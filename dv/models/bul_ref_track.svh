@@ -84,9 +84,6 @@ class bul_ref_track;
   bit [NumChannels-1:0] pending_valid;
   chan_cfg_t active[NumChannels];
   bit [GenW-1:0] active_generation[NumChannels];
-  bit three_bit;
-  bit [31:0] if_freq;
-  int requant_shift;
   bit epoch_enable;
   int epoch_period;
   bit request_pending;
@@ -105,6 +102,7 @@ class bul_ref_track;
   int segment;
   int fe_next;
   int write_next;
+  int dfe_write_next;
   bit segment_started;
   int errors = 0;
 
@@ -127,6 +125,7 @@ class bul_ref_track;
     segment = -1;
     fe_next = 0;
     write_next = 0;
+    dfe_write_next = 0;
   endfunction
 
   function void error(string message);
@@ -152,9 +151,6 @@ class bul_ref_track;
     end
     dirty = '0;
     pending_valid = '0;
-    three_bit = 0;
-    if_freq = 32'h4000_0000;
-    requant_shift = 0;
     epoch_enable = 0;
     epoch_period = 1000;
     request_pending = 0;
@@ -163,6 +159,7 @@ class bul_ref_track;
     epoch_counter = '0;
     loop.reset();
     dfe.reset();
+    dfe.reset_registers();
     segment_started = 0;
   endfunction
 
@@ -229,17 +226,6 @@ class bul_ref_track;
         end
       end
       16'h0028: if (write.data[0]) request_pending = 1;
-      16'h0100: begin
-        bit [31:0] value;
-        value = merge({20'b0, 4'(requant_shift), 7'b0, three_bit}, write.data, write.strobe);
-        if (segment_started) error("DFE_CONTROL written while samples run, not modelled");
-        three_bit = value[0];
-        requant_shift = int'(value[11:8]);
-      end
-      16'h0104: begin
-        if (segment_started) error("IF_FREQ written while samples run, not modelled");
-        if_freq = merge(if_freq, write.data, write.strobe);
-      end
       16'h0200: epoch_enable = merge({31'b0, epoch_enable}, write.data, write.strobe) & 1;
       16'h0204: epoch_period = int'(merge(32'(epoch_period), write.data, write.strobe) & 32'hFFFF);
       default:  ;
@@ -254,6 +240,20 @@ class bul_ref_track;
     end
   endfunction
 
+  // Pass the DFE and commit writes of the segment to the DFE model
+  function void forward_dfe_writes(longint clock);
+    while (dfe_write_next < monitor.writes.size()
+           && monitor.writes[dfe_write_next].segment <= segment
+           && monitor.writes[dfe_write_next].clock <= clock) begin
+      bul_reg_write_t write;
+      write = monitor.writes[dfe_write_next];
+      dfe_write_next++;
+      if (write.segment < segment) continue;
+      if (write.address == 16'h0008 || (write.address >= 16'h0100 && write.address < 16'h0200))
+        dfe.write(write.clock, write.address, write.data, write.strobe);
+    end
+  endfunction
+
   // Move to the next segment of the logs when the current one has ended
   function bit next_segment();
     int next;
@@ -263,6 +263,9 @@ class bul_ref_track;
     segment = next;
     while (write_next < monitor.writes.size() && monitor.writes[write_next].segment < segment)
     write_next++;
+    while (dfe_write_next < monitor.writes.size()
+           && monitor.writes[dfe_write_next].segment < segment)
+    dfe_write_next++;
     reset_block();
     return 1;
   endfunction
@@ -281,16 +284,18 @@ class bul_ref_track;
       edge_t = monitor.fe_edge[fe_next+1] + 11;
       if (edge_t + 16 > limit_edge) return;
 
-      // Configure the DFE before the first sample of the segment
+      // Hand the DFE model every write up to the last stage of the sample pair
+      forward_dfe_writes(edge_t + 1);
       if (!segment_started) begin
         apply_writes_until(monitor.fe_edge[fe_next] - 1);
-        dfe.three_bit = three_bit;
-        dfe.if_freq = if_freq;
-        dfe.requant_shift = requant_shift;
         segment_started = 1;
       end
-      void'(dfe.push(monitor.fe_code[fe_next], dfe_i, dfe_q, full_i, full_q));
-      if (!dfe.push(monitor.fe_code[fe_next+1], dfe_i, dfe_q, full_i, full_q))
+      void'(dfe.push(
+          monitor.fe_code[fe_next], dfe_i, dfe_q, full_i, full_q, monitor.fe_edge[fe_next]
+      ));
+      if (!dfe.push(
+              monitor.fe_code[fe_next+1], dfe_i, dfe_q, full_i, full_q, monitor.fe_edge[fe_next+1]
+          ))
         error("DFE model out of step");
       fe_next += 2;
       sample (edge_t, dfe_i, dfe_q);

@@ -294,7 +294,7 @@ class bul_ref_track_env;
 
   // Count every error source
   function int total_errors();
-    return errors + model.errors + monitor.timing_errors + axil.errors + host.mem.protocol_errors;
+    return errors + model.errors + model.dfe.errors + monitor.timing_errors + axil.errors + host.mem.protocol_errors;
   endfunction
 
   // Read the live sample counter
