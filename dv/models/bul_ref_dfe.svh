@@ -599,3 +599,56 @@ class bul_ref_dfe;
     return 32'(longint'($floor(hz / 8.184e6 * 4294967296.0 + 0.5)));
   endfunction
 endclass
+
+// Log the gain code on fe_gain_o, labelled by clock like the tracking monitor
+class bul_dfe_gain_monitor;
+  virtual bul_fe_if vif;
+  longint clock = 0;
+  bul_gain_event_t events[$];
+  local int last = 0;
+
+  function new(virtual bul_fe_if vif);
+    this.vif = vif;
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      clock++;
+      if (vif.rst_n !== 1'b1) begin
+        last = 0;
+        continue;
+      end
+      if (vif.fe_gain !== 6'(last)) begin
+        last = int'(vif.fe_gain);
+        events.push_back('{clock: clock, gain: int'(vif.fe_gain)});
+      end
+    end
+  endtask
+
+  // Compare the logged gain changes with the model, return the number of differences
+  function int compare(bul_gain_event_t expected[$], string name);
+    int differences;
+    differences = 0;
+    if (events.size() != expected.size()) begin
+      differences++;
+      $display("ERROR %s: %0d gain changes on fe_gain_o, the model has %0d", name, events.size(),
+               expected.size());
+    end
+    for (int i = 0; i < events.size() && i < expected.size(); i++) begin
+      if (events[i] == expected[i]) continue;
+      differences++;
+      if (differences <= 5)
+        $display(
+            "ERROR %s: gain change %0d is %0d in clock %0d, the model has %0d in clock %0d",
+            name,
+            i,
+            events[i].gain,
+            events[i].clock,
+            expected[i].gain,
+            expected[i].clock
+        );
+    end
+    return differences;
+  endfunction
+endclass
