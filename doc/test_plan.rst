@@ -42,13 +42,19 @@ the interfaces, the device and the port assertions.
        code delay, Doppler, Doppler rate, 50 bps data, C/N0 and multipath
        echoes, plus thermal noise, a narrowband jammer and pulses. The code
        and carrier phase of each satellite are exact functions of the sample
-       number (the truth) and are logged every millisecond.
+       number (the truth) and are logged every millisecond. Jammers (any
+       number, each a carrier with a power relative to the noise, a linear
+       drift and a sinusoidal sweep) and trains of RF pulses (period, width,
+       peak amplitude and carrier) sit in front of the gain law described in
+       *Front end*.
      - every top-level test and ``model_selftest``. The ``top_search``
        scenario uses every feature: data bits, Doppler rate, an echo, a
        jammer at -10 dB J/N and pulses.
    * - ``bul_ref_dfe``
-     - DFE arithmetic: input decoding, IF NCO table, mixer, half-band filter
-       and requantizer, bit-exact
+     - DFE arithmetic: input decoding, pulse blanker, AGC histograms and gain,
+       IF NCO table, mixer, half-band filter, both adaptive notches with their
+       CORDIC, the notch bank apply rule and the requantizer, bit-exact. Driven
+       from the pins it takes every DFE register write with its clock.
      - ``model_selftest``, ``top_search``, ``top_acq``, ``top_false_alarm``
    * - ``bul_ref_resampler``
      - Interval sums, adaptive 2-bit requantizer and block tags, bit-exact

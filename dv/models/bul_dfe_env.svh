@@ -31,15 +31,17 @@ class bul_dfe_env;
   bul_ref_track_env env;
   bul_axil_driver axil;
   bul_host_model host;
-  bul_dfe_gain_monitor gain_monitor;
+  bul_dfe_pin_monitor pins;
   string name;
   int histograms_checked = 0;
 
-  function new(bul_ref_track_env env, bul_dfe_gain_monitor gain_monitor);
-    this.env = env;
+  int reads_checked = 0;
+
+  function new(bul_ref_track_env env, bul_dfe_pin_monitor pins);
+    this.env  = env;
     this.axil = env.axil;
     this.host = env.host;
-    this.gain_monitor = gain_monitor;
+    this.pins = pins;
     this.name = env.name;
   endfunction
 
@@ -72,7 +74,7 @@ class bul_dfe_env;
         | (32'(settings.manual_gain) << 16);
   endfunction
 
-  // Write every direct DFE register
+  // Write every direct DFE register, starting an enabled AGC from the manual gain
   task automatic write_dfe(bul_dfe_settings_t settings);
     axil.write(16'h0108, 32'(settings.blanker_threshold));
     axil.write(16'h010C, 32'(settings.blanker_window));
@@ -82,6 +84,12 @@ class bul_dfe_env;
     axil.write(16'h0120,
                32'(settings.gain_min) | (32'(settings.gain_max) << 8)
                | (32'(settings.step) << 16) | (32'(settings.hold) << 24));
+    if (settings.agc_enable) begin
+      bul_dfe_settings_t manual;
+      manual = settings;
+      manual.agc_enable = 0;
+      axil.write(16'h0100, control_word(manual));
+    end
     axil.write(16'h0100, control_word(settings));
   endtask
 
@@ -151,44 +159,178 @@ class bul_dfe_env;
              status_before[5:0]);
   endtask
 
-  // Compare the settled status registers and fe_gain_o with the model once the samples stopped
-  task automatic check_final();
+  // Read every DFE status register once
+  task automatic read_status();
     bit [31:0] value;
-    bul_ref_dfe model;
-    model = dfe();
     axil.read(RegBlankedCount, value);
-    env.check(value == 32'(model.blanked_count), $sformatf(
-              "BLANKED_COUNT reads %0d, the model blanked %0d", value, model.blanked_count));
     axil.read(RegAgcStatus, value);
-    env.check(int'(value[5:0]) == model.gain && int'(value[31:16]) == model.window_count, $sformatf(
-              "AGC_STATUS reads gain %0d window %0d, the model has %0d and %0d",
-              value[5:0],
-              value[31:16],
-              model.gain,
-              model.window_count
-              ));
-    for (int c = 0; c < AgcCodes; c++) begin
-      axil.read(RegAgcHist + 16'(4 * c), value);
-      env.check(int'(value) == model.histogram[c], $sformatf(
-                "AGC_HIST%0d reads %0d, the model has %0d", c, value, model.histogram[c]));
-    end
+    for (int c = 0; c < AgcCodes; c++) axil.read(RegAgcHist + 16'(4 * c), value);
+    axil.read(RegNotchGeneration, value);
     for (int i = 0; i < NumNotches; i++) begin
       axil.read(RegNotchFound + 16'(8 * i), value);
-      env.check(value == model.notch_found[i], $sformatf(
-                "NOTCH%0d_FOUND reads %08h, the model has %08h", i, value, model.notch_found[i]));
       axil.read(RegNotchFound + 16'(8 * i + 4), value);
-      env.check(value == model.notch_power[i], $sformatf(
-                "NOTCH%0d_POWER reads %0d, the model has %0d", i, value, model.notch_power[i]));
     end
-    axil.read(RegNotchGeneration, value);
-    env.check(value[15:0] == model.notch_generation, $sformatf(
-              "NOTCH_GENERATION reads %0d, the model has %0d", value, model.notch_generation));
-    env.errors += gain_monitor.compare(model.gain_events, name);
+  endtask
+
+  // Values a status register can show in a read performed in a clock. The unit document gives
+  // the clock of each update inside the DFE but not the delay to the register read, so every
+  // value the model held in the last Slack clocks is accepted.
+  function void status_candidates(bit [15:0] address, longint clock, output bit [31:0] values[$]);
+    localparam int Slack = 30;
+    bul_ref_dfe model;
+    model = dfe();
+    values.delete();
+    if (address == RegBlankedCount || address == RegAgcStatus
+        || (address >= RegAgcHist && address < RegAgcHist + 16'h20)) begin
+      bul_dfe_count_event_t state;
+      int first;
+      state = '{clock: 0, blanked_count: 0, window_count: 0, window_index: -1};
+      first = 0;
+      foreach (model.count_events[e]) begin
+        if (model.count_events[e].clock > clock) break;
+        if (model.count_events[e].clock < clock - Slack) begin
+          state = model.count_events[e];
+          continue;
+        end
+        if (!first) begin
+          first = 1;
+          count_value(address, state, clock, values);
+        end
+        count_value(address, model.count_events[e], clock, values);
+      end
+      if (!first) count_value(address, state, clock, values);
+      return;
+    end
+    if (address == RegNotchGeneration
+        || (address >= RegNotchFound && address < RegNotchFound + 16'h10)) begin
+      int index, word;
+      bit [31:0] previous;
+      index = int'(address[3]);
+      word = int'(address[2]);
+      previous = '0;
+      foreach (model.notch_events[e]) begin
+        bit [31:0] value;
+        if (model.notch_events[e].clock > clock) break;
+        if (address == RegNotchGeneration) value = 32'(model.notch_events[e].generation);
+        else if (word == 0) value = model.notch_events[e].found[index];
+        else value = model.notch_events[e].power[index];
+        if (model.notch_events[e].clock < clock - Slack) begin
+          previous = value;
+          continue;
+        end
+        if (values.size() == 0) values.push_back(previous);
+        values.push_back(value);
+      end
+      if (values.size() == 0) values.push_back(previous);
+    end
+  endfunction
+
+  // Add the value of a counter register for one state of the model
+  function void count_value(bit [15:0] address, bul_dfe_count_event_t state, longint clock,
+                            ref bit [31:0] values[$]);
+    bul_ref_dfe model;
+    model = dfe();
+    if (address == RegBlankedCount) begin
+      values.push_back(32'(state.blanked_count));
+    end else if (address == RegAgcStatus) begin
+      int gains[$];
+      gains.push_back(0);
+      foreach (model.gain_events[g]) begin
+        if (model.gain_events[g].clock > clock) break;
+        if (model.gain_events[g].clock < clock - 30) gains[0] = model.gain_events[g].gain;
+        else gains.push_back(model.gain_events[g].gain);
+      end
+      foreach (gains[g]) values.push_back({16'(state.window_count), 10'b0, 6'(gains[g])});
+    end else begin
+      int code;
+      code = int'(address - RegAgcHist) / 4;
+      values.push_back(
+          state.window_index < 0 ? 32'h0 : 32'(model.histograms[state.window_index][code]));
+    end
+  endfunction
+
+  // Compare every logged read of a DFE status register with the model
+  function void check_reads(longint up_to);
+    foreach (pins.reads[r]) begin
+      bul_reg_read_t read;
+      bit [31:0] values[$];
+      bit found;
+      read = pins.reads[r];
+      if (read.clock > up_to) break;
+      if (!(read.address == RegBlankedCount || read.address == RegAgcStatus
+            || (read.address >= RegAgcHist && read.address < RegAgcHist + 16'h20)
+            || read.address == RegNotchGeneration
+            || (read.address >= RegNotchFound && read.address < RegNotchFound + 16'h10)))
+        continue;
+      status_candidates(read.address, read.clock, values);
+      found = 0;
+      foreach (values[v]) if (values[v] == read.data) found = 1;
+      reads_checked++;
+      env.check(found, $sformatf(
+                "read of %04h in clock %0d gave %08h, the model held %p",
+                read.address,
+                read.clock,
+                read.data,
+                values
+                ));
+    end
+  endfunction
+
+  // End a run with the samples still flowing: compare the records that arrived, the gain changes
+  // and every status read with the model
+  task automatic finish();
+    bit [31:0] value;
+    longint limit;
+    int expect_dumps, expect_meas;
+    read_status();
+    repeat (30000) @(posedge axil.vif.clk);
+    host.consumer_run[host.RingMeas] = 0;
+    host.consumer_run[host.RingDump] = 0;
+    repeat (4000) @(posedge axil.vif.clk);
+    host.service(host.RingMeas);
+    host.service(host.RingDump);
+    env.advance();
+    env.compare_records(env.model.segment);
+
+    // Every record closed a millisecond before the model's last sample must have arrived
+    limit = 2 * (env.model.samples_done - longint'(DfeSamplesPerMs));
+    expect_dumps = 0;
+    expect_meas = 0;
+    foreach (env.model.dumps[i])
+      if (env.model.dumps[i].segment == env.model.segment
+        && longint'(env.model.dumps[i].record.close_sample) < limit)
+        expect_dumps++;
+    foreach (env.model.meas[i])
+      if (env.model.meas[i].segment == env.model.segment
+        && longint'(env.model.meas[i].record.sample_count) < limit)
+        expect_meas++;
+    env.check(env.dumps_compared >= expect_dumps, $sformatf(
+              "%0d dump records compared, the model closed %0d before sample %0d",
+              env.dumps_compared,
+              expect_dumps,
+              limit
+              ));
+    env.check(env.meas_compared >= expect_meas, $sformatf(
+              "%0d measurement records compared, the model latched %0d before sample %0d",
+              env.meas_compared,
+              expect_meas,
+              limit
+              ));
+    axil.read(host.ring_reg(host.RingDump, 16'h1C), value);
+    env.check(value == 0, $sformatf("dump ring DROPPED reads %0d", value));
+    axil.read(host.ring_reg(host.RingMeas, 16'h1C), value);
+    env.check(value == 0, $sformatf("measurement ring DROPPED reads %0d", value));
+
+    // Compare the gain changes and the status reads up to the model's last sample
+    limit = dfe().last_clock;
+    env.errors += pins.compare(dfe().gain_events, name, limit);
     env.checks++;
+    check_reads(limit);
+    env.check(reads_checked > 0, "no DFE status read was compared");
     $display(
-        "%s: final status: %0d blanked, %0d windows, gain %0d, %0d gain changes, notch 0 at %.1f Hz, notch 1 at %.1f Hz",
-        name, model.blanked_count, model.window_count, model.gain, model.gain_events.size(),
-        model.notch_hz(model.notch_found[0]), model.notch_hz(model.notch_found[1]));
+        "%s: %0d dump and %0d measurement records matched, %0d status reads and %0d gain changes compared, %0d samples blanked, %0d AGC windows",
+        name, env.dumps_compared, env.meas_compared, reads_checked, dfe().gain_events.size(),
+        dfe().blanked_count, dfe().window_count);
   endtask
 
   // Read a notch's frequency in Hz

@@ -19,6 +19,28 @@ typedef struct {
   int gain;
 } bul_gain_event_t;
 
+// Status of the DFE after one front-end or DFE sample, with the clock of its strobe
+typedef struct {
+  longint clock;
+  longint blanked_count;
+  int window_count;
+  int window_index;  // last completed window, -1 before the first
+} bul_dfe_count_event_t;
+
+typedef struct {
+  longint clock;
+  bit [31:0] found[NumNotches];
+  bit [31:0] power[NumNotches];
+  bit [GenW-1:0] generation;
+} bul_notch_event_t;
+
+// A register read, with the clock in which the block performs it
+typedef struct {
+  longint clock;
+  bit [15:0] address;
+  bit [31:0] data;
+} bul_reg_read_t;
+
 // State of one adaptive notch
 typedef struct {
   int e_i, e_q;  // e[n-1]
@@ -80,6 +102,10 @@ class bul_ref_dfe;
   bit [31:0] notch_power[NumNotches];
   longint applies = 0;
   longint engaged_samples[NumNotches];
+  bul_dfe_count_event_t count_events[$];
+  bul_notch_event_t notch_events[$];
+  bit keep_events = 1;
+  longint last_clock = -1;  // strobe clock of the last sample taken from the pins
 
   // Register values over time, for a model driven from the pins
   local bul_dfe_reg_change_t history[bit [15:0]][$];
@@ -157,6 +183,9 @@ class bul_ref_dfe;
       engaged_samples[i] = 0;
     end
     applies = 0;
+    last_clock = -1;
+    count_events.delete();
+    notch_events.delete();
   endfunction
 
   function void error(string message);
@@ -418,6 +447,9 @@ class bul_ref_dfe;
         window_fill++;
       end
     end
+    if (keep_events && clock >= 0 && (blanked || window_fill == 0))
+      count_events.push_back('{clock: clock, blanked_count: blanked_count,
+                             window_count: window_count, window_index: histograms.size() - 1});
     return blanked;
   endfunction
 
@@ -533,6 +565,7 @@ class bul_ref_dfe;
 
     // Take the fields from the registers when driven from the pins
     if (clock >= 0) begin
+      last_clock = clock;
       c0 = cfg_at(clock);
       three_bit = c0.three_bit;
       if_freq = c0.if_freq;
@@ -580,6 +613,9 @@ class bul_ref_dfe;
     for (int i = 0; i < NumNotches; i++)
     notch_sample(i, bank_now[i], next_bank[i], stage_i, stage_q, stage_i, stage_q);
     n++;
+    if (keep_events && clock >= 0)
+      notch_events.push_back('{clock: clock, found: notch_found, power: notch_power,
+                             generation: notch_generation});
 
     dfe_i = clamp7(int'(rnd(stage_i, requant_shift)));
     dfe_q = clamp7(int'(rnd(stage_q, requant_shift)));
@@ -600,15 +636,19 @@ class bul_ref_dfe;
   endfunction
 endclass
 
-// Log the gain code on fe_gain_o, labelled by clock like the tracking monitor
-class bul_dfe_gain_monitor;
+// Log fe_gain_o and the register reads, labelled by clock like the tracking monitor
+class bul_dfe_pin_monitor;
   virtual bul_fe_if vif;
+  virtual bul_axil_if axil_vif;
   longint clock = 0;
   bul_gain_event_t events[$];
+  bul_reg_read_t reads[$];
   local int last = 0;
+  local bul_reg_read_t pending[$];
 
-  function new(virtual bul_fe_if vif);
+  function new(virtual bul_fe_if vif, virtual bul_axil_if axil_vif);
     this.vif = vif;
+    this.axil_vif = axil_vif;
   endfunction
 
   task run();
@@ -617,25 +657,40 @@ class bul_dfe_gain_monitor;
       clock++;
       if (vif.rst_n !== 1'b1) begin
         last = 0;
+        pending.delete();
         continue;
       end
       if (vif.fe_gain !== 6'(last)) begin
         last = int'(vif.fe_gain);
         events.push_back('{clock: clock, gain: int'(vif.fe_gain)});
       end
+
+      // Pair each read address with its data, the read being performed in the next clock
+      if (axil_vif.rvalid === 1'b1 && axil_vif.rready === 1'b1 && pending.size() > 0) begin
+        bul_reg_read_t read;
+        read = pending.pop_front();
+        read.data = axil_vif.rdata;
+        reads.push_back(read);
+      end
+      if (axil_vif.arvalid === 1'b1 && axil_vif.arready === 1'b1)
+        pending.push_back('{clock: clock + 1, address: axil_vif.araddr, data: '0});
     end
   endtask
 
   // Compare the logged gain changes with the model, return the number of differences
-  function int compare(bul_gain_event_t expected[$], string name);
-    int differences;
+  function int compare(bul_gain_event_t expected[$], string name, longint up_to = -1);
+    int differences, seen_count, expected_count;
     differences = 0;
-    if (events.size() != expected.size()) begin
+    seen_count = 0;
+    expected_count = 0;
+    foreach (events[i]) if (up_to < 0 || events[i].clock <= up_to) seen_count++;
+    foreach (expected[i]) if (up_to < 0 || expected[i].clock <= up_to) expected_count++;
+    if (seen_count != expected_count) begin
       differences++;
-      $display("ERROR %s: %0d gain changes on fe_gain_o, the model has %0d", name, events.size(),
-               expected.size());
+      $display("ERROR %s: %0d gain changes on fe_gain_o, the model has %0d", name, seen_count,
+               expected_count);
     end
-    for (int i = 0; i < events.size() && i < expected.size(); i++) begin
+    for (int i = 0; i < seen_count && i < expected_count; i++) begin
       if (events[i] == expected[i]) continue;
       differences++;
       if (differences <= 5)

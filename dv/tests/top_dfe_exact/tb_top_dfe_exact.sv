@@ -21,7 +21,7 @@ module tb_top_dfe_exact;
   bul_fe_model fe;
   bul_ref_track_monitor monitor;
   bul_ref_track_env env;
-  bul_dfe_gain_monitor gain_monitor;
+  bul_dfe_pin_monitor pins;
   bul_dfe_env dfe_env;
   bul_sat sats[NumSats];
 
@@ -36,9 +36,9 @@ module tb_top_dfe_exact;
     host = new(axil, mem, 64'd613);
     fe = new(u_harness.fe_if, 64'd614);
     monitor = new(u_harness.fe_if, u_harness.axil_if);
-    gain_monitor = new(u_harness.fe_if);
+    pins = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_dfe_exact", axil, host, fe, monitor);
-    dfe_env = new(env, gain_monitor);
+    dfe_env = new(env, pins);
 
     // Build three satellites, two jammers and a pulse train behind the gain law
     for (int s = 0; s < NumSats; s++) begin
@@ -63,7 +63,7 @@ module tb_top_dfe_exact;
       mem.run();
       fe.run();
       monitor.run();
-      gain_monitor.run();
+      pins.run();
     join_none
 
     // Configure the blanker, the AGC and both notches before the first sample
@@ -113,8 +113,7 @@ module tb_top_dfe_exact;
         $display("top_dfe_exact: notch 0 retuned by generation 3");
       end
     end
-    env.drain();
-    dfe_env.check_final();
+    dfe_env.finish();
     env.check(dfe_env.histograms_checked >= 4, $sformatf(
               "only %0d histograms compared", dfe_env.histograms_checked));
     env.check(env.model.dfe.blanked_count > 0, "no sample was blanked");

@@ -23,7 +23,7 @@ module tb_top_dfe_notch;
   bul_fe_model fe;
   bul_ref_track_monitor monitor;
   bul_ref_track_env env;
-  bul_dfe_gain_monitor gain_monitor;
+  bul_dfe_pin_monitor pins;
   bul_dfe_env dfe_env;
   bul_sat sat;
   bul_jammer jammer;
@@ -72,9 +72,9 @@ module tb_top_dfe_notch;
     host = new(axil, mem, 64'd623);
     fe = new(u_harness.fe_if, 64'd624);
     monitor = new(u_harness.fe_if, u_harness.axil_if);
-    gain_monitor = new(u_harness.fe_if);
+    pins = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_dfe_notch", axil, host, fe, monitor);
-    dfe_env = new(env, gain_monitor);
+    dfe_env = new(env, pins);
 
     // One 50 dB-Hz satellite and a 20 dB J/N carrier 47 kHz above it, 3-bit input with AGC
     sat = new(Prn, 311.37, 1520.0, 50.0);
@@ -93,7 +93,7 @@ module tb_top_dfe_notch;
       mem.run();
       fe.run();
       monitor.run();
-      gain_monitor.run();
+      pins.run();
     join_none
 
     $display("top_dfe_notch: reset, 3-bit input with AGC, jammer at %.0f Hz baseband, J/N %.0f dB",
@@ -147,7 +147,7 @@ module tb_top_dfe_notch;
         ));
 
     // Check lock from the first locked record to the end and the truth of the last records
-    env.drain();
+    dfe_env.finish();
     lock_from = -1;
     worst_code = 0.0;
     doppler_mean = 0.0;
@@ -186,7 +186,7 @@ module tb_top_dfe_notch;
               "code error %.4f chip, limit %.2f", worst_code, CodeTolerance));
     env.check(abs_real(doppler_mean) < DopplerMeanTolerance, $sformatf(
               "mean Doppler error %.2f Hz, limit %.1f", doppler_mean, DopplerMeanTolerance));
-    dfe_env.check_final();
+
 
     if (env.total_errors() == 0 && env.checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", env.total_errors());

@@ -32,7 +32,7 @@ module tb_top_dfe_retune;
   bul_fe_model fe;
   bul_ref_track_monitor monitor;
   bul_ref_track_env env;
-  bul_dfe_gain_monitor gain_monitor;
+  bul_dfe_pin_monitor pins;
   bul_dfe_env dfe_env;
   bul_sat sat;
   bul_jammer jammer;
@@ -126,9 +126,9 @@ module tb_top_dfe_retune;
     host = new(axil, mem, 64'd633);
     fe = new(u_harness.fe_if, 64'd634);
     monitor = new(u_harness.fe_if, u_harness.axil_if);
-    gain_monitor = new(u_harness.fe_if);
+    pins = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_dfe_retune", axil, host, fe, monitor);
-    dfe_env = new(env, gain_monitor);
+    dfe_env = new(env, pins);
 
     // One 50 dB-Hz satellite and a jammer 60 kHz above it, 3-bit input with AGC
     sat = new(Prn, 311.37, CarrierHz, Cn0DbHz);
@@ -148,7 +148,7 @@ module tb_top_dfe_retune;
       mem.run();
       fe.run();
       monitor.run();
-      gain_monitor.run();
+      pins.run();
     join_none
 
     $display("top_dfe_retune: reset, notch 0 on the jammer at %.0f Hz, notch 1 idle", jammer_hz);
@@ -201,11 +201,11 @@ module tb_top_dfe_retune;
                 "NOTCH_GENERATION reads %0d after the commit of %0d", value, 3 + r));
     end
     env.run_ms(2);
-    env.drain();
+    dfe_env.finish();
     axil.read(host.RegLockLost, value);
     env.check(value == 0, $sformatf("LOCK_LOST reads %06h", value));
     check_tracking(start);
-    dfe_env.check_final();
+
     $display("top_dfe_retune: notch 0 engaged for %0d DFE samples, %0d banks applied",
              env.model.dfe.engaged_samples[0], env.model.dfe.applies);
     env.check(env.model.dfe.engaged_samples[0] > 0, "notch 0 never engaged on the jammer");
