@@ -614,6 +614,138 @@ measured there is a short-window figure, not the steady-state jitter. The
 staircase check with the held channels does not depend on the loop time
 constant.
 
+Front end
+---------
+
+The front-end tests drive the blanker, the AGC and the two notch filters
+through the pins and compare the block with ``bul_ref_dfe``, written from
+*Digital front end (bul_dfe)*, the register map and the interface
+specification. They reuse the tracking environment, so the DFE model runs
+inside the tracking model on the front-end samples and register writes that
+the monitor logs, and every dump and measurement record must be bit-exact.
+
+Observation
+~~~~~~~~~~~
+
+The DFE output has no port of its own. It is observed, as in the tracking
+tests, through the correlator dumps of the running channels, which sum every
+DFE sample into five complex correlators each, and in ``top_dfe_pulses``
+through the capture buffer, streamed out word by word. A wrong DFE sample
+changes the sums of every channel that runs over it, so a bit-exact dump
+stream stands for a bit-exact DFE stream over the channels' spans. The gain
+code is observed on ``fe_gain_o`` in every clock, and each change must come in
+the clock and with the value of the model (clock 7 of the completing sample
+for an AGC step, the second clock after the ``DFE_CONTROL`` write for the
+manual gain). The status registers are read while samples run. The unit
+document gives the clock of each status update inside the DFE but not the
+delay to the register read, so a read must equal a value that the model
+held within the 30 clocks before the read was performed. The histograms are
+also read between two reads of ``AGC_STATUS`` with the same window count and
+compared with that window of the model.
+
+Every test keeps the front-end strobe running to its end. The interface
+specification requires a strobe in every six clocks, so the tests do not stop
+the stream to drain the rings, as the tracking tests do. Records that the
+model closed more than 1 ms before its last sample must all have arrived.
+
+Gain law of the front-end model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the gain law on, the analog input (noise, satellites, jammers and pulses)
+is multiplied by
+
+   10^((L + (g - g0) * 1 dB) / 20)
+
+before the converter, where g is the code on ``fe_gain_o`` in the clock that
+drives the sample, g0 = 32 is the reference code and L (``input_level_db``)
+is the input level at the reference code. The converter thresholds stay fixed
+at multiples of the noise sigma at L = 0 and g = g0: the 2-bit magnitude
+threshold at 1 sigma and the 3-bit steps at 1, 2 and 3 sigma. A code one
+higher therefore raises the input by 1 dB, and the code at which noise gives
+a share s of largest codes is g0 + 20 log10(t / x) - L, where t is the largest
+threshold and 2 Q(x) = s.
+
+Pulses are bursts of a carrier (4.2 or 4.3 MHz) with a peak amplitude in noise
+sigma at the reference gain, so a pulse of 25 sigma or more drives the
+converter to its largest codes with the sign of the carrier, as a real pulse
+saturates an ADC.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Limits
+   * - ``top_dfe_exact``
+     - Three satellites (46 to 50 dB-Hz) on both lanes, a 20 dB J/N jammer
+       at +180 kHz and a 12 dB one at -600 kHz, 25-sigma pulses every half
+       millisecond, 2-bit input behind the gain law at +3 dB. Blanker on
+       (threshold 6 in 8, hold 16), AGC on (window 2,048, step 2), notch 0
+       adapting from 160 kHz (b 6, R 4), notch 1 held at -600 kHz (b 7), and
+       notch 0 retuned by a commit at 6 ms. 10 ms. Every dump and
+       measurement record, every gain change, five histograms and every
+       status read bit-exact.
+     - both notches engaged, at least two banks applied, some samples
+       blanked, the gain moved
+   * - ``top_dfe_notch``
+     - One satellite at 50 dB-Hz and a jammer 47,137 Hz above its carrier at
+       20 dB J/N, 3-bit input with AGC. The channel runs 18 ms with both
+       notches off, then notch 0 is switched on from 0 Hz (adapting, b 6,
+       R 2) and the channel is restarted in the same commit and runs 22 ms.
+       Every record bit-exact.
+     - no record in PLL lock without the notch. With the notch,
+       ``NOTCH0_FOUND`` within 1 kHz of the jammer (2.5% of the 40 kHz notch
+       width at b 6), PLL lock within 16 ms of the restart and held to the
+       end, code error below 0.1 chip, mean Doppler error below 1.5 Hz
+   * - ``top_dfe_retune``
+     - One satellite at 50 dB-Hz and a 15 dB J/N jammer 60 kHz above it,
+       3-bit input with AGC. Notch 0 follows the jammer, notch 1 holds a
+       frequency. After 18 ms the host retunes both notches seven times, 2 ms
+       apart, each time a new frequency (notch 0 up to 4 kHz from the jammer,
+       notch 1 from -200 kHz to +1 MHz, once 1.6 kHz from the carrier), a new
+       bandwidth (b 5 to 10) and for notch 0 a new rate (R 0 to 5), each by
+       one commit. Every record bit-exact.
+     - ``NOTCH_GENERATION`` equal to each commit, PLL lock held from the
+       first locked record to the end, ``LOCK_LOST`` zero, and the change
+       of carrier phase error between the epochs around a retune below
+       3 sqrt(2) times the thermal PLL jitter of the configured loop
+       (46 Hz, 1 ms, 50 dB-Hz: 0.0034 cycle, bound 0.0145 cycle)
+   * - ``top_dfe_jammers``
+     - One satellite at 50 dB-Hz, a fixed jammer 180 kHz below it and one
+       90 kHz above it that sweeps ±4 kHz with a period of 8 ms (up to
+       3.1 kHz per ms), both at 15 dB J/N, 3-bit input with AGC. Both notches
+       adapt, each started 15 kHz below its jammer. 22 ms, every record
+       bit-exact.
+     - every 2 ms both ``NOTCHn_FOUND`` within 1 kHz of their jammer's
+       frequency at the read, the channel in PLL lock from its first locked
+       record to the end
+   * - ``top_dfe_pulses``
+     - The ``top_search`` scenario with 40-sample pulses of 40 sigma every
+       4,105 samples at 4.2 MHz in place of its weak pulses, run twice after
+       a reset, with the blanker off and on (threshold 14 in 16, hold 24). A
+       snapshot of 8 ms, capture-out against the reference word for word,
+       an assisted search of PRN 7 against the reference record for record,
+       and every status read against the timed model.
+     - ``BLANKED_COUNT`` zero with the blanker off. With it on, at least
+       half the pulse samples blanked and at most 1.2 times the pulse samples
+       times (width + hold) / width, so that noise alone hardly fires the
+       blanker. In both runs the strongest bin detected, its cell within 1.5
+       cells of the truth
+   * - ``top_dfe_agc``
+     - Noise alone behind the gain law, 2- and 3-bit input at +12, 0 and
+       -12 dB, and 2-bit at -12 dB with ``gain_max`` 25, each after a reset,
+       AGC window 1,024, step 4, target 0x5555, start at manual gain 32. Two
+       cases hold the gain, raise the input by 6 dB and release the hold.
+       Every gain change on ``fe_gain_o``, one histogram per millisecond and
+       every status read bit-exact.
+     - settled gain within 2 codes of the code the gain law gives for the
+       target share (or at the limit), no change while held, and within 2
+       codes of the old code minus 6 after the release
+
 Long tests
 ----------
 

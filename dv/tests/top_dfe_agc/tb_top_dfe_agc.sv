@@ -68,6 +68,7 @@ module tb_top_dfe_agc;
     real ideal;
     int gain_seen, before_hold;
     bit [31:0] value;
+    @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd641);
     mem = new(u_harness.axi_if, 64'd642);
     host = new(axil, mem, 64'd643);
@@ -111,7 +112,7 @@ module tb_top_dfe_agc;
       dfe_env.start_rings(1);
       ideal = ideal_gain(CaseThreeBit[c], CaseLevelDb[c], real'(settings.agc_target) / 65536.0);
       if (ideal > real'(CaseGainMax[c])) ideal = real'(CaseGainMax[c]);
-      $display("top_dfe_agc: case %0d, %0d-bit input at %+.0f dB, gain limit %0d, ideal code %.2f",
+      $display("top_dfe_agc: case %0d, %0d-bit input at %.0f dB, gain limit %0d, ideal code %.2f",
                c, CaseThreeBit[c] ? 3 : 2, CaseLevelDb[c], CaseGainMax[c], ideal);
       for (int m = 0; m < RunMs; m++) begin
         env.run_ms(1, RunMs);

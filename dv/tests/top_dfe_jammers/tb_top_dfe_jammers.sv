@@ -60,6 +60,7 @@ module tb_top_dfe_jammers;
     bul_dfe_settings_t  dfe_settings;
     longint start, now, lock_from;
     int locked_records;
+    @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd661);
     mem = new(u_harness.axi_if, 64'd662);
     host = new(axil, mem, 64'd663);
@@ -151,7 +152,7 @@ module tb_top_dfe_jammers;
                 "channel %0d out of PLL lock at sample %0d", Channel, record.sample_count));
     end
     $display("top_dfe_jammers: PLL lock %0d ms after the start, %0d records in lock",
-             (lock_from - start) / (2 * FeSamplesPerMs), locked_records);
+             (lock_from - start) / (FeSamplesPerMs), locked_records);
     env.check(lock_from >= 0 && locked_records >= 3, $sformatf(
               "channel %0d locked at sample %0d with %0d records in lock",
               Channel,

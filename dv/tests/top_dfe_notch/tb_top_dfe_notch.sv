@@ -67,6 +67,7 @@ module tb_top_dfe_notch;
     int locked, total;
     real found, truth, worst_code, doppler_mean;
     int records;
+    @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd621);
     mem = new(u_harness.axi_if, 64'd622);
     host = new(axil, mem, 64'd623);
@@ -172,16 +173,16 @@ module tb_top_dfe_notch;
       doppler_mean += error_seen.doppler_error_hz;
       records++;
     end
-    env.check(lock_from >= 0 && lock_from <= start2 + 2 * FeSamplesPerMs * PhaseMs, $sformatf(
+    env.check(lock_from >= 0 && lock_from <= start2 + FeSamplesPerMs * PhaseMs, $sformatf(
               "with the notch the channel locked at sample %0d, %0d ms after its start",
               lock_from,
-              (lock_from - start2) / (2 * FeSamplesPerMs)
+              (lock_from - start2) / (FeSamplesPerMs)
               ));
     env.check(records >= HoldMs, $sformatf("%0d locked records with the notch", records));
     if (records > 0) doppler_mean /= real'(records);
     $display(
         "top_dfe_notch: with the notch, locked %0d ms after the start, %0d records in lock, code error up to %.4f chip, mean Doppler error %.2f Hz",
-        (lock_from - start2) / (2 * FeSamplesPerMs), records, worst_code, doppler_mean);
+        (lock_from - start2) / (FeSamplesPerMs), records, worst_code, doppler_mean);
     env.check(worst_code < CodeTolerance, $sformatf(
               "code error %.4f chip, limit %.2f", worst_code, CodeTolerance));
     env.check(abs_real(doppler_mean) < DopplerMeanTolerance, $sformatf(

@@ -12,8 +12,8 @@ module tb_top_dfe_pulses;
   localparam longint PulsePeriod = 4092 + 13;
   localparam longint PulseWidth = 40;
   localparam real PulseAmplitude = 40.0;
-  localparam int BlankerThreshold = 6;
-  localparam int BlankerWindow = 8;
+  localparam int BlankerThreshold = 14;
+  localparam int BlankerWindow = 16;
   localparam int BlankerHold = 24;
   localparam real CellTolerance = 1.5;
 
@@ -192,6 +192,7 @@ module tb_top_dfe_pulses;
   endtask
 
   initial begin
+    @(posedge u_harness.clk);
     fe = new(u_harness.fe_if, 64'd651);
     ref_model = new();
     scenario = new(fe, ref_model);
@@ -227,6 +228,14 @@ module tb_top_dfe_pulses;
     run_phase(1, 1);
     env.check(blanked[1] > pulse_samples[1] / 2, $sformatf(
               "only %0d of %0d pulse samples blanked", blanked[1], pulse_samples[1]));
+    env.check(
+        real'(blanked[1]) <= 1.2 * real'(pulse_samples[1]) * real'(PulseWidth + BlankerHold)
+        / real'(PulseWidth),
+        $sformatf(
+        "%0d samples blanked for %0d pulse samples, the blanker fires on noise",
+        blanked[1],
+        pulse_samples[1]
+        ));
 
     env.errors += result_board.errors;
     $display("top_dfe_pulses: %0d records matched", result_board.matched);

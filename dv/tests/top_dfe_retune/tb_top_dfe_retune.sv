@@ -66,7 +66,7 @@ module tb_top_dfe_retune;
       if (!locked && record.pll_lock && record.mode == TrackPll) begin
         locked = 1;
         $display("top_dfe_retune: PLL lock at sample %0d, %0d ms after the start",
-                 record.sample_count, (longint'(record.sample_count) - start) / 32736);
+                 record.sample_count, (longint'(record.sample_count) - start) / FeSamplesPerMs);
       end
       if (!locked) continue;
       env.check(record.pll_lock && record.mode == TrackPll, $sformatf(
@@ -121,6 +121,7 @@ module tb_top_dfe_retune;
     longint start, now;
     bit [31:0] value;
     real jammer_hz;
+    @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd631);
     mem = new(u_harness.axi_if, 64'd632);
     host = new(axil, mem, 64'd633);
@@ -192,7 +193,7 @@ module tb_top_dfe_retune;
       retune_samples.push_back(now);
       axil.write(16'h0008, 32'(3 + r));
       $display(
-          "top_dfe_retune: retune %0d at sample %0d: notch 0 to %+.0f Hz from the jammer, b %0d, R %0d; notch 1 to %.0f Hz, b %0d",
+          "top_dfe_retune: retune %0d at sample %0d: notch 0 to %.0f Hz from the jammer, b %0d, R %0d; notch 1 to %.0f Hz, b %0d",
           r, now, Notch0OffsetHz[r], Notch0Bandwidth[r], Notch0Rate[r], Notch1Hz[r],
           Notch1Bandwidth[r]);
       env.run_ms(RetuneMs, RetuneMs);
