@@ -49,6 +49,36 @@ Failing tests
 
    * - Test
      - Failure and reason
+   * - ``top_dfe_notch``
+     - One satellite at 50 dB-Hz and a 20 dB J/N jammer 47 kHz above it,
+       3-bit input with AGC. Every record, gain change and status read is
+       bit-exact. Without the notch no record reached PLL lock. With notch 0
+       on, it found the jammer within 62 Hz, the channel locked 12 ms after
+       its restart and held lock with a code error below 0.031 chip, but the
+       mean carrier Doppler error over the 8 locked records was -1.86 Hz
+       against the limit of 1.5 Hz taken from ``top_track``. Whether this is
+       the noise of an 8-record mean of a 46 Hz PLL at the reduced C/N0 of a
+       3-bit converter under the jammer, or a bias from the notch, has not
+       been analysed.
+   * - ``top_dfe_jammers``
+     - A fixed jammer 180 kHz below the carrier and one 90 kHz above it
+       that sweeps ±4 kHz, both 15 dB J/N, with both notches adapting at
+       b = 6. Every record, gain change and status read is bit-exact and
+       notch 1 follows the moving jammer within about 250 Hz, but notch 0
+       settles 1.3 to 1.9 kHz above the fixed jammer at every read against a
+       tolerance of 1 kHz, where it removes only about 22 dB of it. With one
+       jammer (``top_dfe_notch``) notch 0 settled 62 Hz from it, so the
+       specified gradient appears to be biased by the second tone. The
+       channel still locked.
+   * - ``top_track`` with the blanker, AGC and notch RTL
+     - The notch assertion ``CisOnProductClock`` fails about 30 clocks after
+       the tracking environment stops the front-end strobe to drain the
+       rings, although the notches are disabled. Every record before it is
+       bit-exact. The interface specification asks for a strobe in every
+       six clocks and does not say what happens when it stops, so either the
+       DFE must hold its state while no strobe comes or the specification
+       must require a reset. The other tracking tests end with the same
+       drain and were not run with this DFE.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
        3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
@@ -80,6 +110,24 @@ Weaknesses and limits
 
    * - Item
      - State and reason
+   * - Blanker threshold against the AGC target
+     - The blanker counts samples of the largest magnitude, and the AGC
+       keeps about a third of the samples there (target 0x5555). A window
+       of 8 with a threshold of 6 then fires on noise and on a CW jammer. In
+       ``top_dfe_exact`` (20 dB J/N jammer, 2-bit input) it blanked 32,653
+       samples in 10 ms where the pulses held about 200. The threshold must
+       sit far above the target share times the window (``top_dfe_pulses``
+       uses 14 in 16). The unit document gives no guidance.
+   * - DFE output observed through the dumps
+     - The DFE output has no port, and the top-level tests see it only
+       through the correlator dumps of the running channels and through the
+       capture buffer. Samples outside every channel's span and the
+       resampler's input are not compared one by one.
+   * - Status read timing
+     - The unit document gives the clock of each status update inside the
+       DFE but not the delay from ``status_o`` to a register read, so the
+       front-end tests accept a status read that equals any value the model
+       held in the 30 clocks before the read.
    * - Correlator dump registers in flops
      - Each lane holds 4,272 bits of dump registers in flops, split into
        per-field arrays of at most 4,096 bits, because the loop processor

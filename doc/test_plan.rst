@@ -691,6 +691,11 @@ Tests
        status read bit-exact.
      - both notches engaged, at least two banks applied, some samples
        blanked, the gain moved
+   * - ``top_dfe_exact3``
+     - The ``top_dfe_exact`` stimulus with 3-bit input, 24-sample pulses of
+       40 sigma, the blanker at 14 in 16 and the AGC starting at manual gain
+       12, below its settling point.
+     - as ``top_dfe_exact``
    * - ``top_dfe_notch``
      - One satellite at 50 dB-Hz and a jammer 47,137 Hz above its carrier at
        20 dB J/N, 3-bit input with AGC. The channel runs 18 ms with both
@@ -745,6 +750,52 @@ Tests
      - settled gain within 2 codes of the code the gain law gives for the
        target share (or at the limit), no change while held, and within 2
        codes of the old code minus 6 after the release
+
+Results of the front-end tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each figure below was measured with ``make test-<test>`` (seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Result
+     - Status
+   * - ``top_dfe_exact``
+     - 22 dumps, 24 measurements and 65 status reads bit-exact, but the
+       blanker fired on nearly every sample (169,443 blanked in 10 ms), no
+       AGC window completed and the gain stayed at 32, so the AGC and notch 1
+       were never exercised (see *Known issues*)
+     - fails
+   * - ``top_dfe_notch``
+     - 36 dumps, 36 measurements, 16 status reads and 7 gain changes
+       bit-exact. Without the notch 0 of 15 records in PLL lock. With the
+       notch, NOTCH0_FOUND 48,594.8 Hz for a jammer at 48,657.0 Hz, PLL lock
+       12 ms after the restart and held, code error up to 0.031 chip, mean
+       Doppler error -1.86 Hz over 8 locked records
+     - fails (mean Doppler error)
+   * - ``top_dfe_retune``
+     - 32 dumps, 32 measurements, 22 status reads and 5 gain changes
+       bit-exact, 8 banks applied. PLL lock 12 ms after the start and held
+       through seven retunes. Largest change of carrier phase error across a
+       retune 0.0063 cycle, rms change between other epochs 0.0028 cycle,
+       bound 0.0145 cycle
+     - passes
+   * - ``top_dfe_jammers``
+     - 20 dumps, 20 measurements, 37 status reads and 7 gain changes
+       bit-exact. Notch 1 within about 250 Hz of the moving jammer at every
+       read, notch 0 1.3 to 1.9 kHz above the fixed jammer at every read.
+       PLL lock 14 ms after the start and held
+     - fails (notch 0 tolerance)
+   * - ``top_dfe_agc``
+     - Every gain change, 23 guarded histograms and 395 status reads
+       bit-exact. Settled codes 20, 32 and 44 for 2-bit input at +12, 0 and
+       -12 dB (ideal 20.3, 32.3, 44.3), 30, 42 and 54 for 3-bit (ideal 29.8,
+       41.8, 53.8), 25 at the limit of 25. Held at 32 and 42 through a 6 dB
+       step, then 26 and 36 after the release
+     - passes
 
 Long tests
 ----------
