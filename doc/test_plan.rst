@@ -689,10 +689,10 @@ held within the 30 clocks before the read was performed. The histograms are
 also read between two reads of ``AGC_STATUS`` with the same window count and
 compared with that window of the model.
 
-Every test keeps the front-end strobe running to its end. The interface
-specification requires a strobe in every six clocks, so the tests do not stop
-the stream to drain the rings, as the tracking tests do. Records that the
-model closed more than 1 ms before its last sample must all have arrived.
+Every test keeps the front-end strobe running to its end and reads the status
+registers while samples flow, instead of stopping the stream to drain the
+rings as the tracking tests do. Records that the model closed more than 1 ms
+before its last sample must all have arrived.
 
 Gain law of the front-end model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
