@@ -45,6 +45,16 @@ Failing tests
 
    * - Test
      - Failure and reason
+   * - ``top_dfe_exact``
+     - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
+       the blanker at 6 in 8 and the AGC started from manual gain 32. Every
+       record and status read is bit-exact, but nearly every sample is
+       largest, the blanker fires continuously (169,463 samples blanked in
+       10 ms), no AGC window completes because blanked samples do not count,
+       and the gain never falls. The DFE output stays zero and the block
+       never leaves this state, as the unit document specifies it. Started
+       from gain 0 instead, the AGC came up from below and settled at 8.
+       ``top_dfe_exact3`` covers the bit-exactness with every stage active.
    * - ``top_dfe_notch``
      - One satellite at 50 dB-Hz and a 20 dB J/N jammer 47 kHz above it,
        3-bit input with AGC. Every record, gain change and status read is

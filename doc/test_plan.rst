@@ -811,10 +811,16 @@ Each figure below was measured with ``make test-<test>`` (seed 1).
      - Status
    * - ``top_dfe_exact``
      - 22 dumps, 24 measurements and 65 status reads bit-exact, but the
-       blanker fired on nearly every sample (169,443 blanked in 10 ms), no
+       blanker fired on nearly every sample (169,463 blanked in 10 ms), no
        AGC window completed and the gain stayed at 32, so the AGC and notch 1
        were never exercised (see *Known issues*)
      - fails
+   * - ``top_dfe_exact3``
+     - 22 dumps, 24 measurements, 65 status reads, 4 gain changes and 5
+       histograms bit-exact. 284 samples blanked, 82 AGC windows, gain
+       settled at 17, notch 0 engaged for 84,716 and notch 1 for 84,352 of
+       about 85,000 DFE samples, 2 banks applied
+     - passes
    * - ``top_dfe_notch``
      - 36 dumps, 36 measurements, 16 status reads and 7 gain changes
        bit-exact. Without the notch 0 of 15 records in PLL lock. With the

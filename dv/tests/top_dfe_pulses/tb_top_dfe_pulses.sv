@@ -61,6 +61,10 @@ module tb_top_dfe_pulses;
     axil.write(host.RegCommit, 32'(generation));
   endtask
 
+  task automatic clocks(int count);
+    repeat (count) @(posedge u_harness.clk);
+  endtask
+
   // Capture one segment with or without the blanker and check the capture and the search
   task automatic run_phase(int phase, bit blanker_on);
     bul_dfe_settings_t settings;
@@ -184,6 +188,8 @@ module tb_top_dfe_pulses;
 
     // Compare the blanked count and every status read with the timed model
     dfe_env.finish();
+    host.consumer_run[host.RingResult] = 0;
+    clocks(host.service_max[host.RingResult] + 100);
     env.check(ref_model.dfe.blanked_count <= env.model.dfe.blanked_count, $sformatf(
               "the capture reference blanked %0d samples, the timed model %0d",
               ref_model.dfe.blanked_count,
