@@ -797,6 +797,21 @@ Tests
        target share (or at the limit), no change while held, and within 2
        codes of the old code minus 6 after the release
 
+Open points of the front-end tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The direct DFE fields are written before the first sample in every test,
+  except ``AGC_LIMITS`` in ``top_dfe_agc``, whose ``hold`` bit the model takes
+  as seen by the gain update in clock 2 of the completing sample. A write
+  landing within the few clocks of a gain update could be modelled a window
+  early or late.
+* The model takes the notch bank for DFE sample n + 1 from the commits
+  performed before the strobe of front-end sample 2n + 3, which is clock 12
+  of DFE sample n only with the regular strobe. The tests keep the strobe
+  regular.
+* The gain law, the pulse shapes and the jammer levels are those of the
+  front-end model. No measured RF front end is modelled.
+
 Results of the front-end tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -438,7 +438,7 @@ class bul_ref_dfe;
         int completed[AgcCodes];
         histogram = running;
         completed = running;
-        histograms.push_back(completed);
+        if (keep_events && clock >= 0) histograms.push_back(completed);
         foreach (running[b]) running[b] = 0;
         window_count = (window_count + 1) % 65536;
         update_gain(window_fill + 1, clock);
