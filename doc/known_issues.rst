@@ -70,8 +70,8 @@ Failing tests
      - A fixed jammer 180 kHz below the carrier and one 90 kHz above it
        that sweeps ±4 kHz, both 15 dB J/N, with both notches adapting at
        b = 6. Every record, gain change and status read is bit-exact and
-       notch 1 follows the moving jammer within about 250 Hz, but notch 0
-       settles 1.3 to 1.9 kHz above the fixed jammer at every read against a
+       notch 1 follows the moving jammer within 290 Hz, but notch 0
+       settles 1.4 to 1.9 kHz above the fixed jammer at every read against a
        tolerance of 1 kHz, where it removes only about 22 dB of it. With one
        jammer (``top_dfe_notch``) notch 0 settled 62 Hz from it, so the
        specified gradient appears to be biased by the second tone. The

@@ -847,15 +847,23 @@ Each figure below was measured with ``make test-<test>`` (seed 1).
      - 32 dumps, 32 measurements, 22 status reads and 5 gain changes
        bit-exact, 8 banks applied. PLL lock 12 ms after the start and held
        through seven retunes. Largest change of carrier phase error across a
-       retune 0.0063 cycle, rms change between other epochs 0.0028 cycle,
+       retune 0.0063 cycle, rms change between other epochs 0.0027 cycle,
        bound 0.0145 cycle
      - passes
    * - ``top_dfe_jammers``
      - 20 dumps, 20 measurements, 37 status reads and 7 gain changes
-       bit-exact. Notch 1 within about 250 Hz of the moving jammer at every
-       read, notch 0 1.3 to 1.9 kHz above the fixed jammer at every read.
+       bit-exact. Notch 1 within 290 Hz of the moving jammer at every
+       read, notch 0 1.4 to 1.9 kHz above the fixed jammer at every read.
        PLL lock 14 ms after the start and held
      - fails (notch 0 tolerance)
+   * - ``top_dfe_pulses``
+     - Blanker off: 1,600 samples inside pulses, none blanked, capture-out
+       of 1,024 words equal to the reference, best bin 1,625 Hz and cell 601
+       (truth 601.38), detected. Blanker on: the reference blanked 2,248
+       samples for the same 1,600 pulse samples, capture-out equal, best bin
+       1,625 Hz and cell 1,742 (truth 1,742.48), detected. 24 search records
+       and 30 status reads bit-exact
+     - passes
    * - ``top_dfe_agc``
      - Every gain change, 23 guarded histograms and 395 status reads
        bit-exact. Settled codes 20, 32 and 44 for 2-bit input at +12, 0 and
