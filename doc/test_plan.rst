@@ -869,7 +869,7 @@ Each figure below was measured with ``make test-<test>`` (seed 1).
        bit-exact. Settled codes 20, 32 and 44 for 2-bit input at +12, 0 and
        -12 dB (ideal 20.3, 32.3, 44.3), 30, 42 and 54 for 3-bit (ideal 29.8,
        41.8, 53.8), 25 at the limit of 25. Held at 32 and 42 through a 6 dB
-       step, then 26 and 36 after the release
+       step, then 26 and 35 after the release
      - passes
 
 Long tests

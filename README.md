@@ -78,6 +78,8 @@ Figures are filled in only from runs of the named make target.
 | FFT busy on a benchmark-shaped sequence of datapath operations (not a whole command) | at least 90% | 99.9% | `make test-search_datapath` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 157 at most, 135 on average | `make test-loop_processor` |
+| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0063 cycle, every record bit-exact | `make test-top_dfe_retune` |
+| AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 
