@@ -76,15 +76,6 @@ Failing tests
        jammer (``top_dfe_notch``) notch 0 settled 62 Hz from it, so the
        specified gradient appears to be biased by the second tone. The
        channel still locked.
-   * - ``top_track`` with the blanker, AGC and notch RTL
-     - The notch assertion ``CisOnProductClock`` fails about 30 clocks after
-       the tracking environment stops the front-end strobe to drain the
-       rings, although the notches are disabled. Every record before it is
-       bit-exact. The interface specification asks for a strobe in every
-       six clocks and does not say what happens when it stops, so either the
-       DFE must hold its state while no strobe comes or the specification
-       must require a reset. The other tracking tests end with the same
-       drain and were not run with this DFE.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
        3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
@@ -172,6 +163,16 @@ Weaknesses and limits
        samples in 10 ms where the pulses held about 200. The threshold must
        sit far above the target share times the window (``top_dfe_pulses``
        uses 14 in 16). The unit document gives no guidance.
+   * - Front-end test run times
+     - In the combined build, on a machine shared with other runs, the
+       front-end tests took 164 s (``top_dfe_exact3``), 203 s
+       (``top_dfe_exact``), 316 s (``top_dfe_jammers``), 419 s
+       (``top_dfe_pulses``), 420 s (``top_dfe_agc``), 546 s
+       (``top_dfe_retune``) and 724 s (``top_dfe_notch``). Built on its own,
+       ``top_dfe_notch`` took 132 s and ``top_dfe_retune`` 138 s, so the
+       combined build runs them about three times slower in processor time
+       (371 s against 129 s for ``top_dfe_notch``). The tracking tests need
+       tens of milliseconds of signal for PLL lock with the loops set wide.
    * - DFE output observed through the dumps
      - The DFE output has no port, and the top-level tests see it only
        through the correlator dumps of the running channels and through the
