@@ -569,7 +569,7 @@ class bul_ref_dfe;
       c0 = cfg_at(clock);
       three_bit = c0.three_bit;
       if_freq = c0.if_freq;
-      requant_shift = int'(cfg_at(clock + 10).requant_shift);
+      requant_shift = int'(cfg_at(clock + 9).requant_shift);
       follow_manual(clock);
     end else begin
       cfg.three_bit = three_bit;
