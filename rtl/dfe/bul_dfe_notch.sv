@@ -27,7 +27,8 @@ module bul_dfe_notch
   localparam int unsigned ProductW = ErrorW + CisW;
   localparam int unsigned RotatedW = ProductW + 1;
   localparam int unsigned GradientW = 26;
-  localparam int unsigned NarrowSquareW = 2 * NarrowW - 1;
+  localparam int unsigned NarrowSquareW = 2 * NarrowW;
+  localparam int unsigned PartW = 7;
   localparam int unsigned InputSquareW = 2 * SampleW - 1;
   localparam int unsigned NarrowPowerW = 38;
   localparam int unsigned InputPowerW = 34;
@@ -39,16 +40,19 @@ module bul_dfe_notch
   localparam int unsigned Stages = 6;
   localparam logic signed [SampleW-1:0] SampleMax = {1'b0, {(SampleW - 1) {1'b1}}};
 
-  // Round half away from zero by a variable shift
+  // Add the half step of a rounding shift, halves away from zero
+  function automatic logic signed [GradientW:0] round_bias(input logic signed [GradientW-1:0] value,
+                                                           input logic [3:0] shift);
+    if (shift == '0) begin
+      return (GradientW + 1)'(value);
+    end
+    return (GradientW + 1)'(value) + ((GradientW + 1)'(1) <<< (shift - 1'b1)) -
+        ((value < 0) ? (GradientW + 1)'(1) : (GradientW + 1)'(0));
+  endfunction
+
   function automatic logic signed [GradientW-1:0] round_shift(
       input logic signed [GradientW-1:0] value, input logic [3:0] shift);
-    logic signed [GradientW:0] biased;
-    if (shift == '0) begin
-      return value;
-    end
-    biased = (GradientW + 1)'(value) + ((GradientW + 1)'(1) <<< (shift - 1'b1)) -
-        ((value < 0) ? (GradientW + 1)'(1) : (GradientW + 1)'(0));
-    return GradientW'(biased >>> shift);
+    return GradientW'(round_bias(value, shift) >>> shift);
   endfunction
 
   function automatic logic signed [NarrowW-1:0] round_product(
@@ -68,11 +72,21 @@ module bul_dfe_notch
     return SampleW'(value);
   endfunction
 
-  // Limit the bandwidth exponent
+  // Limit the bandwidth exponent, and register it for the pole feedback, which
+  // reads it long after a bank change
   logic [BandwidthW-1:0] bandwidth;
+  logic [BandwidthW-1:0] bandwidth_q;
 
   assign bandwidth = (cfg_i.bandwidth_log2 > BandwidthW'(MaxBandwidth)) ?
       BandwidthW'(MaxBandwidth) : cfg_i.bandwidth_log2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bandwidth_q <= '0;
+    end else begin
+      bandwidth_q <= bandwidth;
+    end
+  end
 
   // Stage strobes, index = clock after the output register
   logic [Stages-1:0] stage_q;
@@ -131,86 +145,138 @@ module bul_dfe_notch
   // its own clock, and only the state below takes a stage strobe.
   logic signed [ErrorW-1:0] error_i_q;
   logic signed [ErrorW-1:0] error_q_q;
-  logic signed [GradientW-1:0] gradient_a_q;
-  logic signed [GradientW-1:0] gradient_b_q;
-  logic [NarrowSquareW-1:0] narrow_square_i_q;
-  logic [NarrowSquareW-1:0] narrow_square_q_q;
+  logic signed [GradientW-1:0] gradient_a_high_q;
+  logic signed [GradientW-1:0] gradient_a_low_q;
+  logic signed [GradientW-1:0] gradient_b_high_q;
+  logic signed [GradientW-1:0] gradient_b_low_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_i_high_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_i_low_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_q_high_q;
+  logic signed [NarrowSquareW-1:0] narrow_square_q_low_q;
   logic [InputSquareW-1:0] input_square_i_q;
   logic [InputSquareW-1:0] input_square_q_q;
-  logic signed [ErrorW-1:0] pole_i;
-  logic signed [ErrorW-1:0] pole_q;
+  logic signed [SampleW-1:0] rounded_i_q;
+  logic signed [SampleW-1:0] rounded_q_q;
 
-  assign pole_i = ErrorW'(y_i_q) - ErrorW'(round_shift(GradientW'(y_i_q), bandwidth));
-  assign pole_q = ErrorW'(y_q_q) - ErrorW'(round_shift(GradientW'(y_q_q), bandwidth));
+  // Split the narrowband estimate, so each product by it is two short ones
+  logic signed [NarrowW-PartW-1:0] narrow_i_high;
+  logic signed [NarrowW-PartW-1:0] narrow_q_high;
+  logic signed [PartW:0] narrow_i_low;
+  logic signed [PartW:0] narrow_q_low;
+
+  assign narrow_i_high = narrow_i_q[NarrowW-1:PartW];
+  assign narrow_q_high = narrow_q_q[NarrowW-1:PartW];
+  assign narrow_i_low  = {1'b0, narrow_i_q[PartW-1:0]};
+  assign narrow_q_low  = {1'b0, narrow_q_q[PartW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_i_q <= '0;
-      error_q_q <= '0;
-      gradient_a_q <= '0;
-      gradient_b_q <= '0;
-      narrow_square_i_q <= '0;
-      narrow_square_q_q <= '0;
+      rounded_i_q <= '0;
+      rounded_q_q <= '0;
+      gradient_a_high_q <= '0;
+      gradient_a_low_q <= '0;
+      gradient_b_high_q <= '0;
+      gradient_b_low_q <= '0;
+      narrow_square_i_high_q <= '0;
+      narrow_square_i_low_q <= '0;
+      narrow_square_q_high_q <= '0;
+      narrow_square_q_low_q <= '0;
       input_square_i_q <= '0;
       input_square_q_q <= '0;
     end else begin
-      if (cfg_i.enable) begin
-        error_i_q <= pole_i - ErrorW'(x_i_q);
-        error_q_q <= pole_q - ErrorW'(x_q_q);
-      end else begin
-        error_i_q <= '0;
-        error_q_q <= '0;
-      end
-      gradient_a_q <= GradientW'(y_i_q) * GradientW'(narrow_q_q);
-      gradient_b_q <= GradientW'(y_q_q) * GradientW'(narrow_i_q);
-      narrow_square_i_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_q);
-      narrow_square_q_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_q);
+      rounded_i_q <= SampleW'(round_shift(GradientW'(y_i_q), bandwidth_q));
+      rounded_q_q <= SampleW'(round_shift(GradientW'(y_q_q), bandwidth_q));
+      gradient_a_high_q <= GradientW'(y_i_q) * GradientW'(narrow_q_high);
+      gradient_a_low_q <= GradientW'(y_i_q) * GradientW'(narrow_q_low);
+      gradient_b_high_q <= GradientW'(y_q_q) * GradientW'(narrow_i_high);
+      gradient_b_low_q <= GradientW'(y_q_q) * GradientW'(narrow_i_low);
+      narrow_square_i_high_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_high);
+      narrow_square_i_low_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_low);
+      narrow_square_q_high_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_high);
+      narrow_square_q_low_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_low);
       input_square_i_q <= InputSquareW'(x_i_q) * InputSquareW'(x_i_q);
       input_square_q_q <= InputSquareW'(x_q_q) * InputSquareW'(x_q_q);
     end
   end
 
-  // Sum the gradient and the powers
+  // Sum the gradient and the powers, finish the pole feedback
   logic signed [GradientW-1:0] gradient_q;
-  logic [NarrowSquareW:0] narrow_energy_q;
+  logic [NarrowSquareW-1:0] narrow_energy_q;
   logic [InputSquareW:0] input_energy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      error_i_q <= '0;
+      error_q_q <= '0;
       gradient_q <= '0;
       narrow_energy_q <= '0;
       input_energy_q <= '0;
     end else begin
-      gradient_q <= gradient_a_q - gradient_b_q;
-      narrow_energy_q <= (NarrowSquareW + 1)'(narrow_square_i_q) + (NarrowSquareW + 1)'(narrow_square_q_q);
+      if (cfg_i.enable) begin
+        error_i_q <= ErrorW'(y_i_q) - ErrorW'(rounded_i_q) - ErrorW'(x_i_q);
+        error_q_q <= ErrorW'(y_q_q) - ErrorW'(rounded_q_q) - ErrorW'(x_q_q);
+      end else begin
+        error_i_q <= '0;
+        error_q_q <= '0;
+      end
+      gradient_q <= (gradient_a_high_q <<< PartW) + gradient_a_low_q -
+          (gradient_b_high_q <<< PartW) - gradient_b_low_q;
+      narrow_energy_q <= (narrow_square_i_high_q <<< PartW) + narrow_square_i_low_q +
+          (narrow_square_q_high_q <<< PartW) + narrow_square_q_low_q;
       input_energy_q <= (InputSquareW + 1)'(input_square_i_q) + (InputSquareW + 1)'(input_square_q_q);
     end
   end
 
   // Scale the gradient, average the powers, rotate the pole feedback
+  logic signed [GradientW:0] step_biased_q;
   logic signed [GradientW-1:0] step_q;
   logic [NarrowPowerW-1:0] narrow_power_q;
   logic [InputPowerW-1:0] input_power_q;
   logic signed [CisW-1:0] cis_cos;
   logic signed [CisW-1:0] cis_sin;
-  logic signed [ProductW-1:0] product_ii_q;
-  logic signed [ProductW-1:0] product_qq_q;
-  logic signed [ProductW-1:0] product_iq_q;
-  logic signed [ProductW-1:0] product_qi_q;
+  logic signed [ProductW-1:0] product_ii_high_q;
+  logic signed [ProductW-1:0] product_ii_low_q;
+  logic signed [ProductW-1:0] product_qq_high_q;
+  logic signed [ProductW-1:0] product_qq_low_q;
+  logic signed [ProductW-1:0] product_iq_high_q;
+  logic signed [ProductW-1:0] product_iq_low_q;
+  logic signed [ProductW-1:0] product_qi_high_q;
+  logic signed [ProductW-1:0] product_qi_low_q;
+
+  // Split the pole feedback, so each product by it is two short ones
+  logic signed [ErrorW-PartW-1:0] error_i_high;
+  logic signed [ErrorW-PartW-1:0] error_q_high;
+  logic signed [PartW:0] error_i_low;
+  logic signed [PartW:0] error_q_low;
+
+  assign error_i_high = error_i_q[ErrorW-1:PartW];
+  assign error_q_high = error_q_q[ErrorW-1:PartW];
+  assign error_i_low  = {1'b0, error_i_q[PartW-1:0]};
+  assign error_q_low  = {1'b0, error_q_q[PartW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      step_biased_q <= '0;
       step_q <= '0;
-      product_ii_q <= '0;
-      product_qq_q <= '0;
-      product_iq_q <= '0;
-      product_qi_q <= '0;
+      product_ii_high_q <= '0;
+      product_ii_low_q <= '0;
+      product_qq_high_q <= '0;
+      product_qq_low_q <= '0;
+      product_iq_high_q <= '0;
+      product_iq_low_q <= '0;
+      product_qi_high_q <= '0;
+      product_qi_low_q <= '0;
     end else begin
-      step_q <= (cfg_i.enable && cfg_i.adapt) ? round_shift(gradient_q, cfg_i.rate_log2) : '0;
-      product_ii_q <= ProductW'(cis_cos) * ProductW'(error_i_q);
-      product_qq_q <= ProductW'(cis_sin) * ProductW'(error_q_q);
-      product_iq_q <= ProductW'(cis_cos) * ProductW'(error_q_q);
-      product_qi_q <= ProductW'(cis_sin) * ProductW'(error_i_q);
+      step_biased_q <= round_bias(gradient_q, cfg_i.rate_log2);
+      step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
+      product_ii_high_q <= ProductW'(cis_cos) * ProductW'(error_i_high);
+      product_ii_low_q <= ProductW'(cis_cos) * ProductW'(error_i_low);
+      product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_high);
+      product_qq_low_q <= ProductW'(cis_sin) * ProductW'(error_q_low);
+      product_iq_high_q <= ProductW'(cis_cos) * ProductW'(error_q_high);
+      product_iq_low_q <= ProductW'(cis_cos) * ProductW'(error_q_low);
+      product_qi_high_q <= ProductW'(cis_sin) * ProductW'(error_i_high);
+      product_qi_low_q <= ProductW'(cis_sin) * ProductW'(error_i_low);
     end
   end
 
@@ -243,8 +309,10 @@ module bul_dfe_notch
       rotated_i_q <= '0;
       rotated_q_q <= '0;
     end else begin
-      rotated_i_q <= RotatedW'(product_ii_q) - RotatedW'(product_qq_q);
-      rotated_q_q <= RotatedW'(product_iq_q) + RotatedW'(product_qi_q);
+      rotated_i_q <= (RotatedW'(product_ii_high_q) <<< PartW) + RotatedW'(product_ii_low_q) -
+          (RotatedW'(product_qq_high_q) <<< PartW) - RotatedW'(product_qq_low_q);
+      rotated_q_q <= (RotatedW'(product_iq_high_q) <<< PartW) + RotatedW'(product_iq_low_q) +
+          (RotatedW'(product_qi_high_q) <<< PartW) + RotatedW'(product_qi_low_q);
     end
   end
 
