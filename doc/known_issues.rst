@@ -243,6 +243,20 @@ Weaknesses and limits
        took the bank in an earlier clock and a newer commit landed before
        its apply, the newer bank would stay pending and the active copy at
        0x180 would not show the bank the DFE applied.
+   * - Ring counters near 2^32
+     - ``top_host_rings`` takes CONSUMER of the result ring across 2^32,
+       which the host may write while the ring is disabled. PRODUCER of the
+       output rings, CONSUMER of the command ring and SEQUENCE are read-only
+       and count from reset, so no route through the ports brings them near
+       2^32 in a simulation, and their wrap is not tested.
+   * - Capture-out address above 4 GB
+     - The interface specification does not say what happens to bits
+       [63:32] of ``capture_address`` on the 32-bit bus. In
+       ``top_host_rings`` a capture-out to 0x1_0020_0000 ended with status 0
+       and wrote 0x0020_0000 to 0x0020_1FFF, so the upper word is dropped and
+       the stream overwrites low host memory. The test prints the outcome
+       and checks only the result record until the specification states a
+       rule.
    * - Accumulator noise floor per bin
      - The architecture forms the noise floor over all cells of a pass. The
        accumulator forms it per bin, because a pass such as 12 bins of 128
@@ -382,8 +396,25 @@ routing has been run.
        systematic offset between the search cell and the tracking replica
        centre that the handoff arithmetic does not include.
    * - CI run time
-     - One run of ``.ci/run`` took 39 minutes on an 8-core machine and
-       118 minutes of processor time, so it is expected to take about an
-       hour on a 2-core machine, above the half hour that the CI aims at.
-       Each top-level test builds the whole design on its own, and each
-       mutant builds its unit test again.
+     - CI_TIME_TEXT
+   * - Processor time of a test in the combined build
+     - All top-level tests share one Verilator build with one device. In
+       paired runs of the first 10 ms of ``top_track`` with the same options
+       the combined build took 53.9 s of processor time and the test's own
+       build 35.0 s. Starting the models of the 12 unchosen tests had cost
+       2.3 times, which the wait for selection removed. A profile of the
+       first 300,000 clocks puts most of the remaining 1.5 times in
+       Verilator's trigger evaluation, which tests every event control of
+       every test at every step (24% of the time against 3% in the test's
+       own build). The combined build still saves about ten Verilator runs
+       and C++ compiles of the whole design per suite.
+   * - Mutant rows whose lines are gone
+     - After the host interface changes the drawn text of M08
+       (``bul_host_banks.sv``) and M10 (``bul_host_capture_out.sv``) is no
+       longer in its file, and the text of M09 (``bul_loop_processor.sv``)
+       is no longer at its line but appears twice, so the line cannot be
+       followed. ``make mutants`` reports the three as line gone and fails
+       until they are replaced by a new draw.
+   * - One build for all top-level tests
+     - A compile error in any top-level test or in the combined file list
+       fails every top-level test of the suite.
