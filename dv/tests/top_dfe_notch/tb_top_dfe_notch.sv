@@ -67,7 +67,7 @@ module tb_top_dfe_notch;
     int locked, total;
     real found, truth, worst_code, doppler_mean;
     int records;
-    @(posedge u_harness.clk);
+    wait (u_harness.selected);
     axil = new(u_harness.axil_if, 64'd621);
     mem = new(u_harness.axi_if, 64'd622);
     host = new(axil, mem, 64'd623);
