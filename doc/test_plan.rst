@@ -906,7 +906,8 @@ Open points of the front-end tests
 Results of the front-end tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each figure below was measured with ``make test-<test>`` (seed 1).
+Each figure below was measured with ``make test-<test>`` (seed 1) in the
+combined build.
 
 .. list-table::
    :header-rows: 1
@@ -924,7 +925,7 @@ Each figure below was measured with ``make test-<test>`` (seed 1).
    * - ``top_dfe_exact3``
      - 22 dumps, 24 measurements, 65 status reads, 4 gain changes and 5
        histograms bit-exact. 284 samples blanked, 82 AGC windows, gain
-       settled at 17, notch 0 engaged for 84,716 and notch 1 for 84,352 of
+       settled at 17, notch 0 engaged for 84,721 and notch 1 for 84,357 of
        about 85,000 DFE samples, 2 banks applied
      - passes
    * - ``top_dfe_notch``

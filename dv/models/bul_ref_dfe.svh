@@ -665,7 +665,8 @@ class bul_dfe_pin_monitor;
         events.push_back('{clock: clock, gain: int'(vif.fe_gain)});
       end
 
-      // Pair each read address with its data, the read being performed in the next clock
+      // Pair each read address with its data, the read being performed in the fourth clock
+      // after the address handshake
       if (axil_vif.rvalid === 1'b1 && axil_vif.rready === 1'b1 && pending.size() > 0) begin
         bul_reg_read_t read;
         read = pending.pop_front();
@@ -673,7 +674,7 @@ class bul_dfe_pin_monitor;
         reads.push_back(read);
       end
       if (axil_vif.arvalid === 1'b1 && axil_vif.arready === 1'b1)
-        pending.push_back('{clock: clock + 1, address: axil_vif.araddr, data: '0});
+        pending.push_back('{clock: clock + 4, address: axil_vif.araddr, data: '0});
     end
   endtask
 
