@@ -955,7 +955,7 @@ combined build.
        of 1,024 words equal to the reference, best bin 1,625 Hz and cell 601
        (truth 601.38), detected. Blanker on: the reference blanked 2,248
        samples for the same 1,600 pulse samples, capture-out equal, best bin
-       1,625 Hz and cell 1,742 (truth 1,742.48), detected. 24 search records
+       1,375 Hz and cell 1,747 (truth 1,746.86), detected. 24 search records
        and 30 status reads bit-exact
      - passes
    * - ``top_dfe_agc``
