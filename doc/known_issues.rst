@@ -55,6 +55,37 @@ Failing tests
        does not predict them yet. Every search record matches the model bit
        for bit, but the model expects the last search record to end the
        command and the record count to stop there. ``top_acq`` passes.
+   * - ``top_dfe_exact``
+     - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
+       the blanker at 6 in 8 and the AGC started from manual gain 32. Every
+       record and status read is bit-exact, but nearly every sample is
+       largest, the blanker fires continuously (169,463 samples blanked in
+       10 ms), no AGC window completes because blanked samples do not count,
+       and the gain never falls. The DFE output stays zero and the block
+       never leaves this state, as the unit document specifies it. Started
+       from gain 0 instead, the AGC came up from below and settled at 8.
+       ``top_dfe_exact3`` covers the bit-exactness with every stage active.
+   * - ``top_dfe_notch``
+     - One satellite at 50 dB-Hz and a 20 dB J/N jammer 47 kHz above it,
+       3-bit input with AGC. Every record, gain change and status read is
+       bit-exact. Without the notch no record reached PLL lock. With notch 0
+       on, it found the jammer within 62 Hz, the channel locked 12 ms after
+       its restart and held lock with a code error below 0.031 chip, but the
+       mean carrier Doppler error over the 8 locked records was -1.86 Hz
+       against the limit of 1.5 Hz taken from ``top_track``. Whether this is
+       the noise of an 8-record mean of a 46 Hz PLL at the reduced C/N0 of a
+       3-bit converter under the jammer, or a bias from the notch, has not
+       been analysed.
+   * - ``top_dfe_jammers``
+     - A fixed jammer 180 kHz below the carrier and one 90 kHz above it
+       that sweeps ±4 kHz, both 15 dB J/N, with both notches adapting at
+       b = 6. Every record, gain change and status read is bit-exact and
+       notch 1 follows the moving jammer within 290 Hz, but notch 0
+       settles 1.4 to 1.9 kHz above the fixed jammer at every read against a
+       tolerance of 1 kHz, where it removes only about 22 dB of it. With one
+       jammer (``top_dfe_notch``) notch 0 settled 62 Hz from it, so the
+       specified gradient appears to be biased by the second tone. The
+       channel still locked.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
        3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
@@ -143,6 +174,34 @@ Weaknesses and limits
      - The reference model in the DFE unit testbench was written from the
        unit document by the unit's designer, like the other unit
        testbenches. Its front-end model assumes 1 dB per gain code.
+   * - Blanker threshold against the AGC target
+     - The blanker counts samples of the largest magnitude, and the AGC
+       keeps about a third of the samples there (target 0x5555). A window
+       of 8 with a threshold of 6 then fires on noise and on a CW jammer. In
+       ``top_dfe_exact`` (20 dB J/N jammer, 2-bit input) it blanked 32,653
+       samples in 10 ms where the pulses held about 200. The threshold must
+       sit far above the target share times the window (``top_dfe_pulses``
+       uses 14 in 16). The unit document gives no guidance.
+   * - Front-end test run times
+     - In the combined build, on a machine shared with other runs, the
+       front-end tests took 164 s (``top_dfe_exact3``), 203 s
+       (``top_dfe_exact``), 316 s (``top_dfe_jammers``), 419 s
+       (``top_dfe_pulses``), 420 s (``top_dfe_agc``), 546 s
+       (``top_dfe_retune``) and 724 s (``top_dfe_notch``). Built on its own,
+       ``top_dfe_notch`` took 132 s and ``top_dfe_retune`` 138 s, so the
+       combined build runs them about three times slower in processor time
+       (371 s against 129 s for ``top_dfe_notch``). The tracking tests need
+       tens of milliseconds of signal for PLL lock with the loops set wide.
+   * - DFE output observed through the dumps
+     - The DFE output has no port, and the top-level tests see it only
+       through the correlator dumps of the running channels and through the
+       capture buffer. Samples outside every channel's span and the
+       resampler's input are not compared one by one.
+   * - Status read timing
+     - The unit document gives the clock of each status update inside the
+       DFE but not the delay from ``status_o`` to a register read, so the
+       front-end tests accept a status read that equals any value the model
+       held in the 30 clocks before the read.
    * - Correlator dump registers in flops
      - Each lane holds 4,272 bits of dump registers in flops, split into
        per-field arrays of at most 4,096 bits, because the loop processor
@@ -230,6 +289,20 @@ Weaknesses and limits
        took the bank in an earlier clock and a newer commit landed before
        its apply, the newer bank would stay pending and the active copy at
        0x180 would not show the bank the DFE applied.
+   * - Ring counters near 2^32
+     - ``top_host_rings`` takes CONSUMER of the result ring across 2^32,
+       which the host may write while the ring is disabled. PRODUCER of the
+       output rings, CONSUMER of the command ring and SEQUENCE are read-only
+       and count from reset, so no route through the ports brings them near
+       2^32 in a simulation, and their wrap is not tested.
+   * - Capture-out address above 4 GB
+     - The interface specification does not say what happens to bits
+       [63:32] of ``capture_address`` on the 32-bit bus. In
+       ``top_host_rings`` a capture-out to 0x1_0020_0000 ended with status 0
+       and wrote 0x0020_0000 to 0x0020_1FFF, so the upper word is dropped and
+       the stream overwrites low host memory. The test prints the outcome
+       and checks only the result record until the specification states a
+       rule.
    * - Accumulator noise floor per bin
      - The architecture forms the noise floor over all cells of a pass. The
        accumulator forms it per bin, because a pass such as 12 bins of 128
