@@ -50,17 +50,18 @@ Failing tests
    * - Test
      - Failure and reason
    * - ``top_code_jitter``
-     - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
-       3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
-       loop held open at three offsets. The DLL resting points are -0.0109,
-       -0.0118, +0.0114 and +0.0069 chip, a spread of 0.023 chip against a
-       bound of 0.0045 chip (three times the thermal figure of the 3.6 Hz
-       loop). The closed loops pass (0.0025 chip rms at 0 Hz, 0.0009 chip rms
-       at 1 kHz). The front-end model has no RF filter, so the test smooths
-       the code edges with 16 paths 1/128 chip apart. Without smoothing the
-       resting point followed the edge almost fully. How much of the
-       remaining spread comes from the stimulus and how much from the soft
-       replica is not yet separated.
+     - Four satellites at 50 dB-Hz and 0 Hz, through the front-end model's
+       2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
+       and 7/64 chip before a DFE sample, 1/8-chip spacing, code loop held
+       open at three offsets. With the noise shared with a floating-point
+       correlator removed, the DLL resting points spread by 0.0025 chip
+       against a bound of 0.00075 chip (half the thermal figure of the
+       3.6 Hz loop). The stimulus adds nothing: a replica matched to the
+       filter rests at one point. Of the lane's share, 0.0024 chip comes from
+       its fixed-point arithmetic, mostly the 6-bit replica weight with its
+       1/512-chip steps, and 0.0006 chip from the mean-over-sample replica
+       itself. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
+       0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_handoff``
      - An assisted search hands PRN 7 (48 dB-Hz, 1,537 Hz, 3 Hz/s) to a
        pool channel, which pulls in and locks. After a commit that narrows

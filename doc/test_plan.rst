@@ -42,7 +42,12 @@ the interfaces, the device and the port assertions.
        code delay, Doppler, Doppler rate, 50 bps data, C/N0 and multipath
        echoes, plus thermal noise, a narrowband jammer and pulses. The code
        and carrier phase of each satellite are exact functions of the sample
-       number (the truth) and are logged every millisecond.
+       number (the truth) and are logged every millisecond. An optional
+       band-limiting filter (``band_limit_hz``) shapes the code of every path
+       as the RF filter of a front end does, a Blackman-windowed sinc over
+       ±4 chips with a gain of 0.5 at half the double-sided bandwidth from
+       the carrier. It is linear-phase, so the truth is unchanged. The noise
+       stays white.
      - every top-level test and ``model_selftest``. The ``top_search``
        scenario uses every feature: data bits, Doppler rate, an echo, a
        jammer at -10 dB J/N and pulses.
@@ -94,8 +99,12 @@ the interfaces, the device and the port assertions.
 
 The NumPy scripts in ``dv/scripts`` are ``model_selftest_ref.py`` (C/A codes by
 the G2 delay method, floating-point FFTs, and the DFE and resampler arithmetic
-in vectorized form) and ``float_search.py`` (the floating-point search map of a
-2-bit capture with the ideal replica). A test's ``pre_run.sh`` runs the test's
+in vectorized form), ``float_search.py`` (the floating-point search map of a
+2-bit capture with the ideal replica), ``code_resting_points.py`` (noise-free
+DLL resting points of three replicas against the chip-edge position, for a
+given front-end bandwidth) and ``loop_transient.py`` (the carrier Doppler
+error of the PLL with FLL assistance across a coefficient commit, with and
+without noise). A test's ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
@@ -323,9 +332,9 @@ Design review findings
      - ``top_epoch24``
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
-     - ``top_code_jitter`` (0 Hz and 1 kHz), fails: at 0 Hz the DLL resting
-       point still depends on the chip edge position by 0.023 chip. High
-       Doppler is not run.
+     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
+       resting point still depends on the chip edge position by 0.0025 chip,
+       1.6 times the thermal figure
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -402,6 +411,11 @@ between.
        words, lock detectors, mode changes and stale-dump rule of the loop
        processor, with the loop state kept per channel
      - every tracking test
+   * - ``bul_ref_track_float``
+     - Floating-point DFE and early and late correlators with the exact mean
+       of the code over each sample as replica, run on the recorded
+       front-end samples or on one satellite without noise
+     - ``top_code_jitter``
    * - ``bul_ref_track_env``
      - Loop coefficients from the bandwidth table of the loop processor,
        start fields from the front-end truth, ring setup, record comparison,
@@ -467,23 +481,25 @@ Costas loop removed.
        update sample
    * - ``top_code_jitter``
      - Four satellites at 0 Hz and 50 dB-Hz whose chip edges lie 1/64, 3/64,
-       5/64 and 7/64 chip before a DFE sample, and one at 1 kHz. Three
-       channels per 0 Hz satellite are held at code offsets of -1/16, 0 and
-       +1/16 chip with the code loop open (1/8 chip spacing), and the zero of
-       their mean code discriminator (formed from the early and late sums of
-       the dump records as the loop processor forms it) gives the resting
-       point of a DLL at that delay. A 1/8-chip staircase makes the resting
-       point follow the edge position, so its spread over the four positions
-       is checked. Two closed code loops (k1 56,000, k2 61,200, noise bandwidth
-       3.6 Hz) on a 0 Hz and the 1 kHz satellite give the rms code error
-       against the truth after 4 ms. The bound is three times the thermal
-       expression for a non-coherent early-minus-late DLL,
-       sqrt(B d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))) = 0.0015 chip. The
-       front-end model samples the code at 16 samples per chip with no RF
-       filter, which by itself would put a 1/16-chip staircase into the
-       stimulus, so each satellite is sent as 16 equal paths 1/128 chip apart,
-       a code edge 0.12 chip wide, and the truth is moved to their mean delay.
-     - resting-point spread and rms errors below 0.0045 chip
+       5/64 and 7/64 chip before a DFE sample, one at 1 kHz and one at
+       4.3 kHz, all through the 2 MHz band-limiting filter of the front-end
+       model. Three channels per 0 Hz satellite are held at code offsets of
+       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing), and
+       the zero of their mean code discriminator (formed from the early and
+       late sums of the dump records as the loop processor forms it) gives
+       the resting point of a DLL at that delay. The floating-point
+       correlator ``bul_ref_track_float`` finds the same zero on the same
+       samples, and on each satellite alone without noise. The resting point
+       with the noise removed is the RTL zero minus the float zero on the
+       same samples plus the noise-free zero, and its spread over the four
+       edge positions is checked. Three closed code loops (k1 56,000, k2
+       61,200, noise bandwidth 3.6 Hz) on a 0 Hz, the 1 kHz and the 4.3 kHz
+       satellite give the rms code error against the truth after 4 ms. The
+       thermal figure is the expression for a non-coherent early-minus-late
+       DLL, sqrt(B d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))) = 0.0015 chip.
+     - spread of the resting point below half the thermal figure
+       (0.00075 chip), rms errors below three times the thermal figure
+       (0.0045 chip)
    * - ``top_track_reset``
      - Two channels track, the block is reset in mid-tracking while rings
        write, a write to ``DFE_CONTROL`` is presented in the first clock after
@@ -573,11 +589,12 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
        sample after it.
      - passes
    * - ``top_code_jitter``
-     - 377 dumps and 392 measurements bit-exact. DLL resting point at edge
-       positions 1/64, 3/64, 5/64 and 7/64 chip: -0.0109, -0.0118, +0.0114 and
-       +0.0069 chip, a spread of 0.0232 chip against the bound of 0.0045 chip.
-       The noise of each resting point is about 0.003 chip. Closed loops:
-       0.0025 chip rms at 0 Hz and 0.0009 chip rms at 1 kHz.
+     - 404 dumps and 420 measurements bit-exact. Resting points with the
+       noise removed at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
+       -0.00043, +0.00004, +0.00039 and -0.00208 chip, a spread of
+       0.0025 chip against the bound of 0.00075 chip. Closed loops:
+       0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
+       4.3 kHz over 20 epochs.
      - fails (see below)
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
@@ -587,13 +604,45 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
      - passes
 
 The failure of ``top_code_jitter`` is not a difference between the RTL and
-the correlator lane document, because every dump matches the model. It shows
-that at 0 Hz, where the code holds still against the 8.184 MHz sample grid,
-the resting point of the DLL still depends on where the chip edges fall
-between two samples. The spread shrinks as the stimulus edges are made
-smoother, so part of it may still come from the front-end model, which has no
-RF filter. Whether the rest is a property of the soft replica with 1/8 chip
-spacing is open.
+the correlator lane document, because every dump matches the model. The
+front-end model had no RF filter when the test was first written, so every
+code edge was sampled on a 1/16-chip grid. With that stimulus even an exact
+floating-point correlator rests where the sample grid puts it
+(``code_resting_points.py --bandwidth 0`` gives a spread of 0.089 chip over
+one DFE sample), and the earlier spread of 0.023 chip came almost entirely
+from the stimulus. A replica matched to the 2 MHz filter rests at the same
+point for every edge position (spread below 10^-5 chip), so the filtered
+stimulus carries no code-phase-dependent bias of its own.
+
+The remaining spread of 0.0025 chip belongs to the lane, and its parts are
+separated on the same samples:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Spread
+     - Measured by
+   * - Lane arithmetic against the float correlator, same samples (mostly the
+       6-bit weight, which places the soft replica on 1/512-chip steps)
+     - 0.0024 chip
+     - ``top_code_jitter``
+   * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
+       filter
+     - 0.0006 chip
+     - ``top_code_jitter``, ``code_resting_points.py`` (0.0007 chip over 16
+       positions)
+   * - The same replica with a 4 MHz or 8 MHz filter
+     - 0.0032 or 0.013 chip
+     - ``code_resting_points.py``
+
+The held channels do not move, so the 1/512-chip steps are not dithered
+there. In a closed loop at 50 dB-Hz they are dithered by the loop's own
+jitter, but a 1 Hz DLL has a thermal jitter of only 0.0008 chip. The four 0 Hz
+satellites also cross-correlate coherently with one another, which moves each
+raw resting point by up to 0.03 chip. The float correlator on the same samples
+sees the same cross-correlation, so it cancels from the noise-removed figure.
 
 Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -605,8 +654,9 @@ that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only par
 of its initial 0.03 chip offset in the run. The closed code loops of
 ``top_code_jitter`` run for about 0.4 of their time constant, so the rms error
 measured there is a short-window figure, not the steady-state jitter. The
-staircase check with the held channels does not depend on the loop time
-constant.
+resting-point check with the held channels does not depend on the loop time
+constant. The jitter targets are measured by ``make jitter`` (see Long
+tests).
 
 Long tests
 ----------

@@ -16,6 +16,7 @@ package bul_dv_pkg;
   `include "bul_ref_loop.svh"
   `include "bul_ref_track_monitor.svh"
   `include "bul_ref_track.svh"
+  `include "bul_ref_track_float.svh"
   `include "bul_axil_driver.svh"
   `include "bul_axi_mem.svh"
   `include "bul_host_model.svh"

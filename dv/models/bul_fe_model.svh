@@ -69,6 +69,13 @@ class bul_fe_model;
   int pulse_width = 0;
   real pulse_amplitude = 0.0;  // in noise sigma
 
+  // Band-limiting filter of the RF front end, double-sided bandwidth in Hz, 0 for none
+  real band_limit_hz = 0.0;
+  localparam int FilterHalfChips = 4;
+  localparam int FilterSteps = 256;  // table points per chip
+  real filter_step[];  // step response from -FilterHalfChips to +FilterHalfChips chips
+  real filter_built_hz = -1.0;
+
   // Driver state
   int start_gap = 16;  // clocks after reset release before sample 0
   bit run_in_reset = 0;  // keep the strobe going while reset is asserted
@@ -135,6 +142,84 @@ class bul_fe_model;
     return value;
   endfunction
 
+  // Return the data and code product of one chip
+  local function int chip_value(bul_sat sat, longint chip);
+    int bit_index;
+    int value;
+    value = bul_ca_code::value(sat.prn, int'(((chip % 1023) + 1023) % 1023));
+    if (sat.data_enable && sat.data_bits.size() > 0) begin
+      bit_index = int'($floor((real'(chip) - 1023.0 * sat.data_offset_ms) / 20460.0));
+      bit_index = ((bit_index % sat.data_bits.size()) + sat.data_bits.size()) % sat.data_bits.size();
+      if (sat.data_bits[bit_index]) value = -value;
+    end
+    return value;
+  endfunction
+
+  // Tabulate the step response of the band-limiting filter, a Blackman-windowed sinc whose
+  // gain is 0.5 at half the double-sided bandwidth from the carrier
+  function void build_filter();
+    int  points;
+    real cutoff;
+    real sum;
+    real impulse[];
+    points = 2 * FilterHalfChips * FilterSteps + 1;
+    cutoff = 0.5 * band_limit_hz / ChipRate;
+    impulse = new[points];
+    filter_step = new[points];
+    sum = 0.0;
+    for (int i = 0; i < points; i++) begin
+      real u, window, x;
+      u = real'(i - FilterHalfChips * FilterSteps) / real'(FilterSteps);
+      x = TwoPi * cutoff * u / 2.0;
+      window = 0.42 - 0.5 * $cos(TwoPi * real'(i) / real'(points - 1)) +
+          0.08 * $cos(2.0 * TwoPi * real'(i) / real'(points - 1));
+      impulse[i] = window * (u == 0.0 ? 1.0 : $sin(2.0 * x) / (2.0 * x));
+      sum += impulse[i];
+    end
+
+    // Integrate to the step response, centred on each sample of the table
+    filter_step[0] = 0.5 * impulse[0] / sum;
+    for (int i = 1; i < points; i++)
+    filter_step[i] = filter_step[i-1] + 0.5 * (impulse[i-1] + impulse[i]) / sum;
+    filter_built_hz = band_limit_hz;
+  endfunction
+
+  // Return the step response at u chips after an edge
+  local function real step_response(real u);
+    real position;
+    int  index;
+    position = (u + real'(FilterHalfChips)) * real'(FilterSteps);
+    if (position <= 0.0) return 0.0;
+    index = int'($floor(position));
+    if (index >= filter_step.size() - 1) return 1.0;
+    return filter_step[index] + (position - real'(index)) * (filter_step[index+1] - filter_step[index]);
+  endfunction
+
+  // Return the band-limited data and code product of one path, summed over nearby chip edges
+  function real filtered_path(bul_sat sat, real chips);
+    longint first, last;
+    real value;
+    if (filter_built_hz != band_limit_hz) build_filter();
+    first = longint'($ceil(chips - real'(FilterHalfChips)));
+    last  = longint'($floor(chips + real'(FilterHalfChips)));
+    value = real'(chip_value(sat, first - 1));
+    for (longint boundary = first; boundary <= last; boundary++)
+    value += real'(chip_value(
+        sat, boundary
+    ) - chip_value(
+        sat, boundary - 1
+    )) * step_response(
+        chips - real'(boundary)
+    );
+    return value;
+  endfunction
+
+  // Return the code of one path, band-limited when the front end has a filter
+  function real path_value(bul_sat sat, real chips);
+    if (band_limit_hz > 0.0) return filtered_path(sat, chips);
+    return real'(path_code(sat, chips));
+  endfunction
+
   // Compute the analog input at a sample
   function real input_value(longint k);
     real value;
@@ -150,15 +235,15 @@ class bul_fe_model;
       amplitude = 2.0 * noise_sigma * $sqrt($pow(10.0, sat.cn0_dbhz / 10.0) / SampleRate);
       phase = if_hz * t + doppler_cycles(sat, k);
       phase = phase - $floor(phase);
-      value += amplitude * real'(path_code(sat, code_chips(sat, k))) * $cos(TwoPi * phase);
+      value += amplitude * path_value(sat, code_chips(sat, k)) * $cos(TwoPi * phase);
       foreach (sat.echo_delay_chips[e]) begin
         real echo_phase;
         echo_phase = phase + sat.echo_phase_cycles[e];
         value += amplitude * $pow(
             10.0, sat.echo_gain_db[e] / 20.0
-        ) * real'(path_code(
+        ) * path_value(
             sat, code_chips(sat, k, sat.echo_delay_chips[e])
-        )) * $cos(
+        ) * $cos(
             TwoPi * echo_phase
         );
       end

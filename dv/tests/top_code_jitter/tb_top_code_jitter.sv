@@ -10,11 +10,13 @@ module tb_top_code_jitter;
   localparam int NumDelays = 4;
   localparam int ClosedStatic = 12;
   localparam int ClosedMoving = 13;
+  localparam int ClosedHigh = 14;
   localparam real Cn0Dbhz = 50.0;
   localparam real Spacing = 0.125;  // early-late spacing in chips
   localparam real BoundFactor = 3.0;
-  localparam int SmoothPaths = 16;
-  localparam real SmoothStep = 1.0 / 128.0;
+  localparam real BiasFactor = 0.5;
+  localparam real BandLimitHz = 2.0e6;
+  localparam int CleanSamples = 2 * FeSamplesPerMs;
   localparam bit [15:0] DllK1 = 16'd56000;
   localparam bit [15:0] DllK2 = 16'd61200;
 
@@ -28,6 +30,8 @@ module tb_top_code_jitter;
   bul_ref_track_env env;
   bul_sat sat_static[NumDelays];
   bul_sat sat_moving;
+  bul_sat sat_high;
+  bul_ref_track_float float_model;
   real offsets[NumOffsets] = '{-0.0625, 0.0, 0.0625};
 
   // Noise bandwidth of the second-order DLL for the two coefficients
@@ -128,11 +132,14 @@ module tb_top_code_jitter;
   endfunction
 
   initial begin
-    longint now, start, moving_start;
-    real bandwidth, bound, rms_static, rms_moving, mean_static, mean_moving;
+    longint now, start, moving_start, high_start, last;
+    real bandwidth, thermal, bound, bias_bound, rms_static, rms_moving, rms_high;
+    real mean_static, mean_moving, mean_high;
     real means[NumOffsets], spreads[NumOffsets], crossings[NumDelays];
-    real lowest, highest;
-    int count_static, count_moving, counts[NumOffsets];
+    real float_means[NumOffsets], clean_means[NumOffsets];
+    real float_crossings[NumDelays], clean_crossings[NumDelays], reduced[NumDelays];
+    real lowest, highest, design_lowest, design_highest;
+    int count_static, count_moving, count_high, counts[NumOffsets], periods;
     axil = new(u_harness.axil_if, 64'd701);
     mem = new(u_harness.axi_if, 64'd702);
     host = new(axil, mem, 64'd703);
@@ -147,12 +154,12 @@ module tb_top_code_jitter;
     end
     sat_moving = new(24, 130.6047, 1000.0, Cn0Dbhz);
     fe.add_sat(sat_moving);
+    sat_high = new(25, 811.3310, 4321.0, Cn0Dbhz);
+    fe.add_sat(sat_high);
 
-    // Smooth the code edges, which the front-end model would otherwise sample on a 1/16-chip grid
-    foreach (sat_static[i]) env.smooth_edges(sat_static[i], SmoothPaths, SmoothStep);
-    env.smooth_edges(sat_moving, SmoothPaths, SmoothStep);
-    env.smear_chips = SmoothStep * real'(SmoothPaths - 1) / 2.0;
-    fe.keep_samples = 0;
+    // Band-limit the signals as the RF filter of an L1 front end does
+    fe.band_limit_hz = BandLimitHz;
+    fe.keep_samples = 1;
     fe.truth_interval = 0;
     fe.start_gap = 400;
     axil.idle();
@@ -171,16 +178,40 @@ module tb_top_code_jitter;
     // Start the replica carriers on the signal phases, modulo half a cycle
     foreach (sat_static[i]) sat_static[i].carrier_phase_cycles = -0.25 * real'(env.fe_origin % 4);
     moving_start = env.aligned_start(sat_moving, start + 500);
+    high_start   = env.aligned_start(sat_high, start + 700);
 
-    // Hold three channels per delay at fixed offsets and close the loop on two
+    // Hold three channels per delay at fixed offsets and close the loop on three
     for (int i = 0; i < NumDelays; i++)
     for (int j = 0; j < NumOffsets; j++)
     write_channel(NumOffsets * i + j, sat_static[i], offsets[j], 0, start + 64 * j);
     write_channel(ClosedStatic, sat_static[0], 0.0, 1, start + 400);
     write_channel(ClosedMoving, sat_moving, 0.0, 1, moving_start);
+    write_channel(ClosedHigh, sat_high, 0.0, 1, high_start);
     axil.write(16'h0008, 32'd1);
     env.run_ms(RunMs);
     env.drain();
+
+    // Correlate the same samples in floating point, and each satellite alone without noise
+    $display("top_code_jitter: floating-point correlator on %0d recorded samples",
+             fe.produced.size());
+    float_model = new(fe, env.fe_origin);
+    last = longint'(fe.produced.size());
+    for (int i = 0; i < NumDelays; i++) begin
+      float_model.dfe_recorded();
+      for (int j = 0; j < NumOffsets; j++) begin
+        float_means[j] =
+            float_model.discriminator(sat_static[i], offsets[j], start + 64 * j, last, periods);
+        env.check(periods >= RunMs - 4, $sformatf(
+                  "float correlator has %0d periods at delay %0d", periods, i));
+      end
+      env.check(zero_crossing(float_means, float_crossings[i]), $sformatf(
+                "float discriminator of edge position %0d/64 does not cross zero", 2 * i + 1));
+      float_model.dfe_clean(sat_static[i], start, CleanSamples);
+      for (int j = 0; j < NumOffsets; j++)
+      clean_means[j] = float_model.discriminator(sat_static[i], offsets[j], start, last, periods);
+      env.check(zero_crossing(clean_means, clean_crossings[i]), $sformatf(
+                "noise-free discriminator of edge position %0d/64 does not cross zero", 2 * i + 1));
+    end
 
     // Find the discriminator zero of each delay
     for (int i = 0; i < NumDelays; i++) begin
@@ -192,40 +223,64 @@ module tb_top_code_jitter;
       env.check(
           zero_crossing(means, crossings[i]), $sformatf(
           "discriminator of edge position %0d/64 does not cross zero within 1/16 chip", 2 * i + 1));
+
+      // Remove the noise shared with the float correlator
+      reduced[i] = crossings[i] - float_crossings[i] + clean_crossings[i];
       $display(
           "top_code_jitter: edges %0d/64 chip before a sample: discriminator %.0f, %.0f, %.0f at offsets -1/16, 0, +1/16, zero at %.5f chip",
           2 * i + 1, means[0], means[1], means[2], crossings[i]);
+      $display(
+          "top_code_jitter:   float zero on the same samples %.5f, noise-free %.5f, design %.5f, noise removed %.5f chip",
+          float_crossings[i], clean_crossings[i], crossings[i] - float_crossings[i], reduced[i]);
     end
-    lowest  = crossings[0];
-    highest = crossings[0];
-    foreach (crossings[i]) begin
-      if (crossings[i] < lowest) lowest = crossings[i];
-      if (crossings[i] > highest) highest = crossings[i];
+    lowest = reduced[0];
+    highest = reduced[0];
+    design_lowest = crossings[0] - float_crossings[0];
+    design_highest = design_lowest;
+    foreach (reduced[i]) begin
+      if (reduced[i] < lowest) lowest = reduced[i];
+      if (reduced[i] > highest) highest = reduced[i];
+      if (crossings[i] - float_crossings[i] < design_lowest)
+        design_lowest = crossings[i] - float_crossings[i];
+      if (crossings[i] - float_crossings[i] > design_highest)
+        design_highest = crossings[i] - float_crossings[i];
     end
 
-    // Check the staircase and the closed-loop jitter against the thermal figure
+    // Check the resting points and the closed-loop jitter against the thermal figure
     bandwidth = dll_bandwidth();
-    bound = BoundFactor * thermal_jitter(bandwidth);
+    thermal = thermal_jitter(bandwidth);
+    bound = BoundFactor * thermal;
+    bias_bound = BiasFactor * thermal;
     rms_static = rms_error(ClosedStatic, sat_static[0], count_static, mean_static);
     rms_moving = rms_error(ClosedMoving, sat_moving, count_moving, mean_moving);
+    rms_high = rms_error(ClosedHigh, sat_high, count_high, mean_high);
     $display(
-        "top_code_jitter: DLL noise bandwidth %.2f Hz, thermal jitter %.5f chip, bound %.5f chip",
-        bandwidth, thermal_jitter(bandwidth), bound);
-    $display("top_code_jitter: code error at rest moves by %.5f chip over the edge positions",
-             highest - lowest);
+        "top_code_jitter: DLL noise bandwidth %.2f Hz, thermal jitter %.5f chip, bias bound %.5f chip, jitter bound %.5f chip",
+        bandwidth, thermal, bias_bound, bound);
+    $display(
+        "top_code_jitter: resting point with the common noise removed moves by %.5f chip over the edge positions",
+        highest - lowest);
+    $display(
+        "top_code_jitter: the lane's arithmetic against the float correlator moves it by %.5f chip",
+        design_highest - design_lowest);
     $display("top_code_jitter: 0 Hz: rms code error %.5f chip (mean %.5f) over %0d epochs",
              rms_static, mean_static, count_static);
     $display("top_code_jitter: 1 kHz: rms code error %.5f chip (mean %.5f) over %0d epochs",
              rms_moving, mean_moving, count_moving);
-    env.check(highest - lowest < bound, $sformatf(
+    $display("top_code_jitter: 4.3 kHz: rms code error %.5f chip (mean %.5f) over %0d epochs",
+             rms_high, mean_high, count_high);
+    env.check(highest - lowest < bias_bound, $sformatf(
               "code error at rest depends on the edge position by %.5f chip, bound %.5f",
               highest - lowest,
-              bound
+              bias_bound
               ));
-    env.check(count_static >= RunMs - SkipMs - 10 && count_moving >= RunMs - SkipMs - 10,
-              "too few measurement epochs");
+    env.check(
+        count_static >= RunMs - SkipMs - 10 && count_moving >= RunMs - SkipMs - 10
+              && count_high >= RunMs - SkipMs - 10,
+        "too few measurement epochs");
     env.check(rms_static < bound, "code jitter at 0 Hz above the bound");
     env.check(rms_moving < bound, "code jitter at 1 kHz above the bound");
+    env.check(rms_high < bound, "code jitter at 4.3 kHz above the bound");
 
     if (env.total_errors() == 0 && env.checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", env.total_errors());
