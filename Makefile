@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal clean list-tests
+.PHONY: all lint test elab synth mutants formal jitter clean list-tests
 
 all: lint elab test
 
@@ -30,6 +30,10 @@ test:
 
 mutants:
 	@bash dv/scripts/mutants_run.sh
+
+# Long tracking jitter runs, outside CI; JITTER_MS sets the run length
+jitter:
+	@bash dv/scripts/jitter_run.sh
 
 formal:
 	@bash dv/scripts/formal_run.sh

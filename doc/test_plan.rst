@@ -500,6 +500,22 @@ Costas loop removed.
      - spread of the resting point below half the thermal figure
        (0.00075 chip), rms errors below three times the thermal figure
        (0.0045 chip)
+   * - ``top_jitter``
+     - Carrier-phase and code jitter against the standard thermal-noise
+       expressions. Each channel tracks its own satellite (1 ms dumps, PLL
+       15 Hz with a 1 Hz FLL assistance, DLL 2 Hz, 1/2-chip spacing), started
+       on the truth, and the satellites are spread in Doppler so that their
+       codes slide over the sample grid. After the settling time every
+       measurement record is compared with the truth, the carrier phase
+       folded to half a cycle, each channel about its own mean, and the
+       rounding of the 1/1024 fields is removed. The noise bandwidths come
+       from the committed coefficients, the PLL's with the gain of the FLL
+       assistance added to its proportional term (15.36 Hz). In ``make
+       test`` it is a smoke run of 14 ms on three channels that checks the
+       records and the arithmetic of the measurement but not the target.
+     - smoke run: both jitters below three times the thermal figure. Long
+       run (``make jitter``): both within 20% of the thermal figure, with a
+       95% interval of the ratio no wider than ±10%
    * - ``top_track_reset``
      - Two channels track, the block is reset in mid-tracking while rings
        write, a write to ``DFE_CONTROL`` is presented in the first clock after
@@ -596,6 +612,11 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
        0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
        4.3 kHz over 20 epochs.
      - fails (see below)
+   * - ``top_jitter``
+     - Smoke run: 30 dumps and 35 measurements bit-exact, carrier jitter
+       0.32 and code jitter 0.10 of the thermal figure over 17 records, far
+       too few to judge the target
+     - passes
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
        of the first clock is held and takes effect, and 12 dumps and 14
@@ -660,6 +681,43 @@ tests).
 
 Long tests
 ----------
+
+``make jitter`` runs ``dv/scripts/jitter_run.sh``, outside the per-landing CI.
+It builds ``top_jitter``, runs its smoke pass, and then runs it for
+``JITTER_MS`` milliseconds (2,000 by default) at each level below, with
+``+jitter_long``, which turns on the target checks. Logs go to
+``build/jitter``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Level
+     - Channels
+     - Reason
+   * - 50 dB-Hz
+     - 2
+     - The cross-correlation of another C/A code at 50 dB-Hz adds about
+       0.1 N0 to every other channel, so each more satellite at this level
+       costs about 0.4 dB of effective C/N0. Two satellites keep it to
+       0.4 dB.
+   * - 25 dB-Hz
+     - 24
+     - Weak-signal mode with 20 ms dumps. Interference between the
+       satellites is negligible at this level.
+
+The confidence of a jitter figure comes from the number of independent
+samples. The error of a loop of noise bandwidth B decorrelates in about
+1/(4 B), so a channel observed for T seconds gives about 4 B T of them, and
+the 95% interval of the measured standard deviation is ±1.96 / sqrt(2 N) of
+it for N samples in all. The ±10% interval that the long run requires needs
+N of at least 192: about 3.1 channel-seconds for the 15.36 Hz PLL and
+24 channel-seconds for the 2 Hz DLL. At about 4 s of simulation per
+millisecond of signal, the DLL figure at 50 dB-Hz on two channels needs about
+13 hours, and the run fails its confidence check when it is shorter. Two
+further effects count against the 20% at 50 dB-Hz: the 2-bit quantizer of the
+front-end model at one noise sigma costs 0.55 dB, and the second satellite
+0.4 dB, together about 12% of jitter.
 
 ``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
 acquisition test beyond the three-minute budget of a CI test. Mark it long when
