@@ -218,7 +218,8 @@ result, measurement and dump rings the block writes records and advances
 
 Each written record carries a sequence number in word 0. The number counts
 every record the ring was offered since reset or restart, including dropped
-ones, so a gap in the sequence shows a loss.
+ones, so a gap in the sequence shows a loss. For the dump ring this includes
+records that the loop processor dropped before they reached the ring.
 
 =========================== ================================================
 Condition                   Outcome
@@ -229,7 +230,8 @@ Ring full                   Records wait in the ring's FIFO. When the FIFO
 AXI error response          That ring stops. ``STATUS`` gives the response,
                             the ring-error interrupt is raised, and the ring
                             stays stopped until you write the restart bit.
-Ring disabled               Records offered to it are dropped and counted.
+Ring disabled               Records offered to it are discarded without
+                            a sequence number or a count.
 =========================== ================================================
 
 Record formats
