@@ -35,10 +35,13 @@ module tb_top_handoff;
   localparam real HandoffCodeTolerance = 0.30;
 
   // The 2 Hz DLL moves the code by a small part of its error in the run, so the
-  // measured code phase keeps the handoff tolerance. The PLL limits match top_track.
+  // measured code phase keeps the handoff tolerance. The PLL limits before the commit match
+  // top_track. The mean limit after the commit is the 99.73% point of the 8-record mean of the
+  // narrowed loop, which keeps the phase error of the wider loop (dv/scripts/loop_transient.py).
   localparam real CodeTolerance = 0.30;
   localparam real DopplerTolerance = 12.0;
   localparam real DopplerMeanTolerance = 1.5;
+  localparam real NarrowMeanTolerance = 2.4;
 
   bul_tb_harness #(.MaxCycles(64'd8_000_000)) u_harness ();
 
@@ -395,7 +398,7 @@ module tb_top_handoff;
 
   // Check mode, lock, assignment and truth of the records in a sample window
   task automatic check_meas(string label, longint from_sample, longint to_sample, int min_records,
-                            bit expect_fll_start);
+                            bit expect_fll_start, real mean_limit);
     bul_track_error_t errors_seen[$];
     meas_record_t records[$];
     real worst_code, worst_doppler, doppler_mean;
@@ -476,9 +479,8 @@ module tb_top_handoff;
               "%s: code error %.4f chip, limit %.2f", label, worst_code, CodeTolerance));
     env.check(worst_doppler < DopplerTolerance, $sformatf(
               "%s: Doppler error %.2f Hz, limit %.1f", label, worst_doppler, DopplerTolerance));
-    env.check(
-        abs_real(doppler_mean) < DopplerMeanTolerance, $sformatf(
-        "%s: mean Doppler error %.2f Hz, limit %.1f", label, doppler_mean, DopplerMeanTolerance));
+    env.check(abs_real(doppler_mean) < mean_limit, $sformatf(
+              "%s: mean Doppler error %.2f Hz, limit %.1f", label, doppler_mean, mean_limit));
   endtask
 
   // Check the dumps of the channel keep one assignment and carry the generations
@@ -490,6 +492,7 @@ module tb_top_handoff;
     foreach (host.received[host.RingDump][r]) begin
       dump_record_t dump;
       dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (dump.header.record_type != RecordDump) continue;
       if (dump.channel != Channel) continue;
       if (count == 0)
         env.check(dump.header.generation == GenDuring, $sformatf(
@@ -622,7 +625,8 @@ module tb_top_handoff;
              longint'(handoff_start) / FeSamplesPerMs);
     track_ms(int'(longint'(handoff_start) / FeSamplesPerMs - now) + TrackMs);
     check_meas("after pull-in", longint'(handoff_start) - FeSamplesPerMs,
-               longint'(handoff_start) + TrackMs * FeSamplesPerMs, TrackMs - 4, 1);
+               longint'(handoff_start) + TrackMs * FeSamplesPerMs, TrackMs - 4, 1,
+               DopplerMeanTolerance);
     axil.read(16'h8000 + 16'(Channel * 16), value);
     env.check(value[1:0] == 2'(TrackPll) && value[4], $sformatf(
               "CH_STATUS %08h, expected PLL mode with PLL lock", value));
@@ -634,7 +638,8 @@ module tb_top_handoff;
     commit_bandwidth(commit_sample);
     track_ms(AfterCommitMs);
     env.sample_count(end_sample);
-    check_meas("after the bandwidth commit", commit_sample, end_sample, AfterCommitMs - 2, 0);
+    check_meas("after the bandwidth commit", commit_sample, end_sample, AfterCommitMs - 2, 0,
+               NarrowMeanTolerance);
     axil.read(host.chan_reg(16'h6000, Channel, 16'h34), value);
     env.check(
         value[15:0] == GenBandwidth, $sformatf(
