@@ -25,14 +25,15 @@ typedef struct {
   int acc[5][2];
   bit update_valid;
   nco_update_t update;
+  bit bit_sync;
+  int bit_edge;
+  bit weak_signal;
+  bit realign;
 } bul_slot_state_t;
 
-// Expected measurement record; the status bits may also show the alternative
 typedef struct {
   int segment;
   meas_record_t record;
-  bit status_either;
-  bit [3:0] status_alternative;
 } bul_meas_expect_t;
 
 typedef struct {
@@ -51,11 +52,12 @@ typedef struct {
 } bul_loop_event_t;
 
 class bul_ref_track;
+  localparam int ChanWords = 21;
   static const int CosTable[16] = '{3, 3, 2, 1, -1, -2, -3, -3, -3, -3, -2, -1, 1, 2, 3, 3};
   static const int SinTable[16] = '{1, 2, 3, 3, 3, 3, 2, 1, -1, -2, -3, -3, -3, -3, -2, -1};
   static const
   bit [31:0]
-  ShadowMask[13] = '{
+  ShadowMask[ChanWords] = '{
       32'h0337_1F03,
       32'h0000_1F1F,
       32'hFFFF_FFFF,
@@ -68,16 +70,23 @@ class bul_ref_track;
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_00FF
+      32'h0000_00FF,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h00FF_FFFF,
+      32'h0000_0001,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
   };
-  localparam int StatusWindow = 420;  // DFE samples in which a dump may still be in processing
 
   bul_ref_track_monitor monitor;
   bul_ref_dfe dfe;
   bul_ref_loop loop;
 
   // Registers
-  bit [31:0] shadow[NumChannels][13];
+  bit [31:0] shadow[NumChannels][ChanWords];
   bit [NumChannels-1:0] dirty;
   chan_cfg_t pending[NumChannels];
   bit [GenW-1:0] pending_generation[NumChannels];
@@ -96,10 +105,8 @@ class bul_ref_track;
   int ms_position;
   bit [31:0] epoch_counter;
 
-  // Slots and status history
+  // Slots
   bul_slot_state_t slots[NumChannels];
-  longint status_close_n[NumChannels];
-  chan_status_t status_before[NumChannels];
 
   // Progress through the monitor logs
   int segment;
@@ -147,8 +154,6 @@ class bul_ref_track;
       active_generation[c] = '0;
       slots[c] = '{mode: SlotDisabled, default: 0};
       slots[c].mode = SlotDisabled;
-      status_close_n[c] = -1000000;
-      status_before[c] = '0;
     end
     dirty = '0;
     pending_valid = '0;
@@ -166,7 +171,7 @@ class bul_ref_track;
     segment_started = 0;
   endfunction
 
-  static function chan_cfg_t words_to_cfg(bit [31:0] w[13]);
+  static function chan_cfg_t words_to_cfg(bit [31:0] w[ChanWords]);
     chan_cfg_t cfg;
     cfg = '0;
     cfg.enable = w[0][0];
@@ -194,6 +199,15 @@ class bul_ref_track;
     cfg.pll_lock_threshold = w[11][15:0];
     cfg.fll_lock_threshold = w[11][31:16];
     cfg.lock_count = w[12][7:0];
+    cfg.bit_sync_min_count = w[16][15:0];
+    cfg.bit_sync_threshold = w[16][23:16];
+    cfg.weak_enable = w[17][0];
+    cfg.weak_enter_cn0 = w[18][15:0];
+    cfg.weak_exit_cn0 = w[18][31:16];
+    cfg.weak_pll_k1 = w[19][15:0];
+    cfg.weak_pll_k2 = w[19][31:16];
+    cfg.weak_dll_k1 = w[20][15:0];
+    cfg.weak_dll_k2 = w[20][31:16];
     return cfg;
   endfunction
 
@@ -212,7 +226,7 @@ class bul_ref_track;
       int channel, word;
       channel = int'((a - 16'h2000) >> 7);
       word = int'(a[6:2]);
-      if (word > 12) return;
+      if (word > 20 || (word > 12 && word < 16)) return;
       shadow[channel][word] = merge(shadow[channel][word], write.data, write.strobe) &
           ShadowMask[word];
       dirty[channel] = 1;
@@ -303,8 +317,6 @@ class bul_ref_track;
     bit ms_start;
     meas_entry_t entries[NumChannels];
     chan_status_t statuses[NumChannels];
-    bit either[NumChannels];
-    chan_status_t alternatives[NumChannels];
 
     apply_writes_until(edge_t - 1);
     ms_start = dfe_n % DfeSamplesPerMs == 0;
@@ -317,30 +329,28 @@ class bul_ref_track;
     t.meas_epoch = (epoch_enable && ms_start && ms_position == 0) || request_pending;
     t.epoch_number = epoch_counter;
     request_pending = 0;
+    loop.show_staged(t.sample_count[31:0]);
 
     for (int s = 0; s < SlotsPerLane; s++) begin
       apply_writes_until(edge_t + 2 + s);
       for (int lane = 0; lane < NumLanes; lane++) begin
         int c;
         c = lane * SlotsPerLane + s;
-        statuses[c] = loop.status(c);
-        either[c] = dfe_n - status_close_n[c] <= StatusWindow && dfe_n > status_close_n[c];
-        alternatives[c] = status_before[c];
+        statuses[c] = loop.shown[c];
         pass(c, t, dfe_i, dfe_q, entries[c]);
       end
     end
 
     if (t.meas_epoch) begin
       for (int c = 0; c < NumChannels; c++)
-      if (entries[c].active) emit_meas(entries[c], statuses[c], either[c], alternatives[c]);
+      if (entries[c].active) emit_meas(entries[c], statuses[c]);
       epoch_counter++;
     end
     dfe_n++;
     samples_done++;
   endfunction
 
-  function void emit_meas(meas_entry_t entry, chan_status_t status, bit either,
-                          chan_status_t alternative);
+  function void emit_meas(meas_entry_t entry, chan_status_t status);
     bul_meas_expect_t expected_entry;
     meas_record_t record;
     record = '0;
@@ -362,10 +372,6 @@ class bul_ref_track;
     record.cn0 = status.cn0;
     expected_entry.segment = segment;
     expected_entry.record = record;
-    expected_entry.status_either = either;
-    expected_entry.status_alternative = {
-      alternative.fll_lock, alternative.pll_lock, alternative.mode
-    };
     meas.push_back(expected_entry);
   endfunction
 
@@ -404,7 +410,9 @@ class bul_ref_track;
     bit [32:0] code_sum, carrier_sum;
     chan_cfg_t new_cfg;
     bit [GenW-1:0] new_generation;
-    int next_phase, n_len;
+    int next_phase, n_len, epoch_phase, edge_distance;
+    bit keeps_length;
+    nco_update_t applied;
 
     s = slots[c];
     count32 = t.sample_count[31:0];
@@ -422,6 +430,7 @@ class bul_ref_track;
       end
     end
     stop = due && s.update.stop;
+    applied = s.update;
 
     // Pick the phases of the sample
     candidate = s.mode == SlotWaiting && int'(count32 - s.cfg.start_sample) >= 0;
@@ -455,8 +464,12 @@ class bul_ref_track;
     code_sum = {1'b0, fraction0} + {1'b0, code_advance};
     epoch = chip0 == 10'd1022 && code_sum[32];
 
-    // Take the pending bank
-    take = pending_valid[c] && ((s.mode == SlotRunning && epoch && s.first_seen)
+    // Take the pending bank, a coherent-length change after bit sync only on a bit edge
+    epoch_phase = int'((epochs0 + 32'(epoch)) % 20);
+    edge_distance = (epoch_phase - s.bit_edge + 20) % 20;
+    keeps_length = pending[c].dump_len == s.cfg.dump_len;
+    take = pending_valid[c] && ((s.mode == SlotRunning && epoch && s.first_seen
+                                 && (keeps_length || !s.bit_sync || edge_distance == 0))
                                 || s.mode != SlotRunning);
     reassign = 0;
     if (take) begin
@@ -507,7 +520,9 @@ class bul_ref_track;
       DumpLen20: n_len = 20;
       default:   n_len = 1;
     endcase
-    regular = epoch && first0 && next_phase % n_len == 0;
+    if (s.weak_signal) n_len = 20;
+    regular = epoch && first0 && (s.realign || (!s.bit_sync && next_phase % n_len == 0)
+                                  || (s.bit_sync && edge_distance % n_len == 0));
     close = s.mode == SlotRunning && (regular || take || stop);
 
     // Latch the measurement entry
@@ -532,6 +547,8 @@ class bul_ref_track;
     if (close) begin
       dump_t dump;
       dump_record_t record;
+      dump_record_t soft_record;
+      bit soft_valid;
       nco_update_t update;
       bul_dump_expect_t expected_entry;
       bul_loop_event_t event_entry;
@@ -544,21 +561,24 @@ class bul_ref_track;
       dump.partial = take && !regular;
       dump.superseded = stop || (take && (!new_cfg.enable || reassign));
       dump.epoch_count = epochs0 + 32'(epoch);
+      dump.epoch_phase = 5'(epoch_phase);
       dump.close_sample = t.sample_count;
       dump.very_early = '{i: CorrW'(acc[0][0] >>> 6), q: CorrW'(acc[0][1] >>> 6)};
       dump.early = '{i: CorrW'(acc[1][0] >>> 6), q: CorrW'(acc[1][1] >>> 6)};
       dump.prompt = '{i: CorrW'(acc[2][0] >>> 6), q: CorrW'(acc[2][1] >>> 6)};
       dump.late = '{i: CorrW'(acc[3][0] >>> 6), q: CorrW'(acc[3][1] >>> 6)};
       dump.very_late = '{i: CorrW'(acc[4][0] >>> 6), q: CorrW'(acc[4][1] >>> 6)};
-      status_before[c] = loop.status(c);
-      status_close_n[c] = dfe_n;
-      if (loop.process(dump, c, active[c], record, update)) begin
+      if (loop.process(dump, c, active[c], record, update, soft_valid, soft_record)) begin
         s.update = update;
         s.update_valid = 1;
       end
       expected_entry.segment = segment;
       expected_entry.record  = record;
       dumps.push_back(expected_entry);
+      if (soft_valid) begin
+        expected_entry.record = soft_record;
+        dumps.push_back(expected_entry);
+      end
       if (keep_loop_events) begin
         event_entry.segment = segment;
         event_entry.channel = c;
@@ -585,6 +605,21 @@ class bul_ref_track;
       s.interval_epochs = close ? 0 : interval0 + int'(epoch);
       if (close) foreach (s.acc[j, k]) s.acc[j][k] = 0;
       else s.acc = acc;
+
+      // Take the bit-sync and weak-signal fields of an applied update
+      if (due && applied.bit_sync && !s.bit_sync) s.realign = 1;
+      else if (epoch) s.realign = 0;
+      if (due) begin
+        s.weak_signal = applied.weak_mode;
+        s.bit_sync = applied.bit_sync;
+        s.bit_edge = int'(applied.bit_edge);
+      end
+      if (restart) begin
+        s.bit_sync = 0;
+        s.bit_edge = 0;
+        s.weak_signal = 0;
+        s.realign = 0;
+      end
     end
     if (take) begin
       s.cfg = new_cfg;

@@ -263,6 +263,7 @@ class bul_ref_track_env;
     for (int r = dump_segment_start; r < host.received[host.RingDump].size(); r++) begin
       dump_record_t dump;
       dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (dump.header.record_type != RecordDump) continue;
       if (int'(dump.channel) != channel) continue;
       if (int'(dump.assignment) != last_assignment) begin
         check(last_assignment < 0 || last_stale, $sformatf(
@@ -338,7 +339,7 @@ class bul_ref_track_env;
       dumps_compared = r + 1;
     end
     for (int r = meas_compared; r < seen_meas; r++) begin
-      record_t seen, expected, alternative;
+      record_t seen, expected;
       bul_meas_expect_t expected_entry;
       if (r >= expect_meas.size()) begin
         error(
@@ -350,8 +351,6 @@ class bul_ref_track_env;
       seen = host.received[host.RingMeas][meas_segment_start+r];
       expected_entry = model.meas[expect_meas[r]];
       expected = record_t'(expected_entry.record);
-      if (expected_entry.status_either && seen[64+56+:4] == expected_entry.status_alternative)
-        expected[64+56+:4] = expected_entry.status_alternative;
       compare_record("measurement", r, seen, expected, '0);
       meas_compared = r + 1;
     end

@@ -104,6 +104,7 @@ module tb_top_code_jitter;
       int early, late, q, diff;
       real value;
       dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (dump.header.record_type != RecordDump) continue;
       if (int'(dump.channel) != channel || dump.header.flags[0]) continue;
       bul_ref_loop::cordic(dump.early.i, dump.early.q, angle, early);
       bul_ref_loop::cordic(dump.late.i, dump.late.q, angle, late);

@@ -119,6 +119,7 @@ module tb_top_commits;
     foreach (host.received[host.RingDump][r]) begin
       dump_record_t dump;
       dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (dump.header.record_type != RecordDump) continue;
       if (int'(dump.channel) != TimingChannel) continue;
       if (dump.close_sample % FeSamplesPerMs == 0) regular++;
       else off++;

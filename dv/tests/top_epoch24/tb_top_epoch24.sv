@@ -26,6 +26,7 @@ module tb_top_epoch24;
     foreach (host.received[host.RingDump][r]) begin
       dump_record_t dump;
       dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (dump.header.record_type != RecordDump) continue;
       if (closing.exists(longint'(dump.close_sample))) closing[longint'(dump.close_sample)]++;
       else closing[longint'(dump.close_sample)] = 1;
     end
