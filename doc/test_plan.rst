@@ -403,12 +403,16 @@ between.
      - Register banks and commits, DFE samples through ``bul_ref_dfe``, time
        base and measurement epochs, the pass of every slot in the order of
        the lane document (update check, restart, soft replica, wipe-off,
-       saturating accumulators, dump close, measurement latch, take), and the
-       predicted dump and measurement records
+       saturating accumulators, dump close on regular, bit-edge and
+       weak-signal boundaries, measurement latch, take with the bit-edge rule
+       of coherent-length commits), and the predicted dump, soft-bit and
+       measurement records
      - every tracking test
    * - ``bul_ref_loop``
-     - CORDIC, divider, carrier and code discriminators, loop filters, NCO
-       words, lock detectors, mode changes and stale-dump rule of the loop
+     - CORDIC, divider, carrier and code discriminators, loop filters with
+       the weak-signal coefficients, NCO words, lock detectors, C/N0
+       estimator with its logarithm, bit-edge histogram, soft bits, mode
+       changes, stale-dump rule and the staged channel status of the loop
        processor, with the loop state kept per channel
      - every tracking test
    * - ``bul_ref_track_float``
@@ -479,6 +483,38 @@ Costas loop removed.
        each NCO update on its sample. No dump missing from any channel.
      - at least 14 samples with 24 dumps, 24 latches on and 24 after an
        update sample
+   * - ``top_bitsync``
+     - Four satellites with data bits that change at six of every eight bit
+       edges, each on a channel with 1 ms dumps and bit sync after two sign
+       changes in one bin (``bit_sync_min_count`` 2, ``bit_sync_threshold``
+       255). The main channel (45 dB-Hz) must show bit sync with the bit edge
+       that the front-end model's truth gives. A commit of 20 ms dumps inside
+       a bit must wait for the next bit edge (no partial dump, the first dump
+       of the new generation 20 ms long and ending on a bit edge), and a
+       commit of new DLL coefficients inside a 20 ms bit must close a partial
+       dump and split the bit into two partial soft-bit records of 20 ms in
+       all. Every soft bit must carry the sign of the bit the front end sent,
+       with one Costas sign for the channel. The three other channels (35,
+       40 and 45 dB-Hz) must publish a C/N0 estimate. Every dump, soft-bit
+       and measurement record bit-exact.
+     - C/N0 within three standard deviations of the estimator's accuracy
+       statement for the number of 1 ms dumps averaged, plus its 0.03 dB of
+       rounding, around the configured level less the 0.55 dB of the 2-bit
+       quantizer and the cross-correlation of the other satellites
+   * - ``top_weak``
+     - Three satellites at 40 dB-Hz with data bits, on channels with bit
+       sync, ``weak_enable``, ``weak_enter_cn0`` 42 dB-Hz and weak loops of
+       5 Hz (PLL) and 0.5 Hz (DLL). The satellites of two channels are
+       switched off after 30 ms: the one with ``fallback_stop`` clear must
+       fall back to FLL pull-in with bit sync kept, and the one with it set
+       must stop, with its last dump stale and none after it, and both must
+       set ``LOCK_LOST``. The third channel must enter weak-signal mode at its
+       first C/N0 estimate with the bit edge of the truth. Its satellite then
+       drops to 25 dB-Hz, and for 45 ms every record must stay in weak-signal
+       mode with PLL lock, every dump must last 20 ms and end on a bit edge,
+       and every soft bit must carry the sent sign. Every record bit-exact.
+     - all records in lock after the drop, at least two weak dumps and two
+       soft bits
    * - ``top_code_jitter``
      - Four satellites at 0 Hz and 50 dB-Hz whose chip edges lie 1/64, 3/64,
        5/64 and 7/64 chip before a DFE sample, one at 1 kHz and one at
@@ -589,15 +625,23 @@ seed 1 gave +2.06 Hz, about 2.5 standard deviations of the predicted spread.
 Open points of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The exact processing time of a dump in the loop processor is not stated, so
-  the mode and lock flags that a measurement record takes from the channel
-  status are not fixed for a short time after a dump closes. For 420 DFE
-  samples (24 dumps of 200 clocks) after a dump the test accepts the flags
-  from before or after that dump.
+* The mode, lock flags and C/N0 of a measurement record are those staged by
+  the channel's last dump whose apply sample lies before the record's sample
+  (*Loop processor*, Channel status), so the model compares them exactly.
 * The loop processor reads the active bank after the lane took a pending bank
   at the closing epoch, so a dump closed by a commit is processed with the new
   coefficients. This follows from the slot timing and agrees with the
   interface specification (the first dump processed after the epoch).
+* The bit-edge histogram compares the prompt angle with the angle of the
+  previous dump, and it counts only when ``prev_valid`` was set before the
+  dump. The reference model therefore takes ``prev_angle`` and ``prev_valid``
+  from before the loop filters' write-back, although the loop processor
+  document lists the histogram after it.
+* The ``pll_lock`` flag of a soft-bit record is taken after the lock detectors
+  of the dump and before its mode change, because the soft-bit step comes
+  before the mode change.
+* In the lane, an applied update that sets bit sync on a slot without it sets
+  realign, and in every other pass with a code epoch realign is cleared.
 * A ``MEAS_REQUEST`` pulse is taken to be in the clock in which the write is
   performed, so its epoch is the first DFE sample strobed at least one clock
   later. The tests use the periodic source and do not depend on this.
@@ -747,7 +791,11 @@ It builds ``top_jitter``, runs its smoke pass, and then runs it for
        0.4 dB.
    * - 25 dB-Hz
      - 24
-     - Weak-signal mode with 20 ms dumps. Interference between the
+     - Weak-signal mode with 20 ms dumps (weak loops of 5 Hz for the PLL and
+       2 Hz for the DLL). The satellites start at 40 dB-Hz with data bits,
+       the channels enter weak-signal mode at their first C/N0 estimate, and
+       after 100 ms every satellite drops to 25 dB-Hz. The measurement starts
+       after the settling time from the drop. Interference between the
        satellites is negligible at this level.
 
 The confidence of a jitter figure comes from the number of independent

@@ -14,6 +14,17 @@ module tb_top_jitter;
   localparam real ConfidenceShare = 0.1;
   localparam real SmokeFactor = 3.0;
 
+  // Weak-signal runs start strong, enter weak-signal mode at the first C/N0 estimate and
+  // then drop to the measured level
+  localparam real StrongCn0 = 40.0;
+  localparam int WeakEntryMs = 100;
+  localparam int EnterCn0 = 4200;
+  localparam int ExitCn0 = 4800;
+  localparam bit [15:0] WeakPllK1 = 16'd7000;
+  localparam bit [15:0] WeakPllK2 = 16'd748;
+  localparam bit [15:0] WeakDllK1 = 16'd22400;
+  localparam bit [15:0] WeakDllK2 = 16'd61200;
+
   bul_tb_harness #(.MaxCycles(64'd20_000_000)) u_harness ();
 
   bul_axil_driver axil;
@@ -31,6 +42,9 @@ module tb_top_jitter;
   real cn0_dbhz = 50.0;
   int sat_count = 3;
   bit long_run = 0;
+  bit weak_run = 0;
+  longint measure_from = -1;
+  bit pattern[8] = '{1, 0, 1, 1, 0, 1, 0, 0};
 
   // Return the noise bandwidth of a second-order loop from its gains in 1/s and 1/s^2
   function automatic real noise_bandwidth(real kp, real ki);
@@ -91,6 +105,7 @@ module tb_top_jitter;
         if (int'(record.channel) != s) continue;
         if (first < 0) first = longint'(record.sample_count);
         if (longint'(record.sample_count) < first + longint'(settle_ms) * FeSamplesPerMs) continue;
+        if (longint'(record.sample_count) < measure_from) continue;
         errors_seen.push_back(env.truth_error(record, sats[s]));
       end
       if (errors_seen.size() < 2) continue;
@@ -176,7 +191,7 @@ module tb_top_jitter;
     void'($value$plusargs("jitter_cn0=%f", cn0_dbhz));
     void'($value$plusargs("jitter_sats=%d", sat_count));
     long_run = $test$plusargs("jitter_long");
-    u_harness.watchdog_limit = 64'd98208 * longint'(run_ms + 30);
+    u_harness.watchdog_limit = 64'd98208 * longint'(run_ms + WeakEntryMs + 30);
 
     axil = new(u_harness.axil_if, 64'd901);
     mem = new(u_harness.axi_if, 64'd902);
@@ -199,18 +214,23 @@ module tb_top_jitter;
           sat_count
       );
     env.check(sat_count >= 1 && sat_count <= 24, "satellite count outside 1 to 24");
-    if (cn0_dbhz < 35.0) begin
-      $display("ERROR top_jitter: levels below 35 dB-Hz need weak-signal mode, which is not built");
-      $display("TEST FAILED");
-      $finish;
-    end
+    weak_run = cn0_dbhz < 35.0;
 
     // Spread the satellites in Doppler, so their codes slide over the sample grid
     for (int s = 0; s < sat_count; s++) begin
       bul_sat sat;
-      sat =
-          new(1 + s, 37.0 + 83.37 * real'(s), -2150.0 + 1730.0 * real'(s % 4) + 97.0 * s, cn0_dbhz);
+      sat = new(
+          1 + s,
+          37.0 + 83.37 * real'(s),
+          -2150.0 + 1730.0 * real'(s % 4) + 97.0 * s,
+          weak_run ? StrongCn0 : cn0_dbhz
+      );
       sat.carrier_phase_cycles = 0.11 * real'(s);
+      if (weak_run) begin
+        foreach (pattern[b]) sat.data_bits.push_back(pattern[b]);
+        sat.data_enable = 1;
+        sat.data_offset_ms = s % 20;
+      end
       sats.push_back(sat);
       fe.add_sat(sat);
     end
@@ -238,6 +258,10 @@ module tb_top_jitter;
     settings.fll_lock_threshold = 8000;
     settings.lock_count = 1;
     env.loop_words(settings, words);
+    if (weak_run) begin
+      words[1] = {WeakPllK2, WeakPllK1};
+      words[3] = {WeakDllK2, WeakDllK1};
+    end
     pll_hz = pll_bandwidth(words);
     dll_hz = dll_bandwidth(words);
     env.sample_count(now);
@@ -246,10 +270,39 @@ module tb_top_jitter;
       start = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 200 * s);
       env.write_start(s, sats[s], start, 0.0, 0.0);
       env.write_loop(s, settings);
+      if (weak_run) begin
+        axil.write(host.chan_reg(16'h2000, s, 16'h40), {8'd0, 8'd255, 16'd2});
+        axil.write(host.chan_reg(16'h2000, s, 16'h44), 32'd1);
+        axil.write(host.chan_reg(16'h2000, s, 16'h48), {16'(ExitCn0), 16'(EnterCn0)});
+        axil.write(host.chan_reg(16'h2000, s, 16'h4C), {WeakPllK2, WeakPllK1});
+        axil.write(host.chan_reg(16'h2000, s, 16'h50), {WeakDllK2, WeakDllK1});
+      end
       axil.write(host.chan_reg(16'h2000, s, 16'h00), env.control_word(1, 0, sats[s].prn, settings));
     end
     axil.write(16'h0008, 32'd1);
 
+    // Enter weak-signal mode strong, then drop every satellite to the measured level
+    if (weak_run) begin
+      int weak_channels;
+      env.run_ms(WeakEntryMs, long_run ? 50 : 5);
+      weak_channels = 0;
+      foreach (sats[s]) begin
+        bit [31:0] value;
+        axil.read(16'h8000 + 16'(s * 16), value);
+        if (value[1:0] == 2'(TrackWeak)) weak_channels++;
+      end
+      env.check(weak_channels == sats.size(), $sformatf(
+                "%0d of %0d channels in weak-signal mode after %0d ms",
+                weak_channels,
+                sats.size(),
+                WeakEntryMs
+                ));
+      env.sample_count(measure_from);
+      measure_from += longint'(settle_ms) * FeSamplesPerMs;
+      foreach (sats[s]) sats[s].cn0_dbhz = cn0_dbhz;
+      $display("top_jitter: %0d channels in weak-signal mode, all satellites now at %.1f dB-Hz",
+               weak_channels, cn0_dbhz);
+    end
     env.run_ms(run_ms, long_run ? 50 : 5);
     env.drain();
 
@@ -258,9 +311,9 @@ module tb_top_jitter;
     $display(
         "top_jitter: %0d records over %.3f s of channel time, PLL noise bandwidth %.2f Hz with the FLL assistance, DLL %.2f Hz",
         samples, span_s, pll_hz, dll_hz);
-    judge("carrier phase", "cycle", carrier_rms, 1.0 / 1024.0, pll_thermal(pll_hz, 1.0e-3),
-          4.0 * pll_hz * span_s);
-    judge("code", "chip", code_rms, 1.0 / 1024.0, dll_thermal(dll_hz, 1.0e-3),
+    judge("carrier phase", "cycle", carrier_rms, 1.0 / 1024.0, pll_thermal(
+          pll_hz, weak_run ? 0.02 : 1.0e-3), 4.0 * pll_hz * span_s);
+    judge("code", "chip", code_rms, 1.0 / 1024.0, dll_thermal(dll_hz, weak_run ? 0.02 : 1.0e-3),
           4.0 * dll_hz * span_s);
 
     if (env.total_errors() == 0 && env.checks > 0) $display("TEST PASSED");
