@@ -101,9 +101,11 @@ Findings
      - The replica is soft on the sample that straddles a chip edge,
        weighted by at least 6 bits of the code NCO fraction.
      - ``corr_lane`` (prompt sum falls at every 1/64-chip step). Passing.
-       ``top_code_jitter`` closed loops at 0 Hz and 1 kHz pass, but its
-       open-loop resting points spread by 0.023 chip against 0.0045 chip.
-       Failing and listed in the known issues.
+       ``top_code_jitter`` closed loops at 0 Hz, 1 kHz and 4.3 kHz pass.
+       With a 2 MHz front-end filter its open-loop resting points spread by
+       0.0025 chip against half the thermal figure, 0.00075 chip, mostly
+       from the 6-bit weight's 1/512-chip steps. Failing and listed in the
+       known issues.
 
 Second reading
 --------------
