@@ -65,6 +65,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, for the units listed in `dv/mutants/units_in_ci.txt`. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only. |
+| `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz against the thermal-noise expressions, outside CI (`JITTER_MS` sets the length, 2,000 ms by default, hours of simulation). |
 
 ## Measured results
 
@@ -80,6 +81,8 @@ Figures are filled in only from runs of the named make target.
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 157 at most, 135 on average | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
+| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0025 chip, fails (6-bit replica weight) | `make test-top_code_jitter` |
+| Mean carrier Doppler error over 8 ms after a loop-bandwidth commit on a handed-off channel | below 2.4 Hz, derived from the loop's noise | +2.06 Hz | `make test-top_handoff` |
 
 Not measured yet: detection probability against the NumPy search over 200
 trials, FFT busy over a whole benchmark command, carrier and code jitter at
