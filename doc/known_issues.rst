@@ -236,14 +236,26 @@ routing has been run.
    * - Short tracking runs
      - The full design simulates about 4 s of wall clock per millisecond of
        signal, so the tracking tests set the loops wide and start close to
-       the truth, and the jitter runs cover about 0.4 of the loop time
-       constant. The jitter targets of the requirements at 25 dB-Hz are not
-       measured.
+       the truth, and the closed loops of ``top_code_jitter`` cover about 0.4
+       of the loop time constant.
+   * - Jitter targets
+     - ``make jitter`` measures carrier and code jitter against the
+       thermal-noise expressions, but a figure with a 95% interval of ±10%
+       needs about 3 channel-seconds for the 15 Hz PLL and 24 for the 2 Hz
+       DLL, which is hours to days of simulation at 50 dB-Hz, where only two
+       satellites can be used. Neither level has been measured to that
+       confidence. At 50 dB-Hz the 2-bit quantizer (0.55 dB) and the second
+       satellite (0.4 dB) already account for about 12% of the 20% margin.
    * - Lock flags in measurement records
      - The mode and lock flags in a measurement record come from the loop
        processor's state when the record is written, which may be before or
        after the processing of a dump that closed up to 420 DFE samples
        earlier.
+   * - ``top_bitsync`` and ``top_weak`` run time
+     - They simulate 92 ms and 135 ms of signal, about 6 and 9 minutes, above
+       the few minutes of the other tracking tests, because bit sync, a
+       first C/N0 estimate (64 dumps) and 20 ms dumps each need tens of
+       milliseconds.
    * - Dropped dump records leave no sequence gap
      - A dump record dropped by the loop processor's record FIFO never
        reaches the ring writer, so it leaves no gap in the dump ring's

@@ -86,7 +86,8 @@ Figures are filled in only from runs of the named make target.
 
 Not measured yet: detection probability against the NumPy search over 200
 trials, FFT busy over a whole benchmark command, carrier and code jitter at
-25 dB-Hz, and placement and routing. Slow-corner slack before placement for
+50 and 25 dB-Hz to the confidence that `make jitter` asks for, and placement
+and routing. Slow-corner slack before placement for
 each unit is listed in `doc/known_issues.rst` (measured with
 `make synth DESIGN_NAME=<unit>`).
 
