@@ -27,6 +27,7 @@ typedef struct {
   int hist_max;
   int hist_bin;
   bit prev_one;
+  bit prev_partial;
   bit bit_sync;
   int bit_edge;
   bit [31:0] bit_number;
@@ -234,7 +235,7 @@ class bul_ref_loop;
   endfunction
 
   // Run the C/N0 estimator on a dump, return 1 when it publishes an estimate
-  function bit estimator(ref bul_loop_state_t s, dump_t dump, int length);
+  function bit estimator(ref bul_loop_state_t s, input dump_t dump, input int length);
     longint unsigned a, b;
     if (s.mode == TrackFll) begin
       s.power_i = 0;
@@ -244,7 +245,7 @@ class bul_ref_loop;
       s.cn0 = 0;
       return 0;
     end
-    if (dump.partial) return 0;
+    if (dump.partial || s.prev_partial) return 0;
     if (length != s.cn0_length) begin
       s.power_i = 0;
       s.power_q = 0;
@@ -261,14 +262,16 @@ class bul_ref_loop;
     return 1;
   endfunction
 
-  // Count a prompt sign change in the bit-edge histogram and decide bit sync
-  static function void histogram(ref bul_loop_state_t s, bit [15:0] theta, bit [15:0] prev_angle,
-                                 bit prev_valid, int length, int phase, chan_cfg_t bank);
+  // Count a prompt sign change in the bit-edge histogram and decide bit sync, and note the
+  // length and partial flag of every live dump
+  static function void histogram(ref bul_loop_state_t s, input bit [15:0] theta,
+                                 bit [15:0] prev_angle, bit prev_valid, int length, bit partial,
+                                 int phase, chan_cfg_t bank);
     bit [15:0] turn;
-    int bin, needed;
-    if (s.bit_sync) return;
+    int bin;
     turn = theta - prev_angle;
-    if (prev_valid && length == 1 && s.prev_one && turn[15] != turn[14]) begin
+    if (!s.bit_sync && bank.bit_sync_min_count != 0 && prev_valid && length == 1 && s.prev_one
+        && turn[15] != turn[14]) begin
       bin = (phase + 19) % 20;
       if (s.hist[bin] < 65535) s.hist[bin]++;
       if (s.hist_total < 65535) s.hist_total++;
@@ -276,8 +279,7 @@ class bul_ref_loop;
         s.hist_max = s.hist[bin];
         s.hist_bin = bin;
       end
-      needed = bank.bit_sync_min_count == 0 ? 1 : int'(bank.bit_sync_min_count);
-      if (s.hist_total >= needed) begin
+      if (s.hist_total >= int'(bank.bit_sync_min_count)) begin
         if (256 * s.hist_max >= int'(bank.bit_sync_threshold) * s.hist_total) begin
           s.bit_sync = 1;
           s.bit_edge = s.hist_bin;
@@ -290,10 +292,11 @@ class bul_ref_loop;
       end
     end
     s.prev_one = length == 1;
+    s.prev_partial = partial;
   endfunction
 
   // Add a dump to the soft bit, return 1 with a record when the dump ends one
-  static function bit soft_bit(ref bul_loop_state_t s, dump_t dump, int channel, int length,
+  static function bit soft_bit(ref bul_loop_state_t s, input dump_t dump, int channel, int length,
                                int phase, output softbit_record_t record);
     int distance, span;
     bit written;
@@ -459,7 +462,7 @@ class bul_ref_loop;
     // Estimate C/N0, count sign changes and form the soft bit
     published = estimator(s, dump, length);
     if (published) estimates[channel]++;
-    histogram(s, theta, prev_angle_before, prev_valid_before, length, phase, bank);
+    histogram(s, theta, prev_angle_before, prev_valid_before, length, dump.partial, phase, bank);
     soft_valid = soft_bit(s, dump, channel, length, phase, bit_record);
     soft_record = dump_record_t'(bit_record);
 
