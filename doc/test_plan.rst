@@ -505,7 +505,7 @@ Costas loop removed.
      - Three satellites at 40 dB-Hz with data bits, on channels with bit
        sync, ``weak_enable``, ``weak_enter_cn0`` 42 dB-Hz and weak loops of
        5 Hz (PLL) and 0.5 Hz (DLL). The satellites of two channels are
-       switched off after 30 ms: the one with ``fallback_stop`` clear must
+       switched off after 45 ms: the one with ``fallback_stop`` clear must
        fall back to FLL pull-in with bit sync kept, and the one with it set
        must stop, with its last dump stale and none after it, and both must
        set ``LOCK_LOST``. The third channel must enter weak-signal mode at its

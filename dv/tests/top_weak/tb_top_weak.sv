@@ -9,7 +9,7 @@ module tb_top_weak;
   localparam int Stop = 15;
   localparam real StrongCn0 = 40.0;
   localparam real WeakCn0 = 25.0;
-  localparam int LossMs = 30;
+  localparam int LossMs = 45;
   localparam int WeakWaitMs = 90;
   localparam int HoldMs = 45;
   localparam int BitSyncMinCount = 2;
