@@ -245,7 +245,7 @@ routing has been run.
        DLL, which is hours to days of simulation at 50 dB-Hz, where only two
        satellites can be used. Neither level has been measured to that
        confidence. At 50 dB-Hz the 2-bit quantizer (0.55 dB) and the second
-       satellite (0.4 dB) already account for about 12% of the 20% margin.
+       satellite (0.27 dB) already account for about 10% of the 20% margin.
    * - Lock flags in measurement records
      - The mode and lock flags in a measurement record come from the loop
        processor's state when the record is written, which may be before or

@@ -786,9 +786,9 @@ It builds ``top_jitter``, runs its smoke pass, and then runs it for
    * - 50 dB-Hz
      - 2
      - The cross-correlation of another C/A code at 50 dB-Hz adds about
-       0.1 N0 to every other channel, so each more satellite at this level
-       costs about 0.4 dB of effective C/N0. Two satellites keep it to
-       0.4 dB.
+       0.065 N0 (two thirds of C/N0 divided by the chip rate) to every
+       other channel, so each more satellite at this level costs about
+       0.27 dB of effective C/N0. Two satellites keep it to 0.27 dB.
    * - 25 dB-Hz
      - 24
      - Weak-signal mode with 20 ms dumps (weak loops of 5 Hz for the PLL and
@@ -809,7 +809,7 @@ millisecond of signal, the DLL figure at 50 dB-Hz on two channels needs about
 13 hours, and the run fails its confidence check when it is shorter. Two
 further effects count against the 20% at 50 dB-Hz: the 2-bit quantizer of the
 front-end model at one noise sigma costs 0.55 dB, and the second satellite
-0.4 dB, together about 12% of jitter.
+0.27 dB, together about 10% of jitter.
 
 ``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
 acquisition test beyond the three-minute budget of a CI test. Mark it long when
