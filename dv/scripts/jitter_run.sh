@@ -16,11 +16,11 @@ if ! bash dv/scripts/run_test.sh top_jitter >"$out/smoke.log" 2>&1; then
   echo "jitter_run: FAILED (smoke pass)"
   exit 1
 fi
-key="$(python3 dv/scripts/build_key.py tb_top_jitter dv/tests/top_jitter/tb.f)" || {
-  echo "jitter_run: FAILED (cannot find the build)"
+sim="build/test/top_jitter/sim"
+if [ ! -x "$sim" ]; then
+  echo "jitter_run: FAILED (no simulator at $sim)"
   exit 1
-}
-sim="build/test/_obj/$key/sim"
+fi
 
 # Run each level: C/N0 in dB-Hz and the number of satellites
 status=0

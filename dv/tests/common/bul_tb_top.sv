@@ -8,16 +8,19 @@ module bul_tb_top;
 
   // Top-level tests, one line each, instance named as its module
   tb_top_acq tb_top_acq ();
+  tb_top_bitsync tb_top_bitsync ();
   tb_top_code_jitter tb_top_code_jitter ();
   tb_top_commits tb_top_commits ();
   tb_top_epoch24 tb_top_epoch24 ();
   tb_top_false_alarm tb_top_false_alarm ();
   tb_top_handoff tb_top_handoff ();
   tb_top_host tb_top_host ();
+  tb_top_jitter tb_top_jitter ();
   tb_top_reassign tb_top_reassign ();
   tb_top_search tb_top_search ();
   tb_top_track tb_top_track ();
   tb_top_track_reset tb_top_track_reset ();
+  tb_top_weak tb_top_weak ();
 
   // Fail a run whose +test names no test of this build
   initial begin

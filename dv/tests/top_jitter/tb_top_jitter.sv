@@ -192,7 +192,8 @@ module tb_top_jitter;
     void'($value$plusargs("jitter_cn0=%f", cn0_dbhz));
     void'($value$plusargs("jitter_sats=%d", sat_count));
     long_run = $test$plusargs("jitter_long");
-    u_harness.watchdog_limit = 64'd98208 * longint'(run_ms + WeakEntryMs + 30);
+    if (!$test$plusargs("max_cycles="))
+      u_harness.watchdog_limit = 64'd98208 * longint'(run_ms + WeakEntryMs + 30);
 
     axil = new(u_harness.axil_if, 64'd901);
     mem = new(u_harness.axi_if, 64'd902);
