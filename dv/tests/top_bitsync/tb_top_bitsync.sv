@@ -182,6 +182,22 @@ module tb_top_bitsync;
     return 4.34 * $sqrt(((1.0 + 2.0 * rho) / (rho * rho) + 2.0 + 2.0 / rho) / effective);
   endfunction
 
+  // Report the mode, lock and bit-sync changes of a channel
+  function automatic void report_modes(int channel);
+    bit [4:0] shown;
+    shown = '1;
+    foreach (host.received[host.RingMeas][r]) begin
+      meas_record_t record;
+      record = meas_record_t'(host.received[host.RingMeas][r]);
+      if (int'(record.channel) != channel || {record.fll_lock, record.pll_lock, record.mode} == shown)
+        continue;
+      shown = {record.fll_lock, record.pll_lock, record.mode};
+      $display(
+          "top_bitsync: channel %0d at sample %0d: mode %0d, FLL lock %0d, PLL lock %0d, C/N0 %0d",
+          channel, record.sample_count, record.mode, record.fll_lock, record.pll_lock, record.cn0);
+    end
+  endfunction
+
   // Check the last published C/N0 of each level channel
   function automatic void check_cn0();
     for (int level = 0; level < Levels; level++) begin
@@ -266,7 +282,7 @@ module tb_top_bitsync;
     settings.dll_hz = 1.0;
     settings.pll_lock_threshold = 6000;
     settings.fll_lock_threshold = 8000;
-    settings.lock_count = 1;
+    settings.lock_count = 4;
     env.sample_count(now);
     main_start = env.aligned_start(main_sat, now + 2 * FeSamplesPerMs);
     write_channel(Main, main_sat, main_start, DumpLen1);
@@ -299,6 +315,8 @@ module tb_top_bitsync;
     env.drain();
 
     $display("top_bitsync: checking the soft bits, the commits and the C/N0 estimates");
+    report_modes(Main);
+    foreach (LevelChannel[level]) report_modes(LevelChannel[level]);
     check_soft_bits();
     check_commit_dumps(bit_end);
     check_cn0();

@@ -67,6 +67,7 @@ module tb_top_reassign;
     int assignments[$], counts[$];
     bit stale_last[$];
     real error_b, error_a;
+    @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd301);
     mem = new(u_harness.axi_if, 64'd302);
     host = new(axil, mem, 64'd303);

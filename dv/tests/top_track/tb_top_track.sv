@@ -125,6 +125,7 @@ module tb_top_track;
     bul_loop_settings_t settings;
     bul_loop_settings_t noise_settings;
     longint now;
+    @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd201);
     mem = new(u_harness.axi_if, 64'd202);
     host = new(axil, mem, 64'd203);
