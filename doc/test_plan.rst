@@ -733,6 +733,15 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
        and none closed fewer. 96 latches on an update sample and 96 on the
        sample after it.
      - passes
+   * - ``top_bitsync``
+     - 320 dump and soft-bit records and 359 measurements bit-exact. Main
+       channel bit sync with bit edge 4, as the truth gives. Soft bits:
+       one whole bit of 20 ms and the split bit as 9 ms under generation 2
+       and 11 ms under generation 3, all with the sent sign. C/N0 35.14,
+       38.53 and 42.78 dB-Hz at 35, 40 and 45 dB-Hz against 34.25, 39.27 and
+       44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
+       processor time alone, 800 s in the combined build.
+     - passes
    * - ``top_code_jitter``
      - 404 dumps and 420 measurements bit-exact. Resting points with the
        noise removed at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
