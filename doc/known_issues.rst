@@ -251,6 +251,13 @@ routing has been run.
        processor's state when the record is written, which may be before or
        after the processing of a dump that closed up to 420 DFE samples
        earlier.
+   * - C/N0 at 45 dB-Hz
+     - In ``top_bitsync`` the estimate of the 45 dB-Hz channel read 1.55 dB
+       below the expected 44.33 dB-Hz after about 70 dumps, inside the bound
+       of ±2.20 dB but about two standard deviations low, while the 35 and
+       40 dB-Hz channels read within one. One seed was run. A longer run
+       would show whether about 1 dB is lost at high C/N0 (carrier wipe-off
+       table, phase jitter, prompt position).
    * - ``top_bitsync`` and ``top_weak`` run time
      - They simulate 92 ms and 135 ms of signal, about 6 and 9 minutes, above
        the few minutes of the other tracking tests, because bit sync, a
