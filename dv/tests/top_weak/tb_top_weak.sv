@@ -105,7 +105,10 @@ module tb_top_weak;
       softbit_record_t bit_record;
       dump = dump_record_t'(host.received[host.RingDump][r]);
       bit_record = softbit_record_t'(host.received[host.RingDump][r]);
-      if (int'(dump.channel) != Weak || longint'(dump.close_sample) <= drop_sample) continue;
+      if (int'(dump.channel) != Weak) continue;
+      if (longint'(dump.header.record_type == RecordSoftBit ? bit_record.close_sample
+                   : dump.close_sample) <= drop_sample)
+        continue;
       if (dump.header.record_type == RecordDump) begin
         env.check(dump.length_ms == 20 && int'(dump.epoch_count % 20) == bit_end, $sformatf(
                   "weak dump at sample %0d: %0d ms, epoch %0d",
@@ -133,8 +136,7 @@ module tb_top_weak;
       end
     end
     $display("top_weak: %0d weak dumps and %0d soft bits after the drop", weak_dumps, soft_bits);
-    env.check(weak_dumps >= 2 && soft_bits >= 2,
-              "too few weak dumps or bit_record bits after the drop");
+    env.check(weak_dumps >= 2 && soft_bits >= 2, "too few weak dumps or soft bits after the drop");
   endfunction
 
   // Check the two channels whose satellites were switched off
