@@ -379,8 +379,8 @@ Design review findings
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
      - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
-       resting point still depends on the chip edge position by 0.0025 chip,
-       1.6 times the thermal figure
+       resting point still depends on the chip edge position by 0.0023 chip,
+       1.5 times the thermal figure
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -745,8 +745,8 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
    * - ``top_code_jitter``
      - 404 dumps and 420 measurements bit-exact. Resting points with the
        noise removed at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
-       -0.00043, +0.00004, +0.00039 and -0.00208 chip, a spread of
-       0.0025 chip against the bound of 0.00075 chip. Closed loops:
+       -0.00029, -0.00004, +0.00020 and -0.00212 chip, a spread of
+       0.0023 chip against the bound of 0.00075 chip. Closed loops:
        0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
        4.3 kHz over 20 epochs.
      - fails (see below)
@@ -778,7 +778,7 @@ from the stimulus. A replica matched to the 2 MHz filter rests at the same
 point for every edge position (spread below 10^-5 chip), so the filtered
 stimulus carries no code-phase-dependent bias of its own.
 
-The remaining spread of 0.0025 chip belongs to the lane, and its parts are
+The remaining spread of 0.0023 chip belongs to the lane, and its parts are
 separated on the same samples:
 
 .. list-table::
@@ -790,7 +790,7 @@ separated on the same samples:
      - Measured by
    * - Lane arithmetic against the float correlator, same samples (mostly the
        6-bit weight, which places the soft replica on 1/512-chip steps)
-     - 0.0024 chip
+     - 0.0022 chip
      - ``top_code_jitter``
    * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
        filter

@@ -81,7 +81,7 @@ Figures are filled in only from runs of the named make target.
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 157 at most, 135 on average | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
-| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0025 chip, fails (6-bit replica weight) | `make test-top_code_jitter` |
+| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0023 chip, fails (6-bit replica weight) | `make test-top_code_jitter` |
 | Mean carrier Doppler error over 8 ms after a loop-bandwidth commit on a handed-off channel | below 2.4 Hz, derived from the loop's noise | +2.06 Hz | `make test-top_handoff` |
 
 Not measured yet: detection probability against the NumPy search over 200
