@@ -703,6 +703,12 @@ Results of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
+``top_track``, ``top_bitsync``, ``top_code_jitter``, ``top_handoff``,
+``top_weak`` and ``top_jitter`` were run on the loop processor with the C/N0
+estimator, bit sync, soft bits and the staged channel status, ``top_track`` and
+``top_bitsync`` in the combined build. ``top_reassign``, ``top_commits``,
+``top_epoch24`` and ``top_track_reset`` were last run before that loop processor
+and the staged status were merged, and have not been run since.
 
 .. list-table::
    :header-rows: 1
