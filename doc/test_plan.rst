@@ -748,6 +748,16 @@ and the staged status were merged, and have not been run since.
        44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
        processor time alone, 800 s in the combined build.
      - passes
+   * - ``top_weak``
+     - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
+       channel entered weak-signal mode with bit edge 4, as the truth gives,
+       at a first estimate of 38.29 dB-Hz, and after the drop to 25 dB-Hz
+       all 45 records stayed in weak-signal mode with PLL lock, with two
+       20 ms dumps on bit edges and two soft bits of the sent sign. The
+       fallback channel ended in FLL pull-in with bit sync kept, the stopping
+       channel stopped with its last dump stale, and both set ``LOCK_LOST``.
+       About 490 s of processor time in its own build.
+     - passes
    * - ``top_code_jitter``
      - 404 dumps and 420 measurements bit-exact. Resting points with the
        noise removed at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
@@ -757,9 +767,10 @@ and the staged status were merged, and have not been run since.
        4.3 kHz over 20 epochs.
      - fails (see below)
    * - ``top_jitter``
-     - Smoke run: 30 dumps and 35 measurements bit-exact, carrier jitter
-       0.32 and code jitter 0.10 of the thermal figure over 17 records, far
-       too few to judge the target
+     - Smoke run in the combined build: 30 dumps and 35 measurements
+       bit-exact, carrier jitter 0.49 and code jitter 0.09 of the thermal
+       figure over 17 records, far too few to judge the target. ``make
+       jitter`` has not been run to its end.
      - passes
    * - ``top_handoff``
      - 38 dumps of the handed-off channel checked, search, handoff, bank,
