@@ -259,10 +259,13 @@ routing has been run.
        would show whether about 1 dB is lost at high C/N0 (carrier wipe-off
        table, phase jitter, prompt position).
    * - ``top_bitsync`` and ``top_weak`` run time
-     - They simulate 92 ms and 135 ms of signal, about 6 and 9 minutes, above
-       the few minutes of the other tracking tests, because bit sync, a
-       first C/N0 estimate (64 dumps) and 20 ms dumps each need tens of
-       milliseconds.
+     - They simulate 92 ms and 135 ms of signal, because bit sync, a first
+       C/N0 estimate (64 dumps) and 20 ms dumps each need tens of
+       milliseconds. Built alone they took about 250 s and 490 s of
+       processor time, above the few minutes of the other tracking tests. In
+       the combined build ``top_bitsync`` took 800 s and ``top_track`` 325 s
+       for 40 ms, about three times the processor time per millisecond of a
+       test built alone.
    * - Dropped dump records leave no sequence gap
      - A dump record dropped by the loop processor's record FIFO never
        reaches the ring writer, so it leaves no gap in the dump ring's
