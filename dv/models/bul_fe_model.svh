@@ -203,14 +203,11 @@ class bul_fe_model;
     first = longint'($ceil(chips - real'(FilterHalfChips)));
     last  = longint'($floor(chips + real'(FilterHalfChips)));
     value = real'(chip_value(sat, first - 1));
-    for (longint boundary = first; boundary <= last; boundary++)
-    value += real'(chip_value(
-        sat, boundary
-    ) - chip_value(
-        sat, boundary - 1
-    )) * step_response(
-        chips - real'(boundary)
-    );
+    for (longint boundary = first; boundary <= last; boundary++) begin
+      int change;
+      change = chip_value(sat, boundary) - chip_value(sat, boundary - 1);
+      if (change != 0) value += real'(change) * step_response(chips - real'(boundary));
+    end
     return value;
   endfunction
 
