@@ -19,12 +19,6 @@ Features not built
      - Their place in the DFE pipeline and their register fields exist, and
        the stages pass samples through unchanged. ``fe_gain_o`` is the
        manual gain. They are the next front-end work.
-   * - C/N0 estimator, bit-edge histogram, bit sync, data-bit records,
-       weak-signal mode
-     - Not built. ``cn0`` reads zero and a channel never enters weak-signal
-       mode. Without bit sync, dump intervals of N ms end every N code
-       epochs counted from the assignment, not on bit edges, and
-       coherent-length commits apply at the next code epoch.
    * - Check and verification phases of a search command, high-sensitivity
        search
      - Not built. Detections are search-phase detections, so the
@@ -36,9 +30,6 @@ Features not built
        CI.
    * - Placement and routing
      - ``make pnr`` is not built and no layout has been run.
-   * - Loop processor record drop count
-     - The loop processor counts dump records it drops when the dump ring
-       stalls, but the count has no register.
 
 Failing tests
 -------------
@@ -212,10 +203,12 @@ routing has been run.
      - +1.11 ns
      - Configuration to the epoch flag of the sample time
    * - ``bul_corr_lane``
-     - -0.25 ns
-     - Input-to-output paths only (pending valid to apply, the 12-way dump
-       read multiplexer), which sit between flops of two units in the
-       chip. The worst register-to-register path has +1.59 ns.
+     - +0.33 ns
+     - Pending inputs to ``apply_o`` through the one-hot take and the
+       coherent-length compare. The dump read port is registered, and the
+       accumulators are selected through one-hot slot copies per tap, which
+       took the accumulate stage from -20.8 ns (one slot register driving
+       878 loads) to positive slack.
    * - ``bul_search_scheduler``
      - -2.36 ns
      - Two attempts took it from -5.81 ns. The code-drift products (sum and
@@ -246,11 +239,6 @@ routing has been run.
        satellites can be used. Neither level has been measured to that
        confidence. At 50 dB-Hz the 2-bit quantizer (0.55 dB) and the second
        satellite (0.27 dB) already account for about 10% of the 20% margin.
-   * - Lock flags in measurement records
-     - The mode and lock flags in a measurement record come from the loop
-       processor's state when the record is written, which may be before or
-       after the processing of a dump that closed up to 420 DFE samples
-       earlier.
    * - C/N0 at 45 dB-Hz
      - In ``top_bitsync`` the estimate of the 45 dB-Hz channel read 1.55 dB
        below the expected 44.33 dB-Hz after about 70 dumps, inside the bound
@@ -266,10 +254,35 @@ routing has been run.
        the combined build ``top_bitsync`` took 800 s and ``top_track`` 325 s
        for 40 ms, about three times the processor time per millisecond of a
        test built alone.
-   * - Dropped dump records leave no sequence gap
-     - A dump record dropped by the loop processor's record FIFO never
-       reaches the ring writer, so it leaves no gap in the dump ring's
-       sequence numbers.
+   * - Status after a reassignment
+     - A channel's mode, lock flags and C/N0 follow the NCO words, so after a
+       reassignment the old assignment's status is shown until 2,048
+       front-end samples after its stale dump closed. A measurement of the
+       new assignment inside that window reports the old flags.
+   * - C/N0 below 25 dB-Hz with 1 ms dumps
+     - The in-phase and quadrature power estimator averages about 255 dumps,
+       which gives 1.35 dB standard deviation at 25 dB-Hz and 3.2 dB at
+       20 dB-Hz with 1 ms dumps. Weak-signal mode's 20 ms dumps bring it to
+       0.56 dB at 20 dB-Hz, but the decision to enter that mode is made on
+       1 ms dumps. The estimate reads 0 in FLL pull-in, and a carrier phase
+       error biases it low (-10 log10(1 + 2 rho E[sin^2 phi])).
+   * - C/N0 after a change of dump length
+     - A change of dump length (a coherent-length commit, or weak-signal mode
+       entry and exit) restarts the averaging, so the next C/N0 decision
+       waits 64 dumps of the new length, 1.28 s in weak-signal mode.
+   * - Bit sync only from 1 ms dumps
+     - The histogram counts sign changes between consecutive 1 ms dumps only,
+       so a channel configured with N above 1 before bit sync never gets it.
+       Bit sync is kept until the next reassignment, also through a fall back
+       to FLL pull-in, and is never checked again.
+   * - Soft replica edge width
+     - The soft replica averages the code over exactly one DFE sample (1/8
+       chip). A floating-point computation of that replica shape behind a
+       2 MHz front-end filter puts the DLL resting points of different
+       chip-edge positions within about 0.0007 chip of each other, close to
+       half the thermal jitter at 50 dB-Hz. A wider front end leaves sharper
+       code edges, for which a replica tied to one sample's width gives a
+       larger dependence (0.003 chip at 4 MHz).
    * - Area
      - Before placement each correlator lane is about 133,000 cells
        (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most

@@ -384,15 +384,15 @@ class bul_ref_track;
     a   = window[n+1];
     b   = window[n+2];
     if (sub >= 14) begin
-      w = int'({sub[0], fraction[27:23]});
-      return a * (64 - w) + b * w;
+      w = int'({sub[0], fraction[27:21]});
+      return a * (256 - w) + b * w;
     end
-    return 64 * a;
+    return 256 * a;
   endfunction
 
   static function int saturate_acc(longint value);
-    if (value > longint'((1 << 29) - 1)) return (1 << 29) - 1;
-    if (value < -longint'(1 << 29)) return -(1 << 29);
+    if (value > longint'(32'h7FFF_FFFF)) return int'(32'h7FFF_FFFF);
+    if (value < -longint'(33'h0_8000_0000)) return int'(32'h8000_0000);
     return int'(value);
   endfunction
 
@@ -563,11 +563,11 @@ class bul_ref_track;
       dump.epoch_count = epochs0 + 32'(epoch);
       dump.epoch_phase = 5'(epoch_phase);
       dump.close_sample = t.sample_count;
-      dump.very_early = '{i: CorrW'(acc[0][0] >>> 6), q: CorrW'(acc[0][1] >>> 6)};
-      dump.early = '{i: CorrW'(acc[1][0] >>> 6), q: CorrW'(acc[1][1] >>> 6)};
-      dump.prompt = '{i: CorrW'(acc[2][0] >>> 6), q: CorrW'(acc[2][1] >>> 6)};
-      dump.late = '{i: CorrW'(acc[3][0] >>> 6), q: CorrW'(acc[3][1] >>> 6)};
-      dump.very_late = '{i: CorrW'(acc[4][0] >>> 6), q: CorrW'(acc[4][1] >>> 6)};
+      dump.very_early = '{i: CorrW'(acc[0][0] >>> 8), q: CorrW'(acc[0][1] >>> 8)};
+      dump.early = '{i: CorrW'(acc[1][0] >>> 8), q: CorrW'(acc[1][1] >>> 8)};
+      dump.prompt = '{i: CorrW'(acc[2][0] >>> 8), q: CorrW'(acc[2][1] >>> 8)};
+      dump.late = '{i: CorrW'(acc[3][0] >>> 8), q: CorrW'(acc[3][1] >>> 8)};
+      dump.very_late = '{i: CorrW'(acc[4][0] >>> 8), q: CorrW'(acc[4][1] >>> 8)};
       if (loop.process(dump, c, active[c], record, update, soft_valid, soft_record)) begin
         s.update = update;
         s.update_valid = 1;

@@ -4,7 +4,7 @@
 A satellite at 0 Hz is passed through the front-end model's band-limiting
 filter, the DFE mixer and half-band filter, and correlated in floating point
 with three early and late replicas 1/8 chip apart: the lane's soft replica
-with its 6-bit weight, the exact mean of the code over the sample, and the
+with its 8-bit weight, the exact mean of the code over the sample, and the
 band-limited code itself. The zero of the early-minus-late envelope
 discriminator is found by bisection for each chip-edge position, and its
 spread over the positions is the code-phase-dependent bias of that replica.
@@ -68,9 +68,9 @@ def make_replicas(code, u, h):
     def lane(phase):
         whole = np.floor(phase).astype(int)
         sixteenths = (phase - whole) * 16
-        weight = np.where(sixteenths >= 14, np.floor((sixteenths - 14) * 32), 0)
+        weight = np.where(sixteenths >= 14, np.floor((sixteenths - 14) * 128), 0)
         a, b = code[whole % 1023], code[(whole + 1) % 1023]
-        return (a * (64 - weight) + b * weight) / 64
+        return (a * (256 - weight) + b * weight) / 256
 
     def mean(phase):
         whole = np.floor(phase).astype(int)
