@@ -87,35 +87,18 @@ Failing tests
        specified gradient appears to be biased by the second tone. The
        channel still locked.
    * - ``top_code_jitter``
-     - Four satellites at 50 dB-Hz and 0 Hz with their chip edges at 1/64,
-       3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip spacing, code
-       loop held open at three offsets. Behind a 2 MHz front-end filter the
-       DLL resting points spread by 0.0025 chip against a bound of
-       0.00075 chip, half the thermal jitter. Most of the spread was the
-       6-bit replica weight, which put the replica on 1/512-chip steps. The
-       weight now has 8 bits (1/2,048-chip steps). The test has not been
-       rerun with the 8-bit replica, because the tracking reference model of
-       this branch still computes the 6-bit replica.
-   * - ``top_track``, ``top_reassign``, ``top_epoch24``,
-       ``top_track_reset``, ``top_commits``
-     - They compare every dump and measurement record bit-exactly with the
-       tracking reference model under ``dv/models``, which still computes the
-       6-bit soft replica and the earlier status timing and has no C/N0
-       estimator. Against the 8-bit replica the correlator sums differ by a
-       few units (about 10 or less in the records inspected, in sums of a
-       few thousand). ``top_epoch24`` still saw every sample close 24 dumps,
-       and ``top_reassign`` every assignment's dumps and stale dump. They are not in
-       ``dv/known_failures.txt``, because they must pass again once the model
-       follows the specification.
-   * - ``top_handoff``
-     - An assisted search hands PRN 7 (48 dB-Hz, 1,537 Hz, 3 Hz/s) to a
-       pool channel, which pulls in and locks. After a commit that narrows
-       the loops (PLL 30 Hz, FLL 10 Hz), the mean carrier Doppler error over
-       the next 8 ms is +2.06 Hz against a limit of 1.5 Hz, taken from the
-       wider loop of ``top_track``. Before the commit it was -0.57 Hz. Every
-       search, handoff, bank, refusal and lock check passes. Whether the
-       limit suits the narrower loop or the commit causes a step has not
-       been analysed.
+     - Four satellites at 50 dB-Hz and 0 Hz, through the front-end model's
+       2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
+       and 7/64 chip before a DFE sample, 1/8-chip spacing, code loop held
+       open at three offsets. With the noise shared with a floating-point
+       correlator removed, the DLL resting points spread by 0.0023 chip
+       against a bound of 0.00075 chip (half the thermal figure of the
+       3.6 Hz loop). The stimulus adds nothing: a replica matched to the
+       filter rests at one point. Of the lane's share, 0.0022 chip comes from
+       its fixed-point arithmetic, mostly the 6-bit replica weight with its
+       1/512-chip steps, and 0.0006 chip from the mean-over-sample replica
+       itself. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
+       0 Hz, 1 kHz and 4.3 kHz).
 
 Weaknesses and limits
 ---------------------
@@ -447,6 +430,31 @@ routing has been run.
      - The dump ring numbers and counts a record for every pulse on
        ``dump_record_dropped_i``, but the loop processor does not pulse
        ``dump_record_dropped_o`` yet, so a record it drops leaves no gap.
+       the truth, and the closed loops of ``top_code_jitter`` cover about 0.4
+       of the loop time constant.
+   * - Jitter targets
+     - ``make jitter`` measures carrier and code jitter against the
+       thermal-noise expressions, but a figure with a 95% interval of ±10%
+       needs about 3 channel-seconds for the 15 Hz PLL and 24 for the 2 Hz
+       DLL, which is hours to days of simulation at 50 dB-Hz, where only two
+       satellites can be used. Neither level has been measured to that
+       confidence. At 50 dB-Hz the 2-bit quantizer (0.55 dB) and the second
+       satellite (0.27 dB) already account for about 10% of the 20% margin.
+   * - C/N0 at 45 dB-Hz
+     - In ``top_bitsync`` the estimate of the 45 dB-Hz channel read 1.55 dB
+       below the expected 44.33 dB-Hz after about 70 dumps, inside the bound
+       of ±2.20 dB but about two standard deviations low, while the 35 and
+       40 dB-Hz channels read within one. One seed was run. A longer run
+       would show whether about 1 dB is lost at high C/N0 (carrier wipe-off
+       table, phase jitter, prompt position).
+   * - ``top_bitsync`` and ``top_weak`` run time
+     - They simulate 92 ms and 135 ms of signal, because bit sync, a first
+       C/N0 estimate (64 dumps) and 20 ms dumps each need tens of
+       milliseconds. Built alone they took about 250 s and 490 s of
+       processor time, above the few minutes of the other tracking tests. In
+       the combined build ``top_bitsync`` took 800 s and ``top_track`` 325 s
+       for 40 ms, about three times the processor time per millisecond of a
+       test built alone.
    * - Status after a reassignment
      - A channel's mode, lock flags and C/N0 follow the NCO words, so after a
        reassignment the old assignment's status is shown until 2,048
@@ -481,6 +489,13 @@ routing has been run.
        (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most
        of it flop banks and their multiplexers. Moving the shadow banks and
        the slot state to two-port macros would reduce both.
+   * - Carrier Doppler mean limit of 1.5 Hz
+     - ``top_track`` and ``top_handoff`` before its commit check the mean of
+       8 carrier words against 1.5 Hz. For the 46 Hz PLL with a 20 Hz FLL
+       assistance at 48 dB-Hz, ``loop_transient.py`` predicts a standard
+       deviation of about 0.88 Hz for that mean, so the limit fails about 9%
+       of runs on noise alone and a change of seed can fail it. After the
+       commit in ``top_handoff`` the limit is the derived 2.4 Hz.
    * - Handoff code phase offset
      - In ``top_handoff`` the handed-off code phase was 0.24 chip from the
        truth, inside the half-cell tolerance. About 0.06 chip of it may be a

@@ -147,6 +147,12 @@ the interfaces, the device and the port assertions.
        drift and a sinusoidal sweep) and trains of RF pulses (period, width,
        peak amplitude and carrier) sit in front of the gain law described in
        *Front end*.
+       number (the truth) and are logged every millisecond. An optional
+       band-limiting filter (``band_limit_hz``) shapes the code of every path
+       as the RF filter of a front end does, a Blackman-windowed sinc over
+       ±4 chips with a gain of 0.5 at half the double-sided bandwidth from
+       the carrier. It is linear-phase, so the truth is unchanged. The noise
+       stays white.
      - every top-level test and ``model_selftest``. The ``top_search``
        scenario uses every feature: data bits, Doppler rate, an echo, a
        jammer at -10 dB J/N and pulses.
@@ -200,8 +206,12 @@ the interfaces, the device and the port assertions.
 
 The NumPy scripts in ``dv/scripts`` are ``model_selftest_ref.py`` (C/A codes by
 the G2 delay method, floating-point FFTs, and the DFE and resampler arithmetic
-in vectorized form) and ``float_search.py`` (the floating-point search map of a
-2-bit capture with the ideal replica). A test's ``pre_run.sh`` runs the test's
+in vectorized form), ``float_search.py`` (the floating-point search map of a
+2-bit capture with the ideal replica), ``code_resting_points.py`` (noise-free
+DLL resting points of three replicas against the chip-edge position, for a
+given front-end bandwidth) and ``loop_transient.py`` (the carrier Doppler
+error of the PLL with FLL assistance across a coefficient commit, with and
+without noise). A test's ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
@@ -466,9 +476,9 @@ Design review findings
      - ``top_epoch24``
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
-     - ``top_code_jitter`` (0 Hz and 1 kHz), fails: at 0 Hz the DLL resting
-       point still depends on the chip edge position by 0.023 chip. High
-       Doppler is not run.
+     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
+       resting point still depends on the chip edge position by 0.0023 chip,
+       1.5 times the thermal figure
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -537,14 +547,23 @@ between.
      - Register banks and commits, DFE samples through ``bul_ref_dfe``, time
        base and measurement epochs, the pass of every slot in the order of
        the lane document (update check, restart, soft replica, wipe-off,
-       saturating accumulators, dump close, measurement latch, take), and the
-       predicted dump and measurement records
+       saturating accumulators, dump close on regular, bit-edge and
+       weak-signal boundaries, measurement latch, take with the bit-edge rule
+       of coherent-length commits), and the predicted dump, soft-bit and
+       measurement records
      - every tracking test
    * - ``bul_ref_loop``
-     - CORDIC, divider, carrier and code discriminators, loop filters, NCO
-       words, lock detectors, mode changes and stale-dump rule of the loop
+     - CORDIC, divider, carrier and code discriminators, loop filters with
+       the weak-signal coefficients, NCO words, lock detectors, C/N0
+       estimator with its logarithm, bit-edge histogram, soft bits, mode
+       changes, stale-dump rule and the staged channel status of the loop
        processor, with the loop state kept per channel
      - every tracking test
+   * - ``bul_ref_track_float``
+     - Floating-point DFE and early and late correlators with the exact mean
+       of the code over each sample as replica, run on the recorded
+       front-end samples or on one satellite without noise
+     - ``top_code_jitter``
    * - ``bul_ref_track_env``
      - Loop coefficients from the bandwidth table of the loop processor,
        start fields from the front-end truth, ring setup, record comparison,
@@ -608,25 +627,75 @@ Costas loop removed.
        each NCO update on its sample. No dump missing from any channel.
      - at least 14 samples with 24 dumps, 24 latches on and 24 after an
        update sample
+   * - ``top_bitsync``
+     - Four satellites with data bits that change at six of every eight bit
+       edges, each on a channel with 1 ms dumps and bit sync after two sign
+       changes in one bin (``bit_sync_min_count`` 2, ``bit_sync_threshold``
+       255). The main channel (45 dB-Hz) must show bit sync with the bit edge
+       that the front-end model's truth gives. A commit of 20 ms dumps inside
+       a bit must wait for the next bit edge (no partial dump, the first dump
+       of the new generation 20 ms long and ending on a bit edge), and a
+       commit of new DLL coefficients inside a 20 ms bit must close a partial
+       dump and split the bit into two partial soft-bit records of 20 ms in
+       all. Every soft bit must carry the sign of the bit the front end sent,
+       with one Costas sign for the channel. The three other channels (35,
+       40 and 45 dB-Hz) must publish a C/N0 estimate. Every dump, soft-bit
+       and measurement record bit-exact.
+     - C/N0 within three standard deviations of the estimator's accuracy
+       statement for the number of 1 ms dumps averaged, plus its 0.03 dB of
+       rounding, around the configured level less the 0.55 dB of the 2-bit
+       quantizer and the cross-correlation of the other satellites
+   * - ``top_weak``
+     - Three satellites at 40 dB-Hz with data bits, on channels with bit
+       sync, ``weak_enable``, ``weak_enter_cn0`` 42 dB-Hz and weak loops of
+       5 Hz (PLL) and 0.5 Hz (DLL). The satellites of two channels are
+       switched off after 45 ms: the one with ``fallback_stop`` clear must
+       fall back to FLL pull-in with bit sync kept, and the one with it set
+       must stop, with its last dump stale and none after it, and both must
+       set ``LOCK_LOST``. The third channel must enter weak-signal mode at its
+       first C/N0 estimate with the bit edge of the truth. Its satellite then
+       drops to 25 dB-Hz, and for 45 ms every record must stay in weak-signal
+       mode with PLL lock, every dump must last 20 ms and end on a bit edge,
+       and every soft bit must carry the sent sign. Every record bit-exact.
+     - all records in lock after the drop, at least two weak dumps and two
+       soft bits
    * - ``top_code_jitter``
      - Four satellites at 0 Hz and 50 dB-Hz whose chip edges lie 1/64, 3/64,
-       5/64 and 7/64 chip before a DFE sample, and one at 1 kHz. Three
-       channels per 0 Hz satellite are held at code offsets of -1/16, 0 and
-       +1/16 chip with the code loop open (1/8 chip spacing), and the zero of
-       their mean code discriminator (formed from the early and late sums of
-       the dump records as the loop processor forms it) gives the resting
-       point of a DLL at that delay. A 1/8-chip staircase makes the resting
-       point follow the edge position, so its spread over the four positions
-       is checked. Two closed code loops (k1 56,000, k2 61,200, noise bandwidth
-       3.6 Hz) on a 0 Hz and the 1 kHz satellite give the rms code error
-       against the truth after 4 ms. The bound is three times the thermal
-       expression for a non-coherent early-minus-late DLL,
-       sqrt(B d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))) = 0.0015 chip. The
-       front-end model samples the code at 16 samples per chip with no RF
-       filter, which by itself would put a 1/16-chip staircase into the
-       stimulus, so each satellite is sent as 16 equal paths 1/128 chip apart,
-       a code edge 0.12 chip wide, and the truth is moved to their mean delay.
-     - resting-point spread and rms errors below 0.0045 chip
+       5/64 and 7/64 chip before a DFE sample, one at 1 kHz and one at
+       4.3 kHz, all through the 2 MHz band-limiting filter of the front-end
+       model. Three channels per 0 Hz satellite are held at code offsets of
+       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing), and
+       the zero of their mean code discriminator (formed from the early and
+       late sums of the dump records as the loop processor forms it) gives
+       the resting point of a DLL at that delay. The floating-point
+       correlator ``bul_ref_track_float`` finds the same zero on the same
+       samples, and on each satellite alone without noise. The resting point
+       with the noise removed is the RTL zero minus the float zero on the
+       same samples plus the noise-free zero, and its spread over the four
+       edge positions is checked. Three closed code loops (k1 56,000, k2
+       61,200, noise bandwidth 3.6 Hz) on a 0 Hz, the 1 kHz and the 4.3 kHz
+       satellite give the rms code error against the truth after 4 ms. The
+       thermal figure is the expression for a non-coherent early-minus-late
+       DLL, sqrt(B d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))) = 0.0015 chip.
+     - spread of the resting point below half the thermal figure
+       (0.00075 chip), rms errors below three times the thermal figure
+       (0.0045 chip)
+   * - ``top_jitter``
+     - Carrier-phase and code jitter against the standard thermal-noise
+       expressions. Each channel tracks its own satellite (1 ms dumps, PLL
+       15 Hz with a 1 Hz FLL assistance, DLL 2 Hz, 1/2-chip spacing), started
+       on the truth, and the satellites are spread in Doppler so that their
+       codes slide over the sample grid. After the settling time every
+       measurement record is compared with the truth, the carrier phase
+       folded to half a cycle, each channel about its own mean, and the
+       rounding of the 1/1024 fields is removed. The noise bandwidths come
+       from the committed coefficients, the PLL's with the gain of the FLL
+       assistance added to its proportional term (15.36 Hz). In ``make
+       test`` it is a smoke run of 14 ms on three channels that checks the
+       records and the arithmetic of the measurement but not the target.
+     - smoke run: both jitters below three times the thermal figure. Long
+       run (``make jitter``): both within 20% of the thermal figure, with a
+       95% interval of the ratio no wider than ±10%
    * - ``top_track_reset``
      - Two channels track, the block is reset in mid-tracking while rings
        write, a write to ``DFE_CONTROL`` is presented in the first clock after
@@ -655,21 +724,68 @@ Costas loop removed.
        handoff code phase within 0.30 chip (half a cell plus 0.05 chip). Over
        the last 8 ms before and the 8 ms after the commit, every record in PLL
        lock, code error below 0.30 chip because the 2 Hz DLL removes little
-       of the handoff error in the run, carrier words within 12 Hz and their
-       mean within 1.5 Hz as in ``top_track``
+       of the handoff error in the run, and carrier words within 12 Hz. The
+       mean of the carrier words is within 1.5 Hz before the commit, as in
+       ``top_track``, and within 2.4 Hz after it (see below)
+
+Carrier Doppler limit after a bandwidth commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mean of 8 carrier words against the true Doppler is mostly the change of
+the carrier phase error over the window divided by 8 ms, so its spread follows
+the phase jitter of the loop and not the stress of the 3 Hz/s Doppler rate.
+``loop_transient.py`` runs the loop of the loop processor in floating point
+with the committed coefficients (second-order PLL with a first-order FLL
+assistance, 46 Hz and 20 Hz before, 30 Hz and 10 Hz after), 1 ms dumps, the
+1/8 ms apply delay, the Doppler rate and the noise of 48 dB-Hz less the
+0.55 dB of the 2-bit quantizer, over 20,000 trials.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Window
+     - Without noise
+     - Standard deviation
+     - 99.73% of the magnitude below
+   * - 8 records before the commit (wide loops)
+     - -0.001 Hz
+     - 0.88 Hz
+     - 2.7 Hz
+   * - 8 records after the commit (narrowed loops)
+     - -0.017 Hz
+     - 0.81 Hz
+     - 2.4 Hz
+
+Without noise the mean moves by 0.02 Hz, so the commit causes no step: the
+integrators are kept, and the proportional term changes only by the
+difference of the gains times the phase error, which is near zero for this
+Doppler rate. The narrowed loop starts from the phase error of the wider
+loop, so its 8-record mean spreads almost as much as the wider loop's, and a
+limit of 1.5 Hz would fail about 6% of runs on noise alone. The test
+therefore checks the 99.73% point, 2.4 Hz, after the commit. The run with
+seed 1 gave +2.06 Hz, about 2.5 standard deviations of the predicted spread.
 
 Open points of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The exact processing time of a dump in the loop processor is not stated, so
-  the mode and lock flags that a measurement record takes from the channel
-  status are not fixed for a short time after a dump closes. For 420 DFE
-  samples (24 dumps of 200 clocks) after a dump the test accepts the flags
-  from before or after that dump.
+* The mode, lock flags and C/N0 of a measurement record are those staged by
+  the channel's last dump whose apply sample lies before the record's sample
+  (*Loop processor*, Channel status), so the model compares them exactly.
 * The loop processor reads the active bank after the lane took a pending bank
   at the closing epoch, so a dump closed by a commit is processed with the new
   coefficients. This follows from the slot timing and agrees with the
   interface specification (the first dump processed after the epoch).
+* The bit-edge histogram compares the prompt angle with the angle of the
+  previous dump, and it counts only when ``prev_valid`` was set before the
+  dump. The reference model therefore takes ``prev_angle`` and ``prev_valid``
+  from before the loop filters' write-back, although the loop processor
+  document lists the histogram after it.
+* The ``pll_lock`` flag of a soft-bit record is taken after the lock detectors
+  of the dump and before its mode change, because the soft-bit step comes
+  before the mode change.
+* In the lane, an applied update that sets bit sync on a slot without it sets
+  realign, and in every other pass with a code epoch realign is cleared.
 * A ``MEAS_REQUEST`` pulse is taken to be in the clock in which the write is
   performed, so its epoch is the first DFE sample strobed at least one clock
   later. The tests use the periodic source and do not depend on this.
@@ -685,6 +801,12 @@ Results of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
+``top_track``, ``top_bitsync``, ``top_code_jitter``, ``top_handoff``,
+``top_weak`` and ``top_jitter`` were run on the loop processor with the C/N0
+estimator, bit sync, soft bits and the staged channel status, ``top_track`` and
+``top_bitsync`` in the combined build. ``top_reassign``, ``top_commits``,
+``top_epoch24`` and ``top_track_reset`` were last run before that loop processor
+and the staged status were merged, and have not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -715,13 +837,44 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
        and none closed fewer. 96 latches on an update sample and 96 on the
        sample after it.
      - passes
+   * - ``top_bitsync``
+     - 320 dump and soft-bit records and 359 measurements bit-exact. Main
+       channel bit sync with bit edge 4, as the truth gives. Soft bits:
+       one whole bit of 20 ms and the split bit as 9 ms under generation 2
+       and 11 ms under generation 3, all with the sent sign. C/N0 35.14,
+       38.53 and 42.78 dB-Hz at 35, 40 and 45 dB-Hz against 34.25, 39.27 and
+       44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
+       processor time alone, 800 s in the combined build.
+     - passes
+   * - ``top_weak``
+     - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
+       channel entered weak-signal mode with bit edge 4, as the truth gives,
+       at a first estimate of 38.29 dB-Hz, and after the drop to 25 dB-Hz
+       all 45 records stayed in weak-signal mode with PLL lock, with two
+       20 ms dumps on bit edges and two soft bits of the sent sign. The
+       fallback channel ended in FLL pull-in with bit sync kept, the stopping
+       channel stopped with its last dump stale, and both set ``LOCK_LOST``.
+       About 490 s of processor time in its own build.
+     - passes
    * - ``top_code_jitter``
-     - 377 dumps and 392 measurements bit-exact. DLL resting point at edge
-       positions 1/64, 3/64, 5/64 and 7/64 chip: -0.0109, -0.0118, +0.0114 and
-       +0.0069 chip, a spread of 0.0232 chip against the bound of 0.0045 chip.
-       The noise of each resting point is about 0.003 chip. Closed loops:
-       0.0025 chip rms at 0 Hz and 0.0009 chip rms at 1 kHz.
+     - 404 dumps and 420 measurements bit-exact. Resting points with the
+       noise removed at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
+       -0.00029, -0.00004, +0.00020 and -0.00212 chip, a spread of
+       0.0023 chip against the bound of 0.00075 chip. Closed loops:
+       0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
+       4.3 kHz over 20 epochs.
      - fails (see below)
+   * - ``top_jitter``
+     - Smoke run in the combined build: 30 dumps and 35 measurements
+       bit-exact, carrier jitter 0.49 and code jitter 0.09 of the thermal
+       figure over 17 records, far too few to judge the target. ``make
+       jitter`` has not been run to its end.
+     - passes
+   * - ``top_handoff``
+     - 38 dumps of the handed-off channel checked, search, handoff, bank,
+       refusal and lock checks pass. Mean carrier Doppler error -0.57 Hz over
+       the 8 ms before the commit and +2.06 Hz over the 8 ms after it.
+     - passes
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
        of the first clock is held and takes effect, and 12 dumps and 14
@@ -730,13 +883,45 @@ Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
      - passes
 
 The failure of ``top_code_jitter`` is not a difference between the RTL and
-the correlator lane document, because every dump matches the model. It shows
-that at 0 Hz, where the code holds still against the 8.184 MHz sample grid,
-the resting point of the DLL still depends on where the chip edges fall
-between two samples. The spread shrinks as the stimulus edges are made
-smoother, so part of it may still come from the front-end model, which has no
-RF filter. Whether the rest is a property of the soft replica with 1/8 chip
-spacing is open.
+the correlator lane document, because every dump matches the model. The
+front-end model had no RF filter when the test was first written, so every
+code edge was sampled on a 1/16-chip grid. With that stimulus even an exact
+floating-point correlator rests where the sample grid puts it
+(``code_resting_points.py --bandwidth 0`` gives a spread of 0.089 chip over
+one DFE sample), and the earlier spread of 0.023 chip came almost entirely
+from the stimulus. A replica matched to the 2 MHz filter rests at the same
+point for every edge position (spread below 10^-5 chip), so the filtered
+stimulus carries no code-phase-dependent bias of its own.
+
+The remaining spread of 0.0023 chip belongs to the lane, and its parts are
+separated on the same samples:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Spread
+     - Measured by
+   * - Lane arithmetic against the float correlator, same samples (mostly the
+       6-bit weight, which places the soft replica on 1/512-chip steps)
+     - 0.0022 chip
+     - ``top_code_jitter``
+   * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
+       filter
+     - 0.0006 chip
+     - ``top_code_jitter``, ``code_resting_points.py`` (0.0007 chip over 16
+       positions)
+   * - The same replica with a 4 MHz or 8 MHz filter
+     - 0.0032 or 0.013 chip
+     - ``code_resting_points.py``
+
+The held channels do not move, so the 1/512-chip steps are not dithered
+there. In a closed loop at 50 dB-Hz they are dithered by the loop's own
+jitter, but a 1 Hz DLL has a thermal jitter of only 0.0008 chip. The four 0 Hz
+satellites also cross-correlate coherently with one another, which moves each
+raw resting point by up to 0.03 chip. The float correlator on the same samples
+sees the same cross-correlation, so it cancels from the noise-removed figure.
 
 Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -748,8 +933,9 @@ that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only par
 of its initial 0.03 chip offset in the run. The closed code loops of
 ``top_code_jitter`` run for about 0.4 of their time constant, so the rms error
 measured there is a short-window figure, not the steady-state jitter. The
-staircase check with the held channels does not depend on the loop time
-constant.
+resting-point check with the held channels does not depend on the loop time
+constant. The jitter targets are measured by ``make jitter`` (see Long
+tests).
 
 Front end
 ---------
@@ -968,6 +1154,47 @@ combined build.
 
 Long tests
 ----------
+
+``make jitter`` runs ``dv/scripts/jitter_run.sh``, outside the per-landing CI.
+It builds ``top_jitter``, runs its smoke pass, and then runs it for
+``JITTER_MS`` milliseconds (2,000 by default) at each level below, with
+``+jitter_long``, which turns on the target checks. Logs go to
+``build/jitter``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Level
+     - Channels
+     - Reason
+   * - 50 dB-Hz
+     - 2
+     - The cross-correlation of another C/A code at 50 dB-Hz adds about
+       0.065 N0 (two thirds of C/N0 divided by the chip rate) to every
+       other channel, so each more satellite at this level costs about
+       0.27 dB of effective C/N0. Two satellites keep it to 0.27 dB.
+   * - 25 dB-Hz
+     - 24
+     - Weak-signal mode with 20 ms dumps (weak loops of 5 Hz for the PLL and
+       2 Hz for the DLL). The satellites start at 40 dB-Hz with data bits,
+       the channels enter weak-signal mode at their first C/N0 estimate, and
+       after 100 ms every satellite drops to 25 dB-Hz. The measurement starts
+       after the settling time from the drop. Interference between the
+       satellites is negligible at this level.
+
+The confidence of a jitter figure comes from the number of independent
+samples. The error of a loop of noise bandwidth B decorrelates in about
+1/(4 B), so a channel observed for T seconds gives about 4 B T of them, and
+the 95% interval of the measured standard deviation is ±1.96 / sqrt(2 N) of
+it for N samples in all. The ±10% interval that the long run requires needs
+N of at least 192: about 3.1 channel-seconds for the 15.36 Hz PLL and
+24 channel-seconds for the 2 Hz DLL. At about 4 s of simulation per
+millisecond of signal, the DLL figure at 50 dB-Hz on two channels needs about
+13 hours, and the run fails its confidence check when it is shorter. Two
+further effects count against the 20% at 50 dB-Hz: the 2-bit quantizer of the
+front-end model at one noise sigma costs 0.55 dB, and the second satellite
+0.27 dB, together about 10% of jitter.
 
 ``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
 acquisition test beyond the three-minute budget of a CI test. Mark it long when

@@ -66,6 +66,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, for the units listed in `dv/mutants/units_in_ci.txt`. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only. |
+| `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz against the thermal-noise expressions, outside CI (`JITTER_MS` sets the length, 2,000 ms by default, hours of simulation). |
 
 ## Measured results
 
@@ -88,10 +89,15 @@ Figures are filled in only from runs of the named make target.
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
 | 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost over 6 ms (no sequence gap, `DROPPED` unchanged) | `make test-top_ring_rate` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
+| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0023 chip, fails (6-bit replica weight) | `make test-top_code_jitter` |
+| C/N0 estimate after about 70 dumps of 1 ms at 35, 40 and 45 dB-Hz | within three standard deviations of the stated accuracy (±2.9, ±2.4, ±2.2 dB) of the level less the 2-bit quantizer and cross-correlation (34.25, 39.27, 44.33 dB-Hz) | 35.14, 38.53, 42.78 dB-Hz | `make test-top_bitsync` |
+| Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records, two 20 ms dumps on bit edges, two soft bits with the sent sign | `make test-top_weak` |
+| Mean carrier Doppler error over 8 ms after a loop-bandwidth commit on a handed-off channel | below 2.4 Hz, derived from the loop's noise | +2.06 Hz | `make test-top_handoff` |
 
 Not measured yet: detection probability against the NumPy search over 200
 trials, FFT busy over a whole benchmark command, carrier and code jitter at
-25 dB-Hz, and placement and routing. Slow-corner slack before placement for
+50 and 25 dB-Hz to the confidence that `make jitter` asks for, and placement
+and routing. Slow-corner slack before placement for
 each unit is listed in `doc/known_issues.rst` (measured with
 `make synth DESIGN_NAME=<unit>`).
 
