@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal clean list-tests
+.PHONY: all lint test elab synth mutants formal clean list-tests fft-busy
 
 all: lint elab test
 
@@ -36,6 +36,10 @@ formal:
 
 test-%:
 	@bash dv/scripts/run_test.sh $*
+
+# The benchmark command of the FFT load target, about 20 minutes, outside make test
+fft-busy:
+	@PLUSARGS=+benchmark bash dv/scripts/run_test.sh top_fft_busy
 
 # make synth DESIGN_NAME=bul_fft synthesizes and times one unit
 synth:

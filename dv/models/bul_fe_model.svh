@@ -11,6 +11,7 @@ class bul_sat;
   int data_offset_ms = 0;  // code period at which data bit 0 starts
   bit data_bits[$];  // repeated when exhausted
   bit enable = 1;
+  bit direct_path = 1;  // clear for a satellite seen only through its echoes
 
   // Multipath echoes, delay and gain relative to the direct path
   real echo_delay_chips[$];
@@ -29,6 +30,19 @@ class bul_sat;
     echo_delay_chips.push_back(delay_chips);
     echo_gain_db.push_back(gain_db);
     echo_phase_cycles.push_back(phase_cycles);
+  endfunction
+
+  // Receive the satellite through echoes alone, with cn0_dbhz their total power
+  function void echoes_only(real delay_chips[$], real gain_db[$], real phase_cycles[$]);
+    real total;
+    total = 0.0;
+    foreach (gain_db[e]) total += $pow(10.0, gain_db[e] / 10.0);
+    direct_path = 0;
+    echo_delay_chips.delete();
+    echo_gain_db.delete();
+    echo_phase_cycles.delete();
+    foreach (delay_chips[e])
+    add_echo(delay_chips[e], gain_db[e] - 10.0 * $log10(total), phase_cycles[e]);
   endfunction
 
   function void random_bits(bul_dv_rng rng, int count);
@@ -150,7 +164,8 @@ class bul_fe_model;
       amplitude = 2.0 * noise_sigma * $sqrt($pow(10.0, sat.cn0_dbhz / 10.0) / SampleRate);
       phase = if_hz * t + doppler_cycles(sat, k);
       phase = phase - $floor(phase);
-      value += amplitude * real'(path_code(sat, code_chips(sat, k))) * $cos(TwoPi * phase);
+      if (sat.direct_path)
+        value += amplitude * real'(path_code(sat, code_chips(sat, k))) * $cos(TwoPi * phase);
       foreach (sat.echo_delay_chips[e]) begin
         real echo_phase;
         echo_phase = phase + sat.echo_phase_cycles[e];

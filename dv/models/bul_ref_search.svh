@@ -25,6 +25,38 @@ typedef struct {
   bit [31:0] fine_step_word;  // Sf
 } bul_job_plan_t;
 
+// Channel entry of a region's latch
+typedef struct {
+  bit active;
+  int prn;  // PRN - 1
+  bit [31:0] sample;  // low 32 bits of the front-end sample count
+  int code_chip;
+  int code_frac_1024;
+  bit [31:0] carrier_freq;
+  bit [31:0] code_rate;
+  int cn0;  // 0.01 dB-Hz
+} bul_latch_entry_t;
+
+// One entry of a PRN's candidate list
+typedef struct {
+  longint power;
+  int code_cell;
+  int doppler;
+  int bin_slot;
+  bit [31:0] floor;
+  bit [31:0] threshold;
+} bul_candidate_t;
+
+// Verification outcome of a candidate, for the handoff and the tests
+typedef struct {
+  int prn;  // 1 to 32
+  bit confirmed;
+  int peak_cell;  // c*
+  int code_frac;  // delta c in 1/16 peak_cell
+  int doppler;  // Dv(h*)
+  int refined_doppler;  // Dr
+} bul_verified_t;
+
 class bul_ref_search;
   static const
   int
@@ -109,6 +141,14 @@ class bul_ref_search;
 
   int frames = 0;
   int verbose = 0;  // frames to describe
+
+  // Channel latch of the search region, inactive unless a test sets it
+  bul_latch_entry_t latch[24];
+
+  // Outcome of the last command
+  bul_candidate_t candidates[32][$];
+  bul_verified_t verified[$];
+  int leak_frames = 0;
 
   static function int sin_table(int p);
     return MixCos[(p+48)%64];
@@ -416,18 +456,180 @@ class bul_ref_search;
     result.saturated = nca_saturated[slot];
   endfunction
 
-  // Predict the result records of a search command
+  // Integer logarithm in 1/256 octave
+  static function longint lambda(longint x);
+    int e;
+    if (x <= 1) return 0;
+    e = 0;
+    while ((longint'(1) << (e + 1)) <= x) e++;
+    return 256 * e + (((x - (longint'(1) << e)) * 256) >> e);
+  endfunction
+
+  static function longint mu(int margin_quarter_db);
+    return (longint'(margin_quarter_db) * 5443 + 128) >> 8;
+  endfunction
+
+  static function longint gamma(int cn0);
+    return (longint'(cn0) * 3483 + 2048) >> 12;
+  endfunction
+
+  static function int quotient(longint a, longint d);
+    longint value;
+    if (d == 0) return 0;
+    value = (16 * a) / d;
+    return value > 8 ? 8 : int'(value);
+  endfunction
+
+  static function int cyclic_distance(int a, int b);
+    int distance;
+    distance = a > b ? a - b : b - a;
+    return distance < 2048 - distance ? distance : 2048 - distance;
+  endfunction
+
+  // Offer one peak to a PRN's candidate list
+  static function void offer(ref bul_candidate_t list[$], input bul_candidate_t peak);
+    int place;
+    foreach (list[i])
+    if (cyclic_distance(list[i].code_cell, peak.code_cell) <= 2 && list[i].power >= peak.power)
+      return;
+    for (int i = list.size() - 1; i >= 0; i--)
+    if (cyclic_distance(list[i].code_cell, peak.code_cell) <= 2) list.delete(i);
+    place = 0;
+    while (place < list.size() && list[place].power >= peak.power) place++;
+    list.insert(place, peak);
+    if (list.size() > 4) list.delete(4);
+  endfunction
+
+  // Replica phase of a latched channel at the first DFE sample of ms T0, in 1/2048 chip
+  static function longint latch_phase(bul_latch_entry_t entry, bit [31:0] t0);
+    longint phi, delta, q, r;
+    bit [31:0] difference;
+    phi = 1024 * longint'(entry.code_chip) + longint'(entry.code_frac_1024);
+    difference = t0 * 32'd16368 - entry.sample;
+    delta = longint'($signed(difference)) >>> 1;
+    q = 2 * phi + ((delta * longint'(entry.code_rate) + (longint'(1) << 20)) >>> 21);
+    r = (q + 511) % (1023 * 2048);
+    if (r < 0) r += 1023 * 2048;
+    return r;
+  endfunction
+
+  // Spectrum of a replica started at phase R, stored as a Forward frame stores it
+  function void replica(int prn, longint phase, ref bul_cplx_t spectrum[2048], output int exponent,
+                        output int bits);
+    bul_cplx_t samples[2048];
+    foreach (samples[n])
+    samples[n] = '{
+        bul_ca_code::value(prn, int'(((phase + 1023 * longint'(n)) % 2095104) / 2048)),
+        0
+    };
+    bul_ref_fft::frame_natural(samples, 0, 1, 0, spectrum, exponent);
+    bits = bit_count(largest_component(spectrum));
+    frames++;
+  endfunction
+
+  // Leakage power at one peak_cell of a Leak frame, on the scale of the leakage pass
+  function longint leak(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
+                        input int spectrum_bits, input int rotate, input int peak_cell);
+    bul_cplx_t product[2048];
+    bul_cplx_t out[2048];
+    int q, h, mag_bits, exponent_in, exponent, r;
+    longint energy;
+    q = spectrum_bits + code_bits + 1;
+    h = q > 13 ? q - 13 : 0;
+    mag_bits = q < 13 ? q : 13;
+    exponent_in = spectrum_exponent + code_exponent + h;
+    for (int n = 0; n < 2048; n++) begin
+      bul_cplx_t a, b;
+      longint re, im;
+      a  = spectrum[((n-rotate)%2048+2048)%2048];
+      b  = code_spectrum[n];
+      re = longint'(a.re) * b.re - longint'(a.im) * b.im;
+      im = longint'(a.re) * b.im + longint'(a.im) * b.re;
+      if (h > 0) begin
+        re = (re + (longint'(1) << (h - 1))) >>> h;
+        im = (im + (longint'(1) << (h - 1))) >>> h;
+      end
+      product[n] = '{limit(re, 32767), limit(im, 32767)};
+    end
+    bul_ref_fft::frame(product, 1, mag_bits, exponent_in, out, exponent);
+    frames++;
+    leak_frames++;
+    energy = 0;
+    for (int p = 0; p < 2048; p++)
+    if (bul_ref_fft::bitrev11(p) == peak_cell)
+      energy = longint'(out[p].re) * out[p].re + longint'(out[p].im) * out[p].im;
+    r = 22 - 2 * exponent;
+    if (r >= 1) energy = (energy + (longint'(1) << (r - 1))) >>> r;
+    else energy = energy <<< (-r);
+    return energy > 24'hFF_FFFF ? 24'hFF_FFFF : energy;
+  endfunction
+
+  // Run the N blocks of one pass and return its bin results
+  function void run_pass(int start_ms, int k_ms, int blocks, bul_job_plan_t job, int fine_count,
+                         int coarse_count, bit [31:0] words[$], int dopplers[$][$],
+                         int rotations[$], int drift_dopplers[$], ref nca_bin_result_t results[32]);
+    for (int b = 0; b < blocks; b++) begin
+      for (int u = 0; u < (fine_count + 1) / 2; u++) begin
+        bul_cplx_t lane_a[2048];
+        bul_cplx_t lane_b[2048];
+        int bits[2];
+        bit [31:0] drift;
+        drift = -32'(e_of(drift_dopplers[u]));
+        sum((start_ms + b * k_ms) * 2048, k_ms, words[2*u], words[2*u] + job.fine_step_word, drift,
+            8'h00, 0, 0, lane_a, lane_b, bits[0], bits[1]);
+        for (int lane = 0; lane < 2 && 2 * u + lane < fine_count; lane++) begin
+          bul_cplx_t spectrum[2048];
+          int exponent, spectrum_bits, h;
+          h = 2 * u + lane;
+          if (lane == 0) forward(lane_a, bits[0], spectrum, exponent, spectrum_bits);
+          else forward(lane_b, bits[1], spectrum, exponent, spectrum_bits);
+          for (int m = 0; m < coarse_count; m++) begin
+            int power[2048];
+            int time_index[2048];
+            int slot, cell_offset;
+            slot = h * coarse_count + m;
+            cell_offset =
+                int'(((longint'(b * k_ms) * e_of(dopplers[h][m]) + (1 << 20)) >>> 21) & 2047);
+            inverse(spectrum, exponent, spectrum_bits, rotations[m], power, time_index);
+            accumulate(power, time_index, slot, cell_offset, b == 0, b == blocks - 1, job,
+                       results[slot]);
+          end
+        end
+      end
+    end
+  endfunction
+
+  static function result_record_t blank_record(command_t command, bit [15:0] generation);
+    result_record_t record;
+    record = '0;
+    record.header.flags = 8'(ResultOk);
+    record.header.record_type = RecordResult;
+    record.header.generation = generation;
+    record.command_id = command.command_id;
+    return record;
+  endfunction
+
+  // Predict the result records of a search command: search, check and verification phases
   function void run_command(command_t command, search_cfg_t cfg, assist_entry_t assist[32],
                             bit [15:0] generation, bit [31:0] region_time_tag,
                             ref result_record_t records[$]);
     bit assisted;
-    int k_ms, blocks;
+    int k_ms, blocks, first;
+    bit [31:0] t0;
     assisted = command.opcode == CmdSearchAssisted;
     k_ms = int'(command.k_ms);
     blocks = int'(command.n);
+    t0 = region_time_tag + 32'(command.search_start_ms);
+    first = records.size();
+    foreach (candidates[p]) candidates[p].delete();
+    verified.delete();
+
+    // Search phase
     for (int prn = 1; prn <= 32; prn++) begin
       bul_job_plan_t job;
       int fine_groups, coarse_groups;
+      bul_candidate_t list[$];
+      int count;
       if (!command.prn_mask[prn-1]) continue;
       if (assisted && !assist[prn-1].enable) continue;
       job = plan(prn, assisted, cfg, assist[prn-1]);
@@ -438,67 +640,265 @@ class bul_ref_search;
         for (int q = 0; q < coarse_groups; q++) begin
           int fine_count, coarse_count, middle;
           nca_bin_result_t results[32];
+          bit [31:0] words[$];
+          int dopplers[$][$];
+          int rotations[$];
+          int drift_dopplers[$];
           fine_count = (job.fine_steps < (g + 1) * job.fine_per_pass ? job.fine_steps :
                         (g + 1) * job.fine_per_pass) - g * job.fine_per_pass;
           coarse_count = (job.coarse_bins < (q + 1) * job.coarse_per_pass ? job.coarse_bins :
                           (q + 1) * job.coarse_per_pass) - q * job.coarse_per_pass;
           middle = q * job.coarse_per_pass + (coarse_count - 1) / 2;
-          for (int b = 0; b < blocks; b++) begin
-            for (int u = 0; u < (fine_count + 1) / 2; u++) begin
-              bul_cplx_t lane_a[2048];
-              bul_cplx_t lane_b[2048];
-              int bits[2];
-              int j0;
-              bit [31:0] drift;
-              j0 = g * job.fine_per_pass + 2 * u;
-              drift = -32'(e_of(doppler(job, middle, j0)));
-              sum((int'(command.search_start_ms) + b * k_ms) * 2048, k_ms, fine_word(job, j0),
-                  fine_word(job, j0) + job.fine_step_word, drift, 8'h00, 0, 0, lane_a, lane_b,
-                  bits[0], bits[1]);
-              for (int lane = 0; lane < 2 && 2 * u + lane < fine_count; lane++) begin
-                bul_cplx_t spectrum[2048];
-                int exponent, spectrum_bits, h, j;
-                h = 2 * u + lane;
-                j = j0 + lane;
-                if (lane == 0) forward(lane_a, bits[0], spectrum, exponent, spectrum_bits);
-                else forward(lane_b, bits[1], spectrum, exponent, spectrum_bits);
-                for (int m = 0; m < coarse_count; m++) begin
-                  int power[2048];
-                  int time_index[2048];
-                  int k, slot, cell_offset;
-                  k = q * job.coarse_per_pass + m;
-                  slot = h * coarse_count + m;
-                  cell_offset = int'
-                      (((longint'(b * k_ms) * e_of(doppler(job, k, j)) + (1 << 20)) >>> 21) & 2047);
-                  inverse(spectrum, exponent, spectrum_bits, job.h0 - k, power, time_index);
-                  accumulate(power, time_index, slot, cell_offset, b == 0, b == blocks - 1, job,
-                             results[slot]);
-                  if (b == blocks - 1) begin
-                    result_record_t record;
-                    record = '0;
-                    record.header.flags = 8'(ResultOk);
-                    record.header.record_type = RecordResult;
-                    record.header.generation = generation;
-                    record.command_id = command.command_id;
-                    record.prn = PrnW'(prn - 1);
-                    record.bin_slot = 8'(slot);
-                    record.time_tag_ms = region_time_tag + 32'(command.search_start_ms);
-                    record.doppler_hz = 32'(doppler(job, k, j));
-                    record.floor = results[slot].floor;
-                    record.threshold = 32'((longint'(results[slot].floor)
-                                            * longint'(cfg.threshold_factor)) >>> 8);
-                    for (int i = 0; i < 4; i++) record.peaks[i].peak = results[slot].peaks[i];
-                    record.saturated = results[slot].saturated;
-                    record.detected  = 32'(results[slot].peaks[0].power) > record.threshold;
-                    records.push_back(record);
-                  end
-                end
-              end
+          for (int h = 0; h < fine_count; h++) begin
+            int row[$];
+            words.push_back(fine_word(job, g * job.fine_per_pass + h));
+            for (int m = 0; m < coarse_count; m++)
+            row.push_back(doppler(job, q * job.coarse_per_pass + m, g * job.fine_per_pass + h));
+            dopplers.push_back(row);
+            if (h % 2 == 0)
+              drift_dopplers.push_back(doppler(job, middle, g * job.fine_per_pass + h));
+          end
+          words.push_back(fine_word(job, g * job.fine_per_pass + fine_count));
+          for (int m = 0; m < coarse_count; m++)
+          rotations.push_back(job.h0 - q * job.coarse_per_pass - m);
+          run_pass(int'(command.search_start_ms), k_ms, blocks, job, fine_count, coarse_count,
+                   words, dopplers, rotations, drift_dopplers, results);
+          for (int slot = 0; slot < fine_count * coarse_count; slot++) begin
+            result_record_t record;
+            record = blank_record(command, generation);
+            record.prn = PrnW'(prn - 1);
+            record.bin_slot = 8'(slot);
+            record.time_tag_ms = t0;
+            record.doppler_hz = 32'(dopplers[slot/coarse_count][slot%coarse_count]);
+            record.floor = results[slot].floor;
+            record.threshold = 32'((longint'(results[slot].floor)
+                                    * longint'(cfg.threshold_factor)) >>> 8);
+            for (int i = 0; i < 4; i++) record.peaks[i].peak = results[slot].peaks[i];
+            record.saturated = results[slot].saturated;
+            record.detected  = 32'(results[slot].peaks[0].power) > record.threshold;
+            records.push_back(record);
+
+            // Offer the bin's peaks to the candidate list
+            for (int i = 0; i < 4; i++) begin
+              bul_candidate_t peak;
+              if (32'(results[slot].peaks[i].power) <= record.threshold) continue;
+              peak.power = longint'(results[slot].peaks[i].power);
+              peak.code_cell = int'(results[slot].peaks[i].code_cell);
+              peak.doppler = $signed(record.doppler_hz);
+              peak.bin_slot = slot;
+              peak.floor = record.floor;
+              peak.threshold = record.threshold;
+              offer(list, peak);
             end
           end
         end
       end
+      count = cfg.max_candidates == 0 ? 1 : (cfg.max_candidates > 4 ? 4 : int'(cfg.max_candidates));
+      for (int i = 0; i < count && i < list.size(); i++) candidates[prn-1].push_back(list[i]);
     end
-    if (records.size() > 0) records[records.size()-1].last_of_command = 1;
+
+    // Check phase
+    begin
+      bul_candidate_t passed[32];
+      bit has_passed[32];
+      foreach (has_passed[p]) has_passed[p] = 0;
+      for (int prn = 1; prn <= 32; prn++) begin
+        for (int rank = 0; rank < candidates[prn-1].size(); rank++) begin
+          bul_candidate_t candidate;
+          result_record_t record;
+          longint own, best;
+          int sources, best_source;
+          bit any;
+          candidate = candidates[prn-1][rank];
+          own = lambda(candidate.power);
+          sources = 0;
+          best = 0;
+          best_source = 0;
+          any = 0;
+          code(prn);
+
+          // Test every stronger source and predict its leakage
+          for (int s = 0; s < 24 + 32; s++) begin
+            longint strength, phase, difference, leakage, power;
+            int doppler_source, kq, source_prn;
+            bul_cplx_t spectrum[2048];
+            int exponent, spectrum_bits;
+            if (s < 24) begin
+              if (!latch[s].active || latch[s].prn == prn - 1) continue;
+              strength = lambda(longint'(candidate.floor)) + gamma(latch[s].cn0) + lambda(k_ms) -
+                  2548;
+              doppler_source = int'((longint'($signed(latch[s].carrier_freq)) * 8184000 +
+                                     (longint'(1) << 31)) >>> 32);
+              phase = latch_phase(latch[s], t0);
+              source_prn = latch[s].prn + 1;
+            end else begin
+              source_prn = s - 24 + 1;
+              if (source_prn == prn || candidates[source_prn-1].size() == 0) continue;
+              strength = lambda(candidates[source_prn-1][0].power);
+              doppler_source = candidates[source_prn-1][0].doppler;
+              phase = 1023 * longint'((2048 - candidates[source_prn-1][0].code_cell) % 2048);
+            end
+            if (strength - own < mu(int'(cfg.check_margin))) continue;
+            difference = longint'(doppler_source) - longint'(candidate.doppler);
+            kq = int'((difference + 500 - ((difference + 500) % 1000 + 1000) % 1000) / 1000);
+            if (kq < -16 || kq > 15) continue;
+            if ((difference - 1000 * kq > 0 ? difference - 1000 * kq : 1000 * kq - difference)
+                > longint'(cfg.doppler_tolerance_hz))
+              continue;
+            replica(source_prn, phase, spectrum, exponent, spectrum_bits);
+            power   = leak(spectrum, exponent, spectrum_bits, kq, candidate.code_cell);
+            leakage = strength + lambda(power) - 5632;
+            if (verbose > 0)
+              $display(
+                  "ref search: PRN %0d rank %0d source %0d strength %0d own %0d kq %0d leak power %0d log %0d",
+                  prn,
+                  rank,
+                  s,
+                  strength,
+                  own,
+                  kq,
+                  power,
+                  leakage
+              );
+            if (!any || leakage > best) begin
+              best = leakage;
+              best_source = s < 24 ? s : 32 + source_prn - 1;
+            end
+            any = 1;
+            sources++;
+          end
+
+          // Write the check record
+          record = blank_record(command, generation);
+          record.prn = PrnW'(prn - 1);
+          record.bin_slot = 8'(candidate.bin_slot);
+          record.phase = 2'd1;
+          record.time_tag_ms = t0;
+          record.doppler_hz = 32'(candidate.doppler);
+          record.floor = candidate.floor;
+          record.threshold = candidate.threshold;
+          record.peaks[0].peak.code_cell = CellW'(candidate.code_cell);
+          record.peaks[0].peak.power = NcaW'(candidate.power);
+          record.peaks[0].reserved[1:0] = 2'(rank);
+          record.peaks[1] = 64'(best[12:0]) | (64'(sources) << 16) | (64'(best_source) << 24)
+              | (64'(any) << 31);
+          record.detected = !(any && own - best < mu(int'(cfg.leak_margin)));
+          if (!record.detected) record.header.flags = 8'(ResultCrossRejected);
+          records.push_back(record);
+          if (record.detected) begin
+            passed[prn-1] = candidate;
+            has_passed[prn-1] = 1;
+            break;
+          end
+        end
+      end
+
+      // Verification phase
+      for (int prn = 1; prn <= 32; prn++) begin
+        bul_job_plan_t job;
+        nca_bin_result_t results[32];
+        bit [31:0] words[$];
+        int dopplers[$][$];
+        int rotations[$];
+        int drift_dopplers[$];
+        int steps, fine_count, best, delta_f, delta_c, refined, peak_cell, lower, upper;
+        longint power_best, below, above, n, d;
+        result_record_t record;
+        bul_verified_t  outcome;
+        if (!has_passed[prn-1]) continue;
+        steps = int'(cfg.verify_steps);
+        fine_count = 2 * steps + 1;
+        job = '{default: 0};
+        job.prn = prn;
+        job.fine_steps = fine_count;
+        job.step_hz = int'(cfg.verify_step_hz);
+        job.cells_log2 = 6;
+        job.window_start = ((passed[prn-1].code_cell - 32) % 2048 + 2048) % 2048;
+        job.fine_step_word = 32'((longint'(job.step_hz) * 137438953 + 32768) >>> 16);
+        job.fine_base = 32'((longint'(passed[prn-1].doppler - steps * job.step_hz) * 137438953
+                             + 32768) >>> 16);
+        code(prn);
+        for (int h = 0; h <= fine_count; h++) begin
+          words.push_back(job.fine_base + 32'(h) * job.fine_step_word);
+          if (h < fine_count) begin
+            int row[$];
+            row.push_back(passed[prn-1].doppler + job.step_hz * (h - steps));
+            dopplers.push_back(row);
+            if (h % 2 == 0) drift_dopplers.push_back(row[0]);
+          end
+        end
+        rotations.push_back(0);
+        run_pass(int'(command.verify_start_ms), int'(command.verify_k_ms), int'(command.verify_n),
+                 job, fine_count, 1, words, dopplers, rotations, drift_dopplers, results);
+
+        // Pick the strongest hypothesis and interpolate around it
+        best = 0;
+        for (int h = 1; h < fine_count; h++)
+        if (results[h].peaks[0].power > results[best].peaks[0].power) best = h;
+        power_best = longint'(results[best].peaks[0].power);
+        delta_f = 0;
+        if (best > 0 && best < 2 * steps) begin
+          below = longint'(results[best-1].peaks[0].power);
+          above = longint'(results[best+1].peaks[0].power);
+          n = above - below;
+          d = 2 * (2 * power_best - below - above);
+          delta_f = n < 0 ? -quotient(-n, d) : quotient(n, d);
+        end
+        refined = dopplers[best][0] + int'((longint'(delta_f) * job.step_hz) >>> 4);
+        peak_cell = int'(results[best].peaks[0].code_cell);
+        below = 0;
+        above = 0;
+        lower = 0;
+        upper = 0;
+        for (int i = 1; i < 4; i++) begin
+          if (!lower && int'(results[best].peaks[i].code_cell) == (peak_cell + 2047) % 2048) begin
+            below = longint'(results[best].peaks[i].power);
+            lower = 1;
+          end
+          if (!upper && int'(results[best].peaks[i].code_cell) == (peak_cell + 1) % 2048) begin
+            above = longint'(results[best].peaks[i].power);
+            upper = 1;
+          end
+        end
+        n = above - below;
+        d = 2 * (2 * power_best - below - above);
+        delta_c = n < 0 ? -quotient(-n, d) : quotient(n, d);
+
+        record = blank_record(command, generation);
+        record.prn = PrnW'(prn - 1);
+        record.bin_slot = 8'(best);
+        record.phase = 2'd2;
+        record.saturated = results[best].saturated;
+        record.time_tag_ms = verify_time_tag(command, region_time_tag);
+        record.doppler_hz = 32'(dopplers[best][0]);
+        record.floor = results[best].floor;
+        record.threshold = 32'((longint'(results[best].floor) * longint'(cfg.threshold_factor))
+                               >>> 8);
+        for (int i = 0; i < 4; i++) record.peaks[i].peak = results[best].peaks[i];
+        record.peaks[0].reserved[4:0] = 5'(delta_c);
+        record.peaks[1].reserved = 29'(refined);
+        record.detected = lambda(power_best) - lambda(longint'(results[best].floor)) >=
+            mu(int'(cfg.verify_margin));
+        if (!record.detected) record.header.flags = 8'(ResultNotConfirmed);
+        records.push_back(record);
+        outcome.prn = prn;
+        outcome.confirmed = record.detected;
+        outcome.peak_cell = peak_cell;
+        outcome.code_frac = delta_c;
+        outcome.doppler = dopplers[best][0];
+        outcome.refined_doppler = refined;
+        verified.push_back(outcome);
+      end
+    end
+    if (records.size() > first) records[records.size()-1].last_of_command = 1;
+  endfunction
+
+  // Time tag of the verification span, from the search region's tag or a separate one
+  bit [31:0] verify_region_tag = 0;
+  bit verify_region_separate = 0;
+
+  function bit [31:0] verify_time_tag(command_t command, bit [31:0] region_time_tag);
+    return (verify_region_separate ? verify_region_tag : region_time_tag)
+        + 32'(command.verify_start_ms);
   endfunction
 endclass

@@ -13,6 +13,8 @@ class bul_search_scenario;
   search_cfg_t cfg;
   assist_entry_t assist[32];
   int target_prn = 7;
+  int strong_prn = 1;  // cross-correlation case
+  int weak_prn = 26;
   bit [31:0] if_freq = 32'h4000_0000;
   int requant_shift = 5;
 
@@ -69,6 +71,161 @@ class bul_search_scenario;
     command.verify_n = 2;
   endfunction
 
+  // Place the cross-correlation case of the requirements in a 48 ms region. The strong satellite
+  // (PRN 1, or PRN 26 when swapped) is seen directly and through two echoes, the weak one only
+  // through its echoes.
+  function void xcorr_scenario(bit swap, real strong_dbhz = 50.0);
+    bul_sat strong_sat, weak_sat;
+    real echo_delay[$], echo_gain[$], echo_phase[$];
+    strong_prn = swap ? 26 : 1;
+    weak_prn = swap ? 1 : 26;
+    fe.if_hz = 4.092e6;
+    fe.three_bit = 0;
+    fe.sats.delete();
+    fe.jammer_jn_db = -200.0;
+    fe.pulse_period = 0;
+    strong_sat = new(strong_prn, 608.27, 0.0, strong_dbhz);
+    strong_sat.carrier_phase_cycles = 0.15;
+    strong_sat.add_echo(0.25, -9.0, 0.05);
+    strong_sat.add_echo(0.9, -12.0, 0.1);
+    fe.add_sat(strong_sat);
+    weak_sat = new(weak_prn, 604.03, 4000.0, 25.0);
+    weak_sat.carrier_phase_cycles = 0.6;
+    echo_delay = '{0.0, 0.4, 1.1};
+    echo_gain = '{0.0, -4.0, -9.0};
+    echo_phase = '{0.0, 0.35, 0.8};
+    weak_sat.echoes_only(echo_delay, echo_gain, echo_phase);
+    fe.add_sat(weak_sat);
+    target_prn = weak_prn;
+
+    // Search 32 ms and verify on the next 16 ms of the same region
+    region = 1;
+    first_segment = 4;
+    num_segments = 6;
+    cfg = '0;
+    cfg.threshold_factor = 16'd1018;  // chi-square factor 3.98 for 10^-4 per cell, N = 4
+    cfg.fine_steps = 1;
+    cfg.fine_step_hz = 0;
+    cfg.cold_range_hz = 5000;
+    cfg.check_margin = 8'd24;
+    cfg.verify_margin = 8'd30;
+    cfg.doppler_tolerance_hz = 16'd60;
+    cfg.leak_margin = 8'd24;
+    cfg.max_candidates = 3'd4;
+    cfg.verify_step_hz = 16'd50;
+    cfg.verify_steps = 4'd2;
+    xcorr_command(0, 1);
+  endfunction
+
+  // Search both PRNs of the case, or the weak one alone, cold or with assistance
+  function void xcorr_command(bit assisted, bit both_prns);
+    foreach (assist[p]) assist[p] = '0;
+    command = '0;
+    command.opcode = assisted ? CmdSearchAssisted : CmdSearchCold;
+    command.command_id = {4'hC, 3'd0, assisted, 6'd0, both_prns, strong_prn == 26};
+    command.prn_mask = 32'h1 << (weak_prn - 1);
+    if (both_prns) command.prn_mask |= 32'h1 << (strong_prn - 1);
+    command.search_region = RegionW'(region);
+    command.verify_region = RegionW'(region);
+    command.verify_enable = 1;
+    command.search_start_ms = 0;
+    command.search_length_ms = 32;
+    command.verify_start_ms = 32;
+    command.verify_length_ms = 16;
+    command.k_ms = 8;
+    command.n = 4;
+    command.verify_k_ms = 8;
+    command.verify_n = 2;
+
+    // Give both PRNs a 6 kHz window that holds 0 Hz and 4 kHz, and the whole code period
+    if (assisted)
+      foreach (assist[p]) begin
+        if (p != strong_prn - 1 && p != weak_prn - 1) continue;
+        assist[p].enable = 1;
+        assist[p].doppler_center_hz = 16'sd2000;
+        assist[p].doppler_half_width_hz = 16'd3000;
+        assist[p].code_center = CellW'(1024);
+        assist[p].code_half_width = CellW'(1024);
+      end
+  endfunction
+
+  // Place the benchmark search of the architecture: PRNs at 45 dB-Hz inside ±1.5 kHz and ±32 chip
+  // windows, K = 4 ms and N = 24 over 96 ms, verified on the last 32 ms of the whole buffer. A
+  // smaller run keeps the shape with fewer PRNs and blocks.
+  function void benchmark_scenario(int prns, int blocks, int verify_blocks, int threshold_q88);
+    int prn_list[8] = '{2, 5, 9, 12, 15, 19, 24, 30};
+    fe.if_hz = 4.092e6;
+    fe.three_bit = 0;
+    fe.sats.delete();
+    fe.jammer_jn_db = -200.0;
+    fe.pulse_period = 0;
+    region = 0;
+    first_segment = 0;
+    num_segments = (4 * (blocks + verify_blocks) + 7) / 8;
+    cfg = '0;
+    cfg.threshold_factor = 16'(threshold_q88);
+    cfg.fine_steps = 8;
+    cfg.fine_step_hz = 125;
+    cfg.check_margin = 8'd24;
+    cfg.verify_margin = 8'd40;
+    cfg.doppler_tolerance_hz = 16'd60;
+    cfg.leak_margin = 8'd12;
+    cfg.max_candidates = 3'd2;
+    cfg.verify_step_hz = 16'd50;
+    cfg.verify_steps = 4'd2;
+    foreach (assist[p]) assist[p] = '0;
+    command = '0;
+    command.opcode = CmdSearchAssisted;
+    command.command_id = 16'hB0B0;
+    command.search_region = RegionW'(region);
+    command.verify_region = RegionW'(region);
+    command.verify_enable = 1;
+    command.search_start_ms = 0;
+    command.search_length_ms = 16'(4 * blocks);
+    command.verify_start_ms = 16'(4 * blocks);
+    command.verify_length_ms = 16'(4 * verify_blocks);
+    command.k_ms = 4;
+    command.n = 8'(blocks);
+    command.verify_k_ms = 4;
+    command.verify_n = 8'(verify_blocks);
+    for (int i = 0; i < prns; i++) begin
+      bul_sat sat;
+      int prn;
+      real cell_position;
+      prn = prn_list[i];
+      sat = new(prn, 37.3 + 121.7 * real'(i), -2700.0 + 731.0 * real'(i), 45.0);
+      sat.carrier_phase_cycles = 0.11 * real'(i);
+      fe.add_sat(sat);
+      command.prn_mask |= 32'h1 << (prn - 1);
+      cell_position = expected_cell(i);
+      assist[prn-1].enable = 1;
+      assist[prn-1].doppler_center_hz = 16'(int'(sat.doppler_hz) - 230 + 90 * i);
+      assist[prn-1].doppler_half_width_hz = 16'd1500;
+      assist[prn-1].code_center = CellW'((int'(cell_position) + 2048 + 9 - 3 * i) % 2048);
+      assist[prn-1].code_half_width = CellW'(64);
+    end
+  endfunction
+
+  // Code cell of a point at a given delay and Doppler at the first sample of the region
+  function real cell_of(int prn, real delay_chips, real doppler_hz);
+    bul_sat point;
+    real dfe_sample, fe_sample, chips;
+    point = new(prn, delay_chips, doppler_hz, 0.0);
+    dfe_sample = 8184.0 * real'(start_ms) + 511.0 / 256.0;
+    fe_sample = 2.0 * dfe_sample - 4.0;
+    chips = fe.code_chips(point, longint'($floor(fe_sample))) +
+        (fe_sample - $floor(fe_sample)) * 1.023e6 / 16.368e6;
+    chips = chips - 1023.0 * $floor(chips / 1023.0);
+    return ((1023.0 - chips) * 2048.0 / 1023.0) - 2048.0 * $floor((1023.0 - chips) / 1023.0);
+  endfunction
+
+  // Delay of the weak PRN's replica that meets the strong satellite's code on the false peak
+  function real false_peak_chips();
+    real chips;
+    chips = strong_prn == 1 ? 608.27 + 523.78 : 608.27 - 523.78;
+    return chips - 1023.0 * $floor(chips / 1023.0);
+  endfunction
+
   // Front-end samples up to the end of the region, with margin
   function longint samples_needed();
     return (start_ms + 8 * num_segments + 1) * 16368 + 64;
@@ -96,7 +253,6 @@ class bul_search_scenario;
   // Write the capture and the grid for the float search
   function void write_files(string dir);
     int fd;
-    bul_job_plan_t job;
     fd = $fopen({dir, "/capture.txt"}, "w");
     $fdisplay(fd, "%0d", ref_model.search.region_data.size());
     foreach (ref_model.search.region_data[p]) begin
@@ -109,11 +265,38 @@ class bul_search_scenario;
       foreach (fe.produced[k]) $fwrite(fd, "%0d\n", fe.produced[k]);
       $fclose(fd);
     end
-    job = bul_ref_search::plan(target_prn, command.opcode == CmdSearchAssisted, cfg,
-                               assist[target_prn-1]);
-    fd = $fopen({dir, "/grid.json"}, "w");
-    $fwrite(fd, "{\"prn\": %0d, \"k_ms\": %0d, \"n\": %0d, \"start_ms\": %0d, \"dopplers\": [",
-            target_prn, command.k_ms, command.n, command.search_start_ms);
+    write_grid(dir, "grid.json", target_prn);
+  endfunction
+
+  // Write the search grid of one PRN of the command for the float search
+  function void write_grid(string dir, string name, int prn, real probe_cell = -1.0,
+                           int source_index = -1);
+    int fd;
+    bul_job_plan_t job;
+    job = bul_ref_search::plan(prn, command.opcode == CmdSearchAssisted, cfg, assist[prn-1]);
+    fd  = $fopen({dir, "/", name}, "w");
+    $fwrite(fd, "{\"prn\": %0d, \"k_ms\": %0d, \"n\": %0d, \"start_ms\": %0d, ", prn, command.k_ms,
+            command.n, command.search_start_ms);
+    if (probe_cell >= 0.0) $fwrite(fd, "\"probe_cell\": %0.3f, ", probe_cell);
+    if (source_index >= 0) begin
+      bul_sat sat;
+      sat = fe.sats[source_index];
+      $fwrite(fd, "\"source\": {\"prn\": %0d, \"delay_chips\": %0.4f, \"doppler_hz\": %0.3f, ",
+              sat.prn, sat.code_delay_chips, sat.doppler_hz);
+      $fwrite(fd, "\"region_ms\": %0d, \"paths\": [", start_ms);
+      if (sat.direct_path) $fwrite(fd, "[0.0, 0.0, %0.4f]", sat.carrier_phase_cycles);
+      foreach (sat.echo_delay_chips[e])
+      $fwrite(
+          fd,
+          "%s[%0.4f, %0.4f, %0.4f]",
+          (e == 0 && !sat.direct_path) ? "" : ", ",
+          sat.echo_delay_chips[e],
+          sat.echo_gain_db[e],
+          sat.carrier_phase_cycles + sat.echo_phase_cycles[e]
+      );
+      $fwrite(fd, "]}, ");
+    end
+    $fwrite(fd, "\"dopplers\": [");
     for (int j = 0; j < job.fine_steps; j++)
     for (int k = 0; k < job.coarse_bins; k++)
     $fwrite(fd, "%s%0d", (j == 0 && k == 0) ? "" : ", ", bul_ref_search::doppler(job, k, j));
@@ -151,8 +334,8 @@ class bul_search_scenario;
     int cell_error;
     best = -1;
     foreach (records[r])
-    if (best < 0 || real'(records[r].peaks[0].peak.power) / real'(records[r].floor + 1)
-          > real'(records[best].peaks[0].peak.power) / real'(records[best].floor + 1))
+    if (records[r].phase == 2'd0 && (best < 0 || real'(records[r].peaks[0].peak.power) / real'(records[r].floor + 1)
+          > real'(records[best].peaks[0].peak.power) / real'(records[best].floor + 1)))
       best = r;
     if (best < 0) begin
       $display("%s: ERROR no result records", name);

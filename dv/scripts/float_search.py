@@ -6,6 +6,11 @@ magnitude, Q sign, Q magnitude from bit 3 down) and a grid file, and writes
 the power map maximum of every bin together with the overall best bin and
 code cell. The map uses the ideal replica, no fixed-point scaling and the
 same code-Doppler cell compensation as the hardware.
+
+A grid may name a probe cell, whose peak-to-mean ratio is then written for
+every bin, and a stronger satellite of the capture. For that satellite the
+same map is made from its noiseless signal, and the leakage at each bin's best
+cell is written in dB relative to the satellite's own correlation peak.
 """
 
 import argparse
@@ -55,10 +60,11 @@ def read_capture(path):
     return i + 1j * q
 
 
-def search(x, prn, dopplers, k_ms, blocks, start_ms):
+def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None):
     code_spectrum = np.conj(np.fft.fft(replica(prn)))
     n = np.arange(2048 * k_ms)
     rows = []
+    probes = []
     for doppler in dopplers:
         total = np.zeros(2048)
         for b in range(blocks):
@@ -70,8 +76,66 @@ def search(x, prn, dopplers, k_ms, blocks, start_ms):
             shift = int(np.floor(b * k_ms * 2048 * doppler / CARRIER_HZ + 0.5))
             total += np.roll(power, shift)
         cell = int(np.argmax(total))
+        if probe_cell is not None:
+            # Take the strongest cell within 1.5 cells of the probe
+            near = np.arange(int(np.ceil(probe_cell - 1.5)), int(np.floor(probe_cell + 1.5)) + 1)
+            probe = int(near[np.argmax(total[near % 2048])]) % 2048
+            probes.append((doppler, probe, float(total[probe]) / float(total.mean())))
         rows.append((doppler, cell, float(total[cell]), float(total.mean())))
-    return rows
+    return rows, probes
+
+
+def source_signal(source, region_ms, length_ms):
+    """Return the noiseless signal of a satellite at the acquisition samples of a region."""
+    n = np.arange(2048 * length_ms)
+    ms = region_ms + n // 2048
+    fe_sample = 2.0 * (8184.0 * ms + (1023.0 * (n % 2048) + 511.0) / 256.0) - 4.0
+    t = fe_sample / 16.368e6
+    g1 = mls([3, 10])
+    g2 = np.roll(mls([2, 3, 6, 8, 9, 10]), G2_DELAY[source["prn"] - 1])
+    code = 1 - 2 * (g1 ^ g2)
+    x = np.zeros(len(n), dtype=np.complex128)
+    for delay, gain_db, phase in source["paths"]:
+        chips = 1.023e6 * t * (1.0 + source["doppler_hz"] / CARRIER_HZ) - source["delay_chips"] - delay
+        x += 10.0 ** (gain_db / 20.0) * code[np.floor(chips).astype(np.int64) % 1023] * np.exp(
+            2j * np.pi * (source["doppler_hz"] * t + phase))
+    return x
+
+
+def leakage(x, grid, rows):
+    """Return the leakage of the stronger satellite at each bin's best cell.
+
+    The level is in dB below the satellite's own correlation peak. The ratio is
+    the peak-to-mean ratio that the leakage alone would give in the capture,
+    with the satellite's power measured by its own search.
+    """
+    source = grid["source"]
+    clean = source_signal(source, source["region_ms"], grid["start_ms"] + grid["k_ms"] * grid["n"])
+    own = float((2048 * 2048 * grid["k_ms"]) ** 2 * grid["n"])
+    seen = leak_map(x, source["prn"], source["doppler_hz"], grid["k_ms"], grid["n"],
+                    grid["start_ms"])
+    gain = (seen.max() - seen.mean()) / own
+    result = []
+    for doppler, cell, _, mean in rows:
+        total = leak_map(clean, grid["prn"], doppler, grid["k_ms"], grid["n"], grid["start_ms"])
+        level = 10.0 * np.log10(max(total[cell], 1e-12) / own)
+        result.append((level, 1.0 + gain * total[cell] / mean))
+    return result
+
+
+def leak_map(x, prn, doppler, k_ms, blocks, start_ms):
+    """Return the power map of one bin without normalization."""
+    code_spectrum = np.conj(np.fft.fft(replica(prn)))
+    n = np.arange(2048 * k_ms)
+    total = np.zeros(2048)
+    for b in range(blocks):
+        first = (start_ms + b * k_ms) * 2048
+        span = x[first:first + 2048 * k_ms] * np.exp(-2j * np.pi * doppler * n / SAMPLE_RATE)
+        folded = span.reshape(k_ms, 2048).sum(axis=0)
+        corr = np.fft.ifft(np.fft.fft(folded) * code_spectrum) * 2048
+        shift = int(np.floor(b * k_ms * 2048 * doppler / CARRIER_HZ + 0.5))
+        total += np.roll(np.abs(corr) ** 2, shift)
+    return total
 
 
 def main():
@@ -84,11 +148,17 @@ def main():
     with open(args.grid) as f:
         grid = json.load(f)
     print(f"float_search: {len(x)} samples, PRN {grid['prn']}, {len(grid['dopplers'])} bins")
-    rows = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"], grid["start_ms"])
+    rows, probes = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"],
+                          grid["start_ms"], grid.get("probe_cell"))
     best = max(range(len(rows)), key=lambda r: rows[r][2] / rows[r][3])
     with open(args.out, "w") as f:
         for index, (doppler, cell, peak, mean) in enumerate(rows):
             f.write(f"bin {index} {doppler} {cell} {peak / mean:.4f}\n")
+        for index, (doppler, cell, ratio) in enumerate(probes):
+            f.write(f"probe {index} {doppler} {cell} {ratio:.4f}\n")
+        if "source" in grid:
+            for index, (level, ratio) in enumerate(leakage(x, grid, rows)):
+                f.write(f"leak {index} {rows[index][0]} {rows[index][1]} {level:.2f} {ratio:.4f}\n")
         f.write(f"best {best} {rows[best][0]} {rows[best][1]} {rows[best][2] / rows[best][3]:.4f}\n")
     print(f"float_search: best bin {best} Doppler {rows[best][0]} Hz cell {rows[best][1]} "
           f"peak to mean {rows[best][2] / rows[best][3]:.2f}")

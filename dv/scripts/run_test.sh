@@ -64,6 +64,8 @@ plusargs=""
 if [ -f "$dir/plusargs" ]; then
   plusargs="$(cat "$dir/plusargs")"
 fi
+# Long runs add their own plusargs
+plusargs="$plusargs ${PLUSARGS:-}"
 
 echo "run_test: $name: running (seed $seed)"
 # shellcheck disable=SC2086

@@ -38,7 +38,7 @@ module tb_top_false_alarm;
   initial begin
     bit ok;
     bit [31:0] time_tag;
-    int fd, factor, bins_low, bins_high, expected_count, seen_count;
+    int fd, factor, bins_low, bins_high, expected_count, seen_count, search_records;
     command_t command;
     search_cfg_t cfg;
     assist_entry_t assist[32];
@@ -111,10 +111,15 @@ module tb_top_false_alarm;
     host.push_command(command);
     ref_model.search.run_command(command, cfg, assist, 16'd9, time_tag, expected);
     expected_count = 0;
-    foreach (expected[r]) expected_count += expected[r].detected;
+    search_records = 0;
+    foreach (expected[r])
+    if (expected[r].phase == 2'd0) begin
+      expected_count += expected[r].detected;
+      search_records++;
+    end
     $display("top_false_alarm: reference model predicts %0d records, %0d bins above threshold",
              expected.size(), expected_count);
-    check(expected.size() == 96, "grid is not 96 bins");
+    check(search_records == 96, "grid is not 96 bins");
 
     host.wait_records(host.RingResult, expected.size(), 3000000);
     check(host.received[host.RingResult].size() == expected.size(), $sformatf(
@@ -123,7 +128,7 @@ module tb_top_false_alarm;
     foreach (host.received[host.RingResult][r]) begin
       result_record_t seen;
       seen = result_record_t'(host.received[host.RingResult][r]);
-      seen_count += seen.detected;
+      if (seen.phase == 2'd0) seen_count += seen.detected;
       void'(result_board.check_header(host.received[host.RingResult][r]));
       if (r < expected.size())
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r]), $sformatf(

@@ -1,0 +1,380 @@
+// Cross-correlation top-level test
+
+module tb_top_xcorr;
+  timeunit 1ns; timeprecision 1ps;
+
+  import bul_pkg::*;
+  import bul_dv_pkg::*;
+
+  localparam bit [63:0] FeSeed = 64'd2626;
+  localparam bit [31:0] CmdBase = 32'h0001_0000;
+  localparam bit [31:0] ResultBase = 32'h0002_0000;
+  localparam real TruthDopplerHz = 4000.0;
+  localparam real DopplerToleranceHz = 500.0;
+  localparam real CellTolerance = 3.0;
+
+  bul_tb_harness #(.MaxCycles(64'd40_000_000)) u_harness ();
+
+  bul_axil_driver axil;
+  bul_axi_mem mem;
+  bul_host_model host;
+  bul_fe_model fe;
+  bul_ref_model ref_model;
+  bul_search_scenario scenario;
+  bul_ring_scoreboard result_board;
+  string build_dir;
+  bit [15:0] generation = 16'd20;
+  real float_ratio_limit;
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR top_xcorr: %s", message);
+    end
+  endfunction
+
+  task automatic clocks(int count);
+    repeat (count) @(posedge u_harness.clk);
+  endtask
+
+  function automatic real cell_distance(real a, real b);
+    real distance;
+    distance = a - b;
+    distance -= 2048.0 * $floor((distance + 1024.0) / 2048.0);
+    return distance < 0.0 ? -distance : distance;
+  endfunction
+
+  // Write the whole search bank from the scenario and commit it
+  task automatic write_search_bank();
+    search_cfg_t cfg;
+    cfg = scenario.cfg;
+    axil.write(host.RegSearchThreshold, 32'(cfg.threshold_factor));
+    axil.write(host.RegSearchFine, 32'(cfg.fine_step_hz) | (32'(cfg.fine_steps) << 16));
+    axil.write(host.RegSearchColdRange, 32'(cfg.cold_range_hz));
+    axil.write(host.RegSearchMargin, 32'(cfg.check_margin) | (32'(cfg.verify_margin) << 8));
+    axil.write(16'h0820,
+               32'(cfg.doppler_tolerance_hz) | (32'(cfg.leak_margin) << 16)
+               | (32'(cfg.max_candidates) << 24));
+    axil.write(16'h0824, 32'(cfg.verify_step_hz) | (32'(cfg.verify_steps) << 16));
+    foreach (scenario.assist[p]) begin
+      if (p != scenario.strong_prn - 1 && p != scenario.weak_prn - 1) continue;
+      axil.write(16'h1000 + 16'(p * 16), {
+                 scenario.assist[p].doppler_half_width_hz, scenario.assist[p].doppler_center_hz});
+      axil.write(
+          16'h1004 + 16'(p * 16),
+          (32'(scenario.assist[p].code_half_width) << 16) | 32'(scenario.assist[p].code_center));
+      axil.write(16'h1008 + 16'(p * 16), 32'(scenario.assist[p].enable));
+    end
+    generation++;
+    axil.write(host.RegCommit, 32'(generation));
+  endtask
+
+  // Read the float search of the weak PRN: every bin's best cell, its leakage and the probe
+  function automatic bit read_float(string name, output int dopplers[$], output int cells[$],
+                                    output real ratios[$], output real leak_db[$],
+                                    output real leak_ratios[$], output real probe_ratio_zero);
+    int fd, index, doppler, cell_index;
+    real ratio, level;
+    string word, line;
+    dopplers.delete();
+    cells.delete();
+    ratios.delete();
+    leak_db.delete();
+    leak_ratios.delete();
+    probe_ratio_zero = -1.0;
+    fd = $fopen({build_dir, "/", name}, "r");
+    if (fd == 0) return 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "bin %d %d %d %f", index, doppler, cell_index, ratio) == 4) begin
+        dopplers.push_back(doppler);
+        cells.push_back(cell_index);
+        ratios.push_back(ratio);
+      end
+      if ($sscanf(
+              line, "probe %d %d %d %f", index, doppler, cell_index, ratio
+          ) == 4 && doppler == 0)
+        probe_ratio_zero = ratio;
+      if ($sscanf(line, "leak %d %d %d %f %f", index, doppler, cell_index, level, ratio) == 5) begin
+        leak_db.push_back(level);
+        leak_ratios.push_back(ratio);
+      end
+    end
+    $fclose(fd);
+    return dopplers.size() > 0 && leak_db.size() == dopplers.size();
+  endfunction
+
+  // Show what a plain float search of the weak PRN reports. With expect_false set, its best
+  // peak must lie away from the truth and be explained by the strong satellite's leakage alone.
+  task automatic check_float(string name, bit expect_false);
+    int dopplers[$], cells[$];
+    real ratios[$], leak_db[$], leak_ratios[$], probe_ratio;
+    int  best;
+    real truth_cell;
+    bit ok, at_truth;
+    ok = read_float(name, dopplers, cells, ratios, leak_db, leak_ratios, probe_ratio);
+    check(ok, $sformatf("float search result %s missing or incomplete", name));
+    if (!ok) return;
+    best = 0;
+    foreach (ratios[b]) if (ratios[b] > ratios[best]) best = b;
+    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, TruthDopplerHz);
+    foreach (dopplers[b])
+      $display(
+          "top_xcorr: float PRN %0d %0d Hz: best cell %0d peak to mean %0.2f, leakage there %0.1f dB, leakage alone gives %0.2f",
+          scenario.weak_prn,
+          dopplers[b],
+          cells[b],
+          ratios[b],
+          leak_db[b],
+          leak_ratios[b]
+      );
+    $display("top_xcorr: float PRN %0d at 0 Hz within 1.5 cells of %0.1f (%0.2f chips): %0.2f",
+             scenario.weak_prn, scenario.cell_of(scenario.weak_prn, scenario.false_peak_chips(), 0.0
+             ), scenario.false_peak_chips(), probe_ratio);
+    at_truth = real'(dopplers[best]) == TruthDopplerHz &&
+        cell_distance(real'(cells[best]), truth_cell) <= CellTolerance;
+    $display(
+        "top_xcorr: float search reports PRN %0d at %0d Hz cell %0d (%0.2f chips), peak to mean %0.2f against a threshold of %0.2f, %s",
+        scenario.weak_prn, dopplers[best], cells[best], real'(cells[best]) * 1023.0 / 2048.0,
+        ratios[best], float_ratio_limit, at_truth ? "at the truth" : "away from the truth");
+    if (!expect_false) return;
+    check(ratios[best] > float_ratio_limit && !at_truth, $sformatf(
+          "float search best peak of PRN %0d is not a false detection", scenario.weak_prn));
+    check(leak_ratios[best] > float_ratio_limit, $sformatf(
+          "leakage alone gives %0.2f at the float search's best peak, below the threshold",
+          leak_ratios[best]
+          ));
+  endtask
+
+  // Tell whether a record reports the weak PRN away from its truth
+  function automatic bit false_report(result_record_t record);
+    real truth_cell;
+    if (int'(record.prn) != scenario.weak_prn - 1 || !record.detected) return 0;
+    if (record.header.flags != 8'(ResultOk) || record.phase == 2'd0) return 0;
+    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, TruthDopplerHz);
+    return cell_distance(
+        real'(record.peaks[0].peak.code_cell), truth_cell
+    ) > CellTolerance || real'($signed(
+        record.doppler_hz
+    )) > TruthDopplerHz + DopplerToleranceHz || real'($signed(
+        record.doppler_hz
+    )) < TruthDopplerHz - DopplerToleranceHz;
+  endfunction
+
+  // Count the false reports among a command's records and say what became of the truth
+  function automatic int summarize(const ref result_record_t records[$], input string label);
+    int false_reports;
+    false_reports = 0;
+    foreach (records[r]) begin
+      result_record_t record;
+      record = records[r];
+      if (record.phase != 2'd0 || record.detected)
+        $display(
+            "top_xcorr: %s: PRN %0d phase %0d status %0d %0d Hz detected %0d peak %0d cell %0d floor %0d",
+            label,
+            int'(record.prn) + 1,
+            record.phase,
+            record.header.flags,
+            $signed(
+                record.doppler_hz
+            ),
+            record.detected,
+            record.peaks[0].peak.power,
+            record.peaks[0].peak.code_cell,
+            record.floor
+        );
+      if (record.phase == 2'd1)
+        $display(
+            "top_xcorr: %s: PRN %0d check: log power %0d, largest leakage %0d from source %0d, %0d sources, margin %0d",
+            label,
+            int'(record.prn) + 1,
+            bul_ref_search::lambda(
+                longint'(record.peaks[0].peak.power)
+            ),
+            record.peaks[1][12:0],
+            record.peaks[1][29:24],
+            record.peaks[1][21:16],
+            bul_ref_search::mu(
+                int'(scenario.cfg.leak_margin)
+            )
+        );
+      if (false_report(record)) begin
+        false_reports++;
+        $display(
+            "top_xcorr: %s: PRN %0d phase %0d reported at %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
+            label, scenario.weak_prn, record.phase, $signed(record.doppler_hz),
+            record.peaks[0].peak.code_cell, TruthDopplerHz, scenario.cell_of(
+            scenario.weak_prn, 604.03, TruthDopplerHz));
+      end
+    end
+    foreach (ref_model.search.verified[v])
+    if (ref_model.search.verified[v].prn == scenario.weak_prn)
+      $display(
+          "top_xcorr: %s: PRN %0d verified at %0d Hz (refined %0d Hz) cell %0d and %0d/16, confirmed %0d",
+          label,
+          scenario.weak_prn,
+          ref_model.search.verified[v].doppler,
+          ref_model.search.verified[v].refined_doppler,
+          ref_model.search.verified[v].peak_cell,
+          ref_model.search.verified[v].code_frac,
+          ref_model.search.verified[v].confirmed
+      );
+    return false_reports;
+  endfunction
+
+  // Run one command and compare every record with the reference model
+  task automatic run_command(bit [31:0] time_tag, string label, bit expect_false, bit model_only);
+    result_record_t expected[$];
+    int first, false_predicted, false_seen;
+    result_record_t seen_records[$];
+    ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation + 1,
+                                 time_tag, expected);
+    $display("top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames",
+             label, expected.size(), ref_model.search.leak_frames);
+    false_predicted = summarize(expected, {label, " (reference)"});
+    if (expect_false)
+      check(false_predicted > 0, $sformatf(
+            "%s: the reference model reports no false peak of PRN %0d with the check disabled",
+            label,
+            scenario.weak_prn
+            ));
+    else
+      check(false_predicted == 0, $sformatf(
+            "%s: the reference model reports %0d false peaks of PRN %0d",
+            label,
+            false_predicted,
+            scenario.weak_prn
+            ));
+    if (model_only) return;
+
+    write_search_bank();
+    first = host.received[host.RingResult].size();
+    host.push_command(scenario.command);
+    host.wait_records(host.RingResult, first + expected.size(), 20_000_000);
+    check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
+          "%s: %0d records, expected %0d",
+          label,
+          host.received[host.RingResult].size() - first,
+          expected.size()
+          ));
+    for (int r = first; r < host.received[host.RingResult].size(); r++) begin
+      void'(result_board.check_header(host.received[host.RingResult][r]));
+      seen_records.push_back(result_record_t'(host.received[host.RingResult][r]));
+      if (r - first < expected.size())
+        result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
+                             $sformatf("%s record %0d", label, r - first));
+    end
+    false_seen = summarize(seen_records, label);
+    if (!expect_false)
+      check(false_seen == 0, $sformatf(
+            "%s: %0d false reports of PRN %0d", label, false_seen, scenario.weak_prn));
+  endtask
+
+  initial begin
+    bit ok, swap, model_only, check_off, expect_float;
+    real strong_dbhz;
+    bit [31:0] time_tag;
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_xcorr";
+    if (!$value$plusargs("strong_dbhz=%f", strong_dbhz)) strong_dbhz = 50.0;
+    swap = $test$plusargs("swap");
+    model_only = $test$plusargs("model_only");
+    check_off = $test$plusargs("check_off");
+    expect_float = $test$plusargs("expect_float_false");
+    fe = new(u_harness.fe_if, FeSeed + 64'(swap));
+    ref_model = new();
+    scenario = new(fe, ref_model);
+    scenario.xcorr_scenario(swap, strong_dbhz);
+    fe.start_gap = 400;
+    float_ratio_limit = real'(scenario.cfg.threshold_factor) / 256.0;
+    $display(
+        "top_xcorr: PRN %0d at %0.1f dB-Hz, 0 Hz, 608.27 chips beside PRN %0d at 25 dB-Hz, 4,000 Hz, 604.03 chips through echoes only",
+        scenario.strong_prn, strong_dbhz, scenario.weak_prn);
+
+    // Write the capture and the weak PRN's grid for the float search and stop
+    if ($test$plusargs("gen_search")) begin
+      void'(scenario.prepare());
+      scenario.write_files(build_dir);
+      scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
+                          scenario.weak_prn, scenario.false_peak_chips(), 0.0), 0);
+      $display("top_xcorr: wrote the capture for the float search");
+      $finish;
+    end
+
+    if (model_only) begin
+      time_tag = 32'(scenario.start_ms);
+      check(scenario.prepare(), "reference capture is short");
+    end else begin
+      axil = new(u_harness.axil_if, 64'd61);
+      mem = new(u_harness.axi_if, 64'd62);
+      host = new(axil, mem, 64'd63);
+      result_board = new("result ring", RecordResult);
+      axil.idle();
+      ref_model.configure_dfe(fe.three_bit, scenario.if_freq, scenario.requant_shift);
+      fork
+        mem.run();
+        fe.run();
+      join_none
+      u_harness.reset();
+      clocks(2);
+
+      // Configure the DFE before the first sample arrives
+      axil.max_delay = 0;
+      axil.write(host.RegDfeControl, (32'(scenario.requant_shift) << 8) | 32'(fe.three_bit));
+      axil.write(host.RegIfFreq, scenario.if_freq);
+      axil.max_delay = 3;
+      check(fe.sample_index == 0, "front-end samples arrived before the DFE was configured");
+      host.setup_ring(host.RingCommand, CmdBase, 3);
+      host.setup_ring(host.RingResult, ResultBase, 7);
+      fork
+        host.consume(host.RingResult);
+      join_none
+
+      // Capture the region
+      $display("top_xcorr: capturing %0d ms in region %0d from ms %0d", 8 * scenario.num_segments,
+               scenario.region, scenario.start_ms);
+      host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                          RegionCmdSnapshot, 32'(scenario.start_ms));
+      host.wait_region(scenario.region, RegionValid,
+                       int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
+      check(ok, "region did not become valid");
+      axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
+      ref_model.consume(fe.produced);
+      check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
+            "reference capture is short");
+      fe.keep_samples = 0;
+    end
+    check_float("float_weak.txt", expect_float);
+
+    // Search both PRNs cold, then with assistance, then cold with the check disabled
+    scenario.xcorr_command(0, 1);
+    run_command(time_tag, "cold", 0, model_only);
+    scenario.xcorr_command(1, 1);
+    run_command(time_tag, "assisted", 0, model_only);
+    if (check_off) begin
+      scenario.xcorr_command(0, 1);
+      scenario.command.command_id[12] = 1'b1;
+      scenario.cfg.check_margin = 8'd255;
+      run_command(time_tag, "cold with no source qualifying", 1, model_only);
+    end
+
+    if (!model_only) begin
+      region_state_e state;
+      int owners;
+      bit refused;
+      host.region_status(scenario.region, state, owners, refused);
+      check(state == RegionValid && owners == 0, $sformatf(
+            "region state %0d owners %0d after the commands", state, owners));
+      errors += axil.errors + mem.protocol_errors + result_board.errors;
+      $display("top_xcorr: %0d records matched", result_board.matched);
+    end
+    errors += ref_model.errors;
+    $display("top_xcorr: %0d checks, %0d reference frames", checks, ref_model.search.frames);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+endmodule
