@@ -13,6 +13,9 @@ class bul_search_scenario;
   search_cfg_t cfg;
   assist_entry_t assist[32];
   int target_prn = 7;
+  localparam bit [15:0] RegSearchCheck = 16'h0820;
+  localparam bit [15:0] RegSearchVerify = 16'h0824;
+  bit written[32];  // assistance entries left enabled in the block
   int strong_prn = 1;  // cross-correlation case
   int weak_prn = 26;
   bit [31:0] if_freq = 32'h4000_0000;
@@ -206,6 +209,24 @@ class bul_search_scenario;
     end
   endfunction
 
+  // Place a short version of the cross-correlation case for the abort tests: a 16 ms region,
+  // four 1 kHz bins and a low threshold, so that the weak PRN has candidates whose check runs
+  // leakage passes against the strong one
+  function void abort_scenario();
+    xcorr_scenario(0);
+    num_segments = 2;
+    cfg.threshold_factor = 16'd400;
+    cfg.cold_range_hz = 2000;
+    command.command_id = 16'hAB00;
+    command.search_length_ms = 8;
+    command.verify_start_ms = 8;
+    command.verify_length_ms = 8;
+    command.k_ms = 2;
+    command.n = 4;
+    command.verify_k_ms = 2;
+    command.verify_n = 4;
+  endfunction
+
   // Code cell of a point at a given delay and Doppler at the first sample of the region
   function real cell_of(int prn, real delay_chips, real doppler_hz);
     bul_sat point;
@@ -225,6 +246,29 @@ class bul_search_scenario;
     chips = strong_prn == 1 ? 608.27 + 523.78 : 608.27 - 523.78;
     return chips - 1023.0 * $floor(chips / 1023.0);
   endfunction
+
+  // Write the whole search bank and the enabled assistance entries, then commit it
+  task write_bank(bul_host_model host, bit [15:0] generation);
+    host.axil.write(host.RegSearchThreshold, 32'(cfg.threshold_factor));
+    host.axil.write(host.RegSearchFine, 32'(cfg.fine_step_hz) | (32'(cfg.fine_steps) << 16));
+    host.axil.write(host.RegSearchColdRange, 32'(cfg.cold_range_hz));
+    host.axil.write(host.RegSearchPool, 32'(cfg.handoff_pool));
+    host.axil.write(host.RegSearchMargin, 32'(cfg.check_margin) | (32'(cfg.verify_margin) << 8));
+    host.axil.write(RegSearchCheck,
+                    32'(cfg.doppler_tolerance_hz) | (32'(cfg.leak_margin) << 16)
+                    | (32'(cfg.max_candidates) << 24));
+    host.axil.write(RegSearchVerify, 32'(cfg.verify_step_hz) | (32'(cfg.verify_steps) << 16));
+    foreach (assist[p]) begin
+      if (!assist[p].enable && !written[p]) continue;
+      host.axil.write(16'h1000 + 16'(p * 16), {
+                      assist[p].doppler_half_width_hz, assist[p].doppler_center_hz});
+      host.axil.write(16'h1004 + 16'(p * 16),
+                      (32'(assist[p].code_half_width) << 16) | 32'(assist[p].code_center));
+      host.axil.write(16'h1008 + 16'(p * 16), 32'(assist[p].enable));
+      written[p] = assist[p].enable;
+    end
+    host.axil.write(host.RegCommit, 32'(generation));
+  endtask
 
   // Front-end samples up to the end of the region, with margin
   function longint samples_needed();

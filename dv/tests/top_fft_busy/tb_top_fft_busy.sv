@@ -36,29 +36,6 @@ module tb_top_fft_busy;
     repeat (count) @(posedge u_harness.clk);
   endtask
 
-  // Write the search bank with the assistance of every PRN and commit it
-  task automatic write_search_bank();
-    search_cfg_t cfg;
-    cfg = scenario.cfg;
-    axil.write(host.RegSearchThreshold, 32'(cfg.threshold_factor));
-    axil.write(host.RegSearchFine, 32'(cfg.fine_step_hz) | (32'(cfg.fine_steps) << 16));
-    axil.write(host.RegSearchColdRange, 32'(cfg.cold_range_hz));
-    axil.write(host.RegSearchMargin, 32'(cfg.check_margin) | (32'(cfg.verify_margin) << 8));
-    axil.write(16'h0820,
-               32'(cfg.doppler_tolerance_hz) | (32'(cfg.leak_margin) << 16)
-               | (32'(cfg.max_candidates) << 24));
-    axil.write(16'h0824, 32'(cfg.verify_step_hz) | (32'(cfg.verify_steps) << 16));
-    foreach (scenario.assist[p]) begin
-      if (!scenario.assist[p].enable) continue;
-      axil.write(16'h1000 + 16'(p * 16), {
-                 scenario.assist[p].doppler_half_width_hz, scenario.assist[p].doppler_center_hz});
-      axil.write(
-          16'h1004 + 16'(p * 16),
-          (32'(scenario.assist[p].code_half_width) << 16) | 32'(scenario.assist[p].code_center));
-      axil.write(16'h1008 + 16'(p * 16), 32'(scenario.assist[p].enable));
-    end
-    axil.write(host.RegCommit, 32'(Generation));
-  endtask
 
   initial begin
     bit ok, benchmark;
@@ -111,7 +88,7 @@ module tb_top_fft_busy;
              scenario.region, scenario.start_ms);
     host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                         RegionCmdSnapshot, 32'(scenario.start_ms));
-    write_search_bank();
+    scenario.write_bank(host, Generation);
     host.wait_region(scenario.region, RegionValid,
                      int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
     check(ok, "region did not become valid");

@@ -47,30 +47,6 @@ module tb_top_xcorr;
     return distance < 0.0 ? -distance : distance;
   endfunction
 
-  // Write the whole search bank from the scenario and commit it
-  task automatic write_search_bank();
-    search_cfg_t cfg;
-    cfg = scenario.cfg;
-    axil.write(host.RegSearchThreshold, 32'(cfg.threshold_factor));
-    axil.write(host.RegSearchFine, 32'(cfg.fine_step_hz) | (32'(cfg.fine_steps) << 16));
-    axil.write(host.RegSearchColdRange, 32'(cfg.cold_range_hz));
-    axil.write(host.RegSearchMargin, 32'(cfg.check_margin) | (32'(cfg.verify_margin) << 8));
-    axil.write(16'h0820,
-               32'(cfg.doppler_tolerance_hz) | (32'(cfg.leak_margin) << 16)
-               | (32'(cfg.max_candidates) << 24));
-    axil.write(16'h0824, 32'(cfg.verify_step_hz) | (32'(cfg.verify_steps) << 16));
-    foreach (scenario.assist[p]) begin
-      if (p != scenario.strong_prn - 1 && p != scenario.weak_prn - 1) continue;
-      axil.write(16'h1000 + 16'(p * 16), {
-                 scenario.assist[p].doppler_half_width_hz, scenario.assist[p].doppler_center_hz});
-      axil.write(
-          16'h1004 + 16'(p * 16),
-          (32'(scenario.assist[p].code_half_width) << 16) | 32'(scenario.assist[p].code_center));
-      axil.write(16'h1008 + 16'(p * 16), 32'(scenario.assist[p].enable));
-    end
-    generation++;
-    axil.write(host.RegCommit, 32'(generation));
-  endtask
 
   // Read the float search of the weak PRN: every bin's best cell, its leakage and the probe
   function automatic bit read_float(string name, output int dopplers[$], output int cells[$],
@@ -251,7 +227,8 @@ module tb_top_xcorr;
             ));
     if (model_only) return;
 
-    write_search_bank();
+    generation++;
+    scenario.write_bank(host, generation);
     first = host.received[host.RingResult].size();
     host.push_command(scenario.command);
     host.wait_records(host.RingResult, first + expected.size(), 20_000_000);
