@@ -40,9 +40,11 @@ the interfaces, the device and the port assertions.
      - Real low-IF samples at 16.368 MS/s quantized to 2 or 3 bits in sign and
        magnitude, one strobe in six clocks. Any number of satellites with PRN,
        code delay, Doppler, Doppler rate, 50 bps data, C/N0 and multipath
-       echoes, plus thermal noise, a narrowband jammer and pulses. The code
-       and carrier phase of each satellite are exact functions of the sample
-       number (the truth) and are logged every millisecond.
+       echoes, plus thermal noise, a narrowband jammer and pulses. A satellite
+       can be received through its echoes alone, with its C/N0 then the total
+       power of the echoes. The code and carrier phase of each satellite are
+       exact functions of the sample number (the truth) and are logged every
+       millisecond.
      - every top-level test and ``model_selftest``. The ``top_search``
        scenario uses every feature: data bits, Doppler rate, an echo, a
        jammer at -10 dB J/N and pulses.
@@ -61,8 +63,12 @@ the interfaces, the device and the port assertions.
      - Grid and pass planning of the scheduler, summing lanes with fine NCO,
        wipe-off and code-Doppler slip, code, forward and inverse frames,
        power scaling, accumulator with window, floor, threshold and top-four
-       peaks, and the result records of a search command
-     - ``model_selftest``, ``top_search``, ``top_false_alarm``
+       peaks, the candidate table, the check phase (stronger sources, the
+       log-domain measures, replica and leakage frames, the channel latch
+       carried to the time tag), the verification pass with its
+       interpolation, the handoff fields from the refined values, and the
+       search, check and verification records of a command
+     - ``model_selftest``, every search test
    * - ``bul_ref_model``
      - Runs the front-end samples through the DFE, time base and resampler
        models into a capture stream and forms regions and buffer words
@@ -87,15 +93,21 @@ the interfaces, the device and the port assertions.
        ``DROPPED`` and ``SEQUENCE``, and record compare against a prediction
      - every top-level test
    * - ``bul_search_scenario``
-     - The search stimulus shared by ``model_selftest``, ``top_search`` and
-       ``top_acq``, the files for the NumPy search and the comparison with its
-       result
-     - ``model_selftest``, ``top_search``, ``top_acq``
+     - The search stimulus shared by the search tests (the default two
+       satellites, the cross-correlation case, the benchmark command and the
+       abort case), the search bank writer, the files for the NumPy search and
+       the comparison with its result
+     - ``model_selftest``, every search test
 
 The NumPy scripts in ``dv/scripts`` are ``model_selftest_ref.py`` (C/A codes by
 the G2 delay method, floating-point FFTs, and the DFE and resampler arithmetic
 in vectorized form) and ``float_search.py`` (the floating-point search map of a
-2-bit capture with the ideal replica). A test's ``pre_run.sh`` runs the test's
+2-bit capture with the ideal replica). For the cross-correlation tests
+``float_search.py`` also builds the noiseless signal of the strong satellite
+with its echoes, searches it with the weak PRN's replica, and writes for every
+bin the leakage at the best cell in dB below the strong satellite's own peak
+and the peak-to-mean ratio that the leakage alone would give, scaled by the
+strong satellite's power as its own float search measures it. A test's ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell

@@ -55,6 +55,7 @@ typedef struct {
   int code_frac;  // delta c in 1/16 peak_cell
   int doppler;  // Dv(h*)
   int refined_doppler;  // Dr
+  bit [31:0] time_tag;  // Tv
 } bul_verified_t;
 
 class bul_ref_search;
@@ -887,10 +888,32 @@ class bul_ref_search;
         outcome.code_frac = delta_c;
         outcome.doppler = dopplers[best][0];
         outcome.refined_doppler = refined;
+        outcome.time_tag = record.time_tag_ms;
         verified.push_back(outcome);
       end
     end
     if (records.size() > first) records[records.size()-1].last_of_command = 1;
+  endfunction
+
+  // Handoff fields of a confirmed candidate for a start at receiver ms Ts
+  static function void handoff_fields(bul_verified_t outcome, bit [31:0] t0, bit [31:0] ts,
+                                      output bit [31:0] carrier_freq, output bit [31:0] code_rate,
+                                      output bit [31:0] code_chip, output bit [31:0] code_frac);
+    longint d, dr, p0, p, modulus;
+    bit [31:0] elapsed;
+    d = longint'(outcome.refined_doppler);
+    carrier_freq = 32'((d * 34393326 + 32768) >>> 16);
+    dr = (d * 5717332 + 64'sd8388608) >>> 24;
+    code_rate = 32'(64'sd536870912 + dr);
+    modulus = 1023 * 64'sd4294967296;
+    p0 = -(1023 * (16 * longint'(outcome.peak_cell) + longint'(outcome.code_frac)) + 8176)
+        * 64'sd131072;
+    p0 = ((p0 % modulus) + modulus) % modulus;
+    elapsed = ts - t0;
+    p = p0 + longint'(elapsed) * 8184 * dr;
+    p = ((p % modulus) + modulus) % modulus;
+    code_chip = 32'(p >> 32);
+    code_frac = 32'(p);
   endfunction
 
   // Time tag of the verification span, from the search region's tag or a separate one

@@ -66,6 +66,7 @@ module tb_top_search_abort;
     axil.max_delay = 0;
     axil.write(host.RegAbort, 32'h1);
     start = u_harness.cycle;
+    $display("top_search_abort: %s: ABORT written at %0t, clock %0d", label, $time, start);
     do
       axil.read(host.region_reg(scenario.region, 16'h0C), value);
     while (value[1:0] == 2'(RegionOwned) && u_harness.cycle - start < 40000);

@@ -126,11 +126,12 @@ module tb_top_xcorr;
           ));
   endtask
 
-  // Tell whether a record reports the weak PRN away from its truth
+  // Tell whether a record reports the weak PRN away from its truth. A report is a confirmed
+  // verification record, which is what a handoff follows.
   function automatic bit false_report(result_record_t record);
     real truth_cell;
     if (int'(record.prn) != scenario.weak_prn - 1 || !record.detected) return 0;
-    if (record.header.flags != 8'(ResultOk) || record.phase == 2'd0) return 0;
+    if (record.header.flags != 8'(ResultOk) || record.phase != 2'd2) return 0;
     truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, TruthDopplerHz);
     return cell_distance(
         real'(record.peaks[0].peak.code_cell), truth_cell
