@@ -297,6 +297,69 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
        70 s)
 
+   * - ``top_xcorr``
+     - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,
+       0 Hz, 608.27 chips with echoes at +0.25 chip (-9 dB) and +0.9 chip
+       (-12 dB), and PRN 26 at 25 dB-Hz, 4,000 Hz, 604.03 chips received
+       through three echoes only, in a 48 ms snapshot. A cold and an assisted
+       command of both PRNs (1 kHz bins from -5 to +4 kHz, K = 8 ms, N = 4,
+       verification on the last 16 ms), so PRN 1 is a stronger candidate of
+       the same command, then the cold command with ``check_margin`` 255 so
+       that no source qualifies. Every record is compared with the reference
+       model. A report is a confirmed verification record, and PRN 26 must
+       never be reported away from its truth. The NumPy search of the same
+       capture must find PRN 26's best peak away from the truth, above the
+       threshold, and explained by PRN 1's leakage alone. With the check
+       disabled the reference model must report a false peak.
+     - fails. The NumPy search finds PRN 26 at 2,000 Hz, cell 461, peak to
+       mean 8.47 against 3.98, where PRN 1's leakage alone gives 7.20, and
+       0 Hz within 1.5 cells of 109.05 chips gives 4.18. The reference model
+       rejects that candidate but passes rank 1 (-1,000 Hz, cell 873), and
+       the verification confirms the neighbouring leakage lobe at cell 866.
+       The true PRN 26 is never a candidate in this 32 ms search. The block
+       has no check or verification phase yet.
+   * - ``top_xcorr_swap``
+     - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
+       0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
+       strong one is searched in PRN order. The false peak that mirrors
+       109.05 chips lies at 84.49 chips.
+     - fails. The NumPy search finds PRN 1 at 0 Hz, cell 666, peak to mean
+       6.52, leakage alone 6.64. The reference model rejects two candidates,
+       passes a third at 3,000 Hz that verification does not confirm, and
+       reports no false peak. The block has no check or verification phase
+       yet.
+   * - ``top_search_abort``
+     - A 16 ms capture of the cross-correlation pair, cold search of both
+       PRNs with four 1 kHz bins and a low threshold, aborted in the search
+       phase, during a leakage pass of the check phase (1,500 clocks after
+       the last search record reaches the ring) and in the verification
+       phase, and a capture-out aborted in mid-stream. Each release is timed
+       against 8,192 clocks, the records before the aborted record must be
+       the reference model's prediction, and the next predicted record must
+       belong to the phase aimed at. The whole command then runs once more.
+     - fails. An assertion of the capture buffer fetch (RequestStable) fires
+       when the first abort lands in a Sum.
+   * - ``top_verify_handoff``
+     - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
+       search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
+       50 Hz (Kv = 4 ms, Nv = 2) and handed off to channel 5. Records against
+       the reference model, the active bank against the model's refined
+       handoff, the handed-off Doppler within 25 Hz and the code phase within
+       0.1 chip of the truth, and PLL lock 40 ms later.
+     - fails (no verification phase or refined handoff in the block yet)
+   * - ``top_fft_busy``
+     - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
+       at 45 dB-Hz, K = 4, N = 6 and 8 ms of verification. ``make fft-busy``
+       runs the benchmark itself: 8 PRNs, 96 ms search and 32 ms
+       verification span of a full-buffer snapshot, ±1.5 kHz in 125 Hz steps,
+       ±32 chips, K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The FFT-busy share is
+       PERF_FFT_BUSY over PERF_SEARCH_ACTIVE, cleared before the command and
+       read after its last record, and must be at least 90% in the benchmark
+       run. Every record is compared with the reference model and every
+       satellite must be confirmed.
+     - fails (no check or verification phase in the block yet). The
+       benchmark run has not been made.
+
 Design review findings
 ----------------------
 
