@@ -12,12 +12,16 @@ module bul_tb_top;
   tb_top_commits tb_top_commits ();
   tb_top_epoch24 tb_top_epoch24 ();
   tb_top_false_alarm tb_top_false_alarm ();
+  tb_top_fft_busy tb_top_fft_busy ();
   tb_top_handoff tb_top_handoff ();
   tb_top_host tb_top_host ();
   tb_top_reassign tb_top_reassign ();
   tb_top_search tb_top_search ();
+  tb_top_search_abort tb_top_search_abort ();
   tb_top_track tb_top_track ();
   tb_top_track_reset tb_top_track_reset ();
+  tb_top_verify_handoff tb_top_verify_handoff ();
+  tb_top_xcorr tb_top_xcorr ();
 
   // Fail a run whose +test names no test of this build
   initial begin

@@ -155,6 +155,7 @@ module tb_top_verify_handoff;
     result_record_t expected[$];
     bul_verified_t  outcome;
     int first, search_best;
+    wait (u_harness.selected);
     fe = new(u_harness.fe_if, 64'd1414);
     ref_model = new();
     scenario = new(fe, ref_model);

@@ -256,6 +256,7 @@ module tb_top_xcorr;
     bit ok, swap, model_only, check_off, expect_float;
     real strong_dbhz;
     bit [31:0] time_tag;
+    wait (u_harness.selected);
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_xcorr";
     if (!$value$plusargs("strong_dbhz=%f", strong_dbhz)) strong_dbhz = 50.0;
     swap = $test$plusargs("swap");
