@@ -70,6 +70,33 @@ Failing tests
        search, handoff, bank, refusal and lock check passes. Whether the
        limit suits the narrower loop or the commit causes a step has not
        been analysed.
+   * - ``top_search``, ``top_search_cold3``, ``top_search_wrap``,
+       ``top_false_alarm``
+     - The reference model follows the scheduler document and predicts the
+       check and verification records after the search records, and moves
+       ``last_of_command`` to the last of them. The block does not write them
+       yet. In ``top_search`` every search record equals the prediction.
+   * - ``top_xcorr``
+     - The requirements' cross-correlation case. The NumPy search of the
+       capture reports PRN 26 at 2,000 Hz, away from its truth, with a peak
+       that PRN 1's leakage alone explains, so the check is needed. Following
+       the scheduler document, the reference model rejects that candidate,
+       passes the next one (-1,000 Hz, cell 873, 8.8 dB above its predicted
+       leakage) and the verification confirms the strongest cell of its
+       64-cell window, cell 866, another leakage lobe of PRN 1 that the check
+       never tested. The rule of the specification therefore reports a false
+       peak. The block has no check or verification phase yet.
+   * - ``top_xcorr_swap``
+     - The block has no check or verification phase yet. The reference model
+       reports no false peak.
+   * - ``top_search_abort``
+     - The first abort, written while a Sum reads the buffer, makes the
+       capture buffer's RequestStable assertion fire. The check and
+       verification phases to abort in are not in the block yet.
+   * - ``top_verify_handoff``, ``top_fft_busy``
+     - The verification phase and the refined handoff are not in the block
+       yet. ``top_fft_busy`` in ``make test`` is the smoke run, and
+       ``make fft-busy`` (the benchmark command) has not been run.
 
 Weaknesses and limits
 ---------------------
@@ -174,6 +201,41 @@ Weaknesses and limits
      - The comparison of the RTL's detection rate over 200 trials with a
        NumPy float search at the C/N0 of P_D 0.95 is not built, because it
        needs hours of simulation at the top level.
+   * - Leakage prediction from the direct path
+     - The check phase predicts a source's leakage from one replica at the
+       source's code phase. Echoes of the source within a chip change the
+       real leakage. In ``top_xcorr`` PRN 1's echoes (+0.25 chip at -9 dB,
+       +0.9 chip at -12 dB) raise its leakage into PRN 26 at 2,000 Hz,
+       cell 461, from -21.2 dB to -18.2 dB below PRN 1's own peak (NumPy,
+       noiseless), so a ``leak_margin`` of 3 dB lets that false peak pass.
+       The tests use 6 dB.
+   * - Tracked sources, channel latch and ring regions not tested
+     - A tracked channel's strength in the check phase comes from its C/N0,
+       which reads zero until the estimator is built, so no tracked channel
+       can qualify as a source. The cross-correlation case with PRN 1
+       tracked and the ring case of the second design reading (a tracked
+       channel near 3 kHz, channels latched at the freeze and carried back to
+       the time tag) are not built. The reference model implements the latch
+       arithmetic, but no test exercises it.
+   * - Cross-correlation lobes of equal height
+     - The C/A codes of PRN 1 and PRN 26 have about 250 lags with a
+       cross-correlation of -65 or +63 out of 1,023, so the false peak at
+       0 Hz and 109.05 chips of the requirements is one of many lobes of the
+       same height. Which lobe is strongest in a capture depends on the noise
+       and on PRN 1's echoes. In ``top_xcorr`` the NumPy search gives a
+       peak-to-mean ratio of 4.18 within 1.5 cells of 109.05 chips at 0 Hz
+       (threshold 3.98), and its best PRN 26 peak lies at 2,000 Hz. The test
+       therefore requires that PRN 26 is never reported away from its truth.
+   * - Open points of the check record
+     - The scheduler document does not say which source is named in the
+       check record when two sources give the same largest leakage, nor how
+       a negative largest leakage is written in its 13 bits. The reference
+       model names the first such source in the order of the document and
+       writes the low 13 bits of the two's complement value.
+   * - Long cold search of the second design reading
+     - ``top_verify_handoff`` checks the refined Doppler and code phase on a
+       small cold search with 500 Hz bins (one PRN, 8 ms). The cold search of
+       32 PRNs with seconds between capture and handoff is not run.
 
 Timing
 ------
