@@ -270,6 +270,23 @@ class bul_search_scenario;
     host.axil.write(host.RegCommit, 32'(generation));
   endtask
 
+  // Wait for the final record of the command whose records start at index first
+  task wait_last(bul_host_model host, int first, int max_clocks);
+    int waited;
+    bit found;
+    waited = 0;
+    found  = 0;
+    while (!found && waited < max_clocks) begin
+      repeat (500) @(posedge host.axil.vif.clk);
+      waited += 500;
+      for (int r = first; r < host.received[host.RingResult].size(); r++) begin
+        result_record_t record;
+        record = result_record_t'(host.received[host.RingResult][r]);
+        if (record.last_of_command) found = 1;
+      end
+    end
+  endtask
+
   // Front-end samples up to the end of the region, with margin
   function longint samples_needed();
     return (start_ms + 8 * num_segments + 1) * 16368 + 64;

@@ -109,7 +109,7 @@ module tb_top_fft_busy;
     // Clear the counters, run the command and read them after its last record
     axil.write(host.RegPerfControl, 32'h1);
     host.push_command(scenario.command);
-    host.wait_records(host.RingResult, expected.size(), 60_000_000);
+    scenario.wait_last(host, 0, 60_000_000);
     clocks(200);
     axil.read(host.RegPerfFftBusy, busy);
     axil.read(host.RegPerfSearchActive, active);

@@ -259,7 +259,7 @@ module tb_top_search_abort;
                                    time_tag, expected);
       first = host.received[host.RingResult].size();
       host.push_command(scenario.command);
-      host.wait_records(host.RingResult, first + expected.size(), 3_000_000);
+      scenario.wait_last(host, first, 3_000_000);
       check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
             "whole command after the aborts: %0d records, expected %0d",
             host.received[host.RingResult].size() - first,

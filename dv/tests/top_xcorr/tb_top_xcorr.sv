@@ -232,7 +232,7 @@ module tb_top_xcorr;
     scenario.write_bank(host, generation);
     first = host.received[host.RingResult].size();
     host.push_command(scenario.command);
-    host.wait_records(host.RingResult, first + expected.size(), 20_000_000);
+    scenario.wait_last(host, first, 20_000_000);
     check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
           "%s: %0d records, expected %0d",
           label,
