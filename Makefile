@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal clean list-tests fft-busy
+.PHONY: all lint test elab synth mutants formal clean list-tests fft-busy detection
 
 all: lint elab test
 
@@ -40,6 +40,10 @@ test-%:
 # The benchmark command of the FFT load target, about 20 minutes, outside make test
 fft-busy:
 	@PLUSARGS=+benchmark bash dv/scripts/run_test.sh top_fft_busy
+
+# Float P_D sweep and 200 RTL trials at the C/N0 of P_D 0.95, hours, outside make test
+detection:
+	@bash dv/scripts/detection_run.sh
 
 # make synth DESIGN_NAME=bul_fft synthesizes and times one unit
 synth:

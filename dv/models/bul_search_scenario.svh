@@ -314,19 +314,25 @@ class bul_search_scenario;
   // Write the capture and the grid for the float search
   function void write_files(string dir);
     int fd;
-    fd = $fopen({dir, "/capture.txt"}, "w");
-    $fdisplay(fd, "%0d", ref_model.search.region_data.size());
-    foreach (ref_model.search.region_data[p]) begin
-      $fwrite(fd, "%h", ref_model.search.region_data[p]);
-      if (p % 64 == 63) $fwrite(fd, "\n");
-    end
-    $fclose(fd);
+    write_capture(dir, "capture.txt");
     if ($test$plusargs("dump_fe")) begin
       fd = $fopen({dir, "/fe_samples.txt"}, "w");
       foreach (fe.produced[k]) $fwrite(fd, "%0d\n", fe.produced[k]);
       $fclose(fd);
     end
     write_grid(dir, "grid.json", target_prn);
+  endfunction
+
+  // Write the region as one hex digit per sample
+  function void write_capture(string dir, string name);
+    int fd;
+    fd = $fopen({dir, "/", name}, "w");
+    $fdisplay(fd, "%0d", ref_model.search.region_data.size());
+    foreach (ref_model.search.region_data[p]) begin
+      $fwrite(fd, "%h", ref_model.search.region_data[p]);
+      if (p % 64 == 63) $fwrite(fd, "\n");
+    end
+    $fclose(fd);
   endfunction
 
   // Write the search grid of one PRN of the command for the float search

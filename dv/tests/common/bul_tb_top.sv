@@ -10,6 +10,7 @@ module bul_tb_top;
   tb_top_acq tb_top_acq ();
   tb_top_code_jitter tb_top_code_jitter ();
   tb_top_commits tb_top_commits ();
+  tb_top_detection tb_top_detection ();
   tb_top_epoch24 tb_top_epoch24 ();
   tb_top_false_alarm tb_top_false_alarm ();
   tb_top_fft_busy tb_top_fft_busy ();
