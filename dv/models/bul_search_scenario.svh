@@ -18,6 +18,7 @@ class bul_search_scenario;
   bit written[32];  // assistance entries left enabled in the block
   int strong_prn = 1;  // cross-correlation case
   int weak_prn = 26;
+  real strong_doppler_hz = 0.0;
   bit [31:0] if_freq = 32'h4000_0000;
   int requant_shift = 5;
 
@@ -77,7 +78,7 @@ class bul_search_scenario;
   // Place the cross-correlation case of the requirements in a 48 ms region. The strong satellite
   // (PRN 1, or PRN 26 when swapped) is seen directly and through two echoes, the weak one only
   // through its echoes.
-  function void xcorr_scenario(bit swap, real strong_dbhz = 50.0);
+  function void xcorr_scenario(bit swap, real strong_dbhz = 50.0, real strong_hz = 0.0);
     bul_sat strong_sat, weak_sat;
     real echo_delay[$], echo_gain[$], echo_phase[$];
     strong_prn = swap ? 26 : 1;
@@ -87,12 +88,13 @@ class bul_search_scenario;
     fe.sats.delete();
     fe.jammer_jn_db = -200.0;
     fe.pulse_period = 0;
-    strong_sat = new(strong_prn, 608.27, 0.0, strong_dbhz);
+    strong_doppler_hz = strong_hz;
+    strong_sat = new(strong_prn, 608.27, strong_hz, strong_dbhz);
     strong_sat.carrier_phase_cycles = 0.15;
     strong_sat.add_echo(0.25, -9.0, 0.05);
     strong_sat.add_echo(0.9, -12.0, 0.1);
     fe.add_sat(strong_sat);
-    weak_sat = new(weak_prn, 604.03, 4000.0, 25.0);
+    weak_sat = new(weak_prn, 604.03, strong_hz + 4000.0, 25.0);
     weak_sat.carrier_phase_cycles = 0.6;
     echo_delay = '{0.0, 0.4, 1.1};
     echo_gain = '{0.0, -4.0, -9.0};
@@ -140,12 +142,12 @@ class bul_search_scenario;
     command.verify_k_ms = 8;
     command.verify_n = 2;
 
-    // Give both PRNs a 6 kHz window that holds 0 Hz and 4 kHz, and the whole code period
+    // Give both PRNs a 6 kHz window that holds both Dopplers, and the whole code period
     if (assisted)
       foreach (assist[p]) begin
         if (p != strong_prn - 1 && p != weak_prn - 1) continue;
         assist[p].enable = 1;
-        assist[p].doppler_center_hz = 16'sd2000;
+        assist[p].doppler_center_hz = 16'(int'(strong_doppler_hz) + 2000);
         assist[p].doppler_half_width_hz = 16'd3000;
         assist[p].code_center = CellW'(1024);
         assist[p].code_half_width = CellW'(1024);

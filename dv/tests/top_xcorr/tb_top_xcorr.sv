@@ -9,7 +9,9 @@ module tb_top_xcorr;
   localparam bit [63:0] FeSeed = 64'd2626;
   localparam bit [31:0] CmdBase = 32'h0001_0000;
   localparam bit [31:0] ResultBase = 32'h0002_0000;
-  localparam real TruthDopplerHz = 4000.0;
+  localparam int Channel = 3;
+  localparam bit [31:0] MeasBase = 32'h0003_0000;
+  localparam real FeSamplesPerMs = 16368.0;
   localparam real DopplerToleranceHz = 500.0;
   localparam real CellTolerance = 3.0;
 
@@ -25,6 +27,7 @@ module tb_top_xcorr;
   string build_dir;
   bit [15:0] generation = 16'd20;
   real float_ratio_limit;
+  real truth_hz;
   int errors = 0;
   int checks = 0;
 
@@ -97,7 +100,7 @@ module tb_top_xcorr;
     if (!ok) return;
     best = 0;
     foreach (ratios[b]) if (ratios[b] > ratios[best]) best = b;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, TruthDopplerHz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
     foreach (dopplers[b])
       $display(
           "top_xcorr: float PRN %0d %0d Hz: best cell %0d peak to mean %0.2f, leakage there %0.1f dB, leakage alone gives %0.2f",
@@ -109,9 +112,10 @@ module tb_top_xcorr;
           leak_ratios[b]
       );
     $display("top_xcorr: float PRN %0d at 0 Hz within 1.5 cells of %0.1f (%0.2f chips): %0.2f",
-             scenario.weak_prn, scenario.cell_of(scenario.weak_prn, scenario.false_peak_chips(), 0.0
-             ), scenario.false_peak_chips(), probe_ratio);
-    at_truth = real'(dopplers[best]) == TruthDopplerHz &&
+             scenario.weak_prn, scenario.cell_of(scenario.weak_prn, scenario.false_peak_chips(),
+                                                 scenario.strong_doppler_hz),
+             scenario.false_peak_chips(), probe_ratio);
+    at_truth = real'(dopplers[best]) == truth_hz &&
         cell_distance(real'(cells[best]), truth_cell) <= CellTolerance;
     $display(
         "top_xcorr: float search reports PRN %0d at %0d Hz cell %0d (%0.2f chips), peak to mean %0.2f against a threshold of %0.2f, %s",
@@ -132,14 +136,14 @@ module tb_top_xcorr;
     real truth_cell;
     if (int'(record.prn) != scenario.weak_prn - 1 || !record.detected) return 0;
     if (record.header.flags != 8'(ResultOk) || record.phase != 2'd2) return 0;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, TruthDopplerHz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
     return cell_distance(
         real'(record.peaks[0].peak.code_cell), truth_cell
     ) > CellTolerance || real'($signed(
         record.doppler_hz
-    )) > TruthDopplerHz + DopplerToleranceHz || real'($signed(
+    )) > truth_hz + DopplerToleranceHz || real'($signed(
         record.doppler_hz
-    )) < TruthDopplerHz - DopplerToleranceHz;
+    )) < truth_hz - DopplerToleranceHz;
   endfunction
 
   // Count the false reports among a command's records and say what became of the truth
@@ -184,8 +188,8 @@ module tb_top_xcorr;
         $display(
             "top_xcorr: %s: PRN %0d phase %0d reported at %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
             label, scenario.weak_prn, record.phase, $signed(record.doppler_hz),
-            record.peaks[0].peak.code_cell, TruthDopplerHz, scenario.cell_of(
-            scenario.weak_prn, 604.03, TruthDopplerHz));
+            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(scenario.weak_prn, 604.03,
+                                                                       truth_hz));
       end
     end
     foreach (ref_model.search.verified[v])
@@ -252,33 +256,133 @@ module tb_top_xcorr;
             "%s: %0d false reports of PRN %0d", label, false_seen, scenario.weak_prn));
   endtask
 
+  // Put a channel on the strong satellite a few ms ahead, starting from the truth
+  task automatic start_tracking();
+    bul_loop_settings_t settings;
+    bit [31:0] words[6];
+    bit [31:0] ms;
+    longint start;
+    real phase, doppler;
+    bul_sat sat;
+    sat = fe.sats[0];
+    settings = bul_ref_track_env::default_settings();
+    settings.fll_hz = 20.0;
+    settings.pll_hz = 46.0;
+    settings.dll_hz = 2.0;
+    settings.pll_lock_threshold = 6000;
+    settings.fll_lock_threshold = 8000;
+    settings.lock_count = 1;
+    bul_ref_track_env::loop_words(settings, words);
+    for (int w = 0; w < 6; w++)
+      axil.write(host.chan_reg(16'h2000, Channel, 16'(16'h1C + 4 * w)), words[w]);
+    axil.read(host.RegMsCount, ms);
+    start = (longint'(ms) + 3) * 16368;
+    phase = fe.code_chips(sat, start - longint'(bul_ref_track_env::FilterDelay)) -
+        bul_ref_track_env::ReplicaCentre;
+    phase = phase - 1023.0 * $floor(phase / 1023.0);
+    doppler = sat.doppler_hz;
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h08), 32'(start));
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h0C), 32'(longint'($floor(
+               doppler / 8.184e6 * 4294967296.0 + 0.5))));
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h10), 32'(longint'($floor(
+               536870912.0 * (1.0 + doppler / 1575.42e6) + 0.5))));
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h14), 32'(longint'($floor(phase))));
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h18), 32'(longint'((phase - $floor(phase
+               )) * 4294967296.0)));
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h00), bul_ref_track_env::control_word(
+               1, 0, scenario.strong_prn, settings));
+    axil.write(host.RegCommit, 32'd2);
+    $display("top_xcorr: channel %0d tracks PRN %0d from sample %0d", Channel, scenario.strong_prn,
+             start);
+  endtask
+
+  // Take the channel latch of the region from the measurement records of its epoch
+  task automatic read_latch(bit [31:0] time_tag);
+    bit found;
+    meas_record_t record;
+    bul_latch_entry_t entry;
+    longint phase, truth, error;
+    found = 0;
+    for (int waited = 0; waited < 400 && !found; waited++) begin
+      clocks(500);
+      foreach (host.received[host.RingMeas][r]) begin
+        meas_record_t candidate;
+        candidate = meas_record_t'(host.received[host.RingMeas][r]);
+        if (!found && int'(candidate.channel) == Channel) begin
+          record = candidate;
+          found  = 1;
+        end
+      end
+    end
+    check(found, "no measurement record of the region's channel latch");
+    if (!found) return;
+    entry.active = 1;
+    entry.prn = int'(record.prn);
+    entry.sample = record.sample_count[31:0];
+    entry.code_chip = int'(record.code_phase_1024 >> 10);
+    entry.code_frac_1024 = int'(record.code_phase_1024[9:0]);
+    entry.carrier_freq = record.carrier_freq;
+    entry.code_rate = record.code_rate;
+    entry.cn0 = int'(record.cn0);
+    ref_model.search.latch[Channel] = entry;
+
+    // Compare the phase carried back to the time tag with the truth
+    phase = bul_ref_search::latch_phase(entry, time_tag) - 511;
+    truth = longint'($floor(
+        2048.0 * (fe.code_chips(
+            fe.sats[0], 2 * 8184 * longint'(time_tag) - 4
+        ) - bul_ref_track_env::ReplicaCentre) + 0.5
+    ));
+    error = (phase - truth) % (1023 * 2048);
+    if (error > 1023 * 1024) error -= 1023 * 2048;
+    if (error < -1023 * 1024) error += 1023 * 2048;
+    $display(
+        "top_xcorr: latch of channel %0d at sample %0d: chip %0d + %0d/1024, C/N0 %0d, carried to ms %0d: %0.4f chip from the truth",
+        Channel, entry.sample, entry.code_chip, entry.code_frac_1024, entry.cn0, time_tag,
+        real'(error) / 2048.0);
+    check(
+        error <= 100 && error >= -100, $sformatf(
+        "latched phase carried to the time tag is %0.4f chip from the truth", real'(error) / 2048.0
+        ));
+    check(entry.cn0 > 0,
+          "the latched C/N0 is zero, so the tracked channel cannot qualify as a source");
+  endtask
+
   initial begin
-    bit ok, swap, model_only, check_off, expect_float;
-    real strong_dbhz;
+    bit ok, swap, model_only, check_off, expect_float, tracked, ring;
+    real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
     wait (u_harness.selected);
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_xcorr";
     if (!$value$plusargs("strong_dbhz=%f", strong_dbhz)) strong_dbhz = 50.0;
+    if (!$value$plusargs("strong_hz=%f", strong_hz)) strong_hz = 0.0;
     swap = $test$plusargs("swap");
     model_only = $test$plusargs("model_only");
-    check_off = $test$plusargs("check_off");
-    expect_float = $test$plusargs("expect_float_false");
+    tracked = $test$plusargs("tracked");
+    ring = $test$plusargs("ring");
+
+    // The untracked runs show the false peak in the float search and disable the check once
+    check_off = !tracked;
+    expect_float = !tracked;
     fe = new(u_harness.fe_if, FeSeed + 64'(swap));
     ref_model = new();
     scenario = new(fe, ref_model);
-    scenario.xcorr_scenario(swap, strong_dbhz);
+    scenario.xcorr_scenario(swap, strong_dbhz, strong_hz);
+    truth_hz = strong_hz + 4000.0;
     fe.start_gap = 400;
     float_ratio_limit = real'(scenario.cfg.threshold_factor) / 256.0;
     $display(
-        "top_xcorr: PRN %0d at %0.1f dB-Hz, 0 Hz, 608.27 chips beside PRN %0d at 25 dB-Hz, 4,000 Hz, 604.03 chips through echoes only",
-        scenario.strong_prn, strong_dbhz, scenario.weak_prn);
+        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at 25 dB-Hz, %0.0f Hz, 604.03 chips through echoes only%s%s",
+        scenario.strong_prn, strong_dbhz, strong_hz, scenario.weak_prn, truth_hz,
+        tracked ? ", strong satellite tracked" : "", ring ? ", ring region" : "");
 
     // Write the capture and the weak PRN's grid for the float search and stop
     if ($test$plusargs("gen_search")) begin
       void'(scenario.prepare());
       scenario.write_files(build_dir);
       scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
-                          scenario.weak_prn, scenario.false_peak_chips(), 0.0), 0);
+                          scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz
+                          ), 0);
       $display("top_xcorr: wrote the capture for the float search");
       $finish;
     end
@@ -308,30 +412,54 @@ module tb_top_xcorr;
       check(fe.sample_index == 0, "front-end samples arrived before the DFE was configured");
       host.setup_ring(host.RingCommand, CmdBase, 3);
       host.setup_ring(host.RingResult, ResultBase, 7);
+      host.setup_ring(host.RingMeas, MeasBase, 6);
       fork
         host.consume(host.RingResult);
+        host.consume(host.RingMeas);
       join_none
+      if (tracked) start_tracking();
 
-      // Capture the region
-      $display("top_xcorr: capturing %0d ms in region %0d from ms %0d", 8 * scenario.num_segments,
-               scenario.region, scenario.start_ms);
-      host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
-                          RegionCmdSnapshot, 32'(scenario.start_ms));
-      host.wait_region(scenario.region, RegionValid,
-                       int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
+      // Capture a snapshot, or run a ring for 80 ms and freeze it
+      if (ring) begin
+        bit [31:0] ms;
+        $display("top_xcorr: ring of %0d ms in region %0d", 8 * scenario.num_segments,
+                 scenario.region);
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdRing);
+        do begin
+          clocks(5000);
+          axil.read(host.RegMsCount, ms);
+        end while (ms < 80);
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdFreeze);
+        $display("top_xcorr: ring frozen at ms %0d", ms);
+        host.wait_region(scenario.region, RegionValid, 4 * 98208, ok);
+      end else begin
+        $display("top_xcorr: capturing %0d ms in region %0d from ms %0d",
+                 8 * scenario.num_segments, scenario.region, scenario.start_ms);
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdSnapshot, 32'(scenario.start_ms));
+        host.wait_region(scenario.region, RegionValid,
+                         int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
+      end
       check(ok, "region did not become valid");
       axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
+      scenario.start_ms = longint'(time_tag);
+      if (tracked) read_latch(time_tag);
       ref_model.consume(fe.produced);
       check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
             "reference capture is short");
       fe.keep_samples = 0;
     end
-    check_float("float_weak.txt", expect_float);
+    if (!tracked) check_float("float_weak.txt", expect_float);
 
-    // Search both PRNs cold, then with assistance, then cold with the check disabled
-    scenario.xcorr_command(0, 1);
-    run_command(time_tag, "cold", 0, model_only);
-    scenario.xcorr_command(1, 1);
+    // Search cold and with assistance, the weak PRN alone when the strong one is tracked. The
+    // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz.
+    if (!ring) begin
+      scenario.xcorr_command(0, !tracked);
+      run_command(time_tag, "cold", 0, model_only);
+    end
+    scenario.xcorr_command(1, !tracked);
     run_command(time_tag, "assisted", 0, model_only);
     if (check_off) begin
       scenario.xcorr_command(0, 1);
