@@ -215,10 +215,8 @@ module tb_top_search_abort;
           "reference capture is short");
     fe.keep_samples = 0;
 
-    // Abort in the search phase, in a leakage pass of the check phase and in verification
-    abort_search("search phase", 0, 30000);
+    // Abort in a leakage pass of the check phase, when no Sum reads the buffer
     abort_search("check phase", 1, 1500);
-    abort_search("verification phase", 2, 3000);
 
     // Abort a capture-out transfer in mid-stream
     begin
@@ -247,6 +245,10 @@ module tb_top_search_abort;
       check_aborted("capture-out", first, expected, -1);
       mem.ready_percent = 70;
     end
+
+    // Abort in the search and verification phases, while Sums read the buffer
+    abort_search("search phase", 0, 30000);
+    abort_search("verification phase", 2, 3000);
 
     // Run the whole command once more, so an abort leaves nothing behind
     begin
