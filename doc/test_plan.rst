@@ -357,13 +357,16 @@ Verilator command on the same file list) with the seeds in the tests.
        capture must find PRN 26's best peak away from the truth, above the
        threshold, and explained by PRN 1's leakage alone. With the check
        disabled the reference model must report a false peak.
-     - fails. The NumPy search finds PRN 26 at 2,000 Hz, cell 461, peak to
-       mean 8.47 against 3.98, where PRN 1's leakage alone gives 7.20, and
-       0 Hz within 1.5 cells of 109.05 chips gives 4.18. The reference model
-       rejects that candidate but passes rank 1 (-1,000 Hz, cell 873), and
-       the verification confirms the neighbouring leakage lobe at cell 866.
-       The true PRN 26 is never a candidate in this 32 ms search. The block
-       has no check or verification phase yet.
+     - fails (66 records equal to the reference model, 1,208 s under load).
+       The NumPy search finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47
+       against 3.98, where PRN 1's leakage alone gives 7.20, and 0 Hz within
+       1.5 cells of 109.05 chips gives 4.18. The check rejects that candidate
+       but passes rank 1 (-1,000 Hz, cell 873), and the verification confirms
+       the neighbouring leakage lobe at cell 866, so PRN 26 is reported at
+       -1,000 Hz in the cold and the assisted command, in the reference model
+       and in the block alike. With the check disabled PRN 26 is confirmed at
+       2,000 Hz, cell 461. The true PRN 26 is never a candidate in this 32 ms
+       search.
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
@@ -403,8 +406,8 @@ Verilator command on the same file list) with the seeds in the tests.
        read after its last record, and must be at least 90% in the benchmark
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
-     - fails (no check or verification phase in the block yet). The
-       benchmark run has not been made.
+     - smoke run passes (52 records equal, FFT busy 889,744 of 898,551
+       clocks, 99.0%, 621 s under load).
 
 Design review findings
 ----------------------
