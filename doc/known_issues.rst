@@ -70,33 +70,36 @@ Failing tests
        search, handoff, bank, refusal and lock check passes. Whether the
        limit suits the narrower loop or the commit causes a step has not
        been analysed.
-   * - ``top_search``, ``top_search_cold3``, ``top_search_wrap``,
-       ``top_false_alarm``
-     - The reference model follows the scheduler document and predicts the
-       check and verification records after the search records, and moves
-       ``last_of_command`` to the last of them. The block does not write them
-       yet. In ``top_search`` every search record equals the prediction.
+   * - ``top_search_cold3``, ``top_search_wrap``, ``top_false_alarm``
+     - Not yet run against the block with the check and verification phases.
+       The reference model follows the scheduler document and predicts the
+       check and verification records after the search records.
+       ``top_search`` passes with every record equal.
    * - ``top_xcorr``
      - The requirements' cross-correlation case. The NumPy search of the
        capture reports PRN 26 at 2,000 Hz, away from its truth, with a peak
        that PRN 1's leakage alone explains, so the check is needed. Following
-       the scheduler document, the reference model rejects that candidate,
-       passes the next one (-1,000 Hz, cell 873, 8.8 dB above its predicted
-       leakage) and the verification confirms the strongest cell of its
-       64-cell window, cell 866, another leakage lobe of PRN 1 that the check
-       never tested. The rule of the specification therefore reports a false
-       peak. The block has no check or verification phase yet.
+       the scheduler document, the check rejects that candidate, passes the
+       next one (-1,000 Hz, cell 873, 8.8 dB above its predicted leakage),
+       and the verification confirms the strongest cell of its 64-cell
+       window, cell 866, another leakage lobe of PRN 1 that the check never
+       tested. The block writes the same records as the reference model, so
+       the rule of the specification reports a false peak.
    * - ``top_xcorr_swap``
      - The block has no check or verification phase yet. The reference model
        reports no false peak.
    * - ``top_search_abort``
-     - The first abort, written while a Sum reads the buffer, makes the
-       capture buffer's RequestStable assertion fire. The check and
-       verification phases to abort in are not in the block yet.
-   * - ``top_verify_handoff``, ``top_fft_busy``
-     - The verification phase and the refined handoff are not in the block
-       yet. ``top_fft_busy`` in ``make test`` is the smoke run, and
-       ``make fft-busy`` (the benchmark command) has not been run.
+     - An abort in a leakage pass of the check phase releases the region in
+       741 clocks with the records before it equal to the reference model.
+       An abort of a capture-out transfer releases the region 9,927 clocks
+       after the ABORT write, against the 8,192 of the interface
+       specification. An abort written while a Sum reads the buffer (search
+       phase) makes the capture buffer's RequestStable assertion fire two
+       clocks later, which stops the run, so the verification-phase abort has
+       not been seen.
+   * - ``top_verify_handoff``
+     - Not yet run against the block with the verification phase and the
+       refined handoff.
 
 Weaknesses and limits
 ---------------------

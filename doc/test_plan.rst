@@ -378,16 +378,22 @@ Verilator command on the same file list) with the seeds in the tests.
        reports no false peak. The block has no check or verification phase
        yet.
    * - ``top_search_abort``
-     - A 16 ms capture of the cross-correlation pair, cold search of both
-       PRNs with four 1 kHz bins and a low threshold, aborted in the search
-       phase, during a leakage pass of the check phase (1,500 clocks after
-       the last search record reaches the ring) and in the verification
-       phase, and a capture-out aborted in mid-stream. Each release is timed
+     - A 16 ms capture of the cross-correlation pair and a cold search of
+       both PRNs with four 1 kHz bins and a low threshold, aborted during a
+       leakage pass of the check phase (1,500 clocks after the last search
+       record reaches the ring), then a capture-out aborted in mid-stream
+       with a slow memory, then the search aborted in the search phase and
+       in the verification phase. The aborts with buffer reads come last
+       because their failure stops the run. Each release is timed
        against 8,192 clocks, the records before the aborted record must be
        the reference model's prediction, and the next predicted record must
        belong to the phase aimed at. The whole command then runs once more.
-     - fails. An assertion of the capture buffer fetch (RequestStable) fires
-       when the first abort lands in a Sum.
+     - fails. The check-phase abort passes (released in 741 clocks, 9 of 12
+       predicted records before the aborted record, all equal). The
+       capture-out abort releases the region after 9,927 clocks. The
+       search-phase abort, written while a Sum reads the buffer, makes the
+       capture buffer's RequestStable assertion fire, which ends the run
+       before the verification-phase abort.
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
