@@ -741,13 +741,30 @@ constant.
 Long tests
 ----------
 
-``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
-acquisition test beyond the three-minute budget of a CI test. Mark it long when
-the suite is split. The detection test (200 trials at the C/N0 where the NumPy
-search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
-simulation per millisecond of signal, 200 trials of even a short capture take
-hours, so it belongs in a separate long run. ``detection_stats.py`` already
-gives its non-central chi-square prediction.
+``top_search_wrap`` runs 59 ms of block time, about 210 s on an idle machine.
+``top_xcorr`` and its variants run 48 ms of capture and three commands, about
+5 minutes on an idle machine and 20 minutes on a loaded one, and
+``top_ring_latch`` runs 80 ms. Mark them long when the suite is split.
+
+Two runs are kept out of ``make test`` because they take too long:
+
+* ``make fft-busy`` runs ``top_fft_busy`` with ``+benchmark``: a 128 ms
+  capture and the benchmark command of the architecture, about 20 minutes on
+  an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
+  which says so in its log and does not apply the 90% target.
+* ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
+  captures of PRN 9 at each C/N0 from 34 to 40 dB-Hz with the front-end and
+  reference models (``top_detection`` with ``+gen_search``), runs the NumPy
+  search on each, and counts a detection when the peak within 1.5 cells of the
+  truth exceeds the threshold. It interpolates the C/N0 where the float P_D
+  reaches 0.95, runs 200 trials there through the block, 8 trials per
+  simulation and each simulation on its own seed, in parallel
+  (``DETECTION_JOBS``, 2 by default), requires at least 0.90 detected by the
+  same rule and every record equal to the reference model, and prints the
+  non-central chi-square prediction of ``detection_stats.py``. The search is
+  a one-bin assisted search with a 64-cell window, K = 1 ms and N = 4.
+  ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
+  so in its log. ``make detection`` has not been run.
 
 Open points
 -----------
