@@ -377,6 +377,27 @@ Verilator command on the same file list) with the seeds in the tests.
        passes a third at 3,000 Hz that verification does not confirm, and
        reports no false peak. The block has no check or verification phase
        yet.
+   * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
+     - ``top_xcorr`` (and its swap) with the strong satellite tracked by
+       channel 3 from two ms before the capture, and the commands searching
+       the weak PRN alone, so the tracked channel is the only source. The
+       channel latch is read from the measurement record of the latch epoch,
+       given to the reference model, and its phase carried to the time tag
+       must lie within 0.05 chip of the truth. The latched C/N0 must not be
+       zero.
+     - not run. A tracked channel cannot qualify as a source while its C/N0
+       reads zero.
+   * - ``top_ring_latch``
+     - The ring case of the second design reading: ``top_xcorr_tracked``
+       with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
+       48 ms ring started at the beginning of the run and frozen at ms 80, so
+       the channels are latched at the freeze and carried back about 48 ms to
+       the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
+     - not run, for the same reason
+   * - ``top_detection``
+     - SMOKE RUN in ``make test`` of two trials of the detection test (see
+       Long tests), every record compared with the reference model
+     - not run
    * - ``top_search_abort``
      - A 16 ms capture of the cross-correlation pair and a cold search of
        both PRNs with four 1 kHz bins and a low threshold, aborted during a
