@@ -161,7 +161,10 @@ Second reading
      - Verification searches a fine Doppler grid around each candidate and
        interpolates the peak to within 25 Hz. Handoff propagates from the
        refined values.
-     - Not built. The verification phase is listed in the known issues.
+     - ``top_verify_handoff`` (cold search with 500 Hz bins, satellite
+       240 Hz from the nearest bin, handoff Doppler 14 Hz and code phase
+       0.075 chip from the truth, PLL lock). Passing. The long cold search
+       of 32 PRNs is not run.
    * - R6
      - A ring region's time tag is its oldest sample, but the channels were
        latched at the capture start, so the leakage replica of a tracked

@@ -97,9 +97,6 @@ Failing tests
        phase) makes the capture buffer's RequestStable assertion fire two
        clocks later, which stops the run, so the verification-phase abort has
        not been seen.
-   * - ``top_verify_handoff``
-     - Not yet run against the block with the verification phase and the
-       refined handoff.
 
 Weaknesses and limits
 ---------------------
@@ -237,8 +234,9 @@ Weaknesses and limits
        writes the low 13 bits of the two's complement value.
    * - Long cold search of the second design reading
      - ``top_verify_handoff`` checks the refined Doppler and code phase on a
-       small cold search with 500 Hz bins (one PRN, 8 ms). The cold search of
-       32 PRNs with seconds between capture and handoff is not run.
+       small cold search with 500 Hz bins (one PRN, 8 ms), where the handoff
+       follows the capture by a few ms. The cold search of 32 PRNs with
+       seconds between capture and handoff is not run.
 
 Timing
 ------

@@ -422,7 +422,11 @@ Verilator command on the same file list) with the seeds in the tests.
        the reference model, the active bank against the model's refined
        handoff, the handed-off Doppler within 25 Hz and the code phase within
        0.1 chip of the truth, and PLL lock 40 ms later.
-     - fails (no verification phase or refined handoff in the block yet)
+     - passes (10 records equal. The best search bin is 240 Hz from the
+       truth, the verification refines it to 1,496 Hz, 14 Hz from the truth,
+       the active bank equals the model's handoff, the code phase is
+       0.075 chip from the truth, and the channel is in PLL lock after
+       40 ms. 1,449 s under load)
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 6 and 8 ms of verification. ``make fft-busy``
