@@ -40,8 +40,9 @@ Findings
      - high
      - Search, check and verification phases with a check against tracked
        channels and stronger candidates of the same command.
-     - Not built. The check and verification phases are listed in the
-       known issues.
+     - No passing test. Under the specified rule the requirements' case
+       still reports a cross-correlation peak of PRN 26, which the known
+       issues describe.
    * - 3
      - A benchmark command with no disjoint verification span waits
        forever on a capture it blocks, or leaves the FFT idle.
@@ -173,4 +174,5 @@ Second reading
      - For a ring, the channels are latched at the freeze and their code
        phase is propagated back to the time tag with each channel's
        Doppler before the leakage pass.
-     - Not built. The check phase is listed in the known issues.
+     - No passing test. The ring test needs a tracked channel with a
+       non-zero C/N0, which reads zero until the estimator is built.
