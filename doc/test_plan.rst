@@ -153,6 +153,11 @@ the interfaces, the device and the port assertions.
        ±4 chips with a gain of 0.5 at half the double-sided bandwidth from
        the carrier. It is linear-phase, so the truth is unchanged. The noise
        stays white.
+       echoes, plus thermal noise, a narrowband jammer and pulses. A satellite
+       can be received through its echoes alone, with its C/N0 then the total
+       power of the echoes. The code and carrier phase of each satellite are
+       exact functions of the sample number (the truth) and are logged every
+       millisecond.
      - every top-level test and ``model_selftest``. The ``top_search``
        scenario uses every feature: data bits, Doppler rate, an echo, a
        jammer at -10 dB J/N and pulses.
@@ -173,8 +178,12 @@ the interfaces, the device and the port assertions.
      - Grid and pass planning of the scheduler, summing lanes with fine NCO,
        wipe-off and code-Doppler slip, code, forward and inverse frames,
        power scaling, accumulator with window, floor, threshold and top-four
-       peaks, and the result records of a search command
-     - ``model_selftest``, ``top_search``, ``top_false_alarm``
+       peaks, the candidate table, the check phase (stronger sources, the
+       log-domain measures, replica and leakage frames, the channel latch
+       carried to the time tag), the verification pass with its
+       interpolation, the handoff fields from the refined values, and the
+       search, check and verification records of a command
+     - ``model_selftest``, every search test
    * - ``bul_ref_model``
      - Runs the front-end samples through the DFE, time base and resampler
        models into a capture stream and forms regions and buffer words
@@ -199,10 +208,11 @@ the interfaces, the device and the port assertions.
        ``DROPPED`` and ``SEQUENCE``, and record compare against a prediction
      - every top-level test
    * - ``bul_search_scenario``
-     - The search stimulus shared by ``model_selftest``, ``top_search`` and
-       ``top_acq``, the files for the NumPy search and the comparison with its
-       result
-     - ``model_selftest``, ``top_search``, ``top_acq``
+     - The search stimulus shared by the search tests (the default two
+       satellites, the cross-correlation case, the benchmark command and the
+       abort case), the search bank writer, the files for the NumPy search and
+       the comparison with its result
+     - ``model_selftest``, every search test
 
 The NumPy scripts in ``dv/scripts`` are ``model_selftest_ref.py`` (C/A codes by
 the G2 delay method, floating-point FFTs, and the DFE and resampler arithmetic
@@ -212,6 +222,13 @@ DLL resting points of three replicas against the chip-edge position, for a
 given front-end bandwidth) and ``loop_transient.py`` (the carrier Doppler
 error of the PLL with FLL assistance across a coefficient commit, with and
 without noise). A test's ``pre_run.sh`` runs the test's
+in vectorized form) and ``float_search.py`` (the floating-point search map of a
+2-bit capture with the ideal replica). For the cross-correlation tests
+``float_search.py`` also builds the noiseless signal of the strong satellite
+with its echoes, searches it with the weak PRN's replica, and writes for every
+bin the leakage at the best cell in dB below the strong satellite's own peak
+and the peak-to-mean ratio that the leakage alone would give, scaled by the
+strong satellite's power as its own float search measures it. A test's ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
@@ -437,6 +454,103 @@ Verilator command on the same file list) with the seeds in the tests.
        record (stated at most 14.2), the dump and result rings 4 records at
        10.0 clocks per record, the W-channel limit. Under the full load no
        record was lost (168 measurement, 179 dump and 25 result records)
+
+   * - ``top_xcorr``
+     - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,
+       0 Hz, 608.27 chips with echoes at +0.25 chip (-9 dB) and +0.9 chip
+       (-12 dB), and PRN 26 at 25 dB-Hz, 4,000 Hz, 604.03 chips received
+       through three echoes only, in a 48 ms snapshot. A cold and an assisted
+       command of both PRNs (1 kHz bins from -5 to +4 kHz, K = 8 ms, N = 4,
+       verification on the last 16 ms), so PRN 1 is a stronger candidate of
+       the same command, then the cold command with ``check_margin`` 255 so
+       that no source qualifies. Every record is compared with the reference
+       model. A report is a confirmed verification record, and PRN 26 must
+       never be reported away from its truth. The NumPy search of the same
+       capture must find PRN 26's best peak away from the truth, above the
+       threshold, and explained by PRN 1's leakage alone. With the check
+       disabled the reference model must report a false peak.
+     - fails (66 records equal to the reference model, 1,208 s under load).
+       The NumPy search finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47
+       against 3.98, where PRN 1's leakage alone gives 7.20, and 0 Hz within
+       1.5 cells of 109.05 chips gives 4.18. The check rejects that candidate
+       but passes rank 1 (-1,000 Hz, cell 873), and the verification confirms
+       the neighbouring leakage lobe at cell 866, so PRN 26 is reported at
+       -1,000 Hz in the cold and the assisted command, in the reference model
+       and in the block alike. With the check disabled PRN 26 is confirmed at
+       2,000 Hz, cell 461. The true PRN 26 is never a candidate in this 32 ms
+       search.
+   * - ``top_xcorr_swap``
+     - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
+       0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
+       strong one is searched in PRN order. The false peak that mirrors
+       109.05 chips lies at 84.49 chips.
+     - fails. The NumPy search finds PRN 1 at 0 Hz, cell 666, peak to mean
+       6.52, leakage alone 6.64. The reference model rejects two candidates,
+       passes a third at 3,000 Hz that verification does not confirm, and
+       reports no false peak. The block has no check or verification phase
+       yet.
+   * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
+     - ``top_xcorr`` (and its swap) with the strong satellite tracked by
+       channel 3 from two ms before the capture, and the commands searching
+       the weak PRN alone, so the tracked channel is the only source. The
+       channel latch is read from the measurement record of the latch epoch,
+       given to the reference model, and its phase carried to the time tag
+       must lie within 0.05 chip of the truth. The latched C/N0 must not be
+       zero.
+     - not run. A tracked channel cannot qualify as a source while its C/N0
+       reads zero.
+   * - ``top_ring_latch``
+     - The ring case of the second design reading: ``top_xcorr_tracked``
+       with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
+       48 ms ring started at the beginning of the run and frozen at ms 80, so
+       the channels are latched at the freeze and carried back about 48 ms to
+       the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
+     - not run, for the same reason
+   * - ``top_detection``
+     - SMOKE RUN in ``make test`` of two trials of the detection test (see
+       Long tests), every record compared with the reference model
+     - not run
+   * - ``top_search_abort``
+     - A 16 ms capture of the cross-correlation pair and a cold search of
+       both PRNs with four 1 kHz bins and a low threshold, aborted during a
+       leakage pass of the check phase (1,500 clocks after the last search
+       record reaches the ring), then a capture-out aborted in mid-stream
+       with a slow memory, then the search aborted in the search phase and
+       in the verification phase. The aborts with buffer reads come last
+       because their failure stops the run. Each release is timed
+       against 8,192 clocks, the records before the aborted record must be
+       the reference model's prediction, and the next predicted record must
+       belong to the phase aimed at. The whole command then runs once more.
+     - fails. The check-phase abort passes (released in 741 clocks, 9 of 12
+       predicted records before the aborted record, all equal). The
+       capture-out abort releases the region after 9,927 clocks. The
+       search-phase abort, written while a Sum reads the buffer, makes the
+       capture buffer's RequestStable assertion fire, which ends the run
+       before the verification-phase abort.
+   * - ``top_verify_handoff``
+     - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
+       search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
+       50 Hz (Kv = 4 ms, Nv = 2) and handed off to channel 5. Records against
+       the reference model, the active bank against the model's refined
+       handoff, the handed-off Doppler within 25 Hz and the code phase within
+       0.1 chip of the truth, and PLL lock 40 ms later.
+     - passes (10 records equal. The best search bin is 240 Hz from the
+       truth, the verification refines it to 1,496 Hz, 14 Hz from the truth,
+       the active bank equals the model's handoff, the code phase is
+       0.075 chip from the truth, and the channel is in PLL lock after
+       40 ms. 1,449 s under load)
+   * - ``top_fft_busy``
+     - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
+       at 45 dB-Hz, K = 4, N = 6 and 8 ms of verification. ``make fft-busy``
+       runs the benchmark itself: 8 PRNs, 96 ms search and 32 ms
+       verification span of a full-buffer snapshot, ±1.5 kHz in 125 Hz steps,
+       ±32 chips, K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The FFT-busy share is
+       PERF_FFT_BUSY over PERF_SEARCH_ACTIVE, cleared before the command and
+       read after its last record, and must be at least 90% in the benchmark
+       run. Every record is compared with the reference model and every
+       satellite must be confirmed.
+     - smoke run passes (52 records equal, FFT busy 889,744 of 898,551
+       clocks, 99.0%, 621 s under load).
 
 Design review findings
 ----------------------
@@ -1203,6 +1317,30 @@ search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
 simulation per millisecond of signal, 200 trials of even a short capture take
 hours, so it belongs in a separate long run. ``detection_stats.py`` already
 gives its non-central chi-square prediction.
+``top_search_wrap`` runs 59 ms of block time, about 210 s on an idle machine.
+``top_xcorr`` and its variants run 48 ms of capture and three commands, about
+5 minutes on an idle machine and 20 minutes on a loaded one, and
+``top_ring_latch`` runs 80 ms. Mark them long when the suite is split.
+
+Two runs are kept out of ``make test`` because they take too long:
+
+* ``make fft-busy`` runs ``top_fft_busy`` with ``+benchmark``: a 128 ms
+  capture and the benchmark command of the architecture, about 20 minutes on
+  an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
+  which says so in its log and does not apply the 90% target.
+* ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
+  captures of PRN 9 at each C/N0 from 34 to 40 dB-Hz with the front-end and
+  reference models (``top_detection`` with ``+gen_search``), runs the NumPy
+  search on each, and counts a detection when the peak within 1.5 cells of the
+  truth exceeds the threshold. It interpolates the C/N0 where the float P_D
+  reaches 0.95, runs 200 trials there through the block, 8 trials per
+  simulation and each simulation on its own seed, in parallel
+  (``DETECTION_JOBS``, 2 by default), requires at least 0.90 detected by the
+  same rule and every record equal to the reference model, and prints the
+  non-central chi-square prediction of ``detection_stats.py``. The search is
+  a one-bin assisted search with a 64-cell window, K = 1 ms and N = 4.
+  ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
+  so in its log. ``make detection`` has not been run.
 
 Open points
 -----------
