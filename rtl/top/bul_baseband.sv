@@ -621,7 +621,7 @@ module bul_baseband
       .capout_word_offset_i      (capout_word_offset),
       .capout_words_i            (capout_words),
       .capout_address_i          (capout_address),
-      .capout_abort_i            (abort_request),
+      .capout_abort_i            (capout_abort),
       .capout_done_o             (capout_done),
       .capout_error_o            (capout_error),
       .dma_req_valid_o           (dma_req_valid),
