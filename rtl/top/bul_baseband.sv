@@ -195,10 +195,7 @@ module bul_baseband
   logic [63:0] capout_address;
   logic capout_done;
   logic capout_error;
-  // The capture-out abort waits for its input on the host interface
-  /* verilator lint_off UNUSEDSIGNAL */
   logic capout_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic handoff_valid;
   logic handoff_ready;
   handoff_t handoff;
