@@ -304,7 +304,7 @@ response latency (``make test-host_if``):
    "12", "100%", "0.100", "0.100"
    "40", "100%", "0.071", "0.077"
    "200", "100%", "0.0185", "0.0189"
-   "200", "70%", "0.0130 (70% of R)", "0.0185"
+   "200", "70%", "0.0130 (70% of R)", "0.0184"
 
 The rings share the write channels, so one ring never waits for another ring's
 response.
@@ -384,7 +384,7 @@ time to send the remaining beats of one burst plus the write response latency
 of the memory for the last burst, and it does not depend on the length of the
 stream. The unit test measures it with the memory model at a response latency of
 up to 200 clocks and 30% ready (``make test-host_if``): the worst case seen was
-167 clocks. A pulse while no stream runs has no effect.
+233 clocks. A pulse while no stream runs has no effect.
 
 Interrupts and counters
 =======================

@@ -77,7 +77,7 @@ Figures are filled in only from runs of the named make target.
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell, bit-exact with the model | `make test-top_false_alarm` |
 | FFT busy on a benchmark-shaped sequence of datapath operations (not a whole command) | at least 90% | 99.9% | `make test-search_datapath` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
-| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 167 clocks at most | `make test-host_if` |
+| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 157 at most, 135 on average | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
