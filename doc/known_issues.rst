@@ -247,12 +247,20 @@ routing has been run.
      - +0.76 ns
      - Partial products of the frame feed multiply
    * - ``bul_host_if``
-     - -262 ns
-     - Dominated by unbuffered nets with fanouts up to 7,301 (the register
-       read address into a multiplexer over about 7,000 register bits, the
-       measurement packer index, the ring FIFO pointers). Even buffered, the
-       register read multiplexer is too deep for one clock and needs a
-       pipelined read.
+     - -2,947 ns
+     - Not met after two attempts. Before them the unit had -236.7 ns, its
+       worst path from the register read address flop with 7,267 loads
+       into a one-clock read multiplexer. The first attempt pipelined the
+       read and qualified the wide selects with the read so that they come
+       out of logic, but synthesis did not buffer that logic either and
+       left a two-input gate driving 13,162 loads (-2,947 ns, 538,115
+       cells, 6.91 mm2). The second attempt reads the banks through
+       registered one-hot selects and one registered enable per register
+       word, so no select drives more than about 72 loads. Its synthesis
+       did not finish before this list was last updated. The other register
+       owners still select with a registered address copy, and the write
+       data and the commit, apply and take enables fan out unbuffered to
+       every bank bit.
    * - Short tracking runs
      - The full design simulates about 4 s of wall clock per millisecond of
        signal, so the tracking tests set the loops wide and start close to
@@ -270,9 +278,14 @@ routing has been run.
        ``dump_record_dropped_o`` yet, so a record it drops leaves no gap.
    * - Area
      - Before placement each correlator lane is about 133,000 cells
-       (2.2 mm2) and the host interface about 374,000 cells (5.3 mm2), most
-       of it flop banks and their multiplexers. Moving the shadow banks and
-       the slot state to two-port macros would reduce both.
+       (2.2 mm2). The host interface was 421,636 cells (5.93 mm2) before
+       the bit-sync, weak-signal, DFE and notch registers were added and
+       538,115 cells (6.91 mm2) after them and the first read pipeline
+       (``make synth DESIGN_NAME=bul_host_if``), most of it flop banks and
+       their multiplexers. The channel banks stay in flops for the reason
+       given under Channel banks in flops, so no bank was moved to a macro.
+       The measurement packer stores the epoch number and sample count once
+       per epoch instead of in every entry.
    * - Handoff code phase offset
      - In ``top_handoff`` the handed-off code phase was 0.24 chip from the
        truth, inside the half-cell tolerance. About 0.06 chip of it may be a
