@@ -247,20 +247,21 @@ routing has been run.
      - +0.76 ns
      - Partial products of the frame feed multiply
    * - ``bul_host_if``
-     - -2,947 ns
-     - Not met after two attempts. Before them the unit had -236.7 ns, its
-       worst path from the register read address flop with 7,267 loads
-       into a one-clock read multiplexer. The first attempt pipelined the
-       read and qualified the wide selects with the read so that they come
-       out of logic, but synthesis did not buffer that logic either and
-       left a two-input gate driving 13,162 loads (-2,947 ns, 538,115
-       cells, 6.91 mm2). The second attempt reads the banks through
+     - -86.5 ns
+     - Not met after two attempts, best figure from the second. Before
+       them the unit had -236.7 ns, its worst path from the register read
+       address flop with 7,267 loads into a one-clock read multiplexer. The
+       first attempt pipelined the read and qualified the wide selects with
+       the read so that they come out of logic, but synthesis did not
+       buffer that logic either and left a two-input gate driving 13,162
+       loads (-2,947 ns). The second attempt reads the banks through
        registered one-hot selects and one registered enable per register
-       word, so no select drives more than about 72 loads. Its synthesis
-       did not finish before this list was last updated. The other register
-       owners still select with a registered address copy, and the write
-       data and the commit, apply and take enables fan out unbuffered to
-       every bank bit.
+       word, so no read select drives more than about 72 loads, and its
+       worst paths no longer start in the read path. They start at the
+       measurement packer's walk index (1,924 loads, then a gate with 852)
+       and end in the measurement ring writer. The write data and the
+       commit, apply and take enables also fan out unbuffered to every bank
+       bit. These need the same registered one-hot treatment.
    * - Short tracking runs
      - The full design simulates about 4 s of wall clock per millisecond of
        signal, so the tracking tests set the loops wide and start close to
@@ -279,10 +280,12 @@ routing has been run.
    * - Area
      - Before placement each correlator lane is about 133,000 cells
        (2.2 mm2). The host interface was 421,636 cells (5.93 mm2) before
-       the bit-sync, weak-signal, DFE and notch registers were added and
-       538,115 cells (6.91 mm2) after them and the first read pipeline
-       (``make synth DESIGN_NAME=bul_host_if``), most of it flop banks and
-       their multiplexers. The channel banks stay in flops for the reason
+       the bit-sync, weak-signal, DFE and notch registers were added, and
+       471,187 cells (6.29 mm2) with them, the one-hot read pipeline and
+       four bursts in flight per ring (``make synth
+       DESIGN_NAME=bul_host_if``), most of it flop banks and their
+       multiplexers. The added 121 bits per channel in each of the three
+       channel banks account for most of the growth. The channel banks stay in flops for the reason
        given under Channel banks in flops, so no bank was moved to a macro.
        The measurement packer stores the epoch number and sample count once
        per epoch instead of in every entry.
