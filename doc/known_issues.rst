@@ -284,8 +284,8 @@ routing has been run.
        471,187 cells (6.29 mm2) with them, the one-hot read pipeline and
        four bursts in flight per ring (``make synth
        DESIGN_NAME=bul_host_if``), most of it flop banks and their
-       multiplexers. The added 121 bits per channel in each of the three
-       channel banks account for most of the growth. The channel banks stay in flops for the reason
+       multiplexers. The growth includes 121 more bits per channel in each of
+       the three channel banks, 8,712 flops with their multiplexers. The channel banks stay in flops for the reason
        given under Channel banks in flops, so no bank was moved to a macro.
        The measurement packer stores the epoch number and sample count once
        per epoch instead of in every entry.
