@@ -80,7 +80,7 @@ Figures are filled in only from runs of the named make target.
 | FFT busy on a benchmark-shaped sequence of datapath operations (not a whole command) | at least 90% | 99.9% | `make test-search_datapath` |
 | FFT busy over a whole command with check and verification, smoke run of 2 PRNs (not the benchmark) | at least 90% on the benchmark command | 99.0%, 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
-| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 167 clocks at most | `make test-host_if` |
+| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 271 at most, 230 on average, smallest margin to the apply sample 1,104 front-end samples (333 at most over the whole unit test) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.88, 44.46, 54.54; 20, 30 dB-Hz with 20 ms dumps: 20.03, 30.65 | `make test-loop_processor` |
