@@ -23,8 +23,9 @@ module bul_dfe_agc
 );
 
   localparam int unsigned TargetW = 16;
-  localparam int unsigned HalfW = AgcCountW / 2;
-  localparam int unsigned PartialW = TargetW + HalfW;
+  localparam int unsigned Parts = 4;
+  localparam int unsigned PartW = AgcCountW / Parts;
+  localparam int unsigned PartialW = TargetW + PartW;
   localparam int unsigned LargeW = AgcCountW + 1;
   localparam int unsigned ProductW = TargetW + AgcCountW;
   localparam int unsigned DistanceW = ProductW + 2;
@@ -84,26 +85,37 @@ module bul_dfe_agc
     end
   end
 
-  // Count the large codes, multiply the target by the window in halves
+  // Count the large codes, multiply the target by the window in four parts.
+  // The parts run every clock, as the window length holds between windows.
   logic large_valid_q;
   logic [LargeW-1:0] large_q;
-  logic [PartialW-1:0] target_low_q;
-  logic [PartialW-1:0] target_high_q;
+  logic [PartialW-1:0] target_part_q[Parts];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       large_valid_q <= 1'b0;
       large_q <= '0;
-      target_low_q <= '0;
-      target_high_q <= '0;
+      for (int unsigned part = 0; part < Parts; part++) begin
+        target_part_q[part] <= '0;
+      end
     end else begin
       large_valid_q <= complete_q;
       if (complete_q) begin
         large_q <= LargeW'(histogram_o[LargeCodePositive]) +
             LargeW'(histogram_o[LargeCodeNegative]);
-        target_low_q <= PartialW'(target_i) * PartialW'(samples_q[HalfW-1:0]);
-        target_high_q <= PartialW'(target_i) * PartialW'(samples_q[AgcCountW-1:HalfW]);
       end
+      for (int unsigned part = 0; part < Parts; part++) begin
+        target_part_q[part] <= PartialW'(target_i) * PartialW'(samples_q[part*PartW+:PartW]);
+      end
+    end
+  end
+
+  logic [ProductW-1:0] target_sum;
+
+  always_comb begin
+    target_sum = '0;
+    for (int unsigned part = 0; part < Parts; part++) begin
+      target_sum = target_sum + (ProductW'(target_part_q[part]) << (part * PartW));
     end
   end
 
@@ -121,7 +133,7 @@ module bul_dfe_agc
       scaled_valid_q <= large_valid_q;
       if (large_valid_q) begin
         measured_q <= {large_q, 16'h0000};
-        target_q   <= (ProductW'(target_high_q) << HalfW) + ProductW'(target_low_q);
+        target_q   <= target_sum;
       end
     end
   end

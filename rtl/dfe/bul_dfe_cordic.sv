@@ -13,7 +13,9 @@ module bul_dfe_cordic
     input  logic        [NcoW-1:0] phase_i,
     output logic                   valid_o,
     output logic signed [CisW-1:0] cos_o,
-    output logic signed [CisW-1:0] sin_o
+    output logic signed [CisW-1:0] sin_o,
+    output logic signed [CisW-1:0] cos_negated_o,
+    output logic signed [CisW-1:0] sin_negated_o
 );
 
   localparam int unsigned Iterations = 16;
@@ -153,8 +155,10 @@ module bul_dfe_cordic
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
-      cos_o   <= '0;
-      sin_o   <= '0;
+      cos_o <= '0;
+      sin_o <= '0;
+      cos_negated_o <= '0;
+      sin_negated_o <= '0;
     end else begin
       valid_o <= valid_q[Stages-1];
       if (valid_q[Stages-1]) begin
@@ -162,18 +166,26 @@ module bul_dfe_cordic
           2'd0: begin
             cos_o <= cos_rounded;
             sin_o <= sin_rounded;
+            cos_negated_o <= -cos_rounded;
+            sin_negated_o <= -sin_rounded;
           end
           2'd1: begin
             cos_o <= -sin_rounded;
             sin_o <= cos_rounded;
+            cos_negated_o <= sin_rounded;
+            sin_negated_o <= -cos_rounded;
           end
           2'd2: begin
             cos_o <= -cos_rounded;
             sin_o <= -sin_rounded;
+            cos_negated_o <= cos_rounded;
+            sin_negated_o <= sin_rounded;
           end
           default: begin
             cos_o <= sin_rounded;
             sin_o <= -cos_rounded;
+            cos_negated_o <= -sin_rounded;
+            sin_negated_o <= cos_rounded;
           end
         endcase
       end

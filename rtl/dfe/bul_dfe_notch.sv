@@ -242,6 +242,8 @@ module bul_dfe_notch
   logic [InputPowerW-1:0] input_power_q;
   logic signed [CisW-1:0] cis_cos;
   logic signed [CisW-1:0] cis_sin;
+  logic signed [CisW-1:0] cis_cos_negated;
+  logic signed [CisW-1:0] cis_sin_negated;
   logic signed [ProductW-1:0] product_ii_high_q;
   logic signed [ProductW-1:0] product_ii_low_q;
   logic signed [ProductW-1:0] product_qq_high_q;
@@ -251,9 +253,10 @@ module bul_dfe_notch
   logic signed [ProductW-1:0] product_qi_high_q;
   logic signed [ProductW-1:0] product_qi_low_q;
 
-  // Split the pole feedback, so each product by it is two short ones. The
-  // sine products take the negated copy, which synthesis cannot merge with
-  // the other, so each copy drives half the multiplier inputs.
+  // Split the pole feedback, so each product by it is two short ones. Two of
+  // the products are formed from negated copies of both factors, which
+  // synthesis cannot merge with the others, so every copy drives one product.
+  // The products are exact, so the negations cancel.
   logic signed [ErrorW-PartW-1:0] error_i_high;
   logic signed [ErrorW-PartW-1:0] error_q_high;
   logic signed [PartW:0] error_i_low;
@@ -289,12 +292,12 @@ module bul_dfe_notch
       step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
       product_ii_high_q <= ProductW'(cis_cos) * ProductW'(error_i_high);
       product_ii_low_q <= ProductW'(cis_cos) * ProductW'(error_i_low);
-      product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_negated_high);
-      product_qq_low_q <= ProductW'(cis_sin) * ProductW'(error_q_negated_low);
-      product_iq_high_q <= ProductW'(cis_cos) * ProductW'(error_q_high);
-      product_iq_low_q <= ProductW'(cis_cos) * ProductW'(error_q_low);
-      product_qi_high_q <= ProductW'(cis_sin) * ProductW'(error_i_negated_high);
-      product_qi_low_q <= ProductW'(cis_sin) * ProductW'(error_i_negated_low);
+      product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_high);
+      product_qq_low_q <= ProductW'(cis_sin) * ProductW'(error_q_low);
+      product_iq_high_q <= ProductW'(cis_cos_negated) * ProductW'(error_q_negated_high);
+      product_iq_low_q <= ProductW'(cis_cos_negated) * ProductW'(error_q_negated_low);
+      product_qi_high_q <= ProductW'(cis_sin_negated) * ProductW'(error_i_negated_high);
+      product_qi_low_q <= ProductW'(cis_sin_negated) * ProductW'(error_i_negated_low);
     end
   end
 
@@ -327,10 +330,10 @@ module bul_dfe_notch
       rotated_i_q <= '0;
       rotated_q_q <= '0;
     end else begin
-      rotated_i_q <= (RotatedW'(product_ii_high_q) <<< PartW) + RotatedW'(product_ii_low_q) +
-          (RotatedW'(product_qq_high_q) <<< PartW) + RotatedW'(product_qq_low_q);
-      rotated_q_q <= (RotatedW'(product_iq_high_q) <<< PartW) + RotatedW'(product_iq_low_q) -
-          (RotatedW'(product_qi_high_q) <<< PartW) - RotatedW'(product_qi_low_q);
+      rotated_i_q <= (RotatedW'(product_ii_high_q) <<< PartW) + RotatedW'(product_ii_low_q) -
+          (RotatedW'(product_qq_high_q) <<< PartW) - RotatedW'(product_qq_low_q);
+      rotated_q_q <= (RotatedW'(product_iq_high_q) <<< PartW) + RotatedW'(product_iq_low_q) +
+          (RotatedW'(product_qi_high_q) <<< PartW) + RotatedW'(product_qi_low_q);
     end
   end
 
@@ -411,13 +414,15 @@ module bul_dfe_notch
   bul_dfe_cordic #(
       .CisW(CisW)
   ) u_cordic (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(stage_q[5]),
-      .phase_i(freq_q),
-      .valid_o(cis_valid),
-      .cos_o  (cis_cos),
-      .sin_o  (cis_sin)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (stage_q[5]),
+      .phase_i      (freq_q),
+      .valid_o      (cis_valid),
+      .cos_o        (cis_cos),
+      .sin_o        (cis_sin),
+      .cos_negated_o(cis_cos_negated),
+      .sin_negated_o(cis_sin_negated)
   );
 
   assign status_o.freq  = freq_q;
