@@ -243,16 +243,15 @@ routing has been run.
      - Worst slack
      - Worst paths and cause
    * - ``bul_dfe``
-     - -0.34 ns
-     - Missed by 13 paths, total -2.1 ns, about 143,000 cells (1.42 mm2).
-       The notch products of the CORDIC output and the pole feedback
-       (-0.34 ns), where one flop bit drives about 100 multiplier inputs
-       unbuffered, the CORDIC stages of two micro-rotations each (-0.26 ns)
-       and the AGC target times the window (-0.20 ns). Between successive
-       runs, small RTL changes moved unrelated paths by up to about 0.5 ns.
-       The area has not been broken down by module. Each notch has its own
-       CORDIC unrolled in nine stages, and one CORDIC shared by both notches
-       would remove one of them.
+     - -0.08 ns
+     - Missed by 4 paths, total -0.20 ns, about 146,000 cells (1.45 mm2):
+       a CORDIC stage of two micro-rotations (-0.08 ns) and the notch
+       products of the pole feedback and the CORDIC output (-0.07 ns), each
+       with an operand flop that drives dozens of multiplier or adder inputs
+       unbuffered. Between successive runs, small RTL changes moved these
+       paths by up to about 0.5 ns. The area has not been broken down by
+       module. Each notch has its own CORDIC unrolled in nine stages, and
+       one CORDIC shared by both notches would remove one of them.
    * - ``bul_acq_resampler``
      - +3.79 ns
      - Interval sum
