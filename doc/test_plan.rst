@@ -703,12 +703,15 @@ Results of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each figure below was measured with ``dv/scripts/run_test.sh <test>`` (seed 1).
-``top_track``, ``top_bitsync``, ``top_code_jitter``, ``top_handoff``,
-``top_weak`` and ``top_jitter`` were run on the loop processor with the C/N0
-estimator, bit sync, soft bits and the staged channel status, ``top_track`` and
-``top_bitsync`` in the combined build. ``top_reassign``, ``top_commits``,
-``top_epoch24`` and ``top_track_reset`` were last run before that loop processor
-and the staged status were merged, and have not been run since.
+``top_track``, ``top_bitsync``, ``top_handoff``, ``top_weak``, ``top_jitter``,
+``top_reassign`` and ``top_epoch24`` were run on the loop processor with the
+C/N0 estimator, bit sync, soft bits and the staged channel status and on the
+lane with the 6-bit replica weight, ``top_track``, ``top_bitsync``,
+``top_jitter``, ``top_reassign`` and ``top_epoch24`` in the combined build
+(``top_reassign`` and ``top_epoch24`` passed again with the figures below).
+``top_code_jitter`` was last run on the lane with the 8-bit weight.
+``top_commits`` and ``top_track_reset`` were last run before that loop
+processor and the staged status were merged, and have not been run since.
 
 .. list-table::
    :header-rows: 1
