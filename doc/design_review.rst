@@ -103,9 +103,9 @@ Findings
      - ``corr_lane`` (prompt sum falls at every 1/64-chip step). Passing.
        ``top_code_jitter`` closed loops at 0 Hz, 1 kHz and 4.3 kHz pass.
        With a 2 MHz front-end filter its open-loop resting points spread by
-       0.0023 chip against half the thermal figure, 0.00075 chip, mostly
-       from the 6-bit weight's 1/512-chip steps. Failing and listed in the
-       known issues.
+       0.0026 chip with the 8-bit weight against half the thermal figure,
+       0.00075 chip, mostly from one edge position whose cause is open.
+       Failing and listed in the known issues.
 
 Second reading
 --------------

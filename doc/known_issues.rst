@@ -45,14 +45,19 @@ Failing tests
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
        and 7/64 chip before a DFE sample, 1/8-chip spacing, code loop held
        open at three offsets. With the noise shared with a floating-point
-       correlator removed, the DLL resting points spread by 0.0023 chip
-       against a bound of 0.00075 chip (half the thermal figure of the
-       3.6 Hz loop). The stimulus adds nothing: a replica matched to the
-       filter rests at one point. Of the lane's share, 0.0022 chip comes from
-       its fixed-point arithmetic, mostly the 6-bit replica weight with its
-       1/512-chip steps, and 0.0006 chip from the mean-over-sample replica
-       itself. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
-       0 Hz, 1 kHz and 4.3 kHz).
+       correlator removed, the DLL resting points spread by 0.0026 chip with
+       the 8-bit replica weight (0.0023 chip with the 6-bit weight) against
+       a bound of 0.00075 chip (half the thermal figure of the 3.6 Hz loop).
+       The stimulus adds nothing: a replica matched to the filter rests at
+       one point. The mean-over-sample replica itself accounts for
+       0.0006 chip. The rest is the difference between the lane's
+       fixed-point arithmetic and the float correlator at the 7/64 position
+       (-0.0021 chip, against 0.0006 chip or less at the other three), which
+       the wider weight did not change. Whether it is noise that the two
+       correlators do not share (4-bit DFE requantization, 3-level carrier
+       wipe-off) or a systematic offset has not been found; more seeds or a
+       longer run would tell. The closed loops pass (0.0033, 0.0018 and
+       0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
 
 Weaknesses and limits
 ---------------------

@@ -379,8 +379,8 @@ Design review findings
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
      - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
-       resting point still depends on the chip edge position by 0.0023 chip,
-       1.5 times the thermal figure
+       resting point still depends on the chip edge position by 0.0026 chip,
+       1.7 times the thermal figure
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -762,10 +762,11 @@ processor and the staged status were merged, and have not been run since.
        About 490 s of processor time in its own build.
      - passes
    * - ``top_code_jitter``
-     - 404 dumps and 420 measurements bit-exact. Resting points with the
-       noise removed at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
-       -0.00029, -0.00004, +0.00020 and -0.00212 chip, a spread of
-       0.0023 chip against the bound of 0.00075 chip. Closed loops:
+     - 404 dumps and 420 measurements bit-exact with the 8-bit replica
+       weight. Resting points with the noise removed at edge positions 1/64,
+       3/64, 5/64 and 7/64 chip: -0.00025, -0.00018, +0.00016 and
+       -0.00241 chip, a spread of 0.0026 chip against the bound of
+       0.00075 chip (0.0023 chip with the 6-bit weight). Closed loops:
        0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
        4.3 kHz over 20 epochs.
      - fails (see below)
@@ -798,7 +799,7 @@ from the stimulus. A replica matched to the 2 MHz filter rests at the same
 point for every edge position (spread below 10^-5 chip), so the filtered
 stimulus carries no code-phase-dependent bias of its own.
 
-The remaining spread of 0.0023 chip belongs to the lane, and its parts are
+The remaining spread of 0.0026 chip belongs to the lane, and its parts are
 separated on the same samples:
 
 .. list-table::
@@ -808,9 +809,10 @@ separated on the same samples:
    * - Part
      - Spread
      - Measured by
-   * - Lane arithmetic against the float correlator, same samples (mostly the
-       6-bit weight, which places the soft replica on 1/512-chip steps)
-     - 0.0022 chip
+   * - Lane arithmetic against the float correlator, same samples, 8-bit
+       weight (-0.0021 chip at the 7/64 position, 0.0006 chip or less at the
+       others, about the same with the 6-bit weight)
+     - 0.0025 chip
      - ``top_code_jitter``
    * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
        filter
@@ -821,9 +823,13 @@ separated on the same samples:
      - 0.0032 or 0.013 chip
      - ``code_resting_points.py``
 
-The held channels do not move, so the 1/512-chip steps are not dithered
-there. In a closed loop at 50 dB-Hz they are dithered by the loop's own
-jitter, but a 1 Hz DLL has a thermal jitter of only 0.0008 chip. The four 0 Hz
+With the 8-bit weight the lane's replica rests on 1/2,048-chip steps
+(``code_resting_points.py`` gives 0.0005 chip for the noise-free lane replica
+at 2 MHz), so the weight no longer explains the difference at the 7/64
+position. It may be noise that the two correlators do not share, because the
+lane correlates 4-bit requantized DFE samples with a 3-level carrier
+wipe-off and the float correlator correlates the unrounded DFE output, or a
+systematic offset. It has not been resolved. The four 0 Hz
 satellites also cross-correlate coherently with one another, which moves each
 raw resting point by up to 0.03 chip. The float correlator on the same samples
 sees the same cross-correlation, so it cancels from the noise-removed figure.

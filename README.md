@@ -83,7 +83,7 @@ Figures are filled in only from runs of the named make target.
 | C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.88, 44.46, 54.54; 20, 30 dB-Hz with 20 ms dumps: 20.03, 30.65 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
-| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0023 chip, fails (6-bit replica weight) | `make test-top_code_jitter` |
+| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip with the 8-bit replica weight, fails | `make test-top_code_jitter` |
 | C/N0 estimate after about 70 dumps of 1 ms at 35, 40 and 45 dB-Hz | within three standard deviations of the stated accuracy (±2.9, ±2.4, ±2.2 dB) of the level less the 2-bit quantizer and cross-correlation (34.25, 39.27, 44.33 dB-Hz) | 35.14, 38.53, 42.78 dB-Hz | `make test-top_bitsync` |
 | Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records, two 20 ms dumps on bit edges, two soft bits with the sent sign | `make test-top_weak` |
 | Mean carrier Doppler error over 8 ms after a loop-bandwidth commit on a handed-off channel | below 2.4 Hz, derived from the loop's noise | +2.06 Hz | `make test-top_handoff` |
