@@ -81,6 +81,8 @@ Figures are filled in only from runs of the named make target.
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 271 at most, 230 on average, smallest margin to the apply sample 1,104 front-end samples (333 at most over the whole unit test) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.88, 44.46, 54.54; 20, 30 dB-Hz with 20 ms dumps: 20.03, 30.65 | `make test-loop_processor` |
+| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
+| Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip with the 8-bit replica weight, fails | `make test-top_code_jitter` |
