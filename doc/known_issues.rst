@@ -115,12 +115,16 @@ Weaknesses and limits
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's
        response. The interconnect should be reset with the block.
+   * - Ring counters near 2^32
+     - ``top_host_rings`` takes CONSUMER of the result ring across 2^32,
+       which the host may write while the ring is disabled. PRODUCER of the
+       output rings, CONSUMER of the command ring and SEQUENCE are read-only
+       and count from reset, so no route through the ports brings them near
+       2^32 in a simulation, and their wrap is not tested.
    * - Host interface cases not tested
-     - Ring size clamping, disabling a ring in mid-burst, all rings loaded
-       at once, a full measurement ring, counter wrap, capture addresses
-       above 4 GB, a restart while discarded bursts are still in flight and
-       a notch apply whose generation differs from the pending one are not
-       covered by a test.
+     - A restart while discarded bursts are still in flight and a notch
+       apply whose generation differs from the pending one are not covered
+       by a test.
    * - Notch apply with a stale generation
      - The notch bank takes an apply only when its generation equals the
        pending generation, and an assertion requires the DFE to report the
@@ -318,8 +322,25 @@ routing has been run.
        systematic offset between the search cell and the tracking replica
        centre that the handoff arithmetic does not include.
    * - CI run time
-     - One run of ``.ci/run`` took 39 minutes on an 8-core machine and
-       118 minutes of processor time, so it is expected to take about an
-       hour on a 2-core machine, above the half hour that the CI aims at.
-       Each top-level test builds the whole design on its own, and each
-       mutant builds its unit test again.
+     - CI_TIME_TEXT
+   * - Processor time of a test in the combined build
+     - All top-level tests share one Verilator build with one device. In
+       paired runs of the first 10 ms of ``top_track`` with the same options
+       the combined build took 53.9 s of processor time and the test's own
+       build 35.0 s. Starting the models of the 12 unchosen tests had cost
+       2.3 times, which the wait for selection removed. A profile of the
+       first 300,000 clocks puts most of the remaining 1.5 times in
+       Verilator's trigger evaluation, which tests every event control of
+       every test at every step (24% of the time against 3% in the test's
+       own build). The combined build still saves about ten Verilator runs
+       and C++ compiles of the whole design per suite.
+   * - Mutant rows whose lines are gone
+     - After the host interface changes the drawn text of M08
+       (``bul_host_banks.sv``) and M10 (``bul_host_capture_out.sv``) is no
+       longer in its file, and the text of M09 (``bul_loop_processor.sv``)
+       is no longer at its line but appears twice, so the line cannot be
+       followed. ``make mutants`` reports the three as line gone and fails
+       until they are replaced by a new draw.
+   * - One build for all top-level tests
+     - A compile error in any top-level test or in the combined file list
+       fails every top-level test of the suite.
