@@ -800,7 +800,9 @@ C/N0 estimator, bit sync, soft bits and the staged channel status and on the
 lane with the 6-bit replica weight, ``top_track``, ``top_bitsync``,
 ``top_jitter``, ``top_reassign`` and ``top_epoch24`` in the combined build
 (``top_reassign`` and ``top_epoch24`` passed again with the figures below).
-``top_code_jitter`` was last run on the lane with the 8-bit weight.
+``top_code_jitter`` and ``top_jitter`` (combined build) were last run on the
+lane with the 8-bit weight, ``top_jitter`` after the last merge of the host
+and build changes.
 ``top_commits`` and ``top_track_reset`` were last run before that loop
 processor and the staged status were merged, and have not been run since.
 
