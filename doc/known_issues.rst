@@ -126,6 +126,19 @@ Failing tests
        phase) makes the capture buffer's RequestStable assertion fire two
        clocks later, which stops the run, so the verification-phase abort has
        not been seen.
+       correlator removed, the DLL resting points spread by 0.0026 chip with
+       the 8-bit replica weight (0.0023 chip with the 6-bit weight) against
+       a bound of 0.00075 chip (half the thermal figure of the 3.6 Hz loop).
+       The stimulus adds nothing: a replica matched to the filter rests at
+       one point. The mean-over-sample replica itself accounts for
+       0.0006 chip. The rest is the difference between the lane's
+       fixed-point arithmetic and the float correlator at the 7/64 position
+       (-0.0021 chip, against 0.0006 chip or less at the other three), which
+       the wider weight did not change. Whether it is noise that the two
+       correlators do not share (4-bit DFE requantization, 3-level carrier
+       wipe-off) or a systematic offset has not been found; more seeds or a
+       longer run would tell. The closed loops pass (0.0033, 0.0018 and
+       0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
 
 Weaknesses and limits
 ---------------------
