@@ -283,7 +283,18 @@ routing has been run.
        systematic offset between the search cell and the tracking replica
        centre that the handoff arithmetic does not include.
    * - CI run time
-     - CI_TIME_TEXT
+     - One run of ``.ci/run`` from a fresh clone, on an 8-core machine
+       shared with other work (load average 19 to 23 throughout), took:
+       lint 9 s (it fails on the new ports that no unit uses yet), elab 40 s,
+       test 3,429 s, formal 61 s. The mutants were still running when this
+       entry was written, at about 230 s per mutant for the first ones,
+       which compile without ccache hits. In the test stage the combined
+       top-level build took 993 s and the 15 top-level tests between 262 s
+       (``top_search``) and 1,186 s (``top_handoff``), 8,635 s in all, four
+       at a time. On this load the targets (lint, elab and test within
+       10 minutes, ``.ci/run`` within 30 minutes) are missed. A processor
+       budget on an idle machine has not been measured. The earlier figure
+       of 39 minutes for the whole run was taken on a lighter load.
    * - Processor time of a test in the combined build
      - All top-level tests share one Verilator build with one device. In
        paired runs of the first 10 ms of ``top_track`` with the same options
