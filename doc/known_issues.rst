@@ -294,7 +294,10 @@ routing has been run.
        at a time. On this load the targets (lint, elab and test within
        10 minutes, ``.ci/run`` within 30 minutes) are missed. A processor
        budget on an idle machine has not been measured. The earlier figure
-       of 39 minutes for the whole run was taken on a lighter load.
+       of 39 minutes for the whole run was taken on a lighter load. That run
+       failed ``top_host``, which still expected 0x114 to be unmapped; the
+       register map now places BLANKED_COUNT there and the test on this
+       branch uses 0x128.
    * - Processor time of a test in the combined build
      - All top-level tests share one Verilator build with one device. In
        paired runs of the first 10 ms of ``top_track`` with the same options
