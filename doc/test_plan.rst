@@ -34,7 +34,10 @@ every top-level test and rebuilt only when a source or an option changes.
 There is one device rather than one per test because Verilator 5 emits the
 scheduling code of every instance of a module separately. A first version with
 a device in each of the 12 harnesses generated 98 MB of C++ for the design
-instead of 8.6 MB.
+instead of 8.6 MB. The combined build with one device generates about 19 MB of
+C++ in 74 files (one test alone about 16 MB), took 300 to 520 s with two
+build jobs on a machine with a load average near 20 (a test alone about 100
+to 360 s), and its largest compiler process needed about 630 MB.
 
 Top-level builds compile the hot C++ with ``-O2`` (``OPT_FAST``, Verilator's
 default is ``-Os``) and use ``-x-assign fast``. Initial values stay random
