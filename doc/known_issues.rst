@@ -286,9 +286,11 @@ routing has been run.
      - One run of ``.ci/run`` from a fresh clone, on an 8-core machine
        shared with other work (load average 19 to 23 throughout), took:
        lint 9 s (it fails on the new ports that no unit uses yet), elab 40 s,
-       test 3,429 s, formal 61 s. The mutants were still running when this
-       entry was written, at about 230 s per mutant for the first ones,
-       which compile without ccache hits. In the test stage the combined
+       test 3,429 s, formal 61 s and mutants 561 s, 4,101 s (68 minutes) in
+       all. The mutants ran four at a time against their own tests only,
+       reused the ``make test`` passes as baselines and hit the compiler
+       cache for 58% of their C++ files; 25 of 28 rows were killed or proved
+       equivalent and three were line gone (see above). In the test stage the combined
        top-level build took 993 s and the 15 top-level tests between 262 s
        (``top_search``) and 1,186 s (``top_handoff``), 8,635 s in all, four
        at a time. On this load the targets (lint, elab and test within
