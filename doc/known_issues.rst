@@ -596,7 +596,23 @@ routing has been run.
        systematic offset between the search cell and the tracking replica
        centre that the handoff arithmetic does not include.
    * - CI run time
-     - CI_TIME_TEXT
+     - One run of ``.ci/run`` from a fresh clone, on an 8-core machine
+       shared with other work (load average 19 to 23 throughout), took:
+       lint 9 s (it fails on the new ports that no unit uses yet), elab 40 s,
+       test 3,429 s, formal 61 s and mutants 561 s, 4,101 s (68 minutes) in
+       all. The mutants ran four at a time against their own tests only,
+       reused the ``make test`` passes as baselines and hit the compiler
+       cache for 58% of their C++ files; 25 of 28 rows were killed or proved
+       equivalent and three were line gone (see above). In the test stage the combined
+       top-level build took 993 s and the 15 top-level tests between 262 s
+       (``top_search``) and 1,186 s (``top_handoff``), 8,635 s in all, four
+       at a time. On this load the targets (lint, elab and test within
+       10 minutes, ``.ci/run`` within 30 minutes) are missed. A processor
+       budget on an idle machine has not been measured. The earlier figure
+       of 39 minutes for the whole run was taken on a lighter load. That run
+       failed ``top_host``, which still expected 0x114 to be unmapped; the
+       register map now places BLANKED_COUNT there and the test on this
+       branch uses 0x128.
    * - Processor time of a test in the combined build
      - All top-level tests share one Verilator build with one device. In
        paired runs of the first 10 ms of ``top_track`` with the same options
