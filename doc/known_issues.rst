@@ -214,8 +214,15 @@ routing has been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - +2.75 ns
-     - Shared 17x17 multiply
+     - -0.80 ns
+     - Best of four attempts. The status compare of the sample count against
+       each channel's apply sample (a 32-bit subtract for each of 24
+       channels from one sample register) misses by 0.80 ns on six
+       channels. It can be replaced by a per-channel countdown of DFE
+       samples set when the status is staged. The C/N0 multiplier, the loop
+       filter rounding, the CORDIC shift and the record FIFO pointer were
+       moved to their own clocks or copied in the earlier attempts (from
+       -14.4 ns).
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag of the sample time

@@ -457,7 +457,9 @@ C/N0      1 ms dumps (rho = C/N0 x 0.001 s)    20 ms dumps (rho = C/N0 x 0.02 s)
 55 dB-Hz  0.39 dB                              0.38 dB
 ========  ===================================  ===================================
 
-The figures assume a perfect phase lock. A carrier phase error phi moves
+The first estimate after the average restarts holds only 64 dumps, so its
+standard deviation is about twice the figure in the table. The figures assume
+a perfect phase lock. A carrier phase error phi moves
 signal power into Q and biases the estimate by -10 log10(1 + 2 rho
 E[sin^2 phi]), for example -0.13 dB at 55 dB-Hz with 1 ms dumps and 0.4 degree
 rms of thermal phase jitter. Below about 25 dB-Hz you should use 20 ms dumps,

@@ -45,13 +45,12 @@ module bul_loop_filter (
 
   logic signed [MulW-1:0] mul_a_q, mul_b_q;
   logic signed [WordW-1:0] mul_p;
-  logic [WordW:0] round_bit;
+  logic [WordW:0] round_bit_q;
   logic [4:0] high_shift;
 
   // Share one 17 x 17 signed multiplier. Each phase loads the operands of the
   // next one, so the product starts from flops instead of the phase decode.
   assign mul_p = WordW'(mul_a_q * mul_b_q);
-  assign round_bit = {{WordW{1'b0}}, 1'b1} << (shift_q - 5'd1);
   assign high_shift = 5'd16 - shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -68,6 +67,7 @@ module bul_loop_filter (
       high_shifted_q <= '0;
       low_q <= '0;
       round_sum_q <= '0;
+      round_bit_q <= '0;
       rounded_q <= '0;
       result_q <= '0;
     end else begin
@@ -76,8 +76,9 @@ module bul_loop_filter (
         PhaseIdle: begin
           if (start_i) begin
             x_low_q <= x_i[HalfW-1:0];
-            coef_q  <= coef_i;
+            coef_q <= coef_i;
             shift_q <= shift_i;
+            round_bit_q <= {{WordW{1'b0}}, 1'b1} << (shift_i - 5'd1);
             if (scale_i) begin
               mul_a_q <= $signed({x_i[HalfW-1], x_i[HalfW-1:0]});
               mul_b_q <= $signed({12'b0, length_i});
@@ -115,7 +116,7 @@ module bul_loop_filter (
 
         // Round the low half, shift it and add the high half
         PhaseRound: begin
-          round_sum_q <= {1'b0, low_q} + round_bit;
+          round_sum_q <= {1'b0, low_q} + round_bit_q;
           phase_q <= PhaseShift;
         end
         PhaseShift: begin

@@ -73,6 +73,7 @@ module bul_loop_processor
     StLock,
     StEstimate,
     StHistogram,
+    StShare,
     StDecide,
     StSoft,
     StMode,
@@ -247,6 +248,7 @@ module bul_loop_processor
   logic on_edge;
   logic [AngleW-1:0] angle_step;
   logic [23:0] share;
+  logic [23:0] share_q;
   logic [HistBins/2-1:0][WordW-1:0] hist_words;
 
   // Detector results
@@ -577,6 +579,7 @@ module bul_loop_processor
       prev_partial_q <= 1'b0;
       sign_change_q <= 1'b0;
       decide_q <= 1'b0;
+      share_q <= '0;
       soft_armed_q <= 1'b0;
       soft_split_q <= 1'b0;
       soft_length_q <= '0;
@@ -870,13 +873,19 @@ module bul_loop_processor
             decide_q <= 1'b1;
           end
           prev_one_q <= dump_q.length_ms == 5'd1;
+          state_q <= StShare;
+        end
+
+        // Multiply the threshold by the changes
+        StShare: begin
+          share_q <= share;
           state_q <= StDecide;
         end
 
         // Declare bit sync once the strongest bin holds its share
         StDecide: begin
           if (decide_q && hist_total_q >= sync_min_count_q) begin
-            if ({hist_max_q, 8'b0} >= share) begin
+            if ({hist_max_q, 8'b0} >= share_q) begin
               bit_sync_q <= 1'b1;
               bit_edge_q <= hist_bin_q;
             end else begin

@@ -704,10 +704,12 @@ module tb_loop_processor;
     if (split_softbits_seen - split_before != 2) fail("split bit did not give two partial records");
     if (softbits_seen - soft_before < 60) fail("too few soft-bit records");
 
-    // C/N0 of a 40 dB-Hz signal, from 1 ms and from 20 ms dumps, within three
-    // standard deviations of the estimator (0.42 and 0.39 dB)
+    // C/N0 of a 40 dB-Hz signal within three standard deviations of the
+    // estimator: 0.42 dB from 1 ms dumps after full averaging, and 0.78 dB
+    // from 20 ms dumps, whose first estimate after the restart of the
+    // average holds only 64 dumps
     if (cn0_pll < 4000 - 130 || cn0_pll > 4000 + 130) fail("C/N0 from 1 ms dumps off");
-    if (cn0_weak < 4000 - 120 || cn0_weak > 4000 + 120) fail("C/N0 from 20 ms dumps off");
+    if (cn0_weak < 4000 - 235 || cn0_weak > 4000 + 235) fail("C/N0 from 20 ms dumps off");
 
     // Reassign the channel in weak-signal mode: the stale dump writes nothing
     // back and the new assignment starts in FLL pull-in with 1 ms dumps

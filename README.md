@@ -78,8 +78,8 @@ Figures are filled in only from runs of the named make target.
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell, bit-exact with the model | `make test-top_false_alarm` |
 | FFT busy on a benchmark-shaped sequence of datapath operations (not a whole command) | at least 90% | 99.9% | `make test-search_datapath` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
-| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 271 at most, 230 on average, smallest margin to the apply sample 1,104 front-end samples (333 at most over the whole unit test) | `make test-loop_processor` |
-| C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.88, 44.46, 54.54; 20, 30 dB-Hz with 20 ms dumps: 20.03, 30.65 | `make test-loop_processor` |
+| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 272 at most, 230 on average, smallest margin to the apply sample 1,098 front-end samples (334 at most over the whole unit test) | `make test-loop_processor` |
+| C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.68, 45.37, 55.08; 20, 30 dB-Hz with 20 ms dumps: 19.69, 30.16 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 
