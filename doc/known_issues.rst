@@ -214,15 +214,12 @@ routing has been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - -0.80 ns
-     - Best of four attempts. The status compare of the sample count against
-       each channel's apply sample (a 32-bit subtract for each of 24
-       channels from one sample register) misses by 0.80 ns on six
-       channels. It can be replaced by a per-channel countdown of DFE
-       samples set when the status is staged. The C/N0 multiplier, the loop
-       filter rounding, the CORDIC shift and the record FIFO pointer were
-       moved to their own clocks or copied in the earlier attempts (from
-       -14.4 ns).
+     - +0.11 ns
+     - The C/N0 unit's shared multiply into its product register. Reached
+       in the fifth attempt (from -14.4 ns) by copying the record FIFO's
+       read pointer per output word, registering the C/N0 product, splitting
+       the loop filter's rounding, the CORDIC shift and the status compare
+       of the apply sample over two clocks.
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag of the sample time

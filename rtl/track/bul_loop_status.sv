@@ -17,12 +17,16 @@ module bul_loop_status
   `include "bul_assert.svh"
 
   localparam int unsigned StrobeDelay = 3;
+  localparam int unsigned HalfW = StartSampleW / 2;
 
   chan_status_t [NumChannels-1:0] shown_q;
   chan_status_t [NumChannels-1:0] staged_q;
   logic [NumChannels-1:0][StartSampleW-1:0] staged_sample_q;
   logic [NumChannels-1:0] staged_valid_q;
   logic [NumChannels-1:0] due_q;
+  logic [NumChannels-1:0][HalfW-1:0] low_q;
+  logic [NumChannels-1:0] borrow_q;
+  logic [NumChannels-1:0] low_valid_q;
   logic [StrobeDelay-1:0] strobe_q;
   logic [StartSampleW-1:0] sample_q;
 
@@ -50,14 +54,25 @@ module bul_loop_status
       staged_sample_q <= '0;
       staged_valid_q <= '0;
       due_q <= '0;
+      low_q <= '0;
+      borrow_q <= '0;
+      low_valid_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        logic [StartSampleW-1:0] distance;
+        logic [  HalfW:0] low;
+        logic [HalfW-1:0] high;
 
-        // Compare one clock ahead, then show
-        distance = sample_q - staged_sample_q[c];
-        due_q[c] <= strobe_q[StrobeDelay-2] && staged_valid_q[c] && !distance[StartSampleW-1] &&
-            distance != '0;
+        // Subtract the low half, then the high half with its borrow, then
+        // show. A status staged after the low half was taken waits for the
+        // next sample, because its low half is not valid.
+        low = {1'b0, sample_q[HalfW-1:0]} - {1'b0, staged_sample_q[c][HalfW-1:0]};
+        low_q[c] <= low[HalfW-1:0];
+        borrow_q[c] <= low[HalfW];
+        low_valid_q[c] <= strobe_q[0] && staged_valid_q[c];
+        high = sample_q[StartSampleW-1:HalfW] - staged_sample_q[c][StartSampleW-1:HalfW] -
+            HalfW'(borrow_q[c]);
+        due_q[c] <= strobe_q[1] && low_valid_q[c] && staged_valid_q[c] && !high[HalfW-1] &&
+            (high != '0 || low_q[c] != '0);
         if (strobe_q[StrobeDelay-1] && due_q[c]) begin
           shown_q[c] <= staged_q[c];
           staged_valid_q[c] <= 1'b0;
