@@ -81,9 +81,10 @@ Weaknesses and limits
    * - Item
      - State and reason
    * - Correlator dump registers in flops
-     - Each lane holds 4,272 bits of dump registers in flops, split into
-       per-field arrays of at most 4,096 bits, because the loop processor
-       reads a dump register through a combinational multiplexer.
+     - Each lane holds 4,332 bits of dump registers in flops, split into
+       per-field arrays of at most 4,096 bits, and a 253-bit read register.
+       A two-port macro would need a read request one clock earlier from
+       the loop processor.
    * - Dump closed by a stop
      - A dump closed because the loop processor stopped the channel can be
        shorter than one code period.
