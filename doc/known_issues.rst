@@ -82,7 +82,7 @@ Weaknesses and limits
      - State and reason
    * - Correlator dump registers in flops
      - Each lane holds 4,332 bits of dump registers in flops, split into
-       per-field arrays of at most 4,096 bits, and a 253-bit read register.
+       per-field arrays of at most 4,096 bits, and a 366-bit read register.
        A two-port macro would need a read request one clock earlier from
        the loop processor.
    * - Dump closed by a stop
