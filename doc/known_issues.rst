@@ -226,9 +226,10 @@ Weaknesses and limits
        front-end tests accept a status read that equals any value the model
        held in the 30 clocks before the read.
    * - Correlator dump registers in flops
-     - Each lane holds 4,272 bits of dump registers in flops, split into
-       per-field arrays of at most 4,096 bits, because the loop processor
-       reads a dump register through a combinational multiplexer.
+     - Each lane holds 4,332 bits of dump registers in flops, split into
+       per-field arrays of at most 4,096 bits, and a 366-bit read register.
+       A two-port macro would need a read request one clock earlier from
+       the loop processor.
    * - Dump closed by a stop
      - A dump closed because the loop processor stopped the channel can be
        shorter than one code period.
@@ -452,8 +453,12 @@ routing has been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - +2.75 ns
-     - Shared 17x17 multiply
+     - +0.11 ns
+     - The C/N0 unit's shared multiply into its product register. Reached
+       in the fifth attempt (from -14.4 ns) by copying the record FIFO's
+       read pointer per output word, registering the C/N0 product, splitting
+       the loop filter's rounding, the CORDIC shift and the status compare
+       of the apply sample over two clocks.
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag of the sample time
