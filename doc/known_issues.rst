@@ -70,11 +70,11 @@ Failing tests
        search, handoff, bank, refusal and lock check passes. Whether the
        limit suits the narrower loop or the commit causes a step has not
        been analysed.
-   * - ``top_search_cold3``, ``top_search_wrap``, ``top_false_alarm``
+   * - ``top_search_wrap``, ``top_false_alarm``
      - Not yet run against the block with the check and verification phases.
        The reference model follows the scheduler document and predicts the
        check and verification records after the search records.
-       ``top_search`` passes with every record equal.
+       ``top_search`` and ``top_search_cold3`` pass with every record equal.
    * - ``top_xcorr``
      - The requirements' cross-correlation case. The NumPy search of the
        capture reports PRN 26 at 2,000 Hz, away from its truth, with a peak

@@ -313,14 +313,16 @@ Verilator command on the same file list) with the seeds in the tests.
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
        the reference model record for record and with the NumPy search
-     - passes (12 records equal, best bin 1,375 Hz and cell 601 as in the
-       NumPy search, 35 s)
+     - passes (14 records equal with the check and verification records,
+       best bin 1,375 Hz and cell 601 as in the NumPy search, 35 s idle,
+       227 s under load)
    * - ``top_search_cold3``
      - The ``top_search`` testbench with 3-bit input and a cold search of
        PRN 7 and PRN 19 over ±3 kHz with two fine steps of 500 Hz, every
        record compared with the reference and PRN 7 with the NumPy search
-     - passes (24 records equal, PRN 7 best at 1,250 Hz and cell 601 as in
-       the NumPy search, 40 s)
+     - passes (28 records equal with the check and verification records,
+       PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 40 s idle,
+       288 s under load)
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        9,500 Hz, its code cell 0.25 at the region start, and an assisted
