@@ -232,6 +232,11 @@ Weaknesses and limits
        a negative largest leakage is written in its 13 bits. The reference
        model names the first such source in the order of the document and
        writes the low 13 bits of the two's complement value.
+   * - FFT busy over the benchmark command
+     - ``make fft-busy`` has not run to its end, so the 90% target of the
+       requirements is not measured on the benchmark command. The smoke run
+       in ``make test`` (two PRNs, 24 ms search, 8 ms verification) measures
+       99.0% over the whole command.
    * - Long cold search of the second design reading
      - ``top_verify_handoff`` checks the refined Doppler and code phase on a
        small cold search with 500 Hz bins (one PRN, 8 ms), where the handoff

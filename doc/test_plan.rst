@@ -440,7 +440,9 @@ Verilator command on the same file list) with the seeds in the tests.
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
      - smoke run passes (52 records equal, FFT busy 889,744 of 898,551
-       clocks, 99.0%, 621 s under load).
+       clocks, 99.0%, 621 s under load). ``make fft-busy`` was started on a
+       loaded machine and stopped after 32 minutes, before its command
+       ended, so the benchmark figure is not measured.
 
 Design review findings
 ----------------------
