@@ -70,11 +70,17 @@ Failing tests
        search, handoff, bank, refusal and lock check passes. Whether the
        limit suits the narrower loop or the commit causes a step has not
        been analysed.
-   * - ``top_search_wrap``, ``top_false_alarm``
+   * - ``top_search_wrap``
      - Not yet run against the block with the check and verification phases.
        The reference model follows the scheduler document and predicts the
        check and verification records after the search records.
        ``top_search`` and ``top_search_cold3`` pass with every record equal.
+   * - ``top_false_alarm``
+     - 26 of 96 bins alarm in the block and in the reference model (window
+       10 to 32), and 101 of the 102 records are equal. In the first check
+       record both qualifying sources give a negative predicted leakage. The
+       scheduler document makes the largest of them, -276 from PRN 12, the
+       record's largest leakage, and the block writes 0 and names PRN 11.
    * - ``top_xcorr``
      - The requirements' cross-correlation case. The NumPy search of the
        capture reports PRN 26 at 2,000 Hz, away from its truth, with a peak
@@ -231,7 +237,8 @@ Weaknesses and limits
        check record when two sources give the same largest leakage, nor how
        a negative largest leakage is written in its 13 bits. The reference
        model names the first such source in the order of the document and
-       writes the low 13 bits of the two's complement value.
+       writes the low 13 bits of the two's complement value. A negative
+       largest leakage occurs in ``top_false_alarm``.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target of the
        requirements is not measured on the benchmark command. The smoke run

@@ -342,8 +342,10 @@ Verilator command on the same file list) with the seeds in the tests.
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
-     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       70 s)
+     - fails (26 of 96 bins, the reference predicts 26, window 10 to 32,
+       but the first check record's largest leakage differs: the block
+       writes 0 from PRN 11, the scheduler document gives -276 from PRN 12.
+       101 of 102 records equal, 281 s under load)
 
    * - ``top_xcorr``
      - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,
