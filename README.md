@@ -74,7 +74,7 @@ Figures are filled in only from runs of the named make target.
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
 | Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact, best bin 1,375 Hz cell 601 in both | `make test-top_search` |
-| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell, bit-exact with the model | `make test-top_false_alarm` |
+| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell, every search record bit-exact with the model (one check record differs, see the known issues) | `make test-top_false_alarm` |
 | FFT busy on a benchmark-shaped sequence of datapath operations (not a whole command) | at least 90% | 99.9% | `make test-search_datapath` |
 | FFT busy over a whole command with check and verification, smoke run of 2 PRNs (not the benchmark) | at least 90% on the benchmark command | 99.0%, 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz, code phase 0.075 chip, PLL lock after 40 ms | `make test-top_verify_handoff` |
