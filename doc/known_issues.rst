@@ -91,9 +91,6 @@ Failing tests
        window, cell 866, another leakage lobe of PRN 1 that the check never
        tested. The block writes the same records as the reference model, so
        the rule of the specification reports a false peak.
-   * - ``top_xcorr_swap``
-     - The block has no check or verification phase yet. The reference model
-       reports no false peak.
    * - ``top_search_abort``
      - An abort in a leakage pass of the check phase releases the region in
        741 clocks with the records before it equal to the reference model.

@@ -376,11 +376,12 @@ Verilator command on the same file list) with the seeds in the tests.
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
        strong one is searched in PRN order. The false peak that mirrors
        109.05 chips lies at 84.49 chips.
-     - fails. The NumPy search finds PRN 1 at 0 Hz, cell 666, peak to mean
-       6.52, leakage alone 6.64. The reference model rejects two candidates,
-       passes a third at 3,000 Hz that verification does not confirm, and
-       reports no false peak. The block has no check or verification phase
-       yet.
+     - passes (68 records equal, 1,029 s under load). The NumPy search finds
+       PRN 1 at 0 Hz, cell 666, peak to mean 6.52, leakage alone 6.64. The
+       check rejects two candidates and passes a third at 3,000 Hz, which the
+       verification does not confirm, so no false peak is reported. With the
+       check disabled PRN 1 is confirmed at 0 Hz, cell 667. The true PRN 1 is
+       never a candidate.
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3 from two ms before the capture, and the commands searching
