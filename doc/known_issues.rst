@@ -70,11 +70,6 @@ Failing tests
        search, handoff, bank, refusal and lock check passes. Whether the
        limit suits the narrower loop or the commit causes a step has not
        been analysed.
-   * - ``top_search_wrap``
-     - Not yet run against the block with the check and verification phases.
-       The reference model follows the scheduler document and predicts the
-       check and verification records after the search records.
-       ``top_search`` and ``top_search_cold3`` pass with every record equal.
    * - ``top_false_alarm``
      - 26 of 96 bins alarm in the block and in the reference model (window
        10 to 32), and 101 of the 102 records are equal. In the first check

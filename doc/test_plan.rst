@@ -330,7 +330,8 @@ Verilator command on the same file list) with the seeds in the tests.
        code wrap. Code Doppler moves the peak by 0.54 cell, so the last block
        is accumulated with a cell offset of 1 and its raw peak at index 2,047
        lands in cell 0. A 7-segment capture-out is compared as well.
-     - passes (record equal, peak in cell 0 as in the NumPy search, 210 s,
+     - passes (3 records equal with the check and verification records,
+       peak in cell 0 as in the NumPy search, 210 s idle, 596 s under load,
        long)
    * - ``top_acq``
      - Reset during capture, capture-out with and without an error response,
