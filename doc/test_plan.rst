@@ -338,7 +338,9 @@ Verilator command on the same file list) with the seeds in the tests.
        abort in mid-search with the release time, capture refused on an owned
        region, error response on a result write, reset during capture-out,
        search without a verification span
-     - passes (26 ms of block time, about 100 s)
+     - passes (26 ms of block time, about 100 s). Last run with the
+       reference model of the three phases but before the block's check and
+       verification phases were merged.
    * - ``top_false_alarm``
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
