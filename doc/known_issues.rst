@@ -104,6 +104,12 @@ Failing tests
        The reference model follows the scheduler document and predicts the
        check and verification records after the search records.
        ``top_search`` passes with every record equal.
+   * - ``top_false_alarm``
+     - 26 of 96 bins alarm in the block and in the reference model (window
+       10 to 32), and 101 of the 102 records are equal. In the first check
+       record both qualifying sources give a negative predicted leakage. The
+       scheduler document makes the largest of them, -276 from PRN 12, the
+       record's largest leakage, and the block writes 0 and names PRN 11.
    * - ``top_xcorr``
      - The requirements' cross-correlation case. The NumPy search of the
        capture reports PRN 26 at 2,000 Hz, away from its truth, with a peak
@@ -114,9 +120,6 @@ Failing tests
        window, cell 866, another leakage lobe of PRN 1 that the check never
        tested. The block writes the same records as the reference model, so
        the rule of the specification reports a false peak.
-   * - ``top_xcorr_swap``
-     - The block has no check or verification phase yet. The reference model
-       reports no false peak.
    * - ``top_search_abort``
      - An abort in a leakage pass of the check phase releases the region in
        741 clocks with the records before it equal to the reference model.
@@ -400,7 +403,13 @@ Weaknesses and limits
        check record when two sources give the same largest leakage, nor how
        a negative largest leakage is written in its 13 bits. The reference
        model names the first such source in the order of the document and
-       writes the low 13 bits of the two's complement value.
+       writes the low 13 bits of the two's complement value. A negative
+       largest leakage occurs in ``top_false_alarm``.
+   * - FFT busy over the benchmark command
+     - ``make fft-busy`` has not run to its end, so the 90% target of the
+       requirements is not measured on the benchmark command. The smoke run
+       in ``make test`` (two PRNs, 24 ms search, 8 ms verification) measures
+       99.0% over the whole command.
    * - Long cold search of the second design reading
      - ``top_verify_handoff`` checks the refined Doppler and code phase on a
        small cold search with 500 Hz bins (one PRN, 8 ms), where the handoff

@@ -391,14 +391,16 @@ Verilator command on the same file list) with the seeds in the tests.
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
        the reference model record for record and with the NumPy search
-     - passes (12 records equal, best bin 1,375 Hz and cell 601 as in the
-       NumPy search, 35 s)
+     - passes (14 records equal with the check and verification records,
+       best bin 1,375 Hz and cell 601 as in the NumPy search, 35 s idle,
+       227 s under load)
    * - ``top_search_cold3``
      - The ``top_search`` testbench with 3-bit input and a cold search of
        PRN 7 and PRN 19 over ±3 kHz with two fine steps of 500 Hz, every
        record compared with the reference and PRN 7 with the NumPy search
-     - passes (24 records equal, PRN 7 best at 1,250 Hz and cell 601 as in
-       the NumPy search, 40 s)
+     - passes (28 records equal with the check and verification records,
+       PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 40 s idle,
+       288 s under load)
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        9,500 Hz, its code cell 0.25 at the region start, and an assisted
@@ -406,14 +408,17 @@ Verilator command on the same file list) with the seeds in the tests.
        code wrap. Code Doppler moves the peak by 0.54 cell, so the last block
        is accumulated with a cell offset of 1 and its raw peak at index 2,047
        lands in cell 0. A 7-segment capture-out is compared as well.
-     - passes (record equal, peak in cell 0 as in the NumPy search, 210 s,
+     - passes (3 records equal with the check and verification records,
+       peak in cell 0 as in the NumPy search, 210 s idle, 596 s under load,
        long)
    * - ``top_acq``
      - Reset during capture, capture-out with and without an error response,
        abort in mid-search with the release time, capture refused on an owned
        region, error response on a result write, reset during capture-out,
        search without a verification span
-     - passes (26 ms of block time, about 100 s)
+     - passes (26 ms of block time, about 100 s). Last run with the
+       reference model of the three phases but before the block's check and
+       verification phases were merged.
    * - ``top_false_alarm``
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
@@ -457,6 +462,10 @@ Verilator command on the same file list) with the seeds in the tests.
        record (stated at most 14.2), the dump and result rings 4 records at
        10.0 clocks per record, the W-channel limit. Under the full load no
        record was lost (168 measurement, 179 dump and 25 result records)
+     - fails (26 of 96 bins, the reference predicts 26, window 10 to 32,
+       but the first check record's largest leakage differs: the block
+       writes 0 from PRN 11, the scheduler document gives -276 from PRN 12.
+       101 of 102 records equal, 281 s under load)
 
    * - ``top_xcorr``
      - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,
@@ -487,11 +496,12 @@ Verilator command on the same file list) with the seeds in the tests.
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
        strong one is searched in PRN order. The false peak that mirrors
        109.05 chips lies at 84.49 chips.
-     - fails. The NumPy search finds PRN 1 at 0 Hz, cell 666, peak to mean
-       6.52, leakage alone 6.64. The reference model rejects two candidates,
-       passes a third at 3,000 Hz that verification does not confirm, and
-       reports no false peak. The block has no check or verification phase
-       yet.
+     - passes (68 records equal, 1,029 s under load). The NumPy search finds
+       PRN 1 at 0 Hz, cell 666, peak to mean 6.52, leakage alone 6.64. The
+       check rejects two candidates and passes a third at 3,000 Hz, which the
+       verification does not confirm, so no false peak is reported. With the
+       check disabled PRN 1 is confirmed at 0 Hz, cell 667. The true PRN 1 is
+       never a candidate.
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3 from two ms before the capture, and the commands searching
@@ -553,7 +563,9 @@ Verilator command on the same file list) with the seeds in the tests.
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
      - smoke run passes (52 records equal, FFT busy 889,744 of 898,551
-       clocks, 99.0%, 621 s under load).
+       clocks, 99.0%, 621 s under load). ``make fft-busy`` was started on a
+       loaded machine and stopped after 32 minutes, before its command
+       ended, so the benchmark figure is not measured.
 
 Design review findings
 ----------------------
