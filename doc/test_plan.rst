@@ -941,7 +941,7 @@ combined build.
      - 32 dumps, 32 measurements, 22 status reads and 5 gain changes
        bit-exact, 8 banks applied. PLL lock 12 ms after the start and held
        through seven retunes. Largest change of carrier phase error across a
-       retune 0.0063 cycle, rms change between other epochs 0.0027 cycle,
+       retune 0.0073 cycle, rms change between other epochs 0.0027 cycle,
        bound 0.0145 cycle
      - passes
    * - ``top_dfe_jammers``
@@ -963,7 +963,7 @@ combined build.
        bit-exact. Settled codes 20, 32 and 44 for 2-bit input at +12, 0 and
        -12 dB (ideal 20.3, 32.3, 44.3), 30, 42 and 54 for 3-bit (ideal 29.8,
        41.8, 53.8), 25 at the limit of 25. Held at 32 and 42 through a 6 dB
-       step, then 26 and 35 after the release
+       step, then 26 and 36 after the release
      - passes
 
 Long tests

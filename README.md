@@ -80,7 +80,7 @@ Figures are filled in only from runs of the named make target.
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 167 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 157 at most, 135 on average | `make test-loop_processor` |
-| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0063 cycle, every record bit-exact | `make test-top_dfe_retune` |
+| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0073 cycle, every record bit-exact | `make test-top_dfe_retune` |
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
