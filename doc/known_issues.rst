@@ -49,7 +49,7 @@ Failing tests
      - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
        the blanker at 6 in 8 and the AGC started from manual gain 32. Every
        record and status read is bit-exact, but nearly every sample is
-       largest, the blanker fires continuously (169,463 samples blanked in
+       largest, the blanker fires continuously (169,471 samples blanked in
        10 ms), no AGC window completes because blanked samples do not count,
        and the gain never falls. The DFE output stays zero and the block
        never leaves this state, as the unit document specifies it. Started
@@ -164,15 +164,16 @@ Weaknesses and limits
        sit far above the target share times the window (``top_dfe_pulses``
        uses 14 in 16). The unit document gives no guidance.
    * - Front-end test run times
-     - In the combined build, on a machine shared with other runs, the
-       front-end tests took 164 s (``top_dfe_exact3``), 203 s
-       (``top_dfe_exact``), 316 s (``top_dfe_jammers``), 419 s
-       (``top_dfe_pulses``), 420 s (``top_dfe_agc``), 546 s
-       (``top_dfe_retune``) and 724 s (``top_dfe_notch``). Built on its own,
-       ``top_dfe_notch`` took 132 s and ``top_dfe_retune`` 138 s, so the
-       combined build runs them about three times slower in processor time
-       (371 s against 129 s for ``top_dfe_notch``). The tracking tests need
-       tens of milliseconds of signal for PLL lock with the loops set wide.
+     - In the combined build, on a machine shared with other runs, the last
+       runs of the front-end tests took 98 s (``top_dfe_exact``), 184 s
+       (``top_dfe_exact3``), 185 s (``top_dfe_jammers``), 310 s
+       (``top_dfe_agc``), 347 s (``top_dfe_pulses``), 358 s
+       (``top_dfe_retune``) and 724 s (``top_dfe_notch``, an earlier build).
+       Built on its own, ``top_dfe_notch`` took 132 s and ``top_dfe_retune``
+       138 s. The tracking tests need tens of milliseconds of signal for PLL
+       lock with the loops set wide, so ``top_dfe_notch`` (40 ms) and
+       ``top_dfe_retune`` (34 ms) are beyond a few minutes on a loaded
+       machine.
    * - DFE output observed through the dumps
      - The DFE output has no port, and the top-level tests see it only
        through the correlator dumps of the running channels and through the

@@ -920,7 +920,7 @@ combined build.
      - Status
    * - ``top_dfe_exact``
      - 22 dumps, 24 measurements and 65 status reads bit-exact, but the
-       blanker fired on nearly every sample (169,463 blanked in 10 ms), no
+       blanker fired on nearly every sample (169,471 blanked in 10 ms), no
        AGC window completed and the gain stayed at 32, so the AGC and notch 1
        were never exercised (see *Known issues*)
      - fails
