@@ -167,7 +167,7 @@ Weaknesses and limits
      - In the combined build, on a machine shared with other runs, the last
        runs of the front-end tests took 98 s (``top_dfe_exact``), 184 s
        (``top_dfe_exact3``), 185 s (``top_dfe_jammers``), 310 s
-       (``top_dfe_agc``), 347 s (``top_dfe_pulses``), 358 s
+       (``top_dfe_agc``), 219 s (``top_dfe_pulses``), 358 s
        (``top_dfe_retune``) and 724 s (``top_dfe_notch``, an earlier build).
        Built on its own, ``top_dfe_notch`` took 132 s and ``top_dfe_retune``
        138 s. The tracking tests need tens of milliseconds of signal for PLL
