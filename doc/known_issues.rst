@@ -55,17 +55,6 @@ Failing tests
        never leaves this state, as the unit document specifies it. Started
        from gain 0 instead, the AGC came up from below and settled at 8.
        ``top_dfe_exact3`` covers the bit-exactness with every stage active.
-   * - ``top_dfe_notch``
-     - One satellite at 50 dB-Hz and a 20 dB J/N jammer 47 kHz above it,
-       3-bit input with AGC. Every record, gain change and status read is
-       bit-exact. Without the notch no record reached PLL lock. With notch 0
-       on, it found the jammer within 62 Hz, the channel locked 12 ms after
-       its restart and held lock with a code error below 0.031 chip, but the
-       mean carrier Doppler error over the 8 locked records was -1.86 Hz
-       against the limit of 1.5 Hz taken from ``top_track``. Whether this is
-       the noise of an 8-record mean of a 46 Hz PLL at the reduced C/N0 of a
-       3-bit converter under the jammer, or a bias from the notch, has not
-       been analysed.
    * - ``top_dfe_jammers``
      - A fixed jammer 180 kHz below the carrier and one 90 kHz above it
        that sweeps ±4 kHz, both 15 dB J/N, with both notches adapting at
@@ -73,7 +62,7 @@ Failing tests
        notch 1 follows the moving jammer within 290 Hz, but notch 0
        settles 1.4 to 1.9 kHz above the fixed jammer at every read against a
        tolerance of 1 kHz, where it removes only about 22 dB of it. With one
-       jammer (``top_dfe_notch``) notch 0 settled 62 Hz from it, so the
+       jammer (``top_dfe_notch``) notch 0 settled 62 to 75 Hz from it, so the
        specified gradient appears to be biased by the second tone. The
        channel still locked.
    * - ``top_code_jitter``
@@ -155,6 +144,14 @@ Weaknesses and limits
      - The reference model in the DFE unit testbench was written from the
        unit document by the unit's designer, like the other unit
        testbenches. Its front-end model assumes 1 dB per gain code.
+   * - Mean Doppler limit of ``top_dfe_notch``
+     - The test takes the mean carrier Doppler error over the 8 records
+       after PLL lock against the 1.5 Hz limit of ``top_track``. The last run
+       gave -1.17 Hz and passes. A run before the last DFE and host merges,
+       with the same stimulus but slightly different write timing, gave
+       -1.86 Hz and failed, so the limit sits within the noise of an
+       8-record mean of a 46 Hz PLL at the reduced C/N0 of a 3-bit converter
+       under the jammer. Whether the notch adds a bias has not been analysed.
    * - Blanker threshold against the AGC target
      - The blanker counts samples of the largest magnitude, and the AGC
        keeps about a third of the samples there (target 0x5555). A window
@@ -168,7 +165,7 @@ Weaknesses and limits
        runs of the front-end tests took 98 s (``top_dfe_exact``), 184 s
        (``top_dfe_exact3``), 185 s (``top_dfe_jammers``), 310 s
        (``top_dfe_agc``), 219 s (``top_dfe_pulses``), 358 s
-       (``top_dfe_retune``) and 724 s (``top_dfe_notch``, an earlier build).
+       (``top_dfe_retune``) and 335 s (``top_dfe_notch``).
        Built on its own, ``top_dfe_notch`` took 132 s and ``top_dfe_retune``
        138 s. The tracking tests need tens of milliseconds of signal for PLL
        lock with the loops set wide, so ``top_dfe_notch`` (40 ms) and

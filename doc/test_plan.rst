@@ -933,10 +933,11 @@ combined build.
    * - ``top_dfe_notch``
      - 36 dumps, 36 measurements, 16 status reads and 7 gain changes
        bit-exact. Without the notch 0 of 15 records in PLL lock. With the
-       notch, NOTCH0_FOUND 48,594.8 Hz for a jammer at 48,657.0 Hz, PLL lock
+       notch, NOTCH0_FOUND 48,582.4 Hz for a jammer at 48,657.0 Hz, PLL lock
        12 ms after the restart and held, code error up to 0.031 chip, mean
-       Doppler error -1.86 Hz over 8 locked records
-     - fails (mean Doppler error)
+       Doppler error -1.17 Hz over 8 locked records (an earlier run gave
+       -1.86 Hz, see *Known issues*)
+     - passes
    * - ``top_dfe_retune``
      - 32 dumps, 32 measurements, 22 status reads and 5 gain changes
        bit-exact, 8 banks applied. PLL lock 12 ms after the start and held
