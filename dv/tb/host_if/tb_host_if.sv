@@ -1571,6 +1571,7 @@ module tb_host_if;
         owners: 3'b101,
         time_tag_ms: 32'd99,
         wrap_offset: 18'h2_1234,
+        num_segments: 5'd4,
         refused: 1'b1
     };
     for (int a = 'h34C; a <= 'h354; a += 4) axil_read(16'(a), d);
