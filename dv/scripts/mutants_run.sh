@@ -23,6 +23,7 @@ out="build/mutants"
 cores="$(nproc 2>/dev/null || echo 2)"
 jobs="${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 2 ))}"
 limit="${MUTANT_TIMEOUT:-600}"
+proof_limit="${MUTANT_PROOF_TIMEOUT:-1800}"
 proofs="${MUTANT_PROOFS:-dv/mutants/equivalence}"
 
 # Copy the sources that a test reads into a scratch folder
@@ -148,7 +149,7 @@ prove_equivalent() {
     tool="sby"
   fi
   sed "s|@GOLD@|$root|g; s|@GATE@|$root/$dir|g" "$proof" >"$dir/$(basename "$proof")"
-  timeout --kill-after=10 "$limit" "$tool" -f -d "$dir/proof" "$dir/$(basename "$proof")" \
+  timeout --kill-after=10 "$proof_limit" "$tool" -f -d "$dir/proof" "$dir/$(basename "$proof")" \
     >"$dir/proof.log" 2>&1
   status=$?
   if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$dir/proof.log"; then
@@ -228,10 +229,10 @@ fi
 
 # Run the baselines first, then the mutants, several at a time
 stage=$SECONDS
-for test in "${tests[@]}"; do echo "--baseline $test"; done | xargs -P "$jobs" -L 1 bash "$0"
+for test in "${tests[@]}"; do echo "--baseline $test"; done | xargs -r -P "$jobs" -L 1 bash "$0"
 echo "mutants: baselines took $((SECONDS - stage)) s"
 stage=$SECONDS
-for id in "${selected[@]}"; do echo "--mutant $id"; done | xargs -P "$jobs" -L 1 bash "$0"
+for id in "${selected[@]}"; do echo "--mutant $id"; done | xargs -r -P "$jobs" -L 1 bash "$0"
 echo "mutants: mutants took $((SECONDS - stage)) s, $jobs at a time"
 if command -v ccache >/dev/null; then
   ccache --show-stats 2>/dev/null | grep -i -E "^ *(hits|misses)" | head -n 2 | sed "s/^ */mutants: ccache /"
