@@ -45,11 +45,10 @@ Findings
        best candidates of other PRNs, leakage passes issued and judged,
        rejected candidates followed by the next rank. Passing.
        ``search_datapath``: leakage power of a replica against its own and
-       another PRN's code, bit-exact with the unit model. Passing. The
-       requirements' case itself is a top-level test.
-     - No passing test. Under the specified rule the requirements' case
-       still reports a cross-correlation peak of PRN 26, which the known
-       issues describe.
+       another PRN's code, bit-exact with the unit model. Passing. At the
+       top level, ``top_xcorr`` and its variants run the requirements' case
+       cold, with PRN 1 tracked and in both PRN orders (results in the known
+       issues).
    * - 3
      - A benchmark command with no disjoint verification span waits
        forever on a capture it blocks, or leaves the FFT idle.
@@ -177,11 +176,10 @@ Second reading
      - ``search_scheduler``: verification grid around each candidate,
        Doppler and code interpolation, confirmation, and handoff fields
        computed from the refined Doppler and code fraction. Passing, with
-       scripted accumulator results.
-     - ``top_verify_handoff`` (cold search with 500 Hz bins, satellite
-       240 Hz from the nearest bin, handoff Doppler 14 Hz and code phase
-       0.075 chip from the truth, PLL lock). Passing. The long cold search
-       of 32 PRNs is not run.
+       scripted accumulator results. ``top_verify_handoff`` (cold search
+       with 500 Hz bins, satellite 240 Hz from the nearest bin, handoff
+       Doppler 14 Hz and code phase 0.075 chip from the truth, PLL lock).
+       The long cold search of 32 PRNs is not run.
    * - R6
      - A ring region's time tag is its oldest sample, but the channels were
        latched at the capture start, so the leakage replica of a tracked
@@ -192,6 +190,6 @@ Second reading
        Doppler before the leakage pass.
      - ``search_scheduler``: two channels latched 20 and 25 ms after the
        span start, their replica phases carried back to the span start with
-       their code rates and compared with the reference. Passing.
-     - No passing test. The ring test needs a tracked channel with a
-       non-zero C/N0, which reads zero until the estimator is built.
+       their code rates and compared with the reference. Passing. At the
+       top level ``top_ring_latch`` runs a ring frozen at ms 80 with the
+       strong satellite tracked at 3,080 Hz (result in the known issues).

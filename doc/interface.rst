@@ -345,19 +345,19 @@ Word   Bits    Field            Meaning
 4..7   34:24   code_cell        Peak code cell, 2,048 cells per code period
 ====== ======= ================ ===========================================
 
-====== ======= ================ ===========================================
-Phase  Bits    Field            Meaning
-====== ======= ================ ===========================================
-1      w4 36:35 rank            Candidate rank within its PRN, 0 strongest
-1      w5 12:0 leak_log         Largest predicted leakage, 1/256 octave
-1      w5 21:16 sources         Number of qualifying stronger sources
-1      w5 29:24 source          Source of the largest leakage: channel 0 to
-                                23, or 32 + PRN - 1 of a candidate
-1      w5 31   any_source       At least one source qualified
-2      w4 39:35 code_frac       Refined code offset in 1/16 cell, signed,
-                                added to word 4's code_cell
-2      w5 63:35 refined_doppler Interpolated Doppler in Hz, signed
-====== ======= ================ ===========================================
+======= ======== ================ ==========================================
+Phase   Bits     Field            Meaning
+======= ======== ================ ==========================================
+1       w4 36:35 rank             Candidate rank within its PRN, 0 strongest
+1       w5 12:0  leak_log         Largest predicted leakage, 1/256 octave
+1       w5 21:16 sources          Number of qualifying stronger sources
+1       w5 29:24 source           Source of the largest leakage: channel 0
+                                  to 23, or 32 + PRN - 1 of a candidate
+1       w5 31    any_source       At least one source qualified
+2       w4 39:35 code_frac        Refined code offset in 1/16 cell, signed,
+                                  added to word 4's code_cell
+2       w5 63:35 refined_doppler  Interpolated Doppler in Hz, signed
+======= ======== ================ ==========================================
 
 Measurement
 ~~~~~~~~~~~

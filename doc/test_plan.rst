@@ -423,8 +423,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
-     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       70 s)
+     - fails (26 of 96 bins, the reference predicts 26, window 10 to 32,
+       but two check and verification records differ from the reference
+       model, see the known issues)
    * - ``top_host_rings``
      - Ring cases from the interface specification and the register map,
        with malformed commands as the record source: SIZE_LOG2 of 0 (two
@@ -443,8 +444,9 @@ Verilator command on the same file list) with the seeds in the tests.
        full for four epochs (every epoch numbers its 24 records, sequence
        gaps equal ``DROPPED``, the epoch of each record follows from its
        sequence number)
-     - passes (70 checks, 25 ms of block time, 105 s of processor time,
-       before the address rule was added to the check)
+     - passed on its own work (70 checks, 25 ms of block time, 105 s of
+       processor time). In the integrated block the dump ring loses 11
+       records under the all-rings case, see the known issues
    * - ``top_ring_rate``
      - The record rate of the measurement ring over the 24 records of one
        epoch and of the dump and result rings over a FIFO of records held
@@ -461,11 +463,9 @@ Verilator command on the same file list) with the seeds in the tests.
        to 41 clocks the measurement ring wrote 24 records at 12.6 clocks per
        record (stated at most 14.2), the dump and result rings 4 records at
        10.0 clocks per record, the W-channel limit. Under the full load no
-       record was lost (168 measurement, 179 dump and 25 result records)
-     - fails (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       but the first check record's largest leakage differs: the block
-       writes 0 from PRN 11, the scheduler document gives -276 from PRN 12.
-       101 of 102 records equal, 281 s under load)
+       record was lost (168 measurement, 179 dump and 25 result records).
+       In the integrated block the dump ring loses 11 records under the full
+       load, see the known issues
 
    * - ``top_xcorr``
      - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,

@@ -141,25 +141,25 @@ The estimator, histogram and soft-bit state of the sections below is added to
 it. The wide values are held in a 1,024 x 32 two-port RAM behind
 ``bul_sram_2p``, 32 words per channel at address 32 c + w.
 
-=====  ==========================================================
-Word   Contents
-=====  ==========================================================
-0      ``freq``
-1      ``rate``
-2      ``code``
-3      ``{prev_angle, pll_metric}``
-4      ``{fll_metric, pll_count, fll_count}``
-5      ``carrier_word``
-6      ``code_word``
-7      ``bit_number``
-8, 9   ``power_i``, low word first
-10, 11 ``power_q``, low word first
-12     ``soft_i``
-13     ``soft_q``
-14     ``{hist_max, hist_total}``
-16-25  ``hist[2 j + 1]`` in bits 31:16 and ``hist[2 j]`` in bits 15:0 of
-       word 16 + j
-=====  ==========================================================
+======  ==========================================================
+Word    Contents
+======  ==========================================================
+0       ``freq``
+1       ``rate``
+2       ``code``
+3       ``{prev_angle, pll_metric}``
+4       ``{fll_metric, pll_count, fll_count}``
+5       ``carrier_word``
+6       ``code_word``
+7       ``bit_number``
+8, 9    ``power_i``, low word first
+10, 11  ``power_q``, low word first
+12      ``soft_i``
+13      ``soft_q``
+14      ``{hist_max, hist_total}``
+16-25   ``hist[2 j + 1]`` in bits 31:16 and ``hist[2 j]`` in bits 15:0 of
+        word 16 + j
+======  ==========================================================
 
 The valid flag, ``assignment``, ``prev_valid``, ``mode``, the lock flags,
 ``cn0``, ``cn0_count``, ``cn0_length``, ``bit_sync``, ``bit_edge``,

@@ -18,7 +18,8 @@ and nothing crosses a clock boundary.
                            │              │                        bul_nca (floor, threshold, peaks)
                            │              ▼ handoff
                            └──► bul_corr_lane x2 (24 channels) ◄──► bul_loop_processor
-                                     ▲ measurement latch              (FLL, PLL, DLL, lock)
+                                     ▲ measurement latch              (FLL, PLL, DLL, lock,
+                                                                       C/N0, bit sync, soft bits)
                            bul_time_base (sample counter, epochs, time mark, PPS)
 
  bul_host_if: AXI4-Lite registers with shadow, pending and active banks, generation
@@ -28,14 +29,20 @@ and nothing crosses a clock boundary.
 
 ## Features
 
-- Front end: 2- or 3-bit sign and magnitude input, 32-bit IF NCO mix,
-  half-band decimation to 8.184 MS/s complex, 4-bit requantization.
+- Front end: 2- or 3-bit sign and magnitude input, a pulse blanker, AGC
+  histograms and a gain loop on `fe_gain_o`, 32-bit IF NCO mix, half-band
+  decimation to 8.184 MS/s complex, two adaptive notch filters retuned
+  through the generation commit, 4-bit requantization.
 - Acquisition: resampling to exactly 2,048 two-bit samples per millisecond,
   a 1 Mbit capture buffer with snapshot and ring regions and ownership, a
   2,048-point FFT with block floating point, coherent summing before
   FFT-IFFT with two fine-frequency lanes, Doppler by spectrum rotation, a
   non-coherent accumulator with code-Doppler compensation, noise floor,
-  threshold and top-four peaks per bin, and a command-driven scheduler.
+  threshold and top-four peaks per bin, and a command-driven scheduler that
+  runs each command in search, check and verification phases: candidates are
+  checked against tracked channels and stronger candidates by leakage passes
+  through the FFT, survivors are searched again on a disjoint span, and
+  handoffs use the interpolated Doppler and code phase.
 - Tracking: 24 channels on two time-shared correlator lanes with carrier and
   code NCOs, five complex correlators with a soft replica at chip edges,
   FLL, PLL and DLL loops with lock detection, C/N0 estimation, bit sync from
@@ -67,6 +74,8 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, for the units listed in `dv/mutants/units_in_ci.txt`. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz against the thermal-noise expressions, outside CI (`JITTER_MS` sets the length, 2,000 ms by default, hours of simulation). |
+| `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
+| `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
 
 ## Measured results
 
@@ -76,34 +85,35 @@ Figures are filled in only from runs of the named make target.
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
 | Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact, best bin 1,375 Hz cell 601 in both | `make test-top_search` |
-| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell, every search record bit-exact with the model (one check record differs, see the known issues) | `make test-top_false_alarm` |
-| FFT busy on a benchmark-shaped sequence of datapath operations (not a whole command) | at least 90% | 99.9% | `make test-search_datapath` |
-| FFT busy over a whole command with check and verification, smoke run of 2 PRNs (not the benchmark) | at least 90% on the benchmark command | 99.0%, 52 records bit-exact with the model | `make test-top_fft_busy` |
-| Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz, code phase 0.075 chip, PLL lock after 40 ms | `make test-top_verify_handoff` |
+| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell; two check and verification records differ from the model, so the test fails (see the known issues) | `make test-top_false_alarm` |
+| FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 99.66% and 99.92% | `make test-search_scheduler` |
+| Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | RESULT_VERIFY | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
+| Abort to region release in each phase of a command | within 8,192 clocks | search 3,030, check (during a leakage pass) 762, verification 1,020, capture-out 96 clocks | `make test-top_search_abort` |
+| FFT busy over a whole two-PRN command at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 99.02%, 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
-| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0063 cycle, every record bit-exact | `make test-top_dfe_retune` |
-| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 157 at most, 135 on average | `make test-loop_processor` |
-| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0073 cycle, every record bit-exact | `make test-top_dfe_retune` |
-| AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
+| Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
+| 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | 11 dump records lost, fails (see the known issues) | `make test-top_ring_rate` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 272 at most, 230 on average, smallest margin to the apply sample 1,098 front-end samples (334 at most over the whole unit test) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.68, 45.37, 55.08; 20, 30 dB-Hz with 20 ms dumps: 19.69, 30.16 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
-| Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
-| 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost over 6 ms (no sequence gap, `DROPPED` unchanged) | `make test-top_ring_rate` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
-| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip with the 8-bit replica weight, fails | `make test-top_code_jitter` |
-| C/N0 estimate after about 70 dumps of 1 ms at 35, 40 and 45 dB-Hz | within three standard deviations of the stated accuracy (±2.9, ±2.4, ±2.2 dB) of the level less the 2-bit quantizer and cross-correlation (34.25, 39.27, 44.33 dB-Hz) | 35.14, 38.53, 42.78 dB-Hz | `make test-top_bitsync` |
-| Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records, two 20 ms dumps on bit edges, two soft bits with the sent sign | `make test-top_weak` |
-| Mean carrier Doppler error over 8 ms after a loop-bandwidth commit on a handed-off channel | below 2.4 Hz, derived from the loop's noise | +2.06 Hz | `make test-top_handoff` |
+| DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip, fails | `make test-top_code_jitter` |
+| Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | RESULT_WEAK | `make test-top_weak` |
+| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0073 cycle, every record bit-exact | `make test-top_dfe_retune` |
+| Narrowband jammer that prevents lock without the notch | the notch finds it and a 50 dB-Hz channel locks and holds | without the notch 0 of 15 records locked; with it locked after 12 ms, mean Doppler error -1.19 Hz | `make test-top_dfe_notch` |
+| AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
+| Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 
-Not measured yet: detection probability against the NumPy search over 200
-trials, FFT busy over a whole benchmark command, carrier and code jitter at
-50 and 25 dB-Hz to the confidence that `make jitter` asks for, and placement
-and routing. Slow-corner slack before placement for
-each unit is listed in `doc/known_issues.rst` (measured with
-`make synth DESIGN_NAME=<unit>`).
+Not measured yet: detection probability over 200 trials (`make detection`,
+built but not run), FFT busy over the benchmark command at the top level
+(`make fft-busy`, not run to its end), carrier and code jitter at 50 and
+25 dB-Hz to the confidence that `make jitter` asks for, and placement and
+routing. Slow-corner slack before placement for each unit is listed in
+`doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
+Three units miss the clock there: `bul_host_if`, `bul_search_scheduler` and
+`bul_dfe`.
 
 ## Known issues
 
