@@ -7,7 +7,8 @@ cd "$root"
 
 known_file="dv/known_failures.txt"
 cores="$(nproc 2>/dev/null || echo 2)"
-jobs="${TEST_JOBS:-$(( cores > 3 ? cores / 2 : 2 ))}"
+# Run one simulation per processor, every simulation is single-threaded
+jobs="${TEST_JOBS:-$(( cores > 2 ? cores : 2 ))}"
 mkdir -p build/test
 
 is_known() {
