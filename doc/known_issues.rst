@@ -176,6 +176,16 @@ Failing tests
        dumps, so the channel cannot qualify as a stronger source. The block
        and the reference model then both report PRN 26 at a false peak. The
        test must let the channel publish a C/N0 before the capture.
+   * - ``top_xcorr``
+     - The requirements' cross-correlation case run cold and assisted. The
+       block does not report PRN 26's false peak: its verification phase
+       rejects the candidate at -1,000 Hz (status 7), because a verification
+       peak confirms only within 2 cells of the checked cell. The reference
+       model does not follow that rule yet and confirms the neighbouring
+       leakage lobe at cell 866, so the records differ and the test fails.
+       The true PRN 26 peak (4,000 Hz, 604.03 chips at 25 dB-Hz through
+       echoes) never becomes a candidate in the 32 ms search.
+       ``top_xcorr_swap`` (PRN orders swapped) passes.
 
 Weaknesses and limits
 ---------------------
