@@ -89,11 +89,14 @@ Targets not met or not measured
        count once per epoch instead of in every entry.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
-       within 30 minutes. The last measured run is given in the README. The
-       test stage is dominated by the top-level tests, which need tens of
-       milliseconds of signal each at about 20,000 clocks per processor
-       second, and on a 2-core machine the suite would take several times
-       longer than on the 8-core machine it was measured on.
+       within 30 minutes. On the 8-core machine, with eight simulations at a
+       time, ``make test`` took 3,422 s (57 minutes) for 47 tests, and
+       ``make mutants`` about 12 minutes. The longest tests are
+       ``top_weak`` (1,601 s for 135 ms of signal), ``top_ring_latch``
+       (1,312 s) and ``top_bitsync`` (1,259 s). The top-level tests run at
+       about 8,000 to 20,000 clocks per processor second in the combined
+       build, and on a 2-core machine the test stage would take about four
+       times as long, beyond the 120-minute limit of a CI run.
 
 Failing tests
 -------------

@@ -87,7 +87,7 @@ Figures are filled in only from runs of the named make target.
 | Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact, best bin 1,375 Hz cell 601 in both | `make test-top_search` |
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell; two check and verification records differ from the model, so the test fails (see the known issues) | `make test-top_false_alarm` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 99.66% and 99.92% | `make test-search_scheduler` |
-| Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | RESULT_VERIFY | `make test-top_verify_handoff` |
+| Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
 | Abort to region release in each phase of a command | within 8,192 clocks | search 3,030, check (during a leakage pass) 762, verification 1,020, capture-out 96 clocks | `make test-top_search_abort` |
 | FFT busy over a whole two-PRN command at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 99.02%, 52 records bit-exact with the model | `make test-top_fft_busy` |
@@ -100,7 +100,7 @@ Figures are filled in only from runs of the named make target.
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip, fails | `make test-top_code_jitter` |
-| Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | RESULT_WEAK | `make test-top_weak` |
+| Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records in weak-signal mode with PLL lock after the drop, two 20 ms dumps on bit edges, two soft bits, every record bit-exact | `make test-top_weak` |
 | Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0073 cycle, every record bit-exact | `make test-top_dfe_retune` |
 | Narrowband jammer that prevents lock without the notch | the notch finds it and a 50 dB-Hz channel locks and holds | without the notch 0 of 15 records locked; with it locked after 12 ms, mean Doppler error -1.19 Hz | `make test-top_dfe_notch` |
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
