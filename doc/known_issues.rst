@@ -70,7 +70,7 @@ Targets not met or not measured
      - ``make fft-busy`` has not run to its end, so the 90% target is not
        measured on the benchmark command at the top level. The smoke run
        ``top_fft_busy`` (two PRNs, 24 ms search, 8 ms verification) measured
-       99.0% over the whole command on the search verification branch, and
+       99.02% over the whole command, and
        the scheduler testbench measured 99.92% over the 8-PRN, N = 24 command
        with scripted accumulator results.
    * - Detection probability over 200 trials
