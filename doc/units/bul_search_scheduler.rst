@@ -203,6 +203,13 @@ owns nothing. M is the size of a region in ms, 8 x ``num_segments`` of its
 configuration when the capture starts. A later change of the configuration
 register does not change the size of a captured region.
 
+A span is compared with M only when its region's ``state`` is not Idle. An
+Idle region has no size of its own (M is 0 before the first capture), and it
+cannot become valid before the acquire a clock or two later, so such a
+command passes these comparisons and gets ``ResultRegionNotValid`` from the
+refused acquire. A Capturing region already carries the size of the capture
+under way, which is the size it has if it becomes valid before the acquire.
+
 #. Opcode not one of the three above: ``ResultMalformed``.
 #. Capture-out: ``capture_words`` is 0 or above 16,384, or
    ``search_start_ms`` x 128 + ``capture_words`` is above 128 x M:
@@ -517,13 +524,22 @@ the inverse output at the candidate's cell c on the leakage scale, on which
 the replica's own correlation peak is about 2^22. The predicted leakage of the
 source into the candidate is
 
-   Λleak = min(8,191, max(0, Λs + λ(X) - 5,632))
+   Λleak = Λs + λ(X) - 5,632
 
-where 5,632 is λ(2^22). When every leakage pass of the candidate is done, Λmax
-is the largest Λleak of its sources (0 when no source qualified). The
-candidate is rejected when a source qualified and
-λ(Pc) - Λmax < μ(``leak_margin``), signed. A rejected candidate gets status
-``ResultCrossRejected``, and a candidate that passes gets ``ResultOk``.
+where 5,632 is λ(2^22). Λleak is a signed value and is not limited, so a
+source whose leakage power would be below one unit gives a negative Λleak.
+When every leakage pass of the candidate is done, Λmax is the largest Λleak
+of its sources, compared as signed values. When several sources give the
+same largest Λleak, the one tested first (in the source order above) is the
+source of Λmax. The candidate is rejected when a source qualified and
+λ(Pc) - Λmax < μ(``leak_margin``), with this exact, signed Λmax. A rejected
+candidate gets status ``ResultCrossRejected``, and a candidate that passes
+gets ``ResultOk``.
+
+The check record carries Λmax limited to 0 to 8,191 in an unsigned 13-bit
+field, so a negative Λmax is written as 0 while the record still names the
+source that gave it. The limit applies to the record only, never to the
+comparisons.
 
 Frames of the check phase are issued like those of the search phase: the
 replica frame of the next source comes before the leakage frame of the
@@ -560,10 +576,10 @@ so a ``leak_margin`` of at least 24 (6 dB) is advised.
    * - ``peaks[0]``
      - The candidate's ``code_cell`` and ``power``. Bits 36:35 hold its rank.
    * - ``peaks[1]`` (word 5)
-     - Bits 12:0 Λmax (0 when no source qualified), bits 21:16 the number of
-       qualifying sources, bits 29:24 the source of Λmax (channel number 0 to
-       23, or 32 + PRN - 1 for a candidate source, 0 when none), bit 31 set
-       when a source qualified
+     - Bits 12:0 Λmax limited to 0 to 8,191 (0 when no source qualified),
+       bits 21:16 the number of qualifying sources, bits 29:24 the source of
+       Λmax (channel number 0 to 23, or 32 + PRN - 1 for a candidate source,
+       0 when none), bit 31 set when a source qualified
    * - ``peaks[2]``, ``peaks[3]``
      - 0
 
