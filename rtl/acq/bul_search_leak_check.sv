@@ -101,6 +101,7 @@ module bul_search_leak_check
   localparam int unsigned SignedLogW = LogW + 2;
   localparam logic [LogW-1:0] LogThousand = 14'd2548;
   localparam logic [LogW-1:0] LogReplicaPeak = 14'd5632;
+  localparam int unsigned LeakFieldW = 13;
   localparam logic [LogW-1:0] LogMax = 14'd8191;
   localparam logic signed [DeltaW-1:0] DeltaLimit = 20'sd17000;
   localparam logic signed [DeltaW-1:0] Thousand = 20'sd1000;
@@ -179,7 +180,7 @@ module bul_search_leak_check
   logic [SourceW-1:0] leak_source_id_q;
   logic any_q;
   logic [5:0] sources_q;
-  logic [LogW-1:0] max_log_q;
+  logic signed [SignedLogW-1:0] max_log_q;
   logic [SourceW-1:0] max_id_q;
   logic rejected_q;
 
@@ -197,7 +198,8 @@ module bul_search_leak_check
   logic [11:0] digit_sum;
   logic [11:0] chip_fold;
   logic [ChipW:0] chip_mod;
-  logic [LogW-1:0] clamped_leak;
+  logic [LeakFieldW-1:0] clamped_max;
+  logic signed [SignedLogW:0] leak_headroom;
 
   assign other_prn = PrnW'(source_q - SourceW'(TrackedSources));
   assign op_accept = op_valid_q && dp_op_ready_i;
@@ -213,14 +215,17 @@ module bul_search_leak_check
     end
   end
 
-  // Limit the predicted leakage of the source to 0 to 8,191
+  // Compare the candidate with the exact largest leakage, not the limited one
+  assign leak_headroom = $signed({3'b0, candidate_log_q}) - (SignedLogW + 1)'(max_log_q);
+
+  // Limit the largest leakage to 0 to 8,191 for its 13-bit record field
   always_comb begin
-    if (leak_log_q < 0) begin
-      clamped_leak = '0;
-    end else if (leak_log_q > SignedLogW'({1'b0, LogMax})) begin
-      clamped_leak = LogMax;
+    if (max_log_q < 0) begin
+      clamped_max = '0;
+    end else if (max_log_q > SignedLogW'({1'b0, LogMax})) begin
+      clamped_max = LeakFieldW'(LogMax);
     end else begin
-      clamped_leak = LogW'(leak_log_q);
+      clamped_max = LeakFieldW'(max_log_q);
     end
   end
 
@@ -592,13 +597,7 @@ module bul_search_leak_check
         end
 
         CheckDecide: begin
-          rejected_q <= any_q && ($signed(
-              {2'b0, candidate_log_q}
-          ) - $signed(
-              {2'b0, max_log_q}
-          ) < $signed(
-              {2'b0, leak_margin_log_q}
-          ));
+          rejected_q <= any_q && (leak_headroom < $signed({3'b0, leak_margin_log_q}));
           state_q <= CheckRecord;
         end
 
@@ -622,9 +621,7 @@ module bul_search_leak_check
             record_q.peaks[0].peak.code_cell <= candidate_q.code_cell;
             record_q.peaks[0].peak.power <= candidate_q.power;
             record_q.peaks[0].reserved <= 29'(rank_q);
-            record_q.peaks[1] <= {
-              32'd0, any_q, 1'b0, max_id_q, 2'd0, sources_q, 3'd0, max_log_q[12:0]
-            };
+            record_q.peaks[1] <= {32'd0, any_q, 1'b0, max_id_q, 2'd0, sources_q, 3'd0, clamped_max};
             if (!rejected_q) begin
               survivor_set_q[prn_q] <= 1'b1;
               survivor_doppler_q[prn_q] <= candidate_q.doppler_hz;
@@ -735,8 +732,8 @@ module bul_search_leak_check
         max_id_q <= '0;
       end else if (leak_ready_q) begin
         sources_q <= sources_q + 1'b1;
-        if (!any_q || clamped_leak > max_log_q) begin
-          max_log_q <= clamped_leak;
+        if (!any_q || leak_log_q > max_log_q) begin
+          max_log_q <= leak_log_q;
           max_id_q  <= leak_source_id_q;
         end
         any_q <= 1'b1;

@@ -161,6 +161,8 @@ module bul_search_scheduler
   logic capture_malformed;
   logic [34:0] capture_end;
   logic same_region;
+  logic search_sized;
+  logic verify_sized;
 
   // Submodule links
   pass_desc_t [RingDepth-1:0] ring;
@@ -264,18 +266,23 @@ module bul_search_scheduler
   assign search_kn = cmd_q.k_ms * cmd_q.n;
   assign verify_kn = cmd_q.verify_k_ms * cmd_q.verify_n;
 
+  // Check a span against a region's size only once a capture has given it one.
+  // An idle region has no size yet, and its acquire is refused as not valid.
+  assign search_sized = (region_status_i[cmd_q.search_region].state != RegionIdle);
+  assign verify_sized = (region_status_i[cmd_q.verify_region].state != RegionIdle);
+
   assign search_malformed = (cmd_q.k_ms == '0) || (cmd_q.n == '0) ||
-      (cmd_q.search_length_ms == '0) || (search_end > search_region_ms) ||
+      (cmd_q.search_length_ms == '0) || (search_sized && (search_end > search_region_ms)) ||
       (search_kn > cmd_q.search_length_ms) || (prn_set == '0);
   assign verify_malformed = (cmd_q.verify_k_ms == '0) || (cmd_q.verify_n == '0) ||
-      (cmd_q.verify_length_ms == '0) || (verify_end > verify_region_ms) ||
+      (cmd_q.verify_length_ms == '0) || (verify_sized && (verify_end > verify_region_ms)) ||
       (verify_kn > cmd_q.verify_length_ms) || (same_region &&
       !((verify_end <= SpanW'(cmd_q.search_start_ms)) ||
         (search_end <= SpanW'(cmd_q.verify_start_ms))));
   assign capture_end = 35'(cmd_q.search_start_ms) * 35'(WordsPerMs) + 35'(cmd_q.capture_words);
   assign capture_malformed = (cmd_q.capture_words == '0) ||
       (cmd_q.capture_words > MaxCaptureWords) ||
-      (capture_end > 35'(search_region_ms) * 35'(WordsPerMs));
+      (search_sized && (capture_end > 35'(search_region_ms) * 35'(WordsPerMs)));
 
   // ---------------------------------------------------------------------------
   // Command sequence

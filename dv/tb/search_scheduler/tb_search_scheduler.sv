@@ -213,6 +213,19 @@ module tb_search_scheduler;
 
   bit region_valid[NumRegions];
   int owners[NumRegions];
+  region_status_t region_info[NumRegions];
+
+  // Report each region the way the capture buffer does: a valid region is
+  // Owned while it has owners, and a region that is not valid is Idle
+  always_comb begin
+    for (int r = 0; r < NumRegions; r++) begin
+      region_status[r] = region_info[r];
+      region_status[r].owners = 3'(owners[r]);
+      if (!region_valid[r]) region_status[r].state = RegionIdle;
+      else if (owners[r] != 0) region_status[r].state = RegionOwned;
+      else region_status[r].state = RegionValid;
+    end
+  end
 
   assign acquire_ok = acquire_valid && rst_n && region_valid[acquire_region] &&
       owners[acquire_region] < 7;
@@ -1010,13 +1023,13 @@ module tb_search_scheduler;
   longint tags[NumRegions] = '{100, 50, 3000, 4000};
 
   task automatic setup_regions();
-    region_status = '0;
-    region_status[0].num_segments = 5'd4;
-    region_status[1].num_segments = 5'd2;
-    region_status[2].num_segments = 5'd16;
-    region_status[3].num_segments = 5'd1;
+    foreach (region_info[r]) region_info[r] = '0;
+    region_info[0].num_segments = 5'd4;
+    region_info[1].num_segments = 5'd2;
+    region_info[2].num_segments = 5'd16;
+    region_info[3].num_segments = 5'd1;
     for (int r = 0; r < NumRegions; r++) begin
-      region_status[r].time_tag_ms = MsW'(tags[r]);
+      region_info[r].time_tag_ms = MsW'(tags[r]);
       region_valid[r] = (r != 3);
       verify_tags[r] = tags[r];
       foreach (latch_model[r][ch]) latch_model[r][ch] = '{default: 0};
@@ -1229,7 +1242,25 @@ module tb_search_scheduler;
     push_command(c);
     wait_done(clocks);
     check_status("K x N beyond the span", 20, ResultMalformed, 4);
-    if (takes != 14) fail($sformatf("%0d takes after 14 commands", takes));
+
+    // A region never captured has size 0, and its commands are refused as not valid
+    region_info[3].num_segments = '0;
+    c = search_command(21, CmdSearchCold, 3, 0, 4, 1, 2, 3, 4, 4, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("search region never captured", 21, ResultRegionNotValid, 4);
+    c = search_command(22, CmdSearchCold, 0, 0, 8, 1, 2, 3, 0, 4, 32'h1, 1'b0);
+    push_command(c);
+    wait_done(clocks);
+    check_status("verification region never captured", 22, ResultRegionNotValid, 4);
+    c = base_command(23, CmdCaptureOut);
+    c.search_region = 2'd3;
+    c.capture_words = 32'd64;
+    push_command(c);
+    wait_done(clocks);
+    check_status("capture-out of a region never captured", 23, ResultRegionNotValid, 4);
+    region_info[3].num_segments = 5'd1;
+    if (takes != 17) fail($sformatf("%0d takes after 17 commands", takes));
 
     // Capture-out with a bus error, then a good one, then one past the region
     $display("[%0d] capture-out", cycle);
@@ -1642,6 +1673,12 @@ module tb_search_scheduler;
       detect_percent = 30;
     end
     commit_bank(cfg_b, entries_b, 4);
+
+    // Require largest leakages below 0, among them ones with several sources
+    $display(
+        "[%0d] %0d check records with a largest leakage below 0, %0d of them among several sources",
+        cycle, negative_leak_records, negative_tie_records);
+    if (negative_tie_records == 0) fail("no largest leakage below 0 among several sources");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -308,12 +308,25 @@ package tb_search_scheduler_ref;
     end
   endfunction
 
+  // Check records whose largest leakage is below 0, alone or among several sources
+  int negative_leak_records = 0;
+  int negative_tie_records = 0;
+
+  // Largest leakage as written in its 13-bit field
+  function automatic int limit_leak(int value);
+    if (value < 0) return 0;
+    if (value > 8191) return 8191;
+    return value;
+  endfunction
+
   // Scripted leakage power of a leakage frame
   function automatic int leak_script(dp_op_t op);
     int unsigned h = (int'(op.prn) * 7919) ^ (int'(op.cell_offset) * 104729) ^ (int'($signed(
         op.rotate_bins
     )) * 31) ^ 32'h2f6b_1d35;
     h = h * 1103515245 + 12345;
+    // Make one pass in eight nearly silent, so largest leakages below 0 occur
+    if ((h >> 20) % 8 == 0) return int'(h % 16);
     return int'((32'd1 << (12 + (h >> 8) % 11)) + (h % 4096));
   endfunction
 
@@ -448,8 +461,6 @@ package tb_search_scheduler_ref;
         foreach (leaks[i]) begin
           int x = leak_script(leaks[i]);
           int l = logs[i] + lambda(longint'(x)) - 5632;
-          if (l < 0) l = 0;
-          if (l > 8191) l = 8191;
           sources++;
           if (!any || l > max_log) begin
             max_log = l;
@@ -458,6 +469,8 @@ package tb_search_scheduler_ref;
           any = 1;
         end
         rejected = any && (lc - max_log < mu_leak);
+        if (any && max_log < 0) negative_leak_records++;
+        if (any && max_log < 0 && sources > 1) negative_tie_records++;
         rec = '0;
         rec.header.flags = rejected ? ResultCrossRejected : ResultOk;
         rec.header.record_type = RecordResult;
@@ -475,7 +488,7 @@ package tb_search_scheduler_ref;
         rec.peaks[0].peak.power = NcaW'(c.power);
         rec.peaks[0].reserved = 29'(r);
         rec.peaks[1] = peak_word_t'({
-          32'd0, any, 1'b0, 6'(max_id), 2'd0, 6'(sources), 3'd0, 13'(max_log)
+          32'd0, any, 1'b0, 6'(max_id), 2'd0, 6'(sources), 3'd0, 13'(limit_leak(max_log))
         });
         records.push_back(rec);
         if (!rejected) begin
