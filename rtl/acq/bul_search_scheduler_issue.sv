@@ -43,10 +43,12 @@ module bul_search_scheduler_issue
   localparam int unsigned PairW = 3;
   localparam int unsigned BlockMs = 16;
   localparam int unsigned SettleW = 3;
-  localparam logic [SettleW-1:0] SumSettle = 3'd3;
-  localparam logic [SettleW-1:0] InvSettle = 3'd5;
+  localparam logic [SettleW-1:0] SumSettle = 3'd4;
+  localparam logic [SettleW-1:0] InvSettle = 3'd7;
   localparam int unsigned SliceW = 9;
-  localparam int unsigned PartialW = HzW + SliceW + 1;
+  localparam int unsigned HalfW = HzW / 2;
+  localparam int unsigned PartialW = HalfW + SliceW + 2;
+  localparam int unsigned HalfSumW = HalfW + 2 * SliceW + 2;
   localparam int unsigned DriftSumW = HzW + 2 * SliceW + 1;
   localparam logic signed [SliceW:0] DriftSlice[2] = '{
       (SliceW + 1)'(CodeDriftPerHz[8:0]),
@@ -83,7 +85,9 @@ module bul_search_scheduler_issue
   logic [NcoW-1:0] sum_word_r_q;
   logic [NcoW-1:0] sum_word_next_q;
   logic signed [HzW-1:0] sum_doppler_r_q;
-  logic signed [PartialW-1:0] sum_partial_q[2];
+  logic signed [HalfW:0] sum_doppler_half[2];
+  logic signed [PartialW-1:0] sum_partial_q[2][2];
+  logic signed [HalfSumW-1:0] sum_half_q[2];
   logic signed [DriftSumW-1:0] sum_drift_sum;
   logic [NcoW-1:0] sum_drift_q;
   logic sum_block_end;
@@ -117,15 +121,19 @@ module bul_search_scheduler_issue
   logic pass_started_q;
   logic [SettleW-1:0] inv_settle_q;
   logic signed [HzW-1:0] inv_first_hz_q;
-  logic signed [PartialW-1:0] inv_partial_q[2];
+  logic signed [HalfW:0] inv_doppler_half[2];
+  logic signed [PartialW-1:0] inv_partial_q[2][2];
+  logic signed [HalfSumW-1:0] inv_half_q[2];
   logic signed [DriftSumW-1:0] inv_drift_sum;
+  logic [HzW-1:0] inv_offset_low_q;
+  logic [HalfW-1:0] inv_offset_high_q;
+  logic [CellW-1:0] inv_offset_round;
   logic [CellW-1:0] inv_offset_q;
   logic signed [HzW-1:0] step_hz_q;
   logic signed [HzW-1:0] inv_hyp_hz_q;
   logic signed [HzW-1:0] inv_bin_hz_q;
   logic signed [HzW-1:0] inv_doppler_q;
   logic signed [HzW-1:0] inv_drift_q;
-  logic signed [63:0] inv_offset_product;
   logic inv_pass_first;
   logic inv_last_block;
   logic inv_group_end;
@@ -173,8 +181,11 @@ module bul_search_scheduler_issue
   assign sum_desc = ring_i[sum_ptr_q[RingIndexW-1:0]];
   assign sum_word = (sum_pair_q == '0) ? sum_desc.fine_word_first : sum_word_q;
   assign sum_doppler = (sum_pair_q == '0) ? sum_desc.doppler_sum_first : sum_doppler_q;
-  // Scale the Doppler to the code drift from two constant slices over three clocks
-  assign sum_drift_sum = (DriftSumW'(sum_partial_q[1]) <<< SliceW) + DriftSumW'(sum_partial_q[0]) +
+  // Scale the Doppler to the code drift over four clocks, from 16-bit halves of
+  // the Doppler times 9-bit slices of the constant
+  assign sum_doppler_half[0] = $signed({1'b0, sum_doppler_r_q[HalfW-1:0]});
+  assign sum_doppler_half[1] = $signed({sum_doppler_r_q[HzW-1], sum_doppler_r_q[HzW-1:HalfW]});
+  assign sum_drift_sum = (DriftSumW'(sum_half_q[1]) <<< HalfW) + DriftSumW'(sum_half_q[0]) +
       DriftSumW'(RoundShift16);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,15 +193,21 @@ module bul_search_scheduler_issue
       sum_word_r_q <= '0;
       sum_word_next_q <= '0;
       sum_doppler_r_q <= '0;
-      sum_partial_q[0] <= '0;
-      sum_partial_q[1] <= '0;
+      for (int unsigned h = 0; h < 2; h++) begin
+        sum_partial_q[h][0] <= '0;
+        sum_partial_q[h][1] <= '0;
+        sum_half_q[h] <= '0;
+      end
       sum_drift_q <= '0;
     end else begin
       sum_word_r_q <= sum_word;
       sum_word_next_q <= sum_word_r_q + step_word_i;
       sum_doppler_r_q <= sum_doppler;
-      for (int unsigned k = 0; k < 2; k++) begin
-        sum_partial_q[k] <= sum_doppler_r_q * DriftSlice[k];
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          sum_partial_q[h][k] <= sum_doppler_half[h] * DriftSlice[k];
+        end
+        sum_half_q[h] <= (HalfSumW'(sum_partial_q[h][1]) <<< SliceW) + HalfSumW'(sum_partial_q[h][0]);
       end
       sum_drift_q <= $unsigned(NcoW'(-(sum_drift_sum >>> 16)));
     end
@@ -295,11 +312,16 @@ module bul_search_scheduler_issue
   assign inv_block_end = inv_group_end && ((inv_hyp_q + 1'b1) == inv_desc.fine_count);
   assign inv_pass_end = inv_block_end && inv_last_block;
 
-  // Doppler, drift and cell offset of the bin at the inverse cursor, five clocks to settle
-  assign inv_drift_sum = (DriftSumW'(inv_partial_q[1]) <<< SliceW) + DriftSumW'(inv_partial_q[0]) +
+  // Doppler, drift and cell offset of the bin at the inverse cursor, seven clocks to settle
+  assign inv_doppler_half[0] = $signed({1'b0, inv_doppler_q[HalfW-1:0]});
+  assign inv_doppler_half[1] = $signed({inv_doppler_q[HzW-1], inv_doppler_q[HzW-1:HalfW]});
+  assign inv_drift_sum = (DriftSumW'(inv_half_q[1]) <<< HalfW) + DriftSumW'(inv_half_q[0]) +
       DriftSumW'(RoundShift16);
-  assign inv_offset_product = 64'(signed'({1'b0, inv_block_ms_q})) * 64'(inv_drift_q) +
-      RoundShift21;
+
+  // The offset is bits 31:21 of the rounded product, so the product is formed
+  // modulo 2^32 from two 16 x 16 slices of the drift
+  assign inv_offset_round = CellW'((inv_offset_low_q + {inv_offset_high_q, HalfW'(0)} +
+                                    HzW'(RoundShift21)) >> 21);
 
   assign code_build = (frame_state_q == FrameForward) && fwd_active_q && fwd_avail &&
       fwd_need_code && !frame_valid_q && (frames_out_q < OutW'(MaxFramesOut)) && !clear_i;
@@ -340,8 +362,13 @@ module bul_search_scheduler_issue
       inv_doppler_q <= '0;
       inv_drift_q <= '0;
       inv_first_hz_q <= '0;
-      inv_partial_q[0] <= '0;
-      inv_partial_q[1] <= '0;
+      for (int unsigned h = 0; h < 2; h++) begin
+        inv_partial_q[h][0] <= '0;
+        inv_partial_q[h][1] <= '0;
+        inv_half_q[h] <= '0;
+      end
+      inv_offset_low_q <= '0;
+      inv_offset_high_q <= '0;
       inv_offset_q <= '0;
       frame_valid_q <= 1'b0;
       frame_op_q <= '0;
@@ -384,11 +411,16 @@ module bul_search_scheduler_issue
       // Track the Doppler and drift of the bin at the inverse cursor
       inv_first_hz_q <= inv_desc.doppler_first;
       inv_doppler_q <= inv_first_hz_q + inv_bin_hz_q;
-      for (int unsigned k = 0; k < 2; k++) begin
-        inv_partial_q[k] <= inv_doppler_q * DriftSlice[k];
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          inv_partial_q[h][k] <= inv_doppler_half[h] * DriftSlice[k];
+        end
+        inv_half_q[h] <= (HalfSumW'(inv_partial_q[h][1]) <<< SliceW) + HalfSumW'(inv_partial_q[h][0]);
       end
-      inv_drift_q  <= HzW'(inv_drift_sum >>> 16);
-      inv_offset_q <= $unsigned(CellW'(inv_offset_product >>> 21));
+      inv_drift_q <= HzW'(inv_drift_sum >>> 16);
+      inv_offset_low_q <= HzW'(inv_block_ms_q) * HzW'(inv_drift_q[HalfW-1:0]);
+      inv_offset_high_q <= HalfW'(inv_block_ms_q * inv_drift_q[HzW-1:HalfW]);
+      inv_offset_q <= inv_offset_round;
       if (inv_settle_q != '0) begin
         inv_settle_q <= inv_settle_q - 1'b1;
       end

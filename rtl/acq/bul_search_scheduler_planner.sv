@@ -74,6 +74,15 @@ module bul_search_scheduler_planner
   logic [NumPrns-1:0] remaining_q, remaining_d;
   logic [PrnW-1:0] prn_q, prn_d;
   logic [PrnW-1:0] lowest_prn;
+  logic [NumPrns-1:0] lowest_select;
+  logic [NumPrns-1:0] assist_select_q;
+  logic [NumPrns-1:0] verify_select_q;
+  assist_entry_t assist_entry;
+  logic signed [15:0] doppler_center_q;
+  logic [CellW-1:0] code_center_q;
+  logic [CellW-1:0] code_half_width_q;
+  logic signed [HzW-1:0] verify_doppler;
+  logic [CellW-1:0] verify_cell;
   logic signed [15:0] doppler_center;
   logic [CellW-1:0] code_center;
   logic [CellW-1:0] code_half_width;
@@ -96,6 +105,8 @@ module bul_search_scheduler_planner
   logic [15:0] step_hz_q;
   logic [2:0] base_wait_q, base_wait_d;
   logic [1:0] base_bit;
+  logic signed [HzW-1:0] group_step_hz_q;
+  logic [NcoW-1:0] group_step_word_q;
   logic signed [ScaleW-1:0] base_hz_q;
   logic signed [ScaleW-1:0] scale_in[2];
   logic signed [PartialW-1:0] partial_q[2][4];
@@ -143,9 +154,25 @@ module bul_search_scheduler_planner
     end
   end
 
-  assign doppler_center = assist_i[prn_q].doppler_center_hz;
-  assign code_center = assist_i[prn_q].code_center;
-  assign code_half_width = assist_i[prn_q].code_half_width;
+  // Select the entries of the picked PRN through registered one-hot copies of
+  // the pick, one per table, because a binary PRN select fans out to every mux
+  assign lowest_select = remaining_q & (~remaining_q + 1'b1);
+
+  always_comb begin
+    assist_entry = '0;
+    verify_doppler = '0;
+    verify_cell = '0;
+    for (int unsigned p = 0; p < NumPrns; p++) begin
+      assist_entry = assist_entry | (assist_i[p] & {$bits(assist_entry_t) {assist_select_q[p]}});
+      verify_doppler = verify_doppler | (verify_doppler_i[p] & {HzW{verify_select_q[p]}});
+      verify_cell = verify_cell | (verify_cell_i[p] & {CellW{verify_select_q[p]}});
+    end
+  end
+
+  // Hold the picked entry for the grid steps after the Doppler window is read
+  assign doppler_center = doppler_center_q;
+  assign code_center = code_center_q;
+  assign code_half_width = code_half_width_q;
   assign verify_fine = FineCountW'({verify_steps_i, 1'b1});
   assign fine_total = verify_q ? verify_fine :
       (fine_steps_i == '0) ? FineCountW'(1) : FineCountW'(fine_steps_i);
@@ -201,10 +228,36 @@ module bul_search_scheduler_planner
   // Prepare the terms of the low Doppler edge while the grid is counted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      assist_select_q <= '0;
+      verify_select_q <= '0;
+      doppler_center_q <= '0;
+      code_center_q <= '0;
+      code_half_width_q <= '0;
+      group_step_hz_q <= '0;
+      group_step_word_q <= '0;
       center_hz_q <= '0;
       edge_hz_q <= '0;
       half_span_hz_q <= '0;
     end else begin
+      if (state_q == PlanPick) begin
+        assist_select_q <= lowest_select;
+        verify_select_q <= lowest_select;
+      end
+      if (state_q == PlanTarget) begin
+        doppler_center_q <= assist_entry.doppler_center_hz;
+        code_center_q <= assist_entry.code_center;
+        code_half_width_q <= assist_entry.code_half_width;
+      end
+
+      // Double the group steps on every wait clock, from one fine step
+      if (state_q == PlanBase) begin
+        group_step_hz_q   <= group_step_hz_q <<< 1;
+        group_step_word_q <= group_step_word_q << 1;
+      end else begin
+        group_step_hz_q   <= step_hz;
+        group_step_word_q <= step_word;
+      end
+
       if (state_q == PlanCoarse) begin
         center_hz_q <= assisted_q ? HzW'(doppler_center) : 32'sd0;
       end
@@ -309,7 +362,7 @@ module bul_search_scheduler_planner
 
       // Read the Doppler window of the picked PRN a clock after the pick
       PlanTarget: begin
-        target_d = assisted_q ? TargetW'({assist_i[prn_q].doppler_half_width_hz, 1'b0}) :
+        target_d = assisted_q ? TargetW'({assist_entry.doppler_half_width_hz, 1'b0}) :
             TargetW'(cold_range_hz_i);
         count_acc_d = '0;
         count_d = '0;
@@ -377,10 +430,10 @@ module bul_search_scheduler_planner
         coarse_total_d = CoarseW'(1);
         coarse_half_d = '0;
         cells_log2_d = VerifyCellsLog2;
-        window_start_d = verify_cell_i[prn_q] - CellW'(VerifyHalfCells);
+        window_start_d = verify_cell - CellW'(VerifyHalfCells);
         coarse_per_pass_d = CoarseW'(1);
         fine_per_pass_d = verify_fine;
-        d0_d = verify_doppler_i[prn_q] - verify_span_hz_q;
+        d0_d = verify_doppler - verify_span_hz_q;
         fine_group_hz_d = '0;
         fine_group_word_d = '0;
         base_wait_d = 3'(BaseWait);
@@ -392,8 +445,8 @@ module bul_search_scheduler_planner
         if (base_wait_q != '0) begin
           base_wait_d = base_wait_q - 1'b1;
           if (fine_per_pass_q[{1'b0, base_bit}] && !verify_q) begin
-            fine_group_hz_d   = fine_group_hz_q + (step_hz <<< base_bit);
-            fine_group_word_d = fine_group_word_q + (step_word << base_bit);
+            fine_group_hz_d   = fine_group_hz_q + group_step_hz_q;
+            fine_group_word_d = fine_group_word_q + group_step_word_q;
           end
         end else begin
           word_group_d = base_word;
