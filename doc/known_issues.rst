@@ -107,14 +107,6 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_host``
-     - A search command on a region that is not valid gets status 1
-       (malformed) instead of the status 2 that the interface specification
-       gives. The scheduler now takes a region's size from the capture
-       buffer's region status, which is zero before the region is captured,
-       and checks the span against it before it tries to own the region. The
-       test passed before that change. A fix must keep the span check for a
-       region that becomes valid between the check and the acquire.
    * - ``top_host_rings``, ``top_ring_rate``
      - With all rings loaded at once (24 channels with 1 ms dumps and
        epochs, a search and a capture-out) the dump ring loses 11 records,
@@ -141,8 +133,12 @@ Failing tests
        and verification records differ. ``top_detection`` (the smoke run of
        ``make detection``) differs in the same records of its first trial.
        The block follows the scheduler document, including rules added after
-       the reference model was extended (see Verification environment), and
-       the document leaves open how a negative largest leakage is written.
+       the reference model was extended (see Verification environment). One
+       of them is the check record of a PRN 10 candidate whose two sources
+       both give a negative leakage. By the document the record names PRN 12
+       (source 43), which gives the larger Λleak of -276, and writes Λmax as
+       0 (word 5 0x00000000ab020000), where the model writes the low 13 bits
+       of -276.
    * - ``top_dfe_exact``
      - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
        the blanker at 6 in 8 and the AGC started from manual gain 32. Every
@@ -337,11 +333,6 @@ Search
      - The Doppler interpolation uses the strongest peak of each neighbour
        bin, and the code interpolation finds a neighbour cell only when it is
        among the bin's other three peaks.
-   * - Open points of the check record
-     - The scheduler document does not say which source is named when two
-       sources give the same largest leakage, nor how a negative largest
-       leakage is written in its 13 bits. The block writes 0 where the
-       reference model writes the low 13 bits of the negative value.
    * - Check and verification tables
      - The candidate table and the channel latch each use one 1024x64 macro
        of which 384 and 288 words are used. The latch epoch is an ordinary
@@ -416,10 +407,10 @@ Verification environment
    * - Search reference model behind the scheduler document
      - The scheduler document gained rules after the block's reference model
        was extended (a verification peak confirms only within 2 cells of the
-       checked cell, the predicted leakage is clamped to 0 to 8,191, code and
-       spectrum banks restart at each phase, the latch takes the first epoch
-       whose entry arrives after the request, refusal and status records
-       leave one clock later). Search tests whose records depend on them fail
+       checked cell, Λmax is limited to 0 to 8,191 in the check record only,
+       code and spectrum banks restart at each phase, the latch takes the
+       first epoch whose entry arrives after the request, refusal and status
+       records leave one clock later). Search tests whose records depend on them fail
        until the model follows.
    * - One build for all top-level tests
      - A compile error in any top-level test fails every top-level test. A
