@@ -74,6 +74,7 @@ module bul_search_leak_check
     CheckDelta,
     CheckQuotient,
     CheckScale,
+    CheckProduct,
     CheckRemainder,
     CheckQualify,
     CheckIssueCode,
@@ -153,6 +154,7 @@ module bul_search_leak_check
   logic signed [DeltaW-1:0] quotient_q;
   logic signed [DeltaW-1:0] remainder_q;
   logic signed [DeltaW-1:0] shift_q;
+  logic signed [DeltaW-1:0] product_q;
   logic [ChipsW-1:0] chips_q;
   logic [10:0] chip_frac_q;
 
@@ -274,6 +276,7 @@ module bul_search_leak_check
       quotient_q <= '0;
       remainder_q <= '0;
       shift_q <= '0;
+      product_q <= '0;
       chips_q <= '0;
       chip_frac_q <= '0;
       code_issued_q <= 1'b0;
@@ -484,12 +487,17 @@ module bul_search_leak_check
           logic signed [DeltaW+15:0] scaled;
           scaled = (DeltaW + 16)'(shift_q) * ThousandReciprocal;
           quotient_q <= DeltaW'(scaled >>> 24);
-          state_q <= CheckRemainder;
+          state_q <= CheckProduct;
+        end
+
+        CheckProduct: begin
+          product_q <= quotient_q * Thousand;
+          state_q   <= CheckRemainder;
         end
 
         CheckRemainder: begin
           logic signed [DeltaW-1:0] rest;
-          rest = shift_q - quotient_q * Thousand;
+          rest = shift_q - product_q;
           if (rest >= Thousand) begin
             quotient_q  <= quotient_q + 1'b1;
             remainder_q <= rest - Thousand - HalfThousand;

@@ -125,8 +125,7 @@ module bul_search_scheduler_issue
   logic signed [PartialW-1:0] inv_partial_q[2][2];
   logic signed [HalfSumW-1:0] inv_half_q[2];
   logic signed [DriftSumW-1:0] inv_drift_sum;
-  logic [HzW-1:0] inv_offset_low_q;
-  logic [HalfW-1:0] inv_offset_high_q;
+  logic [HzW-1:0] inv_offset_part_q[4];
   logic [CellW-1:0] inv_offset_round;
   logic [CellW-1:0] inv_offset_q;
   logic signed [HzW-1:0] step_hz_q;
@@ -319,8 +318,9 @@ module bul_search_scheduler_issue
       DriftSumW'(RoundShift16);
 
   // The offset is bits 31:21 of the rounded product, so the product is formed
-  // modulo 2^32 from two 16 x 16 slices of the drift
-  assign inv_offset_round = CellW'((inv_offset_low_q + {inv_offset_high_q, HalfW'(0)} +
+  // modulo 2^32 from 16 x 8 slices of the drift
+  assign inv_offset_round = CellW'((inv_offset_part_q[0] + (inv_offset_part_q[1] << 8) +
+                                    (inv_offset_part_q[2] << 16) + (inv_offset_part_q[3] << 24) +
                                     HzW'(RoundShift21)) >> 21);
 
   assign code_build = (frame_state_q == FrameForward) && fwd_active_q && fwd_avail &&
@@ -367,8 +367,9 @@ module bul_search_scheduler_issue
         inv_partial_q[h][1] <= '0;
         inv_half_q[h] <= '0;
       end
-      inv_offset_low_q <= '0;
-      inv_offset_high_q <= '0;
+      for (int unsigned k = 0; k < 4; k++) begin
+        inv_offset_part_q[k] <= '0;
+      end
       inv_offset_q <= '0;
       frame_valid_q <= 1'b0;
       frame_op_q <= '0;
@@ -418,8 +419,9 @@ module bul_search_scheduler_issue
         inv_half_q[h] <= (HalfSumW'(inv_partial_q[h][1]) <<< SliceW) + HalfSumW'(inv_partial_q[h][0]);
       end
       inv_drift_q <= HzW'(inv_drift_sum >>> 16);
-      inv_offset_low_q <= HzW'(inv_block_ms_q) * HzW'(inv_drift_q[HalfW-1:0]);
-      inv_offset_high_q <= HalfW'(inv_block_ms_q * inv_drift_q[HzW-1:HalfW]);
+      for (int unsigned k = 0; k < 4; k++) begin
+        inv_offset_part_q[k] <= HzW'(inv_block_ms_q) * HzW'(inv_drift_q[8*k+:8]);
+      end
       inv_offset_q <= inv_offset_round;
       if (inv_settle_q != '0) begin
         inv_settle_q <= inv_settle_q - 1'b1;

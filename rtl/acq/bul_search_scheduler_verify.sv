@@ -78,9 +78,11 @@ module bul_search_scheduler_verify
   logic negative_q;
   logic [DivideW-1:0] remainder_q;
   logic [DivideW-1:0] divisor_q;
+  logic [DivideW-1:0] shifted_divisor_q;
   logic [QuotientW-1:0] quotient_q;
   logic [2:0] step_q;
-  logic [2:0] bit_index;
+  logic [NumPrns-1:0] job_select_q;
+  logic [CellW-1:0] checked_cell;
   logic [PowerSumW-1:0] magnitude;
   logic signed [FracStepW-1:0] doppler_frac_q;
   logic signed [FracStepW-1:0] code_frac_q;
@@ -132,7 +134,14 @@ module bul_search_scheduler_verify
   end
 
   assign magnitude = (numerator < 0) ? $unsigned(-numerator) : $unsigned(numerator);
-  assign bit_index = 3'(QuotientW - 1) - step_q;
+
+  // Select the checked cell of the job through a registered one-hot PRN
+  always_comb begin
+    checked_cell = '0;
+    for (int unsigned p = 0; p < NumPrns; p++) begin
+      checked_cell = checked_cell | (checked_cell_i[p] & {CellW{job_select_q[p]}});
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +160,8 @@ module bul_search_scheduler_verify
       negative_q <= 1'b0;
       remainder_q <= '0;
       divisor_q <= '0;
+      shifted_divisor_q <= '0;
+      job_select_q <= '0;
       quotient_q <= '0;
       step_q <= '0;
       doppler_frac_q <= '0;
@@ -187,6 +198,7 @@ module bul_search_scheduler_verify
         VerifyBins: begin
           if (bin_valid_i) begin
             slot_q <= slot_q + 1'b1;
+            job_select_q <= NumPrns'(1) << bin_i.record.prn;
             last_power_q <= bin_i.record.peaks[0].peak.power;
             if (!best_valid_q || bin_i.record.peaks[0].peak.power > best_power) begin
               best_valid_q <= 1'b1;
@@ -218,11 +230,12 @@ module bul_search_scheduler_verify
           negative_q <= numerator < 0;
           remainder_q <= DivideW'(magnitude) << 4;
           divisor_q <= DivideW'(denominator);
+          shifted_divisor_q <= DivideW'(denominator) << (QuotientW - 1);
           quotient_q <= '0;
           step_q <= '0;
           if (!second_q) begin
             logic [CellW-1:0] distance;
-            distance = best_cell - checked_cell_i[best_q.record.prn];
+            distance = best_cell - checked_cell;
             near_q <= (distance <= CellW'(NearCells)) ||
                 (distance >= CellW'(FftPoints - NearCells));
             peak_log_q <= log2_fixed(32'(best_power));
@@ -234,10 +247,11 @@ module bul_search_scheduler_verify
 
         // Restoring division, one quotient bit per clock from bit 4 down
         VerifyDivide: begin
-          if ((remainder_q >> bit_index) >= divisor_q) begin
-            remainder_q <= remainder_q - (divisor_q << bit_index);
-            quotient_q[bit_index] <= 1'b1;
+          if (remainder_q >= shifted_divisor_q) begin
+            remainder_q <= remainder_q - shifted_divisor_q;
           end
+          quotient_q <= {quotient_q[QuotientW-2:0], remainder_q >= shifted_divisor_q};
+          shifted_divisor_q <= shifted_divisor_q >> 1;
           step_q <= step_q + 1'b1;
           if (step_q == 3'(DivideSteps - 1)) begin
             state_q <= VerifyNext;
