@@ -54,7 +54,7 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-86.5 ns), ``bul_search_scheduler`` (-36.44 ns)
+     - ``bul_host_if`` (-86.5 ns), ``bul_search_scheduler`` (-21.74 ns)
        and ``bul_dfe`` (-0.08 ns) miss the clock at the slow corner after two
        or more attempts each. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
@@ -491,21 +491,33 @@ unit port budgets. No placement or routing has been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -36.44 ns
-     - ``make synth DESIGN_NAME=bul_search_scheduler`` with the check and
-       verification phases, second of two attempts. The worst paths start at
-       the planner's PRN register, which selects the assistance and
-       verification entries and drives 774 loads unbuffered. The worst path
-       whose nets all have a fanout of 64 or less is -3.61 ns, the sum
-       stream's code-drift partial products (a 32 x 9 slice product), then
-       the inverse stream's (-2.31 ns) and the planner's group-step sums
-       (-2.22 ns). The first attempt had a worst slack of -2,009.6 ns on the
-       channel latch's staging enable (fanout 5,733), which the second
-       removed by shifting the entries through two lane registers, and its
-       worst path of fanout 64 or less was -2.91 ns. The issue unit's
-       accumulator result ready, sum word and descriptor Doppler adds no
-       longer fail. The 98.208 MHz target is not met: the drift products
-       need 16 x 16 slices and the PRN selects a registered copy.
+     - -21.74 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler``, second of two
+       attempts, 2,004 failing endpoints. Every failing endpoint's worst path
+       runs through a net with a fanout above 64 that synthesis leaves
+       unbuffered: the command state decodes that select the record source
+       and load the 512-bit held record (320, 408 and 258 loads, -21.74 ns),
+       the engine clear (295 loads, -8.66 ns), the command queue's read
+       index (256 loads, -3.69 ns), ``acquire_ok_i`` (106 loads, -2.24 ns)
+       and the check unit's state (88 loads, -0.35 ns). No failing endpoint
+       has a worst path whose nets all have a fanout of 64 or less. The
+       first attempt selected the picked PRN's assistance and verification
+       entries through a registered one-hot pick and formed the code drift
+       from 16-bit slices of the Doppler over one more clock. It
+       measured -13.01 ns, the best figure, on the same output-stage paths
+       (163 loads on the third net), and -0.62 ns for the worst path of
+       fanout 64 or less (the check's kHz remainder), then the cell offset
+       product (-0.24 ns) and the planner's pass descriptor (-0.11 ns). The
+       second attempt removed those paths and the verification divider's
+       variable shift (-1.87 ns, 73 loads) and PRN-indexed checked cell
+       (-1.12 ns, 90 loads), but left the output stage alone, whose mapping
+       then moved the worst slack to -21.74 ns. Before these attempts the
+       unit had -36.44 ns on the planner's PRN register (774 loads) and
+       -3.61 ns of fanout 64 or less in the sum stream's 32 x 9 drift
+       products. The output stage needs its load enable and record selects
+       buffered at placement. Registered copies do not split such a net
+       before then, because synthesis merges flip-flops with the same input
+       (seen on a two-flop example with the flow's Yosys).
    * - ``bul_search_datapath``
      - +0.76 ns
      - Partial products of the frame feed multiply
