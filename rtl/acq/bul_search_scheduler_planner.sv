@@ -75,8 +75,7 @@ module bul_search_scheduler_planner
   logic [PrnW-1:0] prn_q, prn_d;
   logic [PrnW-1:0] lowest_prn;
   logic [NumPrns-1:0] lowest_select;
-  logic [NumPrns-1:0] assist_select_q;
-  logic [NumPrns-1:0] verify_select_q;
+  logic [NumPrns-1:0] pick_select_q;
   assist_entry_t assist_entry;
   logic signed [15:0] doppler_center_q;
   logic [CellW-1:0] code_center_q;
@@ -154,8 +153,8 @@ module bul_search_scheduler_planner
     end
   end
 
-  // Select the entries of the picked PRN through registered one-hot copies of
-  // the pick, one per table, because a binary PRN select fans out to every mux
+  // Select the entries of the picked PRN through a registered one-hot pick.
+  // A binary PRN select would drive every bit of every entry mux.
   assign lowest_select = remaining_q & (~remaining_q + 1'b1);
 
   always_comb begin
@@ -163,9 +162,9 @@ module bul_search_scheduler_planner
     verify_doppler = '0;
     verify_cell = '0;
     for (int unsigned p = 0; p < NumPrns; p++) begin
-      assist_entry = assist_entry | (assist_i[p] & {$bits(assist_entry_t) {assist_select_q[p]}});
-      verify_doppler = verify_doppler | (verify_doppler_i[p] & {HzW{verify_select_q[p]}});
-      verify_cell = verify_cell | (verify_cell_i[p] & {CellW{verify_select_q[p]}});
+      assist_entry = assist_entry | (assist_i[p] & {$bits(assist_entry_t) {pick_select_q[p]}});
+      verify_doppler = verify_doppler | (verify_doppler_i[p] & {HzW{pick_select_q[p]}});
+      verify_cell = verify_cell | (verify_cell_i[p] & {CellW{pick_select_q[p]}});
     end
   end
 
@@ -228,8 +227,7 @@ module bul_search_scheduler_planner
   // Prepare the terms of the low Doppler edge while the grid is counted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      assist_select_q <= '0;
-      verify_select_q <= '0;
+      pick_select_q <= '0;
       doppler_center_q <= '0;
       code_center_q <= '0;
       code_half_width_q <= '0;
@@ -240,8 +238,7 @@ module bul_search_scheduler_planner
       half_span_hz_q <= '0;
     end else begin
       if (state_q == PlanPick) begin
-        assist_select_q <= lowest_select;
-        verify_select_q <= lowest_select;
+        pick_select_q <= lowest_select;
       end
       if (state_q == PlanTarget) begin
         doppler_center_q <= assist_entry.doppler_center_hz;
