@@ -204,7 +204,7 @@ configuration when the capture starts. A later change of the configuration
 register does not change the size of a captured region.
 
 A span is compared with M only when its region's ``state`` is not Idle. An
-Idle region has no size of its own (M is 0 before the first capture), and it
+Idle region holds no samples (and M is 0 before its first capture), and it
 cannot become valid before the acquire a clock or two later, so such a
 command passes these comparisons and gets ``ResultRegionNotValid`` from the
 refused acquire. A Capturing region already carries the size of the capture
