@@ -792,7 +792,7 @@ PRNs and N = 12 against a datapath model that feeds frames back to back and
 measures the FFT input busy for 99.66% of the clocks from the command's start
 to its last record, check and verification phases included.
 The same testbench run with the plusarg ``+full_benchmark`` searches the 8
-PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,796
+PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,854
 clocks. Both runs use scripted accumulator results, so the number of
 candidates and leakage passes follows the script rather than real signals.
 
