@@ -31,8 +31,12 @@ Findings
      - ``top_reassign`` (new assignment's records bit-exact with the
        reference model, stale dumps, no dump lost), ``corr_lane``
        (superseded dump, folded first dump), ``loop_processor`` (stale
-       dumps write nothing back). Passing. The reassignment of a channel in
-       weak-signal mode waits for that mode.
+       dumps write nothing back). Passing. A channel in weak-signal mode
+       is reassigned only at unit level: ``corr_lane`` drops an old
+       assignment's update that carries weak mode and falls due after the
+       restart, and runs the new assignment on 1 ms dumps, and
+       ``loop_processor`` restarts it in FLL pull-in without bit sync. No
+       top-level test reassigns a channel in weak-signal mode.
    * - 2
      - A cold search reports PRN 26's cross-correlation peak of PRN 1 at
        0 Hz and 109.05 chips, which passes a verification dwell because

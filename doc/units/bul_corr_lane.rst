@@ -682,9 +682,11 @@ and the commit, update, restart and reset rules below:
 * all 12 slots closing dumps on the same sample for five epochs in a row,
 * bit sync and weak-signal intervals carried by the updates: a coherent-length
   commit that waits for the bit edge and is followed by 4 ms dumps on the
-  bit edges, 20 ms dumps on the bit edges, a reassignment that returns to
-  1 ms dumps without bit sync, and a return to 1 ms dumps that again waits
-  for a bit edge.
+  bit edges, 20 ms dumps on the bit edges, a reassignment in weak-signal
+  mode that returns to 1 ms dumps without bit sync while the old
+  assignment's updates still carry weak mode and one of them falls due after
+  the restart (dropped as stale), and a return to 1 ms dumps that again
+  waits for a bit edge.
 
 Known limitations
 -----------------

@@ -135,6 +135,8 @@ module tb_corr_lane;
   bit [Slots-1:0] loop_slots = '0;
   bit [Slots-1:0] loop_bit_sync = '0;
   bit [Slots-1:0] loop_weak = '0;
+  bit [Slots-1:0] loop_mode_kept = '0;
+  logic [AssignW-1:0] loop_mode_assignment[Slots];
   int loop_bit_edge[Slots];
   bit [31:0] truth_carrier_freq[Slots];
   bit [31:0] truth_code_rate[Slots];
@@ -412,6 +414,14 @@ module tb_corr_lane;
       item.update.bit_sync = loop_bit_sync[reader_slot];
       item.update.bit_edge = 5'(loop_bit_edge[reader_slot]);
       item.update.weak_mode = loop_weak[reader_slot];
+
+      // Start a later assignment in pull-in, as the loop processor does
+      if (loop_mode_kept[reader_slot] &&
+          dump_read.assignment != loop_mode_assignment[reader_slot]) begin
+        item.update.bit_sync  = 1'b0;
+        item.update.bit_edge  = '0;
+        item.update.weak_mode = 1'b0;
+      end
       if (!phase_two) begin
         item.update.code_rate = item.update.code_rate + 32'($urandom % 201) - 32'd100;
       end
@@ -1294,6 +1304,10 @@ module tb_corr_lane;
     longint length_sample;
     longint weak_sample;
     longint reassign_sample;
+    longint stale_sample;
+    logic [AssignW-1:0] old_assignment;
+    int dropped_before;
+    int new_dumps;
     int matching, others;
     bit found = 1'b0;
 
@@ -1322,8 +1336,10 @@ module tb_corr_lane;
       foreach (read_dumps[4][k]) begin
         if (longint'(read_dumps[4][k].close_sample) == length_sample &&
             read_dumps[4][k].epoch_phase != 5'd7) begin
-          fail($sformatf("coherent-length commit applied at epoch phase %0d, bit edge 7",
-                         read_dumps[4][k].epoch_phase));
+          fail($sformatf(
+               "coherent-length commit applied at epoch phase %0d, bit edge 7",
+               read_dumps[4][k].epoch_phase
+               ));
         end
       end
       matching = regular_dumps(4, length_sample, 4, 7, 4, others);
@@ -1333,7 +1349,7 @@ module tb_corr_lane;
     end
 
     // Slot 5 goes to 20 ms weak-signal dumps on its bit edges
-    weak_sample = 2 * next_index + 1000;
+    weak_sample  = 2 * next_index + 1000;
     loop_weak[5] = 1'b1;
     wait_index(next_index + 70 * SamplesPerMs);
     matching = regular_dumps(5, weak_sample + 4 * SamplesPerMs, 20, 13, 20, others);
@@ -1341,20 +1357,60 @@ module tb_corr_lane;
              others);
     if (matching < 2 || others > 1) fail("weak-signal dumps not 20 ms on bit edges");
 
-    // A reassignment in weak-signal mode returns to 1 ms intervals without bit sync
-    loop_bit_sync[5] = 1'b0;
-    loop_weak[5] = 1'b0;
+    // Reassign slot 5 in weak-signal mode. The old assignment's updates keep
+    // weak mode and bit sync, and one of them is due after the restart.
+    old_assignment = model.assignment[5];
+    loop_mode_assignment[5] = old_assignment;
+    loop_mode_kept[5] = 1'b1;
     @(negedge clk);
     cfg = model.cfg[5];
     cfg.prn = cfg.prn + 5'd1;
     cfg.start_sample = 32'(next_index + 100);
     reassign_sample = 2 * next_index + 1000;
     commit(5, cfg);
+    while (model.assignment[5] == old_assignment || model.mode[5] != lane_model::ModeRunning) begin
+      @(negedge clk);
+    end
+    dropped_before = model.updates_dropped;
+    stale_sample   = 2 * (next_index + 200) + 1000;
+    schedule_update('{cyc + 2,
+                    '{
+                        channel: ChanW'(LaneUnderTest * Slots + 5),
+                        assignment: old_assignment,
+                        stop: 1'b0,
+                        apply_sample: 32'(stale_sample),
+                        carrier_freq: truth_carrier_freq[5],
+                        code_rate: truth_code_rate[5],
+                        bit_sync: 1'b1,
+                        bit_edge: 5'd13,
+                        weak_mode: 1'b1,
+                        default: '0
+                    }
+                    });
     wait_index(next_index + 30 * SamplesPerMs);
-    matching = regular_dumps(5, reassign_sample + 21 * 2 * SamplesPerMs, 1, 0, 1, others);
-    $display("[corr_lane] slot 5 after reassignment: %0d 1 ms dumps, %0d others", matching, others);
-    if (matching < 3 || others != 0) fail("reassigned slot kept weak-signal intervals");
+    if (model.updates_dropped == dropped_before) fail("stale weak-signal update not dropped");
+
+    // Every dump of the new assignment runs 1 ms, the first one with the fold
+    new_dumps = 0;
+    foreach (read_dumps[5][k]) begin
+      dump_t d = read_dumps[5][k];
+      if (d.assignment == old_assignment || d.superseded) continue;
+      new_dumps++;
+      if (int'(d.length_ms) > 2) begin
+        fail($sformatf(
+             "reassigned slot 5 closed a %0d ms dump at sample %0d", d.length_ms, d.close_sample));
+      end
+    end
+    matching = regular_dumps(5, reassign_sample + 4 * SamplesPerMs, 1, 0, 1, others);
+    $display(
+        "[corr_lane] slot 5 after reassignment in weak-signal mode: %0d dumps, %0d 1 ms, %0d others",
+        new_dumps, matching, others);
+    if (new_dumps < 20 || matching < 20 || others != 0)
+      fail("reassigned slot kept weak-signal intervals");
     if (model.bit_sync[5] || model.weak_mode[5]) fail("reassigned slot kept bit sync");
+    loop_bit_sync[5] = 1'b0;
+    loop_weak[5] = 1'b0;
+    loop_mode_kept[5] = 1'b0;
 
     // Return slot 4 to 1 ms dumps, which again waits for a bit edge
     loop_bit_sync = '0;
