@@ -170,7 +170,19 @@ Failing tests
        between the lane's fixed-point arithmetic and the float correlator at
        the 7/64 position (-0.0021 chip, against 0.0006 chip or less at the
        other three). Whether it is noise the two correlators do not share or
-       a systematic offset has not been found. The closed loops pass (0.0033,
+       a systematic offset has not been found. The replica arithmetic is not
+       the cause: without noise, ``dv/scripts/code_resting_points.py
+       --positions 4`` puts the resting point of the lane's 8-bit soft
+       replica within 0.0002 to 0.0003 chip of the exact mean-over-sample
+       replica at all four positions, with the same sign at each. The test
+       forms the early-minus-late discriminator from the dump records with
+       the reference CORDIC and divider, so the loop's arithmetic does not
+       enter the comparison either. What remains differs between the lane's
+       sums and the float correlator's: the 4-bit requantized samples, the
+       16-sector carrier table, the lane's code phase (carrier-aided while
+       the code loop is held open) and the lane's first, folded dump. A run
+       with the front-end noise switched off would separate a systematic
+       offset from noise. The closed loops pass (0.0033,
        0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
