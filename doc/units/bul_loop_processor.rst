@@ -657,6 +657,16 @@ dropped and ``dump_record_dropped_o`` is high for one clock. The host
 interface counts it as a record of the dump ring, so the ring's sequence
 numbers show the gap.
 
+A dump that sends no NCO update (a stale dump, or a dump of a channel in
+``TrackStopped``) takes only a few clocks, so a burst of them, for example
+when every channel is disabled at once, would overrun the FIFO. Such a dump
+therefore waits in its send step while the FIFO is full, and its record is
+pushed in the clock after the FIFO has room. The wait ends when the dump has
+spent 384 clocks in processing (the 400-clock budget less 16), and the record
+is then pushed and dropped as above. The dumps behind it in the queue keep
+their budget, so their NCO updates still meet their apply samples. The reset
+status of a stale dump is staged when its record is pushed.
+
 Records leave in the order the dumps were read, a soft-bit record right after
 the dump record of the same dump. A dump record enters the FIFO at the clock
 edge that raises ``nco_update_valid_o`` for the same dump, so it can be offered
@@ -680,7 +690,9 @@ lanes' dump registers and checks every NCO update and the loop state against a
 reference model of this document. It runs 24 channels closing dumps on the
 same sample, repeatedly, and prints the clocks used per dump against the
 budget. It also covers stale dumps, coefficient changes, partial dumps, a
-stalled dump ring with the drop pulses counted, reset in mid-processing, and a
+stalled dump ring with the drop pulses counted, 24 stale dumps against a dump
+ring that takes a record in 5% of clocks (none dropped) and against a stalled
+one (all but four dropped within the budget), reset in mid-processing, and a
 closed-loop run with a phase and frequency plant that pulls in with the FLL
 and locks the PLL. The shown status of all 24 channels is compared with the
 model four clocks after every DFE strobe.

@@ -46,6 +46,7 @@ module bul_loop_processor
   localparam int unsigned HistPairW = 4;
   localparam int unsigned BudgetW = 9;
   localparam int unsigned DumpBudgetClocks = 400;
+  localparam int unsigned RecordWaitClocks = DumpBudgetClocks - 16;
 
   localparam logic [ChanW-1:0] LaneChannels = ChanW'(SlotsPerLane);
   localparam logic [15:0] MetricInit = 16'd16384;
@@ -228,6 +229,8 @@ module bul_loop_processor
   logic [RamAddrW-1:0] ram_read_addr;
   logic [WordW-1:0] ram_read_data;
   logic record_push;
+  logic record_room;
+  logic record_wait;
   dump_record_t record;
   dump_record_t record_in;
   logic cn0_start;
@@ -1005,7 +1008,9 @@ module bul_loop_processor
             chan_soft_split_q[channel_q] <= soft_split_q;
             chan_soft_length_q[channel_q] <= soft_length_q;
           end
-          state_q <= (live_q && soft_emit_q) ? StSoftSend : StIdle;
+          if (!record_wait) begin
+            state_q <= (live_q && soft_emit_q) ? StSoftSend : StIdle;
+          end
         end
 
         // Queue the soft bit after the dump record
@@ -1040,9 +1045,16 @@ module bul_loop_processor
     record.close_sample = dump_q.close_sample;
   end
 
+  // Hold a dump that sends no update until its record has room. A burst of
+  // stale dumps, such as every channel disabled at once, is processed in a
+  // few clocks each and would otherwise overrun the FIFO. The wait ends within
+  // the dump budget, so the dumps behind it still meet their deadlines.
+  assign record_wait = (state_q == StSend) && !live_q && !record_room &&
+      (budget_q < BudgetW'(RecordWaitClocks));
+
   // Queue the dump record, then the soft bit that the dump ends
-  assign record_push = (state_q == StSend) || (state_q == StSoftSend);
-  assign record_in   = (state_q == StSoftSend) ? dump_record_t'(softbit_q) : record;
+  assign record_push = ((state_q == StSend) && !record_wait) || (state_q == StSoftSend);
+  assign record_in = (state_q == StSoftSend) ? dump_record_t'(softbit_q) : record;
 
   bul_loop_record_fifo u_record_fifo (
       .clk_i    (clk_i),
@@ -1052,11 +1064,12 @@ module bul_loop_processor
       .valid_o  (dump_record_valid_o),
       .ready_i  (dump_record_ready_i),
       .record_o (dump_record_o),
-      .dropped_o(dump_record_dropped_o)
+      .dropped_o(dump_record_dropped_o),
+      .room_o   (record_room)
   );
 
   // Stage the status with the update, or the reset status with a stale dump
-  assign status_stage = (state_q == StSend) &&
+  assign status_stage = (state_q == StSend) && !record_wait &&
       (live_q || (dump_q.superseded && chan_mode_q[channel_q] != TrackStopped));
 
   always_comb begin
@@ -1092,6 +1105,7 @@ module bul_loop_processor
 
   // Invariants
   `BUL_ASSERT(DumpBudget, budget_q < BudgetW'(DumpBudgetClocks), clk_i, rst_ni)
+  `BUL_ASSERT(OnlyStaleRecordsWait, record_wait |-> !live_q && !nco_valid_q, clk_i, rst_ni)
   `BUL_ASSERT(UpdateBeforeApply,
               nco_valid_q |-> $signed
               (nco_update_q.apply_sample - sample_time_i.sample_count[StartSampleW-1:0]) > 0,

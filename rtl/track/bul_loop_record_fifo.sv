@@ -10,7 +10,8 @@ module bul_loop_record_fifo
     output logic         valid_o,
     input  logic         ready_i,
     output dump_record_t record_o,
-    output logic         dropped_o
+    output logic         dropped_o,
+    output logic         room_o
 );
 
   `include "bul_assert.svh"
@@ -91,6 +92,7 @@ module bul_loop_record_fifo
     `BUL_ASSERT(HeadPointerCopy, valid_o |-> head_ptr_q[word] == read_ptr_q, clk_i, rst_ni)
   end
   assign dropped_o = dropped_q;
+  assign room_o = !full;
 
   `BUL_ASSERT(RecordCountRange, count_q <= CountW'(Depth), clk_i, rst_ni)
   `BUL_ASSERT(RecordHeldUntilTaken, valid_o && !ready_i |=> valid_o && $stable(record_o), clk_i,

@@ -30,22 +30,22 @@ module tb_loop_processor;
   logic record_dropped;
 
   bul_loop_processor dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .dump_push_valid_i  (push_valid),
-      .dump_push_slot_i   (push_slot),
-      .dump_read_slot_o   (read_slot),
-      .dump_read_i        (read_dump),
-      .active_cfg_i       (cfg),
-      .dfe_valid_i        (dfe_valid),
-      .sample_time_i      (sample_time),
-      .nco_update_valid_o (nco_valid),
-      .nco_update_o       (nco_update),
-      .dump_record_valid_o(record_valid),
-      .dump_record_ready_i(record_ready),
-      .dump_record_o      (record),
-      .chan_status_o      (chan_status),
-      .lock_lost_o        (lock_lost),
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .dump_push_valid_i    (push_valid),
+      .dump_push_slot_i     (push_slot),
+      .dump_read_slot_o     (read_slot),
+      .dump_read_i          (read_dump),
+      .active_cfg_i         (cfg),
+      .dfe_valid_i          (dfe_valid),
+      .sample_time_i        (sample_time),
+      .nco_update_valid_o   (nco_valid),
+      .nco_update_o         (nco_update),
+      .dump_record_valid_o  (record_valid),
+      .dump_record_ready_i  (record_ready),
+      .dump_record_o        (record),
+      .chan_status_o        (chan_status),
+      .lock_lost_o          (lock_lost),
       .dump_record_dropped_o(record_dropped)
   );
 
@@ -79,7 +79,7 @@ module tb_loop_processor;
   // first sample after the apply sample, three clocks after the strobe
   typedef struct {
     chan_status_t status;
-    logic [31:0] apply;
+    logic [31:0]  apply;
   } staged_t;
   staged_t staged[NumChannels][$];
   chan_status_t shown[NumChannels];
@@ -109,8 +109,9 @@ module tb_loop_processor;
     end else begin
       if (strobe_seen[3]) begin
         for (int c = 0; c < NumChannels; c++) begin
-          while (staged[c].size() > 0 &&
-                 $signed(strobe_sample[3] - staged[c][0].apply) > 0) begin
+          while (staged[c].size() > 0 && $signed(
+              strobe_sample[3] - staged[c][0].apply
+          ) > 0) begin
             shown[c] = staged[c][0].status;
             void'(staged[c].pop_front());
           end
@@ -125,10 +126,10 @@ module tb_loop_processor;
         end
       end
       for (int k = 3; k > 0; k--) begin
-        strobe_seen[k] = strobe_seen[k-1];
+        strobe_seen[k]   = strobe_seen[k-1];
         strobe_sample[k] = strobe_sample[k-1];
       end
-      strobe_seen[0] = dfe_valid;
+      strobe_seen[0]   = dfe_valid;
       strobe_sample[0] = 32'(sample_count);
       if (record_dropped) drops_seen++;
     end
@@ -152,6 +153,8 @@ module tb_loop_processor;
   // Per-dump timing inside a burst
   longint unsigned burst_push_cycle;
   longint unsigned last_done_cycle;
+  bit untimed = 1'b0;
+  int unsigned untimed_intervals = 0;
   int unsigned burst_done;
   int unsigned max_dump_clocks;
   longint unsigned sum_dump_clocks;
@@ -238,8 +241,12 @@ module tb_loop_processor;
         if (margin < min_margin) min_margin = margin;
         if (margin <= 0) fail("update left after its apply sample");
 
-        // Time the dump
-        if (burst_done == 0) begin
+        // Time the dump. An interval that holds a dump without an update is not
+        // timed, because that dump may wait for the record FIFO. The budget of
+        // every dump is checked by the design's own assertion.
+        if (untimed) begin
+          untimed_intervals++;
+        end else if (burst_done == 0) begin
           timed_dumps++;
           sum_dump_clocks += cycles - burst_push_cycle;
           if (cycles - burst_push_cycle > max_dump_clocks) begin
@@ -253,10 +260,13 @@ module tb_loop_processor;
           end
         end
         last_done_cycle = cycles;
+        untimed = 1'b0;
         burst_done++;
       end else if (lock_lost != '0) begin
         fail("lock_lost without an update");
       end
+
+      if (dut.record_push && !dut.live_q) untimed = 1'b1;
 
       if (record_valid && record_ready) begin
         records_seen++;
@@ -365,6 +375,7 @@ module tb_loop_processor;
                             longint unsigned close);
     sample_count = close;
     burst_done   = 0;
+    untimed      = 1'b0;
 
     // Let the time base show the closing sample before the lane pushes
     repeat (26) @(negedge clk);
@@ -579,7 +590,8 @@ module tb_loop_processor;
   int unsigned track_generation[NumChannels];
   nco_update_t last_update[NumChannels];
 
-  function automatic int data_bit(int unsigned channel, longint unsigned epoch, int unsigned edge_phase);
+  function automatic int data_bit(int unsigned channel, longint unsigned epoch,
+                                  int unsigned edge_phase);
     longint bit_index;
     bit_index = (longint'(epoch) - longint'(edge_phase) - 1 + 2000) / 20;
     if (!track_bits[channel].exists(int'(bit_index))) begin
@@ -691,7 +703,7 @@ module tb_loop_processor;
         end
       end
       if (mode_before == TrackWeak && model.chan[channel].mode == TrackPll) begin
-        exit_at = k;
+        exit_at  = k;
         cn0_weak = int'(model.chan[channel].cn0);
         $display("loop_processor:   back to PLL at dump %0d, C/N0 %0d (0.01 dB-Hz)", k, cn0_weak);
       end
@@ -724,7 +736,7 @@ module tb_loop_processor;
       wait_drained();
       next_close += 20 * MsSamples;
     end
-    assignment[channel] = assignment[channel] + 1;
+    assignment[channel]  = assignment[channel] + 1;
     track_epoch[channel] = 0;
     track_dump(channel, 1, 1'b0, 40.0, 2000.0, edge_phase);
     if (last_update[channel].weak_mode || last_update[channel].bit_sync) begin
@@ -903,6 +915,49 @@ module tb_loop_processor;
       ready_percent = 80;
     end
 
+    // Stale dumps wait for room in the record FIFO, within the dump budget
+    $display("loop_processor: 24 stale dumps against a slow dump ring");
+    ready_percent = 5;
+    begin
+      int unsigned drops_before;
+      int unsigned records_before;
+      model_result_t held[$];
+      drops_before   = drops_seen;
+      records_before = records_seen;
+      for (int c = 0; c < NumChannels; c++) begin
+        dumps[c] = random_dump(c, assignment[c], next_close, 1);
+        dumps[c].superseded = 1'b1;
+      end
+      push_burst(dumps, present, next_close);
+      wait_drained();
+      next_close += MsSamples;
+      $display("loop_processor:   %0d stale records taken, %0d dropped",
+               records_seen - records_before, drops_seen - drops_before);
+      if (drops_seen != drops_before) fail("stale dump records dropped");
+      if (records_seen - records_before != NumChannels) fail("stale dump records missing");
+
+      // A stalled ring ends each wait at the budget and drops the record
+      $display("loop_processor: 24 stale dumps against a stalled dump ring");
+      ready_percent = 0;
+      drops_before  = drops_seen;
+      for (int c = 0; c < NumChannels; c++) begin
+        dumps[c] = random_dump(c, assignment[c], next_close, 1);
+        dumps[c].superseded = 1'b1;
+      end
+      push_burst(dumps, present, next_close);
+      repeat (NumChannels * Budget) @(posedge clk);
+      $display("loop_processor:   %0d of %0d stale records dropped", drops_seen - drops_before,
+               NumChannels);
+      if (drops_seen - drops_before != NumChannels - 4)
+        fail("stale records not dropped at the budget");
+      foreach (expected[k]) if (k < 4) held.push_back(expected[k]);
+      expected = held;
+      ready_percent = 100;
+      wait_drained();
+      next_close += MsSamples;
+    end
+    ready_percent = 80;
+
     // Reset in mid-processing
     $display("loop_processor: reset in mid-processing");
     for (int c = 0; c < NumChannels; c++) begin
@@ -991,8 +1046,10 @@ module tb_loop_processor;
              updates_seen, records_seen, stale_seen, lost_seen);
     $display("loop_processor: %0d soft-bit records (%0d split), %0d status checks", softbits_seen,
              split_softbits_seen, status_checks);
-    $display("loop_processor: clocks per dump max %0d mean %0d over %0d dumps (budget %0d)",
-             max_dump_clocks, int'(sum_dump_clocks / timed_dumps), timed_dumps, Budget);
+    $display(
+        "loop_processor: clocks per dump max %0d mean %0d over %0d dumps (budget %0d), %0d intervals with a dump without update not timed",
+        max_dump_clocks, int'(sum_dump_clocks / timed_dumps), timed_dumps, Budget,
+        untimed_intervals);
     if (max_dump_clocks >= Budget) fail("dump budget exceeded");
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED");
