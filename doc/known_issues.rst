@@ -124,9 +124,17 @@ Failing tests
        path no longer keeps up or a drop is reported for a record that was
        also delivered has not been analysed.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
-       passed on the tracking work alone, before the front-end, host and
-       search changes were merged, and has not been analysed since.
+     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every dump
+       and measurement record equals the reference model. The channel
+       enters PLL mode at 16 ms, loses lock at 44 ms and falls back to FLL
+       pull-in, which restarts the estimator, and is back in PLL mode at
+       59 ms, so neither stretch holds the 64 PLL dumps that the first
+       estimate needs before the run ends at 92 ms. The loss of lock comes
+       from the noise of 1 ms dumps at about 34 dB-Hz after the quantizer,
+       not from a register field or commit (a field written differently
+       would make the records differ from the model). The run does not show
+       which detector fell, and one seed was run. The test passed before
+       the tracking tests began one clock later.
    * - ``top_handoff``
      - The handoff now carries the Doppler and code phase refined by the
        verification phase, but the test still computes the expected handoff
