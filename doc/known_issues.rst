@@ -133,8 +133,8 @@ Failing tests
        from the noise of 1 ms dumps at about 34 dB-Hz after the quantizer,
        not from a register field or commit (a field written differently
        would make the records differ from the model). The run does not show
-       which detector fell, and one seed was run. The test passed before
-       the tracking tests began one clock later.
+       which detector fell, and one seed was run. The test passed on the
+       tracking work alone with a different noise realization.
    * - ``top_handoff``
      - The handoff now carries the Doppler and code phase refined by the
        verification phase, but the test still computes the expected handoff
