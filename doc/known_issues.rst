@@ -115,14 +115,22 @@ Failing tests
        and checks the span against it before it tries to own the region. The
        test passed before that change. A fix must keep the span check for a
        region that becomes valid between the check and the acquire.
-   * - ``top_host_rings``, ``top_ring_rate``
-     - With all rings loaded at once (24 channels with 1 ms dumps and
-       epochs, a search and a capture-out) the dump ring loses 11 records,
-       and in ``top_ring_rate`` one sequence number repeats. Both tests passed
-       before the loop processor began to report the records its own FIFO
-       drops on ``dump_record_dropped_o``. Whether the loop processor's record
-       path no longer keeps up or a drop is reported for a record that was
-       also delivered has not been analysed.
+   * - ``top_ring_rate``
+     - Under the full load (24 channels with 1 ms dumps and epochs, a search
+       and a capture-out) no record is lost any more (196 dump records,
+       DROPPED 0), but the test reports that dump-ring sequence 212 repeats.
+       The block writes 212 once. The test reads SEQUENCE as the first
+       number to expect while record 212, numbered when the ring took it,
+       still waits in the ring's FIFO, so the first record it receives lies
+       below SEQUENCE. The expectation must allow up to the FIFO depth of
+       records below SEQUENCE.
+   * - ``top_host_rings``
+     - Under all rings loaded at once the dump ring lost 11 records. They
+       were dropped by the loop processor's record FIFO when all 24 channels
+       were disabled at once and their stale dumps passed the loop processor
+       in a few clocks each. Such dumps now wait for room in the FIFO, which
+       removed the loss in ``top_ring_rate``. ``top_host_rings`` has not
+       been run again since.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every dump
        and measurement record equals the reference model. The channel
