@@ -336,6 +336,13 @@ Tracking
      - A dump closed because the loop processor stopped the channel can be
        shorter than one code period. A running channel does not take a
        commit on its assignment's first code epoch and waits for the second.
+   * - Dump records under a slow dump ring
+     - The loop processor's record FIFO holds four records. A dump without
+       an NCO update waits up to 384 clocks for room and is then dropped, and
+       a live dump's record is dropped at once when the FIFO is full, because
+       its update never waits. So a dump ring that takes no record for about
+       400 clocks while live dumps arrive loses records, which the ring's
+       DROPPED and sequence gap show.
    * - Handoff code phase offset
      - About 0.06 chip of the handed-off code phase may be a systematic
        offset between the search cell and the tracking replica centre.
