@@ -124,13 +124,6 @@ Failing tests
        still waits in the ring's FIFO, so the first record it receives lies
        below SEQUENCE. The expectation must allow up to the FIFO depth of
        records below SEQUENCE.
-   * - ``top_host_rings``
-     - Under all rings loaded at once the dump ring lost 11 records. They
-       were dropped by the loop processor's record FIFO when all 24 channels
-       were disabled at once and their stale dumps passed the loop processor
-       in a few clocks each. Such dumps now wait for room in the FIFO, which
-       removed the loss in ``top_ring_rate``. ``top_host_rings`` has not
-       been run again since.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every dump
        and measurement record equals the reference model. The channel
