@@ -444,9 +444,8 @@ Verilator command on the same file list) with the seeds in the tests.
        full for four epochs (every epoch numbers its 24 records, sequence
        gaps equal ``DROPPED``, the epoch of each record follows from its
        sequence number)
-     - passed on its own work (70 checks, 25 ms of block time, 105 s of
-       processor time). In the integrated block the dump ring loses 11
-       records under the all-rings case, see the known issues
+     - passes in the integrated block (the dump ring under the all-rings
+       load: 96 records, none missing, ``DROPPED`` 0)
    * - ``top_ring_rate``
      - The record rate of the measurement ring over the 24 records of one
        epoch and of the dump and result rings over a FIFO of records held
@@ -464,8 +463,9 @@ Verilator command on the same file list) with the seeds in the tests.
        record (stated at most 14.2), the dump and result rings 4 records at
        10.0 clocks per record, the W-channel limit. Under the full load no
        record was lost (168 measurement, 179 dump and 25 result records).
-       In the integrated block the dump ring loses 11 records under the full
-       load, see the known issues
+       In the integrated block the dump ring loses no record under the full
+       load (196 records, ``DROPPED`` 0), but the test fails on its own
+       sequence expectation, see the known issues
 
    * - ``top_xcorr``
      - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,
