@@ -56,7 +56,8 @@ Targets not met or not measured
    * - Timing at 98.208 MHz before placement
      - ``bul_host_if`` (-86.5 ns), ``bul_search_scheduler`` (-36.44 ns)
        and ``bul_dfe`` (-0.08 ns) miss the clock at the slow corner after two
-       or more attempts each. See Timing below.
+       or more attempts each, and ``bul_loop_processor`` (-0.63 ns) misses it
+       since the record wait was added. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` measures carrier and code jitter against the
        thermal-noise expressions, but a figure with a 95% interval of ±10%
@@ -511,10 +512,17 @@ unit port budgets. No placement or routing has been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - +0.11 ns
-     - The C/N0 unit's shared multiply into its product register. Reached
-       in the fifth attempt (from -14.4 ns) by copying the record FIFO's
-       read pointer per output word, registering the C/N0 product, splitting
+     - -0.63 ns
+     - Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
+       was added: the loop filter's shared multiply from its operand
+       register ``mul_b_q`` into the product registers (``scaled_q``,
+       ``low_q`` and ``high_q``). The filter's RTL did not change. The move
+       is presumably a different mapping of the whole module, which was
+       not checked by synthesizing the earlier RTL again (the fifth attempt
+       before the change had +0.11 ns, its worst path the C/N0 unit's
+       shared multiply). Not yet worked on. That fifth attempt
+       reached +0.11 ns from -14.4 ns by copying the record FIFO's read
+       pointer per output word, registering the C/N0 product, splitting
        the loop filter's rounding, the CORDIC shift and the status compare
        of the apply sample over two clocks.
    * - ``bul_time_base``
