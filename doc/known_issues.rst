@@ -517,10 +517,10 @@ unit port budgets. No placement or routing has been run.
        was added: the loop filter's shared multiply from its operand
        register ``mul_b_q`` into the product registers (``scaled_q``,
        ``low_q`` and ``high_q``). The filter's RTL did not change. The move
-       is presumably a different mapping of the whole module, which was
-       not checked by synthesizing the earlier RTL again (the fifth attempt
-       before the change had +0.11 ns, its worst path the C/N0 unit's
-       shared multiply). Not yet worked on. That fifth attempt
+       comes from the change: the earlier RTL synthesized again gives
+       +0.106 ns. A version that registered the wait's budget compare gave
+       -1.215 ns, with its worst paths in the C/N0 unit's multiply, and was
+       not kept. Not yet worked on further. That fifth attempt
        reached +0.11 ns from -14.4 ns by copying the record FIFO's read
        pointer per output word, registering the C/N0 product, splitting
        the loop filter's rounding, the CORDIC shift and the status compare
