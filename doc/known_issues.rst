@@ -520,7 +520,7 @@ unit port budgets. No placement or routing has been run.
        comes from the change: the earlier RTL synthesized again gives
        +0.106 ns. A version that registered the wait's budget compare gave
        -1.215 ns, with its worst paths in the C/N0 unit's multiply, and was
-       not kept. Not yet worked on further. That fifth attempt
+       not kept. Not yet worked on further. The earlier fifth attempt
        reached +0.11 ns from -14.4 ns by copying the record FIFO's read
        pointer per output word, registering the C/N0 product, splitting
        the loop filter's rounding, the CORDIC shift and the status compare
