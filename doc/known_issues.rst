@@ -56,7 +56,8 @@ Targets not met or not measured
    * - Timing at 98.208 MHz before placement
      - ``bul_host_if`` (-86.5 ns), ``bul_search_scheduler`` (-21.74 ns)
        and ``bul_dfe`` (-0.08 ns) miss the clock at the slow corner after two
-       or more attempts each. See Timing below.
+       or more attempts each, and ``bul_loop_processor`` (-0.63 ns) misses it
+       since the record wait was added. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` measures carrier and code jitter against the
        thermal-noise expressions, but a figure with a 95% interval of ±10%
@@ -107,18 +108,27 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_host_rings``, ``top_ring_rate``
-     - With all rings loaded at once (24 channels with 1 ms dumps and
-       epochs, a search and a capture-out) the dump ring loses 11 records,
-       and in ``top_ring_rate`` one sequence number repeats. Both tests passed
-       before the loop processor began to report the records its own FIFO
-       drops on ``dump_record_dropped_o``. Whether the loop processor's record
-       path no longer keeps up or a drop is reported for a record that was
-       also delivered has not been analysed.
+   * - ``top_ring_rate``
+     - Under the full load (24 channels with 1 ms dumps and epochs, a search
+       and a capture-out) no record is lost any more (196 dump records,
+       DROPPED 0), but the test reports that dump-ring sequence 212 repeats.
+       The block writes 212 once. The test reads SEQUENCE as the first
+       number to expect while record 212, numbered when the ring took it,
+       still waits in the ring's FIFO, so the first record it receives lies
+       below SEQUENCE. The expectation must allow up to the FIFO depth of
+       records below SEQUENCE.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
-       passed on the tracking work alone, before the front-end, host and
-       search changes were merged, and has not been analysed since.
+     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every dump
+       and measurement record equals the reference model. The channel
+       enters PLL mode at 16 ms, loses lock at 44 ms and falls back to FLL
+       pull-in, which restarts the estimator, and is back in PLL mode at
+       59 ms, so neither stretch holds the 64 PLL dumps that the first
+       estimate needs before the run ends at 92 ms. The loss of lock comes
+       from the noise of 1 ms dumps at about 34 dB-Hz after the quantizer,
+       not from a register field or commit (a field written differently
+       would make the records differ from the model). The run does not show
+       which detector fell, and one seed was run. The test passed on the
+       tracking work alone with a different noise realization.
    * - ``top_handoff``
      - The handoff now carries the Doppler and code phase refined by the
        verification phase, but the test still computes the expected handoff
@@ -166,7 +176,19 @@ Failing tests
        between the lane's fixed-point arithmetic and the float correlator at
        the 7/64 position (-0.0021 chip, against 0.0006 chip or less at the
        other three). Whether it is noise the two correlators do not share or
-       a systematic offset has not been found. The closed loops pass (0.0033,
+       a systematic offset has not been found. The replica arithmetic is not
+       the cause: without noise, ``dv/scripts/code_resting_points.py
+       --positions 4`` puts the resting point of the lane's 8-bit soft
+       replica within 0.0002 to 0.0003 chip of the exact mean-over-sample
+       replica at all four positions, with the same sign at each. The test
+       forms the early-minus-late discriminator from the dump records with
+       the reference CORDIC and divider, so the loop's arithmetic does not
+       enter the comparison either. What remains differs between the lane's
+       sums and the float correlator's: the 4-bit requantized samples, the
+       16-sector carrier table, the lane's code phase (carrier-aided while
+       the code loop is held open) and the lane's first, folded dump. A run
+       with the front-end noise switched off would separate a systematic
+       offset from noise. The closed loops pass (0.0033,
        0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
@@ -304,6 +326,13 @@ Tracking
      - A dump closed because the loop processor stopped the channel can be
        shorter than one code period. A running channel does not take a
        commit on its assignment's first code epoch and waits for the second.
+   * - Dump records under a slow dump ring
+     - The loop processor's record FIFO holds four records. A dump without
+       an NCO update waits up to 384 clocks for room and is then dropped, and
+       a live dump's record is dropped at once when the FIFO is full, because
+       its update never waits. So a dump ring that takes no record for about
+       400 clocks while live dumps arrive loses records, which the ring's
+       DROPPED and sequence gap show.
    * - Handoff code phase offset
      - About 0.06 chip of the handed-off code phase may be a systematic
        offset between the search cell and the tracking replica centre.
@@ -474,10 +503,17 @@ unit port budgets. No placement or routing has been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - +0.11 ns
-     - The C/N0 unit's shared multiply into its product register. Reached
-       in the fifth attempt (from -14.4 ns) by copying the record FIFO's
-       read pointer per output word, registering the C/N0 product, splitting
+     - -0.63 ns
+     - Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
+       was added: the loop filter's shared multiply from its operand
+       register ``mul_b_q`` into the product registers (``scaled_q``,
+       ``low_q`` and ``high_q``). The filter's RTL did not change. The move
+       comes from the change: the earlier RTL synthesized again gives
+       +0.106 ns. A version that registered the wait's budget compare gave
+       -1.215 ns, with its worst paths in the C/N0 unit's multiply, and was
+       not kept. Not yet worked on further. The earlier fifth attempt
+       reached +0.11 ns from -14.4 ns by copying the record FIFO's read
+       pointer per output word, registering the C/N0 product, splitting
        the loop filter's rounding, the CORDIC shift and the status compare
        of the apply sample over two clocks.
    * - ``bul_time_base``
