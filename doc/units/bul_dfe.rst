@@ -224,9 +224,9 @@ zeros in it.
 AGC
 ~~~
 
-The AGC counts the bins of the samples that are not blanked. A window holds
-``agc_window`` counted samples. The window counter f, zero after reset,
-counts the samples of the running window. For each counted sample k:
+The AGC counts the bin of every front-end sample, blanked or not. A window
+holds ``agc_window`` samples. The window counter f, zero after reset, counts
+the samples of the running window. For each sample k:
 
 * The bin c[k] of the running histogram is incremented.
 * If f + 1 >= ``agc_window``, the window completes. The running histogram
@@ -235,8 +235,8 @@ counts the samples of the running window. For each counted sample k:
   gain update below runs with N = f + 1.
 * Otherwise f is incremented.
 
-A blanked sample enters no bin and does not advance f. At completion the
-gain update compares the count of largest-magnitude samples with the target:
+At completion the gain update compares the count of largest-magnitude
+samples with the target:
 
 * C = ``histogram[3]`` + ``histogram[7]`` of the completed window
 * T = ``agc_target`` * N and M = C * 2^16 (both exact)
@@ -263,6 +263,15 @@ The update runs only when ``agc_enable`` is 1 and ``agc_hold`` is 0. While
 ``agc_enable`` is 0, gain follows ``manual_gain`` one clock later, so an
 enabled AGC starts from the manual gain. ``fe_gain_o`` and ``status_o.gain``
 are the gain register, which is zero after reset.
+
+The histograms count blanked samples so that a window always completes after
+``agc_window`` samples and the blanker can never hold the gain. An input so
+strong that the blanker declares a pulse on nearly every sample shows a share
+of large samples near one, and the AGC lowers the gain until the share
+returns to the target and the blanker releases. The price is that pulses
+count as large samples. A pulse duty cycle d raises the share by about d
+times the share of small samples, so with a 2-bit input at the 0x5555 target
+the AGC settles a calculated 0.7 dB lower at d = 5 %.
 
 The histograms run whatever the AGC setting. With an input of noise at RMS
 sigma, the share of the largest magnitude is 2 Q(t / sigma), where t is the
