@@ -551,7 +551,7 @@ The side paths use the clocks between samples. The blanker forms the window
 count of the previous W - 1 samples in clocks 2 and 3 and compares it with
 the threshold in clock 4, so that only the new flag selects the result in
 clock 1 of the next sample. The AGC decides in the same way whether the next
-counted sample completes the window, and clears the running histogram in
+sample completes the window, and clears the running histogram in
 clock 2. The gain update takes clocks 2 to 6 after a completed window.
 
 Each notch has 12 clocks per DFE sample. Counting from its output clock (9
