@@ -720,7 +720,7 @@ Costas loop removed.
        for the PLL, lock count 1), and a second channel with no signal on the
        other lane (2 ms dumps, 1/4 chip spacing, very early and very late
        taps). The start sample is chosen where the signal carrier phase is
-       within 0.01 cycle of a multiple of half a cycle, because a 40 ms run
+       within 0.01 cycle of a multiple of half a cycle, because a 30 ms run
        cannot wait for a PLL that starts on the Costas boundary. Every record
        bit-exact. The tracked channel must go from FLL to PLL mode and hold
        PLL lock at the end, and over the last 8 ms its code and carrier must
@@ -842,9 +842,10 @@ Costas loop removed.
        (``COMMIT_REFUSED``, interrupt bit 12, shadow still dirty). Channel 5
        must get the detection: pending and active banks with the PRN,
        ``enable``, ``handoff`` and the newest committed generation, start
-       fields equal to the handoff arithmetic of the search scheduler applied
-       to the best bin of the result records, the loop words of its active
-       bank kept, and the PRN and start fields in its shadow bank. The
+       fields equal to those that the search reference model hands off from
+       its verification outcome on the same capture (refined Doppler, peak
+       cell and code fraction, verification time tag), the loop words of its
+       active bank kept, and the PRN and start fields in its shadow bank. The
        channel must start in FLL mode, reach PLL mode with PLL lock, and
        follow the truth. A commit of narrower loops (PLL 30 Hz, FLL 10 Hz)
        must then leave the assignment count, the lock and the start fields
@@ -1174,11 +1175,11 @@ Tests
    * - ``top_dfe_retune``
      - One satellite at 50 dB-Hz and a 15 dB J/N jammer 60 kHz above it,
        3-bit input with AGC. Notch 0 follows the jammer, notch 1 holds a
-       frequency. After 18 ms the host retunes both notches seven times, 2 ms
+       frequency. After 18 ms the host retunes both notches four times, 2 ms
        apart, each time a new frequency (notch 0 up to 4 kHz from the jammer,
-       notch 1 from -200 kHz to +1 MHz, once 1.6 kHz from the carrier), a new
-       bandwidth (b 5 to 10) and for notch 0 a new rate (R 0 to 5), each by
-       one commit. Every record bit-exact.
+       notch 1 from -1.6 kHz to +1 MHz, twice within 3.1 kHz of the carrier),
+       a new bandwidth (b 5 to 10) and for notch 0 a new rate (R 0 to 5), each
+       by one commit. Every record bit-exact.
      - ``NOTCH_GENERATION`` equal to each commit, PLL lock held from the
        first locked record to the end, ``LOCK_LOST`` zero, and the change
        of carrier phase error between the epochs around a retune below

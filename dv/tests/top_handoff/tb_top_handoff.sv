@@ -56,6 +56,8 @@ module tb_top_handoff;
   bul_sat sat;
   bul_loop_settings_t settings;
   bul_loop_settings_t narrow_settings;
+  bul_verified_t outcome;
+  bit model_confirmed;
 
   // Handoff as seen in the pending bank
   bit [31:0] handoff_control;
@@ -111,18 +113,22 @@ module tb_top_handoff;
              SpareChannel);
   endtask
 
-  // Write the search bank with the assistance for the satellite and commit it
+  // Write the search bank with the assistance for the satellite and commit it. The check and
+  // verification fields keep their reset values, so the verification pass has one hypothesis.
   task automatic setup_search();
     int p;
     p = Prn - 1;
-    axil.write(host.RegSearchThreshold, 32'h0000_0300);
-    axil.write(host.RegSearchFine, 32'(FineStepHz) | (32'(FineSteps) << 16));
-    axil.write(host.RegSearchColdRange, 32'h0);
-    axil.write(host.RegSearchPool, 32'(Pool));
-    axil.write(16'h1000 + 16'(p * 16), (32'(AssistHalfWidthHz) << 16) | 32'(16'(AssistCenterHz)));
-    axil.write(16'h1004 + 16'(p * 16), (32'd32 << 16) | 32'(int'(scenario.expected_cell(0))));
-    axil.write(16'h1008 + 16'(p * 16), 32'h1);
-    axil.write(host.RegCommit, 32'(GenSearch));
+    scenario.cfg = '0;
+    scenario.cfg.threshold_factor = 16'h0300;
+    scenario.cfg.fine_step_hz = 16'(FineStepHz);
+    scenario.cfg.fine_steps = FineSteps;
+    scenario.cfg.handoff_pool = Pool;
+    scenario.assist[p].enable = 1;
+    scenario.assist[p].doppler_center_hz = 16'(AssistCenterHz);
+    scenario.assist[p].doppler_half_width_hz = 16'(AssistHalfWidthHz);
+    scenario.assist[p].code_center = CellW'(int'(scenario.expected_cell(0)));
+    scenario.assist[p].code_half_width = CellW'(32);
+    scenario.write_bank(host, GenSearch);
     $display("top_handoff: search bank committed, pool %06h, assistance at %0d Hz and cell %0d",
              Pool, AssistCenterHz, int'(scenario.expected_cell(0)));
   endtask
@@ -180,6 +186,29 @@ module tb_top_handoff;
              GenDuring);
   endtask
 
+  // Run the reference search on the captured region and keep its verification outcome
+  task automatic predict_verification(command_t command);
+    result_record_t expected[$];
+    model_confirmed = 0;
+    ref_model.search.run_command(command, scenario.cfg, scenario.assist, GenSearch, 32'(region_tag),
+                                 expected);
+    foreach (ref_model.search.verified[v])
+      if (ref_model.search.verified[v].prn == Prn && ref_model.search.verified[v].confirmed) begin
+        outcome = ref_model.search.verified[v];
+        model_confirmed = 1;
+      end
+    env.check(model_confirmed, "the reference model does not confirm the satellite");
+    if (model_confirmed)
+      $display(
+          "top_handoff: the reference verifies %0d Hz, refined to %0d Hz, cell %0d and %0d/16, tag %0d",
+          outcome.doppler,
+          outcome.refined_doppler,
+          outcome.peak_cell,
+          outcome.code_frac,
+          outcome.time_tag
+      );
+  endtask
+
   // Run the assisted search with handoff and return the best bin
   task automatic run_search(output result_record_t best, output bit found);
     command_t command;
@@ -202,6 +231,7 @@ module tb_top_handoff;
     command.verify_length_ms = 2;
     command.verify_k_ms = 1;
     command.verify_n = 2;
+    predict_verification(command);
     first = host.received[host.RingResult].size();
     read_ms(ms_before_command);
     host.push_command(command);
@@ -267,12 +297,12 @@ module tb_top_handoff;
   endtask
 
   // Check the banks of the channel that took the detection
-  task automatic check_handoff_banks(result_record_t best);
+  task automatic check_handoff_banks();
     bit [31:0] value;
     bit [31:0] words[13];
     bit [31:0] loop_words[6];
-    longint d, dr, ts, t0, p0, p, modulus;
-    bit [31:0] expected_carrier, expected_rate;
+    longint ts;
+    bit [31:0] expected_carrier, expected_rate, expected_chip, expected_frac;
     real phase, truth_phase, doppler;
     for (int w = 0; w < 13; w++) axil.read(host.chan_reg(16'h4000, Channel, 16'(4 * w)), words[w]);
     handoff_control = words[0];
@@ -300,35 +330,31 @@ module tb_top_handoff;
           words[7+w] == loop_words[w], $sformatf(
           "pending word %0d is %08h, expected the active %08h", 7 + w, words[7+w], loop_words[w]));
 
-    // Recompute the handoff fields from the best bin
-    d  = longint'($signed(best.doppler_hz));
-    t0 = longint'(best.time_tag_ms);
+    // Recompute the handoff fields from the refined values of the reference model
     ts = longint'(handoff_start) / FeSamplesPerMs;
     env.check(longint'(handoff_start) % FeSamplesPerMs == 0, $sformatf(
               "start sample %0d is not a whole ms", handoff_start));
     env.check(ts >= ms_before_command + 4 && ts <= ms_after_command + 4, $sformatf(
               "start ms %0d outside %0d to %0d", ts, ms_before_command + 4, ms_after_command + 4));
-    expected_carrier = 32'((d * 34393326 + 32768) >>> 16);
-    dr = (d * 5717332 + 64'sd8388608) >>> 24;
-    expected_rate = 32'(64'sd536870912 + dr);
-    modulus = 1023 * 64'sd4294967296;
-    p0 = -(1023 * longint'(best.peaks[0].peak.code_cell) + 511) * 64'sd2097152;
-    p0 = ((p0 % modulus) + modulus) % modulus;
-    p = p0 + longint'(32'(ts - t0)) * 8184 * dr;
-    p = ((p % modulus) + modulus) % modulus;
-    env.check(
-        handoff_carrier == expected_carrier, $sformatf(
-        "handoff carrier_freq %08h, expected %08h for %0d Hz", handoff_carrier, expected_carrier, d
-        ));
-    env.check(handoff_code_rate == expected_rate, $sformatf(
-              "handoff code_rate %08h, expected %08h", handoff_code_rate, expected_rate));
-    env.check(handoff_code_chip == 32'(p >> 32) && handoff_code_frac == 32'(p), $sformatf(
-              "handoff code phase %0d + %08h, expected %0d + %08h",
-              handoff_code_chip,
-              handoff_code_frac,
-              p >> 32,
-              32'(p)
-              ));
+    if (model_confirmed) begin
+      bul_ref_search::handoff_fields(outcome, outcome.time_tag, 32'(ts), expected_carrier,
+                                     expected_rate, expected_chip, expected_frac);
+      env.check(handoff_carrier == expected_carrier, $sformatf(
+                "handoff carrier_freq %08h, expected %08h for the refined %0d Hz",
+                handoff_carrier,
+                expected_carrier,
+                outcome.refined_doppler
+                ));
+      env.check(handoff_code_rate == expected_rate, $sformatf(
+                "handoff code_rate %08h, expected %08h", handoff_code_rate, expected_rate));
+      env.check(handoff_code_chip == expected_chip && handoff_code_frac == expected_frac, $sformatf(
+                "handoff code phase %0d + %08h, expected %0d + %08h",
+                handoff_code_chip,
+                handoff_code_frac,
+                expected_chip,
+                expected_frac
+                ));
+    end
 
     // Compare the handed-off start fields with the truth
     phase = real'(handoff_code_chip) + real'(handoff_code_frac) / 4294967296.0;
@@ -574,7 +600,6 @@ module tb_top_handoff;
     sat.doppler_rate_hz_s = 3.0;
     sat.carrier_phase_cycles = 0.3;
     fe.add_sat(sat);
-    fe.keep_samples = 0;
     fe.truth_interval = 0;
     fe.start_gap = 400;
     settings = env.default_settings();
@@ -615,10 +640,17 @@ module tb_top_handoff;
               "region time tag %0d, expected %0d", region_tag, StartMs));
     $display("top_handoff: region %0d valid from ms %0d", Region, region_tag);
 
+    // Give the reference search the same capture
+    ref_model.configure_dfe(fe.three_bit, scenario.if_freq, scenario.requant_shift);
+    ref_model.consume(fe.produced);
+    env.check(ref_model.load_region(region_tag, 1), "reference capture is short");
+    fe.keep_samples = 0;
+    fe.produced.delete();
+
     // Search and hand off
     setup_search();
     run_search(best, found);
-    if (found) check_handoff_banks(best);
+    if (found) check_handoff_banks();
 
     // Track from the start sample
     read_ms(now);
