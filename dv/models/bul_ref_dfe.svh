@@ -431,21 +431,19 @@ class bul_ref_dfe;
     else if (hold_count > 0) hold_count--;
     if (blanked) blanked_count++;
 
-    // Count the bin and close the window
-    if (!blanked) begin
-      running[bin]++;
-      if (longint'(window_fill) + 1 >= longint'(c1.agc_window)) begin
-        int completed[AgcCodes];
-        histogram = running;
-        completed = running;
-        if (keep_events && clock >= 0) histograms.push_back(completed);
-        foreach (running[b]) running[b] = 0;
-        window_count = (window_count + 1) % 65536;
-        update_gain(window_fill + 1, clock);
-        window_fill = 0;
-      end else begin
-        window_fill++;
-      end
+    // Count the bin, blanked or not, and close the window
+    running[bin]++;
+    if (longint'(window_fill) + 1 >= longint'(c1.agc_window)) begin
+      int completed[AgcCodes];
+      histogram = running;
+      completed = running;
+      if (keep_events && clock >= 0) histograms.push_back(completed);
+      foreach (running[b]) running[b] = 0;
+      window_count = (window_count + 1) % 65536;
+      update_gain(window_fill + 1, clock);
+      window_fill = 0;
+    end else begin
+      window_fill++;
     end
     if (keep_events && clock >= 0 && (blanked || window_fill == 0))
       count_events.push_back('{clock: clock, blanked_count: blanked_count,
