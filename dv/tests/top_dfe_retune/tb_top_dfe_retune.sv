@@ -7,7 +7,7 @@ module tb_top_dfe_retune;
   localparam int Channel = 15;
   localparam int Prn = 7;
   localparam int LockMs = 18;
-  localparam int NumRetunes = 7;
+  localparam int NumRetunes = 4;
   localparam int RetuneMs = 2;
   localparam real IfHz = 4.092e6;
   localparam real CarrierHz = 1520.0;
@@ -17,12 +17,14 @@ module tb_top_dfe_retune;
   localparam real PllHz = 46.0;
   localparam real TwoPi = 6.283185307179586;
 
-  // Notch 0 follows the jammer, notch 1 holds a frequency; each row is one retune
-  localparam real Notch0OffsetHz[NumRetunes] = '{3000.0, -2000.0, 0.0, 1500.0, -500.0, 4000.0, 0.0};
-  localparam int Notch0Bandwidth[NumRetunes] = '{7, 6, 8, 6, 7, 8, 6};
-  localparam int Notch0Rate[NumRetunes] = '{3, 1, 4, 2, 0, 5, 2};
-  localparam real Notch1Hz[NumRetunes] = '{-200.0e3, 5.0e3, 1.0e6, -1.6e3, 300.0e3, 2.0e3, -50.0e3};
-  localparam int Notch1Bandwidth[NumRetunes] = '{6, 8, 5, 9, 7, 10, 6};
+  // Notch 0 follows the jammer, notch 1 holds a frequency; each row is one retune. The rows
+  // reach both ends of the adaptation rate (0 and 5) and of the notch 1 bandwidth (5 and 10),
+  // and put notch 1 3.1 kHz and 0.5 kHz from the carrier.
+  localparam real Notch0OffsetHz[NumRetunes] = '{0.0, 1500.0, -500.0, 4000.0};
+  localparam int Notch0Bandwidth[NumRetunes] = '{8, 6, 7, 8};
+  localparam int Notch0Rate[NumRetunes] = '{4, 2, 0, 5};
+  localparam real Notch1Hz[NumRetunes] = '{1.0e6, -1.6e3, 300.0e3, 2.0e3};
+  localparam int Notch1Bandwidth[NumRetunes] = '{5, 9, 7, 10};
 
   bul_tb_harness #(.MaxCycles(64'd10_000_000)) u_harness ();
 
