@@ -352,8 +352,10 @@ For every DFE sample n, with input x[n]:
    * out[n] = y[n] if E[n], else x[n]
    * e[n] = y[n] - rnd(y[n], b) - x[n]
 
-3. Gradient: G[n] = y_i[n] * g_q[n] - y_q[n] * g_i[n] (26-bit), and
-   D[n] = rnd(G[n], R) if B_n.adapt, else 0.
+3. Gradient: G[n] = c_i[n] * g_q[n] - c_q[n] * g_i[n] (26-bit), and
+   D[n] = rnd(G[n], R) if B_n.adapt, else 0. Both notches use the output of
+   the cascade, c[n] = out[n] of notch 1, so step 3 of notch 0 follows step 2
+   of notch 1.
 4. Power:
 
    * A[n+1] = A[n] - floor(A[n] / 2^10) + g_i[n]^2 + g_q[n]^2
@@ -387,8 +389,10 @@ sample, also when no further sample follows. w[0] = w[1] = 0 and p[0] = p[1]
 = (0, 0), which has no effect because the bank of DFE sample 0 is the reset
 bank, with the notch disabled.
 
-The gradient is that of abs(y)^2 with respect to w, with the recursion ignored,
-so a tone at w0 pulls w towards w0 from either side. Far from the tone the
+The gradient is that of abs(c)^2 with respect to w, with the recursion and
+the other notch taken as fixed, so a tone at w0 pulls w towards w0 from either
+side. Because Im(conj(g) g) is zero, G[n] equals Im(conj(x[n] + g'[n]) g[n]),
+where g' is the component that the other notch removes while it is engaged. Far from the tone the
 pull falls as 2^-b / (w - w0), so a notch that has not found an interferer
 sweeps upward through the band at 2^(26 - 2b) per DFE sample. The resonator
 then spends about 20 of its time constants (2^b samples) within one notch
@@ -396,6 +400,17 @@ bandwidth of any frequency, long enough for the detector to see an
 interferer. The sweep covers the whole band in 32 ms at b = 6 and in 0.5 s at
 b = 8. You can shorten the search by giving ``freq`` near the interferer. When the resonator meets an
 interferer, the detector engages and the gradient takes over.
+
+Both notches steer on the cascade output, and not on their own output,
+because a second tone biases a notch that sees it. A notch at a tone of power
+J0 that also sees a tone of power J1 at a distance d (radians per DFE sample)
+settles where the two pulls balance, about (J1 / J0) 2^-2b / d from its tone.
+For two equal tones 270 kHz apart this is a calculated 1.56 kHz at b = 6 and
+96 Hz at b = 8. In the cascade output the second tone is removed by the
+other notch, and the calculated offset falls to 3 Hz with the other notch
+290 Hz from its tone and 12 Hz with it 1 kHz away. Notch 1 sees the tone of
+notch 0 only as far as notch 0 leaves it in any case, so for notch 1 the
+cascade output differs from its own output only where y saturates.
 
 The detector engages the notch when the narrowband power A exceeds 1/8 of
 the input power P and releases it below 1/16. White noise alone gives a ratio
@@ -556,9 +571,11 @@ clock 2. The gain update takes clocks 2 to 6 after a completed window.
 
 Each notch has 12 clocks per DFE sample. Counting from its output clock (9
 for notch 0, 10 for notch 1) as its clock 0, it forms rnd(y, b) and the
-squares and gradient products in clock 0, e, the power sums and the gradient
-in clock 1, A and P in clock 2, D in clocks 2 and 3, E in clock 3, w in clock
-4, the products of step 6 in clock 3 and g[n+1] in clock 5. The CORDIC starts in clock 5. Its residual
+squares in clock 0, e, the power sums and the gradient products in clock 1,
+the gradient and A and P in clock 2, D and E in clock 3, w in clock 4, the
+products of step 6 in clock 3 and g[n+1] in clock 5. The gradient products
+read c in clock 1, which is the output clock of notch 1 for notch 0, and notch
+1 holds c until its next sample. The CORDIC starts in clock 5. Its residual
 angle runs one stage ahead of the vector, so each of its nine stages adds at
 most two terms in series, and it rounds and rotates in clock 14, which is
 clock 2 of the next DFE sample, in time for the products of step 6 in clock

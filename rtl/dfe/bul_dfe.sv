@@ -180,7 +180,7 @@ module bul_dfe
       .gain_min_i    (cfg_q.agc_gain_min),
       .gain_max_i    (cfg_q.agc_gain_max),
       .step_i        (cfg_q.agc_step),
-      .valid_i       (input_valid_q && !blank),
+      .valid_i       (input_valid_q),
       .code_i        (input_code_q),
       .gain_o        (fe_gain_o),
       .window_count_o(window_count),

@@ -351,18 +351,16 @@ class dfe_model;
 
     // AGC
     window_done = 0;
-    if (!blanked) begin
-      running[bin]++;
-      if (fill + 1 >= int'(c.agc_window)) begin
-        histogram = running;
-        foreach (running[b]) running[b] = 0;
-        window_count++;
-        window_done = 1;
-        update_gain(c, fill + 1);
-        fill = 0;
-      end else begin
-        fill++;
-      end
+    running[bin]++;
+    if (fill + 1 >= int'(c.agc_window)) begin
+      histogram = running;
+      foreach (running[b]) running[b] = 0;
+      window_count++;
+      window_done = 1;
+      update_gain(c, fill + 1);
+      fill = 0;
+    end else begin
+      fill++;
     end
 
     // Mix into the filter line

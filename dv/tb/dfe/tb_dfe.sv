@@ -509,6 +509,46 @@ module tb_dfe;
     check_range("gain error in dB", real'(fe_gain) - real'(gain_reference) + level_db, -2.0, 2.0);
   endtask
 
+  // Input far above the target with the blanker firing on nearly every sample
+  task automatic run_agc_blanked(bit three_bit, real level_db);
+    longint blanked_before;
+    real blanked_share;
+    start_phase(three_bit, 7);
+    cfg.manual_gain = 6'(gain_reference);
+    cfg.agc_window = 24'd2048;
+    cfg.agc_target = three_bit ? 16'd6000 : 16'h5555;
+    cfg.agc_gain_max = 6'd63;
+    cfg.agc_step = 4'd2;
+    cfg.blanker_enable = 1'b1;
+    cfg.blanker_threshold = 16'd6;
+    cfg.blanker_window = 16'd8;
+    cfg.blanker_hold = 16'd16;
+    noise_sigma = (three_bit ? 3.56 : 2.0) * $pow(10.0, level_db / 20.0);
+    repeat (3) @(negedge clk);
+    cfg.agc_enable = 1'b1;
+    model.gain = gain_reference;
+
+    // Check that the blanker holds at the start, so the case is the intended one
+    drive_analog(2048);
+    settle();
+    blanked_share = real'(model.blanked_count) / 2048.0;
+    $display("phase AGC under the blanker: level %0.1f dB, first window %0.3f blanked, gain %0d",
+             level_db, blanked_share, fe_gain);
+    check_range("blanked share of the first window", blanked_share, 0.9, 1.0);
+
+    // Let the gain come down, then measure the blanked share
+    drive_analog(60_000);
+    settle();
+    blanked_before = longint'(model.blanked_count);
+    drive_analog(8192);
+    settle();
+    blanked_share = real'(longint'(model.blanked_count) - blanked_before) / 8192.0;
+    $display("phase AGC under the blanker: %0d windows, gain %0d, %0.4f blanked at the end",
+             model.window_count, fe_gain, blanked_share);
+    check_range("gain error in dB", real'(fe_gain) - real'(gain_reference) + level_db, -3.0, 3.0);
+    check_range("blanked share at the end", blanked_share, 0.0, 0.5);
+  endtask
+
   // Jammer found by the sweep and followed, checked bit for bit and by its suppression
   task automatic run_jammer();
     int out_i[$], out_q[$];
@@ -747,6 +787,8 @@ module tb_dfe;
     run_agc(1'b1, 0.0, 6_000, 2);
     run_agc(1'b1, -12.0, 6_000, 2);
     run_agc(1'b1, 10.0, 6_000, 2);
+    run_agc_blanked(1'b0, 20.0);
+    run_agc_blanked(1'b1, 20.0);
 
     // Notches
     run_no_interferer();
