@@ -391,8 +391,10 @@ bank, with the notch disabled.
 
 The gradient is that of abs(c)^2 with respect to w, with the recursion and
 the other notch taken as fixed, so a tone at w0 pulls w towards w0 from either
-side. Because Im(conj(g) g) is zero, G[n] equals Im(conj(x[n] + g'[n]) g[n]),
-where g' is the component that the other notch removes while it is engaged. Far from the tone the
+side. G[n] is Im(conj(c[n]) g[n]), and Im(conj(g) g) is zero, so apart from
+saturation G[n] of notch 0 is Im(conj(x[n] + g1[n]) g[n]), with g1 the
+component that notch 1 removes while it is engaged, and G[n] of notch 1 is
+Im(conj(x[n]) g[n]). Far from the tone the
 pull falls as 2^-b / (w - w0), so a notch that has not found an interferer
 sweeps upward through the band at 2^(26 - 2b) per DFE sample. The resonator
 then spends about 20 of its time constants (2^b samples) within one notch
