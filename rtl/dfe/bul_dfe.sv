@@ -397,7 +397,8 @@ module bul_dfe
     end
   end
 
-  // Remove up to two narrowband interferers
+  // Remove up to two narrowband interferers. Both notches steer on the
+  // output of notch 1, so that neither is pulled by the tone the other holds.
   logic notch0_valid;
   logic signed [FilterW-1:0] notch0_i;
   logic signed [FilterW-1:0] notch0_q;
@@ -415,6 +416,8 @@ module bul_dfe
       .valid_i (filter_valid_q),
       .in_i_i  (filter_q.i),
       .in_q_i  (filter_q.q),
+      .cascade_i_i(notch1_i),
+      .cascade_q_i(notch1_q),
       .valid_o (notch0_valid),
       .out_i_o (notch0_i),
       .out_q_o (notch0_q),
@@ -430,6 +433,8 @@ module bul_dfe
       .valid_i (notch0_valid),
       .in_i_i  (notch0_i),
       .in_q_i  (notch0_q),
+      .cascade_i_i(notch1_i),
+      .cascade_q_i(notch1_q),
       .valid_o (notch1_valid),
       .out_i_o (notch1_i),
       .out_q_o (notch1_q),

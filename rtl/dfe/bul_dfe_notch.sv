@@ -13,6 +13,8 @@ module bul_dfe_notch
     input  logic                        valid_i,
     input  logic signed   [SampleW-1:0] in_i_i,
     input  logic signed   [SampleW-1:0] in_q_i,
+    input  logic signed   [SampleW-1:0] cascade_i_i,
+    input  logic signed   [SampleW-1:0] cascade_q_i,
     output logic                        valid_o,
     output logic signed   [SampleW-1:0] out_i_o,
     output logic signed   [SampleW-1:0] out_q_o,
@@ -142,7 +144,9 @@ module bul_dfe_notch
 
   // Form the pole feedback, the gradient products and the squares. The datapath
   // registers run every clock, so each stage only has to read its inputs in
-  // its own clock, and only the state below takes a stage strobe.
+  // its own clock, and only the state below takes a stage strobe. The gradient
+  // products read the cascade output in clock 1, the output clock of notch 1,
+  // which holds it until its next sample.
   logic signed [ErrorW-1:0] error_i_q;
   logic signed [ErrorW-1:0] error_q_q;
   logic signed [ErrorW-1:0] error_i_negated_q;
@@ -188,10 +192,10 @@ module bul_dfe_notch
     end else begin
       rounded_i_q <= SampleW'(round_shift(GradientW'(y_i_q), bandwidth_q));
       rounded_q_q <= SampleW'(round_shift(GradientW'(y_q_q), bandwidth_q));
-      gradient_a_high_q <= GradientW'(y_i_q) * GradientW'(narrow_q_high);
-      gradient_a_low_q <= GradientW'(y_i_q) * GradientW'(narrow_q_low);
-      gradient_b_high_q <= GradientW'(y_q_q) * GradientW'(narrow_i_high);
-      gradient_b_low_q <= GradientW'(y_q_q) * GradientW'(narrow_i_low);
+      gradient_a_high_q <= GradientW'(cascade_i_i) * GradientW'(narrow_q_high);
+      gradient_a_low_q <= GradientW'(cascade_i_i) * GradientW'(narrow_q_low);
+      gradient_b_high_q <= GradientW'(cascade_q_i) * GradientW'(narrow_i_high);
+      gradient_b_low_q <= GradientW'(cascade_q_i) * GradientW'(narrow_i_low);
       narrow_square_i_high_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_high);
       narrow_square_i_low_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_low);
       narrow_square_q_high_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_high);
@@ -236,7 +240,6 @@ module bul_dfe_notch
   end
 
   // Scale the gradient, average the powers, rotate the pole feedback
-  logic signed [GradientW:0] step_biased_q;
   logic signed [GradientW-1:0] step_q;
   logic [NarrowPowerW-1:0] narrow_power_q;
   logic [InputPowerW-1:0] input_power_q;
@@ -277,7 +280,6 @@ module bul_dfe_notch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_biased_q <= '0;
       step_q <= '0;
       product_ii_high_q <= '0;
       product_ii_low_q <= '0;
@@ -288,8 +290,7 @@ module bul_dfe_notch
       product_qi_high_q <= '0;
       product_qi_low_q <= '0;
     end else begin
-      step_biased_q <= round_bias(gradient_q, cfg_i.rate_log2);
-      step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
+      step_q <= (cfg_i.enable && cfg_i.adapt) ? round_shift(gradient_q, cfg_i.rate_log2) : '0;
       product_ii_high_q <= ProductW'(cis_cos) * ProductW'(error_i_high);
       product_ii_low_q <= ProductW'(cis_cos) * ProductW'(error_i_low);
       product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_high);

@@ -44,7 +44,10 @@ class dfe_notch_model;
   bit seen_enable;
   bit [31:0] seen_freq;
   bit [31:0] w;  // w[n+2] after an update
-  longint step_prev;  // D[n] after a filter step
+  longint step_prev;  // D[n] after a steering step
+  int steer_g_i, steer_g_q;  // g[n] for the steering step
+  bit steer_adapt;
+  int steer_rate;
   int p_i, p_q;  // p[n+1] during a filter step
   int p_prev_i, p_prev_q;  // p[n] during a filter step
   longint slew_step;
@@ -73,6 +76,10 @@ class dfe_notch_model;
     seen_freq = 0;
     w = 0;
     step_prev = 0;
+    steer_g_i = 0;
+    steer_g_q = 0;
+    steer_adapt = 0;
+    steer_rate = 0;
     p_i = 0;
     p_q = 0;
     p_prev_i = 0;
@@ -172,6 +179,10 @@ class dfe_notch_model;
     engaged_now = engaged;
     b = (int'(cfg.bandwidth_log2) > 12) ? 12 : int'(cfg.bandwidth_log2);
     r = int'(cfg.rate_log2);
+    steer_g_i = g_i;
+    steer_g_q = g_q;
+    steer_adapt = cfg.enable && cfg.adapt;
+    steer_rate = r;
 
     if (!cfg.enable) begin
       out_i = x_i;
@@ -181,18 +192,14 @@ class dfe_notch_model;
       a_power = 0;
       p_power = 0;
       engaged = 0;
-      step_prev = 0;
     end else begin
       int y_i, y_q;
-      longint gradient;
       y_i = int'(dfe_sat(x_i + g_i, 2047));
       y_q = int'(dfe_sat(x_q + g_q, 2047));
       out_i = engaged ? y_i : x_i;
       out_q = engaged ? y_q : x_q;
       e_i = y_i - int'(dfe_rnd(y_i, b)) - x_i;
       e_q = y_q - int'(dfe_rnd(y_q, b)) - x_q;
-      gradient = longint'(y_i) * g_q - longint'(y_q) * g_i;
-      step_prev = cfg.adapt ? dfe_rnd(gradient, r) : 0;
       a_power = a_power - (a_power >> 10) + longint'(g_i) * g_i + longint'(g_q) * g_q;
       p_power = p_power - (p_power >> 10) + longint'(x_i) * x_i + longint'(x_q) * x_q;
       engaged = engaged ? (16 * a_power >= p_power) : (8 * a_power > p_power);
@@ -217,6 +224,13 @@ class dfe_notch_model;
       shadow_e_q = radius * y_q - shadow_in_q;
     end
     n++;
+  endfunction
+
+  // Form D[n] from the cascade output c[n], after both notches have filtered sample n
+  function void steer(int c_i, int c_q);
+    longint gradient;
+    gradient = longint'(c_i) * steer_g_q - longint'(c_q) * steer_g_i;
+    step_prev = steer_adapt ? dfe_rnd(gradient, steer_rate) : 0;
   endfunction
 endclass
 
@@ -389,6 +403,8 @@ class dfe_model;
     // Notches with the bank of this DFE sample
     notch[0].filter(bank[0], filter_i, filter_q);
     notch[1].filter(bank[1], notch[0].out_i, notch[0].out_q);
+    notch[0].steer(notch[1].out_i, notch[1].out_q);
+    notch[1].steer(notch[1].out_i, notch[1].out_q);
 
     // Requantize
     out_i = int'(dfe_sat(dfe_rnd(notch[1].out_i, int'(c.requant_shift)), 7));

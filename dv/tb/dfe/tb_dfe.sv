@@ -600,6 +600,41 @@ module tb_dfe;
     if (!model.notch[0].engaged || !model.notch[1].engaged) fail("a notch is not engaged");
   endtask
 
+  // Two equal jammers 270 kHz apart, where a notch steered on its own output
+  // would settle about 1.5 kHz from the first one
+  task automatic run_jammer_pair();
+    real fixed_hz = -178.48e3;
+    real second_hz = 91.52e3;
+    real error_khz, mean_khz, worst_khz;
+    int reads = 8;
+    start_phase(1'b1, 7);
+    cfg.manual_gain = 6'(gain_reference - 6);
+    noise_sigma = 2.0;
+    add_tone(8.0, fixed_hz);
+    add_tone(8.0, second_hz);
+    repeat (2) @(negedge clk);
+    commit_notch(notch_setting(1'b1, 1'b1, 6, 2, fixed_hz - 15.0e3),
+                 notch_setting(1'b1, 1'b1, 6, 2, second_hz - 15.0e3), 31);
+    drive_analog(40_000);
+    mean_khz  = 0.0;
+    worst_khz = 0.0;
+    for (int read = 0; read < reads; read++) begin
+      drive_analog(4000);
+      error_khz = (freq_hz(status.notch[0].freq) - fixed_hz) / 1e3;
+      mean_khz += error_khz / real'(reads);
+      if ((error_khz < 0.0 ? -error_khz : error_khz) > worst_khz)
+        worst_khz = error_khz < 0.0 ? -error_khz : error_khz;
+    end
+    settle();
+    $display("phase jammer pair: notch 0 at %0.2f kHz, notch 1 at %0.2f kHz", freq_hz(
+             status.notch[0].freq) / 1000.0, freq_hz(status.notch[1].freq) / 1000.0);
+    check_range("notch 0 mean error in kHz", mean_khz, -0.3, 0.3);
+    check_range("notch 0 largest error in kHz", worst_khz, 0.0, 0.6);
+    check_range("notch 1 error in kHz", (freq_hz(status.notch[1].freq) - second_hz) / 1e3, -0.6,
+                0.6);
+    if (!model.notch[0].engaged || !model.notch[1].engaged) fail("a notch is not engaged");
+  endtask
+
   // Noise only: the notch must stay out of the path
   task automatic run_no_interferer();
     int engaged_samples;
@@ -794,6 +829,7 @@ module tb_dfe;
     run_no_interferer();
     run_jammer();
     run_two_jammers();
+    run_jammer_pair();
     run_retune();
     run_commit_race();
 
