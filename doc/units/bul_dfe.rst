@@ -574,16 +574,21 @@ clock 2. The gain update takes clocks 2 to 6 after a completed window.
 Each notch has 12 clocks per DFE sample. Counting from its output clock (9
 for notch 0, 10 for notch 1) as its clock 0, it forms rnd(y, b) and the
 squares in clock 0, e, the power sums and the gradient products in clock 1,
-the gradient and A and P in clock 2, D and E in clock 3, w in clock 4, the
-products of step 6 in clock 3 and g[n+1] in clock 5. The gradient products
-read c in clock 1, which is the output clock of notch 1 for notch 0, and notch
-1 holds c until its next sample. The CORDIC starts in clock 5. Its residual
-angle runs one stage ahead of the vector, so each of its nine stages adds at
-most two terms in series, and it rounds and rotates in clock 14, which is
-clock 2 of the next DFE sample, in time for the products of step 6 in clock
-3. This gives the one-sample delay between the gradient D[n] and the
-frequency w[n+2] that it moves. The bank is read in clock 3 of notch 0, and notch 1 takes its
-copy one clock later, so both see the new bank from their clock 4.
+the gradient and A and P in clock 2, D and E in clock 3 and w in clock 4. The
+gradient products read c in clock 1, which is the output clock of notch 1 for
+notch 0, and notch 1 holds c until its next sample.
+
+The CORDIC starts in clock 5. Its first three micro-rotations leave one of
+four constant vectors and take one clock, and each of the next thirteen
+stages takes one micro-rotation, with the sign of its residual angle
+registered for the next stage. It rounds and rotates in clock 19, which is
+clock 7 of the next DFE sample. In every DFE sample the products of step 6
+take clock 8 and g[n+1] is registered in clock 10, in time for the next
+output in clock 12, and e[n] is held from clock 2 for them. This gives the
+one-sample delay between the gradient D[n] and the frequency w[n+2] that it
+moves. The bank is read in
+clock 3 of notch 0, and notch 1 takes its copy one clock later, so both see
+the new bank from their clock 4.
 
 The front-end strobe must come at most once in six clocks, because the
 blanker count, the AGC and the notch loop use the clocks between samples.

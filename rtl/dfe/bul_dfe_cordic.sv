@@ -19,7 +19,8 @@ module bul_dfe_cordic
 );
 
   localparam int unsigned Iterations = 16;
-  localparam int unsigned Stages = Iterations / 2 + 1;
+  localparam int unsigned FirstIteration = 3;
+  localparam int unsigned Stages = Iterations - FirstIteration + 1;
   localparam int unsigned VectorW = 22;
   localparam int unsigned AngleW = 24;
   localparam int unsigned ResidualW = 22;
@@ -71,6 +72,17 @@ module bul_dfe_cordic
     return result;
   endfunction
 
+  // Vector after the first three micro-rotations. The second always turns
+  // against the first, because the first leaves a residual of the other sign.
+  function automatic vector_t start_vector(input logic first_positive, input logic third_positive);
+    vector_t value;
+    value = '{x: StartX, y: '0};
+    value = rotate(value, 0, first_positive, !first_positive);
+    value = rotate(value, 1, !first_positive, first_positive);
+    value = rotate(value, 2, third_positive, !third_positive);
+    return value;
+  endfunction
+
   // Round half away from zero to the output unit
   function automatic logic signed [CisW-1:0] round_out(input logic signed [VectorW-1:0] value);
     logic signed [VectorW-1:0] biased;
@@ -85,43 +97,76 @@ module bul_dfe_cordic
   assign start_quadrant = phase_i[NcoW-1-:2] + {1'b0, phase_i[NcoW-3]};
   assign start_angle = AngleW'(signed'(phase_i[NcoW-3-:ResidualW]));
 
-  // Two micro-rotations per stage. The directions come from the residual
-  // angle one stage ahead, so no stage waits for an angle sum before its
-  // vector sums.
+  // Take the first three micro-rotations at once. Their vector is one of four
+  // constants, and both residual angles after the third are formed beside the
+  // one after the second, which then selects between them.
+  localparam logic signed [AngleW-1:0] FirstTwo = micro_angle(0) - micro_angle(1);
+
+  logic first_positive;
+  logic third_positive;
+  logic signed [AngleW-1:0] second_angle;
+  logic signed [AngleW-1:0] third_angle_up;
+  logic signed [AngleW-1:0] third_angle_down;
+  logic signed [AngleW-1:0] third_angle;
+  vector_t third_vector;
+
+  assign first_positive = !start_angle[AngleW-1];
+  assign second_angle = first_positive ? start_angle - FirstTwo : start_angle + FirstTwo;
+  assign third_angle_up = first_positive ? start_angle - FirstTwo + micro_angle(
+      2
+  ) : start_angle + FirstTwo + micro_angle(
+      2
+  );
+  assign third_angle_down = first_positive ? start_angle - FirstTwo - micro_angle(
+      2
+  ) : start_angle + FirstTwo - micro_angle(
+      2
+  );
+  assign third_positive = !second_angle[AngleW-1];
+  assign third_angle = third_positive ? third_angle_down : third_angle_up;
+
+  always_comb begin
+    unique case ({
+      first_positive, third_positive
+    })
+      2'b00:   third_vector = start_vector(1'b0, 1'b0);
+      2'b01:   third_vector = start_vector(1'b0, 1'b1);
+      2'b10:   third_vector = start_vector(1'b1, 1'b0);
+      default: third_vector = start_vector(1'b1, 1'b1);
+    endcase
+  end
+
+  // One micro-rotation per stage. Each stage registers the sign of its new
+  // residual angle, so the next vector sum starts from a flop.
   logic [Stages-1:0] valid_q;
   vector_t vector_q[Stages];
   logic signed [AngleW-1:0] angle_q[Stages];
-  logic [1:0] direction_q[Stages];
-  logic [1:0] direction_n_q[Stages];
+  logic direction_q[Stages];
+  logic direction_n_q[Stages];
   logic [1:0] quadrant_q[Stages];
 
   for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
     vector_t vector_in;
     logic signed [AngleW-1:0] angle_in;
-    logic signed [AngleW-1:0] angle_mid;
     logic [1:0] quadrant_in;
     logic valid_in;
 
     if (stage == 0) begin : g_first
-      assign vector_in = '{x: StartX, y: '0};
-      assign angle_in = start_angle;
+      assign vector_in = third_vector;
+      assign angle_in = third_angle;
       assign quadrant_in = start_quadrant;
       assign valid_in = valid_i;
     end else begin : g_next
       assign vector_in = rotate(
-          rotate(
-              vector_q[stage-1], 2 * stage - 2, direction_q[stage-1][0], direction_n_q[stage-1][0]
-          ),
-          2 * stage - 1,
-          direction_q[stage-1][1],
-          direction_n_q[stage-1][1]
+          vector_q[stage-1],
+          FirstIteration + stage - 1,
+          direction_q[stage-1],
+          direction_n_q[stage-1]
       );
-      assign angle_in = angle_q[stage-1];
+      assign angle_in = turn_angle(angle_q[stage-1], FirstIteration + stage - 1);
       assign quadrant_in = quadrant_q[stage-1];
       assign valid_in = valid_q[stage-1];
     end
-
-    assign angle_mid = turn_angle(angle_in, 2 * stage);
 
     // Run every clock, so only the output register needs the strobe
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,18 +174,16 @@ module bul_dfe_cordic
         valid_q[stage] <= 1'b0;
         vector_q[stage] <= '0;
         angle_q[stage] <= '0;
-        direction_q[stage] <= '0;
-        direction_n_q[stage] <= '0;
+        direction_q[stage] <= 1'b0;
+        direction_n_q[stage] <= 1'b0;
         quadrant_q[stage] <= '0;
       end else begin
         valid_q[stage] <= valid_in;
         vector_q[stage] <= vector_in;
+        angle_q[stage] <= angle_in;
+        direction_q[stage] <= !angle_in[AngleW-1];
+        direction_n_q[stage] <= angle_in[AngleW-1];
         quadrant_q[stage] <= quadrant_in;
-        if (stage < Stages - 1) begin
-          angle_q[stage] <= turn_angle(angle_mid, 2 * stage + 1);
-          direction_q[stage] <= {!angle_mid[AngleW-1], !angle_in[AngleW-1]};
-          direction_n_q[stage] <= {angle_mid[AngleW-1], angle_in[AngleW-1]};
-        end
       end
     end
   end
@@ -195,7 +238,7 @@ module bul_dfe_cordic
   // Check the residual angle and the output range
   `BUL_ASSERT(
       ResidualConverged,
-      valid_q[Stages-2] |-> (angle_q[Stages-2] < AngleW'(200) && angle_q[Stages-2] > -AngleW'(200)),
+      valid_q[Stages-1] |-> (angle_q[Stages-1] < AngleW'(200) && angle_q[Stages-1] > -AngleW'(200)),
       clk_i, rst_ni)
   `BUL_ASSERT(
       OutputInRange,

@@ -39,7 +39,7 @@ module bul_dfe_notch
   localparam int unsigned MaxBandwidth = 12;
   localparam int unsigned SweepBase = 26;
   localparam int unsigned SlewLog2 = 14;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 11;
   localparam logic signed [SampleW-1:0] SampleMax = {1'b0, {(SampleW - 1) {1'b1}}};
 
   // Add the half step of a rounding shift, halves away from zero
@@ -210,16 +210,14 @@ module bul_dfe_notch
   logic [NarrowSquareW-1:0] narrow_energy_q;
   logic [InputSquareW:0] input_energy_q;
 
+  // Hold the pole feedback for the products, which follow the next bank read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_i_q <= '0;
       error_q_q <= '0;
       error_i_negated_q <= '0;
       error_q_negated_q <= '0;
-      gradient_q <= '0;
-      narrow_energy_q <= '0;
-      input_energy_q <= '0;
-    end else begin
+    end else if (stage_q[1]) begin
       if (cfg_i.enable) begin
         error_i_q <= ErrorW'(y_i_q) - ErrorW'(rounded_i_q) - ErrorW'(x_i_q);
         error_q_q <= ErrorW'(y_q_q) - ErrorW'(rounded_q_q) - ErrorW'(x_q_q);
@@ -231,6 +229,15 @@ module bul_dfe_notch
         error_i_negated_q <= '0;
         error_q_negated_q <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gradient_q <= '0;
+      narrow_energy_q <= '0;
+      input_energy_q <= '0;
+    end else begin
       gradient_q <= (gradient_a_high_q <<< PartW) + gradient_a_low_q -
           (gradient_b_high_q <<< PartW) - gradient_b_low_q;
       narrow_energy_q <= (narrow_square_i_high_q <<< PartW) + narrow_square_i_low_q +
@@ -403,7 +410,7 @@ module bul_dfe_notch
     if (!rst_ni) begin
       narrow_i_q <= '0;
       narrow_q_q <= '0;
-    end else if (stage_q[5]) begin
+    end else if (stage_q[10]) begin
       narrow_i_q <= round_product(rotated_i_q);
       narrow_q_q <= round_product(rotated_q_q);
     end
@@ -431,12 +438,12 @@ module bul_dfe_notch
 
   // Check the stage spacing and the value ranges
   `BUL_ASSERT(SampleSpacing, valid_i |-> (stage_q == '0 && !valid_o), clk_i, rst_ni)
-  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[4] || stage_q[5]), clk_i, rst_ni)
+  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[9] || stage_q[10]), clk_i, rst_ni)
   `BUL_ASSERT(InputSymmetric, valid_i |-> (in_i_i != -SampleMax - 1 && in_q_i != -SampleMax - 1),
               clk_i, rst_ni)
   `BUL_ASSERT(
       NarrowInRange,
-      stage_q[5] |-> (narrow_i_q <= NarrowW'(5800) && narrow_i_q >= -NarrowW'(5800) && narrow_q_q <= NarrowW'(5800) && narrow_q_q >= -NarrowW'(5800)),
+      stage_q[10] |-> (narrow_i_q <= NarrowW'(5800) && narrow_i_q >= -NarrowW'(5800) && narrow_q_q <= NarrowW'(5800) && narrow_q_q >= -NarrowW'(5800)),
       clk_i, rst_ni)
   `BUL_ASSERT(PowerBelowLimit, narrow_power_q < (NarrowPowerW'(1) << (NarrowPowerW - 2)), clk_i,
               rst_ni)
