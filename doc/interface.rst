@@ -22,7 +22,7 @@ Port           Dir    Width  Description
 ============== ====== ====== ===============================================
 clk_i          in     1      Clock, 98.208 MHz, from the front-end PLL
 rst_ni         in     1      Asynchronous reset, active low
-fe_valid_i     in     1      Front-end sample enable, one clock in six
+fe_valid_i     in     1      Front-end sample enable, at most one clock in six
 fe_sample_i    in     3      Sign (bit 2) and magnitude (bits 1:0)
 fe_gain_o      out    6      Gain code to the RF front end
 time_mark_i    in     1      Asynchronous time-mark pulse
@@ -45,7 +45,9 @@ Front-end samples
 ~~~~~~~~~~~~~~~~~
 
 A sample is taken on every clock with ``fe_valid_i`` high. The valid must
-come exactly once every six clocks. In 3-bit mode the sample value is
+come at most once in six clocks, and the front end runs at 16.368 MS/s with
+one valid every six clocks. The DFE holds its state while no valid comes, so
+the stream can stop and resume without a reset. In 3-bit mode the sample value is
 ``(2 * mag + 1) * (sign ? -1 : 1)``, that is ±1, ±3, ±5 or ±7. In 2-bit mode
 ``fe_sample_i[0]`` is ignored and the value is ±1 or ±3.
 
@@ -53,7 +55,7 @@ come exactly once every six clocks. In 3-bit mode the sample value is
 raise the signal at the converter. With ``agc_enable`` clear it is
 ``manual_gain`` from ``DFE_CONTROL``. With ``agc_enable`` set the AGC moves it
 by at most ``step`` codes at the end of every window of ``AGC_WINDOW``
-counted samples, 7 clocks after the strobe of the sample that completes the
+samples, 7 clocks after the strobe of the sample that completes the
 window, so that the share of samples with the largest magnitude approaches
 ``AGC_TARGET``. It stays between ``gain_min`` and ``gain_max``. ``AGC_HIST0``
 to ``AGC_HIST7`` give the count of each input code in the last window. In
@@ -64,7 +66,8 @@ The pulse blanker declares a pulse when ``BLANKER_THRESHOLD`` of the last
 ``BLANKER_WINDOW`` samples (at most 64) have the largest magnitude, and
 replaces the samples from there until ``BLANKER_HOLD`` samples after the
 pulse by zero before the IF mixer. Blanked samples are counted in
-``BLANKED_COUNT`` and are left out of the AGC histograms. Every correlator
+``BLANKED_COUNT`` and are counted in the AGC histograms like any other
+sample, so that the blanker cannot stop the AGC. Every correlator
 and the capture buffer see the zeros through the DFE filter.
 
 The two notch filters take their configuration from the notch bank. A

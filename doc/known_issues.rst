@@ -202,13 +202,11 @@ Front end
 
    * - Item
      - State and reason
-   * - Blanker and AGC lock-up
-     - Blanked samples do not advance the AGC window. On a strong input
-       where the blanker fires on nearly every sample no window completes,
-       the gain never falls and the DFE output stays zero, and the block
-       never leaves that state (``top_dfe_exact``). A fix is to let blanked
-       samples complete the window, or to count a fully blanked window as
-       all large.
+   * - Pulses in the AGC histograms
+     - The AGC histograms count blanked samples, so that the blanker cannot
+       hold the gain. Pulses therefore count as large samples, and a pulse
+       duty cycle of 5 % lowers the settled gain by a calculated 0.7 dB for a
+       2-bit input at the target 0x5555. This was not measured.
    * - Blanker threshold against the AGC target
      - The blanker counts samples of the largest magnitude, and the AGC
        keeps about a third of the samples there (target 0x5555). A window
@@ -226,10 +224,14 @@ Front end
        loop hunt for a 3-bit input. The loop has no hysteresis beyond its
        ±1/8 band.
    * - Notch with two interferers
-     - With two jammers, notch 0 settles 1.4 to 1.9 kHz from the fixed
-       jammer (``top_dfe_jammers``), where it removes only about 22 dB of it.
-       With one jammer it settles within 62 to 75 Hz, so the specified
-       gradient appears to be biased by the second tone.
+     - Both notches steer on the cascade output, so the tone that notch 1
+       holds does not pull notch 0. Notch 0 still sees the full pull of a
+       second tone while notch 1 has not found it, about (J1 / J0) 2^-2b / d
+       rad per sample at a distance of d rad per sample (a calculated
+       1.56 kHz for two equal tones 270 kHz apart at ``bandwidth_log2`` = 6),
+       and a fraction of it while notch 1 lags a moving tone (12 Hz at 1 kHz
+       behind, calculated). With two equal jammers 270 kHz apart the unit
+       testbench measured a mean offset of 12 Hz (``make test-dfe``).
    * - Notch search time and detector threshold
      - A notch that has not found an interferer sweeps upward through the
        band in 32 ms at ``bandwidth_log2`` = 6 and 0.5 s at 8. A notch
@@ -255,10 +257,6 @@ Front end
        correlator dumps and the capture buffer only, and accept a status
        read that equals any value the model held in the 30 clocks before
        the read, because the unit document does not give that delay.
-   * - Strobe rule
-     - The interface specification says the front-end strobe comes exactly
-       once every six clocks, the DFE document says at most once. The DFE
-       holds its state while no strobe comes.
 
 Tracking
 ~~~~~~~~

@@ -64,7 +64,7 @@ Ports
    * - ``fe_valid_i``
      - in
      - logic
-     - Front-end sample strobe, exactly one clock in six
+     - Front-end sample strobe, at most one clock in six
    * - ``fe_sample_i``
      - in
      - logic [2:0]
@@ -614,6 +614,10 @@ document in the same run.
    * - Two interferers at +310 kHz and -880 kHz, one notch each at
        ``bandwidth_log2`` = 6
      - Followed within 0.25 kHz and 0.02 kHz
+   * - Two equal interferers at -178.48 kHz and +91.52 kHz, one notch each
+       at ``bandwidth_log2`` = 6, started 15 kHz below them
+     - Notch 0 at a mean of 12 Hz from its tone over eight reads (largest
+       68 Hz), notch 1 at 13 Hz
    * - Noise only, 80,000 samples of 2-bit input, both notches enabled
      - No sample with a notch engaged
    * - Retune of an engaged notch (narrowed, then moved 40 kHz), test tone
@@ -624,6 +628,10 @@ document in the same run.
        target level
      - Gain within 1 code of the level, share of large samples 0.86 to 1.07
        of the target
+   * - Input 20 dB above the target level with the blanker at 6 in 8
+       (hold 16), AGC started 20 codes too high, 2-bit and 3-bit
+     - First window 99.8 % and 99.7 % blanked, gain then within 0 and 1
+       code of the level, 11.9 % and 0 % blanked at the end
    * - Pulses of 40 samples every 997 samples, four blanker settings
      - Every pulse sample from the threshold-th on blanked, none blanked
        more than the window and hold after a pulse
