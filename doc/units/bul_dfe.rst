@@ -64,7 +64,7 @@ Ports
    * - ``fe_valid_i``
      - in
      - logic
-     - Front-end sample strobe, exactly one clock in six
+     - Front-end sample strobe, at most one clock in six
    * - ``fe_sample_i``
      - in
      - logic [2:0]
@@ -352,8 +352,10 @@ For every DFE sample n, with input x[n]:
    * out[n] = y[n] if E[n], else x[n]
    * e[n] = y[n] - rnd(y[n], b) - x[n]
 
-3. Gradient: G[n] = y_i[n] * g_q[n] - y_q[n] * g_i[n] (26-bit), and
-   D[n] = rnd(G[n], R) if B_n.adapt, else 0.
+3. Gradient: G[n] = c_i[n] * g_q[n] - c_q[n] * g_i[n] (26-bit), and
+   D[n] = rnd(G[n], R) if B_n.adapt, else 0. Both notches use the output of
+   the cascade, c[n] = out[n] of notch 1, so step 3 of notch 0 follows step 2
+   of notch 1.
 4. Power:
 
    * A[n+1] = A[n] - floor(A[n] / 2^10) + g_i[n]^2 + g_q[n]^2
@@ -387,8 +389,12 @@ sample, also when no further sample follows. w[0] = w[1] = 0 and p[0] = p[1]
 = (0, 0), which has no effect because the bank of DFE sample 0 is the reset
 bank, with the notch disabled.
 
-The gradient is that of abs(y)^2 with respect to w, with the recursion ignored,
-so a tone at w0 pulls w towards w0 from either side. Far from the tone the
+The gradient is that of abs(c)^2 with respect to w, with the recursion and
+the other notch taken as fixed, so a tone at w0 pulls w towards w0 from either
+side. G[n] is Im(conj(c[n]) g[n]), and Im(conj(g) g) is zero, so apart from
+saturation G[n] of notch 0 is Im(conj(x[n] + g1[n]) g[n]), with g1 the
+component that notch 1 removes while it is engaged, and G[n] of notch 1 is
+Im(conj(x[n]) g[n]). Far from the tone the
 pull falls as 2^-b / (w - w0), so a notch that has not found an interferer
 sweeps upward through the band at 2^(26 - 2b) per DFE sample. The resonator
 then spends about 20 of its time constants (2^b samples) within one notch
@@ -396,6 +402,17 @@ bandwidth of any frequency, long enough for the detector to see an
 interferer. The sweep covers the whole band in 32 ms at b = 6 and in 0.5 s at
 b = 8. You can shorten the search by giving ``freq`` near the interferer. When the resonator meets an
 interferer, the detector engages and the gradient takes over.
+
+Both notches steer on the cascade output, and not on their own output,
+because a second tone biases a notch that sees it. A notch at a tone of power
+J0 that also sees a tone of power J1 at a distance d (radians per DFE sample)
+settles where the two pulls balance, about (J1 / J0) 2^-2b / d from its tone.
+For two equal tones 270 kHz apart this is a calculated 1.56 kHz at b = 6 and
+96 Hz at b = 8. In the cascade output the second tone is removed by the
+other notch, and the calculated offset falls to 3 Hz with the other notch
+290 Hz from its tone and 12 Hz with it 1 kHz away. Notch 1 sees the tone of
+notch 0 only as far as notch 0 leaves it in any case, so for notch 1 the
+cascade output differs from its own output only where y saturates.
 
 The detector engages the notch when the narrowband power A exceeds 1/8 of
 the input power P and releases it below 1/16. White noise alone gives a ratio
@@ -556,15 +573,22 @@ clock 2. The gain update takes clocks 2 to 6 after a completed window.
 
 Each notch has 12 clocks per DFE sample. Counting from its output clock (9
 for notch 0, 10 for notch 1) as its clock 0, it forms rnd(y, b) and the
-squares and gradient products in clock 0, e, the power sums and the gradient
-in clock 1, A and P in clock 2, D in clocks 2 and 3, E in clock 3, w in clock
-4, the products of step 6 in clock 3 and g[n+1] in clock 5. The CORDIC starts in clock 5. Its residual
-angle runs one stage ahead of the vector, so each of its nine stages adds at
-most two terms in series, and it rounds and rotates in clock 14, which is
-clock 2 of the next DFE sample, in time for the products of step 6 in clock
-3. This gives the one-sample delay between the gradient D[n] and the
-frequency w[n+2] that it moves. The bank is read in clock 3 of notch 0, and notch 1 takes its
-copy one clock later, so both see the new bank from their clock 4.
+squares in clock 0, e, the power sums and the gradient products in clock 1,
+the gradient and A and P in clock 2, D and E in clock 3 and w in clock 4. The
+gradient products read c in clock 1, which is the output clock of notch 1 for
+notch 0, and notch 1 holds c until its next sample.
+
+The CORDIC starts in clock 5. Its first three micro-rotations leave one of
+four constant vectors and take one clock, and each of the next thirteen
+stages takes one micro-rotation, with the sign of its residual angle
+registered for the next stage. It rounds and rotates in clock 19, which is
+clock 7 of the next DFE sample. In every DFE sample the products of step 6
+take clock 8 and g[n+1] is registered in clock 10, in time for the next
+output in clock 12, and e[n] is held from clock 2 for them. This gives the
+one-sample delay between the gradient D[n] and the frequency w[n+2] that it
+moves. The bank is read in
+clock 3 of notch 0, and notch 1 takes its copy one clock later, so both see
+the new bank from their clock 4.
 
 The front-end strobe must come at most once in six clocks, because the
 blanker count, the AGC and the notch loop use the clocks between samples.
@@ -590,6 +614,10 @@ document in the same run.
    * - Two interferers at +310 kHz and -880 kHz, one notch each at
        ``bandwidth_log2`` = 6
      - Followed within 0.25 kHz and 0.02 kHz
+   * - Two equal interferers at -178.48 kHz and +91.52 kHz, one notch each
+       at ``bandwidth_log2`` = 6, started 15 kHz below them
+     - Notch 0 at a mean of 12 Hz from its tone over eight reads (largest
+       68 Hz), notch 1 at 13 Hz
    * - Noise only, 80,000 samples of 2-bit input, both notches enabled
      - No sample with a notch engaged
    * - Retune of an engaged notch (narrowed, then moved 40 kHz), test tone
@@ -600,6 +628,10 @@ document in the same run.
        target level
      - Gain within 1 code of the level, share of large samples 0.86 to 1.07
        of the target
+   * - Input 20 dB above the target level with the blanker at 6 in 8
+       (hold 16), AGC started 20 codes too high, 2-bit and 3-bit
+     - First window 99.8 % and 99.7 % blanked, gain then within 0 and 1
+       code of the level, 11.9 % and 0 % blanked at the end
    * - Pulses of 40 samples every 997 samples, four blanker settings
      - Every pulse sample from the threshold-th on blanked, none blanked
        more than the window and hold after a pulse
