@@ -100,6 +100,10 @@ class bul_ref_dfe;
   bul_notch_state_t notch[NumNotches];
   bit [31:0] notch_found[NumNotches];
   bit [31:0] notch_power[NumNotches];
+  local int notch_x_i[NumNotches];
+  local int notch_x_q[NumNotches];
+  local int notch_e_i[NumNotches];
+  local int notch_e_q[NumNotches];
   longint applies = 0;
   longint engaged_samples[NumNotches];
   bul_dfe_count_event_t count_events[$];
@@ -472,37 +476,54 @@ class bul_ref_dfe;
     set_gain(clock < 0 ? -1 : clock + 7, next);
   endfunction
 
-  // Run one notch on DFE sample n; bank is B_n, next_bank is B_(n+1)
-  function void notch_sample(int i, notch_cfg_t bank, notch_cfg_t next_bank, int x_i, int x_q,
-                             output int out_i, output int out_q);
+  // Run steps 1 and 2 of one notch on DFE sample n and keep g[n] for the gradient
+  function void notch_output(int i, notch_cfg_t bank, int x_i, int x_q, output int out_i,
+                             output int out_q);
     bul_notch_state_t s;
-    int b, rate, y_i, y_q, e_i, e_q, next_b;
+    int b, y_i, y_q;
+    s = notch[i];
+    b = int'(bank.bandwidth_log2) > 12 ? 12 : int'(bank.bandwidth_log2);
+    notch_power[i] = 32'(s.a_sum >> 10);
+    notch_x_i[i] = x_i;
+    notch_x_q[i] = x_q;
+    if (!bank.enable) begin
+      out_i = x_i;
+      out_q = x_q;
+      notch_e_i[i] = 0;
+      notch_e_q[i] = 0;
+      return;
+    end
+    y_i = sat(x_i + s.g_i, 2047);
+    y_q = sat(x_q + s.g_q, 2047);
+    out_i = s.engaged ? y_i : x_i;
+    out_q = s.engaged ? y_q : x_q;
+    notch_e_i[i] = y_i - int'(rnd(y_i, b)) - x_i;
+    notch_e_q[i] = y_q - int'(rnd(y_q, b)) - x_q;
+  endfunction
+
+  // Run steps 3 to 6 and the frequency update of one notch, with c the cascade output of
+  // sample n; bank is B_n, next_bank is B_(n+1)
+  function void notch_update(int i, notch_cfg_t bank, notch_cfg_t next_bank, int c_i, int c_q);
+    bul_notch_state_t s;
+    int rate, x_i, x_q, e_i, e_q, next_b;
     longint gradient, delta, a_next, p_next, t_i, t_q;
     bit engaged_next;
     bit [31:0] w_now, w_new, d;
     s = notch[i];
-    b = int'(bank.bandwidth_log2) > 12 ? 12 : int'(bank.bandwidth_log2);
     rate = int'(bank.rate_log2);
-    notch_power[i] = 32'(s.a_sum >> 10);
+    x_i = notch_x_i[i];
+    x_q = notch_x_q[i];
+    e_i = notch_e_i[i];
+    e_q = notch_e_q[i];
 
-    // Filter and adapt
+    // Adapt on the cascade output
     if (!bank.enable) begin
-      out_i = x_i;
-      out_q = x_q;
-      e_i = 0;
-      e_q = 0;
       delta = 0;
       a_next = 0;
       p_next = 0;
       engaged_next = 0;
     end else begin
-      y_i = sat(x_i + s.g_i, 2047);
-      y_q = sat(x_q + s.g_q, 2047);
-      out_i = s.engaged ? y_i : x_i;
-      out_q = s.engaged ? y_q : x_q;
-      e_i = y_i - int'(rnd(y_i, b)) - x_i;
-      e_q = y_q - int'(rnd(y_q, b)) - x_q;
-      gradient = longint'(y_i) * s.g_q - longint'(y_q) * s.g_i;
+      gradient = longint'(c_i) * s.g_q - longint'(c_q) * s.g_i;
       delta = bank.adapt ? rnd(gradient, rate) : 0;
       a_next = s.a_sum - (s.a_sum >> 10) + longint'(s.g_i) * s.g_i + longint'(s.g_q) * s.g_q;
       p_next = s.p_sum - (s.p_sum >> 10) + longint'(x_i) * x_i + longint'(x_q) * x_q;
@@ -609,7 +630,9 @@ class bul_ref_dfe;
     stage_i = full_i;
     stage_q = full_q;
     for (int i = 0; i < NumNotches; i++)
-    notch_sample(i, bank_now[i], next_bank[i], stage_i, stage_q, stage_i, stage_q);
+    notch_output(i, bank_now[i], stage_i, stage_q, stage_i, stage_q);
+    for (int i = 0; i < NumNotches; i++)
+    notch_update(i, bank_now[i], next_bank[i], stage_i, stage_q);
     n++;
     if (keep_events && clock >= 0)
       notch_events.push_back('{clock: clock, found: notch_found, power: notch_power,
