@@ -127,14 +127,6 @@ Failing tests
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
        passed on the tracking work alone, before the front-end, host and
        search changes were merged, and has not been analysed since.
-   * - ``top_handoff``
-     - The handoff now carries the Doppler and code phase refined by the
-       verification phase, but the test still computes the expected handoff
-       code phase from the best search bin (seen chip 711 with fraction
-       0x7f899e80, expected 0x910b3d00). The expectation must move to the
-       refined values of the reference model. The limit on the mean carrier
-       Doppler error after the bandwidth commit is now 2.4 Hz, derived from
-       the loop's noise (the commit causes no step, -0.017 Hz without noise).
    * - ``top_false_alarm``, ``top_detection``
      - ``top_false_alarm`` alarms 26 of 96 bins, inside the window of 10 to
        32, and every search record equals the reference model, but two check

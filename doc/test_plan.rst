@@ -893,8 +893,10 @@ difference of the gains times the phase error, which is near zero for this
 Doppler rate. The narrowed loop starts from the phase error of the wider
 loop, so its 8-record mean spreads almost as much as the wider loop's, and a
 limit of 1.5 Hz would fail about 6% of runs on noise alone. The test
-therefore checks the 99.73% point, 2.4 Hz, after the commit. The run with
-seed 1 gave +2.06 Hz, about 2.5 standard deviations of the predicted spread.
+therefore checks the 99.73% point, 2.4 Hz, after the commit. Runs with
+seed 1 gave +2.06 Hz (handoff from the best search bin) and +1.76 Hz (handoff
+from the verification outcome), up to about 2.5 standard deviations of the
+predicted spread.
 
 Open points of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1007,9 +1009,15 @@ processor and the staged status were merged, and have not been run since.
        jitter`` has not been run to its end.
      - passes
    * - ``top_handoff``
-     - 38 dumps of the handed-off channel checked, search, handoff, bank,
-       refusal and lock checks pass. Mean carrier Doppler error -0.57 Hz over
-       the 8 ms before the commit and +2.06 Hz over the 8 ms after it.
+     - The reference model verifies the candidate at 1,525 Hz (one
+       hypothesis, so the refined Doppler is the same), cell 623 and 2/16,
+       verification time tag 7, and the pending bank holds exactly the
+       handoff fields it gives (code phase 711.4982 chip, 0.168 chip from the
+       truth). 38 dumps of the handed-off channel checked, search, bank,
+       refusal and lock checks pass, PLL lock 18 ms after the start sample.
+       Mean carrier Doppler error -0.30 Hz over the 8 ms before the commit
+       and +1.76 Hz over the 8 ms after it. Own build, 275 s of processor
+       time.
      - passes
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
