@@ -124,9 +124,17 @@ Failing tests
        path no longer keeps up or a drop is reported for a record that was
        also delivered has not been analysed.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
-       passed on the tracking work alone, before the front-end, host and
-       search changes were merged, and has not been analysed since.
+     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
+       record equals the reference model. The channel enters PLL mode at
+       16 ms, loses lock at 44 ms, falls back to FLL pull-in, which clears
+       the C/N0 average, and is back in PLL mode only at 59 ms, so fewer
+       than the 64 dumps of a first estimate remain. The lock thresholds
+       (FLL 8,000, PLL 6,000, lock count 4) suit the 45 dB-Hz main channel.
+       At 35 dB-Hz the FLL metric of 1 ms dumps lies within about three of
+       its standard deviations of the threshold (estimated, the log does not
+       show which detector fell), so noise alone can end the lock. The test
+       needs lock settings for the lower levels or room for one loss of
+       lock, which has not been run.
    * - ``top_false_alarm``, ``top_detection``
      - ``top_false_alarm`` alarms 26 of 96 bins, inside the window of 10 to
        32, and every search record equals the reference model, but two check

@@ -981,8 +981,13 @@ processor and the staged status were merged, and have not been run since.
        and 11 ms under generation 3, all with the sent sign. C/N0 35.14,
        38.53 and 42.78 dB-Hz at 35, 40 and 45 dB-Hz against 34.25, 39.27 and
        44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
-       processor time alone, 800 s in the combined build.
-     - passes
+       processor time alone, 800 s in the combined build. That was before
+       the front-end, host and search changes were merged. Since then
+       (combined build, 1,055 s of processor time) every record is still
+       bit-exact and channels 14 and 15 read 38.54 and 42.78 dB-Hz, but
+       channel 13 loses lock at 44 ms and publishes no C/N0 (see *Known
+       issues*).
+     - fails
    * - ``top_weak``
      - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
        channel entered weak-signal mode with bit edge 4, as the truth gives,
