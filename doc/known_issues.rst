@@ -143,14 +143,6 @@ Failing tests
        The block follows the scheduler document, including rules added after
        the reference model was extended (see Verification environment), and
        the document leaves open how a negative largest leakage is written.
-   * - ``top_dfe_exact``
-     - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
-       the blanker at 6 in 8 and the AGC started from manual gain 32. Every
-       record and status read is bit-exact, but the blanker fires on nearly
-       every sample, blanked samples never complete an AGC window, and the
-       gain never falls, so the DFE output stays zero, as the unit document
-       specifies (see Blanker and AGC lock-up). ``top_dfe_exact3`` covers the
-       bit-exactness with every stage active.
    * - ``top_dfe_jammers``
      - A fixed jammer 180 kHz below the carrier and one 90 kHz above it that
        sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. Every

@@ -1259,11 +1259,13 @@ combined build.
      - Result
      - Status
    * - ``top_dfe_exact``
-     - 22 dumps, 24 measurements and 65 status reads bit-exact, but the
-       blanker fired on nearly every sample (169,471 blanked in 10 ms), no
-       AGC window completed and the gain stayed at 32, so the AGC and notch 1
-       were never exercised (see *Known issues*)
-     - fails
+     - 22 dumps, 24 measurements, 65 status reads, 13 gain changes and 5
+       histograms bit-exact with the AGC counting blanked samples and both
+       notches steering on the cascade output. 82 AGC windows, gain down
+       from 32 to 8, 52,947 samples blanked in 10 ms, notch 0 engaged for
+       84,694 and notch 1 for 71,902 DFE samples, 2 banks applied. 99 s of
+       processor time
+     - passes
    * - ``top_dfe_exact3``
      - 22 dumps, 24 measurements, 65 status reads, 4 gain changes and 5
        histograms bit-exact. 284 samples blanked, 82 AGC windows, gain
