@@ -143,12 +143,6 @@ Failing tests
        The block follows the scheduler document, including rules added after
        the reference model was extended (see Verification environment), and
        the document leaves open how a negative largest leakage is written.
-   * - ``top_dfe_jammers``
-     - A fixed jammer 180 kHz below the carrier and one 90 kHz above it that
-       sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. Every
-       record, gain change and status read is bit-exact and notch 1 follows
-       the moving jammer within 290 Hz, but notch 0 settles 1.4 to 1.9 kHz
-       from the fixed jammer against a tolerance of 1 kHz.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64

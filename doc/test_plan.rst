@@ -1268,9 +1268,11 @@ combined build.
      - passes
    * - ``top_dfe_exact3``
      - 22 dumps, 24 measurements, 65 status reads, 4 gain changes and 5
-       histograms bit-exact. 284 samples blanked, 82 AGC windows, gain
-       settled at 17, notch 0 engaged for 84,721 and notch 1 for 84,357 of
-       about 85,000 DFE samples, 2 banks applied
+       histograms bit-exact with the AGC counting blanked samples and both
+       notches steering on the cascade output. 284 samples blanked, 82 AGC
+       windows, gain settled at 17, notch 0 engaged for 84,721 and notch 1
+       for 84,357 of about 85,000 DFE samples, 2 banks applied. 104 s of
+       processor time
      - passes
    * - ``top_dfe_notch``
      - 36 dumps, 36 measurements, 16 status reads and 7 gain changes
@@ -1289,10 +1291,12 @@ combined build.
      - passes
    * - ``top_dfe_jammers``
      - 20 dumps, 20 measurements, 37 status reads and 7 gain changes
-       bit-exact. Notch 1 within 290 Hz of the moving jammer at every
-       read, notch 0 1.4 to 1.9 kHz above the fixed jammer at every read.
-       PLL lock 14 ms after the start and held
-     - fails (notch 0 tolerance)
+       bit-exact with both notches steering on the cascade output. Notch 0
+       within 157 Hz of the fixed jammer and notch 1 within 237 Hz of the
+       moving jammer at all eleven reads (before the notches steered on the
+       cascade output, notch 0 stayed 1.4 to 1.9 kHz from its jammer). PLL
+       lock 14 ms after the start and held. 236 s of processor time
+     - passes
    * - ``top_dfe_pulses``
      - Blanker off: 1,600 samples inside pulses, none blanked, capture-out
        of 1,024 words equal to the reference, best bin 1,625 Hz and cell 601
