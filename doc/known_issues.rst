@@ -417,9 +417,12 @@ Verification environment
        engineers who did not read the RTL, but its tests were written by the
        same engineers who wrote the model.
    * - Long test run times
-     - ``top_bitsync`` (92 ms of signal), ``top_weak`` (135 ms),
-       ``top_dfe_notch`` and ``top_dfe_retune`` take several minutes each,
-       more than the other tests.
+     - ``top_bitsync`` (92 ms of signal) and ``top_weak`` (135 ms) wait for
+       the 64 dumps of a first C/N0 estimate and take 1,000 to 1,600 s of
+       processor time each in the combined build. ``top_dfe_notch`` and
+       ``top_dfe_retune`` take several minutes each. Only
+       ``top_dfe_retune`` was shortened (four retunes instead of seven,
+       465 s before and 257 s after), see the test plan (Run length).
 
 Timing
 ------

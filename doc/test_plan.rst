@@ -720,7 +720,7 @@ Costas loop removed.
        for the PLL, lock count 1), and a second channel with no signal on the
        other lane (2 ms dumps, 1/4 chip spacing, very early and very late
        taps). The start sample is chosen where the signal carrier phase is
-       within 0.01 cycle of a multiple of half a cycle, because a 30 ms run
+       within 0.01 cycle of a multiple of half a cycle, because a 40 ms run
        cannot wait for a PLL that starts on the Costas boundary. Every record
        bit-exact. The tracked channel must go from FLL to PLL mode and hold
        PLL lock at the end, and over the last 8 ms its code and carrier must
@@ -1081,7 +1081,8 @@ Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole block simulates at about 4 s per millisecond of signal on a shared
-machine, so each tracking test covers 16 to 40 ms. The loops are set
+machine, so most tracking tests cover 16 to 40 ms (``top_bitsync`` and
+``top_weak``, which wait for C/N0 estimates, 92 and 135 ms). The loops are set
 wide (FLL 20 Hz, PLL 25 to 46 Hz) and the channels start close to the truth, so
 that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only part
 of its initial 0.03 chip offset in the run. The closed code loops of
@@ -1090,6 +1091,68 @@ measured there is a short-window figure, not the steady-state jitter. The
 resting-point check with the held channels does not depend on the loop time
 constant. The jitter targets are measured by ``make jitter`` (see Long
 tests).
+
+Run length
+~~~~~~~~~~
+
+The top-level tests are the longest part of ``make test``, so each runs only
+as long as its checks need. The table gives what sets the length of the
+tracking and front-end tests, with the processor time of a run in the
+combined build on the shared machine (single-core figures from a suite run
+before the change, where one was made).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 50 20
+
+   * - Test
+     - Signal
+     - What sets the length
+     - Processor time
+   * - ``top_weak``
+     - 135 ms
+     - PLL mode about 10 ms after the start, the 64 dumps of the first C/N0
+       estimate, which must lie below ``weak_enter_cn0``, the change to 20 ms
+       dumps on a bit edge, then 45 ms at 25 dB-Hz for two 20 ms dumps and
+       two soft bits. The loss of the other two satellites at 45 ms falls
+       inside this time. Not shortened, because the estimator needs its 64
+       dumps and two 20 ms dumps need about 40 ms after the drop.
+     - 1,601 s, not run again
+   * - ``top_bitsync``
+     - 92 ms
+     - The first C/N0 estimate of the three level channels (PLL mode at
+       about 16 ms plus 64 dumps) and the commits at 40 and 74 ms. Not
+       shortened. It fails (see *Known issues*), and its fix needs lock
+       settings for the lower levels or a longer run.
+     - 1,055 s
+   * - ``top_track``
+     - 40 ms
+     - FLL to PLL mode 8 ms and PLL lock 15 ms after the start, then the
+       PLL settles before the window of the last 8 ms. Not shortened. A
+       30 ms run kept every record bit-exact but gave a mean Doppler error
+       of -2.30 Hz over its last 8 ms against the limit of 1.5 Hz, because
+       that window starts only 7 ms after PLL lock.
+     - 762 s, 276 s for the 30 ms run
+   * - ``top_handoff``
+     - search and 38 ms
+     - PLL lock 18 ms after the start sample, the 8 ms window that ends 30 ms
+       after it, and 8 ms after the bandwidth commit. Not shortened, because
+       the lock leaves 4 ms of margin.
+     - 698 s before, 275 s in its own build
+   * - ``top_dfe_retune``
+     - 28 ms, was 34 ms
+     - PLL lock about 12 ms after the start, then four retunes 2 ms apart
+       (seven before). The four keep both ends of the notch 0 rate (0 and
+       5) and of the notch 1 bandwidth (5 and 10), notch 1 at 0.5 and 3.1 kHz
+       from the carrier and at 1 MHz, and notch 0 from 0.5 kHz below to
+       4 kHz above the jammer. No requirement gives a number of retunes.
+     - 465 s before, 257 s
+   * - ``top_dfe_exact``, ``top_dfe_exact3``, ``top_dfe_jammers``
+     - 10, 10 and 22 ms
+     - Five AGC histograms and a notch retune at 6 ms in ``top_dfe_exact``
+       and ``top_dfe_exact3``, eleven notch reads and PLL lock at 14 ms in
+       ``top_dfe_jammers``. Not changed.
+     - 99, 104 and 236 s
 
 Front end
 ---------
@@ -1283,11 +1346,13 @@ combined build.
        -1.86 Hz, see *Known issues*)
      - passes
    * - ``top_dfe_retune``
-     - 32 dumps, 32 measurements, 22 status reads and 5 gain changes
-       bit-exact, 8 banks applied. PLL lock 12 ms after the start and held
-       through seven retunes. Largest change of carrier phase error across a
-       retune 0.0073 cycle, rms change between other epochs 0.0027 cycle,
-       bound 0.0145 cycle
+     - 26 dumps, 26 measurements, 19 status reads and 5 gain changes
+       bit-exact, 5 banks applied, with both notches steering on the
+       cascade output. PLL lock 12 ms after the start and held through four
+       retunes. Largest change of carrier phase error across a retune
+       0.0034 cycle, rms change between other epochs 0.0034 cycle, bound
+       0.0145 cycle. (With seven retunes, before the notch change: 0.0073
+       and 0.0027 cycle.)
      - passes
    * - ``top_dfe_jammers``
      - 20 dumps, 20 measurements, 37 status reads and 7 gain changes

@@ -7,7 +7,7 @@ module tb_top_track;
   localparam int Channel = 3;
   localparam int NoiseChannel = 17;
   localparam int Prn = 7;
-  localparam int RunMs = 30;
+  localparam int RunMs = 40;
   localparam int SettledMs = 8;
   localparam real CodeOffsetChips = 0.03;
   localparam real CarrierOffsetHz = 8.0;
