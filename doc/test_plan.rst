@@ -1365,10 +1365,11 @@ combined build.
    * - ``top_dfe_pulses``
      - Blanker off: 1,600 samples inside pulses, none blanked, capture-out
        of 1,024 words equal to the reference, best bin 1,625 Hz and cell 601
-       (truth 601.38), detected. Blanker on: the reference blanked 2,248
+       (truth 601.38), detected. Blanker on: the reference blanked 2,250
        samples for the same 1,600 pulse samples, capture-out equal, best bin
-       1,375 Hz and cell 1,747 (truth 1,746.86), detected. 24 search records
-       and 30 status reads bit-exact
+       1,375 Hz and cell 1,454 (truth 1,453.82), detected. 28 search records
+       and 30 status reads bit-exact, with the AGC counting blanked samples.
+       261 s of processor time
      - passes
    * - ``top_dfe_agc``
      - Every gain change, 23 guarded histograms and 395 status reads
