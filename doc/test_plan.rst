@@ -1132,7 +1132,7 @@ before the change, where one was made).
        30 ms run kept every record bit-exact but gave a mean Doppler error
        of -2.30 Hz over its last 8 ms against the limit of 1.5 Hz, because
        that window starts only 7 ms after PLL lock.
-     - 762 s, 276 s for the 30 ms run
+     - 762 s, 276 s for the 30 ms run, 185 s in its own build
    * - ``top_handoff``
      - search and 38 ms
      - PLL lock 18 ms after the start sample, the 8 ms window that ends 30 ms
@@ -1342,8 +1342,9 @@ combined build.
        bit-exact. Without the notch 0 of 15 records in PLL lock. With the
        notch, NOTCH0_FOUND 48,582.4 Hz for a jammer at 48,657.0 Hz, PLL lock
        12 ms after the restart and held, code error up to 0.031 chip, mean
-       Doppler error -1.17 Hz over 8 locked records (an earlier run gave
-       -1.86 Hz, see *Known issues*)
+       Doppler error -1.19 Hz over 8 locked records with notch 0 steering on
+       the cascade output, 426 s of processor time (earlier runs gave -1.17
+       and -1.86 Hz, see *Known issues*)
      - passes
    * - ``top_dfe_retune``
      - 26 dumps, 26 measurements, 19 status reads and 5 gain changes
