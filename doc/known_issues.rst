@@ -118,25 +118,17 @@ Failing tests
        below SEQUENCE. The expectation must allow up to the FIFO depth of
        records below SEQUENCE.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every dump
-       and measurement record equals the reference model. The channel
-       enters PLL mode at 16 ms, loses lock at 44 ms and falls back to FLL
-       pull-in, which restarts the estimator, and is back in PLL mode at
-       59 ms, so neither stretch holds the 64 PLL dumps that the first
-       estimate needs before the run ends at 92 ms. The loss of lock comes
-       from the noise of 1 ms dumps at about 34 dB-Hz after the quantizer,
-       not from a register field or commit (a field written differently
-       would make the records differ from the model). The run does not show
-       which detector fell, and one seed was run. The test passed on the
-       tracking work alone with a different noise realization.
-   * - ``top_handoff``
-     - The handoff now carries the Doppler and code phase refined by the
-       verification phase, but the test still computes the expected handoff
-       code phase from the best search bin (seen chip 711 with fraction
-       0x7f899e80, expected 0x910b3d00). The expectation must move to the
-       refined values of the reference model. The limit on the mean carrier
-       Doppler error after the bandwidth commit is now 2.4 Hz, derived from
-       the loop's noise (the commit causes no step, -0.017 Hz without noise).
+     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
+       record equals the reference model. The channel enters PLL mode at
+       16 ms, loses lock at 44 ms, falls back to FLL pull-in, which clears
+       the C/N0 average, and is back in PLL mode only at 59 ms, so fewer
+       than the 64 dumps of a first estimate remain. The lock thresholds
+       (FLL 8,000, PLL 6,000, lock count 4) suit the 45 dB-Hz main channel.
+       At 35 dB-Hz the FLL metric of 1 ms dumps lies within about three of
+       its standard deviations of the threshold (estimated, the log does not
+       show which detector fell), so noise alone can end the lock. The test
+       needs lock settings for the lower levels or room for one loss of
+       lock, which has not been run.
    * - ``top_false_alarm``, ``top_detection``
      - ``top_false_alarm`` alarms 26 of 96 bins, inside the window of 10 to
        32, and every search record equals the reference model, but two check
@@ -149,20 +141,6 @@ Failing tests
        (source 43), which gives the larger Λleak of -276, and writes Λmax as
        0 (word 5 0x00000000ab020000), where the model writes the low 13 bits
        of -276.
-   * - ``top_dfe_exact``
-     - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
-       the blanker at 6 in 8 and the AGC started from manual gain 32. Every
-       record and status read is bit-exact, but the blanker fires on nearly
-       every sample, blanked samples never complete an AGC window, and the
-       gain never falls, so the DFE output stays zero, as the unit document
-       specifies (see Blanker and AGC lock-up). ``top_dfe_exact3`` covers the
-       bit-exactness with every stage active.
-   * - ``top_dfe_jammers``
-     - A fixed jammer 180 kHz below the carrier and one 90 kHz above it that
-       sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. Every
-       record, gain change and status read is bit-exact and notch 1 follows
-       the moving jammer within 290 Hz, but notch 0 settles 1.4 to 1.9 kHz
-       from the fixed jammer against a tolerance of 1 kHz.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
@@ -220,13 +198,11 @@ Front end
 
    * - Item
      - State and reason
-   * - Blanker and AGC lock-up
-     - Blanked samples do not advance the AGC window. On a strong input
-       where the blanker fires on nearly every sample no window completes,
-       the gain never falls and the DFE output stays zero, and the block
-       never leaves that state (``top_dfe_exact``). A fix is to let blanked
-       samples complete the window, or to count a fully blanked window as
-       all large.
+   * - Pulses in the AGC histograms
+     - The AGC histograms count blanked samples, so that the blanker cannot
+       hold the gain. Pulses therefore count as large samples, and a pulse
+       duty cycle of 5 % lowers the settled gain by a calculated 0.7 dB for a
+       2-bit input at the target 0x5555. This was not measured.
    * - Blanker threshold against the AGC target
      - The blanker counts samples of the largest magnitude, and the AGC
        keeps about a third of the samples there (target 0x5555). A window
@@ -244,10 +220,14 @@ Front end
        loop hunt for a 3-bit input. The loop has no hysteresis beyond its
        ±1/8 band.
    * - Notch with two interferers
-     - With two jammers, notch 0 settles 1.4 to 1.9 kHz from the fixed
-       jammer (``top_dfe_jammers``), where it removes only about 22 dB of it.
-       With one jammer it settles within 62 to 75 Hz, so the specified
-       gradient appears to be biased by the second tone.
+     - Both notches steer on the cascade output, so the tone that notch 1
+       holds does not pull notch 0. Notch 0 still sees the full pull of a
+       second tone while notch 1 has not found it, about (J1 / J0) 2^-2b / d
+       rad per sample at a distance of d rad per sample (a calculated
+       1.56 kHz for two equal tones 270 kHz apart at ``bandwidth_log2`` = 6),
+       and a fraction of it while notch 1 lags a moving tone (12 Hz at 1 kHz
+       behind, calculated). With two equal jammers 270 kHz apart the unit
+       testbench measured a mean offset of 12 Hz (``make test-dfe``).
    * - Notch search time and detector threshold
      - A notch that has not found an interferer sweeps upward through the
        band in 32 ms at ``bandwidth_log2`` = 6 and 0.5 s at 8. A notch
@@ -273,10 +253,6 @@ Front end
        correlator dumps and the capture buffer only, and accept a status
        read that equals any value the model held in the 30 clocks before
        the read, because the unit document does not give that delay.
-   * - Strobe rule
-     - The interface specification says the front-end strobe comes exactly
-       once every six clocks, the DFE document says at most once. The DFE
-       holds its state while no strobe comes.
 
 Tracking
 ~~~~~~~~
@@ -453,9 +429,12 @@ Verification environment
        engineers who did not read the RTL, but its tests were written by the
        same engineers who wrote the model.
    * - Long test run times
-     - ``top_bitsync`` (92 ms of signal), ``top_weak`` (135 ms),
-       ``top_dfe_notch`` and ``top_dfe_retune`` take several minutes each,
-       more than the other tests.
+     - ``top_bitsync`` (92 ms of signal) and ``top_weak`` (135 ms) wait for
+       the 64 dumps of a first C/N0 estimate and take 1,000 to 1,600 s of
+       processor time each in the combined build. ``top_dfe_notch`` and
+       ``top_dfe_retune`` take several minutes each. Only
+       ``top_dfe_retune`` was shortened (four retunes instead of seven,
+       465 s before and 257 s after), see the test plan (Run length).
 
 Timing
 ------

@@ -13,6 +13,8 @@ module bul_dfe_notch
     input  logic                        valid_i,
     input  logic signed   [SampleW-1:0] in_i_i,
     input  logic signed   [SampleW-1:0] in_q_i,
+    input  logic signed   [SampleW-1:0] cascade_i_i,
+    input  logic signed   [SampleW-1:0] cascade_q_i,
     output logic                        valid_o,
     output logic signed   [SampleW-1:0] out_i_o,
     output logic signed   [SampleW-1:0] out_q_o,
@@ -37,7 +39,7 @@ module bul_dfe_notch
   localparam int unsigned MaxBandwidth = 12;
   localparam int unsigned SweepBase = 26;
   localparam int unsigned SlewLog2 = 14;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 11;
   localparam logic signed [SampleW-1:0] SampleMax = {1'b0, {(SampleW - 1) {1'b1}}};
 
   // Add the half step of a rounding shift, halves away from zero
@@ -142,7 +144,9 @@ module bul_dfe_notch
 
   // Form the pole feedback, the gradient products and the squares. The datapath
   // registers run every clock, so each stage only has to read its inputs in
-  // its own clock, and only the state below takes a stage strobe.
+  // its own clock, and only the state below takes a stage strobe. The gradient
+  // products read the cascade output in clock 1, the output clock of notch 1,
+  // which holds it until its next sample.
   logic signed [ErrorW-1:0] error_i_q;
   logic signed [ErrorW-1:0] error_q_q;
   logic signed [ErrorW-1:0] error_i_negated_q;
@@ -188,10 +192,10 @@ module bul_dfe_notch
     end else begin
       rounded_i_q <= SampleW'(round_shift(GradientW'(y_i_q), bandwidth_q));
       rounded_q_q <= SampleW'(round_shift(GradientW'(y_q_q), bandwidth_q));
-      gradient_a_high_q <= GradientW'(y_i_q) * GradientW'(narrow_q_high);
-      gradient_a_low_q <= GradientW'(y_i_q) * GradientW'(narrow_q_low);
-      gradient_b_high_q <= GradientW'(y_q_q) * GradientW'(narrow_i_high);
-      gradient_b_low_q <= GradientW'(y_q_q) * GradientW'(narrow_i_low);
+      gradient_a_high_q <= GradientW'(cascade_i_i) * GradientW'(narrow_q_high);
+      gradient_a_low_q <= GradientW'(cascade_i_i) * GradientW'(narrow_q_low);
+      gradient_b_high_q <= GradientW'(cascade_q_i) * GradientW'(narrow_i_high);
+      gradient_b_low_q <= GradientW'(cascade_q_i) * GradientW'(narrow_i_low);
       narrow_square_i_high_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_high);
       narrow_square_i_low_q <= NarrowSquareW'(narrow_i_q) * NarrowSquareW'(narrow_i_low);
       narrow_square_q_high_q <= NarrowSquareW'(narrow_q_q) * NarrowSquareW'(narrow_q_high);
@@ -206,16 +210,14 @@ module bul_dfe_notch
   logic [NarrowSquareW-1:0] narrow_energy_q;
   logic [InputSquareW:0] input_energy_q;
 
+  // Hold the pole feedback for the products, which follow the next bank read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_i_q <= '0;
       error_q_q <= '0;
       error_i_negated_q <= '0;
       error_q_negated_q <= '0;
-      gradient_q <= '0;
-      narrow_energy_q <= '0;
-      input_energy_q <= '0;
-    end else begin
+    end else if (stage_q[1]) begin
       if (cfg_i.enable) begin
         error_i_q <= ErrorW'(y_i_q) - ErrorW'(rounded_i_q) - ErrorW'(x_i_q);
         error_q_q <= ErrorW'(y_q_q) - ErrorW'(rounded_q_q) - ErrorW'(x_q_q);
@@ -227,6 +229,15 @@ module bul_dfe_notch
         error_i_negated_q <= '0;
         error_q_negated_q <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gradient_q <= '0;
+      narrow_energy_q <= '0;
+      input_energy_q <= '0;
+    end else begin
       gradient_q <= (gradient_a_high_q <<< PartW) + gradient_a_low_q -
           (gradient_b_high_q <<< PartW) - gradient_b_low_q;
       narrow_energy_q <= (narrow_square_i_high_q <<< PartW) + narrow_square_i_low_q +
@@ -236,7 +247,6 @@ module bul_dfe_notch
   end
 
   // Scale the gradient, average the powers, rotate the pole feedback
-  logic signed [GradientW:0] step_biased_q;
   logic signed [GradientW-1:0] step_q;
   logic [NarrowPowerW-1:0] narrow_power_q;
   logic [InputPowerW-1:0] input_power_q;
@@ -277,7 +287,6 @@ module bul_dfe_notch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_biased_q <= '0;
       step_q <= '0;
       product_ii_high_q <= '0;
       product_ii_low_q <= '0;
@@ -288,8 +297,7 @@ module bul_dfe_notch
       product_qi_high_q <= '0;
       product_qi_low_q <= '0;
     end else begin
-      step_biased_q <= round_bias(gradient_q, cfg_i.rate_log2);
-      step_q <= (cfg_i.enable && cfg_i.adapt) ? GradientW'(step_biased_q >>> cfg_i.rate_log2) : '0;
+      step_q <= (cfg_i.enable && cfg_i.adapt) ? round_shift(gradient_q, cfg_i.rate_log2) : '0;
       product_ii_high_q <= ProductW'(cis_cos) * ProductW'(error_i_high);
       product_ii_low_q <= ProductW'(cis_cos) * ProductW'(error_i_low);
       product_qq_high_q <= ProductW'(cis_sin) * ProductW'(error_q_high);
@@ -402,7 +410,7 @@ module bul_dfe_notch
     if (!rst_ni) begin
       narrow_i_q <= '0;
       narrow_q_q <= '0;
-    end else if (stage_q[5]) begin
+    end else if (stage_q[10]) begin
       narrow_i_q <= round_product(rotated_i_q);
       narrow_q_q <= round_product(rotated_q_q);
     end
@@ -430,12 +438,12 @@ module bul_dfe_notch
 
   // Check the stage spacing and the value ranges
   `BUL_ASSERT(SampleSpacing, valid_i |-> (stage_q == '0 && !valid_o), clk_i, rst_ni)
-  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[4] || stage_q[5]), clk_i, rst_ni)
+  `BUL_ASSERT(CisBeforeProducts, cis_valid |-> !(stage_q[9] || stage_q[10]), clk_i, rst_ni)
   `BUL_ASSERT(InputSymmetric, valid_i |-> (in_i_i != -SampleMax - 1 && in_q_i != -SampleMax - 1),
               clk_i, rst_ni)
   `BUL_ASSERT(
       NarrowInRange,
-      stage_q[5] |-> (narrow_i_q <= NarrowW'(5800) && narrow_i_q >= -NarrowW'(5800) && narrow_q_q <= NarrowW'(5800) && narrow_q_q >= -NarrowW'(5800)),
+      stage_q[10] |-> (narrow_i_q <= NarrowW'(5800) && narrow_i_q >= -NarrowW'(5800) && narrow_q_q <= NarrowW'(5800) && narrow_q_q >= -NarrowW'(5800)),
       clk_i, rst_ni)
   `BUL_ASSERT(PowerBelowLimit, narrow_power_q < (NarrowPowerW'(1) << (NarrowPowerW - 2)), clk_i,
               rst_ni)
