@@ -54,9 +54,9 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-86.5 ns), ``bul_search_scheduler`` (-36.44 ns)
-       and ``bul_dfe`` (-0.08 ns) miss the clock at the slow corner after two
-       or more attempts each. See Timing below.
+     - ``bul_host_if`` (-86.5 ns) and ``bul_search_scheduler`` (-36.44 ns)
+       miss the clock at the slow corner after two or more attempts each.
+       See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` measures carrier and code jitter against the
        thermal-noise expressions, but a figure with a 95% interval of ±10%
@@ -459,15 +459,15 @@ unit port budgets. No placement or routing has been run.
      - Worst slack
      - Worst paths and cause
    * - ``bul_dfe``
-     - -0.08 ns
-     - Missed by 4 paths, total -0.20 ns, about 146,000 cells (1.45 mm2):
-       a CORDIC stage of two micro-rotations (-0.08 ns) and the notch
-       products of the pole feedback and the CORDIC output (-0.07 ns), each
-       with an operand flop that drives dozens of multiplier or adder inputs
-       unbuffered. Between successive runs, small RTL changes moved these
-       paths by up to about 0.5 ns. The area has not been broken down by
-       module. Each notch has its own CORDIC unrolled in nine stages, and
-       one CORDIC shared by both notches would remove one of them.
+     - +0.09 ns
+     - Gradient product of notch 1 from the narrowband estimate g, whose
+       flops drive about 49 multiplier inputs each, unbuffered. About 138,000
+       cells (1.60 mm2). Reached in the first attempt (from -0.08 ns) by one
+       CORDIC micro-rotation per stage after a first stage that selects one
+       of four constant vectors, and by moving the pole-feedback products to
+       clock 8 of the DFE sample. The cell area grew from 1.45 mm2 with the
+       deeper CORDIC, and each notch still has its own CORDIC. The area has
+       not been broken down by module.
    * - ``bul_acq_resampler``
      - +3.79 ns
      - Interval sum
