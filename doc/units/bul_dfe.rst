@@ -389,19 +389,19 @@ sample, also when no further sample follows. w[0] = w[1] = 0 and p[0] = p[1]
 = (0, 0), which has no effect because the bank of DFE sample 0 is the reset
 bank, with the notch disabled.
 
-The gradient is that of abs(c)^2 with respect to w, with the recursion and
-the other notch taken as fixed, so a tone at w0 pulls w towards w0 from either
+The gradient is that of abs(c)^2 with respect to w, with the recursion and the
+other notch taken as fixed, so a tone at w0 pulls w towards w0 from either
 side. G[n] is Im(conj(c[n]) g[n]), and Im(conj(g) g) is zero, so apart from
 saturation G[n] of notch 0 is Im(conj(x[n] + g1[n]) g[n]), with g1 the
 component that notch 1 removes while it is engaged, and G[n] of notch 1 is
-Im(conj(x[n]) g[n]). Far from the tone the
-pull falls as 2^-b / (w - w0), so a notch that has not found an interferer
-sweeps upward through the band at 2^(26 - 2b) per DFE sample. The resonator
-then spends about 20 of its time constants (2^b samples) within one notch
-bandwidth of any frequency, long enough for the detector to see an
-interferer. The sweep covers the whole band in 32 ms at b = 6 and in 0.5 s at
-b = 8. You can shorten the search by giving ``freq`` near the interferer. When the resonator meets an
-interferer, the detector engages and the gradient takes over.
+Im(conj(x[n]) g[n]). Far from the tone the pull falls as 2^-b / (w - w0), so a
+notch that has not found an interferer sweeps upward through the band at
+2^(26 - 2b) per DFE sample. The resonator then spends about 20 of its time
+constants (2^b samples) within one notch bandwidth of any frequency, long
+enough for the detector to see an interferer. The sweep covers the whole band
+in 32 ms at b = 6 and in 0.5 s at b = 8. You can shorten the search by giving
+``freq`` near the interferer. When the resonator meets an interferer, the
+detector engages and the gradient takes over.
 
 Both notches steer on the cascade output, and not on their own output,
 because a second tone biases a notch that sees it. A notch at a tone of power
@@ -571,22 +571,21 @@ clock 1 of the next sample. The AGC decides in the same way whether the next
 sample completes the window, and clears the running histogram in
 clock 2. The gain update takes clocks 2 to 6 after a completed window.
 
-Each notch has 12 clocks per DFE sample. Counting from its output clock (9
-for notch 0, 10 for notch 1) as its clock 0, it forms rnd(y, b) and the
-squares in clock 0, e, the power sums and the gradient products in clock 1,
-the gradient and A and P in clock 2, D and E in clock 3 and w in clock 4. The
-gradient products read c in clock 1, which is the output clock of notch 1 for
-notch 0, and notch 1 holds c until its next sample.
+Each notch has 12 clocks per DFE sample. Counting from its output clock (9 for
+notch 0, 10 for notch 1) as its clock 0, it forms rnd(y, b) and the squares in
+clock 0, e, the power sums and the gradient products in clock 1, the gradient
+and A and P in clock 2, D and E in clock 3 and w in clock 4. The gradient
+products read c in clock 1, which is the output clock of notch 1 for notch 0,
+and notch 1 holds c until its next sample.
 
 The CORDIC starts in clock 5. Its first three micro-rotations leave one of
-four constant vectors and take one clock, and each of the next thirteen
-stages takes one micro-rotation, with the sign of its residual angle
-registered for the next stage. It rounds and rotates in clock 19, which is
-clock 7 of the next DFE sample. In every DFE sample the products of step 6
-take clock 8 and g[n+1] is registered in clock 10, in time for the next
-output in clock 12, and e[n] is held from clock 2 for them. This gives the
-one-sample delay between the gradient D[n] and the frequency w[n+2] that it
-moves. The bank is read in
+four constant vectors and take one clock, and each of the next thirteen stages
+takes one micro-rotation, with the sign of its residual angle registered for
+the next stage. It rounds and rotates in clock 19, which is clock 7 of the
+next DFE sample. In every DFE sample the products of step 6 take clock 8 and
+g[n+1] is registered in clock 10, in time for the next output in clock 12, and
+e[n] is held from clock 2 for them. This gives the one-sample delay between
+the gradient D[n] and the frequency w[n+2] that it moves. The bank is read in
 clock 3 of notch 0, and notch 1 takes its copy one clock later, so both see
 the new bank from their clock 4.
 
@@ -610,10 +609,10 @@ document in the same run.
      - Measured
    * - Interferer 11 dB above the noise at -620 kHz, notch 0 at
        ``bandwidth_log2`` = 5 and ``rate_log2`` = 2, found by the sweep
-     - Found 0.04 kHz from the tone, suppressed by 62.8 dB
+     - Found 0.09 kHz from the tone, suppressed by 69.9 dB
    * - Two interferers at +310 kHz and -880 kHz, one notch each at
        ``bandwidth_log2`` = 6
-     - Followed within 0.25 kHz and 0.02 kHz
+     - Followed within 0.15 kHz and 0.07 kHz
    * - Two equal interferers at -178.48 kHz and +91.52 kHz, one notch each
        at ``bandwidth_log2`` = 6, started 15 kHz below them
      - Notch 0 at a mean of 12 Hz from its tone over eight reads (largest
