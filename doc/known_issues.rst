@@ -145,18 +145,23 @@ Failing tests
        the document leaves open how a negative largest leakage is written.
    * - ``top_dfe_exact``
      - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
-       the blanker at 6 in 8 and the AGC started from manual gain 32. Every
-       record and status read is bit-exact, but the blanker fires on nearly
-       every sample, blanked samples never complete an AGC window, and the
-       gain never falls, so the DFE output stays zero, as the unit document
-       specifies (see Blanker and AGC lock-up). ``top_dfe_exact3`` covers the
-       bit-exactness with every stage active.
+       the blanker at 6 in 8 and the AGC started from manual gain 32. The
+       block follows the DFE document, which now counts blanked samples in
+       the AGC histograms. The top-level reference model still leaves them
+       out, so from 2 ms on the AGC windows (16 in the block, 4 in the
+       model), gain changes, records and status reads differ. In the block
+       the gain came down from 32 to 8, 52,947 samples were blanked in
+       10 ms and both notches engaged (run with ``TEST_BUILD=own``).
    * - ``top_dfe_jammers``
      - A fixed jammer 180 kHz below the carrier and one 90 kHz above it that
-       sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. Every
-       record, gain change and status read is bit-exact and notch 1 follows
-       the moving jammer within 290 Hz, but notch 0 settles 1.4 to 1.9 kHz
-       from the fixed jammer against a tolerance of 1 kHz.
+       sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. The block
+       follows the DFE document, in which both notches now steer on the
+       cascade output. Notch 0 read 0.2 to 157 Hz from the fixed jammer and
+       notch 1 5 to 237 Hz from the moving one at all eleven reads, inside
+       the 1 kHz tolerance, and the channel held PLL lock from 14 ms. The
+       top-level reference model still steers each notch on its own output,
+       so the notch status reads and the records from 4 ms on differ (run
+       with ``TEST_BUILD=own``).
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
