@@ -229,7 +229,7 @@ class dfe_notch_model;
   // Form D[n] from the cascade output c[n], after both notches have filtered sample n
   function void steer(int c_i, int c_q);
     longint gradient;
-    gradient = longint'(c_i) * steer_g_q - longint'(c_q) * steer_g_i;
+    gradient  = longint'(c_i) * steer_g_q - longint'(c_q) * steer_g_i;
     step_prev = steer_adapt ? dfe_rnd(gradient, steer_rate) : 0;
   endfunction
 endclass

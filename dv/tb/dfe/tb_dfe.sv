@@ -613,8 +613,8 @@ module tb_dfe;
     add_tone(8.0, fixed_hz);
     add_tone(8.0, second_hz);
     repeat (2) @(negedge clk);
-    commit_notch(notch_setting(1'b1, 1'b1, 6, 2, fixed_hz - 15.0e3),
-                 notch_setting(1'b1, 1'b1, 6, 2, second_hz - 15.0e3), 31);
+    commit_notch(notch_setting(1'b1, 1'b1, 6, 2, fixed_hz - 15.0e3), notch_setting(
+                 1'b1, 1'b1, 6, 2, second_hz - 15.0e3), 31);
     drive_analog(40_000);
     mean_khz  = 0.0;
     worst_khz = 0.0;
