@@ -152,6 +152,13 @@ Failing tests
        model), gain changes, records and status reads differ. In the block
        the gain came down from 32 to 8, 52,947 samples were blanked in
        10 ms and both notches engaged (run with ``TEST_BUILD=own``).
+   * - ``top_dfe_exact3``
+     - The ``top_dfe_exact`` stimulus with 3-bit input and the blanker at 14
+       in 16. It passed against the earlier DFE document. The block now
+       counts the 284 blanked samples in the AGC histograms and steers both
+       engaged notches on the cascade output, as the document specifies, and
+       the top-level reference model does neither yet, so the AGC windows
+       (16 against 15 at 2 ms), records and status reads differ.
    * - ``top_dfe_jammers``
      - A fixed jammer 180 kHz below the carrier and one 90 kHz above it that
        sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. The block
