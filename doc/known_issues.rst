@@ -170,14 +170,14 @@ Failing tests
        so the notch status reads and the records from 4 ms on differ (run
        with ``TEST_BUILD=own``).
    * - ``top_dfe_retune``
-     - Every record is bit-exact through the first four retunes, including
-       the one that puts notch 1 1.6 kHz from the carrier at
-       ``bandwidth_log2`` = 9, and the test's own limits are met (largest
-       phase change across a retune 0.0063 cycle against 0.0145). From
-       26 ms on, the records and the notch 0 status differ from the
-       top-level model by a few units. No sample is blanked, so only the
-       revised notch gradient can cause this, and the model does not follow
-       it yet. This was inferred, not confirmed with a revised model.
+     - The 23 dump and 23 measurement records up to 26 ms, which span the
+       first four retunes, are bit-exact, and the test's own limits are met
+       (largest phase change across a retune 0.0063 cycle against 0.0145).
+       The records from dump 23 on and the notch 0 status differ from the
+       top-level model by a few units, after the fourth retune put notch 1
+       at -1.6 kHz with ``bandwidth_log2`` = 9. No sample is blanked, so only
+       the revised notch gradient can cause this, and the model does not
+       follow it yet. This was inferred, not confirmed with a revised model.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
