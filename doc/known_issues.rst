@@ -169,6 +169,14 @@ Failing tests
        top-level reference model still steers each notch on its own output,
        so the notch status reads and the records from 4 ms on differ (run
        with ``TEST_BUILD=own``).
+   * - ``top_dfe_pulses``
+     - Capture-out, the 28 search records and the detections (cell 601 with
+       the blanker off, 1,454 with it on) equal the reference. With the
+       blanker on, four reads of ``AGC_HIST0``, ``AGC_HIST3``, ``AGC_HIST4``
+       and ``AGC_HIST7`` differ from the top-level model (for example 0x54d
+       against 0x564), because the block counts the blanked samples in the
+       histograms, as the DFE document now specifies, and the model does not
+       yet.
    * - ``top_dfe_retune``
      - The 23 dump and 23 measurement records up to 26 ms, which span the
        first four retunes, are bit-exact, and the test's own limits are met
