@@ -101,7 +101,7 @@ Figures are filled in only from runs of the named make target.
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip, fails | `make test-top_code_jitter` |
 | Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records in weak-signal mode with PLL lock after the drop, two 20 ms dumps on bit edges, two soft bits, every record bit-exact | `make test-top_weak` |
-| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0073 cycle, every record bit-exact | `make test-top_dfe_retune` |
+| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0063 cycle, records bit-exact to 26 ms and then different from the top-level model (see known issues) | `make test-top_dfe_retune` |
 | Narrowband jammer that prevents lock without the notch | the notch finds it and a 50 dB-Hz channel locks and holds | without the notch 0 of 15 records locked; with it locked after 12 ms, mean Doppler error -1.19 Hz | `make test-top_dfe_notch` |
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
