@@ -19,7 +19,6 @@ module bul_host_meas_packer
 );
 
   localparam int unsigned CountW = $clog2(SlotsPerLane + 1);
-  localparam int unsigned IndexW = $clog2(NumChannels);
 
   // Entry fields that differ between channels, the epoch number and sample
   // count are the same for every entry of an epoch and are stored once
@@ -66,7 +65,10 @@ module bul_host_meas_packer
   logic                                         open_q;
   logic                                         drop_q;
   logic                                         walk_q;
-  logic          [      IndexW-1:0]             index_q;
+  logic          [ NumChannels-1:0]             select_q;
+  logic                                         load_q;
+  logic                                         held_q;
+  stored_entry_t                                current_q;
   logic          [            31:0]             epochs_dropped_q;
   logic          [ EpochCountW-1:0]             epoch_number_q;
   logic          [SampleCountW-1:0]             sample_count_q;
@@ -76,9 +78,8 @@ module bul_host_meas_packer
   logic                                         opening;
   logic                                         dropping;
   logic                                         closing;
-  logic                                         advance;
-  stored_entry_t                                current;
-  logic          [      IndexW-1:0]             index;
+  logic                                         release_entry;
+  stored_entry_t                                selected;
 
   // Open an epoch at its first entry, drop it while the last one is offered
   assign opening  = |meas_valid_i && !open_q;
@@ -99,7 +100,9 @@ module bul_host_meas_packer
       open_q           <= 1'b0;
       drop_q           <= 1'b0;
       walk_q           <= 1'b0;
-      index_q          <= '0;
+      select_q         <= '0;
+      load_q           <= 1'b0;
+      held_q           <= 1'b0;
       epochs_dropped_q <= '0;
     end else begin
       if (opening) begin
@@ -114,16 +117,24 @@ module bul_host_meas_packer
         open_q  <= 1'b0;
         count_q <= '0;
         if (!dropping) begin
-          walk_q  <= 1'b1;
-          index_q <= '0;
+          walk_q   <= 1'b1;
+          select_q <= NumChannels'(1);
+          load_q   <= 1'b1;
         end
       end
 
-      // Walk the buffer one entry per clock
-      if (advance) begin
-        index_q <= index_q + IndexW'(1'b1);
-        if (index_q == IndexW'(NumChannels - 1)) begin
+      // Walk the buffer one entry per two clocks, load then offer
+      if (load_q) begin
+        load_q   <= 1'b0;
+        held_q   <= 1'b1;
+        select_q <= select_q << 1;
+      end
+      if (release_entry) begin
+        held_q <= 1'b0;
+        if (select_q == '0) begin
           walk_q <= 1'b0;
+        end else begin
+          load_q <= 1'b1;
         end
       end
     end
@@ -148,37 +159,49 @@ module bul_host_meas_packer
     end
   end
 
-  // Form the record of the current entry
+  // Select the walked entry one-hot and register it. The record is offered
+  // from the register, so the ring writer never sees the select.
   always_comb begin
-    // Qualify the index by the walk so that its fanout is buffered
-    index = walk_q ? index_q : '0;
-    if (index < IndexW'(SlotsPerLane)) begin
-      current = lane0_q[index];
-    end else begin
-      current = lane1_q[index-IndexW'(SlotsPerLane)];
+    selected = '0;
+    for (int unsigned e = 0; e < SlotsPerLane; e++) begin
+      if (select_q[e]) begin
+        selected = selected | lane0_q[e];
+      end
+      if (select_q[SlotsPerLane+e]) begin
+        selected = selected | lane1_q[e];
+      end
     end
-
-    rec_o                    = '0;
-    rec_o.header.generation  = current.generation;
-    rec_o.header.record_type = RecordMeasurement;
-    rec_o.epoch_number       = epoch_number_q;
-    rec_o.channel            = 8'(current.channel);
-    rec_o.prn                = 8'(current.prn);
-    rec_o.assignment         = current.assignment;
-    rec_o.mode               = current.status.mode;
-    rec_o.pll_lock           = current.status.pll_lock;
-    rec_o.fll_lock           = current.status.fll_lock;
-    rec_o.sample_count       = sample_count_q;
-    rec_o.code_phase_1024    = {current.code_chip, current.code_frac_1024};
-    rec_o.code_epochs        = current.code_epochs;
-    rec_o.carrier_phase_1024 = 64'(current.carrier_phase_1024);
-    rec_o.carrier_freq       = current.carrier_freq;
-    rec_o.code_rate          = current.code_rate;
-    rec_o.cn0                = current.status.cn0;
   end
 
-  assign rec_valid_o      = walk_q && current.active;
-  assign advance          = walk_q && (!current.active || rec_ready_i);
+  always_ff @(posedge clk_i) begin
+    if (load_q) begin
+      current_q <= selected;
+    end
+  end
+
+  // Form the record of the current entry
+  always_comb begin
+    rec_o                    = '0;
+    rec_o.header.generation  = current_q.generation;
+    rec_o.header.record_type = RecordMeasurement;
+    rec_o.epoch_number       = epoch_number_q;
+    rec_o.channel            = 8'(current_q.channel);
+    rec_o.prn                = 8'(current_q.prn);
+    rec_o.assignment         = current_q.assignment;
+    rec_o.mode               = current_q.status.mode;
+    rec_o.pll_lock           = current_q.status.pll_lock;
+    rec_o.fll_lock           = current_q.status.fll_lock;
+    rec_o.sample_count       = sample_count_q;
+    rec_o.code_phase_1024    = {current_q.code_chip, current_q.code_frac_1024};
+    rec_o.code_epochs        = current_q.code_epochs;
+    rec_o.carrier_phase_1024 = 64'(current_q.carrier_phase_1024);
+    rec_o.carrier_freq       = current_q.carrier_freq;
+    rec_o.code_rate          = current_q.code_rate;
+    rec_o.cn0                = current_q.status.cn0;
+  end
+
+  assign rec_valid_o      = held_q && current_q.active;
+  assign release_entry    = held_q && (!current_q.active || rec_ready_i);
   assign epochs_dropped_o = epochs_dropped_q;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_checks
@@ -192,6 +215,8 @@ module bul_host_meas_packer
     `BUL_ASSERT(EntryChannelInRange,
                 meas_valid_i[l] |-> meas_entry_i[l].channel < ChanW'(NumChannels), clk_i, rst_ni)
   end
-  `BUL_ASSERT(WalkIndexInRange, walk_q |-> index_q < IndexW'(NumChannels), clk_i, rst_ni)
+  `BUL_ASSERT(SelectOneHot, $onehot0(select_q), clk_i, rst_ni)
+  `BUL_ASSERT(LoadOrHold, !(load_q && held_q), clk_i, rst_ni)
+  `BUL_ASSERT(WalkBusy, (load_q || held_q) |-> walk_q, clk_i, rst_ni)
 
 endmodule
