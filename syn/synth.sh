@@ -57,5 +57,57 @@ if ! sta -no_init -exit "$work/sta.tcl" >"$work/timing.rpt" 2>&1; then
 fi
 grep -A2 "worst setup slack" "$work/timing.rpt"
 grep -E "^tns" "$work/timing.rpt" || true
-grep -E "Chip area|Number of cells" "$work/reports/ihp-sg13g2/$design/base/synth_stat.txt" 2>/dev/null | head -n 4
-echo "synth: report in $work/timing.rpt"
+
+# Buffer the netlist as physical synthesis would before placement. Nothing is
+# placed, so the nets carry no wire RC and the figure only shows what the
+# fanout of the unbuffered netlist costs.
+platform="$FLOW_HOME/platforms/ihp-sg13g2"
+cat >"$work/buffer.tcl" <<TCL
+read_lef $platform/lef/sg13g2_tech.lef
+read_lef $platform/lef/sg13g2_stdcell.lef
+foreach lef [glob $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef] {
+  read_lef \$lef
+}
+read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+foreach lib [glob $sram_dir/RM_IHPSG13_*_1024x64_c2_bm_bist_slow_1p08V_125C.lib \
+  $sram_dir/RM_IHPSG13_*_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
+  $sram_dir/RM_IHPSG13_2P_512x32_c2_bm_bist_slow_1p08V_125C.lib \
+  $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib] {
+  read_liberty \$lib
+}
+read_verilog $netlist
+link_design $design
+read_sdc $root/syn/constraint.sdc
+set_false_path -to [get_pins -hierarchical */RESET_B]
+set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+puts "buffering: repair_design"
+repair_design
+report_design_area
+puts "worst setup slack after buffering:"
+report_worst_slack -max -digits 3
+report_tns -digits 3
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 3
+TCL
+
+echo "synth: buffering with repair_design, no wire RC"
+if ! openroad -no_init -exit "$work/buffer.tcl" >"$work/buffered.rpt" 2>&1; then
+  tail -n 40 "$work/buffered.rpt"
+  echo "synth: BUFFERING FAILED"
+  exit 1
+fi
+if ! grep -q "worst setup slack after buffering" "$work/buffered.rpt"; then
+  echo "synth: buffered report incomplete"
+  exit 1
+fi
+
+stat="$work/reports/ihp-sg13g2/$design/base/synth_stat.txt"
+plain=$(grep -A1 "^worst setup slack at the slow corner" "$work/timing.rpt" | tail -n 1)
+buffered=$(grep -A1 "^worst setup slack after buffering" "$work/buffered.rpt" | tail -n 1)
+echo "synth: worst slack, synthesized netlist without buffering: $plain"
+echo "synth: worst slack after repair_design, no wire RC: $buffered"
+grep -E "Inserted|Design area" "$work/buffered.rpt" || true
+if ! grep -E "Chip area|Number of cells" "$stat" | head -n 4; then
+  echo "synth: cell statistics missing in $stat"
+  exit 1
+fi
+echo "synth: reports in $work/timing.rpt and $work/buffered.rpt"
