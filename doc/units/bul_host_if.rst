@@ -115,6 +115,13 @@ the register map under Commits. The pending channel banks, their generations
 and their valid bits are driven on ``chan_pending_o``,
 ``chan_pending_generation_o`` and ``chan_pending_valid_o`` from registers.
 
+The banks decode the write address when the slave accepts it and copy the
+write data and strobes when it accepts them, into one-hot selects of the
+channel or entry and the word and one copy of the data per group of four
+channels. The slave holds both for at least one clock before it performs the
+write, so the banks perform it from these registers in the same clock as the
+rest of the unit, and no write net drives a whole bank.
+
 Channel apply
 -------------
 
@@ -321,10 +328,15 @@ carries the same ``epoch_number`` and ``sample_count``, because all channels
 latch on one DFE sample, so the unit stores them once from the first entry
 and checks the other entries against them with an assertion.
 
-After the epoch ends, the unit forms one ``meas_record_t`` for each entry whose
-``active`` bit is set, lane 0 entries first, each lane in arrival order, and
-offers one record per clock to the measurement ring as above. While the FIFO is
-full and the ring drains, the next record waits in the epoch buffer.
+After the epoch ends, the unit walks the buffer, lane 0 entries first, each
+lane in arrival order. It loads one entry into a record register in one clock
+and offers it from that register from the next, so the walk takes two clocks per
+entry and 48 clocks for an epoch whose records are all taken at once. It forms
+one ``meas_record_t`` for each entry whose ``active`` bit is set and offers it
+to the measurement ring as above. An entry whose ``active`` bit is clear is
+skipped in its offer clock. While the FIFO is full and the ring drains, the
+record waits in the record register and the rest of the epoch in the buffer.
+The epoch counts as buffered until its last record has been taken.
 
 .. csv-table::
    :header: "record field", "value"

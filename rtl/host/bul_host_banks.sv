@@ -12,6 +12,11 @@ module bul_host_banks
     input  logic [AxilAddrW-1:0] reg_wr_addr_i,
     input  logic [AxilDataW-1:0] reg_wr_data_i,
     input  logic [          3:0] reg_wr_strb_i,
+    input  logic                 aw_load_i,
+    input  logic [AxilAddrW-1:0] aw_addr_i,
+    input  logic                 w_load_i,
+    input  logic [AxilDataW-1:0] w_data_i,
+    input  logic [          3:0] w_strb_i,
     output logic                 wr_hit_o,
     input  logic                 rd_start_i,
     input  logic [AxilAddrW-1:0] hit_addr_i,
@@ -50,6 +55,10 @@ module bul_host_banks
   localparam logic [3:0] SearchVerify = 4'd9;
   localparam logic [1:0] AssistWords = 2'd3;
   localparam logic [ChanW-1:0] ChanCount = ChanW'(NumChannels);
+  localparam int unsigned ChanSlots = 21;
+  localparam int unsigned SearchSlots = 10;
+  localparam int unsigned WriteGroups = 6;
+  localparam int unsigned GroupChannels = NumChannels / WriteGroups;
 
   localparam logic [AxilAddrW-1:0] AddrCommit = 16'h0008;
   localparam logic [AxilAddrW-1:0] AddrCommitPending = 16'h000C;
@@ -265,36 +274,121 @@ module bul_host_banks
   logic          [       GenW-1:0]           search_active_gen_q;
 
   // Decode the write address
-  logic                                      wr_aligned;
-  logic                                      wr_commit;
-  logic                                      wr_refused;
-  logic                                      wr_chan;
-  logic          [      ChanW-1:0]           wr_chan_index;
-  logic          [            4:0]           wr_chan_word;
-  logic                                      wr_search;
-  logic                                      wr_assist;
-  logic          [       PrnW-1:0]           wr_assist_index;
-  logic          [       GenW-1:0]           commit_gen;
-  logic                                      commit;
-  logic                                      handoff_take;
+  function automatic logic chan_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:12] == 4'h2 && addr[11:7] < ChanCount &&
+        chan_field_word(addr[6:2]);
+  endfunction
 
-  assign wr_aligned = reg_wr_addr_i[1:0] == 2'b00;
-  assign wr_chan_index = reg_wr_addr_i[11:7];
-  assign wr_chan_word = reg_wr_addr_i[6:2];
-  assign wr_assist_index = reg_wr_addr_i[8:4];
-  assign wr_commit = reg_wr_addr_i == AddrCommit;
-  assign wr_refused = reg_wr_addr_i == AddrCommitRefused;
-  assign wr_chan = wr_aligned && reg_wr_addr_i[15:12] == 4'h2 && wr_chan_index < ChanCount &&
-      chan_field_word(
-      wr_chan_word
-  );
-  assign wr_search = wr_aligned && reg_wr_addr_i[15:6] == 10'h020 && search_field_word(
-      reg_wr_addr_i[5:2]
-  );
-  assign wr_assist = wr_aligned && reg_wr_addr_i[15:9] == 7'h08 && reg_wr_addr_i[3:2] < AssistWords;
+  function automatic logic search_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:6] == 10'h020 && search_field_word(addr[5:2]);
+  endfunction
 
-  assign commit = reg_wr_i && wr_commit;
-  assign commit_gen = reg_wr_data_i[GenW-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic assist_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:9] == 7'h08 && addr[3:2] < AssistWords;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write selects. The slave holds the write address and data for at least
+  // one clock before it performs the write, so the banks decode them when they
+  // are accepted and keep one-hot selects and copies of the data per group of
+  // channels. The write is then performed from registers in the same clock as
+  // the rest of the block, and no write net drives a whole bank.
+  logic [NumChannels-1:0]                wr_chan_sel_q;
+  logic [  ChanSlots-1:0]                wr_chan_word_sel_q;
+  logic                                  wr_search_sel_q;
+  logic [SearchSlots-1:0]                wr_search_word_sel_q;
+  logic [    NumPrns-1:0]                wr_assist_sel_q;
+  logic [AssistWords-1:0]                wr_assist_word_sel_q;
+  logic                                  wr_commit_sel_q;
+  logic                                  wr_refused_sel_q;
+  logic [       GenW-1:0]                wr_gen_q;
+  logic [NumChannels-1:0]                wr_refused_clear_q;
+  logic [WriteGroups-1:0][AxilDataW-1:0] wr_data_q;
+  logic [WriteGroups-1:0][          3:0] wr_strb_q;
+  logic [  AxilDataW-1:0]                wr_search_data_q;
+  logic [            3:0]                wr_search_strb_q;
+  logic [NumChannels-1:0]                wr_chan;
+  logic                                  wr_search;
+  logic [    NumPrns-1:0]                wr_assist;
+  logic                                  wr_refused;
+  logic [       GenW-1:0]                commit_gen;
+  logic                                  commit;
+  logic                                  handoff_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_chan_sel_q        <= '0;
+      wr_chan_word_sel_q   <= '0;
+      wr_search_sel_q      <= 1'b0;
+      wr_search_word_sel_q <= '0;
+      wr_assist_sel_q      <= '0;
+      wr_assist_word_sel_q <= '0;
+      wr_commit_sel_q      <= 1'b0;
+      wr_refused_sel_q     <= 1'b0;
+      wr_gen_q             <= '0;
+      wr_refused_clear_q   <= '0;
+    end else begin
+      if (aw_load_i) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          wr_chan_sel_q[c] <= chan_write(aw_addr_i) && aw_addr_i[11:7] == ChanW'(c);
+        end
+        for (int unsigned w = 0; w < ChanSlots; w++) begin
+          wr_chan_word_sel_q[w] <= aw_addr_i[6:2] == 5'(w);
+        end
+        wr_search_sel_q <= search_write(aw_addr_i);
+        for (int unsigned w = 0; w < SearchSlots; w++) begin
+          wr_search_word_sel_q[w] <= aw_addr_i[5:2] == 4'(w);
+        end
+        for (int unsigned p = 0; p < NumPrns; p++) begin
+          wr_assist_sel_q[p] <= assist_write(aw_addr_i) && aw_addr_i[8:4] == PrnW'(p);
+        end
+        for (int unsigned w = 0; w < AssistWords; w++) begin
+          wr_assist_word_sel_q[w] <= aw_addr_i[3:2] == 2'(w);
+        end
+        wr_commit_sel_q  <= aw_addr_i == AddrCommit;
+        wr_refused_sel_q <= aw_addr_i == AddrCommitRefused;
+      end
+      if (w_load_i) begin
+        wr_gen_q           <= w_data_i[GenW-1:0];
+        wr_refused_clear_q <= w_data_i[NumChannels-1:0];
+      end
+    end
+  end
+
+  // Copy the data per group, kept apart in synthesis
+  for (genvar g = 0; g < WriteGroups; g++) begin : gen_write_copies
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (w_load_i) begin
+        wr_data_q[g] <= w_data_i;
+        wr_strb_q[g] <= w_strb_i;
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (w_load_i) begin
+      wr_search_data_q <= w_data_i;
+      wr_search_strb_q <= w_strb_i;
+    end
+  end
+
+  // Qualify the selects with the write
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      wr_chan[c] = reg_wr_i && wr_chan_sel_q[c];
+    end
+    for (int unsigned p = 0; p < NumPrns; p++) begin
+      wr_assist[p] = reg_wr_i && wr_assist_sel_q[p];
+    end
+  end
+
+  assign wr_search = reg_wr_i && wr_search_sel_q;
+  assign wr_refused = reg_wr_i && wr_refused_sel_q;
+  assign commit = reg_wr_i && wr_commit_sel_q;
+  assign commit_gen = wr_gen_q;
   assign handoff_take = handoff_valid_i && handoff_ready_o;
 
   // Next state of the channel banks
@@ -329,13 +423,17 @@ module bul_host_banks
       end
 
       // Write the shadow bank
-      if (reg_wr_i && wr_chan && wr_chan_index == ChanW'(c)) begin
-        shadow_d[c] = chan_word_set(
-          shadow_q[c],
-          wr_chan_word,
-          strobe_merge(
-            chan_word(shadow_q[c], wr_chan_word), reg_wr_data_i, reg_wr_strb_i)
-        );
+      for (int unsigned w = 0; w < ChanSlots; w++) begin
+        if (wr_chan[c] && wr_chan_word_sel_q[w] && chan_field_word(5'(w))) begin
+          shadow_d[c] = chan_word_set(
+            shadow_q[c],
+            5'(w),
+            strobe_merge(
+              chan_word(shadow_q[c], 5'(w)), wr_data_q[c/GroupChannels], wr_strb_q[c/GroupChannels])
+          );
+        end
+      end
+      if (wr_chan[c]) begin
         dirty_d[c] = 1'b1;
       end
 
@@ -379,8 +477,8 @@ module bul_host_banks
 
     // Clear refusals, a new refusal wins
     refused_d = refused_q;
-    if (reg_wr_i && wr_refused) begin
-      refused_d = refused_q & ~reg_wr_data_i[NumChannels-1:0];
+    if (wr_refused) begin
+      refused_d = refused_q & ~wr_refused_clear_q;
     end
     refused_d = refused_d | refuse;
   end
@@ -415,25 +513,27 @@ module bul_host_banks
   always_comb begin
     search_shadow_d = search_shadow_q;
     assist_shadow_d = assist_shadow_q;
-    if (reg_wr_i && wr_search) begin
-      search_shadow_d = search_word_set(
-        search_shadow_q,
-        reg_wr_addr_i[5:2],
-        strobe_merge(
-          search_word(search_shadow_q, reg_wr_addr_i[5:2]), reg_wr_data_i, reg_wr_strb_i)
-      );
+    for (int unsigned w = 0; w < SearchSlots; w++) begin
+      if (wr_search && wr_search_word_sel_q[w]) begin
+        search_shadow_d = search_word_set(
+          search_shadow_q,
+          4'(w),
+          strobe_merge(
+            search_word(search_shadow_q, 4'(w)), wr_search_data_q, wr_search_strb_q)
+        );
+      end
     end
-    if (reg_wr_i && wr_assist) begin
-      assist_shadow_d[wr_assist_index] = assist_word_set(
-        assist_shadow_q[wr_assist_index],
-        reg_wr_addr_i[3:2],
-        strobe_merge(
-          assist_word(
-            assist_shadow_q[wr_assist_index], reg_wr_addr_i[3:2]
-          ),
-          reg_wr_data_i,
-          reg_wr_strb_i)
-      );
+    for (int unsigned p = 0; p < NumPrns; p++) begin
+      for (int unsigned w = 0; w < AssistWords; w++) begin
+        if (wr_assist[p] && wr_assist_word_sel_q[w]) begin
+          assist_shadow_d[p] = assist_word_set(
+            assist_shadow_q[p],
+            2'(w),
+            strobe_merge(
+              assist_word(assist_shadow_q[p], 2'(w)), wr_search_data_q, wr_search_strb_q)
+          );
+        end
+      end
     end
   end
 
@@ -453,7 +553,7 @@ module bul_host_banks
     end else begin
       search_shadow_q <= search_shadow_d;
       assist_shadow_q <= assist_shadow_d;
-      if (reg_wr_i && (wr_search || wr_assist)) begin
+      if (wr_search || wr_assist != '0) begin
         search_dirty_q <= 1'b1;
       end
       if (search_take_i && search_pending_valid_q) begin
@@ -519,10 +619,8 @@ module bul_host_banks
   // every word with its enable. No select then drives more than a few dozen
   // loads, because synthesis does not buffer the outputs of flops.
   localparam int unsigned ChanBanks = 3;
-  localparam int unsigned ChanSlots = 21;
   localparam int unsigned GlobalWords = 5;
   localparam int unsigned SearchBanks = 2;
-  localparam int unsigned SearchSlots = 10;
   localparam int unsigned AssistBanks = 2;
   localparam int unsigned BankShadow = 0;
   localparam int unsigned BankPending = 1;
@@ -720,6 +818,13 @@ module bul_host_banks
                 bank_apply_i[l].generation == pending_gen_q[bank_apply_i[l].channel],
                 clk_i, rst_ni)
   end
+  `BUL_ASSERT(WriteOneChannel, $onehot0(wr_chan_sel_q), clk_i, rst_ni)
+  `BUL_ASSERT(WriteOneEntry, $onehot0(wr_assist_sel_q), clk_i, rst_ni)
+  `BUL_ASSERT(
+      WriteSelectsMatch,
+      reg_wr_i |-> (wr_chan_sel_q != '0) == chan_write(reg_wr_addr_i
+      ) && wr_commit_sel_q == (reg_wr_addr_i == AddrCommit) && wr_data_q[0] == reg_wr_data_i && wr_strb_q[0] == reg_wr_strb_i,
+      clk_i, rst_ni)
   `BUL_ASSERT(HandoffChannelInRange, handoff_valid_i |-> handoff_i.channel < ChanCount, clk_i,
               rst_ni)
   `BUL_ASSERT(
