@@ -243,8 +243,9 @@ result, measurement and dump rings the block writes records and advances
 ``PRODUCER``, and you advance ``CONSUMER`` after reading them.
 
 Each written record carries a sequence number in word 0. The number counts
-every record the ring was offered since reset or restart, including dropped
-ones, so a gap in the sequence shows a loss. For the dump ring this includes
+every record the ring was offered since reset, including dropped ones, so a
+gap in the sequence shows a loss. A restart does not clear it, so the records
+that a restart removes from the FIFO also show as a gap. For the dump ring this includes
 records that the loop processor dropped before they reached the ring.
 
 =========================== ================================================

@@ -267,7 +267,7 @@ it still get their responses, which are discarded, and their records stay in
 the FIFO too, because they were written past the failed index. A stopped ring
 starts no burst. Writing ``restart`` to CONTROL clears STATUS and removes every
 record from the FIFO that is not in flight, and DROPPED counts the removed
-records. A discarded burst that is still in flight at the restart is removed
+records. SEQUENCE is not cleared, so the removed records leave a gap. A discarded burst that is still in flight at the restart is removed
 when its response arrives and counted then, and the next record is written at
 PRODUCER. Clearing ``enable`` lets the bursts in flight finish and keeps the
 FIFO contents.
