@@ -86,7 +86,15 @@ Targets not met or not measured
        banks), the one-hot read pipeline and four bursts in flight per ring.
        No bank moved to a macro, for the reason given under Features not
        built. The measurement packer now stores the epoch number and sample
-       count once per epoch instead of in every entry.
+       count once per epoch instead of in every entry. The banks are still
+       in flops. The host reads the shadow banks one word at a time, but a
+       COMMIT copies every dirty shadow bank whole in the clock of the
+       write, and the scheduler reads the active assistance table as 32
+       parallel entries on ``assist_o``. A macro would need the copy spread
+       over many clocks or a read port between the units, which changes the
+       commit timing at the ports or the ports themselves. The one-hot walk
+       and write selects of this release add about 700 flops, and their
+       cell count has not been measured.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
        within 30 minutes. On the 8-core machine, with eight simulations at a
@@ -442,16 +450,26 @@ Timing
 
 Each unit was synthesized with the OpenROAD flow for IHP SG13G2 and timed at
 the slow corner (1.08 V, 125 C) before placement, data pins only, with
-``make synth DESIGN_NAME=<unit>``. Slack before placement has no wire delay,
-and high-fanout nets are not yet buffered, so a path dominated by one net
-with a fanout of hundreds is a placement-stage item and not logic depth.
+``make synth DESIGN_NAME=<unit>``. Slack before placement has no wire delay.
+``make synth`` gives two figures. The synthesis slack times the Yosys netlist
+as it is, so every high-fanout net is one gate driving all its loads. The
+buffered slack times the same netlist after OpenROAD ``repair_design`` has
+inserted buffers and resized drivers against the slew, capacitance and fanout
+limits of the libraries, as the physical synthesis step before placement
+would. Nothing is placed, so the buffered figure has no wire RC. It shows
+what buffering the fanout recovers and is not a placed or routed result. The
+rows below without a buffered figure were measured before the step existed,
+and a path there that is dominated by one net with a fanout of hundreds is a
+placement-stage item and not logic depth.
 
 The whole design was last synthesized with ``make synth`` before the
 front-end, tracking, search and host changes of this release: about 1,012,000
 cells and 20.8 mm2 before placement, worst data slack -258 ns, all of its ten
 worst paths starting at the host interface's old register read address. It has
 not been synthesized since, so the paths between units are judged from the
-unit port budgets. No placement or routing has been run.
+unit port budgets. A run of ``make synth`` on this release's RTL was started
+and had not finished when the release was cut. No placement or routing has
+been run.
 
 .. list-table::
    :header-rows: 1
@@ -532,5 +550,14 @@ unit port budgets. No placement or routing has been run.
        worst paths no longer start in the read path. They start at the
        measurement packer's walk index (1,924 loads, then a gate with 852)
        and end in the measurement ring writer. The write data and the
-       commit, apply and take enables also fan out unbuffered to every bank
-       bit. These need the same registered one-hot treatment.
+       commit, apply and take enables also fanned out unbuffered to every
+       bank bit. A third change, not yet timed, walks the measurement
+       buffer with a registered one-hot select and offers each record from
+       a register, and decodes bank writes into one-hot selects and per-group
+       data copies when the slave accepts the address and data, so the
+       write is still performed in the same clock. Its run of ``make synth
+       DESIGN_NAME=bul_host_if`` did not finish before this release. The
+       search take enable still drives the whole active search bank and
+       assistance table, and the per-channel commit and apply enables each drive a
+       436-bit bank, because they come from ports or from the bank state
+       in the clock they act.
