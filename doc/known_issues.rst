@@ -93,7 +93,7 @@ Targets not met or not measured
        parallel entries on ``assist_o``. A macro would need the copy spread
        over many clocks or a read port between the units, which changes the
        commit timing at the ports or the ports themselves. The one-hot walk
-       and write selects of this release add about 700 flops, and their
+       and write selects of this release add several hundred flops, and their
        cell count has not been measured.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
