@@ -93,8 +93,10 @@ Targets not met or not measured
        parallel entries on ``assist_o``. A macro would need the copy spread
        over many clocks or a read port between the units, which changes the
        commit timing at the ports or the ports themselves. The one-hot walk
-       and write selects of this release add several hundred flops, and their
-       cell count has not been measured.
+       and write selects of this release add several hundred flops, and the
+       unit now has 438,946 cells (6.24 mm2, ``make synth
+       DESIGN_NAME=bul_host_if``), down from 471,187. The drop has not
+       been broken down by module.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
        within 30 minutes. On the 8-core machine, with eight simulations at a
@@ -537,27 +539,22 @@ been run.
      - +0.76 ns
      - Partial products of the frame feed multiply
    * - ``bul_host_if``
-     - -86.5 ns
-     - Not met after two attempts, best figure from the second. Before
-       them the unit had -236.7 ns, its worst path from the register read
-       address flop with 7,267 loads into a one-clock read multiplexer. The
-       first attempt pipelined the read and qualified the wide selects with
-       the read so that they come out of logic, but synthesis did not
-       buffer that logic either and left a two-input gate driving 13,162
-       loads (-2,947 ns). The second attempt reads the banks through
-       registered one-hot selects and one registered enable per register
-       word, so no read select drives more than about 72 loads, and its
-       worst paths no longer start in the read path. They start at the
-       measurement packer's walk index (1,924 loads, then a gate with 852)
-       and end in the measurement ring writer. The write data and the
-       commit, apply and take enables also fanned out unbuffered to every
-       bank bit. A third change, not yet timed, walks the measurement
+     - -10.25 ns, buffered -4.47 ns
+     - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
+       (6.24 mm2) before placement, total negative slack -2,805 ns, and
+       1,607 buffers inserted by ``repair_design``. The worst paths run from
+       the dump ring writer's beat counter (392 loads before buffering)
+       through the FIFO beat select and the write arbiter to
+       ``m_axi_wdata_o``, against the 40% output budget of the unit ports.
+       Before the three attempts the unit had -236.7 ns, its worst path from
+       the register read address flop with 7,267 loads. The second attempt
+       (-86.5 ns) read the banks through registered one-hot selects and one
+       registered enable per register word. The third walks the measurement
        buffer with a registered one-hot select and offers each record from
-       a register, and decodes bank writes into one-hot selects and per-group
-       data copies when the slave accepts the address and data, so the
-       write is still performed in the same clock. Its run of ``make synth
-       DESIGN_NAME=bul_host_if`` did not finish before this release. The
-       search take enable still drives the whole active search bank and
-       assistance table, and the per-channel commit and apply enables each drive a
-       436-bit bank, because they come from ports or from the bank state
-       in the clock they act.
+       a register, and decodes bank writes into one-hot selects and
+       per-group data copies when the slave accepts the address and data,
+       so the write is still performed in the same clock. The search take
+       enable still drives the whole active search bank and assistance
+       table, and the per-channel commit and apply enables each drive a
+       436-bit bank, because they come from ports or from the bank state in
+       the clock they act.
