@@ -69,8 +69,8 @@ Targets not met or not measured
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
        measured on the benchmark command at the top level. The smoke run
-       ``top_fft_busy`` (two PRNs, 24 ms search, 8 ms verification) measured
-       99.02% over the whole command, and
+       ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
+       98.6% over the whole command, and
        the scheduler testbench measured 99.92% over the 8-PRN, N = 24 command
        with scripted accumulator results.
    * - Detection probability over 200 trials
@@ -107,14 +107,6 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_host``
-     - A search command on a region that is not valid gets status 1
-       (malformed) instead of the status 2 that the interface specification
-       gives. The scheduler now takes a region's size from the capture
-       buffer's region status, which is zero before the region is captured,
-       and checks the span against it before it tries to own the region. The
-       test passed before that change. A fix must keep the span check for a
-       region that becomes valid between the check and the acquire.
    * - ``top_host_rings``, ``top_ring_rate``
      - With all rings loaded at once (24 channels with 1 ms dumps and
        epochs, a search and a capture-out) the dump ring loses 11 records,
@@ -135,14 +127,12 @@ Failing tests
        refined values of the reference model. The limit on the mean carrier
        Doppler error after the bandwidth commit is now 2.4 Hz, derived from
        the loop's noise (the commit causes no step, -0.017 Hz without noise).
-   * - ``top_false_alarm``, ``top_detection``
-     - ``top_false_alarm`` alarms 26 of 96 bins, inside the window of 10 to
-       32, and every search record equals the reference model, but two check
-       and verification records differ. ``top_detection`` (the smoke run of
-       ``make detection``) differs in the same records of its first trial.
-       The block follows the scheduler document, including rules added after
-       the reference model was extended (see Verification environment), and
-       the document leaves open how a negative largest leakage is written.
+   * - ``top_detection``
+     - The smoke run of ``make detection`` differed from the reference model
+       in the check and verification records of its first trial, for the
+       reason that made ``top_false_alarm`` fail. ``top_false_alarm`` passes
+       since the reference model follows the scheduler document's leakage
+       and verification rules, but ``top_detection`` has not been run again.
    * - ``top_dfe_exact``
      - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
        the blanker at 6 in 8 and the AGC started from manual gain 32. Every
@@ -174,21 +164,11 @@ Failing tests
        0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
-       tracked channel's latched C/N0 is still zero when the region is
-       captured, because the estimator publishes its first value after 64
-       dumps, so the channel cannot qualify as a stronger source. The block
-       and the reference model then both report PRN 26 at a false peak. The
-       test must let the channel publish a C/N0 before the capture.
-   * - ``top_xcorr``
-     - The requirements' cross-correlation case run cold and assisted. The
-       block does not report PRN 26's false peak: its verification phase
-       rejects the candidate at -1,000 Hz (status 7), because a verification
-       peak confirms only within 2 cells of the checked cell. The reference
-       model does not follow that rule yet and confirms the neighbouring
-       leakage lobe at cell 866, so the records differ and the test fails.
-       The true PRN 26 peak (4,000 Hz, 604.03 chips at 25 dB-Hz through
-       echoes) never becomes a candidate in the 32 ms search.
-       ``top_xcorr_swap`` (PRN orders swapped) passes.
+       tests now capture only after the channel has published its first
+       C/N0 (64 counted dumps in PLL mode), so that it can qualify as a
+       stronger source, but they have not been run to their end in that
+       form. Before, the latched C/N0 was zero and the block and the
+       reference model both reported PRN 26 at a false peak.
 
 Weaknesses and limits
 ---------------------
@@ -337,11 +317,6 @@ Search
      - The Doppler interpolation uses the strongest peak of each neighbour
        bin, and the code interpolation finds a neighbour cell only when it is
        among the bin's other three peaks.
-   * - Open points of the check record
-     - The scheduler document does not say which source is named when two
-       sources give the same largest leakage, nor how a negative largest
-       leakage is written in its 13 bits. The block writes 0 where the
-       reference model writes the low 13 bits of the negative value.
    * - Check and verification tables
      - The candidate table and the channel latch each use one 1024x64 macro
        of which 384 and 288 words are used. The latch epoch is an ordinary
@@ -413,14 +388,15 @@ Verification environment
 
    * - Item
      - State and reason
-   * - Search reference model behind the scheduler document
-     - The scheduler document gained rules after the block's reference model
-       was extended (a verification peak confirms only within 2 cells of the
-       checked cell, the predicted leakage is clamped to 0 to 8,191, code and
-       spectrum banks restart at each phase, the latch takes the first epoch
-       whose entry arrives after the request, refusal and status records
-       leave one clock later). Search tests whose records depend on them fail
-       until the model follows.
+   * - Timing and banks of the search records
+     - The block's search reference model predicts the records of a command,
+       not the clock on which each leaves or the bank numbers of the
+       datapath operations. The scheduler document's rules on those (banks
+       restart at each phase, refusal and status records leave one clock
+       after the checks) are not checked by the top-level tests. The
+       top-level tests take a region's channel latch from the first
+       measurement record of the tracked channel, which is the latch epoch
+       only because they request no other epoch.
    * - One build for all top-level tests
      - A compile error in any top-level test fails every top-level test. A
        test in the combined build costs about 1.5 times the processor time

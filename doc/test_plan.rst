@@ -403,14 +403,18 @@ Verilator command on the same file list) with the seeds in the tests.
        288 s under load)
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
-       9,500 Hz, its code cell 0.25 at the region start, and an assisted
-       search of K = 4 ms, N = 12 over 48 ms with a 64-cell window across the
-       code wrap. Code Doppler moves the peak by 0.54 cell, so the last block
-       is accumulated with a cell offset of 1 and its raw peak at index 2,047
-       lands in cell 0. A 7-segment capture-out is compared as well.
-     - passes (3 records equal with the check and verification records,
-       peak in cell 0 as in the NumPy search, 210 s idle, 596 s under load,
-       long)
+       19,000 Hz, its code cell 0.25 at the region start, and an assisted
+       search of K = 4 ms, N = 7 over 28 ms with a 64-cell window across the
+       code wrap. Code Doppler moves the peak by 0.59 cell by the last block,
+       so only the last block is accumulated with a cell offset of 1 (the
+       test checks this from the offset rule) and its raw peak at index 2,047
+       lands in cell 0. A 5-segment capture-out is compared as well. The
+       Doppler was doubled from 9,500 Hz so that the same drift happens in
+       half the span.
+     - not run with the 19,000 Hz stimulus. With the earlier 9,500 Hz,
+       48 ms stimulus it passed (3 records equal with the check and
+       verification records, peak in cell 0 as in the NumPy search, 210 s
+       idle, 596 s under load)
    * - ``top_acq``
      - Reset during capture, capture-out with and without an error response,
        abort in mid-search with the release time, capture refused on an owned
@@ -423,9 +427,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
-     - fails (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       but two check and verification records differ from the reference
-       model, see the known issues)
+     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
+       all 102 records equal to the reference model, 308 s on a loaded
+       machine)
    * - ``top_host_rings``
      - Ring cases from the interface specification and the register map,
        with malformed commands as the record source: SIZE_LOG2 of 0 (two
@@ -481,16 +485,16 @@ Verilator command on the same file list) with the seeds in the tests.
        capture must find PRN 26's best peak away from the truth, above the
        threshold, and explained by PRN 1's leakage alone. With the check
        disabled the reference model must report a false peak.
-     - fails (66 records equal to the reference model, 1,208 s under load).
-       The NumPy search finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47
-       against 3.98, where PRN 1's leakage alone gives 7.20, and 0 Hz within
-       1.5 cells of 109.05 chips gives 4.18. The check rejects that candidate
-       but passes rank 1 (-1,000 Hz, cell 873), and the verification confirms
-       the neighbouring leakage lobe at cell 866, so PRN 26 is reported at
-       -1,000 Hz in the cold and the assisted command, in the reference model
-       and in the block alike. With the check disabled PRN 26 is confirmed at
-       2,000 Hz, cell 461. The true PRN 26 is never a candidate in this 32 ms
-       search.
+     - passes (66 records equal to the reference model, 982 s on a loaded
+       machine, 334 s of processor time in its own build). The NumPy search
+       finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47 against 3.98.
+       The check rejects that candidate and passes rank 1 (-1,000 Hz), whose
+       verification peaks at cell 866, more than 2 cells from the checked
+       cell, so PRN 26 is not confirmed (status 7) in the cold and the
+       assisted command, in the reference model and in the block alike.
+       With the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461.
+       The true PRN 26 (4,000 Hz, cell 1,209) is among no record's four
+       peaks in this 32 ms search.
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
@@ -504,21 +508,27 @@ Verilator command on the same file list) with the seeds in the tests.
        never a candidate.
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
-       channel 3 from two ms before the capture, and the commands searching
-       the weak PRN alone, so the tracked channel is the only source. The
-       channel latch is read from the measurement record of the latch epoch,
-       given to the reference model, and its phase carried to the time tag
-       must lie within 0.05 chip of the truth. The latched C/N0 must not be
-       zero.
-     - not run. A tracked channel cannot qualify as a source while its C/N0
-       reads zero.
+       channel 3, and the commands searching the weak PRN alone, so the
+       tracked channel is the only source. The snapshot starts 2 ms after
+       the channel publishes its first C/N0 (64 counted dumps in PLL mode),
+       so the latch holds a C/N0. The channel latch is read from the
+       measurement record of the latch epoch, given to the reference model,
+       and its phase carried to the time tag must lie within 0.05 chip of the
+       truth. The latched C/N0 must not be zero. No confirmed verification
+       record may lie on the false peak (the strong satellite's Doppler, the
+       cell of 109.05 chips, or its mirror in the swap) or anywhere away from
+       the truth, and the log says in which records the true peak appears.
+     - not run to their end with the capture after the C/N0. Before, a
+       tracked channel could not qualify as a source because its C/N0 read
+       zero at the latch.
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
-       48 ms ring started at the beginning of the run and frozen at ms 80, so
+       48 ms ring started at the beginning of the run and frozen once the
+       ring holds a whole region and the channel has published its C/N0, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
-     - not run, for the same reason
+     - not run with the freeze on the C/N0
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
@@ -546,7 +556,8 @@ Verilator command on the same file list) with the seeds in the tests.
        50 Hz (Kv = 4 ms, Nv = 2) and handed off to channel 5. Records against
        the reference model, the active bank against the model's refined
        handoff, the handed-off Doppler within 25 Hz and the code phase within
-       0.1 chip of the truth, and PLL lock 40 ms later.
+       0.1 chip of the truth, and PLL lock within 40 ms, still held 8 ms
+       after it is first seen. The test ends there.
      - passes (10 records equal. The best search bin is 240 Hz from the
        truth, the verification refines it to 1,496 Hz, 14 Hz from the truth,
        the active bank equals the model's handoff, the code phase is
@@ -554,7 +565,8 @@ Verilator command on the same file list) with the seeds in the tests.
        40 ms. 1,449 s under load)
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
-       at 45 dB-Hz, K = 4, N = 6 and 8 ms of verification. ``make fft-busy``
+       at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
+       verification in a 24 ms snapshot. ``make fft-busy``
        runs the benchmark itself: 8 PRNs, 96 ms search and 32 ms
        verification span of a full-buffer snapshot, ±1.5 kHz in 125 Hz steps,
        ±32 chips, K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The FFT-busy share is
@@ -562,8 +574,9 @@ Verilator command on the same file list) with the seeds in the tests.
        read after its last record, and must be at least 90% in the benchmark
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 889,744 of 898,551
-       clocks, 99.0%, 621 s under load). ``make fft-busy`` was started on a
+     - smoke run passes (52 records equal, FFT busy 627,600 of 636,422
+       clocks, 98.6%, 32 ms of block time, 292 s of processor time in the
+       combined build, against 562 s for the earlier N = 6 smoke run). ``make fft-busy`` was started on a
        loaded machine and stopped after 32 minutes, before its command
        ended, so the benchmark figure is not measured.
 
@@ -1344,10 +1357,12 @@ search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
 simulation per millisecond of signal, 200 trials of even a short capture take
 hours, so it belongs in a separate long run. ``detection_stats.py`` already
 gives its non-central chi-square prediction.
-``top_search_wrap`` runs 59 ms of block time, about 210 s on an idle machine.
-``top_xcorr`` and its variants run 48 ms of capture and three commands, about
-5 minutes on an idle machine and 20 minutes on a loaded one, and
-``top_ring_latch`` runs 80 ms. Mark them long when the suite is split.
+``top_search_wrap`` captures 40 ms (59 ms of block time before its stimulus
+was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
+and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
+processor time in its own build). The tracked variants and
+``top_ring_latch`` first wait for the channel's C/N0. Mark them long when the
+suite is split.
 
 Two runs are kept out of ``make test`` because they take too long:
 

@@ -707,7 +707,7 @@ class bul_ref_search;
         for (int rank = 0; rank < candidates[prn-1].size(); rank++) begin
           bul_candidate_t candidate;
           result_record_t record;
-          longint own, best;
+          longint own, best, field;
           int sources, best_source;
           bit any;
           candidate = candidates[prn-1][rank];
@@ -781,7 +781,9 @@ class bul_ref_search;
           record.peaks[0].peak.code_cell = CellW'(candidate.code_cell);
           record.peaks[0].peak.power = NcaW'(candidate.power);
           record.peaks[0].reserved[1:0] = 2'(rank);
-          record.peaks[1] = 64'(best[12:0]) | (64'(sources) << 16) | (64'(best_source) << 24)
+          // Limit the largest leakage in the record field only
+          field = best < 0 ? 0 : (best > 8191 ? 8191 : best);
+          record.peaks[1] = 64'(field[12:0]) | (64'(sources) << 16) | (64'(best_source) << 24)
               | (64'(any) << 31);
           record.detected = !(any && own - best < mu(int'(cfg.leak_margin)));
           if (!record.detected) record.header.flags = 8'(ResultCrossRejected);
@@ -878,8 +880,10 @@ class bul_ref_search;
         for (int i = 0; i < 4; i++) record.peaks[i].peak = results[best].peaks[i];
         record.peaks[0].reserved[4:0] = 5'(delta_c);
         record.peaks[1].reserved = 29'(refined);
+        // Confirm only a peak near the checked cell, because a peak elsewhere in the window
+        // belongs to another signal
         record.detected = lambda(power_best) - lambda(longint'(results[best].floor)) >=
-            mu(int'(cfg.verify_margin));
+            mu(int'(cfg.verify_margin)) && cyclic_distance(peak_cell, passed[prn-1].code_cell) <= 2;
         if (!record.detected) record.header.flags = 8'(ResultNotConfirmed);
         records.push_back(record);
         outcome.prn = prn;

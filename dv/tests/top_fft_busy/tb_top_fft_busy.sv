@@ -49,16 +49,17 @@ module tb_top_fft_busy;
     ref_model = new();
     scenario = new(fe, ref_model);
 
-    // Run the whole benchmark command, or a smoke run of two PRNs over 32 ms
+    // Run the whole benchmark command, or a smoke run of two PRNs over 24 ms. The threshold
+    // factors give 10^-4 per cell for N = 24 and N = 4.
     if (benchmark) scenario.benchmark_scenario(8, 24, 8, 497);
-    else scenario.benchmark_scenario(2, 6, 2, 835);
+    else scenario.benchmark_scenario(2, 4, 2, 1018);
     scenario.start_ms = 2;
     fe.start_gap = 400;
     if (benchmark)
       $display("top_fft_busy: benchmark command, 8 PRNs, 96 ms search and 32 ms verification span");
     else
       $display(
-          "top_fft_busy: SMOKE RUN, 2 PRNs, 24 ms search and 8 ms verification span; the 90%% target is measured by make fft-busy"
+          "top_fft_busy: SMOKE RUN, 2 PRNs, 16 ms search and 8 ms verification span; the 90%% target is measured by make fft-busy"
       );
 
     axil = new(u_harness.axil_if, 64'd71);

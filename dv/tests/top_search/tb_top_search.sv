@@ -154,35 +154,52 @@ module tb_top_search;
     end
   endtask
 
-  // Place a strong PRN 7 whose peak drifts across the code wrap during a 48 ms dwell
+  // Place a strong PRN 7 whose peak drifts across the code wrap during a 28 ms dwell. At
+  // 19 kHz the code Doppler moves the peak by 0.59 cell by the last block, so only the last
+  // block is accumulated with a cell offset of 1.
   function automatic void wrap_scenario();
     bul_sat sat;
     real start_cell;
     fe.sats.delete();
     fe.jammer_jn_db = -200.0;
     fe.pulse_period = 0;
-    sat = new(7, 0.0, 9500.0, 50.0);
+    sat = new(7, 0.0, 19000.0, 50.0);
     fe.add_sat(sat);
-    scenario.num_segments = 7;
+    scenario.num_segments = 5;
     start_cell = scenario.expected_cell(0);
     sat.code_delay_chips = (0.25 - start_cell) * 1023.0 / 2048.0;
     if (sat.code_delay_chips < 0.0) sat.code_delay_chips += 1023.0;
     scenario.cfg.fine_steps = 1;
     scenario.cfg.fine_step_hz = 0;
-    scenario.assist[6].doppler_center_hz = 16'sd10000;
+    scenario.assist[6].doppler_center_hz = 16'sd19500;
     scenario.assist[6].doppler_half_width_hz = 0;
     scenario.assist[6].code_center = 0;
     scenario.assist[6].code_half_width = 32;
     scenario.command.command_id = 16'h0C0A;
-    scenario.command.search_length_ms = 48;
-    scenario.command.verify_start_ms = 48;
+    scenario.command.search_length_ms = 28;
+    scenario.command.verify_start_ms = 28;
     scenario.command.verify_length_ms = 8;
     scenario.command.k_ms = 4;
-    scenario.command.n = 12;
+    scenario.command.n = 7;
     scenario.command.verify_k_ms = 4;
     scenario.command.verify_n = 2;
     $display("top_search: PRN 7 at %0.1f Hz, cell %0.2f at the region start", sat.doppler_hz,
              scenario.expected_cell(0));
+  endfunction
+
+  // Check that the wrap stimulus accumulates only its last block with a cell offset of 1
+  function automatic void check_wrap_offsets();
+    longint code_doppler;
+    int blocks, k_ms, last, earlier;
+    code_doppler = bul_ref_search::e_of(19000);
+    blocks = int'(scenario.command.n);
+    k_ms = int'(scenario.command.k_ms);
+    last = int'(((longint'((blocks - 1) * k_ms) * code_doppler + (1 << 20)) >>> 21) & 2047);
+    earlier = int'(((longint'((blocks - 2) * k_ms) * code_doppler + (1 << 20)) >>> 21) & 2047);
+    $display("top_search: cell offset %0d in block %0d and %0d in the last block", earlier,
+             blocks - 2, last);
+    check(last == 1 && earlier == 0,
+          "the wrap stimulus does not move the peak by one cell in its last block");
   endfunction
 
   initial begin
@@ -205,7 +222,10 @@ module tb_top_search;
       scenario.cfg.fine_steps = 2;
       scenario.cfg.fine_step_hz = 500;
     end
-    if ($test$plusargs("wrap")) wrap_scenario();
+    if ($test$plusargs("wrap")) begin
+      wrap_scenario();
+      check_wrap_offsets();
+    end
     fe.start_gap = 400;
 
     // Write the expected capture for the float search and stop

@@ -17,6 +17,7 @@ module tb_top_verify_handoff;
   localparam real CodeTolerance = 0.1;  // chip, the handoff code phase at the start sample
   localparam real FeSamplesPerMs = 16368.0;
   localparam int TrackMs = 40;
+  localparam int HoldMs = 8;
 
   bul_tb_harness #(.MaxCycles(64'd16_000_000)) u_harness ();
 
@@ -154,7 +155,7 @@ module tb_top_verify_handoff;
     bit [31:0] time_tag, value;
     result_record_t expected[$];
     bul_verified_t  outcome;
-    int first, search_best;
+    int first, search_best, locked_ms;
     wait (u_harness.selected);
     fe = new(u_harness.fe_if, 64'd1414);
     ref_model = new();
@@ -247,13 +248,25 @@ module tb_top_verify_handoff;
     clocks(2000);
     if (confirmed) check_handoff(outcome);
 
-    // Let the channel pull in
-    for (int ms = 0; ms < TrackMs; ms++) clocks(98208);
-    axil.read(16'h8000 + 16'(Channel * 16), value);
-    $display("top_verify_handoff: after %0d ms channel %0d mode %0d PLL lock %0d FLL lock %0d",
-             TrackMs, Channel, value[1:0], value[4], value[5]);
-    check(value[1:0] == 2'(TrackPll) && value[4], $sformatf(
-          "channel %0d did not pull in: CH_STATUS %08h", Channel, value));
+    // Let the channel pull in within TrackMs, then check that it holds the lock for HoldMs
+    locked_ms = -1;
+    for (int ms = 1; ms <= TrackMs && locked_ms < 0; ms++) begin
+      clocks(98208);
+      axil.read(16'h8000 + 16'(Channel * 16), value);
+      if (value[1:0] == 2'(TrackPll) && value[4]) locked_ms = ms;
+    end
+    $display("top_verify_handoff: channel %0d in PLL lock after %0d ms (limit %0d ms)", Channel,
+             locked_ms, TrackMs);
+    check(locked_ms > 0, $sformatf(
+          "channel %0d did not pull in within %0d ms: CH_STATUS %08h", Channel, TrackMs, value));
+    if (locked_ms > 0) begin
+      for (int ms = 0; ms < HoldMs; ms++) clocks(98208);
+      axil.read(16'h8000 + 16'(Channel * 16), value);
+      $display("top_verify_handoff: %0d ms later channel %0d mode %0d PLL lock %0d FLL lock %0d",
+               HoldMs, Channel, value[1:0], value[4], value[5]);
+      check(value[1:0] == 2'(TrackPll) && value[4], $sformatf(
+            "channel %0d lost the lock within %0d ms: CH_STATUS %08h", Channel, HoldMs, value));
+    end
 
     errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
     $display("top_verify_handoff: %0d checks, %0d records matched", checks, result_board.matched);

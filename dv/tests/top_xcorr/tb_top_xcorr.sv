@@ -146,6 +146,47 @@ module tb_top_xcorr;
     )) < truth_hz - DopplerToleranceHz;
   endfunction
 
+  // Tell whether a record lies on the weak PRN's false peak at the strong satellite's Doppler
+  function automatic bit on_false_peak(result_record_t record);
+    real false_cell;
+    if (int'(record.prn) != scenario.weak_prn - 1) return 0;
+    false_cell = scenario.cell_of(scenario.weak_prn, scenario.false_peak_chips(),
+                                  scenario.strong_doppler_hz);
+    return cell_distance(real'(record.peaks[0].peak.code_cell), false_cell) <= CellTolerance &&
+        real'($signed(record.doppler_hz)) <= scenario.strong_doppler_hz + DopplerToleranceHz &&
+        real'($signed(record.doppler_hz)) >= scenario.strong_doppler_hz - DopplerToleranceHz;
+  endfunction
+
+  // Say what became of the weak PRN's true peak in each phase
+  function automatic void describe_truth(const ref result_record_t records[$], input string label);
+    real truth_cell;
+    int near_peaks;
+    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    near_peaks = 0;
+    foreach (records[r]) begin
+      result_record_t record;
+      record = records[r];
+      if (int'(record.prn) != scenario.weak_prn - 1) continue;
+      if (real'($signed(record.doppler_hz)) > truth_hz + DopplerToleranceHz ||
+          real'($signed(record.doppler_hz)) < truth_hz - DopplerToleranceHz)
+        continue;
+      for (int i = 0; i < 4; i++) begin
+        if (cell_distance(real'(record.peaks[i].peak.code_cell), truth_cell) > CellTolerance)
+          continue;
+        near_peaks++;
+        $display(
+            "top_xcorr: %s: true peak of PRN %0d in phase %0d at %0d Hz: peak %0d power %0d cell %0d, floor %0d threshold %0d, status %0d detected %0d",
+            label, scenario.weak_prn, record.phase, $signed(record.doppler_hz), i,
+            record.peaks[i].peak.power, record.peaks[i].peak.code_cell, record.floor,
+            record.threshold, record.header.flags, record.detected);
+      end
+    end
+    if (near_peaks == 0)
+      $display(
+          "top_xcorr: %s: the true peak of PRN %0d (%0.0f Hz, cell %0.1f) is among no record's four peaks",
+          label, scenario.weak_prn, truth_hz, truth_cell);
+  endfunction
+
   // Count the false reports among a command's records and say what became of the truth
   function automatic int summarize(const ref result_record_t records[$], input string label);
     int false_reports;
@@ -254,6 +295,14 @@ module tb_top_xcorr;
     if (!expect_false)
       check(false_seen == 0, $sformatf(
             "%s: %0d false reports of PRN %0d", label, false_seen, scenario.weak_prn));
+    describe_truth(seen_records, label);
+
+    // Check that the false peak at the strong satellite's Doppler is never confirmed
+    foreach (seen_records[r])
+    if (!expect_false && seen_records[r].phase == 2'd2 && seen_records[r].detected)
+      check(!on_false_peak(seen_records[r]), $sformatf(
+            "%s: PRN %0d confirmed on the false peak at %0d Hz cell %0d", label, scenario.weak_prn,
+            $signed(seen_records[r].doppler_hz), seen_records[r].peaks[0].peak.code_cell));
   endtask
 
   // Put a channel on the strong satellite a few ms ahead, starting from the truth
@@ -294,6 +343,24 @@ module tb_top_xcorr;
     axil.write(host.RegCommit, 32'd2);
     $display("top_xcorr: channel %0d tracks PRN %0d from sample %0d", Channel, scenario.strong_prn,
              start);
+  endtask
+
+  // Wait until the tracking channel publishes its first C/N0, then place the snapshot just after
+  // it, so that the region's latch holds a C/N0 and the channel can qualify as a source
+  task automatic wait_cn0();
+    bit [31:0] status, ms;
+    int polls;
+    polls = 0;
+    do begin
+      clocks(20_000);
+      axil.read(16'h8000 + 16'(Channel * 16), status);
+      polls++;
+    end while (status[31:16] == 0 && polls < 1000);
+    axil.read(host.RegMsCount, ms);
+    check(status[31:16] != 0, $sformatf("channel %0d published no C/N0 by ms %0d", Channel, ms));
+    $display("top_xcorr: channel %0d published C/N0 %0d at ms %0d, mode %0d", Channel,
+             status[31:16], ms, status[1:0]);
+    scenario.start_ms = longint'(ms) + 2;
   endtask
 
   // Take the channel latch of the region from the measurement records of its epoch
@@ -419,22 +486,25 @@ module tb_top_xcorr;
       join_none
       if (tracked) start_tracking();
 
-      // Capture a snapshot, or run a ring for 80 ms and freeze it
+      // Capture a snapshot, or run a ring and freeze it
       if (ring) begin
         bit [31:0] ms;
         $display("top_xcorr: ring of %0d ms in region %0d", 8 * scenario.num_segments,
                  scenario.region);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                             RegionCmdRing);
+        // Freeze once the ring holds a whole region and the channel has published its C/N0
+        wait_cn0();
         do begin
           clocks(5000);
           axil.read(host.RegMsCount, ms);
-        end while (ms < 80);
+        end while (ms < 8 * scenario.num_segments + 4);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                             RegionCmdFreeze);
         $display("top_xcorr: ring frozen at ms %0d", ms);
         host.wait_region(scenario.region, RegionValid, 4 * 98208, ok);
       end else begin
+        if (tracked) wait_cn0();
         $display("top_xcorr: capturing %0d ms in region %0d from ms %0d",
                  8 * scenario.num_segments, scenario.region, scenario.start_ms);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
