@@ -70,8 +70,8 @@ Targets not met or not measured
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
        measured on the benchmark command at the top level. The smoke run
-       ``top_fft_busy`` (two PRNs, 24 ms search, 8 ms verification) measured
-       99.02% over the whole command, and
+       ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
+       98.6% over the whole command, and
        the scheduler testbench measured 99.92% over the 8-PRN, N = 24 command
        with scripted accumulator results.
    * - Detection probability over 200 trials
@@ -139,18 +139,12 @@ Failing tests
        show which detector fell), so noise alone can end the lock. The test
        needs lock settings for the lower levels or room for one loss of
        lock, which has not been run.
-   * - ``top_false_alarm``, ``top_detection``
-     - ``top_false_alarm`` alarms 26 of 96 bins, inside the window of 10 to
-       32, and every search record equals the reference model, but two check
-       and verification records differ. ``top_detection`` (the smoke run of
-       ``make detection``) differs in the same records of its first trial.
-       The block follows the scheduler document, including rules added after
-       the reference model was extended (see Verification environment). One
-       of them is the check record of a PRN 10 candidate whose two sources
-       both give a negative leakage. By the document the record names PRN 12
-       (source 43), which gives the larger Λleak of -276, and writes Λmax as
-       0 (word 5 0x00000000ab020000), where the model writes the low 13 bits
-       of -276.
+   * - ``top_detection``
+     - The smoke run of ``make detection`` differed from the reference model
+       in the check and verification records of its first trial, for the
+       reason that made ``top_false_alarm`` fail. ``top_false_alarm`` passes
+       since the reference model follows the scheduler document's leakage
+       and verification rules, but ``top_detection`` has not been run again.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
@@ -180,21 +174,11 @@ Failing tests
        0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
-       tracked channel's latched C/N0 is still zero when the region is
-       captured, because the estimator publishes its first value after 64
-       dumps, so the channel cannot qualify as a stronger source. The block
-       and the reference model then both report PRN 26 at a false peak. The
-       test must let the channel publish a C/N0 before the capture.
-   * - ``top_xcorr``
-     - The requirements' cross-correlation case run cold and assisted. The
-       block does not report PRN 26's false peak: its verification phase
-       rejects the candidate at -1,000 Hz (status 7), because a verification
-       peak confirms only within 2 cells of the checked cell. The reference
-       model does not follow that rule yet and confirms the neighbouring
-       leakage lobe at cell 866, so the records differ and the test fails.
-       The true PRN 26 peak (4,000 Hz, 604.03 chips at 25 dB-Hz through
-       echoes) never becomes a candidate in the 32 ms search.
-       ``top_xcorr_swap`` (PRN orders swapped) passes.
+       tests now capture only after the channel has published its first
+       C/N0 (64 counted dumps in PLL mode), so that it can qualify as a
+       stronger source, but they have not been run to their end in that
+       form. Before, the latched C/N0 was zero and the block and the
+       reference model both reported PRN 26 at a false peak.
 
 Weaknesses and limits
 ---------------------
@@ -419,14 +403,15 @@ Verification environment
 
    * - Item
      - State and reason
-   * - Search reference model behind the scheduler document
-     - The scheduler document gained rules after the block's reference model
-       was extended (a verification peak confirms only within 2 cells of the
-       checked cell, Λmax is limited to 0 to 8,191 in the check record only,
-       code and spectrum banks restart at each phase, the latch takes the
-       first epoch whose entry arrives after the request, refusal and status
-       records leave one clock later). Search tests whose records depend on them fail
-       until the model follows.
+   * - Timing and banks of the search records
+     - The block's search reference model predicts the records of a command,
+       not the clock on which each leaves or the bank numbers of the
+       datapath operations. The scheduler document's rules on those (banks
+       restart at each phase, refusal and status records leave one clock
+       after the checks) are not checked by the top-level tests. The
+       top-level tests take a region's channel latch from the first
+       measurement record of the tracked channel, which is the latch epoch
+       only because they request no other epoch.
    * - One build for all top-level tests
      - A compile error in any top-level test fails every top-level test. A
        test in the combined build costs about 1.5 times the processor time
