@@ -8,6 +8,9 @@ class bul_ring_scoreboard;
   int matched = 0;
   int gaps = 0;
   longint next_seq = 0;
+  longint start_seq = 0;
+  longint earlier_seq = -1;
+  bit started = 1;
 
   function new(string name, record_type_e record_type);
     this.name = name;
@@ -20,8 +23,13 @@ class bul_ring_scoreboard;
   endfunction
 
   // Start counting again after a reset or ring restart
+  // Records numbered before the restart point may still leave the ring's FIFO
+  // first, so they are accepted in order until the first later record
   function void restart(longint first_seq = 0);
     next_seq = first_seq;
+    start_seq = first_seq;
+    earlier_seq = -1;
+    started = 0;
     gaps = 0;
   endfunction
 
@@ -33,6 +41,14 @@ class bul_ring_scoreboard;
     checked++;
     if (header.record_type != record_type)
       error($sformatf("record type %0h, expected %0h", header.record_type, record_type));
+    if (!started && longint'(header.seq_number) < start_seq) begin
+      if (longint'(header.seq_number) <= earlier_seq)
+        error($sformatf("sequence %0d repeats or goes back (earlier record %0d)", header.seq_number,
+                        earlier_seq));
+      earlier_seq = longint'(header.seq_number);
+      return 0;
+    end
+    started = 1;
     if (longint'(header.seq_number) < next_seq)
       error($sformatf("sequence %0d repeats or goes back (next %0d)", header.seq_number, next_seq));
     gap = int'(longint'(header.seq_number) - next_seq);
