@@ -54,7 +54,8 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-86.5 ns) and ``bul_search_scheduler`` (-21.74 ns)
+     - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
+       ``bul_search_scheduler`` (-21.74 ns)
        miss the clock at the slow corner after two or more attempts each,
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
        was added. See Timing below.
