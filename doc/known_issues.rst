@@ -119,15 +119,6 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_ring_rate``
-     - Under the full load (24 channels with 1 ms dumps and epochs, a search
-       and a capture-out) no record is lost any more (196 dump records,
-       DROPPED 0), but the test reports that dump-ring sequence 212 repeats.
-       The block writes 212 once. The test reads SEQUENCE as the first
-       number to expect while record 212, numbered when the ring took it,
-       still waits in the ring's FIFO, so the first record it receives lies
-       below SEQUENCE. The expectation must allow up to the FIFO depth of
-       records below SEQUENCE.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. The channel enters PLL mode at

@@ -463,11 +463,13 @@ Verilator command on the same file list) with the seeds in the tests.
        no record may be lost (no sequence gap, ``DROPPED`` and
        ``EPOCHS_DROPPED`` unchanged) and the capture must equal the
        reference
-     - passes (43 checks, 19 ms of block time). At a response latency of up
-       to 41 clocks the measurement ring wrote 24 records at 12.6 clocks per
-       record (stated at most 14.2), the dump and result rings 4 records at
-       10.0 clocks per record, the W-channel limit. Under the full load no
-       record was lost (168 measurement, 179 dump and 25 result records).
+     - passes (45 checks). At a response latency of up to 41 clocks the
+       measurement ring wrote 24 records at 12.6 clocks per record (stated at
+       most 14.2), the dump and result rings 4 records at 10.0 clocks per
+       record, the W-channel limit. Under the full load no record was lost
+       (168 measurement, 196 dump and 27 result records). Records that a
+       ring numbered before the test read ``SEQUENCE`` may still leave its
+       FIFO first, and the scoreboard accepts them in order.
        In the integrated block the dump ring loses no record under the full
        load (196 records, ``DROPPED`` 0), but the test fails on its own
        sequence expectation, see the known issues
