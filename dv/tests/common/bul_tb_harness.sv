@@ -50,23 +50,28 @@ module bul_tb_harness #(
     );
   endfunction
 
-  // Give the test the device's interfaces, or idle ones in the copies not chosen
+  // Give the test the device's interfaces, or the one idle set in the copies not chosen.
+  // Keep a single idle set for the whole build, because Verilator compares every member
+  // of every instance of an interface type at each evaluation once any virtual interface
+  // of that type is waited on.
 `ifdef BUL_TB_COMBINED
-  logic idle_clk = 1'b0;
-  bul_fe_if idle_fe_if (.clk(idle_clk));
-  bul_axil_if idle_axil_if (.clk(idle_clk));
-  bul_axi_if idle_axi_if (.clk(idle_clk));
+  if (Device) begin : g_idle
+    logic idle_clk = 1'b0;
+    bul_fe_if idle_fe_if (.clk(idle_clk));
+    bul_axil_if idle_axil_if (.clk(idle_clk));
+    bul_axi_if idle_axi_if (.clk(idle_clk));
+  end
   function automatic virtual bul_fe_if test_fe_if();
     if (chosen()) return bul_tb_top.u_device.g_device.device_fe_if;
-    return idle_fe_if;
+    return bul_tb_top.u_device.g_idle.idle_fe_if;
   endfunction
   function automatic virtual bul_axil_if test_axil_if();
     if (chosen()) return bul_tb_top.u_device.g_device.device_axil_if;
-    return idle_axil_if;
+    return bul_tb_top.u_device.g_idle.idle_axil_if;
   endfunction
   function automatic virtual bul_axi_if test_axi_if();
     if (chosen()) return bul_tb_top.u_device.g_device.device_axi_if;
-    return idle_axi_if;
+    return bul_tb_top.u_device.g_idle.idle_axi_if;
   endfunction
   virtual bul_fe_if   fe_if = test_fe_if();
   virtual bul_axil_if axil_if = test_axil_if();
