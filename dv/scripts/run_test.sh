@@ -47,12 +47,14 @@ fi
 
 # Options of every build. Top-level builds compile the hot code with -O2 and
 # let X assignments take the fastest value, which took 18% off the processor
-# time of top_track. Initial values stay random (-x-initial unique).
+# time of top_track. They also compile Verilator's own runtime, which holds
+# the timing scheduler, with -O2 instead of -Os. Initial values stay random
+# (-x-initial unique).
 options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   -x-assign unique -x-initial unique)
 if [[ "$dir" == dv/tests/* ]]; then
   # shellcheck disable=SC2206
-  options+=(${TOP_SIM_OPTIONS--MAKEFLAGS OPT_FAST=-O2 -x-assign fast})
+  options+=(${TOP_SIM_OPTIONS--MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -x-assign fast})
 fi
 
 # Verilator joins its C++ files into one per build job unless told otherwise
