@@ -89,14 +89,43 @@ Targets not met or not measured
        count once per epoch instead of in every entry.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
-       within 30 minutes. On the 8-core machine, with eight simulations at a
-       time, ``make test`` took 3,422 s (57 minutes) for 47 tests, and
-       ``make mutants`` about 12 minutes. The longest tests are
-       ``top_weak`` (1,601 s for 135 ms of signal), ``top_ring_latch``
-       (1,312 s) and ``top_bitsync`` (1,259 s). The top-level tests run at
-       about 8,000 to 20,000 clocks per processor second in the combined
-       build, and on a 2-core machine the test stage would take about four
-       times as long, beyond the 120-minute limit of a CI run.
+       within 30 minutes, with 120 minutes as the limit on a 2-core machine.
+       On the 8-core machine, with eight simulations at a time, ``make test``
+       took 2,938 s and its top-level tests about 17,000 processor seconds
+       (``top_weak`` 1,601 s, ``top_ring_latch`` 1,312 s, ``top_bitsync``
+       1,259 s), ``make mutants`` about 1,055 s and ``make formal`` about
+       97 s. Since then the combined top-level build shares one idle
+       interface set among the harnesses, which took 25% off the processor
+       time of ``top_track`` over 600,000 clocks (78.0 s to 58.4 s, both
+       builds run side by side). A whole ``top_track`` run in the combined
+       build then took 284 processor seconds and passed. Compiling
+       Verilator's runtime with ``-O2`` took between 1% and 5% more off.
+       Scaling the 17,000 s by the measured 25% gives about 12,800 processor
+       seconds, or about 107 minutes of top-level tests alone on two
+       processors. With the combined build (about 15 minutes at ``-j2``
+       on a quiet machine, 1,469 s and 1,677 s here under a load average of
+       about 25 on eight processors), the unit tests, ``make mutants`` and ``make formal``, a 2-core CI run
+       is estimated at well over two hours, still beyond the limit. This is
+       an estimate from the figures above, not a run on a 2-core machine,
+       and ``make test`` has not been run since these changes.
+
+       The pieces that were run with ``taskset -c 0,1`` on the shared
+       8-core machine took this processor time: ``make lint elab`` 68 s,
+       ``make test-time_base`` 25 s, ``make test-nca`` 38 s and
+       ``make test-search_scheduler`` 223 s (each mostly its build). One
+       mutant row (``dv/scripts/mutants_run.sh M12``, the baseline build and
+       run of ``capture_buffer`` and then the killed mutant through the
+       compiler cache) took 61 s, 139 s of its 158 s wall time in the
+       baseline. Every mutant row runs against a unit test, so none needs a
+       top-level run.
+
+       The combined build is still about 1.4 times slower than a test's own
+       build (``top_track``, 600,000 clocks, 40.5 s against 29.3 s side by
+       side), mostly in Verilator's trigger schedulers, one for each
+       distinct event expression of each harness and test, which run at
+       every evaluation. Compiling the model with ``-O3`` instead of ``-O2``
+       took 6% off a test's own build, but it is not used because its
+       effect on the compile time of the combined build was not measured.
 
 Failing tests
 -------------
