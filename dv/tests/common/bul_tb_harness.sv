@@ -93,6 +93,14 @@ module bul_tb_harness #(
     end
   end
 
+  // Wait until this copy is chosen
+  //
+  // Every copy waits on the one shared count, so that the combined build keeps
+  // a single trigger for all the tests' waits instead of one for each harness.
+  task automatic wait_selected();
+    while (!selected) @(bul_tb_harness_pkg::selected_count);
+  endtask
+
   // Run the 98.208 MHz clock of the chosen copy only, so the others cost nothing
   initial begin
     #0;

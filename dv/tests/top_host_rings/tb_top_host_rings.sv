@@ -38,7 +38,7 @@ module tb_top_host_rings;
   int b_count[16];
   bit [31:0] capture_addresses[$];
 
-  always @(posedge u_harness.clk) begin
+  always @(posedge u_harness.clk) if (u_harness.selected) begin
     if (u_harness.axi_if.awvalid && u_harness.axi_if.awready) begin
       aw_count[u_harness.axi_if.awid]++;
       if (u_harness.axi_if.awid == 4'd4) capture_addresses.push_back(u_harness.axi_if.awaddr);
@@ -576,7 +576,7 @@ module tb_top_host_rings;
 
   initial begin
     bit ok;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     fe = new(u_harness.fe_if, 64'd81);
     ref_model = new();
     scenario = new(fe, ref_model);

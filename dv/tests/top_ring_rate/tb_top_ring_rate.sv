@@ -41,7 +41,7 @@ module tb_top_ring_rate;
   bit [3:0] aw_order[$];
   int wlast_count = 0;
 
-  always @(posedge u_harness.clk) begin
+  always @(posedge u_harness.clk) if (u_harness.selected) begin
     now++;
     if (u_harness.axi_if.awvalid && u_harness.axi_if.awready) begin
       aw_clock[u_harness.axi_if.awid].push_back(now);
@@ -288,7 +288,7 @@ module tb_top_ring_rate;
     bit ok;
     int first;
     bit [31:0] producer;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     fe = new(u_harness.fe_if, 64'd91);
     ref_model = new();
     scenario = new(fe, ref_model);
