@@ -122,10 +122,31 @@ Targets not met or not measured
        The combined build is still about 1.4 times slower than a test's own
        build (``top_track``, 600,000 clocks, 40.5 s against 29.3 s side by
        side), mostly in Verilator's trigger schedulers, one for each
-       distinct event expression of each harness and test, which run at
-       every evaluation. Compiling the model with ``-O3`` instead of ``-O2``
-       took 6% off a test's own build, but it is not used because its
-       effect on the compile time of the combined build was not measured.
+       distinct event expression that a process waits on, which run at
+       every evaluation. The generated model has 54 of them: the rising clock
+       edge of each of the 28 harnesses, one falling edge and the selection
+       flag of the 25 tests that wait for it. When every harness follows the
+       device clock and every test waits for its selection through
+       ``u_harness.wait_selected()``, 3 are left, and ``top_track`` over
+       600,000 clocks took 31.8 s, 27.9 s and 34.4 s of processor time
+       against 42.4 s, 50.4 s and 40.8 s before, three pairs run side by
+       side, with the same output. ``top_dfe_exact`` printed the same output
+       in both builds. The harness provides ``wait_selected()``, but only
+       ``top_host_rings`` and ``top_ring_rate`` use it so far, and the
+       harnesses still run their own clocks, because the clock can only be
+       shared once ``top_bitsync``, ``top_jitter`` and ``top_weak`` wait for
+       their selection before their first clock edge. Until then the gain is
+       not in the suite.
+
+       Compiling the model with ``-O3`` instead of ``-O2`` is not used. The
+       combined build with 3 trigger schedulers took 703 s of processor time
+       (533 s wall, load average 5 to 2 on eight processors, next to a build
+       of one test) against 559 s (430 s wall, load average 11 to 7) with
+       ``-O2``, two build jobs each. Over six pairs of
+       ``top_track`` runs of 600,000 clocks side by side, ``-O3`` averaged
+       31.4 s of processor time and ``-O2`` 30.6 s, with pairs spread by up
+       to 30% either way, so no run-time gain was seen that would repay the
+       longer build over the 12,800 processor seconds of top-level tests.
 
 Failing tests
 -------------
