@@ -11,7 +11,14 @@ module bul_tb_harness #(
 );
   timeunit 1ns; timeprecision 1ps;
 
+  // Follow the clock of the one device in every copy of the combined build, so
+  // that all the tests' clock edges share a single trigger in the simulator
+`ifdef BUL_TB_COMBINED
+  wire    clk = bul_tb_top.u_device.device_clk;
+  logic   device_clk = 1'b0;
+`else
   logic   clk = 1'b0;
+`endif
   logic   rst_n;
   longint cycle = 0;
   longint watchdog_limit = MaxCycles;
@@ -105,12 +112,11 @@ module bul_tb_harness #(
   initial begin
     #0;
     if (selected) begin
-      forever begin
-        #5.09 clk = ~clk;
 `ifdef BUL_TB_COMBINED
-        bul_tb_top.u_device.clk = clk;
+      forever #5.09 bul_tb_top.u_device.device_clk = ~bul_tb_top.u_device.device_clk;
+`else
+      forever #5.09 clk = ~clk;
 `endif
-      end
     end
   end
 
@@ -120,7 +126,7 @@ module bul_tb_harness #(
 `endif
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    if (selected) cycle <= cycle + 1;
     if (selected && cycle >= watchdog_limit) begin
       $display("harness: watchdog at cycle %0d", cycle);
       $display("TEST FAILED");

@@ -140,7 +140,7 @@ module tb_top_acq;
     bit ok, found;
     bit [31:0] value;
     result_record_t record;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     fe = new(u_harness.fe_if, 64'd77);
     ref_model = new();
     scenario = new(fe, ref_model);

@@ -238,6 +238,7 @@ module tb_top_bitsync;
     longint now;
     bit [31:0] value;
     int bit_end;
+    u_harness.wait_selected();
     @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd1101);
     mem = new(u_harness.axi_if, 64'd1102);

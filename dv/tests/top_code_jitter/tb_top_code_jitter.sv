@@ -141,7 +141,7 @@ module tb_top_code_jitter;
     real float_crossings[NumDelays], clean_crossings[NumDelays], reduced[NumDelays];
     real lowest, highest, design_lowest, design_highest;
     int count_static, count_moving, count_high, counts[NumOffsets], periods;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd701);
     mem = new(u_harness.axi_if, 64'd702);
     host = new(axil, mem, 64'd703);

@@ -216,7 +216,7 @@ module tb_top_commits;
 
   initial begin
     longint now, start_n, settle_clock;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     if ($value$plusargs("commits=%d", commit_count));
     if ($value$plusargs("run_ms=%d", run_ms));
     u_harness.watchdog_limit = longint'(run_ms + 12) * 98208;

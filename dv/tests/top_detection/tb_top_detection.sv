@@ -104,7 +104,7 @@ module tb_top_detection;
     bit [31:0] time_tag;
     bit [63:0] seed;
     int trial_seed, hits, model_hits;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_detection";
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = 38.0;
     if (!$value$plusargs("trials=%d", trials)) trials = 2;

@@ -68,7 +68,7 @@ module tb_top_dfe_agc;
     real ideal;
     int gain_seen, before_hold;
     bit [31:0] value;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd641);
     mem = new(u_harness.axi_if, 64'd642);
     host = new(axil, mem, 64'd643);

@@ -31,7 +31,7 @@ module tb_top_dfe_exact;
     bul_jammer jammer;
     bul_pulse_train pulses;
     longint now;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd611);
     mem = new(u_harness.axi_if, 64'd612);
     host = new(axil, mem, 64'd613);

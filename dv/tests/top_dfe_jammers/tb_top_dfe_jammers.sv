@@ -60,7 +60,7 @@ module tb_top_dfe_jammers;
     bul_dfe_settings_t  dfe_settings;
     longint start, now, lock_from;
     int locked_records;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd661);
     mem = new(u_harness.axi_if, 64'd662);
     host = new(axil, mem, 64'd663);

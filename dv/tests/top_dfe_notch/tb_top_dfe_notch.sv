@@ -67,7 +67,7 @@ module tb_top_dfe_notch;
     int locked, total;
     real found, truth, worst_code, doppler_mean;
     int records;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd621);
     mem = new(u_harness.axi_if, 64'd622);
     host = new(axil, mem, 64'd623);

@@ -198,7 +198,7 @@ module tb_top_dfe_pulses;
   endtask
 
   initial begin
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     fe = new(u_harness.fe_if, 64'd651);
     ref_model = new();
     scenario = new(fe, ref_model);

@@ -123,7 +123,7 @@ module tb_top_dfe_retune;
     longint start, now;
     bit [31:0] value;
     real jammer_hz;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd631);
     mem = new(u_harness.axi_if, 64'd632);
     host = new(axil, mem, 64'd633);

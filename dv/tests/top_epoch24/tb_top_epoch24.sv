@@ -72,7 +72,7 @@ module tb_top_epoch24;
     int assignments[$], counts[$];
     bit stale_last[$];
     bul_sat sats[2];
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd401);
     mem = new(u_harness.axi_if, 64'd402);
     host = new(axil, mem, 64'd403);

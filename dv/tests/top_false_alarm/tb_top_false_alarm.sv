@@ -43,7 +43,7 @@ module tb_top_false_alarm;
     search_cfg_t cfg;
     assist_entry_t assist[32];
     result_record_t expected[$];
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_false_alarm";
     fd = $fopen({build_dir, "/stats.json.txt"}, "r");
     if (fd == 0 || $fscanf(fd, "%d %d %d", factor, bins_low, bins_high) != 3) begin

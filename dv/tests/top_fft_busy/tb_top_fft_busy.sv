@@ -43,7 +43,7 @@ module tb_top_fft_busy;
     result_record_t expected[$];
     int confirmed;
     real ratio;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     benchmark = $test$plusargs("benchmark");
     fe = new(u_harness.fe_if, FeSeed);
     ref_model = new();

@@ -587,7 +587,7 @@ module tb_top_handoff;
     bit [31:0] value;
     longint now, commit_sample, end_sample;
     int total;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd401);
     mem = new(u_harness.axi_if, 64'd402);
     host = new(axil, mem, 64'd403);

@@ -345,7 +345,7 @@ module tb_top_host;
     bit [31:0] value;
     longint sample_before, sample_after;
     bul_sat sat;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd11);
     mem  = new(u_harness.axi_if, 64'd12);
     host = new(axil, mem, 64'd13);

@@ -186,6 +186,7 @@ module tb_top_jitter;
     longint now;
     real pll_hz, dll_hz, carrier_rms, code_rms, span_s;
     int samples;
+    u_harness.wait_selected();
     @(posedge u_harness.clk);
     void'($value$plusargs("jitter_ms=%d", run_ms));
     void'($value$plusargs("jitter_settle_ms=%d", settle_ms));

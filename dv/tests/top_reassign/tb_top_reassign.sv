@@ -67,7 +67,7 @@ module tb_top_reassign;
     int assignments[$], counts[$];
     bit stale_last[$];
     real error_b, error_a;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd301);
     mem = new(u_harness.axi_if, 64'd302);
     host = new(axil, mem, 64'd303);

@@ -205,7 +205,7 @@ module tb_top_search;
   initial begin
     bit ok;
     bit [31:0] value;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_search";
     fe = new(u_harness.fe_if, FeSeed);
     ref_model = new();

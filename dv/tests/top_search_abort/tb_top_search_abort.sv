@@ -172,7 +172,7 @@ module tb_top_search_abort;
   initial begin
     bit ok;
     bit [31:0] value;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     fe = new(u_harness.fe_if, 64'd5151);
     ref_model = new();
     scenario = new(fe, ref_model);

@@ -125,7 +125,7 @@ module tb_top_track;
     bul_loop_settings_t settings;
     bul_loop_settings_t noise_settings;
     longint now;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd201);
     mem = new(u_harness.axi_if, 64'd202);
     host = new(axil, mem, 64'd203);

@@ -56,7 +56,7 @@ module tb_top_track_reset;
   initial begin
     int saved;
     real error_a, error_b;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd601);
     mem = new(u_harness.axi_if, 64'd602);
     host = new(axil, mem, 64'd603);

@@ -156,7 +156,7 @@ module tb_top_verify_handoff;
     result_record_t expected[$];
     bul_verified_t  outcome;
     int first, search_best, locked_ms;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     fe = new(u_harness.fe_if, 64'd1414);
     ref_model = new();
     scenario = new(fe, ref_model);

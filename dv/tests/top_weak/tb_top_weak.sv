@@ -183,6 +183,7 @@ module tb_top_weak;
     longint now, loss_sample, drop_sample;
     bit [31:0] value;
     int bit_end;
+    u_harness.wait_selected();
     @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd1201);
     mem = new(u_harness.axi_if, 64'd1202);

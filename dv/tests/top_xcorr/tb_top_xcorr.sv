@@ -419,7 +419,7 @@ module tb_top_xcorr;
     bit ok, swap, model_only, check_off, expect_float, tracked, ring;
     real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
-    wait (u_harness.selected);
+    u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_xcorr";
     if (!$value$plusargs("strong_dbhz=%f", strong_dbhz)) strong_dbhz = 50.0;
     if (!$value$plusargs("strong_hz=%f", strong_hz)) strong_hz = 0.0;
