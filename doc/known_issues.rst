@@ -55,8 +55,8 @@ Targets not met or not measured
      - State and reason
    * - Timing at 98.208 MHz before placement
      - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
-       ``bul_search_scheduler`` (-21.74 ns)
-       miss the clock at the slow corner after two or more attempts each,
+       ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
+       the clock at the slow corner after two or more attempts each,
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
        was added. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
@@ -536,8 +536,8 @@ been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - -0.63 ns
-     - Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
+     - -0.63 ns, buffered -0.63 ns
+     - Buffering does not change it. Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
        was added: the loop filter's shared multiply from its operand
        register ``mul_b_q`` into the product registers (``scaled_q``,
        ``low_q`` and ``high_q``). The filter's RTL did not change. The move
@@ -560,9 +560,14 @@ been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -21.74 ns
-     - ``make synth DESIGN_NAME=bul_search_scheduler``, second of two
-       attempts, 2,004 failing endpoints. Every failing endpoint's worst path
+     - -21.57 ns, buffered -7.58 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler`` on the released RTL
+       gives -21.57 ns for the synthesized netlist and -7.58 ns after
+       ``repair_design`` inserted 1,163 buffers in 959 nets, worst path from
+       the engine clear register into the verification unit's held record
+       (``u_verify.record_o``). The figures below are from the second of two
+       attempts, before the buffering step existed, with 2,004 failing
+       endpoints. Every failing endpoint's worst path
        runs through a net with a fanout above 64 that synthesis leaves
        unbuffered: the command state decodes that select the record source
        and load the 512-bit held record (320, 408 and 258 loads, -21.74 ns),
