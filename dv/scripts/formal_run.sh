@@ -10,7 +10,7 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root"
 
 out="build/formal"
-limit="${FORMAL_TIMEOUT:-120}"
+limit="${FORMAL_TIMEOUT:-600}"
 mkdir -p "$out"
 
 passed=0

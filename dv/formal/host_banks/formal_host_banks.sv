@@ -5,10 +5,10 @@ module formal_host_banks
 (
     input logic                          clk_i,
     input logic                          rst_ni,
-    input logic                          reg_wr_i,
-    input logic        [  AxilAddrW-1:0] reg_wr_addr_i,
-    input logic        [  AxilDataW-1:0] reg_wr_data_i,
-    input logic        [            3:0] reg_wr_strb_i,
+    input logic                          next_wr_i,
+    input logic        [  AxilAddrW-1:0] next_wr_addr_i,
+    input logic        [  AxilDataW-1:0] next_wr_data_i,
+    input logic        [            3:0] next_wr_strb_i,
     input logic        [  AxilAddrW-1:0] reg_rd_addr_i,
     input bank_apply_t [   NumLanes-1:0] bank_apply_i,
     input logic                          search_take_i,
@@ -34,13 +34,38 @@ module formal_host_banks
   logic handoff_ready;
   logic commit_refused;
 
+  // Hold each write for a clock after the slave takes it, as the slave does
+  logic reg_wr;
+  logic [AxilAddrW-1:0] reg_wr_addr;
+  logic [AxilDataW-1:0] reg_wr_data;
+  logic [3:0] reg_wr_strb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_wr      <= 1'b0;
+      reg_wr_addr <= '0;
+      reg_wr_data <= '0;
+      reg_wr_strb <= '0;
+    end else begin
+      reg_wr      <= next_wr_i;
+      reg_wr_addr <= next_wr_addr_i;
+      reg_wr_data <= next_wr_data_i;
+      reg_wr_strb <= next_wr_strb_i;
+    end
+  end
+
   bul_host_banks u_banks (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .reg_wr_i                 (reg_wr_i),
-      .reg_wr_addr_i            (reg_wr_addr_i),
-      .reg_wr_data_i            (reg_wr_data_i),
-      .reg_wr_strb_i            (reg_wr_strb_i),
+      .reg_wr_i                 (reg_wr),
+      .reg_wr_addr_i            (reg_wr_addr),
+      .reg_wr_data_i            (reg_wr_data),
+      .reg_wr_strb_i            (reg_wr_strb),
+      .aw_load_i                (next_wr_i),
+      .aw_addr_i                (next_wr_addr_i),
+      .w_load_i                 (next_wr_i),
+      .w_data_i                 (next_wr_data_i),
+      .w_strb_i                 (next_wr_strb_i),
       .wr_hit_o                 (wr_hit),
       .rd_start_i               (1'b0),
       .hit_addr_i               (reg_rd_addr_i),
@@ -114,7 +139,7 @@ module formal_host_banks
   logic apply_here;
   logic [GenW-1:0] last_generation;
 
-  assign commit = reg_wr_i && reg_wr_addr_i == AddrCommit;
+  assign commit = reg_wr && reg_wr_addr == AddrCommit;
   assign handoff_here = handoff_valid_i && handoff_ready && handoff_i.channel == watch_i;
   assign commit_taken = commit && u_banks.dirty_q[watch_i] && !pool_busy_i[watch_i] &&
       !handoff_here;
@@ -139,7 +164,7 @@ module formal_host_banks
     past_generation_q <= chan_pending_generation[watch_i];
     past_bank_q <= chan_pending[watch_i];
     past_commit_q <= commit_taken;
-    past_commit_generation_q <= reg_wr_data_i[GenW-1:0];
+    past_commit_generation_q <= reg_wr_data[GenW-1:0];
     past_handoff_q <= handoff_here;
     past_last_generation_q <= last_generation;
     past_apply_q <= apply_here;
