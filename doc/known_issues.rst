@@ -102,63 +102,42 @@ Targets not met or not measured
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
        within 30 minutes, with 120 minutes as the limit on a 2-core machine.
-       On the 8-core machine, with eight simulations at a time, ``make test``
-       took 2,938 s and its top-level tests about 17,000 processor seconds
-       (``top_weak`` 1,601 s, ``top_ring_latch`` 1,312 s, ``top_bitsync``
-       1,259 s), ``make mutants`` about 1,055 s and ``make formal`` about
-       97 s. Since then the combined top-level build shares one idle
-       interface set among the harnesses, which took 25% off the processor
-       time of ``top_track`` over 600,000 clocks (78.0 s to 58.4 s, both
-       builds run side by side). A whole ``top_track`` run in the combined
-       build then took 284 processor seconds and passed. Compiling
-       Verilator's runtime with ``-O2`` took between 1% and 5% more off.
-       Scaling the 17,000 s by the measured 25% gives about 12,800 processor
-       seconds, or about 107 minutes of top-level tests alone on two
-       processors. With the combined build (about 15 minutes at ``-j2``
-       on a quiet machine, 1,469 s and 1,677 s here under a load average of
-       about 25 on eight processors), the unit tests, ``make mutants`` and ``make formal``, a 2-core CI run
-       is estimated at well over two hours, still beyond the limit. This is
-       an estimate from the figures above, not a run on a 2-core machine,
-       and ``make test`` has not been run since these changes.
+       Neither aim is met. A clean ``.ci/run`` with an empty ``HOME`` on the
+       8-core developer machine, eight simulations at a time, took 10 s for
+       lint, 80 s for elab, 1,793 s for ``make test`` and 1,043 s for ``make
+       mutants``, 3,061 s in all. Its ``make formal`` failed after 134 s,
+       because the host bank proof left the banks' new write ports undriven
+       and timed out at the former 120 s limit. With the ports driven the
+       proof passes by k-induction in 157 s, and each proof may now take
+       600 s. The
+       top-level tests took 9,347 s of wall time together (each measured
+       while eight ran at once), the combined build 321 s and the unit tests
+       2,305 s, mostly their builds. The longest tests are ``top_weak``
+       (948 s), ``top_xcorr_tracked`` and ``top_xcorr_tracked_swap`` (840 s
+       each) and ``top_bitsync`` (643 s). On a 2-core machine the test stage
+       alone is estimated at about 110 minutes from these figures, so a
+       whole run would exceed the 120-minute limit. This is an estimate, not
+       a run on a 2-core machine.
 
-       The pieces that were run with ``taskset -c 0,1`` on the shared
-       8-core machine took this processor time: ``make lint elab`` 68 s,
-       ``make test-time_base`` 25 s, ``make test-nca`` 38 s and
-       ``make test-search_scheduler`` 223 s (each mostly its build). One
-       mutant row (``dv/scripts/mutants_run.sh M12``, the baseline build and
-       run of ``capture_buffer`` and then the killed mutant through the
-       compiler cache) took 61 s, 139 s of its 158 s wall time in the
-       baseline. Every mutant row runs against a unit test, so none needs a
-       top-level run.
-
-       The combined build is still about 1.4 times slower than a test's own
-       build (``top_track``, 600,000 clocks, 40.5 s against 29.3 s side by
-       side), mostly in Verilator's trigger schedulers, one for each
-       distinct event expression that a process waits on, which run at
-       every evaluation. The generated model has 54 of them: the rising clock
-       edge of each of the 28 harnesses, one falling edge and the selection
-       flag of the 25 tests that wait for it. When every harness follows the
-       device clock and every test waits for its selection through
-       ``u_harness.wait_selected()``, 3 are left, and ``top_track`` over
-       600,000 clocks took 31.8 s, 27.9 s and 34.4 s of processor time
-       against 42.4 s, 50.4 s and 40.8 s before, three pairs run side by
-       side, with the same output. ``top_dfe_exact`` printed the same output
-       in both builds. The harness provides ``wait_selected()``, but only
-       ``top_host_rings`` and ``top_ring_rate`` use it so far, and the
-       harnesses still run their own clocks, because the clock can only be
-       shared once ``top_bitsync``, ``top_jitter`` and ``top_weak`` wait for
-       their selection before their first clock edge. Until then the gain is
-       not in the suite.
+       Before this release ``make test`` took 2,938 s and its top-level
+       tests about 17,000 s. The gains came from the combined build and the
+       tests. The unchosen harnesses share one idle interface set (25% less
+       processor time on ``top_track`` over 600,000 clocks, 78.0 s to
+       58.4 s, run side by side), every harness follows the device clock and
+       every test waits for its selection on one shared count, which leaves
+       3 trigger schedulers instead of 54 (``top_track`` 31.8 s, 27.9 s and
+       34.4 s against 42.4 s, 50.4 s and 40.8 s in three pairs), and
+       Verilator's runtime is compiled with ``-O2`` (1% to 5%). Several
+       tests were shortened with their checks kept (see the test plan, Run
+       length). The suite starts the longest tests first by the seconds in
+       ``dv/test_seconds.txt``.
 
        Compiling the model with ``-O3`` instead of ``-O2`` is not used. The
-       combined build with 3 trigger schedulers took 703 s of processor time
-       (533 s wall, load average 5 to 2 on eight processors, next to a build
-       of one test) against 559 s (430 s wall, load average 11 to 7) with
-       ``-O2``, two build jobs each. Over six pairs of
-       ``top_track`` runs of 600,000 clocks side by side, ``-O3`` averaged
-       31.4 s of processor time and ``-O2`` 30.6 s, with pairs spread by up
-       to 30% either way, so no run-time gain was seen that would repay the
-       longer build over the 12,800 processor seconds of top-level tests.
+       combined build took 703 s of processor time against 559 s with
+       ``-O2``, two build jobs each, and over six pairs of ``top_track`` runs
+       of 600,000 clocks side by side ``-O3`` averaged 31.4 s and ``-O2``
+       30.6 s, so no run-time gain was seen that would repay the longer
+       build.
 
 Failing tests
 -------------
@@ -182,11 +161,14 @@ Failing tests
        needs lock settings for the lower levels or room for one loss of
        lock, which has not been run.
    * - ``top_detection``
-     - The smoke run of ``make detection`` differed from the reference model
-       in the check and verification records of its first trial, for the
-       reason that made ``top_false_alarm`` fail. ``top_false_alarm`` passes
-       since the reference model follows the scheduler document's leakage
-       and verification rules, but ``top_detection`` has not been run again.
+     - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
+       trial's records equal the reference model and neither detects. In the
+       second both detect, but the block wrote 3 records where the model
+       expects 4, and the three differ from the model's in their command
+       number, sequence and peak words, as if the two lists were one record
+       apart. The leakage and verification rules that made
+       ``top_false_alarm`` fail are followed by the model now, and the cause
+       of this difference has not been analysed.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
