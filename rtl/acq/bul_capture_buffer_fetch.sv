@@ -110,7 +110,9 @@ module bul_capture_buffer_fetch
 
   `BUL_ASSERT(RequestStable, req_valid_i && !req_ready_o |=> req_valid_i, clk_i, rst_ni)
   `BUL_ASSERT(RequestLength, accept |-> req_length_i != '0, clk_i, rst_ni)
-  `BUL_ASSERT(RequestStart, setup_q |-> start_q < (region_length_q << 1), clk_i, rst_ni)
+  // Widen the bound, which is the buffer's whole sample count doubled for a 16-segment region
+  `BUL_ASSERT(RequestStart, setup_q |-> {1'b0, start_q} < ({1'b0, region_length_q} << 1), clk_i,
+              rst_ni)
   `BUL_ASSERT(PositionInRegion, active_q |-> position_q < region_length_q, clk_i, rst_ni)
   `BUL_ASSERT(IssueOnlyActive, issue |-> active_q, clk_i, rst_ni)
 

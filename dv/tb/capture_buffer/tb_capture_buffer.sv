@@ -1050,6 +1050,24 @@ module tb_capture_buffer;
     release_region_task(3);
     progress("capture and read after reset done");
 
+    // Read a ring region of all 16 segments from past its middle and across its wrap
+    set_region(3, 5, 16, 0);
+    command(3, RegionCmdRing);
+    wait_ms(136);
+    command(3, RegionCmdFreeze);
+    wait_done(3, 400_000);
+    acquire(3, ok);
+    expect_bit("acquire of the whole-buffer region", ok, 1'b1);
+    fork
+      read_request(0, 3, BufferSamples - 3000, 5000);
+      read_request(1, 3, BufferSamples / 2 + 17, 2 * BlockSamples);
+    join
+    wait_streams_idle();
+    read_request(0, 3, BufferSamples - 2000, 100_000);
+    wait_streams_idle();
+    release_region_task(3);
+    progress("whole-buffer region read done");
+
     // Random commands, acquires, releases and reads against the model
     random_operations(2000);
     progress("random operations done");
