@@ -21,7 +21,7 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 AREAS = ["rtl/dfe", "rtl/acq", "rtl/track", "rtl/host"]
-COLUMNS = ["id", "file", "line", "old", "new", "kind", "unit", "test", "status"]
+COLUMNS = ["id", "file", "line", "old", "new", "kind", "unit", "test", "status", "choice"]
 DRAW_STRING = "bulrush-gps mutants draw {draw} {kind}"
 
 # Unit and unit test of each RTL file, by file name prefix (first match wins)
@@ -413,6 +413,7 @@ def main():
                 "unit": unit,
                 "test": unit,
                 "status": "open",
+                "choice": "unit testbench of the file, not yet compared with others",
             })
             print("mutants_draw: M{:02d} {}:{} {} ({})".format(next_id, path, number, operator, kind))
             next_id += 1
@@ -432,7 +433,7 @@ def main():
             handle.write(note + "\n")
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows + new_rows:
-            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            handle.write("\t".join(row.get(column, "") for column in COLUMNS) + "\n")
     print("mutants_draw: wrote {} new rows to {}".format(len(new_rows), os.path.relpath(TABLE, ROOT)))
 
 

@@ -21,7 +21,8 @@ table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
 units="${MUTANT_UNITS:-dv/mutants/units_in_ci.txt}"
 out="build/mutants"
 cores="$(nproc 2>/dev/null || echo 2)"
-jobs="${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 2 ))}"
+# Run one mutant per processor, each builds with one job and simulates on one thread
+jobs="${MUTANT_JOBS:-$(( cores > 2 ? cores : 2 ))}"
 limit="${MUTANT_TIMEOUT:-600}"
 proof_limit="${MUTANT_PROOF_TIMEOUT:-1800}"
 proofs="${MUTANT_PROOFS:-dv/mutants/equivalence}"
@@ -192,7 +193,7 @@ mapfile -t in_ci < <(grep -v -E '^\s*(#|$)' "$units" | awk '{print $1}')
 selected=()
 waived=()
 later=()
-while IFS=$'\t' read -r id file line old new kind unit test status; do
+while IFS=$'\t' read -r id file line old new kind unit test status choice; do
   if [ "$#" -gt 0 ] && [[ " $* " != *" $id "* ]]; then
     continue
   fi
@@ -212,27 +213,36 @@ mapfile -t tests < <(for id in "${selected[@]}"; do
 done | sort -u)
 echo "mutants: ${#selected[@]} rows to run in ${#tests[@]} tests, ${#waived[@]} waived, ${#later[@]} wait for their units"
 
-# Share compiled C++ between the copies, since a mutant changes few of its files.
-# Every generated file is compiled on its own (BUILD_GROUPS=0 in run_in), so
-# only the files that a mutant changes miss the cache.
+# Compile the copies through the cache that make test fills (run_test.sh), so
+# that a mutant recompiles only the generated files its changed line touches
 if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR="$root/$out/ccache"
+  export CCACHE_DIR="${CCACHE_DIR:-$root/build/ccache}"
   export CCACHE_BASEDIR="$root"
-  export CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-  export CCACHE_MAXSIZE=4G
-  echo "mutants: compiling through ccache in $out/ccache"
+  ccache --zero-stats >/dev/null 2>&1
+  echo "mutants: compiling through ccache in $CCACHE_DIR"
 else
   echo "mutants: ccache not found, every copy is compiled in full"
 fi
 
-# Run the baselines first, then the mutants, several at a time
+# Print the expected seconds of a row, from the seconds of its test
+row_seconds() {
+  local test
+  if [[ "$(row_field "$1" status)" == equivalent* ]]; then
+    echo 60
+    return
+  fi
+  test="$(row_field "$1" test)"
+  awk -v name="$test" '!/^#/ && $1 == name { print $2; found = 1; exit }
+    END { if (!found) print 60 }' dv/test_seconds.txt 2>/dev/null || echo 60
+}
+
+# Run the baselines first, then the mutants, longest first and several at a time
 stage=$SECONDS
 for test in "${tests[@]}"; do echo "--baseline $test"; done | xargs -r -P "$jobs" -L 1 bash "$0"
 echo "mutants: baselines took $((SECONDS - stage)) s"
 stage=$SECONDS
-for id in "${selected[@]}"; do echo "--mutant $id"; done | xargs -r -P "$jobs" -L 1 bash "$0"
+for id in "${selected[@]}"; do echo "$(row_seconds "$id") $id"; done | sort -k1,1nr -k2,2 |
+  awk '{print "--mutant " $2}' | xargs -r -P "$jobs" -L 1 bash "$0"
 echo "mutants: mutants took $((SECONDS - stage)) s, $jobs at a time"
 if command -v ccache >/dev/null; then
   ccache --show-stats 2>/dev/null | grep -i -E "^ *(hits|misses)" | head -n 2 | sed "s/^ */mutants: ccache /"

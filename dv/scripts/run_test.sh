@@ -6,6 +6,7 @@
 # in the combined build of every top-level test, with +test=<name> choosing
 # its module. TEST_BUILD=own builds it alone instead. Unit testbenches and
 # other tests build on their own, shared among tests with the same sources.
+# UNIT_OPT sets the optimization of a unit build's model, for example -O2.
 set -u -o pipefail
 
 name="$1"
@@ -36,8 +37,11 @@ fi
 # Pick the combined build for top-level tests
 top="$module"
 file_list="$dir/tb.f"
-if [ "${TEST_BUILD:-combined}" != "own" ] && [[ "$dir" == dv/tests/* ]] &&
-  grep -q "bul_tb_harness.sv" "$dir/tb.f"; then
+harness=""
+if [[ "$dir" == dv/tests/* ]] && grep -q "bul_tb_harness.sv" "$dir/tb.f"; then
+  harness=1
+fi
+if [ "${TEST_BUILD:-combined}" != "own" ] && [ -n "$harness" ]; then
   top="bul_tb_top"
   file_list="$(bash dv/scripts/top_file_list.sh)" || {
     echo "run_test: $name: TEST FAILED (cannot form the combined file list)"
@@ -47,19 +51,41 @@ fi
 
 # Options of every build. Top-level builds compile the hot code with -O2 and
 # let X assignments take the fastest value, which took 18% off the processor
-# time of top_track. They also compile Verilator's own runtime, which holds
-# the timing scheduler, with -O2 instead of -Os. Initial values stay random
+# time of top_track. Every build compiles Verilator's own runtime, which holds
+# the timing scheduler, with -O2 instead of -Os, so that one compiled copy
+# serves all builds through the cache. Initial values stay random
 # (-x-initial unique).
 options=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   -x-assign unique -x-initial unique)
-if [[ "$dir" == dv/tests/* ]]; then
+if [ -n "$harness" ]; then
   # shellcheck disable=SC2206
   options+=(${TOP_SIM_OPTIONS--MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -x-assign fast})
+else
+  options+=(-MAKEFLAGS OPT_GLOBAL=-O2)
+
+  # Unit builds compile the model without optimization, because most unit
+  # runs take seconds. The three units whose runs take tens of seconds or
+  # more keep Verilator's -Os, which -O1 did not beat over build and run.
+  case "$name" in
+    corr_lane | search_scheduler | dfe) model_opt=-Os ;;
+    *) model_opt=-O0 ;;
+  esac
+  options+=(-MAKEFLAGS "OPT_FAST=${UNIT_OPT:-$model_opt}")
+
+  # Compile each generated file on its own, as the mutant copies do, so that
+  # a copy reuses every file its mutant leaves unchanged
+  options+=(--output-groups "${BUILD_GROUPS:-0}")
 fi
 
-# Verilator joins its C++ files into one per build job unless told otherwise
-if [ -n "${BUILD_GROUPS:-}" ]; then
-  options+=(--output-groups "$BUILD_GROUPS")
+# Compile through one cache under build/, so that Verilator's runtime is
+# compiled once for every build and the mutant copies reuse the unit builds
+if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-$root/build/ccache}"
+  export CCACHE_BASEDIR="${CCACHE_BASEDIR:-$root}"
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=4G
 fi
 
 # Share one build among tests with the same top, sources and options
