@@ -102,42 +102,90 @@ Targets not met or not measured
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
        within 30 minutes, with 120 minutes as the limit on a 2-core machine.
-       Neither aim is met. A clean ``.ci/run`` with an empty ``HOME`` on the
-       8-core developer machine, eight simulations at a time, took 10 s for
-       lint, 80 s for elab, 1,793 s for ``make test`` and 1,043 s for ``make
-       mutants``, 3,061 s in all. Its ``make formal`` failed after 134 s,
-       because the host bank proof left the banks' new write ports undriven
-       and timed out at the former 120 s limit. With the ports driven the
-       proof passes by k-induction in 157 s, and each proof may now take
-       600 s. The
-       top-level tests took 9,347 s of wall time together (each measured
-       while eight ran at once), the combined build 321 s and the unit tests
-       2,305 s, mostly their builds. The longest tests are ``top_weak``
-       (948 s), ``top_xcorr_tracked`` and ``top_xcorr_tracked_swap`` (840 s
-       each) and ``top_bitsync`` (643 s). On a 2-core machine the test stage
-       alone is estimated at about 110 minutes from these figures, so a
-       whole run would exceed the 120-minute limit. This is an estimate, not
-       a run on a 2-core machine.
+       The two 8-core aims are not met. The 2-core limit is met only by
+       estimate, because no run on a 2-core machine has been made.
 
-       Before this release ``make test`` took 2,938 s and its top-level
-       tests about 17,000 s. The gains came from the combined build and the
-       tests. The unchosen harnesses share one idle interface set (25% less
-       processor time on ``top_track`` over 600,000 clocks, 78.0 s to
-       58.4 s, run side by side), every harness follows the device clock and
-       every test waits for its selection on one shared count, which leaves
-       3 trigger schedulers instead of 54 (``top_track`` 31.8 s, 27.9 s and
-       34.4 s against 42.4 s, 50.4 s and 40.8 s in three pairs), and
-       Verilator's runtime is compiled with ``-O2`` (1% to 5%). Several
-       tests were shortened with their checks kept (see the test plan, Run
-       length). The suite starts the longest tests first by the seconds in
-       ``dv/test_seconds.txt``.
+       The last clean ``.ci/run`` with an empty ``HOME`` on the 8-core
+       developer machine, eight simulations at a time, took 10 s for lint,
+       80 s for elab, 1,793 s for ``make test`` and 1,043 s for ``make
+       mutants``, and ``make formal`` took 179 s in a separate run once the
+       host bank proof had its write ports driven. By the processor times
+       that Verilator prints at the end of each run, the 34 top-level runs
+       of that ``make test`` took 8,824 s and the 13 unit runs 252 s. The
+       five longest top-level runs alone took 3,501 s: ``top_weak`` 837 s,
+       ``top_xcorr_tracked`` 828 s, ``top_xcorr_tracked_swap`` 806 s,
+       ``top_bitsync`` 573 s and ``top_ring_latch`` 457 s, each about 6 s
+       per millisecond of block time. The top-level runs are therefore
+       most of the CI time, and only shorter tests can bring the 8-core
+       aims within reach.
 
-       Compiling the model with ``-O3`` instead of ``-O2`` is not used. The
-       combined build took 703 s of processor time against 559 s with
-       ``-O2``, two build jobs each, and over six pairs of ``top_track`` runs
-       of 600,000 clocks side by side ``-O3`` averaged 31.4 s and ``-O2``
-       30.6 s, so no run-time gain was seen that would repay the longer
-       build.
+       The unit builds were the next largest part. Measured one test at a
+       time on the shared machine (user plus system time of the build and
+       the run), the 13 unit tests took 1,452 s with Verilator's default
+       ``-Os``. ``run_test.sh`` now compiles the model of ten of them with
+       ``-O0``, compiles Verilator's runtime with ``-O2`` once through a
+       shared ccache for every build, and compiles each generated file on
+       its own. The ten took 581 s this way against 811 s before, starting
+       from an empty cache. ``corr_lane``, ``search_scheduler`` and ``dfe``
+       run for tens of seconds or more and keep ``-Os``, because ``-O1``
+       gave no clear gain over build and run (``dfe`` 148 s against 138 s,
+       ``search_scheduler`` 316 s against 293 s, ``corr_lane`` 200 s against
+       210 s). ``corr_lane`` took 182 s with the runtime taken from the
+       cache, so the 13 now take about 1,200 s. The ``-O0`` runs are
+       slower, for example ``host_if`` 36 s against 4 s, which the shorter
+       build repays.
+
+       In the last CI run the 26 mutant runs took 2,877 s of wall time
+       together, four at a time, and the first copy of each of the seven
+       tests was built from nothing (41 to 274 s, 915 s together). The
+       copies now compile through the cache that the unit builds of ``make
+       test`` fill, so a mutant recompiles only the files its changed line
+       touches. A check run of five mutants (M09, M12, M21, M24 and M36)
+       from a cache filled by the unit builds hit it in 209 of 218
+       compilations, and every kill was the same as in the last CI run. The
+       copies of ``-O0`` units run slower (``host_if`` about nine times),
+       which costs most in a mutant that runs its test to the end, such as
+       M04 to the watchdog. Mutants start longest first, one per processor
+       (eight on the 8-core machine instead of four). Each row runs only
+       against the fastest test that kills it, named with the reason in the
+       table's choice column, and every row already used the fastest unit
+       testbench that holds its file. The whole of ``make mutants`` has not
+       been run again. From the last run's test times, with the first
+       builds replaced by cached ones and the ``-O0`` runs slowed as
+       measured, it is estimated at about 2,200 s of processor time.
+
+       Wall time is estimated from processor time, because six other
+       people load the machine. With one simulation per processor and the
+       longest first, the wall time of a stage is about its processor time
+       divided by the processors, and at least its longest chain (for
+       ``make test`` the combined build, 321 s at eight jobs, and then
+       ``top_weak``). The last clean ``make test`` reached 75% of that
+       bound on eight processors. With the figures above, ``make test``
+       needs about 10,600 s of processor time (8,824 s of top-level runs,
+       559 s for the combined build at two jobs, about 1,200 s for the unit
+       tests), so it stays near 1,750 s on the 8-core machine. On a 2-core
+       machine of the same speed, the whole of ``.ci/run`` needs about
+       13,000 s of processor time (lint, elab, about 10,600 s for ``make
+       test``, 179 s for ``make formal`` and about 2,200 s for ``make
+       mutants``), that is about 110 minutes with both processors busy
+       throughout. That leaves about 10 minutes of the 120-minute limit for
+       what scheduling loses, so whether the limit is met needs a run on a
+       2-core machine. On the 8-core machine the same figures give about
+       40 minutes for the whole run against the aim of 30.
+
+       The suite starts the longest tests first by the seconds in
+       ``dv/test_seconds.txt``, which now lists every test: the top-level
+       tests with the wall seconds of the last clean ``make test``, the
+       unit tests with the processor seconds measured above. Changes to the
+       tests that would shorten the five longest runs are with their
+       owners.
+
+       Compiling the top-level model with ``-O3`` instead of ``-O2`` is not
+       used. The combined build took 703 s of processor time against 559 s
+       with ``-O2``, two build jobs each, and over six pairs of
+       ``top_track`` runs of 600,000 clocks side by side ``-O3`` averaged
+       31.4 s and ``-O2`` 30.6 s, so no run-time gain was seen that would
+       repay the longer build.
 
 Failing tests
 -------------

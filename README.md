@@ -65,13 +65,13 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. On a 2-core machine the run is estimated at well over two hours from the processor times measured on the 8-core machine, beyond its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. From the processor times measured on the 8-core machine, the run is estimated at about 40 minutes there and about 110 minutes on a 2-core machine, close to its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
-| `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. |
+| `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. `make test TESTS="fft top_search"` runs a few. Builds compile through ccache in `build/ccache`. |
 | `make test-NAME` | One test, for example `make test-fft`. The top-level tests share one build and choose the test at run time; `TEST_BUILD=own make test-NAME` builds one alone. |
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
-| `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, for the units listed in `dv/mutants/units_in_ci.txt`. |
+| `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz against the thermal-noise expressions, outside CI (`JITTER_MS` sets the length, 2,000 ms by default, hours of simulation). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
