@@ -109,7 +109,10 @@ Targets not met or not measured
        developer machine, eight simulations at a time, took 10 s for lint,
        80 s for elab, 1,793 s for ``make test`` and 1,043 s for ``make
        mutants``, and ``make formal`` took 179 s in a separate run once the
-       host bank proof had its write ports driven. By the processor times
+       host bank proof had its write ports driven. On this release the host
+       bank proof took 298 s of its 600 s limit with the machine loaded
+       about three times over, so a slower machine could time it out. By
+       the processor times
        that Verilator prints at the end of each run, the 34 top-level runs
        of that ``make test`` took 8,824 s and the 13 unit runs 252 s. The
        five longest top-level runs alone took 3,501 s: ``top_weak`` 837 s,
