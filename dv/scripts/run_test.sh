@@ -65,7 +65,7 @@ else
 
   # Unit builds compile the model without optimization, because most unit
   # runs take seconds. The three units whose runs take tens of seconds or
-  # more keep Verilator's -Os, which -O1 did not beat over build and run.
+  # more keep Verilator's -Os, as -O1 gave no clear gain over build and run.
   case "$name" in
     corr_lane | search_scheduler | dfe) model_opt=-Os ;;
     *) model_opt=-O0 ;;
