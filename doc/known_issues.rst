@@ -183,6 +183,13 @@ Targets not met or not measured
        tests that would shorten the five longest runs are with their
        owners.
 
+       Running the longest top-level tests in their own builds is not used.
+       Their runs are about a quarter shorter there (``top_xcorr_tracked``
+       607 s in its own build against 828 s in the combined build), but an
+       own build of ``top_weak`` took 486 s of processor time at two jobs,
+       so own builds of the five longest would cost about 2,400 s to save
+       about 900 s.
+
        Compiling the top-level model with ``-O3`` instead of ``-O2`` is not
        used. The combined build took 703 s of processor time against 559 s
        with ``-O2``, two build jobs each, and over six pairs of
