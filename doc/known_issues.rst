@@ -537,14 +537,22 @@ rows below without a buffered figure were measured before the step existed,
 and a path there that is dominated by one net with a fanout of hundreds is a
 placement-stage item and not logic depth.
 
-The whole design was last synthesized with ``make synth`` before the
-front-end, tracking, search and host changes of this release: about 1,012,000
-cells and 20.8 mm2 before placement, worst data slack -258 ns, all of its ten
-worst paths starting at the host interface's old register read address. It has
-not been synthesized since, so the paths between units are judged from the
-unit port budgets. A run of ``make synth`` on this release's RTL was started
-and had not finished when the release was cut. No placement or routing has
-been run.
+The whole design on this release's RTL was synthesized with ``make synth``
+(about two hours of Yosys, most of it in ABC on the flattened netlist of
+752,254 gates, with a peak of 4.7 GB). It has 1,375,878 cells and
+25.97 mm2 before placement, of which 36 SRAM macros take about 8.0 mm2 and
+746,584 are buffers. The worst data slack of the
+synthesized netlist is -252.78 ns (total -1,048,829 ns). All ten worst paths
+start at ``u_loop_processor.channel_q[0]`` or ``[1]``, which drive 2,428 loads
+each unbuffered in this netlist, and end at the loop processor's state RAM
+macro address or its state registers. The loop processor's own synthesis
+reports its worst paths elsewhere (-0.63 ns, see below), and the
+difference has not been analysed. The buffering step of ``make synth``
+(``repair_design``) had not finished on this netlist when the release was
+cut, so there is no buffered figure for the whole design.
+The paths between units are otherwise judged from the unit port budgets.
+The last whole-design synthesis before this release gave about 1,012,000
+cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
 
 .. list-table::
    :header-rows: 1
