@@ -18,6 +18,8 @@ module bul_loop_filter (
   localparam int unsigned WordW = 32;
   localparam int unsigned HalfW = 16;
   localparam int unsigned MulW = HalfW + 1;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned PartW = MulW + ByteW + 1;
 
   typedef enum logic [2:0] {
     PhaseIdle,
@@ -36,21 +38,24 @@ module bul_loop_filter (
   logic [HalfW-1:0] coef_q;
   logic [4:0] shift_q;
   logic signed [WordW-1:0] high_q;
-  logic signed [WordW-1:0] scaled_q;
   logic signed [WordW-1:0] high_shifted_q;
-  logic [WordW-1:0] low_q;
   logic [WordW:0] round_sum_q;
   logic [WordW-1:0] rounded_q;
   logic signed [WordW-1:0] result_q;
 
-  logic signed [MulW-1:0] mul_a_q, mul_b_q;
+  logic signed [MulW-1:0] mul_a_q;
+  logic [HalfW-1:0] mul_b_q;
+  logic signed [PartW-1:0] part_low_q;
+  logic [WordW-ByteW-1:0] part_high_q;
   logic signed [WordW-1:0] mul_p;
   logic [WordW:0] round_bit_q;
   logic [4:0] high_shift;
 
-  // Share one 17 x 17 signed multiplier. Each phase loads the operands of the
-  // next one, so the product starts from flops instead of the phase decode.
-  assign mul_p = WordW'(mul_a_q * mul_b_q);
+  // Share one 17 x 16 multiplier in two stages. Each phase loads the operands
+  // of the next one. The partial products of the two bytes of the unsigned
+  // operand are registered, so a product is ready one phase after its
+  // operands and is summed in the phase that uses it.
+  assign mul_p = {part_high_q, ByteW'(0)} + WordW'(part_low_q);
   assign high_shift = 5'd16 - shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,16 +67,18 @@ module bul_loop_filter (
       shift_q <= 5'd1;
       mul_a_q <= '0;
       mul_b_q <= '0;
+      part_low_q <= '0;
+      part_high_q <= '0;
       high_q <= '0;
-      scaled_q <= '0;
       high_shifted_q <= '0;
-      low_q <= '0;
       round_sum_q <= '0;
       round_bit_q <= '0;
       rounded_q <= '0;
       result_q <= '0;
     end else begin
       done_q <= 1'b0;
+      part_low_q <= PartW'(mul_a_q * $signed({1'b0, mul_b_q[ByteW-1:0]}));
+      part_high_q <= (WordW - ByteW)'(mul_a_q * $signed({1'b0, mul_b_q[HalfW-1:ByteW]}));
       unique case (phase_q)
         PhaseIdle: begin
           if (start_i) begin
@@ -81,11 +88,11 @@ module bul_loop_filter (
             round_bit_q <= {{WordW{1'b0}}, 1'b1} << (shift_i - 5'd1);
             if (scale_i) begin
               mul_a_q <= $signed({x_i[HalfW-1], x_i[HalfW-1:0]});
-              mul_b_q <= $signed({12'b0, length_i});
+              mul_b_q <= {11'b0, length_i};
               phase_q <= PhaseScale;
             end else begin
               mul_a_q <= $signed({x_i[WordW-1], x_i[WordW-1:HalfW]});
-              mul_b_q <= $signed({1'b0, coef_i});
+              mul_b_q <= coef_i;
               phase_q <= PhaseHigh;
             end
           end
@@ -93,30 +100,28 @@ module bul_loop_filter (
 
         // Scale the error by the dump length
         PhaseScale: begin
-          scaled_q <= mul_p;
-          phase_q  <= PhaseScaleLoad;
+          phase_q <= PhaseScaleLoad;
         end
         PhaseScaleLoad: begin
-          x_low_q <= scaled_q[HalfW-1:0];
-          mul_a_q <= $signed({scaled_q[WordW-1], scaled_q[WordW-1:HalfW]});
-          mul_b_q <= $signed({1'b0, coef_q});
+          x_low_q <= mul_p[HalfW-1:0];
+          mul_a_q <= $signed({mul_p[WordW-1], mul_p[WordW-1:HalfW]});
+          mul_b_q <= coef_q;
           phase_q <= PhaseHigh;
         end
 
         // Multiply the two halves
         PhaseHigh: begin
-          high_q  <= mul_p;
           mul_a_q <= $signed({1'b0, x_low_q});
           phase_q <= PhaseLow;
         end
         PhaseLow: begin
-          low_q   <= $unsigned(mul_p);
+          high_q  <= mul_p;
           phase_q <= PhaseRound;
         end
 
         // Round the low half, shift it and add the high half
         PhaseRound: begin
-          round_sum_q <= {1'b0, low_q} + round_bit_q;
+          round_sum_q <= {1'b0, $unsigned(mul_p)} + round_bit_q;
           phase_q <= PhaseShift;
         end
         PhaseShift: begin

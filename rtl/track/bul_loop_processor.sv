@@ -245,7 +245,11 @@ module bul_loop_processor
   chan_status_t status_value;
   logic locked_mode;
   logic [PhaseW-1:0] change_bin;
-  logic [HistW-1:0] bin_next;
+  logic change_counted_q;
+  logic [PhaseW-1:0] change_bin_q;
+  logic [HistW-1:0] change_value_q;
+  logic [HistW-1:0] bin_next_q;
+  logic bin_new_max_q;
   logic [PhaseW-1:0] edge_distance;
   logic [PhaseW-1:0] edge_span;
   logic on_edge;
@@ -450,7 +454,27 @@ module bul_loop_processor
 
   // Bin of a sign change, at the epoch that closed the previous dump
   assign change_bin = (dump_q.epoch_phase == '0) ? PhaseLast : dump_q.epoch_phase - 1'b1;
-  assign bin_next = (hist_q[change_bin] == '1) ? hist_q[change_bin] : hist_q[change_bin] + HistStep;
+
+  // Stage the histogram step over two clocks. Its inputs hold from StMetric
+  // on, and StLock and StEstimate take at least two clocks, so the staged
+  // values are those of the dump when StHistogram uses them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_counted_q <= 1'b0;
+      change_bin_q <= '0;
+      change_value_q <= '0;
+      bin_next_q <= '0;
+      bin_new_max_q <= 1'b0;
+    end else begin
+      change_counted_q <= !bit_sync_q && sync_min_count_q != '0 && had_prev_q && prev_one_q &&
+          dump_q.length_ms == 5'd1 && sign_change_q;
+      change_bin_q <= change_bin;
+      change_value_q <= hist_q[change_bin];
+      bin_next_q <= (change_value_q == '1) ? change_value_q : change_value_q + HistStep;
+      bin_new_max_q <= ((change_value_q == '1) ? change_value_q : change_value_q + HistStep) >
+          hist_max_q;
+    end
+  end
 
   // Distance of the closing epoch from the last bit edge
   assign edge_distance = (dump_q.epoch_phase >= bit_edge_q) ? dump_q.epoch_phase - bit_edge_q :
@@ -865,13 +889,12 @@ module bul_loop_processor
 
         // Count sign changes between consecutive 1 ms dumps
         StHistogram: begin
-          if (!bit_sync_q && sync_min_count_q != '0 && had_prev_q && prev_one_q &&
-              dump_q.length_ms == 5'd1 && sign_change_q) begin
-            hist_q[change_bin] <= bin_next;
+          if (change_counted_q) begin
+            hist_q[change_bin_q] <= bin_next_q;
             hist_total_q <= (hist_total_q == '1) ? hist_total_q : hist_total_q + HistStep;
-            if (bin_next > hist_max_q) begin
-              hist_max_q <= bin_next;
-              hist_bin_q <= change_bin;
+            if (bin_new_max_q) begin
+              hist_max_q <= bin_next_q;
+              hist_bin_q <= change_bin_q;
             end
             decide_q <= 1'b1;
           end
@@ -1115,6 +1138,10 @@ module bul_loop_processor
   `BUL_ASSERT(
       DumpSlotInRange,
       (!dump_push_valid_i[0] || dump_push_slot_i[0] < SlotW'(SlotsPerLane)) && (!dump_push_valid_i[1] || dump_push_slot_i[1] < SlotW'(SlotsPerLane)),
+      clk_i, rst_ni)
+  `BUL_ASSERT(
+      HistogramStageHolds,
+      (state_q == StHistogram) |-> (change_bin_q == change_bin && change_value_q == hist_q[change_bin]),
       clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(UpdateKnown, nco_valid_q ? nco_update_q : '0, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
