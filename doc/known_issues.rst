@@ -155,11 +155,12 @@ Failing tests
        the C/N0 average, and is back in PLL mode only at 59 ms, so fewer
        than the 64 dumps of a first estimate remain. The lock thresholds
        (FLL 8,000, PLL 6,000, lock count 4) suit the 45 dB-Hz main channel.
-       At 35 dB-Hz the FLL metric of 1 ms dumps lies within about three of
-       its standard deviations of the threshold (estimated, the log does not
-       show which detector fell), so noise alone can end the lock. The test
-       needs lock settings for the lower levels or room for one loss of
-       lock, which has not been run.
+       With them ``dv/scripts/lock_metrics.py`` gives one loss of lock to
+       noise every 0.33 s at the channel's effective 34.2 dB-Hz, mostly from
+       the FLL metric, which lies only 2.1 of its standard deviations below
+       its threshold. The loop processor document now gives a rule for the
+       lock settings (Lock detectors and mode), which gives 6,114, 8,612 and
+       16 for this channel. The test change has not been run.
    * - ``top_detection``
      - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
        trial's records equal the reference model and neither detects. In the
@@ -297,6 +298,33 @@ Tracking
        length restarts the average (1.28 s in weak-signal mode). In
        ``top_bitsync`` the 45 dB-Hz channel read 1.55 dB low, about two
        standard deviations, on one seed.
+   * - Lock detectors on 1 ms dumps below about 32 dB-Hz
+     - Each lock metric averages about 15 dumps. Below about 32 dB-Hz with
+       1 ms dumps the PLL metric in lock lies within 2.5 of its standard
+       deviations of the noise mean, so no threshold both keeps the lock and
+       detects a lost signal quickly. At 30 dB-Hz a threshold of 7,000 with
+       a lock count of 64 gave no loss to noise in 2,000 s and took 366
+       dumps to detect a lost signal (calculated with
+       ``dv/scripts/lock_metrics.py``, not simulated in RTL). A longer,
+       programmable metric average would need a new channel field. At
+       25 dB-Hz the PLL metric of 1 ms dumps in lock averages 41 degrees
+       against 45 degrees for noise, so neither detector can tell lock from
+       noise there, and a channel reaches such levels in weak-signal mode
+       only by fading there from a stronger signal.
+   * - Entry to PLL tracking on noise
+     - A loss of lock is a fall of a lock flag. A channel that enters
+       ``TrackPll`` on a false frequency lock and never sets ``pll_lock``
+       is not returned to ``TrackFll`` while its FLL metric stays under the
+       threshold, which noise does when the FLL threshold is above 8,192.
+       The document tells the host to pull in with a threshold below 8,192.
+   * - C/N0 after a loss of lock
+     - A fall back to ``TrackFll`` clears the C/N0 average, so ``cn0`` reads
+       0 until 64 counted dumps after the channel is back in ``TrackPll``.
+       The estimator takes the signal from I and the noise from Q, so it
+       must not average while the carrier is not phase locked, and an
+       estimate kept from before the loss would describe a signal that may
+       have gone. Holding the average over the pull-in and resuming it
+       would spare the wait after a loss caused by noise, and is not built.
    * - Bit sync
      - The histogram counts sign changes between consecutive 1 ms dumps
        only, so a channel configured with N above 1 before bit sync never

@@ -380,6 +380,69 @@ and when it reaches n the lock flag takes the value of ``in`` and the count is
 set to 0. The FLL detector keeps its flag and count on a dump where its metric
 is not updated.
 
+Choosing the thresholds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each metric averages about 15 dumps, so on a weak signal it moves widely
+around its mean, and thresholds that suit a strong signal let noise alone end
+the lock of a weak one. The table gives the mean and standard deviation of
+both metrics in phase lock, in units of 2^-16 cycle (182 units a degree). The
+prompt is a carrier in white Gaussian noise, and the thermal phase error of an
+18 Hz PLL (1 ms dumps) or a 5 Hz PLL (20 ms dumps) is added. Without a signal
+both metrics have a mean of 8,192 (45 degrees) and a standard deviation of
+1,220.
+
+========  ====  =====================  =====================
+C/N0      Dump  PLL metric, mean (sd)  FLL metric, mean (sd)
+========  ====  =====================  =====================
+30 dB-Hz  1 ms  5,873 (1,107)          7,298 (1,307)
+34 dB-Hz  1 ms  4,018 (839)            5,525 (1,234)
+35 dB-Hz  1 ms  3,568 (750)            4,964 (1,154)
+40 dB-Hz  1 ms  1,928 (388)            2,694 (635)
+45 dB-Hz  1 ms  1,069 (211)            1,489 (346)
+50 dB-Hz  1 ms  597 (118)              832 (193)
+20 dB-Hz  20 ms 4,855 (979)            6,219 (1,283)
+25 dB-Hz  20 ms 2,651 (544)            3,548 (836)
+========  ====  =====================  =====================
+
+You should set the lock settings for the lowest C/N0 at which the channel must
+hold lock, with its dump length:
+
+#. Set each threshold to its metric's mean plus 2.5 standard deviations at
+   that C/N0.
+#. Set ``lock_count`` to 16.
+#. If step 1 gives a ``pll_lock_threshold`` above 7,000, set it to 7,000 and
+   ``lock_count`` to 64 instead, and keep the FLL threshold of step 1. A PLL threshold close to the noise mean of
+   8,192 detects a lost signal late or never.
+
+With the settings of steps 1 and 2, noise alone ends the lock about once in
+100,000 to 250,000 dumps (2 to 4 minutes with 1 ms dumps) from 34 to 50 dB-Hz
+with 1 ms dumps and at 20 and 25 dB-Hz with 20 ms dumps, and a signal that
+disappears ends the lock after 16 to 27 dumps on average (50 at 20 dB-Hz with
+20 ms dumps, where step 1 gives 7,305). At 30 dB-Hz with 1 ms dumps step 1
+gives 8,640, and a lost signal took 231 dumps. Step 3 there gave no loss to
+noise in 2,000 s and ended the lock 366 dumps after the signal disappeared. A
+longer ``lock_count`` does not help, because a lost signal must then keep the
+metric above the threshold for too many dumps in a row.
+
+At 35 dB-Hz with 1 ms dumps the rule gives 5,443, 7,850 and 16. The same
+channel with the 45 dB-Hz channel's settings (6,000, 8,000 and 4) loses lock
+to noise about once a second, because its FLL metric is then only 2.6 of its
+standard deviations below the threshold and four dumps in a row above it are
+enough. The figures come from ``dv/scripts/lock_metrics.py``, which simulates
+both detectors with this document's arithmetic.
+
+The FLL threshold from step 1 can lie above 8,192, which is harmless while the
+channel tracks, because the PLL detector then detects a lost signal. In
+``TrackFll``, however, the same threshold decides frequency lock, and noise can
+meet a threshold above 8,192. A channel that enters ``TrackPll`` on noise never
+sets ``pll_lock``, so no fall of a lock flag returns it to ``TrackFll``.
+Wherever step 1 gives an FLL threshold above 8,192 (below about 35 dB-Hz with
+1 ms dumps, and at 20 dB-Hz with 20 ms dumps), you should therefore pull in
+with a threshold below 8,192, commit the value of step 1 once
+``chan_status_o`` shows ``TrackPll``, as for the FLL coefficients, and commit
+the pull-in value again on a loss of lock.
+
 C/N0 estimator
 --------------
 
