@@ -6,8 +6,9 @@ correlator lanes push the slot number of every closed dump, and the loop
 processor takes the dumps one at a time in arrival order. For each dump it
 reads the five complex sums from the lane, runs the discriminators on a shared
 iterative CORDIC and a shared sequential divider, updates the channel's loop
-filters on one shared multiplier (17 x 17 bits signed, which covers a 16 x 16
-product of signed or unsigned operands), updates the lock detectors and the
+filters on one shared multiplier (a signed 17-bit by an unsigned 16-bit
+operand, summed from four registered byte products, so a product is ready two
+clocks after its operands), updates the lock detectors and the
 tracking mode, and sends new NCO words back to the lanes. Every dump also
 leaves as a correlator-dump record towards the host's dump ring.
 

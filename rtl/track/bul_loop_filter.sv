@@ -19,13 +19,18 @@ module bul_loop_filter (
   localparam int unsigned HalfW = 16;
   localparam int unsigned MulW = HalfW + 1;
   localparam int unsigned ByteW = 8;
-  localparam int unsigned PartW = MulW + ByteW + 1;
+  localparam int unsigned ByteProdW = 2 * ByteW;
+  localparam int unsigned SignedProdW = ByteProdW + 1;
+  localparam int unsigned SumLowW = ByteProdW + ByteW;
+  localparam int unsigned SumHighW = WordW - ByteW;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PhaseIdle,
     PhaseScale,
+    PhaseScaleWait,
     PhaseScaleLoad,
     PhaseHigh,
+    PhaseHighWait,
     PhaseLow,
     PhaseRound,
     PhaseShift,
@@ -45,18 +50,42 @@ module bul_loop_filter (
 
   logic signed [MulW-1:0] mul_a_q;
   logic [HalfW-1:0] mul_b_q;
-  logic signed [PartW-1:0] part_low_q;
-  logic [WordW-ByteW-1:0] part_high_q;
+  logic [ByteProdW-1:0] prod_ll_q, prod_lh_q, prod_hh_q;
+  logic signed [SignedProdW-1:0] prod_hl_q;
+  logic [SumLowW-1:0] sum_low_q;
+  logic [SumHighW-1:0] sum_high_q;
   logic signed [WordW-1:0] mul_p;
   logic [WordW:0] round_bit_q;
   logic [4:0] high_shift;
 
-  // Share one 17 x 16 multiplier in two stages. Each phase loads the operands
-  // of the next one. The partial products of the two bytes of the unsigned
-  // operand are registered, so a product is ready one phase after its
-  // operands and is summed in the phase that uses it.
-  assign mul_p = {part_high_q, ByteW'(0)} + WordW'(part_low_q);
+  // Share one 17 x 16 multiplier in three stages: the four byte products,
+  // two partial sums, and the final sum in the phase that uses the product.
+  // A product is therefore ready two phases after its operands were loaded.
+  // The low byte of the signed operand is unsigned, its high byte signed.
+  assign mul_p = {sum_high_q, ByteW'(0)} + WordW'(sum_low_q);
   assign high_shift = 5'd16 - shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_ll_q  <= '0;
+      prod_lh_q  <= '0;
+      prod_hl_q  <= '0;
+      prod_hh_q  <= '0;
+      sum_low_q  <= '0;
+      sum_high_q <= '0;
+    end else begin
+      prod_ll_q <= mul_a_q[ByteW-1:0] * mul_b_q[ByteW-1:0];
+      prod_lh_q <= mul_a_q[ByteW-1:0] * mul_b_q[HalfW-1:ByteW];
+      prod_hl_q <= $signed(mul_a_q[MulW-1:ByteW]) * $signed({1'b0, mul_b_q[ByteW-1:0]});
+      prod_hh_q <= ByteProdW'($signed(
+          mul_a_q[MulW-1:ByteW]
+      ) * $signed(
+          {1'b0, mul_b_q[HalfW-1:ByteW]}
+      ));
+      sum_low_q <= SumLowW'(prod_ll_q) + {prod_lh_q, ByteW'(0)};
+      sum_high_q <= SumHighW'(prod_hl_q) + {prod_hh_q, ByteW'(0)};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,8 +96,6 @@ module bul_loop_filter (
       shift_q <= 5'd1;
       mul_a_q <= '0;
       mul_b_q <= '0;
-      part_low_q <= '0;
-      part_high_q <= '0;
       high_q <= '0;
       high_shifted_q <= '0;
       round_sum_q <= '0;
@@ -77,8 +104,6 @@ module bul_loop_filter (
       result_q <= '0;
     end else begin
       done_q <= 1'b0;
-      part_low_q <= PartW'(mul_a_q * $signed({1'b0, mul_b_q[ByteW-1:0]}));
-      part_high_q <= (WordW - ByteW)'(mul_a_q * $signed({1'b0, mul_b_q[HalfW-1:ByteW]}));
       unique case (phase_q)
         PhaseIdle: begin
           if (start_i) begin
@@ -100,6 +125,9 @@ module bul_loop_filter (
 
         // Scale the error by the dump length
         PhaseScale: begin
+          phase_q <= PhaseScaleWait;
+        end
+        PhaseScaleWait: begin
           phase_q <= PhaseScaleLoad;
         end
         PhaseScaleLoad: begin
@@ -112,6 +140,9 @@ module bul_loop_filter (
         // Multiply the two halves
         PhaseHigh: begin
           mul_a_q <= $signed({1'b0, x_low_q});
+          phase_q <= PhaseHighWait;
+        end
+        PhaseHighWait: begin
           phase_q <= PhaseLow;
         end
         PhaseLow: begin
