@@ -36,6 +36,8 @@ module bul_loop_cn0
   localparam int unsigned LeadW = 6;
   localparam int unsigned FracBits = 8;
   localparam int unsigned ForgetShift = 7;
+  localparam int unsigned PowerLowW = PowerW / 2;
+  localparam int unsigned PowerHighW = PowerW - PowerLowW;
   localparam logic [6:0] PublishCount = 7'd64;
   localparam logic signed [17:0] LogScale = 18'sd19266;
   localparam logic signed [31:0] ScaleRound = 32'sd8192;
@@ -81,6 +83,14 @@ module bul_loop_cn0
   logic signed [31:0] product;
   logic signed [31:0] product_q;
   logic settle_q;
+  logic carry_q;
+
+  // Half-word adds of the forget and accumulate steps
+  logic [PowerW-1:0] power_sel;
+  logic [PowerW-1:0] addend;
+  logic carry_in;
+  logic [PowerLowW:0] low_sum;
+  logic [PowerHighW-1:0] high_sum;
 
   // Magnitudes of the prompt
   logic [CorrW-1:0] magnitude;
@@ -102,7 +112,16 @@ module bul_loop_cn0
 
   // Share one 17 x 18 signed multiplier. Its product is registered, so a
   // state that uses it waits one clock after the operands were loaded.
-  assign product   = 32'(mul_a_q * mul_b_q);
+  assign product = 32'(mul_a_q * mul_b_q);
+
+  // Subtract the forget term or add the square, low half first
+  assign power_sel = component_q ? power_q_q : power_i_q;
+  assign addend = (state_q == StForget) ? ~(power_sel >> ForgetShift) : square_q;
+  assign carry_in = settle_q ? carry_q : (state_q == StForget);
+  assign low_sum = {1'b0, power_sel[PowerLowW-1:0]} + {1'b0, addend[PowerLowW-1:0]} +
+      (PowerLowW + 1)'(carry_in);
+  assign high_sum = power_sel[PowerW-1:PowerLowW] + addend[PowerW-1:PowerLowW] +
+      PowerHighW'(carry_in);
 
   // Pick the operand of the next logarithm
   always_comb begin
@@ -156,6 +175,7 @@ module bul_loop_cn0
       mul_b_q <= '0;
       product_q <= '0;
       settle_q <= 1'b0;
+      carry_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
       product_q <= product;
@@ -227,24 +247,33 @@ module bul_loop_cn0
           end
         end
 
-        // Forget one part in 128 and add the square, one add per clock
-        StForget: begin
-          if (component_q) begin
-            power_q_q <= power_q_q - (power_q_q >> ForgetShift);
+        // Forget one part in 128 and add the square, one half-word add per
+        // clock. The high half of the forget term reads only bits above the
+        // low half, so writing the low half first does not change it.
+        StForget, StAccumulate: begin
+          settle_q <= !settle_q;
+          if (!settle_q) begin
+            carry_q <= low_sum[PowerLowW];
+            if (component_q) begin
+              power_q_q[PowerLowW-1:0] <= low_sum[PowerLowW-1:0];
+            end else begin
+              power_i_q[PowerLowW-1:0] <= low_sum[PowerLowW-1:0];
+            end
           end else begin
-            power_i_q <= power_i_q - (power_i_q >> ForgetShift);
-          end
-          state_q <= StAccumulate;
-        end
-        StAccumulate: begin
-          if (component_q) begin
-            power_q_q <= power_q_q + square_q;
-            count_q   <= (count_q >= PublishCount) ? PublishCount : count_q + 7'd1;
-            state_q   <= StDifference;
-          end else begin
-            power_i_q <= power_i_q + square_q;
-            component_q <= 1'b1;
-            state_q <= StSquareHigh;
+            if (component_q) begin
+              power_q_q[PowerW-1:PowerLowW] <= high_sum;
+            end else begin
+              power_i_q[PowerW-1:PowerLowW] <= high_sum;
+            end
+            if (state_q == StForget) begin
+              state_q <= StAccumulate;
+            end else if (component_q) begin
+              count_q <= (count_q >= PublishCount) ? PublishCount : count_q + 7'd1;
+              state_q <= StDifference;
+            end else begin
+              component_q <= 1'b1;
+              state_q <= StSquareHigh;
+            end
           end
         end
 

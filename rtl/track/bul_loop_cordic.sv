@@ -25,7 +25,8 @@ module bul_loop_cordic
   logic busy_q;
   logic done_q;
   logic add_q;
-  logic signed [VecW-1:0] x_shift_q, y_shift_q;
+  logic signed [VecW-1:0] x_step_q, y_step_q;
+  logic y_negative_q;
   logic [IterW-1:0] iter_q;
   logic signed [VecW-1:0] x_q, y_q;
   logic [AngleW-1:0] z_q;
@@ -56,15 +57,18 @@ module bul_loop_cordic
   assign x_shift = x_q >>> iter_q;
   assign y_shift = y_q >>> iter_q;
 
-  // Shift in one clock and add in the next, so that no clock holds both
+  // Shift in one clock and add in the next, so that no clock holds both. The
+  // shift clock also picks each step's sign from y, and a subtraction adds
+  // the inverted step with a carry in, so the add clock has no select.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       done_q <= 1'b0;
       add_q <= 1'b0;
-      x_shift_q <= '0;
-      y_shift_q <= '0;
+      x_step_q <= '0;
+      y_step_q <= '0;
+      y_negative_q <= 1'b0;
       iter_q <= '0;
       x_q <= '0;
       y_q <= '0;
@@ -86,21 +90,16 @@ module bul_loop_cordic
           z_q <= '0;
         end
       end else if (busy_q && !add_q) begin
-        x_shift_q <= x_shift;
-        y_shift_q <= y_shift;
+        x_step_q <= y_q[VecW-1] ? ~y_shift : y_shift;
+        y_step_q <= y_q[VecW-1] ? x_shift : ~x_shift;
+        y_negative_q <= y_q[VecW-1];
         add_q <= 1'b1;
       end else if (busy_q) begin
         // Rotate towards the x axis
-        if (!y_q[VecW-1]) begin
-          x_q <= x_q + y_shift_q;
-          y_q <= y_q - x_shift_q;
-          z_q <= z_q + step_angle;
-        end else begin
-          x_q <= x_q - y_shift_q;
-          y_q <= y_q + x_shift_q;
-          z_q <= z_q - step_angle;
-        end
-        add_q  <= 1'b0;
+        x_q <= x_q + x_step_q + VecW'(y_negative_q);
+        y_q <= y_q + y_step_q + VecW'(!y_negative_q);
+        z_q <= y_negative_q ? z_q - step_angle : z_q + step_angle;
+        add_q <= 1'b0;
         iter_q <= iter_q + IterStep;
         if (iter_q == LastIter) begin
           busy_q <= 1'b0;
