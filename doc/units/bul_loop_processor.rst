@@ -355,7 +355,7 @@ words (see *Correlator lane*, Dump intervals).
 The apply sample is exactly 1,024 DFE samples after the epoch that closed the
 dump. The processing budget is 400 clocks per dump, so 24 dumps closing on one
 sample are answered within 9,600 of the 12,288 clocks of the delay. A live dump
-needs up to about 330 clocks from the pop to the update (the most for a channel in
+needs up to about 350 clocks from the pop to the update (the most for a channel in
 ``TrackPll`` with a third-order PLL and a published C/N0 estimate), and a
 stale or stopped dump a few. The figures measured by ``make
 test-loop_processor`` are listed in the README. An assertion

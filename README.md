@@ -95,7 +95,7 @@ Figures are filled in only from runs of the named make target.
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
 | 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost: 196 dump, 168 measurement and 27 result records, DROPPED 0 on every ring | `make test-top_ring_rate` |
-| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 272 at most, 230 on average, smallest margin to the apply sample 1,098 front-end samples (334 at most over the whole unit test) | `make test-loop_processor` |
+| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 288 at most, 237 on average, smallest margin to the apply sample 1,062 front-end samples (346 at most over the whole unit test) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.68, 45.37, 55.08; 20, 30 dB-Hz with 20 ms dumps: 19.69, 30.16 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
