@@ -306,6 +306,25 @@ Coefficient   Second order    Third order
 ``dll_k2``    15,300 B^2
 ============  ==============  =============
 
+The analog designs hold while the loop updates often compared with its
+bandwidth, that is while B times the dump length is well below 0.1. With the
+20 ms dumps of weak-signal mode the loops update too rarely, and a second-order
+loop with the coefficients of the table for B has a wider noise bandwidth than
+B (6.85 Hz for B = 5 Hz). For the weak-signal coefficients you should take the
+table's values for a smaller design bandwidth:
+
+=============  ==================  ==============================
+Wanted B       B x 20 ms           Design bandwidth for the table
+=============  ==================  ==============================
+2 Hz           0.04                1.81 Hz (0.91 B)
+5 Hz           0.1                 3.93 Hz (0.79 B)
+=============  ==================  ==============================
+
+These figures come from a sampled model of the second-order loop with one
+update per dump, the new words applied 1/8 ms after the dump's closing epoch
+and white discriminator noise. The PLL and DLL rows agree because both loops
+have the same shape.
+
 NCO words
 ---------
 
