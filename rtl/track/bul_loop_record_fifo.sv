@@ -21,7 +21,7 @@ module bul_loop_record_fifo
   localparam int unsigned CountW = PtrW + 1;
   localparam logic [PtrW-1:0] PtrStep = 1;
   localparam logic [CountW-1:0] CountStep = 1;
-  localparam int unsigned WordW = 32;
+  localparam int unsigned WordW = 64;
   localparam int unsigned Words = RecordBits / WordW;
 
   dump_record_t [Depth-1:0] entries_q;
@@ -45,12 +45,11 @@ module bul_loop_record_fifo
   assign count_d = (write && !pop) ? count_q + CountStep :
       (pop && !write) ? count_q - CountStep : count_q;
 
-  // Keep one copy of the read pointer per 32-bit word of the output, which
-  // splits the fanout of the output multiplexer. While the FIFO is empty each
-  // copy holds its own function a * ptr + b of the pointer (all distinct for
-  // the 16 copies), so that synthesis does not merge them.
+  // Keep one copy of the read pointer per 64-bit word of the output, which
+  // splits the fanout of the output multiplexer. While the FIFO is empty the
+  // copies hold different values, so that synthesis does not merge them.
   function automatic logic [PtrW-1:0] idle_ptr(int unsigned word, logic [PtrW-1:0] ptr);
-    return PtrW'(word / Depth) * ptr + PtrW'(word % Depth);
+    return (word < Depth) ? PtrW'(word) : ptr + PtrW'(word - Depth);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
