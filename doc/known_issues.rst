@@ -56,9 +56,10 @@ Targets not met or not measured
    * - Timing at 98.208 MHz before placement
      - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
        ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
-       the clock at the slow corner after two or more attempts each,
-       and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
-       was added. See Timing below.
+       the clock at the slow corner after two or more attempts each.
+       ``bul_loop_processor`` meets it after buffering (+1.35 ns) and misses
+       it by 0.32 ns before, on a fanout that buffering removes. See Timing
+       below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` measures carrier and code jitter against the
        thermal-noise expressions, but a figure with a 95% interval of ±10%
@@ -175,28 +176,32 @@ Failing tests
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
        and 7/64 chip before a DFE sample, 1/8-chip spacing, code loop held
        open at three offsets. With the noise shared with a floating-point
-       correlator removed, the DLL resting points spread by 0.0026 chip with
-       the 8-bit replica weight against half the thermal figure of the
-       3.6 Hz loop, 0.00075 chip. The stimulus adds nothing (a replica
-       matched to the filter rests at one point), and the mean-over-sample
-       replica shape accounts for 0.0006 chip. The rest is the difference
-       between the lane's fixed-point arithmetic and the float correlator at
-       the 7/64 position (-0.0021 chip, against 0.0006 chip or less at the
-       other three). Whether it is noise the two correlators do not share or
-       a systematic offset has not been found. The replica arithmetic is not
-       the cause: without noise, ``dv/scripts/code_resting_points.py
-       --positions 4`` puts the resting point of the lane's 8-bit soft
-       replica within 0.0002 to 0.0003 chip of the exact mean-over-sample
-       replica at all four positions, with the same sign at each. The test
-       forms the early-minus-late discriminator from the dump records with
-       the reference CORDIC and divider, so the loop's arithmetic does not
-       enter the comparison either. What remains differs between the lane's
-       sums and the float correlator's: the 4-bit requantized samples, the
-       16-sector carrier table, the lane's code phase (carrier-aided while
-       the code loop is held open) and the lane's first, folded dump. A run
-       with the front-end noise switched off would separate a systematic
-       offset from noise. The closed loops pass (0.0033,
-       0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
+       correlator removed, the DLL resting points spread by 0.0026 chip
+       against half the thermal figure of the 3.6 Hz loop, 0.00075 chip. The
+       stimulus adds nothing (a replica matched to the filter rests at one
+       point), and the mean-over-sample replica shape accounts for
+       0.0006 chip. The rest is the difference between the lane's sums and
+       the float correlator's, -0.0021 chip at the 7/64 position. It is not
+       a systematic offset of the lane. A copy of the test with the
+       front-end noise switched off (run from an own build under
+       ``build/``, not committed) puts the lane within +0.0004, +0.0006,
+       +0.0004 and -0.0005 chip of the float correlator at the four
+       positions, and the same build with the noise on gives the failing
+       figures again, every record of both runs equal to the reference
+       model. Most of the difference is therefore noise that the two
+       correlators do not share. The lane's first dump holds the folded
+       samples before its first epoch, which the float correlator drops
+       with its partial first period. Leaving that dump out moves the
+       lane's zero by -0.0037 to +0.0010 chip at the four positions with
+       noise and by 0.0002 to 0.0004 chip without, so the comparison's
+       noise cancellation is off by about one dump. Without noise the
+       2-bit input is hard-limited and the 4-bit requantization is not
+       dithered, so the remaining 0.00115 chip spread of that run is not
+       representative of a noisy input, and which of the requantization
+       and the 16-sector carrier table causes it has not been separated.
+       The test needs a float correlator over exactly the samples of each
+       dump. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
+       0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
        tests now capture only after the channel has published its first
@@ -546,19 +551,29 @@ been run.
      - +2.10 ns
      - Forward and add
    * - ``bul_loop_processor``
-     - -0.63 ns, buffered -0.63 ns
-     - Buffering does not change it. Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
-       was added: the loop filter's shared multiply from its operand
-       register ``mul_b_q`` into the product registers (``scaled_q``,
-       ``low_q`` and ``high_q``). The filter's RTL did not change. The move
-       comes from the change: the earlier RTL synthesized again gives
-       +0.106 ns. A version that registered the wait's budget compare gave
-       -1.215 ns, with its worst paths in the C/N0 unit's multiply, and was
-       not kept. Not yet worked on further. The earlier fifth attempt
-       reached +0.11 ns from -14.4 ns by copying the record FIFO's read
-       pointer per output word, registering the C/N0 product, splitting
-       the loop filter's rounding, the CORDIC shift and the status compare
-       of the apply sample over two clocks.
+     - -0.32 ns, buffered +1.35 ns
+     - Before buffering, the worst paths (total -15.7 ns) run from one copy
+       of the record FIFO's read pointer (108 loads, 4.5 ns to the last)
+       to the record output port, against the 40% output budget of the
+       unit ports. Buffering removes them with 33 buffers, and the worst
+       path is then the C/N0 unit's multiply. The loop filter's shared
+       multiply, which missed by 0.63 ns, now sums four registered byte
+       products and two registered partial sums, so a product is ready two
+       clocks after its operands and a dump takes up to 346 clocks instead
+       of 334. Synthesis moves paths of about 10 ns from run to run with
+       unrelated RTL changes, and the intermediate runs show it. Registering
+       the two byte-row products alone gave -0.60 ns in the bit-edge
+       histogram (now staged over two clocks), then -0.97 ns in the
+       byte-row multiply itself, with the C/N0 unit's forget add (now two
+       half-word clocks) at -0.43 ns and the CORDIC add at -0.06 ns (its
+       step signs are now picked in the shift clock). One read pointer copy
+       per 32-bit word instead of 64 gave -33.8 ns before buffering, a
+       410-load channel register into the state RAM, and +0.67 ns after,
+       and was not kept. The earlier fifth attempt reached +0.11 ns from
+       -14.4 ns by copying the record FIFO's read pointer per output word,
+       registering the C/N0 product, splitting the loop filter's rounding,
+       the CORDIC shift and the status compare of the apply sample over two
+       clocks.
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag of the sample time

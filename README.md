@@ -112,8 +112,9 @@ built but not run), FFT busy over the benchmark command at the top level
 25 dB-Hz to the confidence that `make jitter` asks for, and placement and
 routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
-Three units miss the clock there: `bul_host_if`, `bul_search_scheduler` and
-`bul_loop_processor`.
+Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
+`bul_loop_processor` meets it after buffering and misses it by 0.32 ns
+before, on a fanout that buffering removes.
 
 ## Known issues
 
