@@ -6,8 +6,9 @@ correlator lanes push the slot number of every closed dump, and the loop
 processor takes the dumps one at a time in arrival order. For each dump it
 reads the five complex sums from the lane, runs the discriminators on a shared
 iterative CORDIC and a shared sequential divider, updates the channel's loop
-filters on one shared multiplier (17 x 17 bits signed, which covers a 16 x 16
-product of signed or unsigned operands), updates the lock detectors and the
+filters on one shared multiplier (a signed 17-bit by an unsigned 16-bit
+operand, summed from four registered byte products, so a product is ready two
+clocks after its operands), updates the lock detectors and the
 tracking mode, and sends new NCO words back to the lanes. Every dump also
 leaves as a correlator-dump record towards the host's dump ring.
 
@@ -305,6 +306,25 @@ Coefficient   Second order    Third order
 ``dll_k2``    15,300 B^2
 ============  ==============  =============
 
+The analog designs hold while the loop updates often compared with its
+bandwidth, that is while B times the dump length is well below 0.1. With the
+20 ms dumps of weak-signal mode the loops update too rarely, and a second-order
+loop with the coefficients of the table for B has a wider noise bandwidth than
+B (6.85 Hz for B = 5 Hz). For the weak-signal coefficients you should take the
+table's values for a smaller design bandwidth:
+
+=============  ==================  ==============================
+Wanted B       B x 20 ms           Design bandwidth for the table
+=============  ==================  ==============================
+2 Hz           0.04                1.81 Hz (0.91 B)
+5 Hz           0.1                 3.93 Hz (0.79 B)
+=============  ==================  ==============================
+
+These figures come from a sampled model of the second-order loop with one
+update per dump, the new words applied 1/8 ms after the dump's closing epoch
+and white discriminator noise. The PLL and DLL rows agree because both loops
+have the same shape.
+
 NCO words
 ---------
 
@@ -354,7 +374,7 @@ words (see *Correlator lane*, Dump intervals).
 The apply sample is exactly 1,024 DFE samples after the epoch that closed the
 dump. The processing budget is 400 clocks per dump, so 24 dumps closing on one
 sample are answered within 9,600 of the 12,288 clocks of the delay. A live dump
-needs up to about 330 clocks from the pop to the update (the most for a channel in
+needs up to about 350 clocks from the pop to the update (the most for a channel in
 ``TrackPll`` with a third-order PLL and a published C/N0 estimate), and a
 stale or stopped dump a few. The figures measured by ``make
 test-loop_processor`` are listed in the README. An assertion
@@ -379,6 +399,69 @@ equals the lock flag, the count is set to 0. Otherwise the count increments,
 and when it reaches n the lock flag takes the value of ``in`` and the count is
 set to 0. The FLL detector keeps its flag and count on a dump where its metric
 is not updated.
+
+Choosing the thresholds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each metric averages about 15 dumps, so on a weak signal it moves widely
+around its mean, and thresholds that suit a strong signal let noise alone end
+the lock of a weak one. The table gives the mean and standard deviation of
+both metrics in phase lock, in units of 2^-16 cycle (182 units a degree). The
+prompt is a carrier in white Gaussian noise, and the thermal phase error of an
+18 Hz PLL (1 ms dumps) or a 5 Hz PLL (20 ms dumps) is added. Without a signal
+both metrics have a mean of 8,192 (45 degrees) and a standard deviation of
+1,220.
+
+========  ====  =====================  =====================
+C/N0      Dump  PLL metric, mean (sd)  FLL metric, mean (sd)
+========  ====  =====================  =====================
+30 dB-Hz  1 ms  5,873 (1,107)          7,298 (1,307)
+34 dB-Hz  1 ms  4,018 (839)            5,525 (1,234)
+35 dB-Hz  1 ms  3,568 (750)            4,964 (1,154)
+40 dB-Hz  1 ms  1,928 (388)            2,694 (635)
+45 dB-Hz  1 ms  1,069 (211)            1,489 (346)
+50 dB-Hz  1 ms  597 (118)              832 (193)
+20 dB-Hz  20 ms 4,855 (979)            6,219 (1,283)
+25 dB-Hz  20 ms 2,651 (544)            3,548 (836)
+========  ====  =====================  =====================
+
+You should set the lock settings for the lowest C/N0 at which the channel must
+hold lock, with its dump length:
+
+#. Set each threshold to its metric's mean plus 2.5 standard deviations at
+   that C/N0.
+#. Set ``lock_count`` to 16.
+#. If step 1 gives a ``pll_lock_threshold`` above 7,000, set it to 7,000 and
+   ``lock_count`` to 64 instead, and keep the FLL threshold of step 1. A PLL threshold close to the noise mean of
+   8,192 detects a lost signal late or never.
+
+With the settings of steps 1 and 2, noise alone ends the lock about once in
+100,000 to 250,000 dumps (2 to 4 minutes with 1 ms dumps) from 34 to 50 dB-Hz
+with 1 ms dumps and at 20 and 25 dB-Hz with 20 ms dumps, and a signal that
+disappears ends the lock after 16 to 27 dumps on average (50 at 20 dB-Hz with
+20 ms dumps, where step 1 gives 7,305). At 30 dB-Hz with 1 ms dumps step 1
+gives 8,640, and a lost signal took 231 dumps. Step 3 there gave no loss to
+noise in 2,000 s and ended the lock 366 dumps after the signal disappeared. A
+longer ``lock_count`` does not help, because a lost signal must then keep the
+metric above the threshold for too many dumps in a row.
+
+At 35 dB-Hz with 1 ms dumps the rule gives 5,443, 7,850 and 16. The same
+channel with the 45 dB-Hz channel's settings (6,000, 8,000 and 4) loses lock
+to noise about once a second, because its FLL metric is then only 2.6 of its
+standard deviations below the threshold and four dumps in a row above it are
+enough. The figures come from ``dv/scripts/lock_metrics.py``, which simulates
+both detectors with this document's arithmetic.
+
+The FLL threshold from step 1 can lie above 8,192, which is harmless while the
+channel tracks, because the PLL detector then detects a lost signal. In
+``TrackFll``, however, the same threshold decides frequency lock, and noise can
+meet a threshold above 8,192. A channel that enters ``TrackPll`` on noise never
+sets ``pll_lock``, so no fall of a lock flag returns it to ``TrackFll``.
+Wherever step 1 gives an FLL threshold above 8,192 (below about 35 dB-Hz with
+1 ms dumps, and at 20 dB-Hz with 20 ms dumps), you should therefore pull in
+with a threshold below 8,192, commit the value of step 1 once
+``chan_status_o`` shows ``TrackPll``, as for the FLL coefficients, and commit
+the pull-in value again on a loss of lock.
 
 C/N0 estimator
 --------------
