@@ -547,9 +547,15 @@ start at ``u_loop_processor.channel_q[0]`` or ``[1]``, which drive 2,428 loads
 each unbuffered in this netlist, and end at the loop processor's state RAM
 macro address or its state registers. The loop processor's own synthesis
 reports its worst paths elsewhere (-0.63 ns, see below), and the
-difference has not been analysed. The buffering step of ``make synth``
-(``repair_design``) had not finished on this netlist when the release was
-cut, so there is no buffered figure for the whole design.
+difference has not been analysed. After ``repair_design`` (9,142 buffers
+inserted in 8,009 nets, 108 cells resized, 26.04 mm2) the worst slack is
+-25.29 ns (total -215,960 ns). All ten worst paths then start at
+``u_corr_lane0.s1_slot_q[0]``, which still drives 1,034 loads, and end in
+the lane's second stage (``s2_carrier_sum_q`` and ``s2_allow_length_q``).
+The lane's own synthesis splits this select into one-hot copies per tap
+(+0.33 ns, see below). In both units the whole-design netlist has one
+register with the load of all copies, as if synthesis had merged the
+copies once the design was flattened, but this has not been checked.
 The paths between units are otherwise judged from the unit port budgets.
 The last whole-design synthesis before this release gave about 1,012,000
 cells, 20.8 mm2 and -258 ns. No placement or routing has been run.

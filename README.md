@@ -114,7 +114,7 @@ routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
 Three units miss the clock there: `bul_host_if`, `bul_search_scheduler` and
 `bul_loop_processor`. The whole design synthesizes to 1,375,878 cells and
-25.97 mm2 with a worst slack of -252.78 ns before buffering (`make synth`).
+25.97 mm2 with a worst slack of -252.78 ns, -25.29 ns after buffering (`make synth`).
 
 ## Known issues
 
