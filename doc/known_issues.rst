@@ -58,7 +58,8 @@ Targets not met or not measured
        ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
        the clock at the slow corner after two or more attempts each,
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
-       was added. See Timing below.
+       was added. The whole design gives -252.78 ns, -25.29 ns after
+       buffering. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` measures carrier and code jitter against the
        thermal-noise expressions, but a figure with a 95% interval of ±10%
