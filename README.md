@@ -115,8 +115,8 @@ routing. Slow-corner slack before placement for each unit is listed in
 Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
 `bul_loop_processor` meets it after buffering and misses it by 0.32 ns
 before, on a fanout that buffering removes. The whole design synthesizes to
-1,375,878 cells and 25.97 mm2 with a worst slack of -252.78 ns before
-buffering (`make synth`).
+1,375,878 cells and 25.97 mm2 with a worst slack of -252.78 ns, -25.29 ns
+after buffering (`make synth`).
 
 ## Known issues
 
