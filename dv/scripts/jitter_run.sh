@@ -5,13 +5,16 @@ set -u -o pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root"
 
+# Each run is level:satellites, with its own seed, and runs in parallel
 run_ms="${JITTER_MS:-2000}"
+runs="${JITTER_RUNS:-50:24 50:24 25:24}"
+jobs="${JITTER_JOBS:-3}"
 out="build/jitter"
 mkdir -p "$out"
 
-# Build the testbench and run its smoke pass once
+# Build the testbench alone and run its smoke pass once
 echo "jitter_run: building top_jitter and running its smoke pass"
-if ! bash dv/scripts/run_test.sh top_jitter >"$out/smoke.log" 2>&1; then
+if ! TEST_BUILD=own bash dv/scripts/run_test.sh top_jitter >"$out/smoke.log" 2>&1; then
   tail -n 20 "$out/smoke.log"
   echo "jitter_run: FAILED (smoke pass)"
   exit 1
@@ -22,20 +25,45 @@ if [ ! -x "$sim" ]; then
   exit 1
 fi
 
-# Run each level: C/N0 in dB-Hz and the number of satellites
+# Start the runs, at most jobs at a time, each writing its error samples
+seed=0
+files=()
+pids=()
+logs=()
+for run in $runs; do
+  seed=$((seed + 1))
+  cn0="${run%%:*}"
+  sats="${run##*:}"
+  log="$out/run_${seed}.log"
+  errors="$out/errors_${seed}.txt"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    sleep 10
+  done
+  echo "jitter_run: run $seed, $cn0 dB-Hz on $sats channels for $run_ms ms, log in $log"
+  nice -n 10 "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$out" +jitter_long \
+    +jitter_no_model +jitter_seed="$seed" +jitter_errors="$errors" +jitter_ms="$run_ms" \
+    +jitter_settle_ms=100 +jitter_cn0="$cn0" +jitter_sats="$sats" >"$log" 2>&1 &
+  pids+=($!)
+  logs+=("$log")
+  files+=("$errors")
+done
+
+# Wait for every run and check that it ended cleanly
 status=0
-for level in "50 2" "25 24"; do
-  set -- $level
-  log="$out/cn0_$1.log"
-  echo "jitter_run: $1 dB-Hz on $2 channels for $run_ms ms, log in $log"
-  "$sim" +verilator+rand+reset+2 +verilator+seed+1 +build="$out" +jitter_long \
-    +jitter_ms="$run_ms" +jitter_settle_ms=100 +jitter_cn0="$1" +jitter_sats="$2" >"$log" 2>&1
+for i in "${!pids[@]}"; do
+  wait "${pids[$i]}"
+  log="${logs[$i]}"
   grep -E "^top_jitter: (carrier|code|[0-9]+ records)|ERROR" "$log"
   if grep -q "TEST PASSED" "$log" && ! grep -q -E "TEST FAILED|%Error|Assertion failed" "$log"; then
-    echo "jitter_run: $1 dB-Hz PASSED"
+    echo "jitter_run: $log PASSED"
   else
-    echo "jitter_run: $1 dB-Hz FAILED"
+    echo "jitter_run: $log FAILED"
     status=1
   fi
 done
+
+# Pool the runs of each level and judge them against the thermal jitter
+if ! python3 dv/scripts/jitter_stats.py "${files[@]}" | tee "$out/stats.log"; then
+  status=1
+fi
 exit $status

@@ -10,8 +10,6 @@ module tb_top_jitter;
   localparam real PllHz = 15.0;
   localparam real FllHz = 1.0;
   localparam real DllHz = 2.0;
-  localparam real TargetShare = 0.2;
-  localparam real ConfidenceShare = 0.1;
   localparam real SmokeFactor = 3.0;
 
   // Weak-signal runs start strong, enter weak-signal mode at the first C/N0 estimate and
@@ -43,6 +41,11 @@ module tb_top_jitter;
   int sat_count = 3;
   bit long_run = 0;
   bit weak_run = 0;
+  bit use_model = 1;
+  int seed = 0;
+  string errors_file = "";
+  int errors_fd = 0;
+  int errors_written = 0;
   longint measure_from = -1;
   bit pattern[8] = '{1, 0, 1, 1, 0, 1, 0, 0};
 
@@ -109,7 +112,9 @@ module tb_top_jitter;
         errors_seen.push_back(env.truth_error(record, sats[s]));
       end
       if (errors_seen.size() < 2) continue;
-      env.check(errors_seen[$].mode == TrackPll && errors_seen[$].pll_lock, $sformatf(
+
+      env.check(errors_seen[$].mode == (weak_run ? TrackWeak : TrackPll) && errors_seen[$].pll_lock,
+                $sformatf(
                 "channel %0d ends in mode %0d with PLL lock %0d",
                 s,
                 errors_seen[$].mode,
@@ -161,16 +166,8 @@ module tb_top_jitter;
         "top_jitter: %s jitter %.5f %s (rounding removed), thermal %.5f %s, ratio %.3f, 95%% interval of the ratio +/-%.3f from %.0f independent samples",
         name, corrected, unit, thermal, unit, ratio, half_width * ratio, independent);
     if (long_run) begin
-      env.check(half_width <= ConfidenceShare, $sformatf(
-                "%s: %.0f independent samples give a 95%% interval of +/-%.1f%%, above %.0f%%",
-                name,
-                independent,
-                100.0 * half_width,
-                100.0 * ConfidenceShare
-                ));
-      env.check(
-          ratio > 1.0 - TargetShare && ratio < 1.0 + TargetShare, $sformatf(
-          "%s jitter is %.3f of the thermal figure, outside 1 +/- %.1f", name, ratio, TargetShare));
+      $display("top_jitter: %s jitter of this run only, judged over all runs by jitter_stats.py",
+               name);
     end else begin
       env.check(ratio < SmokeFactor, $sformatf(
                 "%s jitter is %.3f of the thermal figure, above the smoke bound %.1f",
@@ -179,6 +176,96 @@ module tb_top_jitter;
                 SmokeFactor
                 ));
     end
+  endfunction
+
+  // Append the truth errors of the measurement records received since the last call
+  function automatic void write_errors();
+    if (errors_fd == 0) return;
+    for (int r = errors_written; r < host.received[host.RingMeas].size(); r++) begin
+      meas_record_t record;
+      bul_track_error_t seen;
+      bul_sat sat;
+      int channel;
+      real folded;
+      record  = meas_record_t'(host.received[host.RingMeas][r]);
+      channel = int'(record.channel);
+      if (channel >= sats.size()) continue;
+      sat = sats[channel];
+      seen = env.truth_error(record, sat);
+      folded = seen.carrier_phase_cycles - seen.truth_phase_cycles;
+      folded = 2.0 * folded - $floor(2.0 * folded + 0.5);
+      $fdisplay(errors_fd, "error %0d %0d %.7f %.7f %0d %0d", channel, seen.sample_count,
+                folded / 2.0, seen.code_error_chips, seen.mode, seen.pll_lock);
+    end
+    errors_written = host.received[host.RingMeas].size();
+    $fflush(errors_fd);
+  endfunction
+
+  // Run the block, with the model compared every millisecond unless the model is off
+  task automatic run_for(int ms, int report_ms);
+    if (use_model) begin
+      env.run_ms(ms, report_ms);
+      write_errors();
+      return;
+    end
+    for (int m = 1; m <= ms; m++) begin
+      repeat (98208) @(posedge u_harness.clk);
+      if (m % report_ms == 0 || m == ms) begin
+        write_errors();
+        $display("top_jitter: %0d of %0d ms, %0d measurement records, model off", m, ms,
+                 host.received[host.RingMeas].size());
+      end
+    end
+  endtask
+
+  // Stop the samples and let the rings drain, comparing the records when the model runs
+  task automatic finish_rings();
+    bit [31:0] value;
+    if (use_model) begin
+      env.drain();
+      return;
+    end
+    fe.hold = 1;
+    repeat (30000) @(posedge u_harness.clk);
+    host.consumer_run[host.RingMeas] = 0;
+    host.consumer_run[host.RingDump] = 0;
+    repeat (4000) @(posedge u_harness.clk);
+    host.service(host.RingMeas);
+    host.service(host.RingDump);
+    axil.read(host.ring_reg(host.RingDump, 16'h1C), value);
+    env.check(value == 0, $sformatf("dump ring DROPPED reads %0d", value));
+    axil.read(host.ring_reg(host.RingMeas, 16'h1C), value);
+    env.check(value == 0, $sformatf("measurement ring DROPPED reads %0d", value));
+    axil.read(host.ring_reg(host.RingMeas, 16'h24), value);
+    env.check(value == 0, $sformatf("EPOCHS_DROPPED reads %0d", value));
+    $display("top_jitter: drained, %0d measurement records, not compared with the model",
+             host.received[host.RingMeas].size());
+  endtask
+
+  // Write the run's settings for the pooled analysis
+  function automatic void write_header(bit [31:0] words[6], real pll_hz, real dll_hz);
+    $fdisplay(errors_fd, "param seed %0d", seed);
+    $fdisplay(errors_fd, "param cn0_dbhz %.3f", cn0_dbhz);
+    $fdisplay(errors_fd, "param sats %0d", sat_count);
+    $fdisplay(errors_fd, "param run_ms %0d", run_ms);
+    $fdisplay(errors_fd, "param settle_ms %0d", settle_ms);
+    $fdisplay(errors_fd, "param dump_ms %0d", weak_run ? 20 : 1);
+    $fdisplay(errors_fd, "param spacing_chips %.4f", Spacing);
+    $fdisplay(errors_fd, "param pll_hz %.4f", pll_hz);
+    $fdisplay(errors_fd, "param dll_hz %.4f", dll_hz);
+    $fdisplay(errors_fd, "param fll_k1 %0d", words[0][15:0]);
+    $fdisplay(errors_fd, "param pll_k1 %0d", words[1][15:0]);
+    $fdisplay(errors_fd, "param pll_k2 %0d", words[1][31:16]);
+    $fdisplay(errors_fd, "param dll_k1 %0d", words[3][15:0]);
+    $fdisplay(errors_fd, "param dll_k2 %0d", words[3][31:16]);
+    $fdisplay(errors_fd, "param noise_sigma %.6f", fe.noise_sigma);
+    $fdisplay(errors_fd, "param threshold %.6f", fe.threshold);
+    $fdisplay(errors_fd, "param three_bit %0d", fe.three_bit);
+    $fdisplay(errors_fd, "param sample_rate %.1f", fe.SampleRate);
+    $fdisplay(errors_fd, "param band_limit_hz %.1f", fe.band_limit_hz);
+    $fdisplay(errors_fd, "param model %0d", use_model);
+    foreach (sats[s])
+    $fdisplay(errors_fd, "sat %0d %0d %.3f %.3f", s, sats[s].prn, cn0_dbhz, sats[s].doppler_hz);
   endfunction
 
   initial begin
@@ -192,22 +279,27 @@ module tb_top_jitter;
     void'($value$plusargs("jitter_settle_ms=%d", settle_ms));
     void'($value$plusargs("jitter_cn0=%f", cn0_dbhz));
     void'($value$plusargs("jitter_sats=%d", sat_count));
-    long_run = $test$plusargs("jitter_long");
+    void'($value$plusargs("jitter_seed=%d", seed));
+    void'($value$plusargs("jitter_errors=%s", errors_file));
+    long_run  = $test$plusargs("jitter_long");
+    use_model = !$test$plusargs("jitter_no_model");
     if (!$test$plusargs("max_cycles="))
       u_harness.watchdog_limit = 64'd98208 * longint'(run_ms + WeakEntryMs + 30);
 
-    axil = new(u_harness.axil_if, 64'd901);
-    mem = new(u_harness.axi_if, 64'd902);
-    host = new(axil, mem, 64'd903);
-    fe = new(u_harness.fe_if, 64'd904);
+    axil = new(u_harness.axil_if, 64'd901 + 64'(seed) * 64'd1000);
+    mem = new(u_harness.axi_if, 64'd902 + 64'(seed) * 64'd1000);
+    host = new(axil, mem, 64'd903 + 64'(seed) * 64'd1000);
+    fe = new(u_harness.fe_if, 64'd904 + 64'(seed) * 64'd1000);
     monitor = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_jitter", axil, host, fe, monitor);
     if (long_run)
       $display(
-          "top_jitter: long run of %0d ms at %.1f dB-Hz on %0d channels",
+          "top_jitter: long run of %0d ms at %.1f dB-Hz on %0d channels, seed %0d, model %s",
           run_ms,
           cn0_dbhz,
-          sat_count
+          sat_count,
+          seed,
+          use_model ? "on" : "off"
       );
     else
       $display(
@@ -244,8 +336,11 @@ module tb_top_jitter;
     fork
       mem.run();
       fe.run();
-      monitor.run();
     join_none
+    if (use_model)
+      fork
+        monitor.run();
+      join_none
 
     $display("top_jitter: reset, then configure the DFE, epochs and rings");
     u_harness.reset(10);
@@ -267,6 +362,11 @@ module tb_top_jitter;
     end
     pll_hz = pll_bandwidth(words);
     dll_hz = dll_bandwidth(words);
+    if (errors_file != "") begin
+      errors_fd = $fopen(errors_file, "w");
+      env.check(errors_fd != 0, $sformatf("cannot open %s", errors_file));
+      if (errors_fd != 0) write_header(words, pll_hz, dll_hz);
+    end
     env.sample_count(now);
     foreach (sats[s]) begin
       longint start;
@@ -287,7 +387,7 @@ module tb_top_jitter;
     // Enter weak-signal mode strong, then drop every satellite to the measured level
     if (weak_run) begin
       int weak_channels;
-      env.run_ms(WeakEntryMs, long_run ? 50 : 5);
+      run_for(WeakEntryMs, long_run ? 50 : 5);
       weak_channels = 0;
       foreach (sats[s]) begin
         bit [31:0] value;
@@ -302,15 +402,21 @@ module tb_top_jitter;
                 ));
       env.sample_count(measure_from);
       measure_from += longint'(settle_ms) * FeSamplesPerMs;
+      if (errors_fd != 0) $fdisplay(errors_fd, "param measure_from %0d", measure_from);
       foreach (sats[s]) sats[s].cn0_dbhz = cn0_dbhz;
       $display("top_jitter: %0d channels in weak-signal mode, all satellites now at %.1f dB-Hz",
                weak_channels, cn0_dbhz);
     end
-    env.run_ms(run_ms, long_run ? 50 : 5);
-    env.drain();
+    run_for(run_ms, long_run ? 50 : 5);
+    finish_rings();
 
     // Measure both jitters and compare them with the thermal expressions
+    write_errors();
     jitter(carrier_rms, code_rms, samples, span_s);
+    if (errors_fd != 0) begin
+      $fdisplay(errors_fd, "end %0d", samples);
+      $fclose(errors_fd);
+    end
     $display(
         "top_jitter: %0d records over %.3f s of channel time, PLL noise bandwidth %.2f Hz with the FLL assistance, DLL %.2f Hz",
         samples, span_s, pll_hz, dll_hz);

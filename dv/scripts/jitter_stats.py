@@ -1,0 +1,359 @@
+#!/usr/bin/env python3
+"""Pool the error samples of long top_jitter runs and judge them against the thermal jitter.
+
+Each file holds the truth errors of every measurement record of one run, written
+by top_jitter with +jitter_errors. Runs with the same level and loop settings are
+pooled. The samples of each channel are taken after the settling time, their
+mean is removed, and they are decimated to the correlation time of the loop,
+which a floating-point model of the loop processor's filters gives. The 95%
+interval of the jitter comes from the chi-square distribution of the pooled,
+decimated samples, with the degrees of freedom reduced by the correlation
+left at the decimation step. The thermal figures use the effective C/N0 of
+each channel after the 2-bit quantizer, computed from the front-end settings.
+"""
+
+import argparse
+import math
+import sys
+from collections import defaultdict
+
+import numpy as np
+from scipy import stats
+
+NCO_HZ = 8.184e6 / 2**32
+CHIP_RATE = 1.023e6
+FE_PER_MS = 16368
+SUB_STEPS = 8
+RESOLUTION = 1.0 / 1024.0
+TARGET_SHARE = 0.2
+RHO_LIMIT = math.exp(-1.0)
+
+
+def read_run(path):
+    """Return the parameters, satellites and error samples of one run."""
+    params, sats, errors, complete = {}, [], [], False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "param":
+                params[fields[1]] = float(fields[2])
+            elif fields[0] == "sat":
+                sats.append({"index": int(fields[1]), "prn": int(fields[2]),
+                             "cn0_dbhz": float(fields[3]), "doppler_hz": float(fields[4])})
+            elif fields[0] == "error":
+                errors.append((int(fields[1]), int(fields[2]), float(fields[3]),
+                               float(fields[4]), int(fields[5]), int(fields[6])))
+            elif fields[0] == "end":
+                complete = True
+            else:
+                sys.exit(f"jitter_stats: {path}:{number}: unparsed line: {line.strip()}")
+    if not params or not sats:
+        sys.exit(f"jitter_stats: {path}: no parameters or satellites")
+    return params, sats, errors, complete
+
+
+def effective_cn0(params, sats, index):
+    """Return the C/N0 of one satellite after the 2-bit quantizer, with the others as noise.
+
+    The quantizer input (thermal noise and every satellite) is taken as Gaussian.
+    The output is its linear part g x plus a distortion uncorrelated with x
+    (Bussgang), and the distortion is taken as white. The other satellites pass
+    with the gain g and add C_j kappa to the noise density, with kappa = 2 / (3
+    R_c) the spectral separation of two rectangular-chip codes.
+    """
+    if params.get("three_bit", 0) or params.get("band_limit_hz", 0) > 0:
+        sys.exit("jitter_stats: only the 2-bit front end without a band-limiting filter is modelled")
+    sigma = params["noise_sigma"]
+    rate = params["sample_rate"]
+    n0 = 2.0 * sigma**2 / rate
+    powers = [n0 * 10 ** (s["cn0_dbhz"] / 10) for s in sats]
+    total = math.sqrt(sigma**2 + sum(powers))
+    threshold = params["threshold"] * sigma
+    density = stats.norm.pdf(threshold / total) / total
+    gain = 2.0 * stats.norm.pdf(0.0) / total + 2.0 * 2.0 * density
+    outer = 2.0 * stats.norm.sf(threshold / total)
+    output_power = (1.0 - outer) * 1.0 + outer * 9.0
+    distortion = output_power - gain**2 * total**2
+    kappa = 2.0 / (3.0 * CHIP_RATE)
+    others = sum(p for j, p in enumerate(powers) if j != index)
+    noise = n0 + 2.0 * distortion / (gain**2 * rate) + kappa * others
+    return 10 * math.log10(powers[index] / noise)
+
+
+def loop_response(kp, ki_ms, kf, dump_ms, run_ms, trials, rng):
+    """Return record-rate errors of the loop for unit white discriminator noise.
+
+    kp is the proportional gain (Hz per unit error), ki_ms the integral gain per
+    millisecond of dump, kf the gain of the FLL assistance on the change of the
+    error. The error integrates the word, which changes 1/8 ms after each dump's
+    closing epoch, and a record samples the error at every millisecond epoch.
+    """
+    dumps = run_ms // dump_ms
+    error = np.zeros(trials)
+    integ = np.zeros(trials)
+    word = np.zeros(trials)
+    old_word = np.zeros(trials)
+    previous = None
+    records = np.zeros((dumps * dump_ms, trials))
+    for dump in range(dumps):
+        mean = np.zeros(trials)
+        for ms in range(dump_ms):
+            # Integrate the error over the millisecond, the old word for its first 1/8
+            if ms == 0:
+                middle = error - old_word * 0.125e-3
+                end = middle - word * 0.875e-3
+                mean += 0.125 * (error + middle) / 2 + 0.875 * (middle + end) / 2
+            else:
+                end = error - word * 1e-3
+                mean += (error + end) / 2
+            error = end
+            records[dump * dump_ms + ms] = error
+        measured = mean / dump_ms + rng.normal(0.0, 1.0, trials)
+        if previous is not None:
+            integ += kf * (measured - previous)
+        integ += ki_ms * dump_ms * measured
+        old_word = word
+        word = integ + kp * measured
+        previous = measured
+    return records
+
+
+def loop_statistics(kp, ki_ms, kf, dump_ms, rng):
+    """Return the autocorrelation of the record errors and the loop's noise bandwidth."""
+    run_ms = 8000 if dump_ms == 1 else 40000
+    records = loop_response(kp, ki_ms, kf, dump_ms, run_ms, 400, rng)
+    records = records[run_ms // 4:]
+    # The loop error has zero mean, so no mean is removed, which would bias the tail of rho
+    variance = np.mean(records**2)
+    lags = min(2000, records.shape[0] // 2)
+    length = records.shape[0]
+    spectrum = np.fft.rfft(records, n=2 * length, axis=0)
+    products = np.fft.irfft(np.abs(spectrum) ** 2, axis=0)[:lags].mean(axis=1)
+    rho = products / (length - np.arange(lags)) / variance
+    # Error variance for discriminator noise of unit variance per dump of T is 2 B T
+    bandwidth = variance / (2.0 * dump_ms * 1e-3)
+    return rho, bandwidth
+
+
+def decimation(rho):
+    """Return the record step past which the correlation stays within 1/e, and its factor."""
+    beyond = np.nonzero(np.abs(rho) > RHO_LIMIT)[0]
+    step = int(beyond[-1]) + 1 if beyond.size else 1
+    factor = 1.0 + 2.0 * sum(rho[m * step] ** 2 for m in range(1, len(rho) // step))
+    return step, factor
+
+
+def pll_thermal(bandwidth, cn0_dbhz, dump_s):
+    cn0 = 10 ** (cn0_dbhz / 10)
+    return math.sqrt(bandwidth / cn0 * (1 + 1 / (2 * dump_s * cn0))) / (2 * math.pi)
+
+
+def dll_thermal(bandwidth, cn0_dbhz, dump_s, spacing):
+    cn0 = 10 ** (cn0_dbhz / 10)
+    return math.sqrt(bandwidth * spacing / (2 * cn0) * (1 + 2 / ((2 - spacing) * dump_s * cn0)))
+
+
+def padded(rho, count):
+    """Return the autocorrelation over count lags, zero past the modelled ones."""
+    lags = np.zeros(count)
+    known = min(count, len(rho))
+    lags[:known] = rho[:known]
+    return lags
+
+
+def mean_variance(rho, count):
+    """Return the variance of the mean of count records in units of the error variance."""
+    lags = padded(rho, count)
+    weights = (count - np.arange(count)).astype(float)
+    weights[1:] *= 2
+    return float(np.sum(weights * lags)) / count**2
+
+
+def mean_share(rho, count, picked):
+    """Return the expected share of the variance left in the picked samples about the run mean.
+
+    The mean is taken over all count records of a channel, the picked samples
+    are a decimated subset, and rho is the autocorrelation of the loop error
+    in records. The sum of squares of the picked samples about the mean has
+    the expectation sigma^2 times the returned sum.
+    """
+    lags = padded(rho, count)
+    variance = mean_variance(rho, count)
+    offsets = np.arange(count)
+    share = 0.0
+    for k in picked:
+        covariance = float(np.sum(lags[np.abs(offsets - k)])) / count
+        share += 1.0 - 2.0 * covariance + variance
+    return share
+
+
+def judge(name, unit, channels, dof_factor, thermal, thermal_nominal, thermal_discrete):
+    """Print one figure with its 95% interval and return pass, fail or open.
+
+    channels holds, per channel and run, the picked samples, their sum of
+    squares about the channel's mean over all its records and the expected
+    share of sigma^2 that sum holds.
+    """
+    count = sum(len(c["picked"]) for c in channels)
+    square = sum(c["square"] for c in channels)
+    share = sum(c["share"] for c in channels)
+    if share <= 1.0:
+        print(f"jitter_stats:   {name}: too few samples after the settling time, FAILED")
+        return "fail"
+    dof = share / dof_factor
+    variance = square / share - RESOLUTION**2 / 12
+    measured = math.sqrt(max(variance, 0.0))
+    low = measured * math.sqrt(dof / stats.chi2.ppf(0.975, dof))
+    high = measured * math.sqrt(dof / stats.chi2.ppf(0.025, dof))
+    ratio = measured / thermal
+    ratio_low, ratio_high = low / thermal, high / thermal
+    if ratio_low >= 1 - TARGET_SHARE and ratio_high <= 1 + TARGET_SHARE:
+        verdict = "pass"
+    elif ratio_high < 1 - TARGET_SHARE or ratio_low > 1 + TARGET_SHARE:
+        verdict = "fail"
+    else:
+        verdict = "open"
+    print(f"jitter_stats:   {name} jitter {measured:.5f} {unit} (rounding removed), "
+          f"95% interval {low:.5f} to {high:.5f}, from {count} decimated samples on "
+          f"{len(channels)} channel runs, {dof:.0f} degrees of freedom")
+    print(f"jitter_stats:   {name} thermal {thermal:.5f} {unit} at the effective C/N0, ratio "
+          f"{ratio:.3f} (95% interval {ratio_low:.3f} to {ratio_high:.3f}), {verdict}")
+    print(f"jitter_stats:   {name} ratio {measured / thermal_nominal:.3f} against the nominal "
+          f"C/N0, {measured / thermal_discrete:.3f} against the discrete loop's bandwidth "
+          f"at the effective C/N0")
+
+    # Compare the spread of the channel means with the loop's noise, as a check on biases
+    means = np.array([c["mean"] for c in channels])
+    expected = np.array([c["mean_variance"] for c in channels]) * measured**2
+    spread = float(np.sum((means - means.mean()) ** 2 / expected)) / max(len(means) - 1, 1)
+    print(f"jitter_stats:   {name} channel means {means.mean():+.5f} {unit} on average, spread "
+          f"{np.sqrt(np.mean((means - means.mean()) ** 2)):.5f} {unit}, "
+          f"{spread:.2f} times the loop noise of a mean")
+    return verdict
+
+
+def analyse(files, pll_settle_ms, dll_settle_ms, seed):
+    params, sats, _, _ = files[0][1]
+    rng = np.random.default_rng(seed)
+    dump_ms = int(params["dump_ms"])
+    dump_s = dump_ms * 1e-3
+    spacing = params["spacing_chips"]
+    cn0 = params["cn0_dbhz"]
+    print(f"jitter_stats: {cn0:.1f} dB-Hz, {len(sats)} satellites, {dump_ms} ms dumps, "
+          f"{len(files)} runs (seeds {', '.join(str(int(f[1][0]['seed'])) for f in files)})")
+
+    # Effective C/N0 of every channel
+    effective = [effective_cn0(params, sats, i) for i in range(len(sats))]
+    print(f"jitter_stats:   effective C/N0 after the 2-bit quantizer {min(effective):.2f} to "
+          f"{max(effective):.2f} dB-Hz (nominal {cn0:.1f})")
+
+    # Loop bandwidths, configured and discrete
+    pll_kp = params["pll_k1"] * NCO_HZ
+    pll_ki = params["pll_k2"] / 16 * NCO_HZ
+    fll_kf = params["fll_k1"] * NCO_HZ
+    dll_kp = params["dll_k1"] / 8 * NCO_HZ
+    dll_ki = params["dll_k2"] / 8192 * NCO_HZ
+    pll_rho, pll_discrete = loop_statistics(pll_kp, pll_ki, fll_kf, dump_ms, rng)
+    dll_rho, dll_discrete = loop_statistics(dll_kp, dll_ki, 0.0, dump_ms, rng)
+    pll_step, pll_factor = decimation(pll_rho)
+    dll_step, dll_factor = decimation(dll_rho)
+    print(f"jitter_stats:   PLL {params['pll_hz']:.2f} Hz configured, {pll_discrete:.2f} Hz for "
+          f"the discrete loop, decimated to every {pll_step} ms (factor {pll_factor:.3f})")
+    print(f"jitter_stats:   DLL {params['dll_hz']:.2f} Hz configured, {dll_discrete:.2f} Hz for "
+          f"the discrete loop, decimated to every {dll_step} ms (factor {dll_factor:.3f})")
+
+    # Gather each channel's samples of each run after the settling times
+    carrier, code = [], []
+    unlocked, wrong_mode, span_ms = 0, 0, 0.0
+    wanted_mode = 2 if dump_ms > 1 else 1
+    for path, (run_params, run_sats, errors, complete) in files:
+        if not complete:
+            print(f"jitter_stats:   {path} was cut short, its samples up to the cut are used")
+        # A weak-signal run drops to its level at measure_from less its settling time
+        drop = run_params["measure_from"] - run_params["settle_ms"] * FE_PER_MS \
+            if "measure_from" in run_params else -1
+        by_channel = defaultdict(list)
+        for entry in errors:
+            by_channel[entry[0]].append(entry)
+        for channel in range(len(run_sats)):
+            entries = sorted(by_channel.get(channel, []), key=lambda e: e[1])
+            if not entries:
+                print(f"jitter_stats:   {path}: channel {channel} has no records")
+                continue
+            first = entries[0][1]
+            for settle, step, rho, values, column in (
+                    (pll_settle_ms, pll_step, pll_rho, carrier, 2),
+                    (dll_settle_ms, dll_step, dll_rho, code, 3)):
+                origin = max(first, drop) + settle * FE_PER_MS
+                kept = [e for e in entries if e[1] >= origin]
+                if len(kept) < 2 * step:
+                    continue
+                series = np.array([e[column] for e in kept])
+                index = [round((e[1] - origin) / FE_PER_MS) for e in kept]
+                picked = [i for i, position in enumerate(index) if position % step == 0]
+                mean = float(series.mean())
+                values.append({
+                    "picked": picked,
+                    "mean": mean,
+                    "square": float(np.sum((series[picked] - mean) ** 2)),
+                    "share": mean_share(rho, len(series), picked),
+                    "mean_variance": mean_variance(rho, len(series)),
+                })
+            late = [e for e in entries if e[1] >= max(first, drop) + pll_settle_ms * FE_PER_MS]
+            unlocked += sum(1 for e in late if not e[5])
+            wrong_mode += sum(1 for e in late if e[4] != wanted_mode)
+            if late:
+                span_ms += (late[-1][1] - late[0][1]) / FE_PER_MS
+    print(f"jitter_stats:   {span_ms / 1000:.2f} channel-seconds after the settling time, "
+          f"{unlocked} records without PLL lock, {wrong_mode} records in another mode")
+
+    mean_cn0 = 10 * math.log10(np.mean([10 ** (e / 10) for e in effective]))
+    verdicts = []
+    verdicts.append(judge(
+        "carrier phase", "cycle", carrier, pll_factor,
+        pll_thermal(params["pll_hz"], mean_cn0, dump_s),
+        pll_thermal(params["pll_hz"], cn0, dump_s),
+        pll_thermal(pll_discrete, mean_cn0, dump_s)))
+    verdicts.append(judge(
+        "code", "chip", code, dll_factor,
+        dll_thermal(params["dll_hz"], mean_cn0, dump_s, spacing),
+        dll_thermal(params["dll_hz"], cn0, dump_s, spacing),
+        dll_thermal(dll_discrete, mean_cn0, dump_s, spacing)))
+    if unlocked or wrong_mode:
+        verdicts.append("fail")
+    return verdicts
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("files", nargs="+", help="error files of top_jitter runs")
+    parser.add_argument("--pll-settle-ms", type=int, default=100)
+    parser.add_argument("--dll-settle-ms", type=int, default=300)
+    parser.add_argument("--seed", type=int, default=1, help="seed of the loop model's noise")
+    args = parser.parse_args()
+
+    # Pool runs with the same level and loop settings
+    groups = defaultdict(list)
+    for path in args.files:
+        run = read_run(path)
+        params = run[0]
+        key = tuple(params.get(k) for k in ("cn0_dbhz", "sats", "dump_ms", "spacing_chips",
+                                             "fll_k1", "pll_k1", "pll_k2", "dll_k1", "dll_k2"))
+        groups[key].append((path, run))
+    verdicts = []
+    for key in sorted(groups, reverse=True):
+        verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms, args.seed)
+    if all(v == "pass" for v in verdicts):
+        print("jitter_stats: PASSED")
+        return 0
+    if "fail" in verdicts:
+        print("jitter_stats: FAILED")
+        return 1
+    print("jitter_stats: NOT DECIDED (an interval reaches past the 20% bound)")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
