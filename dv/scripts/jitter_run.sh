@@ -5,19 +5,23 @@ set -u -o pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root"
 
-# Each run is level:satellites, with its own seed, and runs in parallel
+# Each run is level:satellites[:milliseconds], with its own seed, and runs in parallel
 run_ms="${JITTER_MS:-2000}"
 runs="${JITTER_RUNS:-50:24 50:24 25:24}"
 jobs="${JITTER_JOBS:-3}"
 out="build/jitter"
 mkdir -p "$out"
 
-# Build the testbench alone and run its smoke pass once
-echo "jitter_run: building top_jitter and running its smoke pass"
-if ! TEST_BUILD=own bash dv/scripts/run_test.sh top_jitter >"$out/smoke.log" 2>&1; then
-  tail -n 20 "$out/smoke.log"
-  echo "jitter_run: FAILED (smoke pass)"
-  exit 1
+# Build the testbench alone and run its smoke pass once, unless JITTER_SMOKE is 0
+if [ "${JITTER_SMOKE:-1}" != 0 ]; then
+  echo "jitter_run: building top_jitter and running its smoke pass"
+  if ! TEST_BUILD=own bash dv/scripts/run_test.sh top_jitter >"$out/smoke.log" 2>&1; then
+    tail -n 20 "$out/smoke.log"
+    echo "jitter_run: FAILED (smoke pass)"
+    exit 1
+  fi
+else
+  echo "jitter_run: smoke pass skipped, using the existing build"
 fi
 sim="build/test/top_jitter/sim"
 if [ ! -x "$sim" ]; then
@@ -32,16 +36,16 @@ pids=()
 logs=()
 for run in $runs; do
   seed=$((seed + 1))
-  cn0="${run%%:*}"
-  sats="${run##*:}"
+  IFS=: read -r cn0 sats length <<<"$run"
+  length="${length:-$run_ms}"
   log="$out/run_${seed}.log"
   errors="$out/errors_${seed}.txt"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     sleep 10
   done
-  echo "jitter_run: run $seed, $cn0 dB-Hz on $sats channels for $run_ms ms, log in $log"
+  echo "jitter_run: run $seed, $cn0 dB-Hz on $sats channels for $length ms, log in $log"
   nice -n 10 "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$out" +jitter_long \
-    +jitter_no_model +jitter_seed="$seed" +jitter_errors="$errors" +jitter_ms="$run_ms" \
+    +jitter_no_model +jitter_seed="$seed" +jitter_errors="$errors" +jitter_ms="$length" \
     +jitter_settle_ms=100 +jitter_cn0="$cn0" +jitter_sats="$sats" >"$log" 2>&1 &
   pids+=($!)
   logs+=("$log")

@@ -14,13 +14,19 @@ each channel after the 2-bit quantizer, computed from the front-end settings.
 
 import argparse
 import math
+import os
 import sys
 from collections import defaultdict
 
 import numpy as np
 from scipy import stats
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from model_selftest_ref import ca_codes  # noqa: E402
+
 NCO_HZ = 8.184e6 / 2**32
+IF_HZ = 4.092e6
+CARRIER_HZ = 1575.42e6
 CHIP_RATE = 1.023e6
 FE_PER_MS = 16368
 SUB_STEPS = 8
@@ -80,6 +86,47 @@ def effective_cn0(params, sats, index):
     others = sum(p for j, p in enumerate(powers) if j != index)
     noise = n0 + 2.0 * distortion / (gain**2 * rate) + kappa * others
     return 10 * math.log10(powers[index] / noise)
+
+
+def float_cn0(params, sats, length_ms, rng):
+    """Return the mean C/N0 of all channels from a float correlation of a 2-bit front end.
+
+    The input is built as the front-end model builds it (thermal noise of
+    sigma, every satellite's C/A code on its IF carrier, the 2-bit quantizer
+    with levels 1 and 3), each satellite at a random code delay and carrier
+    phase, and is correlated over 1 ms with each satellite's own truth code
+    and carrier. With the carrier phase known, the signal lies in I and Q
+    holds noise only, so C/N0 = E[I]^2 / (2 var(Q) T), pooled over the channels.
+    """
+    codes = [1.0 - 2.0 * c for c in ca_codes()]
+    sigma = params["noise_sigma"]
+    rate = params["sample_rate"]
+    threshold = params["threshold"] * sigma
+    per_ms = int(round(rate * 1e-3))
+    delays = rng.uniform(0.0, 1023.0, len(sats))
+    phases = rng.uniform(0.0, 1.0, len(sats))
+    amplitudes = [2.0 * sigma * math.sqrt(10 ** (s["cn0_dbhz"] / 10) / rate) for s in sats]
+    in_phase = np.zeros((length_ms, len(sats)))
+    quadrature = np.zeros((length_ms, len(sats)))
+    for block in range(length_ms):
+        t = (block * per_ms + np.arange(per_ms)) / rate
+        carriers, replicas = [], []
+        x = sigma * rng.standard_normal(per_ms)
+        for j, sat in enumerate(sats):
+            chips = CHIP_RATE * (t + sat["doppler_hz"] * t / CARRIER_HZ) - delays[j]
+            code = codes[sat["prn"] - 1][np.floor(chips).astype(np.int64) % 1023]
+            cycles = 2 * np.pi * ((IF_HZ + sat["doppler_hz"]) * t + phases[j])
+            x += amplitudes[j] * code * np.cos(cycles)
+            carriers.append(cycles)
+            replicas.append(code)
+        y = np.sign(x) * np.where(np.abs(x) > threshold, 3.0, 1.0)
+        for j in range(len(sats)):
+            in_phase[block, j] = np.sum(y * replicas[j] * np.cos(carriers[j]))
+            quadrature[block, j] = np.sum(y * replicas[j] * np.sin(carriers[j]))
+    # Pool the channels, removing the noise share of the squared mean of I
+    signal = np.mean(in_phase, axis=0) ** 2 - np.var(in_phase, axis=0) / length_ms
+    noise = np.mean(quadrature**2, axis=0)
+    return 10 * math.log10(float(np.mean(signal)) / (2.0 * float(np.mean(noise)) * 1e-3))
 
 
 def loop_response(kp, ki_ms, kf, dump_ms, run_ms, trials, rng):
@@ -234,7 +281,7 @@ def judge(name, unit, channels, dof_factor, thermal, thermal_nominal, thermal_di
     return verdict
 
 
-def analyse(files, pll_settle_ms, dll_settle_ms, seed):
+def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
     params, sats, _, _ = files[0][1]
     rng = np.random.default_rng(seed)
     dump_ms = int(params["dump_ms"])
@@ -248,6 +295,10 @@ def analyse(files, pll_settle_ms, dll_settle_ms, seed):
     effective = [effective_cn0(params, sats, i) for i in range(len(sats))]
     print(f"jitter_stats:   effective C/N0 after the 2-bit quantizer {min(effective):.2f} to "
           f"{max(effective):.2f} dB-Hz (nominal {cn0:.1f})")
+    if check_ms > 0:
+        checked = float_cn0(params, sats, check_ms, rng)
+        print(f"jitter_stats:   float correlation of {check_ms} ms of the same front end: "
+              f"{checked:.2f} dB-Hz over all channels")
 
     # Loop bandwidths, configured and discrete
     pll_kp = params["pll_k1"] * NCO_HZ
@@ -331,7 +382,9 @@ def main():
     parser.add_argument("files", nargs="+", help="error files of top_jitter runs")
     parser.add_argument("--pll-settle-ms", type=int, default=100)
     parser.add_argument("--dll-settle-ms", type=int, default=300)
-    parser.add_argument("--seed", type=int, default=1, help="seed of the loop model's noise")
+    parser.add_argument("--check-ms", type=int, default=400,
+                        help="length of the float correlation that checks the effective C/N0")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the models' noise")
     args = parser.parse_args()
 
     # Pool runs with the same level and loop settings
@@ -344,7 +397,8 @@ def main():
         groups[key].append((path, run))
     verdicts = []
     for key in sorted(groups, reverse=True):
-        verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms, args.seed)
+        verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms, args.check_ms,
+                            args.seed)
     if all(v == "pass" for v in verdicts):
         print("jitter_stats: PASSED")
         return 0
