@@ -794,7 +794,15 @@ Costas loop removed.
        all. Every soft bit must carry the sign of the bit the front end sent,
        with one Costas sign for the channel. The three other channels (35,
        40 and 45 dB-Hz) must publish a C/N0 estimate. Every dump, soft-bit
-       and measurement record bit-exact.
+       and measurement record bit-exact. Every channel pulls in with wide
+       lock settings (PLL 6,000, FLL 8,000, lock count 4). As a host would,
+       the test then commits each channel's own lock settings from the rule
+       of the loop processor document (Choosing the thresholds), taken at the
+       table row at or below the channel's C/N0 after the quantizer and the
+       other satellites: the level channels together once all three show
+       ``TrackPll``, the main channel with its 20 ms commit. The 35 dB-Hz
+       channel (34.25 dB-Hz, row 34) gets an FLL threshold above 8,192,
+       which the document allows only after the pull-in.
      - C/N0 within three standard deviations of the estimator's accuracy
        statement for the number of 1 ms dumps averaged, plus its 0.03 dB of
        rounding, around the configured level less the 0.55 dB of the 2-bit
@@ -847,9 +855,13 @@ Costas loop removed.
        assistance added to its proportional term (15.36 Hz). In ``make
        test`` it is a smoke run of 14 ms on three channels that checks the
        records and the arithmetic of the measurement but not the target.
+       The long runs of ``make jitter`` run without the reference model and
+       write the truth error of every measurement record, and
+       ``jitter_stats.py`` pools them (see Long tests).
      - smoke run: both jitters below three times the thermal figure. Long
-       run (``make jitter``): both within 20% of the thermal figure, with a
-       95% interval of the ratio no wider than ±10%
+       run (``make jitter``): the 95% interval of each jitter's ratio to the
+       thermal figure at the effective C/N0 lies within 0.8 to 1.2. An
+       interval that reaches past either bound is reported as not decided
    * - ``top_track_reset``
      - Two channels track, the block is reset in mid-tracking while rings
        write, a write to ``DFE_CONTROL`` is presented in the first clock after
@@ -1409,10 +1421,17 @@ Long tests
 ----------
 
 ``make jitter`` runs ``dv/scripts/jitter_run.sh``, outside the per-landing CI.
-It builds ``top_jitter``, runs its smoke pass, and then runs it for
-``JITTER_MS`` milliseconds (2,000 by default) at each level below, with
-``+jitter_long``, which turns on the target checks. Logs go to
-``build/jitter``.
+It builds ``top_jitter`` alone, runs its smoke pass (``JITTER_SMOKE=0``
+skips it when the build exists), and then runs the long runs of
+``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time (3 by default), each
+with ``nice -n 10`` and its own seed for the front-end noise and the host's
+service times. An entry of ``JITTER_RUNS`` is the level in dB-Hz, the number
+of satellites and optionally the run length in milliseconds (``JITTER_MS``
+otherwise). The long runs leave the reference model off, so the records are
+not compared with it there (the smoke pass compares them), which halves the
+processor time. Each run writes the truth error of every measurement record,
+and ``dv/scripts/jitter_stats.py`` pools the runs of each level and judges
+them. Logs and error files go to ``build/jitter``.
 
 .. list-table::
    :header-rows: 1
@@ -1420,34 +1439,57 @@ It builds ``top_jitter``, runs its smoke pass, and then runs it for
 
    * - Level
      - Channels
-     - Reason
+     - Setting
    * - 50 dB-Hz
-     - 2
-     - The cross-correlation of another C/A code at 50 dB-Hz adds about
-       0.065 N0 (two thirds of C/N0 divided by the chip rate) to every
-       other channel, so each more satellite at this level costs about
-       0.27 dB of effective C/N0. Two satellites keep it to 0.27 dB.
+     - 24
+     - 1 ms dumps, PLL 15.36 Hz with its 1 Hz FLL assistance, DLL 2 Hz,
+       1/2-chip spacing. Each satellite's signal is noise to the other
+       channels, so the thermal figures use each channel's effective C/N0
+       after the 2-bit quantizer (45.72 dB-Hz with 24 satellites), see below.
    * - 25 dB-Hz
      - 24
-     - Weak-signal mode with 20 ms dumps (weak loops of 5 Hz for the PLL and
-       2 Hz for the DLL). The satellites start at 40 dB-Hz with data bits,
-       the channels enter weak-signal mode at their first C/N0 estimate, and
-       after 100 ms every satellite drops to 25 dB-Hz. The measurement starts
-       after the settling time from the drop. Interference between the
-       satellites is negligible at this level.
+     - Weak-signal mode with 20 ms dumps (weak PLL coefficients 7,000 and
+       748, 5.39 Hz by the analog formula, weak DLL 2 Hz). The satellites
+       start at 40 dB-Hz with data bits, the channels enter weak-signal mode
+       at their first C/N0 estimate, and after 100 ms every satellite drops
+       to 25 dB-Hz. The effective C/N0 is 24.43 dB-Hz.
 
-The confidence of a jitter figure comes from the number of independent
-samples. The error of a loop of noise bandwidth B decorrelates in about
-1/(4 B), so a channel observed for T seconds gives about 4 B T of them, and
-the 95% interval of the measured standard deviation is ±1.96 / sqrt(2 N) of
-it for N samples in all. The ±10% interval that the long run requires needs
-N of at least 192: about 3.1 channel-seconds for the 15.36 Hz PLL and
-24 channel-seconds for the 2 Hz DLL. At about 4 s of simulation per
-millisecond of signal, the DLL figure at 50 dB-Hz on two channels needs about
-13 hours, and the run fails its confidence check when it is shorter. Two
-further effects count against the 20% at 50 dB-Hz: the 2-bit quantizer of the
-front-end model at one noise sigma costs 0.55 dB, and the second satellite
-0.27 dB, together about 10% of jitter.
+The effective C/N0 is computed from the front-end model's settings. The
+quantizer input (noise of sigma 1, thresholds at one sigma, every satellite)
+is taken as Gaussian, the 2-bit output (levels 1 and 3) as its linear part
+plus an uncorrelated distortion that is spread evenly over the band, and each
+other satellite adds its power times 2 / (3 R_c) to the noise density, the
+spectral separation of two rectangular-chip codes. The script checks the
+figure with a float correlation of the same front end (400 ms of every
+satellite's C/A code, the 2-bit quantizer, each channel correlated with its
+own truth code and carrier, C/N0 = E[I]^2 / (2 var(Q) T)).
+
+The error samples are independent only over the loop's correlation time. The
+script runs a floating-point model of the loop processor's filters (the
+proportional, integral and FLL assistance terms of the committed
+coefficients, each word applied 1/8 ms after its dump's closing epoch) on
+white discriminator noise, and takes from it the autocorrelation of the
+record errors. The samples of each channel are decimated to the lag past
+which that autocorrelation stays within 1/e (26 ms for the 15.36 Hz PLL,
+about 210 ms for the 2 Hz DLL, 58 ms for the weak PLL with 20 ms dumps). Each
+channel's errors are taken from its start on the truth, or from the drop to
+25 dB-Hz, after a settling time of 100 ms, and about the mean of those
+records. The error variance builds up from that start over the loop's time
+constant, and the mean and the remaining correlation take a share of the
+sum of squares. The same loop model, run from a zero state with the same
+record selection, gives the expectation and the variance of each channel's
+sum of squares in units of the stationary variance, and so both the
+estimate and its degrees of freedom (those of a chi-square of the same
+spread). The 95% interval of the jitter is that chi-square's. The rounding of
+the 1/1024 record fields is removed. On error series that the loop model
+itself produces at the thermal level, the script recovers the jitter of the
+discrete loop within its interval.
+
+The script also gives the noise bandwidth of the discrete loop, which
+exceeds the analog figure for the weak PLL (about 7.6 Hz against 5.39 Hz,
+because its loop gain times the 20 ms dump is not small), and the ratios
+against the nominal C/N0, for reference. The target uses the configured
+bandwidth and the effective C/N0.
 
 ``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
 acquisition test beyond the three-minute budget of a CI test. Mark it long when

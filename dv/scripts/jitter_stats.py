@@ -181,15 +181,13 @@ def loop_statistics(kp, ki_ms, kf, dump_ms, rng):
     rho = products / (length - np.arange(lags)) / variance
     # Error variance for discriminator noise of unit variance per dump of T is 2 B T
     bandwidth = variance / (2.0 * dump_ms * 1e-3)
-    return rho, bandwidth
+    return rho, bandwidth, variance
 
 
 def decimation(rho):
-    """Return the record step past which the correlation stays within 1/e, and its factor."""
+    """Return the record step past which the correlation stays within 1/e."""
     beyond = np.nonzero(np.abs(rho) > RHO_LIMIT)[0]
-    step = int(beyond[-1]) + 1 if beyond.size else 1
-    factor = 1.0 + 2.0 * sum(rho[m * step] ** 2 for m in range(1, len(rho) // step))
-    return step, factor
+    return int(beyond[-1]) + 1 if beyond.size else 1
 
 
 def pll_thermal(bandwidth, cn0_dbhz, dump_s):
@@ -202,54 +200,51 @@ def dll_thermal(bandwidth, cn0_dbhz, dump_s, spacing):
     return math.sqrt(bandwidth * spacing / (2 * cn0) * (1 + 2 / ((2 - spacing) * dump_s * cn0)))
 
 
-def padded(rho, count):
-    """Return the autocorrelation over count lags, zero past the modelled ones."""
-    lags = np.zeros(count)
-    known = min(count, len(rho))
-    lags[:known] = rho[:known]
-    return lags
+class LoopModel:
+    """Moments of the jitter statistic of one channel, from runs of the loop model.
 
-
-def mean_variance(rho, count):
-    """Return the variance of the mean of count records in units of the error variance."""
-    lags = padded(rho, count)
-    weights = (count - np.arange(count)).astype(float)
-    weights[1:] *= 2
-    return float(np.sum(weights * lags)) / count**2
-
-
-def mean_share(rho, count, picked):
-    """Return the expected share of the variance left in the picked samples about the run mean.
-
-    The mean is taken over all count records of a channel, the picked samples
-    are a decimated subset, and rho is the autocorrelation of the loop error
-    in records. The sum of squares of the picked samples about the mean has
-    the expectation sigma^2 times the returned sum.
+    Each channel's errors start from a known state at its origin (its start on
+    the truth, or the drop to the measured level), so their variance builds up
+    over the loop's time constant. The statistic is the sum of squares of the
+    picked records about the mean of the kept records. The model runs the
+    same statistic from a zero state, which gives its expectation and variance
+    in units of the stationary error variance.
     """
-    lags = padded(rho, count)
-    variance = mean_variance(rho, count)
-    offsets = np.arange(count)
-    share = 0.0
-    for k in picked:
-        covariance = float(np.sum(lags[np.abs(offsets - k)])) / count
-        share += 1.0 - 2.0 * covariance + variance
-    return share
+
+    def __init__(self, kp, ki_ms, kf, dump_ms, variance, rng):
+        self.gains = (kp, ki_ms, kf, dump_ms)
+        self.variance = variance
+        self.rng = rng
+        self.cache = {}
+
+    def moments(self, total, kept_from, step):
+        key = (total, kept_from, step)
+        if key not in self.cache:
+            kp, ki_ms, kf, dump_ms = self.gains
+            length = -(-total // dump_ms) * dump_ms
+            records = loop_response(kp, ki_ms, kf, dump_ms, length, 400, self.rng)[:total]
+            kept = records[kept_from:]
+            picked = kept[::step]
+            values = np.sum((picked - kept.mean(axis=0)) ** 2, axis=0) / self.variance
+            self.cache[key] = (float(values.mean()), float(values.var()))
+        return self.cache[key]
 
 
-def judge(name, unit, channels, dof_factor, thermal, thermal_nominal, thermal_discrete):
+def judge(name, unit, channels, thermal, thermal_nominal, thermal_discrete):
     """Print one figure with its 95% interval and return pass, fail or open.
 
-    channels holds, per channel and run, the picked samples, their sum of
-    squares about the channel's mean over all its records and the expected
-    share of sigma^2 that sum holds.
+    channels holds, per channel and run, the number of picked samples, their
+    sum of squares about the mean of the kept records, and the expectation
+    and variance of that sum in units of sigma^2 from the loop model. The
+    degrees of freedom are those of a chi-square with the same spread.
     """
-    count = sum(len(c["picked"]) for c in channels)
+    count = sum(c["picked"] for c in channels)
     square = sum(c["square"] for c in channels)
     share = sum(c["share"] for c in channels)
     if share <= 1.0:
         print(f"jitter_stats:   {name}: too few samples after the settling time, FAILED")
         return "fail"
-    dof = share / dof_factor
+    dof = 2.0 * share**2 / sum(c["share_variance"] for c in channels)
     variance = square / share - RESOLUTION**2 / 12
     measured = math.sqrt(max(variance, 0.0))
     low = measured * math.sqrt(dof / stats.chi2.ppf(0.975, dof))
@@ -273,11 +268,8 @@ def judge(name, unit, channels, dof_factor, thermal, thermal_nominal, thermal_di
 
     # Compare the spread of the channel means with the loop's noise, as a check on biases
     means = np.array([c["mean"] for c in channels])
-    expected = np.array([c["mean_variance"] for c in channels]) * measured**2
-    spread = float(np.sum((means - means.mean()) ** 2 / expected)) / max(len(means) - 1, 1)
     print(f"jitter_stats:   {name} channel means {means.mean():+.5f} {unit} on average, spread "
-          f"{np.sqrt(np.mean((means - means.mean()) ** 2)):.5f} {unit}, "
-          f"{spread:.2f} times the loop noise of a mean")
+          f"{np.sqrt(np.mean((means - means.mean()) ** 2)):.5f} {unit} rms")
     return verdict
 
 
@@ -306,22 +298,26 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
     fll_kf = params["fll_k1"] * NCO_HZ
     dll_kp = params["dll_k1"] / 8 * NCO_HZ
     dll_ki = params["dll_k2"] / 8192 * NCO_HZ
-    pll_rho, pll_discrete = loop_statistics(pll_kp, pll_ki, fll_kf, dump_ms, rng)
-    dll_rho, dll_discrete = loop_statistics(dll_kp, dll_ki, 0.0, dump_ms, rng)
-    pll_step, pll_factor = decimation(pll_rho)
-    dll_step, dll_factor = decimation(dll_rho)
+    pll_rho, pll_discrete, pll_variance = loop_statistics(pll_kp, pll_ki, fll_kf, dump_ms, rng)
+    dll_rho, dll_discrete, dll_variance = loop_statistics(dll_kp, dll_ki, 0.0, dump_ms, rng)
+    pll_step = decimation(pll_rho)
+    dll_step = decimation(dll_rho)
     print(f"jitter_stats:   PLL {params['pll_hz']:.2f} Hz configured, {pll_discrete:.2f} Hz for "
-          f"the discrete loop, decimated to every {pll_step} ms (factor {pll_factor:.3f})")
+          f"the discrete loop, decimated to every {pll_step} ms")
     print(f"jitter_stats:   DLL {params['dll_hz']:.2f} Hz configured, {dll_discrete:.2f} Hz for "
-          f"the discrete loop, decimated to every {dll_step} ms (factor {dll_factor:.3f})")
+          f"the discrete loop, decimated to every {dll_step} ms")
 
-    # Gather each channel's samples of each run after the settling times
+    pll_model = LoopModel(pll_kp, pll_ki, fll_kf, dump_ms, pll_variance, rng)
+    dll_model = LoopModel(dll_kp, dll_ki, 0.0, dump_ms, dll_variance, rng)
+
+    # Gather each channel's samples of each run after its origin and the settling time
     carrier, code = [], []
     unlocked, wrong_mode, span_ms = 0, 0, 0.0
     wanted_mode = 2 if dump_ms > 1 else 1
     for path, (run_params, run_sats, errors, complete) in files:
         if not complete:
             print(f"jitter_stats:   {path} was cut short, its samples up to the cut are used")
+
         # A weak-signal run drops to its level at measure_from less its settling time
         drop = run_params["measure_from"] - run_params["settle_ms"] * FE_PER_MS \
             if "measure_from" in run_params else -1
@@ -333,26 +329,28 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
             if not entries:
                 print(f"jitter_stats:   {path}: channel {channel} has no records")
                 continue
-            first = entries[0][1]
-            for settle, step, rho, values, column in (
-                    (pll_settle_ms, pll_step, pll_rho, carrier, 2),
-                    (dll_settle_ms, dll_step, dll_rho, code, 3)):
-                origin = max(first, drop) + settle * FE_PER_MS
-                kept = [e for e in entries if e[1] >= origin]
-                if len(kept) < 2 * step:
+            origin = max(entries[0][1], drop)
+            after = [e for e in entries if e[1] >= origin]
+            index = [round((e[1] - origin) / FE_PER_MS) for e in after]
+            if len(set(index)) != len(index) or (index and index[-1] + 1 != len(index)):
+                sys.exit(f"jitter_stats: {path}: channel {channel} records are not 1 ms apart")
+            for settle, step, model, values, column in (
+                    (pll_settle_ms, pll_step, pll_model, carrier, 2),
+                    (dll_settle_ms, dll_step, dll_model, code, 3)):
+                if len(after) < settle + 2:
                     continue
-                series = np.array([e[column] for e in kept])
-                index = [round((e[1] - origin) / FE_PER_MS) for e in kept]
-                picked = [i for i, position in enumerate(index) if position % step == 0]
-                mean = float(series.mean())
+                series = np.array([e[column] for e in after])
+                kept = series[settle:]
+                picked = kept[::step]
+                share, share_variance = model.moments(len(series), settle, step)
                 values.append({
-                    "picked": picked,
-                    "mean": mean,
-                    "square": float(np.sum((series[picked] - mean) ** 2)),
-                    "share": mean_share(rho, len(series), picked),
-                    "mean_variance": mean_variance(rho, len(series)),
+                    "picked": len(picked),
+                    "mean": float(kept.mean()),
+                    "square": float(np.sum((picked - kept.mean()) ** 2)),
+                    "share": share,
+                    "share_variance": share_variance,
                 })
-            late = [e for e in entries if e[1] >= max(first, drop) + pll_settle_ms * FE_PER_MS]
+            late = after[pll_settle_ms:]
             unlocked += sum(1 for e in late if not e[5])
             wrong_mode += sum(1 for e in late if e[4] != wanted_mode)
             if late:
@@ -363,12 +361,12 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
     mean_cn0 = 10 * math.log10(np.mean([10 ** (e / 10) for e in effective]))
     verdicts = []
     verdicts.append(judge(
-        "carrier phase", "cycle", carrier, pll_factor,
+        "carrier phase", "cycle", carrier,
         pll_thermal(params["pll_hz"], mean_cn0, dump_s),
         pll_thermal(params["pll_hz"], cn0, dump_s),
         pll_thermal(pll_discrete, mean_cn0, dump_s)))
     verdicts.append(judge(
-        "code", "chip", code, dll_factor,
+        "code", "chip", code,
         dll_thermal(params["dll_hz"], mean_cn0, dump_s, spacing),
         dll_thermal(params["dll_hz"], cn0, dump_s, spacing),
         dll_thermal(dll_discrete, mean_cn0, dump_s, spacing)))
@@ -381,7 +379,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("files", nargs="+", help="error files of top_jitter runs")
     parser.add_argument("--pll-settle-ms", type=int, default=100)
-    parser.add_argument("--dll-settle-ms", type=int, default=300)
+    parser.add_argument("--dll-settle-ms", type=int, default=100)
     parser.add_argument("--check-ms", type=int, default=400,
                         help="length of the float correlation that checks the effective C/N0")
     parser.add_argument("--seed", type=int, default=1, help="seed of the models' noise")

@@ -19,10 +19,27 @@ module tb_top_bitsync;
   localparam bit [15:0] GenSetup = 16'd1;
   localparam bit [15:0] GenLength = 16'd2;
   localparam bit [15:0] GenSplit = 16'd3;
+  localparam bit [15:0] GenLock = 16'd4;
   localparam real QuantizerLossDb = 0.55;
   localparam real ChipRate = 1.023e6;
   localparam real Sigmas = 3.0;
   localparam real RoundingDb = 0.03;
+
+  // Lock metrics in phase lock with 1 ms dumps, mean and standard deviation in 2^-16 cycle,
+  // from the loop processor document (Choosing the thresholds)
+  localparam int MetricRows = 6;
+  localparam real MetricCn0[MetricRows] = '{30.0, 34.0, 35.0, 40.0, 45.0, 50.0};
+  localparam real PllMean[MetricRows] = '{5873.0, 4018.0, 3568.0, 1928.0, 1069.0, 597.0};
+  localparam real PllSd[MetricRows] = '{1107.0, 839.0, 750.0, 388.0, 211.0, 118.0};
+  localparam real FllMean[MetricRows] = '{7298.0, 5525.0, 4964.0, 2694.0, 1489.0, 832.0};
+  localparam real FllSd[MetricRows] = '{1307.0, 1234.0, 1154.0, 635.0, 346.0, 193.0};
+  localparam real RuleSigmas = 2.5;
+  localparam int RuleLockCount = 16;
+  localparam int RulePllCap = 7000;
+  localparam int RuleCappedCount = 64;
+  localparam int PullInPll = 6000;
+  localparam int PullInFll = 8000;
+  localparam int PullInCount = 4;
 
   bul_tb_harness #(.MaxCycles(64'd12_000_000)) u_harness ();
 
@@ -171,6 +188,24 @@ module tb_top_bitsync;
     return cn0_dbhz - QuantizerLossDb - 10.0 * $log10(1.0 + 2.0 / 3.0 * interference);
   endfunction
 
+  // Apply the document's lock rule at the lowest tabulated C/N0 at or below a channel's own
+  function automatic void lock_rule(real cn0_dbhz, inout bul_loop_settings_t rule);
+    int row;
+    row = 0;
+    for (int r = 0; r < MetricRows; r++) if (MetricCn0[r] <= cn0_dbhz) row = r;
+    rule.pll_lock_threshold = int'($floor(PllMean[row] + RuleSigmas * PllSd[row] + 0.5));
+    rule.fll_lock_threshold = int'($floor(FllMean[row] + RuleSigmas * FllSd[row] + 0.5));
+    rule.lock_count = RuleLockCount;
+    if (rule.pll_lock_threshold > RulePllCap) begin
+      rule.pll_lock_threshold = RulePllCap;
+      rule.lock_count = RuleCappedCount;
+    end
+    $display(
+        "top_bitsync: lock rule at %.2f dB-Hz (table row %.0f dB-Hz): PLL %0d, FLL %0d, count %0d",
+        cn0_dbhz, MetricCn0[row], rule.pll_lock_threshold, rule.fll_lock_threshold,
+        rule.lock_count);
+  endfunction
+
   // Return the standard deviation in dB that the estimator's accuracy statement gives for
   // an exponential average over a number of 1 ms dumps
   function automatic real cn0_sigma(real cn0_dbhz, int dumps);
@@ -238,6 +273,8 @@ module tb_top_bitsync;
     longint now;
     bit [31:0] value;
     int bit_end;
+    int elapsed;
+    bit lock_committed;
     u_harness.wait_selected();
     @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd1101);
@@ -281,9 +318,9 @@ module tb_top_bitsync;
     settings.fll_hz = 10.0;
     settings.pll_hz = 18.0;
     settings.dll_hz = 1.0;
-    settings.pll_lock_threshold = 6000;
-    settings.fll_lock_threshold = 8000;
-    settings.lock_count = 4;
+    settings.pll_lock_threshold = PullInPll;
+    settings.fll_lock_threshold = PullInFll;
+    settings.lock_count = PullInCount;
     env.sample_count(now);
     main_start = env.aligned_start(main_sat, now + 2 * FeSamplesPerMs);
     write_channel(Main, main_sat, main_start, DumpLen1);
@@ -295,13 +332,45 @@ module tb_top_bitsync;
     $display("top_bitsync: main channel from sample %0d, data bits end on epochs %0d mod 20",
              main_start, bit_end);
 
-    // Commit 20 ms dumps inside a bit once the channel has bit sync
-    env.run_ms(LengthCommitMs);
+    // Pull in with wide lock settings, then commit each level channel's own settings once
+    // all of them track in PLL mode, as the rule asks where its FLL threshold lies above the
+    // noise mean
+    elapsed = 0;
+    lock_committed = 0;
+    while (elapsed < LengthCommitMs && !lock_committed) begin
+      int tracking;
+      env.run_ms(1);
+      elapsed++;
+      tracking = 0;
+      foreach (LevelChannel[level]) begin
+        axil.read(16'h8000 + 16'(LevelChannel[level] * 16), value);
+        if (value[1:0] == 2'(TrackPll)) tracking++;
+      end
+      if (tracking < Levels) continue;
+      foreach (LevelChannel[level]) begin
+        bul_loop_settings_t rule;
+        rule = settings;
+        lock_rule(effective_cn0(LevelCn0[level], level_sats[level]), rule);
+        env.write_loop(LevelChannel[level], rule);
+      end
+      axil.write(host.RegCommit, 32'(GenLock));
+      lock_committed = 1;
+      $display("top_bitsync: level channels in PLL mode at %0d ms, their lock settings committed",
+               elapsed);
+    end
+    env.check(lock_committed, $sformatf(
+              "the level channels were not all in PLL mode by %0d ms", LengthCommitMs));
+    if (elapsed < LengthCommitMs) env.run_ms(LengthCommitMs - elapsed);
+
+    // Commit 20 ms dumps inside a bit once the channel has bit sync, with the main
+    // channel's own lock settings
     axil.read(16'h8000 + 16'(Main * 16), value);
     $display("top_bitsync: CH_STATUS %08h before the coherent-length commit", value);
     env.check(value[6] && int'(value[12:8]) == bit_end, $sformatf(
               "CH_STATUS %08h, expected bit sync with bit edge %0d", value, bit_end));
     settings.dump_len = DumpLen20;
+    lock_rule(effective_cn0(MainCn0, main_sat), settings);
+    env.write_loop(Main, settings);
     axil.write(host.chan_reg(16'h2000, Main, 16'h00), env.control_word(1, 0, MainPrn, settings));
     env.sample_count(length_commit_sample);
     axil.write(host.RegCommit, 32'(GenLength));
