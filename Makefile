@@ -31,7 +31,7 @@ test:
 mutants:
 	@bash dv/scripts/mutants_run.sh
 
-# Long tracking jitter runs, outside CI; JITTER_MS sets the run length
+# Long tracking jitter runs, outside CI; JITTER_RUNS and JITTER_MS set the runs
 jitter:
 	@bash dv/scripts/jitter_run.sh
 

@@ -249,28 +249,30 @@ def judge(name, unit, channels, thermal, thermal_nominal, thermal_discrete):
     measured = math.sqrt(max(variance, 0.0))
     low = measured * math.sqrt(dof / stats.chi2.ppf(0.975, dof))
     high = measured * math.sqrt(dof / stats.chi2.ppf(0.025, dof))
-    ratio = measured / thermal
-    ratio_low, ratio_high = low / thermal, high / thermal
-    if ratio_low >= 1 - TARGET_SHARE and ratio_high <= 1 + TARGET_SHARE:
-        verdict = "pass"
-    elif ratio_high < 1 - TARGET_SHARE or ratio_low > 1 + TARGET_SHARE:
-        verdict = "fail"
-    else:
-        verdict = "open"
     print(f"jitter_stats:   {name} jitter {measured:.5f} {unit} (rounding removed), "
           f"95% interval {low:.5f} to {high:.5f}, from {count} decimated samples on "
           f"{len(channels)} channel runs, {dof:.0f} degrees of freedom")
-    print(f"jitter_stats:   {name} thermal {thermal:.5f} {unit} at the effective C/N0, ratio "
-          f"{ratio:.3f} (95% interval {ratio_low:.3f} to {ratio_high:.3f}), {verdict}")
-    print(f"jitter_stats:   {name} ratio {measured / thermal_nominal:.3f} against the nominal "
-          f"C/N0, {measured / thermal_discrete:.3f} against the discrete loop's bandwidth "
-          f"at the effective C/N0")
+    verdicts = {}
+    for label, figure in (("configured bandwidth", thermal),
+                          ("discrete loop's bandwidth", thermal_discrete)):
+        ratio, ratio_low, ratio_high = measured / figure, low / figure, high / figure
+        if ratio_low >= 1 - TARGET_SHARE and ratio_high <= 1 + TARGET_SHARE:
+            verdicts[label] = "pass"
+        elif ratio_high < 1 - TARGET_SHARE or ratio_low > 1 + TARGET_SHARE:
+            verdicts[label] = "fail"
+        else:
+            verdicts[label] = "open"
+        print(f"jitter_stats:   {name} thermal {figure:.5f} {unit} for the {label} at the "
+              f"effective C/N0, ratio {ratio:.3f} (95% interval {ratio_low:.3f} to "
+              f"{ratio_high:.3f}), {verdicts[label]}")
+    print(f"jitter_stats:   {name} ratio {measured / thermal_nominal:.3f} against the configured "
+          f"bandwidth at the nominal C/N0")
 
     # Compare the spread of the channel means with the loop's noise, as a check on biases
     means = np.array([c["mean"] for c in channels])
     print(f"jitter_stats:   {name} channel means {means.mean():+.5f} {unit} on average, spread "
           f"{np.sqrt(np.mean((means - means.mean()) ** 2)):.5f} {unit} rms")
-    return verdict
+    return verdicts["configured bandwidth"]
 
 
 def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
