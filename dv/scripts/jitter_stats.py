@@ -314,13 +314,16 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
 
     # Gather each channel's samples of each run after its origin and the settling time
     carrier, code = [], []
-    unlocked, wrong_mode, span_ms = 0, 0, 0.0
+    unlocked, wrong_mode, left_out, span_ms = 0, 0, 0, 0.0
     wanted_mode = 2 if dump_ms > 1 else 1
     for path, (run_params, run_sats, errors, complete) in files:
         if not complete:
             print(f"jitter_stats:   {path} was cut short, its samples up to the cut are used")
 
         # A weak-signal run drops to its level at measure_from less its settling time
+        if dump_ms > 1 and "measure_from" not in run_params:
+            print(f"jitter_stats:   {path} ended before the drop to its level, left out")
+            continue
         drop = run_params["measure_from"] - run_params["settle_ms"] * FE_PER_MS \
             if "measure_from" in run_params else -1
         by_channel = defaultdict(list)
@@ -333,6 +336,12 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
                 continue
             origin = max(entries[0][1], drop)
             after = [e for e in entries if e[1] >= origin]
+            first_kept = after[min(pll_settle_ms, len(after) - 1)] if after else None
+            if first_kept is None or first_kept[4] != wanted_mode:
+                print(f"jitter_stats:   {path}: channel {channel} is not in mode {wanted_mode} "
+                      f"after the settling time, left out")
+                left_out += 1
+                continue
             index = [round((e[1] - origin) / FE_PER_MS) for e in after]
             if len(set(index)) != len(index) or (index and index[-1] + 1 != len(index)):
                 sys.exit(f"jitter_stats: {path}: channel {channel} records are not 1 ms apart")
@@ -372,7 +381,7 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
         dll_thermal(params["dll_hz"], mean_cn0, dump_s, spacing),
         dll_thermal(params["dll_hz"], cn0, dump_s, spacing),
         dll_thermal(dll_discrete, mean_cn0, dump_s, spacing)))
-    if unlocked or wrong_mode:
+    if unlocked or wrong_mode or left_out:
         verdicts.append("fail")
     return verdicts
 
