@@ -150,16 +150,19 @@ Failing tests
      - Failure and reason
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
-       record equals the reference model. The channel enters PLL mode at
-       16 ms, loses lock at 44 ms, falls back to FLL pull-in, which clears
-       the C/N0 average, and is back in PLL mode only at 59 ms, so fewer
-       than the 64 dumps of a first estimate remain. The lock thresholds
-       (FLL 8,000, PLL 6,000, lock count 4) suit the 45 dB-Hz main channel.
-       At 35 dB-Hz the FLL metric of 1 ms dumps lies within about three of
-       its standard deviations of the threshold (estimated, the log does not
-       show which detector fell), so noise alone can end the lock. The test
-       needs lock settings for the lower levels or room for one loss of
-       lock, which has not been run.
+       record equals the reference model. Every channel now pulls in with
+       wide lock settings (PLL 6,000, FLL 8,000, lock count 4), and once the
+       three level channels show ``TrackPll`` (16 ms) the test commits each
+       one's settings from the rule of the loop processor document, at the
+       table row at or below its computed C/N0 after the quantizer and the
+       other satellites (channel 13 at 34.25 dB-Hz: PLL 6,116, FLL 8,610,
+       lock count 16). Channel 13 still falls back to FLL pull-in at 71 ms,
+       which clears the C/N0 average, where the rule expects a loss to noise
+       about once in 100,000 dumps. Channels 14 and 15 read 0.7 and 1.6 dB
+       below their computed levels, so channel 13 may sit nearer 33 dB-Hz,
+       and the test keeps the 10 Hz FLL assistance of the pull-in, which the
+       document's metric table does not include. Which detector fell is not
+       known. One seed was run.
    * - ``top_detection``
      - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
        trial's records equal the reference model and neither detects. In the

@@ -1022,8 +1022,13 @@ processor and the staged status were merged, and have not been run since.
        the front-end, host and search changes were merged. Since then
        (combined build, 1,055 s of processor time) every record is still
        bit-exact and channels 14 and 15 read 38.54 and 42.78 dB-Hz, but
-       channel 13 loses lock at 44 ms and publishes no C/N0 (see *Known
-       issues*).
+       channel 13 loses lock at 44 ms and publishes no C/N0. With the lock
+       settings of the threshold rule committed at 16 ms (own build, 485 s
+       of processor time) all 320 dump and soft-bit records and 359
+       measurements are bit-exact, the soft bits and commits pass, channels
+       14 and 15 read 38.54 and 42.78 dB-Hz, and channel 13 sets PLL lock
+       at 34 ms, falls back to FLL pull-in at 71 ms and publishes no C/N0
+       (see *Known issues*).
      - fails
    * - ``top_weak``
      - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
@@ -1159,9 +1164,11 @@ before the change, where one was made).
      - 92 ms
      - The first C/N0 estimate of the three level channels (PLL mode at
        about 16 ms plus 64 dumps) and the commits at 40 and 74 ms. Not
-       shortened. It fails (see *Known issues*), and its fix needs lock
-       settings for the lower levels or a longer run.
-     - 1,055 s
+       shortened or lengthened. The lock settings of the threshold rule are
+       committed after a pull-in with lock count 4, because a lock count of
+       16 from the start would delay PLL mode by about 12 ms and the first
+       estimate past the end of the run. It fails (see *Known issues*).
+     - 1,055 s, 485 s in its own build
    * - ``top_track``
      - 40 ms
      - FLL to PLL mode 8 ms and PLL lock 15 ms after the start, then the

@@ -342,7 +342,7 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
                       f"after the settling time, left out")
                 left_out += 1
                 continue
-            index = [round((e[1] - origin) / FE_PER_MS) for e in after]
+            index = [round((e[1] - after[0][1]) / FE_PER_MS) for e in after] if after else []
             if len(set(index)) != len(index) or (index and index[-1] + 1 != len(index)):
                 sys.exit(f"jitter_stats: {path}: channel {channel} records are not 1 ms apart")
             for settle, step, model, values, column in (
