@@ -222,7 +222,7 @@ class LoopModel:
         if key not in self.cache:
             kp, ki_ms, kf, dump_ms = self.gains
             length = -(-total // dump_ms) * dump_ms
-            records = loop_response(kp, ki_ms, kf, dump_ms, length, 400, self.rng)[:total]
+            records = loop_response(kp, ki_ms, kf, dump_ms, length, 2000, self.rng)[:total]
             kept = records[kept_from:]
             picked = kept[::step]
             values = np.sum((picked - kept.mean(axis=0)) ** 2, axis=0) / self.variance
@@ -275,7 +275,7 @@ def judge(name, unit, channels, thermal, thermal_nominal, thermal_discrete):
     return verdicts["configured bandwidth"]
 
 
-def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
+def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed):
     params, sats, _, _ = files[0][1]
     rng = np.random.default_rng(seed)
     dump_ms = int(params["dump_ms"])
@@ -290,7 +290,7 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
     print(f"jitter_stats:   effective C/N0 after the 2-bit quantizer {min(effective):.2f} to "
           f"{max(effective):.2f} dB-Hz (nominal {cn0:.1f})")
     if check_ms > 0:
-        checked = float_cn0(params, sats, check_ms, rng)
+        checked = float_cn0(params, sats, check_ms, np.random.default_rng(seed + 1))
         print(f"jitter_stats:   float correlation of {check_ms} ms of the same front end: "
               f"{checked:.2f} dB-Hz over all channels")
 
@@ -336,7 +336,8 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
                 continue
             origin = max(entries[0][1], drop)
             after = [e for e in entries if e[1] >= origin]
-            first_kept = after[min(pll_settle_ms, len(after) - 1)] if after else None
+            settle_first = weak_settle_ms if drop >= 0 else pll_settle_ms
+            first_kept = after[min(settle_first, len(after) - 1)] if after else None
             if first_kept is None or first_kept[4] != wanted_mode:
                 print(f"jitter_stats:   {path}: channel {channel} is not in mode {wanted_mode} "
                       f"after the settling time, left out")
@@ -345,9 +346,13 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
             index = [round((e[1] - after[0][1]) / FE_PER_MS) for e in after] if after else []
             if len(set(index)) != len(index) or (index and index[-1] + 1 != len(index)):
                 sys.exit(f"jitter_stats: {path}: channel {channel} records are not 1 ms apart")
+            # The loops have settled before a drop, which leaves only the build-up of
+            # the error variance, and the loop model covers it
+            pll_settle = weak_settle_ms if drop >= 0 else pll_settle_ms
+            dll_settle = weak_settle_ms if drop >= 0 else dll_settle_ms
             for settle, step, model, values, column in (
-                    (pll_settle_ms, pll_step, pll_model, carrier, 2),
-                    (dll_settle_ms, dll_step, dll_model, code, 3)):
+                    (pll_settle, pll_step, pll_model, carrier, 2),
+                    (dll_settle, dll_step, dll_model, code, 3)):
                 if len(after) < settle + 2:
                     continue
                 series = np.array([e[column] for e in after])
@@ -361,7 +366,7 @@ def analyse(files, pll_settle_ms, dll_settle_ms, check_ms, seed):
                     "share": share,
                     "share_variance": share_variance,
                 })
-            late = after[pll_settle_ms:]
+            late = after[settle_first:]
             unlocked += sum(1 for e in late if not e[5])
             wrong_mode += sum(1 for e in late if e[4] != wanted_mode)
             if late:
@@ -391,6 +396,8 @@ def main():
     parser.add_argument("files", nargs="+", help="error files of top_jitter runs")
     parser.add_argument("--pll-settle-ms", type=int, default=100)
     parser.add_argument("--dll-settle-ms", type=int, default=100)
+    parser.add_argument("--weak-settle-ms", type=int, default=20,
+                        help="settling time after the drop of a weak-signal run")
     parser.add_argument("--check-ms", type=int, default=400,
                         help="length of the float correlation that checks the effective C/N0")
     parser.add_argument("--seed", type=int, default=1, help="seed of the models' noise")
@@ -406,7 +413,8 @@ def main():
         groups[key].append((path, run))
     verdicts = []
     for key in sorted(groups, reverse=True):
-        verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms, args.check_ms,
+        verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms,
+                            args.weak_settle_ms, args.check_ms,
                             args.seed)
     if all(v == "pass" for v in verdicts):
         print("jitter_stats: PASSED")
