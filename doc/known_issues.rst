@@ -60,13 +60,25 @@ Targets not met or not measured
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
        was added. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
-     - ``make jitter`` measures carrier and code jitter against the
-       thermal-noise expressions, but a figure with a 95% interval of ±10%
-       needs about 3 channel-seconds for the 15 Hz PLL and 24 for the 2 Hz
-       DLL, which is hours to days of simulation at 50 dB-Hz, where only two
-       satellites can be used. Neither level has been measured to that
-       confidence. At 50 dB-Hz the 2-bit quantizer (0.55 dB) and the second
-       satellite (0.27 dB) already account for about 10% of the 20% margin.
+     - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
+       channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
+       pass skipped, it had passed on the same build just before). On the
+       shared machine each run got about a quarter of a core, and the runs
+       were stopped after 250 ms of signal (1,640 s of processor time each),
+       so ``jitter_stats.py`` pooled their error files up to that point
+       (3.5 channel-seconds at 50 dB-Hz, 6.2 at 25 dB-Hz after settling). No
+       figure is decided against the 20% bound (see the README for the
+       figures). The carrier jitter lies above the thermal figure at both
+       levels, at 25 dB-Hz by 21% to 57% (95% interval) against the
+       configured 5.39 Hz and by 2% to 33% against the 7.57 Hz that the
+       same coefficients give with 20 ms dumps (see Weak-signal PLL
+       coefficients below). The code intervals are ±30%, far too wide. The
+       effective C/N0 counts the 2-bit quantizer and the other satellites
+       but not the DFE, and the C/N0 estimates of ``top_bitsync`` read 0.7
+       and 1.6 dB below those computed levels, which may explain part of the
+       excess. A ±10% interval needs about 7 channel-seconds for the PLL and
+       55 for the 2 Hz DLL at 50 dB-Hz, and 14 and 50 at 25 dB-Hz, which is
+       several hours of three parallel runs on an idle machine.
        ``top_jitter`` in ``make test`` is a smoke run.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
@@ -318,6 +330,20 @@ Tracking
      - Reassignment of a channel in weak-signal mode and random commits on
        weak-signal channels (design review findings 1 and 4) are tested in
        the unit tests only.
+   * - Weak-signal PLL coefficients
+     - ``top_jitter`` (and ``top_weak``) set the weak PLL from the analog
+       coefficient table for 5 Hz (7,000 and 748). With 20 ms dumps these
+       give a noise bandwidth of 7.57 Hz with the 1 Hz FLL assistance
+       against 5.39 Hz by the analog formula (float loop model of
+       ``jitter_stats.py``), and the weak 2 Hz DLL gives 2.24 Hz. The loop
+       processor document now gives design bandwidths for 20 ms dumps, and
+       the tests have not been changed to them.
+   * - Long jitter runs without the model
+     - The long runs of ``make jitter`` leave the reference model off, so
+       their records are not compared with the model. The gain in processor
+       time was not measured. The effective C/N0 of the figures is computed, and checked by a
+       float correlation of the front end (45.67 against 45.72 dB-Hz and
+       24.64 against 24.43 dB-Hz over 400 ms), not measured in the block.
    * - Carrier Doppler mean limit of ``top_track``
      - ``top_track`` checks the mean of 8 carrier words against 1.5 Hz. For
        its loops the standard deviation of that mean is about 0.88 Hz, so the

@@ -1050,10 +1050,17 @@ processor and the staged status were merged, and have not been run since.
        4.3 kHz over 20 epochs.
      - fails (see below)
    * - ``top_jitter``
-     - Smoke run in the combined build: 30 dumps and 35 measurements
-       bit-exact, carrier jitter 0.49 and code jitter 0.09 of the thermal
-       figure over 17 records, far too few to judge the target. ``make
-       jitter`` has not been run to its end.
+     - Smoke run in its own build (88 s of processor time): 30 dumps and
+       35 measurements bit-exact, carrier jitter 0.49 and code jitter 0.12 of
+       the thermal figure over 17 records, far too few to judge the target.
+       ``make jitter`` with one 50 dB-Hz and two 25 dB-Hz runs of 24
+       channels was stopped after 250 ms of signal (1,640 s of processor
+       time each). Carrier jitter 0.00397 cycle at 50 dB-Hz (ratio 1.07 to
+       1.42, 95%) and 0.03161 cycle at 25 dB-Hz (ratio 1.21 to 1.57 against
+       the configured bandwidth, 1.02 to 1.33 against the discrete loop's),
+       code jitter 0.00356 and 0.04913 chip (ratios 0.74 to 1.34 and 0.86 to
+       1.31). No channel left its mode or lock after settling. The target is
+       not decided at either level (see *Known issues*).
      - passes
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
@@ -1435,8 +1442,7 @@ with ``nice -n 10`` and its own seed for the front-end noise and the host's
 service times. An entry of ``JITTER_RUNS`` is the level in dB-Hz, the number
 of satellites and optionally the run length in milliseconds (``JITTER_MS``
 otherwise). The long runs leave the reference model off, so the records are
-not compared with it there (the smoke pass compares them), which halves the
-processor time. Each run writes the truth error of every measurement record,
+not compared with it there (the smoke pass compares them). Each run writes the truth error of every measurement record,
 and ``dv/scripts/jitter_stats.py`` pools the runs of each level and judges
 them. Logs and error files go to ``build/jitter``.
 
