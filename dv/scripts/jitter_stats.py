@@ -1,16 +1,5 @@
 #!/usr/bin/env python3
-"""Pool the error samples of long top_jitter runs and judge them against the thermal jitter.
-
-Each file holds the truth errors of every measurement record of one run, written
-by top_jitter with +jitter_errors. Runs with the same level and loop settings are
-pooled. The samples of each channel are taken after the settling time, their
-mean is removed, and they are decimated to the correlation time of the loop,
-which a floating-point model of the loop processor's filters gives. The 95%
-interval of the jitter comes from the chi-square distribution of the pooled,
-decimated samples, with the degrees of freedom reduced by the correlation
-left at the decimation step. The thermal figures use the effective C/N0 of
-each channel after the 2-bit quantizer, computed from the front-end settings.
-"""
+"""Pooled jitter figures of long top_jitter runs."""
 
 import argparse
 import math
