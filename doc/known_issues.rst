@@ -61,13 +61,25 @@ Targets not met or not measured
        it by 0.32 ns before, on a fanout that buffering removes. The whole
        design gives -252.78 ns, -25.29 ns after buffering. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
-     - ``make jitter`` measures carrier and code jitter against the
-       thermal-noise expressions, but a figure with a 95% interval of ±10%
-       needs about 3 channel-seconds for the 15 Hz PLL and 24 for the 2 Hz
-       DLL, which is hours to days of simulation at 50 dB-Hz, where only two
-       satellites can be used. Neither level has been measured to that
-       confidence. At 50 dB-Hz the 2-bit quantizer (0.55 dB) and the second
-       satellite (0.27 dB) already account for about 10% of the 20% margin.
+     - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
+       channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
+       pass skipped, it had passed on the same build just before). On the
+       shared machine each run got about a quarter of a core, and the runs
+       were stopped after 250 ms of signal (1,640 s of processor time each),
+       so ``jitter_stats.py`` pooled their error files up to that point
+       (3.5 channel-seconds at 50 dB-Hz, 6.2 at 25 dB-Hz after settling). No
+       figure is decided against the 20% bound (see the README for the
+       figures). The carrier jitter lies above the thermal figure at both
+       levels, at 25 dB-Hz by 21% to 57% (95% interval) against the
+       configured 5.39 Hz and by 2% to 33% against the 7.57 Hz that the
+       same coefficients give with 20 ms dumps (see Weak-signal PLL
+       coefficients below). The code intervals are ±30%, far too wide. The
+       effective C/N0 counts the 2-bit quantizer and the other satellites
+       but not the DFE, and the C/N0 estimates of ``top_bitsync`` read 0.7
+       and 1.6 dB below those computed levels, which may explain part of the
+       excess. A ±10% interval needs about 7 channel-seconds for the PLL and
+       55 for the 2 Hz DLL at 50 dB-Hz, and 14 and 50 at 25 dB-Hz, which is
+       several hours of three parallel runs on an idle machine.
        ``top_jitter`` in ``make test`` is a smoke run.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
@@ -209,17 +221,19 @@ Failing tests
      - Failure and reason
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
-       record equals the reference model. The channel enters PLL mode at
-       16 ms, loses lock at 44 ms, falls back to FLL pull-in, which clears
-       the C/N0 average, and is back in PLL mode only at 59 ms, so fewer
-       than the 64 dumps of a first estimate remain. The lock thresholds
-       (FLL 8,000, PLL 6,000, lock count 4) suit the 45 dB-Hz main channel.
-       With them ``dv/scripts/lock_metrics.py`` gives one loss of lock to
-       noise every 0.33 s at the channel's effective 34.2 dB-Hz, mostly from
-       the FLL metric, which lies only 2.1 of its standard deviations below
-       its threshold. The loop processor document now gives a rule for the
-       lock settings (Lock detectors and mode), which gives 6,114, 8,612 and
-       16 for this channel. The test change has not been run.
+       record equals the reference model. Every channel now pulls in with
+       wide lock settings (PLL 6,000, FLL 8,000, lock count 4), and once the
+       three level channels show ``TrackPll`` (16 ms) the test commits each
+       one's settings from the rule of the loop processor document, at the
+       table row at or below its computed C/N0 after the quantizer and the
+       other satellites (channel 13 at 34.25 dB-Hz: PLL 6,116, FLL 8,610,
+       lock count 16). Channel 13 still falls back to FLL pull-in at 71 ms,
+       which clears the C/N0 average, where the rule expects a loss to noise
+       about once in 100,000 dumps. Channels 14 and 15 read 0.7 and 1.6 dB
+       below their computed levels, so channel 13 may sit nearer 33 dB-Hz,
+       and the test keeps the 10 Hz FLL assistance of the pull-in, which the
+       document's metric table does not include. Which detector fell is not
+       known. One seed was run.
    * - ``top_detection``
      - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
        trial's records equal the reference model and neither detects. In the
@@ -406,6 +420,20 @@ Tracking
      - Reassignment of a channel in weak-signal mode and random commits on
        weak-signal channels (design review findings 1 and 4) are tested in
        the unit tests only.
+   * - Weak-signal PLL coefficients
+     - ``top_jitter`` (and ``top_weak``) set the weak PLL from the analog
+       coefficient table for 5 Hz (7,000 and 748). With 20 ms dumps these
+       give a noise bandwidth of 7.57 Hz with the 1 Hz FLL assistance
+       against 5.39 Hz by the analog formula (float loop model of
+       ``jitter_stats.py``), and the weak 2 Hz DLL gives 2.24 Hz. The loop
+       processor document now gives design bandwidths for 20 ms dumps, and
+       the tests have not been changed to them.
+   * - Long jitter runs without the model
+     - The long runs of ``make jitter`` leave the reference model off, so
+       their records are not compared with the model. The gain in processor
+       time was not measured. The effective C/N0 of the figures is computed, and checked by a
+       float correlation of the front end (45.67 against 45.72 dB-Hz and
+       24.64 against 24.43 dB-Hz over 400 ms), not measured in the block.
    * - Carrier Doppler mean limit of ``top_track``
      - ``top_track`` checks the mean of 8 carrier words against 1.5 Hz. For
        its loops the standard deviation of that mean is about 0.88 Hz, so the
