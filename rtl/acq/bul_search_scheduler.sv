@@ -17,13 +17,19 @@ module bul_search_scheduler
     output logic     active_o,
 
     // Search bank (the cold and assisted fields are read by the planner)
-    input  search_cfg_t                 search_cfg_i,
-    input  assist_entry_t [NumPrns-1:0] assist_i,
-    input  logic          [   GenW-1:0] search_generation_i,
-    output logic                        search_take_o,
+    input  search_cfg_t                  search_cfg_i,
+    input  assist_entry_t  [NumPrns-1:0] assist_i,
+    input  logic           [   GenW-1:0] search_generation_i,
+    output logic                         search_take_o,
+    // Active data-bit table, entry valid two clocks after the read
+    output logic                         databit_read_o,
+    output logic           [   PrnW-1:0] databit_prn_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  databit_entry_t               databit_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only the ms count of the time status is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  time_status_t                time_status_i,
+    input  time_status_t                 time_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Capture buffer ownership and the channel latch
@@ -917,5 +923,9 @@ module bul_search_scheduler
               clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(SchedResultValidKnown, result_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(SchedOpValidKnown, dp_op_valid_o, clk_i, rst_ni)
+
+  // Data bits are not read yet
+  assign databit_read_o = 1'b0;
+  assign databit_prn_o  = '0;
 
 endmodule

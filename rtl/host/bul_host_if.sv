@@ -110,6 +110,11 @@ module bul_host_if
     output assist_entry_t  [    NumPrns-1:0] assist_o,
     output logic           [       GenW-1:0] search_generation_o,
     input  logic                             search_take_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                             databit_read_i,
+    input  logic           [       PrnW-1:0] databit_prn_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output databit_entry_t                   databit_entry_o,
     output logic                             cmd_valid_o,
     input  logic                             cmd_ready_i,
     output command_t                         cmd_o,
@@ -636,5 +641,8 @@ module bul_host_if
   `BUL_ASSERT(OneRegisterOwner, $onehot0(rd_hit), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
+
+  // Data-bit table is not built yet
+  assign databit_entry_o = '0;
 
 endmodule

@@ -380,6 +380,14 @@ package bul_pkg;
     logic [CellW-1:0] code_half_width;
   } assist_entry_t;
 
+  // Host data bits of one PRN for wipe-off in high-sensitivity search
+  typedef struct packed {
+    logic [31:0] edge_ms;  // receiver ms in which bit 0 starts
+    logic [CellW-1:0] edge_sample;  // acquisition sample of that ms
+    logic [5:0] bit_count;  // bits held, 0 to 32
+    logic [31:0] signs;  // bit j negates data bit j
+  } databit_entry_t;
+
   typedef struct packed {
     logic [15:0] threshold_factor;  // Q8.8
     logic [15:0] fine_step_hz;

@@ -184,6 +184,9 @@ module bul_baseband
   assist_entry_t [NumPrns-1:0] assist;
   logic [GenW-1:0] search_generation;
   logic search_take;
+  logic databit_read;
+  logic [PrnW-1:0] databit_prn;
+  databit_entry_t databit_entry;
   logic result_valid;
   logic result_ready;
   result_record_t result;
@@ -393,6 +396,9 @@ module bul_baseband
       .assist_i            (assist),
       .search_generation_i (search_generation),
       .search_take_o       (search_take),
+      .databit_read_o      (databit_read),
+      .databit_prn_o       (databit_prn),
+      .databit_entry_i     (databit_entry),
       .time_status_i       (time_status),
       .region_status_i     (region_status),
       .capture_done_i      (capture_done),
@@ -597,6 +603,9 @@ module bul_baseband
       .assist_o                  (assist),
       .search_generation_o       (search_generation),
       .search_take_i             (search_take),
+      .databit_read_i            (databit_read),
+      .databit_prn_i             (databit_prn),
+      .databit_entry_o           (databit_entry),
       .cmd_valid_o               (cmd_valid),
       .cmd_ready_i               (cmd_ready),
       .cmd_o                     (command),
