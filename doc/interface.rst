@@ -127,6 +127,8 @@ Base     Block
 0x0900   Search bank, active, read-only
 0x1000   Assistance table, shadow, 0x10 bytes per PRN
 0x1400   Assistance table, active, read-only
+0x1800   Data-bit table, shadow, 0x10 bytes per PRN
+0x1C00   Data-bit table, active, read-only
 0x2000   Channel shadow banks, 0x80 bytes per channel
 0x4000   Channel pending banks, read-only
 0x6000   Channel active banks, read-only

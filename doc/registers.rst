@@ -240,8 +240,8 @@ behaviour is described in bul_host_if under Rings.
 Search bank (0x0800 shadow, 0x0900 active)
 ==========================================
 
-The search bank is the search parameters below plus the 32 assistance entries.
-A write to any of them marks the search bank dirty.
+The search bank is the search parameters below plus the 32 assistance entries
+and the 32 data-bit entries. A write to any of them marks the search bank dirty.
 
 .. csv-table::
    :header: "offset", "name", "type", "bits", "reset", "description"
@@ -271,6 +271,25 @@ Entry p (0 to 31) is for PRN p + 1. The active entries at 0x1400 are RO.
    "+0x0", "ASSIST_DOPPLER", "RW", "31:0", "00000000", "``doppler_center_hz`` [15:0] signed, ``doppler_half_width_hz`` [31:16]"
    "+0x4", "ASSIST_CODE", "RW", "26:0", "00000000", "``code_center`` [10:0], ``code_half_width`` [26:16], code cells"
    "+0x8", "ASSIST_ENABLE", "RW", "0", "0", "``enable``"
+
+Data-bit entries (0x1800 + 0x10 p shadow, 0x1C00 + 0x10 p active)
+-----------------------------------------------------------------
+
+Entry p (0 to 31) holds the host data bits of PRN p + 1 for a coherent length
+above 20 ms. The fields and the rule that places the bits on the samples of a
+span are given in the interface specification under Data bits for
+high-sensitivity search. The active entries at 0x1C00 are RO, and every entry
+resets to zero.
+
+.. csv-table::
+   :header: "offset", "name", "type", "bits", "reset", "description"
+   :widths: 8, 20, 6, 8, 12, 46
+
+   "+0x0", "DATABIT_EDGE_MS", "RW", "31:0", "00000000", "``edge_ms``, receiver ms in which bit 0 starts"
+   "+0x4", "DATABIT_EDGE", "RW", "21:0", "000000", "``edge_sample`` [10:0], acquisition sample of that ms, ``bit_count`` [21:16], bits held"
+   "+0x8", "DATABIT_SIGNS", "RW", "31:0", "00000000", "``signs``, bit j negates data bit j"
+
+A ``bit_count`` above 32 is written as 32, so the register reads back 32.
 
 Channel banks (0x2000 shadow, 0x4000 pending, 0x6000 active, + 0x80 c)
 ======================================================================

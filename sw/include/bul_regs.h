@@ -205,6 +205,18 @@
 #define BUL_ASSIST_CODE_HALF_SHIFT     16
 #define BUL_ASSIST_CODE_HALF_MASK      0x07FF0000u
 
+/* Data-bit entries, entry p is PRN p + 1 */
+#define BUL_DATABIT_SHADOW(p)      (0x1800u + 0x10u * (p))
+#define BUL_DATABIT_ACTIVE(p)      (0x1C00u + 0x10u * (p))
+#define BUL_DATABIT_EDGE_MS        0x0u
+#define BUL_DATABIT_EDGE           0x4u
+#define BUL_DATABIT_SIGNS          0x8u
+
+#define BUL_DATABIT_EDGE_SAMPLE_MASK   0x000007FFu
+#define BUL_DATABIT_BIT_COUNT_SHIFT    16
+#define BUL_DATABIT_BIT_COUNT_MASK     0x003F0000u
+#define BUL_DATABIT_MAX_BITS           32u
+
 /* Channel banks */
 #define BUL_NUM_CHANNELS           24u
 #define BUL_CH_SHADOW(c)           (0x2000u + 0x80u * (c))
@@ -289,6 +301,7 @@
 #define BUL_RESULT_BUS_ERROR       0x05u
 #define BUL_RESULT_CROSS_REJECTED  0x06u
 #define BUL_RESULT_NOT_CONFIRMED   0x07u
+#define BUL_RESULT_DATA_BITS_MISSING 0x08u
 
 /*
  * Records are 64 bytes in little-endian host memory. The bit fields below
