@@ -48,6 +48,7 @@ rtl/host/bul_host_axi_arbiter.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_banks.sv
 rtl/host/bul_host_capture_out.sv
+rtl/host/bul_host_databits.sv
 rtl/host/bul_host_cmd_reader.sv
 rtl/host/bul_host_if.sv
 rtl/host/bul_host_meas_packer.sv

@@ -34,6 +34,8 @@ module bul_host_banks
     output logic          [   GenW-1:0] search_generation_o,
     input  logic                        search_take_i,
     input  logic                        search_active_i,
+    output logic                        search_commit_o,
+    output logic                        search_taken_o,
 
     input  logic                       handoff_valid_i,
     output logic                       handoff_ready_o,
@@ -54,6 +56,7 @@ module bul_host_banks
   localparam logic [3:0] SearchCheck = 4'd8;
   localparam logic [3:0] SearchVerify = 4'd9;
   localparam logic [1:0] AssistWords = 2'd3;
+  localparam logic [1:0] DatabitWords = 2'd3;
   localparam logic [ChanW-1:0] ChanCount = ChanW'(NumChannels);
   localparam int unsigned ChanSlots = 21;
   localparam int unsigned SearchSlots = 10;
@@ -287,6 +290,9 @@ module bul_host_banks
   function automatic logic assist_write(logic [AxilAddrW-1:0] addr);
     return addr[1:0] == 2'b00 && addr[15:9] == 7'h08 && addr[3:2] < AssistWords;
   endfunction
+  function automatic logic databit_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:9] == 7'h0C && addr[3:2] < DatabitWords;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write selects. The slave holds the write address and data for at least
@@ -300,6 +306,7 @@ module bul_host_banks
   logic [SearchSlots-1:0]                wr_search_word_sel_q;
   logic [    NumPrns-1:0]                wr_assist_sel_q;
   logic [AssistWords-1:0]                wr_assist_word_sel_q;
+  logic                                  wr_databit_sel_q;
   logic                                  wr_commit_sel_q;
   logic                                  wr_refused_sel_q;
   logic [       GenW-1:0]                wr_gen_q;
@@ -324,6 +331,7 @@ module bul_host_banks
       wr_search_word_sel_q <= '0;
       wr_assist_sel_q      <= '0;
       wr_assist_word_sel_q <= '0;
+      wr_databit_sel_q     <= 1'b0;
       wr_commit_sel_q      <= 1'b0;
       wr_refused_sel_q     <= 1'b0;
       wr_gen_q             <= '0;
@@ -346,6 +354,7 @@ module bul_host_banks
         for (int unsigned w = 0; w < AssistWords; w++) begin
           wr_assist_word_sel_q[w] <= aw_addr_i[3:2] == 2'(w);
         end
+        wr_databit_sel_q <= databit_write(aw_addr_i);
         wr_commit_sel_q  <= aw_addr_i == AddrCommit;
         wr_refused_sel_q <= aw_addr_i == AddrCommitRefused;
       end
@@ -553,7 +562,7 @@ module bul_host_banks
     end else begin
       search_shadow_q <= search_shadow_d;
       assist_shadow_q <= assist_shadow_d;
-      if (wr_search || wr_assist != '0) begin
+      if (wr_search || wr_assist != '0 || (reg_wr_i && wr_databit_sel_q)) begin
         search_dirty_q <= 1'b1;
       end
       if (search_take_i && search_pending_valid_q) begin
@@ -791,6 +800,10 @@ module bul_host_banks
   assign assist_o                  = assist_active_q;
   assign search_generation_o       = search_active_gen_q;
   assign commit_refused_o          = |refuse;
+
+  // The data-bit table follows the search bank's commit and take
+  assign search_commit_o           = commit && search_dirty_q;
+  assign search_taken_o            = search_take_i && search_pending_valid_q;
 
   // Accept handoffs whenever out of reset
   logic handoff_enable_q;

@@ -3,6 +3,7 @@ rtl/pkg/bul_pkg.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_regs.sv
 rtl/host/bul_host_banks.sv
+rtl/host/bul_host_databits.sv
 rtl/host/bul_host_record_fifo.sv
 rtl/host/bul_host_ring_writer.sv
 rtl/host/bul_host_cmd_reader.sv

@@ -119,6 +119,9 @@ module tb_host_if;
   assist_entry_t  [    NumPrns-1:0]           assist;
   logic           [       GenW-1:0]           search_generation;
   logic                                       search_take = 1'b0;
+  logic                                       databit_read = 1'b0;
+  logic           [       PrnW-1:0]           databit_prn = '0;
+  databit_entry_t                             databit_entry;
   logic                                       cmd_valid;
   logic                                       cmd_ready = 1'b0;
   command_t                                   command;
@@ -252,6 +255,9 @@ module tb_host_if;
       .assist_o                  (assist),
       .search_generation_o       (search_generation),
       .search_take_i             (search_take),
+      .databit_read_i            (databit_read),
+      .databit_prn_i             (databit_prn),
+      .databit_entry_o           (databit_entry),
       .cmd_valid_o               (cmd_valid),
       .cmd_ready_i               (cmd_ready),
       .cmd_o                     (command),
@@ -380,6 +386,7 @@ module tb_host_if;
   };
   const logic [31:0] NotchMask[2] = '{32'h000F_0F03, 32'hFFFF_FFFF};
   const logic [31:0] AssistMask[3] = '{32'hFFFF_FFFF, 32'h07FF_07FF, 32'h1};
+  const logic [31:0] DatabitMask[3] = '{32'hFFFF_FFFF, 32'h003F_07FF, 32'hFFFF_FFFF};
 
   logic [31:0] m_shadow[NumChannels][ChanWords];
   logic [31:0] m_pending[NumChannels][ChanWords];
@@ -403,6 +410,9 @@ module tb_host_if;
   logic [31:0] m_ashadow[NumPrns][3];
   logic [31:0] m_apending[NumPrns][3];
   logic [31:0] m_aactive[NumPrns][3];
+  logic [31:0] m_dshadow[NumPrns][3];
+  logic [31:0] m_dpending[NumPrns][3];
+  logic [31:0] m_dactive[NumPrns][3];
   logic m_sdirty;
   logic m_spvalid;
   logic [15:0] m_spgen;
@@ -421,6 +431,9 @@ module tb_host_if;
   logic [1:0] m_expect_region_value;
   int commit_apply_coincidences = 0;
   int commit_take_coincidences = 0;
+  int databit_writes = 0;
+  int databit_port_reads = 0;
+  int databit_take_reads = 0;
   int commit_refusals = 0;
 
   function automatic void model_reset();
@@ -457,6 +470,9 @@ module tb_host_if;
         m_ashadow[p][w]  = '0;
         m_apending[p][w] = '0;
         m_aactive[p][w]  = '0;
+        m_dshadow[p][w]  = '0;
+        m_dpending[p][w] = '0;
+        m_dactive[p][w]  = '0;
       end
     end
     m_sdirty = 1'b0;
@@ -546,6 +562,8 @@ module tb_host_if;
     KindSearchActive,
     KindAssistShadow,
     KindAssistActive,
+    KindDatabitShadow,
+    KindDatabitActive,
     KindChanShadow,
     KindChanPending,
     KindChanActive,
@@ -569,6 +587,8 @@ module tb_host_if;
     if ((a >= 'h900 && a <= 'h914) || a == 'h920 || a == 'h924) return KindSearchActive;
     if (a >= 'h1000 && a < 'h1200 && (a % 16) <= 8) return KindAssistShadow;
     if (a >= 'h1400 && a < 'h1600 && (a % 16) <= 8) return KindAssistActive;
+    if (a >= 'h1800 && a < 'h1A00 && (a % 16) <= 8) return KindDatabitShadow;
+    if (a >= 'h1C00 && a < 'h1E00 && (a % 16) <= 8) return KindDatabitActive;
     if (a >= 'h2000 && a < 'h2C00 && ((a % 128) <= 'h30 || ((a % 128) >= 'h40 && (a % 128) <= 'h50)))
       return KindChanShadow;
     if (a >= 'h4000 && a < 'h4C00 && ((a % 128) <= 'h38 || ((a % 128) >= 'h40 && (a % 128) <= 'h50)))
@@ -668,6 +688,8 @@ module tb_host_if;
       KindSearchActive: data = (a == 'h914) ? 32'(m_sagen) : m_sactive[(a-'h900)/4];
       KindAssistShadow: data = m_ashadow[(a-'h1000)/16][(a%16)/4];
       KindAssistActive: data = m_aactive[(a-'h1400)/16][(a%16)/4];
+      KindDatabitShadow: data = m_dshadow[(a-'h1800)/16][(a%16)/4];
+      KindDatabitActive: data = m_dactive[(a-'h1C00)/16][(a%16)/4];
       KindChanShadow: data = m_shadow[(a-'h2000)/128][(a%128)/4];
       KindChanPending: begin
         c = (a - 'h4000) / 128;
@@ -778,6 +800,21 @@ module tb_host_if;
   bit check_irq_pin = 1'b0;
   logic m_irq_expected = 1'b0;
   event aw_accepted;
+
+  // Data-bit read port: each read is due two clocks after it and the entry
+  // holds until the next one
+  longint databit_due[$];
+  databit_entry_t databit_want[$];
+  databit_entry_t m_dport = '0;
+
+  function automatic databit_entry_t databit_from_words(logic [31:0] words[3]);
+    databit_entry_t e;
+    e.edge_ms     = words[0];
+    e.edge_sample = words[1][10:0];
+    e.bit_count   = words[1][21:16];
+    e.signs       = words[2];
+    return e;
+  endfunction
 
   function automatic void check_outputs();
     for (int c = 0; c < NumChannels; c++) begin
@@ -932,6 +969,7 @@ module tb_host_if;
     if (search_take && m_spvalid) begin
       m_sactive = m_spending;
       m_aactive = m_apending;
+      m_dactive = m_dpending;
       m_sagen   = m_spgen;
       m_spvalid = 1'b0;
       if (commit_now && m_sdirty) commit_take_coincidences++;
@@ -986,6 +1024,15 @@ module tb_host_if;
           m_ashadow[p][w] = strobe_merge(m_ashadow[p][w], m_w_data, m_w_strb, AssistMask[w]);
           m_sdirty = 1'b1;
         end
+        KindDatabitShadow: begin
+          int p = (a - 'h1800) / 16;
+          int w = (a % 16) / 4;
+          m_dshadow[p][w] = strobe_merge(m_dshadow[p][w], m_w_data, m_w_strb, DatabitMask[w]);
+          // A bit count above 32 is written as 32
+          if (w == 1 && m_dshadow[p][1][21:16] > 6'd32) m_dshadow[p][1][21:16] = 6'd32;
+          m_sdirty = 1'b1;
+          databit_writes++;
+        end
         KindChanShadow: begin
           int c = (a - 'h2000) / 128;
           int w = (a % 128) / 4;
@@ -1021,6 +1068,7 @@ module tb_host_if;
       if (m_sdirty) begin
         m_spending = m_sshadow;
         m_apending = m_ashadow;
+        m_dpending = m_dshadow;
         m_spgen = g;
         m_spvalid = 1'b1;
         m_sdirty = 1'b0;
@@ -1087,11 +1135,24 @@ module tb_host_if;
       rd_exp_err.delete();
       rd_exp_addr.delete();
       wr_exp_err.delete();
+      databit_due.delete();
+      databit_want.delete();
+      m_dport = '0;
     end else if (monitor_on) begin
       logic [31:0] d;
       logic [31:0] m;
       logic e;
       check_outputs();
+
+      // Compare the read port with the entry due in this clock or held
+      if (databit_due.size() > 0 && databit_due[0] == cycle) begin
+        void'(databit_due.pop_front());
+        m_dport = databit_want.pop_front();
+        databit_port_reads++;
+      end
+      if (databit_entry != m_dport) begin
+        fail($sformatf("data-bit read port %h, model %h", databit_entry, m_dport));
+      end
 
       // Reads see the state before the updates of the second clock after the decode
       if (m_rd_select) begin
@@ -1117,6 +1178,11 @@ module tb_host_if;
       // The pin is a register of the status and enable before this edge
       m_irq_expected = |(m_irq_status & m_rw[16'h01C][13:0]);
       model_step();
+      if (databit_read) begin
+        databit_due.push_back(cycle + 2);
+        databit_want.push_back(databit_from_words(m_dactive[databit_prn]));
+        if (search_take) databit_take_reads++;
+      end
       if (m_aw_held && m_w_held) begin
         m_aw_held = 1'b0;
         m_w_held  = 1'b0;
@@ -1493,6 +1559,10 @@ module tb_host_if;
     for (int a = 'h1000; a < 'h1020; a += 4) addrs.push_back(16'(a));
     for (int a = 'h11F0; a < 'h1200; a += 4) addrs.push_back(16'(a));
     for (int a = 'h1400; a < 'h1420; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h1800; a < 'h1820; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h19F0; a < 'h1A04; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h1C00; a < 'h1C20; a += 4) addrs.push_back(16'(a));
+    for (int a = 'h1DF0; a < 'h1E04; a += 4) addrs.push_back(16'(a));
     foreach (addrs[i]) axil_read(addrs[i], d);
     for (int c = 0; c < NumChannels; c += 23) begin
       for (int o = 0; o < 'h80; o += 4) begin
@@ -1903,6 +1973,143 @@ module tb_host_if;
     read_expect(16'h908, 32'h0000_1234, "second take carries the later commit");
     read_expect(16'h914, 32'h0402, "second take generation");
     expect_eq("commit and take met in one clock", commit_take_coincidences, 1);
+  endtask
+
+
+  // Random reads of the data-bit port, one chance in two each clock
+  bit databit_reads_on = 1'b0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (databit_reads_on) begin
+        databit_read <= $urandom_range(0, 1) == 1;
+        databit_prn  <= PrnW'($urandom());
+      end
+    end
+  end
+
+  // Read one entry on the port in the next clock
+  task automatic databit_port_read(int p);
+    @(negedge clk);
+    databit_read <= 1'b1;
+    databit_prn  <= PrnW'(p);
+    @(negedge clk);
+    databit_read <= 1'b0;
+  endtask
+
+  task automatic write_databit_entry(int p);
+    for (int w = 0; w < 3; w++) begin
+      axil_write(16'h1800 + 16'(16 * p + 4 * w), $urandom(), 4'($urandom_range(1, 15)),
+                 $urandom_range(0, 2));
+    end
+  endtask
+
+  task automatic test_databits();
+    logic [31:0] d;
+    logic [31:0] held[3];
+    int takes_before;
+    $display("[%0d] test: data-bit table writes, read-back, commit, take and read port", cycle);
+
+    // Fill the shadow table while the port reads at random
+    databit_reads_on = 1'b1;
+    for (int p = 0; p < NumPrns; p++) write_databit_entry(p);
+    axil_write(16'h1854, 32'h003F_07FF);
+    read_expect(16'h1854, 32'h0020_07FF, "bit count above 32 written as 32");
+    axil_write(16'h1864, 32'h0021_0000, 4'h4);
+    read_expect(16'h1864, {10'b0, 6'd32, m_dshadow[6][1][15:0]}, "strobed bit count written as 32");
+    axil_read(16'h014, d);
+    expect_eq("search bank dirty after data-bit writes", d[2], 1);
+    for (int p = 0; p < NumPrns; p++) begin
+      for (int w = 0; w < 3; w++) begin
+        axil_read(16'h1800 + 16'(16 * p + 4 * w), d);
+        axil_read(16'h1C00 + 16'(16 * p + 4 * w), d);
+      end
+    end
+    axil_read(16'h180C, d);
+    expect_eq("data-bit +0xC SLVERR", last_read_resp, 2'b10);
+    axil_write(16'h1C04, 32'hFFFF_FFFF);
+    expect_eq("active data-bit write ignored with OKAY", last_write_resp, 2'b00);
+    databit_reads_on = 1'b0;
+    @(negedge clk);
+    databit_read <= 1'b0;
+
+    // Commit, then read PRN 8 across the clock of the take
+    axil_write(16'h008, 32'h0600);
+    read_expect(16'h014, {16'(m_sagen), 16'h0001}, "data bits pending");
+    held = m_dactive[7];
+    databit_port_read(7);
+    @(negedge clk);
+    databit_read <= 1'b1;
+    databit_prn  <= PrnW'(7);
+    search_take  <= 1'b1;
+    search_active <= 1'b1;
+    @(negedge clk);
+    databit_read <= 1'b0;
+    search_take  <= 1'b0;
+    wait_cycles(2);
+    expect_eq("read in the take clock sees the new entry",
+              databit_entry == databit_from_words(m_dshadow[7]), 1);
+    expect_eq("entry changed at the take", databit_from_words(held) != databit_entry, 1);
+    for (int p = 0; p < NumPrns; p++) begin
+      for (int w = 0; w < 3; w++) axil_read(16'h1C00 + 16'(16 * p + 4 * w), d);
+    end
+
+    // Back-to-back reads of every entry, entry two clocks after each read
+    for (int p = 0; p < NumPrns; p++) begin
+      @(negedge clk);
+      databit_read <= 1'b1;
+      databit_prn  <= PrnW'(NumPrns - 1 - p);
+    end
+    @(negedge clk);
+    databit_read <= 1'b0;
+    wait_cycles(3);
+
+    // A write and commit during the command stay out of the active table
+    held = m_dactive[3];
+    databit_reads_on = 1'b1;
+    write_databit_entry(3);
+    axil_write(16'h008, 32'h0601);
+    databit_reads_on = 1'b0;
+    @(negedge clk);
+    databit_read <= 1'b0;
+    databit_port_read(3);
+    wait_cycles(2);
+    expect_eq("entry unchanged during the command", databit_entry == databit_from_words(held), 1);
+    read_expect(16'h1C04 + 16'(16 * 3), held[1], "active data-bit word unchanged during the command");
+
+    // A commit in the clock of the next take stays pending
+    write_databit_entry(9);
+    takes_before = commit_take_coincidences;
+    fork
+      axil_write(16'h008, 32'h0602);
+      begin
+        @(aw_accepted);
+        @(negedge clk);
+        search_take <= 1'b1;
+        @(negedge clk);
+        search_take <= 1'b0;
+      end
+    join
+    expect_eq("commit and take met in one clock", commit_take_coincidences, takes_before + 1);
+    databit_port_read(3);
+    wait_cycles(2);
+    expect_eq("entry after the next take", databit_from_words(m_dshadow[3]) == databit_entry, 1);
+    read_expect(16'h014, {16'h0601, 16'h0003}, "later commit pending beside the take");
+    held = m_dactive[9];
+    databit_port_read(9);
+    @(negedge clk);
+    search_take <= 1'b1;
+    @(negedge clk);
+    search_take   <= 1'b0;
+    search_active <= 1'b0;
+    databit_port_read(9);
+    wait_cycles(2);
+    expect_eq("entry 9 after the last take", databit_entry == databit_from_words(m_dshadow[9]), 1);
+    read_expect(16'h014, {16'h0602, 16'h0000}, "search generation after the last take");
+    expect_eq("port reads in the clock of a take", databit_take_reads > 0, 1);
+    $display("[%0d] data-bit table: %0d writes, %0d port reads checked", cycle, databit_writes,
+             databit_port_reads);
   endtask
 
   task automatic test_result_ring();
@@ -2495,6 +2702,7 @@ module tb_host_if;
     test_handoff();
     test_pool_commit_all();
     test_search();
+    test_databits();
     test_notch_bank();
     test_result_ring();
     test_dump_ring_error();
