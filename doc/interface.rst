@@ -308,7 +308,7 @@ Word   Bits    Field            Meaning
 3      31:24   verify_n         N of the verification dwell
 4      63:0    capture_address  Host byte address for capture-out. The
                                 manager drives bits [31:3] and ignores
-                                bits [63:32] and [2:0]
+                                bits [2:0]. Bits [63:32] must be zero
 5      31:0    capture_words    64-bit words to stream for capture-out
 ====== ======= ================ ===========================================
 
@@ -316,6 +316,11 @@ A search command must give a verification span. One without it is refused at
 its start with status 3 and owns nothing. A command with an unknown opcode,
 an empty PRN mask, K or N of zero, or a span outside its region gets a result
 with status 1.
+
+The manager has a 32-bit address, so a capture-out command whose
+``capture_address`` has any of bits [63:32] set is malformed. It gets a result
+with status 1, owns nothing and writes nothing to host memory. The other
+opcodes ignore word 4.
 
 Result
 ~~~~~~

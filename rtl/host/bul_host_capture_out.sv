@@ -225,8 +225,9 @@ module bul_host_capture_out
   assign w_data_o              = skid_q[skid_head_q].data;
   assign w_last_o              = beat_q == last_beat_q;
 
-  // Only the low word of the host address reaches the 32-bit bus
+  // The command reader refuses a capture-out above 4 GB
   `BUL_ASSERT_KNOWN(AddressKnown, capout_valid_i ? capout_address_i : '0, clk_i, rst_ni)
+  `BUL_ASSERT(AddressBelow4G, capout_valid_i |-> capout_address_i[63:AxiAddrW] == '0, clk_i, rst_ni)
   `BUL_ASSERT(AwHeld, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_addr_o), clk_i, rst_ni)
   `BUL_ASSERT(DmaReqHeld, dma_req_valid_o && !dma_req_ready_i |=> dma_req_valid_o, clk_i, rst_ni)
   `BUL_ASSERT(DmaLastOnLastBeat, w_beat && w_last_o |-> skid_q[skid_head_q].last, clk_i, rst_ni)

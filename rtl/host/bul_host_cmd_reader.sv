@@ -34,26 +34,28 @@ module bul_host_cmd_reader
 
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [7:0] OpcodeRefused = 8'hFF;
 
-  logic    [        31:0] consumer_q;
-  logic                   stopped_q;
-  logic    [         1:0] resp_q;
-  logic                   ar_pending_q;
-  logic                   reading_q;
-  logic    [   BeatW-1:0] beat_q;
-  logic                   beat_error_q;
-  logic    [         1:0] beat_resp_q;
-  logic    [AxiAddrW-1:0] addr_q;
-  record_t                command_q;
-  logic                   cmd_valid_q;
-  logic                   consumed_q;
-  logic                   error_q;
+  logic     [        31:0] consumer_q;
+  logic                    stopped_q;
+  logic     [         1:0] resp_q;
+  logic                    ar_pending_q;
+  logic                    reading_q;
+  logic     [   BeatW-1:0] beat_q;
+  logic                    beat_error_q;
+  logic     [         1:0] beat_resp_q;
+  logic     [AxiAddrW-1:0] addr_q;
+  record_t                 command_q;
+  logic                    cmd_valid_q;
+  logic                    consumed_q;
+  logic                    error_q;
 
-  logic                   start;
-  logic                   beat;
-  logic                   beat_bad;
-  logic                   last_beat;
-  logic    [        31:0] index_mask;
+  logic                    start;
+  logic                    beat;
+  logic                    beat_bad;
+  logic                    last_beat;
+  logic     [        31:0] index_mask;
+  command_t                command;
 
   assign index_mask = ~(32'hFFFF_FFFF << size_log2_i);
   assign start = enable_i && !stopped_q && !restart_i && producer_i != consumer_q &&
@@ -135,12 +137,23 @@ module bul_host_cmd_reader
   assign ar_valid_o  = ar_pending_q;
   assign ar_addr_o   = addr_q;
   assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o       = command_t'(command_q);
-  assign consumer_o  = consumer_q;
-  assign stopped_o   = stopped_q;
-  assign resp_o      = resp_q;
-  assign consumed_o  = consumed_q;
-  assign error_o     = error_q;
+
+  // Refuse a capture-out above 4 GB. The manager has a 32-bit address, so the
+  // command leaves with an unknown opcode, which the scheduler reports as
+  // malformed, instead of writing low host memory.
+  always_comb begin
+    command = command_t'(command_q);
+    if (command.opcode == CmdCaptureOut && command.capture_address[63:AxiAddrW] != '0) begin
+      command.opcode = cmd_opcode_e'(OpcodeRefused);
+    end
+  end
+
+  assign cmd_o      = command;
+  assign consumer_o = consumer_q;
+  assign stopped_o  = stopped_q;
+  assign resp_o     = resp_q;
+  assign consumed_o = consumed_q;
+  assign error_o    = error_q;
 
   `BUL_ASSERT(ArHeld, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_addr_o), clk_i, rst_ni)
   `BUL_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o), clk_i, rst_ni)

@@ -2471,6 +2471,26 @@ module tb_host_if;
     axil_write(16'h40C, 32'h3);
     take_command(cmds[10], "command after restart");
     read_expect(16'h414, 32'd11, "command CONSUMER after restart");
+    // A capture-out whose address has bits [63:32] set leaves with opcode 0xFF
+    begin
+      record_t above[4];
+      record_t want;
+      logic [31:0] high[4] = '{32'h0000_0001, 32'h0, 32'h8000_0000, 32'hFFFF_FFFF};
+      logic [7:0] opcode[4] = '{8'h03, 8'h03, 8'h03, 8'h01};
+      for (int k = 0; k < 4; k++) begin
+        above[k] = random_record(opcode[k], 320 + k);
+        above[k][4*64+32+:32] = high[k];
+        put_command(3 + k, above[k]);
+      end
+      axil_write(16'h410, 32'd15);
+      for (int k = 0; k < 4; k++) begin
+        want = above[k];
+        if (opcode[k] == 8'h03 && high[k] != 0) want[55:48] = 8'hFF;
+        take_command(want, $sformatf("capture-out address high word %h, opcode %h", high[k],
+                                     opcode[k]));
+      end
+      read_expect(16'h414, 32'd15, "command CONSUMER after the address checks");
+    end
   endtask
 
   task automatic run_capout(logic [1:0] region, int offset, int words, logic [31:0] addr,
