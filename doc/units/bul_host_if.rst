@@ -20,6 +20,7 @@ The unit is built from these modules:
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
    "bul_host_banks", "channel and search banks, commit, apply, handoff and take"
+   "bul_host_databits", "data-bit table of the search bank and its read port"
    "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
    "bul_host_record_fifo", "four-record FIFO of one output ring"
@@ -64,6 +65,8 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "dump_record_dropped_i", "in", "logic", "one-clock pulse per record the loop processor dropped"
    "search_cfg_o, assist_o, search_generation_o", "out", "search_cfg_t, assist_entry_t [32], [15:0]", "active search bank"
    "search_take_i", "in", "logic", "a command starts"
+   "databit_read_i, databit_prn_i", "in", "logic, [4:0]", "read the active data-bit entry of PRN ``databit_prn_i`` + 1"
+   "databit_entry_o", "out", "databit_entry_t", "the entry read, two clocks after the read"
    "cmd_valid_o, cmd_ready_i, cmd_o", "", "command_t", "commands to the scheduler"
    "abort_o", "out", "logic", "one-clock pulse per ABORT write"
    "abort_done_i, cmd_done_i", "in", "logic", "interrupt events"
@@ -195,6 +198,34 @@ bank and the active search generation, and the pending valid bit is cleared. A
 commit of the search bank in the same clock stays pending for the next command.
 ``search_cfg_o``, ``assist_o`` and ``search_generation_o`` are the active bank
 from registers and change only at a take.
+
+Data-bit table
+--------------
+
+The data-bit table is part of the search bank. It has a shadow, a pending and
+an active copy of 32 ``databit_entry_t`` entries (81 bits each). A write to a
+shadow entry marks the search bank dirty. The commit that copies the search
+bank to its pending bank copies the shadow table to the pending table in the
+same clock, and the take that makes the pending search bank active copies the
+pending table to the active table in the same clock. A write or a commit
+during a command therefore never reaches the active table before the next
+take.
+
+The scheduler reads one active entry at a time. When ``databit_read_i`` is
+high in clock t, ``databit_entry_o`` gives the active entry of PRN
+``databit_prn_i`` + 1 from clock t + 2, and holds it until the entry of the
+next read replaces it. Reads can come in every clock. The entry is taken from
+the active table at the end of clock t, so a read in the clock of a take
+returns the entry of the new generation. The first clock registers a one-hot
+select of the PRN and the second registers the selected entry, so the output
+is a register.
+
+The three copies are flops. Each is 2,592 bits, under the 4,096 bits at
+which the design moves an array to a macro, and each is read or written whole
+in one clock: the shadow and pending tables at a commit, the pending and
+active tables at a take. A copy spread over the 32 entries would let a
+command start, or a commit land, part way through it and change the commit
+semantics at the ports, so no copy sits behind the RAM wrapper.
 
 AXI4 manager
 ============
@@ -370,14 +401,19 @@ IRQ_STATUS bit 3 is set. If any beat of the read has an error response, the
 command is discarded, the ring stops and reports it as an output ring does, and
 CONSUMER does not move. ``restart`` clears the stop.
 
+A capture-out command (opcode 3) whose ``capture_address`` has any of bits
+[63:32] set is given on ``cmd_o`` with opcode 0xFF and every other field as
+read. The scheduler refuses the unknown opcode with a result of status 1 and
+starts no stream, so an address above 4 GB never reaches the 32-bit manager.
+
 Capture-out
 ===========
 
 ``capout_ready_o`` is high while no capture-out stream runs. A request is taken
 with the region, the first word offset, the number of 64-bit words and the host
-address (bits [2:0] are ignored, and bits [63:32] are ignored because the
-manager has a 32-bit address, so an address above 4 GB wraps into the low
-4 GB). The unit cuts the stream into bursts of at
+address (bits [2:0] are ignored, and bits [63:32] are zero because the
+command reader refuses any other capture-out). The unit cuts the stream into
+bursts of at
 most 16 beats that never cross a 4 KB address boundary. For each burst it
 passes the region, the burst's first word offset and its number of words to
 the buffer on ``dma_req_*``, and writes the words it receives to the burst's
