@@ -246,12 +246,17 @@ ID.
 
 The write sources are granted in round-robin order. The order among sources that are ready together is free, and software must not rely on it. A granted source sends its
 write address and then every beat of its burst before the next source is
-granted, so write data always follows write address order. The first beat can
-be presented before or in the same clock as the address, as AXI4 allows. The
-record writers drive WVALID from registers. The capture-out stream holds up to
-two DMA words in a buffer and drives WVALID from it, and ``dma_ready_o`` is
-high while the buffer has room, so no handshake passes straight from the
-buffer DMA port to the AXI4 port. Other sources can be granted while earlier
+granted, so write data always follows write address order. Every beat of the
+granted source enters a write buffer of two beats in the manager, which drives
+WVALID, WDATA and WLAST from registers. The buffer takes a beat whenever it
+has room, so WREADY reaches no source in the same clock, and a burst runs at
+one beat per clock while WREADY stays high. The grant ends when the address
+has been accepted and the last beat has entered the buffer. A beat reaches
+the port one clock after it enters the buffer at the earliest, so the first
+beat can be presented before the address when AWREADY is low, as AXI4 allows.
+The capture-out stream holds up to two DMA words in a buffer of its own, and
+``dma_ready_o`` is high while that buffer has room, so no handshake passes
+straight from the buffer DMA port to the AXI4 port. Other sources can be granted while earlier
 bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
 are high outside reset, because every source can always take its responses.
 
@@ -340,9 +345,9 @@ response latency (``make test-host_if``):
 
    "1", "100%", "0.100", "0.100"
    "12", "100%", "0.100", "0.100"
-   "40", "100%", "0.071", "0.077"
-   "200", "100%", "0.0185", "0.0189"
-   "200", "70%", "0.0130 (70% of R)", "0.0184"
+   "40", "100%", "0.071", "0.0755"
+   "200", "100%", "0.0185", "0.0188"
+   "200", "70%", "0.0130 (70% of R)", "0.0185"
 
 The rings share the write channels, so one ring never waits for another ring's
 response.
@@ -432,7 +437,7 @@ time to send the remaining beats of one burst plus the write response latency
 of the memory for the last burst, and it does not depend on the length of the
 stream. The unit test measures it with the memory model at a response latency of
 up to 200 clocks and 30% ready (``make test-host_if``): the worst case seen was
-233 clocks. A pulse while no stream runs has no effect.
+199 clocks. A pulse while no stream runs has no effect.
 
 Interrupts and counters
 =======================

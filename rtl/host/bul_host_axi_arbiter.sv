@@ -79,6 +79,7 @@ module bul_host_axi_arbiter
   logic              pick_valid;
   logic [GrantW-1:0] pick;
   logic              aw_fire;
+  logic              w_take;
   logic              w_last_fire;
 
   // Pick the next writer after the last one granted
@@ -95,8 +96,9 @@ module bul_host_axi_arbiter
     end
   end
 
+  // A burst's last beat ends its grant when it enters the write buffer
   assign aw_fire     = m_axi_awvalid_o && m_axi_awready_i;
-  assign w_last_fire = m_axi_wvalid_o && m_axi_wready_i && m_axi_wlast_o;
+  assign w_last_fire = w_take && wr_w_last_i[grant_q];
 
   // Hold the grant for the address and every beat of one burst
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,16 +142,57 @@ module bul_host_axi_arbiter
   assign m_axi_awcache_o = CacheBufferable;
   assign m_axi_awprot_o  = '0;
   assign m_axi_awvalid_o = locked_q && !aw_done_q && wr_aw_valid_i[grant_q];
-  assign m_axi_wdata_o   = wr_w_data_i[grant_q];
   assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = wr_w_last_i[grant_q];
-  assign m_axi_wvalid_o  = locked_q && !w_done_q && wr_w_valid_i[grant_q];
+
+  // Write buffer of two beats. The granted writer's beat is registered here,
+  // so the beat select and the grant multiplexer end in flops and not at the
+  // port. Two entries keep one beat per clock without passing WREADY back to
+  // the writers in the same clock.
+  localparam int unsigned WBufDepth = 2;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic                last;
+  } w_entry_t;
+
+  w_entry_t [WBufDepth-1:0] w_buf_q;
+  logic                     w_head_q;
+  logic     [          1:0] w_count_q;
+  logic                     w_room;
+  logic                     w_pop;
+  logic                     w_tail;
+
+  assign w_room = w_count_q != 2'(WBufDepth);
+  assign w_take = locked_q && !w_done_q && wr_w_valid_i[grant_q] && w_room;
+  assign w_pop  = m_axi_wvalid_o && m_axi_wready_i;
+  assign w_tail = w_head_q + 1'(w_count_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_head_q  <= 1'b0;
+      w_count_q <= '0;
+    end else begin
+      w_head_q  <= w_head_q ^ w_pop;
+      w_count_q <= w_count_q + 2'(w_take) - 2'(w_pop);
+    end
+  end
+
+  // Store beats, contents need no reset
+  always_ff @(posedge clk_i) begin
+    if (w_take) begin
+      w_buf_q[w_tail] <= '{data: wr_w_data_i[grant_q], last: wr_w_last_i[grant_q]};
+    end
+  end
+
+  assign m_axi_wvalid_o = w_count_q != '0;
+  assign m_axi_wdata_o  = w_buf_q[w_head_q].data;
+  assign m_axi_wlast_o  = w_buf_q[w_head_q].last;
 
   always_comb begin
     wr_aw_ready_o = '0;
     wr_w_ready_o = '0;
     wr_aw_ready_o[grant_q] = locked_q && !aw_done_q && m_axi_awready_i;
-    wr_w_ready_o[grant_q] = locked_q && !w_done_q && m_axi_wready_i;
+    wr_w_ready_o[grant_q] = locked_q && !w_done_q && w_room;
   end
 
   // Route write responses by ID, responses to other IDs are discarded
@@ -183,6 +226,7 @@ module bul_host_axi_arbiter
                           (m_axi_wdata_o), clk_i, rst_ni)
   `BUL_ASSERT(ArValidHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                            (m_axi_araddr_o), clk_i, rst_ni)
+  `BUL_ASSERT(WBufInRange, w_count_q <= 2'(WBufDepth), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(AwValidKnown, m_axi_awvalid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(WValidKnown, m_axi_wvalid_o, clk_i, rst_ni)
 
