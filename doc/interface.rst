@@ -168,8 +168,8 @@ such a commit never closes a partial dump. Without bit sync it applies at the
 next code epoch like any other commit. A channel that is stopped or disabled
 has no code epochs, so it applies a pending commit at its next DFE sample.
 
-A search bank commit (search fields and the assistance table) becomes active
-when the next command starts. A running command keeps the search bank it
+A search bank commit (search fields, the assistance table and the data-bit
+table) becomes active when the next command starts. A running command keeps the search bank it
 started with, so all its result records carry one generation.
 
 Every output record carries the generation that was active for all of its

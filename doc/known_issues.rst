@@ -16,9 +16,12 @@ Features not built
    * - Feature
      - State and reason
    * - High-sensitivity search
-     - Not built. Every sum carries zero data signs, so data-bit wipe-off
-       and K beyond 20 ms with host data bits are not available, and the
-       host has no way to supply data bits.
+     - Not built in the search engine. The host data-bit table (0x1800
+       shadow, 0x1C00 active) and its two-clock read port are built and
+       tested in the host interface (``make test-host_if``), but the
+       scheduler does not read them yet. Every sum carries zero data signs,
+       so data-bit wipe-off and K beyond 20 ms are not available, and no
+       command gives status 8.
    * - Noise floor over the whole pass
      - The accumulator forms the noise floor per bin, not over all cells of a
        pass as the architecture says, because a pass such as 12 bins of
@@ -99,6 +102,61 @@ Targets not met or not measured
        unit now has 438,946 cells (6.24 mm2, ``make synth
        DESIGN_NAME=bul_host_if``), down from 471,187. The drop has not
        been broken down by module.
+   * - Bank area, lane fields kept twice (proposal)
+     - At every apply the lane copies ``prn``, ``dump_len``, ``spacing``,
+       ``very_early_offset``, ``very_late_offset``, ``start_sample``,
+       ``carrier_freq``, ``code_rate``, ``code_chip``, ``code_frac`` and the
+       generation of the pending bank into its slot arrays (174 bits a
+       channel), in the clock in which the host interface copies the same
+       pending bank into the active bank. The host interface keeps these
+       fields only for register reads of the active bank at 0x6000, and the
+       loop processor reads ``spacing``, ``carrier_freq`` and ``code_rate``
+       from ``chan_active_o``. The proposal removes the host copy, 4,176
+       flops. Each lane adds a read port for its slot fields,
+       ``cfg_read_slot_i`` (4 bits) and ``cfg_read_o`` (the 174 bits as a
+       packed struct in ``bul_pkg``), with a registered one-hot slot select
+       in the first clock and the registered fields in the second, as its
+       dump read port does. The host bank read pipeline already has those
+       two clocks between its decode and its data, so register reads keep
+       their timing and values. The lane must reset ``start_code_rate`` to
+       0x2000_0000, the register map's reset value, and keep the arrays
+       unchanged outside an apply. The loop processor must take
+       ``spacing``, ``carrier_freq`` and ``code_rate`` from the dump, which
+       adds them (66 bits) to ``dump_t`` and to the lane's dump registers,
+       so the lane gains 1,584 flops and the design saves 2,592 in all.
+       Handoffs, commits and the apply rule do not change.
+   * - Bank area, loop processor reads of the active bank (proposal)
+     - The loop processor reads the coefficient fields of one channel from
+       the parallel ``chan_active_o`` (24 x 436 bits) in its fetch state,
+       two clocks after it chooses the channel, through a 24-way
+       multiplexer of its own. The proposal replaces the parallel bank by a
+       read port: the loop processor drives ``cfg_read_channel_o`` (5 bits)
+       with its channel register, and the host interface returns the 341
+       bits that the loop processor uses of that channel's active bank on ``cfg_read_o`` one clock
+       later from a register (a registered one-hot channel select, then an
+       AND-OR). The loop processor's select and fetch states already leave
+       that clock, so its timing and results do not change. This removes
+       the 10,464-bit bus between the units and moves the multiplexer into
+       the host interface, which saves routing rather than flops. It is
+       also the condition for an active bank in a macro, which in addition
+       needs a write of a whole bank (436 bits) in the apply clock for each
+       lane. The RAM wrapper maps only 32-bit two-port macros, so a 436-bit
+       write needs 14 macros per lane and costs more area than the flops.
+       Spreading the write over 14 clocks would move the apply of the next
+       channel of the same lane, which can come in the next clock, and so
+       change the commit timing at the ports.
+   * - Bank area, assistance table read port (proposal)
+     - The scheduler reads the active assistance table as 32 parallel
+       entries on ``assist_o`` and selects the picked PRN itself. The
+       proposal gives it the same port as the data-bit table:
+       ``assist_read_o`` and ``assist_prn_o`` from the scheduler, and the
+       entry on ``assist_entry_i`` two clocks later from a register in the
+       host interface. The scheduler must issue the read two clocks before
+       its planner uses the entry, and its ``prn_set`` check of the assisted
+       command, which ANDs the PRN mask with all 32 enable bits at once,
+       needs the 32 enable bits kept as a separate 32-bit output. The host
+       copy stays in flops (1,760 bits), so the gain is the 1,760-bit bus
+       and the scheduler's multiplexer.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
        within 30 minutes, with 120 minutes as the limit on a 2-core machine.
@@ -404,10 +462,13 @@ Host interface
        reports done once the bursts in flight are answered, so the 8,192-clock
        bound holds for any length while the memory answers a write within
        about 8,000 clocks.
-   * - Capture-out address above 4 GB
-     - Bits [63:32] of ``capture_address`` are ignored, so a wrong upper word
-       silently writes low host memory. Rejecting it as malformed would be
-       safer.
+   * - Capture-out refusal through an unknown opcode
+     - A capture-out whose address has bits [63:32] set reaches the
+       scheduler with opcode 0xFF and is refused there as an unknown opcode.
+       The refusal therefore relies on the scheduler's opcode check, and the
+       scheduler and the block's reference model do not check the address
+       themselves. The unit testbench checks the command given to the
+       scheduler, no top-level test checks the status 1 record yet.
    * - Ring counters near 2^32
      - ``top_host_rings`` takes CONSUMER of the result ring across 2^32.
        PRODUCER of the output rings, CONSUMER of the command ring and
