@@ -254,6 +254,15 @@ Failing tests
        with the front-end noise switched off would separate a systematic
        offset from noise. The closed loops pass (0.0033,
        0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
+   * - ``top_host_rings``
+     - Its capture-out to 0x1_0020_0000 checks the former rule, under which
+       bits [63:32] of ``capture_address`` were ignored: it expects status 0
+       and the 1,024 words at 0x0020_0000. The interface specification now
+       makes such a command malformed, and the block gives status 1 and
+       writes no burst, so exactly these two checks fail (``TEST_BUILD=own
+       make test-top_host_rings``, 71 checks). Every other case of the test
+       passes. The test must be changed to expect status 1, no burst and no
+       region owned.
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
        tests now capture only after the channel has published its first
@@ -468,7 +477,9 @@ Host interface
        The refusal therefore relies on the scheduler's opcode check, and the
        scheduler and the block's reference model do not check the address
        themselves. The unit testbench checks the command given to the
-       scheduler, no top-level test checks the status 1 record yet.
+       scheduler. At the top level ``top_host_rings`` sees the status 1
+       record and no burst, but still expects the former rule (see Failing
+       tests).
    * - Ring counters near 2^32
      - ``top_host_rings`` takes CONSUMER of the result ring across 2^32.
        PRODUCER of the output rings, CONSUMER of the command ring and
