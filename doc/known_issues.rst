@@ -57,7 +57,7 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
+     - ``bul_host_if`` (-6.27 ns, -4.64 ns after buffering, measured before the write buffer) and
        ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
        the clock at the slow corner after two or more attempts each,
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
@@ -85,23 +85,31 @@ Targets not met or not measured
        below.
    * - Bank area
      - The host interface grew from 421,636 cells (5.93 mm2) to 471,187
-       cells (6.29 mm2) before placement (``make synth
-       DESIGN_NAME=bul_host_if``) with the new bit-sync, weak-signal, DFE and
-       notch registers (121 more bits per channel in each of three channel
-       banks), the one-hot read pipeline and four bursts in flight per ring.
-       No bank moved to a macro, for the reason given under Features not
-       built. The measurement packer now stores the epoch number and sample
-       count once per epoch instead of in every entry. The banks are still
-       in flops. The host reads the shadow banks one word at a time, but a
-       COMMIT copies every dirty shadow bank whole in the clock of the
-       write, and the scheduler reads the active assistance table as 32
-       parallel entries on ``assist_o``. A macro would need the copy spread
-       over many clocks or a read port between the units, which changes the
-       commit timing at the ports or the ports themselves. The one-hot walk
-       and write selects of this release add several hundred flops, and the
-       unit now has 438,946 cells (6.24 mm2, ``make synth
-       DESIGN_NAME=bul_host_if``), down from 471,187. The drop has not
-       been broken down by module.
+       cells (6.29 mm2) before placement with the bit-sync, weak-signal, DFE
+       and notch registers, the one-hot read pipeline and four bursts in
+       flight per ring, and came down to 438,946 cells with the one-hot walk
+       and write selects. On this release's RTL before the data-bit table,
+       ``make synth DESIGN_NAME=bul_host_if`` gives 438,420 cells and
+       6.20 mm2 of cell area (6.21 mm2 after ``repair_design``). The
+       data-bit table adds three copies of 2,592 bits in flops and the
+       manager's write buffer 130 flops. A synthesis with both was started
+       and had not finished when the release was cut, so the figure after
+       them is not measured. No bank moved to a macro and no bank was made
+       smaller. The search for state kept twice and for copies that a RAM
+       wrapper could hold found the following. The lanes keep 174 bits of
+       each channel's active bank a second time (first proposal below).
+       Every channel, search and notch bank copy is written or read whole in
+       one clock (a COMMIT copies every dirty shadow bank, an apply or a
+       take copies a pending bank, a handoff rewrites a pending bank) or is
+       read in parallel at the ports (``chan_pending_o``, ``chan_active_o``,
+       ``assist_o``), so none can sit behind the RAM wrapper without a port
+       change or a change of the commit timing. The measurement packer's
+       epoch buffer (24 entries of about 220 bits) is above the 4,096 bits
+       at which an array moves to a macro, but each lane writes a whole
+       entry in every clock of an epoch and the wrapper maps only 32-bit
+       two-port macros, so it would need seven macros per lane and more
+       area than the flops. The record FIFOs (2,048 bits each) are under
+       the limit.
    * - Bank area, lane fields kept twice (proposal)
      - At every apply the lane copies ``prn``, ``dump_len``, ``spacing``,
        ``very_early_offset``, ``very_late_offset``, ``start_sample``,
@@ -650,7 +658,7 @@ been run.
      - +0.76 ns
      - Partial products of the frame feed multiply
    * - ``bul_host_if``
-     - -10.25 ns, buffered -4.47 ns
+     - -6.27 ns, buffered -4.64 ns (before the write buffer)
      - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
        (6.24 mm2) before placement, total negative slack -2,805 ns, and
        1,607 buffers inserted by ``repair_design``. The worst paths run from
@@ -669,3 +677,16 @@ been run.
        table, and the per-channel commit and apply enables each drive a
        436-bit bank, because they come from ports or from the bank state in
        the clock they act.
+
+       The same target on this release's RTL before the data-bit table and
+       the write buffer gave -6.27 ns (total -948 ns) and -4.64 ns after
+       ``repair_design`` inserted 1,614 buffers (total -691 ns), with the
+       same unbuffered worst paths from the dump ring writer's beat counter
+       to ``m_axi_wdata_o``. After buffering the worst paths are the ring
+       writers' DROPPED counters, from ``discard_q`` through the response
+       decode and the five-operand sum into ``dropped_q``. The fourth
+       attempt registers every write beat in a two-beat buffer in the
+       manager, so the beat select and the grant end in flops and
+       ``m_axi_wdata_o`` leaves from a register at one beat per clock. Its
+       synthesis had not finished when the release was cut, so its slack is
+       not measured. The DROPPED sum has not been worked on.
