@@ -16,9 +16,12 @@ Features not built
    * - Feature
      - State and reason
    * - High-sensitivity search
-     - Not built. Every sum carries zero data signs, so data-bit wipe-off
-       and K beyond 20 ms with host data bits are not available, and the
-       host has no way to supply data bits.
+     - Not built in the search engine. The host data-bit table (0x1800
+       shadow, 0x1C00 active) and its two-clock read port are built and
+       tested in the host interface (``make test-host_if``), but the
+       scheduler does not read them yet. Every sum carries zero data signs,
+       so data-bit wipe-off and K beyond 20 ms are not available, and no
+       command gives status 8.
    * - Noise floor over the whole pass
      - The accumulator forms the noise floor per bin, not over all cells of a
        pass as the architecture says, because a pass such as 12 bins of
@@ -54,7 +57,7 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
+     - ``bul_host_if`` (-6.27 ns, -4.64 ns after buffering, measured before the write buffer) and
        ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
        the clock at the slow corner after two or more attempts each.
        ``bul_loop_processor`` meets it after buffering (+1.35 ns) and misses
@@ -95,23 +98,86 @@ Targets not met or not measured
        below.
    * - Bank area
      - The host interface grew from 421,636 cells (5.93 mm2) to 471,187
-       cells (6.29 mm2) before placement (``make synth
-       DESIGN_NAME=bul_host_if``) with the new bit-sync, weak-signal, DFE and
-       notch registers (121 more bits per channel in each of three channel
-       banks), the one-hot read pipeline and four bursts in flight per ring.
-       No bank moved to a macro, for the reason given under Features not
-       built. The measurement packer now stores the epoch number and sample
-       count once per epoch instead of in every entry. The banks are still
-       in flops. The host reads the shadow banks one word at a time, but a
-       COMMIT copies every dirty shadow bank whole in the clock of the
-       write, and the scheduler reads the active assistance table as 32
-       parallel entries on ``assist_o``. A macro would need the copy spread
-       over many clocks or a read port between the units, which changes the
-       commit timing at the ports or the ports themselves. The one-hot walk
-       and write selects of this release add several hundred flops, and the
-       unit now has 438,946 cells (6.24 mm2, ``make synth
-       DESIGN_NAME=bul_host_if``), down from 471,187. The drop has not
-       been broken down by module.
+       cells (6.29 mm2) before placement with the bit-sync, weak-signal, DFE
+       and notch registers, the one-hot read pipeline and four bursts in
+       flight per ring, and came down to 438,946 cells with the one-hot walk
+       and write selects. On this release's RTL before the data-bit table,
+       ``make synth DESIGN_NAME=bul_host_if`` gives 438,420 cells and
+       6.20 mm2 of cell area (6.21 mm2 after ``repair_design``). The
+       data-bit table adds three copies of 2,592 bits in flops and the
+       manager's write buffer 130 flops. A synthesis with both was started
+       and had not finished when the release was cut, so the figure after
+       them is not measured. No bank moved to a macro and no bank was made
+       smaller. The search for state kept twice and for copies that a RAM
+       wrapper could hold found the following. The lanes keep 174 bits of
+       each channel's active bank a second time (first proposal below).
+       Every channel, search and notch bank copy is written or read whole in
+       one clock (a COMMIT copies every dirty shadow bank, an apply or a
+       take copies a pending bank, a handoff rewrites a pending bank) or is
+       read in parallel at the ports (``chan_pending_o``, ``chan_active_o``,
+       ``assist_o``), so none can sit behind the RAM wrapper without a port
+       change or a change of the commit timing. The measurement packer's
+       epoch buffer (24 entries of about 220 bits) is above the 4,096 bits
+       at which an array moves to a macro, but each lane writes a whole
+       entry in every clock of an epoch and the wrapper maps only 32-bit
+       two-port macros, so it would need seven macros per lane and more
+       area than the flops. The record FIFOs (2,048 bits each) are under
+       the limit.
+   * - Bank area, lane fields kept twice (proposal)
+     - At every apply the lane copies ``prn``, ``dump_len``, ``spacing``,
+       ``very_early_offset``, ``very_late_offset``, ``start_sample``,
+       ``carrier_freq``, ``code_rate``, ``code_chip``, ``code_frac`` and the
+       generation of the pending bank into its slot arrays (174 bits a
+       channel), in the clock in which the host interface copies the same
+       pending bank into the active bank. The host interface keeps these
+       fields only for register reads of the active bank at 0x6000, and the
+       loop processor reads ``spacing``, ``carrier_freq`` and ``code_rate``
+       from ``chan_active_o``. The proposal removes the host copy, 4,176
+       flops. Each lane adds a read port for its slot fields,
+       ``cfg_read_slot_i`` (4 bits) and ``cfg_read_o`` (the 174 bits as a
+       packed struct in ``bul_pkg``), with a registered one-hot slot select
+       in the first clock and the registered fields in the second, as its
+       dump read port does. The host bank read pipeline already has those
+       two clocks between its decode and its data, so register reads keep
+       their timing and values. The lane must reset ``start_code_rate`` to
+       0x2000_0000, the register map's reset value, and keep the arrays
+       unchanged outside an apply. The loop processor must take
+       ``spacing``, ``carrier_freq`` and ``code_rate`` from the dump, which
+       adds them (66 bits) to ``dump_t`` and to the lane's dump registers,
+       so the lane gains 1,584 flops and the design saves 2,592 in all.
+       Handoffs, commits and the apply rule do not change.
+   * - Bank area, loop processor reads of the active bank (proposal)
+     - The loop processor reads the coefficient fields of one channel from
+       the parallel ``chan_active_o`` (24 x 436 bits) in its fetch state,
+       two clocks after it chooses the channel, through a 24-way
+       multiplexer of its own. The proposal replaces the parallel bank by a
+       read port: the loop processor drives ``cfg_read_channel_o`` (5 bits)
+       with its channel register, and the host interface returns the 341
+       bits that the loop processor uses of that channel's active bank on ``cfg_read_o`` one clock
+       later from a register (a registered one-hot channel select, then an
+       AND-OR). The loop processor's select and fetch states already leave
+       that clock, so its timing and results do not change. This removes
+       the 10,464-bit bus between the units and moves the multiplexer into
+       the host interface, which saves routing rather than flops. It is
+       also the condition for an active bank in a macro, which in addition
+       needs a write of a whole bank (436 bits) in the apply clock for each
+       lane. The RAM wrapper maps only 32-bit two-port macros, so a 436-bit
+       write needs 14 macros per lane and costs more area than the flops.
+       Spreading the write over 14 clocks would move the apply of the next
+       channel of the same lane, which can come in the next clock, and so
+       change the commit timing at the ports.
+   * - Bank area, assistance table read port (proposal)
+     - The scheduler reads the active assistance table as 32 parallel
+       entries on ``assist_o`` and selects the picked PRN itself. The
+       proposal gives it the same port as the data-bit table:
+       ``assist_read_o`` and ``assist_prn_o`` from the scheduler, and the
+       entry on ``assist_entry_i`` two clocks later from a register in the
+       host interface. The scheduler must issue the read two clocks before
+       its planner uses the entry, and its ``prn_set`` check of the assisted
+       command, which ANDs the PRN mask with all 32 enable bits at once,
+       needs the 32 enable bits kept as a separate 32-bit output. The host
+       copy stays in flops (1,760 bits), so the gain is the 1,760-bit bus
+       and the scheduler's multiplexer.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
        within 30 minutes, with 120 minutes as the limit on a 2-core machine.
@@ -523,10 +589,15 @@ Host interface
        reports done once the bursts in flight are answered, so the 8,192-clock
        bound holds for any length while the memory answers a write within
        about 8,000 clocks.
-   * - Capture-out address above 4 GB
-     - Bits [63:32] of ``capture_address`` are ignored, so a wrong upper word
-       silently writes low host memory. Rejecting it as malformed would be
-       safer.
+   * - Capture-out refusal through an unknown opcode
+     - A capture-out whose address has bits [63:32] set reaches the
+       scheduler with opcode 0xFF and is refused there as an unknown opcode.
+       The refusal therefore relies on the scheduler's opcode check, and the
+       scheduler and the block's reference model do not check the address
+       themselves. The unit testbench checks the command given to the
+       scheduler. ``top_host_rings`` checks at the top level that
+       the command gets status 1, issues no burst and leaves the region not
+       owned.
    * - Ring counters near 2^32
      - ``top_host_rings`` takes CONSUMER of the result ring across 2^32.
        PRODUCER of the output rings, CONSUMER of the command ring and
@@ -721,7 +792,7 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
      - +0.76 ns
      - Partial products of the frame feed multiply
    * - ``bul_host_if``
-     - -10.25 ns, buffered -4.47 ns
+     - -6.27 ns, buffered -4.64 ns (before the write buffer)
      - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
        (6.24 mm2) before placement, total negative slack -2,805 ns, and
        1,607 buffers inserted by ``repair_design``. The worst paths run from
@@ -740,3 +811,16 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
        table, and the per-channel commit and apply enables each drive a
        436-bit bank, because they come from ports or from the bank state in
        the clock they act.
+
+       The same target on this release's RTL before the data-bit table and
+       the write buffer gave -6.27 ns (total -948 ns) and -4.64 ns after
+       ``repair_design`` inserted 1,614 buffers (total -691 ns), with the
+       same unbuffered worst paths from the dump ring writer's beat counter
+       to ``m_axi_wdata_o``. After buffering the worst paths are the ring
+       writers' DROPPED counters, from ``discard_q`` through the response
+       decode and the five-operand sum into ``dropped_q``. The fourth
+       attempt registers every write beat in a two-beat buffer in the
+       manager, so the beat select and the grant end in flops and
+       ``m_axi_wdata_o`` leaves from a register at one beat per clock. Its
+       synthesis had not finished when the release was cut, so its slack is
+       not measured. The DROPPED sum has not been worked on.
