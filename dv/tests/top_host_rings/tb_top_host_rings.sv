@@ -38,13 +38,14 @@ module tb_top_host_rings;
   int b_count[16];
   bit [31:0] capture_addresses[$];
 
-  always @(posedge u_harness.clk) if (u_harness.selected) begin
-    if (u_harness.axi_if.awvalid && u_harness.axi_if.awready) begin
-      aw_count[u_harness.axi_if.awid]++;
-      if (u_harness.axi_if.awid == 4'd4) capture_addresses.push_back(u_harness.axi_if.awaddr);
+  always @(posedge u_harness.clk)
+    if (u_harness.selected) begin
+      if (u_harness.axi_if.awvalid && u_harness.axi_if.awready) begin
+        aw_count[u_harness.axi_if.awid]++;
+        if (u_harness.axi_if.awid == 4'd4) capture_addresses.push_back(u_harness.axi_if.awaddr);
+      end
+      if (u_harness.axi_if.bvalid && u_harness.axi_if.bready) b_count[u_harness.axi_if.bid]++;
     end
-    if (u_harness.axi_if.bvalid && u_harness.axi_if.bready) b_count[u_harness.axi_if.bid]++;
-  end
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -465,17 +466,15 @@ module tb_top_host_rings;
              captured);
   endtask
 
-  // Capture-out to an address above 4 GB: bits [63:32] are ignored on the 32-bit bus
+  // Capture-out to an address above 4 GB: malformed on the 32-bit manager
   task automatic capture_above_4gb();
     command_t command;
     result_record_t record;
     bit found;
     int first;
     int waited;
-    int mismatches;
-    bit [31:0] low_address;
+    bit [31:0] value;
     $display("top_host_rings: capture-out to %016h", HighCapture);
-    low_address = HighCapture[31:0];
     host.received[host.RingResult].delete();
     first   = capture_addresses.size();
     command = capture_out(HighCapture);
@@ -491,26 +490,23 @@ module tb_top_host_rings;
         if (record.command_id == command.command_id) found = 1;
       end
     end
-    check(found && record.last_of_command && record.header.flags == 8'(ResultOk), $sformatf(
-          "capture-out above 4 GB: record found %0d, status %0d", found, record.header.flags));
-    for (int i = first; i < capture_addresses.size(); i++)
-      check(
-          capture_addresses[i] >= low_address
-          && capture_addresses[i] < low_address + 32'(CaptureWords * 8),
-          $sformatf(
-          "capture-out burst at %08h, outside %08h plus %0d words",
-          capture_addresses[i],
-          low_address,
-          CaptureWords
+    check(found && record.last_of_command && record.header.flags == 8'(ResultMalformed), $sformatf(
+          "capture-out above 4 GB: record found %0d, status %0d, expected status 1",
+          found,
+          record.header.flags
           ));
-    mismatches = 0;
-    for (int w = 0; w < CaptureWords; w++)
-      if (mem.read_word(low_address + 32'(w * 8)) !== ref_model.region_word(RegionMs, w))
-        mismatches++;
-    check(mismatches == 0, $sformatf(
-          "%0d of %0d words differ at the low 32 bits of the address", mismatches, CaptureWords));
-    $display("top_host_rings: capture-out above 4 GB wrote %0d bursts at %08h",
-             capture_addresses.size() - first, low_address);
+
+    // Check that nothing was written and the region is not owned
+    clocks(2000);
+    check(
+        capture_addresses.size() == first, $sformatf(
+        "capture-out above 4 GB issued %0d bursts, expected none", capture_addresses.size() - first
+        ));
+    axil.read(host.region_reg(Region, 16'h0C), value);
+    check(value[1:0] != 2'(RegionOwned), $sformatf(
+          "capture-out above 4 GB: REGION_STATUS %03h shows the region owned", value));
+    $display("top_host_rings: capture-out above 4 GB refused with status %0d, %0d bursts",
+             record.header.flags, capture_addresses.size() - first);
   endtask
 
   // A stalled measurement ring: records drop and the sequence shows it
