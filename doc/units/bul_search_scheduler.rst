@@ -317,10 +317,11 @@ below allow it:
   accumulator.
 * At most four frame operations are outstanding (issued and not done), so
   the datapath's frame queue always has room for the operation presented.
-* At most three inverse frames with ``last_block`` set are outstanding, counted
-  from their issue to the acceptance of their result record, so the
-  accumulator's result queue of two never overflows when the result ring
-  stalls.
+* At most 32 inverse frames with ``last_block`` set are outstanding, counted
+  from their issue to the acceptance of their result record. The accumulator
+  offers no result of a pass before the pass's last frame, so the limit must
+  admit every bin of a pass (32 at most), and its result store of 32 entries
+  never overflows when the result ring stalls.
 
 Sum banks alternate with every sum, spectrum banks with every forward frame and
 code banks with every code frame, each starting from bank 0 at every command

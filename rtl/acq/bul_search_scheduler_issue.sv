@@ -38,8 +38,8 @@ module bul_search_scheduler_issue
   `include "bul_assert.svh"
 
   localparam int unsigned MaxFramesOut = 4;
-  localparam int unsigned MaxFinalOut = 3;
-  localparam int unsigned OutW = 3;
+  localparam int unsigned MaxFinalOut = 32;
+  localparam int unsigned OutW = 6;
   localparam int unsigned PairW = 3;
   localparam int unsigned BlockMs = 16;
   localparam int unsigned SettleW = 3;
