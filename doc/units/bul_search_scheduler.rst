@@ -357,7 +357,7 @@ follows at the earliest in the next clock.
    * - ``DpOpLeak``
      - ``spectrum_bank`` of its replica frame, ``code_bank`` of the
        candidate, ``prn`` of the candidate, ``rotate_bins`` = kq,
-       ``cell_offset`` = (2,048 - c) mod 2,048
+       ``cell_offset`` = (2,048 - c - d) mod 2,048
 
 Here j is the fine index of lane 0, and Ds is the Doppler of that fine index at
 the middle coarse index of the pass, k = q x Cp + floor((Cn - 1) / 2). The code
@@ -517,17 +517,22 @@ Leakage pass
 
 Before the first leakage pass of a candidate the scheduler issues a
 ``DpOpCode`` of PRN p into the next code bank. Each qualifying source then
-gets two frames: a ``DpOpReplica`` of the source's PRN at its replica phase R
-into the next spectrum bank, and a ``DpOpLeak`` that reads that spectrum bank
-and the candidate's code bank with ``rotate_bins`` = kq and ``cell_offset`` =
-(2,048 - c) mod 2,048. The datapath returns the leakage power X, the power of
-the inverse output at the candidate's cell c on the leakage scale, on which
-the replica's own correlation peak is about 2^22. The predicted leakage of the
-source into the candidate is
+gets six frames: a ``DpOpReplica`` of the source's PRN at its replica phase R
+into the next spectrum bank, and five ``DpOpLeak`` that read that spectrum
+bank and the candidate's code bank with ``rotate_bins`` = kq and
+``cell_offset`` = (2,048 - c - d) mod 2,048, for d = -2, -1, 0, 1 and 2 in
+that order. Leakage frame d returns the leakage power X(d), the power of the
+inverse output at cell (c + d) mod 2,048 on the leakage scale, on which the
+replica's own correlation peak is about 2^22. The leakage power of the source
+is the largest of the five, X = max X(d), and its predicted leakage into the
+candidate is
 
    Λleak = Λs + λ(X) - 5,632
 
-where 5,632 is λ(2^22). Λleak is a signed value and is not limited, so a
+where 5,632 is λ(2^22). The five cells cover echoes of the source delayed by
+up to about a chip: such an echo moves every leakage lobe of the source by
+its delay, so a lobe that the direct path places up to two cells beside c
+reaches c through the echo. Λleak is a signed value and is not limited, so a
 source whose leakage power would be below one unit gives a negative Λleak.
 When every leakage pass of the candidate is done, Λmax is the largest Λleak
 of its sources, compared as signed values. When several sources give the
@@ -543,17 +548,29 @@ source that gave it. The limit applies to the record only, never to the
 comparisons.
 
 Frames of the check phase are issued like those of the search phase: the
-replica frame of the next source comes before the leakage frame of the
+replica frame of the next source comes before the leakage frames of the
 current one, so the FFT stays fed while a candidate has sources. The order is
-therefore C, R0, R1, L0, R2, L1 and so on, ending with the last source's
-leakage frame. Code banks alternate with every code frame and spectrum banks
+therefore C, R0, R1, L0 x 5, R2, L1 x 5 and so on, ending with the last
+source's five leakage frames. Code banks alternate with every code frame and spectrum banks
 with every replica frame, both starting from bank 0 at the start of the check
 phase, and the verification phase starts its banks from 0 again like a
 command start.
 
-The prediction uses the source's direct path only. Echoes within a chip of
-the source can raise the real leakage at the candidate's cell by about 3 dB,
-so a ``leak_margin`` of at least 24 (6 dB) is advised.
+The prediction takes the source's strength from one path. Echoes that
+arrive nearly in phase with the direct path raise both the source's
+correlation peak and its leakage, and the leakage more than the peak. For the
+echoes of the requirements' cross-correlation case (0.25 chip at -9 dB and
+0.9 chip at -12 dB), ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
+real leakage at its lobes up to 2.3 dB above this prediction when Λs is the
+source's measured peak (a candidate source), and up to 4.2 dB above it when
+Λs is the direct path's power. The second case applies to a tracked channel
+whose C/N0 was estimated on the direct path. A tracked channel's C/N0 is an
+estimate, and it reads low while the carrier phase error of the channel is
+not yet small (see *Loop processor*, C/N0 estimator), which lowers Λleak by
+the same amount. You should set ``leak_margin`` to at least 24 (6 dB), and
+include a strong tracked PRN in the command's PRN set when its channel has
+only recently reached PLL tracking, so that it is also tested as a candidate
+source with its measured power.
 
 .. list-table:: Check record (phase 1), one per checked candidate
    :header-rows: 1
@@ -784,7 +801,7 @@ Nv = 8 and V = 2 feeds 8 x (8 x 10 + 1) = 648 frames. The gaps are the first
 sum of each phase (about 8,200 clocks each), the drain of the search phase and
 of the last verification pass (about 6,000 clocks each) and the decisions of
 the check phase (about 500 clocks per PRN without a qualifying source), so
-the FFT is busy for about 99% of the command. Each qualifying source adds two
+the FFT is busy for about 99% of the command. Each qualifying source adds six
 frames and each checked candidate with sources adds one code frame and about
 6,000 clocks of drain.
 
