@@ -18,9 +18,9 @@ channels and the best candidates of other PRNs) by predicting their
 cross-correlation leakage with leakage passes through the FFT. The
 verification phase searches each surviving candidate again on the command's
 verification span over a fine Doppler grid, interpolates the peak in Doppler
-and code phase, and only then reports it as detected and hands it off. The
-high-sensitivity modes (data-bit wipe-off, K beyond 20 ms with host bits) are
-not built: every sum carries zero data signs.
+and code phase, and only then reports it as detected and hands it off. The sums of the
+search and verification phases wipe off the navigation data bits that the
+host supplies for a PRN, which allows coherent blocks of up to 128 ms.
 
 Ports
 -----
@@ -64,6 +64,14 @@ Ports
      - out
      - logic
      - One-clock pulse at each command start
+   * - ``databit_read_o``, ``databit_prn_o``
+     - out
+     - logic, logic [4:0]
+     - Read of the active data-bit table, one clock, PRN - 1
+   * - ``databit_entry_i``
+     - in
+     - ``databit_entry_t``
+     - Data-bit entry, valid two clocks after the read
    * - ``time_status_i``
      - in
      - ``time_status_t``
@@ -342,7 +350,8 @@ follows at the earliest in the next clock.
        (``search_start_ms`` + b x K) x 2,048, ``k_ms`` = K, ``sum_bank``,
        ``fine_freq0`` = fine word(j), ``fine_freq1`` = fine word(j) + Sf
        (also when the pass has no hypothesis 2u + 1), ``code_drift`` =
-       -e(Ds), ``prn``
+       -e(Ds), ``prn``, ``data_signs``, ``bit_edge_ms`` and
+       ``bit_edge_sample`` of block b (see Data bits)
    * - ``DpOpCode``
      - ``prn``, ``code_bank``
    * - ``DpOpForward``
@@ -388,6 +397,71 @@ offset keeps the peak in the code cell it had in block 0, across the wrap at
    * - ``threshold_factor``
      - ``search_cfg_i.threshold_factor``
 
+Data bits
+---------
+
+Each phase that sums samples reads the data-bit entry of every PRN it will
+search. The search phase reads them after the regions are acquired, for the
+PRN set of the command. The verification phase reads them when it starts,
+for the PRNs whose candidate passed the check. The scheduler walks the set in
+increasing PRN order and reads one entry per clock: ``databit_read_o`` is high
+for one clock with ``databit_prn_o`` = PRN - 1, and the entry is taken from
+``databit_entry_i`` two clocks later. The host interface takes the table with
+the search bank on ``search_take_o``, so every entry stays the same for the
+whole command. The check phase issues no sums and does not use the bits.
+
+For a phase whose span starts at receiver ms T (T0 in the search phase, Tv in
+the verification phase, as in the records) and a PRN entry with ``edge_ms``,
+``edge_sample``, ``bit_count`` (above 32 taken as 32) and ``signs``:
+
+* D = 2,048 x (``edge_ms`` - T) + ``edge_sample`` is the span sample at which
+  bit 0 starts, with ``edge_ms`` - T taken as a 32-bit two's complement
+  difference.
+* Span sample s lies in bit j(s) = floor((s - D) / 40,960), at position
+  u(s) = s - D - 40,960 x j(s), from 0 to 40,959, inside that bit.
+* Block b of the phase (K = ``k_ms`` in the search phase, ``verify_k_ms`` in
+  the verification phase) covers span samples s\ :sub:`b` = 2,048 x K x b
+  to s\ :sub:`b` + 2,048 x K - 1. It is covered when j(s\ :sub:`b`) >= 0 and
+  j(s\ :sub:`b` + 2,048 x K - 1) <= ``bit_count`` - 1, so an entry with
+  ``bit_count`` 0 covers nothing.
+
+The arithmetic needs no divider. T - ``edge_ms`` is split into 20 q + r with
+a reciprocal multiply, which gives j and u of the span's first sample, and
+each block moves u by 2,048 K and carries whole bits into j. An entry whose
+``edge_ms`` is more than 4,095 ms from T covers no block, which is also what
+the definition gives, because 32 bits last 640 ms.
+
+When K is above 20 and a block of the phase is not covered, the PRN is not
+searched in that phase. Because the blocks of a phase follow each other, this
+is the case when j(0) < 0 or j(2,048 x K x N - 1) > ``bit_count`` - 1, with N
+the phase's blocks. The PRN gets one record with status
+``ResultDataBitsMissing`` (8), described under Result records. A PRN refused
+in the search phase has no candidates, and a candidate refused in the
+verification phase is not verified and not handed off. When K is 20 or less
+no PRN is refused, and each block is summed with wipe-off when it is covered
+and without it otherwise.
+
+The Sum operations of block b carry the bits that cover it. With j = j(s\
+:sub:`b`) and u = u(s\ :sub:`b`) of a covered block:
+
+.. list-table:: Data-bit fields of a Sum
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``bit_edge_ms``, ``bit_edge_sample``
+     - floor(E / 2,048) and E mod 2,048, with E = 0 when u = 0 and
+       E = 40,960 - u otherwise, the first bit edge after the block's
+       first sample
+   * - ``data_signs`` bit p (p = 0 to 7)
+     - ``signs`` bit n of the entry, with n = j + p when u > 0 and
+       n = j + p - 1 when u = 0, and 0 when n is outside 0 to
+       ``bit_count`` - 1 or when u = 0 and p = 0
+
+A block that is not covered has the three fields 0, so the datapath sums it
+without wipe-off. Every sum of a block carries the same fields, in every pass
+of the job.
+
 Result records
 --------------
 
@@ -399,6 +473,29 @@ record. Every record has ``header.record_type`` = ``RecordResult``,
 ``header.generation`` = the command's search generation,
 ``header.seq_number`` = 0 (filled by the ring writer) and ``command_id`` from
 the command. Fields not listed below are 0.
+
+A PRN that a phase refuses for missing data bits (see Data bits) gets one
+record in that phase, and these records come first in the phase, in
+increasing PRN order: in the search phase before the first search record, in
+the verification phase after the last check record and before the first
+verification record. When every PRN of the search phase is refused, the
+command has no check and no verification phase, and when every candidate is
+refused, it has no verification records. The last refusal record then ends
+the command.
+
+.. list-table:: Refusal record for missing data bits
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``header.flags``
+     - ``ResultDataBitsMissing`` (8)
+   * - ``prn``
+     - PRN - 1
+   * - ``phase``
+     - 0 in the search phase, 2 in the verification phase
+   * - ``time_tag_ms``
+     - T0 in the search phase, Tv in the verification phase
 
 The scheduler takes the accumulator's bin results in slot order and writes one
 search record per bin, in the order jobs, passes, slots.
@@ -832,6 +929,8 @@ Command timing
      - t + 4, when the checks pass
    * - ``acquire_valid_o`` for a separate verification region
      - t + 5
+   * - ``databit_read_o`` for the first PRN of the search phase
+     - the clock after the last acquire, then one PRN per clock
    * - Refusal record presented
      - t + 5 for a failed check, t + 6 or t + 8 for a refused acquire
    * - Release of each owned region
@@ -861,9 +960,9 @@ Abort
 An ``abort_i`` pulse stops the running command. The scheduler stops issuing at
 once (no ``dp_op_valid_o`` and no ``nca_pass_valid_o`` from the clock after the
 pulse), pulses ``dp_abort_o`` in the clock after the pulse, and stops taking bin
-results. The abort works the same way in every phase of a search command: in
-the search phase, during a leakage pass of the check phase and in the
-verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
+results. The abort works the same way in every phase of a search command: while the
+data bits are read or refusal records written, in the search phase, during a
+leakage pass of the check phase and in the verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
 high and a handoff in flight has been taken. It then releases every region
 the command owns, one per clock, and pulses ``abort_done_o`` in the clock
 after the last release. For a search command the regions are released and
