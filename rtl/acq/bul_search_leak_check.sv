@@ -111,6 +111,9 @@ module bul_search_leak_check
   localparam logic signed [63:0] DopplerPerWord = 64'sd8184000;
   localparam logic [ChipsW-1:0] ChipBias = ChipsW'(1023) << 18;
   localparam logic [SourceW-1:0] CandidateSourceBase = 6'd32;
+  localparam int unsigned LeakStepW = 3;
+  localparam logic [LeakStepW-1:0] LastLeakStep = 3'd4;
+  localparam logic [CellW-1:0] LeakSideCells = CellW'(2);
 
   check_state_e state_q;
   logic [PrnW-1:0] prn_q;
@@ -168,6 +171,11 @@ module bul_search_leak_check
   logic previous_valid_q;
   logic previous_bank_q;
   logic signed [5:0] previous_rotate_q;
+  logic [LeakStepW-1:0] leak_step_q;
+  logic [CellW-1:0] leak_cell;
+  logic [LeakStepW-1:0] leak_count_q;
+  logic [NcaW-1:0] leak_best_q;
+  logic [NcaW-1:0] leak_best;
   logic [OutW-1:0] frames_out_q;
   logic [SignedLogW-1:0] fifo_log_q[FifoDepth];
   logic [SourceW-1:0] fifo_id_q[FifoDepth];
@@ -196,6 +204,7 @@ module bul_search_leak_check
   logic [NumPrns-1:0][CellW-1:0] survivor_cell_q;
 
   // Combinational helpers
+  logic leak_last;
   logic [PrnW-1:0] other_prn;
   logic [11:0] digit_sum;
   logic [11:0] chip_fold;
@@ -204,6 +213,9 @@ module bul_search_leak_check
   logic signed [SignedLogW:0] leak_headroom;
 
   assign other_prn = PrnW'(source_q - SourceW'(TrackedSources));
+
+  // Leakage frame d = leak_step - 2 reads the output at cell c + d
+  assign leak_cell = candidate_q.code_cell + CellW'(leak_step_q) - LeakSideCells;
   assign op_accept = op_valid_q && dp_op_ready_i;
 
   // Reduce whole chips modulo 1023 by folding 10-bit digits
@@ -216,6 +228,12 @@ module bul_search_leak_check
       chip_mod = chip_mod - (ChipW + 1)'(CaChips);
     end
   end
+
+  // Count a source's leakage results and keep the largest
+  assign leak_last = dp_done_valid_i && (dp_done_i.kind == DpOpLeak) &&
+      (leak_count_q == LastLeakStep);
+  assign leak_best = (leak_count_q == '0 || leak_power_i > leak_best_q) ? leak_power_i :
+      leak_best_q;
 
   // Compare the candidate with the exact largest leakage, not the limited one
   assign leak_headroom = $signed({3'b0, candidate_log_q}) - (SignedLogW + 1)'(max_log_q);
@@ -286,6 +304,7 @@ module bul_search_leak_check
       previous_valid_q <= 1'b0;
       previous_bank_q <= 1'b0;
       previous_rotate_q <= '0;
+      leak_step_q <= '0;
       rejected_q <= 1'b0;
       op_valid_q <= 1'b0;
       op_q <= '0;
@@ -300,6 +319,7 @@ module bul_search_leak_check
       read_start_q <= 1'b0;
       op_valid_q <= 1'b0;
       previous_valid_q <= 1'b0;
+      leak_step_q <= '0;
       if (record_ready_i) begin
         record_valid_q <= 1'b0;
       end
@@ -553,7 +573,7 @@ module bul_search_leak_check
           end
         end
 
-        // Leakage frame of the source before, then note this source as the pending one
+        // Five leakage frames of the source before, then note this source as the pending one
         CheckIssueLeak: begin
           if (!previous_valid_q) begin
             previous_valid_q <= 1'b1;
@@ -570,15 +590,20 @@ module bul_search_leak_check
             op_q.spectrum_bank <= previous_bank_q;
             op_q.code_bank <= code_bank_q;
             op_q.rotate_bins <= previous_rotate_q;
-            op_q.cell_offset <= -candidate_q.code_cell;
-            previous_bank_q <= !spectrum_bank_q;
-            previous_rotate_q <= 6'(quotient_q);
-            source_q <= source_q + 1'b1;
-            state_q <= CheckSource;
+            op_q.cell_offset <= -leak_cell;
+            if (leak_step_q == LastLeakStep) begin
+              leak_step_q <= '0;
+              previous_bank_q <= !spectrum_bank_q;
+              previous_rotate_q <= 6'(quotient_q);
+              source_q <= source_q + 1'b1;
+              state_q <= CheckSource;
+            end else begin
+              leak_step_q <= leak_step_q + 1'b1;
+            end
           end
         end
 
-        // Leakage frame of the last source
+        // Leakage frames of the last source
         CheckFlush: begin
           if (!previous_valid_q) begin
             state_q <= CheckDrain;
@@ -591,9 +616,14 @@ module bul_search_leak_check
             op_q.spectrum_bank <= previous_bank_q;
             op_q.code_bank <= code_bank_q;
             op_q.rotate_bins <= previous_rotate_q;
-            op_q.cell_offset <= -candidate_q.code_cell;
-            previous_valid_q <= 1'b0;
-            state_q <= CheckDrain;
+            op_q.cell_offset <= -leak_cell;
+            if (leak_step_q == LastLeakStep) begin
+              leak_step_q <= '0;
+              previous_valid_q <= 1'b0;
+              state_q <= CheckDrain;
+            end else begin
+              leak_step_q <= leak_step_q + 1'b1;
+            end
           end
         end
 
@@ -673,6 +703,8 @@ module bul_search_leak_check
       leaks_out_q <= '0;
       leak_seen_q <= 1'b0;
       leak_ready_q <= 1'b0;
+      leak_count_q <= '0;
+      leak_best_q <= '0;
       leak_log_q <= '0;
       leak_power_q <= '0;
       leak_source_log_q <= '0;
@@ -694,6 +726,7 @@ module bul_search_leak_check
       leaks_out_q <= '0;
       leak_seen_q <= 1'b0;
       leak_ready_q <= 1'b0;
+      leak_count_q <= '0;
     end else begin
       // Count frames from issue to done
       frames_out_q <= frames_out_q + OutW'(op_accept) - OutW'(dp_done_valid_i);
@@ -719,12 +752,18 @@ module bul_search_leak_check
         fifo_tail_q <= fifo_tail_q + 1'b1;
       end
       leaks_out_q <= leaks_out_q + (FifoPtrW + 1)'(op_accept && op_q.kind == DpOpReplica) -
-          (FifoPtrW + 1)'(dp_done_valid_i && dp_done_i.kind == DpOpLeak);
+          (FifoPtrW + 1)'(leak_last);
+
+      // Keep the largest of a source's five leakage powers
+      if (dp_done_valid_i && dp_done_i.kind == DpOpLeak) begin
+        leak_count_q <= leak_last ? '0 : leak_count_q + 1'b1;
+        leak_best_q  <= leak_best;
+      end
 
       // Take the leakage power with its source, then update the largest leakage
-      leak_seen_q <= dp_done_valid_i && dp_done_i.kind == DpOpLeak;
-      if (dp_done_valid_i && dp_done_i.kind == DpOpLeak) begin
-        leak_power_q <= leak_power_i;
+      leak_seen_q <= leak_last;
+      if (leak_last) begin
+        leak_power_q <= leak_best;
         leak_source_log_q <= fifo_log_q[fifo_head_q];
         leak_source_id_q <= fifo_id_q[fifo_head_q];
         fifo_head_q <= fifo_head_q + 1'b1;
@@ -774,6 +813,9 @@ module bul_search_leak_check
       !(op_valid_q && op_q.kind == DpOpLeak) || (spectrum_full_q[op_q.spectrum_bank] && code_full_q),
       clk_i, rst_ni)
   `BUL_ASSERT(CheckDoneExpected, !dp_done_valid_i || frames_out_q != '0, clk_i, rst_ni)
+  `BUL_ASSERT(CheckLeakCount, leak_count_q <= LastLeakStep, clk_i, rst_ni)
+  `BUL_ASSERT(CheckLeakResultExpected,
+              !(dp_done_valid_i && dp_done_i.kind == DpOpLeak) || leaks_out_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(CheckRotateRange, !(op_valid_q && op_q.kind == DpOpLeak) || ($signed
               (op_q.rotate_bins) >= -16 && $signed(op_q.rotate_bins) <= 15), clk_i, rst_ni)
 

@@ -324,10 +324,36 @@ package tb_search_scheduler_ref;
     int unsigned h = (int'(op.prn) * 7919) ^ (int'(op.cell_offset) * 104729) ^ (int'($signed(
         op.rotate_bins
     )) * 31) ^ 32'h2f6b_1d35;
+    int unsigned quiet = {26'(op.prn), 5'd0, op.code_bank};
     h = h * 1103515245 + 12345;
-    // Make one pass in eight nearly silent, so largest leakages below 0 occur
-    if ((h >> 20) % 8 == 0) return int'(h % 16);
+    quiet = (quiet ^ (quiet >> 16)) * 32'h85eb_ca6b;
+    quiet = (quiet ^ (quiet >> 13)) * 32'hc2b2_ae35;
+    quiet = quiet ^ (quiet >> 16);
+    // Make every source of one candidate in four nearly silent, so largest leakages below 0 occur
+    if (quiet % 4 == 0) return int'(h % 16);
     return int'((32'd1 << (12 + (h >> 8) % 11)) + (h % 4096));
+  endfunction
+
+  // Five leakage frames of one source, cells c - 2 to c + 2
+  function automatic void push_leaks(input dp_op_t base, input int peak_cell, ref dp_op_t ops[$]);
+    for (int d = -2; d <= 2; d++) begin
+      dp_op_t op = base;
+      op.cell_offset = CellW'(pos_mod(2048 - peak_cell - d, 2048));
+      ops.push_back(op);
+    end
+  endfunction
+
+  // Largest scripted leakage power over the five cells
+  function automatic int leak_window(dp_op_t base, int peak_cell);
+    int best = 0;
+    for (int d = -2; d <= 2; d++) begin
+      dp_op_t op = base;
+      int x;
+      op.cell_offset = CellW'(pos_mod(2048 - peak_cell - d, 2048));
+      x = leak_script(op);
+      if (d == -2 || x > best) best = x;
+    end
+    return best;
   endfunction
 
   // Replica phase of a tracked channel at the span start
@@ -435,7 +461,7 @@ package tb_search_scheduler_ref;
             ops.push_back(op);
           end
           if (have_pending) begin
-            ops.push_back(pending);
+            push_leaks(pending, c.peak_cell, ops);
             leaks.push_back(pending);
             logs.push_back(pending_log);
             ids.push_back(pending_id);
@@ -453,13 +479,13 @@ package tb_search_scheduler_ref;
           spectrum_bank++;
         end
         if (have_pending) begin
-          ops.push_back(pending);
+          push_leaks(pending, c.peak_cell, ops);
           leaks.push_back(pending);
           logs.push_back(pending_log);
           ids.push_back(pending_id);
         end
         foreach (leaks[i]) begin
-          int x = leak_script(leaks[i]);
+          int x = leak_window(leaks[i], c.peak_cell);
           int l = logs[i] + lambda(longint'(x)) - 5632;
           sources++;
           if (!any || l > max_log) begin
