@@ -15,10 +15,17 @@ Features not built
 
    * - Feature
      - State and reason
-   * - High-sensitivity search
-     - Not built. Every sum carries zero data signs, so data-bit wipe-off
-       and K beyond 20 ms with host data bits are not available, and the
-       host has no way to supply data bits.
+   * - High-sensitivity search at the top level
+     - The search scheduler reads each PRN's entry of the active data-bit
+       table, refuses PRNs whose long blocks are not covered and fills the
+       wipe-off fields of every sum (scheduler document, Data bits). This is
+       tested in ``make test-search_scheduler`` against its reference, with
+       K up to 128 ms. No top-level test runs a search with data bits or a
+       bit transition inside a block, so the path through the host
+       interface's table and the datapath's wipe-off is not simulated
+       together. The host interface of this release answers every read
+       with an empty entry (``bit_count`` 0), so a command with K above 20
+       refuses every PRN with status 8 and shorter blocks get no wipe-off.
    * - Noise floor over the whole pass
      - The accumulator forms the noise floor per bin, not over all cells of a
        pass as the architecture says, because a pass such as 12 bins of
@@ -206,10 +213,21 @@ Failing tests
        -3,000 Hz, cell 501, passes the check (its log power 3,590 against a
        predicted leakage of 2,833, 8.9 dB apart) and is confirmed there,
        away from the truth. The assisted command's candidate at -1,000 Hz
-       passes the check and is not confirmed. Whether the -3,000 Hz peak is
-       PRN 1's leakage through its echoes, which the direct-path prediction
-       does not see, has not been analysed. ``top_xcorr_tracked_swap``
+       passes the check and is not confirmed. ``top_xcorr_tracked_swap``
        (20 records equal) likewise confirms PRN 1 at -5,000 Hz, cell 490.
+       Both peaks are the strong PRN's leakage:
+       ``dv/tb/search_scheduler/leakage_echoes.py`` puts cell 501 at
+       -21.26 dB below PRN 1's own peak for the direct path (the largest of
+       cells 499 to 503) and at -18.85 dB with the echoes, and cell 490 of
+       the swap at -23.72 dB (-23.28 dB at cell 489) and -19.82 dB. Of the
+       8.9 dB between the candidate and the prediction, the echoes explain
+       2.4 dB, the noise in the candidate's power 0.4 dB, and the channel's
+       latched C/N0 of 43.89 dB-Hz for the 50 dB-Hz signal the remaining
+       6.1 dB. The five-cell prediction does not change cell 501, so both
+       tests still fail with it. They would pass the 6 dB ``leak_margin``
+       with a C/N0 within about 3 dB of the truth, or with PRN 1 in the
+       command's PRN set, which the scheduler document now advises. Neither
+       has been run.
 
 Weaknesses and limits
 ---------------------
@@ -347,13 +365,28 @@ Search
 
    * - Item
      - State and reason
-   * - Leakage prediction from the direct path
+   * - Leakage prediction from one path
      - The check phase predicts a source's leakage from one replica at the
-       source's code phase. Echoes within a chip raise the real leakage by up
-       to about 3 dB (``top_xcorr``: PRN 1's echoes raise its leakage into
-       PRN 26 at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's
-       own peak), so the scheduler document advises a ``leak_margin`` of
-       6 dB or more.
+       source's code phase, as the largest over the candidate's cell and the
+       two cells each side. The window follows lobes that an echo moves by up
+       to a chip, but echoes nearly in phase with the direct path also raise
+       the lobes. ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
+       real leakage up to 2.3 dB above the prediction when the source's
+       power is measured in the search and up to 4.2 dB above it when the
+       power is the direct path's (echoes of the requirements' case, 12 PRN
+       pairs). In ``top_xcorr`` PRN 1's echoes raise its leakage into PRN 26
+       at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's own
+       peak. The scheduler document advises a ``leak_margin`` of 6 dB or
+       more.
+   * - Power of a tracked source
+     - A tracked channel's power in the check comes from its latched C/N0.
+       The estimate reads low while the channel's carrier phase error is
+       large, and the predicted leakage is low by the same amount. In
+       ``top_xcorr_tracked`` the channel latched 43.89 dB-Hz for PRN 1 at
+       50 dB-Hz, 6.1 dB low, which lets a leakage peak of PRN 1 pass the
+       check (see Failing tests). The scheduler document advises to include
+       such a PRN in the command, so that its measured power is used as
+       well. The check does not measure a tracked channel's power itself.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and

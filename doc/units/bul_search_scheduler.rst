@@ -888,8 +888,9 @@ search record is formed, which is a few hundred clocks after the last inverse
 frame, and issues its code, replica and leakage frames with one frame of
 look-ahead. The verification phase plans its passes from the table and
 issues them through the search streams, so its first sum starts within a few
-clocks of the last check record, and its frames follow each other like those
-of a search pass.
+tens of clocks of the last check record (the data-bit reads take one clock
+per PRN and about eight more), and its frames follow each other like those of
+a search pass.
 
 For the benchmark command (8 PRNs, 96 ms search span and 32 ms verification
 span of the same region, ±1.5 kHz, ±32 chips, K = 4, N = 24) the search phase
@@ -904,7 +905,7 @@ frames and each checked candidate with sources adds one code frame and about
 
 ``make test-search_scheduler`` runs a command of the benchmark shape with 2
 PRNs and N = 12 against a datapath model that feeds frames back to back and
-measures the FFT input busy for 99.66% of the clocks from the command's start
+measures the FFT input busy for 99.54% of the clocks from the command's start
 to its last record, check and verification phases included.
 The same testbench run with the plusarg ``+full_benchmark`` searches the 8
 PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,854

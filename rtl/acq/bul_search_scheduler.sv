@@ -24,9 +24,7 @@ module bul_search_scheduler
     // Active data-bit table, entry valid two clocks after the read
     output logic                         databit_read_o,
     output logic           [   PrnW-1:0] databit_prn_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  databit_entry_t               databit_entry_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Only the ms count of the time status is used
     /* verilator lint_off UNUSEDSIGNAL */
     input  time_status_t                 time_status_i,
@@ -96,6 +94,8 @@ module bul_search_scheduler
     CmdCheck,
     CmdAcquireSearch,
     CmdAcquireVerify,
+    CmdBits,
+    CmdRefuse,
     CmdSearch,
     CmdCross,
     CmdVerify,
@@ -111,6 +111,7 @@ module bul_search_scheduler
   localparam int unsigned SpanW = 17;
   localparam int unsigned WordsPerMs = 128;
   localparam logic [31:0] MaxCaptureWords = 32'd16384;
+  localparam logic [7:0] MaxUncoveredMs = 8'd20;
 
   cmd_state_e state_q, state_d;
   // The host sequence and reserved words of a command are not used
@@ -146,6 +147,17 @@ module bul_search_scheduler
   logic [MsW-1:0] verify_tag_q, verify_tag_d;
   logic [MsW-1:0] time_tag_q;
   logic [MsW-1:0] verify_time_tag_q;
+  logic bits_start;
+  logic bits_verify_q, bits_verify_d;
+  logic bits_done;
+  logic [NumPrns-1:0] bits_set;
+  databit_plan_t [NumPrns-1:0] databit_plan;
+  logic [NumPrns-1:0] covered;
+  logic [NumPrns-1:0] refused_q, refused_d;
+  logic [NumPrns-1:0] refuse_pending_q, refuse_pending_d;
+  logic [PrnW-1:0] refuse_prn;
+  result_record_t refuse_record;
+  logic engine_started_q;
   logic abort_timing_q;
   logic [AbortCountW-1:0] abort_clocks_q;
 
@@ -316,6 +328,10 @@ module bul_search_scheduler
     run_start = 1'b0;
     cross_start = 1'b0;
     verify_start = 1'b0;
+    bits_start = 1'b0;
+    bits_verify_d = bits_verify_q;
+    refused_d = refused_q;
+    refuse_pending_d = refuse_pending_q;
 
     case (state_q)
       CmdIdle: begin
@@ -378,8 +394,9 @@ module bul_search_scheduler
           if (is_search && !same_region) begin
             state_d = CmdAcquireVerify;
           end else if (is_search) begin
-            state_d   = CmdSearch;
-            run_start = 1'b1;
+            state_d = CmdBits;
+            bits_start = 1'b1;
+            bits_verify_d = 1'b0;
           end else begin
             state_d = CmdCapture;
           end
@@ -393,11 +410,44 @@ module bul_search_scheduler
         if (acquire_ok_i) begin
           own_verify_d = 1'b1;
           verify_tag_d = region_status_i[cmd_q.verify_region].time_tag_ms;
-          state_d = CmdSearch;
-          run_start = 1'b1;
+          state_d = CmdBits;
+          bits_start = 1'b1;
+          bits_verify_d = 1'b0;
         end else begin
           status_d = ResultRegionNotValid;
           state_d  = CmdRelease;
+        end
+      end
+
+      // Read the data bits of the phase, then refuse the PRNs that a long block leaves uncovered
+      CmdBits: begin
+        if (bits_done) begin
+          if ((bits_verify_q ? cmd_q.verify_k_ms : cmd_q.k_ms) > MaxUncoveredMs) begin
+            refused_d = bits_set & ~covered;
+          end else begin
+            refused_d = '0;
+          end
+          refuse_pending_d = refused_d;
+          state_d = CmdRefuse;
+        end
+      end
+
+      // Write a record for each refused PRN, then run the phase on the others
+      CmdRefuse: begin
+        if (in_take) begin
+          refuse_pending_d = refuse_pending_q & ~(32'd1 << refuse_prn);
+        end
+        if (refuse_pending_d == '0) begin
+          if (bits_verify_q && (survivor_set & ~refused_q) != '0) begin
+            state_d = CmdVerify;
+            verify_start = 1'b1;
+          end else if (!bits_verify_q && (prn_set_q & ~refused_q) != '0) begin
+            state_d   = CmdSearch;
+            run_start = 1'b1;
+          end else begin
+            final_search_d = 1'b1;
+            state_d = CmdRelease;
+          end
         end
       end
 
@@ -413,8 +463,9 @@ module bul_search_scheduler
         cross_start = table_idle && !cross_started_q;
         if (check_done) begin
           if (survivor_set != '0) begin
-            state_d = CmdVerify;
-            verify_start = 1'b1;
+            state_d = CmdBits;
+            bits_start = 1'b1;
+            bits_verify_d = 1'b1;
           end else begin
             final_search_d = 1'b1;
             state_d = CmdRelease;
@@ -497,7 +548,7 @@ module bul_search_scheduler
           state_d = CmdFinal;
           handoff_cmd_d = 1'b0;
         end
-        CmdAcquireSearch, CmdAcquireVerify, CmdSearch, CmdCross, CmdVerify: begin
+        CmdAcquireSearch, CmdAcquireVerify, CmdBits, CmdRefuse, CmdSearch, CmdCross, CmdVerify: begin
           if (state_d == CmdFinal) begin
             abort_done_d = 1'b1;
           end else begin
@@ -555,6 +606,10 @@ module bul_search_scheduler
       verify_phase_q <= 1'b0;
       cross_started_q <= 1'b0;
       cfg_q <= '0;
+      bits_verify_q <= 1'b0;
+      refused_q <= '0;
+      refuse_pending_q <= '0;
+      engine_started_q <= 1'b0;
     end else begin
       // Copy the search bank, which is stable from the second clock after the take
       cfg_q   <= search_cfg_i;
@@ -576,6 +631,14 @@ module bul_search_scheduler
       generation_q <= generation_d;
       region_tag_q <= region_tag_d;
       verify_tag_q <= verify_tag_d;
+      bits_verify_q <= bits_verify_d;
+      refused_q <= refused_d;
+      refuse_pending_q <= refuse_pending_d;
+      if (clear_q) begin
+        engine_started_q <= 1'b0;
+      end else if (run_start) begin
+        engine_started_q <= 1'b1;
+      end
 
       // Add the start offsets a clock after the acquire, long before a record needs them
       time_tag_q <= region_tag_q + MsW'(cmd_q.search_start_ms);
@@ -624,19 +687,40 @@ module bul_search_scheduler
   assign verify_select = verify_phase_q || verify_start;
   assign engine_run = (state_q == CmdSearch) || (state_q == CmdCross) || (state_q == CmdVerify);
 
+  // Data bits of the search phase's PRNs, then of the candidates to verify
+  // The phase of a walk is known from its start clock on
+  assign bits_set = bits_verify_d ? survivor_set : prn_set_q;
+
+  bul_search_scheduler_databits u_databits (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_q),
+      .start_i        (bits_start),
+      .set_i          (bits_set),
+      .time_tag_i     (bits_verify_q ? verify_time_tag_q : time_tag_q),
+      .span_ms_i      (bits_verify_q ? verify_kn : search_kn),
+      .databit_read_o (databit_read_o),
+      .databit_prn_o  (databit_prn_o),
+      .databit_entry_i(databit_entry_i),
+      .plan_o         (databit_plan),
+      .covered_o      (covered),
+      .done_o         (bits_done)
+  );
+
   bul_search_scheduler_planner u_planner (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (run_start || verify_start),
       .clear_i         (clear_q),
       .assisted_i      (assisted_q),
-      .prn_set_i       (prn_set_q),
+      .prn_set_i       (prn_set_q & ~refused_q),
       .fine_steps_i    (cfg_q.fine_steps),
       .fine_step_hz_i  (cfg_q.fine_step_hz),
       .cold_range_hz_i (cfg_q.cold_range_hz),
       .assist_i        (assist_i),
+      .databit_plan_i  (databit_plan),
       .verify_i        (verify_start),
-      .verify_set_i    (survivor_set),
+      .verify_set_i    (survivor_set & ~refused_q),
       .verify_doppler_i(survivor_doppler),
       .verify_cell_i   (survivor_cell),
       .verify_step_hz_i(cfg_q.verify_step_hz),
@@ -827,6 +911,21 @@ module bul_search_scheduler
     status_record.command_id = cmd_q.command_id;
   end
 
+  // Refusal for missing data bits, lowest PRN first
+  always_comb begin
+    refuse_prn = '0;
+    for (int unsigned p = NumPrns; p > 0; p--) begin
+      if (refuse_pending_q[p-1]) begin
+        refuse_prn = PrnW'(p - 1);
+      end
+    end
+    refuse_record = status_record;
+    refuse_record.header.flags = ResultDataBitsMissing;
+    refuse_record.prn = refuse_prn;
+    refuse_record.phase = bits_verify_q ? 2'd2 : 2'd0;
+    refuse_record.time_tag_ms = bits_verify_q ? verify_time_tag_q : time_tag_q;
+  end
+
   // Pick the record source of the phase
   assign status_pending = (state_q == CmdFinal) && !final_search_q && !status_sent_q;
   always_comb begin
@@ -836,6 +935,10 @@ module bul_search_scheduler
       CmdSearch: begin
         in_valid  = record_valid && !verify_phase_q;
         in_record = bin_record.record;
+      end
+      CmdRefuse: begin
+        in_valid  = (refuse_pending_q != '0);
+        in_record = refuse_record;
       end
       CmdCross: begin
         in_valid  = check_record_valid;
@@ -919,13 +1022,13 @@ module bul_search_scheduler
   `BUL_ASSERT(SchedTakeOnlyAtStart, !search_take_o || $past(state_q) == CmdIdle, clk_i, rst_ni)
   `BUL_ASSERT(SchedNoAcquireOwned,
               !(acquire_valid_o && state_q == CmdAcquireSearch) || !own_search_q, clk_i, rst_ni)
-  `BUL_ASSERT(SchedEngineDrained, !(cmd_done_o && final_search_q) || (planner_done && issue_idle),
+  `BUL_ASSERT(SchedEngineDrained,
+              !(cmd_done_o && final_search_q && engine_started_q) || (planner_done && issue_idle),
               clk_i, rst_ni)
+  `BUL_ASSERT(SchedRefusalsPending, (refuse_pending_q & ~refused_q) == '0, clk_i, rst_ni)
+  `BUL_ASSERT(SchedNoRefusalOutside, (state_q == CmdRefuse) || (refuse_pending_q == '0), clk_i,
+              rst_ni)
   `BUL_ASSERT_KNOWN(SchedResultValidKnown, result_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(SchedOpValidKnown, dp_op_valid_o, clk_i, rst_ni)
-
-  // Data bits are not read yet
-  assign databit_read_o = 1'b0;
-  assign databit_prn_o  = '0;
 
 endmodule

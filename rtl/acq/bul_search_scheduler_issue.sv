@@ -93,6 +93,24 @@ module bul_search_scheduler_issue
   logic sum_block_end;
   logic sum_pass_end;
 
+  // Data bits of the block at the sum cursor
+  logic signed [BitIndexW-1:0] bit_index_q;
+  logic [BitMsW-1:0] bit_ms_q;
+  logic signed [BitIndexW-1:0] bit_index;
+  logic [BitMsW-1:0] bit_ms;
+  logic [9:0] bit_ms_next;
+  logic [5:0] bit_carry;
+  logic [9:0] bit_span_end;
+  logic signed [BitIndexW-1:0] bit_last;
+  logic bit_at_edge;
+  logic bit_covered;
+  logic [5:0] bit_shift;
+  logic [7:0] bit_signs_shifted;
+  logic bit_covered_q;
+  logic [7:0] data_signs_q;
+  logic [4:0] bit_edge_ms_q;
+  logic [CellW-1:0] bit_edge_sample_q;
+
   // Frame stream
   frame_state_e frame_state_q;
   logic fwd_active_q;
@@ -211,6 +229,46 @@ module bul_search_scheduler_issue
       sum_drift_q <= $unsigned(NcoW'(-(sum_drift_sum >>> 16)));
     end
   end
+  // Place the block in the PRN's bits, restarting at block 0 of every pass
+  assign bit_index = (sum_block_q == '0) ? sum_desc.bits.index : bit_index_q;
+  assign bit_ms = (sum_block_q == '0) ? sum_desc.bits.ms : bit_ms_q;
+  assign bit_ms_next = 10'(bit_ms) + 10'(k_ms_i);
+  assign bit_carry = per_bit(bit_ms_next);
+  assign bit_at_edge = (bit_ms == '0) && (sum_desc.bits.sample == '0);
+  assign bit_span_end = bit_ms_next - 10'(sum_desc.bits.sample == '0);
+  assign bit_last = bit_index + BitIndexW'(per_bit(bit_span_end));
+  assign bit_covered = (sum_desc.bits.count != '0) && (bit_index >= 0) && (bit_last < $signed(
+      {4'd0, sum_desc.bits.count}
+  ));
+
+  // Period p carries bit j + p, or bit j + p - 1 when the block starts on an edge
+  assign bit_shift = 6'(bit_index) + 6'(!bit_at_edge);
+  assign bit_signs_shifted = 8'({sum_desc.bits.signs, 1'b0} >> bit_shift);
+
+  // Register the fields, which settle with the fine word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bit_covered_q <= 1'b0;
+      data_signs_q <= '0;
+      bit_edge_ms_q <= '0;
+      bit_edge_sample_q <= '0;
+    end else begin
+      bit_covered_q <= bit_covered;
+      data_signs_q <= bit_covered ? {bit_signs_shifted[7:1], bit_signs_shifted[0] && !bit_at_edge} :
+          '0;
+      if (!bit_covered || bit_at_edge) begin
+        bit_edge_ms_q <= '0;
+        bit_edge_sample_q <= '0;
+      end else if (sum_desc.bits.sample == '0) begin
+        bit_edge_ms_q <= MsPerBit - bit_ms;
+        bit_edge_sample_q <= '0;
+      end else begin
+        bit_edge_ms_q <= MsPerBit - 1'b1 - bit_ms;
+        bit_edge_sample_q <= -sum_desc.bits.sample;
+      end
+    end
+  end
+
   assign sum_block_end = ({1'b0, sum_pair_q, 1'b0} + 5'd2) >= sum_desc.fine_count;
   assign sum_pass_end = sum_block_end && (sum_block_q == blocks_i - 1'b1);
   assign sum_build = sum_active_q && !sum_valid_q && (sum_ptr_q != write_ptr_i) &&
@@ -229,6 +287,8 @@ module bul_search_scheduler_issue
       sum_valid_q <= 1'b0;
       sum_op_q <= '0;
       sum_settle_q <= SumSettle;
+      bit_index_q <= '0;
+      bit_ms_q <= '0;
     end else if (clear_i) begin
       sum_active_q <= 1'b0;
       sum_valid_q  <= 1'b0;
@@ -265,6 +325,9 @@ module bul_search_scheduler_issue
         sum_op_q.fine_freq0 <= $signed(sum_word_r_q);
         sum_op_q.fine_freq1 <= $signed(sum_word_next_q);
         sum_op_q.code_drift <= $signed(sum_drift_q);
+        sum_op_q.data_signs <= data_signs_q;
+        sum_op_q.bit_edge_ms <= bit_edge_ms_q;
+        sum_op_q.bit_edge_sample <= bit_edge_sample_q;
         sum_op_q.prn <= sum_desc.prn;
         sum_bank_q <= !sum_bank_q;
         sum_word_q <= sum_word_next_q + step_word_i;
@@ -277,8 +340,10 @@ module bul_search_scheduler_issue
         end else begin
           sum_pair_q <= '0;
           if (!sum_pass_end) begin
-            sum_block_q  <= sum_block_q + 1'b1;
+            sum_block_q <= sum_block_q + 1'b1;
             sum_offset_q <= sum_offset_q + BufferAddrW'({k_ms_i, 11'd0});
+            bit_index_q <= bit_index + BitIndexW'(bit_carry);
+            bit_ms_q <= BitMsW'(bit_ms_next - 10'(bit_carry) * 10'(MsPerBit));
           end else begin
             sum_block_q <= '0;
             sum_offset_q <= span_offset_i;
@@ -635,6 +700,8 @@ module bul_search_scheduler_issue
   `BUL_ASSERT(
       IssueOpStable, (dp_op_valid_o && !dp_op_ready_i && !clear_i) |=> (dp_op_valid_o && $stable
                      (dp_op_o)), clk_i, rst_ni)
+  `BUL_ASSERT(IssueBitMsRange, !sum_build || bit_ms < MsPerBit, clk_i, rst_ni)
+  `BUL_ASSERT(IssueBitsSettled, !sum_build || (bit_covered_q == bit_covered), clk_i, rst_ni)
   `BUL_ASSERT(IssueFramesBound, frames_out_q <= OutW'(MaxFramesOut), clk_i, rst_ni)
   `BUL_ASSERT(IssueFinalBound, final_out_q <= OutW'(MaxFinalOut), clk_i, rst_ni)
   `BUL_ASSERT(IssueFrameDoneExpected, !frame_done || frames_out_q != '0 || clear_i, clk_i, rst_ni)

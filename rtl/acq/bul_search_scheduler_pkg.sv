@@ -101,8 +101,31 @@ package bul_search_scheduler_pkg;
     result_record_t record;
   } bin_record_t;
 
+  // Data bits of one PRN for one phase: the bit and position of the span's first sample
+  localparam int unsigned BitIndexW = 10;
+  localparam int unsigned BitCountW = 6;
+  localparam logic [BitCountW-1:0] MaxBits = 6'd32;
+  localparam int unsigned BitMsW = 5;
+  localparam logic [BitMsW-1:0] MsPerBit = 5'd20;
+
+  typedef struct packed {
+    logic signed [BitIndexW-1:0] index;  // bit j of the span's first sample
+    logic [BitMsW-1:0] ms;  // u = 2,048 ms + sample inside bit j
+    logic [CellW-1:0] sample;
+    logic [BitCountW-1:0] count;  // 0 when the entry covers nothing
+    logic [31:0] signs;  // bits from count on cleared
+  } databit_plan_t;
+
+  // Divide a count below 1,039 by 20 with a reciprocal
+  function automatic logic [5:0] per_bit(logic [9:0] ms);
+    logic [17:0] scaled;
+    scaled = 18'(ms) * 18'd205;
+    return 6'(scaled >> 12);
+  endfunction
+
   // One accumulator pass of one job
   typedef struct packed {
+    databit_plan_t bits;
     logic verify;
     logic [PrnW-1:0] prn;
     logic job_first;

@@ -15,6 +15,7 @@ module bul_search_scheduler_planner
     input logic          [       15:0] fine_step_hz_i,
     input logic          [       15:0] cold_range_hz_i,
     input assist_entry_t [NumPrns-1:0] assist_i,
+    input databit_plan_t [NumPrns-1:0] databit_plan_i,
 
     // Verification jobs around the candidates that passed the check
     input logic                                 verify_i,
@@ -77,6 +78,7 @@ module bul_search_scheduler_planner
   logic [NumPrns-1:0] lowest_select;
   logic [NumPrns-1:0] pick_select_q;
   assist_entry_t assist_entry;
+  databit_plan_t databit_plan;
   logic signed [15:0] doppler_center_q;
   logic [CellW-1:0] code_center_q;
   logic [CellW-1:0] code_half_width_q;
@@ -159,10 +161,13 @@ module bul_search_scheduler_planner
 
   always_comb begin
     assist_entry = '0;
+    databit_plan = '0;
     verify_doppler = '0;
     verify_cell = '0;
     for (int unsigned p = 0; p < NumPrns; p++) begin
       assist_entry = assist_entry | (assist_i[p] & {$bits(assist_entry_t) {pick_select_q[p]}});
+      databit_plan = databit_plan |
+          (databit_plan_i[p] & {$bits(databit_plan_t) {pick_select_q[p]}});
       verify_doppler = verify_doppler | (verify_doppler_i[p] & {HzW{pick_select_q[p]}});
       verify_cell = verify_cell | (verify_cell_i[p] & {CellW{pick_select_q[p]}});
     end
@@ -280,6 +285,7 @@ module bul_search_scheduler_planner
 
   always_comb begin
     desc = '0;
+    desc.bits = databit_plan;
     desc.verify = verify_q;
     desc.prn = prn_q;
     desc.job_first = (fine_index_q == '0) && (coarse_index_q == '0);

@@ -494,7 +494,8 @@ package bul_pkg;
     ResultAborted = 8'h04,
     ResultBusError = 8'h05,
     ResultCrossRejected = 8'h06,
-    ResultNotConfirmed = 8'h07
+    ResultNotConfirmed = 8'h07,
+    ResultDataBitsMissing = 8'h08
   } result_status_e;
 
   typedef logic [RecordBits-1:0] record_t;

@@ -289,6 +289,7 @@
 #define BUL_RESULT_BUS_ERROR       0x05u
 #define BUL_RESULT_CROSS_REJECTED  0x06u
 #define BUL_RESULT_NOT_CONFIRMED   0x07u
+#define BUL_RESULT_DATA_BITS_MISSING 0x08u
 
 /*
  * Records are 64 bytes in little-endian host memory. The bit fields below

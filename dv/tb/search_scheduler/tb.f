@@ -3,6 +3,7 @@ rtl/pkg/bul_pkg.sv
 rtl/acq/bul_search_scheduler_pkg.sv
 rtl/common/bul_sram_1p.sv
 rtl/acq/bul_search_scheduler_queue.sv
+rtl/acq/bul_search_scheduler_databits.sv
 rtl/acq/bul_search_scheduler_planner.sv
 rtl/acq/bul_search_scheduler_issue.sv
 rtl/acq/bul_search_scheduler_results.sv

@@ -7,7 +7,7 @@ module tb_search_scheduler;
   import bul_pkg::*;
   import tb_search_scheduler_ref::*;
 
-  localparam int unsigned Watchdog = 16_000_000;
+  localparam int unsigned Watchdog = 24_000_000;
   localparam int unsigned FullWatchdog = 40_000_000;
   localparam int unsigned MsClocks = 700;
   localparam int unsigned FftLatency = 2106;
@@ -28,6 +28,9 @@ module tb_search_scheduler;
   assist_entry_t [NumPrns-1:0] assist;
   logic [GenW-1:0] generation;
   logic search_take;
+  logic databit_read;
+  logic [PrnW-1:0] databit_prn;
+  databit_entry_t databit_entry;
   time_status_t time_status;
   region_status_t [NumRegions-1:0] region_status;
   logic [NumRegions-1:0] capture_done;
@@ -86,6 +89,9 @@ module tb_search_scheduler;
       .assist_i            (assist),
       .search_generation_i (generation),
       .search_take_o       (search_take),
+      .databit_read_o      (databit_read),
+      .databit_prn_o       (databit_prn),
+      .databit_entry_i     (databit_entry),
       .time_status_i       (time_status),
       .region_status_i     (region_status),
       .capture_done_i      (capture_done),
@@ -204,6 +210,40 @@ module tb_search_scheduler;
         generation <= pending_generation;
         pending_valid = 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active data-bit table, read with two clocks of latency
+  // ---------------------------------------------------------------------------
+
+  databit_entry_t databit_table[NumPrns];
+  logic [1:0] databit_pipe;
+  logic [PrnW-1:0] databit_prn_pipe[2];
+  int databit_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      databit_pipe <= '0;
+    end else begin
+      databit_pipe <= {databit_pipe[0], databit_read};
+      databit_prn_pipe[0] <= databit_prn;
+      databit_prn_pipe[1] <= databit_prn_pipe[0];
+      if (databit_read) databit_reads <= databit_reads + 1;
+      if (databit_read && !active) fail("data-bit read without a command");
+    end
+  end
+
+  // Show a different entry on every other clock, so a read taken a clock early or late is seen
+  always_comb begin
+    if (databit_pipe[1]) begin
+      databit_entry = databit_table[databit_prn_pipe[1]];
+    end else begin
+      databit_entry = '0;
+      databit_entry.edge_ms = 32'(cycle * 7919);
+      databit_entry.edge_sample = CellW'(cycle * 31);
+      databit_entry.bit_count = 6'd32;
+      databit_entry.signs = 32'(cycle * 104729);
     end
   end
 
@@ -807,7 +847,8 @@ module tb_search_scheduler;
   // Check the records, the check and verification operations and the handoffs of a command
   task automatic check_command(string name, command_t c, search_cfg_t cfg, bin_t bin_list[$],
                                pass_t passes[$], int gen, longint tag, longint verify_tag,
-                               bit [NumChannels-1:0] pool);
+                               bit [NumChannels-1:0] pool, bit [NumPrns-1:0] prn_set,
+                               bit [NumPrns-1:0] refused);
     cand_t cands[NumPrns][$];
     int counts[NumPrns];
     dp_op_t check_ops[$];
@@ -832,6 +873,13 @@ module tb_search_scheduler;
         int'(cfg.max_candidates);
     longint t0 = tag + c.search_start_ms;
     longint tv = verify_tag + c.verify_start_ms;
+    int survivors = 0;
+    int verify_refusals = 0;
+    int reads = databit_reads - reads_at_push;
+
+    // Refusals for missing data bits come first
+    for (int p = 0; p < NumPrns; p++)
+      if (refused[p]) expected.push_back(refusal_record(c, gen, p, 0, t0));
 
     // Search records from the scripted bin results
     foreach (bin_list[i]) begin
@@ -869,6 +917,19 @@ module tb_search_scheduler;
                  check_records, pass_set, chosen);
     foreach (check_records[i]) expected.push_back(check_records[i]);
 
+    // Refuse the candidates whose long verification blocks the data bits do not cover
+    for (int p = 0; p < NumPrns; p++) begin
+      if (!pass_set[p]) continue;
+      survivors++;
+      if (c.verify_k_ms > 20 && !phase_covered(
+              databit_table[p], tv, int'(c.verify_k_ms), int'(c.verify_n)
+          )) begin
+        pass_set[p] = 0;
+        verify_refusals++;
+        expected.push_back(refusal_record(c, gen, p, 2, tv));
+      end
+    end
+
     // Verification passes and their records
     plan_verify(cfg, pass_set, chosen, vpasses);
     streams_of(c.verify_region, int'(c.verify_start_ms), int'(c.verify_k_ms), int'(c.verify_n),
@@ -898,8 +959,16 @@ module tb_search_scheduler;
 
     // Operations of all three phases
     streams(c, passes, sums, frames, sbins);
+    apply_bits(sums, databit_table, t0, int'(c.search_start_ms), int'(c.k_ms));
+    apply_bits(vsums, databit_table, tv, int'(c.verify_start_ms), int'(c.verify_k_ms));
     foreach (check_ops[i]) frames.push_back(check_ops[i]);
     foreach (vsums[i]) sums.push_back(vsums[i]);
+    foreach (sums[i]) if (sums[i].data_signs != 0) wiped_sums++;
+
+    // One data-bit read per PRN of each phase
+    if (reads != $countones(prn_set) + survivors)
+      fail($sformatf("%s: %0d data-bit reads, %0d expected", name, reads,
+                     $countones(prn_set) + survivors));
     foreach (vframes[i]) frames.push_back(vframes[i]);
     check_streams(name, sums, frames, 0);
 
@@ -964,9 +1033,9 @@ module tb_search_scheduler;
       fail($sformatf("%s: %0d handoffs, %0d expected", name, handoffs.size(), handoff_index));
     if (owned_total() != 0) fail($sformatf("%s: regions still owned", name));
     $display(
-        "[%0d] %s: %0d records (%0d search, %0d check, %0d verification), %0d handoffs checked",
-        cycle, name, records.size(), search_bins, check_records.size(), vpasses.size(),
-        handoffs.size());
+        "[%0d] %s: %0d records (%0d refused, %0d search, %0d check, %0d refused, %0d verification), %0d handoffs checked",
+        cycle, name, records.size(), $countones(refused), search_bins, check_records.size(),
+        verify_refusals, vpasses.size(), handoffs.size());
     last_check_ops = check_ops.size();
     last_verify_jobs = vpasses.size();
     last_rejected = 0;
@@ -976,6 +1045,8 @@ module tb_search_scheduler;
 
   int last_check_ops;
   int last_verify_jobs;
+  int wiped_sums = 0;
+  int reads_at_push = 0;
   int last_rejected;
 
   task automatic clear_logs();
@@ -998,16 +1069,30 @@ module tb_search_scheduler;
     dp_op_t sums[$];
     dp_op_t frames[$];
     bin_t bin_list[$];
+    bit [NumPrns-1:0] prn_set;
+    bit [NumPrns-1:0] refused = '0;
+    command_t searched = c;
     clear_logs();
-    plan(c, cfg, entries, passes);
-    streams(c, passes, sums, frames, bin_list);
+
+    // A PRN whose long blocks the data bits do not cover is refused before the search
+    prn_set = c.prn_mask;
+    if (c.opcode == CmdSearchAssisted)
+      for (int p = 0; p < NumPrns; p++) if (!entries[p].enable) prn_set[p] = 0;
+    if (c.k_ms > 20)
+      for (int p = 0; p < NumPrns; p++)
+        if (prn_set[p] && !phase_covered(databit_table[p], tag + c.search_start_ms, int'(c.k_ms), int'(c.n)))
+          refused[p] = 1;
+    searched.prn_mask = c.prn_mask & ~refused;
+    plan(searched, cfg, entries, passes);
+    streams(searched, passes, sums, frames, bin_list);
     $display("[%0d] %s: %0d passes, %0d sums, %0d frames planned", cycle, name, passes.size(),
              sums.size(), frames.size());
+    reads_at_push = databit_reads;
     push_command(c);
     wait_done(clocks);
     repeat (4) @(posedge clk);
     check_command(name, c, cfg, bin_list, passes, gen, tag, verify_tags[c.verify_region],
-                  cfg.handoff_pool);
+                  cfg.handoff_pool, prn_set, refused);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1192,6 +1277,65 @@ module tb_search_scheduler;
       commit_bank(cfg_b, entries_b, 4);
     end
 
+    // High sensitivity: data bits from the host table, covered, partly covered and uncovered
+    $display("[%0d] high sensitivity", cycle);
+    begin
+      search_cfg_t cfg_h;
+      int wiped_before;
+      cfg_h = cfg_a;
+      cfg_h.handoff_pool = '0;
+      cfg_h.fine_steps = 4'd1;
+      cfg_h.cold_range_hz = 16'd500;
+      commit_bank(cfg_h, entries_a, 9);
+      detect_percent = 100;
+
+      // Bit 0 starts at ms 2,995 of region 2 (tag 3,000), 700 samples in
+      foreach (databit_table[p]) databit_table[p] = '0;
+      databit_table[2] = '{edge_ms: 32'd2995, edge_sample: 11'd700, bit_count: 6'd6,
+                           signs: 32'hA5C3_1E69};
+      databit_table[4] = '{edge_ms: 32'd2995, edge_sample: 11'd700, bit_count: 6'd3,
+                           signs: 32'hFFFF_FFFF};
+      databit_table[8] = '{edge_ms: 32'd2995, edge_sample: 11'd700, bit_count: 6'd0,
+                           signs: 32'h1234_5678};
+      databit_table[11] = '{edge_ms: 32'd3001, edge_sample: 11'd0, bit_count: 6'd32,
+                            signs: 32'h0F0F_0F0F};
+      databit_table[17] = '{edge_ms: 32'd2980, edge_sample: 11'd0, bit_count: 6'd40,
+                            signs: 32'h5555_55A6};
+
+      // K = 64 refuses PRNs 5, 9 and 12; the 16 ms verification blocks of PRN 3 are
+      // covered but the last, and PRN 18 with its grid on the ms edge is covered throughout
+      wiped_before = wiped_sums;
+      c = search_command(60, CmdSearchCold, 2, 0, 64, 64, 1, 2, 64, 64, 32'h0002_0914, 1'b0);
+      c.verify_k_ms = 8'd16;
+      c.verify_n = 8'd4;
+      run_search("data bits K 64", c, cfg_h, entries_a, 9, tags[2], clocks);
+      $display("[%0d] data bits K 64: %0d sums with data signs", cycle, wiped_sums - wiped_before);
+      if (wiped_sums == wiped_before) fail("data bits K 64: no sum wiped off");
+
+      // K = 128 over the whole region, then 32 ms verification blocks that no entry covers
+      c = search_command(61, CmdSearchCold, 2, 0, 128, 128, 1, 0, 0, 32, 32'h0002_0004, 1'b0);
+      c.verify_k_ms = 8'd32;
+      c.verify_n = 8'd1;
+      databit_table[2].bit_count = 6'd7;
+      run_search("data bits K 128", c, cfg_h, entries_a, 9, tags[2], clocks);
+
+      // K = 24 with every PRN refused ends the command with its refusal records
+      databit_table[20] = '{edge_ms: 32'd5000, edge_sample: 11'd0, bit_count: 6'd32,
+                            signs: 32'hFFFF_0000};
+      c = search_command(62, CmdSearchCold, 2, 40, 24, 24, 1, 0, 0, 8, 32'h0010_0110, 1'b0);
+      run_search("data bits all refused", c, cfg_h, entries_a, 9, tags[2], clocks);
+      if (records.size() != 3) fail("data bits all refused: 3 refusal records expected");
+
+      // Short blocks are never refused: covered ones are wiped off, the others summed as they are
+      c = search_command(63, CmdSearchCold, 2, 20, 40, 10, 4, 2, 100, 20, 32'h0002_0914, 1'b0);
+      c.verify_k_ms = 8'd5;
+      c.verify_n = 8'd4;
+      run_search("data bits K 10", c, cfg_h, entries_a, 9, tags[2], clocks);
+      foreach (databit_table[p]) databit_table[p] = '0;
+      detect_percent = 30;
+      commit_bank(cfg_b, entries_b, 4);
+    end
+
     // Refusals
     $display("[%0d] refusals", cycle);
     clear_logs();
@@ -1260,7 +1404,7 @@ module tb_search_scheduler;
     wait_done(clocks);
     check_status("capture-out of a region never captured", 23, ResultRegionNotValid, 4);
     region_info[3].num_segments = 5'd1;
-    if (takes != 17) fail($sformatf("%0d takes after 17 commands", takes));
+    if (takes != 21) fail($sformatf("%0d takes after 21 commands", takes));
 
     // Capture-out with a bus error, then a good one, then one past the region
     $display("[%0d] capture-out", cycle);
@@ -1421,6 +1565,7 @@ module tb_search_scheduler;
     rst_n = 1'b1;
     cmd = search_command(51, CmdSearchAssisted, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0000_0042, 1'b1);
     push_snapshot = done_count;
+    reads_at_push = databit_reads;
     cmd_valid = 1'b1;
     #1;
     if (cmd_ready) fail("command ready in the first clock after reset");
@@ -1442,7 +1587,7 @@ module tb_search_scheduler;
       wait_done(clocks);
       repeat (4) @(posedge clk);
       check_command("after reset", cmd, cfg_b, bin_list, passes, 4, tags[0],
-                    verify_tags[cmd.verify_region], cfg_b.handoff_pool);
+                    verify_tags[cmd.verify_region], cfg_b.handoff_pool, 32'h0000_0042, '0);
     end
 
     // Benchmark shape: FFT busy over an assisted command. The default run
@@ -1673,6 +1818,11 @@ module tb_search_scheduler;
       detect_percent = 30;
     end
     commit_bank(cfg_b, entries_b, 4);
+
+    // Require sources whose largest leakage is beside the candidate's cell
+    $display("[%0d] %0d sources with their largest leakage beside the candidate's cell", cycle,
+             beside_sources);
+    if (beside_sources == 0) fail("no source with its largest leakage beside the cell");
 
     // Require largest leakages below 0, among them ones with several sources.
     // The full benchmark changes more of the assistance entries that later

@@ -247,6 +247,83 @@ package tb_search_scheduler_ref;
   endfunction
 
 
+  // ---------------------------------------------------------------------------
+  // Data bits
+  // ---------------------------------------------------------------------------
+
+  function automatic longint floor_div_long(longint a, longint b);
+    longint q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+    return q;
+  endfunction
+
+  // Bits of block b of a span starting at receiver ms t, from the interface's bit grid
+  function automatic void block_bits(input databit_entry_t e, input longint t, input int k,
+                                     input int b, output bit covered, output logic [7:0] signs,
+                                     output logic [4:0] edge_ms, output logic [10:0] edge_sample);
+    int count = (e.bit_count > 32) ? 32 : int'(e.bit_count);
+    longint gap = longint'($signed(32'(e.edge_ms - 32'(t))));
+    longint d = 2048 * gap + longint'(e.edge_sample);
+    longint s = 2048 * longint'(k) * b;
+    longint j = floor_div_long(s - d, 40960);
+    longint u = s - d - 40960 * j;
+    longint last = floor_div_long(s + 2048 * longint'(k) - 1 - d, 40960);
+    longint first_edge;
+    covered = (count > 0) && (j >= 0) && (last <= count - 1);
+    signs = '0;
+    edge_ms = '0;
+    edge_sample = '0;
+    if (!covered) return;
+    first_edge = (u == 0) ? 0 : 40960 - u;
+    edge_ms = 5'(first_edge / 2048);
+    edge_sample = 11'(first_edge % 2048);
+    for (int p = 0; p < 8; p++) begin
+      longint n = (u > 0) ? j + p : j + p - 1;
+      if (n >= 0 && n < count && !(u == 0 && p == 0)) signs[p] = e.signs[n];
+    end
+  endfunction
+
+  function automatic bit phase_covered(databit_entry_t e, longint t, int k, int n);
+    bit covered;
+    logic [7:0] signs;
+    logic [4:0] edge_ms;
+    logic [10:0] edge_sample;
+    for (int b = 0; b < n; b++) begin
+      block_bits(e, t, k, b, covered, signs, edge_ms, edge_sample);
+      if (!covered) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Fill the data-bit fields of the sums of a phase
+  function automatic void apply_bits(ref dp_op_t sums[$], input databit_entry_t bits[NumPrns],
+                                     input longint t, input int start_ms, input int k);
+    foreach (sums[i]) begin
+      bit covered;
+      logic [7:0] signs;
+      logic [4:0] edge_ms;
+      logic [10:0] edge_sample;
+      int b = (int'(sums[i].start_offset) / 2048 - start_ms) / k;
+      block_bits(bits[sums[i].prn], t, k, b, covered, signs, edge_ms, edge_sample);
+      sums[i].data_signs = signs;
+      sums[i].bit_edge_ms = edge_ms;
+      sums[i].bit_edge_sample = edge_sample;
+    end
+  endfunction
+
+  function automatic result_record_t refusal_record(command_t cmd, int gen, int prn, int phase,
+                                                    longint t);
+    result_record_t r = '0;
+    r.header.flags = ResultDataBitsMissing;
+    r.header.record_type = RecordResult;
+    r.header.generation = GenW'(gen);
+    r.command_id = cmd.command_id;
+    r.prn = PrnW'(prn);
+    r.phase = 2'(phase);
+    r.time_tag_ms = MsW'(t);
+    return r;
+  endfunction
+
   // Integer logarithm in 1/256 octave and the margin conversions
   function automatic int lambda(longint x);
     int e = 0;
@@ -343,16 +420,24 @@ package tb_search_scheduler_ref;
     end
   endfunction
 
+  // Sources whose largest leakage lies beside the candidate's cell
+  int beside_sources = 0;
+
   // Largest scripted leakage power over the five cells
   function automatic int leak_window(dp_op_t base, int peak_cell);
     int best = 0;
+    int best_d = 0;
     for (int d = -2; d <= 2; d++) begin
       dp_op_t op = base;
       int x;
       op.cell_offset = CellW'(pos_mod(2048 - peak_cell - d, 2048));
       x = leak_script(op);
-      if (d == -2 || x > best) best = x;
+      if (d == -2 || x > best) begin
+        best   = x;
+        best_d = d;
+      end
     end
+    if (best_d != 0) beside_sources++;
     return best;
   endfunction
 
