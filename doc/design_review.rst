@@ -62,8 +62,8 @@ Findings
      - ``top_acq`` and ``search_scheduler`` (refusal with status 3,
        nothing owned). Passing. ``search_scheduler`` measures FFT busy over
        a whole command of the benchmark shape with 2 PRNs and N = 12,
-       including the check and verification phases: 99.54%, and with
-       ``+full_benchmark`` the 8-PRN, N = 24 command: 99.92%. Passing. The
+       including the check and verification phases: 98.70%, and with
+       ``+full_benchmark`` the 8-PRN, N = 24 command: 99.29%. Passing. The
        8-PRN benchmark at the top level is a top-level test.
    * - 4
      - A loop bandwidth commit in the middle of a 20 ms dump applies 16

@@ -80,8 +80,9 @@ Targets not met or not measured
        measured on the benchmark command at the top level. The smoke run
        ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
        98.6% over the whole command, and
-       the scheduler testbench measured 99.92% over the 8-PRN, N = 24 command
-       with scripted accumulator results.
+       the scheduler testbench measured 99.29% over the 8-PRN, N = 24 command
+       with scripted accumulator results and a model of the datapath's
+       product stage.
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) is

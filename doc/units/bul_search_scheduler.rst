@@ -904,11 +904,14 @@ frames and each checked candidate with sources adds one code frame and about
 6,000 clocks of drain.
 
 ``make test-search_scheduler`` runs a command of the benchmark shape with 2
-PRNs and N = 12 against a datapath model that feeds frames back to back and
-measures the FFT input busy for 99.54% of the clocks from the command's start
-to its last record, check and verification phases included.
+PRNs and N = 12 against a datapath model that feeds frames back to back,
+except that an inverse or leakage frame waits for its products (2,059 clocks
+in a product stage that forms one frame at a time, starting when the frame
+two before has been fed for 1,024 clocks), and measures the FFT input busy
+for 98.70% of the clocks from the command's start to its last record, check
+and verification phases included.
 The same testbench run with the plusarg ``+full_benchmark`` searches the 8
-PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,854
+PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.29% of 20,098,359
 clocks. Both runs use scripted accumulator results, so the number of
 candidates and leakage passes follows the script rather than real signals.
 

@@ -11,6 +11,8 @@ module tb_search_scheduler;
   localparam int unsigned FullWatchdog = 40_000_000;
   localparam int unsigned MsClocks = 700;
   localparam int unsigned FftLatency = 2106;
+  localparam int unsigned ProductClocks = 2059;
+  localparam int unsigned ProductLead = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -320,6 +322,18 @@ module tb_search_scheduler;
   longint abort_idle_at;
   event_t nca_events[$];
 
+  // Product stage of Inverse and Leak frames, numbered in acceptance order
+  int products_accepted;
+  int products_started;
+  int products_fed;
+  longint accepted_at[int];
+  longint product_ready[int];
+  longint product_feed[int];
+
+  function automatic bit product_frame(dp_op_t op);
+    return op.kind == DpOpInverse || op.kind == DpOpLeak;
+  endfunction
+
   // Drive every model output from registers so the DUT samples settled values
   logic sum_room_q;
   logic frame_room_q;
@@ -351,6 +365,9 @@ module tb_search_scheduler;
       end
       feeding  = 0;
       aborting = 0;
+      products_accepted = 0;
+      products_started = 0;
+      products_fed = 0;
       dp_done_valid <= 1'b0;
     end else begin
       // Accept and check an operation
@@ -398,7 +415,22 @@ module tb_search_scheduler;
           default: fail("unexpected operation kind");
         endcase
       end
+      if (dp_op_valid && dp_op_ready && product_frame(dp_op)) begin
+        accepted_at[products_accepted] = cycle;
+        products_accepted++;
+      end
       if (dp_op_valid && aborting_q) fail("operation presented during abort");
+
+      // Form the products of one frame at a time, in order, once the frame two
+      // before has been fed past its first 1,024 samples
+      if (products_started < products_accepted &&
+          cycle >= accepted_at[products_started] + ProductLead &&
+          (products_started == 0 || product_ready[products_started-1] <= cycle) &&
+          (products_started < 2 || (product_feed.exists(products_started - 2) &&
+                                    product_feed[products_started-2] + 1024 <= cycle))) begin
+        product_ready[products_started] = cycle + ProductClocks;
+        products_started++;
+      end
 
       // Start sums in order on their read ports
       if (sum_queue.size() > 0) begin
@@ -425,8 +457,14 @@ module tb_search_scheduler;
 
       // Feed frames back to back
       if (feeding && cycle >= feed_end) feeding = 0;
-      if (!feeding && frame_queue.size() > 0) begin
-        feed_op  = frame_queue.pop_front();
+      if (!feeding && frame_queue.size() > 0 && (!product_frame(frame_queue[0]) ||
+                                                 (products_fed < products_started &&
+                                                  product_ready[products_fed] <= cycle))) begin
+        feed_op = frame_queue.pop_front();
+        if (product_frame(feed_op)) begin
+          product_feed[products_fed] = cycle;
+          products_fed++;
+        end
         feeding  = 1;
         feed_end = cycle + 2048;
         pending_done.push_back(
@@ -465,6 +503,12 @@ module tb_search_scheduler;
         done_queue = {};
         leak_queue = {};
         nca_events = {};
+        products_accepted = 0;
+        products_started = 0;
+        products_fed = 0;
+        accepted_at.delete();
+        product_ready.delete();
+        product_feed.delete();
         for (int u = 0; u < 2; u++) begin
           if (unit_busy[u] && unit_end[u] - cycle < 4096)
             idle_at = (unit_end[u] > idle_at) ? unit_end[u] : idle_at;
