@@ -432,12 +432,15 @@ module bul_search_scheduler
         end
       end
 
-      // Write a record for each refused PRN, then run the phase on the others
+      // Write a record for each refused PRN, then run the phase on the others.
+      // Start the phase from the registered pending set, because a start from
+      // the record handshake would put result_ready_i in front of the issue
+      // streams' data-bit arithmetic.
       CmdRefuse: begin
         if (in_take) begin
           refuse_pending_d = refuse_pending_q & ~(32'd1 << refuse_prn);
         end
-        if (refuse_pending_d == '0) begin
+        if (refuse_pending_q == '0) begin
           if (bits_verify_q && (survivor_set & ~refused_q) != '0) begin
             state_d = CmdVerify;
             verify_start = 1'b1;
