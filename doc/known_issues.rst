@@ -388,13 +388,6 @@ Search
        check (see Failing tests). The scheduler document advises to include
        such a PRN in the command, so that its measured power is used as
        well. The check does not measure a tracked channel's power itself.
-   * - Read assertion with a region of 16 segments
-     - The capture buffer's fetch asserts ``start_q < (region_length_q <<
-       1)`` in 19 bits, so for a region of all 16 segments (2^18 samples)
-       the shift wraps to 0 and the assertion fails on the first search
-       read, which stops ``make fft-busy`` (found by reading the RTL after
-       that run stopped there, not run again). Regions of up to 15 segments
-       are not affected.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
