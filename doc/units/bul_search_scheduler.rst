@@ -460,7 +460,9 @@ The Sum operations of block b carry the bits that cover it. With j = j(s\
 
 A block that is not covered has the three fields 0, so the datapath sums it
 without wipe-off. Every sum of a block carries the same fields, in every pass
-of the job.
+of the job. Inverted signs give the same detection, but the powers of a
+command can differ in their low bits from those with the original signs,
+because the FFT's rounding is not symmetric about zero.
 
 Result records
 --------------
