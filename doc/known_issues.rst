@@ -62,7 +62,7 @@ Targets not met or not measured
      - State and reason
    * - Timing at 98.208 MHz before placement
      - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
-       ``bul_search_scheduler`` (-18.70 ns, -8.61 ns after buffering) miss
+       ``bul_search_scheduler`` (-62.93 ns, -7.89 ns after buffering) miss
        the clock at the slow corner after two or more attempts each,
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
        was added. See Timing below.
@@ -576,20 +576,25 @@ been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -18.70 ns, buffered -8.61 ns
-     - With the data-bit reads and the five leakage frames, ``make synth
-       DESIGN_NAME=bul_search_scheduler`` gives -18.70 ns for the
-       synthesized netlist (worst path from ``result_ready_i`` into the
-       command status, total -14,577 ns) and -8.61 ns after
-       ``repair_design`` inserted 1,152 buffers in 1,066 nets, with 2.97 mm2
-       of cells. The buffered worst path was new:
-       from ``result_ready_i`` through the handshake of the last refusal
-       record into the start of the next phase and on into the issue unit's
-       data-bit fields (``u_issue.bit_edge_sample_q``). The phase now starts
-       from the registered set of pending refusals, one clock later, which
-       removes that path. The unit has not been synthesized again with
-       that change. The figures of the release before were -21.57 ns for the
-       synthesized netlist and -7.58 ns after
+     - -62.93 ns, buffered -7.89 ns
+     - With the data-bit reads, the refusal records and the five leakage
+       frames, ``make synth DESIGN_NAME=bul_search_scheduler`` gives
+       -62.93 ns for the synthesized netlist (total -30,667 ns) and -7.89 ns
+       after ``repair_design`` inserted 1,223 buffers in 1,196 nets, with
+       2.98 mm2 of cells. Both worst paths run from the command state
+       (``state_q``) into the command status (``status_q``) through two
+       state decodes with 319 and 238 loads, and before buffering a third
+       net with 678 loads. These are the output-stage selects described
+       below, which now also choose the refusal records. The buffered figure
+       is 0.31 ns worse than the release's. A first run of this change gave
+       -18.70 ns and -8.61 ns, with its buffered worst path from
+       ``result_ready_i`` through the handshake of the last refusal record
+       into the start of the next phase and the issue unit's data-bit fields
+       (``u_issue.bit_edge_sample_q``). The phase now starts from the
+       registered set of pending refusals, one clock later, which removed
+       that path, and the figures above are from that RTL. No further
+       attempt was made. The figures of the release before were -21.57 ns
+       for the synthesized netlist and -7.58 ns after
        ``repair_design`` inserted 1,163 buffers in 959 nets, worst path from
        the engine clear register into the verification unit's held record
        (``u_verify.record_o``). The figures below are from the second of two
