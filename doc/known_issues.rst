@@ -15,13 +15,15 @@ Features not built
 
    * - Feature
      - State and reason
-   * - High-sensitivity search
-     - Not built in the search engine. The host data-bit table (0x1800
-       shadow, 0x1C00 active) and its two-clock read port are built and
-       tested in the host interface (``make test-host_if``), but the
-       scheduler does not read them yet. Every sum carries zero data signs,
-       so data-bit wipe-off and K beyond 20 ms are not available, and no
-       command gives status 8.
+   * - High-sensitivity search at the top level
+     - The host interface holds the data-bit table (0x1800 shadow, 0x1C00
+       active) with its two-clock read port (``make test-host_if``), and the
+       search scheduler reads each PRN's entry, refuses PRNs whose long
+       blocks are not covered and fills the wipe-off fields of every sum
+       (scheduler document, Data bits), tested in ``make
+       test-search_scheduler`` with K up to 128 ms. The top-level tests of
+       the whole path are listed under Failing tests or Search where they do
+       not pass.
    * - Noise floor over the whole pass
      - The accumulator forms the noise floor per bin, not over all cells of a
        pass as the architecture says, because a pass such as 12 bins of
@@ -57,12 +59,13 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-6.27 ns, -4.64 ns after buffering, measured before the write buffer) and
-       ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
-       the clock at the slow corner after two or more attempts each.
-       ``bul_loop_processor`` meets it after buffering (+1.35 ns) and misses
-       it by 0.32 ns before, on a fanout that buffering removes. The whole
-       design gives -252.78 ns, -25.29 ns after buffering. See Timing below.
+     - ``bul_host_if`` (-6.27 ns, -4.64 ns after buffering, measured before
+       the write buffer) and ``bul_search_scheduler`` (-62.93 ns, -7.89 ns
+       after buffering) miss the clock at the slow corner after two or more
+       attempts each. ``bul_loop_processor`` meets it after buffering
+       (+1.35 ns) and misses it by 0.32 ns before, on a fanout that buffering
+       removes. The whole design gives -252.78 ns, -25.29 ns after buffering.
+       See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
        channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
@@ -89,8 +92,9 @@ Targets not met or not measured
        measured on the benchmark command at the top level. The smoke run
        ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
        98.6% over the whole command, and
-       the scheduler testbench measured 99.92% over the 8-PRN, N = 24 command
-       with scripted accumulator results.
+       the scheduler testbench measured 99.29% over the 8-PRN, N = 24 command
+       with scripted accumulator results and a model of the datapath's
+       product stage.
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) is
@@ -350,10 +354,21 @@ Failing tests
        -3,000 Hz, cell 501, passes the check (its log power 3,590 against a
        predicted leakage of 2,833, 8.9 dB apart) and is confirmed there,
        away from the truth. The assisted command's candidate at -1,000 Hz
-       passes the check and is not confirmed. Whether the -3,000 Hz peak is
-       PRN 1's leakage through its echoes, which the direct-path prediction
-       does not see, has not been analysed. ``top_xcorr_tracked_swap``
+       passes the check and is not confirmed. ``top_xcorr_tracked_swap``
        (20 records equal) likewise confirms PRN 1 at -5,000 Hz, cell 490.
+       Both peaks are the strong PRN's leakage:
+       ``dv/tb/search_scheduler/leakage_echoes.py`` puts cell 501 at
+       -21.26 dB below PRN 1's own peak for the direct path (the largest of
+       cells 499 to 503) and at -18.85 dB with the echoes, and cell 490 of
+       the swap at -23.72 dB (-23.28 dB at cell 489) and -19.82 dB. Of the
+       8.9 dB between the candidate and the prediction, the echoes explain
+       2.4 dB, the noise in the candidate's power 0.4 dB, and the channel's
+       latched C/N0 of 43.89 dB-Hz for the 50 dB-Hz signal the remaining
+       6.1 dB. The five-cell prediction does not change cell 501, so both
+       tests still fail with it. They would pass the 6 dB ``leak_margin``
+       with a C/N0 within about 3 dB of the truth, or with PRN 1 in the
+       command's PRN set, which the scheduler document now advises. Neither
+       has been run.
 
 Weaknesses and limits
 ---------------------
@@ -532,13 +547,28 @@ Search
 
    * - Item
      - State and reason
-   * - Leakage prediction from the direct path
+   * - Leakage prediction from one path
      - The check phase predicts a source's leakage from one replica at the
-       source's code phase. Echoes within a chip raise the real leakage by up
-       to about 3 dB (``top_xcorr``: PRN 1's echoes raise its leakage into
-       PRN 26 at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's
-       own peak), so the scheduler document advises a ``leak_margin`` of
-       6 dB or more.
+       source's code phase, as the largest over the candidate's cell and the
+       two cells each side. The window follows lobes that an echo moves by up
+       to a chip, but echoes nearly in phase with the direct path also raise
+       the lobes. ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
+       real leakage up to 2.3 dB above the prediction when the source's
+       power is measured in the search and up to 4.2 dB above it when the
+       power is the direct path's (echoes of the requirements' case, 12 PRN
+       pairs). In ``top_xcorr`` PRN 1's echoes raise its leakage into PRN 26
+       at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's own
+       peak. The scheduler document advises a ``leak_margin`` of 6 dB or
+       more.
+   * - Power of a tracked source
+     - A tracked channel's power in the check comes from its latched C/N0.
+       The estimate reads low while the channel's carrier phase error is
+       large, and the predicted leakage is low by the same amount. In
+       ``top_xcorr_tracked`` the channel latched 43.89 dB-Hz for PRN 1 at
+       50 dB-Hz, 6.1 dB low, which lets a leakage peak of PRN 1 pass the
+       check (see Failing tests). The scheduler document advises to include
+       such a PRN in the command, so that its measured power is used as
+       well. The check does not measure a tracked channel's power itself.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
@@ -756,9 +786,25 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -21.57 ns, buffered -7.58 ns
-     - ``make synth DESIGN_NAME=bul_search_scheduler`` on the released RTL
-       gives -21.57 ns for the synthesized netlist and -7.58 ns after
+     - -62.93 ns, buffered -7.89 ns
+     - With the data-bit reads, the refusal records and the five leakage
+       frames, ``make synth DESIGN_NAME=bul_search_scheduler`` gives
+       -62.93 ns for the synthesized netlist (total -30,667 ns) and -7.89 ns
+       after ``repair_design`` inserted 1,223 buffers in 1,196 nets, with
+       2.98 mm2 of cells. Both worst paths run from the command state
+       (``state_q``) into the command status (``status_q``) through two
+       state decodes with 319 and 238 loads, and before buffering a third
+       net with 678 loads. These are the output-stage selects described
+       below, which now also choose the refusal records. The buffered figure
+       is 0.31 ns worse than the release's. A first run of this change gave
+       -18.70 ns and -8.61 ns, with its buffered worst path from
+       ``result_ready_i`` through the handshake of the last refusal record
+       into the start of the next phase and the issue unit's data-bit fields
+       (``u_issue.bit_edge_sample_q``). The phase now starts from the
+       registered set of pending refusals, one clock later, which removed
+       that path, and the figures above are from that RTL. No further
+       attempt was made. The figures of the release before were -21.57 ns
+       for the synthesized netlist and -7.58 ns after
        ``repair_design`` inserted 1,163 buffers in 959 nets, worst path from
        the engine clear register into the verification unit's held record
        (``u_verify.record_o``). The figures below are from the second of two

@@ -18,9 +18,9 @@ channels and the best candidates of other PRNs) by predicting their
 cross-correlation leakage with leakage passes through the FFT. The
 verification phase searches each surviving candidate again on the command's
 verification span over a fine Doppler grid, interpolates the peak in Doppler
-and code phase, and only then reports it as detected and hands it off. The
-high-sensitivity modes (data-bit wipe-off, K beyond 20 ms with host bits) are
-not built: every sum carries zero data signs.
+and code phase, and only then reports it as detected and hands it off. The sums of the
+search and verification phases wipe off the navigation data bits that the
+host supplies for a PRN, which allows coherent blocks of up to 128 ms.
 
 Ports
 -----
@@ -64,6 +64,14 @@ Ports
      - out
      - logic
      - One-clock pulse at each command start
+   * - ``databit_read_o``, ``databit_prn_o``
+     - out
+     - logic, logic [4:0]
+     - Read of the active data-bit table, one clock, PRN - 1
+   * - ``databit_entry_i``
+     - in
+     - ``databit_entry_t``
+     - Data-bit entry, valid two clocks after the read
    * - ``time_status_i``
      - in
      - ``time_status_t``
@@ -317,10 +325,11 @@ below allow it:
   accumulator.
 * At most four frame operations are outstanding (issued and not done), so
   the datapath's frame queue always has room for the operation presented.
-* At most three inverse frames with ``last_block`` set are outstanding, counted
-  from their issue to the acceptance of their result record, so the
-  accumulator's result queue of two never overflows when the result ring
-  stalls.
+* At most 32 inverse frames with ``last_block`` set are outstanding, counted
+  from their issue to the acceptance of their result record. The accumulator
+  offers no result of a pass before the pass's last frame, so the limit must
+  admit every bin of a pass (32 at most), and its result store of 32 entries
+  never overflows when the result ring stalls.
 
 Sum banks alternate with every sum, spectrum banks with every forward frame and
 code banks with every code frame, each starting from bank 0 at every command
@@ -341,7 +350,8 @@ follows at the earliest in the next clock.
        (``search_start_ms`` + b x K) x 2,048, ``k_ms`` = K, ``sum_bank``,
        ``fine_freq0`` = fine word(j), ``fine_freq1`` = fine word(j) + Sf
        (also when the pass has no hypothesis 2u + 1), ``code_drift`` =
-       -e(Ds), ``prn``
+       -e(Ds), ``prn``, ``data_signs``, ``bit_edge_ms`` and
+       ``bit_edge_sample`` of block b (see Data bits)
    * - ``DpOpCode``
      - ``prn``, ``code_bank``
    * - ``DpOpForward``
@@ -356,7 +366,7 @@ follows at the earliest in the next clock.
    * - ``DpOpLeak``
      - ``spectrum_bank`` of its replica frame, ``code_bank`` of the
        candidate, ``prn`` of the candidate, ``rotate_bins`` = kq,
-       ``cell_offset`` = (2,048 - c) mod 2,048
+       ``cell_offset`` = (2,048 - c - d) mod 2,048
 
 Here j is the fine index of lane 0, and Ds is the Doppler of that fine index at
 the middle coarse index of the pass, k = q x Cp + floor((Cn - 1) / 2). The code
@@ -387,6 +397,73 @@ offset keeps the peak in the code cell it had in block 0, across the wrap at
    * - ``threshold_factor``
      - ``search_cfg_i.threshold_factor``
 
+Data bits
+---------
+
+Each phase that sums samples reads the data-bit entry of every PRN it will
+search. The search phase reads them after the regions are acquired, for the
+PRN set of the command. The verification phase reads them when it starts,
+for the PRNs whose candidate passed the check. The scheduler walks the set in
+increasing PRN order and reads one entry per clock: ``databit_read_o`` is high
+for one clock with ``databit_prn_o`` = PRN - 1, and the entry is taken from
+``databit_entry_i`` two clocks later. The host interface takes the table with
+the search bank on ``search_take_o``, so every entry stays the same for the
+whole command. The check phase issues no sums and does not use the bits.
+
+For a phase whose span starts at receiver ms T (T0 in the search phase, Tv in
+the verification phase, as in the records) and a PRN entry with ``edge_ms``,
+``edge_sample``, ``bit_count`` (above 32 taken as 32) and ``signs``:
+
+* D = 2,048 x (``edge_ms`` - T) + ``edge_sample`` is the span sample at which
+  bit 0 starts, with ``edge_ms`` - T taken as a 32-bit two's complement
+  difference.
+* Span sample s lies in bit j(s) = floor((s - D) / 40,960), at position
+  u(s) = s - D - 40,960 x j(s), from 0 to 40,959, inside that bit.
+* Block b of the phase (K = ``k_ms`` in the search phase, ``verify_k_ms`` in
+  the verification phase) covers span samples s\ :sub:`b` = 2,048 x K x b
+  to s\ :sub:`b` + 2,048 x K - 1. It is covered when j(s\ :sub:`b`) >= 0 and
+  j(s\ :sub:`b` + 2,048 x K - 1) <= ``bit_count`` - 1, so an entry with
+  ``bit_count`` 0 covers nothing.
+
+The arithmetic needs no divider. T - ``edge_ms`` is split into 20 q + r with
+a reciprocal multiply, which gives j and u of the span's first sample, and
+each block moves u by 2,048 K and carries whole bits into j. An entry whose
+``edge_ms`` is more than 4,095 ms from T covers no block, which is also what
+the definition gives, because 32 bits last 640 ms.
+
+When K is above 20 and a block of the phase is not covered, the PRN is not
+searched in that phase. Because the blocks of a phase follow each other, this
+is the case when j(0) < 0 or j(2,048 x K x N - 1) > ``bit_count`` - 1, with N
+the phase's blocks. The PRN gets one record with status
+``ResultDataBitsMissing`` (8), described under Result records. A PRN refused
+in the search phase has no candidates, and a candidate refused in the
+verification phase is not verified and not handed off. When K is 20 or less
+no PRN is refused, and each block is summed with wipe-off when it is covered
+and without it otherwise.
+
+The Sum operations of block b carry the bits that cover it. With j = j(s\
+:sub:`b`) and u = u(s\ :sub:`b`) of a covered block:
+
+.. list-table:: Data-bit fields of a Sum
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``bit_edge_ms``, ``bit_edge_sample``
+     - floor(E / 2,048) and E mod 2,048, with E = 0 when u = 0 and
+       E = 40,960 - u otherwise, the first bit edge after the block's
+       first sample
+   * - ``data_signs`` bit p (p = 0 to 7)
+     - ``signs`` bit n of the entry, with n = j + p when u > 0 and
+       n = j + p - 1 when u = 0, and 0 when n is outside 0 to
+       ``bit_count`` - 1 or when u = 0 and p = 0
+
+A block that is not covered has the three fields 0, so the datapath sums it
+without wipe-off. Every sum of a block carries the same fields, in every pass
+of the job. Inverted signs give the same detection, but the powers of a
+command can differ in their low bits from those with the original signs,
+because the FFT's rounding is not symmetric about zero.
+
 Result records
 --------------
 
@@ -398,6 +475,29 @@ record. Every record has ``header.record_type`` = ``RecordResult``,
 ``header.generation`` = the command's search generation,
 ``header.seq_number`` = 0 (filled by the ring writer) and ``command_id`` from
 the command. Fields not listed below are 0.
+
+A PRN that a phase refuses for missing data bits (see Data bits) gets one
+record in that phase, and these records come first in the phase, in
+increasing PRN order: in the search phase before the first search record, in
+the verification phase after the last check record and before the first
+verification record. When every PRN of the search phase is refused, the
+command has no check and no verification phase, and when every candidate is
+refused, it has no verification records. The last refusal record then ends
+the command.
+
+.. list-table:: Refusal record for missing data bits
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``header.flags``
+     - ``ResultDataBitsMissing`` (8)
+   * - ``prn``
+     - PRN - 1
+   * - ``phase``
+     - 0 in the search phase, 2 in the verification phase
+   * - ``time_tag_ms``
+     - T0 in the search phase, Tv in the verification phase
 
 The scheduler takes the accumulator's bin results in slot order and writes one
 search record per bin, in the order jobs, passes, slots.
@@ -516,17 +616,22 @@ Leakage pass
 
 Before the first leakage pass of a candidate the scheduler issues a
 ``DpOpCode`` of PRN p into the next code bank. Each qualifying source then
-gets two frames: a ``DpOpReplica`` of the source's PRN at its replica phase R
-into the next spectrum bank, and a ``DpOpLeak`` that reads that spectrum bank
-and the candidate's code bank with ``rotate_bins`` = kq and ``cell_offset`` =
-(2,048 - c) mod 2,048. The datapath returns the leakage power X, the power of
-the inverse output at the candidate's cell c on the leakage scale, on which
-the replica's own correlation peak is about 2^22. The predicted leakage of the
-source into the candidate is
+gets six frames: a ``DpOpReplica`` of the source's PRN at its replica phase R
+into the next spectrum bank, and five ``DpOpLeak`` that read that spectrum
+bank and the candidate's code bank with ``rotate_bins`` = kq and
+``cell_offset`` = (2,048 - c - d) mod 2,048, for d = -2, -1, 0, 1 and 2 in
+that order. Leakage frame d returns the leakage power X(d), the power of the
+inverse output at cell (c + d) mod 2,048 on the leakage scale, on which the
+replica's own correlation peak is about 2^22. The leakage power of the source
+is the largest of the five, X = max X(d), and its predicted leakage into the
+candidate is
 
    Λleak = Λs + λ(X) - 5,632
 
-where 5,632 is λ(2^22). Λleak is a signed value and is not limited, so a
+where 5,632 is λ(2^22). The five cells cover echoes of the source delayed by
+up to about a chip: such an echo moves every leakage lobe of the source by
+its delay, so a lobe that the direct path places up to two cells beside c
+reaches c through the echo. Λleak is a signed value and is not limited, so a
 source whose leakage power would be below one unit gives a negative Λleak.
 When every leakage pass of the candidate is done, Λmax is the largest Λleak
 of its sources, compared as signed values. When several sources give the
@@ -542,17 +647,29 @@ source that gave it. The limit applies to the record only, never to the
 comparisons.
 
 Frames of the check phase are issued like those of the search phase: the
-replica frame of the next source comes before the leakage frame of the
+replica frame of the next source comes before the leakage frames of the
 current one, so the FFT stays fed while a candidate has sources. The order is
-therefore C, R0, R1, L0, R2, L1 and so on, ending with the last source's
-leakage frame. Code banks alternate with every code frame and spectrum banks
+therefore C, R0, R1, L0 x 5, R2, L1 x 5 and so on, ending with the last
+source's five leakage frames. Code banks alternate with every code frame and spectrum banks
 with every replica frame, both starting from bank 0 at the start of the check
 phase, and the verification phase starts its banks from 0 again like a
 command start.
 
-The prediction uses the source's direct path only. Echoes within a chip of
-the source can raise the real leakage at the candidate's cell by about 3 dB,
-so a ``leak_margin`` of at least 24 (6 dB) is advised.
+The prediction takes the source's strength from one path. Echoes that
+arrive nearly in phase with the direct path raise both the source's
+correlation peak and its leakage, and the leakage more than the peak. For the
+echoes of the requirements' cross-correlation case (0.25 chip at -9 dB and
+0.9 chip at -12 dB), ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
+real leakage at its lobes up to 2.3 dB above this prediction when Λs is the
+source's measured peak (a candidate source), and up to 4.2 dB above it when
+Λs is the direct path's power. The second case applies to a tracked channel
+whose C/N0 was estimated on the direct path. A tracked channel's C/N0 is an
+estimate, and it reads low while the carrier phase error of the channel is
+not yet small (see *Loop processor*, C/N0 estimator), which lowers Λleak by
+the same amount. You should set ``leak_margin`` to at least 24 (6 dB), and
+include a strong tracked PRN in the command's PRN set when its channel has
+only recently reached PLL tracking, so that it is also tested as a candidate
+source with its measured power.
 
 .. list-table:: Check record (phase 1), one per checked candidate
    :header-rows: 1
@@ -773,8 +890,9 @@ search record is formed, which is a few hundred clocks after the last inverse
 frame, and issues its code, replica and leakage frames with one frame of
 look-ahead. The verification phase plans its passes from the table and
 issues them through the search streams, so its first sum starts within a few
-clocks of the last check record, and its frames follow each other like those
-of a search pass.
+tens of clocks of the last check record (the data-bit reads take one clock
+per PRN and about eight more), and its frames follow each other like those of
+a search pass.
 
 For the benchmark command (8 PRNs, 96 ms search span and 32 ms verification
 span of the same region, ±1.5 kHz, ±32 chips, K = 4, N = 24) the search phase
@@ -783,16 +901,19 @@ Nv = 8 and V = 2 feeds 8 x (8 x 10 + 1) = 648 frames. The gaps are the first
 sum of each phase (about 8,200 clocks each), the drain of the search phase and
 of the last verification pass (about 6,000 clocks each) and the decisions of
 the check phase (about 500 clocks per PRN without a qualifying source), so
-the FFT is busy for about 99% of the command. Each qualifying source adds two
+the FFT is busy for about 99% of the command. Each qualifying source adds six
 frames and each checked candidate with sources adds one code frame and about
 6,000 clocks of drain.
 
 ``make test-search_scheduler`` runs a command of the benchmark shape with 2
-PRNs and N = 12 against a datapath model that feeds frames back to back and
-measures the FFT input busy for 99.66% of the clocks from the command's start
-to its last record, check and verification phases included.
+PRNs and N = 12 against a datapath model that feeds frames back to back,
+except that an inverse or leakage frame waits for its products (2,059 clocks
+in a product stage that forms one frame at a time, starting when the frame
+two before has been fed for 1,024 clocks), and measures the FFT input busy
+for 98.70% of the clocks from the command's start to its last record, check
+and verification phases included.
 The same testbench run with the plusarg ``+full_benchmark`` searches the 8
-PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,854
+PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.29% of 20,098,359
 clocks. Both runs use scripted accumulator results, so the number of
 candidates and leakage passes follows the script rather than real signals.
 
@@ -814,6 +935,8 @@ Command timing
      - t + 4, when the checks pass
    * - ``acquire_valid_o`` for a separate verification region
      - t + 5
+   * - ``databit_read_o`` for the first PRN of the search phase
+     - the clock after the last acquire, then one PRN per clock
    * - Refusal record presented
      - t + 5 for a failed check, t + 6 or t + 8 for a refused acquire
    * - Release of each owned region
@@ -843,9 +966,9 @@ Abort
 An ``abort_i`` pulse stops the running command. The scheduler stops issuing at
 once (no ``dp_op_valid_o`` and no ``nca_pass_valid_o`` from the clock after the
 pulse), pulses ``dp_abort_o`` in the clock after the pulse, and stops taking bin
-results. The abort works the same way in every phase of a search command: in
-the search phase, during a leakage pass of the check phase and in the
-verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
+results. The abort works the same way in every phase of a search command: while the
+data bits are read or refusal records written, in the search phase, during a
+leakage pass of the check phase and in the verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
 high and a handoff in flight has been taken. It then releases every region
 the command owns, one per clock, and pulses ``abort_done_o`` in the clock
 after the last release. For a search command the regions are released and
