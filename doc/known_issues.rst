@@ -57,7 +57,7 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-6.27 ns, -4.64 ns after buffering, measured before the write buffer) and
+     - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering) and
        ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
        the clock at the slow corner after two or more attempts each,
        and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
@@ -92,9 +92,12 @@ Targets not met or not measured
        ``make synth DESIGN_NAME=bul_host_if`` gives 438,420 cells and
        6.20 mm2 of cell area (6.21 mm2 after ``repair_design``). The
        data-bit table adds three copies of 2,592 bits in flops and the
-       manager's write buffer 130 flops. A synthesis with both was started
-       and had not finished when the release was cut, so the figure after
-       them is not measured. No bank moved to a macro and no bank was made
+       manager's write buffer 130 flops. With both the same target gives
+       496,179 cells and 7.08 mm2 (7.09 mm2 after ``repair_design``), so the
+       unit grew by 57,759 cells and 0.88 mm2, and its flip-flops from
+       53,719 to 62,101. The growth has not been broken down further
+       between the table's flops, its write merge and its two read
+       multiplexers. No bank moved to a macro and no bank was made
        smaller. The search for state kept twice and for copies that a RAM
        wrapper could hold found the following. The lanes keep 174 bits of
        each channel's active bank a second time (first proposal below).
@@ -658,7 +661,7 @@ been run.
      - +0.76 ns
      - Partial products of the frame feed multiply
    * - ``bul_host_if``
-     - -6.27 ns, buffered -4.64 ns (before the write buffer)
+     - -4.06 ns, buffered -4.21 ns
      - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
        (6.24 mm2) before placement, total negative slack -2,805 ns, and
        1,607 buffers inserted by ``repair_design``. The worst paths run from
@@ -687,6 +690,12 @@ been run.
        decode and the five-operand sum into ``dropped_q``. The fourth
        attempt registers every write beat in a two-beat buffer in the
        manager, so the beat select and the grant end in flops and
-       ``m_axi_wdata_o`` leaves from a register at one beat per clock. Its
-       synthesis had not finished when the release was cut, so its slack is
-       not measured. The DROPPED sum has not been worked on.
+       ``m_axi_wdata_o`` leaves from a register at one beat per clock. With
+       it and the data-bit table the target gives -4.06 ns (total
+       -1,928 ns) and -4.21 ns after ``repair_design`` inserted 1,633
+       buffers (total -1,659 ns). No path to ``m_axi_wdata_o`` is among the
+       ten worst. The worst paths now run from the dump ring writer's
+       ``issued_q`` through the next ring index and the burst address sum
+       into ``aw_addr_o``, before and after buffering. The total negative
+       slack grew, which has not been analysed, and the DROPPED sum has not
+       been worked on.
