@@ -59,12 +59,14 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering) and ``bul_search_scheduler`` (-62.93 ns, -7.89 ns
-       after buffering) miss the clock at the slow corner after two or more
-       attempts each. ``bul_loop_processor`` meets it after buffering
-       (+1.35 ns) and misses it by 0.32 ns before, on a fanout that buffering
-       removes. The whole design gives -252.78 ns, -25.29 ns after buffering.
-       See Timing below.
+     - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering) and
+       ``bul_search_scheduler`` (-62.93 ns, -7.89 ns after buffering) miss
+       the clock at the slow corner after two or more attempts each.
+       ``bul_loop_processor`` meets it after buffering (+1.35 ns) and misses
+       it by 0.32 ns before, on a fanout that buffering removes. The whole
+       design, synthesized on the RTL before this release's tracking, search
+       and host changes, gives -252.78 ns, -25.29 ns after buffering. See
+       Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
        channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
