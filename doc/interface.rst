@@ -459,7 +459,9 @@ and code cells. The bins of a cold search cover ±``COLD_RANGE`` in 1 kHz
 rotations of the spectrum plus ``FINE_STEPS`` fine frequencies. An assisted
 search takes the Doppler and code windows of the PRN's assistance entry.
 Detection compares the strongest peak of each bin with the noise floor of the
-pass times ``THRESHOLD_FACTOR``.
+pass times ``THRESHOLD_FACTOR``. The floor is the mean final power of every
+cell of the pass, over all of its bins, rounded down, so every search record
+of one pass carries the same ``floor`` and ``threshold``.
 
 A command runs in three phases. The search phase searches every PRN and
 keeps each PRN's strongest distinct peaks as candidates (``max_candidates``
