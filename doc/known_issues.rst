@@ -19,13 +19,17 @@ Features not built
      - Not built. Every sum carries zero data signs, so data-bit wipe-off
        and K beyond 20 ms with host data bits are not available, and the
        host has no way to supply data bits.
-   * - Noise floor over the whole pass
-     - The accumulator forms the noise floor per bin, not over all cells of a
-       pass as the architecture says, because a pass such as 12 bins of
-       128 cells is not a power of two in size and the floor is taken by a
-       shift. A strong signal raises its own bin's floor (about three times
-       with 512-cell windows in the unit test), which lowers the detection
-       margin in narrow assisted windows.
+   * - Pass floor at the top level
+     - The accumulator now forms one noise floor over every cell of a pass
+       and offers a pass's bin results only after its last frame. The
+       scheduler still lets at most three last-block frames run ahead of
+       their records, so a pass of more than three bins stops with its
+       remaining last-block frames never issued, and the search reference
+       model still expects a floor per bin, which differs from the pass
+       floor in every pass of more than one bin. Top-level search tests with
+       such passes fail until the scheduler allows all last-block frames of
+       a pass (up to 32) in flight and the reference model follows the
+       accumulator document. A cold pass of one bin is unchanged.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -355,9 +359,13 @@ Search
        of the operands and sits about 6 bits above the actual products, so
        noise leaves the inverse FFT at about 4 LSB and cell powers come in
        steps of 4. The sum memories hold 16-bit components instead of the
-       architecture's 22 bits and saturate at ±32,767. Bin results leave as
-       each bin's last frame passes, so the scheduler must take each within
-       about 4,096 clocks.
+       architecture's 22 bits and saturate at ±32,767.
+   * - Accumulator result store in flops
+     - The results of a pass wait in a store of 32 entries of 146 bits
+       (4,672 bits) in flops, above the 4,096 bits up to which the
+       architecture keeps arrays in flops, because the RAM wrapper has no
+       macro of that shape. The consumer must take every result of a pass
+       before the next pass's first last-block frame ends.
    * - Resampler three-sample intervals
      - Eight of the 2,048 output intervals of each millisecond sum three DFE
        samples instead of four and get no gain correction.

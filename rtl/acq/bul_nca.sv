@@ -29,7 +29,6 @@ module bul_nca
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned HistoryDepth = 6;
   localparam int unsigned MaxBins = 2 ** BinSlotW;
-  localparam int unsigned ResultDepth = 2;
   localparam logic [NcaW-1:0] PowerMax = '1;
 
   typedef struct packed {
@@ -122,14 +121,7 @@ module bul_nca
 
   // Results
   logic frame_end;
-  logic bin_result_valid;
-  nca_bin_result_t bin_result;
-  logic bin_result_pass_last;
-  nca_bin_result_t [ResultDepth-1:0] result_q;
-  logic [ResultDepth-1:0] result_last_q;
-  logic [ResultDepth-1:0] result_full_q;
-  logic result_pop;
-  logic pass_done_q;
+  logic results_busy;
 
   assign pass_start = pass_valid_i && !accumulating_q;
   assign input_accept = in_valid_i && accumulating_q;
@@ -418,62 +410,15 @@ module bul_nca
       .frame_pass_last_i (stream.pass_last),
       .cells_log2_i      (cells_log2_q[stream.generation]),
       .threshold_factor_i(factor_q[stream.generation]),
-      .result_valid_o    (bin_result_valid),
-      .result_o          (bin_result),
-      .result_pass_last_o(bin_result_pass_last)
+      .result_valid_o    (result_valid_o),
+      .result_ready_i    (result_ready_i),
+      .result_o          (result_o),
+      .pass_done_o       (pass_done_o),
+      .busy_o            (results_busy)
   );
 
-  // Result queue, entry 0 is the head
-  assign result_pop = result_valid_o && result_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_full_q <= '0;
-      result_last_q <= '0;
-      pass_done_q   <= 1'b0;
-    end else if (abort_i) begin
-      result_full_q <= '0;
-      result_last_q <= '0;
-      pass_done_q   <= 1'b0;
-    end else begin
-      pass_done_q <= result_pop && result_last_q[0];
-      if (result_pop) begin
-        result_full_q[0] <= result_full_q[1] || bin_result_valid;
-        result_full_q[1] <= result_full_q[1] && bin_result_valid;
-        result_last_q[0] <= result_full_q[1] ? result_last_q[1] : bin_result_pass_last;
-        result_last_q[1] <= bin_result_pass_last;
-      end else if (bin_result_valid) begin
-        if (!result_full_q[0]) begin
-          result_full_q[0] <= 1'b1;
-          result_last_q[0] <= bin_result_pass_last;
-        end else begin
-          result_full_q[1] <= 1'b1;
-          result_last_q[1] <= bin_result_pass_last;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (result_pop) begin
-      result_q[0] <= result_full_q[1] ? result_q[1] : bin_result;
-      result_q[1] <= bin_result;
-    end else if (bin_result_valid) begin
-      if (!result_full_q[0]) begin
-        result_q[0] <= bin_result;
-      end else begin
-        result_q[1] <= bin_result;
-      end
-    end
-  end
-
-  assign result_valid_o = result_full_q[0];
-  assign result_o = result_q[0];
-  assign pass_done_o = pass_done_q;
-
-  assign idle_o = !accumulating_q && result_full_q == '0 && !bin_result_valid &&
-      !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q &&
-      queue_full_q == '0 && !pass_done_q;
+  assign idle_o = !accumulating_q && !results_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+      !s4_valid_q && !s5_valid_q && queue_full_q == '0;
 
   `BUL_ASSERT(PassWhileAccumulating, !(pass_valid_i && accumulating_q), clk_i, rst_ni)
   `BUL_ASSERT(
@@ -496,8 +441,6 @@ module bul_nca
     `BUL_ASSERT(WriteQueueNoOverflow, !(queue_push[b] && !queue_pop[b] && queue_full_q[b][1]),
                 clk_i, rst_ni)
   end
-  `BUL_ASSERT(ResultQueueNoOverflow, !(bin_result_valid && !result_pop && result_full_q[1]), clk_i,
-              rst_ni)
   `BUL_ASSERT_KNOWN(ResultValidKnown, result_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PassDoneKnown, pass_done_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IdleKnown, idle_o, clk_i, rst_ni)

@@ -1,4 +1,4 @@
-// NCA bin result
+// NCA bin results and pass floor
 
 module bul_nca_bin_result
   import bul_pkg::*;
@@ -18,52 +18,86 @@ module bul_nca_bin_result
     input logic [         3:0] cells_log2_i,
     input logic [        15:0] threshold_factor_i,
 
-    // result
+    // results of the pass
     output logic            result_valid_o,
+    input  logic            result_ready_i,
     output nca_bin_result_t result_o,
-    output logic            result_pass_last_o
+    output logic            pass_done_o,
+    output logic            busy_o
 );
 
   `include "bul_assert.svh"
 
-  localparam int unsigned SumW = NcaW + CellW;
   localparam int unsigned NumPeaks = 4;
+  localparam int unsigned MaxBins = 32;
+  localparam int unsigned EntryPtrW = $clog2(MaxBins);
+  localparam int unsigned BinsW = EntryPtrW + 2;
+  localparam int unsigned BinSumW = NcaW + CellW;
+  localparam int unsigned PassSumW = NcaW + CellW;
+  localparam int unsigned MeanW = NcaW + EntryPtrW;
+  localparam int unsigned ReciprocalW = 35;
+  localparam int unsigned ReciprocalShift = 34;
+  localparam int unsigned SliceW = 16;
+  localparam int unsigned ProductW = 64;
+  localparam int unsigned FloorPipeDepth = 7;
 
-  // Running sum and peak list
-  logic [SumW-1:0] sum_q;
-  logic [SumW-1:0] sum_next;
+  typedef struct packed {
+    logic [BinSlotW-1:0] bin;
+    peak_t [NumPeaks-1:0] peaks;
+    logic saturated;
+  } entry_t;
+
+  // Running bin sum and peak list
+  logic [BinSumW-1:0] sum_q;
+  logic [BinSumW-1:0] sum_next;
   peak_t [NumPeaks-1:0] peaks_q;
   peak_t [NumPeaks-1:0] peaks_next;
   logic [NumPeaks-1:0] greater;
 
-  // Finishing stages
+  // Finished bin
   logic finish_valid_q;
-  logic [SumW-1:0] finish_sum_q;
-  peak_t [NumPeaks-1:0] finish_peaks_q;
-  logic [BinSlotW-1:0] finish_bin_q;
-  logic finish_saturated_q;
+  logic [BinSumW-1:0] finish_sum_q;
+  entry_t finish_entry_q;
   logic finish_pass_last_q;
   logic [3:0] finish_cells_log2_q;
   logic [15:0] finish_factor_q;
 
-  logic floor_valid_q;
+  // Result store and pass sum
+  entry_t [MaxBins-1:0] store_q;
+  logic [EntryPtrW-1:0] write_ptr_q;
+  logic [PassSumW-1:0] pass_sum_q;
+  logic [BinsW-1:0] pass_bins_q;
+  logic [EntryPtrW-1:0] pass_last_entry_q;
+  logic [3:0] pass_cells_log2_q;
+  logic [15:0] pass_factor_q;
+
+  // Floor pipeline, stage 0 holds the completed pass sum
+  logic [FloorPipeDepth-1:0] floor_stage_q;
+  logic [MeanW-1:0] mean_q;
+  logic [ReciprocalW-1:0] reciprocal;
+  logic [ReciprocalW-1:0] reciprocal_q;
+  logic [1:0][2:0][2*SliceW-1:0] partial_q;
+  logic [2:0][ProductW-1:0] pair_sum_q;
+  logic [ProductW-1:0] low_sum_q;
+  logic [ProductW-1:0] high_sum_q;
+  logic [ProductW-1:0] product_sum;
   logic [NcaW-1:0] floor_q;
-  peak_t [NumPeaks-1:0] floor_peaks_q;
-  logic [BinSlotW-1:0] floor_bin_q;
-  logic floor_saturated_q;
-  logic floor_pass_last_q;
-  logic [15:0] floor_factor_q;
-
-  logic product_valid_q;
-  logic [31:0] product_low_q;
-  logic [23:0] product_high_q;
-  logic [NcaW-1:0] product_floor_q;
-  peak_t [NumPeaks-1:0] product_peaks_q;
-  logic [BinSlotW-1:0] product_bin_q;
-  logic product_saturated_q;
-  logic product_pass_last_q;
-
+  logic [31:0] threshold_low_q;
+  logic [23:0] threshold_high_q;
+  logic [NcaW-1:0] floor_hold_q;
   logic [39:0] threshold_full;
+
+  // Drain
+  logic draining_q;
+  logic [EntryPtrW-1:0] read_ptr_q;
+  logic [EntryPtrW-1:0] last_entry_q;
+  logic out_valid_q;
+  entry_t out_entry_q;
+  logic [31:0] out_floor_q;
+  logic [31:0] out_threshold_q;
+  logic pass_done_q;
+  logic result_pop;
+  logic drain_start;
 
   // Insert the new value below every entry of equal power
   always_comb begin
@@ -83,7 +117,7 @@ module bul_nca_bin_result
     if (!value_valid_i) begin
       peaks_next = peaks_q;
     end
-    sum_next = sum_q + (value_valid_i ? SumW'(value_i) : '0);
+    sum_next = sum_q + (value_valid_i ? BinSumW'(value_i) : '0);
   end
 
   // Track the frame
@@ -111,69 +145,184 @@ module bul_nca_bin_result
   always_ff @(posedge clk_i) begin
     if (frame_end_i) begin
       finish_sum_q <= sum_next;
-      finish_peaks_q <= peaks_next;
-      finish_bin_q <= frame_bin_i;
-      finish_saturated_q <= frame_saturated_i;
+      finish_entry_q.bin <= frame_bin_i;
+      finish_entry_q.peaks <= peaks_next;
+      finish_entry_q.saturated <= frame_saturated_i;
       finish_pass_last_q <= frame_pass_last_i;
       finish_cells_log2_q <= cells_log2_i;
       finish_factor_q <= threshold_factor_i;
     end
   end
 
-  // Shift the sum down to the mean
+  // Store the bin and add its sum to the pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      floor_valid_q   <= 1'b0;
-      product_valid_q <= 1'b0;
+      write_ptr_q <= '0;
+      pass_sum_q <= '0;
+      floor_stage_q <= '0;
     end else if (clear_i) begin
-      floor_valid_q   <= 1'b0;
-      product_valid_q <= 1'b0;
+      write_ptr_q <= '0;
+      pass_sum_q <= '0;
+      floor_stage_q <= '0;
     end else begin
-      floor_valid_q   <= finish_valid_q;
-      product_valid_q <= floor_valid_q;
+      floor_stage_q <= {floor_stage_q[FloorPipeDepth-2:0], finish_valid_q && finish_pass_last_q};
+      if (finish_valid_q) begin
+        write_ptr_q <= finish_pass_last_q ? '0 : write_ptr_q + 1'b1;
+        pass_sum_q  <= pass_sum_q + finish_sum_q;
+      end else if (floor_stage_q[0]) begin
+        pass_sum_q <= '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (finish_valid_q) begin
-      floor_q <= NcaW'(finish_sum_q >> finish_cells_log2_q);
-      floor_factor_q <= finish_factor_q;
-      floor_peaks_q <= finish_peaks_q;
-      floor_bin_q <= finish_bin_q;
-      floor_saturated_q <= finish_saturated_q;
-      floor_pass_last_q <= finish_pass_last_q;
+      store_q[write_ptr_q] <= finish_entry_q;
+    end
+    if (finish_valid_q && finish_pass_last_q) begin
+      pass_bins_q <= BinsW'(write_ptr_q) + 1'b1;
+      pass_last_entry_q <= write_ptr_q;
+      pass_cells_log2_q <= finish_cells_log2_q;
+      pass_factor_q <= finish_factor_q;
     end
   end
 
-  // Multiply by the factor in two halves
+  // Divide by the cells of the pass: shift by the bin width, then multiply by
+  // the reciprocal of the bin count
+  bul_nca_reciprocal u_reciprocal (
+      .bins_i      (pass_bins_q),
+      .reciprocal_o(reciprocal)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (floor_valid_q) begin
-      product_low_q <= floor_q[15:0] * floor_factor_q;
-      product_high_q <= floor_q[23:16] * floor_factor_q;
-      product_floor_q <= floor_q;
-      product_peaks_q <= floor_peaks_q;
-      product_bin_q <= floor_bin_q;
-      product_saturated_q <= floor_saturated_q;
-      product_pass_last_q <= floor_pass_last_q;
+    if (floor_stage_q[0]) begin
+      mean_q <= MeanW'(pass_sum_q >> pass_cells_log2_q);
+      reciprocal_q <= reciprocal;
     end
   end
 
-  assign threshold_full = {product_high_q, 16'h0000} + {8'h00, product_low_q};
+  // Form the six slice products
+  always_ff @(posedge clk_i) begin
+    if (floor_stage_q[1]) begin
+      for (int m = 0; m < 2; m++) begin
+        for (int r = 0; r < 3; r++) begin
+          partial_q[m][r] <= (2 * SliceW)'(SliceW'(mean_q >> (m * SliceW)) *
+                                           SliceW'(reciprocal_q >> (r * SliceW)));
+        end
+      end
+    end
+  end
 
-  // Form the result
-  assign result_valid_o = product_valid_q;
-  assign result_o.bin_slot = product_bin_q;
-  assign result_o.floor = 32'(product_floor_q);
-  assign result_o.threshold = 32'(threshold_full >> 8);
-  assign result_o.peaks = product_peaks_q;
-  assign result_o.saturated = product_saturated_q;
-  assign result_pass_last_o = product_pass_last_q;
+  // Add the products in two steps
+  always_ff @(posedge clk_i) begin
+    if (floor_stage_q[2]) begin
+      pair_sum_q[0] <= ProductW'(partial_q[0][0]) + (ProductW'(partial_q[0][1]) << SliceW);
+      pair_sum_q[1] <= (ProductW'(partial_q[1][0]) << SliceW) +
+          (ProductW'(partial_q[0][2]) << (2 * SliceW));
+      pair_sum_q[2] <= (ProductW'(partial_q[1][1]) << (2 * SliceW)) +
+          (ProductW'(partial_q[1][2]) << (3 * SliceW));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (floor_stage_q[3]) begin
+      low_sum_q  <= pair_sum_q[0] + pair_sum_q[1];
+      high_sum_q <= pair_sum_q[2];
+    end
+  end
+
+  assign product_sum = low_sum_q + high_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    if (floor_stage_q[4]) begin
+      floor_q <= NcaW'(product_sum >> ReciprocalShift);
+    end
+  end
+
+  // Multiply the floor by the factor in two halves
+  always_ff @(posedge clk_i) begin
+    if (floor_stage_q[5]) begin
+      threshold_low_q <= floor_q[15:0] * pass_factor_q;
+      threshold_high_q <= floor_q[23:16] * pass_factor_q;
+      floor_hold_q <= floor_q;
+    end
+  end
+
+  assign threshold_full = {threshold_high_q, 16'h0000} + {8'h00, threshold_low_q};
+
+  // Offer the stored results of the pass in arrival order
+  assign drain_start = floor_stage_q[6];
+  assign result_pop = out_valid_q && result_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q   <= 1'b0;
+      read_ptr_q   <= '0;
+      last_entry_q <= '0;
+      out_valid_q  <= 1'b0;
+      pass_done_q  <= 1'b0;
+    end else if (clear_i) begin
+      draining_q   <= 1'b0;
+      read_ptr_q   <= '0;
+      last_entry_q <= '0;
+      out_valid_q  <= 1'b0;
+      pass_done_q  <= 1'b0;
+    end else begin
+      pass_done_q <= 1'b0;
+      if (drain_start) begin
+        draining_q   <= 1'b1;
+        read_ptr_q   <= '0;
+        last_entry_q <= pass_last_entry_q;
+        out_valid_q  <= 1'b1;
+      end else if (result_pop) begin
+        if (read_ptr_q == last_entry_q) begin
+          draining_q  <= 1'b0;
+          out_valid_q <= 1'b0;
+          pass_done_q <= 1'b1;
+        end else begin
+          read_ptr_q <= read_ptr_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_start) begin
+      out_entry_q <= store_q[0];
+      out_floor_q <= 32'(floor_hold_q);
+      out_threshold_q <= 32'(threshold_full >> 8);
+    end else if (result_pop && read_ptr_q != last_entry_q) begin
+      out_entry_q <= store_q[read_ptr_q+1'b1];
+    end
+  end
+
+  assign result_valid_o = out_valid_q;
+  assign result_o.bin_slot = out_entry_q.bin;
+  assign result_o.floor = out_floor_q;
+  assign result_o.threshold = out_threshold_q;
+  assign result_o.peaks = out_entry_q.peaks;
+  assign result_o.saturated = out_entry_q.saturated;
+  assign pass_done_o = pass_done_q;
+  assign busy_o = finish_valid_q || floor_stage_q != '0 || draining_q || pass_done_q;
 
   `BUL_ASSERT(SumNoOverflow, !(value_valid_i && sum_next < sum_q), clk_i, rst_ni)
+  `BUL_ASSERT(PassSumNoOverflow, !(finish_valid_q && (pass_sum_q + finish_sum_q) < pass_sum_q),
+              clk_i, rst_ni)
   `BUL_ASSERT(
       PeaksSorted,
       peaks_q[0].power >= peaks_q[1].power && peaks_q[1].power >= peaks_q[2].power && peaks_q[2].power >= peaks_q[3].power,
       clk_i, rst_ni)
+  `BUL_ASSERT(StoreNotOverwritten, !(finish_valid_q && (draining_q || floor_stage_q != '0)), clk_i,
+              rst_ni)
+  `BUL_ASSERT(StoreNoWrap, !(finish_valid_q && !finish_pass_last_q && write_ptr_q == '1), clk_i,
+              rst_ni)
+  `BUL_ASSERT(FloorFitsPower,
+              !floor_stage_q[4] || (product_sum >> ReciprocalShift) <= ProductW'({NcaW{1'b1}}),
+              clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ResultValidKnown, result_valid_o, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(PassDoneKnown, pass_done_o, clk_i, rst_ni)
+  `BUL_ASSERT(
+      ResultStable, result_valid_o && !result_ready_i && !clear_i |=> result_valid_o && $stable
+                    (result_o), clk_i, rst_ni)
 
 endmodule

@@ -10,8 +10,11 @@ module tb_nca;
   typedef enum int {
     PowerNoise,
     PowerSaturate,
-    PowerTies
+    PowerTies,
+    PowerPeak
   } power_mode_e;
+
+  localparam int unsigned ResultLatency = 14;
 
   logic clk;
   logic rst_n;
@@ -62,8 +65,11 @@ module tb_nca;
   int model_window_start;
   int model_factor;
   int model_frames_done;
-  longint unsigned model_sum;
+  longint unsigned model_pass_sum;
   peak_t model_peaks[4];
+  nca_bin_result_t model_pending_q[$];
+  longint unsigned pass_end_cycle = 0;
+  bit pass_end_driven = 0;
   nca_bin_result_t expected_q[$];
   bit expected_last_q[$];
   int errors = 0;
@@ -86,11 +92,12 @@ module tb_nca;
     model_window_start = int'(p.window_start);
     model_factor = int'(p.threshold_factor);
     model_frames_done = 0;
+    model_pass_sum = 0;
+    model_pending_q.delete();
     foreach (model_saturated[i]) model_saturated[i] = 0;
   endfunction
 
   function automatic void model_clear_frame();
-    model_sum = 0;
     foreach (model_peaks[i]) model_peaks[i] = '0;
   endfunction
 
@@ -116,7 +123,7 @@ module tb_nca;
       end
       model_cell[a] = value;
       if (s.last_block) begin
-        model_sum += value;
+        model_pass_sum += value;
         pos = 4;
         for (int i = 3; i >= 0; i--) begin
           if (value > model_peaks[i].power) pos = i;
@@ -128,23 +135,38 @@ module tb_nca;
         end
       end
     end
+    // Hold the bin results until the pass ends, then give all of them the
+    // floor of the pass, computed here by a plain division
     if (s.frame_last && s.last_block) begin
       nca_bin_result_t r;
-      longint unsigned floor_value = model_sum >> model_log2;
+      r = '0;
       r.bin_slot = s.bin_slot;
-      r.floor = 32'(floor_value);
-      r.threshold = 32'((floor_value * longint'(model_factor)) >> 8);
       for (int i = 0; i < 4; i++) r.peaks[i] = model_peaks[i];
       r.saturated = model_saturated[s.bin_slot];
+      model_pending_q.push_back(r);
       model_frames_done++;
-      expected_q.push_back(r);
-      expected_last_q.push_back(model_frames_done == model_bins);
       model_clear_frame();
+      if (model_frames_done == model_bins) begin
+        longint unsigned floor_value = model_pass_sum / longint'(model_bins << model_log2);
+        foreach (model_pending_q[i]) begin
+          r = model_pending_q[i];
+          r.floor = 32'(floor_value);
+          r.threshold = 32'((floor_value * longint'(model_factor)) >> 8);
+          expected_q.push_back(r);
+          expected_last_q.push_back(i == model_pending_q.size() - 1);
+        end
+        model_pending_q.delete();
+        pass_end_driven = 1;
+      end
     end
   endfunction
 
-  function automatic int unsigned make_power(power_mode_e mode);
+  function automatic int unsigned make_power(power_mode_e mode, int bin, int position);
     case (mode)
+      PowerPeak: begin
+        if (bin == 0 && position < 4) return 1 << 21;
+        return $urandom_range(0, 4095);
+      end
       PowerSaturate: return $urandom_range(1 << 21, 1 << 23);
       PowerTies: return $urandom_range(0, 3);
       default: begin
@@ -191,7 +213,7 @@ module tb_nca;
     for (int p = 0; p < stop_at; p++) begin
       s.bin_slot = 6'(bin);
       s.code_cell = 11'((bitrev11(p) + offset) % Cells);
-      s.power = 24'(make_power(mode));
+      s.power = 24'(make_power(mode, bin, p));
       s.first_block = first;
       s.last_block = last;
       s.frame_last = p == Cells - 1;
@@ -287,18 +309,24 @@ module tb_nca;
     end
   end
 
-  // Measure the result latency once
-  longint unsigned frame_end_cycle = 0;
-  int latency = -1;
+  // Check the latency from the pass's last input sample to its first result
+  int latency_checked = 0;
   int saturated_results = 0;
+  logic result_valid_q = 1'b0;
   always @(posedge clk) begin
-    if (rst_n && in_valid && in_sample.frame_last && in_sample.last_block && !result_valid &&
-        latency < 0) begin
-      frame_end_cycle <= cycle;
+    result_valid_q <= result_valid;
+    if (rst_n && in_valid && in_sample.frame_last && in_sample.last_block && pass_end_driven) begin
+      pass_end_cycle = cycle;
+      pass_end_driven = 0;
     end
-    if (rst_n && result_valid && latency < 0 && frame_end_cycle != 0) begin
-      latency = int'(cycle - frame_end_cycle);
-      $display("[%0d] frame_last to result_valid_o: %0d clocks", cycle, latency);
+    if (rst_n && result_valid && !result_valid_q && pass_end_cycle != 0) begin
+      if (int'(cycle - pass_end_cycle) != ResultLatency) begin
+        $display("TEST FAILED: pass end to result_valid_o %0d clocks, expected %0d",
+                 cycle - pass_end_cycle, ResultLatency);
+        errors++;
+      end
+      latency_checked++;
+      pass_end_cycle = 0;
     end
     if (result_valid && result_ready && result.saturated) saturated_results++;
   end
@@ -350,6 +378,13 @@ module tb_nca;
     run_pass(2, 10, 4, PowerSaturate, 0);
     run_pass(3, 9, 2, PowerNoise, 40);
 
+    // Pass sizes that are not a power of two, at the largest floor and with
+    // a strong peak in one bin
+    run_pass(3, 9, 3, PowerSaturate, 0);
+    run_pass(31, 6, 2, PowerSaturate, 0);
+    run_pass(12, 7, 3, PowerPeak, 0);
+    run_pass(5, 8, 1, PowerPeak, 0);
+
     // Passes back to back, the next one starting while results drain
     $display("[%0d] back-to-back passes", cycle);
     run_pass(4, 8, 2, PowerNoise, 0, 0);
@@ -385,18 +420,25 @@ module tb_nca;
     check_idle(8);
     run_pass(4, 8, 2, PowerNoise, 0);
 
-    // Abort while a result waits
-    $display("[%0d] abort with a result waiting", cycle);
+    // Abort while the results of a pass wait
+    $display("[%0d] abort with results waiting", cycle);
     start_pass(2, 10, 7, 300);
-    drive_frame(0, 1, 1, PowerNoise);
-    in_valid <= 1'b0;
     force result_ready = 1'b0;
-    repeat (12) @(posedge clk);
+    drive_frame(0, 1, 1, PowerNoise);
+    drive_frame(1, 1, 1, PowerNoise);
+    in_valid <= 1'b0;
+    repeat (ResultLatency + 2) @(posedge clk);
+    if (!result_valid) begin
+      $display("TEST FAILED: no result waiting before the abort");
+      errors++;
+    end
     abort <= 1'b1;
     @(posedge clk);
     abort <= 1'b0;
     expected_q.delete();
     expected_last_q.delete();
+    pass_end_cycle = 0;
+    pass_end_driven = 0;
     @(posedge clk);
     if (result_valid) begin
       $display("TEST FAILED: result still valid after abort");
@@ -414,6 +456,8 @@ module tb_nca;
     expected_q.delete();
     expected_last_q.delete();
     pass_done_due <= 0;
+    pass_end_cycle = 0;
+    pass_end_driven = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     run_pass(2, 10, 2, PowerNoise, 0, 1, 1);
@@ -421,9 +465,10 @@ module tb_nca;
 
     repeat (20) @(posedge clk);
     $display("[%0d] %0d results checked, %0d passes done", cycle, results_checked, passes_done);
-    if (results_checked < 60 || passes_done != 17 || saturated_results == 0) begin
-      $display("TEST FAILED: coverage short (%0d results, %0d passes, %0d saturated)",
-               results_checked, passes_done, saturated_results);
+    if (results_checked < 60 || passes_done != 21 || saturated_results == 0 ||
+        latency_checked != 22) begin
+      $display("TEST FAILED: coverage short (%0d results, %0d passes, %0d saturated, %0d latencies)",
+               results_checked, passes_done, saturated_results, latency_checked);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

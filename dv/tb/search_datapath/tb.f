@@ -17,6 +17,7 @@ rtl/acq/bul_search_frame_feed.sv
 rtl/acq/bul_search_fft_sink.sv
 rtl/acq/bul_search_power.sv
 rtl/acq/bul_search_datapath.sv
+rtl/acq/bul_nca_reciprocal.sv
 rtl/acq/bul_nca_bin_result.sv
 rtl/acq/bul_nca.sv
 dv/tb/search_datapath/tb_search_datapath.sv

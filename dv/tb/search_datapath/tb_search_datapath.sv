@@ -688,6 +688,10 @@ module tb_search_datapath;
   end
 
   task automatic check_pass_results();
+    longint total = 0;
+    longint floor_value;
+    for (int b = 0; b < PassBins; b++) total += pass_sum[b];
+    floor_value = total / longint'(PassBins << PassLog2);
     if (pass_results.size() != PassBins || pass_done_seen != 1) begin
       $display("TEST FAILED: %0d bin results and %0d pass_done pulses from the accumulator",
                pass_results.size(), pass_done_seen);
@@ -697,7 +701,6 @@ module tb_search_datapath;
     foreach (pass_results[k]) begin
       nca_bin_result_t r = pass_results[k];
       int b = int'(r.bin_slot);
-      longint floor_value = pass_sum[b] >> PassLog2;
       bit ok = r.floor == 32'(floor_value) &&
           r.threshold == 32'((floor_value * PassFactor) >> 8) && !r.saturated;
       for (int i = 0; i < 4; i++) ok &= r.peaks[i] == pass_peaks[b][i];
@@ -1009,6 +1012,8 @@ module tb_search_datapath;
     $display("[%0d] %0d power samples and %0d frame tags match the model", cycle, nca_checked,
              tags_checked);
     pass_collect = 0;
+    repeat (2) @(posedge clk);
+    while (!nca_idle) @(posedge clk);
     check_pass_results();
     if (pass_results.size() == PassBins && (pass_results[1].peaks[0].code_cell < 11'd800 ||
                                             pass_results[1].peaks[0].code_cell > 11'd802)) begin
