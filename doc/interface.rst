@@ -326,7 +326,8 @@ Word   Bits    Field            Meaning
 0      63:56   flags            Status: 0 ok, 1 malformed, 2 region not
                                 valid, 3 no verification span, 4 aborted,
                                 5 bus error, 6 rejected as cross-correlation,
-                                7 not confirmed by verification
+                                7 not confirmed by verification,
+                                8 data bits missing
 1      15:0    command_id       From the command
 1      23:16   bin_slot         Accumulator slot of the bin in its pass
                                 (phases 0 and 1), peak hypothesis (phase 2)
@@ -488,6 +489,46 @@ state of all channels for the check phase through a measurement epoch, whose
 records also enter the measurement ring. For a ring region the block carries
 each channel's code phase back to the region's time tag with the channel's
 own code rate.
+
+Data bits for high-sensitivity search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A coherent length K of up to 20 ms needs no data bits. K from 21 to 128 ms
+needs the navigation data bits of the PRN, which the host supplies in a
+data-bit entry per PRN. The entries belong to the search bank: they are
+written to the shadow table at 0x1800 + 0x10 p, committed with the search
+bank's generation, and read by a command from the active table at
+0x1C00 + 0x10 p as it stood at the command's start. Every record of the
+command carries that generation.
+
+====== ======= ================ ===========================================
+Offset Bits    Field            Meaning
+====== ======= ================ ===========================================
++0x0   31:0    edge_ms          Receiver ms (the time tag count) in which
+                                bit 0 starts
++0x4   10:0    edge_sample      Acquisition sample of that ms, 0 to 2,047,
+                                at which bit 0 starts
++0x4   21:16   bit_count        Bits held, 0 to 32 (0: no bits)
++0x8   31:0    signs            Bit j negates the signal of data bit j
+====== ======= ================ ===========================================
+
+The edge is given at the satellite's received code phase, as the host
+predicts it for the PRN, on the scale of the capture buffer's samples (2,048
+per receiver ms, sample 0 at the start of the ms). For a span of a region
+whose first sample is at receiver ms T (the region's ``time_tag_ms`` plus the
+span's start ms), data bit j covers span samples D + 40,960 j to
+D + 40,960 j + 40,959, with D = 2,048 (edge_ms - T) + edge_sample. Each summed
+block of K ms starting at span sample s uses the bits that cover samples s to
+s + 2,048 K - 1. Only the relative signs matter, so either polarity of the
+data may be written.
+
+A block is covered when every bit it uses has an index from 0 to
+bit_count - 1. With K above 20 every block of the search and verification
+spans must be covered. A PRN with a block that is not covered is not searched
+in that phase and gives one record with status 8 (data bits missing). With K
+of 20 or less a covered block is summed with wipe-off, and a block that is not
+covered is summed without it, so a bit edge inside it can cancel up to all of
+the signal.
 
 A capture-out command streams ``capture_words`` words of its search region,
 starting at ``search_start_ms``, to ``capture_address`` and writes one result

@@ -16,9 +16,19 @@ Features not built
    * - Feature
      - State and reason
    * - High-sensitivity search
-     - Not built. Every sum carries zero data signs, so data-bit wipe-off
-       and K beyond 20 ms with host data bits are not available, and the
-       host has no way to supply data bits.
+     - The search datapath applies the data signs of a Sum with the first
+       edge at any sample, and its sums of up to 128 blocks never saturate.
+       The host's data-bit table and the scheduler's use of it, as the
+       interface specification gives them under Data bits for
+       high-sensitivity search, are not built, so every Sum still carries
+       zero data signs and K beyond 20 ms gives no gain. Remaining host work:
+       the shadow table at 0x1800 and the active table at 0x1C00 as part of
+       the search bank and its commit, their entries in the register map and
+       ``bul_regs.h``, and a port that gives the scheduler the active table.
+       Remaining scheduler work: D, the first edge and the eight signs of
+       every Sum from the entry and the span's time tag, the coverage check
+       with its status 8 record, and K up to 128 in the search and
+       verification phases.
    * - Pass floor at the top level
      - The accumulator now forms one noise floor over every cell of a pass
        and offers a pass's bin results only after its last frame. The
@@ -359,7 +369,8 @@ Search
        of the operands and sits about 6 bits above the actual products, so
        noise leaves the inverse FFT at about 4 LSB and cell powers come in
        steps of 4. The sum memories hold 16-bit components instead of the
-       architecture's 22 bits and saturate at ±32,767.
+       architecture's 22 bits. The fine NCO amplitude of 60 keeps a sum of
+       128 blocks within 32,256, so they never saturate.
    * - Accumulator result store in flops
      - The results of a pass wait in a store of 32 entries of 146 bits
        (4,672 bits) in flops, above the 4,096 bits up to which the

@@ -182,10 +182,10 @@ is φ(n) = (n · f) mod 2\ :sup:`32`, so the phase is 0 at the first sample and
 advances by f for every stream sample, including dropped samples. The table
 index is p = φ(n) >> 26, the top six bits. The table gives
 
-   c(p) = round(63 · cos(2πp/64)),   s(p) = round(63 · sin(2πp/64))
+   c(p) = round(60 · cos(2πp/64)),   s(p) = round(60 · sin(2πp/64))
 
-rounded to nearest (no entry is within 0.03 of a tie). For p = 0 to 16,
-c(p) is 63, 63, 62, 60, 58, 56, 52, 49, 45, 40, 35, 30, 24, 18, 12, 6, 0,
+rounded to nearest (no entry is within 0.06 of a tie). For p = 0 to 16,
+c(p) is 60, 60, 59, 57, 55, 53, 50, 46, 42, 38, 33, 28, 23, 17, 12, 6, 0,
 and the rest follows from the symmetry of cos and sin. The mixed sample is
 x · (c - js):
 
@@ -193,7 +193,10 @@ x · (c - js):
 
    y\ :sub:`im` = x\ :sub:`q` · c(p) - x\ :sub:`i` · s(p)
 
-Both components lie in -270 to 270. A received carrier exp(+j2πf\ :sub:`d`\ t)
+Both components lie in -252 to 252 (3 · (42 + 42) at p = 8). The amplitude of
+60 is chosen so that a sum of the longest span, 128 blocks, stays within
+128 · 252 = 32,256 and never reaches the saturation of the sum memory, also
+when every sample is at full scale and in phase with the NCO. A received carrier exp(+j2πf\ :sub:`d`\ t)
 is removed when f = f\ :sub:`d` · 2\ :sup:`32` / 2.048 MHz.
 
 Data-bit wipe-off
@@ -205,7 +208,12 @@ after the first sample of the span. Sample n belongs to bit period
    b(n) = 0 for n < E, otherwise min(7, 1 + floor((n - E) / 40,960))
 
 and when data_signs[b(n)] is 1 both components of y are negated. With E = 0
-period 0 is empty and data_signs[0] is unused.
+period 0 is empty and data_signs[0] is unused. Eight periods cover the longest
+span of 128 ms from any first edge. The edge is placed on stream samples and
+does not follow the code-Doppler slip, which moves a received bit edge by at
+most 1.7 samples over 128 ms at 10 kHz, a negligible loss. The scheduler derives the fields from
+the data bits that the host supplies (*Bulrush-GPS interface specification*,
+Data bits for high-sensitivity search).
 
 Code-Doppler slip
 -----------------
@@ -237,7 +245,9 @@ below 1,023 (possible only with K = 1 and a positive drift), the words up to
 
 A word of block 0 is written with its contributions. A word of a later block
 is written with old value plus contribution for each of its four components,
-saturated to -32,767 to 32,767. The sum block of a lane is the memory content
+saturated to -32,767 to 32,767. A span lies inside one region of the 128 ms
+buffer, so K is at most 128 and the saturation is never reached (see Fine NCO
+and mixing). It is kept as a guard. The sum block of a lane is the memory content
 after the Sum, cell c = 0 to 2,047, as 16-bit complex values.
 
 For each lane the unit tracks M, the largest component magnitude of every
@@ -355,8 +365,8 @@ is computed as
 
 so every frame leaves on the common scale of 2\ :sup:`-42` times the squared
 output value. By calculation, noise-only input whose components have a mean
-square of 5 gives an expected cell power of about 78 K per block on this
-scale (2 x 5 x 63\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
+square of 5 gives an expected cell power of about 70 K per block on this
+scale (2 x 5 x 60\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
 
 .. list-table::
    :header-rows: 1
