@@ -368,9 +368,17 @@ Search
      - For inverse frames the FFT input bound comes from the stored maxima
        of the operands and sits about 6 bits above the actual products, so
        noise leaves the inverse FFT at about 4 LSB and cell powers come in
-       steps of 4. The sum memories hold 16-bit components instead of the
-       architecture's 22 bits. The fine NCO amplitude of 60 keeps a sum of
-       128 blocks within 32,256, so they never saturate.
+       steps of 4. A bound taken from the products as they are formed is not
+       built. The FFT scales a frame at its input from the bound, so the
+       bound must be known before the first product enters, and the products
+       of a frame are only known as they are fed. Taking it from them needs
+       either a product buffer of one frame (2 x 2,048 words of two rounded
+       components, and one more frame of latency for every frame so that the
+       FFT input stays in order) or a second read of the spectrum and code
+       stores ahead of the feed, which their single-port macros cannot give
+       at one sample per clock. The sum memories hold 16-bit components
+       instead of the architecture's 22 bits. The fine NCO amplitude of 60
+       keeps a sum of 128 blocks within 32,256, so they never saturate.
    * - Accumulator result store in flops
      - The results of a pass wait in a store of 32 entries of 146 bits
        (4,672 bits) in flops, above the 4,096 bits up to which the
@@ -499,8 +507,12 @@ unit port budgets. No placement or routing has been run.
      - +0.49 ns
      - Twiddle multiply, split into two 16x8 halves
    * - ``bul_nca``
-     - +2.10 ns
-     - Forward and add
+     - +1.59 ns
+     - Input sample to the window offset and the kept flag of the pairing
+       register. 44,148 cells and 1.06 mm2 with the two bank macros,
+       including the pass result store of 4,672 bits in flops and the
+       reciprocal multiply of the floor, which is split into six 16 x 16
+       slice products and two adds.
    * - ``bul_loop_processor``
      - +0.11 ns
      - The C/N0 unit's shared multiply into its product register. Reached
@@ -535,8 +547,10 @@ unit port budgets. No placement or routing has been run.
        longer fail. The 98.208 MHz target is not met: the drift products
        need 16 x 16 slices and the PRN selects a registered copy.
    * - ``bul_search_datapath``
-     - +0.76 ns
-     - Partial products of the frame feed multiply
+     - +0.28 ns
+     - Partial products of the frame feed multiply, 86,426 cells and
+       3.28 mm2 with the macros. The path is unchanged since the previous
+       run, which gave +0.76 ns, and only the summing lane's table changed.
    * - ``bul_host_if``
      - -86.5 ns
      - Not met after two attempts, best figure from the second. Before

@@ -41,27 +41,27 @@ module bul_search_summing_lane
   logic signed [ProductW-1:0] re_sum;
   logic signed [ProductW-1:0] im_sum;
 
-  // Quarter-wave table of round(63 cos(2 pi p / 64))
+  // Quarter-wave table of round(60 cos(2 pi p / 64))
   function automatic logic signed [TableW-1:0] quarter_cos(input logic [3:0] p, input logic top);
     logic [TableW-1:0] value;
     if (top) begin
       value = 7'd0;
     end else begin
       case (p)
-        4'd0: value = 7'd63;
-        4'd1: value = 7'd63;
-        4'd2: value = 7'd62;
-        4'd3: value = 7'd60;
-        4'd4: value = 7'd58;
-        4'd5: value = 7'd56;
-        4'd6: value = 7'd52;
-        4'd7: value = 7'd49;
-        4'd8: value = 7'd45;
-        4'd9: value = 7'd40;
-        4'd10: value = 7'd35;
-        4'd11: value = 7'd30;
-        4'd12: value = 7'd24;
-        4'd13: value = 7'd18;
+        4'd0: value = 7'd60;
+        4'd1: value = 7'd60;
+        4'd2: value = 7'd59;
+        4'd3: value = 7'd57;
+        4'd4: value = 7'd55;
+        4'd5: value = 7'd53;
+        4'd6: value = 7'd50;
+        4'd7: value = 7'd46;
+        4'd8: value = 7'd42;
+        4'd9: value = 7'd38;
+        4'd10: value = 7'd33;
+        4'd11: value = 7'd28;
+        4'd12: value = 7'd23;
+        4'd13: value = 7'd17;
         4'd14: value = 7'd12;
         default: value = 7'd6;
       endcase
@@ -132,7 +132,7 @@ module bul_search_summing_lane
 
   `BUL_ASSERT(
       MixInRange,
-      !operands_valid_q || (re_sum <= 10'sd270 && re_sum >= -10'sd270 && im_sum <= 10'sd270 && im_sum >= -10'sd270),
+      !operands_valid_q || (re_sum <= 10'sd252 && re_sum >= -10'sd252 && im_sum <= 10'sd252 && im_sum >= -10'sd252),
       clk_i, rst_ni)
 
 endmodule

@@ -8,7 +8,7 @@ module tb_search_datapath;
   localparam int Points = 2048;
   localparam int RegionMs = 24;
   localparam int RegionSamples = RegionMs * Points;
-  localparam int WatchdogCycles = 1_500_000;
+  localparam int WatchdogCycles = 2_000_000;
   localparam real SampleRate = 2.048e6;
   localparam real Pi = 3.141592653589793;
 
@@ -298,7 +298,7 @@ module tb_search_datapath;
         ) != 0;
         if (port_left[p] != 0 && !(port_stall && $urandom_range(0, 15) == 0)) begin
           read_valid[p]  <= 1'b1;
-          read_sample[p] <= region_mem[port_position[p]%RegionSamples];
+          read_sample[p] <= capture_sample(port_position[p]);
           read_last[p]   <= port_left[p] == 1;
         end else begin
           read_valid[p] <= 1'b0;
@@ -352,7 +352,33 @@ module tb_search_datapath;
   endfunction
 
   function automatic int table_value(int p);
-    return int'($floor(63.0 * $cos(2.0 * Pi * real'(p) / 64.0) + 0.5));
+    return int'($floor(60.0 * $cos(2.0 * Pi * real'(p) / 64.0) + 0.5));
+  endfunction
+
+  // Strongest input of the specification: every sample at full scale and in
+  // phase with a 250 Hz NCO, whose phase repeats its quadrant in every block,
+  // so every block adds the largest mixed value to the same cells
+  localparam real FullScaleHz = 250.0;
+  localparam int FullScaleMix = 252;
+  bit full_scale_capture = 0;
+  int full_scale_edge = 0;
+  bit [7:0] full_scale_signs = '0;
+
+  function automatic acq_sample_t capture_sample(int position);
+    acq_sample_t x;
+    int p;
+    int period;
+    bit negative;
+    if (!full_scale_capture) return region_mem[position%RegionSamples];
+    p = (position >> 7) & 63;
+    period = position < full_scale_edge ? 0 : 1 + (position - full_scale_edge) / 40960;
+    if (period > 7) period = 7;
+    negative = full_scale_signs[period];
+    x.i.mag = 1'b1;
+    x.q.mag = 1'b1;
+    x.i.sign = (table_value(p) < 0) ^ negative;
+    x.q.sign = (table_value((p - 16) & 63) < 0) ^ negative;
+    return x;
   endfunction
 
   function automatic int component(acq_component_t c);
@@ -387,7 +413,7 @@ module tb_search_datapath;
       model_sum_max[l][o.sum_bank] = 0;
     end
     for (int n = 0; n < total; n++) begin
-      acq_sample_t x = region_mem[(int'(o.start_offset)+n)%RegionSamples];
+      acq_sample_t x = capture_sample(int'(o.start_offset) + n);
       int target;
       int period;
       bit dropped = 0;
@@ -825,6 +851,24 @@ module tb_search_datapath;
     end
   endtask
 
+  task automatic full_scale_sum(int k, int bank, int signs, int edge_ms, int edge_sample);
+    int done_before = sum_done_bank[bank];
+    $display("[%0d] full-scale Sum, K = %0d, data signs %b, first edge at %0d ms + %0d", cycle, k,
+             signs[7:0], edge_ms, edge_sample);
+    issue(sum_op(0, 0, k, bank, FullScaleHz, FullScaleHz, 0.0, signs, edge_ms, edge_sample));
+    wait_sum_bank(bank, done_before + 1);
+    check_sum_bank(bank);
+    for (int l = 0; l < 2; l++) begin
+      $display("[%0d]   lane %0d largest component %0d, unsaturated bound %0d", cycle, l,
+               model_sum_max[l][bank], FullScaleMix * k);
+      if (model_sum_max[l][bank] != FullScaleMix * k) begin
+        $display("TEST FAILED: full-scale sum of lane %0d is %0d, not %0d", l,
+                 model_sum_max[l][bank], FullScaleMix * k);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic wait_all_done();
     for (int k = 0; k < 6; k++) wait_done(dp_op_kind_e'(k), issued_count[k]);
   endtask
@@ -1081,11 +1125,13 @@ module tb_search_datapath;
     issue(frame_op(DpOpInverse, 0, 0, 0, 0, -2, 5, 7));
     wait_all_done();
 
-    // Saturate the sums and the power with a long span of a noiseless signal
-    $display("[%0d] saturation: noiseless signal, K = 174 ms", cycle);
+    // Saturate the sums and the power with a noiseless signal over a span
+    // longer than the buffer, which the testbench region repeats. K = 183 is
+    // the first K whose sum of 180 per block passes 32,767.
+    $display("[%0d] saturation: noiseless signal, K = 183 ms", cycle);
     make_clean_capture();
     port_stall = 0;
-    issue(sum_op(0, 0, 174, 0, 0.0, 1000.0, 0.0, 0, 0, 0));
+    issue(sum_op(0, 0, 183, 0, 0.0, 1000.0, 0.0, 0, 0, 0));
     wait_sum_bank(0, sum_done_bank[0] + 1);
     check_sum_bank(0);
     if (model_sum_max[0][0] != 32767) begin
@@ -1160,6 +1206,18 @@ module tb_search_datapath;
     wait_done(DpOpForward, 1);
     issue(frame_op(DpOpInverse, 0, 0, 1, 0, 3, 2, 2047));
     wait_all_done();
+    // Full-scale sums at K = 20 without data bits and at K = 128 with data
+    // bits wiped off, neither of which may saturate
+    full_scale_capture = 1;
+    check_nca = 0;
+    full_scale_edge = 0;
+    full_scale_signs = '0;
+    full_scale_sum(20, 0, 0, 0, 0);
+    full_scale_edge = 3 * Points + 517;
+    full_scale_signs = 8'b1011_0110;
+    full_scale_sum(128, 1, 8'b1011_0110, 3, 517);
+    full_scale_capture = 0;
+
     repeat (10) @(posedge clk);
     if (!idle) begin
       $display("TEST FAILED: not idle at the end");
