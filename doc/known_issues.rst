@@ -29,17 +29,19 @@ Features not built
        every Sum from the entry and the span's time tag, the coverage check
        with its status 8 record, and K up to 128 in the search and
        verification phases.
-   * - Pass floor at the top level
+   * - Pass floor and NCO amplitude at the top level
      - The accumulator now forms one noise floor over every cell of a pass
-       and offers a pass's bin results only after its last frame. The
+       and offers a pass's bin results only after its last frame, and the
+       summing lanes' fine NCO table now has an amplitude of 60. The
        scheduler still lets at most three last-block frames run ahead of
        their records, so a pass of more than three bins stops with its
-       remaining last-block frames never issued, and the search reference
-       model still expects a floor per bin, which differs from the pass
-       floor in every pass of more than one bin. Top-level search tests with
-       such passes fail until the scheduler allows all last-block frames of
-       a pass (up to 32) in flight and the reference model follows the
-       accumulator document. A cold pass of one bin is unchanged.
+       remaining last-block frames never issued. The search reference model
+       still expects a floor per bin, which differs from the pass floor in
+       every pass of more than one bin, and a fine NCO table of amplitude 63,
+       which changes every search record. Top-level search tests fail until
+       the scheduler allows all last-block frames of a pass (up to 32) in
+       flight and the reference model follows the accumulator and search
+       datapath documents.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -137,6 +139,19 @@ Failing tests
        drops on ``dump_record_dropped_o``. Whether the loop processor's record
        path no longer keeps up or a drop is reported for a record that was
        also delivered has not been analysed.
+   * - ``top_search``
+     - The assisted search's passes have more than three bins. The
+       accumulator holds every bin result until the pass's last frame, but
+       the scheduler issues at most three last-block frames ahead of their
+       records, so the pass never ends, no search record is written and the
+       region stays owned (see Pass floor and NCO amplitude at the top
+       level).
+   * - ``top_search_cold3``
+     - Every record differs from the reference model in its floor and peak
+       powers (bin 0 at -2,750 Hz: floor 248 seen, 278 expected), because the
+       model still uses a fine NCO table of amplitude 63 where the search
+       datapath document gives 60. The block and the model find the same best
+       bin and cell (1,250 Hz, cell 601).
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
        passed on the tracking work alone, before the front-end, host and
