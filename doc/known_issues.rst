@@ -41,7 +41,12 @@ Features not built
        which changes every search record. Top-level search tests fail until
        the scheduler allows all last-block frames of a pass (up to 32) in
        flight and the reference model follows the accumulator and search
-       datapath documents.
+       datapath documents. Of these, ``top_search`` and ``top_search_cold3``
+       have been run and fail (see Failing tests) and ``top_acq`` passes. The
+       other search tests (``top_fft_busy``, ``top_search_abort``,
+       ``top_search_wrap``, ``top_verify_handoff``, ``top_xcorr_swap`` and
+       those already listed as failing) have not been run with these changes
+       and are expected to fail for the same reasons.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
