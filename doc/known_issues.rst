@@ -42,8 +42,10 @@ Features not built
        the scheduler allows all last-block frames of a pass (up to 32) in
        flight and the reference model follows the accumulator and search
        datapath documents. Of these, ``top_search`` and ``top_search_cold3``
-       have been run and fail (see Failing tests) and ``top_acq`` passes. The
-       other search tests (``top_fft_busy``, ``top_search_abort``,
+       have been run and fail (see Failing tests) and ``top_acq`` passes.
+       ``top_fft_busy`` printed nothing in 52 minutes of run time and was
+       stopped, which fits the same stall. The other search tests
+       (``top_search_abort``,
        ``top_search_wrap``, ``top_verify_handoff``, ``top_xcorr_swap`` and
        those already listed as failing) have not been run with these changes
        and are expected to fail for the same reasons.
