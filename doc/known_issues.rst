@@ -45,10 +45,9 @@ Features not built
        have been run and fail (see Failing tests) and ``top_acq`` passes.
        ``top_fft_busy`` printed nothing in 52 minutes of run time and was
        stopped, which fits the same stall. The other search tests
-       (``top_search_abort``,
-       ``top_search_wrap``, ``top_verify_handoff``, ``top_xcorr_swap`` and
-       those already listed as failing) have not been run with these changes
-       and are expected to fail for the same reasons.
+       (``top_search_abort``, ``top_search_wrap``, ``top_verify_handoff``,
+       ``top_xcorr_swap`` and those already listed as failing) have not been
+       run with these changes and are expected to fail for the same reasons.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
