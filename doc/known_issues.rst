@@ -76,9 +76,11 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-86.5 ns), ``bul_search_scheduler`` (-36.44 ns)
-       and ``bul_dfe`` (-0.08 ns) miss the clock at the slow corner after two
-       or more attempts each. See Timing below.
+     - ``bul_host_if`` (-10.25 ns, -4.47 ns after buffering) and
+       ``bul_search_scheduler`` (-21.57 ns, -7.58 ns after buffering) miss
+       the clock at the slow corner after two or more attempts each,
+       and ``bul_loop_processor`` (-0.63 ns) misses it since the record wait
+       was added. See Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` measures carrier and code jitter against the
        thermal-noise expressions, but a figure with a 95% interval of ±10%
@@ -91,8 +93,8 @@ Targets not met or not measured
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
        measured on the benchmark command at the top level. The smoke run
-       ``top_fft_busy`` (two PRNs, 24 ms search, 8 ms verification) measured
-       99.02% over the whole command, and
+       ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
+       98.6% over the whole command, and
        the scheduler testbench measured 99.92% over the 8-PRN, N = 24 command
        with scripted accumulator results.
    * - Detection probability over 200 trials
@@ -108,17 +110,56 @@ Targets not met or not measured
        banks), the one-hot read pipeline and four bursts in flight per ring.
        No bank moved to a macro, for the reason given under Features not
        built. The measurement packer now stores the epoch number and sample
-       count once per epoch instead of in every entry.
+       count once per epoch instead of in every entry. The banks are still
+       in flops. The host reads the shadow banks one word at a time, but a
+       COMMIT copies every dirty shadow bank whole in the clock of the
+       write, and the scheduler reads the active assistance table as 32
+       parallel entries on ``assist_o``. A macro would need the copy spread
+       over many clocks or a read port between the units, which changes the
+       commit timing at the ports or the ports themselves. The one-hot walk
+       and write selects of this release add several hundred flops, and the
+       unit now has 438,946 cells (6.24 mm2, ``make synth
+       DESIGN_NAME=bul_host_if``), down from 471,187. The drop has not
+       been broken down by module.
    * - CI run time
      - The aims are lint, elab and test within 10 minutes and ``.ci/run``
-       within 30 minutes. On the 8-core machine, with eight simulations at a
-       time, ``make test`` took 3,422 s (57 minutes) for 47 tests, and
-       ``make mutants`` about 12 minutes. The longest tests are
-       ``top_weak`` (1,601 s for 135 ms of signal), ``top_ring_latch``
-       (1,312 s) and ``top_bitsync`` (1,259 s). The top-level tests run at
-       about 8,000 to 20,000 clocks per processor second in the combined
-       build, and on a 2-core machine the test stage would take about four
-       times as long, beyond the 120-minute limit of a CI run.
+       within 30 minutes, with 120 minutes as the limit on a 2-core machine.
+       Neither aim is met. A clean ``.ci/run`` with an empty ``HOME`` on the
+       8-core developer machine, eight simulations at a time, took 10 s for
+       lint, 80 s for elab, 1,793 s for ``make test`` and 1,043 s for ``make
+       mutants``, 3,061 s in all. Its ``make formal`` failed after 134 s,
+       because the host bank proof left the banks' new write ports undriven
+       and timed out at the former 120 s limit. With the ports driven the
+       proof passes by k-induction in 157 s, and each proof may now take
+       600 s. The
+       top-level tests took 9,347 s of wall time together (each measured
+       while eight ran at once), the combined build 321 s and the unit tests
+       2,305 s, mostly their builds. The longest tests are ``top_weak``
+       (948 s), ``top_xcorr_tracked`` and ``top_xcorr_tracked_swap`` (840 s
+       each) and ``top_bitsync`` (643 s). On a 2-core machine the test stage
+       alone is estimated at about 110 minutes from these figures, so a
+       whole run would exceed the 120-minute limit. This is an estimate, not
+       a run on a 2-core machine.
+
+       Before this release ``make test`` took 2,938 s and its top-level
+       tests about 17,000 s. The gains came from the combined build and the
+       tests. The unchosen harnesses share one idle interface set (25% less
+       processor time on ``top_track`` over 600,000 clocks, 78.0 s to
+       58.4 s, run side by side), every harness follows the device clock and
+       every test waits for its selection on one shared count, which leaves
+       3 trigger schedulers instead of 54 (``top_track`` 31.8 s, 27.9 s and
+       34.4 s against 42.4 s, 50.4 s and 40.8 s in three pairs), and
+       Verilator's runtime is compiled with ``-O2`` (1% to 5%). Several
+       tests were shortened with their checks kept (see the test plan, Run
+       length). The suite starts the longest tests first by the seconds in
+       ``dv/test_seconds.txt``.
+
+       Compiling the model with ``-O3`` instead of ``-O2`` is not used. The
+       combined build took 703 s of processor time against 559 s with
+       ``-O2``, two build jobs each, and over six pairs of ``top_track`` runs
+       of 600,000 clocks side by side ``-O3`` averaged 31.4 s and ``-O2``
+       30.6 s, so no run-time gain was seen that would repay the longer
+       build.
 
 Failing tests
 -------------
@@ -129,22 +170,6 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_host``
-     - A search command on a region that is not valid gets status 1
-       (malformed) instead of the status 2 that the interface specification
-       gives. The scheduler now takes a region's size from the capture
-       buffer's region status, which is zero before the region is captured,
-       and checks the span against it before it tries to own the region. The
-       test passed before that change. A fix must keep the span check for a
-       region that becomes valid between the check and the acquire.
-   * - ``top_host_rings``, ``top_ring_rate``
-     - With all rings loaded at once (24 channels with 1 ms dumps and
-       epochs, a search and a capture-out) the dump ring loses 11 records,
-       and in ``top_ring_rate`` one sequence number repeats. Both tests passed
-       before the loop processor began to report the records its own FIFO
-       drops on ``dump_record_dropped_o``. Whether the loop processor's record
-       path no longer keeps up or a drop is reported for a record that was
-       also delivered has not been analysed.
    * - ``top_search``
      - The assisted search's passes have more than three bins. The
        accumulator holds every bin result until the pass's last frame, but
@@ -159,39 +184,26 @@ Failing tests
        datapath document gives 60. The block and the model find the same best
        bin and cell (1,250 Hz, cell 601).
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
-       passed on the tracking work alone, before the front-end, host and
-       search changes were merged, and has not been analysed since.
-   * - ``top_handoff``
-     - The handoff now carries the Doppler and code phase refined by the
-       verification phase, but the test still computes the expected handoff
-       code phase from the best search bin (seen chip 711 with fraction
-       0x7f899e80, expected 0x910b3d00). The expectation must move to the
-       refined values of the reference model. The limit on the mean carrier
-       Doppler error after the bandwidth commit is now 2.4 Hz, derived from
-       the loop's noise (the commit causes no step, -0.017 Hz without noise).
-   * - ``top_false_alarm``, ``top_detection``
-     - ``top_false_alarm`` alarms 26 of 96 bins, inside the window of 10 to
-       32, and every search record equals the reference model, but two check
-       and verification records differ. ``top_detection`` (the smoke run of
-       ``make detection``) differs in the same records of its first trial.
-       The block follows the scheduler document, including rules added after
-       the reference model was extended (see Verification environment), and
-       the document leaves open how a negative largest leakage is written.
-   * - ``top_dfe_exact``
-     - 2-bit input 3 dB above the reference level with a 20 dB J/N jammer,
-       the blanker at 6 in 8 and the AGC started from manual gain 32. Every
-       record and status read is bit-exact, but the blanker fires on nearly
-       every sample, blanked samples never complete an AGC window, and the
-       gain never falls, so the DFE output stays zero, as the unit document
-       specifies (see Blanker and AGC lock-up). ``top_dfe_exact3`` covers the
-       bit-exactness with every stage active.
-   * - ``top_dfe_jammers``
-     - A fixed jammer 180 kHz below the carrier and one 90 kHz above it that
-       sweeps ±4 kHz, both 15 dB J/N, with both notches adapting. Every
-       record, gain change and status read is bit-exact and notch 1 follows
-       the moving jammer within 290 Hz, but notch 0 settles 1.4 to 1.9 kHz
-       from the fixed jammer against a tolerance of 1 kHz.
+     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
+       record equals the reference model. The channel enters PLL mode at
+       16 ms, loses lock at 44 ms, falls back to FLL pull-in, which clears
+       the C/N0 average, and is back in PLL mode only at 59 ms, so fewer
+       than the 64 dumps of a first estimate remain. The lock thresholds
+       (FLL 8,000, PLL 6,000, lock count 4) suit the 45 dB-Hz main channel.
+       At 35 dB-Hz the FLL metric of 1 ms dumps lies within about three of
+       its standard deviations of the threshold (estimated, the log does not
+       show which detector fell), so noise alone can end the lock. The test
+       needs lock settings for the lower levels or room for one loss of
+       lock, which has not been run.
+   * - ``top_detection``
+     - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
+       trial's records equal the reference model and neither detects. In the
+       second both detect, but the block wrote 3 records where the model
+       expects 4, and the three differ from the model's in their command
+       number, sequence and peak words, as if the two lists were one record
+       apart. The leakage and verification rules that made
+       ``top_false_alarm`` fail are followed by the model now, and the cause
+       of this difference has not been analysed.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
@@ -205,25 +217,34 @@ Failing tests
        between the lane's fixed-point arithmetic and the float correlator at
        the 7/64 position (-0.0021 chip, against 0.0006 chip or less at the
        other three). Whether it is noise the two correlators do not share or
-       a systematic offset has not been found. The closed loops pass (0.0033,
+       a systematic offset has not been found. The replica arithmetic is not
+       the cause: without noise, ``dv/scripts/code_resting_points.py
+       --positions 4`` puts the resting point of the lane's 8-bit soft
+       replica within 0.0002 to 0.0003 chip of the exact mean-over-sample
+       replica at all four positions, with the same sign at each. The test
+       forms the early-minus-late discriminator from the dump records with
+       the reference CORDIC and divider, so the loop's arithmetic does not
+       enter the comparison either. What remains differs between the lane's
+       sums and the float correlator's: the 4-bit requantized samples, the
+       16-sector carrier table, the lane's code phase (carrier-aided while
+       the code loop is held open) and the lane's first, folded dump. A run
+       with the front-end noise switched off would separate a systematic
+       offset from noise. The closed loops pass (0.0033,
        0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
-       tracked channel's latched C/N0 is still zero when the region is
-       captured, because the estimator publishes its first value after 64
-       dumps, so the channel cannot qualify as a stronger source. The block
-       and the reference model then both report PRN 26 at a false peak. The
-       test must let the channel publish a C/N0 before the capture.
-   * - ``top_xcorr``
-     - The requirements' cross-correlation case run cold and assisted. The
-       block does not report PRN 26's false peak: its verification phase
-       rejects the candidate at -1,000 Hz (status 7), because a verification
-       peak confirms only within 2 cells of the checked cell. The reference
-       model does not follow that rule yet and confirms the neighbouring
-       leakage lobe at cell 866, so the records differ and the test fails.
-       The true PRN 26 peak (4,000 Hz, 604.03 chips at 25 dB-Hz through
-       echoes) never becomes a candidate in the 32 ms search.
-       ``top_xcorr_swap`` (PRN orders swapped) passes.
+       tests now capture only after the channel has published its first
+       C/N0 (64 counted dumps in PLL mode, at ms 75), so the channel
+       qualifies as a stronger source. In ``top_xcorr_tracked`` all 20
+       records equal the reference model and the false 0 Hz, 109.05-chip
+       peak is never reported, but the cold command's PRN 26 candidate at
+       -3,000 Hz, cell 501, passes the check (its log power 3,590 against a
+       predicted leakage of 2,833, 8.9 dB apart) and is confirmed there,
+       away from the truth. The assisted command's candidate at -1,000 Hz
+       passes the check and is not confirmed. Whether the -3,000 Hz peak is
+       PRN 1's leakage through its echoes, which the direct-path prediction
+       does not see, has not been analysed. ``top_xcorr_tracked_swap``
+       (20 records equal) likewise confirms PRN 1 at -5,000 Hz, cell 490.
 
 Weaknesses and limits
 ---------------------
@@ -237,13 +258,11 @@ Front end
 
    * - Item
      - State and reason
-   * - Blanker and AGC lock-up
-     - Blanked samples do not advance the AGC window. On a strong input
-       where the blanker fires on nearly every sample no window completes,
-       the gain never falls and the DFE output stays zero, and the block
-       never leaves that state (``top_dfe_exact``). A fix is to let blanked
-       samples complete the window, or to count a fully blanked window as
-       all large.
+   * - Pulses in the AGC histograms
+     - The AGC histograms count blanked samples, so that the blanker cannot
+       hold the gain. Pulses therefore count as large samples, and a pulse
+       duty cycle of 5 % lowers the settled gain by a calculated 0.7 dB for a
+       2-bit input at the target 0x5555. This was not measured.
    * - Blanker threshold against the AGC target
      - The blanker counts samples of the largest magnitude, and the AGC
        keeps about a third of the samples there (target 0x5555). A window
@@ -261,10 +280,14 @@ Front end
        loop hunt for a 3-bit input. The loop has no hysteresis beyond its
        ±1/8 band.
    * - Notch with two interferers
-     - With two jammers, notch 0 settles 1.4 to 1.9 kHz from the fixed
-       jammer (``top_dfe_jammers``), where it removes only about 22 dB of it.
-       With one jammer it settles within 62 to 75 Hz, so the specified
-       gradient appears to be biased by the second tone.
+     - Both notches steer on the cascade output, so the tone that notch 1
+       holds does not pull notch 0. Notch 0 still sees the full pull of a
+       second tone while notch 1 has not found it, about (J1 / J0) 2^-2b / d
+       rad per sample at a distance of d rad per sample (a calculated
+       1.56 kHz for two equal tones 270 kHz apart at ``bandwidth_log2`` = 6),
+       and a fraction of it while notch 1 lags a moving tone (12 Hz at 1 kHz
+       behind, calculated). With two equal jammers 270 kHz apart the unit
+       testbench measured a mean offset of 12 Hz (``make test-dfe``).
    * - Notch search time and detector threshold
      - A notch that has not found an interferer sweeps upward through the
        band in 32 ms at ``bandwidth_log2`` = 6 and 0.5 s at 8. A notch
@@ -290,10 +313,6 @@ Front end
        correlator dumps and the capture buffer only, and accept a status
        read that equals any value the model held in the 30 clocks before
        the read, because the unit document does not give that delay.
-   * - Strobe rule
-     - The interface specification says the front-end strobe comes exactly
-       once every six clocks, the DFE document says at most once. The DFE
-       holds its state while no strobe comes.
 
 Tracking
 ~~~~~~~~
@@ -343,6 +362,13 @@ Tracking
      - A dump closed because the loop processor stopped the channel can be
        shorter than one code period. A running channel does not take a
        commit on its assignment's first code epoch and waits for the second.
+   * - Dump records under a slow dump ring
+     - The loop processor's record FIFO holds four records. A dump without
+       an NCO update waits up to 384 clocks for room and is then dropped, and
+       a live dump's record is dropped at once when the FIFO is full, because
+       its update never waits. So a dump ring that takes no record for about
+       400 clocks while live dumps arrive loses records, which the ring's
+       DROPPED and sequence gap show.
    * - Handoff code phase offset
      - About 0.06 chip of the handed-off code phase may be a systematic
        offset between the search cell and the tracking replica centre.
@@ -372,11 +398,6 @@ Search
      - The Doppler interpolation uses the strongest peak of each neighbour
        bin, and the code interpolation finds a neighbour cell only when it is
        among the bin's other three peaks.
-   * - Open points of the check record
-     - The scheduler document does not say which source is named when two
-       sources give the same largest leakage, nor how a negative largest
-       leakage is written in its 13 bits. The block writes 0 where the
-       reference model writes the low 13 bits of the negative value.
    * - Check and verification tables
      - The candidate table and the channel latch each use one 1024x64 macro
        of which 384 and 288 words are used. The latch epoch is an ordinary
@@ -461,14 +482,15 @@ Verification environment
 
    * - Item
      - State and reason
-   * - Search reference model behind the scheduler document
-     - The scheduler document gained rules after the block's reference model
-       was extended (a verification peak confirms only within 2 cells of the
-       checked cell, the predicted leakage is clamped to 0 to 8,191, code and
-       spectrum banks restart at each phase, the latch takes the first epoch
-       whose entry arrives after the request, refusal and status records
-       leave one clock later). Search tests whose records depend on them fail
-       until the model follows.
+   * - Timing and banks of the search records
+     - The block's search reference model predicts the records of a command,
+       not the clock on which each leaves or the bank numbers of the
+       datapath operations. The scheduler document's rules on those (banks
+       restart at each phase, refusal and status records leave one clock
+       after the checks) are not checked by the top-level tests. The
+       top-level tests take a region's channel latch from the first
+       measurement record of the tracked channel, which is the latch epoch
+       only because they request no other epoch.
    * - One build for all top-level tests
      - A compile error in any top-level test fails every top-level test. A
        test in the combined build costs about 1.5 times the processor time
@@ -481,25 +503,38 @@ Verification environment
        engineers who did not read the RTL, but its tests were written by the
        same engineers who wrote the model.
    * - Long test run times
-     - ``top_bitsync`` (92 ms of signal), ``top_weak`` (135 ms),
-       ``top_dfe_notch`` and ``top_dfe_retune`` take several minutes each,
-       more than the other tests.
+     - ``top_bitsync`` (92 ms of signal) and ``top_weak`` (135 ms) wait for
+       the 64 dumps of a first C/N0 estimate and take 1,000 to 1,600 s of
+       processor time each in the combined build. ``top_dfe_notch`` and
+       ``top_dfe_retune`` take several minutes each. Only
+       ``top_dfe_retune`` was shortened (four retunes instead of seven,
+       465 s before and 257 s after), see the test plan (Run length).
 
 Timing
 ------
 
 Each unit was synthesized with the OpenROAD flow for IHP SG13G2 and timed at
 the slow corner (1.08 V, 125 C) before placement, data pins only, with
-``make synth DESIGN_NAME=<unit>``. Slack before placement has no wire delay,
-and high-fanout nets are not yet buffered, so a path dominated by one net
-with a fanout of hundreds is a placement-stage item and not logic depth.
+``make synth DESIGN_NAME=<unit>``. Slack before placement has no wire delay.
+``make synth`` gives two figures. The synthesis slack times the Yosys netlist
+as it is, so every high-fanout net is one gate driving all its loads. The
+buffered slack times the same netlist after OpenROAD ``repair_design`` has
+inserted buffers and resized drivers against the slew, capacitance and fanout
+limits of the libraries, as the physical synthesis step before placement
+would. Nothing is placed, so the buffered figure has no wire RC. It shows
+what buffering the fanout recovers and is not a placed or routed result. The
+rows below without a buffered figure were measured before the step existed,
+and a path there that is dominated by one net with a fanout of hundreds is a
+placement-stage item and not logic depth.
 
 The whole design was last synthesized with ``make synth`` before the
 front-end, tracking, search and host changes of this release: about 1,012,000
 cells and 20.8 mm2 before placement, worst data slack -258 ns, all of its ten
 worst paths starting at the host interface's old register read address. It has
 not been synthesized since, so the paths between units are judged from the
-unit port budgets. No placement or routing has been run.
+unit port budgets. A run of ``make synth`` on this release's RTL was started
+and had not finished when the release was cut. No placement or routing has
+been run.
 
 .. list-table::
    :header-rows: 1
@@ -509,15 +544,15 @@ unit port budgets. No placement or routing has been run.
      - Worst slack
      - Worst paths and cause
    * - ``bul_dfe``
-     - -0.08 ns
-     - Missed by 4 paths, total -0.20 ns, about 146,000 cells (1.45 mm2):
-       a CORDIC stage of two micro-rotations (-0.08 ns) and the notch
-       products of the pole feedback and the CORDIC output (-0.07 ns), each
-       with an operand flop that drives dozens of multiplier or adder inputs
-       unbuffered. Between successive runs, small RTL changes moved these
-       paths by up to about 0.5 ns. The area has not been broken down by
-       module. Each notch has its own CORDIC unrolled in nine stages, and
-       one CORDIC shared by both notches would remove one of them.
+     - +0.09 ns
+     - Gradient product of notch 1 from the narrowband estimate g, whose
+       flops drive about 49 multiplier inputs each, unbuffered. About 138,000
+       cells (1.60 mm2). Reached in the first attempt (from -0.08 ns) by one
+       CORDIC micro-rotation per stage after a first stage that selects one
+       of four constant vectors, and by moving the pole-feedback products to
+       clock 8 of the DFE sample. The cell area grew from 1.45 mm2 with the
+       deeper CORDIC, and each notch still has its own CORDIC. The area has
+       not been broken down by module.
    * - ``bul_acq_resampler``
      - +3.79 ns
      - Interval sum
@@ -535,10 +570,17 @@ unit port budgets. No placement or routing has been run.
        reciprocal multiply of the floor, which is split into six 16 x 16
        slice products and two adds.
    * - ``bul_loop_processor``
-     - +0.11 ns
-     - The C/N0 unit's shared multiply into its product register. Reached
-       in the fifth attempt (from -14.4 ns) by copying the record FIFO's
-       read pointer per output word, registering the C/N0 product, splitting
+     - -0.63 ns, buffered -0.63 ns
+     - Buffering does not change it. Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
+       was added: the loop filter's shared multiply from its operand
+       register ``mul_b_q`` into the product registers (``scaled_q``,
+       ``low_q`` and ``high_q``). The filter's RTL did not change. The move
+       comes from the change: the earlier RTL synthesized again gives
+       +0.106 ns. A version that registered the wait's budget compare gave
+       -1.215 ns, with its worst paths in the C/N0 unit's multiply, and was
+       not kept. Not yet worked on further. The earlier fifth attempt
+       reached +0.11 ns from -14.4 ns by copying the record FIFO's read
+       pointer per output word, registering the C/N0 product, splitting
        the loop filter's rounding, the CORDIC shift and the status compare
        of the apply sample over two clocks.
    * - ``bul_time_base``
@@ -552,39 +594,60 @@ unit port budgets. No placement or routing has been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -36.44 ns
-     - ``make synth DESIGN_NAME=bul_search_scheduler`` with the check and
-       verification phases, second of two attempts. The worst paths start at
-       the planner's PRN register, which selects the assistance and
-       verification entries and drives 774 loads unbuffered. The worst path
-       whose nets all have a fanout of 64 or less is -3.61 ns, the sum
-       stream's code-drift partial products (a 32 x 9 slice product), then
-       the inverse stream's (-2.31 ns) and the planner's group-step sums
-       (-2.22 ns). The first attempt had a worst slack of -2,009.6 ns on the
-       channel latch's staging enable (fanout 5,733), which the second
-       removed by shifting the entries through two lane registers, and its
-       worst path of fanout 64 or less was -2.91 ns. The issue unit's
-       accumulator result ready, sum word and descriptor Doppler adds no
-       longer fail. The 98.208 MHz target is not met: the drift products
-       need 16 x 16 slices and the PRN selects a registered copy.
+     - -21.57 ns, buffered -7.58 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler`` on the released RTL
+       gives -21.57 ns for the synthesized netlist and -7.58 ns after
+       ``repair_design`` inserted 1,163 buffers in 959 nets, worst path from
+       the engine clear register into the verification unit's held record
+       (``u_verify.record_o``). The figures below are from the second of two
+       attempts, before the buffering step existed, with 2,004 failing
+       endpoints. Every failing endpoint's worst path
+       runs through a net with a fanout above 64 that synthesis leaves
+       unbuffered: the command state decodes that select the record source
+       and load the 512-bit held record (320, 408 and 258 loads, -21.74 ns),
+       the engine clear (295 loads, -8.66 ns), the command queue's read
+       index (256 loads, -3.69 ns), ``acquire_ok_i`` (106 loads, -2.24 ns)
+       and the check unit's state (88 loads, -0.35 ns). No failing endpoint
+       has a worst path whose nets all have a fanout of 64 or less. The
+       first attempt selected the picked PRN's assistance and verification
+       entries through a registered one-hot pick and formed the code drift
+       from 16-bit slices of the Doppler over one more clock. It
+       measured -13.01 ns, the best figure, on the same output-stage paths
+       (163 loads on the third net), and -0.62 ns for the worst path of
+       fanout 64 or less (the check's kHz remainder), then the cell offset
+       product (-0.24 ns) and the planner's pass descriptor (-0.11 ns). The
+       second attempt removed those paths and the verification divider's
+       variable shift (-1.87 ns, 73 loads) and PRN-indexed checked cell
+       (-1.12 ns, 90 loads), but left the output stage alone, whose mapping
+       then moved the worst slack to -21.74 ns. Before these attempts the
+       unit had -36.44 ns on the planner's PRN register (774 loads) and
+       -3.61 ns of fanout 64 or less in the sum stream's 32 x 9 drift
+       products. The output stage needs its load enable and record selects
+       buffered at placement. Registered copies do not split such a net
+       before then, because synthesis merges flip-flops with the same input
+       (seen on a two-flop example with the flow's Yosys).
    * - ``bul_search_datapath``
      - +0.28 ns
      - Partial products of the frame feed multiply, 86,426 cells and
        3.28 mm2 with the macros. The path is unchanged since the previous
        run, which gave +0.76 ns, and only the summing lane's table changed.
    * - ``bul_host_if``
-     - -86.5 ns
-     - Not met after two attempts, best figure from the second. Before
-       them the unit had -236.7 ns, its worst path from the register read
-       address flop with 7,267 loads into a one-clock read multiplexer. The
-       first attempt pipelined the read and qualified the wide selects with
-       the read so that they come out of logic, but synthesis did not
-       buffer that logic either and left a two-input gate driving 13,162
-       loads (-2,947 ns). The second attempt reads the banks through
-       registered one-hot selects and one registered enable per register
-       word, so no read select drives more than about 72 loads, and its
-       worst paths no longer start in the read path. They start at the
-       measurement packer's walk index (1,924 loads, then a gate with 852)
-       and end in the measurement ring writer. The write data and the
-       commit, apply and take enables also fan out unbuffered to every bank
-       bit. These need the same registered one-hot treatment.
+     - -10.25 ns, buffered -4.47 ns
+     - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
+       (6.24 mm2) before placement, total negative slack -2,805 ns, and
+       1,607 buffers inserted by ``repair_design``. The worst paths run from
+       the dump ring writer's beat counter (392 loads before buffering)
+       through the FIFO beat select and the write arbiter to
+       ``m_axi_wdata_o``, against the 40% output budget of the unit ports.
+       Before the three attempts the unit had -236.7 ns, its worst path from
+       the register read address flop with 7,267 loads. The second attempt
+       (-86.5 ns) read the banks through registered one-hot selects and one
+       registered enable per register word. The third walks the measurement
+       buffer with a registered one-hot select and offers each record from
+       a register, and decodes bank writes into one-hot selects and
+       per-group data copies when the slave accepts the address and data,
+       so the write is still performed in the same clock. The search take
+       enable still drives the whole active search bank and assistance
+       table, and the per-channel commit and apply enables each drive a
+       436-bit bank, because they come from ports or from the bank state in
+       the clock they act.

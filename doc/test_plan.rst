@@ -403,14 +403,19 @@ Verilator command on the same file list) with the seeds in the tests.
        288 s under load)
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
-       9,500 Hz, its code cell 0.25 at the region start, and an assisted
-       search of K = 4 ms, N = 12 over 48 ms with a 64-cell window across the
-       code wrap. Code Doppler moves the peak by 0.54 cell, so the last block
-       is accumulated with a cell offset of 1 and its raw peak at index 2,047
-       lands in cell 0. A 7-segment capture-out is compared as well.
-     - passes (3 records equal with the check and verification records,
-       peak in cell 0 as in the NumPy search, 210 s idle, 596 s under load,
-       long)
+       19,000 Hz, its code cell 0.25 at the region start, and an assisted
+       search of K = 4 ms, N = 7 over 28 ms with a 64-cell window across the
+       code wrap. Code Doppler moves the peak by 0.59 cell by the last block,
+       so only the last block is accumulated with a cell offset of 1 (the
+       test checks this from the offset rule) and its raw peak at index 2,047
+       lands in cell 0. A 5-segment capture-out is compared as well. The
+       Doppler was doubled from 9,500 Hz so that the same drift happens in
+       half the span.
+     - passes (cell offset 0 in block 5 and 1 in the last block, 3 records
+       equal with the check and verification records, peak in cell 0 as in
+       the NumPy search, 5,120 capture-out words equal, 43 ms of block time,
+       403 s of processor time in the combined build, against 986 s for the
+       earlier 9,500 Hz, 48 ms stimulus)
    * - ``top_acq``
      - Reset during capture, capture-out with and without an error response,
        abort in mid-search with the release time, capture refused on an owned
@@ -423,9 +428,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
-     - fails (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       but two check and verification records differ from the reference
-       model, see the known issues)
+     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
+       all 102 records equal to the reference model, 308 s on a loaded
+       machine)
    * - ``top_host_rings``
      - Ring cases from the interface specification and the register map,
        with malformed commands as the record source: SIZE_LOG2 of 0 (two
@@ -444,9 +449,8 @@ Verilator command on the same file list) with the seeds in the tests.
        full for four epochs (every epoch numbers its 24 records, sequence
        gaps equal ``DROPPED``, the epoch of each record follows from its
        sequence number)
-     - passed on its own work (70 checks, 25 ms of block time, 105 s of
-       processor time). In the integrated block the dump ring loses 11
-       records under the all-rings case, see the known issues
+     - passes in the integrated block (the dump ring under the all-rings
+       load: 96 records, none missing, ``DROPPED`` 0)
    * - ``top_ring_rate``
      - The record rate of the measurement ring over the 24 records of one
        epoch and of the dump and result rings over a FIFO of records held
@@ -459,13 +463,16 @@ Verilator command on the same file list) with the seeds in the tests.
        no record may be lost (no sequence gap, ``DROPPED`` and
        ``EPOCHS_DROPPED`` unchanged) and the capture must equal the
        reference
-     - passes (43 checks, 19 ms of block time). At a response latency of up
-       to 41 clocks the measurement ring wrote 24 records at 12.6 clocks per
-       record (stated at most 14.2), the dump and result rings 4 records at
-       10.0 clocks per record, the W-channel limit. Under the full load no
-       record was lost (168 measurement, 179 dump and 25 result records).
-       In the integrated block the dump ring loses 11 records under the full
-       load, see the known issues
+     - passes (45 checks). At a response latency of up to 41 clocks the
+       measurement ring wrote 24 records at 12.6 clocks per record (stated at
+       most 14.2), the dump and result rings 4 records at 10.0 clocks per
+       record, the W-channel limit. Under the full load no record was lost
+       (168 measurement, 196 dump and 27 result records). Records that a
+       ring numbered before the test read ``SEQUENCE`` may still leave its
+       FIFO first, and the scoreboard accepts them in order.
+       In the integrated block the dump ring loses no record under the full
+       load (196 records, ``DROPPED`` 0), but the test fails on its own
+       sequence expectation, see the known issues
 
    * - ``top_xcorr``
      - The cross-correlation case of the requirements: PRN 1 at 50 dB-Hz,
@@ -481,16 +488,16 @@ Verilator command on the same file list) with the seeds in the tests.
        capture must find PRN 26's best peak away from the truth, above the
        threshold, and explained by PRN 1's leakage alone. With the check
        disabled the reference model must report a false peak.
-     - fails (66 records equal to the reference model, 1,208 s under load).
-       The NumPy search finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47
-       against 3.98, where PRN 1's leakage alone gives 7.20, and 0 Hz within
-       1.5 cells of 109.05 chips gives 4.18. The check rejects that candidate
-       but passes rank 1 (-1,000 Hz, cell 873), and the verification confirms
-       the neighbouring leakage lobe at cell 866, so PRN 26 is reported at
-       -1,000 Hz in the cold and the assisted command, in the reference model
-       and in the block alike. With the check disabled PRN 26 is confirmed at
-       2,000 Hz, cell 461. The true PRN 26 is never a candidate in this 32 ms
-       search.
+     - passes (66 records equal to the reference model, 982 s on a loaded
+       machine, 334 s of processor time in its own build). The NumPy search
+       finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47 against 3.98.
+       The check rejects that candidate and passes rank 1 (-1,000 Hz), whose
+       verification peaks at cell 866, more than 2 cells from the checked
+       cell, so PRN 26 is not confirmed (status 7) in the cold and the
+       assisted command, in the reference model and in the block alike.
+       With the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461.
+       The true PRN 26 (4,000 Hz, cell 1,209) is among no record's four
+       peaks in this 32 ms search.
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
@@ -504,21 +511,35 @@ Verilator command on the same file list) with the seeds in the tests.
        never a candidate.
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
-       channel 3 from two ms before the capture, and the commands searching
-       the weak PRN alone, so the tracked channel is the only source. The
-       channel latch is read from the measurement record of the latch epoch,
-       given to the reference model, and its phase carried to the time tag
-       must lie within 0.05 chip of the truth. The latched C/N0 must not be
-       zero.
-     - not run. A tracked channel cannot qualify as a source while its C/N0
-       reads zero.
+       channel 3, and the commands searching the weak PRN alone, so the
+       tracked channel is the only source. The snapshot starts 2 ms after
+       the channel publishes its first C/N0 (64 counted dumps in PLL mode),
+       so the latch holds a C/N0. The channel latch is read from the
+       measurement record of the latch epoch, given to the reference model,
+       and its phase carried to the time tag must lie within 0.05 chip of the
+       truth. The latched C/N0 must not be zero. No confirmed verification
+       record may lie on the false peak (the strong satellite's Doppler, the
+       cell of 109.05 chips, or its mirror in the swap) or anywhere away from
+       the truth, and the log says in which records the true peak appears.
+     - ``top_xcorr_tracked`` fails (20 records equal to the reference
+       model, 133 ms of block time, 607 s of processor time in its own
+       build). The channel published C/N0 40.94 dB-Hz at ms 75 and latched
+       43.89 dB-Hz, its phase carried to the time tag 0.028 chip from the
+       truth. The false 0 Hz, 109.05-chip peak is not reported. The cold
+       command confirms PRN 26 at -3,000 Hz, cell 501, away from the truth,
+       in the block and the model alike, and the assisted command's
+       candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
+       1,209) is among no record's four peaks. ``top_xcorr_tracked_swap``
+       fails the same way (20 records equal, PRN 1 confirmed at -5,000 Hz,
+       cell 490, in the cold command, 634 s of processor time).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
-       48 ms ring started at the beginning of the run and frozen at ms 80, so
+       48 ms ring started at the beginning of the run and frozen once the
+       ring holds a whole region and the channel has published its C/N0, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
-     - not run, for the same reason
+     - not run with the freeze on the C/N0
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
@@ -546,15 +567,18 @@ Verilator command on the same file list) with the seeds in the tests.
        50 Hz (Kv = 4 ms, Nv = 2) and handed off to channel 5. Records against
        the reference model, the active bank against the model's refined
        handoff, the handed-off Doppler within 25 Hz and the code phase within
-       0.1 chip of the truth, and PLL lock 40 ms later.
+       0.1 chip of the truth, and PLL lock within 40 ms, still held 8 ms
+       after it is first seen. The test ends there.
      - passes (10 records equal. The best search bin is 240 Hz from the
        truth, the verification refines it to 1,496 Hz, 14 Hz from the truth,
        the active bank equals the model's handoff, the code phase is
        0.075 chip from the truth, and the channel is in PLL lock after
-       40 ms. 1,449 s under load)
+       17 ms and still 8 ms later. 47 ms of block time, 450 s of processor
+       time in the combined build, against 776 s with the fixed 40 ms)
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
-       at 45 dB-Hz, K = 4, N = 6 and 8 ms of verification. ``make fft-busy``
+       at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
+       verification in a 24 ms snapshot. ``make fft-busy``
        runs the benchmark itself: 8 PRNs, 96 ms search and 32 ms
        verification span of a full-buffer snapshot, ±1.5 kHz in 125 Hz steps,
        ±32 chips, K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The FFT-busy share is
@@ -562,8 +586,9 @@ Verilator command on the same file list) with the seeds in the tests.
        read after its last record, and must be at least 90% in the benchmark
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 889,744 of 898,551
-       clocks, 99.0%, 621 s under load). ``make fft-busy`` was started on a
+     - smoke run passes (52 records equal, FFT busy 627,600 of 636,422
+       clocks, 98.6%, 32 ms of block time, 292 s of processor time in the
+       combined build, against 562 s for the earlier N = 6 smoke run). ``make fft-busy`` was started on a
        loaded machine and stopped after 32 minutes, before its command
        ended, so the benchmark figure is not measured.
 
@@ -842,9 +867,10 @@ Costas loop removed.
        (``COMMIT_REFUSED``, interrupt bit 12, shadow still dirty). Channel 5
        must get the detection: pending and active banks with the PRN,
        ``enable``, ``handoff`` and the newest committed generation, start
-       fields equal to the handoff arithmetic of the search scheduler applied
-       to the best bin of the result records, the loop words of its active
-       bank kept, and the PRN and start fields in its shadow bank. The
+       fields equal to those that the search reference model hands off from
+       its verification outcome on the same capture (refined Doppler, peak
+       cell and code fraction, verification time tag), the loop words of its
+       active bank kept, and the PRN and start fields in its shadow bank. The
        channel must start in FLL mode, reach PLL mode with PLL lock, and
        follow the truth. A commit of narrower loops (PLL 30 Hz, FLL 10 Hz)
        must then leave the assignment count, the lock and the start fields
@@ -892,8 +918,10 @@ difference of the gains times the phase error, which is near zero for this
 Doppler rate. The narrowed loop starts from the phase error of the wider
 loop, so its 8-record mean spreads almost as much as the wider loop's, and a
 limit of 1.5 Hz would fail about 6% of runs on noise alone. The test
-therefore checks the 99.73% point, 2.4 Hz, after the commit. The run with
-seed 1 gave +2.06 Hz, about 2.5 standard deviations of the predicted spread.
+therefore checks the 99.73% point, 2.4 Hz, after the commit. Runs with
+seed 1 gave +2.06 Hz (handoff from the best search bin) and +1.76 Hz (handoff
+from the verification outcome), up to about 2.5 standard deviations of the
+predicted spread.
 
 Open points of the tracking tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -978,8 +1006,13 @@ processor and the staged status were merged, and have not been run since.
        and 11 ms under generation 3, all with the sent sign. C/N0 35.14,
        38.53 and 42.78 dB-Hz at 35, 40 and 45 dB-Hz against 34.25, 39.27 and
        44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
-       processor time alone, 800 s in the combined build.
-     - passes
+       processor time alone, 800 s in the combined build. That was before
+       the front-end, host and search changes were merged. Since then
+       (combined build, 1,055 s of processor time) every record is still
+       bit-exact and channels 14 and 15 read 38.54 and 42.78 dB-Hz, but
+       channel 13 loses lock at 44 ms and publishes no C/N0 (see *Known
+       issues*).
+     - fails
    * - ``top_weak``
      - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
        channel entered weak-signal mode with bit edge 4, as the truth gives,
@@ -1006,9 +1039,15 @@ processor and the staged status were merged, and have not been run since.
        jitter`` has not been run to its end.
      - passes
    * - ``top_handoff``
-     - 38 dumps of the handed-off channel checked, search, handoff, bank,
-       refusal and lock checks pass. Mean carrier Doppler error -0.57 Hz over
-       the 8 ms before the commit and +2.06 Hz over the 8 ms after it.
+     - The reference model verifies the candidate at 1,525 Hz (one
+       hypothesis, so the refined Doppler is the same), cell 623 and 2/16,
+       verification time tag 7, and the pending bank holds exactly the
+       handoff fields it gives (code phase 711.4982 chip, 0.168 chip from the
+       truth). 38 dumps of the handed-off channel checked, search, bank,
+       refusal and lock checks pass, PLL lock 18 ms after the start sample.
+       Mean carrier Doppler error -0.30 Hz over the 8 ms before the commit
+       and +1.76 Hz over the 8 ms after it. Own build, 275 s of processor
+       time.
      - passes
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
@@ -1067,7 +1106,8 @@ Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole block simulates at about 4 s per millisecond of signal on a shared
-machine, so each tracking test covers 16 to 40 ms. The loops are set
+machine, so most tracking tests cover 16 to 40 ms (``top_bitsync`` and
+``top_weak``, which wait for C/N0 estimates, 92 and 135 ms). The loops are set
 wide (FLL 20 Hz, PLL 25 to 46 Hz) and the channels start close to the truth, so
 that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only part
 of its initial 0.03 chip offset in the run. The closed code loops of
@@ -1076,6 +1116,68 @@ measured there is a short-window figure, not the steady-state jitter. The
 resting-point check with the held channels does not depend on the loop time
 constant. The jitter targets are measured by ``make jitter`` (see Long
 tests).
+
+Run length
+~~~~~~~~~~
+
+The top-level tests are the longest part of ``make test``, so each runs only
+as long as its checks need. The table gives what sets the length of the
+tracking and front-end tests, with the processor time of a run in the
+combined build on the shared machine (single-core figures from a suite run
+before the change, where one was made).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 50 20
+
+   * - Test
+     - Signal
+     - What sets the length
+     - Processor time
+   * - ``top_weak``
+     - 135 ms
+     - PLL mode about 10 ms after the start, the 64 dumps of the first C/N0
+       estimate, which must lie below ``weak_enter_cn0``, the change to 20 ms
+       dumps on a bit edge, then 45 ms at 25 dB-Hz for two 20 ms dumps and
+       two soft bits. The loss of the other two satellites at 45 ms falls
+       inside this time. Not shortened, because the estimator needs its 64
+       dumps and two 20 ms dumps need about 40 ms after the drop.
+     - 1,601 s, not run again
+   * - ``top_bitsync``
+     - 92 ms
+     - The first C/N0 estimate of the three level channels (PLL mode at
+       about 16 ms plus 64 dumps) and the commits at 40 and 74 ms. Not
+       shortened. It fails (see *Known issues*), and its fix needs lock
+       settings for the lower levels or a longer run.
+     - 1,055 s
+   * - ``top_track``
+     - 40 ms
+     - FLL to PLL mode 8 ms and PLL lock 15 ms after the start, then the
+       PLL settles before the window of the last 8 ms. Not shortened. A
+       30 ms run kept every record bit-exact but gave a mean Doppler error
+       of -2.30 Hz over its last 8 ms against the limit of 1.5 Hz, because
+       that window starts only 7 ms after PLL lock.
+     - 762 s, 276 s for the 30 ms run, 185 s in its own build
+   * - ``top_handoff``
+     - search and 38 ms
+     - PLL lock 18 ms after the start sample, the 8 ms window that ends 30 ms
+       after it, and 8 ms after the bandwidth commit. Not shortened, because
+       the lock leaves 4 ms of margin.
+     - 698 s before, 275 s in its own build
+   * - ``top_dfe_retune``
+     - 28 ms, was 34 ms
+     - PLL lock about 12 ms after the start, then four retunes 2 ms apart
+       (seven before). The four keep both ends of the notch 0 rate (0 and
+       5) and of the notch 1 bandwidth (5 and 10), notch 1 at 0.5 and 3.1 kHz
+       from the carrier and at 1 MHz, and notch 0 from 0.5 kHz below to
+       4 kHz above the jammer. No requirement gives a number of retunes.
+     - 465 s before, 257 s
+   * - ``top_dfe_exact``, ``top_dfe_exact3``, ``top_dfe_jammers``
+     - 10, 10 and 22 ms
+     - Five AGC histograms and a notch retune at 6 ms in ``top_dfe_exact``
+       and ``top_dfe_exact3``, eleven notch reads and PLL lock at 14 ms in
+       ``top_dfe_jammers``. Not changed.
+     - 99, 104 and 236 s
 
 Front end
 ---------
@@ -1174,11 +1276,11 @@ Tests
    * - ``top_dfe_retune``
      - One satellite at 50 dB-Hz and a 15 dB J/N jammer 60 kHz above it,
        3-bit input with AGC. Notch 0 follows the jammer, notch 1 holds a
-       frequency. After 18 ms the host retunes both notches seven times, 2 ms
+       frequency. After 18 ms the host retunes both notches four times, 2 ms
        apart, each time a new frequency (notch 0 up to 4 kHz from the jammer,
-       notch 1 from -200 kHz to +1 MHz, once 1.6 kHz from the carrier), a new
-       bandwidth (b 5 to 10) and for notch 0 a new rate (R 0 to 5), each by
-       one commit. Every record bit-exact.
+       notch 1 from -1.6 kHz to +1 MHz, twice within 3.1 kHz of the carrier),
+       a new bandwidth (b 5 to 10) and for notch 0 a new rate (R 0 to 5), each
+       by one commit. Every record bit-exact.
      - ``NOTCH_GENERATION`` equal to each commit, PLL lock held from the
        first locked record to the end, ``LOCK_LOST`` zero, and the change
        of carrier phase error between the epochs around a retune below
@@ -1245,45 +1347,55 @@ combined build.
      - Result
      - Status
    * - ``top_dfe_exact``
-     - 22 dumps, 24 measurements and 65 status reads bit-exact, but the
-       blanker fired on nearly every sample (169,471 blanked in 10 ms), no
-       AGC window completed and the gain stayed at 32, so the AGC and notch 1
-       were never exercised (see *Known issues*)
-     - fails
+     - 22 dumps, 24 measurements, 65 status reads, 13 gain changes and 5
+       histograms bit-exact with the AGC counting blanked samples and both
+       notches steering on the cascade output. 82 AGC windows, gain down
+       from 32 to 8, 52,947 samples blanked in 10 ms, notch 0 engaged for
+       84,694 and notch 1 for 71,902 DFE samples, 2 banks applied. 99 s of
+       processor time
+     - passes
    * - ``top_dfe_exact3``
      - 22 dumps, 24 measurements, 65 status reads, 4 gain changes and 5
-       histograms bit-exact. 284 samples blanked, 82 AGC windows, gain
-       settled at 17, notch 0 engaged for 84,721 and notch 1 for 84,357 of
-       about 85,000 DFE samples, 2 banks applied
+       histograms bit-exact with the AGC counting blanked samples and both
+       notches steering on the cascade output. 284 samples blanked, 82 AGC
+       windows, gain settled at 17, notch 0 engaged for 84,721 and notch 1
+       for 84,357 of about 85,000 DFE samples, 2 banks applied. 104 s of
+       processor time
      - passes
    * - ``top_dfe_notch``
      - 36 dumps, 36 measurements, 16 status reads and 7 gain changes
        bit-exact. Without the notch 0 of 15 records in PLL lock. With the
        notch, NOTCH0_FOUND 48,582.4 Hz for a jammer at 48,657.0 Hz, PLL lock
        12 ms after the restart and held, code error up to 0.031 chip, mean
-       Doppler error -1.17 Hz over 8 locked records (an earlier run gave
-       -1.86 Hz, see *Known issues*)
+       Doppler error -1.19 Hz over 8 locked records with notch 0 steering on
+       the cascade output, 426 s of processor time (earlier runs gave -1.17
+       and -1.86 Hz, see *Known issues*)
      - passes
    * - ``top_dfe_retune``
-     - 32 dumps, 32 measurements, 22 status reads and 5 gain changes
-       bit-exact, 8 banks applied. PLL lock 12 ms after the start and held
-       through seven retunes. Largest change of carrier phase error across a
-       retune 0.0073 cycle, rms change between other epochs 0.0027 cycle,
-       bound 0.0145 cycle
+     - 26 dumps, 26 measurements, 19 status reads and 5 gain changes
+       bit-exact, 5 banks applied, with both notches steering on the
+       cascade output. PLL lock 12 ms after the start and held through four
+       retunes. Largest change of carrier phase error across a retune
+       0.0034 cycle, rms change between other epochs 0.0034 cycle, bound
+       0.0145 cycle. (With seven retunes, before the notch change: 0.0073
+       and 0.0027 cycle.)
      - passes
    * - ``top_dfe_jammers``
      - 20 dumps, 20 measurements, 37 status reads and 7 gain changes
-       bit-exact. Notch 1 within 290 Hz of the moving jammer at every
-       read, notch 0 1.4 to 1.9 kHz above the fixed jammer at every read.
-       PLL lock 14 ms after the start and held
-     - fails (notch 0 tolerance)
+       bit-exact with both notches steering on the cascade output. Notch 0
+       within 157 Hz of the fixed jammer and notch 1 within 237 Hz of the
+       moving jammer at all eleven reads (before the notches steered on the
+       cascade output, notch 0 stayed 1.4 to 1.9 kHz from its jammer). PLL
+       lock 14 ms after the start and held. 236 s of processor time
+     - passes
    * - ``top_dfe_pulses``
      - Blanker off: 1,600 samples inside pulses, none blanked, capture-out
        of 1,024 words equal to the reference, best bin 1,625 Hz and cell 601
-       (truth 601.38), detected. Blanker on: the reference blanked 2,248
+       (truth 601.38), detected. Blanker on: the reference blanked 2,250
        samples for the same 1,600 pulse samples, capture-out equal, best bin
-       1,375 Hz and cell 1,747 (truth 1,746.86), detected. 24 search records
-       and 30 status reads bit-exact
+       1,375 Hz and cell 1,454 (truth 1,453.82), detected. 28 search records
+       and 30 status reads bit-exact, with the AGC counting blanked samples.
+       261 s of processor time
      - passes
    * - ``top_dfe_agc``
      - Every gain change, 23 guarded histograms and 395 status reads
@@ -1344,10 +1456,12 @@ search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
 simulation per millisecond of signal, 200 trials of even a short capture take
 hours, so it belongs in a separate long run. ``detection_stats.py`` already
 gives its non-central chi-square prediction.
-``top_search_wrap`` runs 59 ms of block time, about 210 s on an idle machine.
-``top_xcorr`` and its variants run 48 ms of capture and three commands, about
-5 minutes on an idle machine and 20 minutes on a loaded one, and
-``top_ring_latch`` runs 80 ms. Mark them long when the suite is split.
+``top_search_wrap`` captures 40 ms (59 ms of block time before its stimulus
+was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
+and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
+processor time in its own build). The tracked variants and
+``top_ring_latch`` first wait for the channel's C/N0. Mark them long when the
+suite is split.
 
 Two runs are kept out of ``make test`` because they take too long:
 
