@@ -155,7 +155,8 @@ engine queue while a Forward that reads its sum bank is queued or feeding, and
 while the other summing unit works on the same sum bank. Refilling a spectrum
 or code bank is safe once the Inverse operations that read it have been issued,
 because the FFT output of the refilling frame is written after every earlier
-frame has been fed.
+frame has been fed, and the products of an earlier frame are formed before it
+is fed.
 
 Summing
 =======
@@ -291,18 +292,26 @@ Inverse frame
 -------------
 
 Input sample n (n = 0 to 2,047) of an Inverse frame with rotation k =
-rotate_bins is the exact complex product
+rotate_bins is formed from the exact complex product
 
    P(n) = S((n - k) mod 2,048) · C(n)
 
-with 32-bit signed components. Let q = m\ :sub:`S` + m\ :sub:`C` + 1, which
-bounds the bit count of any product component, and h = max(0, q - 13). Each
+with 33-bit signed components. Let q = m\ :sub:`S` + m\ :sub:`C` + 1, which
+bounds the bit count of any product component, and h = max(0, q - 14). Each
 component v of P(n) is rounded to v for h = 0 and to floor((v + 2\ :sup:`h-1`)
-/ 2\ :sup:`h`) for h >= 1 (round half up), then limited to -32,767 to 32,767
-(never active, because the bound keeps it within 8,192). The frame tag is
-mag_bits = min(q, 13) and exponent = e\ :sub:`S` + e\ :sub:`C` + h. mag_bits is
-this bound, computed from the stored maxima before the frame starts, and can
-exceed the bit count of the actual largest product by a few bits.
+/ 2\ :sup:`h`) for h >= 1 (round half up). The rounded component lies in
+-16,384 to 16,384 and is the input sample as it enters the FFT. Let M\
+:sub:`P` be the largest rounded component magnitude of the whole frame. The
+frame tag is mag_bits = b(M\ :sub:`P`) and exponent = e\ :sub:`S` + e\ :sub:`C`
++ h.
+
+The FFT normalizes a frame from mag_bits, so the bound is taken from the
+products themselves and not from the product of the stored maxima, which lies
+a few bits higher whenever the largest components of S and C do not meet in
+one product. The inverse output, and noise in particular, therefore keeps the
+full precision of the FFT. Because mag_bits must be known before the first
+sample enters the FFT, the products of a frame are formed one frame ahead of
+its feed (see Product stage).
 
 With the FFT's sign convention a rotation by k multiplies the summed signal by
 exp(+j2πkn/2,048), that is +k kHz. A received Doppler f\ :sub:`d` therefore
@@ -312,6 +321,37 @@ peaks in the frame whose
 
 where f\ :sub:`fine` = fine_freq x 2.048 MHz / 2\ :sup:`32` of the lane that
 made the block.
+
+Product stage
+-------------
+
+The product stage takes the frame operations in queue order. It passes every
+kind other than Inverse and Leak on to the feed at once. For an Inverse or
+Leak it reads S and C at one sample per clock, forms and rounds the products
+as above, writes them to the product store and finds M\ :sub:`P`, which takes
+2,058 clocks from its start. The feed reads the frame back from the product
+store once M\ :sub:`P` is known. The product store has two banks, and Inverse
+and Leak frames use them in turn. The stage starts a frame when it has
+finished the previous one and the bank is free, that is, when the frame two
+Inverse or Leak frames earlier, which used the same bank, has been read by the
+feed past its first 1,024 samples. The stage writes a bank in index order
+several clocks behind its reads, so it never meets the feed on a macro.
+Queued frames therefore still reach the FFT back to back.
+
+The one frame of look-ahead costs the following, against taking the bound from
+the stored maxima:
+
+* The product store, four bul_sram_1p macros of 1024x32 (0.140 mm\ :sup:`2`
+  each by the macro's LEF size, 0.56 mm\ :sup:`2` in all). Forming the bound by
+  a second read of the spectrum and code stores ahead of the feed would need a
+  second copy of both stores (eight macros) and a second product datapath,
+  because their single-port macros serve the feed at one sample per clock.
+* 2,059 more clocks from the acceptance of an Inverse or Leak frame at the
+  head of an idle frame engine to its first FFT input sample. A frame that
+  waits in the queue behind others loses nothing, because its products are
+  formed while the earlier frames are fed. The FFT therefore idles for about
+  one frame when the first Inverse frame after a Forward, or the Leak frame
+  after its Replica, has to wait for that Forward or Replica to finish.
 
 Replica and leakage frames
 --------------------------
@@ -406,8 +446,11 @@ Timing
 
    * - event
      - clocks
-   * - frame operation accepted in clock t with the frame engine idle
+   * - Code, Forward or Replica accepted in clock t with the frame engine
+       idle
      - first FFT input sample in clock t + 10
+   * - Inverse or Leak accepted in clock t with the frame engine idle
+     - first FFT input sample in clock t + 2,069
    * - frame spacing at the FFT input with operations queued
      - 2,048, no gap
    * - FFT output sample to its power sample on nca_sample_o
@@ -421,7 +464,7 @@ Timing
 
 Every frame source goes through the same eight-stage pipeline from the sample
 counter to the FFT input register, so frames of any kind follow each other
-without a gap. The summing unit requests 2,048 samples per request, so a Sum
+without a gap. Inverse and Leak frames enter it from the product store. The summing unit requests 2,048 samples per request, so a Sum
 reads at one sample per clock unless the buffer stalls or the word queue of the
 unit is full. When several operations complete in the same clock, their done
 pulses leave one per clock (Sum of port 0, Sum of port 1, Code, Forward or
@@ -434,8 +477,10 @@ The search_datapath test of make test feeds a sequence shaped like the
 benchmark search: Sums of 4 ms alternating between the two read ports and the
 two sum banks, and for every pair of fine frequencies two Forward frames and
 six Inverse frames, with the next Forward issued before the inverse frames of
-the current one. The FFT input was busy in 98,304 of the 98,393 clocks from the
-first to the last frame (99.9 %). The requirement for the whole benchmark
+the current one. The FFT input was busy in 98,304 of the 100,474 clocks from
+the first to the last frame (97.8 %). About 2,060 of the idle clocks are the
+wait of the first Inverse frame, which the sequence issues only when the first
+Forward is done, for its products. The requirement for the whole benchmark
 command is 90 %, which also depends on the scheduler.
 
 Memories
@@ -459,6 +504,9 @@ Memories
    * - code store
      - 4 x bul_sram_1p 1024x32
      - as the spectrum store
+   * - product store
+     - 4 x bul_sram_1p 1024x32
+     - as the spectrum store, one bank per Inverse or Leak frame in turn
 
 Every macro output is registered before any logic. A summing unit reads a
 word, adds the contributions to the registered read data two clocks later, and
@@ -470,8 +518,8 @@ more words. Block-0 words are written without a read.
 Abort
 =====
 
-When abort_i is high for one clock the unit drops every queued operation and
-issues no further read request. A read request that is presented when the abort
+When abort_i is high for one clock the unit drops every queued operation,
+stops forming products and issues no further read request. A read request that is presented when the abort
 comes stays presented until the buffer takes it, as the handshake requires, and
 its samples are discarded like those of the other accepted requests. Each summing unit keeps read_ready_o high
 until the last sample of every request already accepted has arrived and
