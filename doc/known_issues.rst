@@ -406,21 +406,23 @@ Search
      - ``top_verify_handoff`` checks the refined Doppler and code phase on a
        small cold search. The cold search of 32 PRNs with seconds between
        capture and handoff is not run.
-   * - Accumulator precision
-     - For inverse frames the FFT input bound comes from the stored maxima
-       of the operands and sits about 6 bits above the actual products, so
-       noise leaves the inverse FFT at about 4 LSB and cell powers come in
-       steps of 4. A bound taken from the products as they are formed is not
-       built. The FFT scales a frame at its input from the bound, so the
-       bound must be known before the first product enters, and the products
-       of a frame are only known as they are fed. Taking it from them needs
-       either a product buffer of one frame (2 x 2,048 words of two rounded
-       components, and one more frame of latency for every frame so that the
-       FFT input stays in order) or a second read of the spectrum and code
-       stores ahead of the feed, which their single-port macros cannot give
-       at one sample per clock. The sum memories hold 16-bit components
-       instead of the architecture's 22 bits. The fine NCO amplitude of 60
-       keeps a sum of 128 blocks within 32,256, so they never saturate.
+   * - Inverse frame products
+     - The FFT input bound of an Inverse or Leak frame now comes from the
+       rounded products of the frame, which the product stage forms one
+       frame ahead of the feed into a product store of four 1024x32 macros
+       (0.56 mm2 by the macros' LEF size). In the ``search_datapath`` unit
+       test the frames enter the FFT with mag_bits 11 or 12, where the bound
+       from the stored maxima gave 13 with the data a few bits lower. An
+       Inverse or Leak frame reaches the FFT 2,059 clocks later than before
+       when it has to wait for its products, which happens after every
+       Forward or Replica whose result it needs (unit test: FFT busy 97.8%
+       against 99.9% on the benchmark-shaped sequence, the leakage sequence
+       16,384 of 29,033 clocks busy against 22,856). The scheduler
+       testbench's datapath stub still has the old inverse latency, so its
+       FFT-busy figures do not include this cost. The sum memories hold
+       16-bit components instead of the architecture's 22 bits. The fine NCO
+       amplitude of 60 keeps a sum of 128 blocks within 32,256, so they never
+       saturate.
    * - Accumulator result store in flops
      - The results of a pass wait in a store of 32 entries of 146 bits
        (4,672 bits) in flops, above the 4,096 bits up to which the

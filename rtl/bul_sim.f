@@ -22,6 +22,8 @@ rtl/acq/bul_nca_reciprocal.sv
 rtl/acq/bul_nca_bin_result.sv
 rtl/acq/bul_search_datapath.sv
 rtl/acq/bul_search_fft_sink.sv
+rtl/acq/bul_search_product_stage.sv
+rtl/acq/bul_search_frame_queue.sv
 rtl/acq/bul_search_frame_feed.sv
 rtl/acq/bul_search_power.sv
 rtl/acq/bul_search_replica.sv

@@ -56,7 +56,6 @@ module bul_search_datapath
   localparam int unsigned EpochW = 4;
   localparam int unsigned SumDepth = 2;
   localparam int unsigned FrameDepth = 4;
-  localparam int unsigned FramePtrW = 2;
   localparam int unsigned NumDoneSources = 4;
   localparam int unsigned PowerLatency = 5;
   localparam logic signed [FftExpW-1:0] LeakScale = 8'sd10;
@@ -64,17 +63,25 @@ module bul_search_datapath
   // Queues
   dp_op_t [SumDepth-1:0] sum_queue_q;
   logic [SumDepth-1:0] sum_full_q;
-  dp_op_t [FrameDepth-1:0] frame_queue_q;
-  logic [FramePtrW-1:0] frame_head_q;
-  logic [FramePtrW-1:0] frame_tail_q;
-  logic [FramePtrW:0] frame_count_q;
   logic op_accept;
   logic sum_accept;
   logic frame_accept;
   logic sum_pop;
-  logic frame_pop;
   dp_op_t frame_head;
   dp_op_t feed_head;
+
+  // Frame queue and product stage
+  logic frame_full;
+  logic frame_empty;
+  logic head_product_bank;
+  logic [3:0] head_mag_bits;
+  logic signed [FftExpW-1:0] head_exponent;
+  logic prep_busy;
+  logic product_read;
+  logic product_read_bank;
+  logic [FftIndexW-1:0] product_read_index;
+  fft_cplx_t product_read_data;
+  logic product_half_read;
 
   // Bank state
   logic [NumBanks-1:0] sum_filled_q;
@@ -176,7 +183,7 @@ module bul_search_datapath
     if (op_i.kind == DpOpSum) begin
       op_ready_o = out_of_reset_q && !aborting_q && !sum_full_q[SumDepth-1];
     end else begin
-      op_ready_o = out_of_reset_q && !aborting_q && frame_count_q != (FramePtrW + 1)'(FrameDepth);
+      op_ready_o = out_of_reset_q && !aborting_q && !frame_full;
     end
   end
 
@@ -276,10 +283,40 @@ module bul_search_datapath
       .feed_rdata_o (feed_rdata)
   );
 
-  // Frame engine queue
-  assign frame_head = frame_queue_q[frame_head_q];
-  assign feed_head_valid = frame_count_q != '0 && !aborting_q;
-  assign frame_pop = feed_start;
+  bul_search_frame_queue u_frame_queue (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .abort_i            (abort_i),
+      .hold_i             (aborting_q),
+      .push_i             (frame_accept),
+      .push_op_i          (op_i),
+      .full_o             (frame_full),
+      .empty_o            (frame_empty),
+      .head_valid_o       (feed_head_valid),
+      .head_op_o          (frame_head),
+      .pop_i              (feed_start),
+      .head_product_bank_o(head_product_bank),
+      .head_mag_bits_o    (head_mag_bits),
+      .head_exponent_o    (head_exponent),
+      .busy_o             (prep_busy),
+      .spectrum_bits_i    (spectrum_bits),
+      .spectrum_exponent_i(spectrum_exponent),
+      .code_bits_i        (code_bits),
+      .code_exponent_i    (code_exponent),
+      .spectrum_read_o    (spectrum_read),
+      .spectrum_bank_o    (spectrum_read_bank),
+      .spectrum_index_o   (spectrum_read_index),
+      .spectrum_data_i    (spectrum_read_data),
+      .code_read_o        (code_read),
+      .code_bank_o        (code_read_bank),
+      .code_index_o       (code_read_index),
+      .code_data_i        (code_read_data),
+      .product_read_i     (product_read),
+      .product_bank_i     (product_read_bank),
+      .product_index_i    (product_read_index),
+      .product_data_o     (product_read_data),
+      .product_half_read_i(product_half_read)
+  );
 
   // The feed builds a Replica like a Code frame and a Leak like an Inverse frame
   always_comb begin
@@ -288,32 +325,6 @@ module bul_search_datapath
       feed_head.kind = DpOpCode;
     end else if (frame_head.kind == DpOpLeak) begin
       feed_head.kind = DpOpInverse;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_head_q  <= '0;
-      frame_tail_q  <= '0;
-      frame_count_q <= '0;
-    end else if (abort_i) begin
-      frame_head_q  <= '0;
-      frame_tail_q  <= '0;
-      frame_count_q <= '0;
-    end else begin
-      if (frame_accept) begin
-        frame_tail_q <= frame_tail_q + 1'b1;
-      end
-      if (frame_pop) begin
-        frame_head_q <= frame_head_q + 1'b1;
-      end
-      frame_count_q <= frame_count_q + (FramePtrW + 1)'(frame_accept) - (FramePtrW + 1)'(frame_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (frame_accept) begin
-      frame_queue_q[frame_tail_q] <= op_i;
     end
   end
 
@@ -326,24 +337,20 @@ module bul_search_datapath
       .pop_o              (feed_start),
       .start_seq_o        (feed_seq),
       .sum_max_i          (sum_max_q),
-      .spectrum_bits_i    (spectrum_bits),
-      .spectrum_exponent_i(spectrum_exponent),
-      .code_bits_i        (code_bits),
-      .code_exponent_i    (code_exponent),
+      .head_product_bank_i(head_product_bank),
+      .head_mag_bits_i    (head_mag_bits),
+      .head_exponent_i    (head_exponent),
       .epoch_i            (epoch_q),
       .feed_req_o         (feed_req),
       .feed_lane_o        (feed_lane),
       .feed_bank_o        (feed_bank),
       .feed_addr_o        (feed_addr),
       .feed_rdata_i       (feed_rdata),
-      .spectrum_read_o    (spectrum_read),
-      .spectrum_bank_o    (spectrum_read_bank),
-      .spectrum_index_o   (spectrum_read_index),
-      .spectrum_data_i    (spectrum_read_data),
-      .code_read_o        (code_read),
-      .code_bank_o        (code_read_bank),
-      .code_index_o       (code_read_index),
-      .code_data_i        (code_read_data),
+      .product_read_o     (product_read),
+      .product_bank_o     (product_read_bank),
+      .product_index_o    (product_read_index),
+      .product_data_i     (product_read_data),
+      .product_half_read_o(product_half_read),
       .forward_fed_o      (forward_fed),
       .forward_fed_bank_o (forward_fed_bank),
       .busy_o             (feed_busy),
@@ -563,8 +570,8 @@ module bul_search_datapath
     end
   end
 
-  assign idle_o = !aborting_q && sum_full_q == '0 && frame_count_q == '0 && unit_busy == '0 &&
-      !feed_busy && !sink_pending && !power_busy && done_pending_q == '0 && !done_valid_o;
+  assign idle_o = !aborting_q && sum_full_q == '0 && frame_empty && unit_busy == '0 &&
+      !prep_busy && !feed_busy && !sink_pending && !power_busy && done_pending_q == '0 && !done_valid_o;
 
   `BUL_ASSERT(ForwardAfterSum,
               !(frame_accept && op_i.kind == DpOpForward) || sum_filled_q[op_i.sum_bank], clk_i,

@@ -23,12 +23,11 @@ module bul_search_frame_feed
     // frame record for the output side
     output logic [SeqW-1:0] start_seq_o,
 
-    // bank state
+    // bank state and the prepared tag of an inverse head
     input logic [NumLanes-1:0][NumBanks-1:0][MagW-1:0] sum_max_i,
-    input logic [NumBanks-1:0][BitsW-1:0] spectrum_bits_i,
-    input logic signed [NumBanks-1:0][FftExpW-1:0] spectrum_exponent_i,
-    input logic [NumBanks-1:0][BitsW-1:0] code_bits_i,
-    input logic signed [NumBanks-1:0][FftExpW-1:0] code_exponent_i,
+    input logic head_product_bank_i,
+    input logic [3:0] head_mag_bits_i,
+    input logic signed [FftExpW-1:0] head_exponent_i,
     input logic [EpochW-1:0] epoch_i,
 
     // sum store read port
@@ -38,15 +37,12 @@ module bul_search_frame_feed
     output logic [SumAddrW-1:0] feed_addr_o,
     input  logic [    MemW-1:0] feed_rdata_i,
 
-    // spectrum and code store read ports
-    output logic                      spectrum_read_o,
-    output logic                      spectrum_bank_o,
-    output logic      [FftIndexW-1:0] spectrum_index_o,
-    input  fft_cplx_t                 spectrum_data_i,
-    output logic                      code_read_o,
-    output logic                      code_bank_o,
-    output logic      [FftIndexW-1:0] code_index_o,
-    input  fft_cplx_t                 code_data_i,
+    // product store read port
+    output logic                      product_read_o,
+    output logic                      product_bank_o,
+    output logic      [FftIndexW-1:0] product_index_o,
+    input  fft_cplx_t                 product_data_i,
+    output logic                      product_half_read_o,
 
     // sum bank read finished by a forward frame
     output logic forward_fed_o,
@@ -61,30 +57,18 @@ module bul_search_frame_feed
 
   `include "bul_assert.svh"
 
-  localparam int unsigned ProductW = 2 * FftW;
-  localparam int unsigned WideW = ProductW + 1;
-  localparam int unsigned ShiftW = 5;
-  localparam int unsigned HalfW = FftW / 2;
-  localparam int unsigned PartialW = FftW + HalfW + 1;
   localparam int unsigned Stages = 8;
   localparam logic [FftIndexW-1:0] LastIndex = '1;
+  localparam logic [FftIndexW-1:0] HalfIndex = FftIndexW'(1024);
   localparam logic signed [FftW-1:0] ReplicaOne = 16'sd1;
-  localparam logic signed [FftW-1:0] FftMax = 16'sd32767;
-  localparam logic [BitsW-1:0] InverseBitsLimit = 5'd13;
 
   typedef struct packed {
     dp_op_kind_e kind;
     logic first;
     logic odd;
     logic chip;
-    logic [ShiftW-1:0] shift;
     fft_tag_t tag;
   } stage_t;
-
-  typedef struct packed {
-    logic signed [PartialW-1:0] high;
-    logic signed [PartialW-1:0] low;
-  } partial_t;
 
   // Sequencer
   logic feeding_q;
@@ -92,10 +76,7 @@ module bul_search_frame_feed
   dp_op_kind_e kind_q;
   logic lane_q;
   logic sum_bank_q;
-  logic spectrum_bank_q;
-  logic code_bank_q;
-  logic signed [5:0] rotate_q;
-  logic [ShiftW-1:0] shift_q;
+  logic product_bank_q;
   fft_tag_t tag_q;
   logic [SeqW-1:0] seq_q;
   logic load;
@@ -104,35 +85,14 @@ module bul_search_frame_feed
 
   // Tag of the head operation
   logic [BitsW-1:0] sum_bits;
-  logic [BitsW-1:0] product_bits;
-  logic [ShiftW-1:0] product_shift;
   fft_tag_t head_tag;
-  logic [ShiftW-1:0] head_shift;
 
   // Pipeline
   logic chip;
   logic [Stages-1:1] valid_q;
   stage_t [Stages:1] stage_q;
-  fft_cplx_t plain_q3;
-  fft_cplx_t plain_q4;
-  fft_cplx_t plain_q5;
-  fft_cplx_t plain_q6;
-  fft_cplx_t plain_q7;
-  partial_t rr_partial_q;
-  partial_t ii_partial_q;
-  partial_t ri_partial_q;
-  partial_t ir_partial_q;
-  fft_cplx_t spectrum_q3;
-  fft_cplx_t code_q3;
-  logic signed [ProductW-1:0] rr_q;
-  logic signed [ProductW-1:0] ii_q;
-  logic signed [ProductW-1:0] ri_q;
-  logic signed [ProductW-1:0] ir_q;
-  logic signed [WideW-1:0] product_re_q;
-  logic signed [WideW-1:0] product_im_q;
-  logic signed [WideW-1:0] rounded_re_q;
-  logic signed [WideW-1:0] rounded_im_q;
   fft_cplx_t plain_f2;
+  fft_cplx_t plain_q[Stages:3];
   logic [FftW-1:0] sum_half;
   logic [FftW-1:0] sum_half_other;
 
@@ -147,53 +107,15 @@ module bul_search_frame_feed
     return count;
   endfunction
 
-  // Split b as high * 2^8 + low with a signed high and an unsigned low byte
-  function automatic partial_t partial_products(input logic signed [FftW-1:0] a,
-                                                input logic signed [FftW-1:0] b);
-    logic signed [HalfW-1:0] high;
-    logic signed [  HalfW:0] low;
-    high = b[FftW-1:HalfW];
-    low  = {1'b0, b[HalfW-1:0]};
-    return '{high: PartialW'(a * high), low: PartialW'(a * low)};
-  endfunction
-
-  function automatic logic signed [ProductW-1:0] join_partials(input partial_t partial);
-    return (ProductW'(partial.high) <<< HalfW) + ProductW'(partial.low);
-  endfunction
-
-  function automatic logic signed [WideW-1:0] round_shift(input logic signed [WideW-1:0] value,
-                                                          input logic [ShiftW-1:0] shift);
-    logic signed [WideW:0] biased;
-    if (shift == '0) begin
-      return value;
-    end
-    biased = (WideW + 1)'(value) + ((WideW + 1)'(1) <<< (shift - 1'b1));
-    return WideW'(biased >>> shift);
-  endfunction
-
-  function automatic logic signed [FftW-1:0] limit(input logic signed [WideW-1:0] value);
-    if (value > WideW'(FftMax)) begin
-      return FftMax;
-    end else if (value < -WideW'(FftMax)) begin
-      return -FftMax;
-    end
-    return value[FftW-1:0];
-  endfunction
-
   // Unused operation fields
   logic unused_fields;
   assign unused_fields = ^{head_op_i, sum_bits[BitsW-1]};
 
   // Work out the frame tag before the frame starts
   assign sum_bits = bit_count(sum_max_i[head_op_i.sum_lane][head_op_i.sum_bank]);
-  assign product_bits = spectrum_bits_i[head_op_i.spectrum_bank] +
-      code_bits_i[head_op_i.code_bank] + 1'b1;
-  assign product_shift = product_bits > InverseBitsLimit ?
-      ShiftW'(product_bits - InverseBitsLimit) : '0;
 
   always_comb begin
     head_tag = '0;
-    head_shift = '0;
     head_tag.user = {epoch_i, {(16 - EpochW - SeqW) {1'b0}}, seq_q};
     case (head_op_i.kind)
       DpOpCode: begin
@@ -203,11 +125,9 @@ module bul_search_frame_feed
         head_tag.mag_bits = sum_bits[3:0];
       end
       default: begin
-        head_tag.inverse = 1'b1;
-        head_tag.mag_bits = product_bits > InverseBitsLimit ? 4'd13 : 4'(product_bits);
-        head_tag.exponent = spectrum_exponent_i[head_op_i.spectrum_bank] +
-            code_exponent_i[head_op_i.code_bank] + FftExpW'(product_shift);
-        head_shift = product_shift;
+        head_tag.inverse  = 1'b1;
+        head_tag.mag_bits = head_mag_bits_i;
+        head_tag.exponent = head_exponent_i;
       end
     endcase
   end
@@ -225,10 +145,7 @@ module bul_search_frame_feed
       kind_q <= DpOpCode;
       lane_q <= 1'b0;
       sum_bank_q <= 1'b0;
-      spectrum_bank_q <= 1'b0;
-      code_bank_q <= 1'b0;
-      rotate_q <= '0;
-      shift_q <= '0;
+      product_bank_q <= 1'b0;
       tag_q <= '0;
       seq_q <= '0;
     end else if (load) begin
@@ -237,10 +154,7 @@ module bul_search_frame_feed
       kind_q <= head_op_i.kind;
       lane_q <= head_op_i.sum_lane;
       sum_bank_q <= head_op_i.sum_bank;
-      spectrum_bank_q <= head_op_i.spectrum_bank;
-      code_bank_q <= head_op_i.code_bank;
-      rotate_q <= head_op_i.rotate_bins;
-      shift_q <= head_shift;
+      product_bank_q <= head_product_bank_i;
       tag_q <= head_tag;
       seq_q <= seq_q + 1'b1;
     end else if (feeding_q) begin
@@ -260,12 +174,12 @@ module bul_search_frame_feed
   assign feed_lane_o = lane_q;
   assign feed_bank_o = sum_bank_q;
   assign feed_addr_o = index_q[FftIndexW-1:1];
-  assign spectrum_read_o = feeding_q && kind_q == DpOpInverse;
-  assign spectrum_bank_o = spectrum_bank_q;
-  assign spectrum_index_o = index_q - FftIndexW'(rotate_q);
-  assign code_read_o = feeding_q && kind_q == DpOpInverse;
-  assign code_bank_o = code_bank_q;
-  assign code_index_o = index_q;
+  assign product_read_o = feeding_q && kind_q == DpOpInverse;
+  assign product_bank_o = product_bank_q;
+  assign product_index_o = index_q;
+
+  // The first macro of the product bank has been read in full
+  assign product_half_read_o = product_read_o && index_q == HalfIndex;
 
   bul_search_replica u_replica (
       .clk_i    (clk_i),
@@ -295,7 +209,6 @@ module bul_search_frame_feed
         first: index_q == '0,
         odd: index_q[0],
         chip: chip,
-        shift: shift_q,
         tag: tag_q
     };
     for (int s = 2; s <= Stages; s++) begin
@@ -308,52 +221,27 @@ module bul_search_frame_feed
   assign sum_half_other = stage_q[2].odd ? feed_rdata_i[63:48] : feed_rdata_i[31:16];
 
   always_comb begin
-    if (stage_q[2].kind == DpOpForward) begin
-      plain_f2.re = sum_half;
-      plain_f2.im = sum_half_other;
-    end else begin
-      plain_f2.re = stage_q[2].chip ? -ReplicaOne : ReplicaOne;
-      plain_f2.im = '0;
+    case (stage_q[2].kind)
+      DpOpForward: begin
+        plain_f2.re = sum_half;
+        plain_f2.im = sum_half_other;
+      end
+      DpOpInverse: begin
+        plain_f2 = product_data_i;
+      end
+      default: begin
+        plain_f2.re = stage_q[2].chip ? -ReplicaOne : ReplicaOne;
+        plain_f2.im = '0;
+      end
+    endcase
+  end
+
+  // Stages 3 to 7: delay to the FFT input register
+  always_ff @(posedge clk_i) begin
+    plain_q[3] <= plain_f2;
+    for (int s = 4; s <= Stages; s++) begin
+      plain_q[s] <= plain_q[s-1];
     end
-  end
-
-  // Stage 3: register the bank-selected operands
-  always_ff @(posedge clk_i) begin
-    plain_q3 <= plain_f2;
-    spectrum_q3 <= spectrum_data_i;
-    code_q3 <= code_data_i;
-  end
-
-  // Stage 4: eight partial products
-  always_ff @(posedge clk_i) begin
-    plain_q4 <= plain_q3;
-    rr_partial_q <= partial_products(spectrum_q3.re, code_q3.re);
-    ii_partial_q <= partial_products(spectrum_q3.im, code_q3.im);
-    ri_partial_q <= partial_products(spectrum_q3.re, code_q3.im);
-    ir_partial_q <= partial_products(spectrum_q3.im, code_q3.re);
-  end
-
-  // Stage 5: four products
-  always_ff @(posedge clk_i) begin
-    plain_q5 <= plain_q4;
-    rr_q <= join_partials(rr_partial_q);
-    ii_q <= join_partials(ii_partial_q);
-    ri_q <= join_partials(ri_partial_q);
-    ir_q <= join_partials(ir_partial_q);
-  end
-
-  // Stage 6: sums
-  always_ff @(posedge clk_i) begin
-    plain_q6 <= plain_q5;
-    product_re_q <= WideW'(rr_q) - WideW'(ii_q);
-    product_im_q <= WideW'(ri_q) + WideW'(ir_q);
-  end
-
-  // Stage 7: round by the frame shift
-  always_ff @(posedge clk_i) begin
-    plain_q7 <= plain_q6;
-    rounded_re_q <= round_shift(product_re_q, stage_q[6].shift);
-    rounded_im_q <= round_shift(product_im_q, stage_q[6].shift);
   end
 
   // Stage 8: FFT input register
@@ -367,21 +255,10 @@ module bul_search_frame_feed
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (stage_q[7].kind == DpOpInverse) begin
-      fft_in_data_o.re <= limit(rounded_re_q);
-      fft_in_data_o.im <= limit(rounded_im_q);
-    end else begin
-      fft_in_data_o <= plain_q7;
-    end
-    fft_in_tag_o <= stage_q[7].tag;
-  end
+  assign fft_in_data_o = plain_q[Stages];
+  assign fft_in_tag_o  = stage_q[Stages].tag;
 
   `BUL_ASSERT(LoadOnlyAtBoundary, !load || !feeding_q || frame_end, clk_i, rst_ni)
-  `BUL_ASSERT(
-      InverseWithinBound,
-      !(valid_q[7] && stage_q[7].kind == DpOpInverse) || (rounded_re_q <= WideW'(8192) && rounded_re_q >= -WideW'(8192) && rounded_im_q <= WideW'(8192) && rounded_im_q >= -WideW'(8192)),
-      clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(FftValidKnown, fft_in_valid_o, clk_i, rst_ni)
 
 endmodule

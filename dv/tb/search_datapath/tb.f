@@ -13,6 +13,8 @@ rtl/acq/bul_search_summing_unit.sv
 rtl/acq/bul_search_sum_store.sv
 rtl/acq/bul_search_spectrum_store.sv
 rtl/acq/bul_search_replica.sv
+rtl/acq/bul_search_product_stage.sv
+rtl/acq/bul_search_frame_queue.sv
 rtl/acq/bul_search_frame_feed.sv
 rtl/acq/bul_search_fft_sink.sv
 rtl/acq/bul_search_power.sv

@@ -552,6 +552,7 @@ module tb_search_datapath;
 
   int expected_leak[$];
   int leak_checked = 0;
+  int product_bits_seen[16];
 
   function automatic void model_inverse_op(dp_op_t o);
     int in_re[Points];
@@ -559,11 +560,12 @@ module tb_search_datapath;
     int out_re[Points];
     int out_im[Points];
     int q = model_spectrum_bits[o.spectrum_bank] + model_code_bits[o.code_bank] + 1;
-    int h = q > 13 ? q - 13 : 0;
-    int m = q > 13 ? 13 : q;
+    int h = q > 14 ? q - 14 : 0;
+    int largest = 0;
+    int m;
     int e_in = model_spectrum_exponent[o.spectrum_bank] + model_code_exponent[o.code_bank] + h;
-    int e = e_in + m - 3;
-    int r = (o.kind == DpOpLeak) ? 22 - 2 * e : 42 - 2 * e;
+    int e;
+    int r;
     fft_tag_t t;
     block_t s = model_spectrum[o.spectrum_bank];
     block_t c = model_code[o.code_bank];
@@ -573,7 +575,17 @@ module tb_search_datapath;
       longint pim = longint'(s.re[j]) * c.im[n] + longint'(s.im[j]) * c.re[n];
       in_re[n] = int'(round_half_up(pre, h));
       in_im[n] = int'(round_half_up(pim, h));
+      if (abs_int(in_re[n]) > largest) largest = abs_int(in_re[n]);
+      if (abs_int(in_im[n]) > largest) largest = abs_int(in_im[n]);
     end
+    if (largest > 16384) begin
+      $display("TEST FAILED: model product %0d beyond the stored bound", largest);
+      errors++;
+    end
+    m = bit_count(largest);
+    e = e_in + m - 3;
+    r = (o.kind == DpOpLeak) ? 22 - 2 * e : 42 - 2 * e;
+    product_bits_seen[m]++;
     t = '0;
     t.inverse = 1'b1;
     t.mag_bits = 4'(m);
@@ -759,6 +771,24 @@ module tb_search_datapath;
       sum_held_by_forward++;
     end
   end
+
+  // Clock of the last accepted frame operation and of the next frame start
+  int frame_accept_cycle = 0;
+  int frame_start_cycle = 0;
+  always @(posedge clk) begin
+    if (rst_n && op_valid && op_ready && op.kind != DpOpSum) frame_accept_cycle <= cycle;
+    if (rst_n && fft_in_valid && fft_in_first) frame_start_cycle <= cycle;
+  end
+
+  task automatic check_start_latency(string name, int expected);
+    int latency = frame_start_cycle - frame_accept_cycle;
+    $display("[%0d] %s on an idle frame engine: first FFT input %0d clocks after acceptance",
+             cycle, name, latency);
+    if (latency != expected) begin
+      $display("TEST FAILED: %s start latency %0d, expected %0d", name, latency, expected);
+      errors++;
+    end
+  endtask
 
   // No port takes or offers a transfer in reset
   int reset_checks = 0;
@@ -1204,8 +1234,10 @@ module tb_search_datapath;
     check_sum_bank(1);
     issue(frame_op(DpOpForward, 1, 1, 1, 0, 0, 0, 0));
     wait_done(DpOpForward, 1);
+    check_start_latency("Forward", 10);
     issue(frame_op(DpOpInverse, 0, 0, 1, 0, 3, 2, 2047));
     wait_all_done();
+    check_start_latency("Inverse", 2069);
     // Full-scale sums at K = 20 without data bits and at K = 128 with data
     // bits wiped off, neither of which may saturate
     full_scale_capture = 1;
@@ -1226,6 +1258,12 @@ module tb_search_datapath;
 
     $display("[%0d] %0d power samples and %0d frame tags checked", cycle, nca_checked,
              tags_checked);
+    for (int b = 0; b < 16; b++) begin
+      if (product_bits_seen[b] != 0) begin
+        $display("[%0d] %0d inverse or leakage frames entered the FFT with mag_bits %0d", cycle,
+                 product_bits_seen[b], b);
+      end
+    end
     $display("[%0d] both summing units busy for %0d clocks, a Sum held by a Forward for %0d",
              cycle, both_units_busy, sum_held_by_forward);
     if (both_units_busy == 0 || sum_held_by_forward == 0) begin
