@@ -203,18 +203,50 @@ is removed when f = f\ :sub:`d` · 2\ :sup:`32` / 2.048 MHz.
 Data-bit wipe-off
 -----------------
 
-The first bit edge is at E = 2,048 x bit_edge_ms + bit_edge_sample samples
-after the first sample of the span. Sample n belongs to bit period
+Three fields of a Sum remove the navigation data from the stream before it is
+summed. They count stream samples from the first sample of the span, dropped
+samples included, and are the same for both lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - bit_edge_ms, bit_edge_sample
+     - the first bit edge, at stream sample E = 2,048 x bit_edge_ms +
+       bit_edge_sample (bit_edge_ms 0 to 31, bit_edge_sample 0 to 2,047, so
+       the edge can fall on any sample of a ms). Sample E is the first
+       sample after the edge.
+   * - data_signs
+     - bit p negates bit period p. Period 0 runs from the first sample of the
+       span up to the edge, and period p >= 1 covers the 40,960 samples
+       (20 ms) that follow the edge by 40,960 (p - 1) samples.
+
+Stream sample n therefore belongs to bit period
 
    b(n) = 0 for n < E, otherwise min(7, 1 + floor((n - E) / 40,960))
 
-and when data_signs[b(n)] is 1 both components of y are negated. With E = 0
-period 0 is empty and data_signs[0] is unused. Eight periods cover the longest
-span of 128 ms from any first edge. The edge is placed on stream samples and
-does not follow the code-Doppler slip, which moves a received bit edge by at
-most 1.7 samples over 128 ms at 10 kHz, a negligible loss. The scheduler derives the fields from
-the data bits that the host supplies (*Bulrush-GPS interface specification*,
-Data bits for high-sensitivity search).
+and when data_signs[b(n)] is 1 both components of its mixed value y are
+negated before it is added. The sign changes exactly between samples E - 1 and
+E, and every 40,960 samples after that. With E = 0 period 0 is empty and
+data_signs[0] is unused, and with all three fields 0 nothing is negated. For
+the fields to follow real data bits, E must be below 40,960, which the
+scheduler keeps to. Eight periods cover the longest span of 128 ms from any
+first edge, and period 7 runs on to the end of the span. The edge is placed
+on stream samples and does not follow the code-Doppler slip, which moves a
+received bit edge by at most 1.7 samples over 128 ms at 10 kHz, a negligible
+loss. The scheduler derives the fields from the data bits that the host
+supplies (*Bulrush-GPS interface specification*, Data bits for
+high-sensitivity search).
+
+The search_datapath test of make test checks the sum memories against its
+model for edges on the second and the last sample of a ms, on a ms boundary
+and at 19 ms + 2,047, and that an edge one sample early leaves a cell out of
+phase. With every sample at full scale and in phase with the NCO, the largest
+component of a sum is exactly 252 K at K = 20 without data bits and at
+K = 128 with a data sign change every 20 ms, below the saturation of the sum
+memory.
 
 Code-Doppler slip
 -----------------

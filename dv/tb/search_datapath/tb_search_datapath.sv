@@ -881,7 +881,8 @@ module tb_search_datapath;
     end
   endtask
 
-  task automatic full_scale_sum(int k, int bank, int signs, int edge_ms, int edge_sample);
+  task automatic full_scale_sum(int k, int bank, int signs, int edge_ms, int edge_sample,
+                                bit aligned = 1);
     int done_before = sum_done_bank[bank];
     $display("[%0d] full-scale Sum, K = %0d, data signs %b, first edge at %0d ms + %0d", cycle, k,
              signs[7:0], edge_ms, edge_sample);
@@ -889,11 +890,22 @@ module tb_search_datapath;
     wait_sum_bank(bank, done_before + 1);
     check_sum_bank(bank);
     for (int l = 0; l < 2; l++) begin
-      $display("[%0d]   lane %0d largest component %0d, unsaturated bound %0d", cycle, l,
-               model_sum_max[l][bank], FullScaleMix * k);
-      if (model_sum_max[l][bank] != FullScaleMix * k) begin
-        $display("TEST FAILED: full-scale sum of lane %0d is %0d, not %0d", l,
+      int out_of_phase = 0;
+      // Count the cells whose real part is not K times the in-phase value
+      for (int c = 0; c < Points; c++) begin
+        int p = (c >> 7) & 63;
+        int in_phase = 3 * (abs_int(table_value(p)) + abs_int(table_value((p - 16) & 63)));
+        if (model_sum[l][bank].re[c] != k * in_phase) out_of_phase++;
+      end
+      $display("[%0d]   lane %0d largest component %0d, unsaturated bound %0d, %0d cells out of phase",
+               cycle, l, model_sum_max[l][bank], FullScaleMix * k, out_of_phase);
+      if (aligned && (model_sum_max[l][bank] != FullScaleMix * k || out_of_phase != 0)) begin
+        $display("TEST FAILED: full-scale sum of lane %0d is %0d, not %0d, or not in phase", l,
                  model_sum_max[l][bank], FullScaleMix * k);
+        errors++;
+      end
+      if (!aligned && out_of_phase == 0) begin
+        $display("TEST FAILED: an edge one sample early leaves lane %0d in phase", l);
         errors++;
       end
     end
@@ -1248,6 +1260,24 @@ module tb_search_datapath;
     full_scale_edge = 3 * Points + 517;
     full_scale_signs = 8'b1011_0110;
     full_scale_sum(128, 1, 8'b1011_0110, 3, 517);
+
+    // Sign changes on the second and last sample of a ms and on a ms boundary,
+    // then an edge one sample early, which must lose the full-scale sum
+    full_scale_edge = 1;
+    full_scale_signs = 8'b0000_0001;
+    full_scale_sum(1, 0, 8'b0000_0001, 0, 1);
+    full_scale_edge = 2047;
+    full_scale_signs = 8'b0000_0010;
+    full_scale_sum(3, 1, 8'b0000_0010, 0, 2047);
+    full_scale_edge = 2 * Points;
+    full_scale_signs = 8'b0000_0101;
+    full_scale_sum(3, 0, 8'b0000_0101, 2, 0);
+    full_scale_edge = 19 * Points + 2047;
+    full_scale_signs = 8'b0000_0010;
+    full_scale_sum(20, 1, 8'b0000_0010, 19, 2047);
+    full_scale_edge = 2 * Points;
+    full_scale_signs = 8'b0000_0010;
+    full_scale_sum(3, 0, 8'b0000_0010, 1, 2047, 0);
     full_scale_capture = 0;
 
     repeat (10) @(posedge clk);
