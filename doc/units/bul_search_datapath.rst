@@ -361,7 +361,7 @@ The product stage takes the frame operations in queue order. It passes every
 kind other than Inverse and Leak on to the feed at once. For an Inverse or
 Leak it reads S and C at one sample per clock, forms and rounds the products
 as above, writes them to the product store and finds M\ :sub:`P`, which takes
-2,058 clocks from its start. The feed reads the frame back from the product
+2,059 clocks from its start. The feed reads the frame back from the product
 store once M\ :sub:`P` is known. The product store has two banks, and Inverse
 and Leak frames use them in turn. The stage starts a frame when it has
 finished the previous one and the bank is free, that is, when the frame two
@@ -378,7 +378,7 @@ the stored maxima:
   a second read of the spectrum and code stores ahead of the feed would need a
   second copy of both stores (eight macros) and a second product datapath,
   because their single-port macros serve the feed at one sample per clock.
-* 2,059 more clocks from the acceptance of an Inverse or Leak frame at the
+* 2,060 more clocks from the acceptance of an Inverse or Leak frame at the
   head of an idle frame engine to its first FFT input sample. A frame that
   waits in the queue behind others loses nothing, because its products are
   formed while the earlier frames are fed. The FFT therefore idles for about
@@ -482,7 +482,7 @@ Timing
        idle
      - first FFT input sample in clock t + 10
    * - Inverse or Leak accepted in clock t with the frame engine idle
-     - first FFT input sample in clock t + 2,069
+     - first FFT input sample in clock t + 2,070
    * - frame spacing at the FFT input with operations queued
      - 2,048, no gap
    * - FFT output sample to its power sample on nca_sample_o
@@ -509,7 +509,7 @@ The search_datapath test of make test feeds a sequence shaped like the
 benchmark search: Sums of 4 ms alternating between the two read ports and the
 two sum banks, and for every pair of fine frequencies two Forward frames and
 six Inverse frames, with the next Forward issued before the inverse frames of
-the current one. The FFT input was busy in 98,304 of the 100,474 clocks from
+the current one. The FFT input was busy in 98,304 of the 100,477 clocks from
 the first to the last frame (97.8 %). About 2,060 of the idle clocks are the
 wait of the first Inverse frame, which the sequence issues only when the first
 Forward is done, for its products. The requirement for the whole benchmark
