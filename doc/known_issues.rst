@@ -17,18 +17,21 @@ Features not built
      - State and reason
    * - High-sensitivity search
      - The search datapath applies the data signs of a Sum with the first
-       edge at any sample, and its sums of up to 128 blocks never saturate.
-       The host's data-bit table and the scheduler's use of it, as the
-       interface specification gives them under Data bits for
-       high-sensitivity search, are not built, so every Sum still carries
-       zero data signs and K beyond 20 ms gives no gain. Remaining host work:
-       the shadow table at 0x1800 and the active table at 0x1C00 as part of
-       the search bank and its commit, their entries in the register map and
-       ``bul_regs.h``, and a port that gives the scheduler the active table.
-       Remaining scheduler work: D, the first edge and the eight signs of
-       every Sum from the entry and the span's time tag, the coverage check
-       with its status 8 record, and K up to 128 in the search and
-       verification phases.
+       edge at any sample (``search_datapath`` unit test: edges on the second
+       and the last sample of a ms, on a ms boundary and at 19 ms + 2,047),
+       and its sums of up to 128 blocks never saturate. The host's data-bit
+       table and the scheduler's use of it are specified (interface
+       specification, Data bits for high-sensitivity search, and the
+       scheduler document) but not built. The read port between the host
+       interface and the scheduler exists, but the host interface answers
+       every read with an empty entry and the scheduler never reads it, so
+       every Sum carries zero data signs and K beyond 20 ms gives no gain.
+       Remaining host work: the shadow table at 0x1800 and the active table
+       at 0x1C00 as part of the search bank and its commit, and their entries
+       in the register map and ``bul_regs.h``. Remaining scheduler work: the
+       data-bit fields of every Sum from the entry and the span's time tag,
+       the coverage check with its status 8 record, and K up to 128 in the
+       search and verification phases.
    * - Pass floor and NCO amplitude at the top level
      - The accumulator now forms one noise floor over every cell of a pass
        and offers a pass's bin results only after its last frame, and the
@@ -413,11 +416,11 @@ Search
        (0.56 mm2 by the macros' LEF size). In the ``search_datapath`` unit
        test the frames enter the FFT with mag_bits 11 or 12, where the bound
        from the stored maxima gave 13 with the data a few bits lower. An
-       Inverse or Leak frame reaches the FFT 2,059 clocks later than before
+       Inverse or Leak frame reaches the FFT 2,060 clocks later than before
        when it has to wait for its products, which happens after every
        Forward or Replica whose result it needs (unit test: FFT busy 97.8%
        against 99.9% on the benchmark-shaped sequence, the leakage sequence
-       16,384 of 29,033 clocks busy against 22,856). The scheduler
+       16,384 of 29,036 clocks busy against 22,856). The scheduler
        testbench's datapath stub still has the old inverse latency, so its
        FFT-busy figures do not include this cost. The sum memories hold
        16-bit components instead of the architecture's 22 bits. The fine NCO

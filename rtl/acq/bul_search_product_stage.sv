@@ -49,18 +49,22 @@ module bul_search_product_stage
   localparam int unsigned ProductW = 2 * FftW;
   localparam int unsigned WideW = ProductW + 1;
   localparam int unsigned ShiftW = 5;
-  localparam int unsigned HalfW = FftW / 2;
-  localparam int unsigned PartialW = FftW + HalfW + 1;
+  localparam int unsigned SliceW = 4;
+  localparam int unsigned NumSlices = FftW / SliceW;
+  localparam int unsigned PartialW = FftW + SliceW + 1;
+  localparam int unsigned PairW = PartialW + SliceW;
   localparam int unsigned MagW = FftW;
-  localparam int unsigned Stages = 9;
+  localparam int unsigned Stages = 10;
   localparam logic [FftIndexW-1:0] LastIndex = '1;
   localparam logic [BitsW-1:0] StoredBits = 5'd14;
   localparam logic signed [WideW-1:0] StoredLimit = WideW'(16384);
 
+  typedef logic signed [NumSlices-1:0][PartialW-1:0] partial_t;
+
   typedef struct packed {
-    logic signed [PartialW-1:0] high;
-    logic signed [PartialW-1:0] low;
-  } partial_t;
+    logic signed [PairW-1:0] high;
+    logic signed [PairW-1:0] low;
+  } pair_t;
 
   // Sequencer
   logic reading_q;
@@ -84,6 +88,10 @@ module bul_search_product_stage
   partial_t ii_partial_q;
   partial_t ri_partial_q;
   partial_t ir_partial_q;
+  pair_t rr_pair_q;
+  pair_t ii_pair_q;
+  pair_t ri_pair_q;
+  pair_t ir_pair_q;
   logic signed [ProductW-1:0] rr_q;
   logic signed [ProductW-1:0] ii_q;
   logic signed [ProductW-1:0] ri_q;
@@ -106,18 +114,29 @@ module bul_search_product_stage
     return count;
   endfunction
 
-  // Split b as high * 2^8 + low with a signed high and an unsigned low byte
+  // Split b into 4-bit slices, unsigned below the signed top slice
   function automatic partial_t partial_products(input logic signed [FftW-1:0] a,
                                                 input logic signed [FftW-1:0] b);
-    logic signed [HalfW-1:0] high;
-    logic signed [  HalfW:0] low;
-    high = b[FftW-1:HalfW];
-    low  = {1'b0, b[HalfW-1:0]};
-    return '{high: PartialW'(a * high), low: PartialW'(a * low)};
+    partial_t partial;
+    for (int s = 0; s < NumSlices - 1; s++) begin
+      partial[s] = PartialW'(a * $signed({1'b0, b[s*SliceW+:SliceW]}));
+    end
+    partial[NumSlices-1] = PartialW'(a * $signed(b[FftW-1-:SliceW]));
+    return partial;
   endfunction
 
-  function automatic logic signed [ProductW-1:0] join_partials(input partial_t partial);
-    return (ProductW'(partial.high) <<< HalfW) + ProductW'(partial.low);
+  // Slices of a packed array read back unsigned, so sign them again
+  function automatic pair_t join_slices(input partial_t partial);
+    return
+    '{
+        high: (PairW'($signed(partial[3])) <<< SliceW) + PairW'($signed(partial[2])),
+        low: (PairW'($signed(partial[1])) <<< SliceW) + PairW'($signed(partial[0]))
+    }
+    ;
+  endfunction
+
+  function automatic logic signed [ProductW-1:0] join_pairs(input pair_t pair);
+    return (ProductW'(pair.high) <<< (2 * SliceW)) + ProductW'(pair.low);
   endfunction
 
   function automatic logic signed [WideW-1:0] round_shift(input logic signed [WideW-1:0] value,
@@ -208,7 +227,7 @@ module bul_search_product_stage
     code_q3 <= code_data_i;
   end
 
-  // Stage 4: eight partial products
+  // Stage 4: sixteen partial products
   always_ff @(posedge clk_i) begin
     rr_partial_q <= partial_products(spectrum_q3.re, code_q3.re);
     ii_partial_q <= partial_products(spectrum_q3.im, code_q3.im);
@@ -216,33 +235,41 @@ module bul_search_product_stage
     ir_partial_q <= partial_products(spectrum_q3.im, code_q3.re);
   end
 
-  // Stage 5: four products
+  // Stage 5: slice pairs
   always_ff @(posedge clk_i) begin
-    rr_q <= join_partials(rr_partial_q);
-    ii_q <= join_partials(ii_partial_q);
-    ri_q <= join_partials(ri_partial_q);
-    ir_q <= join_partials(ir_partial_q);
+    rr_pair_q <= join_slices(rr_partial_q);
+    ii_pair_q <= join_slices(ii_partial_q);
+    ri_pair_q <= join_slices(ri_partial_q);
+    ir_pair_q <= join_slices(ir_partial_q);
   end
 
-  // Stage 6: sums
+  // Stage 6: four products
+  always_ff @(posedge clk_i) begin
+    rr_q <= join_pairs(rr_pair_q);
+    ii_q <= join_pairs(ii_pair_q);
+    ri_q <= join_pairs(ri_pair_q);
+    ir_q <= join_pairs(ir_pair_q);
+  end
+
+  // Stage 7: sums
   always_ff @(posedge clk_i) begin
     product_re_q <= WideW'(rr_q) - WideW'(ii_q);
     product_im_q <= WideW'(ri_q) + WideW'(ir_q);
   end
 
-  // Stage 7: round by the frame shift
+  // Stage 8: round by the frame shift
   always_ff @(posedge clk_i) begin
     rounded_re_q <= round_shift(product_re_q, shift_q);
     rounded_im_q <= round_shift(product_im_q, shift_q);
   end
 
-  assign product_write_o = valid_q[7];
+  assign product_write_o = valid_q[8];
   assign product_bank_o = product_bank_q;
-  assign product_index_o = index_pipe_q[7];
+  assign product_index_o = index_pipe_q[8];
   assign product_data_o.re = rounded_re_q[FftW-1:0];
   assign product_data_o.im = rounded_im_q[FftW-1:0];
 
-  // Stages 8 and 9: largest component of the frame
+  // Stages 9 and 10: largest component of the frame
   always_ff @(posedge clk_i) begin
     magnitude_q <= larger(magnitude(rounded_re_q), magnitude(rounded_im_q));
   end
@@ -252,7 +279,7 @@ module bul_search_product_stage
       largest_q <= '0;
     end else if (start_i) begin
       largest_q <= '0;
-    end else if (valid_q[8]) begin
+    end else if (valid_q[9]) begin
       largest_q <= larger(largest_q, magnitude_q);
     end
   end
@@ -264,8 +291,8 @@ module bul_search_product_stage
       done_mag_bits_o <= '0;
       done_exponent_o <= '0;
     end else begin
-      done_o <= last_q[9] && !clear_i;
-      if (last_q[9]) begin
+      done_o <= last_q[Stages] && !clear_i;
+      if (last_q[Stages]) begin
         done_mag_bits_o <= 4'(bit_count(largest_q));
         done_exponent_o <= exponent_q;
       end
@@ -277,7 +304,7 @@ module bul_search_product_stage
   `BUL_ASSERT(StartWhenIdle, !start_i || !busy_o, clk_i, rst_ni)
   `BUL_ASSERT(
       ProductWithinBound,
-      !valid_q[7] || (rounded_re_q <= StoredLimit && rounded_re_q >= -StoredLimit && rounded_im_q <= StoredLimit && rounded_im_q >= -StoredLimit),
+      !valid_q[8] || (rounded_re_q <= StoredLimit && rounded_re_q >= -StoredLimit && rounded_im_q <= StoredLimit && rounded_im_q >= -StoredLimit),
       clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
 

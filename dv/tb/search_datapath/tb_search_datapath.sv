@@ -1249,7 +1249,7 @@ module tb_search_datapath;
     check_start_latency("Forward", 10);
     issue(frame_op(DpOpInverse, 0, 0, 1, 0, 3, 2, 2047));
     wait_all_done();
-    check_start_latency("Inverse", 2069);
+    check_start_latency("Inverse", 2070);
     // Full-scale sums at K = 20 without data bits and at K = 128 with data
     // bits wiped off, neither of which may saturate
     full_scale_capture = 1;
