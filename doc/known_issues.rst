@@ -32,25 +32,25 @@ Features not built
        data-bit fields of every Sum from the entry and the span's time tag,
        the coverage check with its status 8 record, and K up to 128 in the
        search and verification phases.
-   * - Pass floor and NCO amplitude at the top level
-     - The accumulator now forms one noise floor over every cell of a pass
-       and offers a pass's bin results only after its last frame, and the
-       summing lanes' fine NCO table now has an amplitude of 60. The
-       scheduler still lets at most three last-block frames run ahead of
-       their records, so a pass of more than three bins stops with its
-       remaining last-block frames never issued. The search reference model
-       still expects a floor per bin, which differs from the pass floor in
-       every pass of more than one bin, and a fine NCO table of amplitude 63,
-       which changes every search record. Top-level search tests fail until
-       the scheduler allows all last-block frames of a pass (up to 32) in
-       flight and the reference model follows the accumulator and search
-       datapath documents. Of these, ``top_search`` and ``top_search_cold3``
-       have been run and fail (see Failing tests) and ``top_acq`` passes.
-       ``top_fft_busy`` printed nothing in 52 minutes of run time and was
-       stopped, which fits the same stall. The other search tests
-       (``top_search_abort``, ``top_search_wrap``, ``top_verify_handoff``,
-       ``top_xcorr_swap`` and those already listed as failing) have not been
-       run with these changes and are expected to fail for the same reasons.
+   * - Search records at the top level
+     - The accumulator forms one noise floor over every cell of a pass and
+       offers a pass's bin results after its last frame, the summing lanes'
+       fine NCO table has an amplitude of 60, and the input bound of an
+       Inverse or Leak frame comes from its rounded products. The scheduler
+       now lets all last-block frames of a pass (up to 32) run ahead of
+       their records. Each of the three changes alters search records, and
+       the search reference model on this branch follows none of them, so
+       every top-level test that compares search records with it fails on
+       bit-exactness until the model follows the accumulator and search
+       datapath documents. ``top_search``, ``top_search_cold3``,
+       ``top_search_wrap`` and ``top_false_alarm`` were run in their own
+       builds (``TEST_BUILD=own``) and fail only on that comparison (see
+       Failing tests). ``top_search_abort``, ``top_verify_handoff``,
+       ``top_handoff``, ``top_fft_busy``, ``top_detection``,
+       ``top_dfe_pulses``, ``top_ring_latch`` and the ``top_xcorr`` tests
+       compare search records too and have not been run with these changes.
+       The combined build of the top-level tests has not been built with
+       them.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -173,19 +173,18 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_search``
-     - The assisted search's passes have more than three bins. The
-       accumulator holds every bin result until the pass's last frame, but
-       the scheduler issues at most three last-block frames ahead of their
-       records, so the pass never ends, no search record is written and the
-       region stays owned (see Pass floor and NCO amplitude at the top
-       level).
-   * - ``top_search_cold3``
-     - Every record differs from the reference model in its floor and peak
-       powers (bin 0 at -2,750 Hz: floor 248 seen, 278 expected), because the
-       model still uses a fine NCO table of amplitude 63 where the search
-       datapath document gives 60. The block and the model find the same best
-       bin and cell (1,250 Hz, cell 601).
+   * - ``top_search``, ``top_search_cold3``, ``top_search_wrap``
+     - Every search record differs from the reference model, which does not
+       follow the pass floor, the NCO amplitude of 60 or the product bound
+       yet (see Search records at the top level). The block's best bin and
+       cell equal the float search in all three: 1,375 Hz and cell 601,
+       1,250 Hz and cell 601, 19,000 Hz and cell 0. The region is released
+       after each command.
+   * - ``top_false_alarm``
+     - 18 of 96 bins alarm, inside the window of 10 to 32 (about
+       1.0 x 10\ :sup:`-4` per cell), but all 102 records differ from the
+       reference model for the same reason as ``top_search``. With the bound
+       from the stored maxima the block alarmed in 26 bins, like the model.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. The channel enters PLL mode at
@@ -422,10 +421,28 @@ Search
        against 99.9% on the benchmark-shaped sequence, the leakage sequence
        16,384 of 29,036 clocks busy against 22,856). The scheduler
        testbench's datapath stub still has the old inverse latency, so its
-       FFT-busy figures do not include this cost. The sum memories hold
+       FFT-busy figures do not include this cost. At the top level the
+       cell powers of ``top_search`` no longer come in steps of 16, and
+       ``top_false_alarm`` alarms in 18 of 96 bins instead of 26. The sum
+       memories hold
        16-bit components instead of the architecture's 22 bits. The fine NCO
        amplitude of 60 keeps a sum of 128 blocks within 32,256, so they never
        saturate.
+   * - Ranking of nearly equal bins
+     - In ``top_search`` the float search finds the 1,375 Hz and 1,625 Hz
+       bins of one pass within 10.7% of each other in peak power. With the
+       inverse-frame bound from the stored maxima the correlation peak of a block left
+       the inverse FFT at about 8 LSB, cell powers came in steps of 16, and
+       the block ranked 1,625 Hz first (3,200 against 2,976), so its best
+       bin differed from the float search once the pass floor gave both bins
+       the same floor. Bin order, slot numbering, the record assembly and the
+       NCO amplitude were ruled out: the records came in slot order with
+       the Doppler of their slots, and a float computation with the 6-bit NCO
+       table of amplitude 60 or 63 keeps the float ratio (1.100 and 1.103).
+       With the product bound the block gives 3,412 against 3,073 (ratio
+       1.110). Bins whose float powers differ by less than the remaining
+       fixed-point error, a few percent, can still be ranked differently
+       from a float search.
    * - Accumulator result store in flops
      - The results of a pass wait in a store of 32 entries of 146 bits
        (4,672 bits) in flops, above the 4,096 bits up to which the
@@ -566,14 +583,16 @@ been run.
      - Acquire request to grant, same clock
    * - ``bul_fft``
      - +0.49 ns
-     - Twiddle multiply, split into two 16x8 halves
+     - Twiddle multiply, split into two 16x8 halves. 123,801 cells and
+       2.32 mm2, the same figures in a run on this branch.
    * - ``bul_nca``
      - +1.59 ns
      - Input sample to the window offset and the kept flag of the pairing
        register. 44,148 cells and 1.06 mm2 with the two bank macros,
        including the pass result store of 4,672 bits in flops and the
        reciprocal multiply of the floor, which is split into six 16 x 16
-       slice products and two adds.
+       slice products and two adds. The same figures in a run on this
+       branch.
    * - ``bul_loop_processor``
      - -0.63 ns, buffered -0.63 ns
      - Buffering does not change it. Missed by 6 paths, total -2.34 ns, after the stale-dump record wait
@@ -632,10 +651,13 @@ been run.
        before then, because synthesis merges flip-flops with the same input
        (seen on a two-flop example with the flow's Yosys).
    * - ``bul_search_datapath``
-     - +0.28 ns
-     - Partial products of the frame feed multiply, 86,426 cells and
-       3.28 mm2 with the macros. The path is unchanged since the previous
-       run, which gave +0.76 ns, and only the summing lane's table changed.
+     - +0.82 ns
+     - ``op_i`` (the kind) to ``op_ready_o``, port to port against the unit
+       port budgets. 90,854 cells and 3.94 mm2 with the macros, against
+       86,426 cells and 3.28 mm2 before the product stage, whose four
+       product store macros take 0.56 mm2. The product multiply, moved from
+       the feed into the product stage as 16 x 8 halves, first gave -0.185 ns
+       and now uses 4-bit slices over two adds.
    * - ``bul_host_if``
      - -10.25 ns, buffered -4.47 ns
      - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
