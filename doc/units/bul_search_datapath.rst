@@ -340,10 +340,11 @@ frame tag is mag_bits = b(M\ :sub:`P`) and exponent = e\ :sub:`S` + e\ :sub:`C`
 The FFT normalizes a frame from mag_bits, so the bound is taken from the
 products themselves and not from the product of the stored maxima, which lies
 a few bits higher whenever the largest components of S and C do not meet in
-one product. The inverse output, and noise in particular, therefore keeps the
-full precision of the FFT. Because mag_bits must be known before the first
-sample enters the FFT, the products of a frame are formed one frame ahead of
-its feed (see Product stage).
+one product. The FFT then scales an inverse frame from its actual largest
+input, as it does a forward frame, and noise and correlation peaks leave it
+several bits above its rounding. Because mag_bits must be known before the
+first sample enters the FFT, the products of a frame are formed one frame
+ahead of its feed (see Product stage).
 
 With the FFT's sign convention a rotation by k multiplies the summed signal by
 exp(+j2πkn/2,048), that is +k kHz. A received Doppler f\ :sub:`d` therefore
@@ -377,13 +378,13 @@ the stored maxima:
   each by the macro's LEF size, 0.56 mm\ :sup:`2` in all). Forming the bound by
   a second read of the spectrum and code stores ahead of the feed would need a
   second copy of both stores (eight macros) and a second product datapath,
-  because their single-port macros serve the feed at one sample per clock.
+  because their single-port macros are already read at one sample per clock.
 * 2,060 more clocks from the acceptance of an Inverse or Leak frame at the
   head of an idle frame engine to its first FFT input sample. A frame that
   waits in the queue behind others loses nothing, because its products are
-  formed while the earlier frames are fed. The FFT therefore idles for about
-  one frame when the first Inverse frame after a Forward, or the Leak frame
-  after its Replica, has to wait for that Forward or Replica to finish.
+  formed while the earlier frames are fed. The FFT idles for about one frame
+  only when the first Inverse frame after a Forward, or the Leak frame after
+  its Replica, has to wait for that Forward or Replica to finish.
 
 Replica and leakage frames
 --------------------------
