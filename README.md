@@ -115,6 +115,11 @@ routing. Slow-corner slack before placement for each unit is listed in
 Three units miss the clock there: `bul_host_if`, `bul_search_scheduler` and
 `bul_loop_processor`.
 
+The rows of `top_acq`, `top_search_abort` and `top_fft_busy` were measured
+before the inverse-frame product stage (and the last two before the pass
+floor) and have not been run since. The scheduler testbench's FFT-busy figures
+come from a datapath stub without the product stage.
+
 ## Known issues
 
 See `doc/known_issues.rst`.
