@@ -428,6 +428,10 @@ Search
        16-bit components instead of the architecture's 22 bits. The fine NCO
        amplitude of 60 keeps a sum of 128 blocks within 32,256, so they never
        saturate.
+   * - Review of the product stage
+     - The product store and the one frame of look-ahead add a RAM to the
+       architecture's table and change the frame latency. They have not
+       had a review of the kind recorded in the design review.
    * - Ranking of nearly equal bins
      - In ``top_search`` the float search finds the 1,375 Hz and 1,625 Hz
        bins of one pass within 10.7% of each other in peak power. With the
