@@ -183,8 +183,9 @@ Failing tests
    * - ``top_false_alarm``
      - 18 of 96 bins alarm, inside the window of 10 to 32 (about
        1.0 x 10\ :sup:`-4` per cell), but all 102 records differ from the
-       reference model for the same reason as ``top_search``. With the bound
-       from the stored maxima the block alarmed in 26 bins, like the model.
+       reference model for the same reason as ``top_search``. Before the pass
+       floor, the amplitude change and the product stage the block alarmed
+       in 26 bins, like the model.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. The channel enters PLL mode at
@@ -416,18 +417,18 @@ Search
        test the frames enter the FFT with mag_bits 11 or 12, where the bound
        from the stored maxima gave 13 with the data a few bits lower. An
        Inverse or Leak frame reaches the FFT 2,060 clocks later than before
-       when it has to wait for its products, which happens after every
-       Forward or Replica whose result it needs (unit test: FFT busy 97.8%
-       against 99.9% on the benchmark-shaped sequence, the leakage sequence
-       16,384 of 29,036 clocks busy against 22,856). The scheduler
+       when it waits for a Forward or Replica to finish, as the first Inverse
+       after a Forward and a Leak after its Replica do (unit test: FFT busy
+       97.8% against 99.9% on the benchmark-shaped sequence, the leakage
+       sequence 16,384 of 29,036 clocks busy against 22,856). The scheduler
        testbench's datapath stub still has the old inverse latency, so its
-       FFT-busy figures do not include this cost. At the top level the
-       cell powers of ``top_search`` no longer come in steps of 16, and
-       ``top_false_alarm`` alarms in 18 of 96 bins instead of 26. The sum
-       memories hold
-       16-bit components instead of the architecture's 22 bits. The fine NCO
-       amplitude of 60 keeps a sum of 128 blocks within 32,256, so they never
-       saturate.
+       FFT-busy figures do not include this cost. At the top level the cell
+       powers of ``top_search`` no longer come in steps of 16, and
+       ``top_false_alarm`` alarms in 18 of 96 bins, where it alarmed in 26
+       before the pass floor, the amplitude change and the product stage.
+       The sum memories hold 16-bit components instead of the architecture's
+       22 bits. The fine NCO amplitude of 60 keeps a sum of 128 blocks within
+       32,256, so they never saturate.
    * - Review of the product stage
      - The product store and the one frame of look-ahead add a RAM to the
        architecture's table and change the frame latency. They have not
