@@ -43,10 +43,10 @@ Features not built
        every top-level test that compares search records with it fails on
        bit-exactness until the model follows the accumulator and search
        datapath documents. ``top_search``, ``top_search_cold3``,
-       ``top_search_wrap`` and ``top_false_alarm`` were run in their own
-       builds (``TEST_BUILD=own``) and fail only on that comparison (see
-       Failing tests). ``top_search_abort``, ``top_verify_handoff``,
-       ``top_handoff``, ``top_fft_busy``, ``top_detection``,
+       ``top_search_wrap``, ``top_false_alarm`` and ``top_fft_busy`` were run
+       in their own builds (``TEST_BUILD=own``) and fail only on that
+       comparison (see Failing tests). ``top_search_abort``,
+       ``top_verify_handoff``, ``top_handoff``, ``top_detection``,
        ``top_dfe_pulses``, ``top_ring_latch`` and the ``top_xcorr`` tests
        compare search records too and have not been run with these changes.
        The combined build of the top-level tests has not been built with
@@ -180,6 +180,10 @@ Failing tests
        cell equal the float search in all three: 1,375 Hz and cell 601,
        1,250 Hz and cell 601, 19,000 Hz and cell 0. The region is released
        after each command.
+   * - ``top_fft_busy``
+     - The smoke run measures the FFT busy in 98.53% of the clocks of its
+       command (98.61% before the product stage), but its 52 records differ
+       from the reference model for the same reason as ``top_search``.
    * - ``top_false_alarm``
      - 18 of 96 bins alarm, inside the window of 10 to 32 (about
        1.0 x 10\ :sup:`-4` per cell), but all 102 records differ from the
