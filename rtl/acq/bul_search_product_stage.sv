@@ -127,12 +127,10 @@ module bul_search_product_stage
 
   // Slices of a packed array read back unsigned, so sign them again
   function automatic pair_t join_slices(input partial_t partial);
-    return
-    '{
-        high: (PairW'($signed(partial[3])) <<< SliceW) + PairW'($signed(partial[2])),
-        low: (PairW'($signed(partial[1])) <<< SliceW) + PairW'($signed(partial[0]))
-    }
-    ;
+    pair_t pair;
+    pair.high = (PairW'($signed(partial[3])) <<< SliceW) + PairW'($signed(partial[2]));
+    pair.low  = (PairW'($signed(partial[1])) <<< SliceW) + PairW'($signed(partial[0]));
+    return pair;
   endfunction
 
   function automatic logic signed [ProductW-1:0] join_pairs(input pair_t pair);
