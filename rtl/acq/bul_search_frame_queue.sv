@@ -231,8 +231,9 @@ module bul_search_frame_queue
   `BUL_ASSERT(PushNotFull, !push_i || !full_o, clk_i, rst_ni)
   `BUL_ASSERT(PopWhenReady, !pop_i || head_valid_o, clk_i, rst_ni)
   `BUL_ASSERT(ProductsBehindTail, prep_count_q <= count_q, clk_i, rst_ni)
-  `BUL_ASSERT(ClaimedBankRead, !product_half_read_i || product_claimed_q[product_bank_i], clk_i,
-              rst_ni)
+  // A frame fed through an abort reads a bank whose claim the abort cleared
+  `BUL_ASSERT(ClaimedBankRead, !product_half_read_i || product_claimed_q[product_bank_i] || hold_i,
+              clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(HeadValidKnown, head_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -1167,6 +1167,49 @@ module tb_search_datapath;
     issue(frame_op(DpOpInverse, 0, 0, 0, 0, -2, 5, 7));
     wait_all_done();
 
+    // Abort while an Inverse is fed, before the end of its first product macro,
+    // and the next one has its products formed
+    $display("[%0d] abort during an Inverse feed", cycle);
+    check_nca = 0;
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, -1, 5, 7));
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 0, 5, 7));
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 1, 5, 7));
+    while (!(u_dut.u_feed.feeding_q && u_dut.u_feed.kind_q == DpOpInverse &&
+             u_dut.u_feed.index_q == 11'd500)) begin
+      @(posedge clk);
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    begin
+      int waited;
+      waited = 0;
+      while (!idle) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 8192) begin
+          $display("TEST FAILED: idle_o not high within 8,192 clocks of abort");
+          errors++;
+          break;
+        end
+      end
+      $display("[%0d] idle %0d clocks after abort", cycle, waited);
+    end
+    expected_nca.delete();
+    expected_tag.delete();
+    repeat (5000) @(posedge clk);
+    for (int k = 0; k < 8; k++) issued_count[k] = done_count[k];
+    check_nca = 1;
+    issue(frame_op(DpOpCode, 0, 0, 0, 0, 0, 0, 0));
+    issue(sum_op(1, Points, 2, 1, 300.0, 425.0, -1.7 / 4096.0, 0, 0, 0));
+    wait_done(DpOpSum, issued_count[DpOpSum]);
+    check_sum_bank(1);
+    issue(frame_op(DpOpForward, 0, 1, 0, 0, 0, 0, 0));
+    wait_done(DpOpForward, issued_count[DpOpForward]);
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, -2, 5, 7));
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 2, 6, 7));
+    wait_all_done();
+
     // Saturate the sums and the power with a noiseless signal over a span
     // longer than the buffer, which the testbench region repeats. K = 183 is
     // the first K whose sum of 180 per block passes 32,767.
