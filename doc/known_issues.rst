@@ -49,8 +49,8 @@ Features not built
        ``top_verify_handoff``, ``top_handoff``, ``top_detection``,
        ``top_dfe_pulses``, ``top_ring_latch`` and the ``top_xcorr`` tests
        compare search records too and have not been run with these changes.
-       The combined build of the top-level tests has not been built with
-       them.
+       The combined build of the top-level tests was built with them, and
+       ``top_search`` gave the same result in it and ``top_acq`` passed.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
