@@ -44,9 +44,9 @@ Features not built
        bit-exactness until the model follows the accumulator and search
        datapath documents. ``top_search``, ``top_search_cold3``,
        ``top_search_wrap``, ``top_false_alarm`` and ``top_fft_busy`` were run
-       in their own builds (``TEST_BUILD=own``) and fail only on that
-       comparison (see Failing tests). ``top_search_abort``,
-       ``top_verify_handoff``, ``top_handoff``, ``top_detection``,
+       in their own builds (``TEST_BUILD=own``) and ``top_search_abort`` in
+       the combined build, and they fail only on that comparison (see Failing
+       tests). ``top_verify_handoff``, ``top_handoff``, ``top_detection``,
        ``top_dfe_pulses``, ``top_ring_latch`` and the ``top_xcorr`` tests
        compare search records too and have not been run with these changes.
        The combined build of the top-level tests was built with them, and
@@ -180,6 +180,11 @@ Failing tests
        cell equal the float search in all three: 1,375 Hz and cell 601,
        1,250 Hz and cell 601, 19,000 Hz and cell 0. The region is released
        after each command.
+   * - ``top_search_abort``
+     - Every abort releases the region within the bound (search 1,110,
+       check 759, verification 1,068, capture-out 114 clocks), but the
+       records differ from the reference model for the same reason as
+       ``top_search``.
    * - ``top_fft_busy``
      - The smoke run measures the FFT busy in 98.53% of the clocks of its
        command (98.61% before the product stage), but its 52 records differ

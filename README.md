@@ -89,7 +89,7 @@ Figures are filled in only from runs of the named make target.
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 99.66% and 99.92% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
-| Abort to region release in each phase of a command | within 8,192 clocks | search 3,036, check (during a leakage pass) 762, verification 1,044, capture-out 120 clocks | `make test-top_search_abort` |
+| Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage; the records differ from the reference model for the reason of the search row | `make test-top_search_abort` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it); the 52 records differ from the reference model for the reason of the search row | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
@@ -115,9 +115,8 @@ routing. Slow-corner slack before placement for each unit is listed in
 Three units miss the clock there: `bul_host_if`, `bul_search_scheduler` and
 `bul_loop_processor`.
 
-The row of `top_search_abort` was measured before the inverse-frame product
-stage and the pass floor. The scheduler testbench's FFT-busy figures
-come from a datapath stub without the product stage.
+The scheduler testbench's FFT-busy figures come from a datapath stub without
+the inverse-frame product stage.
 
 ## Known issues
 
