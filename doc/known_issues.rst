@@ -24,13 +24,25 @@ Features not built
        test-search_scheduler`` with K up to 128 ms. The top-level tests of
        the whole path are listed under Failing tests or Search where they do
        not pass.
-   * - Noise floor over the whole pass
-     - The accumulator forms the noise floor per bin, not over all cells of a
-       pass as the architecture says, because a pass such as 12 bins of
-       128 cells is not a power of two in size and the floor is taken by a
-       shift. A strong signal raises its own bin's floor (about three times
-       with 512-cell windows in the unit test), which lowers the detection
-       margin in narrow assisted windows.
+   * - Search records at the top level
+     - The accumulator forms one noise floor over every cell of a pass and
+       offers a pass's bin results after its last frame, the summing lanes'
+       fine NCO table has an amplitude of 60, and the input bound of an
+       Inverse or Leak frame comes from its rounded products. The scheduler
+       now lets all last-block frames of a pass (up to 32) run ahead of
+       their records. Each of the three changes alters search records, and
+       the search reference model on this branch follows none of them, so
+       every top-level test that compares search records with it fails on
+       bit-exactness until the model follows the accumulator and search
+       datapath documents. ``top_search``, ``top_search_cold3``,
+       ``top_search_wrap``, ``top_false_alarm`` and ``top_fft_busy`` were run
+       in their own builds (``TEST_BUILD=own``) and ``top_search_abort`` in
+       the combined build, and they fail only on that comparison (see Failing
+       tests). ``top_verify_handoff``, ``top_handoff``, ``top_detection``,
+       ``top_dfe_pulses``, ``top_ring_latch`` and the ``top_xcorr`` tests
+       compare search records too and have not been run with these changes.
+       The combined build of the top-level tests was built with them, and
+       ``top_search`` gave the same result in it and ``top_acq`` passed.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -293,6 +305,28 @@ Failing tests
 
    * - Test
      - Failure and reason
+   * - ``top_search``, ``top_search_cold3``, ``top_search_wrap``
+     - Every search record differs from the reference model, which does not
+       follow the pass floor, the NCO amplitude of 60 or the product bound
+       yet (see Search records at the top level). The block's best bin and
+       cell equal the float search in all three: 1,375 Hz and cell 601,
+       1,250 Hz and cell 601, 19,000 Hz and cell 0. The region is released
+       after each command.
+   * - ``top_search_abort``
+     - Every abort releases the region within the bound (search 1,110,
+       check 759, verification 1,068, capture-out 114 clocks), but the
+       records differ from the reference model for the same reason as
+       ``top_search``.
+   * - ``top_fft_busy``
+     - The smoke run measures the FFT busy in 98.53% of the clocks of its
+       command (98.61% before the product stage), but its 52 records differ
+       from the reference model for the same reason as ``top_search``.
+   * - ``top_false_alarm``
+     - 18 of 96 bins alarm, inside the window of 10 to 32 (about
+       1.0 x 10\ :sup:`-4` per cell), but all 102 records differ from the
+       reference model for the same reason as ``top_search``. Before the pass
+       floor, the amplitude change and the product stage the block alarmed
+       in 26 bins, like the model.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. Every channel now pulls in with
@@ -590,14 +624,51 @@ Search
      - ``top_verify_handoff`` checks the refined Doppler and code phase on a
        small cold search. The cold search of 32 PRNs with seconds between
        capture and handoff is not run.
-   * - Accumulator precision
-     - For inverse frames the FFT input bound comes from the stored maxima
-       of the operands and sits about 6 bits above the actual products, so
-       noise leaves the inverse FFT at about 4 LSB and cell powers come in
-       steps of 4. The sum memories hold 16-bit components instead of the
-       architecture's 22 bits and saturate at ±32,767. Bin results leave as
-       each bin's last frame passes, so the scheduler must take each within
-       about 4,096 clocks.
+   * - Inverse frame products
+     - The FFT input bound of an Inverse or Leak frame now comes from the
+       rounded products of the frame, which the product stage forms one
+       frame ahead of the feed into a product store of four 1024x32 macros
+       (0.56 mm2 by the macros' LEF size). In the ``search_datapath`` unit
+       test the frames enter the FFT with mag_bits 11 or 12, where the bound
+       from the stored maxima gave 13 with the data a few bits lower. An
+       Inverse or Leak frame reaches the FFT 2,060 clocks later than before
+       when it waits for a Forward or Replica to finish, as the first Inverse
+       after a Forward and a Leak after its Replica do (unit test: FFT busy
+       97.8% against 99.9% on the benchmark-shaped sequence, the leakage
+       sequence 16,384 of 29,036 clocks busy against 22,856). The scheduler
+       testbench's datapath stub still has the old inverse latency, so its
+       FFT-busy figures do not include this cost. At the top level the cell
+       powers of ``top_search`` no longer come in steps of 16, and
+       ``top_false_alarm`` alarms in 18 of 96 bins, where it alarmed in 26
+       before the pass floor, the amplitude change and the product stage.
+       The sum memories hold 16-bit components instead of the architecture's
+       22 bits. The fine NCO amplitude of 60 keeps a sum of 128 blocks within
+       32,256, so they never saturate.
+   * - Review of the product stage
+     - The product store and the one frame of look-ahead add a RAM to the
+       architecture's table and change the frame latency. They have not
+       had a review of the kind recorded in the design review.
+   * - Ranking of nearly equal bins
+     - In ``top_search`` the float search finds the 1,375 Hz and 1,625 Hz
+       bins of one pass within 10.7% of each other in peak power. With the
+       inverse-frame bound from the stored maxima the correlation peak of a block left
+       the inverse FFT at about 8 LSB, cell powers came in steps of 16, and
+       the block ranked 1,625 Hz first (3,200 against 2,976), so its best
+       bin differed from the float search once the pass floor gave both bins
+       the same floor. Bin order, slot numbering, the record assembly and the
+       NCO amplitude were ruled out: the records came in slot order with
+       the Doppler of their slots, and a float computation with the 6-bit NCO
+       table of amplitude 60 or 63 keeps the float ratio (1.100 and 1.103).
+       With the product bound the block gives 3,412 against 3,073 (ratio
+       1.110). Bins whose float powers differ by less than the remaining
+       fixed-point error, a few percent, can still be ranked differently
+       from a float search.
+   * - Accumulator result store in flops
+     - The results of a pass wait in a store of 32 entries of 146 bits
+       (4,672 bits) in flops, above the 4,096 bits up to which the
+       architecture keeps arrays in flops, because the RAM wrapper has no
+       macro of that shape. The consumer must take every result of a pass
+       before the next pass's first last-block frame ends.
    * - Resampler three-sample intervals
      - Eight of the 2,048 output intervals of each millisecond sum three DFE
        samples instead of four and get no gain correction.
@@ -644,6 +715,11 @@ Host interface
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's
        response. The interconnect should be reset with the block.
+   * - Mutant M37 survives
+     - Mutant M37 of the fifth draw (the AXI write arbiter leaves reset with
+       ``locked_q`` set, locked to writer 0) survives ``host_if``: no case
+       has a writer other than writer 0 ask first after a reset. ``make
+       mutants`` reports it as survived until such a case is added.
    * - Ring rate measured over short runs
      - ``top_ring_rate`` measures the dump and result rings over 4 records
        (the FIFO depth), at the memory model's default worst latency of
@@ -751,10 +827,16 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
      - Acquire request to grant, same clock
    * - ``bul_fft``
      - +0.49 ns
-     - Twiddle multiply, split into two 16x8 halves
+     - Twiddle multiply, split into two 16x8 halves. 123,801 cells and
+       2.32 mm2, the same figures in a run on this branch.
    * - ``bul_nca``
-     - +2.10 ns
-     - Forward and add
+     - +1.59 ns
+     - Input sample to the window offset and the kept flag of the pairing
+       register. 44,148 cells and 1.06 mm2 with the two bank macros,
+       including the pass result store of 4,672 bits in flops and the
+       reciprocal multiply of the floor, which is split into six 16 x 16
+       slice products and two adds. The same figures in a run on this
+       branch.
    * - ``bul_loop_processor``
      - -0.32 ns, buffered +1.35 ns
      - Before buffering, the worst paths (total -15.7 ns) run from one copy
@@ -839,8 +921,13 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
        before then, because synthesis merges flip-flops with the same input
        (seen on a two-flop example with the flow's Yosys).
    * - ``bul_search_datapath``
-     - +0.76 ns
-     - Partial products of the frame feed multiply
+     - +0.82 ns
+     - ``op_i`` (the kind) to ``op_ready_o``, port to port against the unit
+       port budgets. 90,854 cells and 3.94 mm2 with the macros, against
+       86,426 cells and 3.28 mm2 before the product stage, whose four
+       product store macros take 0.56 mm2. The product multiply, moved from
+       the feed into the product stage as 16 x 8 halves, first gave -0.185 ns
+       and now uses 4-bit slices over two adds.
    * - ``bul_host_if``
      - -4.06 ns, buffered -4.21 ns
      - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells

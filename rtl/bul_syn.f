@@ -18,9 +18,12 @@ rtl/acq/bul_fft_stage.sv
 rtl/acq/bul_fft_twiddle.sv
 rtl/acq/bul_fft_twiddle_rom.sv
 rtl/acq/bul_nca.sv
+rtl/acq/bul_nca_reciprocal.sv
 rtl/acq/bul_nca_bin_result.sv
 rtl/acq/bul_search_datapath.sv
 rtl/acq/bul_search_fft_sink.sv
+rtl/acq/bul_search_product_stage.sv
+rtl/acq/bul_search_frame_queue.sv
 rtl/acq/bul_search_frame_feed.sv
 rtl/acq/bul_search_power.sv
 rtl/acq/bul_search_replica.sv

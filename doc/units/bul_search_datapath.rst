@@ -155,7 +155,8 @@ engine queue while a Forward that reads its sum bank is queued or feeding, and
 while the other summing unit works on the same sum bank. Refilling a spectrum
 or code bank is safe once the Inverse operations that read it have been issued,
 because the FFT output of the refilling frame is written after every earlier
-frame has been fed.
+frame has been fed, and the products of an earlier frame are formed before it
+is fed.
 
 Summing
 =======
@@ -182,10 +183,10 @@ is φ(n) = (n · f) mod 2\ :sup:`32`, so the phase is 0 at the first sample and
 advances by f for every stream sample, including dropped samples. The table
 index is p = φ(n) >> 26, the top six bits. The table gives
 
-   c(p) = round(63 · cos(2πp/64)),   s(p) = round(63 · sin(2πp/64))
+   c(p) = round(60 · cos(2πp/64)),   s(p) = round(60 · sin(2πp/64))
 
-rounded to nearest (no entry is within 0.03 of a tie). For p = 0 to 16,
-c(p) is 63, 63, 62, 60, 58, 56, 52, 49, 45, 40, 35, 30, 24, 18, 12, 6, 0,
+rounded to nearest (no entry is within 0.06 of a tie). For p = 0 to 16,
+c(p) is 60, 60, 59, 57, 55, 53, 50, 46, 42, 38, 33, 28, 23, 17, 12, 6, 0,
 and the rest follows from the symmetry of cos and sin. The mixed sample is
 x · (c - js):
 
@@ -193,19 +194,59 @@ x · (c - js):
 
    y\ :sub:`im` = x\ :sub:`q` · c(p) - x\ :sub:`i` · s(p)
 
-Both components lie in -270 to 270. A received carrier exp(+j2πf\ :sub:`d`\ t)
+Both components lie in -252 to 252 (3 · (42 + 42) at p = 8). The amplitude of
+60 is chosen so that a sum of the longest span, 128 blocks, stays within
+128 · 252 = 32,256 and never reaches the saturation of the sum memory, also
+when every sample is at full scale and in phase with the NCO. A received carrier exp(+j2πf\ :sub:`d`\ t)
 is removed when f = f\ :sub:`d` · 2\ :sup:`32` / 2.048 MHz.
 
 Data-bit wipe-off
 -----------------
 
-The first bit edge is at E = 2,048 x bit_edge_ms + bit_edge_sample samples
-after the first sample of the span. Sample n belongs to bit period
+Three fields of a Sum remove the navigation data from the stream before it is
+summed. They count stream samples from the first sample of the span, dropped
+samples included, and are the same for both lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - bit_edge_ms, bit_edge_sample
+     - the first bit edge, at stream sample E = 2,048 x bit_edge_ms +
+       bit_edge_sample (bit_edge_ms 0 to 31, bit_edge_sample 0 to 2,047, so
+       the edge can fall on any sample of a ms). Sample E is the first
+       sample after the edge.
+   * - data_signs
+     - bit p negates bit period p. Period 0 runs from the first sample of the
+       span up to the edge, and period p >= 1 covers the 40,960 samples
+       (20 ms) that follow the edge by 40,960 (p - 1) samples.
+
+Stream sample n therefore belongs to bit period
 
    b(n) = 0 for n < E, otherwise min(7, 1 + floor((n - E) / 40,960))
 
-and when data_signs[b(n)] is 1 both components of y are negated. With E = 0
-period 0 is empty and data_signs[0] is unused.
+and when data_signs[b(n)] is 1 both components of its mixed value y are
+negated before it is added. The sign changes exactly between samples E - 1 and
+E, and every 40,960 samples after that. With E = 0 period 0 is empty and
+data_signs[0] is unused, and with all three fields 0 nothing is negated. For
+the fields to follow real data bits, E must be below 40,960, which the
+scheduler keeps to. Eight periods cover the longest span of 128 ms from any
+first edge, and period 7 runs on to the end of the span. The edge is placed
+on stream samples and does not follow the code-Doppler slip, which moves a
+received bit edge by at most 1.7 samples over 128 ms at 10 kHz, a negligible
+loss. The scheduler derives the fields from the data bits that the host
+supplies (*Bulrush-GPS interface specification*, Data bits for
+high-sensitivity search).
+
+The search_datapath test of make test checks the sum memories against its
+model for edges on the second and the last sample of a ms, on a ms boundary
+and at 19 ms + 2,047, and that an edge one sample early leaves a cell out of
+phase. With every sample at full scale and in phase with the NCO, the largest
+component of a sum is exactly 252 K at K = 20 without data bits and at
+K = 128 with a data sign change every 20 ms, below the saturation of the sum
+memory.
 
 Code-Doppler slip
 -----------------
@@ -237,7 +278,9 @@ below 1,023 (possible only with K = 1 and a positive drift), the words up to
 
 A word of block 0 is written with its contributions. A word of a later block
 is written with old value plus contribution for each of its four components,
-saturated to -32,767 to 32,767. The sum block of a lane is the memory content
+saturated to -32,767 to 32,767. A span lies inside one region of the 128 ms
+buffer, so K is at most 128 and the saturation is never reached (see Fine NCO
+and mixing). It is kept as a guard. The sum block of a lane is the memory content
 after the Sum, cell c = 0 to 2,047, as 16-bit complex values.
 
 For each lane the unit tracks M, the largest component magnitude of every
@@ -281,18 +324,27 @@ Inverse frame
 -------------
 
 Input sample n (n = 0 to 2,047) of an Inverse frame with rotation k =
-rotate_bins is the exact complex product
+rotate_bins is formed from the exact complex product
 
    P(n) = S((n - k) mod 2,048) · C(n)
 
-with 32-bit signed components. Let q = m\ :sub:`S` + m\ :sub:`C` + 1, which
-bounds the bit count of any product component, and h = max(0, q - 13). Each
+with 33-bit signed components. Let q = m\ :sub:`S` + m\ :sub:`C` + 1, which
+bounds the bit count of any product component, and h = max(0, q - 14). Each
 component v of P(n) is rounded to v for h = 0 and to floor((v + 2\ :sup:`h-1`)
-/ 2\ :sup:`h`) for h >= 1 (round half up), then limited to -32,767 to 32,767
-(never active, because the bound keeps it within 8,192). The frame tag is
-mag_bits = min(q, 13) and exponent = e\ :sub:`S` + e\ :sub:`C` + h. mag_bits is
-this bound, computed from the stored maxima before the frame starts, and can
-exceed the bit count of the actual largest product by a few bits.
+/ 2\ :sup:`h`) for h >= 1 (round half up). The rounded component lies in
+-16,384 to 16,384 and is the input sample as it enters the FFT. Let M\
+:sub:`P` be the largest rounded component magnitude of the whole frame. The
+frame tag is mag_bits = b(M\ :sub:`P`) and exponent = e\ :sub:`S` + e\ :sub:`C`
++ h.
+
+The FFT normalizes a frame from mag_bits, so the bound is taken from the
+products themselves and not from the product of the stored maxima, which lies
+a few bits higher whenever the largest components of S and C do not meet in
+one product. The FFT then scales an inverse frame from its actual largest
+input, as it does a forward frame, and noise and correlation peaks leave it
+several bits above its rounding. Because mag_bits must be known before the
+first sample enters the FFT, the products of a frame are formed one frame
+ahead of its feed (see Product stage).
 
 With the FFT's sign convention a rotation by k multiplies the summed signal by
 exp(+j2πkn/2,048), that is +k kHz. A received Doppler f\ :sub:`d` therefore
@@ -302,6 +354,37 @@ peaks in the frame whose
 
 where f\ :sub:`fine` = fine_freq x 2.048 MHz / 2\ :sup:`32` of the lane that
 made the block.
+
+Product stage
+-------------
+
+The product stage takes the frame operations in queue order. It passes every
+kind other than Inverse and Leak on to the feed at once. For an Inverse or
+Leak it reads S and C at one sample per clock, forms and rounds the products
+as above, writes them to the product store and finds M\ :sub:`P`, which takes
+2,059 clocks from its start. The feed reads the frame back from the product
+store once M\ :sub:`P` is known. The product store has two banks, and Inverse
+and Leak frames use them in turn. The stage starts a frame when it has
+finished the previous one and the bank is free, that is, when the frame two
+Inverse or Leak frames earlier, which used the same bank, has been read by the
+feed past its first 1,024 samples. The stage writes a bank in index order
+several clocks behind its reads, so it never meets the feed on a macro.
+Queued frames therefore still reach the FFT back to back.
+
+The one frame of look-ahead costs the following, against taking the bound from
+the stored maxima:
+
+* The product store, four bul_sram_1p macros of 1024x32 (0.140 mm\ :sup:`2`
+  each by the macro's LEF size, 0.56 mm\ :sup:`2` in all). Forming the bound by
+  a second read of the spectrum and code stores ahead of the feed would need a
+  second copy of both stores (eight macros) and a second product datapath,
+  because their single-port macros are already read at one sample per clock.
+* 2,060 more clocks from the acceptance of an Inverse or Leak frame at the
+  head of an idle frame engine to its first FFT input sample. A frame that
+  waits in the queue behind others loses nothing, because its products are
+  formed while the earlier frames are fed. The FFT idles for about one frame
+  only when the first Inverse frame after a Forward, or the Leak frame after
+  its Replica, has to wait for that Forward or Replica to finish.
 
 Replica and leakage frames
 --------------------------
@@ -355,8 +438,8 @@ is computed as
 
 so every frame leaves on the common scale of 2\ :sup:`-42` times the squared
 output value. By calculation, noise-only input whose components have a mean
-square of 5 gives an expected cell power of about 78 K per block on this
-scale (2 x 5 x 63\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
+square of 5 gives an expected cell power of about 70 K per block on this
+scale (2 x 5 x 60\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
 
 .. list-table::
    :header-rows: 1
@@ -396,8 +479,11 @@ Timing
 
    * - event
      - clocks
-   * - frame operation accepted in clock t with the frame engine idle
+   * - Code, Forward or Replica accepted in clock t with the frame engine
+       idle
      - first FFT input sample in clock t + 10
+   * - Inverse or Leak accepted in clock t with the frame engine idle
+     - first FFT input sample in clock t + 2,070
    * - frame spacing at the FFT input with operations queued
      - 2,048, no gap
    * - FFT output sample to its power sample on nca_sample_o
@@ -411,7 +497,7 @@ Timing
 
 Every frame source goes through the same eight-stage pipeline from the sample
 counter to the FFT input register, so frames of any kind follow each other
-without a gap. The summing unit requests 2,048 samples per request, so a Sum
+without a gap. Inverse and Leak frames enter it from the product store. The summing unit requests 2,048 samples per request, so a Sum
 reads at one sample per clock unless the buffer stalls or the word queue of the
 unit is full. When several operations complete in the same clock, their done
 pulses leave one per clock (Sum of port 0, Sum of port 1, Code, Forward or
@@ -424,8 +510,10 @@ The search_datapath test of make test feeds a sequence shaped like the
 benchmark search: Sums of 4 ms alternating between the two read ports and the
 two sum banks, and for every pair of fine frequencies two Forward frames and
 six Inverse frames, with the next Forward issued before the inverse frames of
-the current one. The FFT input was busy in 98,304 of the 98,393 clocks from the
-first to the last frame (99.9 %). The requirement for the whole benchmark
+the current one. The FFT input was busy in 98,304 of the 100,477 clocks from
+the first to the last frame (97.8 %). About 2,060 of the idle clocks are the
+wait of the first Inverse frame, which the sequence issues only when the first
+Forward is done, for its products. The requirement for the whole benchmark
 command is 90 %, which also depends on the scheduler.
 
 Memories
@@ -449,6 +537,9 @@ Memories
    * - code store
      - 4 x bul_sram_1p 1024x32
      - as the spectrum store
+   * - product store
+     - 4 x bul_sram_1p 1024x32
+     - as the spectrum store, one bank per Inverse or Leak frame in turn
 
 Every macro output is registered before any logic. A summing unit reads a
 word, adds the contributions to the registered read data two clocks later, and
@@ -460,8 +551,8 @@ more words. Block-0 words are written without a read.
 Abort
 =====
 
-When abort_i is high for one clock the unit drops every queued operation and
-issues no further read request. A read request that is presented when the abort
+When abort_i is high for one clock the unit drops every queued operation,
+stops forming products and issues no further read request. A read request that is presented when the abort
 comes stays presented until the buffer takes it, as the handshake requires, and
 its samples are discarded like those of the other accepted requests. Each summing unit keeps read_ready_o high
 until the last sample of every request already accepted has arrived and

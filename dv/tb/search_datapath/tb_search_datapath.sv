@@ -8,7 +8,7 @@ module tb_search_datapath;
   localparam int Points = 2048;
   localparam int RegionMs = 24;
   localparam int RegionSamples = RegionMs * Points;
-  localparam int WatchdogCycles = 1_500_000;
+  localparam int WatchdogCycles = 2_000_000;
   localparam real SampleRate = 2.048e6;
   localparam real Pi = 3.141592653589793;
 
@@ -298,7 +298,7 @@ module tb_search_datapath;
         ) != 0;
         if (port_left[p] != 0 && !(port_stall && $urandom_range(0, 15) == 0)) begin
           read_valid[p]  <= 1'b1;
-          read_sample[p] <= region_mem[port_position[p]%RegionSamples];
+          read_sample[p] <= capture_sample(port_position[p]);
           read_last[p]   <= port_left[p] == 1;
         end else begin
           read_valid[p] <= 1'b0;
@@ -352,7 +352,33 @@ module tb_search_datapath;
   endfunction
 
   function automatic int table_value(int p);
-    return int'($floor(63.0 * $cos(2.0 * Pi * real'(p) / 64.0) + 0.5));
+    return int'($floor(60.0 * $cos(2.0 * Pi * real'(p) / 64.0) + 0.5));
+  endfunction
+
+  // Strongest input of the specification: every sample at full scale and in
+  // phase with a 250 Hz NCO, whose phase repeats its quadrant in every block,
+  // so every block adds the largest mixed value to the same cells
+  localparam real FullScaleHz = 250.0;
+  localparam int FullScaleMix = 252;
+  bit full_scale_capture = 0;
+  int full_scale_edge = 0;
+  bit [7:0] full_scale_signs = '0;
+
+  function automatic acq_sample_t capture_sample(int position);
+    acq_sample_t x;
+    int p;
+    int period;
+    bit negative;
+    if (!full_scale_capture) return region_mem[position%RegionSamples];
+    p = (position >> 7) & 63;
+    period = position < full_scale_edge ? 0 : 1 + (position - full_scale_edge) / 40960;
+    if (period > 7) period = 7;
+    negative = full_scale_signs[period];
+    x.i.mag = 1'b1;
+    x.q.mag = 1'b1;
+    x.i.sign = (table_value(p) < 0) ^ negative;
+    x.q.sign = (table_value((p - 16) & 63) < 0) ^ negative;
+    return x;
   endfunction
 
   function automatic int component(acq_component_t c);
@@ -387,7 +413,7 @@ module tb_search_datapath;
       model_sum_max[l][o.sum_bank] = 0;
     end
     for (int n = 0; n < total; n++) begin
-      acq_sample_t x = region_mem[(int'(o.start_offset)+n)%RegionSamples];
+      acq_sample_t x = capture_sample(int'(o.start_offset) + n);
       int target;
       int period;
       bit dropped = 0;
@@ -526,6 +552,7 @@ module tb_search_datapath;
 
   int expected_leak[$];
   int leak_checked = 0;
+  int product_bits_seen[16];
 
   function automatic void model_inverse_op(dp_op_t o);
     int in_re[Points];
@@ -533,11 +560,12 @@ module tb_search_datapath;
     int out_re[Points];
     int out_im[Points];
     int q = model_spectrum_bits[o.spectrum_bank] + model_code_bits[o.code_bank] + 1;
-    int h = q > 13 ? q - 13 : 0;
-    int m = q > 13 ? 13 : q;
+    int h = q > 14 ? q - 14 : 0;
+    int largest = 0;
+    int m;
     int e_in = model_spectrum_exponent[o.spectrum_bank] + model_code_exponent[o.code_bank] + h;
-    int e = e_in + m - 3;
-    int r = (o.kind == DpOpLeak) ? 22 - 2 * e : 42 - 2 * e;
+    int e;
+    int r;
     fft_tag_t t;
     block_t s = model_spectrum[o.spectrum_bank];
     block_t c = model_code[o.code_bank];
@@ -547,7 +575,17 @@ module tb_search_datapath;
       longint pim = longint'(s.re[j]) * c.im[n] + longint'(s.im[j]) * c.re[n];
       in_re[n] = int'(round_half_up(pre, h));
       in_im[n] = int'(round_half_up(pim, h));
+      if (abs_int(in_re[n]) > largest) largest = abs_int(in_re[n]);
+      if (abs_int(in_im[n]) > largest) largest = abs_int(in_im[n]);
     end
+    if (largest > 16384) begin
+      $display("TEST FAILED: model product %0d beyond the stored bound", largest);
+      errors++;
+    end
+    m = bit_count(largest);
+    e = e_in + m - 3;
+    r = (o.kind == DpOpLeak) ? 22 - 2 * e : 42 - 2 * e;
+    product_bits_seen[m]++;
     t = '0;
     t.inverse = 1'b1;
     t.mag_bits = 4'(m);
@@ -688,6 +726,10 @@ module tb_search_datapath;
   end
 
   task automatic check_pass_results();
+    longint total = 0;
+    longint floor_value;
+    for (int b = 0; b < PassBins; b++) total += pass_sum[b];
+    floor_value = total / longint'(PassBins << PassLog2);
     if (pass_results.size() != PassBins || pass_done_seen != 1) begin
       $display("TEST FAILED: %0d bin results and %0d pass_done pulses from the accumulator",
                pass_results.size(), pass_done_seen);
@@ -697,7 +739,6 @@ module tb_search_datapath;
     foreach (pass_results[k]) begin
       nca_bin_result_t r = pass_results[k];
       int b = int'(r.bin_slot);
-      longint floor_value = pass_sum[b] >> PassLog2;
       bit ok = r.floor == 32'(floor_value) &&
           r.threshold == 32'((floor_value * PassFactor) >> 8) && !r.saturated;
       for (int i = 0; i < 4; i++) ok &= r.peaks[i] == pass_peaks[b][i];
@@ -730,6 +771,24 @@ module tb_search_datapath;
       sum_held_by_forward++;
     end
   end
+
+  // Clock of the last accepted frame operation and of the next frame start
+  int frame_accept_cycle = 0;
+  int frame_start_cycle = 0;
+  always @(posedge clk) begin
+    if (rst_n && op_valid && op_ready && op.kind != DpOpSum) frame_accept_cycle <= cycle;
+    if (rst_n && fft_in_valid && fft_in_first) frame_start_cycle <= cycle;
+  end
+
+  task automatic check_start_latency(string name, int expected);
+    int latency = frame_start_cycle - frame_accept_cycle;
+    $display("[%0d] %s on an idle frame engine: first FFT input %0d clocks after acceptance",
+             cycle, name, latency);
+    if (latency != expected) begin
+      $display("TEST FAILED: %s start latency %0d, expected %0d", name, latency, expected);
+      errors++;
+    end
+  endtask
 
   // No port takes or offers a transfer in reset
   int reset_checks = 0;
@@ -818,6 +877,36 @@ module tb_search_datapath;
       if (guard > 500000) begin
         $display("TEST FAILED: Sum done on bank %0d never came", bank);
         $finish;
+      end
+    end
+  endtask
+
+  task automatic full_scale_sum(int k, int bank, int signs, int edge_ms, int edge_sample,
+                                bit aligned = 1);
+    int done_before = sum_done_bank[bank];
+    $display("[%0d] full-scale Sum, K = %0d, data signs %b, first edge at %0d ms + %0d", cycle, k,
+             signs[7:0], edge_ms, edge_sample);
+    issue(sum_op(0, 0, k, bank, FullScaleHz, FullScaleHz, 0.0, signs, edge_ms, edge_sample));
+    wait_sum_bank(bank, done_before + 1);
+    check_sum_bank(bank);
+    for (int l = 0; l < 2; l++) begin
+      int out_of_phase = 0;
+      // Count the cells whose real part is not K times the in-phase value
+      for (int c = 0; c < Points; c++) begin
+        int p = (c >> 7) & 63;
+        int in_phase = 3 * (abs_int(table_value(p)) + abs_int(table_value((p - 16) & 63)));
+        if (model_sum[l][bank].re[c] != k * in_phase) out_of_phase++;
+      end
+      $display("[%0d]   lane %0d largest component %0d, unsaturated bound %0d, %0d cells out of phase",
+               cycle, l, model_sum_max[l][bank], FullScaleMix * k, out_of_phase);
+      if (aligned && (model_sum_max[l][bank] != FullScaleMix * k || out_of_phase != 0)) begin
+        $display("TEST FAILED: full-scale sum of lane %0d is %0d, not %0d, or not in phase", l,
+                 model_sum_max[l][bank], FullScaleMix * k);
+        errors++;
+      end
+      if (!aligned && out_of_phase == 0) begin
+        $display("TEST FAILED: an edge one sample early leaves lane %0d in phase", l);
+        errors++;
       end
     end
   endtask
@@ -1009,6 +1098,8 @@ module tb_search_datapath;
     $display("[%0d] %0d power samples and %0d frame tags match the model", cycle, nca_checked,
              tags_checked);
     pass_collect = 0;
+    repeat (2) @(posedge clk);
+    while (!nca_idle) @(posedge clk);
     check_pass_results();
     if (pass_results.size() == PassBins && (pass_results[1].peaks[0].code_cell < 11'd800 ||
                                             pass_results[1].peaks[0].code_cell > 11'd802)) begin
@@ -1076,11 +1167,56 @@ module tb_search_datapath;
     issue(frame_op(DpOpInverse, 0, 0, 0, 0, -2, 5, 7));
     wait_all_done();
 
-    // Saturate the sums and the power with a long span of a noiseless signal
-    $display("[%0d] saturation: noiseless signal, K = 174 ms", cycle);
+    // Abort while an Inverse is fed, before the end of its first product macro,
+    // and the next one has its products formed
+    $display("[%0d] abort during an Inverse feed", cycle);
+    check_nca = 0;
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, -1, 5, 7));
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 0, 5, 7));
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 1, 5, 7));
+    while (!(u_dut.u_feed.feeding_q && u_dut.u_feed.kind_q == DpOpInverse &&
+             u_dut.u_feed.index_q == 11'd500)) begin
+      @(posedge clk);
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    begin
+      int waited;
+      waited = 0;
+      while (!idle) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 8192) begin
+          $display("TEST FAILED: idle_o not high within 8,192 clocks of abort");
+          errors++;
+          break;
+        end
+      end
+      $display("[%0d] idle %0d clocks after abort", cycle, waited);
+    end
+    expected_nca.delete();
+    expected_tag.delete();
+    repeat (5000) @(posedge clk);
+    for (int k = 0; k < 8; k++) issued_count[k] = done_count[k];
+    check_nca = 1;
+    issue(frame_op(DpOpCode, 0, 0, 0, 0, 0, 0, 0));
+    issue(sum_op(1, Points, 2, 1, 300.0, 425.0, -1.7 / 4096.0, 0, 0, 0));
+    wait_done(DpOpSum, issued_count[DpOpSum]);
+    check_sum_bank(1);
+    issue(frame_op(DpOpForward, 0, 1, 0, 0, 0, 0, 0));
+    wait_done(DpOpForward, issued_count[DpOpForward]);
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, -2, 5, 7));
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 2, 6, 7));
+    wait_all_done();
+
+    // Saturate the sums and the power with a noiseless signal over a span
+    // longer than the buffer, which the testbench region repeats. K = 183 is
+    // the first K whose sum of 180 per block passes 32,767.
+    $display("[%0d] saturation: noiseless signal, K = 183 ms", cycle);
     make_clean_capture();
     port_stall = 0;
-    issue(sum_op(0, 0, 174, 0, 0.0, 1000.0, 0.0, 0, 0, 0));
+    issue(sum_op(0, 0, 183, 0, 0.0, 1000.0, 0.0, 0, 0, 0));
     wait_sum_bank(0, sum_done_bank[0] + 1);
     check_sum_bank(0);
     if (model_sum_max[0][0] != 32767) begin
@@ -1153,8 +1289,40 @@ module tb_search_datapath;
     check_sum_bank(1);
     issue(frame_op(DpOpForward, 1, 1, 1, 0, 0, 0, 0));
     wait_done(DpOpForward, 1);
+    check_start_latency("Forward", 10);
     issue(frame_op(DpOpInverse, 0, 0, 1, 0, 3, 2, 2047));
     wait_all_done();
+    check_start_latency("Inverse", 2070);
+    // Full-scale sums at K = 20 without data bits and at K = 128 with data
+    // bits wiped off, neither of which may saturate
+    full_scale_capture = 1;
+    check_nca = 0;
+    full_scale_edge = 0;
+    full_scale_signs = '0;
+    full_scale_sum(20, 0, 0, 0, 0);
+    full_scale_edge = 3 * Points + 517;
+    full_scale_signs = 8'b1011_0110;
+    full_scale_sum(128, 1, 8'b1011_0110, 3, 517);
+
+    // Sign changes on the second and last sample of a ms and on a ms boundary,
+    // then an edge one sample early, which must lose the full-scale sum
+    full_scale_edge = 1;
+    full_scale_signs = 8'b0000_0001;
+    full_scale_sum(1, 0, 8'b0000_0001, 0, 1);
+    full_scale_edge = 2047;
+    full_scale_signs = 8'b0000_0010;
+    full_scale_sum(3, 1, 8'b0000_0010, 0, 2047);
+    full_scale_edge = 2 * Points;
+    full_scale_signs = 8'b0000_0101;
+    full_scale_sum(3, 0, 8'b0000_0101, 2, 0);
+    full_scale_edge = 19 * Points + 2047;
+    full_scale_signs = 8'b0000_0010;
+    full_scale_sum(20, 1, 8'b0000_0010, 19, 2047);
+    full_scale_edge = 2 * Points;
+    full_scale_signs = 8'b0000_0010;
+    full_scale_sum(3, 0, 8'b0000_0010, 1, 2047, 0);
+    full_scale_capture = 0;
+
     repeat (10) @(posedge clk);
     if (!idle) begin
       $display("TEST FAILED: not idle at the end");
@@ -1163,6 +1331,12 @@ module tb_search_datapath;
 
     $display("[%0d] %0d power samples and %0d frame tags checked", cycle, nca_checked,
              tags_checked);
+    for (int b = 0; b < 16; b++) begin
+      if (product_bits_seen[b] != 0) begin
+        $display("[%0d] %0d inverse or leakage frames entered the FFT with mag_bits %0d", cycle,
+                 product_bits_seen[b], b);
+      end
+    end
     $display("[%0d] both summing units busy for %0d clocks, a Sum held by a Forward for %0d",
              cycle, both_units_busy, sum_held_by_forward);
     if (both_units_busy == 0 || sum_held_by_forward == 0) begin
