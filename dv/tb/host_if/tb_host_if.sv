@@ -2040,16 +2040,16 @@ module tb_host_if;
     held = m_dactive[7];
     databit_port_read(7);
     @(negedge clk);
-    databit_read <= 1'b1;
-    databit_prn  <= PrnW'(7);
-    search_take  <= 1'b1;
+    databit_read  <= 1'b1;
+    databit_prn   <= PrnW'(7);
+    search_take   <= 1'b1;
     search_active <= 1'b1;
     @(negedge clk);
     databit_read <= 1'b0;
     search_take  <= 1'b0;
     wait_cycles(2);
-    expect_eq("read in the take clock sees the new entry",
-              databit_entry == databit_from_words(m_dshadow[7]), 1);
+    expect_eq("read in the take clock sees the new entry", databit_entry == databit_from_words(
+              m_dshadow[7]), 1);
     expect_eq("entry changed at the take", databit_from_words(held) != databit_entry, 1);
     for (int p = 0; p < NumPrns; p++) begin
       for (int w = 0; w < 3; w++) axil_read(16'h1C00 + 16'(16 * p + 4 * w), d);
@@ -2076,7 +2076,8 @@ module tb_host_if;
     databit_port_read(3);
     wait_cycles(2);
     expect_eq("entry unchanged during the command", databit_entry == databit_from_words(held), 1);
-    read_expect(16'h1C04 + 16'(16 * 3), held[1], "active data-bit word unchanged during the command");
+    read_expect(16'h1C04 + 16'(16 * 3), held[1],
+                "active data-bit word unchanged during the command");
 
     // A commit in the clock of the next take stays pending
     write_databit_entry(9);
@@ -2486,8 +2487,8 @@ module tb_host_if;
       for (int k = 0; k < 4; k++) begin
         want = above[k];
         if (opcode[k] == 8'h03 && high[k] != 0) want[55:48] = 8'hFF;
-        take_command(want, $sformatf("capture-out address high word %h, opcode %h", high[k],
-                                     opcode[k]));
+        take_command(want, $sformatf(
+                     "capture-out address high word %h, opcode %h", high[k], opcode[k]));
       end
       read_expect(16'h414, 32'd15, "command CONSUMER after the address checks");
     end
@@ -2652,6 +2653,13 @@ module tb_host_if;
     wait_cycles(100);
     expect_eq("stale responses drained", u_mem.b_queue.size(), 0);
     u_mem.max_latency = 12;
+    // Let a writer other than the first go first after reset, with the result ring idle
+    ring_setup(3, 32'h3100_0000, 3);
+    r = random_record(8'h03, 400);
+    offer_dump(r);
+    wait_reg(16'h4D0, 32'd1, "dump ring as the first writer after reset");
+    expect_eq("dump record as the first write after reset", mem_record(32'h3100_0000) == with_seq(
+              r, 0), 1);
     // The manager works after reset
     ring_setup(1, 32'h1100_0000, 4);
     r = random_record(8'h01, 500);
