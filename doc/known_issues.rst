@@ -16,16 +16,39 @@ Features not built
    * - Feature
      - State and reason
    * - High-sensitivity search
-     - Not built. Every sum carries zero data signs, so data-bit wipe-off
-       and K beyond 20 ms with host data bits are not available, and the
-       host has no way to supply data bits.
-   * - Noise floor over the whole pass
-     - The accumulator forms the noise floor per bin, not over all cells of a
-       pass as the architecture says, because a pass such as 12 bins of
-       128 cells is not a power of two in size and the floor is taken by a
-       shift. A strong signal raises its own bin's floor (about three times
-       with 512-cell windows in the unit test), which lowers the detection
-       margin in narrow assisted windows.
+     - The search datapath applies the data signs of a Sum with the first
+       edge at any sample, and its sums of up to 128 blocks never saturate.
+       The host's data-bit table and the scheduler's use of it, as the
+       interface specification gives them under Data bits for
+       high-sensitivity search, are not built, so every Sum still carries
+       zero data signs and K beyond 20 ms gives no gain. Remaining host work:
+       the shadow table at 0x1800 and the active table at 0x1C00 as part of
+       the search bank and its commit, their entries in the register map and
+       ``bul_regs.h``, and a port that gives the scheduler the active table.
+       Remaining scheduler work: D, the first edge and the eight signs of
+       every Sum from the entry and the span's time tag, the coverage check
+       with its status 8 record, and K up to 128 in the search and
+       verification phases.
+   * - Pass floor and NCO amplitude at the top level
+     - The accumulator now forms one noise floor over every cell of a pass
+       and offers a pass's bin results only after its last frame, and the
+       summing lanes' fine NCO table now has an amplitude of 60. The
+       scheduler still lets at most three last-block frames run ahead of
+       their records, so a pass of more than three bins stops with its
+       remaining last-block frames never issued. The search reference model
+       still expects a floor per bin, which differs from the pass floor in
+       every pass of more than one bin, and a fine NCO table of amplitude 63,
+       which changes every search record. The search reference model now
+       follows both documents (one floor over the pass, the exact quotient
+       of the pass sum by its number of cells, and the table of amplitude
+       60), but no top-level test has run with it. Top-level search tests
+       with a pass of more than three bins, which includes every
+       verification pass with ``verify_steps`` of 2 or more, are expected to
+       stop until the scheduler allows all last-block frames of a pass (up
+       to 32) in flight. By that reasoning this holds for ``top_xcorr`` and
+       its variants, ``top_ring_latch``, ``top_search_wrap``,
+       ``top_verify_handoff``, ``top_fft_busy``, ``top_search_abort`` and
+       ``top_detection``, which have not been run on this state.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -115,6 +138,20 @@ Failing tests
        drops on ``dump_record_dropped_o``. Whether the loop processor's record
        path no longer keeps up or a drop is reported for a record that was
        also delivered has not been analysed.
+   * - ``top_search``
+     - The assisted search's passes have more than three bins. The
+       accumulator holds every bin result until the pass's last frame, but
+       the scheduler issues at most three last-block frames ahead of their
+       records, so the pass never ends, no search record is written and the
+       region stays owned (see Pass floor and NCO amplitude at the top
+       level).
+   * - ``top_search_cold3``
+     - Every record differed from the reference model in its floor and peak
+       powers (bin 0 at -2,750 Hz: floor 248 seen, 278 expected), because the
+       model used a fine NCO table of amplitude 63 where the search datapath
+       document gives 60. The block and the model found the same best bin and
+       cell (1,250 Hz, cell 601). The model now uses the table of amplitude
+       60 and the pass floor, and the test has not been run with it.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. The test
        passed on the tracking work alone, before the front-end, host and
@@ -329,10 +366,23 @@ Search
      - For inverse frames the FFT input bound comes from the stored maxima
        of the operands and sits about 6 bits above the actual products, so
        noise leaves the inverse FFT at about 4 LSB and cell powers come in
-       steps of 4. The sum memories hold 16-bit components instead of the
-       architecture's 22 bits and saturate at ±32,767. Bin results leave as
-       each bin's last frame passes, so the scheduler must take each within
-       about 4,096 clocks.
+       steps of 4. A bound taken from the products as they are formed is not
+       built. The FFT scales a frame at its input from the bound, so the
+       bound must be known before the first product enters, and the products
+       of a frame are only known as they are fed. Taking it from them needs
+       either a product buffer of one frame (2 x 2,048 words of two rounded
+       components, and one more frame of latency for every frame so that the
+       FFT input stays in order) or a second read of the spectrum and code
+       stores ahead of the feed, which their single-port macros cannot give
+       at one sample per clock. The sum memories hold 16-bit components
+       instead of the architecture's 22 bits. The fine NCO amplitude of 60
+       keeps a sum of 128 blocks within 32,256, so they never saturate.
+   * - Accumulator result store in flops
+     - The results of a pass wait in a store of 32 entries of 146 bits
+       (4,672 bits) in flops, above the 4,096 bits up to which the
+       architecture keeps arrays in flops, because the RAM wrapper has no
+       macro of that shape. The consumer must take every result of a pass
+       before the next pass's first last-block frame ends.
    * - Resampler three-sample intervals
      - Eight of the 2,048 output intervals of each millisecond sum three DFE
        samples instead of four and get no gain correction.
@@ -456,8 +506,12 @@ unit port budgets. No placement or routing has been run.
      - +0.49 ns
      - Twiddle multiply, split into two 16x8 halves
    * - ``bul_nca``
-     - +2.10 ns
-     - Forward and add
+     - +1.59 ns
+     - Input sample to the window offset and the kept flag of the pairing
+       register. 44,148 cells and 1.06 mm2 with the two bank macros,
+       including the pass result store of 4,672 bits in flops and the
+       reciprocal multiply of the floor, which is split into six 16 x 16
+       slice products and two adds.
    * - ``bul_loop_processor``
      - +0.11 ns
      - The C/N0 unit's shared multiply into its product register. Reached
@@ -492,8 +546,10 @@ unit port budgets. No placement or routing has been run.
        longer fail. The 98.208 MHz target is not met: the drift products
        need 16 x 16 slices and the PRN selects a registered copy.
    * - ``bul_search_datapath``
-     - +0.76 ns
-     - Partial products of the frame feed multiply
+     - +0.28 ns
+     - Partial products of the frame feed multiply, 86,426 cells and
+       3.28 mm2 with the macros. The path is unchanged since the previous
+       run, which gave +0.76 ns, and only the summing lane's table changed.
    * - ``bul_host_if``
      - -86.5 ns
      - Not met after two attempts, best figure from the second. Before

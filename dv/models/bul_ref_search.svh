@@ -62,70 +62,70 @@ class bul_ref_search;
   static const
   int
   MixCos[64] = '{
-      63,
-      63,
-      62,
       60,
-      58,
-      56,
-      52,
-      49,
-      45,
-      40,
-      35,
-      30,
-      24,
-      18,
+      60,
+      59,
+      57,
+      55,
+      53,
+      50,
+      46,
+      42,
+      38,
+      33,
+      28,
+      23,
+      17,
       12,
       6,
       0,
       -6,
       -12,
-      -18,
-      -24,
-      -30,
-      -35,
-      -40,
-      -45,
-      -49,
-      -52,
-      -56,
-      -58,
+      -17,
+      -23,
+      -28,
+      -33,
+      -38,
+      -42,
+      -46,
+      -50,
+      -53,
+      -55,
+      -57,
+      -59,
       -60,
-      -62,
-      -63,
-      -63,
-      -63,
-      -62,
       -60,
-      -58,
-      -56,
-      -52,
-      -49,
-      -45,
-      -40,
-      -35,
-      -30,
-      -24,
-      -18,
+      -60,
+      -59,
+      -57,
+      -55,
+      -53,
+      -50,
+      -46,
+      -42,
+      -38,
+      -33,
+      -28,
+      -23,
+      -17,
       -12,
       -6,
       0,
       6,
       12,
-      18,
-      24,
-      30,
-      35,
-      40,
-      45,
-      49,
-      52,
-      56,
-      58,
-      60,
-      62,
-      63
+      17,
+      23,
+      28,
+      33,
+      38,
+      42,
+      46,
+      50,
+      53,
+      55,
+      57,
+      59,
+      60
   };
 
   // Region contents from the oldest sample, {I sign, I mag, Q sign, Q mag}
@@ -141,6 +141,7 @@ class bul_ref_search;
   bit nca_saturated[32];
 
   int frames = 0;
+  longint pass_total;  // sum of the final values of every cell of the running pass
   int verbose = 0;  // frames to describe
 
   // Channel latch of the search region, inactive unless a test sets it
@@ -453,7 +454,7 @@ class bul_ref_search;
         end
       end
     end
-    result.floor = 32'(total >>> job.cells_log2);
+    if (last) pass_total += total;
     result.saturated = nca_saturated[slot];
   endfunction
 
@@ -569,6 +570,8 @@ class bul_ref_search;
   function void run_pass(int start_ms, int k_ms, int blocks, bul_job_plan_t job, int fine_count,
                          int coarse_count, bit [31:0] words[$], int dopplers[$][$],
                          int rotations[$], int drift_dopplers[$], ref nca_bin_result_t results[32]);
+    longint floor;
+    pass_total = 0;
     for (int b = 0; b < blocks; b++) begin
       for (int u = 0; u < (fine_count + 1) / 2; u++) begin
         bul_cplx_t lane_a[2048];
@@ -598,6 +601,10 @@ class bul_ref_search;
         end
       end
     end
+
+    // Give every bin of the pass the floor of the whole pass
+    floor = pass_total / (longint'(fine_count * coarse_count) << job.cells_log2);
+    for (int slot = 0; slot < fine_count * coarse_count; slot++) results[slot].floor = 32'(floor);
   endfunction
 
   static function result_record_t blank_record(command_t command, bit [15:0] generation);
