@@ -562,7 +562,8 @@ Verilator command on the same file list) with the seeds in the tests.
        truth, the verification refines it to 1,496 Hz, 14 Hz from the truth,
        the active bank equals the model's handoff, the code phase is
        0.075 chip from the truth, and the channel is in PLL lock after
-       40 ms. 1,449 s under load)
+       17 ms and still 8 ms later. 47 ms of block time, 450 s of processor
+       time in the combined build, against 776 s with the fixed 40 ms)
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
