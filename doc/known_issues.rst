@@ -202,10 +202,17 @@ Failing tests
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
        tests now capture only after the channel has published its first
-       C/N0 (64 counted dumps in PLL mode), so that it can qualify as a
-       stronger source, but they have not been run to their end in that
-       form. Before, the latched C/N0 was zero and the block and the
-       reference model both reported PRN 26 at a false peak.
+       C/N0 (64 counted dumps in PLL mode, at ms 75), so the channel
+       qualifies as a stronger source. In ``top_xcorr_tracked`` all 20
+       records equal the reference model and the false 0 Hz, 109.05-chip
+       peak is never reported, but the cold command's PRN 26 candidate at
+       -3,000 Hz, cell 501, passes the check (its log power 3,590 against a
+       predicted leakage of 2,833, 8.9 dB apart) and is confirmed there,
+       away from the truth. The assisted command's candidate at -1,000 Hz
+       passes the check and is not confirmed. Whether the -3,000 Hz peak is
+       PRN 1's leakage through its echoes, which the direct-path prediction
+       does not see, has not been analysed. ``top_xcorr_tracked_swap`` has
+       not been run in the new form.
 
 Weaknesses and limits
 ---------------------

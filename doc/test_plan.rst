@@ -518,9 +518,16 @@ Verilator command on the same file list) with the seeds in the tests.
        record may lie on the false peak (the strong satellite's Doppler, the
        cell of 109.05 chips, or its mirror in the swap) or anywhere away from
        the truth, and the log says in which records the true peak appears.
-     - not run to their end with the capture after the C/N0. Before, a
-       tracked channel could not qualify as a source because its C/N0 read
-       zero at the latch.
+     - ``top_xcorr_tracked`` fails (20 records equal to the reference
+       model, 133 ms of block time, 607 s of processor time in its own
+       build). The channel published C/N0 40.94 dB-Hz at ms 75 and latched
+       43.89 dB-Hz, its phase carried to the time tag 0.028 chip from the
+       truth. The false 0 Hz, 109.05-chip peak is not reported. The cold
+       command confirms PRN 26 at -3,000 Hz, cell 501, away from the truth,
+       in the block and the model alike, and the assisted command's
+       candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
+       1,209) is among no record's four peaks. ``top_xcorr_tracked_swap`` has
+       not been run in this form.
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
