@@ -85,12 +85,12 @@ Figures are filled in only from runs of the named make target.
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
 | Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | fails, no search record: the scheduler stops a pass of more than three bins before its last frame (see the known issues); the reference model's best bin is 1,375 Hz cell 601, as in the float search | `make test-top_search` |
-| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell; two check and verification records differ from the model, so the test fails (see the known issues) | `make test-top_false_alarm` |
+| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 26 bins, about 1.5 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 99.66% and 99.92% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
 | Abort to region release in each phase of a command | within 8,192 clocks | search 3,030, check (during a leakage pass) 762, verification 1,020, capture-out 96 clocks | `make test-top_search_abort` |
-| FFT busy over a whole two-PRN command at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 99.02%, 52 records bit-exact with the model | `make test-top_fft_busy` |
+| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.61%, 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
