@@ -411,10 +411,11 @@ Verilator command on the same file list) with the seeds in the tests.
        lands in cell 0. A 5-segment capture-out is compared as well. The
        Doppler was doubled from 9,500 Hz so that the same drift happens in
        half the span.
-     - not run with the 19,000 Hz stimulus. With the earlier 9,500 Hz,
-       48 ms stimulus it passed (3 records equal with the check and
-       verification records, peak in cell 0 as in the NumPy search, 210 s
-       idle, 596 s under load)
+     - passes (cell offset 0 in block 5 and 1 in the last block, 3 records
+       equal with the check and verification records, peak in cell 0 as in
+       the NumPy search, 5,120 capture-out words equal, 43 ms of block time,
+       403 s of processor time in the combined build, against 986 s for the
+       earlier 9,500 Hz, 48 ms stimulus)
    * - ``top_acq``
      - Reset during capture, capture-out with and without an error response,
        abort in mid-search with the release time, capture refused on an owned
