@@ -211,8 +211,8 @@ Failing tests
        away from the truth. The assisted command's candidate at -1,000 Hz
        passes the check and is not confirmed. Whether the -3,000 Hz peak is
        PRN 1's leakage through its echoes, which the direct-path prediction
-       does not see, has not been analysed. ``top_xcorr_tracked_swap`` has
-       not been run in the new form.
+       does not see, has not been analysed. ``top_xcorr_tracked_swap``
+       (20 records equal) likewise confirms PRN 1 at -5,000 Hz, cell 490.
 
 Weaknesses and limits
 ---------------------

@@ -527,8 +527,9 @@ Verilator command on the same file list) with the seeds in the tests.
        command confirms PRN 26 at -3,000 Hz, cell 501, away from the truth,
        in the block and the model alike, and the assisted command's
        candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
-       1,209) is among no record's four peaks. ``top_xcorr_tracked_swap`` has
-       not been run in this form.
+       1,209) is among no record's four peaks. ``top_xcorr_tracked_swap``
+       fails the same way (20 records equal, PRN 1 confirmed at -5,000 Hz,
+       cell 490, in the cold command, 634 s of processor time).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
