@@ -204,7 +204,7 @@ configuration when the capture starts. A later change of the configuration
 register does not change the size of a captured region.
 
 A span is compared with M only when its region's ``state`` is not Idle. An
-Idle region has no size of its own (M is 0 before the first capture), and it
+Idle region holds no samples (and M is 0 before its first capture), and it
 cannot become valid before the acquire a clock or two later, so such a
 command passes these comparisons and gets ``ResultRegionNotValid`` from the
 refused acquire. A Capturing region already carries the size of the capture
@@ -792,7 +792,7 @@ PRNs and N = 12 against a datapath model that feeds frames back to back and
 measures the FFT input busy for 99.66% of the clocks from the command's start
 to its last record, check and verification phases included.
 The same testbench run with the plusarg ``+full_benchmark`` searches the 8
-PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,796
+PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.92% of 19,970,854
 clocks. Both runs use scripted accumulator results, so the number of
 candidates and leakage passes follows the script rather than real signals.
 

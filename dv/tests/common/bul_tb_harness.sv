@@ -11,7 +11,14 @@ module bul_tb_harness #(
 );
   timeunit 1ns; timeprecision 1ps;
 
+  // Follow the clock of the one device in every copy of the combined build, so
+  // that all the tests' clock edges share a single trigger in the simulator
+`ifdef BUL_TB_COMBINED
+  wire    clk = bul_tb_top.u_device.device_clk;
+  logic   device_clk = 1'b0;
+`else
   logic   clk = 1'b0;
+`endif
   logic   rst_n;
   longint cycle = 0;
   longint watchdog_limit = MaxCycles;
@@ -50,23 +57,28 @@ module bul_tb_harness #(
     );
   endfunction
 
-  // Give the test the device's interfaces, or idle ones in the copies not chosen
+  // Give the test the device's interfaces, or the one idle set in the copies not chosen.
+  // Keep a single idle set for the whole build, because Verilator compares every member
+  // of every instance of an interface type at each evaluation once any virtual interface
+  // of that type is waited on.
 `ifdef BUL_TB_COMBINED
-  logic idle_clk = 1'b0;
-  bul_fe_if idle_fe_if (.clk(idle_clk));
-  bul_axil_if idle_axil_if (.clk(idle_clk));
-  bul_axi_if idle_axi_if (.clk(idle_clk));
+  if (Device) begin : g_idle
+    logic idle_clk = 1'b0;
+    bul_fe_if idle_fe_if (.clk(idle_clk));
+    bul_axil_if idle_axil_if (.clk(idle_clk));
+    bul_axi_if idle_axi_if (.clk(idle_clk));
+  end
   function automatic virtual bul_fe_if test_fe_if();
     if (chosen()) return bul_tb_top.u_device.g_device.device_fe_if;
-    return idle_fe_if;
+    return bul_tb_top.u_device.g_idle.idle_fe_if;
   endfunction
   function automatic virtual bul_axil_if test_axil_if();
     if (chosen()) return bul_tb_top.u_device.g_device.device_axil_if;
-    return idle_axil_if;
+    return bul_tb_top.u_device.g_idle.idle_axil_if;
   endfunction
   function automatic virtual bul_axi_if test_axi_if();
     if (chosen()) return bul_tb_top.u_device.g_device.device_axi_if;
-    return idle_axi_if;
+    return bul_tb_top.u_device.g_idle.idle_axi_if;
   endfunction
   virtual bul_fe_if   fe_if = test_fe_if();
   virtual bul_axil_if axil_if = test_axil_if();
@@ -88,16 +100,23 @@ module bul_tb_harness #(
     end
   end
 
+  // Wait until this copy is chosen
+  //
+  // Every copy waits on the one shared count, so that the combined build keeps
+  // a single trigger for all the tests' waits instead of one for each harness.
+  task automatic wait_selected();
+    while (!selected) @(bul_tb_harness_pkg::selected_count);
+  endtask
+
   // Run the 98.208 MHz clock of the chosen copy only, so the others cost nothing
   initial begin
     #0;
     if (selected) begin
-      forever begin
-        #5.09 clk = ~clk;
 `ifdef BUL_TB_COMBINED
-        bul_tb_top.u_device.clk = clk;
+      forever #5.09 bul_tb_top.u_device.device_clk = ~bul_tb_top.u_device.device_clk;
+`else
+      forever #5.09 clk = ~clk;
 `endif
-      end
     end
   end
 
@@ -107,7 +126,7 @@ module bul_tb_harness #(
 `endif
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    if (selected) cycle <= cycle + 1;
     if (selected && cycle >= watchdog_limit) begin
       $display("harness: watchdog at cycle %0d", cycle);
       $display("TEST FAILED");

@@ -65,14 +65,14 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. On a 2-core machine the run is estimated at well over two hours from the processor times measured on the 8-core machine, beyond its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
-| `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. |
+| `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. |
 | `make test-NAME` | One test, for example `make test-fft`. The top-level tests share one build and choose the test at run time; `TEST_BUILD=own make test-NAME` builds one alone. |
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, for the units listed in `dv/mutants/units_in_ci.txt`. |
-| `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only. |
+| `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz against the thermal-noise expressions, outside CI (`JITTER_MS` sets the length, 2,000 ms by default, hours of simulation). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
@@ -89,19 +89,19 @@ Figures are filled in only from runs of the named make target.
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 99.66% and 99.92% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 1,842 clocks | `make test-top_acq` |
-| Abort to region release in each phase of a command | within 8,192 clocks | search 3,030, check (during a leakage pass) 762, verification 1,020, capture-out 96 clocks | `make test-top_search_abort` |
+| Abort to region release in each phase of a command | within 8,192 clocks | search 3,036, check (during a leakage pass) 762, verification 1,044, capture-out 120 clocks | `make test-top_search_abort` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.61%, 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 233 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.077 and 0.0189 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.6 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
-| 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | 11 dump records lost, fails (see the known issues) | `make test-top_ring_rate` |
+| 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost: 196 dump, 168 measurement and 27 result records, DROPPED 0 on every ring | `make test-top_ring_rate` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 272 at most, 230 on average, smallest margin to the apply sample 1,098 front-end samples (334 at most over the whole unit test) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL | within three standard deviations of the estimator | 30, 45, 55 dB-Hz with 1 ms dumps: 30.68, 45.37, 55.08; 20, 30 dB-Hz with 20 ms dumps: 19.69, 30.16 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter | spread below half the thermal jitter, 0.00075 chip | 0.0026 chip, fails | `make test-top_code_jitter` |
 | Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records in weak-signal mode with PLL lock after the drop, two 20 ms dumps on bit edges, two soft bits, every record bit-exact | `make test-top_weak` |
-| Seven notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0073 cycle, every record bit-exact | `make test-top_dfe_retune` |
+| Four notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0034 cycle, every record bit-exact | `make test-top_dfe_retune` |
 | Narrowband jammer that prevents lock without the notch | the notch finds it and a 50 dB-Hz channel locks and holds | without the notch 0 of 15 records locked; with it locked after 12 ms, mean Doppler error -1.19 Hz | `make test-top_dfe_notch` |
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
@@ -113,7 +113,7 @@ built but not run), FFT busy over the benchmark command at the top level
 routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
 Three units miss the clock there: `bul_host_if`, `bul_search_scheduler` and
-`bul_dfe`.
+`bul_loop_processor`.
 
 ## Known issues
 
