@@ -58,6 +58,14 @@ typedef struct {
   bit [31:0] time_tag;  // Tv
 } bul_verified_t;
 
+// Host data bits of one PRN, as the active data-bit table holds them
+typedef struct {
+  bit [31:0] edge_ms;  // receiver ms in which bit 0 starts
+  int edge_sample;  // acquisition sample of that ms
+  int bit_count;  // 0 to 32, 0 for no bits
+  bit [31:0] signs;  // bit j negates data bit j
+} bul_databit_t;
+
 class bul_ref_search;
   static const
   int
@@ -151,6 +159,12 @@ class bul_ref_search;
   bul_candidate_t candidates[32][$];
   bul_verified_t verified[$];
   int leak_frames = 0;
+  // Result status of a PRN without the data bits that its blocks need
+  static const bit [7:0] StatusDataBitsMissing = 8'h08;
+  // Active data-bit table as a command reads it at its start, no bits unless a test sets them
+  bul_databit_t databits[32];
+  // Largest component written to a sum block since the test cleared it
+  int largest_sum = 0;
 
   static function int sin_table(int p);
     return MixCos[(p+48)%64];
@@ -282,6 +296,8 @@ class bul_ref_search;
     end
     bits0 = bit_count(largest[0]);
     bits1 = bit_count(largest[1]);
+    if (largest[0] > largest_sum) largest_sum = largest[0];
+    if (largest[1] > largest_sum) largest_sum = largest[1];
   endfunction
 
   // Compute the conjugated code spectrum of a PRN
@@ -566,13 +582,72 @@ class bul_ref_search;
     return energy > 24'hFF_FFFF ? 24'hFF_FFFF : energy;
   endfunction
 
+  // Derive the wipe-off fields of one summed block from the PRN's data bits. The block starts
+  // block_sample samples after the first sample of a span at receiver ms span_tag. Return 1
+  // when every bit that the block uses is held, and zero fields otherwise.
+  function bit block_bits(int prn, bit [31:0] span_tag, longint block_sample, int k_ms,
+                          output bit [7:0] signs, output int edge_ms, output int edge_sample);
+    bul_databit_t entry;
+    longint first_edge, position, offset;
+    int first_bit, last_bit;
+    entry = databits[prn-1];
+    signs = 8'h00;
+    edge_ms = 0;
+    edge_sample = 0;
+
+    // Place bit 0 on the span's samples
+    first_edge = 2048 * longint'($signed(entry.edge_ms - span_tag)) + longint'(entry.edge_sample);
+    position = block_sample - first_edge;
+    if (entry.bit_count <= 0 || position < 0) return 0;
+    first_bit = int'(position / 40960);
+    last_bit  = int'((position + 2048 * longint'(k_ms) - 1) / 40960);
+    if (last_bit >= entry.bit_count || last_bit >= 32) return 0;
+
+    // Give the first edge inside the block and the signs from the block's first bit on
+    offset = 40960 * longint'(first_bit + 1) - position;
+    edge_ms = int'(offset / 2048);
+    edge_sample = int'(offset % 2048);
+    for (int i = 0; i < 8 && first_bit + i <= last_bit; i++) signs[i] = entry.signs[first_bit+i];
+    return 1;
+  endfunction
+
+  // Tell whether every block of a span is covered by the PRN's data bits
+  function bit span_covered(int prn, bit [31:0] span_tag, int k_ms, int blocks);
+    bit [7:0] signs;
+    int edge_ms, edge_sample;
+    for (int b = 0; b < blocks; b++)
+    if (!block_bits(prn, span_tag, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms, edge_sample))
+      return 0;
+    return 1;
+  endfunction
+
+  // Record of a PRN that a phase does not search for lack of data bits
+  static function result_record_t bits_missing_record(command_t command, bit [15:0] generation,
+                                                      int prn, bit [1:0] phase,
+                                                      bit [31:0] time_tag);
+    result_record_t record;
+    record = blank_record(command, generation);
+    record.header.flags = StatusDataBitsMissing;
+    record.prn = PrnW'(prn - 1);
+    record.phase = phase;
+    record.time_tag_ms = time_tag;
+    return record;
+  endfunction
+
   // Run the N blocks of one pass and return its bin results
-  function void run_pass(int start_ms, int k_ms, int blocks, bul_job_plan_t job, int fine_count,
-                         int coarse_count, bit [31:0] words[$], int dopplers[$][$],
-                         int rotations[$], int drift_dopplers[$], ref nca_bin_result_t results[32]);
+  function void run_pass(int start_ms, bit [31:0] span_tag, int k_ms, int blocks,
+                         bul_job_plan_t job, int fine_count, int coarse_count, bit [31:0] words[$],
+                         int dopplers[$][$], int rotations[$], int drift_dopplers[$],
+                         ref nca_bin_result_t results[32]);
     longint floor;
     pass_total = 0;
     for (int b = 0; b < blocks; b++) begin
+      bit [7:0] signs;
+      int edge_ms, edge_sample;
+
+      // Wipe off the data bits of a covered block, leave any other block as it is
+      void'(block_bits(job.prn, span_tag, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms,
+                       edge_sample));
       for (int u = 0; u < (fine_count + 1) / 2; u++) begin
         bul_cplx_t lane_a[2048];
         bul_cplx_t lane_b[2048];
@@ -580,7 +655,7 @@ class bul_ref_search;
         bit [31:0] drift;
         drift = -32'(e_of(drift_dopplers[u]));
         sum((start_ms + b * k_ms) * 2048, k_ms, words[2*u], words[2*u] + job.fine_step_word, drift,
-            8'h00, 0, 0, lane_a, lane_b, bits[0], bits[1]);
+            signs, edge_ms, edge_sample, lane_a, lane_b, bits[0], bits[1]);
         for (int lane = 0; lane < 2 && 2 * u + lane < fine_count; lane++) begin
           bul_cplx_t spectrum[2048];
           int exponent, spectrum_bits, h;
@@ -640,6 +715,12 @@ class bul_ref_search;
       int count;
       if (!command.prn_mask[prn-1]) continue;
       if (assisted && !assist[prn-1].enable) continue;
+
+      // Refuse a PRN whose long blocks lack data bits
+      if (k_ms > 20 && !span_covered(prn, t0, k_ms, blocks)) begin
+        records.push_back(bits_missing_record(command, generation, prn, 2'd0, t0));
+        continue;
+      end
       job = plan(prn, assisted, cfg, assist[prn-1]);
       code(prn);
       fine_groups   = (job.fine_steps + job.fine_per_pass - 1) / job.fine_per_pass;
@@ -669,7 +750,7 @@ class bul_ref_search;
           words.push_back(fine_word(job, g * job.fine_per_pass + fine_count));
           for (int m = 0; m < coarse_count; m++)
           rotations.push_back(job.h0 - q * job.coarse_per_pass - m);
-          run_pass(int'(command.search_start_ms), k_ms, blocks, job, fine_count, coarse_count,
+          run_pass(int'(command.search_start_ms), t0, k_ms, blocks, job, fine_count, coarse_count,
                    words, dopplers, rotations, drift_dopplers, results);
           for (int slot = 0; slot < fine_count * coarse_count; slot++) begin
             result_record_t record;
@@ -816,6 +897,18 @@ class bul_ref_search;
         result_record_t record;
         bul_verified_t  outcome;
         if (!has_passed[prn-1]) continue;
+
+        // Refuse the verification of a PRN whose long blocks lack data bits
+        if (command.verify_k_ms > 20 && !span_covered(
+                prn,
+                verify_time_tag(command, region_time_tag),
+                int'(command.verify_k_ms),
+                int'(command.verify_n)
+            )) begin
+          records.push_back(bits_missing_record(command, generation, prn, 2'd2, verify_time_tag(
+                                                command, region_time_tag)));
+          continue;
+        end
         steps = int'(cfg.verify_steps);
         fine_count = 2 * steps + 1;
         job = '{default: 0};
@@ -838,8 +931,9 @@ class bul_ref_search;
           end
         end
         rotations.push_back(0);
-        run_pass(int'(command.verify_start_ms), int'(command.verify_k_ms), int'(command.verify_n),
-                 job, fine_count, 1, words, dopplers, rotations, drift_dopplers, results);
+        run_pass(int'(command.verify_start_ms), verify_time_tag(command, region_time_tag),
+                 int'(command.verify_k_ms), int'(command.verify_n), job, fine_count, 1, words,
+                 dopplers, rotations, drift_dopplers, results);
 
         // Pick the strongest hypothesis and interpolate around it
         best = 0;

@@ -16,6 +16,8 @@ class bul_search_scenario;
   localparam bit [15:0] RegSearchCheck = 16'h0820;
   localparam bit [15:0] RegSearchVerify = 16'h0824;
   bit written[32];  // assistance entries left enabled in the block
+  bul_databit_t databits[32];  // host data bits, written for a PRN that holds bits
+  bit databits_written[32];  // data-bit entries left holding bits in the block
   int strong_prn = 1;  // cross-correlation case
   int weak_prn = 26;
   real strong_doppler_hz = 0.0;
@@ -269,8 +271,70 @@ class bul_search_scenario;
       host.axil.write(16'h1008 + 16'(p * 16), 32'(assist[p].enable));
       written[p] = assist[p].enable;
     end
+    foreach (databits[p]) begin
+      if (databits[p].bit_count == 0 && !databits_written[p]) continue;
+      host.axil.write(16'h1800 + 16'(p * 16), databits[p].edge_ms);
+      host.axil.write(16'h1804 + 16'(p * 16),
+                      (32'(databits[p].bit_count) << 16) | 32'(databits[p].edge_sample));
+      host.axil.write(16'h1808 + 16'(p * 16), databits[p].signs);
+      databits_written[p] = databits[p].bit_count != 0;
+    end
     host.axil.write(host.RegCommit, 32'(generation));
+
+    // Give the reference model the table that the commit makes active
+    ref_model.search.databits = databits;
   endtask
+
+  // Hand the host the data bits of a satellite, count bits from the one that holds the
+  // receiver ms first_ms, with edge_shift_samples added to the true edge
+  function void give_bits(int sat_index, longint first_ms, int count, int edge_shift_samples = 0);
+    bul_sat sat;
+    real chips, edge_chips, dfe_sample;
+    longint bit_index, offset;
+    sat = fe.sats[sat_index];
+
+    // Find the data bit at the first sample of receiver ms first_ms
+    chips = code_chips_at(sat, first_ms, 0.0);
+    bit_index = longint'($floor((chips - 1023.0 * sat.data_offset_ms) / 20460.0));
+
+    // Place the start of that bit on the acquisition samples of the receiver ms
+    edge_chips = 1023.0 * sat.data_offset_ms + 20460.0 * real'(bit_index);
+    dfe_sample = acquisition_sample_of(sat, first_ms, edge_chips);
+    offset = longint'($floor(dfe_sample + 0.5)) + longint'(edge_shift_samples);
+    databits[sat.prn-1].edge_ms = 32'(first_ms + offset / 2048 - (offset % 2048 < 0 ? 1 : 0));
+    databits[sat.prn-1].edge_sample = int'(((offset % 2048) + 2048) % 2048);
+    databits[sat.prn-1].bit_count = count;
+    databits[sat.prn-1].signs = '0;
+    for (int j = 0; j < count; j++) begin
+      longint index;
+      index = ((bit_index + j) % sat.data_bits.size() + sat.data_bits.size()) % sat.data_bits.size();
+      databits[sat.prn-1].signs[j] = sat.data_bits[index];
+    end
+  endfunction
+
+  // Received code phase of a satellite in chips at acquisition sample position of receiver ms ms
+  function real code_chips_at(bul_sat sat, longint ms, real position);
+    real dfe_sample, fe_sample;
+    dfe_sample = 8184.0 * real'(ms) + (1023.0 * position + 511.0) / 256.0;
+    fe_sample = 2.0 * dfe_sample - 4.0;
+    return fe.code_chips(sat, longint'($floor(fe_sample))) +
+        (fe_sample - $floor(fe_sample)) * 1.023e6 / 16.368e6;
+  endfunction
+
+  // Acquisition sample, counted from the start of receiver ms ms, at which the satellite's
+  // received code phase reaches a given chip count
+  function real acquisition_sample_of(bul_sat sat, longint ms, real target_chips);
+    real low, high;
+    low  = -2048.0 * 40.0;
+    high = 2048.0 * 40.0;
+    repeat (60) begin
+      real middle;
+      middle = 0.5 * (low + high);
+      if (code_chips_at(sat, ms, middle) < target_chips) low = middle;
+      else high = middle;
+    end
+    return 0.5 * (low + high);
+  endfunction
 
   // Wait for the final record of the command whose records start at index first
   task wait_last(bul_host_model host, int first, int max_clocks);
@@ -339,7 +403,7 @@ class bul_search_scenario;
 
   // Write the search grid of one PRN of the command for the float search
   function void write_grid(string dir, string name, int prn, real probe_cell = -1.0,
-                           int source_index = -1);
+                           int source_index = -1, bit with_bits = 0);
     int fd;
     bul_job_plan_t job;
     job = bul_ref_search::plan(prn, command.opcode == CmdSearchAssisted, cfg, assist[prn-1]);
@@ -347,6 +411,15 @@ class bul_search_scenario;
     $fwrite(fd, "{\"prn\": %0d, \"k_ms\": %0d, \"n\": %0d, \"start_ms\": %0d, ", prn, command.k_ms,
             command.n, command.search_start_ms);
     if (probe_cell >= 0.0) $fwrite(fd, "\"probe_cell\": %0.3f, ", probe_cell);
+
+    // Give the host data bits on the capture's samples
+    if (with_bits && databits[prn-1].bit_count > 0) begin
+      $fwrite(fd, "\"bit_edge\": %0d, \"bit_signs\": [",
+              2048 * (longint'(databits[prn-1].edge_ms) - start_ms) + databits[prn-1].edge_sample);
+      for (int j = 0; j < databits[prn-1].bit_count; j++)
+      $fwrite(fd, "%s%0d", j == 0 ? "" : ", ", databits[prn-1].signs[j]);
+      $fwrite(fd, "], ");
+    end
     if (source_index >= 0) begin
       bul_sat sat;
       sat = fe.sats[source_index];
@@ -388,6 +461,30 @@ class bul_search_scenario;
         void'($fscanf(fd, "%d %d %d %f", index, doppler, code_cell, ratio));
         $fclose(fd);
         return 1;
+      end
+      void'($fgets(word, fd));
+    end
+    $fclose(fd);
+    return 0;
+  endfunction
+
+  // Read the float search's peak-to-mean ratio near the probe cell in one bin
+  function bit read_probe(string path, int bin, output int code_cell, output real ratio);
+    int fd, index, doppler;
+    string word;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    while (!$feof(
+        fd
+    )) begin
+      if ($fscanf(fd, "%s", word) != 1) break;
+      if (word == "probe") begin
+        void'($fscanf(fd, "%d %d %d %f", index, doppler, code_cell, ratio));
+        if (index == bin) begin
+          $fclose(fd);
+          return 1;
+        end
+        continue;
       end
       void'($fgets(word, fd));
     end

@@ -60,6 +60,19 @@ def read_capture(path):
     return i + 1j * q
 
 
+def wipe_off(x, edge, signs):
+    """Return the capture with the given data bits removed.
+
+    Bit j covers capture samples edge + 40,960 j to edge + 40,960 j + 40,959,
+    and a sign of 1 negates it. Samples outside the bits are left as they are.
+    """
+    bit = np.floor_divide(np.arange(len(x)) - edge, 40960)
+    held = (bit >= 0) & (bit < len(signs))
+    factor = np.ones(len(x))
+    factor[held] = 1.0 - 2.0 * np.asarray(signs, dtype=np.float64)[bit[held]]
+    return x * factor
+
+
 def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None):
     code_spectrum = np.conj(np.fft.fft(replica(prn)))
     n = np.arange(2048 * k_ms)
@@ -141,13 +154,18 @@ def leak_map(x, prn, doppler, k_ms, blocks, start_ms):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--capture", required=True)
-    parser.add_argument("--grid", required=True, help="JSON: prn, dopplers, k_ms, n, start_ms")
+    parser.add_argument("--grid", required=True,
+                        help="JSON: prn, dopplers, k_ms, n, start_ms, optional bit_edge and bit_signs")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     x = read_capture(args.capture)
     with open(args.grid) as f:
         grid = json.load(f)
     print(f"float_search: {len(x)} samples, PRN {grid['prn']}, {len(grid['dopplers'])} bins")
+    if "bit_signs" in grid:
+        print(f"float_search: wiping off {len(grid['bit_signs'])} data bits from sample "
+              f"{grid['bit_edge']}")
+        x = wipe_off(x, grid["bit_edge"], grid["bit_signs"])
     rows, probes = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"],
                           grid["start_ms"], grid.get("probe_cell"))
     best = max(range(len(rows)), key=lambda r: rows[r][2] / rows[r][3])

@@ -172,6 +172,9 @@ module tb_top_detection;
       int first;
       bit seen_hit, model_hit;
       truth = start_trial(t);
+
+      // Empty the expected records, which are static and still hold the last trial's
+      expected.delete();
       host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                           RegionCmdSnapshot, 32'(scenario.start_ms));
       scenario.write_bank(host, 16'(100 + t));

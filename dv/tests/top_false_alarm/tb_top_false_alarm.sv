@@ -11,7 +11,7 @@ module tb_top_false_alarm;
   localparam int Region = 2;
   localparam int StartMs = 2;
 
-  bul_tb_harness #(.MaxCycles(64'd8_000_000)) u_harness ();
+  bul_tb_harness #(.MaxCycles(64'd16_000_000)) u_harness ();
 
   bul_axil_driver axil;
   bul_axi_mem mem;
@@ -39,12 +39,18 @@ module tb_top_false_alarm;
     bit ok;
     bit [31:0] time_tag;
     int fd, factor, bins_low, bins_high, expected_count, seen_count, search_records;
+    int k_ms, blocks, segments;
     command_t command;
     search_cfg_t cfg;
     assist_entry_t assist[32];
     result_record_t expected[$];
     u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_false_alarm";
+
+    // Take the coherent length and block count, K = 1 and N = 2 unless a variant sets them
+    if (!$value$plusargs("k_ms=%d", k_ms)) k_ms = 1;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 2;
+    segments = (k_ms * blocks + 4 + 7) / 8;
     fd = $fopen({build_dir, "/stats.json.txt"}, "r");
     if (fd == 0 || $fscanf(fd, "%d %d %d", factor, bins_low, bins_high) != 3) begin
       $display("ERROR top_false_alarm: no chi-square prediction in %s", build_dir);
@@ -52,8 +58,8 @@ module tb_top_false_alarm;
       $finish;
     end
     $fclose(fd);
-    $display("top_false_alarm: threshold factor %0d/256, %0d to %0d bins of 96 may alarm", factor,
-             bins_low, bins_high);
+    $display("top_false_alarm: K = %0d ms, N = %0d, threshold factor %0d/256, %0d to %0d bins of 96 may alarm",
+             k_ms, blocks, factor, bins_low, bins_high);
 
     fe = new(u_harness.fe_if, 64'd4242);
     fe.start_gap = 400;
@@ -81,7 +87,7 @@ module tb_top_false_alarm;
     fork
       host.consume(host.RingResult);
     join_none
-    host.region_command(Region, 8, 1, RegionCmdSnapshot, 32'(StartMs));
+    host.region_command(Region, 8, segments, RegionCmdSnapshot, 32'(StartMs));
     cfg = '0;
     cfg.threshold_factor = 16'(factor);
     cfg.cold_range_hz = 16000;
@@ -89,11 +95,11 @@ module tb_top_false_alarm;
     axil.write(16'h0800, 32'(factor));
     axil.write(16'h0808, 32'd16000);
     axil.write(host.RegCommit, 32'd9);
-    host.wait_region(Region, RegionValid, 1500000, ok);
+    host.wait_region(Region, RegionValid, 1500000 * segments, ok);
     check(ok, "region did not become valid");
     axil.read(host.region_reg(Region, 16'h10), time_tag);
     ref_model.consume(fe.produced);
-    check(ref_model.load_region(StartMs, 1), "reference capture is short");
+    check(ref_model.load_region(StartMs, segments), "reference capture is short");
 
     command = '0;
     command.opcode = CmdSearchCold;
@@ -102,11 +108,11 @@ module tb_top_false_alarm;
     command.search_region = RegionW'(Region);
     command.verify_region = RegionW'(Region);
     command.verify_enable = 1;
-    command.search_length_ms = 2;
-    command.verify_start_ms = 4;
+    command.search_length_ms = 16'(k_ms * blocks);
+    command.verify_start_ms = 16'(k_ms * blocks + 2);
     command.verify_length_ms = 2;
-    command.k_ms = 1;
-    command.n = 2;
+    command.k_ms = 8'(k_ms);
+    command.n = 8'(blocks);
     command.verify_k_ms = 1;
     command.verify_n = 2;
     host.push_command(command);
@@ -122,7 +128,7 @@ module tb_top_false_alarm;
              expected.size(), expected_count);
     check(search_records == 96, "grid is not 96 bins");
 
-    host.wait_records(host.RingResult, expected.size(), 3000000);
+    host.wait_records(host.RingResult, expected.size(), 3000000 + 120000 * k_ms * blocks);
     check(host.received[host.RingResult].size() == expected.size(), $sformatf(
           "%0d records, expected %0d", host.received[host.RingResult].size(), expected.size()));
     seen_count = 0;
