@@ -47,8 +47,9 @@ Features not built
        stop until the scheduler allows all last-block frames of a pass (up
        to 32) in flight. By that reasoning this holds for ``top_xcorr`` and
        its variants, ``top_ring_latch``, ``top_search_wrap``,
-       ``top_verify_handoff``, ``top_fft_busy``, ``top_search_abort`` and
-       ``top_detection``, which have not been run on this state.
+       ``top_verify_handoff``, ``top_fft_busy`` and ``top_search_abort``,
+       which have not been run on this state. ``top_detection``, whose
+       passes have one bin, passes on it.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -101,8 +102,7 @@ Targets not met or not measured
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) is
-       built but has not been run. Its smoke run ``top_detection`` fails, see
-       below.
+       built but has not been run. Its smoke run ``top_detection`` passes.
    * - Bank area
      - The host interface grew from 421,636 cells (5.93 mm2) to 471,187
        cells (6.29 mm2) before placement (``make synth
@@ -197,15 +197,6 @@ Failing tests
        show which detector fell), so noise alone can end the lock. The test
        needs lock settings for the lower levels or room for one loss of
        lock, which has not been run.
-   * - ``top_detection``
-     - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
-       trial's records equal the reference model and neither detects. In the
-       second both detect, but the block wrote 3 records where the model
-       expects 4, and the three differ from the model's in their command
-       number, sequence and peak words, as if the two lists were one record
-       apart. The leakage and verification rules that made
-       ``top_false_alarm`` fail are followed by the model now, and the cause
-       of this difference has not been analysed.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64

@@ -543,7 +543,8 @@ Verilator command on the same file list) with the seeds in the tests.
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
-     - not run
+     - passes with the pass floor: 4 records equal to the reference model,
+       the second trial detected by the block and the model alike
    * - ``top_search_abort``
      - A 16 ms capture of the cross-correlation pair and a cold search of
        both PRNs with four 1 kHz bins and a low threshold, aborted during a

@@ -24,6 +24,7 @@ module tb_top_search_bits;
   bul_ring_scoreboard result_board;
   string build_dir;
   string mode;
+  bit model_only;
   int errors = 0;
   int checks = 0;
 
@@ -106,10 +107,21 @@ module tb_top_search_bits;
     result_record_t expected[$];
     int first;
     scenario.command.command_id = command_id;
-    scenario.write_bank(host, generation);
+    if (model_only) ref_model.search.databits = scenario.databits;
+    else scenario.write_bank(host, generation);
     ref_model.search.largest_sum = 0;
     ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation,
                                  time_tag, expected);
+
+    // Take the reference model's search record when no block runs
+    if (model_only) begin
+      search_record = expected[0];
+      $display("top_search_bits: command %04h, reference model alone, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
+               command_id, expected.size(), search_record.peaks[0].peak.power,
+               search_record.peaks[0].peak.code_cell, search_record.floor,
+               peak_db(search_record), ref_model.search.largest_sum);
+      return;
+    end
     first = host.received[host.RingResult].size();
     host.push_command(scenario.command);
     scenario.wait_last(host, first, 3_000_000);
@@ -164,13 +176,52 @@ module tb_top_search_bits;
           ));
   endfunction
 
-  initial begin
+  // Start the block and the host, capture the region and return its time tag
+  task automatic capture(output bit [31:0] time_tag);
     bit ok;
+    axil = new(u_harness.axil_if, 64'd51);
+    mem = new(u_harness.axi_if, 64'd52);
+    host = new(axil, mem, 64'd53);
+    result_board = new("result ring", RecordResult);
+    axil.idle();
+    ref_model.configure_dfe(fe.three_bit, scenario.if_freq, scenario.requant_shift);
+    fork
+      mem.run();
+      fe.run();
+    join_none
+    u_harness.reset();
+    clocks(2);
+    axil.max_delay = 0;
+    axil.write(host.RegDfeControl, (32'(scenario.requant_shift) << 8) | 32'(fe.three_bit));
+    axil.write(host.RegIfFreq, scenario.if_freq);
+    axil.max_delay = 3;
+    check(fe.sample_index == 0, "front-end samples arrived before the DFE was configured");
+    host.setup_ring(host.RingCommand, CmdBase, 3);
+    host.setup_ring(host.RingResult, ResultBase, 6);
+    fork
+      host.consume(host.RingResult);
+    join_none
+
+    // Capture the region and give the reference model its samples
+    host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                        RegionCmdSnapshot, 32'(scenario.start_ms));
+    host.wait_region(scenario.region, RegionValid,
+                     int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
+    check(ok, "region did not become valid");
+    axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
+    ref_model.consume(fe.produced);
+    check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
+          "reference capture is short");
+    $display("top_search_bits: region valid at ms %0d", ref_model.complete_ms());
+  endtask
+
+  initial begin
     bit [31:0] time_tag;
     real truth;
     u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_search_bits";
     if (!$value$plusargs("mode=%s", mode)) mode = "bits";
+    model_only = $test$plusargs("model_only");
     fe = new(u_harness.fe_if, 64'd5150);
     ref_model = new();
     scenario = new(fe, ref_model);
@@ -201,40 +252,14 @@ module tb_top_search_bits;
       $finish;
     end
 
-    axil = new(u_harness.axil_if, 64'd51);
-    mem = new(u_harness.axi_if, 64'd52);
-    host = new(axil, mem, 64'd53);
-    result_board = new("result ring", RecordResult);
-    axil.idle();
-    ref_model.configure_dfe(fe.three_bit, scenario.if_freq, scenario.requant_shift);
-    fork
-      mem.run();
-      fe.run();
-    join_none
-    u_harness.reset();
-    clocks(2);
-    axil.max_delay = 0;
-    axil.write(host.RegDfeControl, (32'(scenario.requant_shift) << 8) | 32'(fe.three_bit));
-    axil.write(host.RegIfFreq, scenario.if_freq);
-    axil.max_delay = 3;
-    check(fe.sample_index == 0, "front-end samples arrived before the DFE was configured");
-    host.setup_ring(host.RingCommand, CmdBase, 3);
-    host.setup_ring(host.RingResult, ResultBase, 6);
-    fork
-      host.consume(host.RingResult);
-    join_none
+    // Run the reference model alone on the capture when asked
+    if (model_only) begin
+      check(scenario.prepare(), "reference capture is short");
+      time_tag = 32'(StartMs);
+    end else begin
+      capture(time_tag);
+    end
 
-    // Capture the region
-    host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
-                        RegionCmdSnapshot, 32'(scenario.start_ms));
-    host.wait_region(scenario.region, RegionValid,
-                     int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
-    check(ok, "region did not become valid");
-    axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
-    ref_model.consume(fe.produced);
-    check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
-          "reference capture is short");
-    $display("top_search_bits: region valid at ms %0d", ref_model.complete_ms());
 
     if (mode == "bits") begin
       result_record_t plain, wiped, inverted;
@@ -278,8 +303,13 @@ module tb_top_search_bits;
             "largest sum component %0d reaches the saturation", ref_model.search.largest_sum));
     end
 
-    errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
-    $display("top_search_bits: %0d checks, %0d records matched", checks, result_board.matched);
+    if (model_only) begin
+      errors += ref_model.errors;
+      $display("top_search_bits: %0d checks, reference model alone", checks);
+    end else begin
+      errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
+      $display("top_search_bits: %0d checks, %0d records matched", checks, result_board.matched);
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
