@@ -9,6 +9,7 @@ module tb_top_search_bits;
   localparam bit [31:0] CmdBase = 32'h0001_0000;
   localparam bit [31:0] ResultBase = 32'h0002_0000;
   localparam int Prn = 12;
+  localparam int LongPrn = 21;
   localparam int StartMs = 2;
   localparam real PowerToleranceDb = 1.0;
   localparam real CellTolerance = 1.5;
@@ -88,6 +89,47 @@ module tb_top_search_bits;
     scenario.command.verify_n = 1;
   endfunction
 
+  // Fill the 128 ms buffer with one satellite of the strongest input whose code Doppler carries
+  // its peak from cell 0.3 across the wrap, with data bits
+  function automatic void place_long();
+    bul_sat sat;
+    real start_cell;
+    place_search(80.0, 0);
+    fe.sats.delete();
+    sat = new(LongPrn, 0.0, 5000.0, 80.0);
+    sat.carrier_phase_cycles = 0.7;
+    sat.random_bits(fe.rng, 8);
+    sat.data_offset_ms = StartMs + 3;
+    fe.add_sat(sat);
+    scenario.target_prn = LongPrn;
+    scenario.region = 0;
+    scenario.first_segment = 0;
+    scenario.num_segments = 16;
+    start_cell = scenario.expected_cell(0);
+    sat.code_delay_chips = (0.3 - start_cell) * 1023.0 / 2048.0;
+    if (sat.code_delay_chips < 0.0) sat.code_delay_chips += 1023.0;
+    scenario.assist[Prn-1] = '0;
+    scenario.assist[LongPrn-1].enable = 1;
+    scenario.assist[LongPrn-1].doppler_center_hz = 16'sd5500;  // one bin at 5,000 Hz
+    scenario.assist[LongPrn-1].code_center = CellW'(0);
+    scenario.assist[LongPrn-1].code_half_width = CellW'(1024);
+    scenario.command.prn_mask = 32'h1 << (LongPrn - 1);
+    scenario.command.search_region = RegionW'(scenario.region);
+    scenario.command.verify_region = RegionW'(scenario.region);
+    scenario.command.verify_start_ms = 120;
+    scenario.command.verify_length_ms = 8;
+    scenario.command.verify_k_ms = 8;
+    scenario.command.verify_n = 1;
+    long_command(0);
+  endfunction
+
+  // Search the 120 ms span in six 20 ms blocks, or in one block of 120 ms with the host bits
+  function automatic void long_command(bit coherent);
+    scenario.command.search_length_ms = 120;
+    scenario.command.k_ms = coherent ? 8'd120 : 8'd20;
+    scenario.command.n = coherent ? 8'd1 : 8'd6;
+  endfunction
+
   // Return the search record's strongest peak over its floor in dB
   function automatic real peak_db(result_record_t record);
     return 10.0 * $log10(real'(record.peaks[0].peak.power) / real'(record.floor + 1));
@@ -103,7 +145,7 @@ module tb_top_search_bits;
 
   // Run one command on the capture, compare its records and return its search record
   task automatic run_command(bit [15:0] command_id, bit [15:0] generation, bit [31:0] time_tag,
-                             output result_record_t search_record);
+                             bit check_saturation, output result_record_t search_record);
     result_record_t expected[$];
     int first;
     scenario.command.command_id = command_id;
@@ -138,11 +180,14 @@ module tb_top_search_bits;
       if (r - first < expected.size())
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
                              $sformatf("command %04h record %0d", command_id, r - first));
-      check(!seen.saturated, $sformatf("command %04h record %0d saturated", command_id, r - first));
+      if (check_saturation)
+        check(!seen.saturated, $sformatf(
+              "command %04h record %0d saturated", command_id, r - first));
       if (seen.phase == 2'd0 && r - first == 0) search_record = seen;
     end
     foreach (expected[r])
-    check(!expected[r].saturated, $sformatf(
+    if (check_saturation)
+      check(!expected[r].saturated, $sformatf(
           "command %04h: reference record %0d saturated", command_id, r));
     $display("top_search_bits: command %04h, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
              command_id, expected.size(), search_record.peaks[0].peak.power,
@@ -227,6 +272,7 @@ module tb_top_search_bits;
     scenario = new(fe, ref_model);
     if (mode == "bits") place_search(42.0, 1);
     else if (mode == "strong") place_search(80.0, 0);
+    else if (mode == "long") place_long();
     else begin
       $display("ERROR top_search_bits: unknown mode %s", mode);
       $display("TEST FAILED");
@@ -235,19 +281,22 @@ module tb_top_search_bits;
     fe.start_gap = 400;
     truth = scenario.expected_cell(0);
     if (mode == "bits") scenario.give_bits(0, StartMs, 3);
-    $display("top_search_bits: mode %s, PRN %0d at %0.1f dB-Hz, cell %0.2f, K = %0d ms", mode, Prn,
-             fe.sats[0].cn0_dbhz, truth, scenario.command.k_ms);
-    if (mode == "bits")
+    if (mode == "long") scenario.give_bits(0, StartMs, 8);
+    $display("top_search_bits: mode %s, PRN %0d at %0.1f dB-Hz, cell %0.2f, K = %0d ms", mode,
+             scenario.target_prn, fe.sats[0].cn0_dbhz, truth, scenario.command.k_ms);
+    if (mode != "strong")
       $display("top_search_bits: host bits from ms %0d sample %0d, signs %b",
-               scenario.databits[Prn-1].edge_ms, scenario.databits[Prn-1].edge_sample,
-               scenario.databits[Prn-1].signs[2:0]);
+               scenario.databits[scenario.target_prn-1].edge_ms,
+               scenario.databits[scenario.target_prn-1].edge_sample,
+               scenario.databits[scenario.target_prn-1].signs[7:0]);
 
     // Write the capture and the grids for the float search and stop
     if ($test$plusargs("gen_search")) begin
       check(scenario.prepare(), "reference capture is short");
       scenario.write_capture(build_dir, "capture.txt");
-      scenario.write_grid(build_dir, "grid.json", Prn, truth);
-      scenario.write_grid(build_dir, "grid_bits.json", Prn, truth, -1, 1);
+      scenario.write_grid(build_dir, "grid.json", scenario.target_prn, truth);
+      if (mode == "long") long_command(1);
+      scenario.write_grid(build_dir, "grid_bits.json", scenario.target_prn, truth, -1, 1);
       $display("top_search_bits: wrote the capture for the float search");
       $finish;
     end
@@ -269,15 +318,15 @@ module tb_top_search_bits;
       // Search without host bits, so the bit edge inside the block cancels part of the signal
       given = scenario.databits[Prn-1];
       scenario.databits[Prn-1].bit_count = 0;
-      run_command(16'hB100, 16'd21, time_tag, plain);
+      run_command(16'hB100, 16'd21, time_tag, 1, plain);
       check_float(plain, "float_plain.txt", "without host bits", truth, float_plain_db);
 
       // Search with the host bits, then with their polarity inverted
       scenario.databits[Prn-1] = given;
-      run_command(16'hB101, 16'd22, time_tag, wiped);
+      run_command(16'hB101, 16'd22, time_tag, 1, wiped);
       check_float(wiped, "float_bits.txt", "with host bits", truth, float_wiped_db);
       scenario.databits[Prn-1].signs = ~given.signs;
-      run_command(16'hB102, 16'd23, time_tag, inverted);
+      run_command(16'hB102, 16'd23, time_tag, 1, inverted);
       for (int i = 0; i < 4; i++)
       check(inverted.peaks[i].peak == wiped.peaks[i].peak && inverted.floor == wiped.floor,
             $sformatf("peak %0d with inverted bits differs from the one with the bits", i));
@@ -292,12 +341,33 @@ module tb_top_search_bits;
                 (float_wiped_db - float_plain_db) - (wiped_db - plain_db) <= PowerToleranceDb,
             "the wipe-off gain differs from the float search's");
       check(wiped.detected, "the search with host bits does not detect");
+    end else if (mode == "long") begin
+      result_record_t blocks, coherent;
+      real float_db;
+
+      // Carry the peak across the wrap in six 20 ms blocks without host bits
+      for (int b = 0; b < 6; b++)
+      $display("top_search_bits: block %0d cell offset %0d", b,
+               int'(((longint'(b * 20) * bul_ref_search::e_of(5000) + (1 << 20)) >>> 21) & 2047));
+      scenario.databits[LongPrn-1].bit_count = 0;
+      long_command(0);
+      run_command(16'hB300, 16'd25, time_tag, 0, blocks);
+      check_float(blocks, "float_plain.txt", "six 20 ms blocks", truth, float_db);
+
+      // Sum the 120 ms in one block with the host bits, the longest K in the buffer
+      scenario.give_bits(0, StartMs, 8);
+      long_command(1);
+      run_command(16'hB301, 16'd26, time_tag, 1, coherent);
+      check_float(coherent, "float_bits.txt", "one 120 ms block with host bits", truth, float_db);
+      check(coherent.detected, "the 120 ms block with host bits does not detect");
+      check(ref_model.search.largest_sum < 32767, $sformatf(
+            "largest sum component %0d reaches the saturation", ref_model.search.largest_sum));
     end else begin
       result_record_t strongest;
       real float_db;
 
       // Search the strongest input at K = 20 and check that nothing clips
-      run_command(16'hB200, 16'd24, time_tag, strongest);
+      run_command(16'hB200, 16'd24, time_tag, 1, strongest);
       check_float(strongest, "float_plain.txt", "strong input", truth, float_db);
       check(ref_model.search.largest_sum < 32767, $sformatf(
             "largest sum component %0d reaches the saturation", ref_model.search.largest_sum));
