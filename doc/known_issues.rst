@@ -41,15 +41,14 @@ Features not built
        which changes every search record. The search reference model now
        follows both documents (one floor over the pass, the exact quotient
        of the pass sum by its number of cells, and the table of amplitude
-       60), but no top-level test has run with it. Top-level search tests
-       with a pass of more than three bins, which includes every
-       verification pass with ``verify_steps`` of 2 or more, are expected to
+       60). Top-level search tests with a pass of more than three bins, which
+       includes every verification pass with ``verify_steps`` of 2 or more,
        stop until the scheduler allows all last-block frames of a pass (up
-       to 32) in flight. By that reasoning this holds for ``top_xcorr`` and
-       its variants, ``top_ring_latch``, ``top_search_wrap``,
-       ``top_verify_handoff``, ``top_fft_busy`` and ``top_search_abort``,
-       which have not been run on this state. ``top_detection``, whose
-       passes have one bin, passes on it.
+       to 32) in flight. Of these, ``top_search`` and ``top_search_cold3``
+       were run and fail (see Failing tests), and ``top_fft_busy`` printed
+       nothing in 52 minutes of run time and was stopped, which fits the same
+       stall. ``top_acq`` and ``top_detection``, whose passes have one bin,
+       pass.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
