@@ -584,30 +584,37 @@ class bul_ref_search;
 
   // Derive the wipe-off fields of one summed block from the PRN's data bits. The block starts
   // block_sample samples after the first sample of a span at receiver ms span_tag. Return 1
-  // when every bit that the block uses is held, and zero fields otherwise.
+  // when the bits cover the block, and zero fields otherwise.
   function bit block_bits(int prn, bit [31:0] span_tag, longint block_sample, int k_ms,
                           output bit [7:0] signs, output int edge_ms, output int edge_sample);
     bul_databit_t entry;
     longint first_edge, position, offset;
-    int first_bit, last_bit;
+    int count, first_bit, last_bit, position_in_bit;
     entry = databits[prn-1];
+    count = entry.bit_count > 32 ? 32 : entry.bit_count;
     signs = 8'h00;
     edge_ms = 0;
     edge_sample = 0;
 
-    // Place bit 0 on the span's samples
+    // Find the bits of the block's first and last samples
     first_edge = 2048 * longint'($signed(entry.edge_ms - span_tag)) + longint'(entry.edge_sample);
     position = block_sample - first_edge;
-    if (entry.bit_count <= 0 || position < 0) return 0;
+    if (position < 0) return 0;
     first_bit = int'(position / 40960);
-    last_bit  = int'((position + 2048 * longint'(k_ms) - 1) / 40960);
-    if (last_bit >= entry.bit_count || last_bit >= 32) return 0;
+    position_in_bit = int'(position % 40960);
+    last_bit = int'((position + 2048 * longint'(k_ms) - 1) / 40960);
+    if (last_bit > count - 1) return 0;
 
-    // Give the first edge inside the block and the signs from the block's first bit on
-    offset = 40960 * longint'(first_bit + 1) - position;
+    // Give the first edge after the block's first sample and the signs from there
+    offset = position_in_bit == 0 ? 0 : 40960 - position_in_bit;
     edge_ms = int'(offset / 2048);
     edge_sample = int'(offset % 2048);
-    for (int i = 0; i < 8 && first_bit + i <= last_bit; i++) signs[i] = entry.signs[first_bit+i];
+    for (int p = 0; p < 8; p++) begin
+      int n;
+      n = position_in_bit > 0 ? first_bit + p : first_bit + p - 1;
+      if (n < 0 || n > count - 1 || (position_in_bit == 0 && p == 0)) continue;
+      signs[p] = entry.signs[n];
+    end
     return 1;
   endfunction
 
@@ -697,13 +704,14 @@ class bul_ref_search;
                             bit [15:0] generation, bit [31:0] region_time_tag,
                             ref result_record_t records[$]);
     bit assisted;
-    int k_ms, blocks, first;
+    int k_ms, blocks, first, refused, verify_first;
     bit [31:0] t0;
     assisted = command.opcode == CmdSearchAssisted;
     k_ms = int'(command.k_ms);
     blocks = int'(command.n);
     t0 = region_time_tag + 32'(command.search_start_ms);
     first = records.size();
+    refused = 0;
     foreach (candidates[p]) candidates[p].delete();
     verified.delete();
 
@@ -716,9 +724,10 @@ class bul_ref_search;
       if (!command.prn_mask[prn-1]) continue;
       if (assisted && !assist[prn-1].enable) continue;
 
-      // Refuse a PRN whose long blocks lack data bits
+      // Refuse a PRN whose long blocks lack data bits, ahead of every search record
       if (k_ms > 20 && !span_covered(prn, t0, k_ms, blocks)) begin
-        records.push_back(bits_missing_record(command, generation, prn, 2'd0, t0));
+        records.insert(first + refused, bits_missing_record(command, generation, prn, 2'd0, t0));
+        refused++;
         continue;
       end
       job = plan(prn, assisted, cfg, assist[prn-1]);
@@ -835,7 +844,14 @@ class bul_ref_search;
                 > longint'(cfg.doppler_tolerance_hz))
               continue;
             replica(source_prn, phase, spectrum, exponent, spectrum_bits);
-            power   = leak(spectrum, exponent, spectrum_bits, kq, candidate.code_cell);
+            // Take the largest leakage over the five cells around the candidate
+            power = 0;
+            for (int d = -2; d <= 2; d++) begin
+              longint cell_power;
+              cell_power = leak(spectrum, exponent, spectrum_bits, kq,
+                                (candidate.code_cell + d + 2048) % 2048);
+              if (cell_power > power) power = cell_power;
+            end
             leakage = strength + lambda(power) - 5632;
             if (verbose > 0)
               $display(
@@ -885,6 +901,8 @@ class bul_ref_search;
       end
 
       // Verification phase
+      verify_first = records.size();
+      refused = 0;
       for (int prn = 1; prn <= 32; prn++) begin
         bul_job_plan_t job;
         nca_bin_result_t results[32];
@@ -898,15 +916,17 @@ class bul_ref_search;
         bul_verified_t  outcome;
         if (!has_passed[prn-1]) continue;
 
-        // Refuse the verification of a PRN whose long blocks lack data bits
+        // Refuse the verification of a PRN whose long blocks lack data bits, ahead of every
+        // verification record
         if (command.verify_k_ms > 20 && !span_covered(
                 prn,
                 verify_time_tag(command, region_time_tag),
                 int'(command.verify_k_ms),
                 int'(command.verify_n)
             )) begin
-          records.push_back(bits_missing_record(command, generation, prn, 2'd2, verify_time_tag(
-                                                command, region_time_tag)));
+          records.insert(verify_first + refused, bits_missing_record(
+                         command, generation, prn, 2'd2, verify_time_tag(command, region_time_tag)));
+          refused++;
           continue;
         end
         steps = int'(cfg.verify_steps);
