@@ -401,6 +401,40 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes (28 records equal with the check and verification records,
        PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 40 s idle,
        288 s under load)
+   * - ``top_search_bits``
+     - PRN 12 at 42 dB-Hz and 1,200 Hz with alternating data bits, one of
+       whose edges falls 7 ms into the first 20 ms block. Assisted one-bin
+       search over the whole code period, K = 20 ms and N = 1, verification
+       of 4 ms. Three commands on the same capture: without host bits, with
+       the host bits of the true edge (3 bits), and with those bits
+       inverted. Every record is compared with the reference model, the
+       inverted bits must give the same peaks, and the peak over the floor
+       without and with the bits is compared with a NumPy search of the same
+       capture without and with the same wipe-off, within 1 dB, as is the
+       gain of the wipe-off. ``+model_only`` runs the reference model alone.
+     - not run on the block
+   * - ``top_search_strong``
+     - The ``top_search_bits`` testbench with PRN 12 at 80 dB-Hz and no data
+       bits, so the 2-bit samples follow the signal, K = 20 ms. No record
+       may be saturated, the largest sum component must stay below 32,767,
+       and the peak over the floor must agree with the NumPy search within
+       1 dB.
+     - not run
+   * - ``top_search_long``
+     - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
+       at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
+       the region start, so code Doppler moves the peak by 0.78 cell across
+       the wrap during the 120 ms search span (8 ms verification). One
+       command sums six 20 ms blocks without host bits, a second sums one
+       120 ms block with 8 host bits. Both are compared with the reference
+       model and with the NumPy search, and the second must detect without
+       saturation.
+     - not run
+   * - ``top_false_alarm_hs``
+     - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
+       of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
+       from the exponential law for 10^-4 per cell
+     - not run
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        19,000 Hz, its code cell 0.25 at the region start, and an assisted

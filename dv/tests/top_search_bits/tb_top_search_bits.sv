@@ -183,7 +183,7 @@ module tb_top_search_bits;
       if (check_saturation)
         check(!seen.saturated, $sformatf(
               "command %04h record %0d saturated", command_id, r - first));
-      if (seen.phase == 2'd0 && r - first == 0) search_record = seen;
+      if (r == first) search_record = seen;
     end
     foreach (expected[r])
     if (check_saturation)
@@ -342,7 +342,7 @@ module tb_top_search_bits;
             "the wipe-off gain differs from the float search's");
       check(wiped.detected, "the search with host bits does not detect");
     end else if (mode == "long") begin
-      result_record_t blocks, coherent;
+      result_record_t blocks, coherent, refused;
       real float_db;
 
       // Carry the peak across the wrap in six 20 ms blocks without host bits
@@ -362,6 +362,12 @@ module tb_top_search_bits;
       check(coherent.detected, "the 120 ms block with host bits does not detect");
       check(ref_model.search.largest_sum < 32767, $sformatf(
             "largest sum component %0d reaches the saturation", ref_model.search.largest_sum));
+
+      // Give too few bits for the 120 ms block, which refuses the PRN with status 8
+      scenario.databits[LongPrn-1].bit_count = 2;
+      run_command(16'hB302, 16'd27, time_tag, 1, refused);
+      check(refused.header.flags == 8'h08 && refused.last_of_command, $sformatf(
+            "too few host bits give status %0d", refused.header.flags));
     end else begin
       result_record_t strongest;
       real float_db;
