@@ -73,7 +73,25 @@ def wipe_off(x, edge, signs):
     return x * factor
 
 
-def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None):
+def fold(span, doppler, slip):
+    """Fold a block onto 2,048 cells, optionally following the code Doppler.
+
+    With slip the block keeps the code delay of its first sample, as the
+    datapath does: a sample whose slip count grows is dropped, and the others
+    go to cell n - s(n) with s(n) = floor(n d + 1/2), d = -Doppler / L1.
+    """
+    if not slip:
+        return span.reshape(-1, 2048).sum(axis=0)
+    n = np.arange(len(span))
+    count = np.floor(n * (-doppler / CARRIER_HZ) + 0.5).astype(np.int64)
+    keep = np.ones(len(span), dtype=bool)
+    keep[1:] = count[1:] != count[:-1] + 1
+    folded = np.zeros(2048, dtype=np.complex128)
+    np.add.at(folded, (n[keep] - count[keep]) % 2048, span[keep])
+    return folded
+
+
+def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None, slip=False):
     code_spectrum = np.conj(np.fft.fft(replica(prn)))
     n = np.arange(2048 * k_ms)
     rows = []
@@ -83,7 +101,7 @@ def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None):
         for b in range(blocks):
             first = (start_ms + b * k_ms) * 2048
             span = x[first:first + 2048 * k_ms] * np.exp(-2j * np.pi * doppler * n / SAMPLE_RATE)
-            folded = span.reshape(k_ms, 2048).sum(axis=0)
+            folded = fold(span, doppler, slip)
             corr = np.fft.ifft(np.fft.fft(folded) * code_spectrum) * 2048
             power = np.abs(corr) ** 2
             shift = int(np.floor(b * k_ms * 2048 * doppler / CARRIER_HZ + 0.5))
@@ -157,6 +175,8 @@ def main():
     parser.add_argument("--grid", required=True,
                         help="JSON: prn, dopplers, k_ms, n, start_ms, optional bit_edge and bit_signs")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--slip", action="store_true",
+                        help="follow the code Doppler inside each block as the datapath does")
     args = parser.parse_args()
     x = read_capture(args.capture)
     with open(args.grid) as f:
@@ -167,7 +187,7 @@ def main():
               f"{grid['bit_edge']}")
         x = wipe_off(x, grid["bit_edge"], grid["bit_signs"])
     rows, probes = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"],
-                          grid["start_ms"], grid.get("probe_cell"))
+                          grid["start_ms"], grid.get("probe_cell"), args.slip)
     best = max(range(len(rows)), key=lambda r: rows[r][2] / rows[r][3])
     with open(args.out, "w") as f:
         for index, (doppler, cell, peak, mean) in enumerate(rows):
