@@ -328,17 +328,16 @@ class bul_ref_search;
       );
   endfunction
 
-  // Inverse frame, power samples in FFT output order
-  function void inverse(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
-                        input int spectrum_bits, input int rotate, ref int power[2048],
-                        ref int time_index[2048]);
-    bul_cplx_t product[2048];
-    bul_cplx_t out[2048];
-    int q, h, mag_bits, exponent_in, exponent;
+  // Form the rounded products of an Inverse or Leak frame and tag the frame with the bit count
+  // of its largest rounded component
+  function void products(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
+                         input int spectrum_bits, input int rotate, ref bul_cplx_t product[2048],
+                         output int q, output int h, output int mag_bits, output int exponent_in);
+    int largest;
     q = spectrum_bits + code_bits + 1;
-    h = q > 13 ? q - 13 : 0;
-    mag_bits = q < 13 ? q : 13;
+    h = q > 14 ? q - 14 : 0;
     exponent_in = spectrum_exponent + code_exponent + h;
+    largest = 0;
     for (int n = 0; n < 2048; n++) begin
       bul_cplx_t a, b;
       longint re, im;
@@ -350,8 +349,22 @@ class bul_ref_search;
         re = (re + (longint'(1) << (h - 1))) >>> h;
         im = (im + (longint'(1) << (h - 1))) >>> h;
       end
-      product[n] = '{limit(re, 32767), limit(im, 32767)};
+      product[n] = '{int'(re), int'(im)};
+      if ((re < 0 ? -re : re) > largest) largest = int'(re < 0 ? -re : re);
+      if ((im < 0 ? -im : im) > largest) largest = int'(im < 0 ? -im : im);
     end
+    mag_bits = bit_count(largest);
+  endfunction
+
+  // Inverse frame, power samples in FFT output order
+  function void inverse(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
+                        input int spectrum_bits, input int rotate, ref int power[2048],
+                        ref int time_index[2048]);
+    bul_cplx_t product[2048];
+    bul_cplx_t out[2048];
+    int q, h, mag_bits, exponent_in, exponent;
+    products(spectrum, spectrum_exponent, spectrum_bits, rotate, product, q, h, mag_bits,
+             exponent_in);
     bul_ref_fft::frame(product, 1, mag_bits, exponent_in, out, exponent);
     frames++;
     if (verbose > 0) begin
@@ -552,23 +565,8 @@ class bul_ref_search;
     bul_cplx_t out[2048];
     int q, h, mag_bits, exponent_in, exponent, r;
     longint energy;
-    q = spectrum_bits + code_bits + 1;
-    h = q > 13 ? q - 13 : 0;
-    mag_bits = q < 13 ? q : 13;
-    exponent_in = spectrum_exponent + code_exponent + h;
-    for (int n = 0; n < 2048; n++) begin
-      bul_cplx_t a, b;
-      longint re, im;
-      a  = spectrum[((n-rotate)%2048+2048)%2048];
-      b  = code_spectrum[n];
-      re = longint'(a.re) * b.re - longint'(a.im) * b.im;
-      im = longint'(a.re) * b.im + longint'(a.im) * b.re;
-      if (h > 0) begin
-        re = (re + (longint'(1) << (h - 1))) >>> h;
-        im = (im + (longint'(1) << (h - 1))) >>> h;
-      end
-      product[n] = '{limit(re, 32767), limit(im, 32767)};
-    end
+    products(spectrum, spectrum_exponent, spectrum_bits, rotate, product, q, h, mag_bits,
+             exponent_in);
     bul_ref_fft::frame(product, 1, mag_bits, exponent_in, out, exponent);
     frames++;
     leak_frames++;
