@@ -15,40 +15,26 @@ Features not built
 
    * - Feature
      - State and reason
-   * - High-sensitivity search
-     - The search datapath applies the data signs of a Sum with the first
-       edge at any sample, and its sums of up to 128 blocks never saturate.
-       The host's data-bit table and the scheduler's use of it, as the
-       interface specification gives them under Data bits for
-       high-sensitivity search, are not built, so every Sum still carries
-       zero data signs and K beyond 20 ms gives no gain. Remaining host work:
-       the shadow table at 0x1800 and the active table at 0x1C00 as part of
-       the search bank and its commit, their entries in the register map and
-       ``bul_regs.h``, and a port that gives the scheduler the active table.
-       Remaining scheduler work: D, the first edge and the eight signs of
-       every Sum from the entry and the span's time tag, the coverage check
-       with its status 8 record, and K up to 128 in the search and
-       verification phases.
+   * - High-sensitivity search at the top level
+     - The search scheduler reads each PRN's entry of the active data-bit
+       table, refuses PRNs whose long blocks are not covered and fills the
+       wipe-off fields of every sum (scheduler document, Data bits). This is
+       tested in ``make test-search_scheduler`` against its reference, with
+       K up to 128 ms. The search reference model follows the same rules,
+       and the top-level tests ``top_search_bits``, ``top_search_strong``,
+       ``top_search_long`` and ``top_false_alarm_hs`` cover a bit transition
+       inside a block with and without host bits, the strongest input at
+       K = 20 and at 120 ms with bits, and the false-alarm rate at K = 20
+       (see Failing tests and the test plan for which of them have run).
    * - Pass floor and NCO amplitude at the top level
-     - The accumulator now forms one noise floor over every cell of a pass
-       and offers a pass's bin results only after its last frame, and the
-       summing lanes' fine NCO table now has an amplitude of 60. The
-       scheduler still lets at most three last-block frames run ahead of
-       their records, so a pass of more than three bins stops with its
-       remaining last-block frames never issued. The search reference model
-       still expects a floor per bin, which differs from the pass floor in
-       every pass of more than one bin, and a fine NCO table of amplitude 63,
-       which changes every search record. The search reference model now
-       follows both documents (one floor over the pass, the exact quotient
-       of the pass sum by its number of cells, and the table of amplitude
-       60). Top-level search tests with a pass of more than three bins, which
-       includes every verification pass with ``verify_steps`` of 2 or more,
-       stop until the scheduler allows all last-block frames of a pass (up
-       to 32) in flight. Of these, ``top_search`` and ``top_search_cold3``
-       were run and fail (see Failing tests), and ``top_fft_busy`` printed
-       nothing in 52 minutes of run time and was stopped, which fits the same
-       stall. ``top_acq`` and ``top_detection``, whose passes have one bin,
-       pass.
+     - The accumulator forms one noise floor over every cell of a pass and
+       offers a pass's bin results only after its last frame, the summing
+       lanes' fine NCO table has an amplitude of 60, the scheduler allows 32
+       last-block frames in flight, and the search reference model follows
+       all three. On that state ``top_false_alarm`` and ``top_detection``
+       pass. ``top_search``, ``top_search_cold3``, ``top_search_wrap``,
+       ``top_search_abort``, ``top_verify_handoff`` and ``top_xcorr_swap``
+       have not been run on it.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -233,10 +219,21 @@ Failing tests
        -3,000 Hz, cell 501, passes the check (its log power 3,590 against a
        predicted leakage of 2,833, 8.9 dB apart) and is confirmed there,
        away from the truth. The assisted command's candidate at -1,000 Hz
-       passes the check and is not confirmed. Whether the -3,000 Hz peak is
-       PRN 1's leakage through its echoes, which the direct-path prediction
-       does not see, has not been analysed. ``top_xcorr_tracked_swap``
+       passes the check and is not confirmed. ``top_xcorr_tracked_swap``
        (20 records equal) likewise confirms PRN 1 at -5,000 Hz, cell 490.
+       Both peaks are the strong PRN's leakage:
+       ``dv/tb/search_scheduler/leakage_echoes.py`` puts cell 501 at
+       -21.26 dB below PRN 1's own peak for the direct path (the largest of
+       cells 499 to 503) and at -18.85 dB with the echoes, and cell 490 of
+       the swap at -23.72 dB (-23.28 dB at cell 489) and -19.82 dB. Of the
+       8.9 dB between the candidate and the prediction, the echoes explain
+       2.4 dB, the noise in the candidate's power 0.4 dB, and the channel's
+       latched C/N0 of 43.89 dB-Hz for the 50 dB-Hz signal the remaining
+       6.1 dB. The five-cell prediction does not change cell 501, so both
+       tests still fail with it. They would pass the 6 dB ``leak_margin``
+       with a C/N0 within about 3 dB of the truth, or with PRN 1 in the
+       command's PRN set, which the scheduler document now advises. Neither
+       has been run.
 
 Weaknesses and limits
 ---------------------
@@ -374,13 +371,28 @@ Search
 
    * - Item
      - State and reason
-   * - Leakage prediction from the direct path
+   * - Leakage prediction from one path
      - The check phase predicts a source's leakage from one replica at the
-       source's code phase. Echoes within a chip raise the real leakage by up
-       to about 3 dB (``top_xcorr``: PRN 1's echoes raise its leakage into
-       PRN 26 at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's
-       own peak), so the scheduler document advises a ``leak_margin`` of
-       6 dB or more.
+       source's code phase, as the largest over the candidate's cell and the
+       two cells each side. The window follows lobes that an echo moves by up
+       to a chip, but echoes nearly in phase with the direct path also raise
+       the lobes. ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
+       real leakage up to 2.3 dB above the prediction when the source's
+       power is measured in the search and up to 4.2 dB above it when the
+       power is the direct path's (echoes of the requirements' case, 12 PRN
+       pairs). In ``top_xcorr`` PRN 1's echoes raise its leakage into PRN 26
+       at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's own
+       peak. The scheduler document advises a ``leak_margin`` of 6 dB or
+       more.
+   * - Power of a tracked source
+     - A tracked channel's power in the check comes from its latched C/N0.
+       The estimate reads low while the channel's carrier phase error is
+       large, and the predicted leakage is low by the same amount. In
+       ``top_xcorr_tracked`` the channel latched 43.89 dB-Hz for PRN 1 at
+       50 dB-Hz, 6.1 dB low, which lets a leakage peak of PRN 1 pass the
+       check (see Failing tests). The scheduler document advises to include
+       such a PRN in the command, so that its measured power is used as
+       well. The check does not measure a tracked channel's power itself.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
