@@ -127,6 +127,8 @@ Base     Block
 0x0900   Search bank, active, read-only
 0x1000   Assistance table, shadow, 0x10 bytes per PRN
 0x1400   Assistance table, active, read-only
+0x1800   Data-bit table, shadow, 0x10 bytes per PRN
+0x1C00   Data-bit table, active, read-only
 0x2000   Channel shadow banks, 0x80 bytes per channel
 0x4000   Channel pending banks, read-only
 0x6000   Channel active banks, read-only
@@ -166,8 +168,8 @@ such a commit never closes a partial dump. Without bit sync it applies at the
 next code epoch like any other commit. A channel that is stopped or disabled
 has no code epochs, so it applies a pending commit at its next DFE sample.
 
-A search bank commit (search fields and the assistance table) becomes active
-when the next command starts. A running command keeps the search bank it
+A search bank commit (search fields, the assistance table and the data-bit
+table) becomes active when the next command starts. A running command keeps the search bank it
 started with, so all its result records carry one generation.
 
 Every output record carries the generation that was active for all of its
@@ -306,7 +308,7 @@ Word   Bits    Field            Meaning
 3      31:24   verify_n         N of the verification dwell
 4      63:0    capture_address  Host byte address for capture-out. The
                                 manager drives bits [31:3] and ignores
-                                bits [63:32] and [2:0]
+                                bits [2:0]. Bits [63:32] must be zero
 5      31:0    capture_words    64-bit words to stream for capture-out
 ====== ======= ================ ===========================================
 
@@ -314,6 +316,11 @@ A search command must give a verification span. One without it is refused at
 its start with status 3 and owns nothing. A command with an unknown opcode,
 an empty PRN mask, K or N of zero, or a span outside its region gets a result
 with status 1.
+
+The manager has a 32-bit address, so a capture-out command whose
+``capture_address`` has any of bits [63:32] set is malformed. It gets a result
+with status 1, owns nothing and writes nothing to host memory. The other
+opcodes ignore word 4.
 
 Result
 ~~~~~~
