@@ -21,7 +21,9 @@ Features not built
        wipe-off fields of every sum (scheduler document, Data bits). This is
        tested in ``make test-search_scheduler`` against its reference, with
        K up to 128 ms, and the host data-bit table (0x1800 shadow, 0x1C00
-       active) and its read port in ``make test-host_if``. The search
+       active) and its read port in ``make test-host_if``. The datapath applies
+       the data signs of a Sum with the first edge at any sample
+       (``search_datapath`` unit test). The search
        reference model follows the same rules,
        and the top-level tests ``top_search_bits``, ``top_search_strong``,
        ``top_search_long`` and ``top_false_alarm_hs`` cover a bit transition
@@ -474,11 +476,11 @@ Search
        (0.56 mm2 by the macros' LEF size). In the ``search_datapath`` unit
        test the frames enter the FFT with mag_bits 11 or 12, where the bound
        from the stored maxima gave 13 with the data a few bits lower. An
-       Inverse or Leak frame reaches the FFT 2,059 clocks later than before
+       Inverse or Leak frame reaches the FFT 2,060 clocks later than before
        when it has to wait for its products, which happens after every
        Forward or Replica whose result it needs (unit test: FFT busy 97.8%
        against 99.9% on the benchmark-shaped sequence, the leakage sequence
-       16,384 of 29,033 clocks busy against 22,856). The scheduler
+       16,384 of 29,036 clocks busy against 22,856). The scheduler
        testbench's datapath stub still has the old inverse latency, so its
        FFT-busy figures do not include this cost. The sum memories hold
        16-bit components instead of the architecture's 22 bits. The fine NCO
