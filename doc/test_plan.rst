@@ -403,7 +403,7 @@ Verilator command on the same file list) with the seeds in the tests.
        288 s under load)
    * - ``top_search_bits``
      - PRN 12 at 42 dB-Hz and 1,200 Hz with alternating data bits, one of
-       whose edges falls 7 ms into the first 20 ms block. Assisted one-bin
+       whose edges falls 5 ms into the first 20 ms block. Assisted one-bin
        search over the whole code period, K = 20 ms and N = 1, verification
        of 4 ms. Three commands on the same capture: without host bits, with
        the host bits of the true edge (3 bits), and with those bits
@@ -462,8 +462,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
-     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       all 102 records equal to the reference model, 308 s on a loaded
+     - passes with the pass floor, the product stage and five leakage frames
+       per source (18 of 96 bins, the reference predicts 18, window 10 to
+       32, all 102 records equal to the reference model, 409 s on a loaded
        machine)
    * - ``top_host_rings``
      - Ring cases from the interface specification and the register map,

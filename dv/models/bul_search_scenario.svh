@@ -415,7 +415,8 @@ class bul_search_scenario;
     // Give the host data bits on the capture's samples
     if (with_bits && databits[prn-1].bit_count > 0) begin
       $fwrite(fd, "\"bit_edge\": %0d, \"bit_signs\": [",
-              2048 * (longint'(databits[prn-1].edge_ms) - start_ms) + databits[prn-1].edge_sample);
+              2048 * longint'($signed(databits[prn-1].edge_ms - 32'(start_ms)))
+              + databits[prn-1].edge_sample);
       for (int j = 0; j < databits[prn-1].bit_count; j++)
       $fwrite(fd, "%s%0d", j == 0 ? "" : ", ", databits[prn-1].signs[j]);
       $fwrite(fd, "], ");

@@ -49,10 +49,11 @@ module tb_top_search_bits;
     sat = new(Prn, 402.6, 1200.0, cn0);
     sat.carrier_phase_cycles = 0.2;
     if (data) begin
-      // Alternate the bits and end one 7 ms into the first block
+      // Alternate the bits and end one 5 ms into the first block, which cancels half the
+      // amplitude without wipe-off
       sat.data_bits = '{0, 1, 0, 1};
       sat.data_enable = 1;
-      sat.data_offset_ms = StartMs + 7;
+      sat.data_offset_ms = StartMs + 5;
     end
     fe.add_sat(sat);
     scenario.target_prn = Prn;
@@ -286,7 +287,7 @@ module tb_top_search_bits;
              scenario.target_prn, fe.sats[0].cn0_dbhz, truth, scenario.command.k_ms);
     if (mode != "strong")
       $display("top_search_bits: host bits from ms %0d sample %0d, signs %b",
-               scenario.databits[scenario.target_prn-1].edge_ms,
+               $signed(scenario.databits[scenario.target_prn-1].edge_ms),
                scenario.databits[scenario.target_prn-1].edge_sample,
                scenario.databits[scenario.target_prn-1].signs[7:0]);
 
