@@ -108,7 +108,7 @@ Figures are filled in only from runs of the named make target.
 
 Not measured yet: detection probability over 200 trials (`make detection`,
 built but not run), FFT busy over the benchmark command at the top level
-(`make fft-busy`, not run to its end), carrier and code jitter at 50 and
+(`make fft-busy`, stopped by a capture buffer assertion on its 128 ms region, see the known issues), carrier and code jitter at 50 and
 25 dB-Hz to the confidence that `make jitter` asks for, and placement and
 routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
