@@ -523,13 +523,19 @@ Verilator command on the same file list) with the seeds in the tests.
        capture must find PRN 26's best peak away from the truth, above the
        threshold, and explained by PRN 1's leakage alone. With the check
        disabled the reference model must report a false peak.
-     - passes (66 records equal to the reference model, 982 s on a loaded
-       machine, 334 s of processor time in its own build). The NumPy search
-       finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47 against 3.98.
-       The check rejects that candidate and passes rank 1 (-1,000 Hz), whose
-       verification peaks at cell 866, more than 2 cells from the checked
-       cell, so PRN 26 is not confirmed (status 7) in the cold and the
-       assisted command, in the reference model and in the block alike.
+     - passes with the pass floor, the product stage and five leakage frames
+       per source (69 records equal to the reference model, 1,660 s on a
+       loaded machine). The cold command rejects PRN 26's candidates at
+       2,000 Hz cell 461 (log power 3,710 against a largest leakage of
+       3,287), -1,000 Hz cell 301 and 1,000 Hz cell 1,624, passes rank 3
+       (1,000 Hz, cell 993, log power 3,579 against 3,008), and its
+       verification peaks at cell 978, so it is not confirmed (status 7). The assisted command
+       likewise passes its -1,000 Hz candidate and does not confirm it.
+       Before these changes (66 records) the NumPy search found PRN 26 at
+       2,000 Hz, cell 461, peak to mean 8.47 against 3.98, and the check
+       passed rank 1 (-1,000 Hz), whose verification peaked at cell 866, more
+       than 2 cells from the checked cell, so PRN 26 was not confirmed in
+       the reference model and in the block alike.
        With the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461.
        The true PRN 26 (4,000 Hz, cell 1,209) is among no record's four
        peaks in this 32 ms search.
