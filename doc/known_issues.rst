@@ -235,6 +235,16 @@ Failing tests
        document gives 60. The block and the model found the same best bin and
        cell (1,250 Hz, cell 601). The model now uses the table of amplitude
        60 and the pass floor, and the test has not been run with it.
+   * - ``top_search_strong``
+     - PRN 12 at 80 dB-Hz, so the 2-bit samples follow the signal, searched
+       in one bin with K = 20 ms. Every record equals the reference model and
+       the sum memory stays far from its limit (largest component 3,944), but
+       the search record's peak power is 16,777,215, the 2^24 - 1 limit of
+       the datapath's inverse-frame power, 23.34 dB over the floor where the
+       NumPy search of the same capture gives 27.57 dB. The record's
+       saturated flag stays 0, because the accumulator flags only sums of
+       several blocks. The power scale or the flag must change in the
+       datapath and accumulator documents.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. The channel enters PLL mode at

@@ -424,7 +424,10 @@ Verilator command on the same file list) with the seeds in the tests.
        may be saturated, the largest sum component must stay below 32,767,
        and the peak over the floor must agree with the NumPy search within
        1 dB.
-     - not run
+     - fails: the 3 records equal the reference model and none is
+       saturated, and the largest sum component is 3,944, but the peak power
+       is clipped at 16,777,215 (23.34 dB over the floor, NumPy 27.57 dB),
+       452 s on a loaded machine
    * - ``top_search_long``
      - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
        at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
