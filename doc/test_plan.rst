@@ -442,7 +442,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
        from the exponential law for 10^-4 per cell
-     - not run
+     - passes (14 of 96 bins, about 0.77 x 10^-4 per cell, the reference
+       predicts 14, window 10 to 32, all 102 records equal to the reference
+       model, 756 s on a loaded machine)
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        19,000 Hz, its code cell 0.25 at the region start, and an assisted
