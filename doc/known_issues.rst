@@ -35,10 +35,10 @@ Features not built
        offers a pass's bin results only after its last frame, the summing
        lanes' fine NCO table has an amplitude of 60, the scheduler allows 32
        last-block frames in flight, and the search reference model follows
-       all three. On that state ``top_false_alarm`` and ``top_detection``
-       pass. ``top_search``, ``top_search_cold3``, ``top_search_wrap``,
-       ``top_search_abort``, ``top_verify_handoff`` and ``top_xcorr_swap``
-       have not been run on it.
+       all three. On that state ``top_search``, ``top_false_alarm``,
+       ``top_xcorr`` and ``top_detection`` pass. ``top_search_cold3``,
+       ``top_search_wrap``, ``top_search_abort``, ``top_verify_handoff`` and
+       ``top_xcorr_swap`` have not been run on it.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -221,13 +221,13 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_search``
-     - The assisted search's passes have more than three bins. The
-       accumulator holds every bin result until the pass's last frame, but
-       the scheduler issues at most three last-block frames ahead of their
-       records, so the pass never ends, no search record is written and the
-       region stays owned (see Pass floor and NCO amplitude at the top
-       level).
+   * - ``top_search_long``
+     - The whole 128 ms buffer as region 0 (16 segments) and a one-PRN search
+       of six 20 ms blocks. Right after the capture, at 129,975,028 ns and
+       before any record, the capture buffer's ``RequestStart`` assertion on
+       read port 0 stops the run, as in ``make fft-busy`` (see FFT busy over
+       the benchmark command). The cause has not been found. The 120 ms
+       block with host bits, which follows in the same test, has not run.
    * - ``top_search_cold3``
      - Every record differed from the reference model in its floor and peak
        powers (bin 0 at -2,750 Hz: floor 248 seen, 278 expected), because the

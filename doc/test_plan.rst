@@ -391,16 +391,20 @@ Verilator command on the same file list) with the seeds in the tests.
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
        the reference model record for record and with the NumPy search
-     - passes (14 records equal with the check and verification records,
-       best bin 1,375 Hz and cell 601 as in the NumPy search, 35 s idle,
-       227 s under load)
+     - passes with the pass floor, the 32 last-block frames, the product
+       stage and the data-bit path merged (14 records equal with the check
+       and verification records, the 12 bins of the pass share floor 236,
+       best bin 1,375 Hz and cell 601 as in the NumPy search, 85 s under
+       load)
    * - ``top_search_cold3``
      - The ``top_search`` testbench with 3-bit input and a cold search of
        PRN 7 and PRN 19 over ±3 kHz with two fine steps of 500 Hz, every
        record compared with the reference and PRN 7 with the NumPy search
-     - passes (28 records equal with the check and verification records,
-       PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 40 s idle,
-       288 s under load)
+     - passed before the pass floor (28 records equal, PRN 7 best at
+       1,250 Hz and cell 601 as in the NumPy search), failed with the pass
+       floor while the model used the table of amplitude 63, and has not
+       been run since the model follows the datapath and accumulator
+       documents
    * - ``top_search_bits``
      - PRN 12 at 42 dB-Hz and 1,200 Hz with alternating data bits, one of
        whose edges falls 5 ms into the first 20 ms block. Assisted one-bin
@@ -408,16 +412,16 @@ Verilator command on the same file list) with the seeds in the tests.
        of 4 ms. Three commands on the same capture: without host bits, with
        the host bits of the true edge (3 bits), and with those bits
        inverted. Every record is compared with the reference model, the
-       inverted bits must give the same peaks, and the peak over the floor
+       inverted bits must give the same peak within 0.1 dB, and the peak over the floor
        without and with the bits is compared with a NumPy search of the same
        capture without and with the same wipe-off, within 1 dB, as is the
        gain of the wipe-off. ``+model_only`` runs the reference model alone.
-     - all 9 records equal to the reference model. Without host bits the
-       peak is 13.58 dB over the floor (NumPy 13.52 dB), with them 20.31 dB
-       (NumPy 20.27 dB), a gain of 6.73 dB (NumPy 6.74 dB). With the bits
-       inverted the peak is 20.29 dB at the same cell: the FFT's rounding is
-       not symmetric about zero, so the run failed its first check of equal
-       powers, which now allows 0.1 dB (304 s on a loaded machine)
+     - passes (all 9 records equal to the reference model). Without host
+       bits the peak is 13.58 dB over the floor (NumPy 13.52 dB), with them
+       20.31 dB (NumPy 20.27 dB), a gain of 6.73 dB (NumPy 6.74 dB). With the
+       bits inverted the peak is 20.29 dB at the same cell, because the
+       FFT's rounding is not symmetric about zero, so the check allows
+       0.1 dB there (174 s in its own build on a loaded machine)
    * - ``top_search_strong``
      - The ``top_search_bits`` testbench with PRN 12 at 80 dB-Hz and no data
        bits, so the 2-bit samples follow the signal, K = 20 ms. No record
@@ -436,8 +440,11 @@ Verilator command on the same file list) with the seeds in the tests.
        command sums six 20 ms blocks without host bits, a second sums one
        120 ms block with 8 host bits. Both are compared with the reference
        model and with the NumPy search, and the second must detect without
-       saturation.
-     - not run
+       saturation. A third command gives too few bits for the 120 ms block
+       and expects one status 8 record.
+     - fails: the capture buffer's ``RequestStart`` assertion stops the run
+       right after the 128 ms capture, before any record (see the known
+       issues)
    * - ``top_false_alarm_hs``
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
