@@ -28,8 +28,13 @@ Features not built
        and the top-level tests ``top_search_bits``, ``top_search_strong``,
        ``top_search_long`` and ``top_false_alarm_hs`` cover a bit transition
        inside a block with and without host bits, the strongest input at
-       K = 20 and at 120 ms with bits, and the false-alarm rate at K = 20
-       (see Failing tests and the test plan for which of them have run).
+       K = 20 and at 120 ms with bits, and the false-alarm rate at K = 20.
+       On the merged branches ``top_search_bits`` and
+       ``top_false_alarm_hs`` pass, ``top_search_strong`` fails on the
+       datapath's power limit and ``top_search_long`` on a capture buffer
+       assertion (see Failing tests). No top-level test refuses a PRN of the
+       verification phase with status 8, and the refusal in the search phase
+       is part of ``top_search_long``, which stops before it.
    * - Pass floor and NCO amplitude at the top level
      - The accumulator forms one noise floor over every cell of a pass and
        offers a pass's bin results only after its last frame, the summing
