@@ -40,8 +40,8 @@ Features not built
        offers a pass's bin results only after its last frame, the summing
        lanes' fine NCO table has an amplitude of 60, the scheduler allows 32
        last-block frames in flight, and the search reference model follows
-       all three. On that state ``top_search``, ``top_false_alarm``,
-       ``top_xcorr`` and ``top_detection`` pass. ``top_search_cold3``,
+       all three. On that state ``top_search``, ``top_search_cold3``,
+       ``top_false_alarm``, ``top_xcorr`` and ``top_detection`` pass.
        ``top_search_wrap``, ``top_search_abort``, ``top_verify_handoff`` and
        ``top_xcorr_swap`` have not been run on it.
    * - Channel banks and lane slot state in macros
@@ -233,23 +233,6 @@ Failing tests
        read port 0 stops the run, as in ``make fft-busy`` (see FFT busy over
        the benchmark command). The cause has not been found. The 120 ms
        block with host bits, which follows in the same test, has not run.
-   * - ``top_search_cold3``
-     - Every record differed from the reference model in its floor and peak
-       powers (bin 0 at -2,750 Hz: floor 248 seen, 278 expected), because the
-       model used a fine NCO table of amplitude 63 where the search datapath
-       document gives 60. The block and the model found the same best bin and
-       cell (1,250 Hz, cell 601). The model now uses the table of amplitude
-       60 and the pass floor, and the test has not been run with it.
-   * - ``top_search_strong``
-     - PRN 12 at 80 dB-Hz, so the 2-bit samples follow the signal, searched
-       in one bin with K = 20 ms. Every record equals the reference model and
-       the sum memory stays far from its limit (largest component 3,944), but
-       the search record's peak power is 16,777,215, the 2^24 - 1 limit of
-       the datapath's inverse-frame power, 23.34 dB over the floor where the
-       NumPy search of the same capture gives 27.57 dB. The record's
-       saturated flag stays 0, because the accumulator flags only sums of
-       several blocks. The power scale or the flag must change in the
-       datapath and accumulator documents.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. The channel enters PLL mode at
@@ -314,6 +297,13 @@ Failing tests
        with a C/N0 within about 3 dB of the truth, or with PRN 1 in the
        command's PRN set, which the scheduler document now advises. Neither
        has been run.
+       On main with the search, hs and host branches merged (five leakage
+       frames per source, the product stage and the data-bit path),
+       ``top_xcorr_tracked`` again has all 20 records equal to the reference
+       model, but both commands now confirm PRN 26 at 2,000 Hz, cell 461:
+       the check predicts PRN 1's leakage at 2,981 against the candidate's
+       log power of 3,586, 605 apart against a margin of 510.
+       ``top_xcorr_tracked_swap`` has not been run on that state.
 
 Weaknesses and limits
 ---------------------

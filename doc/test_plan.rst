@@ -400,11 +400,10 @@ Verilator command on the same file list) with the seeds in the tests.
      - The ``top_search`` testbench with 3-bit input and a cold search of
        PRN 7 and PRN 19 over ±3 kHz with two fine steps of 500 Hz, every
        record compared with the reference and PRN 7 with the NumPy search
-     - passed before the pass floor (28 records equal, PRN 7 best at
-       1,250 Hz and cell 601 as in the NumPy search), failed with the pass
-       floor while the model used the table of amplitude 63, and has not
-       been run since the model follows the datapath and accumulator
-       documents
+     - passes with the pass floor, the product stage and the data-bit path
+       merged (28 records equal with the check and verification records,
+       PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 83 s
+       under load)
    * - ``top_search_bits``
      - PRN 12 at 42 dB-Hz and 1,200 Hz with alternating data bits, one of
        whose edges falls 5 ms into the first 20 ms block. Assisted one-bin
@@ -589,7 +588,13 @@ Verilator command on the same file list) with the seeds in the tests.
        candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
        1,209) is among no record's four peaks. ``top_xcorr_tracked_swap``
        fails the same way (20 records equal, PRN 1 confirmed at -5,000 Hz,
-       cell 490, in the cold command, 634 s of processor time).
+       cell 490, in the cold command, 634 s of processor time). With the
+       five leakage frames per source, the product stage and the data-bit
+       path merged, ``top_xcorr_tracked`` still fails with all 20 records
+       equal to the reference model: both commands now confirm PRN 26 at
+       2,000 Hz, cell 461 (log power 3,586 against a predicted leakage of
+       2,981 from channel 3), 692 s under load. The swap has not been run
+       on that state.
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
