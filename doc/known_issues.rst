@@ -303,7 +303,9 @@ Failing tests
        model, but both commands now confirm PRN 26 at 2,000 Hz, cell 461:
        the check predicts PRN 1's leakage at 2,981 against the candidate's
        log power of 3,586, 605 apart against a margin of 510.
-       ``top_xcorr_tracked_swap`` has not been run on that state.
+       ``top_xcorr_tracked_swap`` on that state (20 records equal) confirms
+       PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at 2,000 Hz,
+       cell 234, in the assisted command.
 
 Weaknesses and limits
 ---------------------

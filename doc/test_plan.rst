@@ -593,8 +593,9 @@ Verilator command on the same file list) with the seeds in the tests.
        path merged, ``top_xcorr_tracked`` still fails with all 20 records
        equal to the reference model: both commands now confirm PRN 26 at
        2,000 Hz, cell 461 (log power 3,586 against a predicted leakage of
-       2,981 from channel 3), 692 s under load. The swap has not been run
-       on that state.
+       2,981 from channel 3), 692 s under load. The swap (20 records equal)
+       confirms PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at
+       2,000 Hz, cell 234, in the assisted one, 652 s under load.
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
