@@ -16,33 +16,34 @@ Features not built
    * - Feature
      - State and reason
    * - High-sensitivity search at the top level
-     - The host interface holds the data-bit table (0x1800 shadow, 0x1C00
-       active) with its two-clock read port (``make test-host_if``), and the
-       search scheduler reads each PRN's entry, refuses PRNs whose long
-       blocks are not covered and fills the wipe-off fields of every sum
-       (scheduler document, Data bits), tested in ``make
-       test-search_scheduler`` with K up to 128 ms. The top-level tests of
-       the whole path are listed under Failing tests or Search where they do
-       not pass.
-   * - Search records at the top level
+     - The search scheduler reads each PRN's entry of the active data-bit
+       table, refuses PRNs whose long blocks are not covered and fills the
+       wipe-off fields of every sum (scheduler document, Data bits). This is
+       tested in ``make test-search_scheduler`` against its reference, with
+       K up to 128 ms, and the host data-bit table (0x1800 shadow, 0x1C00
+       active) and its read port in ``make test-host_if``. The datapath applies
+       the data signs of a Sum with the first edge at any sample
+       (``search_datapath`` unit test). The search
+       reference model follows the same rules,
+       and the top-level tests ``top_search_bits``, ``top_search_strong``,
+       ``top_search_long`` and ``top_false_alarm_hs`` cover a bit transition
+       inside a block with and without host bits, the strongest input at
+       K = 20 and at 120 ms with bits, and the false-alarm rate at K = 20.
+       On the merged branches ``top_search_bits`` and
+       ``top_false_alarm_hs`` pass, ``top_search_strong`` fails on the
+       datapath's power limit and ``top_search_long`` on a capture buffer
+       assertion (see Failing tests). No top-level test refuses a PRN of the
+       verification phase with status 8, and the refusal in the search phase
+       is part of ``top_search_long``, which stops before it.
+   * - Pass floor and NCO amplitude at the top level
      - The accumulator forms one noise floor over every cell of a pass and
-       offers a pass's bin results after its last frame, the summing lanes'
-       fine NCO table has an amplitude of 60, and the input bound of an
-       Inverse or Leak frame comes from its rounded products. The scheduler
-       now lets all last-block frames of a pass (up to 32) run ahead of
-       their records. Each of the three changes alters search records, and
-       the search reference model on this branch follows none of them, so
-       every top-level test that compares search records with it fails on
-       bit-exactness until the model follows the accumulator and search
-       datapath documents. ``top_search``, ``top_search_cold3``,
-       ``top_search_wrap``, ``top_false_alarm`` and ``top_fft_busy`` were run
-       in their own builds (``TEST_BUILD=own``) and ``top_search_abort`` in
-       the combined build, and they fail only on that comparison (see Failing
-       tests). ``top_verify_handoff``, ``top_handoff``, ``top_detection``,
-       ``top_dfe_pulses``, ``top_ring_latch`` and the ``top_xcorr`` tests
-       compare search records too and have not been run with these changes.
-       The combined build of the top-level tests was built with them, and
-       ``top_search`` gave the same result in it and ``top_acq`` passed.
+       offers a pass's bin results only after its last frame, the summing
+       lanes' fine NCO table has an amplitude of 60, the scheduler allows 32
+       last-block frames in flight, and the search reference model follows
+       all three. On that state ``top_search``, ``top_search_cold3``,
+       ``top_false_alarm``, ``top_xcorr`` and ``top_detection`` pass.
+       ``top_search_wrap``, ``top_search_abort``, ``top_verify_handoff`` and
+       ``top_xcorr_swap`` have not been run on it.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -102,7 +103,13 @@ Targets not met or not measured
        ``top_jitter`` in ``make test`` is a smoke run.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
-       measured on the benchmark command at the top level. The smoke run
+       measured on the benchmark command at the top level. Run on the RTL of
+       main before the pass floor (commit eb8172f), it captured the 128 ms
+       region and started the command, and then the capture buffer's
+       ``RequestStart`` assertion on read port 0 stopped it at 129,978,347
+       ns, after 2,433 s of run time, with no record written. The region is
+       all 16 segments, the only one of that size in the top-level tests.
+       The cause has not been found. The smoke run
        ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
        98.6% over the whole command, and
        the scheduler testbench measured 99.29% over the 8-PRN, N = 24 command
@@ -111,8 +118,7 @@ Targets not met or not measured
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) is
-       built but has not been run. Its smoke run ``top_detection`` fails, see
-       below.
+       built but has not been run. Its smoke run ``top_detection`` passes.
    * - Bank area
      - The host interface grew from 421,636 cells (5.93 mm2) to 471,187
        cells (6.29 mm2) before placement with the bit-sync, weak-signal, DFE
@@ -305,28 +311,13 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_search``, ``top_search_cold3``, ``top_search_wrap``
-     - Every search record differs from the reference model, which does not
-       follow the pass floor, the NCO amplitude of 60 or the product bound
-       yet (see Search records at the top level). The block's best bin and
-       cell equal the float search in all three: 1,375 Hz and cell 601,
-       1,250 Hz and cell 601, 19,000 Hz and cell 0. The region is released
-       after each command.
-   * - ``top_search_abort``
-     - Every abort releases the region within the bound (search 1,110,
-       check 759, verification 1,068, capture-out 114 clocks), but the
-       records differ from the reference model for the same reason as
-       ``top_search``.
-   * - ``top_fft_busy``
-     - The smoke run measures the FFT busy in 98.53% of the clocks of its
-       command (98.61% before the product stage), but its 52 records differ
-       from the reference model for the same reason as ``top_search``.
-   * - ``top_false_alarm``
-     - 18 of 96 bins alarm, inside the window of 10 to 32 (about
-       1.0 x 10\ :sup:`-4` per cell), but all 102 records differ from the
-       reference model for the same reason as ``top_search``. Before the pass
-       floor, the amplitude change and the product stage the block alarmed
-       in 26 bins, like the model.
+   * - ``top_search_long``
+     - The whole 128 ms buffer as region 0 (16 segments) and a one-PRN search
+       of six 20 ms blocks. Right after the capture, at 129,975,028 ns and
+       before any record, the capture buffer's ``RequestStart`` assertion on
+       read port 0 stops the run, as in ``make fft-busy`` (see FFT busy over
+       the benchmark command). The cause has not been found. The 120 ms
+       block with host bits, which follows in the same test, has not run.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. Every channel now pulls in with
@@ -342,15 +333,6 @@ Failing tests
        and the test keeps the 10 Hz FLL assistance of the pull-in, which the
        document's metric table does not include. Which detector fell is not
        known. One seed was run.
-   * - ``top_detection``
-     - The smoke run of ``make detection``, two trials at 38 dB-Hz. The first
-       trial's records equal the reference model and neither detects. In the
-       second both detect, but the block wrote 3 records where the model
-       expects 4, and the three differ from the model's in their command
-       number, sequence and peak words, as if the two lists were one record
-       apart. The leakage and verification rules that made
-       ``top_false_alarm`` fail are followed by the model now, and the cause
-       of this difference has not been analysed.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
@@ -407,6 +389,15 @@ Failing tests
        with a C/N0 within about 3 dB of the truth, or with PRN 1 in the
        command's PRN set, which the scheduler document now advises. Neither
        has been run.
+       On main with the search, hs and host branches merged (five leakage
+       frames per source, the product stage and the data-bit path),
+       ``top_xcorr_tracked`` again has all 20 records equal to the reference
+       model, but both commands now confirm PRN 26 at 2,000 Hz, cell 461:
+       the check predicts PRN 1's leakage at 2,981 against the candidate's
+       log power of 3,586, 605 apart against a margin of 510.
+       ``top_xcorr_tracked_swap`` on that state (20 records equal) confirms
+       PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at 2,000 Hz,
+       cell 234, in the assisted command.
 
 Weaknesses and limits
 ---------------------

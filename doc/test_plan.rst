@@ -391,16 +391,66 @@ Verilator command on the same file list) with the seeds in the tests.
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
        the reference model record for record and with the NumPy search
-     - passes (14 records equal with the check and verification records,
-       best bin 1,375 Hz and cell 601 as in the NumPy search, 35 s idle,
-       227 s under load)
+     - passes with the pass floor, the 32 last-block frames, the product
+       stage and the data-bit path merged (14 records equal with the check
+       and verification records, the 12 bins of the pass share floor 236,
+       best bin 1,375 Hz and cell 601 as in the NumPy search, 85 s under
+       load)
    * - ``top_search_cold3``
      - The ``top_search`` testbench with 3-bit input and a cold search of
        PRN 7 and PRN 19 over ±3 kHz with two fine steps of 500 Hz, every
        record compared with the reference and PRN 7 with the NumPy search
-     - passes (28 records equal with the check and verification records,
-       PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 40 s idle,
-       288 s under load)
+     - passes with the pass floor, the product stage and the data-bit path
+       merged (28 records equal with the check and verification records,
+       PRN 7 best at 1,250 Hz and cell 601 as in the NumPy search, 83 s
+       under load)
+   * - ``top_search_bits``
+     - PRN 12 at 42 dB-Hz and 1,200 Hz with alternating data bits, one of
+       whose edges falls 5 ms into the first 20 ms block. Assisted one-bin
+       search over the whole code period, K = 20 ms and N = 1, verification
+       of 4 ms. Three commands on the same capture: without host bits, with
+       the host bits of the true edge (3 bits), and with those bits
+       inverted. Every record is compared with the reference model, the
+       inverted bits must give the same peak within 0.1 dB, and the peak over the floor
+       without and with the bits is compared with a NumPy search of the same
+       capture without and with the same wipe-off, within 1 dB, as is the
+       gain of the wipe-off. ``+model_only`` runs the reference model alone.
+     - passes (all 9 records equal to the reference model). Without host
+       bits the peak is 13.58 dB over the floor (NumPy 13.52 dB), with them
+       20.31 dB (NumPy 20.27 dB), a gain of 6.73 dB (NumPy 6.74 dB). With the
+       bits inverted the peak is 20.29 dB at the same cell, because the
+       FFT's rounding is not symmetric about zero, so the check allows
+       0.1 dB there (174 s in its own build on a loaded machine)
+   * - ``top_search_strong``
+     - The ``top_search_bits`` testbench with PRN 12 at 80 dB-Hz and no data
+       bits, so the 2-bit samples follow the signal, K = 20 ms. No record
+       may be saturated, the largest sum component must stay below 32,767,
+       and the peak over the floor must agree with the NumPy search within
+       1 dB.
+     - fails: the 3 records equal the reference model and none is
+       saturated, and the largest sum component is 3,944, but the peak power
+       is clipped at 16,777,215 (23.34 dB over the floor, NumPy 27.57 dB),
+       452 s on a loaded machine
+   * - ``top_search_long``
+     - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
+       at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
+       the region start, so code Doppler moves the peak by 0.78 cell across
+       the wrap during the 120 ms search span (8 ms verification). One
+       command sums six 20 ms blocks without host bits, a second sums one
+       120 ms block with 8 host bits. Both are compared with the reference
+       model and with the NumPy search, and the second must detect without
+       saturation. A third command gives too few bits for the 120 ms block
+       and expects one status 8 record.
+     - fails: the capture buffer's ``RequestStart`` assertion stops the run
+       right after the 128 ms capture, before any record (see the known
+       issues)
+   * - ``top_false_alarm_hs``
+     - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
+       of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
+       from the exponential law for 10^-4 per cell
+     - passes (14 of 96 bins, about 0.77 x 10^-4 per cell, the reference
+       predicts 14, window 10 to 32, all 102 records equal to the reference
+       model, 756 s on a loaded machine)
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        19,000 Hz, its code cell 0.25 at the region start, and an assisted
@@ -428,8 +478,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - Noise-only capture, cold search of three PRNs over 32 kHz (96 bins of
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
-     - passes (26 of 96 bins, the reference predicts 26, window 10 to 32,
-       all 102 records equal to the reference model, 308 s on a loaded
+     - passes with the pass floor, the product stage and five leakage frames
+       per source (18 of 96 bins, the reference predicts 18, window 10 to
+       32, all 102 records equal to the reference model, 409 s on a loaded
        machine)
    * - ``top_host_rings``
      - Ring cases from the interface specification and the register map,
@@ -488,13 +539,19 @@ Verilator command on the same file list) with the seeds in the tests.
        capture must find PRN 26's best peak away from the truth, above the
        threshold, and explained by PRN 1's leakage alone. With the check
        disabled the reference model must report a false peak.
-     - passes (66 records equal to the reference model, 982 s on a loaded
-       machine, 334 s of processor time in its own build). The NumPy search
-       finds PRN 26 at 2,000 Hz, cell 461, peak to mean 8.47 against 3.98.
-       The check rejects that candidate and passes rank 1 (-1,000 Hz), whose
-       verification peaks at cell 866, more than 2 cells from the checked
-       cell, so PRN 26 is not confirmed (status 7) in the cold and the
-       assisted command, in the reference model and in the block alike.
+     - passes with the pass floor, the product stage and five leakage frames
+       per source (69 records equal to the reference model, 1,660 s on a
+       loaded machine). The cold command rejects PRN 26's candidates at
+       2,000 Hz cell 461 (log power 3,710 against a largest leakage of
+       3,287), -1,000 Hz cell 301 and 1,000 Hz cell 1,624, passes rank 3
+       (1,000 Hz, cell 993, log power 3,579 against 3,008), and its
+       verification peaks at cell 978, so it is not confirmed (status 7). The assisted command
+       likewise passes its -1,000 Hz candidate and does not confirm it.
+       Before these changes (66 records) the NumPy search found PRN 26 at
+       2,000 Hz, cell 461, peak to mean 8.47 against 3.98, and the check
+       passed rank 1 (-1,000 Hz), whose verification peaked at cell 866, more
+       than 2 cells from the checked cell, so PRN 26 was not confirmed in
+       the reference model and in the block alike.
        With the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461.
        The true PRN 26 (4,000 Hz, cell 1,209) is among no record's four
        peaks in this 32 ms search.
@@ -531,7 +588,14 @@ Verilator command on the same file list) with the seeds in the tests.
        candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
        1,209) is among no record's four peaks. ``top_xcorr_tracked_swap``
        fails the same way (20 records equal, PRN 1 confirmed at -5,000 Hz,
-       cell 490, in the cold command, 634 s of processor time).
+       cell 490, in the cold command, 634 s of processor time). With the
+       five leakage frames per source, the product stage and the data-bit
+       path merged, ``top_xcorr_tracked`` still fails with all 20 records
+       equal to the reference model: both commands now confirm PRN 26 at
+       2,000 Hz, cell 461 (log power 3,586 against a predicted leakage of
+       2,981 from channel 3), 692 s under load. The swap (20 records equal)
+       confirms PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at
+       2,000 Hz, cell 234, in the assisted one, 652 s under load.
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
@@ -543,7 +607,8 @@ Verilator command on the same file list) with the seeds in the tests.
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
-     - not run
+     - passes with the pass floor: 4 records equal to the reference model,
+       the second trial detected by the block and the model alike
    * - ``top_search_abort``
      - A 16 ms capture of the cross-correlation pair and a cold search of
        both PRNs with four 1 kHz bins and a low threshold, aborted during a

@@ -58,74 +58,82 @@ typedef struct {
   bit [31:0] time_tag;  // Tv
 } bul_verified_t;
 
+// Host data bits of one PRN, as the active data-bit table holds them
+typedef struct {
+  bit [31:0] edge_ms;  // receiver ms in which bit 0 starts
+  int edge_sample;  // acquisition sample of that ms
+  int bit_count;  // 0 to 32, 0 for no bits
+  bit [31:0] signs;  // bit j negates data bit j
+} bul_databit_t;
+
 class bul_ref_search;
   static const
   int
   MixCos[64] = '{
-      63,
-      63,
-      62,
       60,
-      58,
-      56,
-      52,
-      49,
-      45,
-      40,
-      35,
-      30,
-      24,
-      18,
+      60,
+      59,
+      57,
+      55,
+      53,
+      50,
+      46,
+      42,
+      38,
+      33,
+      28,
+      23,
+      17,
       12,
       6,
       0,
       -6,
       -12,
-      -18,
-      -24,
-      -30,
-      -35,
-      -40,
-      -45,
-      -49,
-      -52,
-      -56,
-      -58,
+      -17,
+      -23,
+      -28,
+      -33,
+      -38,
+      -42,
+      -46,
+      -50,
+      -53,
+      -55,
+      -57,
+      -59,
       -60,
-      -62,
-      -63,
-      -63,
-      -63,
-      -62,
       -60,
-      -58,
-      -56,
-      -52,
-      -49,
-      -45,
-      -40,
-      -35,
-      -30,
-      -24,
-      -18,
+      -60,
+      -59,
+      -57,
+      -55,
+      -53,
+      -50,
+      -46,
+      -42,
+      -38,
+      -33,
+      -28,
+      -23,
+      -17,
       -12,
       -6,
       0,
       6,
       12,
-      18,
-      24,
-      30,
-      35,
-      40,
-      45,
-      49,
-      52,
-      56,
-      58,
-      60,
-      62,
-      63
+      17,
+      23,
+      28,
+      33,
+      38,
+      42,
+      46,
+      50,
+      53,
+      55,
+      57,
+      59,
+      60
   };
 
   // Region contents from the oldest sample, {I sign, I mag, Q sign, Q mag}
@@ -141,6 +149,7 @@ class bul_ref_search;
   bit nca_saturated[32];
 
   int frames = 0;
+  longint pass_total;  // sum of the final values of every cell of the running pass
   int verbose = 0;  // frames to describe
 
   // Channel latch of the search region, inactive unless a test sets it
@@ -150,6 +159,12 @@ class bul_ref_search;
   bul_candidate_t candidates[32][$];
   bul_verified_t verified[$];
   int leak_frames = 0;
+  // Result status of a PRN without the data bits that its blocks need
+  static const bit [7:0] StatusDataBitsMissing = 8'h08;
+  // Active data-bit table as a command reads it at its start, no bits unless a test sets them
+  bul_databit_t databits[32];
+  // Largest component written to a sum block since the test cleared it
+  int largest_sum = 0;
 
   static function int sin_table(int p);
     return MixCos[(p+48)%64];
@@ -281,6 +296,8 @@ class bul_ref_search;
     end
     bits0 = bit_count(largest[0]);
     bits1 = bit_count(largest[1]);
+    if (largest[0] > largest_sum) largest_sum = largest[0];
+    if (largest[1] > largest_sum) largest_sum = largest[1];
   endfunction
 
   // Compute the conjugated code spectrum of a PRN
@@ -311,17 +328,16 @@ class bul_ref_search;
       );
   endfunction
 
-  // Inverse frame, power samples in FFT output order
-  function void inverse(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
-                        input int spectrum_bits, input int rotate, ref int power[2048],
-                        ref int time_index[2048]);
-    bul_cplx_t product[2048];
-    bul_cplx_t out[2048];
-    int q, h, mag_bits, exponent_in, exponent;
+  // Form the rounded products of an Inverse or Leak frame and tag the frame with the bit count
+  // of its largest rounded component
+  function void products(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
+                         input int spectrum_bits, input int rotate, ref bul_cplx_t product[2048],
+                         output int q, output int h, output int mag_bits, output int exponent_in);
+    int largest;
     q = spectrum_bits + code_bits + 1;
-    h = q > 13 ? q - 13 : 0;
-    mag_bits = q < 13 ? q : 13;
+    h = q > 14 ? q - 14 : 0;
     exponent_in = spectrum_exponent + code_exponent + h;
+    largest = 0;
     for (int n = 0; n < 2048; n++) begin
       bul_cplx_t a, b;
       longint re, im;
@@ -333,8 +349,22 @@ class bul_ref_search;
         re = (re + (longint'(1) << (h - 1))) >>> h;
         im = (im + (longint'(1) << (h - 1))) >>> h;
       end
-      product[n] = '{limit(re, 32767), limit(im, 32767)};
+      product[n] = '{int'(re), int'(im)};
+      if ((re < 0 ? -re : re) > largest) largest = int'(re < 0 ? -re : re);
+      if ((im < 0 ? -im : im) > largest) largest = int'(im < 0 ? -im : im);
     end
+    mag_bits = bit_count(largest);
+  endfunction
+
+  // Inverse frame, power samples in FFT output order
+  function void inverse(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
+                        input int spectrum_bits, input int rotate, ref int power[2048],
+                        ref int time_index[2048]);
+    bul_cplx_t product[2048];
+    bul_cplx_t out[2048];
+    int q, h, mag_bits, exponent_in, exponent;
+    products(spectrum, spectrum_exponent, spectrum_bits, rotate, product, q, h, mag_bits,
+             exponent_in);
     bul_ref_fft::frame(product, 1, mag_bits, exponent_in, out, exponent);
     frames++;
     if (verbose > 0) begin
@@ -453,7 +483,7 @@ class bul_ref_search;
         end
       end
     end
-    result.floor = 32'(total >>> job.cells_log2);
+    if (last) pass_total += total;
     result.saturated = nca_saturated[slot];
   endfunction
 
@@ -535,23 +565,8 @@ class bul_ref_search;
     bul_cplx_t out[2048];
     int q, h, mag_bits, exponent_in, exponent, r;
     longint energy;
-    q = spectrum_bits + code_bits + 1;
-    h = q > 13 ? q - 13 : 0;
-    mag_bits = q < 13 ? q : 13;
-    exponent_in = spectrum_exponent + code_exponent + h;
-    for (int n = 0; n < 2048; n++) begin
-      bul_cplx_t a, b;
-      longint re, im;
-      a  = spectrum[((n-rotate)%2048+2048)%2048];
-      b  = code_spectrum[n];
-      re = longint'(a.re) * b.re - longint'(a.im) * b.im;
-      im = longint'(a.re) * b.im + longint'(a.im) * b.re;
-      if (h > 0) begin
-        re = (re + (longint'(1) << (h - 1))) >>> h;
-        im = (im + (longint'(1) << (h - 1))) >>> h;
-      end
-      product[n] = '{limit(re, 32767), limit(im, 32767)};
-    end
+    products(spectrum, spectrum_exponent, spectrum_bits, rotate, product, q, h, mag_bits,
+             exponent_in);
     bul_ref_fft::frame(product, 1, mag_bits, exponent_in, out, exponent);
     frames++;
     leak_frames++;
@@ -565,11 +580,79 @@ class bul_ref_search;
     return energy > 24'hFF_FFFF ? 24'hFF_FFFF : energy;
   endfunction
 
+  // Derive the wipe-off fields of one summed block from the PRN's data bits. The block starts
+  // block_sample samples after the first sample of a span at receiver ms span_tag. Return 1
+  // when the bits cover the block, and zero fields otherwise.
+  function bit block_bits(int prn, bit [31:0] span_tag, longint block_sample, int k_ms,
+                          output bit [7:0] signs, output int edge_ms, output int edge_sample);
+    bul_databit_t entry;
+    longint first_edge, position, offset;
+    int count, first_bit, last_bit, position_in_bit;
+    entry = databits[prn-1];
+    count = entry.bit_count > 32 ? 32 : entry.bit_count;
+    signs = 8'h00;
+    edge_ms = 0;
+    edge_sample = 0;
+
+    // Find the bits of the block's first and last samples
+    first_edge = 2048 * longint'($signed(entry.edge_ms - span_tag)) + longint'(entry.edge_sample);
+    position = block_sample - first_edge;
+    if (position < 0) return 0;
+    first_bit = int'(position / 40960);
+    position_in_bit = int'(position % 40960);
+    last_bit = int'((position + 2048 * longint'(k_ms) - 1) / 40960);
+    if (last_bit > count - 1) return 0;
+
+    // Give the first edge after the block's first sample and the signs from there
+    offset = position_in_bit == 0 ? 0 : 40960 - position_in_bit;
+    edge_ms = int'(offset / 2048);
+    edge_sample = int'(offset % 2048);
+    for (int p = 0; p < 8; p++) begin
+      int n;
+      n = position_in_bit > 0 ? first_bit + p : first_bit + p - 1;
+      if (n < 0 || n > count - 1 || (position_in_bit == 0 && p == 0)) continue;
+      signs[p] = entry.signs[n];
+    end
+    return 1;
+  endfunction
+
+  // Tell whether every block of a span is covered by the PRN's data bits
+  function bit span_covered(int prn, bit [31:0] span_tag, int k_ms, int blocks);
+    bit [7:0] signs;
+    int edge_ms, edge_sample;
+    for (int b = 0; b < blocks; b++)
+    if (!block_bits(prn, span_tag, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms, edge_sample))
+      return 0;
+    return 1;
+  endfunction
+
+  // Record of a PRN that a phase does not search for lack of data bits
+  static function result_record_t bits_missing_record(command_t command, bit [15:0] generation,
+                                                      int prn, bit [1:0] phase,
+                                                      bit [31:0] time_tag);
+    result_record_t record;
+    record = blank_record(command, generation);
+    record.header.flags = StatusDataBitsMissing;
+    record.prn = PrnW'(prn - 1);
+    record.phase = phase;
+    record.time_tag_ms = time_tag;
+    return record;
+  endfunction
+
   // Run the N blocks of one pass and return its bin results
-  function void run_pass(int start_ms, int k_ms, int blocks, bul_job_plan_t job, int fine_count,
-                         int coarse_count, bit [31:0] words[$], int dopplers[$][$],
-                         int rotations[$], int drift_dopplers[$], ref nca_bin_result_t results[32]);
+  function void run_pass(int start_ms, bit [31:0] span_tag, int k_ms, int blocks,
+                         bul_job_plan_t job, int fine_count, int coarse_count, bit [31:0] words[$],
+                         int dopplers[$][$], int rotations[$], int drift_dopplers[$],
+                         ref nca_bin_result_t results[32]);
+    longint floor;
+    pass_total = 0;
     for (int b = 0; b < blocks; b++) begin
+      bit [7:0] signs;
+      int edge_ms, edge_sample;
+
+      // Wipe off the data bits of a covered block, leave any other block as it is
+      void'(block_bits(job.prn, span_tag, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms,
+                       edge_sample));
       for (int u = 0; u < (fine_count + 1) / 2; u++) begin
         bul_cplx_t lane_a[2048];
         bul_cplx_t lane_b[2048];
@@ -577,7 +660,7 @@ class bul_ref_search;
         bit [31:0] drift;
         drift = -32'(e_of(drift_dopplers[u]));
         sum((start_ms + b * k_ms) * 2048, k_ms, words[2*u], words[2*u] + job.fine_step_word, drift,
-            8'h00, 0, 0, lane_a, lane_b, bits[0], bits[1]);
+            signs, edge_ms, edge_sample, lane_a, lane_b, bits[0], bits[1]);
         for (int lane = 0; lane < 2 && 2 * u + lane < fine_count; lane++) begin
           bul_cplx_t spectrum[2048];
           int exponent, spectrum_bits, h;
@@ -598,6 +681,10 @@ class bul_ref_search;
         end
       end
     end
+
+    // Give every bin of the pass the floor of the whole pass
+    floor = pass_total / (longint'(fine_count * coarse_count) << job.cells_log2);
+    for (int slot = 0; slot < fine_count * coarse_count; slot++) results[slot].floor = 32'(floor);
   endfunction
 
   static function result_record_t blank_record(command_t command, bit [15:0] generation);
@@ -615,13 +702,14 @@ class bul_ref_search;
                             bit [15:0] generation, bit [31:0] region_time_tag,
                             ref result_record_t records[$]);
     bit assisted;
-    int k_ms, blocks, first;
+    int k_ms, blocks, first, refused, verify_first;
     bit [31:0] t0;
     assisted = command.opcode == CmdSearchAssisted;
     k_ms = int'(command.k_ms);
     blocks = int'(command.n);
     t0 = region_time_tag + 32'(command.search_start_ms);
     first = records.size();
+    refused = 0;
     foreach (candidates[p]) candidates[p].delete();
     verified.delete();
 
@@ -633,6 +721,13 @@ class bul_ref_search;
       int count;
       if (!command.prn_mask[prn-1]) continue;
       if (assisted && !assist[prn-1].enable) continue;
+
+      // Refuse a PRN whose long blocks lack data bits, ahead of every search record
+      if (k_ms > 20 && !span_covered(prn, t0, k_ms, blocks)) begin
+        records.insert(first + refused, bits_missing_record(command, generation, prn, 2'd0, t0));
+        refused++;
+        continue;
+      end
       job = plan(prn, assisted, cfg, assist[prn-1]);
       code(prn);
       fine_groups   = (job.fine_steps + job.fine_per_pass - 1) / job.fine_per_pass;
@@ -662,7 +757,7 @@ class bul_ref_search;
           words.push_back(fine_word(job, g * job.fine_per_pass + fine_count));
           for (int m = 0; m < coarse_count; m++)
           rotations.push_back(job.h0 - q * job.coarse_per_pass - m);
-          run_pass(int'(command.search_start_ms), k_ms, blocks, job, fine_count, coarse_count,
+          run_pass(int'(command.search_start_ms), t0, k_ms, blocks, job, fine_count, coarse_count,
                    words, dopplers, rotations, drift_dopplers, results);
           for (int slot = 0; slot < fine_count * coarse_count; slot++) begin
             result_record_t record;
@@ -747,7 +842,14 @@ class bul_ref_search;
                 > longint'(cfg.doppler_tolerance_hz))
               continue;
             replica(source_prn, phase, spectrum, exponent, spectrum_bits);
-            power   = leak(spectrum, exponent, spectrum_bits, kq, candidate.code_cell);
+            // Take the largest leakage over the five cells around the candidate
+            power = 0;
+            for (int d = -2; d <= 2; d++) begin
+              longint cell_power;
+              cell_power = leak(spectrum, exponent, spectrum_bits, kq,
+                                (candidate.code_cell + d + 2048) % 2048);
+              if (cell_power > power) power = cell_power;
+            end
             leakage = strength + lambda(power) - 5632;
             if (verbose > 0)
               $display(
@@ -797,6 +899,8 @@ class bul_ref_search;
       end
 
       // Verification phase
+      verify_first = records.size();
+      refused = 0;
       for (int prn = 1; prn <= 32; prn++) begin
         bul_job_plan_t job;
         nca_bin_result_t results[32];
@@ -809,6 +913,20 @@ class bul_ref_search;
         result_record_t record;
         bul_verified_t  outcome;
         if (!has_passed[prn-1]) continue;
+
+        // Refuse the verification of a PRN whose long blocks lack data bits, ahead of every
+        // verification record
+        if (command.verify_k_ms > 20 && !span_covered(
+                prn,
+                verify_time_tag(command, region_time_tag),
+                int'(command.verify_k_ms),
+                int'(command.verify_n)
+            )) begin
+          records.insert(verify_first + refused, bits_missing_record(
+                         command, generation, prn, 2'd2, verify_time_tag(command, region_time_tag)));
+          refused++;
+          continue;
+        end
         steps = int'(cfg.verify_steps);
         fine_count = 2 * steps + 1;
         job = '{default: 0};
@@ -831,8 +949,9 @@ class bul_ref_search;
           end
         end
         rotations.push_back(0);
-        run_pass(int'(command.verify_start_ms), int'(command.verify_k_ms), int'(command.verify_n),
-                 job, fine_count, 1, words, dopplers, rotations, drift_dopplers, results);
+        run_pass(int'(command.verify_start_ms), verify_time_tag(command, region_time_tag),
+                 int'(command.verify_k_ms), int'(command.verify_n), job, fine_count, 1, words,
+                 dopplers, rotations, drift_dopplers, results);
 
         // Pick the strongest hypothesis and interpolate around it
         best = 0;

@@ -60,7 +60,38 @@ def read_capture(path):
     return i + 1j * q
 
 
-def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None):
+def wipe_off(x, edge, signs):
+    """Return the capture with the given data bits removed.
+
+    Bit j covers capture samples edge + 40,960 j to edge + 40,960 j + 40,959,
+    and a sign of 1 negates it. Samples outside the bits are left as they are.
+    """
+    bit = np.floor_divide(np.arange(len(x)) - edge, 40960)
+    held = (bit >= 0) & (bit < len(signs))
+    factor = np.ones(len(x))
+    factor[held] = 1.0 - 2.0 * np.asarray(signs, dtype=np.float64)[bit[held]]
+    return x * factor
+
+
+def fold(span, doppler, slip):
+    """Fold a block onto 2,048 cells, optionally following the code Doppler.
+
+    With slip the block keeps the code delay of its first sample, as the
+    datapath does: a sample whose slip count grows is dropped, and the others
+    go to cell n - s(n) with s(n) = floor(n d + 1/2), d = -Doppler / L1.
+    """
+    if not slip:
+        return span.reshape(-1, 2048).sum(axis=0)
+    n = np.arange(len(span))
+    count = np.floor(n * (-doppler / CARRIER_HZ) + 0.5).astype(np.int64)
+    keep = np.ones(len(span), dtype=bool)
+    keep[1:] = count[1:] != count[:-1] + 1
+    folded = np.zeros(2048, dtype=np.complex128)
+    np.add.at(folded, (n[keep] - count[keep]) % 2048, span[keep])
+    return folded
+
+
+def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None, slip=False):
     code_spectrum = np.conj(np.fft.fft(replica(prn)))
     n = np.arange(2048 * k_ms)
     rows = []
@@ -70,7 +101,7 @@ def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None):
         for b in range(blocks):
             first = (start_ms + b * k_ms) * 2048
             span = x[first:first + 2048 * k_ms] * np.exp(-2j * np.pi * doppler * n / SAMPLE_RATE)
-            folded = span.reshape(k_ms, 2048).sum(axis=0)
+            folded = fold(span, doppler, slip)
             corr = np.fft.ifft(np.fft.fft(folded) * code_spectrum) * 2048
             power = np.abs(corr) ** 2
             shift = int(np.floor(b * k_ms * 2048 * doppler / CARRIER_HZ + 0.5))
@@ -141,15 +172,22 @@ def leak_map(x, prn, doppler, k_ms, blocks, start_ms):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--capture", required=True)
-    parser.add_argument("--grid", required=True, help="JSON: prn, dopplers, k_ms, n, start_ms")
+    parser.add_argument("--grid", required=True,
+                        help="JSON: prn, dopplers, k_ms, n, start_ms, optional bit_edge and bit_signs")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--slip", action="store_true",
+                        help="follow the code Doppler inside each block as the datapath does")
     args = parser.parse_args()
     x = read_capture(args.capture)
     with open(args.grid) as f:
         grid = json.load(f)
     print(f"float_search: {len(x)} samples, PRN {grid['prn']}, {len(grid['dopplers'])} bins")
+    if "bit_signs" in grid:
+        print(f"float_search: wiping off {len(grid['bit_signs'])} data bits from sample "
+              f"{grid['bit_edge']}")
+        x = wipe_off(x, grid["bit_edge"], grid["bit_signs"])
     rows, probes = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"],
-                          grid["start_ms"], grid.get("probe_cell"))
+                          grid["start_ms"], grid.get("probe_cell"), args.slip)
     best = max(range(len(rows)), key=lambda r: rows[r][2] / rows[r][3])
     with open(args.out, "w") as f:
         for index, (doppler, cell, peak, mean) in enumerate(rows):

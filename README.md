@@ -84,13 +84,15 @@ Figures are filled in only from runs of the named make target.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
-| Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | fails bit-exactness: the reference model does not yet follow the pass floor, the NCO amplitude of 60 or the inverse-frame product bound (see the known issues); the block's best bin is 1,375 Hz cell 601, as in the float search | `make test-top_search` |
-| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell; the records differ from the reference model for the reason above | `make test-top_false_alarm` |
+| Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the pass floor (12 bins of one pass share floor 236), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
+| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
+| False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 14 bins, about 0.77 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
+| Data-bit wipe-off with a bit edge 5 ms into a 20 ms block, K = 20 | peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | without host bits 13.58 dB (NumPy 13.52), with them 20.31 dB (NumPy 20.27), all 9 records bit-exact | `make test-top_search_bits` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
-| Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage; the records differ from the reference model for the reason of the search row | `make test-top_search_abort` |
-| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it); the 52 records differ from the reference model for the reason of the search row | `make test-top_fft_busy` |
+| Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage | `make test-top_search_abort` |
+| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
@@ -112,7 +114,8 @@ Figures are filled in only from runs of the named make target.
 
 Not measured yet: detection probability over 200 trials (`make detection`,
 built but not run), FFT busy over the benchmark command at the top level
-(`make fft-busy`, not run to its end), carrier and code jitter at 50 and
+(`make fft-busy`, stopped by a capture buffer assertion on its 128 ms region,
+since fixed and not run again), carrier and code jitter at 50 and
 25 dB-Hz to a confidence that decides the 20% bound (`make jitter` was
 stopped after 250 ms of signal, see `doc/known_issues.rst`), and placement and
 routing. Slow-corner slack before placement for each unit is listed in
