@@ -715,11 +715,6 @@ Host interface
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's
        response. The interconnect should be reset with the block.
-   * - Mutant M37 survives
-     - Mutant M37 of the fifth draw (the AXI write arbiter leaves reset with
-       ``locked_q`` set, locked to writer 0) survives ``host_if``: no case
-       has a writer other than writer 0 ask first after a reset. ``make
-       mutants`` reports it as survived until such a case is added.
    * - Ring rate measured over short runs
      - ``top_ring_rate`` measures the dump and result rings over 4 records
        (the FIFO depth), at the memory model's default worst latency of
