@@ -774,8 +774,9 @@ rows below without a buffered figure were measured before the step existed,
 and a path there that is dominated by one net with a fanout of hundreds is a
 placement-stage item and not logic depth.
 
-The whole design on this release's RTL was synthesized with ``make synth``
-(about two hours of Yosys, most of it in ABC on the flattened netlist of
+The whole design was synthesized with ``make synth`` on the RTL before this
+release's tracking, search and host changes (about two hours of Yosys, most
+of it in ABC on the flattened netlist of
 752,254 gates, with a peak of 4.7 GB). It has 1,375,878 cells and
 25.97 mm2 before placement, of which 36 SRAM macros take about 8.0 mm2 and
 746,584 are buffers. The worst data slack of the
@@ -783,8 +784,9 @@ synthesized netlist is -252.78 ns (total -1,048,829 ns). All ten worst paths
 start at ``u_loop_processor.channel_q[0]`` or ``[1]``, which drive 2,428 loads
 each unbuffered in this netlist, and end at the loop processor's state RAM
 macro address or its state registers. The loop processor's own synthesis
-reports its worst paths elsewhere (-0.63 ns, see below), and the
-difference has not been analysed. After ``repair_design`` (9,142 buffers
+of that RTL reported its worst paths elsewhere (-0.63 ns), and the
+difference has not been analysed. The whole design has not been
+synthesized on this release's RTL. After ``repair_design`` (9,142 buffers
 inserted in 8,009 nets, 108 cells resized, 26.04 mm2) the worst slack is
 -25.29 ns (total -215,960 ns). All ten worst paths then start at
 ``u_corr_lane0.s1_slot_q[0]``, which still drives 1,034 loads, and end in

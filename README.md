@@ -122,7 +122,8 @@ routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
 Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
 `bul_loop_processor` meets it after buffering and misses it by 0.32 ns
-before, on a fanout that buffering removes. The whole design synthesizes to
+before, on a fanout that buffering removes. The whole design, synthesized on
+the RTL before this release's tracking, search and host changes, has
 1,375,878 cells and 25.97 mm2 with a worst slack of -252.78 ns, -25.29 ns
 after buffering (`make synth`).
 
