@@ -15,35 +15,19 @@ Features not built
 
    * - Feature
      - State and reason
-   * - High-sensitivity search at the top level
-     - The search scheduler reads each PRN's entry of the active data-bit
-       table, refuses PRNs whose long blocks are not covered and fills the
-       wipe-off fields of every sum (scheduler document, Data bits). This is
-       tested in ``make test-search_scheduler`` against its reference, with
-       K up to 128 ms, and the host data-bit table (0x1800 shadow, 0x1C00
-       active) and its read port in ``make test-host_if``. The datapath applies
-       the data signs of a Sum with the first edge at any sample
-       (``search_datapath`` unit test). The search
-       reference model follows the same rules,
-       and the top-level tests ``top_search_bits``, ``top_search_strong``,
-       ``top_search_long`` and ``top_false_alarm_hs`` cover a bit transition
-       inside a block with and without host bits, the strongest input at
-       K = 20 and at 120 ms with bits, and the false-alarm rate at K = 20.
-       On the merged branches ``top_search_bits`` and
-       ``top_false_alarm_hs`` pass, ``top_search_strong`` fails on the
-       datapath's power limit and ``top_search_long`` on a capture buffer
-       assertion (see Failing tests). No top-level test refuses a PRN of the
-       verification phase with status 8, and the refusal in the search phase
-       is part of ``top_search_long``, which stops before it.
-   * - Pass floor and NCO amplitude at the top level
-     - The accumulator forms one noise floor over every cell of a pass and
-       offers a pass's bin results only after its last frame, the summing
-       lanes' fine NCO table has an amplitude of 60, the scheduler allows 32
-       last-block frames in flight, and the search reference model follows
-       all three. On that state ``top_search``, ``top_search_cold3``,
-       ``top_false_alarm``, ``top_xcorr`` and ``top_detection`` pass.
-       ``top_search_wrap``, ``top_search_abort``, ``top_verify_handoff`` and
-       ``top_xcorr_swap`` have not been run on it.
+   * - Power word of long coherent sums
+     - High-sensitivity search is built: the host data-bit table (0x1800
+       shadow, 0x1C00 active, ``make test-host_if``), the scheduler's
+       coverage check, status-8 refusal and wipe-off fields (``make
+       test-search_scheduler``, K up to 128 ms) and the datapath's sign
+       change at any sample (``make test-search_datapath``). At the top level
+       ``top_search_bits`` (a bit edge inside a 20 ms block, with and without
+       host bits) and ``top_false_alarm_hs`` pass, and ``top_search_long``
+       refuses a PRN with status 8 in the search phase as the model predicts.
+       The cell power word saturates at 2^24 - 1 for strong signals with
+       long blocks (``top_search_strong`` and ``top_search_long``, see
+       Failing tests), and no record flag shows it. No top-level test
+       refuses a PRN in the verification phase with status 8.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -312,12 +296,28 @@ Failing tests
    * - Test
      - Failure and reason
    * - ``top_search_long``
-     - The whole 128 ms buffer as region 0 (16 segments) and a one-PRN search
-       of six 20 ms blocks. Right after the capture, at 129,975,028 ns and
-       before any record, the capture buffer's ``RequestStart`` assertion on
-       read port 0 stops the run, as in ``make fft-busy`` (see FFT busy over
-       the benchmark command). The cause has not been found. The 120 ms
-       block with host bits, which follows in the same test, has not run.
+     - The whole 128 ms buffer as region 0 (16 segments), PRN 21 at 80 dB-Hz,
+       a search of six 20 ms blocks, one 120 ms block with host bits and a
+       PRN refused with status 8. All 7 records equal the reference model,
+       and the peak follows the code drift from cell 0 to cell 1 over the six
+       blocks. The peak power is held at the datapath's power limit of
+       2^24 - 1, as in ``top_search_strong``, so it lies 21.22 dB over the
+       floor against 27.11 dB for the NumPy search, and 12.48 dB against
+       27.13 dB for the 120 ms block, whose floor the held peak also raises.
+       The capture buffer assertion that stopped this test before is fixed.
+       The test's 80 dB-Hz input is far stronger than a 128 ms dwell needs,
+       and the same dwell at a weaker level has not been run.
+   * - ``top_xcorr_swap``
+     - The requirements' cross-correlation case with the PRN numbers
+       swapped (PRN 26 strong, PRN 1 weak), without a tracked channel. All 68
+       records equal the reference model, but the assisted command confirms
+       PRN 1 at 3,050 Hz, cell 438, a leakage lobe of PRN 26: its check
+       passes by 2 log units over the 510 margin (log power 3,544 against a
+       predicted leakage of 3,032). The prediction from the direct path of
+       the candidate source misses the echoes (scheduler document, Leakage
+       pass), here by about the whole 6 dB margin. The test passed before
+       this release's changes to the check (five leakage cells) and to the
+       inverse-frame bound, which changed the powers slightly.
    * - ``top_search_strong``
      - PRN 12 at 80 dB-Hz with K = 20, the strongest input the test takes
        (no strongest C/N0 is specified). Every record equals the reference
