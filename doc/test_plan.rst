@@ -603,7 +603,7 @@ Verilator command on the same file list) with the seeds in the tests.
        ring holds a whole region and the channel has published its C/N0, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
-     - not run with the freeze on the C/N0
+     - passes
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
@@ -620,12 +620,8 @@ Verilator command on the same file list) with the seeds in the tests.
        against 8,192 clocks, the records before the aborted record must be
        the reference model's prediction, and the next predicted record must
        belong to the phase aimed at. The whole command then runs once more.
-     - fails. The check-phase abort passes (released in 741 clocks, 9 of 12
-       predicted records before the aborted record, all equal). The
-       capture-out abort releases the region after 9,927 clocks. The
-       search-phase abort, written while a Sum reads the buffer, makes the
-       capture buffer's RequestStable assertion fire, which ends the run
-       before the verification-phase abort.
+     - passes (search 1,110, check 759, verification 1,068 and capture-out
+       114 clocks from the abort to the release)
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
@@ -673,15 +669,16 @@ Design review findings
      - ``top_reassign``
    * - 2
      - Cross-correlation case as cold and assisted commands
-     - not built (check phase not in the RTL)
+     - ``top_xcorr`` (passes), ``top_xcorr_swap``, ``top_xcorr_tracked`` and
+       ``top_xcorr_tracked_swap`` (fail, see the known issues)
    * - 3
      - Command without a verification span gives status 3 and owns nothing
      - ``top_host`` (status record), ``top_acq`` (status record and the
        searched region still Valid with no owner)
    * - 4
      - Random commits across 1 ms, N ms and weak-signal channels
-     - ``top_commits`` (1,000 commits, dump lengths 1 to 20 ms). Weak-signal
-       mode is not built.
+     - ``top_commits`` (1,000 commits, dump lengths 1 to 20 ms). Channels in
+       weak-signal mode are not among the committed channels.
    * - 5
      - Commit to all channels during a handing-off command
      - ``top_handoff`` (commit to a pool channel refused, a channel outside
@@ -718,13 +715,12 @@ Design review findings
        verification region while the search phase runs.
    * - R5
      - Handoff after a long cold search with 500 Hz bins
-     - not built. Planned: a cold search of 32 PRNs with 500 Hz bins and a
-       weak satellite, handoff code phase within 0.1 chip after the
-       verification phase refines Doppler to 25 Hz.
+     - ``top_verify_handoff`` (one satellite, 500 Hz bins, passes). The
+       cold search of 32 PRNs with a weak satellite is not run.
    * - R6
      - Cross-correlation check on a ring region frozen long after its start
-     - not built. Planned: the requirements' cross-correlation case on a
-       128 ms ring frozen at ms 10,000 with PRN 1 tracked at 3,080 Hz.
+     - ``top_ring_latch`` (a 48 ms ring frozen once the channel has
+       published its C/N0, passes). A ring frozen at ms 10,000 is not run.
 
 Tracking
 --------
