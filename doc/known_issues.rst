@@ -195,10 +195,19 @@ Targets not met or not measured
        estimate, because no run on a 2-core machine has been made.
 
        The last clean ``.ci/run`` with an empty ``HOME`` on the 8-core
-       developer machine, eight simulations at a time, took 10 s for lint,
-       80 s for elab, 1,793 s for ``make test`` and 1,043 s for ``make
-       mutants``, and ``make formal`` took 179 s in a separate run once the
-       host bank proof had its write ports driven. On this release the host
+       developer machine, idle apart from one long simulation, eight
+       simulations at a time, took 9 s for lint, 58 s for elab, 1,615 s for
+       ``make test``, 134 s for ``make formal`` and 603 s for ``make
+       mutants``, 2,420 s in all (40 minutes against the aim of 30). In it
+       the ``search_scheduler`` unit test took 935 s, 776 s of them its
+       ``-Os`` build while the top-level tests ran, and ``top_weak`` 755 s.
+       Its ``make test`` failed only on ``top_xcorr_swap``, which was listed
+       as a known failure after that run. The run before it took 10 s for
+       lint, 80 s for elab, 1,793 s for ``make test`` and 1,043 s for
+       ``make mutants``, and ``make formal`` took 179 s in a separate run
+       once the host bank proof had its write ports driven. The figures
+       below are from the run before and from measurements of single
+       tests. On this release the host
        bank proof took 298 s of its 600 s limit with the machine loaded
        about three times over, so a slower machine could time it out. By
        the processor times

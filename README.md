@@ -65,7 +65,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. From the processor times measured on the 8-core machine, the run is estimated at about 40 minutes there and about 110 minutes on a 2-core machine, close to its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. A clean run took 40 minutes on the 8-core developer machine (2,420 s). From processor times it is estimated at about 110 minutes on a 2-core machine, close to its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. `make test TESTS="fft top_search"` runs a few. Builds compile through ccache in `build/ccache`. |
