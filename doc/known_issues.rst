@@ -87,15 +87,18 @@ Targets not met or not measured
        ``top_jitter`` in ``make test`` is a smoke run.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
-       measured on the benchmark command at the top level. Run on the RTL of
-       main before the pass floor (commit eb8172f), it captured the 128 ms
-       region and started the command, and then the capture buffer's
-       ``RequestStart`` assertion on read port 0 stopped it at 129,978,347
-       ns, after 2,433 s of run time, with no record written. The region is
-       all 16 segments, the only one of that size in the top-level tests.
-       The cause has not been found. The smoke run
+       measured on the benchmark command at the top level. A first run was
+       stopped under load. A second, on the RTL before this release's search
+       changes, captured the 128 ms region and started the command, and then
+       the capture buffer's ``RequestStart`` assertion stopped it after
+       2,433 s of run time, with no record written. The assertion's bound
+       wrapped to zero for a region of all 16 segments and is fixed (the
+       capture buffer unit test now reads such a region). A third run on this
+       release's RTL was stopped by hand after about 40 minutes, before the
+       end of its capture, so that it would not load the last CI run. The
+       smoke run
        ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
-       98.6% over the whole command, and
+       98.53% over the whole command, and
        the scheduler testbench measured 99.29% over the 8-PRN, N = 24 command
        with scripted accumulator results and a model of the datapath's
        product stage.

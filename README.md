@@ -114,8 +114,7 @@ Figures are filled in only from runs of the named make target.
 
 Not measured yet: detection probability over 200 trials (`make detection`,
 built but not run), FFT busy over the benchmark command at the top level
-(`make fft-busy`, stopped by a capture buffer assertion on its 128 ms region,
-since fixed and not run again), carrier and code jitter at 50 and
+(`make fft-busy`, not run to its end, see `doc/known_issues.rst`), carrier and code jitter at 50 and
 25 dB-Hz to a confidence that decides the 20% bound (`make jitter` was
 stopped after 250 ms of signal, see `doc/known_issues.rst`), and placement and
 routing. Slow-corner slack before placement for each unit is listed in
