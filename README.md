@@ -36,9 +36,11 @@ and nothing crosses a clock boundary.
 - Acquisition: resampling to exactly 2,048 two-bit samples per millisecond,
   a 1 Mbit capture buffer with snapshot and ring regions and ownership, a
   2,048-point FFT with block floating point, coherent summing before
-  FFT-IFFT with two fine-frequency lanes, Doppler by spectrum rotation, a
-  non-coherent accumulator with code-Doppler compensation, noise floor,
-  threshold and top-four peaks per bin, and a command-driven scheduler that
+  FFT-IFFT with two fine-frequency lanes, coherent blocks of up to 20 ms,
+  or up to 128 ms with the host's navigation data bits wiped off, Doppler by
+  spectrum rotation, a non-coherent accumulator with code-Doppler
+  compensation, one noise floor over every cell of a pass, threshold and
+  top-four peaks per bin, and a command-driven scheduler that
   runs each command in search, check and verification phases: candidates are
   checked against tracked channels and stronger candidates by leakage passes
   through the FFT, survivors are searched again on a disjoint span, and
