@@ -530,8 +530,10 @@ whose first sample is at receiver ms T (the region's ``time_tag_ms`` plus the
 span's start ms), data bit j covers span samples D + 40,960 j to
 D + 40,960 j + 40,959, with D = 2,048 (edge_ms - T) + edge_sample. Each summed
 block of K ms starting at span sample s uses the bits that cover samples s to
-s + 2,048 K - 1. Only the relative signs matter, so either polarity of the
-data may be written.
+s + 2,048 K - 1. Only the relative signs matter for detection, so either
+polarity of the data may be written. The two polarities give the same peaks,
+but the rounding of the FFT can change the low bits of the cell powers, so
+the records are not bit-identical.
 
 A block is covered when every bit it uses has an index from 0 to
 bit_count - 1. With K above 20 every block of the search and verification
