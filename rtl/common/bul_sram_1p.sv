@@ -78,6 +78,21 @@ module bul_sram_1p #(
 
   assign rdata_o = rdata_q;
 
+  // Testbench backdoor of the behavioural model, for Verilator runs only. It is
+  // hidden from Yosys and slang, so neither synthesis nor elaboration sees it.
+  // A test calls these through the instance path to load or read the array in
+  // zero time, and must not call them while a port access to the same word is
+  // in flight.
+`ifdef VERILATOR
+  function automatic void backdoor_write(logic [AddrW-1:0] address, logic [Width-1:0] data);
+    mem_q[address] = data;
+  endfunction
+
+  function automatic logic [Width-1:0] backdoor_read(logic [AddrW-1:0] address);
+    return mem_q[address];
+  endfunction
+`endif
+
 `endif
 
 endmodule

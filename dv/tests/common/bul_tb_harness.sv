@@ -1,5 +1,24 @@
 // Top-level testbench harness
 
+// Device path for hierarchical references, the same in every copy of the combined build
+`ifdef BUL_TB_COMBINED
+`define BUL_TB_DUT bul_tb_top.u_device.g_device.u_dut
+`else
+`define BUL_TB_DUT g_device.u_dut
+`endif
+`define BUL_TB_BUFFER `BUL_TB_DUT.u_capture_buffer
+`define BUL_TB_REGION(r) `BUL_TB_BUFFER.u_regions.gen_region[r]
+`define BUL_TB_LATCH `BUL_TB_DUT.u_search_scheduler.u_latch
+
+// Close a parked capture as a finished one, from the locals of finish_region
+`define BUL_TB_FINISH_REGION(r) \
+  begin \
+    `BUL_TB_REGION(r).region_state_q = bul_pkg::RegionValid; \
+    `BUL_TB_REGION(r).region_owners_q = '0; \
+    `BUL_TB_REGION(r).time_tag_q = time_tag_ms; \
+    `BUL_TB_REGION(r).wrap_q = wrap_offset; \
+  end
+
 // Count of harnesses that the run selected
 package bul_tb_harness_pkg;
   int selected_count = 0;
@@ -9,6 +28,8 @@ module bul_tb_harness #(
     parameter longint MaxCycles = 64'd20_000_000,
     parameter bit     Device    = 1'b0
 );
+  localparam int BackdoorLatchClocks = 400_000;
+  localparam logic [31:0] BackdoorParkMs = 32'h4000_0000;
   timeunit 1ns; timeprecision 1ps;
 
   // Follow the clock of the one device in every copy of the combined build, so
@@ -160,6 +181,158 @@ module bul_tb_harness #(
       #1 rst_n = 1'b0;
     end
   end
+
+  // Capture-buffer backdoor
+  localparam int BufferWordAddrW = $clog2(bul_pkg::SegmentWords);
+  int backdoor_fills = 0;
+
+  // Write one word of a buffer segment through its SRAM model
+  function automatic void buffer_write(int segment, int address, logic [63:0] word);
+    logic [BufferWordAddrW-1:0] index;
+    index = BufferWordAddrW'(address);
+    case (segment)
+      0: `BUL_TB_BUFFER.gen_segment[0].u_sram.backdoor_write(index, word);
+      1: `BUL_TB_BUFFER.gen_segment[1].u_sram.backdoor_write(index, word);
+      2: `BUL_TB_BUFFER.gen_segment[2].u_sram.backdoor_write(index, word);
+      3: `BUL_TB_BUFFER.gen_segment[3].u_sram.backdoor_write(index, word);
+      4: `BUL_TB_BUFFER.gen_segment[4].u_sram.backdoor_write(index, word);
+      5: `BUL_TB_BUFFER.gen_segment[5].u_sram.backdoor_write(index, word);
+      6: `BUL_TB_BUFFER.gen_segment[6].u_sram.backdoor_write(index, word);
+      7: `BUL_TB_BUFFER.gen_segment[7].u_sram.backdoor_write(index, word);
+      8: `BUL_TB_BUFFER.gen_segment[8].u_sram.backdoor_write(index, word);
+      9: `BUL_TB_BUFFER.gen_segment[9].u_sram.backdoor_write(index, word);
+      10: `BUL_TB_BUFFER.gen_segment[10].u_sram.backdoor_write(index, word);
+      11: `BUL_TB_BUFFER.gen_segment[11].u_sram.backdoor_write(index, word);
+      12: `BUL_TB_BUFFER.gen_segment[12].u_sram.backdoor_write(index, word);
+      13: `BUL_TB_BUFFER.gen_segment[13].u_sram.backdoor_write(index, word);
+      14: `BUL_TB_BUFFER.gen_segment[14].u_sram.backdoor_write(index, word);
+      15: `BUL_TB_BUFFER.gen_segment[15].u_sram.backdoor_write(index, word);
+      default: $display("harness: no buffer segment %0d", segment);
+    endcase
+  endfunction
+
+  // Read one word of a buffer segment through its SRAM model
+  function automatic logic [63:0] buffer_read(int segment, int address);
+    logic [BufferWordAddrW-1:0] index;
+    index = BufferWordAddrW'(address);
+    case (segment)
+      0: return `BUL_TB_BUFFER.gen_segment[0].u_sram.backdoor_read(index);
+      1: return `BUL_TB_BUFFER.gen_segment[1].u_sram.backdoor_read(index);
+      2: return `BUL_TB_BUFFER.gen_segment[2].u_sram.backdoor_read(index);
+      3: return `BUL_TB_BUFFER.gen_segment[3].u_sram.backdoor_read(index);
+      4: return `BUL_TB_BUFFER.gen_segment[4].u_sram.backdoor_read(index);
+      5: return `BUL_TB_BUFFER.gen_segment[5].u_sram.backdoor_read(index);
+      6: return `BUL_TB_BUFFER.gen_segment[6].u_sram.backdoor_read(index);
+      7: return `BUL_TB_BUFFER.gen_segment[7].u_sram.backdoor_read(index);
+      8: return `BUL_TB_BUFFER.gen_segment[8].u_sram.backdoor_read(index);
+      9: return `BUL_TB_BUFFER.gen_segment[9].u_sram.backdoor_read(index);
+      10: return `BUL_TB_BUFFER.gen_segment[10].u_sram.backdoor_read(index);
+      11: return `BUL_TB_BUFFER.gen_segment[11].u_sram.backdoor_read(index);
+      12: return `BUL_TB_BUFFER.gen_segment[12].u_sram.backdoor_read(index);
+      13: return `BUL_TB_BUFFER.gen_segment[13].u_sram.backdoor_read(index);
+      14: return `BUL_TB_BUFFER.gen_segment[14].u_sram.backdoor_read(index);
+      15: return `BUL_TB_BUFFER.gen_segment[15].u_sram.backdoor_read(index);
+      default: return 'x;
+    endcase
+  endfunction
+
+  // Read word w of a region in capture order, the oldest word first
+  function automatic logic [63:0] region_read(int region, int word);
+    int words, physical;
+    bul_pkg::region_status_t status;
+    status = `BUL_TB_DUT.region_status[region];
+    words = int'(status.num_segments) * bul_pkg::SegmentWords;
+    physical = (word + int'(status.wrap_offset) / bul_pkg::SamplesPerWord) % words;
+    return buffer_read((int'(`BUL_TB_BUFFER.u_regions.first_q[region]) +
+                        physical / bul_pkg::SegmentWords) % bul_pkg::NumSegments,
+                       physical % bul_pkg::SegmentWords);
+  endfunction
+
+  // Check that a region waits for the park start and has not begun to write
+  function automatic bit parked(int region);
+    case (region)
+      0: return `BUL_TB_REGION(0).start_ms_q == BackdoorParkMs && !`BUL_TB_REGION(0).started_q;
+      1: return `BUL_TB_REGION(1).start_ms_q == BackdoorParkMs && !`BUL_TB_REGION(1).started_q;
+      2: return `BUL_TB_REGION(2).start_ms_q == BackdoorParkMs && !`BUL_TB_REGION(2).started_q;
+      3: return `BUL_TB_REGION(3).start_ms_q == BackdoorParkMs && !`BUL_TB_REGION(3).started_q;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Make a parked region valid with its time tag and wrap offset
+  function automatic void finish_region(int region, logic [31:0] time_tag_ms,
+                                        logic [bul_pkg::BufferAddrW-1:0] wrap_offset);
+    case (region)
+      0: `BUL_TB_FINISH_REGION(0)
+      1: `BUL_TB_FINISH_REGION(1)
+      2: `BUL_TB_FINISH_REGION(2)
+      3: `BUL_TB_FINISH_REGION(3)
+      default: $display("harness: no region %0d", region);
+    endcase
+  endfunction
+
+  // Fill a parked region by backdoor with words in capture order and make it valid
+  //
+  // The test parks the region first with a snapshot command whose start is
+  // BackdoorParkMs, so that the RTL takes the segments, drops the regions that
+  // overlap them and refuses them if a job owns them, exactly as for a real
+  // capture, but never writes. The words then go straight into the SRAM models
+  // and the region closes as a finished capture with the given time tag. A ring
+  // holds its oldest word at wrap_words. With latch set, the channel latch of
+  // the region is taken from the next measurement epoch, as after an RTL
+  // capture, and the task returns once it is written.
+  task automatic backdoor_region(int region, logic [31:0] time_tag_ms,
+                                 const ref logic [63:0] words[$], input int wrap_words = 0,
+                                 input bit latch = 1'b1);
+    bul_pkg::region_status_t status;
+    int first_segment, total, waited;
+    @(negedge clk);
+    status = `BUL_TB_DUT.region_status[region];
+    first_segment = int'(`BUL_TB_BUFFER.u_regions.first_q[region]);
+    total = int'(status.num_segments) * bul_pkg::SegmentWords;
+
+    // Check that the region is parked and the words fit it
+    if (!rst_n || status.state != bul_pkg::RegionCapturing ||
+        !parked(region) ||
+        words.size() != total || wrap_words < 0 || wrap_words >= total) begin
+      $display("harness: backdoor fill of region %0d refused: state %0d, %0d words for %0d",
+               region, status.state, words.size(), total);
+      $display("TEST FAILED");
+      $finish;
+      return;
+    end
+
+    // Write the words and close the region in one step between clock edges
+    for (int w = 0; w < total; w++) begin
+      int physical;
+      physical = (w + wrap_words) % total;
+      buffer_write((first_segment + physical / bul_pkg::SegmentWords) % bul_pkg::NumSegments,
+                   physical % bul_pkg::SegmentWords, words[w]);
+    end
+    finish_region(region, time_tag_ms,
+                  (bul_pkg::BufferAddrW)'(wrap_words * bul_pkg::SamplesPerWord));
+    `BUL_TB_LATCH.latched_q[region] = 1'b0;
+    if (latch) `BUL_TB_LATCH.pending_q[region] = 1'b1;
+    backdoor_fills++;
+    $display("harness: region %0d filled by backdoor, %0d words from segment %0d, time tag %0d",
+             region, total, first_segment, time_tag_ms);
+
+    // Wait for the channel latch, which follows an RTL capture as well
+    if (latch) begin
+      waited = 0;
+      while (!`BUL_TB_LATCH.latched_q[region] && waited < BackdoorLatchClocks) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!`BUL_TB_LATCH.latched_q[region]) begin
+        $display("harness: channel latch of region %0d not written within %0d clocks", region,
+                 BackdoorLatchClocks);
+        $display("TEST FAILED");
+        $finish;
+      end
+      $display("harness: channel latch of region %0d written after %0d clocks", region, waited);
+    end
+  endtask
 
   // Device, its interfaces and the port invariants
   if (HasDevice) begin : g_device

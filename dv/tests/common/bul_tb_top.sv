@@ -8,6 +8,7 @@ module bul_tb_top;
 
   // Top-level tests, one line each, instance named as its module
   tb_top_acq tb_top_acq ();
+  tb_top_backdoor tb_top_backdoor ();
   tb_top_bitsync tb_top_bitsync ();
   tb_top_code_jitter tb_top_code_jitter ();
   tb_top_commits tb_top_commits ();
