@@ -117,6 +117,47 @@ A folder with a ``top`` file (``top_search_cold3``, ``top_search_wrap``) runs
 the module named there with the plusargs in its ``plusargs`` file, and needs
 no line of its own.
 
+Capture-buffer backdoor
+-----------------------
+
+A test whose subject is the search can fill a capture-buffer region in zero
+time instead of capturing it through the DFE and the resampler, which takes
+about 6 s of processor time per millisecond of samples. The words come from
+the reference DFE and resampler run on the test's own front-end stimulus, and
+``top_backdoor`` shows that they equal an RTL capture of the same stimulus
+word for word, for a snapshot and for a ring after its wrap.
+
+You use it in three steps, after reset and with the reference DFE configured
+as the design is:
+
+1. Park the region with a snapshot command whose start is
+   ``u_harness.BackdoorParkMs`` (``host.region_command(region, first_segment,
+   num_segments, RegionCmdSnapshot, u_harness.BackdoorParkMs)``). The RTL
+   takes the segments, drops the valid regions that overlap them and refuses
+   the command on an owned region, as for a real capture, but never starts
+   writing.
+2. Run the front-end model to the end of the region and pack its reference
+   capture, for example with ``scenario.prepare()`` and
+   ``ref_model.region_word(start_ms, w)`` for every word ``w`` of the region.
+3. Call ``u_harness.backdoor_region(region, time_tag_ms, words)``. It writes
+   the words through the simulation backdoor of the SRAM wrapper's
+   behavioural model, sets the region valid with no owners and the given
+   time tag, and starts the channel latch of the region, which an RTL
+   capture starts when it ends. It returns once the latch is written. A
+   fourth argument places the oldest word of a ring at that word offset, and
+   a fifth, cleared, skips the latch.
+
+The task checks that the region is parked and that the words fill it, and
+fails the test otherwise. The samples that the front-end model produces for
+the backdoor never reach the device's pins, so afterwards the design's DFE and
+time base no longer follow the reference chain, and its receiver millisecond
+count stays behind the region's time tag. A test that checks the DFE, the
+time base, tracking or a handoff after the fill must capture through the RTL.
+The fill raises no capture-done interrupt.
+
+Every top-level test that captures does so through the RTL unless it names
+``+backdoor`` in its ``plusargs`` file.
+
 Models
 ------
 
