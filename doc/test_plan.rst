@@ -155,8 +155,31 @@ count stays behind the region's time tag. A test that checks the DFE, the
 time base, tracking or a handoff after the fill must capture through the RTL.
 The fill raises no capture-done interrupt.
 
-Every top-level test that captures does so through the RTL unless it names
-``+backdoor`` in its ``plusargs`` file.
+The tests below use the backdoor, each through ``+backdoor`` in its
+``plusargs`` file. Every other top-level test that captures does so through
+the RTL, among them ``top_search``, ``top_acq`` and ``top_backdoor`` for
+snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Region
+   * - ``top_search_wrap``
+     - 5 segments, assisted search across the code wrap
+   * - ``top_search_cold3``
+     - 1 segment, 3-bit input, cold search of two PRNs
+   * - ``top_search_bits``
+     - 3 segments, data-bit wipe-off
+   * - ``top_false_alarm``
+     - noise only, 96 bins
+   * - ``top_fft_busy``
+     - the two-PRN smoke run of the FFT load figure, and ``make fft-busy``
+   * - ``top_detection``
+     - each smoke trial (``make detection`` still captures through the RTL)
+   * - ``top_search_abort``
+     - aborts in every phase of a command
 
 Models
 ------
@@ -1606,15 +1629,14 @@ because its loop gain times the 20 ms dump is not small), and the ratios
 against the nominal C/N0, for reference. The target uses the configured
 bandwidth and the effective C/N0.
 
-``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
-acquisition test beyond the three-minute budget of a CI test. Mark it long when
-the suite is split. The detection test (200 trials at the C/N0 where the NumPy
+``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
+processor time in the combined build, against about 210 s when it captured
+59 ms of block time through the RTL. The detection test (200 trials at the C/N0 where the NumPy
 search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
 simulation per millisecond of signal, 200 trials of even a short capture take
 hours, so it belongs in a separate long run. ``detection_stats.py`` already
 gives its non-central chi-square prediction.
-``top_search_wrap`` captures 40 ms (59 ms of block time before its stimulus
-was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
+``top_xcorr`` and its variants run 48 ms of capture
 and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
 processor time in its own build). The tracked variants and
 ``top_ring_latch`` first wait for the channel's C/N0. Mark them long when the

@@ -175,11 +175,23 @@ module tb_top_detection;
 
       // Empty the expected records, which are static and still hold the last trial's
       expected.delete();
-      host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
-                          RegionCmdSnapshot, 32'(scenario.start_ms));
-      scenario.write_bank(host, 16'(100 + t));
-      host.wait_region(scenario.region, RegionValid, 30 * 98208, ok);
-      check(ok, $sformatf("trial %0d: region did not become valid", t));
+      if ($test$plusargs("backdoor")) begin
+        logic [63:0] words[$];
+        words.delete();
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdSnapshot, u_harness.BackdoorParkMs);
+        scenario.write_bank(host, 16'(100 + t));
+        check(scenario.prepare(), "reference capture is short");
+        for (int w = 0; w < 1024 * scenario.num_segments; w++)
+          words.push_back(ref_model.region_word(scenario.start_ms, w));
+        u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
+      end else begin
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdSnapshot, 32'(scenario.start_ms));
+        scenario.write_bank(host, 16'(100 + t));
+        host.wait_region(scenario.region, RegionValid, 30 * 98208, ok);
+        check(ok, $sformatf("trial %0d: region did not become valid", t));
+      end
       axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
       ref_model.consume(fe.produced);
       check(ref_model.load_region(scenario.start_ms, scenario.num_segments),

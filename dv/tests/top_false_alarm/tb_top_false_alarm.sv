@@ -87,7 +87,9 @@ module tb_top_false_alarm;
     fork
       host.consume(host.RingResult);
     join_none
-    host.region_command(Region, 8, segments, RegionCmdSnapshot, 32'(StartMs));
+    if ($test$plusargs("backdoor"))
+      host.region_command(Region, 8, segments, RegionCmdSnapshot, u_harness.BackdoorParkMs);
+    else host.region_command(Region, 8, segments, RegionCmdSnapshot, 32'(StartMs));
     cfg = '0;
     cfg.threshold_factor = 16'(factor);
     cfg.cold_range_hz = 16000;
@@ -95,8 +97,19 @@ module tb_top_false_alarm;
     axil.write(16'h0800, 32'(factor));
     axil.write(16'h0808, 32'd16000);
     axil.write(host.RegCommit, 32'd9);
-    host.wait_region(Region, RegionValid, 1500000 * segments, ok);
-    check(ok, "region did not become valid");
+    if ($test$plusargs("backdoor")) begin
+      logic [63:0] words[$];
+      words.delete();
+      $display("top_false_alarm: filling the region by backdoor");
+      while (fe.sample_index < (longint'(StartMs) + 8 * segments + 1) * 16368 + 64)
+        void'(fe.next_sample());
+      ref_model.consume(fe.produced);
+      for (int w = 0; w < 1024 * segments; w++) words.push_back(ref_model.region_word(StartMs, w));
+      u_harness.backdoor_region(Region, 32'(StartMs), words);
+    end else begin
+      host.wait_region(Region, RegionValid, 1500000 * segments, ok);
+      check(ok, "region did not become valid");
+    end
     axil.read(host.region_reg(Region, 16'h10), time_tag);
     ref_model.consume(fe.produced);
     check(ref_model.load_region(StartMs, segments), "reference capture is short");

@@ -262,12 +262,25 @@ module tb_top_search;
     fork
       host.consume(host.RingResult);
     join_none
-    host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
-                        RegionCmdSnapshot, 32'(scenario.start_ms));
-    write_search_bank(16'd5);
-    host.wait_region(scenario.region, RegionValid,
-                     int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
-    check(ok, "region did not become valid");
+    if ($test$plusargs("backdoor")) begin
+      logic [63:0] words[$];
+      words.delete();
+      $display("top_search: filling the region by backdoor");
+      host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                          RegionCmdSnapshot, u_harness.BackdoorParkMs);
+      write_search_bank(16'd5);
+      check(scenario.prepare(), "reference capture is short");
+      for (int w = 0; w < 1024 * scenario.num_segments; w++)
+        words.push_back(ref_model.region_word(scenario.start_ms, w));
+      u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
+    end else begin
+      host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                          RegionCmdSnapshot, 32'(scenario.start_ms));
+      write_search_bank(16'd5);
+      host.wait_region(scenario.region, RegionValid,
+                       int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
+      check(ok, "region did not become valid");
+    end
     axil.read(host.region_reg(scenario.region, 16'h10), value);
     check(value == 32'(scenario.start_ms), $sformatf(
           "region time tag %0d, expected %0d", value, scenario.start_ms));

@@ -93,8 +93,8 @@ Figures are filled in only from runs of the named make target.
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
-| Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage | `make test-top_search_abort` |
-| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it), 52 records bit-exact with the model | `make test-top_fft_busy` |
+| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,116, check (during a leakage pass) 750, verification 1,038, capture-out 78 clocks, with the product stage | `make test-top_search_abort` |
+| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.52% with the product stage (98.53% with the region captured through the RTL), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
