@@ -192,111 +192,83 @@ Targets not met or not measured
        copy stays in flops (1,760 bits), so the gain is the 1,760-bit bus
        and the scheduler's multiplexer.
    * - CI run time
-     - The aims are lint, elab and test within 10 minutes and ``.ci/run``
-       within 30 minutes, with 120 minutes as the limit on a 2-core machine.
-       The two 8-core aims are not met. The 2-core limit is met only by
-       estimate, because no run on a 2-core machine has been made.
+     - The aims are ``make lint elab test`` within 10 minutes (15 at most)
+       and ``.ci/run`` within 30 minutes on the 8-core machine, and
+       ``.ci/run`` within 90 minutes on two processors, against the limit of
+       120 minutes. None of the three has been measured on this release,
+       because the shared development machine was fully loaded throughout.
+       The figures below are measured unless they are called estimates.
 
-       The last clean ``.ci/run`` with an empty ``HOME`` on the 8-core
-       developer machine, idle apart from one long simulation, eight
-       simulations at a time, took 9 s for lint, 58 s for elab, 1,615 s for
-       ``make test``, 134 s for ``make formal`` and 603 s for ``make
-       mutants``, 2,420 s in all (40 minutes against the aim of 30). In it
-       the ``search_scheduler`` unit test took 935 s, 776 s of them its
-       ``-Os`` build while the top-level tests ran, and ``top_weak`` 755 s.
-       Its ``make test`` failed only on ``top_xcorr_swap``, which was listed
-       as a known failure after that run. The run before it took 10 s for
-       lint, 80 s for elab, 1,793 s for ``make test`` and 1,043 s for
-       ``make mutants``, and ``make formal`` took 179 s in a separate run
-       once the host bank proof had its write ports driven. The figures
-       below are from the run before and from measurements of single
-       tests. On this release the host
-       bank proof took 298 s of its 600 s limit with the machine loaded
-       about three times over, so a slower machine could time it out. By
-       the processor times
-       that Verilator prints at the end of each run, the 34 top-level runs
-       of that ``make test`` took 8,824 s and the 13 unit runs 252 s. The
-       five longest top-level runs alone took 3,501 s: ``top_weak`` 837 s,
-       ``top_xcorr_tracked`` 828 s, ``top_xcorr_tracked_swap`` 806 s,
-       ``top_bitsync`` 573 s and ``top_ring_latch`` 457 s, each about 6 s
-       per millisecond of block time. The top-level runs are therefore
-       most of the CI time, and only shorter tests can bring the 8-core
-       aims within reach.
+       The last clean ``.ci/run`` on the 8-core machine, before this
+       release, took 9 s for lint, 58 s for elab, 1,615 s for ``make test``,
+       134 s for ``make formal`` and 603 s for ``make mutants``, 2,420 s in
+       all. By the processor times that Verilator prints, the 34 top-level
+       runs of the ``make test`` before it took 8,824 s and the 13 unit runs
+       252 s. The five longest top-level runs took 3,501 s of it
+       (``top_weak`` 837 s, ``top_xcorr_tracked`` 828 s,
+       ``top_xcorr_tracked_swap`` 806 s, ``top_bitsync`` 573 s and
+       ``top_ring_latch`` 457 s).
 
-       The unit builds were the next largest part. Measured one test at a
-       time on the shared machine (user plus system time of the build and
-       the run), the 13 unit tests took 1,452 s with Verilator's default
-       ``-Os``. ``run_test.sh`` now compiles the model of ten of them with
-       ``-O0``, compiles Verilator's runtime with ``-O2`` once through a
-       shared ccache for every build, and compiles each generated file on
-       its own. The ten took 581 s this way against 811 s before, starting
-       from an empty cache. ``corr_lane``, ``search_scheduler`` and ``dfe``
-       run for tens of seconds or more and keep ``-Os``, because ``-O1``
-       gave no clear gain over build and run (``dfe`` 148 s against 138 s,
-       ``search_scheduler`` 316 s against 293 s, ``corr_lane`` 200 s against
-       210 s). ``corr_lane`` took 182 s with the runtime taken from the
-       cache, so the 13 now take about 1,200 s. The ``-O0`` runs are
-       slower, for example ``host_if`` 36 s against 4 s, which the shorter
-       build repays.
+       A perf profile of ``top_handoff`` in the combined build (the first
+       150 s of its run, 67,000 samples) puts 76% of the processor time in
+       the design, 9% in the harness, port checks and interface code that
+       Verilator generates beside it, 6% in the host and memory models, 4%
+       in Verilator's scheduler and coroutines and 1.4% in the front-end
+       model with its random source. The reference models took less than
+       0.1%. Faster testbench models therefore cannot shorten the suite
+       much, and the front-end model was left as it was. The suite gets
+       shorter only by simulating fewer clocks, at about 4 to 6 s of
+       processor time per millisecond of signal.
 
-       In the last CI run the 26 mutant runs took 2,877 s of wall time
-       together, four at a time, and the first copy of each of the seven
-       tests was built from nothing (41 to 274 s, 915 s together). The
-       copies now compile through the cache that the unit builds of ``make
-       test`` fill, so a mutant recompiles only the files its changed line
-       touches. A check run of five mutants (M09, M12, M21, M24 and M36)
-       from a cache filled by the unit builds hit it in 209 of 218
-       compilations, and every kill was the same as in the last CI run. The
-       copies of ``-O0`` units run slower (``host_if`` about nine times),
-       which costs most in a mutant that runs its test to the end, such as
-       M04 to the watchdog. Mutants start longest first, one per processor
-       (eight on the 8-core machine instead of four). Each row runs only
-       against the fastest test that kills it, named with the reason in the
-       table's choice column, and every row already used the fastest unit
-       testbench that holds its file. The whole of ``make mutants`` has not
-       been run again. From the last run's test times, with the first
-       builds replaced by cached ones and the ``-O0`` runs slowed as
-       measured, it is estimated at about 2,200 s of processor time.
+       The search tests listed in the test plan fill their regions by
+       backdoor instead of capturing them. Their runs took, in processor
+       seconds in the combined build with two simulations at a time on the
+       loaded machine (the earlier figure is the wall time of the last clean
+       ``make test``, one simulation per processor): ``top_search_wrap``
+       4.1 s (301 s), ``top_fft_busy`` 24.6 s (205 s), ``top_search_abort``
+       45.3 s (167 s), ``top_detection`` 3.6 s (144 s), ``top_false_alarm``
+       52.9 s (129 s), ``top_search_cold3`` 16.2 s (78 s) and
+       ``top_search_bits`` 15.0 s (not listed before). That is about 880 s
+       less for the six that were listed. The new ``top_backdoor`` took
+       54.1 s and ``top_search``, which still captures through the RTL,
+       54.7 s. Runs of the same tests an hour earlier took up to a third
+       longer (71 s for both ``top_backdoor`` and ``top_false_alarm``), so
+       these figures vary with the load.
 
-       Wall time is estimated from processor time, because six other
-       people load the machine. With one simulation per processor and the
-       longest first, the wall time of a stage is about its processor time
-       divided by the processors, and at least its longest chain (for
-       ``make test`` the combined build, 321 s at eight jobs, and then
-       ``top_weak``). The last clean ``make test`` reached 75% of that
-       bound on eight processors. With the figures above, ``make test``
-       needs about 10,600 s of processor time (8,824 s of top-level runs,
-       559 s for the combined build at two jobs, about 1,200 s for the unit
-       tests), so it stays near 1,750 s on the 8-core machine. On a 2-core
-       machine of the same speed, the whole of ``.ci/run`` needs about
-       13,000 s of processor time (lint, elab, about 10,600 s for ``make
-       test``, 179 s for ``make formal`` and about 2,200 s for ``make
-       mutants``), that is about 110 minutes with both processors busy
-       throughout. That leaves about 10 minutes of the 120-minute limit for
-       what scheduling loses, so whether the limit is met needs a run on a
-       2-core machine. On the 8-core machine the same figures give about
-       40 minutes for the whole run against the aim of 30.
+       The combined top-level build took 476 s of user and 11 s of system
+       time at two build jobs before this release's changes, and 512 s and
+       9 s after them. Its largest generated file compiles in 24 s, so at eight jobs the build is bounded by the total rather
+       than by one file (about 80 s, an estimate). ``top_backdoor`` took
+       49.9 s in its own build and 70.9 s in the combined build. The two
+       runs were made at different times on the loaded machine, but the
+       combined build may still cost about a third more per test, as
+       measured before. This was not followed further.
 
-       The suite starts the longest tests first by the seconds in
-       ``dv/test_seconds.txt``, which now lists every test: the top-level
-       tests with the wall seconds of the last clean ``make test``, the
-       unit tests with the processor seconds measured above. Changes to the
-       tests that would shorten the five longest runs are with their
-       owners.
+       Estimates from these figures: ``make test`` needs about 9,700 s of
+       processor time (about 8,000 s of top-level runs, about 520 s for the
+       combined build, about 1,200 s for the unit tests), so on two
+       processors the whole ``.ci/run`` needs about 12,300 s of processor
+       time with about 2,200 s for ``make mutants`` and up to 300 s for
+       ``make formal``, that is about 100 minutes. This misses the
+       90-minute aim and is within the 120-minute limit. On the 8-core
+       machine ``make test`` is bounded by the combined build and then
+       ``top_weak``, about 1,050 s, so ``make lint elab test`` is estimated
+       at about 19 minutes against 15, and ``.ci/run`` at about 30 minutes
+       against 30. The four longest runs (``top_weak``,
+       ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``, ``top_bitsync``,
+       about 3,000 s together) are not shortened in this release.
+       ``.ci/run`` now runs ``make formal`` beside ``make mutants``
+       on machines with four or more processors.
 
        Running the longest top-level tests in their own builds is not used.
        Their runs are about a quarter shorter there (``top_xcorr_tracked``
        607 s in its own build against 828 s in the combined build), but an
        own build of ``top_weak`` took 486 s of processor time at two jobs,
        so own builds of the five longest would cost about 2,400 s to save
-       about 900 s.
-
-       Compiling the top-level model with ``-O3`` instead of ``-O2`` is not
-       used. The combined build took 703 s of processor time against 559 s
-       with ``-O2``, two build jobs each, and over six pairs of
-       ``top_track`` runs of 600,000 clocks side by side ``-O3`` averaged
-       31.4 s and ``-O2`` 30.6 s, so no run-time gain was seen that would
-       repay the longer build.
+       about 900 s. Compiling the top-level model with ``-O3`` is not used
+       either. The combined build took 703 s of processor time against
+       559 s with ``-O2``, and six pairs of ``top_track`` runs showed no
+       run-time gain.
 
 Failing tests
 -------------

@@ -153,7 +153,9 @@ the backdoor never reach the device's pins, so afterwards the design's DFE and
 time base no longer follow the reference chain, and its receiver millisecond
 count stays behind the region's time tag. A test that checks the DFE, the
 time base, tracking or a handoff after the fill must capture through the RTL.
-The fill raises no capture-done interrupt.
+The fill raises no capture-done interrupt. The front-end model must run
+without its gain law (``gain_law`` cleared), because samples drawn ahead of
+the pins cannot follow ``fe_gain_o``.
 
 The tests below use the backdoor, each through ``+backdoor`` in its
 ``plusargs`` file. Every other top-level test that captures does so through

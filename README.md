@@ -67,7 +67,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. A clean run took 40 minutes on the 8-core developer machine (2,420 s). From processor times it is estimated at about 110 minutes on a 2-core machine, close to its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs them, with `make formal` beside `make mutants` on machines with four or more processors. Its run time is given below. |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. `make test TESTS="fft top_search"` runs a few. Builds compile through ccache in `build/ccache`. |
@@ -78,6 +78,18 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
+
+### CI run time
+
+The suite runs one simulation per processor (`nproc`), so you measure the
+2-core figure by pinning the whole run, for example
+`HOME= taskset -c 0,1 .ci/run` in a fresh clone. The aims are the project's.
+
+| Figure | Aim | This release | How it was measured |
+| --- | --- | --- | --- |
+| `make lint elab test` on the 8-core machine | 10 minutes, 15 at most | not measured, about 19 minutes by estimate | estimate from processor times of single runs (see CI run time in `doc/known_issues.rst`) |
+| `.ci/run` on the 8-core machine | 30 minutes | not measured, about 30 minutes by estimate; 40 minutes (2,420 s) measured on the release before | estimate as above; the earlier figure is a clean `.ci/run` with an empty `HOME` |
+| `.ci/run` on two processors | 90 minutes, 120 at most | not measured, about 100 minutes by estimate | estimate as above |
 
 ## Measured results
 
