@@ -238,11 +238,9 @@ Targets not met or not measured
        The combined top-level build took 476 s of user and 11 s of system
        time at two build jobs before this release's changes, and 512 s and
        9 s after them. Its largest generated file compiles in 24 s, so at eight jobs the build is bounded by the total rather
-       than by one file (about 80 s, an estimate). ``top_backdoor`` took
-       49.9 s in its own build and 70.9 s in the combined build. The two
-       runs were made at different times on the loaded machine, but the
-       combined build may still cost about a third more per test, as
-       measured before. This was not followed further.
+       than by one file (about 80 s, an estimate). Run side by side,
+       ``top_backdoor`` took 42.4 s in its own build and 41.1 s in the
+       combined build, so the combined build no longer costs more per test.
 
        Estimates from these figures: ``make test`` needs about 9,700 s of
        processor time (about 8,000 s of top-level runs, about 520 s for the

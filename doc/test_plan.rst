@@ -72,12 +72,10 @@ only.
      - 46.5 s
      - 21,100
 
-The options take 18% off the processor time. The combined build is still
-about 1.5 times slower per test than a build of the test alone, mostly in the
-evaluation of the event triggers of all tests at every step (see the known
-issues), so a top-level test runs at about 0.8 times the speed of its own
-build with the old options, while the suite builds the design once instead of
-once per test.
+The options take 18% off the processor time. A test runs as fast in the
+combined build as in a build of its own: run side by side, ``top_backdoor``
+took 41.1 s of processor time in the combined build and 42.4 s alone. The
+suite builds the design once instead of once per test.
 
 A top-level test joins the combined build when it has this shape:
 
