@@ -237,8 +237,9 @@ Targets not met or not measured
 
        The combined top-level build took 476 s of user and 11 s of system
        time at two build jobs before this release's changes, and 512 s and
-       9 s after them. Its largest generated file compiles in 24 s, so at eight jobs the build is bounded by the total rather
-       than by one file (about 80 s, an estimate). Run side by side,
+       9 s after them. Its largest generated file compiles in 24 s, so at
+       eight jobs the build is bounded by the total rather than by one file
+       (about 80 s, an estimate). Run side by side,
        ``top_backdoor`` took 42.4 s in its own build and 41.1 s in the
        combined build, so the combined build no longer costs more per test.
 
@@ -259,11 +260,10 @@ Targets not met or not measured
        on machines with four or more processors.
 
        Running the longest top-level tests in their own builds is not used.
-       Their runs are about a quarter shorter there (``top_xcorr_tracked``
-       607 s in its own build against 828 s in the combined build), but an
-       own build of ``top_weak`` took 486 s of processor time at two jobs,
-       so own builds of the five longest would cost about 2,400 s to save
-       about 900 s. Compiling the top-level model with ``-O3`` is not used
+       An own build of ``top_weak`` took 486 s of processor time at two
+       jobs, and an earlier finding of runs a quarter shorter in own builds
+       (``top_xcorr_tracked`` 607 s against 828 s) came from runs at
+       different times, which the side-by-side runs above do not bear out. Compiling the top-level model with ``-O3`` is not used
        either. The combined build took 703 s of processor time against
        559 s with ``-O2``, and six pairs of ``top_track`` runs showed no
        run-time gain.
