@@ -259,6 +259,11 @@ Targets not met or not measured
        ``.ci/run`` now runs ``make formal`` beside ``make mutants``
        on machines with four or more processors.
 
+       The ``search_scheduler`` unit test keeps ``-Os``. Built without the
+       cache at one job, it took 448 s of processor time with ``-Os`` (58 s
+       of them its run), and with ``-O0`` its run alone had taken 415 s when
+       it was stopped, so the shorter ``-O0`` build does not pay.
+
        Running the longest top-level tests in their own builds is not used.
        An own build of ``top_weak`` took 486 s of processor time at two
        jobs, and an earlier finding of runs a quarter shorter in own builds
