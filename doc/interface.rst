@@ -331,31 +331,34 @@ verification record (phase 2) per verified candidate. Words 4 to 7 of a check
 or verification record carry the fields of the second table below in bits
 that are reserved in a search record.
 
-====== ======= ================ ===========================================
-Word   Bits    Field            Meaning
-====== ======= ================ ===========================================
-0      63:56   flags            Status: 0 ok, 1 malformed, 2 region not
-                                valid, 3 no verification span, 4 aborted,
-                                5 bus error, 6 rejected as cross-correlation,
-                                7 not confirmed by verification,
-                                8 data bits missing
-1      15:0    command_id       From the command
-1      23:16   bin_slot         Accumulator slot of the bin in its pass
-                                (phases 0 and 1), peak hypothesis (phase 2)
-1      28:24   prn              PRN number minus one
-1      30:29   phase            0 search, 1 check, 2 verification
-1      31      detected         Phase 0: strongest peak above the
-                                threshold. Phase 1: passed the check.
-                                Phase 2: confirmed.
-1      32      saturated        The accumulator saturated in this pass
-1      33      last_of_command  Final record of the command
-2      31:0    time_tag_ms      Receiver ms of the span's first sample
-2      63:32   doppler_hz       Bin Doppler in Hz, signed
-3      31:0    floor            Noise floor of the pass
-3      63:32   threshold        Floor times the threshold factor
-4..7   23:0    power            Peak power, strongest peak in word 4
-4..7   34:24   code_cell        Peak code cell, 2,048 cells per code period
-====== ======= ================ ===========================================
+====== ======= ================== ===========================================
+Word   Bits    Field              Meaning
+====== ======= ================== ===========================================
+0      63:56   flags              Status: 0 ok, 1 malformed, 2 region not
+                                  valid, 3 no verification span, 4 aborted,
+                                  5 bus error, 6 rejected as cross-correlation,
+                                  7 not confirmed by verification,
+                                  8 data bits missing
+1      15:0    command_id         From the command
+1      23:16   bin_slot           Accumulator slot of the bin in its pass
+                                  (phases 0 and 1), peak hypothesis (phase 2)
+1      28:24   prn                PRN number minus one
+1      30:29   phase              0 search, 1 check, 2 verification
+1      31      detected           Phase 0: strongest peak above the
+                                  threshold. Phase 1: passed the check.
+                                  Phase 2: confirmed.
+1      32      saturated          A cell power of this pass was clipped, in
+                                  the datapath or in the accumulator
+1      33      last_of_command    Final record of the command
+1      43:36   power_scale_mult   Power scale multiplier of this pass
+1      49:44   power_scale_shift  Power scale right shift of this pass
+2      31:0    time_tag_ms        Receiver ms of the span's first sample
+2      63:32   doppler_hz         Bin Doppler in Hz, signed
+3      31:0    floor              Noise floor of the pass
+3      63:32   threshold          Floor times the threshold factor
+4..7   23:0    power              Peak power, strongest peak in word 4
+4..7   34:24   code_cell          Peak code cell, 2,048 cells per code period
+====== ======= ================== ===========================================
 
 ======= ======== ================ ==========================================
 Phase   Bits     Field            Meaning
@@ -370,6 +373,26 @@ Phase   Bits     Field            Meaning
                                   added to word 4's code_cell
 2       w5 63:35 refined_doppler  Interpolated Doppler in Hz, signed
 ======= ======== ================ ==========================================
+
+The powers, floor and threshold of a record are on the power scale of the pass
+that produced them, and the record carries that scale. The scale depends only
+on the coherent length K of the pass (``k_ms`` for the search and check
+phases, ``verify_k_ms`` for the verification phase) and is chosen so that the
+mean power of a noise cell is about 32 units per block. The table of
+``power_scale_mult`` and ``power_scale_shift`` against K and the exact power
+formula are given in the search datapath document (bul_search_datapath, Power
+scale). To compare powers of records with different scales, convert each to
+power x 2^shift / mult, the squared correlation value.
+
+A search record carries the scale and the saturated flag of its pass. A check
+record carries the scale of the command's ``k_ms`` and the saturated flag of
+its candidate's search pass, set also when a measurement of one of the
+candidate's tracked sources clipped. A verification record carries the scale
+and flag of the verification pass of its strongest bin. A record that belongs
+to no pass (a status record or a refusal for missing data bits) has both
+scale fields and ``saturated`` at 0. ``saturated`` warns that a power of the
+pass was limited to 2^24 - 1 and is too low. With the capture levels that the
+acquisition resampler keeps, no input sets it at any K and N.
 
 Measurement
 ~~~~~~~~~~~
@@ -702,7 +725,7 @@ Capture on an owned region      Refused, ``REGION_STATUS.refused`` and the
                                 capture-refused interrupt
 Command on a region that is     Result record with status 2, nothing owned
 not valid
-NCA saturation                  ``saturated`` set in the pass's result
+Power clipped in a pass         ``saturated`` set in the pass's result
                                 records
 Unmapped AXI4-Lite address      SLVERR
 Host commit to a pool channel   Refused for that channel, ``COMMIT_REFUSED``

@@ -19,6 +19,7 @@ rtl/acq/bul_fft_twiddle.sv
 rtl/acq/bul_fft_twiddle_rom.sv
 rtl/acq/bul_nca.sv
 rtl/acq/bul_nca_reciprocal.sv
+rtl/acq/bul_search_power_scale.sv
 rtl/acq/bul_nca_bin_result.sv
 rtl/acq/bul_search_datapath.sv
 rtl/acq/bul_search_fft_sink.sv

@@ -101,9 +101,11 @@ block to the code cell, so a peak that code Doppler carries along stays in one
 cell of the window, also across the wrap from 2,047 to 0.
 
 A kept sample with first_block set writes its power to cell a. A kept sample
-without first_block writes min(old + power, 2\ :sup:`24` - 1) and, when the
-sum exceeds 2\ :sup:`24` - 1, sets the saturated flag of bin k. The flags are
-sticky for the pass.
+without first_block writes min(old + power, 2\ :sup:`24` - 1). The saturated
+flag of the pass is set when a kept sample arrives with clipped set (its power
+was already limited in the datapath) or when the sum of a kept sample exceeds
+2\ :sup:`24` - 1. The flag is cleared at pass_valid_i and is sticky for the
+pass. Samples outside the window never set it.
 
 Cell a lives in bank a[10] at word a[9:0], each bank a bul_sram_1p of
 1,024 x 32 with 24 bits used. The FFT gives its output in bit-reversed index
@@ -136,12 +138,12 @@ Bin results
 The frames with last_block set are the last block of the pass. While such a
 frame passes, the unit adds the final values of the bin's W cells into the
 sum of the pass and keeps the bin's four largest cells. When the frame's
-frame_last sample has been processed, the bin's peaks, slot and saturated
-flag go into a result store of 32 entries. When the last-block frame of the
-last bin (the num_bins-th) has been processed, the unit forms the noise floor
-and the threshold of the pass and offers the stored results, one per clock
-while result_ready_i is high, in the order of the last-block frames. Every
-result of a pass carries the same floor and threshold.
+frame_last sample has been processed, the bin's peaks and slot go into a
+result store of 32 entries. When the last-block frame of the last bin (the
+num_bins-th) has been processed, the unit forms the noise floor and the
+threshold of the pass and offers the stored results, one per clock while
+result_ready_i is high, in the order of the last-block frames. Every result of
+a pass carries the same floor, threshold and saturated flag.
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +162,7 @@ result of a pass carries the same floor and threshold.
      - the four largest final values of the bin with their code cells,
        peaks[0] the largest
    * - saturated
-     - sticky saturated flag of the bin
+     - saturated flag of the pass, the same in every result of the pass
 
 The number of cells num_bins x W is not always a power of two (12 bins of 128
 cells, for example), so F is computed without a divider. The unit first forms
@@ -200,6 +202,32 @@ The consumer must take every result of a pass before the first last-block
 frame of the next pass has been processed, which is at least 2,048 clocks
 after the first sample of that pass. An assertion checks that no stored
 result is overwritten before it has been taken.
+
+Headroom
+========
+
+The datapath scales every frame of a pass so that the mean power of a noise
+cell is 32 units at the design input level (*bul_search_datapath*, Power
+scale), and a pass of N blocks therefore has a floor of about 32 N units on
+noise alone. The 24-bit cells leave 2\ :sup:`19` / N of headroom above that
+floor.
+
+A correlation peak in one frame is at most 2,048 K times the mean noise of
+that frame's cells, which is reached when one signal dominates the capture
+and every sample adds coherently. Its accumulated power is at most
+2\ :sup:`16` K N (σ\ :sup:`2` / 3.5) units, with σ\ :sup:`2` the mean
+square of a capture component. Because K N is at most 128 ms, this is at most
+2\ :sup:`23` (σ\ :sup:`2` / 3.5). For the resampler's range of
+σ\ :sup:`2` (3.0 to 4.0) the largest peak is therefore 0.57 x 2\ :sup:`24`
+or less, 2.4 dB below the limit, at every K and N. The same bound holds for the
+power of a single frame from the datapath. A capture in which nearly every
+component is at magnitude 3 (σ\ :sup:`2` up to 9) is produced only while the
+resampler's threshold is held at a limit. It can clip when K N exceeds about
+99 ms, and the pass then reports saturated.
+
+The floor F is an integer, so at N = 1 it is resolved to about 3 % of its
+value, which moves the threshold by the same fraction. Choose the threshold
+factor with that resolution in mind when N is small.
 
 Timing
 ======

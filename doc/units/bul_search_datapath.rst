@@ -8,7 +8,9 @@ capture buffer, sums them coherently into 2,048-sample blocks for two fine
 frequencies at once, and feeds the FFT with forward frames of those blocks,
 forward frames of the C/A replica, and inverse frames of the rotated
 conjugate product. The power of every inverse output sample leaves for the
-accumulator on a common scale.
+accumulator on the scale that the operation names, which the scheduler sets
+per pass so that the noise of one frame's cell is 32 units whatever the
+coherent length.
 
 The unit has two engines that run concurrently. The read engine executes Sum
 operations through two summing units, one per capture-buffer read port. The
@@ -121,7 +123,7 @@ Sum, spectrum_bank and code_bank are 0).
        spectrum_bank
    * - DpOpInverse
      - spectrum_bank, code_bank, rotate_bins, bin_slot, cell_offset,
-       first_block, last_block
+       first_block, last_block, power_scale
      - one inverse frame, power samples to the accumulator
    * - DpOpReplica
      - prn, replica_phase, spectrum_bank
@@ -404,16 +406,19 @@ Forward frame stores S(k).
 A Leak frame has the input, rounding and tag of an Inverse frame built from
 spectrum bank spectrum_bank, code bank code_bank and rotation rotate_bins. Its
 output goes nowhere except for one sample: the output with time index i for
-which (i + cell_offset) mod 2,048 = 0. For that sample, with frame exponent e,
-P = re\ :sup:`2` + im\ :sup:`2` and r = 22 - 2e, the leakage power is
+which (i + cell_offset) mod 2,048 = 0. The leakage power X of that sample is
+the power formula below with the fixed leakage scale (mult, shift) =
+(128, 29), whatever the power_scale field of the operation. With frame
+exponent e, P = re\ :sup:`2` + im\ :sup:`2` and r = 22 - 2e this is
 
    X = min(floor((P + 2\ :sup:`r-1`) / 2\ :sup:`r`), 2\ :sup:`24` - 1) for
    r >= 1, and min(P · 2\ :sup:`-r`, 2\ :sup:`24` - 1) for r <= 0
 
-which is the power formula below on a scale 2\ :sup:`20` finer. On this
-scale the correlation of a replica frame with the code spectrum of its own
-PRN at zero lag and rotation 0 is about 2\ :sup:`22`. X is presented on
-leak_power_o with the Leak's done pulse and held until the next one.
+On this scale the correlation of a replica frame with the code spectrum of its
+own PRN at zero lag and rotation 0 is about 2\ :sup:`22`. The leakage scale
+does not follow the pass scale, because a leakage power is only used as a
+ratio to that replica peak. X is presented on leak_power_o with the Leak's
+done pulse and held until the next one.
 
 Power and code cell
 -------------------
@@ -424,22 +429,23 @@ received code in the sum block lags the replica by i samples, that is, the
 first replica chip starts at cell i of the sum block. Output index i is sent
 as code_cell = (i + cell_offset) mod 2,048.
 
-For output data (re, im) with frame exponent e (out_tag.exponent), the power
-is computed as
+For output data (re, im) with frame exponent e (out_tag.exponent) and the
+scale (a, s) = (power_scale.mult, power_scale.shift) of the Inverse operation,
+the power is computed as
 
    P = re\ :sup:`2` + im\ :sup:`2`  (exact, below 2\ :sup:`31`)
 
-   r = 42 - 2e
+   r = s - 2e
 
-   power = floor((P + 2\ :sup:`r-1`) / 2\ :sup:`r`) for r >= 1, P · 2\
-   :sup:`-r` for r <= 0
+   v = floor((a · P + 2\ :sup:`r-1`) / 2\ :sup:`r`) for r >= 1,
+   a · P · 2\ :sup:`-r` for r <= 0
 
-   power = min(power, 2\ :sup:`24` - 1)
+   power = min(v, 2\ :sup:`24` - 1),  clipped = (v > 2\ :sup:`24` - 1)
 
-so every frame leaves on the common scale of 2\ :sup:`-42` times the squared
-output value. By calculation, noise-only input whose components have a mean
-square of 5 gives an expected cell power of about 70 K per block on this
-scale (2 x 5 x 60\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
+The product a · P is exact (below 2\ :sup:`39`), so the power is a · P ·
+2\ :sup:`2e - s` rounded half up, that is a / 2\ :sup:`s` times the squared
+output value. clipped goes with the sample to the accumulator, which reports
+it in the saturated flag of the pass.
 
 .. list-table::
    :header-rows: 1
@@ -453,13 +459,99 @@ scale (2 x 5 x 60\ :sup:`2` x 2,048\ :sup:`3` x K x 2\ :sup:`-42`).
      - (i + cell_offset) mod 2,048
    * - power
      - as above
+   * - clipped
+     - v above 2\ :sup:`24` - 1
    * - first_block, last_block
      - op fields
    * - frame_last
      - high on the frame's last output sample
 
 Samples leave in the FFT output order (bit-reversed index order), one per
-clock, exactly 6 clocks after the FFT output sample.
+clock, exactly 8 clocks after the FFT output sample.
+
+Power scale
+-----------
+
+The scale of a pass depends only on K, the k_ms of the Sums whose blocks the
+pass accumulates. It is indexed by K and not by the data-bit block length,
+because the noise of a summed block grows with the number of milliseconds
+summed whether or not data bits are wiped off, since the wipe-off only changes
+signs. For K = 1 to 128 the scheduler takes
+
+   mult(K) = floor((2\ :sup:`s - 24` + D · K) / (2 · D · K)),  D = 200,613
+
+with shift(K) = s the smallest value for which mult(K) is at least 128, so
+mult(K) lies in 128 to 255. That is 2\ :sup:`s - 25` / (D · K) rounded half
+up. The table is a generated constant table (rtl/acq/bul_search_power_scale.sv,
+written by ``dv/scripts/gen_search_power_scale.py``). Some entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - K
+     - mult
+     - shift
+     - noise mean of one cell, units
+   * - 1
+     - 167
+     - 50
+     - 31.95
+   * - 2
+     - 167
+     - 51
+     - 31.95
+   * - 3
+     - 223
+     - 52
+     - 32.00
+   * - 4
+     - 167
+     - 52
+     - 31.95
+   * - 5
+     - 134
+     - 52
+     - 32.05
+   * - 10
+     - 134
+     - 53
+     - 32.05
+   * - 20
+     - 134
+     - 54
+     - 32.05
+   * - 40
+     - 134
+     - 55
+     - 32.05
+   * - 100
+     - 214
+     - 57
+     - 31.99
+   * - 128
+     - 167
+     - 57
+     - 31.95
+
+The constant D sets the noise level. For white noise whose I and Q
+components have the mean square σ\ :sup:`2` each, the squared inverse output
+value of one cell has the mean 2 σ\ :sup:`2` A K 2\ :sup:`33`, where A =
+3,582.375 is the mean of c(p)\ :sup:`2` + s(p)\ :sup:`2` over the 64 NCO
+entries and 2\ :sup:`33` comes from the 2,048 samples of a block, the
+2,048 of the replica spectrum and the unnormalized transform pair. With
+σ\ :sup:`2` = 3.5, 2 σ\ :sup:`2` A 2\ :sup:`33` = D · 2\ :sup:`30`, so
+the mean power of a noise cell is
+
+   32 · (σ\ :sup:`2` / 3.5) · mult(K) · D · K · 2\ :sup:`25 - shift(K)`
+
+units, which is 32 (σ\ :sup:`2` / 3.5) within 0.4 %. A capture component
+of sign and magnitude has σ\ :sup:`2` = 1 + 8f, where f is the fraction at
+magnitude 3. The acquisition resampler holds f between 0.25 and 0.375, so
+σ\ :sup:`2` lies between 3.0 and 4.0, and 3.5 is the middle of that window.
+The noise of one cell then lies between 27.4 and 36.6 units. The headroom of
+the accumulator that follows from this level is given in the accumulator
+document (bul_nca, Headroom).
 
 FFT tag
 -------
@@ -487,7 +579,7 @@ Timing
    * - frame spacing at the FFT input with operations queued
      - 2,048, no gap
    * - FFT output sample to its power sample on nca_sample_o
-     - 6
+     - 8
    * - Code, Forward or Replica done_valid_o after the FFT out_last_o
      - 4
    * - Inverse or Leak done_valid_o after its frame's last power sample

@@ -360,7 +360,8 @@ follows at the earliest in the next clock.
    * - ``DpOpInverse``
      - ``spectrum_bank`` of its hypothesis, ``code_bank`` of the job, ``prn``,
        ``rotate_bins`` = r(k), ``bin_slot``, ``cell_offset``, ``first_block``
-       = (b = 0), ``last_block`` = (b = N - 1)
+       = (b = 0), ``last_block`` = (b = N - 1), ``power_scale`` of K (see
+       Power scale)
    * - ``DpOpReplica``
      - ``prn`` of the source, ``replica_phase`` = R, ``spectrum_bank``
    * - ``DpOpLeak``
@@ -396,6 +397,22 @@ offset keeps the peak in the code cell it had in block 0, across the wrap at
      - 0 for cold, window_start for assisted
    * - ``threshold_factor``
      - ``search_cfg_i.threshold_factor``
+
+Power scale
+-----------
+
+Every inverse frame of a pass carries the power scale of the pass's K in
+``power_scale``: ``mult`` and ``shift`` from the table of the search datapath
+(bul_search_datapath, Power scale), which is the constant table module
+bul_search_power_scale. The search phase takes K = ``k_ms`` and the
+verification phase K = ``verify_k_ms``. Frames that the check phase sends
+through the accumulator to measure a tracked source use the candidate's
+``k_ms`` and so share the candidate's scale, which keeps the log-domain
+comparisons of the check free of any scale term. The leakage frames need no
+scale because the datapath gives their power on its fixed leakage scale.
+
+The scheduler looks both scales up when a command starts and holds them for
+the command, so the table is off every timing path of the issue logic.
 
 Data bits
 ---------
@@ -521,7 +538,9 @@ search phase.
    * - ``detected``
      - ``peaks[0].power`` > ``threshold`` (24-bit power zero-extended)
    * - ``saturated``
-     - The bin result's ``saturated``
+     - The bin result's ``saturated``, the flag of the whole pass
+   * - ``power_scale_mult``, ``power_scale_shift``
+     - The power scale of K = ``k_ms`` (see Power scale)
    * - ``time_tag_ms``
      - T0 = ``time_tag_ms`` of the search region + ``search_start_ms``, read
        when the region is acquired

@@ -51,6 +51,8 @@ package bul_pkg;
   localparam int unsigned FftIndexW = 11;
   localparam int unsigned FftExpW = 8;
   localparam int unsigned NcaW = 24;
+  localparam int unsigned PowerMultW = 8;
+  localparam int unsigned PowerShiftW = 6;
   localparam int unsigned CellW = 11;
   localparam int unsigned ReplicaPhaseW = 21;  // 1/2048 chip over one code period
   localparam int unsigned BinSlotW = 6;
@@ -221,6 +223,12 @@ package bul_pkg;
     DpOpReplica = 3'd5
   } dp_op_kind_e;
 
+  // Inverse-output power scale of a pass, power = P * mult * 2^(2e - shift)
+  typedef struct packed {
+    logic [PowerShiftW-1:0] shift;
+    logic [PowerMultW-1:0]  mult;
+  } power_scale_t;
+
   typedef struct packed {
     dp_op_kind_e kind;
     // sum
@@ -247,6 +255,7 @@ package bul_pkg;
     logic [CellW-1:0] cell_offset;
     logic first_block;
     logic last_block;
+    power_scale_t power_scale;
   } dp_op_t;
 
   typedef struct packed {
@@ -261,6 +270,7 @@ package bul_pkg;
     logic [BinSlotW-1:0] bin_slot;
     logic [CellW-1:0] code_cell;  // code cell after the index offset
     logic [NcaW-1:0] power;
+    logic clipped;  // power limited to 2^24 - 1
     logic first_block;
     logic last_block;
     logic frame_last;
@@ -283,7 +293,7 @@ package bul_pkg;
     logic [31:0] floor;
     logic [31:0] threshold;
     peak_t [3:0] peaks;  // peaks[0] strongest
-    logic saturated;
+    logic saturated;  // any kept power of the pass clipped
   } nca_bin_result_t;
 
   // ---------------------------------------------------------------------------
@@ -545,7 +555,9 @@ package bul_pkg;
     logic [31:0] floor;
     logic signed [31:0] doppler_hz;
     logic [MsW-1:0] time_tag_ms;
-    logic [29:0] reserved1;
+    logic [13:0] reserved1;
+    power_scale_t power_scale;  // bits 49:44 shift, 43:36 mult
+    logic [1:0] reserved1a;
     logic last_of_command;
     logic saturated;
     logic detected;

@@ -354,9 +354,12 @@ struct bul_result_record {
   uint8_t prn : 5;
   uint8_t phase : 2;                 /* 0 search, 1 check, 2 verification */
   uint8_t detected : 1;
-  uint32_t saturated : 1;
+  uint32_t saturated : 1;            /* a power of the pass was clipped */
   uint32_t last_of_command : 1;
-  uint32_t reserved1 : 30;
+  uint32_t reserved1a : 2;
+  uint32_t power_scale_mult : 8;     /* power = P * mult * 2^(2e - shift) */
+  uint32_t power_scale_shift : 6;
+  uint32_t reserved1 : 14;
   uint32_t time_tag_ms;
   int32_t doppler_hz;
   uint32_t floor;
