@@ -45,6 +45,7 @@ typedef struct {
   int bin_slot;
   bit [31:0] floor;
   bit [31:0] threshold;
+  bit saturated;  // flag of the candidate's search pass
 } bul_candidate_t;
 
 // Verification outcome of a candidate, for the handoff and the tests
@@ -146,7 +147,9 @@ class bul_ref_search;
 
   // Accumulator of the running pass
   int nca_cells[2048];
-  bit nca_saturated[32];
+  bit pass_saturated;  // a kept power of the pass was clipped
+  // Noise constant of the power scale, 2 x 3.5 x 3,582.375 x 2^3
+  static const longint PowerNoiseConstant = 200613;
 
   int frames = 0;
   longint pass_total;  // sum of the final values of every cell of the running pass
@@ -358,8 +361,8 @@ class bul_ref_search;
 
   // Inverse frame, power samples in FFT output order
   function void inverse(const ref bul_cplx_t spectrum[2048], input int spectrum_exponent,
-                        input int spectrum_bits, input int rotate, ref int power[2048],
-                        ref int time_index[2048]);
+                        input int spectrum_bits, input int rotate, input power_scale_t scale,
+                        ref int power[2048], ref bit clipped[2048], ref int time_index[2048]);
     bul_cplx_t product[2048];
     bul_cplx_t out[2048];
     int q, h, mag_bits, exponent_in, exponent;
@@ -375,16 +378,44 @@ class bul_ref_search;
           exponent);
     end
     for (int p = 0; p < 2048; p++) begin
-      longint energy, scaled;
-      int r;
+      longint energy;
       energy = longint'(out[p].re) * out[p].re + longint'(out[p].im) * out[p].im;
-      r = 42 - 2 * exponent;
-      if (r >= 1) scaled = (energy + (longint'(1) << (r - 1))) >>> r;
-      else scaled = energy <<< (-r);
-      if (scaled > 24'hFF_FFFF) scaled = 24'hFF_FFFF;
-      power[p] = int'(scaled);
+      power[p] = scaled_power(energy, exponent, scale, clipped[p]);
       time_index[p] = bul_ref_fft::bitrev11(p);
     end
+  endfunction
+
+  // Power scale of a pass of K ms blocks: the smallest shift whose multiplier reaches 128
+  static function power_scale_t power_scale(int k_ms);
+    power_scale_t scale;
+    longint divisor, mult;
+    scale = '0;
+    if (k_ms < 1 || k_ms > 128) return scale;
+    divisor = PowerNoiseConstant * longint'(k_ms);
+    for (int shift = 24; shift < 64; shift++) begin
+      mult = ((longint'(1) << (shift - 24)) + divisor) / (2 * divisor);
+      if (mult >= 128) begin
+        scale.mult  = PowerMultW'(mult);
+        scale.shift = PowerShiftW'(shift);
+        break;
+      end
+    end
+    return scale;
+  endfunction
+
+  // Scale the squared output of a frame with exponent e, rounding half up, and limit it to
+  // 24 bits
+  static function int scaled_power(longint energy, int exponent, power_scale_t scale,
+                                   output bit clipped);
+    longint product, value;
+    int r;
+    product = energy * longint'(scale.mult);
+    r = int'(scale.shift) - 2 * exponent;
+    if (r >= 1) value = (product + (longint'(1) << (r - 1))) >>> r;
+    else if (product != 0 && -r > 24) value = longint'(1) << 24;
+    else value = product <<< (-r);
+    clipped = value > 24'hFF_FFFF;
+    return clipped ? 24'hFF_FFFF : int'(value);
   endfunction
 
   // Plan the grid of one job
@@ -446,16 +477,16 @@ class bul_ref_search;
   endfunction
 
   // Accumulate one inverse frame into the pass
-  function void accumulate(const ref int power[2048], const ref int time_index[2048],
-                           input int slot, input int cell_offset, input bit first, input bit last,
-                           input bul_job_plan_t job, output nca_bin_result_t result);
+  function void accumulate(const ref int power[2048], const ref bit clipped[2048],
+                           const ref int time_index[2048], input int slot, input int cell_offset,
+                           input bit first, input bit last, input bul_job_plan_t job,
+                           output nca_bin_result_t result);
     int width;
     longint total;
     width = 1 << job.cells_log2;
     total = 0;
     result = '0;
     result.bin_slot = BinSlotW'(slot);
-    if (first) nca_saturated[slot] = 0;
     for (int p = 0; p < 2048; p++) begin
       int code_cell, offset, address;
       longint value;
@@ -464,9 +495,10 @@ class bul_ref_search;
       if (offset >= width) continue;
       address = slot * width + offset;
       value   = first ? longint'(power[p]) : longint'(nca_cells[address]) + power[p];
+      if (clipped[p]) pass_saturated = 1;
       if (value > 24'hFF_FFFF) begin
         value = 24'hFF_FFFF;
-        nca_saturated[slot] = 1;
+        pass_saturated = 1;
       end
       nca_cells[address] = int'(value);
       if (last) begin
@@ -484,7 +516,6 @@ class bul_ref_search;
       end
     end
     if (last) pass_total += total;
-    result.saturated = nca_saturated[slot];
   endfunction
 
   // Integer logarithm in 1/256 octave
@@ -645,7 +676,10 @@ class bul_ref_search;
                          int dopplers[$][$], int rotations[$], int drift_dopplers[$],
                          ref nca_bin_result_t results[32]);
     longint floor;
+    power_scale_t scale;
     pass_total = 0;
+    pass_saturated = 0;
+    scale = power_scale(k_ms);
     for (int b = 0; b < blocks; b++) begin
       bit [7:0] signs;
       int edge_ms, edge_sample;
@@ -669,22 +703,27 @@ class bul_ref_search;
           else forward(lane_b, bits[1], spectrum, exponent, spectrum_bits);
           for (int m = 0; m < coarse_count; m++) begin
             int power[2048];
+            bit clipped[2048];
             int time_index[2048];
             int slot, cell_offset;
             slot = h * coarse_count + m;
             cell_offset =
                 int'(((longint'(b * k_ms) * e_of(dopplers[h][m]) + (1 << 20)) >>> 21) & 2047);
-            inverse(spectrum, exponent, spectrum_bits, rotations[m], power, time_index);
-            accumulate(power, time_index, slot, cell_offset, b == 0, b == blocks - 1, job,
-                       results[slot]);
+            inverse(spectrum, exponent, spectrum_bits, rotations[m], scale, power, clipped,
+                    time_index);
+            accumulate(power, clipped, time_index, slot, cell_offset, b == 0, b == blocks - 1,
+                       job, results[slot]);
           end
         end
       end
     end
 
-    // Give every bin of the pass the floor of the whole pass
+    // Give every bin of the pass the floor and the saturated flag of the whole pass
     floor = pass_total / (longint'(fine_count * coarse_count) << job.cells_log2);
-    for (int slot = 0; slot < fine_count * coarse_count; slot++) results[slot].floor = 32'(floor);
+    for (int slot = 0; slot < fine_count * coarse_count; slot++) begin
+      results[slot].floor = 32'(floor);
+      results[slot].saturated = pass_saturated;
+    end
   endfunction
 
   static function result_record_t blank_record(command_t command, bit [15:0] generation);
@@ -771,6 +810,7 @@ class bul_ref_search;
                                     * longint'(cfg.threshold_factor)) >>> 8);
             for (int i = 0; i < 4; i++) record.peaks[i].peak = results[slot].peaks[i];
             record.saturated = results[slot].saturated;
+            record.power_scale = power_scale(k_ms);
             record.detected  = 32'(results[slot].peaks[0].power) > record.threshold;
             records.push_back(record);
 
@@ -784,6 +824,7 @@ class bul_ref_search;
               peak.bin_slot = slot;
               peak.floor = record.floor;
               peak.threshold = record.threshold;
+              peak.saturated = record.saturated;
               offer(list, peak);
             end
           end
@@ -883,6 +924,8 @@ class bul_ref_search;
           record.peaks[0].peak.code_cell = CellW'(candidate.code_cell);
           record.peaks[0].peak.power = NcaW'(candidate.power);
           record.peaks[0].reserved[1:0] = 2'(rank);
+          record.saturated = candidate.saturated;
+          record.power_scale = power_scale(k_ms);
           // Limit the largest leakage in the record field only
           field = best < 0 ? 0 : (best > 8191 ? 8191 : best);
           record.peaks[1] = 64'(field[12:0]) | (64'(sources) << 16) | (64'(best_source) << 24)
@@ -991,6 +1034,7 @@ class bul_ref_search;
         record.bin_slot = 8'(best);
         record.phase = 2'd2;
         record.saturated = results[best].saturated;
+        record.power_scale = power_scale(int'(command.verify_k_ms));
         record.time_tag_ms = verify_time_tag(command, region_time_tag);
         record.doppler_hz = 32'(dopplers[best][0]);
         record.floor = results[best].floor;
