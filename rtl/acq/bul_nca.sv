@@ -28,7 +28,6 @@ module bul_nca
   localparam int unsigned RamW = 32;
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned HistoryDepth = 6;
-  localparam int unsigned MaxBins = 2 ** BinSlotW;
   localparam logic [NcaW-1:0] PowerMax = '1;
 
   typedef struct packed {
@@ -36,6 +35,7 @@ module bul_nca
     logic [CellW-1:0] code_cell;
     logic [BinSlotW-1:0] bin;
     logic [NcaW-1:0] power;
+    logic clipped;
     logic keep;
     logic generation;
     logic pass_last;
@@ -58,7 +58,7 @@ module bul_nca
   logic [1:0][15:0] factor_q;
   logic accumulating_q;
   logic [BinSlotW:0] frames_done_q;
-  logic [1:0][MaxBins-1:0] saturated_q;
+  logic [1:0] saturated_q;
   logic pass_start;
   logic input_accept;
   logic input_frame_end;
@@ -135,6 +135,7 @@ module bul_nca
     sample_d.code_cell = in_sample_i.code_cell;
     sample_d.bin = in_sample_i.bin_slot;
     sample_d.power = in_sample_i.power;
+    sample_d.clipped = in_sample_i.clipped;
     sample_d.first_block = in_sample_i.first_block;
     sample_d.last_block = in_sample_i.last_block;
     sample_d.frame_last = in_sample_i.frame_last;
@@ -166,7 +167,7 @@ module bul_nca
         generation_q <= !generation_q;
         cells_log2_q[!generation_q] <= pass_i.cells_log2;
         factor_q[!generation_q] <= pass_i.threshold_factor;
-        saturated_q[!generation_q] <= '0;
+        saturated_q[!generation_q] <= 1'b0;
         accumulating_q <= 1'b1;
         frames_done_q <= '0;
       end else if (input_frame_end) begin
@@ -176,7 +177,7 @@ module bul_nca
         end
       end
       if (stream_valid && stream_saturated) begin
-        saturated_q[stream.generation][stream.bin] <= 1'b1;
+        saturated_q[stream.generation] <= 1'b1;
       end
     end
   end
@@ -237,7 +238,7 @@ module bul_nca
       s5_saturated_q <= 1'b0;
     end else begin
       for (int k = 0; k < NumSlots; k++) begin
-        s4_saturated_q[k] <= s3_valid_q && s3_q[k].keep && new_saturated[k];
+        s4_saturated_q[k] <= s3_valid_q && s3_q[k].keep && (new_saturated[k] || s3_q[k].clipped);
       end
       s5_saturated_q <= s4_saturated_q[1];
     end
@@ -392,7 +393,7 @@ module bul_nca
 
   // Unused stream fields
   logic unused_fields;
-  assign unused_fields = ^{stream.addr, stream.power, stream.first_block};
+  assign unused_fields = ^{stream.addr, stream.power, stream.clipped, stream.first_block};
 
   // Collect the last block of each bin
   assign frame_end = stream_valid && stream.frame_last && stream.last_block;
@@ -406,7 +407,7 @@ module bul_nca
       .value_cell_i      (stream.code_cell),
       .frame_end_i       (frame_end),
       .frame_bin_i       (stream.bin),
-      .frame_saturated_i (saturated_q[stream.generation][stream.bin] || stream_saturated),
+      .pass_saturated_i  (saturated_q[stream.generation] || stream_saturated),
       .frame_pass_last_i (stream.pass_last),
       .cells_log2_i      (cells_log2_q[stream.generation]),
       .threshold_factor_i(factor_q[stream.generation]),

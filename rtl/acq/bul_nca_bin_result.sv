@@ -13,7 +13,7 @@ module bul_nca_bin_result
     input logic [   CellW-1:0] value_cell_i,
     input logic                frame_end_i,
     input logic [BinSlotW-1:0] frame_bin_i,
-    input logic                frame_saturated_i,
+    input logic                pass_saturated_i,
     input logic                frame_pass_last_i,
     input logic [         3:0] cells_log2_i,
     input logic [        15:0] threshold_factor_i,
@@ -44,7 +44,6 @@ module bul_nca_bin_result
   typedef struct packed {
     logic [BinSlotW-1:0] bin;
     peak_t [NumPeaks-1:0] peaks;
-    logic saturated;
   } entry_t;
 
   // Running bin sum and peak list
@@ -59,6 +58,7 @@ module bul_nca_bin_result
   logic [BinSumW-1:0] finish_sum_q;
   entry_t finish_entry_q;
   logic finish_pass_last_q;
+  logic finish_saturated_q;
   logic [3:0] finish_cells_log2_q;
   logic [15:0] finish_factor_q;
 
@@ -68,6 +68,7 @@ module bul_nca_bin_result
   logic [PassSumW-1:0] pass_sum_q;
   logic [BinsW-1:0] pass_bins_q;
   logic [EntryPtrW-1:0] pass_last_entry_q;
+  logic pass_saturated_q;
   logic [3:0] pass_cells_log2_q;
   logic [15:0] pass_factor_q;
 
@@ -95,6 +96,7 @@ module bul_nca_bin_result
   entry_t out_entry_q;
   logic [31:0] out_floor_q;
   logic [31:0] out_threshold_q;
+  logic out_saturated_q;
   logic pass_done_q;
   logic result_pop;
   logic drain_start;
@@ -147,7 +149,7 @@ module bul_nca_bin_result
       finish_sum_q <= sum_next;
       finish_entry_q.bin <= frame_bin_i;
       finish_entry_q.peaks <= peaks_next;
-      finish_entry_q.saturated <= frame_saturated_i;
+      finish_saturated_q <= pass_saturated_i;
       finish_pass_last_q <= frame_pass_last_i;
       finish_cells_log2_q <= cells_log2_i;
       finish_factor_q <= threshold_factor_i;
@@ -184,6 +186,7 @@ module bul_nca_bin_result
       pass_last_entry_q <= write_ptr_q;
       pass_cells_log2_q <= finish_cells_log2_q;
       pass_factor_q <= finish_factor_q;
+      pass_saturated_q <= finish_saturated_q;
     end
   end
 
@@ -291,6 +294,7 @@ module bul_nca_bin_result
       out_entry_q <= store_q[0];
       out_floor_q <= 32'(floor_hold_q);
       out_threshold_q <= 32'(threshold_full >> 8);
+      out_saturated_q <= pass_saturated_q;
     end else if (result_pop && read_ptr_q != last_entry_q) begin
       out_entry_q <= store_q[read_ptr_q+1'b1];
     end
@@ -301,7 +305,7 @@ module bul_nca_bin_result
   assign result_o.floor = out_floor_q;
   assign result_o.threshold = out_threshold_q;
   assign result_o.peaks = out_entry_q.peaks;
-  assign result_o.saturated = out_entry_q.saturated;
+  assign result_o.saturated = out_saturated_q;
   assign pass_done_o = pass_done_q;
   assign busy_o = finish_valid_q || floor_stage_q != '0 || draining_q || pass_done_q;
 

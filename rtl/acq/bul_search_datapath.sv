@@ -57,8 +57,9 @@ module bul_search_datapath
   localparam int unsigned SumDepth = 2;
   localparam int unsigned FrameDepth = 4;
   localparam int unsigned NumDoneSources = 4;
-  localparam int unsigned PowerLatency = 5;
-  localparam logic signed [FftExpW-1:0] LeakScale = 8'sd10;
+  localparam int unsigned PowerLatency = 7;
+  // Leakage scale, 2^20 finer than the old common scale and fixed for every pass
+  localparam power_scale_t LeakPowerScale = '{shift: PowerShiftW'(29), mult: PowerMultW'(128)};
 
   // Queues
   dp_op_t [SumDepth-1:0] sum_queue_q;
@@ -150,7 +151,7 @@ module bul_search_datapath
   logic [FftIndexW-1:0] power_index;
   logic power_last;
   dp_op_t power_op;
-  logic signed [FftExpW-1:0] power_exponent_scaled;
+  power_scale_t power_scale;
   logic power_nca_valid;
   nca_sample_t power_nca_sample;
   logic [PowerLatency:1] leak_sample_q;
@@ -429,7 +430,8 @@ module bul_search_datapath
       .abort_i     (abort_i),
       .valid_i     (power_valid),
       .data_i      (power_data),
-      .exponent_i  (power_exponent_scaled),
+      .exponent_i  (power_exponent),
+      .scale_i     (power_scale),
       .index_i     (power_index),
       .last_i      (power_last),
       .op_i        (power_op),
@@ -533,9 +535,8 @@ module bul_search_datapath
     end
   end
 
-  // Leakage frames: a scale 2^20 finer, one sample kept, nothing to the accumulator
-  assign power_exponent_scaled = (power_op.kind == DpOpLeak) ? power_exponent + LeakScale :
-      power_exponent;
+  // Scale Inverse frames by their pass, and keep one sample of a Leak frame
+  assign power_scale = (power_op.kind == DpOpLeak) ? LeakPowerScale : power_op.power_scale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,4 +1,4 @@
-// Power of the inverse output on the common scale
+// Scaled power of the inverse output
 
 module bul_search_power
   import bul_pkg::*;
@@ -10,6 +10,7 @@ module bul_search_power
     input logic                        valid_i,
     input fft_cplx_t                   data_i,
     input logic signed [  FftExpW-1:0] exponent_i,
+    input power_scale_t                scale_i,
     input logic        [FftIndexW-1:0] index_i,
     input logic                        last_i,
     input dp_op_t                      op_i,
@@ -24,14 +25,18 @@ module bul_search_power
 
   `include "bul_assert.svh"
 
+  localparam int unsigned Stages = 6;
   localparam int unsigned SquareW = 2 * FftW - 1;
   localparam int unsigned PowerW = 2 * FftW;
   localparam int unsigned HalfW = FftW / 2;
   localparam int unsigned PartialW = FftW + HalfW;
+  localparam int unsigned ProductW = PowerW + PowerMultW;
+  localparam int unsigned ProductHalfW = FftW + PowerMultW;
   localparam int unsigned ShiftW = FftExpW + 2;
-  localparam logic signed [FftExpW+1:0] CommonShift = 10'sd42;
-  localparam logic signed [FftExpW+1:0] MaxRightShift = 10'sd32;
-  localparam logic signed [FftExpW+1:0] MaxLeftShift = 10'sd24;
+  // Twice the power plus the rounding bit, and one bit to detect overflow
+  localparam int unsigned DoubleW = NcaW + 2;
+  localparam logic signed [ShiftW-1:0] LastRightShift = ShiftW'(ProductW);
+  localparam logic signed [ShiftW-1:0] LastLeftShift = ShiftW'(DoubleW);
 
   typedef struct packed {
     logic [BinSlotW-1:0] bin_slot;
@@ -42,23 +47,29 @@ module bul_search_power
     dp_done_t done;
   } info_t;
 
-  logic [4:1] valid_q;
-  info_t [4:1] info_q;
+  logic [Stages:1] valid_q;
+  info_t [Stages:1] info_q;
   logic signed [PartialW-1:0] re_high_q;
   logic signed [PartialW-1:0] re_low_q;
   logic signed [PartialW-1:0] im_high_q;
   logic signed [PartialW-1:0] im_low_q;
   logic [SquareW-1:0] re_square_q;
   logic [SquareW-1:0] im_square_q;
-  logic signed [ShiftW-1:0] shift_q1;
-  logic signed [ShiftW-1:0] shift_q2;
-  logic signed [ShiftW-1:0] shift_q3;
   logic [PowerW-1:0] power_q3;
-  logic [PowerW:0] scaled_q4;
-  logic saturate_q4;
+  logic [ProductHalfW-1:0] product_low_q4;
+  logic [ProductHalfW-1:0] product_high_q4;
+  logic [ProductW-1:0] product_q5;
+  logic signed [ShiftW-1:0] shift_q[1:5];
+  logic [PowerMultW-1:0] mult_q[1:3];
+  logic [DoubleW-1:0] double_q6;
+  logic overflow_q6;
   info_t info_d;
-  logic [PowerW:0] scaled;
-  logic saturate;
+  logic [ProductW-1:0] right_value;
+  logic [ProductW+DoubleW-1:0] left_value;
+  logic [DoubleW-1:0] double_value;
+  logic overflow;
+  logic [DoubleW-1:0] rounded;
+  logic clipped;
   logic frame_done_q;
   dp_done_t frame_done_info_q;
 
@@ -98,51 +109,73 @@ module bul_search_power
     };
   end
 
-  // Stage 1: partial products and the right shift 42 - 2e
+  // Stage 1: partial products and the right shift r = shift - 2e
   always_ff @(posedge clk_i) begin
-    re_high_q <= high_partial(data_i.re);
-    re_low_q  <= low_partial(data_i.re);
-    im_high_q <= high_partial(data_i.im);
-    im_low_q  <= low_partial(data_i.im);
-    shift_q1  <= CommonShift - (ShiftW'(exponent_i) <<< 1);
-    info_q[1] <= info_d;
+    re_high_q  <= high_partial(data_i.re);
+    re_low_q   <= low_partial(data_i.re);
+    im_high_q  <= high_partial(data_i.im);
+    im_low_q   <= low_partial(data_i.im);
+    shift_q[1] <= ShiftW'(scale_i.shift) - (ShiftW'(exponent_i) <<< 1);
+    mult_q[1]  <= scale_i.mult;
+    info_q[1]  <= info_d;
   end
 
   // Stage 2: squares
   always_ff @(posedge clk_i) begin
     re_square_q <= join_partials(re_high_q, re_low_q);
     im_square_q <= join_partials(im_high_q, im_low_q);
-    shift_q2 <= shift_q1;
+    shift_q[2] <= shift_q[1];
+    mult_q[2] <= mult_q[1];
     info_q[2] <= info_q[1];
   end
 
-  // Stage 3: sum
+  // Stage 3: power
   always_ff @(posedge clk_i) begin
-    power_q3  <= PowerW'(re_square_q) + PowerW'(im_square_q);
-    shift_q3  <= shift_q2;
-    info_q[3] <= info_q[2];
+    power_q3   <= PowerW'(re_square_q) + PowerW'(im_square_q);
+    shift_q[3] <= shift_q[2];
+    mult_q[3]  <= mult_q[2];
+    info_q[3]  <= info_q[2];
   end
 
-  // Stage 4: round half up, or shift left and saturate
+  // Stage 4: power times the multiplier in two halves
+  always_ff @(posedge clk_i) begin
+    product_low_q4 <= ProductHalfW'(power_q3[FftW-1:0]) * ProductHalfW'(mult_q[3]);
+    product_high_q4 <= ProductHalfW'(power_q3[PowerW-1:FftW]) * ProductHalfW'(mult_q[3]);
+    shift_q[4] <= shift_q[3];
+    info_q[4] <= info_q[3];
+  end
+
+  // Stage 5: join the halves
+  always_ff @(posedge clk_i) begin
+    product_q5 <= (ProductW'(product_high_q4) << FftW) + ProductW'(product_low_q4);
+    shift_q[5] <= shift_q[4];
+    info_q[5]  <= info_q[4];
+  end
+
+  // Stage 6: shift to twice the power, that is right by r - 1 or left by 1 - r
+  assign right_value = product_q5 >> (shift_q[5] - 10'sd1);
+  assign left_value = (ProductW + DoubleW)'(product_q5) << (10'sd1 - shift_q[5]);
+
   always_comb begin
-    saturate = 1'b0;
-    scaled   = '0;
-    if (shift_q3 > MaxRightShift) begin
-      scaled = '0;
-    end else if (shift_q3 > 10'sd0) begin
-      scaled = ((PowerW + 1)'(power_q3) + ((PowerW + 1)'(1) << (shift_q3 - 10'sd1))) >> shift_q3;
-    end else if (shift_q3 > -MaxLeftShift) begin
-      scaled   = (PowerW + 1)'(power_q3) << (-shift_q3);
-      saturate = (power_q3 >> (MaxLeftShift + shift_q3)) != '0;
+    double_value = '0;
+    overflow = 1'b0;
+    if (shift_q[5] > LastRightShift) begin
+      double_value = '0;
+    end else if (shift_q[5] > 10'sd0) begin
+      double_value = right_value[DoubleW-1:0];
+      overflow = right_value[ProductW-1:DoubleW] != '0;
+    end else if (shift_q[5] > -LastLeftShift) begin
+      double_value = left_value[DoubleW-1:0];
+      overflow = left_value[ProductW+DoubleW-1:DoubleW] != '0;
     end else begin
-      saturate = power_q3 != '0;
+      overflow = product_q5 != '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    scaled_q4   <= scaled;
-    saturate_q4 <= saturate;
-    info_q[4]   <= info_q[3];
+    double_q6   <= double_value;
+    overflow_q6 <= overflow;
+    info_q[6]   <= info_q[5];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,31 +184,35 @@ module bul_search_power
     end else if (abort_i) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[3:1], valid_i};
+      valid_q <= {valid_q[Stages-1:1], valid_i};
     end
   end
 
-  // Stage 5: saturate to 24 bits into the output register
+  // Stage 7: round half up and clip to 24 bits into the output register
+  assign rounded = DoubleW'(((DoubleW + 1)'(double_q6) + (DoubleW + 1)'(1)) >> 1);
+  assign clipped = overflow_q6 || rounded[DoubleW-1:NcaW] != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nca_valid_o <= 1'b0;
     end else if (abort_i) begin
       nca_valid_o <= 1'b0;
     end else begin
-      nca_valid_o <= valid_q[4];
+      nca_valid_o <= valid_q[Stages];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    nca_sample_o.bin_slot <= info_q[4].bin_slot;
-    nca_sample_o.code_cell <= info_q[4].code_cell;
-    nca_sample_o.first_block <= info_q[4].first_block;
-    nca_sample_o.last_block <= info_q[4].last_block;
-    nca_sample_o.frame_last <= info_q[4].frame_last;
-    if (saturate_q4 || scaled_q4[PowerW:NcaW] != '0) begin
+    nca_sample_o.bin_slot <= info_q[Stages].bin_slot;
+    nca_sample_o.code_cell <= info_q[Stages].code_cell;
+    nca_sample_o.first_block <= info_q[Stages].first_block;
+    nca_sample_o.last_block <= info_q[Stages].last_block;
+    nca_sample_o.frame_last <= info_q[Stages].frame_last;
+    nca_sample_o.clipped <= clipped;
+    if (clipped) begin
       nca_sample_o.power <= '1;
     end else begin
-      nca_sample_o.power <= scaled_q4[NcaW-1:0];
+      nca_sample_o.power <= rounded[NcaW-1:0];
     end
   end
 
@@ -190,8 +227,8 @@ module bul_search_power
       frame_done_q <= 1'b0;
       done_valid_o <= 1'b0;
     end else begin
-      frame_done_q <= valid_q[4] && info_q[4].frame_last;
-      frame_done_info_q <= info_q[4].done;
+      frame_done_q <= valid_q[Stages] && info_q[Stages].frame_last;
+      frame_done_info_q <= info_q[Stages].done;
       done_valid_o <= frame_done_q;
       done_o <= frame_done_info_q;
     end
@@ -201,5 +238,6 @@ module bul_search_power
 
   `BUL_ASSERT_KNOWN(NcaValidKnown, nca_valid_o, clk_i, rst_ni)
   `BUL_ASSERT(PowerFitsSquare, !valid_q[3] || power_q3[PowerW-1] == 1'b0, clk_i, rst_ni)
+  `BUL_ASSERT(ProductFits, !valid_q[5] || product_q5[ProductW-1] == 1'b0, clk_i, rst_ni)
 
 endmodule

@@ -147,6 +147,10 @@ module bul_search_scheduler
   logic [MsW-1:0] verify_tag_q, verify_tag_d;
   logic [MsW-1:0] time_tag_q;
   logic [MsW-1:0] verify_time_tag_q;
+  power_scale_t search_scale;
+  power_scale_t verify_scale;
+  power_scale_t search_scale_q;
+  power_scale_t verify_scale_q;
   logic bits_start;
   logic bits_verify_q, bits_verify_d;
   logic bits_done;
@@ -605,6 +609,8 @@ module bul_search_scheduler
       verify_tag_q <= '0;
       time_tag_q <= '0;
       verify_time_tag_q <= '0;
+      search_scale_q <= '0;
+      verify_scale_q <= '0;
       clear_q <= 1'b0;
       verify_phase_q <= 1'b0;
       cross_started_q <= 1'b0;
@@ -646,6 +652,8 @@ module bul_search_scheduler
       // Add the start offsets a clock after the acquire, long before a record needs them
       time_tag_q <= region_tag_q + MsW'(cmd_q.search_start_ms);
       verify_time_tag_q <= verify_tag_q + MsW'(cmd_q.verify_start_ms);
+      search_scale_q <= search_scale;
+      verify_scale_q <= verify_scale;
 
       // Clear the search engine a clock after an abort or the last record
       clear_q <= dp_abort_d || cmd_done_o;
@@ -688,6 +696,17 @@ module bul_search_scheduler
   // ---------------------------------------------------------------------------
 
   assign verify_select = verify_phase_q || verify_start;
+
+  // Look up the power scales of the command's two coherent lengths
+  bul_search_power_scale u_search_scale (
+      .k_ms_i (cmd_q.k_ms),
+      .scale_o(search_scale)
+  );
+
+  bul_search_power_scale u_verify_scale (
+      .k_ms_i (cmd_q.verify_k_ms),
+      .scale_o(verify_scale)
+  );
   assign engine_run = (state_q == CmdSearch) || (state_q == CmdCross) || (state_q == CmdVerify);
 
   // Data bits of the search phase's PRNs, then of the candidates to verify
@@ -748,6 +767,7 @@ module bul_search_scheduler
         verify_select ? cmd_q.verify_start_ms : cmd_q.search_start_ms, 11'd0
       })),
       .k_ms_i(verify_select ? cmd_q.verify_k_ms : cmd_q.k_ms),
+      .power_scale_i(verify_select ? verify_scale_q : search_scale_q),
       .blocks_i(verify_select ? cmd_q.verify_n : cmd_q.n),
       .step_hz_i(step_hz),
       .step_word_i(step_word),
@@ -776,6 +796,7 @@ module bul_search_scheduler
       .command_id_i      (cmd_q.command_id),
       .generation_i      (generation_q),
       .time_tag_i        (verify_phase_q ? verify_time_tag_q : time_tag_q),
+      .power_scale_i     (verify_phase_q ? verify_scale_q : search_scale_q),
       .nca_result_valid_i(nca_result_valid_i),
       .nca_result_ready_o(nca_result_ready_o),
       .nca_result_i      (nca_result_i),
@@ -944,8 +965,9 @@ module bul_search_scheduler
         in_record = refuse_record;
       end
       CmdCross: begin
-        in_valid  = check_record_valid;
+        in_valid = check_record_valid;
         in_record = check_record;
+        in_record.power_scale = search_scale_q;
       end
       CmdVerify: begin
         in_valid  = verify_record_valid;

@@ -16,6 +16,7 @@ module bul_search_scheduler_issue
     input logic        [    RegionW-1:0] region_i,
     input logic        [BufferAddrW-1:0] span_offset_i,
     input logic        [            7:0] k_ms_i,
+    input power_scale_t                  power_scale_i,
     input logic        [            7:0] blocks_i,
     input logic signed [        HzW-1:0] step_hz_i,
     input logic        [       NcoW-1:0] step_word_i,
@@ -562,6 +563,7 @@ module bul_search_scheduler_issue
         frame_op_q.cell_offset <= inv_offset_q;
         frame_op_q.first_block <= (inv_block_q == '0);
         frame_op_q.last_block <= inv_last_block;
+        frame_op_q.power_scale <= power_scale_i;
         inv_settle_q <= InvSettle;
         if (!inv_group_end) begin
           inv_coarse_q <= inv_coarse_q + 1'b1;

@@ -18,6 +18,7 @@ module bul_search_scheduler_results
     input logic        [CmdIdW-1:0] command_id_i,
     input logic        [  GenW-1:0] generation_i,
     input logic        [   MsW-1:0] time_tag_i,
+    input power_scale_t             power_scale_i,
 
     input  logic            nca_result_valid_i,
     output logic            nca_result_ready_o,
@@ -112,6 +113,7 @@ module bul_search_scheduler_results
         record_q.record.bin_slot <= 8'(nca_result_i.bin_slot);
         record_q.record.detected <= detected;
         record_q.record.saturated <= nca_result_i.saturated;
+        record_q.record.power_scale <= power_scale_i;
         record_q.record.time_tag_ms <= time_tag_i;
         record_q.record.doppler_hz <= doppler;
         record_q.record.floor <= nca_result_i.floor;

@@ -59,7 +59,7 @@ module tb_nca;
 
   // Reference model, written from the unit document
   int unsigned model_cell[Cells];
-  bit model_saturated[64];
+  bit model_saturated;
   int model_bins;
   int model_log2;
   int model_window_start;
@@ -94,7 +94,7 @@ module tb_nca;
     model_frames_done = 0;
     model_pass_sum = 0;
     model_pending_q.delete();
-    foreach (model_saturated[i]) model_saturated[i] = 0;
+    model_saturated = 0;
   endfunction
 
   function automatic void model_clear_frame();
@@ -110,13 +110,14 @@ module tb_nca;
     int pos;
     if (v < w) begin
       a = int'(s.bin_slot) * w + v;
+      if (s.clipped) model_saturated = 1;
       if (s.first_block) begin
         value = s.power;
       end else begin
         total = longint'(model_cell[a]) + longint'(s.power);
         if (total > PowerMax) begin
           value = PowerMax;
-          model_saturated[s.bin_slot] = 1;
+          model_saturated = 1;
         end else begin
           value = int'(total);
         end
@@ -142,7 +143,6 @@ module tb_nca;
       r = '0;
       r.bin_slot = s.bin_slot;
       for (int i = 0; i < 4; i++) r.peaks[i] = model_peaks[i];
-      r.saturated = model_saturated[s.bin_slot];
       model_pending_q.push_back(r);
       model_frames_done++;
       model_clear_frame();
@@ -152,6 +152,7 @@ module tb_nca;
           r = model_pending_q[i];
           r.floor = 32'(floor_value);
           r.threshold = 32'((floor_value * longint'(model_factor)) >> 8);
+          r.saturated = model_saturated;
           expected_q.push_back(r);
           expected_last_q.push_back(i == model_pending_q.size() - 1);
         end
@@ -203,6 +204,11 @@ module tb_nca;
   // Drive one frame; stop_at cuts it for abort and reset cases
   int last_offset = 0;
 
+  // A sample clipped by the datapath: bin, and place after the window start
+  int clip_bin = -1;
+  int clip_place = 0;
+  int clip_cell = -1;
+
   // A chained frame starts on the cells where the previous frame ended, so the
   // first reads of a frame meet the last writes of the one before
   task automatic drive_frame(int bin, bit first, bit last, power_mode_e mode, int stop_at = Cells,
@@ -214,6 +220,8 @@ module tb_nca;
       s.bin_slot = 6'(bin);
       s.code_cell = 11'((bitrev11(p) + offset) % Cells);
       s.power = 24'(make_power(mode, bin, p));
+      s.clipped = bin == clip_bin && int'(s.code_cell) == clip_cell;
+      if (s.clipped) s.power = '1;
       s.first_block = first;
       s.last_block = last;
       s.frame_last = p == Cells - 1;
@@ -241,6 +249,7 @@ module tb_nca;
     $display("[%0d] pass: %0d bins x %0d cells, %0d blocks, mode %s, window start %0d", cycle,
              bin_count, 1 << log2, blocks, mode.name(), window_start);
     start_pass(bin_count, log2, window_start, factor, now);
+    clip_cell = (window_start + clip_place) % Cells;
     for (int b = 0; b < blocks; b++) begin
       order.delete();
       for (int k = 0; k < bin_count; k++) order.push_back(k);
@@ -359,6 +368,7 @@ module tb_nca;
 
   initial begin
     int shapes[$];
+    int saturated_before;
     rst_n = 1'b0;
     idle_inputs();
     pass_cfg = '0;
@@ -384,6 +394,29 @@ module tb_nca;
     run_pass(31, 6, 2, PowerSaturate, 0);
     run_pass(12, 7, 3, PowerPeak, 0);
     run_pass(5, 8, 1, PowerPeak, 0);
+
+    // A power clipped by the datapath in one bin flags every result of the
+    // pass, and one outside the code window flags nothing
+    $display("[%0d] clipped power inside and outside the window", cycle);
+    clip_bin = 2;
+    clip_place = 17;
+    saturated_before = saturated_results;
+    run_pass(4, 8, 2, PowerNoise, 0);
+    repeat (ResultLatency + 4) @(posedge clk);
+    if (saturated_results != saturated_before + 4) begin
+      $display("TEST FAILED: %0d of 4 results flagged after a clipped power",
+               saturated_results - saturated_before);
+      errors++;
+    end
+    clip_place = 256 + 40;
+    saturated_before = saturated_results;
+    run_pass(4, 8, 2, PowerNoise, 0);
+    repeat (ResultLatency + 4) @(posedge clk);
+    if (saturated_results != saturated_before) begin
+      $display("TEST FAILED: a clipped power outside the window flagged the pass");
+      errors++;
+    end
+    clip_bin = -1;
 
     // Passes back to back, the next one starting while results drain
     $display("[%0d] back-to-back passes", cycle);
@@ -465,8 +498,8 @@ module tb_nca;
 
     repeat (20) @(posedge clk);
     $display("[%0d] %0d results checked, %0d passes done", cycle, results_checked, passes_done);
-    if (results_checked < 60 || passes_done != 21 || saturated_results == 0 ||
-        latency_checked != 22) begin
+    if (results_checked < 60 || passes_done != 23 || saturated_results == 0 ||
+        latency_checked != 24) begin
       $display("TEST FAILED: coverage short (%0d results, %0d passes, %0d saturated, %0d latencies)",
                results_checked, passes_done, saturated_results, latency_checked);
       errors++;

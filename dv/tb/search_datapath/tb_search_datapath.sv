@@ -246,15 +246,15 @@ module tb_search_datapath;
   endfunction
 
   // Noiseless strong signal at zero Doppler, periodic in the region
-  function automatic void make_clean_capture();
+  function automatic void make_clean_capture(real angle);
     for (int n = 0; n < RegionSamples; n++) begin
       real chips = (real'(n) - SignalDelay) * 1023.0 / 2048.0;
       int  chip = int'($floor(chips)) % 1023;
       real value;
       if (chip < 0) chip += 1023;
       value = ca_code[SignalPrn-1][chip] ? -2.0 : 2.0;
-      region_mem[n].i = quantize(value * $cos(0.3));
-      region_mem[n].q = quantize(value * $sin(0.3));
+      region_mem[n].i = quantize(value * $cos(angle));
+      region_mem[n].q = quantize(value * $sin(angle));
     end
   endfunction
 
@@ -554,6 +554,27 @@ module tb_search_datapath;
   int leak_checked = 0;
   int product_bits_seen[16];
 
+  // Power scale of a coherent length, from the formula of the datapath document
+  localparam longint NoiseConstant = 200613;
+  function automatic power_scale_t model_power_scale(int k);
+    power_scale_t scale = '0;
+    for (int s = 25; s < 64; s++) begin
+      longint divisor = NoiseConstant * longint'(k);
+      longint mult = ((64'sd1 <<< (s - 24)) + divisor) / (2 * divisor);
+      if (mult >= 128) begin
+        scale.mult  = 8'(mult);
+        scale.shift = 6'(s);
+        return scale;
+      end
+    end
+    return scale;
+  endfunction
+
+  // Largest unclipped power and the clipped samples of each bin slot, from the model
+  longint model_best_value[64];
+  int model_clipped[64];
+  longint model_old_scale_best[64];
+
   function automatic void model_inverse_op(dp_op_t o);
     int in_re[Points];
     int in_im[Points];
@@ -566,6 +587,7 @@ module tb_search_datapath;
     int e_in = model_spectrum_exponent[o.spectrum_bank] + model_code_exponent[o.code_bank] + h;
     int e;
     int r;
+    int mult;
     fft_tag_t t;
     block_t s = model_spectrum[o.spectrum_bank];
     block_t c = model_code[o.code_bank];
@@ -584,7 +606,13 @@ module tb_search_datapath;
     end
     m = bit_count(largest);
     e = e_in + m - 3;
-    r = (o.kind == DpOpLeak) ? 22 - 2 * e : 42 - 2 * e;
+    if (o.kind == DpOpLeak) begin
+      mult = 128;
+      r = 29 - 2 * e;
+    end else begin
+      mult = int'(o.power_scale.mult);
+      r = int'(o.power_scale.shift) - 2 * e;
+    end
     product_bits_seen[m]++;
     t = '0;
     t.inverse = 1'b1;
@@ -595,13 +623,27 @@ module tb_search_datapath;
     for (int p = 0; p < Points; p++) begin
       nca_sample_t x;
       longint power = longint'(out_re[p]) * out_re[p] + longint'(out_im[p]) * out_im[p];
+      longint product = power * mult;
       longint scaled;
+      longint old_scale;
+      bit clipped;
       if (r >= 1) begin
-        scaled = r >= 40 ? 0 : (power + (64'sd1 <<< (r - 1))) >>> r;
+        scaled = r >= 45 ? 0 : (product + (64'sd1 <<< (r - 1))) >>> r;
       end else begin
-        scaled = -r >= 30 ? (power != 0 ? 64'sd1 <<< 40 : 0) : power <<< (-r);
+        scaled = -r >= 20 ? (product != 0 ? 64'sd1 <<< 40 : 0) : product <<< (-r);
       end
-      if (scaled > 24'hFF_FFFF) scaled = 24'hFF_FFFF;
+      clipped = scaled > 24'hFF_FFFF;
+      if (clipped) scaled = 24'hFF_FFFF;
+
+      // Keep the power on the fixed scale 2^(2e - 42) too, for the strong-input checks
+      if (42 - 2 * e >= 0) old_scale = 42 - 2 * e > 62 ? 0 : power >>> (42 - 2 * e);
+      else old_scale = 2 * e - 42 > 30 ? 64'sd1 <<< 62 : power <<< (2 * e - 42);
+      if (o.kind == DpOpInverse) begin
+        if (clipped) model_clipped[o.bin_slot]++;
+        else if (scaled > model_best_value[o.bin_slot]) model_best_value[o.bin_slot] = scaled;
+        if (old_scale > model_old_scale_best[o.bin_slot])
+          model_old_scale_best[o.bin_slot] = old_scale;
+      end
       if (o.kind == DpOpLeak) begin
         if ((bitrev11(p) + int'(o.cell_offset)) % Points == 0)
           expected_leak.push_back(int'(scaled));
@@ -610,6 +652,7 @@ module tb_search_datapath;
       x.bin_slot = o.bin_slot;
       x.code_cell = 11'((bitrev11(p) + int'(o.cell_offset)) % Points);
       x.power = 24'(scaled);
+      x.clipped = clipped;
       x.first_block = o.first_block;
       x.last_block = o.last_block;
       x.frame_last = p == Points - 1;
@@ -751,10 +794,12 @@ module tb_search_datapath;
     end
   endtask
 
-  // Find the strongest power sample of each bin
+  // Find the strongest power sample of each bin and count the clipped ones
   int best_power[64];
   int best_cell [64];
+  int seen_clipped[64];
   always @(posedge clk) begin
+    if (rst_n && nca_valid && nca_sample.clipped) seen_clipped[nca_sample.bin_slot]++;
     if (rst_n && nca_valid && int'(nca_sample.power) > best_power[nca_sample.bin_slot]) begin
       best_power[nca_sample.bin_slot] = int'(nca_sample.power);
       best_cell[nca_sample.bin_slot]  = int'(nca_sample.code_cell);
@@ -911,6 +956,18 @@ module tb_search_datapath;
     end
   endtask
 
+  // One sum, code, forward and inverse frame of the capture into bin slot slot
+  task automatic strong_pass(int slot, int k);
+    issue(sum_op(0, 0, k, 0, 0.0, 1000.0, 0.0, 0, 0, 0));
+    wait_sum_bank(0, sum_done_bank[0] + 1);
+    check_sum_bank(0);
+    issue(frame_op(DpOpCode, 0, 0, 0, 0, 0, 0, 0));
+    issue(frame_op(DpOpForward, 0, 0, 0, 0, 0, 0, 0));
+    wait_done(DpOpForward, issued_count[DpOpForward]);
+    issue(frame_op(DpOpInverse, 0, 0, 0, 0, 0, slot, 0));
+    wait_all_done();
+  endtask
+
   task automatic wait_all_done();
     for (int k = 0; k < 6; k++) wait_done(dp_op_kind_e'(k), issued_count[k]);
   endtask
@@ -954,6 +1011,8 @@ module tb_search_datapath;
     return o;
   endfunction
 
+  int scale_k = 4;
+
   function automatic dp_op_t frame_op(dp_op_kind_e kind, int lane, int sum_bank, int spectrum_bank,
                                       int code_bank, int rotate, int slot, int offset);
     dp_op_t o = '0;
@@ -968,6 +1027,7 @@ module tb_search_datapath;
     o.cell_offset = 11'(offset);
     o.first_block = 1'b1;
     o.last_block = 1'b1;
+    if (kind == DpOpInverse) o.power_scale = model_power_scale(scale_k);
     return o;
   endfunction
 
@@ -1210,12 +1270,50 @@ module tb_search_datapath;
     issue(frame_op(DpOpInverse, 0, 0, 0, 0, 2, 6, 7));
     wait_all_done();
 
+    // A noiseless signal with components 3 and 1 at K = 128 stays below the
+    // limit on its own scale, and would clip on the fixed scale 2^(2e - 42)
+    $display("[%0d] strong input: noiseless signal, K = 128 ms on its own scale", cycle);
+    make_clean_capture(0.3);
+    port_stall = 0;
+    scale_k = 128;
+    strong_pass(10, 128);
+    $display("  peak %0d, model %0d, %0d clipped, on the fixed scale %0d", best_power[10],
+             model_best_value[10], model_clipped[10], model_old_scale_best[10]);
+    if (model_clipped[10] != 0 || seen_clipped[10] != 0 || best_power[10] < (1 << 22) ||
+        model_old_scale_best[10] <= 24'hFF_FFFF) begin
+      $display("TEST FAILED: the strong input clipped on its scale or fits the fixed scale");
+      errors++;
+    end
+
+    // Every component at magnitude 3 stays below the limit on the scale of
+    // K = 128, and clips and flags it on the scale of K = 64
+    $display("[%0d] strong input: every component at magnitude 3, K = 128 ms", cycle);
+    make_clean_capture(0.785398);
+    strong_pass(12, 128);
+    $display("  peak %0d, %0d clipped samples, model %0d", best_power[12], seen_clipped[12],
+             model_clipped[12]);
+    if (model_clipped[12] != 0 || seen_clipped[12] != 0 || best_power[12] < (1 << 23)) begin
+      $display("TEST FAILED: the full-scale input clipped on its own scale");
+      errors++;
+    end
+    $display("[%0d] strong input: every component at magnitude 3, K = 128 ms on the scale of 64",
+             cycle);
+    scale_k = 64;
+    strong_pass(11, 128);
+    $display("  peak %0d, %0d clipped samples, model %0d", best_power[11], seen_clipped[11],
+             model_clipped[11]);
+    if (model_clipped[11] == 0 || seen_clipped[11] != model_clipped[11] ||
+        best_power[11] != 24'hFF_FFFF) begin
+      $display("TEST FAILED: the full-scale input did not clip and flag as the model does");
+      errors++;
+    end
+
     // Saturate the sums and the power with a noiseless signal over a span
     // longer than the buffer, which the testbench region repeats. K = 183 is
-    // the first K whose sum of 180 per block passes 32,767.
+    // the first K whose sum of 180 per block passes 32,767. The scale of K = 64
+    // makes the power clip as well.
     $display("[%0d] saturation: noiseless signal, K = 183 ms", cycle);
-    make_clean_capture();
-    port_stall = 0;
+    make_clean_capture(0.3);
     issue(sum_op(0, 0, 183, 0, 0.0, 1000.0, 0.0, 0, 0, 0));
     wait_sum_bank(0, sum_done_bank[0] + 1);
     check_sum_bank(0);
@@ -1229,11 +1327,12 @@ module tb_search_datapath;
     issue(frame_op(DpOpInverse, 0, 0, 0, 0, 0, 9, 0));
     wait_all_done();
     $display("  strongest power %0d at cell %0d", best_power[9], best_cell[9]);
-    if (best_power[9] != 24'hFF_FFFF) begin
+    if (best_power[9] != 24'hFF_FFFF || seen_clipped[9] == 0) begin
       $display("TEST FAILED: the power did not saturate");
       errors++;
     end
     port_stall = 1;
+    scale_k = 4;
     make_capture();
 
     // Leakage passes: a replica against its own code, then against another PRN's code

@@ -939,6 +939,7 @@ module tb_search_scheduler;
       e.bin_slot = 8'(bin_list[i].slot);
       e.detected = {8'd0, r.peaks[0].power} > r.threshold;
       e.saturated = r.saturated;
+      e.power_scale = power_scale_of(int'(c.k_ms));
       e.time_tag_ms = MsW'(t0);
       e.doppler_hz = bin_list[i].doppler;
       e.floor = r.floor;

@@ -63,6 +63,21 @@ package tb_search_scheduler_ref;
     int sum_bank;
   } hyp_t;
 
+  // Power scale of a coherent length, from the formula of the datapath document
+  function automatic power_scale_t power_scale_of(int k);
+    power_scale_t result = '0;
+    for (int s = 25; s < 64; s++) begin
+      longint divisor = 64'd200613 * longint'(k);
+      longint mult = ((longint'(1) <<< (s - 24)) + divisor) / (2 * divisor);
+      if (mult >= 128) begin
+        result.mult  = 8'(mult);
+        result.shift = 6'(s);
+        return result;
+      end
+    end
+    return result;
+  endfunction
+
   // Round the product of a Hz value and a constant
   function automatic longint scale(longint value, longint factor, int shift);
     return (value * factor + (longint'(1) <<< (shift - 1))) >>> shift;
@@ -240,6 +255,7 @@ package tb_search_scheduler_ref;
           op.cell_offset = CellW'((longint'(cur.block * k) * e + (longint'(1) <<< 20)) >>> 21);
           op.first_block = (cur.block == 0);
           op.last_block = (cur.block == n - 1);
+          op.power_scale = power_scale_of(k);
           frames.push_back(op);
         end
       end
@@ -591,6 +607,7 @@ package tb_search_scheduler_ref;
         rec.bin_slot = 8'(c.slot);
         rec.phase = 2'd1;
         rec.detected = !rejected;
+        rec.power_scale = power_scale_of(int'(cmd.k_ms));
         rec.time_tag_ms = MsW'(t0);
         rec.doppler_hz = 32'(c.doppler);
         rec.floor = 32'(c.floor);
@@ -699,6 +716,7 @@ package tb_search_scheduler_ref;
     rec.phase = 2'd2;
     rec.detected = confirmed;
     rec.saturated = bin_results[best].saturated;
+    rec.power_scale = power_scale_of(int'(cmd.verify_k_ms));
     rec.time_tag_ms = MsW'(tv);
     rec.doppler_hz = 32'(pass.d0 + pass.step * best);
     rec.floor = bin_results[best].floor;
