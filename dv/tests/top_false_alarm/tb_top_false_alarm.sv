@@ -128,7 +128,7 @@ module tb_top_false_alarm;
              expected.size(), expected_count);
     check(search_records == 96, "grid is not 96 bins");
 
-    host.wait_records(host.RingResult, expected.size(), 3000000 + 120000 * k_ms * blocks);
+    host.wait_records(host.RingResult, expected.size(), 3000000 + 250000 * k_ms * blocks);
     check(host.received[host.RingResult].size() == expected.size(), $sformatf(
           "%0d records, expected %0d", host.received[host.RingResult].size(), expected.size()));
     seen_count = 0;

@@ -90,8 +90,8 @@ module tb_top_search_bits;
     scenario.command.verify_n = 1;
   endfunction
 
-  // Fill the 128 ms buffer with one satellite of the strongest input whose code Doppler carries
-  // its peak from cell 0.3 across the wrap, with data bits
+  // Fill the 128 ms buffer with one satellite of the strongest input, with data bits. Its code
+  // Doppler carries the peak from cell 0.3 to about cell 1 over the span.
   function automatic void place_long();
     bul_sat sat;
     real start_cell;
@@ -352,13 +352,13 @@ module tb_top_search_bits;
       result_record_t blocks, coherent, refused;
       real float_db;
 
-      // Carry the peak across the wrap in six 20 ms blocks without host bits
+      // Follow the code drift over six 20 ms blocks without host bits
       for (int b = 0; b < 6; b++)
       $display("top_search_bits: block %0d cell offset %0d", b,
                int'(((longint'(b * 20) * bul_ref_search::e_of(5000) + (1 << 20)) >>> 21) & 2047));
       scenario.databits[LongPrn-1].bit_count = 0;
       long_command(0);
-      run_command(16'hB300, 16'd25, time_tag, 0, blocks);
+      run_command(16'hB300, 16'd25, time_tag, 1, blocks);
       check_float(blocks, "float_plain.txt", "six 20 ms blocks", truth, float_db);
 
       // Sum the 120 ms in one block with the host bits, the longest K in the buffer
