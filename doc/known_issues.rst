@@ -330,15 +330,6 @@ Failing tests
        pass), here by about the whole 6 dB margin. The test passed before
        this release's changes to the check (five leakage cells) and to the
        inverse-frame bound, which changed the powers slightly.
-   * - ``top_search_strong``
-     - PRN 12 at 80 dB-Hz with K = 20, the strongest input the test takes
-       (no strongest C/N0 is specified). Every record equals the reference
-       model and the sum memory stays far from its limit (largest component
-       3,944), but the peak power is held at the datapath's power limit of
-       2^24 - 1 (23.34 dB over the floor, where the NumPy search of the same
-       capture gives 27.57 dB), and no record flag shows it. The detection
-       is right, the reported power is not. A wider power word or a
-       saturation flag in the record would be needed.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. Every channel now pulls in with

@@ -427,10 +427,11 @@ Verilator command on the same file list) with the seeds in the tests.
        may be saturated, the largest sum component must stay below 32,767,
        and the peak over the floor must agree with the NumPy search within
        1 dB.
-     - fails: the 3 records equal the reference model and none is
-       saturated, and the largest sum component is 3,944, but the peak power
-       is clipped at 16,777,215 (23.34 dB over the floor, NumPy 27.57 dB),
-       452 s on a loaded machine
+     - passes with the per-pass power scale (3 records equal to the
+       reference model with scale 134 and shift 54, none saturated, peak
+       1,856,407 over floor 3,223, 27.60 dB against 27.57 dB for NumPy,
+       largest sum component 3,944, 149 s of processor time). Before the
+       scale the peak was held at 2^24 - 1 (23.34 dB).
    * - ``top_search_long``
      - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
        at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
@@ -444,6 +445,29 @@ Verilator command on the same file list) with the seeds in the tests.
      - fails: the capture buffer's ``RequestStart`` assertion stops the run
        right after the 128 ms capture, before any record (see the known
        issues)
+   * - ``top_search_range``
+     - The strongest 2-bit input over the whole 128 ms buffer: PRN 12 at
+       80 dB-Hz and 1,200 Hz with random data bits, host bits for every
+       block, an assisted one-bin search over the whole code period. Five
+       commands on one capture: K = 1 ms at N = 1 and N = 127, K = 20 ms at
+       N = 1 and N = 6, and K = 127 ms at N = 1, each with the threshold
+       factor for 10^-4 per cell at its N and a 1 ms verification span in
+       the last ms of the region. A search command needs a verification
+       span disjoint from its search span, so 127 ms is the longest K and
+       N = 127, 6 and 1 are the largest N that the buffer allows. Every
+       record is compared with the reference model (the power scale
+       fields included), no record of the block or the model may be
+       saturated, and the peak must be within 1.5 cells of the truth and
+       its power over the floor within 1 dB of a NumPy search of the same
+       capture with the same wipe-off. ``+model_only`` runs the reference
+       model alone.
+     - passes (15 records equal to the reference model, none saturated).
+       Peak over the floor against NumPy: K = 1, N = 1: 27.52 dB (27.48);
+       K = 1, N = 127: 27.24 dB (27.20), peak 7,056,247; K = 20, N = 1:
+       27.61 dB (27.57); K = 20, N = 6: 27.58 dB (27.52), peak 6,120,488;
+       K = 127, N = 1: 27.57 dB (27.54), peak 6,227,613, largest sum
+       component 18,501. The largest peak is 0.42 x 2^24. The 128 ms
+       capture at the ports takes most of the 644 s of processor time.
    * - ``top_false_alarm_hs``
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold

@@ -41,7 +41,10 @@ for cn0 in $levels; do
       hits=$((hits + 1))
     fi
   done
-  echo "$cn0 $hits $float_trials" | tee -a "$out/float.txt"
+  echo "$cn0 $hits $float_trials" >>"$out/float.txt"
+  predicted="$(python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$cn0" \
+    --out "$dir/stats.json" | sed -n 's/.*P_D \([0-9.]*\).*/\1/p')"
+  echo "detection: $cn0 dB-Hz: float P_D $hits/$float_trials, chi-square prediction $predicted"
 done
 
 # Interpolate the C/N0 of P_D 0.95
@@ -70,9 +73,10 @@ seq 1 "$sims" | xargs -P "$jobs" -I{} bash -c \
 detected=$(cat "$out"/rtl_*.log | grep -c "^DETECTION .* detected 1") || true
 ran=$(cat "$out"/rtl_*.log | grep -c "^DETECTION ") || true
 failed=$(grep -L "TEST PASSED" "$out"/rtl_*.log | wc -l)
-python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$target" \
-  --out "$out/stats.json" | tail -n 1
+predicted="$(python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$target" \
+  --out "$out/stats.json" | sed -n 's/.*P_D \([0-9.]*\).*/\1/p')"
 echo "detection: RTL detected $detected of $ran trials at $target dB-Hz, $failed simulations not passed"
+echo "detection: at $target dB-Hz: float P_D 0.95 (interpolated), RTL $detected/$ran, chi-square prediction $predicted"
 if [ "$ran" -lt "$rtl_trials" ] || [ "$failed" -ne 0 ]; then
   echo "detection: FAILED (trials missing or records differ from the reference model)"
   exit 1
