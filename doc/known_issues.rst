@@ -15,19 +15,6 @@ Features not built
 
    * - Feature
      - State and reason
-   * - Power word of long coherent sums
-     - High-sensitivity search is built: the host data-bit table (0x1800
-       shadow, 0x1C00 active, ``make test-host_if``), the scheduler's
-       coverage check, status-8 refusal and wipe-off fields (``make
-       test-search_scheduler``, K up to 128 ms) and the datapath's sign
-       change at any sample (``make test-search_datapath``). At the top level
-       ``top_search_bits`` (a bit edge inside a 20 ms block, with and without
-       host bits) and ``top_false_alarm_hs`` pass, and ``top_search_long``
-       refuses a PRN with status 8 in the search phase as the model predicts.
-       The cell power word saturates at 2^24 - 1 for strong signals with
-       long blocks (``top_search_strong`` and ``top_search_long``, see
-       Failing tests), and no record flag shows it. No top-level test
-       refuses a PRN in the verification phase with status 8.
    * - Channel banks and lane slot state in macros
      - The shadow, pending and active channel banks stay in flops (10,464
        bits each, 436 bits a channel). A commit copies every dirty shadow
@@ -307,18 +294,6 @@ Failing tests
 
    * - Test
      - Failure and reason
-   * - ``top_search_long``
-     - The whole 128 ms buffer as region 0 (16 segments), PRN 21 at 80 dB-Hz,
-       a search of six 20 ms blocks, one 120 ms block with host bits and a
-       PRN refused with status 8. All 7 records equal the reference model,
-       and the peak follows the code drift from cell 0 to cell 1 over the six
-       blocks. The peak power is held at the datapath's power limit of
-       2^24 - 1, as in ``top_search_strong``, so it lies 21.22 dB over the
-       floor against 27.11 dB for the NumPy search, and 12.48 dB against
-       27.13 dB for the 120 ms block, whose floor the held peak also raises.
-       The capture buffer assertion that stopped this test before is fixed.
-       The test's 80 dB-Hz input is far stronger than a 128 ms dwell needs,
-       and the same dwell at a weaker level has not been run.
    * - ``top_xcorr_swap``
      - The requirements' cross-correlation case with the PRN numbers
        swapped (PRN 26 strong, PRN 1 weak), without a tracked channel. All 68
@@ -672,6 +647,17 @@ Search
        architecture keeps arrays in flops, because the RAM wrapper has no
        macro of that shape. The consumer must take every result of a pass
        before the next pass's first last-block frame ends.
+   * - Status 8 in the verification phase
+     - No top-level test refuses a PRN in the verification phase for
+       missing data bits. The scheduler testbench has a case with
+       verification blocks that no data-bit entry covers
+       (``make test-search_scheduler``).
+   * - Longest coherent block at the top level
+     - A search command needs a verification span disjoint from its search
+       span, and the buffer holds 128 ms, so K = 128 ms cannot be searched
+       at the top level. ``top_search_range`` and ``top_search_drift`` run
+       K = 127 ms, whose power scale (169, shift 57) differs from that of
+       K = 128 (167, shift 57) by 1.2%.
    * - Resampler three-sample intervals
      - Eight of the 2,048 output intervals of each millisecond sum three DFE
        samples instead of four and get no gain correction.

@@ -435,16 +435,20 @@ Verilator command on the same file list) with the seeds in the tests.
    * - ``top_search_long``
      - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
        at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
-       the region start, so code Doppler moves the peak by 0.78 cell across
-       the wrap during the 120 ms search span (8 ms verification). One
+       the region start. Code Doppler moves the peak by about 0.76 cell
+       during the 120 ms search span (8 ms verification), towards cell 1, so
+       the peak does not cross the code wrap (``top_search_drift`` does). One
        command sums six 20 ms blocks without host bits, a second sums one
        120 ms block with 8 host bits. Both are compared with the reference
-       model and with the NumPy search, and the second must detect without
-       saturation. A third command gives too few bits for the 120 ms block
-       and expects one status 8 record.
-     - fails: the capture buffer's ``RequestStart`` assertion stops the run
-       right after the 128 ms capture, before any record (see the known
-       issues)
+       model and with the NumPy search, and no record may be saturated. A
+       third command gives too few bits for the 120 ms block and expects
+       one status 8 record.
+     - passes with the per-pass power scale (7 records equal to the
+       reference model, none saturated, cell offset 1 from block 4 on). Six
+       20 ms blocks: 27.13 dB over the floor at cell 0 (NumPy 27.11 dB); one
+       120 ms block: 27.15 dB (NumPy 27.13 dB), peak 5,059,572. 637 s of
+       processor time, most of it the 128 ms capture. Before the scale the
+       peaks were held at 2^24 - 1 (21.22 and 12.48 dB).
    * - ``top_search_range``
      - The strongest 2-bit input over the whole 128 ms buffer: PRN 12 at
        80 dB-Hz and 1,200 Hz with random data bits, host bits for every
