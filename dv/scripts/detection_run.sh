@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
 # Detection probability: float P_D sweep, then RTL trials at the C/N0 of P_D 0.95
+#
+# DETECTION_CN0 skips the float sweep and runs the RTL trials at the given
+# C/N0, for example one interpolated by an earlier sweep.
 set -u -o pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -8,7 +11,7 @@ float_trials="${FLOAT_TRIALS:-100}"
 rtl_trials="${RTL_TRIALS:-200}"
 per_sim="${TRIALS_PER_SIM:-8}"
 jobs="${DETECTION_JOBS:-2}"
-levels="${FLOAT_CN0:-34 35 36 37 38 39 40}"
+levels="${FLOAT_CN0:-36 37 38 39 40 41 42}"
 out="build/detection"
 mkdir -p "$out"
 
@@ -23,7 +26,13 @@ if [ ! -x "$sim" ]; then
 fi
 
 # Measure the float P_D of the same 2-bit captures at each C/N0
-: >"$out/float.txt"
+target="${DETECTION_CN0:-}"
+if [ -n "$target" ]; then
+  levels=""
+  echo "detection: float sweep skipped, RTL trials at the given $target dB-Hz"
+else
+  : >"$out/float.txt"
+fi
 for cn0 in $levels; do
   dir="$out/float_$cn0"
   mkdir -p "$dir"
@@ -48,7 +57,7 @@ for cn0 in $levels; do
 done
 
 # Interpolate the C/N0 of P_D 0.95
-target="$(python3 - "$out/float.txt" <<'PY'
+[ -n "$target" ] || target="$(python3 - "$out/float.txt" <<'PY'
 import sys
 rows = [tuple(map(float, line.split())) for line in open(sys.argv[1]) if line.strip()]
 points = [(c, h / n) for c, h, n in rows]
@@ -64,10 +73,14 @@ if [ "$target" = "none" ]; then
   echo "detection: FAILED (the float P_D does not cross 0.95 over $levels dB-Hz)"
   exit 1
 fi
-echo "detection: the float search reaches P_D 0.95 at $target dB-Hz"
+if [ -z "${DETECTION_CN0:-}" ]; then
+  echo "detection: the float search reaches P_D 0.95 at $target dB-Hz"
+fi
 
 # Run the RTL trials in parallel, each simulation on its own seed
 sims=$(((rtl_trials + per_sim - 1) / per_sim))
+rm -f "$out"/rtl_*.log
+echo "detection: $rtl_trials RTL trials in $sims simulations, $jobs at a time"
 seq 1 "$sims" | xargs -P "$jobs" -I{} bash -c \
   "'$sim' +cn0=$target +trials=$per_sim +trial_seed={} +build=$out/rtl_{} >$out/rtl_{}.log 2>&1"
 detected=$(cat "$out"/rtl_*.log | grep -c "^DETECTION .* detected 1") || true
@@ -76,7 +89,9 @@ failed=$(grep -L "TEST PASSED" "$out"/rtl_*.log | wc -l)
 predicted="$(python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$target" \
   --out "$out/stats.json" | sed -n 's/.*P_D \([0-9.]*\).*/\1/p')"
 echo "detection: RTL detected $detected of $ran trials at $target dB-Hz, $failed simulations not passed"
-echo "detection: at $target dB-Hz: float P_D 0.95 (interpolated), RTL $detected/$ran, chi-square prediction $predicted"
+source="interpolated by this run"
+[ -z "${DETECTION_CN0:-}" ] || source="given by DETECTION_CN0"
+echo "detection: at $target dB-Hz ($source): float P_D 0.95, RTL $detected/$ran, chi-square prediction $predicted"
 if [ "$ran" -lt "$rtl_trials" ] || [ "$failed" -ne 0 ]; then
   echo "detection: FAILED (trials missing or records differ from the reference model)"
   exit 1

@@ -90,6 +90,9 @@ Figures are filled in only from runs of the named make target.
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
 | False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 14 bins, about 0.77 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
 | Data-bit wipe-off with a bit edge 5 ms into a 20 ms block, K = 20 | peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | without host bits 13.58 dB (NumPy 13.52), with them 20.31 dB (NumPy 20.27), all 9 records bit-exact | `make test-top_search_bits` |
+| Strongest 2-bit input (80 dB-Hz) at K = 1, 20 and 127 ms with host bits, each at N = 1 and the largest N of the 128 ms buffer | no saturated record, peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | none saturated, 15 of 15 records bit-exact, 27.24 to 27.61 dB against NumPy 27.20 to 27.57 dB (at most 0.06 dB apart), largest peak 0.42 x 2^24 | `make test-top_search_range` |
+| Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
+| Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
