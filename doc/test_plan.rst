@@ -513,6 +513,32 @@ Verilator command on the same file list) with the seeds in the tests.
        K = 127, N = 1: 27.57 dB (27.54), peak 6,227,613, largest sum
        component 18,501. The largest peak is 0.42 x 2^24. The 128 ms
        capture at the ports takes most of the 644 s of processor time.
+   * - ``top_search_drift``
+     - The corner case of a peak that code Doppler carries across the
+       1,023-chip wrap during a 128 ms dwell. PRN 21 at 23 dB-Hz and
+       -9,500 Hz with random data bits over the whole 128 ms buffer, its
+       code cell 2,047.20 at the region start and 0.77 after 127 ms (the
+       test checks the crossing from the truth). At 10 kHz the code moves
+       only 1.66 cells in 128 ms, so the peak cannot start more than about
+       one cell before the wrap. One assisted one-bin search of K = 127 ms
+       with host bits must detect the peak within 1.5 cells of the truth,
+       within 1 dB of the NumPy search of the same capture. Two comparison
+       commands without host bits, six 20 ms blocks and 127 blocks of
+       1 ms (the accumulator's cell offset then carries the track across
+       the wrap), must miss the truth in the NumPy search and in the block.
+       Every record is compared with the reference model. The NumPy search
+       of this capture gives the 127 ms block about 3.7 dB less than
+       C/N0 x T, so the test runs at 23 dB-Hz rather than 20 dB-Hz, where
+       the peak at the truth stays below the threshold (9.17 dB against
+       9.64 dB at 21 dB-Hz).
+     - passes (7 records equal to the reference model). K = 127 ms with
+       host bits: peak at cell 2,047, 10.72 dB over the floor (NumPy
+       10.76 dB), threshold 9.64 dB. Without host bits the NumPy search
+       gives 1.16 dB at the truth for six 20 ms blocks (threshold 5.13 dB)
+       and 0.16 dB for 127 blocks of 1 ms (threshold 1.35 dB), and the
+       block's strongest peaks lie elsewhere (the 1 ms blocks raise a
+       false alarm at cell 1,931). 630 s of processor time with the
+       capture at the ports.
    * - ``top_false_alarm_hs``
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold

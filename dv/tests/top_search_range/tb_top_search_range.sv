@@ -40,6 +40,7 @@ module tb_top_search_range;
   string build_dir;
   string mode;
   bit model_only;
+  bit backdoor;
   bul_databit_t given_bits;
   int errors = 0;
   int checks = 0;
@@ -220,7 +221,18 @@ module tb_top_search_range;
     $display("top_search_range: %s: peak %0.2f dB over the floor at cell %0d, float %0.2f dB at cell %0d, truth %0.2f",
              search.name, peak_db(record), record.peaks[0].peak.code_cell, float_db, float_cell,
              truth);
-    if (!search.must_detect) return;
+    // Require a comparison case to miss the truth, in the float search and in the block
+    if (!search.must_detect) begin
+      check(ratio < real'(search.threshold_q88) / 256.0, $sformatf(
+            "%s: the float search reaches the threshold at the truth (%0.2f dB)", search.name,
+            float_db));
+      for (int i = 0; i < 4; i++)
+      check(!(cell_distance(int'(record.peaks[i].peak.code_cell), truth) <= CellTolerance &&
+                  32'(record.peaks[i].peak.power) > record.threshold), $sformatf(
+            "%s: peak %0d at cell %0d is above the threshold at the truth", search.name, i,
+            record.peaks[i].peak.code_cell));
+      return;
+    end
     check(record.detected, $sformatf("%s: the search does not detect", search.name));
     check(cell_distance(int'(record.peaks[0].peak.code_cell), truth) <= CellTolerance, $sformatf(
           "%s: peak cell %0d is not at the truth %0.2f", search.name,
@@ -246,8 +258,13 @@ module tb_top_search_range;
     ref_model.configure_dfe(fe.three_bit, scenario.if_freq, scenario.requant_shift);
     fork
       mem.run();
-      fe.run();
     join_none
+    // Keep the front-end model off the pins when the region is filled by backdoor, because
+    // its samples go to the reference chain instead
+    if (!backdoor)
+      fork
+        fe.run();
+      join_none
     u_harness.reset();
     clocks(2);
     axil.max_delay = 0;
@@ -260,6 +277,22 @@ module tb_top_search_range;
     fork
       host.consume(host.RingResult);
     join_none
+
+    // Fill the region from the reference capture of the same stimulus when asked
+    if (backdoor) begin
+      logic [63:0] words[$];
+      host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                          RegionCmdSnapshot, u_harness.BackdoorParkMs);
+      check(scenario.prepare(), "reference capture is short");
+      for (int w = 0; w < 1024 * scenario.num_segments; w++)
+      words.push_back(ref_model.region_word(scenario.start_ms, w));
+      u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
+      axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
+      check(time_tag == 32'(scenario.start_ms), $sformatf(
+            "backdoor region time tag %0d, expected %0d", time_tag, scenario.start_ms));
+      $display("top_search_range: region filled by backdoor, %0d words", words.size());
+      return;
+    end
 
     // Capture the region and give the reference model its samples
     host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
@@ -282,6 +315,7 @@ module tb_top_search_range;
     if (!$value$plusargs("mode=%s", mode)) mode = "range";
     if (!$value$plusargs("cn0=%f", cn0)) cn0 = DriftCn0;
     model_only = $test$plusargs("model_only");
+    backdoor = $test$plusargs("backdoor");
     fe = new(u_harness.fe_if, 64'd6160);
     ref_model = new();
     scenario = new(fe, ref_model);
