@@ -93,6 +93,7 @@ Figures are filled in only from runs of the named make target.
 | Strongest 2-bit input (80 dB-Hz) at K = 1, 20 and 127 ms with host bits, each at N = 1 and the largest N of the 128 ms buffer | no saturated record, peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | none saturated, 15 of 15 records bit-exact, 27.24 to 27.61 dB against NumPy 27.20 to 27.57 dB (at most 0.06 dB apart), largest peak 0.42 x 2^24 | `make test-top_search_range` |
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
 | Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
+| Peak carried across the 1,023-chip wrap by code Doppler during a 127 ms block with host bits, 23 dB-Hz, -9,500 Hz, truth from cell 2,047.20 to 0.77 | detected at the truth, within 1 dB of a NumPy search of the same capture, records bit-exact with the model, and missed without host bits | detected at cell 2,047, 10.72 dB over the floor (NumPy 10.76 dB, threshold 9.64 dB); without host bits NumPy gives 1.16 dB (six 20 ms blocks) and 0.16 dB (127 blocks of 1 ms) at the truth; 7 of 7 records bit-exact | `make test-top_search_drift` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
