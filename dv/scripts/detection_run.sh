@@ -2,7 +2,10 @@
 # Detection probability: float P_D sweep, then RTL trials at the C/N0 of P_D 0.95
 #
 # DETECTION_CN0 skips the float sweep and runs the RTL trials at the given
-# C/N0, for example one interpolated by an earlier sweep.
+# C/N0, for example one interpolated by an earlier sweep. The trials capture
+# through the DFE and the resampler of the block, about 50 s of processor time
+# each. DETECTION_BACKDOOR=1 fills each trial's region from the reference
+# capture instead, which leaves the block's own capture path out.
 set -u -o pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -79,10 +82,12 @@ fi
 
 # Run the RTL trials in parallel, each simulation on its own seed
 sims=$(((rtl_trials + per_sim - 1) / per_sim))
+fill=""
+[ -z "${DETECTION_BACKDOOR:-}" ] || fill="+backdoor"
 rm -f "$out"/rtl_*.log
 echo "detection: $rtl_trials RTL trials in $sims simulations, $jobs at a time"
 seq 1 "$sims" | xargs -P "$jobs" -I{} bash -c \
-  "'$sim' +cn0=$target +trials=$per_sim +trial_seed={} +build=$out/rtl_{} >$out/rtl_{}.log 2>&1"
+  "'$sim' $fill +cn0=$target +trials=$per_sim +trial_seed={} +build=$out/rtl_{} >$out/rtl_{}.log 2>&1"
 detected=$(cat "$out"/rtl_*.log | grep -c "^DETECTION .* detected 1") || true
 ran=$(cat "$out"/rtl_*.log | grep -c "^DETECTION ") || true
 failed=$(grep -L "TEST PASSED" "$out"/rtl_*.log | wc -l)
