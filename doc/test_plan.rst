@@ -1688,10 +1688,8 @@ bandwidth and the effective C/N0.
 ``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
 processor time in the combined build, against about 210 s when it captured
 59 ms of block time through the RTL. The detection test (200 trials at the C/N0 where the NumPy
-search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
-simulation per millisecond of signal, 200 trials of even a short capture take
-hours, so it belongs in a separate long run. ``detection_stats.py`` already
-gives its non-central chi-square prediction.
+search reaches P_D 0.95, at least 0.90 detected) runs outside ``make test``
+as ``make detection`` (see below).
 ``top_xcorr`` and its variants run 48 ms of capture
 and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
 processor time in its own build). The tracked variants and
@@ -1705,7 +1703,7 @@ Two runs are kept out of ``make test`` because they take too long:
   an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
   which says so in its log and does not apply the 90% target.
 * ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
-  captures of PRN 9 at each C/N0 from 34 to 40 dB-Hz with the front-end and
+  captures of PRN 9 at each C/N0 from 36 to 42 dB-Hz with the front-end and
   reference models (``top_detection`` with ``+gen_search``), runs the NumPy
   search on each, and counts a detection when the peak within 1.5 cells of the
   truth exceeds the threshold. It interpolates the C/N0 where the float P_D
@@ -1713,10 +1711,19 @@ Two runs are kept out of ``make test`` because they take too long:
   simulation and each simulation on its own seed, in parallel
   (``DETECTION_JOBS``, 2 by default), requires at least 0.90 detected by the
   same rule and every record equal to the reference model, and prints the
-  non-central chi-square prediction of ``detection_stats.py``. The search is
-  a one-bin assisted search with a 64-cell window, K = 1 ms and N = 4.
+  non-central chi-square prediction of ``detection_stats.py`` beside the
+  float and RTL figures, at each level of the sweep and at the interpolated
+  C/N0. The search is a one-bin assisted search with a 64-cell window,
+  K = 1 ms and N = 4. ``DETECTION_CN0`` skips the sweep and runs the trials
+  at a C/N0 from an earlier sweep. The trials capture through the block's DFE
+  and resampler. On the RTL with the per-pass power scale a trial takes about
+  50 s of processor time (the two-trial smoke run: 23 ms of signal in 103 s,
+  every record equal to the reference model), so 200 trials take about
+  10,000 s, about 45 minutes with ``DETECTION_JOBS=4`` on four free cores.
+  ``DETECTION_BACKDOOR=1`` fills each trial's region by backdoor instead,
+  which leaves the capture path out of the figure.
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
-  so in its log. ``make detection`` has not been run.
+  so in its log.
 
 Open points
 -----------
