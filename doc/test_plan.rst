@@ -571,6 +571,22 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes (14 of 96 bins, about 0.77 x 10^-4 per cell, the reference
        predicts 14, window 10 to 32, all 102 records equal to the reference
        model, 756 s on a loaded machine)
+   * - ``top_false_alarm_bench``
+     - The ``top_false_alarm`` testbench at the benchmark's K = 4 ms and
+       N = 24: 96 bins of 2,048 cells (196,608 cells) on a noise capture of
+       13 segments, the threshold factor of the chi-square law with 48
+       degrees of freedom for 10^-4 per cell (497/256), every record compared
+       with the reference model and the alarm count against the window of
+       0.5 to 2 times 10^-4 per cell. It checks that the power scale of K = 4
+       (167, shift 52, about 32 units of noise per frame) keeps the cell
+       statistics of 24 summed frames.
+     - passes (17 of 96 bins, about 0.95 x 10^-4 per cell, the reference
+       predicts 17, window 10 to 32, all 102 records equal to the reference
+       model). With the capture through the RTL it took 1,044 s of processor
+       time, 227 ms of block time, far over the three-minute budget of a CI
+       test, because the 96 passes of 24 blocks are read-bound. The
+       plusargs now fill the region by backdoor, which removes the capture
+       but not the search. Mark it long when the suite is split.
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        19,000 Hz, its code cell 0.25 at the region start, and an assisted

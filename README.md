@@ -101,6 +101,7 @@ Figures are filled in only from runs of the named make target.
 | Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the pass floor (12 bins of one pass share floor 236), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
 | False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 14 bins, about 0.77 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
+| False alarms on noise at the benchmark's K = 4 ms, N = 24, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 17 bins, about 0.95 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_bench` |
 | Data-bit wipe-off with a bit edge 5 ms into a 20 ms block, K = 20 | peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | without host bits 13.58 dB (NumPy 13.52), with them 20.31 dB (NumPy 20.27), all 9 records bit-exact | `make test-top_search_bits` |
 | Strongest 2-bit input (80 dB-Hz) at K = 1, 20 and 127 ms with host bits, each at N = 1 and the largest N of the 128 ms buffer | no saturated record, peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | none saturated, 15 of 15 records bit-exact, 27.24 to 27.61 dB against NumPy 27.20 to 27.57 dB (at most 0.06 dB apart), largest peak 0.42 x 2^24 | `make test-top_search_range` |
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
