@@ -256,15 +256,12 @@ module tb_top_search_range;
     result_board = new("result ring", RecordResult);
     axil.idle();
     ref_model.configure_dfe(fe.three_bit, scenario.if_freq, scenario.requant_shift);
+    // Keep the front end running with a backdoor fill too, because the channel latch that
+    // ends the fill waits for a measurement epoch of the time base
     fork
       mem.run();
+      fe.run();
     join_none
-    // Keep the front-end model off the pins when the region is filled by backdoor, because
-    // its samples go to the reference chain instead
-    if (!backdoor)
-      fork
-        fe.run();
-      join_none
     u_harness.reset();
     clocks(2);
     axil.max_delay = 0;
