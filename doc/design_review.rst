@@ -197,3 +197,37 @@ Second reading
        their code rates and compared with the reference. Passing. At the
        top level ``top_ring_latch`` runs a ring frozen at ms 80 with the
        strong satellite tracked at 3,080 Hz (result in the known issues).
+
+Changes to the check, the power scale and the banks
+----------------------------------------------------
+
+The later changes to the plan were reviewed in the same way. The row below is
+the power-scale case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C3
+     - With one power scale for every K and N and 2^5 units of noise per
+       frame at N = 128, the cells have at most 36 dB of headroom over the
+       floor, while a dominant 2-bit signal peaks at about 2,048 K times the
+       noise, 46 dB at K = 20 ms. An 80 dB-Hz input clips, and the check
+       uses the clipped power.
+     - high
+     - The scheduler sets the scale of each pass from its K alone, so that
+       a noise cell of one frame is 2^5 units. The sum of N frames then has
+       2^19 / N of headroom, at least 2^12 K because K N is at most 128 ms.
+       Every record carries the scale and a pass-wide saturated flag.
+     - ``top_search_range``: the strongest 2-bit input (80 dB-Hz) at
+       K = 1, 20 and 127 ms with host bits, each at N = 1 and the largest
+       N of the 128 ms buffer (127, 6 and 1), every record equal to the
+       reference model, none saturated, the peak over the floor within
+       0.06 dB of the NumPy search. K = 128 ms leaves no room for the
+       verification span in the buffer. Also ``top_search_strong`` and
+       ``top_search_long``. Passing.
