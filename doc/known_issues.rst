@@ -91,8 +91,11 @@ Targets not met or not measured
        product stage.
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
-       of P_D 0.95, compared with the non-central chi-square prediction) is
-       built but has not been run. Its smoke run ``top_detection`` passes.
+       of P_D 0.95, compared with the non-central chi-square prediction) has
+       not been run to its end on this branch. Its smoke run
+       ``top_detection`` passes on the RTL with the power scale, at about
+       50 s of processor time per trial when the trial captures through the
+       block.
    * - Bank area
      - The host interface grew from 421,636 cells (5.93 mm2) to 471,187
        cells (6.29 mm2) before placement with the bit-sync, weak-signal, DFE
