@@ -92,7 +92,7 @@ Targets not met or not measured
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) has
-       not been run to its end on this branch. Its smoke run
+       not been run to its end. Its smoke run
        ``top_detection`` passes on the RTL with the power scale, at about
        50 s of processor time per trial when the trial captures through the
        block.
