@@ -627,6 +627,13 @@ Search
        missing data bits. The scheduler testbench has a case with
        verification blocks that no data-bit entry covers
        (``make test-search_scheduler``).
+   * - Saturated flag at the top level
+     - No top-level test clips a power, so no record of the block has been
+       seen with ``saturated`` set. The top-level tests check only that the
+       flag stays clear at the strongest input. Clipping needs a capture
+       with nearly every component at magnitude 3 and K N above about 99 ms
+       (accumulator document, Headroom), which the resampler produces only
+       with its threshold held at a limit.
    * - Longest coherent block at the top level
      - A search command needs a verification span disjoint from its search
        span, and the buffer holds 128 ms, so K = 128 ms cannot be searched
