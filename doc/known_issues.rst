@@ -628,9 +628,11 @@ Search
        verification blocks that no data-bit entry covers
        (``make test-search_scheduler``).
    * - Saturated flag at the top level
-     - No top-level test clips a power, so no record of the block has been
-       seen with ``saturated`` set. The top-level tests check only that the
-       flag stays clear at the strongest input. Clipping needs a capture
+     - No top-level test is built to clip a power and see ``saturated``
+       set. ``top_search_strong``, ``top_search_long`` and
+       ``top_search_range`` check that the flag stays clear at the strongest
+       input. The flag itself is tested in the accumulator and datapath unit
+       testbenches. Clipping at the top level needs a capture
        with nearly every component at magnitude 3 and K N above about 99 ms
        (accumulator document, Headroom), which the resampler produces only
        with its threshold held at a limit.
