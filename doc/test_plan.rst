@@ -536,8 +536,9 @@ Verilator command on the same file list) with the seeds in the tests.
        K = 1, N = 127: 27.24 dB (27.20), peak 7,056,247; K = 20, N = 1:
        27.61 dB (27.57); K = 20, N = 6: 27.58 dB (27.52), peak 6,120,488;
        K = 127, N = 1: 27.57 dB (27.54), peak 6,227,613, largest sum
-       component 18,501. The largest peak is 0.42 x 2^24. The 128 ms
-       capture at the ports takes most of the 644 s of processor time.
+       component 18,501. The largest peak is 0.42 x 2^24. The region is
+       filled by backdoor (49 s of processor time, against 644 s with the
+       128 ms capture through the RTL, which gave the same records).
    * - ``top_search_drift``
      - The corner case of a peak that code Doppler carries across the
        1,023-chip wrap during a 128 ms dwell. PRN 21 at 23 dB-Hz and
@@ -562,8 +563,9 @@ Verilator command on the same file list) with the seeds in the tests.
        gives 1.16 dB at the truth for six 20 ms blocks (threshold 5.13 dB)
        and 0.16 dB for 127 blocks of 1 ms (threshold 1.35 dB), and the
        block's strongest peaks lie elsewhere (the 1 ms blocks raise a
-       false alarm at cell 1,931). 630 s of processor time with the
-       capture at the ports.
+       false alarm at cell 1,931). The region is filled by backdoor (35 s
+       of processor time, against 630 s with the capture through the RTL,
+       which gave the same records).
    * - ``top_false_alarm_hs``
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
