@@ -570,9 +570,10 @@ Verilator command on the same file list) with the seeds in the tests.
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
        from the exponential law for 10^-4 per cell
-     - passes (14 of 96 bins, about 0.77 x 10^-4 per cell, the reference
-       predicts 14, window 10 to 32, all 102 records equal to the reference
-       model, 756 s on a loaded machine)
+     - passes with the power scale of K = 20 (134, shift 54) and the region
+       filled by backdoor (14 of 96 bins, about 0.77 x 10^-4 per cell, the
+       reference predicts 14, window 10 to 32, all 102 records equal to the
+       reference model, 75 s of processor time)
    * - ``top_false_alarm_bench``
      - The ``top_false_alarm`` testbench at the benchmark's K = 4 ms and
        N = 24: 96 bins of 2,048 cells (196,608 cells) on a noise capture of
