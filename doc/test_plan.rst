@@ -496,8 +496,9 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes with the per-pass power scale (3 records equal to the
        reference model with scale 134 and shift 54, none saturated, peak
        1,856,407 over floor 3,223, 27.60 dB against 27.57 dB for NumPy,
-       largest sum component 3,944, 149 s of processor time). Before the
-       scale the peak was held at 2^24 - 1 (23.34 dB).
+       largest sum component 3,944, 4 s of processor time with the region
+       filled by backdoor, 149 s with the capture through the RTL). Before
+       the scale the peak was held at 2^24 - 1 (23.34 dB).
    * - ``top_search_long``
      - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
        at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
@@ -512,9 +513,10 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes with the per-pass power scale (7 records equal to the
        reference model, none saturated, cell offset 1 from block 4 on). Six
        20 ms blocks: 27.13 dB over the floor at cell 0 (NumPy 27.11 dB); one
-       120 ms block: 27.15 dB (NumPy 27.13 dB), peak 5,059,572. 637 s of
-       processor time, most of it the 128 ms capture. Before the scale the
-       peaks were held at 2^24 - 1 (21.22 and 12.48 dB).
+       120 ms block: 27.15 dB (NumPy 27.13 dB), peak 5,059,572. 23 s of
+       processor time with the region filled by backdoor, 637 s with the
+       128 ms capture through the RTL, which gave the same records. Before
+       the scale the peaks were held at 2^24 - 1 (21.22 and 12.48 dB).
    * - ``top_search_range``
      - The strongest 2-bit input over the whole 128 ms buffer: PRN 12 at
        80 dB-Hz and 1,200 Hz with random data bits, host bits for every
