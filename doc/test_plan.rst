@@ -589,9 +589,10 @@ Verilator command on the same file list) with the seeds in the tests.
        predicts 17, window 10 to 32, all 102 records equal to the reference
        model). With the capture through the RTL it took 1,044 s of processor
        time, 227 ms of block time, far over the three-minute budget of a CI
-       test, because the 96 passes of 24 blocks are read-bound. The
-       plusargs now fill the region by backdoor, which removes the capture
-       but not the search. Mark it long when the suite is split.
+       test, because the 96 passes of 24 blocks are read-bound. A
+       backdoor fill would remove the 100 ms capture but not the search,
+       and has not been run for this test. Mark it long when the suite is
+       split.
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        19,000 Hz, its code cell 0.25 at the region start, and an assisted
