@@ -198,11 +198,14 @@ Second reading
        top level ``top_ring_latch`` runs a ring frozen at ms 80 with the
        strong satellite tracked at 3,080 Hz (result in the known issues).
 
-Changes to the check, the power scale and the banks
-----------------------------------------------------
+Review of the check, power scale and banks changes
+--------------------------------------------------
 
-The later changes to the plan were reviewed in the same way. The row below is
-the power-scale case.
+Three later changes to the plan were reviewed the same way: a tracked
+source's power is measured in the capture instead of taken from its C/N0, the
+search power gets a scale per pass, and the configuration banks may move to
+SRAM. Each finding below was shown with a failing case, and the plan now
+carries its fix.
 
 .. list-table::
    :header-rows: 1
