@@ -587,11 +587,11 @@ Verilator command on the same file list) with the seeds in the tests.
        statistics of 24 summed frames.
      - passes (17 of 96 bins, about 0.95 x 10^-4 per cell, the reference
        predicts 17, window 10 to 32, all 102 records equal to the reference
-       model). With the capture through the RTL it took 1,044 s of processor
-       time, 227 ms of block time, far over the three-minute budget of a CI
-       test, because the 96 passes of 24 blocks are read-bound. A
-       backdoor fill would remove the 100 ms capture but not the search,
-       and has not been run for this test. Mark it long when the suite is
+       model, both with the capture through the RTL and with the region
+       filled by backdoor). With the backdoor fill it takes 541 s of
+       processor time (1,044 s with the capture), far over the three-minute
+       budget of a CI test, because the 96 passes of 24 blocks are
+       read-bound (121 ms of block time). Mark it long when the suite is
        split.
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
