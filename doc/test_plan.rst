@@ -491,30 +491,106 @@ Verilator command on the same file list) with the seeds in the tests.
        may be saturated, the largest sum component must stay below 32,767,
        and the peak over the floor must agree with the NumPy search within
        1 dB.
-     - fails: the 3 records equal the reference model and none is
-       saturated, and the largest sum component is 3,944, but the peak power
-       is clipped at 16,777,215 (23.34 dB over the floor, NumPy 27.57 dB),
-       452 s on a loaded machine
+     - passes with the per-pass power scale (3 records equal to the
+       reference model with scale 134 and shift 54, none saturated, peak
+       1,856,407 over floor 3,223, 27.60 dB against 27.57 dB for NumPy,
+       largest sum component 3,944, 4 s of processor time with the region
+       filled by backdoor, 149 s with the capture through the RTL). Before
+       the scale the peak was held at 2^24 - 1 (23.34 dB).
    * - ``top_search_long``
      - The ``top_search_bits`` testbench over the whole 128 ms buffer: PRN 21
        at 80 dB-Hz and 5,000 Hz with random data bits, its code cell 0.3 at
-       the region start, so code Doppler moves the peak by 0.78 cell across
-       the wrap during the 120 ms search span (8 ms verification). One
+       the region start. Code Doppler moves the peak by about 0.76 cell
+       during the 120 ms search span (8 ms verification), towards cell 1, so
+       the peak does not cross the code wrap (``top_search_drift`` does). One
        command sums six 20 ms blocks without host bits, a second sums one
        120 ms block with 8 host bits. Both are compared with the reference
-       model and with the NumPy search, and the second must detect without
-       saturation. A third command gives too few bits for the 120 ms block
-       and expects one status 8 record.
-     - fails: the capture buffer's ``RequestStart`` assertion stops the run
-       right after the 128 ms capture, before any record (see the known
-       issues)
+       model and with the NumPy search, and no record may be saturated. A
+       third command gives too few bits for the 120 ms block and expects
+       one status 8 record.
+     - passes with the per-pass power scale (7 records equal to the
+       reference model, none saturated, cell offset 1 from block 4 on). Six
+       20 ms blocks: 27.13 dB over the floor at cell 0 (NumPy 27.11 dB); one
+       120 ms block: 27.15 dB (NumPy 27.13 dB), peak 5,059,572. 23 s of
+       processor time with the region filled by backdoor, 637 s with the
+       128 ms capture through the RTL, which gave the same records. Before
+       the scale the peaks were held at 2^24 - 1 (21.22 and 12.48 dB).
+   * - ``top_search_range``
+     - The strongest 2-bit input over the whole 128 ms buffer: PRN 12 at
+       80 dB-Hz and 1,200 Hz with random data bits, host bits for every
+       block, an assisted one-bin search over the whole code period. Five
+       commands on one capture: K = 1 ms at N = 1 and N = 127, K = 20 ms at
+       N = 1 and N = 6, and K = 127 ms at N = 1, each with the threshold
+       factor for 10^-4 per cell at its N and a 1 ms verification span in
+       the last ms of the region. A search command needs a verification
+       span disjoint from its search span, so 127 ms is the longest K and
+       N = 127, 6 and 1 are the largest N that the buffer allows. Every
+       record is compared with the reference model (the power scale
+       fields included), no record of the block or the model may be
+       saturated, and the peak must be within 1.5 cells of the truth and
+       its power over the floor within 1 dB of a NumPy search of the same
+       capture with the same wipe-off. ``+model_only`` runs the reference
+       model alone.
+     - passes (15 records equal to the reference model, none saturated).
+       Peak over the floor against NumPy: K = 1, N = 1: 27.52 dB (27.48);
+       K = 1, N = 127: 27.24 dB (27.20), peak 7,056,247; K = 20, N = 1:
+       27.61 dB (27.57); K = 20, N = 6: 27.58 dB (27.52), peak 6,120,488;
+       K = 127, N = 1: 27.57 dB (27.54), peak 6,227,613, largest sum
+       component 18,501. The largest peak is 0.42 x 2^24. The region is
+       filled by backdoor (49 s of processor time, against 644 s with the
+       128 ms capture through the RTL, which gave the same records).
+   * - ``top_search_drift``
+     - The corner case of a peak that code Doppler carries across the
+       1,023-chip wrap during a 128 ms dwell. PRN 21 at 23 dB-Hz and
+       -9,500 Hz with random data bits over the whole 128 ms buffer, its
+       code cell 2,047.20 at the region start and 0.77 after 127 ms (the
+       test checks the crossing from the truth). At 10 kHz the code moves
+       only 1.66 cells in 128 ms, so the peak cannot start more than about
+       one cell before the wrap. One assisted one-bin search of K = 127 ms
+       with host bits must detect the peak within 1.5 cells of the truth,
+       within 1 dB of the NumPy search of the same capture. Two comparison
+       commands without host bits, six 20 ms blocks and 127 blocks of
+       1 ms (the accumulator's cell offset then carries the track across
+       the wrap), must miss the truth in the NumPy search and in the block.
+       Every record is compared with the reference model. The NumPy search
+       of this capture gives the 127 ms block about 3.7 dB less than
+       C/N0 x T, so the test runs at 23 dB-Hz rather than 20 dB-Hz, where
+       the peak at the truth stays below the threshold (9.17 dB against
+       9.64 dB at 21 dB-Hz).
+     - passes (7 records equal to the reference model). K = 127 ms with
+       host bits: peak at cell 2,047, 10.72 dB over the floor (NumPy
+       10.76 dB), threshold 9.64 dB. Without host bits the NumPy search
+       gives 1.16 dB at the truth for six 20 ms blocks (threshold 5.13 dB)
+       and 0.16 dB for 127 blocks of 1 ms (threshold 1.35 dB), and the
+       block's strongest peaks lie elsewhere (the 1 ms blocks raise a
+       false alarm at cell 1,931). The region is filled by backdoor (35 s
+       of processor time, against 630 s with the capture through the RTL,
+       which gave the same records).
    * - ``top_false_alarm_hs``
      - The ``top_false_alarm`` testbench with K = 20 ms and N = 1: 96 bins
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
        from the exponential law for 10^-4 per cell
-     - passes (14 of 96 bins, about 0.77 x 10^-4 per cell, the reference
-       predicts 14, window 10 to 32, all 102 records equal to the reference
-       model, 756 s on a loaded machine)
+     - passes with the power scale of K = 20 (134, shift 54) and the region
+       filled by backdoor (14 of 96 bins, about 0.77 x 10^-4 per cell, the
+       reference predicts 14, window 10 to 32, all 102 records equal to the
+       reference model, 75 s of processor time)
+   * - ``top_false_alarm_bench``
+     - The ``top_false_alarm`` testbench at the benchmark's K = 4 ms and
+       N = 24: 96 bins of 2,048 cells (196,608 cells) on a noise capture of
+       13 segments, the threshold factor of the chi-square law with 48
+       degrees of freedom for 10^-4 per cell (497/256), every record compared
+       with the reference model and the alarm count against the window of
+       0.5 to 2 times 10^-4 per cell. It checks that the power scale of K = 4
+       (167, shift 52, about 32 units of noise per frame) keeps the cell
+       statistics of 24 summed frames.
+     - passes (17 of 96 bins, about 0.95 x 10^-4 per cell, the reference
+       predicts 17, window 10 to 32, all 102 records equal to the reference
+       model, both with the capture through the RTL and with the region
+       filled by backdoor). With the backdoor fill it takes 541 s of
+       processor time (1,044 s with the capture), far over the three-minute
+       budget of a CI test, because the 96 passes of 24 blocks are
+       read-bound (121 ms of block time). Mark it long when the suite is
+       split.
    * - ``top_search_wrap``
      - The ``top_search`` testbench with PRN 7 alone at 50 dB-Hz and
        19,000 Hz, its code cell 0.25 at the region start, and an assisted
@@ -1632,10 +1708,8 @@ bandwidth and the effective C/N0.
 ``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
 processor time in the combined build, against about 210 s when it captured
 59 ms of block time through the RTL. The detection test (200 trials at the C/N0 where the NumPy
-search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
-simulation per millisecond of signal, 200 trials of even a short capture take
-hours, so it belongs in a separate long run. ``detection_stats.py`` already
-gives its non-central chi-square prediction.
+search reaches P_D 0.95, at least 0.90 detected) runs outside ``make test``
+as ``make detection`` (see below).
 ``top_xcorr`` and its variants run 48 ms of capture
 and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
 processor time in its own build). The tracked variants and
@@ -1649,7 +1723,7 @@ Two runs are kept out of ``make test`` because they take too long:
   an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
   which says so in its log and does not apply the 90% target.
 * ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
-  captures of PRN 9 at each C/N0 from 34 to 40 dB-Hz with the front-end and
+  captures of PRN 9 at each C/N0 from 36 to 42 dB-Hz with the front-end and
   reference models (``top_detection`` with ``+gen_search``), runs the NumPy
   search on each, and counts a detection when the peak within 1.5 cells of the
   truth exceeds the threshold. It interpolates the C/N0 where the float P_D
@@ -1657,10 +1731,19 @@ Two runs are kept out of ``make test`` because they take too long:
   simulation and each simulation on its own seed, in parallel
   (``DETECTION_JOBS``, 2 by default), requires at least 0.90 detected by the
   same rule and every record equal to the reference model, and prints the
-  non-central chi-square prediction of ``detection_stats.py``. The search is
-  a one-bin assisted search with a 64-cell window, K = 1 ms and N = 4.
+  non-central chi-square prediction of ``detection_stats.py`` beside the
+  float and RTL figures, at each level of the sweep and at the interpolated
+  C/N0. The search is a one-bin assisted search with a 64-cell window,
+  K = 1 ms and N = 4. ``DETECTION_CN0`` skips the sweep and runs the trials
+  at a C/N0 from an earlier sweep. The trials capture through the block's DFE
+  and resampler. On the RTL with the per-pass power scale a trial takes about
+  50 s of processor time (the two-trial smoke run: 23 ms of signal in 103 s,
+  every record equal to the reference model), so 200 trials take about
+  10,000 s, about 45 minutes with ``DETECTION_JOBS=4`` on four free cores.
+  ``DETECTION_BACKDOOR=1`` fills each trial's region by backdoor instead,
+  which leaves the capture path out of the figure.
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
-  so in its log. ``make detection`` has not been run.
+  so in its log.
 
 Open points
 -----------
