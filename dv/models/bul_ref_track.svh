@@ -124,6 +124,13 @@ class bul_ref_track;
   int updates_dropped = 0;
   bit keep_loop_events = 1;
 
+  // DFE output log, taken and emptied by the test
+  bit keep_dfe = 0;
+  bit dfe_only = 0;
+  longint dfe_count[$];
+  int dfe_out_i[$];
+  int dfe_out_q[$];
+
   function new(bul_ref_track_monitor monitor);
     this.monitor = monitor;
     dfe = new();
@@ -312,6 +319,18 @@ class bul_ref_track;
           ))
         error("DFE model out of step");
       fe_next += 2;
+
+      // Log the DFE output for a float correlation, and skip the lanes when only that is wanted
+      if (keep_dfe) begin
+        dfe_count.push_back(2 * dfe_n);
+        dfe_out_i.push_back(dfe_i);
+        dfe_out_q.push_back(dfe_q);
+      end
+      if (dfe_only) begin
+        dfe_n++;
+        samples_done++;
+        continue;
+      end
       sample (edge_t, dfe_i, dfe_q);
     end
   endfunction

@@ -49,6 +49,9 @@ class bul_ref_track_env;
   // Mean delay of the echoes that smooth the code edges, subtracted from the truth
   real smear_chips = 0.0;
 
+  // Float correlation of the DFE output, fed while the model logs it
+  bul_cn0_meter meter;
+
   // Records already compared, per ring
   int dumps_compared = 0;
   int meas_compared = 0;
@@ -315,6 +318,16 @@ class bul_ref_track_env;
   // Run the model on everything the monitor has seen
   function void advance();
     model.advance(monitor.clock);
+    feed_meter();
+  endfunction
+
+  // Hand the logged DFE output to the C/N0 meter
+  function void feed_meter();
+    if (meter == null) return;
+    foreach (model.dfe_count[i]) meter.add(model.dfe_count[i], model.dfe_out_i[i], model.dfe_out_q[i]);
+    model.dfe_count.delete();
+    model.dfe_out_i.delete();
+    model.dfe_out_q.delete();
   endfunction
 
   // Compare the records received so far with the model, in order

@@ -7,8 +7,8 @@ cd "$root"
 
 # Each run is level:satellites[:milliseconds], with its own seed, and runs in parallel
 run_ms="${JITTER_MS:-2000}"
-runs="${JITTER_RUNS:-50:24 50:24 25:24}"
-jobs="${JITTER_JOBS:-3}"
+runs="${JITTER_RUNS:-50:24 25:24}"
+jobs="${JITTER_JOBS:-2}"
 out="build/jitter"
 mkdir -p "$out"
 

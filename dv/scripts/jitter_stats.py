@@ -26,7 +26,7 @@ RHO_LIMIT = math.exp(-1.0)
 
 def read_run(path):
     """Return the parameters, satellites and error samples of one run."""
-    params, sats, errors, complete = {}, [], [], False
+    params, sats, errors, complete, cn0 = {}, [], [], False, {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -40,12 +40,15 @@ def read_run(path):
             elif fields[0] == "error":
                 errors.append((int(fields[1]), int(fields[2]), float(fields[3]),
                                float(fields[4]), int(fields[5]), int(fields[6])))
+            elif fields[0] == "cn0":
+                cn0[int(fields[1])] = (float(fields[2]), int(fields[3]))
             elif fields[0] == "end":
                 complete = True
             else:
                 sys.exit(f"jitter_stats: {path}:{number}: unparsed line: {line.strip()}")
     if not params or not sats:
         sys.exit(f"jitter_stats: {path}: no parameters or satellites")
+    params["measured_cn0"] = cn0
     return params, sats, errors, complete
 
 
@@ -274,14 +277,27 @@ def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed)
     print(f"jitter_stats: {cn0:.1f} dB-Hz, {len(sats)} satellites, {dump_ms} ms dumps, "
           f"{len(files)} runs (seeds {', '.join(str(int(f[1][0]['seed'])) for f in files)})")
 
-    # Effective C/N0 of every channel
-    effective = [effective_cn0(params, sats, i) for i in range(len(sats))]
-    print(f"jitter_stats:   effective C/N0 after the 2-bit quantizer {min(effective):.2f} to "
-          f"{max(effective):.2f} dB-Hz (nominal {cn0:.1f})")
+    # Effective C/N0 of every channel and run, from the testbench's float correlation of
+    # the DFE output over the measured samples
+    effective, blocks = [], 0
+    for path, (run_params, _, _, _) in files:
+        measured = run_params["measured_cn0"]
+        if len(measured) != len(sats):
+            sys.exit(f"jitter_stats: {path}: float C/N0 of {len(measured)} of {len(sats)} "
+                     f"channels")
+        effective += [value for value, _ in measured.values()]
+        blocks += sum(count for _, count in measured.values())
+    print(f"jitter_stats:   effective C/N0 from the float correlation of the DFE output "
+          f"{min(effective):.2f} to {max(effective):.2f} dB-Hz, mean "
+          f"{10 * math.log10(np.mean([10 ** (e / 10) for e in effective])):.2f} over {blocks} "
+          f"code periods (nominal {cn0:.1f})")
+    computed = [effective_cn0(params, sats, i) for i in range(len(sats))]
+    print(f"jitter_stats:   for comparison, the Gaussian model of the 2-bit quantizer and the "
+          f"other satellites gives {min(computed):.2f} to {max(computed):.2f} dB-Hz")
     if check_ms > 0:
         checked = float_cn0(params, sats, check_ms, np.random.default_rng(seed + 1))
-        print(f"jitter_stats:   float correlation of {check_ms} ms of the same front end: "
-              f"{checked:.2f} dB-Hz over all channels")
+        print(f"jitter_stats:   and by a NumPy correlation of {check_ms} ms of the 2-bit front "
+              f"end without the DFE: {checked:.2f} dB-Hz over all channels")
 
     # Loop bandwidths, configured and discrete
     pll_kp = params["pll_k1"] * NCO_HZ

@@ -10,7 +10,25 @@ module tb_top_jitter;
   localparam real PllHz = 15.0;
   localparam real FllHz = 1.0;
   localparam real DllHz = 2.0;
+  localparam real WeakPllHz = 5.0;
+  localparam real WeakDllHz = 2.0;
+
+  // Coefficients for these bandwidths by the loop processor document's design rule, the
+  // PLL words with the FLL assistance of 1,400
+  localparam bit [15:0] PllK1 = 16'd18652;
+  localparam bit [15:0] PllK2 = 16'd6131;
+  localparam bit [15:0] DllK1 = 16'd22250;
+  localparam bit [15:0] DllK2 = 16'd60392;
+  localparam bit [15:0] WeakPllK1 = 16'd4107;
+  localparam bit [15:0] WeakPllK2 = 16'd462;
+  localparam bit [15:0] WeakDllK1 = 16'd20181;
+  localparam bit [15:0] WeakDllK2 = 16'd49682;
   localparam real SmokeFactor = 3.0;
+  localparam real QuantizerLossDb = 0.55;
+  localparam real ChipRate = 1.023e6;
+
+  // New NCO words apply 1,024 DFE samples after the closing epoch
+  localparam real ApplyDelayMs = 1024.0 / 8184.0;
 
   // Weak-signal runs start strong, enter weak-signal mode at the first C/N0 estimate and
   // then drop to the measured level
@@ -18,10 +36,6 @@ module tb_top_jitter;
   localparam int WeakEntryMs = 100;
   localparam int EnterCn0 = 4200;
   localparam int ExitCn0 = 4800;
-  localparam bit [15:0] WeakPllK1 = 16'd7000;
-  localparam bit [15:0] WeakPllK2 = 16'd748;
-  localparam bit [15:0] WeakDllK1 = 16'd22400;
-  localparam bit [15:0] WeakDllK2 = 16'd61200;
 
   bul_tb_harness #(.MaxCycles(64'd20_000_000)) u_harness ();
 
@@ -49,25 +63,77 @@ module tb_top_jitter;
   longint measure_from = -1;
   bit pattern[8] = '{1, 0, 1, 1, 0, 1, 0, 0};
 
-  // Return the noise bandwidth of a second-order loop from its gains in 1/s and 1/s^2
-  function automatic real noise_bandwidth(real kp, real ki);
-    return kp / 4.0 + ki / (4.0 * kp);
+  // Return the noise bandwidth of the sampled second-order loop from its gains in 1/s and
+  // 1/s^2, as the loop processor document defines it: the replica phase variance averaged
+  // over the time within a dump, over 2 T, for discriminator noise of unit variance. The
+  // loop takes the mean error over each dump of T ms, updates once per dump and applies the
+  // word ApplyDelayMs after the closing epoch. The state at a closing epoch is the error,
+  // the integrator and the two last words.
+  function automatic real discrete_bandwidth(real kp, real ki, int dump_ms);
+    real a[4][4], p[4][4], power[4][4], next[4][4], m[4], b[4];
+    real t, d, l, integral;
+    t = real'(dump_ms) * 1.0e-3;
+    d = ApplyDelayMs * 1.0e-3;
+    l = t - d;
+
+    // Form the state update, with m the row of the dump's mean error
+    m = '{1.0, 0.0, -l * l / (2.0 * t), -(d * d / 2.0 + d * l) / t};
+    a[0] = '{1.0, 0.0, -l, -d};
+    for (int j = 0; j < 4; j++) begin
+      a[1][j] = (j == 1 ? 1.0 : 0.0) + ki * t * m[j];
+      a[2][j] = a[1][j] + kp * m[j];
+      a[3][j] = (j == 2 ? 1.0 : 0.0);
+    end
+    b = '{0.0, ki * t, ki * t + kp, 0.0};
+
+    // Sum A^k b b' A'^k by doubling, 2^24 dumps in all
+    foreach (p[i, j]) p[i][j] = b[i] * b[j];
+    power = a;
+    for (int step = 0; step < 24; step++) begin
+      foreach (next[i, j]) begin
+        next[i][j] = p[i][j];
+        for (int k = 0; k < 4; k++)
+        for (int n = 0; n < 4; n++) next[i][j] += power[i][k] * p[k][n] * power[j][n];
+      end
+      p = next;
+      foreach (next[i, j]) begin
+        next[i][j] = 0.0;
+        for (int k = 0; k < 4; k++) next[i][j] += power[i][k] * power[k][j];
+      end
+      power = next;
+    end
+
+    // Integrate the error variance over the dump, before and after the word changes
+    integral = d * p[0][0] - d * d * p[0][3] + d * d * d / 3.0 * p[3][3];
+    integral += l * p[0][0] + l * l * l / 3.0 * p[2][2] + l * d * d * p[3][3] - l * l * p[0][2]
+        - 2.0 * d * l * p[0][3] + l * l * d * p[2][3];
+    return integral / t / (2.0 * t);
   endfunction
 
-  // Find the PLL noise bandwidth of the committed words, with the FLL assistance, which
-  // integrates the angle difference and so adds its gain to the proportional term
-  function automatic real pll_bandwidth(bit [31:0] words[6]);
-    real kp, ki;
-    kp = (real'(words[1][15:0]) + real'(words[0][15:0])) * NcoHz;
-    ki = real'(words[1][31:16]) / 16.0 * NcoHz * 1000.0;
-    return noise_bandwidth(kp, ki);
+  // Gains of the carrier and code loops in 1/s and 1/s^2 from their coefficients. The FLL
+  // assistance adds the angle difference of two dumps to the frequency integrator, which
+  // sums to a proportional term, so its coefficient joins the PLL's.
+  function automatic void pll_gains(int k1, int k2, int fll_k1, output real kp, output real ki);
+    kp = real'(k1 + fll_k1) * NcoHz;
+    ki = real'(k2) / 16.0 * NcoHz * 1000.0;
   endfunction
 
-  function automatic real dll_bandwidth(bit [31:0] words[6]);
+  function automatic void dll_gains(int k1, int k2, output real kp, output real ki);
+    kp = real'(k1) / 8.0 * NcoHz;
+    ki = real'(k2) / 8192.0 * NcoHz * 1000.0;
+  endfunction
+
+  // Return the noise bandwidth of committed PLL or DLL words at a dump length
+  function automatic real pll_bandwidth(bit [15:0] k1, bit [15:0] k2, int fll_k1, int dump_ms);
     real kp, ki;
-    kp = real'(words[3][15:0]) / 8.0 * NcoHz;
-    ki = real'(words[3][31:16]) / 8192.0 * NcoHz * 1000.0;
-    return noise_bandwidth(kp, ki);
+    pll_gains(int'(k1), int'(k2), fll_k1, kp, ki);
+    return discrete_bandwidth(kp, ki, dump_ms);
+  endfunction
+
+  function automatic real dll_bandwidth(bit [15:0] k1, bit [15:0] k2, int dump_ms);
+    real kp, ki;
+    dll_gains(int'(k1), int'(k2), kp, ki);
+    return discrete_bandwidth(kp, ki, dump_ms);
   endfunction
 
   // Thermal carrier-phase jitter of a Costas PLL in cycles
@@ -198,6 +264,11 @@ module tb_top_jitter;
                 folded / 2.0, seen.code_error_chips, seen.mode, seen.pll_lock);
     end
     errors_written = host.received[host.RingMeas].size();
+
+    // Give the float C/N0 so far, the last line of a channel counting
+    foreach (sats[s])
+    if (env.meter != null && env.meter.blocks[s] >= 10)
+      $fdisplay(errors_fd, "cn0 %0d %.4f %0d", s, env.meter.cn0_dbhz(s), env.meter.blocks[s]);
     $fflush(errors_fd);
   endfunction
 
@@ -210,10 +281,11 @@ module tb_top_jitter;
     end
     for (int m = 1; m <= ms; m++) begin
       repeat (98208) @(posedge u_harness.clk);
+      env.advance();
       if (m % report_ms == 0 || m == ms) begin
         write_errors();
-        $display("top_jitter: %0d of %0d ms, %0d measurement records, model off", m, ms,
-                 host.received[host.RingMeas].size());
+        $display("top_jitter: %0d of %0d ms, %0d measurement records, model off, DFE model on",
+                 m, ms, host.received[host.RingMeas].size());
       end
     end
   endtask
@@ -264,12 +336,31 @@ module tb_top_jitter;
     $fdisplay(errors_fd, "param sample_rate %.1f", fe.SampleRate);
     $fdisplay(errors_fd, "param band_limit_hz %.1f", fe.band_limit_hz);
     $fdisplay(errors_fd, "param model %0d", use_model);
+    $fdisplay(errors_fd, "param apply_delay_ms %.6f", ApplyDelayMs);
     foreach (sats[s])
     $fdisplay(errors_fd, "sat %0d %0d %.3f %.3f", s, sats[s].prn, cn0_dbhz, sats[s].doppler_hz);
   endfunction
 
+  // Return the mean of the float C/N0 of all channels in dB-Hz, or -99 before any
+  function automatic real effective_cn0();
+    real total;
+    int count;
+    total = 0.0;
+    count = 0;
+    if (env.meter == null) return -99.0;
+    foreach (sats[s]) begin
+      real value;
+      value = env.meter.cn0_dbhz(s);
+      if (value < -90.0) continue;
+      total += $pow(10.0, value / 10.0);
+      count++;
+    end
+    return count > 0 ? 10.0 * $log10(total / real'(count)) : -99.0;
+  endfunction
+
   initial begin
-    bit [31:0] words[6];
+    bit [31:0] words[6], measured[6];
+    real effective, predicted;
     longint now;
     real pll_hz, dll_hz, carrier_rms, code_rms, span_s;
     int samples;
@@ -337,10 +428,9 @@ module tb_top_jitter;
       mem.run();
       fe.run();
     join_none
-    if (use_model)
-      fork
-        monitor.run();
-      join_none
+    fork
+      monitor.run();
+    join_none
 
     $display("top_jitter: reset, then configure the DFE, epochs and rings");
     u_harness.reset(10);
@@ -356,23 +446,40 @@ module tb_top_jitter;
     settings.fll_lock_threshold = 8000;
     settings.lock_count = 1;
     env.loop_words(settings, words);
+
+    // Set the loops designed for their dump length, 1 ms before and 20 ms in weak-signal mode
+    words[1] = {PllK2, PllK1};
+    words[3] = {DllK2, DllK1};
+    measured = words;
     if (weak_run) begin
-      words[1] = {WeakPllK2, WeakPllK1};
-      words[3] = {WeakDllK2, WeakDllK1};
+      measured[1] = {WeakPllK2, WeakPllK1};
+      measured[3] = {WeakDllK2, WeakDllK1};
     end
-    pll_hz = pll_bandwidth(words);
-    dll_hz = dll_bandwidth(words);
+    pll_hz = pll_bandwidth(measured[1][15:0], measured[1][31:16], int'(words[0][15:0]),
+                           weak_run ? 20 : 1);
+    dll_hz = dll_bandwidth(measured[3][15:0], measured[3][31:16], weak_run ? 20 : 1);
+    $display(
+        "top_jitter: PLL %0d and %0d with FLL %0d, noise bandwidth %.3f Hz at %0d ms dumps; DLL %0d and %0d, %.3f Hz",
+        measured[1][15:0], measured[1][31:16], words[0][15:0], pll_hz, weak_run ? 20 : 1,
+        measured[3][15:0], measured[3][31:16], dll_hz);
+    env.check(pll_hz > 0.995 * (weak_run ? WeakPllHz : PllHz)
+              && pll_hz < 1.005 * (weak_run ? WeakPllHz : PllHz),
+              $sformatf("PLL noise bandwidth %.3f Hz of the designed words", pll_hz));
+    env.check(dll_hz > 0.995 * (weak_run ? WeakDllHz : DllHz)
+              && dll_hz < 1.005 * (weak_run ? WeakDllHz : DllHz),
+              $sformatf("DLL noise bandwidth %.3f Hz of the designed words", dll_hz));
     if (errors_file != "") begin
       errors_fd = $fopen(errors_file, "w");
       env.check(errors_fd != 0, $sformatf("cannot open %s", errors_file));
-      if (errors_fd != 0) write_header(words, pll_hz, dll_hz);
+      if (errors_fd != 0) write_header(measured, pll_hz, dll_hz);
     end
     env.sample_count(now);
     foreach (sats[s]) begin
       longint start;
       start = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 200 * s);
       env.write_start(s, sats[s], start, 0.0, 0.0);
-      env.write_loop(s, settings);
+      for (int w = 0; w < 6; w++)
+        axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
       if (weak_run) begin
         axil.write(host.chan_reg(16'h2000, s, 16'h40), {8'd0, 8'd255, 16'd2});
         axil.write(host.chan_reg(16'h2000, s, 16'h44), 32'd1);
@@ -383,6 +490,12 @@ module tb_top_jitter;
       axil.write(host.chan_reg(16'h2000, s, 16'h00), env.control_word(1, 0, sats[s].prn, settings));
     end
     axil.write(16'h0008, 32'd1);
+
+    // Correlate the DFE output in float with the truth, which needs no settled loop
+    env.meter = new(fe, env.fe_origin, sats);
+    env.meter.first_count = now;
+    env.model.keep_dfe = 1;
+    env.model.dfe_only = !use_model;
 
     // Enter weak-signal mode strong, then drop every satellite to the measured level
     if (weak_run) begin
@@ -402,6 +515,8 @@ module tb_top_jitter;
                 ));
       env.sample_count(measure_from);
       measure_from += longint'(settle_ms) * FeSamplesPerMs;
+      env.meter = new(fe, env.fe_origin, sats);
+      env.meter.first_count = measure_from;
       if (errors_fd != 0) $fdisplay(errors_fd, "param measure_from %0d", measure_from);
       foreach (sats[s]) sats[s].cn0_dbhz = cn0_dbhz;
       $display("top_jitter: %0d channels in weak-signal mode, all satellites now at %.1f dB-Hz",
@@ -420,6 +535,20 @@ module tb_top_jitter;
     $display(
         "top_jitter: %0d records over %.3f s of channel time, PLL noise bandwidth %.2f Hz with the FLL assistance, DLL %.2f Hz",
         samples, span_s, pll_hz, dll_hz);
+    effective = effective_cn0();
+    $display(
+        "top_jitter: effective C/N0 %.2f dB-Hz from a float correlation of the DFE output over %0d samples, nominal %.1f",
+        effective, env.meter.samples, cn0_dbhz);
+    predicted = cn0_dbhz - QuantizerLossDb
+        - 10.0 * $log10(1.0 + 2.0 / 3.0 * real'(sat_count - 1) * $pow(10.0, cn0_dbhz / 10.0)
+                        / ChipRate);
+    $display(
+        "top_jitter: the Gaussian model of the 2-bit quantizer and the other satellites predicts %.2f dB-Hz",
+        predicted);
+    env.check(effective > predicted - (long_run ? 1.0 : 2.0)
+              && effective < predicted + (long_run ? 1.0 : 2.0), $sformatf(
+              "effective C/N0 %.2f dB-Hz against %.2f predicted", effective, predicted));
+    if (effective > -90.0) cn0_dbhz = effective;
     judge("carrier phase", "cycle", carrier_rms, 1.0 / 1024.0, pll_thermal(
           pll_hz, weak_run ? 0.02 : 1.0e-3), 4.0 * pll_hz * span_s);
     judge("code", "chip", code_rms, 1.0 / 1024.0, dll_thermal(dll_hz, weak_run ? 0.02 : 1.0e-3),
