@@ -20,14 +20,16 @@ typedef struct {
   int cn0;
   int cn0_count;
   int cn0_length;
-  longint unsigned power_i;
-  longint unsigned power_q;
+  longint signal_sum;
+  longint unsigned power_sum;
+  int prev_i;
+  int prev_q;
+  bit cn0_pair;
   int hist[20];
   int hist_total;
   int hist_max;
   int hist_bin;
   bit prev_one;
-  bit prev_partial;
   bit bit_sync;
   int bit_edge;
   bit [31:0] bit_number;
@@ -135,12 +137,13 @@ class bul_ref_loop;
     return 256 * e + f;
   endfunction
 
-  // Form a C/N0 estimate in 0.01 dB-Hz from the two power sums
-  static function int estimate(longint unsigned power_i, longint unsigned power_q, int length);
+  // Form a C/N0 estimate in 0.01 dB-Hz from the signal and power sums of the pairs
+  static function int estimate(longint signal_sum, longint unsigned power_sum, int length);
     longint d, v;
-    if (power_i <= power_q) return 0;
-    if (power_q == 0) return 65535;
-    d = longint'(lg(power_i - power_q)) - longint'(lg(power_q)) - longint'(lg(longint'(length)));
+    if (signal_sum <= 0) return 0;
+    if (power_sum <= longint'(signal_sum)) return 65535;
+    d = longint'(lg(longint'(signal_sum))) - longint'(lg(power_sum - longint'(signal_sum)))
+        - longint'(lg(longint'(length)));
     v = ((d * Cn0Scale + 8192) >>> 14) + Cn0Offset;
     return v < 0 ? 0 : (v > 65535 ? 65535 : int'(v));
   endfunction
@@ -235,38 +238,70 @@ class bul_ref_loop;
   endfunction
 
   // Run the C/N0 estimator on a dump, return 1 when it publishes an estimate
-  function bit estimator(ref bul_loop_state_t s, input dump_t dump, input int length);
-    longint unsigned a, b;
+  function bit estimator(ref bul_loop_state_t s, input dump_t dump, input int length,
+                         input int phase, input chan_cfg_t bank);
+    longint i, q, z, m, signal;
+    int shift, edge_distance;
+
+    // Clear the sums in FLL pull-in and skip a partial dump
     if (s.mode == TrackFll) begin
-      s.power_i = 0;
-      s.power_q = 0;
+      s.signal_sum = 0;
+      s.power_sum = 0;
+      s.prev_i = 0;
+      s.prev_q = 0;
+      s.cn0_pair = 0;
       s.cn0_count = 0;
       s.cn0_length = 0;
       s.cn0 = 0;
       return 0;
     end
-    if (dump.partial || s.prev_partial) return 0;
+    i = longint'(int'($signed(dump.prompt.i)));
+    q = longint'(int'($signed(dump.prompt.q)));
+    if (dump.partial) begin
+      s.cn0_pair = 0;
+      return 0;
+    end
+
+    // Restart on a new dump length, or open a pair
     if (length != s.cn0_length) begin
-      s.power_i = 0;
-      s.power_q = 0;
+      s.signal_sum = 0;
+      s.power_sum = 0;
       s.cn0_count = 0;
       s.cn0_length = length;
+      s.prev_i = int'(i);
+      s.prev_q = int'(q);
+      s.cn0_pair = 1;
+      return 0;
     end
-    a = longint'(int'(dump.prompt.i) < 0 ? -int'(dump.prompt.i) : int'(dump.prompt.i));
-    b = longint'(int'(dump.prompt.q) < 0 ? -int'(dump.prompt.q) : int'(dump.prompt.q));
-    s.power_i = s.power_i - (s.power_i >> 7) + a * a;
-    s.power_q = s.power_q - (s.power_q >> 7) + b * b;
+    if (!s.cn0_pair) begin
+      s.prev_i = int'(i);
+      s.prev_q = int'(q);
+      s.cn0_pair = 1;
+      return 0;
+    end
+
+    // Add the pair, with the sign of its product where bit sync puts it inside one bit
+    z = i * longint'(s.prev_i) + q * longint'(s.prev_q);
+    m = i * i + q * q + longint'(s.prev_i) * longint'(s.prev_i)
+        + longint'(s.prev_q) * longint'(s.prev_q);
+    edge_distance = ((phase - length - s.bit_edge) % 20 + 40) % 20;
+    signal = s.bit_sync && edge_distance != 0 ? 2 * z : 2 * (z < 0 ? -z : z);
+    shift = 7 - int'(bank.cn0_average);
+    s.signal_sum = s.signal_sum - (s.signal_sum >>> shift) + signal;
+    s.power_sum = s.power_sum - (s.power_sum >> shift) + longint'(unsigned'(m));
+    s.prev_i = int'(i);
+    s.prev_q = int'(q);
     s.cn0_count = s.cn0_count + 1 > Cn0Count ? Cn0Count : s.cn0_count + 1;
-    if (s.cn0_count < Cn0Count) return 0;
-    s.cn0 = estimate(s.power_i, s.power_q, s.cn0_length);
+    if (s.cn0_count < (Cn0Count >> int'(bank.cn0_average))) return 0;
+    s.cn0 = estimate(s.signal_sum, s.power_sum, s.cn0_length);
     return 1;
   endfunction
 
   // Count a prompt sign change in the bit-edge histogram and decide bit sync, and note the
-  // length and partial flag of every live dump
+  // length of every live dump
   static function void histogram(ref bul_loop_state_t s, input bit [15:0] theta,
-                                 bit [15:0] prev_angle, bit prev_valid, int length, bit partial,
-                                 int phase, chan_cfg_t bank);
+                                 bit [15:0] prev_angle, bit prev_valid, int length, int phase,
+                                 chan_cfg_t bank);
     bit [15:0] turn;
     int bin;
     turn = theta - prev_angle;
@@ -292,7 +327,6 @@ class bul_ref_loop;
       end
     end
     s.prev_one = length == 1;
-    s.prev_partial = partial;
   endfunction
 
   // Add a dump to the soft bit, return 1 with a record when the dump ends one
@@ -350,7 +384,7 @@ class bul_ref_loop;
     bit [15:0] theta;
     int mag_prompt, mag_early, mag_late;
     bit [15:0] unused_angle;
-    int e_p, d_f, e_c, q, length, sum, diff, limit, phase;
+    int e_p, d_f, e_c, q, length, sum, diff, limit, phase, metric_shift;
     longint prop, cprop, v;
     longint carrier_word, code_word;
     bit pll, third, fll_metric_updated, published, lost, prev_valid_before;
@@ -447,10 +481,11 @@ class bul_ref_loop;
     pll_lock_before = s.pll_lock;
     fll_lock_before = s.fll_lock;
     limit = bank.lock_count == 0 ? 1 : int'(bank.lock_count);
-    s.pll_metric = s.pll_metric + (((e_p < 0 ? -e_p : e_p) - s.pll_metric) >>> 3);
+    metric_shift = 3 + int'(bank.lock_average);
+    s.pll_metric = s.pll_metric + (((e_p < 0 ? -e_p : e_p) - s.pll_metric) >>> metric_shift);
     fll_metric_updated = s.prev_valid;
     if (fll_metric_updated)
-      s.fll_metric = s.fll_metric + (((d_f < 0 ? -d_f : d_f) - s.fll_metric) >>> 3);
+      s.fll_metric = s.fll_metric + (((d_f < 0 ? -d_f : d_f) - s.fll_metric) >>> metric_shift);
     debounce(s.pll_metric < int'(bank.pll_lock_threshold), limit, s.pll_lock, s.pll_count);
     if (fll_metric_updated)
       debounce(s.fll_metric < int'(bank.fll_lock_threshold), limit, s.fll_lock, s.fll_count);
@@ -460,9 +495,9 @@ class bul_ref_loop;
     s.prev_valid = 1;
 
     // Estimate C/N0, count sign changes and form the soft bit
-    published = estimator(s, dump, length);
+    published = estimator(s, dump, length, phase, bank);
     if (published) estimates[channel]++;
-    histogram(s, theta, prev_angle_before, prev_valid_before, length, dump.partial, phase, bank);
+    histogram(s, theta, prev_angle_before, prev_valid_before, length, phase, bank);
     soft_valid = soft_bit(s, dump, channel, length, phase, bit_record);
     soft_record = dump_record_t'(bit_record);
 

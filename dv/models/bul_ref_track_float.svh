@@ -195,6 +195,12 @@ class bul_cn0_meter;
   real sum_square[$];
   int blocks[$];
 
+  // Every closed period, for estimates over a window
+  int block_sat[$];
+  real block_i[$];
+  real block_q[$];
+  longint block_end[$];
+
   function new(bul_fe_model fe, longint fe_origin, bul_sat sats[$]);
     this.fe = fe;
     this.fe_origin = fe_origin;
@@ -234,6 +240,10 @@ class bul_cn0_meter;
           sum_q[s] += open_q[s];
           sum_square[s] += open_i[s] * open_i[s] + open_q[s] * open_q[s];
           blocks[s]++;
+          block_sat.push_back(s);
+          block_i.push_back(open_i[s]);
+          block_q.push_back(open_q[s]);
+          block_end.push_back(sample_count);
         end
         whole[s] = started[s];
         started[s] = 1;
@@ -263,13 +273,32 @@ class bul_cn0_meter;
   // truth carrier removed the signal is the mean of the period sums, and their spread
   // about it is the noise.
   function real cn0_dbhz(int s);
+    return estimate(s, blocks[s], sum_i[s], sum_q[s], sum_square[s]);
+  endfunction
+
+  // Return the C/N0 of one satellite over the periods that end in a window of sample counts
+  function real window_dbhz(int s, longint from_count, longint to_count, output int n);
+    real total_i, total_q, square;
+    n = 0;
+    total_i = 0.0;
+    total_q = 0.0;
+    square = 0.0;
+    foreach (block_sat[b]) begin
+      if (block_sat[b] != s || block_end[b] < from_count || block_end[b] > to_count) continue;
+      total_i += block_i[b];
+      total_q += block_q[b];
+      square += block_i[b] * block_i[b] + block_q[b] * block_q[b];
+      n++;
+    end
+    return estimate(s, n, total_i, total_q, square);
+  endfunction
+
+  local function real estimate(int s, int n, real total_i, real total_q, real square);
     real mean_i, mean_q, noise, signal, period_s;
-    int n;
-    n = blocks[s];
     if (n < 10) return -99.0;
-    mean_i = sum_i[s] / real'(n);
-    mean_q = sum_q[s] / real'(n);
-    noise = (sum_square[s] - real'(n) * (mean_i * mean_i + mean_q * mean_q)) / real'(n - 1);
+    mean_i = total_i / real'(n);
+    mean_q = total_q / real'(n);
+    noise = (square - real'(n) * (mean_i * mean_i + mean_q * mean_q)) / real'(n - 1);
     signal = mean_i * mean_i + mean_q * mean_q - noise / real'(n);
     period_s = 1023.0 / fe.ChipRate / (1.0 + sats[s].doppler_hz / fe.CarrierHz);
     if (signal <= 0.0 || noise <= 0.0) return -99.0;
