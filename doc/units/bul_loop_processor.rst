@@ -289,41 +289,91 @@ normally commit narrower FLL coefficients once ``chan_status_o`` shows
 ``TrackPll``. An assistance as wide as the pull-in loop pulls the phase away
 from the PLL's own equilibrium.
 
-For a loop of noise bandwidth B (Hz) the usual analog designs give the
-following coefficients (second order with w0 = B / 0.53 and a damping of
-0.707, third order with w0 = B / 0.7845 and the factors 1.1 and 2.4). Values
-above 65,535 cannot be set, which bounds B.
+Coefficient design
+~~~~~~~~~~~~~~~~~~
 
-============  ==============  =============
-Coefficient   Second order    Third order
-============  ==============  =============
-``pll_k1``    1,400 B         1,605 B
-``pll_k2``    29.9 B^2        15.0 B^2
-``pll_k3``    unused          8.9 B^3
-``fll_k1``    1,400 B
-``fll_k2``    119.5 B^2
-``dll_k1``    11,200 B
-``dll_k2``    15,300 B^2
-============  ==============  =============
+You configure each loop by its noise bandwidth B (Hz) and the dump length T
+(ms) it runs on. B is the noise bandwidth of the discrete loop as built, so
+that the thermal-noise expressions for the carrier-phase and code jitter hold
+with B, T and the C/N0. It is defined on a linear model of the loop: the
+discriminator gives the mean phase (or code) error over the dump plus white
+noise, the loop filter runs once per dump with the steps above, and the new
+words apply 1,024 DFE samples after the closing epoch. With h(t) the replica
+phase that follows one unit of discriminator noise in one dump,
 
-The analog designs hold while the loop updates often compared with its
-bandwidth, that is while B times the dump length is well below 0.1. With the
-20 ms dumps of weak-signal mode the loops update too rarely, and a second-order
-loop with the coefficients of the table for B has a wider noise bandwidth than
-B (6.85 Hz for B = 5 Hz). For the weak-signal coefficients you should take the
-table's values for a smaller design bandwidth:
+  B = (integral of h(t)^2 dt over all t) / (2 T^2)
 
-=============  ==================  ==============================
-Wanted B       B x 20 ms           Design bandwidth for the table
-=============  ==================  ==============================
-2 Hz           0.04                1.81 Hz (0.91 B)
-5 Hz           0.1                 3.93 Hz (0.79 B)
-=============  ==================  ==============================
+with T in seconds. This is the replica phase variance, averaged over the time
+within the dump, divided by 2 T times the variance of the discriminator noise.
 
-These figures come from a sampled model of the second-order loop with one
-update per dump, the new words applied 1/8 ms after the dump's closing epoch
-and white discriminator noise. The PLL and DLL rows agree because both loops
-have the same shape.
+The coefficients keep the shape of the usual analog loops and scale their
+natural frequency w0 so that the discrete loop has the bandwidth B. Take the
+design bandwidth ``Bd = g B``, with g from the table below for the loop's order,
+T and B (interpolate linearly in B between columns), and form:
+
+============  ===================  ======================
+Coefficient   Second order         Third order
+============  ===================  ======================
+``pll_k1``    1,400 Bd - fll_k1    1,605 Bd - fll_k1
+``pll_k2``    29.9 Bd^2            15.0 Bd^2 - fll_k2 / 4
+``pll_k3``    unused               8.9 Bd^3
+``dll_k1``    11,200 Bd
+``dll_k2``    15,300 Bd^2
+============  ===================  ======================
+
+The second order has w0 = Bd / 0.53 and a damping of 0.707, the third order
+w0 = Bd / 0.7845 with the factors 1.1 and 2.4. Each value is rounded to the
+nearest integer and must lie in 0 to 65,535, which bounds B. In ``TrackPll``
+and ``TrackWeak`` the FLL assistance (step 3) adds ``fll_k1`` to the PLL's
+proportional gain, because the sum of the angle differences is the angle
+itself, so ``pll_k1`` is the total less ``fll_k1``. In a third-order PLL step 1
+adds ``fll_k2 / 4`` to the PLL's integral gain in the same way. The DLL has the
+shape of the second-order PLL without assistance, so it takes the same g.
+The FLL keeps the analog design for its bandwidth B, ``fll_k1`` = 1,400 B and
+``fll_k2`` = 119.5 B^2, because its bandwidth sets the pull-in and no jitter
+figure.
+
+=====  ======  ======  ======  ======  ======  ======  ======
+Order  T       B = 1   2       5       10      15      20
+=====  ======  ======  ======  ======  ======  ======  ======
+2      1 ms    0.9963  0.9932  0.9840  0.9692  0.9548  0.9408
+2      2 ms    0.9936  0.9878  0.9710  0.9443  0.9191  0.8953
+2      4 ms    0.9882  0.9773  0.9460  0.8984  0.8556  0.8170
+2      5 ms    0.9856  0.9721  0.9340  0.8772  0.8273  0.7832
+2      10 ms   0.9725  0.9470  0.8786  0.7855  0.7112
+2      20 ms   0.9474  0.9009  0.7867
+3      1 ms    0.9972  0.9944  0.9862  0.9727  0.9596  0.9468
+3      2 ms    0.9948  0.9896  0.9744  0.9501  0.9271  0.9053
+3      4 ms    0.9900  0.9802  0.9518  0.9083  0.8687  0.8327
+3      5 ms    0.9876  0.9755  0.9409  0.8888  0.8424  0.8008
+3      10 ms   0.9758  0.9528  0.8902  0.8031  0.7322
+3      20 ms   0.9532  0.9107  0.8042
+=====  ======  ======  ======  ======  ======  ======  ======
+
+Blank cells have B T above 0.15 and are not supported. The script
+``dv/scripts/loop_coefficients.py`` finds g exactly for any B and T by
+bisection and prints the coefficients and the noise bandwidth of the discrete
+loop. The coefficients that it gives for the configurations of the jitter
+measurement are listed below.
+
+=====================================  ======  ===========================================
+Loop                                   B, T    Coefficients
+=====================================  ======  ===========================================
+PLL, second order, ``fll_k1`` = 1,400  15 Hz,  ``pll_k1`` = 18,652, ``pll_k2`` = 6,131
+                                       1 ms
+DLL, second order                      2 Hz,   ``dll_k1`` = 22,250, ``dll_k2`` = 60,392
+                                       1 ms
+Weak PLL, ``fll_k1`` = 1,400           5 Hz,   ``weak_pll_k1`` = 4,107, ``weak_pll_k2`` = 462
+                                       20 ms
+Weak DLL                               2 Hz,   ``weak_dll_k1`` = 20,181,
+                                       20 ms   ``weak_dll_k2`` = 49,682
+=====================================  ======  ===========================================
+
+The weak coefficients and ``fll_k1`` are used on 20 ms dumps in ``TrackWeak``,
+so design them for T = 20 ms with the ``fll_k1`` that is active then. The
+analog values without g give a wider loop: the weak PLL of 5 Hz with
+``fll_k1`` = 1,400 and 1,400 B in ``weak_pll_k1`` has a noise bandwidth of
+7.57 Hz on 20 ms dumps.
 
 NCO words
 ---------
