@@ -161,6 +161,19 @@ and resets its loop state. The old assignment's running interval is closed as
 a dump marked superseded. The samples before the new assignment's first code
 epoch are folded into its first dump.
 
+A running channel never applies a pending bank at its assignment's first code
+epoch, and a bank that is pending then applies at the second epoch. The first
+epoch ends the fold, so it closes no dump, and the samples before it belong to
+the first dump. Applying a bank there would either close a partial dump of the
+fold, which holds less than one code period and can follow the superseded dump
+of the previous assignment by less than one code period, or start the new
+generation inside the first dump, which would then mix two generations. The
+first rule breaks the one-dump-per-code-period limit on which the dump
+registers and the loop processor's status staging rely, and the second the
+rule that no record mixes generations. A commit that reaches a channel between
+its restart and its first epoch therefore takes effect one code period later
+than one that reaches it after the first epoch.
+
 A commit that changes a channel's coherent length (``dump_len``) applies as a
 whole, every field of the bank with it, at the channel's next data-bit edge
 once the channel has bit sync. The bit edge is a regular dump boundary, so
