@@ -597,10 +597,18 @@ changes only between consecutive 1 ms dumps. The histogram runs while
 on, the dump intervals end on bit edges (the next epoch closes the running
 interval to align them), and soft-bit records are written.
 
-The C/N0 estimate is formed in PLL and weak-signal tracking from the power of
-the in-phase and quadrature prompt sums, averaged over about 255 dumps of one
-length, and it is published once 64 dumps of that length have been counted.
+The C/N0 estimate is formed in PLL and weak-signal tracking from pairs of
+consecutive prompt sums of one length, the power they have in common against
+their total power, so a carrier phase error does not bias it. It is averaged
+over 2^(7 - ``cn0_average``) dumps' time constant and published once
+64 >> ``cn0_average`` pairs of that length have been counted, so you can set
+``cn0_average`` to get a first estimate sooner at the cost of a wider spread.
 Its arithmetic and accuracy are given in *Loop processor*, C/N0 estimator.
+
+Both lock detectors average their errors over about 2^(4 + ``lock_average``)
+dumps. A longer average lets a weak channel hold lock with thresholds that
+still detect a lost signal. How to choose ``lock_average``, the thresholds and
+``lock_count`` is given in *Loop processor*, Choosing the thresholds.
 
 Weak-signal mode needs ``weak_enable`` and bit sync. The modes change as
 follows, and a change applies from the channel's next dump:

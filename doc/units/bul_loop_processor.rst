@@ -153,18 +153,19 @@ Word    Contents
 5       ``carrier_word``
 6       ``code_word``
 7       ``bit_number``
-8, 9    ``power_i``, low word first
-10, 11  ``power_q``, low word first
+8, 9    ``signal_sum``, low word first (bits 55:32 in word 9)
+10, 11  ``power_sum``, low word first (bits 55:32 in word 11)
 12      ``soft_i``
 13      ``soft_q``
 14      ``{hist_max, hist_total}``
 16-25   ``hist[2 j + 1]`` in bits 31:16 and ``hist[2 j]`` in bits 15:0 of
         word 16 + j
+26, 27  ``prev_i`` and ``prev_q`` in bits 23:0
 ======  ==========================================================
 
 The valid flag, ``assignment``, ``prev_valid``, ``mode``, the lock flags,
 ``cn0``, ``cn0_count``, ``cn0_length``, ``bit_sync``, ``bit_edge``,
-``hist_bin``, ``prev_one``, ``prev_partial``, ``soft_armed``, ``soft_split``
+``hist_bin``, ``prev_one``, ``cn0_pair``, ``soft_armed``, ``soft_split``
 and ``soft_length`` are held in flops, so that reset clears them. The RAM contents
 are never assumed after reset. Every field of a new assignment starts at zero
 unless this document gives another initial value.
@@ -183,9 +184,10 @@ With ``carrier_freq`` and ``code_rate`` the start fields of the active bank:
    counts and both lock flags to 0, the mode to ``TrackFll``, and the stored
    assignment to the dump's.
 5. The estimator, the histogram, bit sync and the soft bit start empty:
-   ``cn0``, ``cn0_count``, ``cn0_length``, ``power_i``, ``power_q``, every
+   ``cn0``, ``cn0_count``, ``cn0_length``, ``signal_sum``, ``power_sum``,
+   ``prev_i``, ``prev_q``, ``cn0_pair``, every
    ``hist`` bin, ``hist_total``, ``hist_max``, ``hist_bin``, ``prev_one``,
-   ``prev_partial``, ``bit_sync``, ``bit_edge``, ``bit_number``, ``soft_armed``,
+   ``bit_sync``, ``bit_edge``, ``bit_number``, ``soft_armed``,
    ``soft_split``,
    ``soft_length``, ``soft_i`` and ``soft_q`` are 0.
 
@@ -438,10 +440,13 @@ Lock detectors and mode
 Both detectors filter the absolute error and compare it with a threshold from
 the active bank, with a debounce of ``lock_count`` dumps.
 
-* ``pll_metric = pll_metric + ((|e_p| - pll_metric) >>> 3)``, with the
+* ``pll_metric = pll_metric + ((|e_p| - pll_metric) >>> a)``, with the
   subtraction in 17 bits.
-* ``fll_metric = fll_metric + ((|d_f| - fll_metric) >>> 3)``, only when
+* ``fll_metric = fll_metric + ((|d_f| - fll_metric) >>> a)``, only when
   ``prev_valid`` was set before this dump (``d_f`` is real).
+
+The shift is ``a = 3 + lock_average``, so with ``lock_average`` 0 to 3 each
+metric averages about 15, 31, 63 or 127 dumps.
 
 For each detector, with ``in = (metric < threshold)`` (``pll_lock_threshold``
 or ``fll_lock_threshold``, unsigned) and n = max(``lock_count``, 1): if ``in``
@@ -516,48 +521,78 @@ the pull-in value again on a loss of lock.
 C/N0 estimator
 --------------
 
-The estimator compares the power of the in-phase and quadrature prompt sums
-while the carrier is phase locked. The signal is then in I, and Q holds noise
-only, so with I and Q the prompt sums of dumps of T ms
+The estimator compares the power that two consecutive prompt sums have in
+common with their total power. With P = I + jQ the prompt of a dump and P' that
+of the previous dump, a signal of amplitude A per dump and noise of variance
+sigma^2 in each of I and Q give
 
-  C/N0 = (E[I^2] - E[Q^2]) / (2 E[Q^2] T)
+  E[Re(P conj(P'))] = A^2 cos(dphi) and E[|P|^2 + |P'|^2] = 2 A^2 + 4 sigma^2
 
-The expectations are exponentially weighted sums with a time constant of 128
-dumps, about 255 dumps' worth of averaging. The logarithm is formed from the
-position of the leading one and a fraction found by repeated squaring, so no
-divide and no table is needed.
+where dphi is the change of the carrier phase error from one dump to the next.
+The estimate
 
-Every dump of a live channel takes one of these steps, with ``a = |I|`` and
-``b = |Q|`` of the prompt (24-bit unsigned, squares exact):
+  C/N0 = 2 E[Re(P conj(P'))] / ((E[|P|^2 + |P'|^2] - 2 E[Re(P conj(P'))]) T)
 
-=======================================  ==================================================
-Dump                                     Step
-=======================================  ==================================================
-mode ``TrackFll``                        ``power_i = power_q = 0``, ``cn0_count = 0``,
-                                         ``cn0_length = 0``, ``cn0 = 0``
-mode ``TrackPll`` or ``TrackWeak``,      none, the dump is skipped
-``partial`` set on this dump or on the
-previous live dump
-mode ``TrackPll`` or ``TrackWeak``,      ``power_i = power_q = 0``, ``cn0_count = 0``,
-L different from ``cn0_length``          ``cn0_length = L``, then as the row below
-mode ``TrackPll`` or ``TrackWeak``,      ``power_i = power_i - (power_i >> 7) + a^2``,
-L equal to ``cn0_length``                ``power_q = power_q - (power_q >> 7) + b^2``,
-                                         ``cn0_count = min(cn0_count + 1, 64)``
-=======================================  ==================================================
+for dumps of T seconds depends on the phase error only through dphi, so it is
+not biased by a large phase error (for example while the PLL settles after
+lock), and its noise term, the power of ``P - P'``, holds no signal. A data-bit
+edge between the two dumps negates the product. Where bit sync places the pair
+inside one data bit, the product is taken with its sign. Elsewhere its
+magnitude is taken, which decides the data transition from the pair itself.
 
-``power_i`` and ``power_q`` are unsigned 54-bit values. A counted dump that
-leaves ``cn0_count`` at 64 publishes a new estimate:
+The expectations are exponentially weighted sums of 2^c dumps' time constant,
+with ``c = 7 - cn0_average`` (128, 64, 32 or 16 dumps), and the first estimate is
+published after ``64 >> cn0_average`` pairs (64, 32, 16 or 8). A shorter average
+gives a first estimate sooner and a wider spread (see Accuracy). The logarithm
+is formed from the position of the leading one and a fraction found by
+repeated squaring, so no divide and no table is needed.
 
-* If ``power_i <= power_q``, ``cn0 = 0``.
-* Otherwise, if ``power_q = 0``, ``cn0 = 65,535``.
-* Otherwise ``D = LG(power_i - power_q) - LG(power_q) - LG(cn0_length)``,
-  ``v = ((D * 19266 + 8192) >>> 14) + 2699``, and ``cn0`` is v clamped to 0 to
+Every live dump takes one of these steps, where ``i``, ``q`` are the dump's
+prompt sums and ``prev_i``, ``prev_q`` the stored prompt of the previous dump,
+all 24-bit signed with exact products:
+
+==========================================  ==================================================
+Dump                                        Step
+==========================================  ==================================================
+mode ``TrackFll``                           ``signal_sum = power_sum = 0``, ``prev_i = prev_q
+                                            = 0``, ``cn0_pair = 0``, ``cn0_count = 0``,
+                                            ``cn0_length = 0``, ``cn0 = 0``
+mode ``TrackPll`` or ``TrackWeak``,         ``cn0_pair = 0``, nothing else
+``partial`` set
+mode ``TrackPll`` or ``TrackWeak``,         ``signal_sum = power_sum = 0``, ``cn0_count = 0``,
+L different from ``cn0_length``             ``cn0_length = L``, ``prev_i = i``, ``prev_q = q``,
+                                            ``cn0_pair = 1``
+mode ``TrackPll`` or ``TrackWeak``,         ``prev_i = i``, ``prev_q = q``, ``cn0_pair = 1``
+L equal to ``cn0_length``, ``cn0_pair = 0``
+mode ``TrackPll`` or ``TrackWeak``,         the pair step below
+L equal to ``cn0_length``, ``cn0_pair = 1``
+==========================================  ==================================================
+
+The pair step:
+
+#. ``z = i prev_i + q prev_q`` and ``m = i^2 + q^2 + prev_i^2 + prev_q^2``.
+#. The pair lies inside one data bit when ``bit_sync`` is set before this dump
+   and ``(P - L - bit_edge) mod 20`` is not 0, that is when no bit edge falls on
+   the epoch that closed the previous dump. Then ``s = 2 z``, else
+   ``s = 2 |z|``.
+#. ``signal_sum = signal_sum - (signal_sum >>> c) + s`` and
+   ``power_sum = power_sum - (power_sum >> c) + m``.
+#. ``prev_i = i``, ``prev_q = q``, ``cn0_count = min(cn0_count + 1, 64)``.
+
+``signal_sum`` is a signed and ``power_sum`` an unsigned 56-bit value, and
+neither can overflow, because ``|s| <= m < 2^49``. A pair step that leaves
+``cn0_count`` at or above ``64 >> cn0_average`` publishes a new estimate:
+
+* If ``signal_sum <= 0``, ``cn0 = 0``.
+* Otherwise, if ``power_sum <= signal_sum``, ``cn0 = 65,535``.
+* Otherwise ``D = LG(signal_sum) - LG(power_sum - signal_sum) - LG(cn0_length)``,
+  ``v = ((D * 19266 + 8192) >>> 14) + 3000``, and ``cn0`` is v clamped to 0 to
   65,535, in 0.01 dB-Hz.
 
 ``LG(x)`` of an unsigned integer x >= 1 is log2(x) in units of 1/256, formed
 exactly as follows:
 
-#. e is the bit position of the leading one of x (0 to 53).
+#. e is the bit position of the leading one of x (0 to 55).
 #. ``y = x >> (e - 15)`` if e >= 15, else ``y = x << (15 - e)``, so that
    2^15 <= y < 2^16.
 #. For k = 1 to 8: ``y = (y * y) >> 15``. If ``y >= 2^16``, then ``f_k = 1``
@@ -565,39 +600,53 @@ exactly as follows:
 #. ``LG(x) = 256 e + f``, where f is the 8-bit number ``f_1 f_2 ... f_8``
    with ``f_1`` the most significant bit.
 
-The constant 19,266 is 2^14 x 100 x 10 log10(2) / 256, and 2,699 is 3,000
-(the ms to s step) less 301 (the factor 2 of the formula). ``cn0`` holds its
-value between estimates and while ``cn0_count`` is below 64.
+The constant 19,266 is 2^14 x 100 x 10 log10(2) / 256, and 3,000 is the ms to
+s step. ``cn0`` holds its value between estimates and until the first one.
+``cn0_average`` may change while a channel tracks. The sums are kept and the
+new time constant and publication count apply from the next pair step.
 
 Accuracy
 ~~~~~~~~
 
 The arithmetic truncates LG by less than 2/256 on each of its three terms,
-which keeps the rounding error of ``cn0`` under 0.03 dB. The statistical
-error comes from the averaging. With rho = C/N0 x T the dump's signal-to-noise
-ratio and 255 dumps of averaging, the standard deviation of the estimate in dB
-is about
+which keeps the rounding error of ``cn0`` under 0.03 dB. The statistical error
+comes from the averaging. The table gives the mean error and the standard
+deviation of ``cn0`` in dB for a carrier in white Gaussian noise with 50 bps
+data, at the first estimate and after the average has settled (more than eight
+time constants), as measured by ``dv/scripts/cn0_accuracy.py`` over 2,000
+trials. With bit sync, the figures for 1 ms dumps hold from 30 dB-Hz up and
+for 20 ms dumps from 25 dB-Hz up.
 
-  4.34 sqrt(((1 + 2 rho) / rho^2 + 2 + 2 / rho) / 255)
+=====================  ====  ===================  ===================
+Dumps                  C/N0  ``cn0_average`` 0    ``cn0_average`` 3
+                             first / settled sd   first / settled sd
+=====================  ====  ===================  ===================
+1 ms, bit sync         20    4.1 / 2.5 (+0.65)    5.5 / 4.7 (+1.2)
+1 ms, bit sync         25    2.4 / 1.06 (+0.23)   5.0 / 3.6
+1 ms, bit sync         30    1.23 / 0.59          4.0 / 1.8
+1 ms, bit sync         35    0.86 / 0.42          2.5 / 1.18
+1 ms                   40    0.71 / 0.36          2.0 / 1.02
+1 ms                   45    0.69 / 0.34          2.0 / 0.95
+1 ms                   50    0.67 / 0.34          1.9 / 0.96
+1 ms                   55    0.67 / 0.34          1.9 / 0.95
+20 ms                  20    0.84 / 0.42 (+0.45)  2.4 / 1.14 (+0.48)
+20 ms                  25    0.78 / 0.39          2.2 / 1.07
+20 ms                  30    0.70 / 0.35          2.0 / 0.99
+20 ms                  40 to 55  0.69 / 0.34      1.9 / 0.95
+=====================  ====  ===================  ===================
 
-========  ===================================  ===================================
-C/N0      1 ms dumps (rho = C/N0 x 0.001 s)    20 ms dumps (rho = C/N0 x 0.02 s)
-========  ===================================  ===================================
-20 dB-Hz  3.2 dB                               0.56 dB
-25 dB-Hz  1.35 dB                              0.44 dB
-30 dB-Hz  0.72 dB                              0.40 dB
-40 dB-Hz  0.42 dB                              0.39 dB
-55 dB-Hz  0.39 dB                              0.38 dB
-========  ===================================  ===================================
-
-The first estimate after the average restarts holds only 64 dumps, so its
-standard deviation is about twice the figure in the table. The figures assume
-a perfect phase lock. A carrier phase error phi moves
-signal power into Q and biases the estimate by -10 log10(1 + 2 rho
-E[sin^2 phi]), for example -0.13 dB at 55 dB-Hz with 1 ms dumps and 0.4 degree
-rms of thermal phase jitter. Below about 25 dB-Hz you should use 20 ms dumps,
-which weak-signal mode provides. The estimator is not used in ``TrackFll``,
-where the carrier phase is not locked, so ``cn0`` reads 0 there.
+The mean error is below 0.1 dB settled and below 0.5 dB at the first estimate
+wherever the table gives none in parentheses. ``cn0_average`` 1 and 2 lie
+between the two columns, with standard deviations about 1.4 and 2 times those
+of ``cn0_average`` 0. Without bit sync on 1 ms dumps the magnitude of the pair
+product reads high at low C/N0, by +1.62 dB at 30 dB-Hz, +5.3 dB at 25 dB-Hz
+and +10 dB at 20 dB-Hz (settled, with the standard deviations of the table),
+and by +0.13 dB at 35 dB-Hz and less above. You should therefore give a weak
+channel bit sync before you rely on its estimate. A change of the carrier phase
+error between two dumps (dphi) biases the estimate by 10 log10(cos(dphi)) on
+the signal and adds A^2 (1 - cos(dphi)) to the noise term, which is small while
+the PLL tracks. The estimator is not used in ``TrackFll``, where the carrier is
+not locked, so ``cn0`` reads 0 there.
 
 Bit synchronization
 -------------------
@@ -626,8 +675,7 @@ a change:
    and ``bit_edge = hist_bin``. Otherwise every bin, ``hist_total``,
    ``hist_max`` and ``hist_bin`` are cleared and counting starts again.
 
-After the step, ``prev_one = (L = 1)`` and ``prev_partial`` is the dump's
-``partial`` flag, on every live dump. ``bit_sync`` stays set until the next
+After the step, ``prev_one = (L = 1)`` on every live dump. ``bit_sync`` stays set until the next
 new assignment, including a fall back to ``TrackFll``.
 
 ``bit_edge`` is the epoch count modulo 20 of the epochs on which a data bit
@@ -724,7 +772,8 @@ dumps) from the sample where the update with ``weak_mode`` set applies, and the
 loops use the weak coefficients from the first dump read after the mode
 change. Coefficients are per millisecond, so the 1 ms dumps that close before
 the lane switches are scaled correctly. The change of dump length restarts the
-C/N0 averaging, and the next decision on C/N0 waits for 64 dumps of the new
+C/N0 averaging, and the next decision on C/N0 waits for ``64 >> cn0_average``
+pairs of the new
 length.
 
 A reassignment of a channel in ``TrackWeak`` starts a new assignment like any

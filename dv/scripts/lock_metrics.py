@@ -32,9 +32,9 @@ def prompt_angles(rng, count, rho, loop_phase):
     return np.bitwise_and(angle.astype(np.int64), 0xFFFF)
 
 
-def update_metric(metric, error):
+def update_metric(metric, error, shift=METRIC_SHIFT):
     """One step of the document's metric filter, arithmetic shift."""
-    return metric + ((np.abs(error) - metric) >> METRIC_SHIFT)
+    return metric + ((np.abs(error) - metric) >> shift)
 
 
 def simulate(args, cn0_dbhz, thresholds, seed, fade=False):
@@ -57,12 +57,13 @@ def simulate(args, cn0_dbhz, thresholds, seed, fade=False):
     fll_metric = np.full(channels, 16384, dtype=np.int64)
 
     # Settle the metrics before counting
-    for _ in range(8 * (1 << METRIC_SHIFT) * 4):
+    shift = METRIC_SHIFT + args.lock_average
+    for _ in range(8 * (1 << shift) * 4):
         loop_phase = keep * loop_phase + np.sqrt(1 - keep**2) * sigma * \
             rng.standard_normal(channels)
         angle = prompt_angles(rng, channels, rho, loop_phase)
-        pll_metric = update_metric(pll_metric, fold(angle))
-        fll_metric = update_metric(fll_metric, fold(angle - prev_angle))
+        pll_metric = update_metric(pll_metric, fold(angle), shift)
+        fll_metric = update_metric(fll_metric, fold(angle - prev_angle), shift)
         prev_angle = angle
 
     if fade:
@@ -79,8 +80,8 @@ def simulate(args, cn0_dbhz, thresholds, seed, fade=False):
         loop_phase = keep * loop_phase + np.sqrt(1 - keep**2) * sigma * \
             rng.standard_normal(channels)
         angle = prompt_angles(rng, channels, rho, loop_phase)
-        pll_metric = update_metric(pll_metric, fold(angle))
-        fll_metric = update_metric(fll_metric, fold(angle - prev_angle))
+        pll_metric = update_metric(pll_metric, fold(angle), shift)
+        fll_metric = update_metric(fll_metric, fold(angle - prev_angle), shift)
         prev_angle = angle
         pll_samples.append(pll_metric.copy())
         fll_samples.append(fll_metric.copy())
@@ -112,6 +113,8 @@ def main():
     parser.add_argument("--pll-threshold", type=int, default=6000)
     parser.add_argument("--fll-threshold", type=int, default=8000)
     parser.add_argument("--lock-count", type=int, default=4)
+    parser.add_argument("--lock-average", type=int, default=0,
+                        help="lock_average, which lengthens the metric filter to 2^(3 + n)")
     parser.add_argument("--channels", type=int, default=2000)
     parser.add_argument("--dumps", type=int, default=5000)
     parser.add_argument("--sigmas", type=float, default=None,
@@ -121,7 +124,8 @@ def main():
     args = parser.parse_args()
 
     print(f"lock_metrics: {args.dump_ms} ms dumps, PLL {args.pll_bandwidth} Hz, "
-          f"lock_count {args.lock_count}, {args.channels} x {args.dumps} dumps")
+          f"lock_count {args.lock_count}, lock_average {args.lock_average}, "
+          f"{args.channels} x {args.dumps} dumps")
     print(f"{'C/N0':>6} {'PLL mean':>9} {'sd':>6} {'FLL mean':>9} {'sd':>6} "
           f"{'PLL thr':>8} {'FLL thr':>8} {'losses':>7} {'s between':>10} "
           f"{'fade dumps':>10}")
