@@ -98,7 +98,11 @@ module bul_host_banks
       5'd9: data[15:0] = cfg.pll_k3;
       5'd10: data = {cfg.dll_k2, cfg.dll_k1};
       5'd11: data = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
-      5'd12: data[7:0] = cfg.lock_count;
+      5'd12: begin
+        data[7:0]   = cfg.lock_count;
+        data[9:8]   = cfg.lock_average;
+        data[13:12] = cfg.cn0_average;
+      end
       5'd16: data[23:0] = {cfg.bit_sync_threshold, cfg.bit_sync_min_count};
       5'd17: data[0] = cfg.weak_enable;
       5'd18: data = {cfg.weak_exit_cn0, cfg.weak_enter_cn0};
@@ -136,7 +140,11 @@ module bul_host_banks
       5'd9: result.pll_k3 = data[15:0];
       5'd10: {result.dll_k2, result.dll_k1} = data;
       5'd11: {result.fll_lock_threshold, result.pll_lock_threshold} = data;
-      5'd12: result.lock_count = data[7:0];
+      5'd12: begin
+        result.lock_count   = data[7:0];
+        result.lock_average = data[9:8];
+        result.cn0_average  = data[13:12];
+      end
       5'd16: {result.bit_sync_threshold, result.bit_sync_min_count} = data[23:0];
       5'd17: result.weak_enable = data[0];
       5'd18: {result.weak_exit_cn0, result.weak_enter_cn0} = data;

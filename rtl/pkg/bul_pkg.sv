@@ -338,6 +338,8 @@ package bul_pkg;
     logic [CoefW-1:0] pll_lock_threshold;
     logic [CoefW-1:0] fll_lock_threshold;
     logic [7:0] lock_count;
+    logic [1:0] lock_average;  // lock metric filter of 2^(3 + n) dumps
+    logic [1:0] cn0_average;  // C/N0 average of 2^(7 - n) dumps
     // bit sync
     logic [15:0] bit_sync_min_count;  // prompt sign changes before a decision
     logic [7:0] bit_sync_threshold;  // share of the changes in the winning bin, Q0.8

@@ -3,53 +3,61 @@
 module bul_loop_cn0
   import bul_pkg::*;
 #(
-    parameter int unsigned PowerW = 54
+    parameter int unsigned PowerW = 56
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               start_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     start_i,
     // Dump and its mode
-    input  logic               locked_i,
-    input  logic               partial_i,
-    input  logic  [       4:0] length_i,
-    input  corr_t              prompt_i,
+    input  logic                     locked_i,
+    input  logic                     partial_i,
+    input  logic                     inside_i,
+    input  logic        [       1:0] average_i,
+    input  logic        [       4:0] length_i,
+    input  corr_t                    prompt_i,
     // Estimator state of the channel
-    input  logic  [PowerW-1:0] power_i_i,
-    input  logic  [PowerW-1:0] power_q_i,
-    input  logic  [       6:0] count_i,
-    input  logic  [       4:0] count_length_i,
-    input  logic  [      15:0] cn0_i,
-    output logic               done_o,
-    output logic  [PowerW-1:0] power_i_o,
-    output logic  [PowerW-1:0] power_q_o,
-    output logic  [       6:0] count_o,
-    output logic  [       4:0] count_length_o,
-    output logic  [      15:0] cn0_o,
-    output logic               published_o
+    input  logic signed [PowerW-1:0] signal_i,
+    input  logic        [PowerW-1:0] power_i,
+    input  corr_t                    previous_i,
+    input  logic                     pair_i,
+    input  logic        [       6:0] count_i,
+    input  logic        [       4:0] count_length_i,
+    input  logic        [      15:0] cn0_i,
+    output logic                     done_o,
+    output logic signed [PowerW-1:0] signal_o,
+    output logic        [PowerW-1:0] power_o,
+    output corr_t                    previous_o,
+    output logic                     pair_o,
+    output logic        [       6:0] count_o,
+    output logic        [       4:0] count_length_o,
+    output logic        [      15:0] cn0_o,
+    output logic                     published_o
 );
 
   `include "bul_assert.svh"
 
   localparam int unsigned HalfW = 12;
+  localparam int unsigned ProductW = 2 * CorrW;
+  localparam int unsigned SquareW = ProductW + 2;
+  localparam int unsigned CrossW = ProductW + 2;
   localparam int unsigned MantW = 16;
   localparam int unsigned LogW = 14;
   localparam int unsigned LeadW = 6;
   localparam int unsigned FracBits = 8;
-  localparam int unsigned ForgetShift = 7;
+  localparam int unsigned StepW = 5;
   localparam int unsigned PowerLowW = PowerW / 2;
   localparam int unsigned PowerHighW = PowerW - PowerLowW;
-  localparam logic [6:0] PublishCount = 7'd64;
+  localparam logic [6:0] CountMax = 7'd64;
+  localparam logic [2:0] ForgetBase = 3'd7;
+  localparam logic [StepW-1:0] LastStep = StepW'(23);
   localparam logic signed [17:0] LogScale = 18'sd19266;
   localparam logic signed [31:0] ScaleRound = 32'sd8192;
-  localparam logic signed [31:0] Cn0Offset = 32'sd2699;
+  localparam logic signed [31:0] Cn0Offset = 32'sd3000;
   localparam logic [15:0] Cn0Max = 16'hffff;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     StIdle,
-    StSquareHigh,
-    StSquareCross,
-    StSquareLow,
-    StSquareLast,
+    StProduct,
     StForget,
     StAccumulate,
     StDifference,
@@ -66,14 +74,18 @@ module bul_loop_cn0
   logic component_q;
   logic [1:0] log_index_q;
   logic [3:0] log_step_q;
-  logic [PowerW-1:0] power_i_q;
-  logic [PowerW-1:0] power_q_q;
-  logic [PowerW-1:0] square_q;
+  logic signed [PowerW-1:0] signal_q;
+  logic [PowerW-1:0] power_q;
+  corr_t previous_q;
+  logic pair_q;
   logic [6:0] count_q;
   logic [4:0] count_length_q;
   logic [15:0] cn0_q;
   logic published_q;
-  logic [PowerW-1:0] difference_q;
+  logic [2:0] forget_q;
+  logic [6:0] publish_q;
+  logic inside_q;
+  logic signed [PowerW-1:0] difference_q;
   logic [MantW-1:0] mantissa_q;
   logic [LeadW-1:0] lead_q;
   logic [FracBits-1:0] fraction_q;
@@ -85,15 +97,35 @@ module bul_loop_cn0
   logic settle_q;
   logic carry_q;
 
+  // Partial products in flight
+  logic [StepW-1:0] issue_q;
+  logic issuing_q;
+  logic [StepW-1:0] step1_q;
+  logic step1_valid_q;
+  logic [StepW-1:0] step2_q;
+  logic step2_valid_q;
+  logic [SquareW-1:0] square_sum_q;
+  logic signed [CrossW-1:0] cross_sum_q;
+
   // Half-word adds of the forget and accumulate steps
-  logic [PowerW-1:0] power_sel;
+  logic [PowerW-1:0] sum_sel;
+  logic [PowerW-1:0] forget_term;
   logic [PowerW-1:0] addend;
   logic carry_in;
   logic [PowerLowW:0] low_sum;
   logic [PowerHighW-1:0] high_sum;
 
-  // Magnitudes of the prompt
-  logic [CorrW-1:0] magnitude;
+  // Operands of the products
+  logic [CorrW-1:0] left;
+  logic [CorrW-1:0] right;
+  logic [HalfW-1:0] left_half;
+  logic [HalfW-1:0] right_half;
+  logic [ProductW-1:0] shifted_product;
+  logic [2:0] term;
+  logic negate;
+  logic signed [CrossW-1:0] cross_term;
+
+  // Logarithm
   logic [PowerW-1:0] log_operand;
   logic [LeadW-1:0] lead;
   // The bits above the leading one are zero after the shift
@@ -108,26 +140,68 @@ module bul_loop_cn0
     return value[CorrW-1] ? $unsigned(-value) : $unsigned(value);
   endfunction
 
-  assign magnitude = component_q ? abs_value(prompt_i.q) : abs_value(prompt_i.i);
-
   // Share one 17 x 18 signed multiplier. Its product is registered, so a
-  // state that uses it waits one clock after the operands were loaded.
+  // product issued in one clock is summed two clocks later.
   assign product = 32'(mul_a_q * mul_b_q);
 
-  // Subtract the forget term or add the square, low half first
-  assign power_sel = component_q ? power_q_q : power_i_q;
-  assign addend = (state_q == StForget) ? ~(power_sel >> ForgetShift) : square_q;
+  // Pick the factors of a product: I I, Q Q, I' I', Q' Q', I I' and Q Q'
+  always_comb begin
+    term = issue_q[4:2];
+    unique case (term)
+      3'd0: left = abs_value(prompt_i.i);
+      3'd1: left = abs_value(prompt_i.q);
+      3'd2: left = abs_value(previous_q.i);
+      3'd3: left = abs_value(previous_q.q);
+      3'd4: left = abs_value(prompt_i.i);
+      default: left = abs_value(prompt_i.q);
+    endcase
+    unique case (term)
+      3'd0: right = abs_value(prompt_i.i);
+      3'd1: right = abs_value(prompt_i.q);
+      3'd2, 3'd4: right = abs_value(previous_q.i);
+      default: right = abs_value(previous_q.q);
+    endcase
+    left_half  = issue_q[1] ? left[HalfW-1:0] : left[CorrW-1:HalfW];
+    right_half = issue_q[0] ? right[HalfW-1:0] : right[CorrW-1:HalfW];
+  end
+
+  // Place a partial product by its halves, and sign a cross term by the data
+  always_comb begin
+    unique case (step2_q[1:0])
+      2'b00: shifted_product = ProductW'(product_q[2*HalfW-1:0]) << (2 * HalfW);
+      2'b11: shifted_product = ProductW'(product_q[2*HalfW-1:0]);
+      default: shifted_product = ProductW'(product_q[2*HalfW-1:0]) << HalfW;
+    endcase
+    negate = step2_q[2] ? (prompt_i.q[CorrW-1] ^ previous_q.q[CorrW-1]) :
+        (prompt_i.i[CorrW-1] ^ previous_q.i[CorrW-1]);
+    cross_term = negate ? -$signed({2'b0, shifted_product}) : $signed({2'b0, shifted_product});
+  end
+
+  // Forget a share of the sum and add the new term, low half first
+  assign sum_sel = component_q ? power_q : $unsigned(signal_q);
+  assign forget_term = $unsigned($signed(sum_sel) >>> forget_q);
+  always_comb begin
+    if (state_q == StForget) begin
+      addend = ~forget_term;
+    end else if (component_q) begin
+      addend = PowerW'(square_sum_q);
+    end else if (inside_q || !cross_sum_q[CrossW-1]) begin
+      addend = $unsigned(PowerW'(cross_sum_q)) << 1;
+    end else begin
+      addend = $unsigned(PowerW'(-cross_sum_q)) << 1;
+    end
+  end
   assign carry_in = settle_q ? carry_q : (state_q == StForget);
-  assign low_sum = {1'b0, power_sel[PowerLowW-1:0]} + {1'b0, addend[PowerLowW-1:0]} +
+  assign low_sum = {1'b0, sum_sel[PowerLowW-1:0]} + {1'b0, addend[PowerLowW-1:0]} +
       (PowerLowW + 1)'(carry_in);
-  assign high_sum = power_sel[PowerW-1:PowerLowW] + addend[PowerW-1:PowerLowW] +
+  assign high_sum = sum_sel[PowerW-1:PowerLowW] + addend[PowerW-1:PowerLowW] +
       PowerHighW'(carry_in);
 
   // Pick the operand of the next logarithm
   always_comb begin
     case (log_index_q)
-      2'd0: log_operand = difference_q;
-      2'd1: log_operand = power_q_q;
+      2'd0: log_operand = $unsigned(signal_q);
+      2'd1: log_operand = $unsigned(difference_q);
       default: log_operand = PowerW'(count_length_q);
     endcase
   end
@@ -159,13 +233,17 @@ module bul_loop_cn0
       component_q <= 1'b0;
       log_index_q <= '0;
       log_step_q <= '0;
-      power_i_q <= '0;
-      power_q_q <= '0;
-      square_q <= '0;
+      signal_q <= '0;
+      power_q <= '0;
+      previous_q <= '0;
+      pair_q <= 1'b0;
       count_q <= '0;
       count_length_q <= '0;
       cn0_q <= '0;
       published_q <= 1'b0;
+      forget_q <= ForgetBase;
+      publish_q <= CountMax;
+      inside_q <= 1'b0;
       difference_q <= '0;
       mantissa_q <= '0;
       lead_q <= '0;
@@ -176,120 +254,137 @@ module bul_loop_cn0
       product_q <= '0;
       settle_q <= 1'b0;
       carry_q <= 1'b0;
+      issue_q <= '0;
+      issuing_q <= 1'b0;
+      step1_q <= '0;
+      step1_valid_q <= 1'b0;
+      step2_q <= '0;
+      step2_valid_q <= 1'b0;
+      square_sum_q <= '0;
+      cross_sum_q <= '0;
     end else begin
       done_q <= 1'b0;
       product_q <= product;
+      step1_q <= issue_q;
+      step1_valid_q <= issuing_q;
+      step2_q <= step1_q;
+      step2_valid_q <= step1_valid_q;
       unique case (state_q)
         // Sort the dump, restart the average on a new length
         StIdle: begin
           if (start_i) begin
-            power_i_q <= power_i_i;
-            power_q_q <= power_q_i;
+            signal_q <= signal_i;
+            power_q <= power_i;
+            previous_q <= previous_i;
+            pair_q <= pair_i;
             count_q <= count_i;
             count_length_q <= count_length_i;
             cn0_q <= cn0_i;
             published_q <= 1'b0;
             component_q <= 1'b0;
+            forget_q <= ForgetBase - 3'(average_i);
+            publish_q <= CountMax >> average_i;
+            inside_q <= inside_i;
+            square_sum_q <= '0;
+            cross_sum_q <= '0;
+            issue_q <= '0;
             if (!locked_i) begin
-              power_i_q <= '0;
-              power_q_q <= '0;
+              signal_q <= '0;
+              power_q <= '0;
+              previous_q <= '0;
+              pair_q <= 1'b0;
               count_q <= '0;
               count_length_q <= '0;
               cn0_q <= '0;
               state_q <= StFinish;
             end else if (partial_i) begin
+              pair_q  <= 1'b0;
+              state_q <= StFinish;
+            end else if (length_i != count_length_i) begin
+              signal_q <= '0;
+              power_q <= '0;
+              count_q <= '0;
+              count_length_q <= length_i;
+              previous_q <= prompt_i;
+              pair_q <= 1'b1;
+              state_q <= StFinish;
+            end else if (!pair_i) begin
+              previous_q <= prompt_i;
+              pair_q <= 1'b1;
               state_q <= StFinish;
             end else begin
-              if (length_i != count_length_i) begin
-                power_i_q <= '0;
-                power_q_q <= '0;
-                count_q <= '0;
-                count_length_q <= length_i;
-              end
-              state_q <= StSquareHigh;
+              issuing_q <= 1'b1;
+              state_q   <= StProduct;
             end
           end
         end
 
-        // Square a 24-bit magnitude from its two 12-bit halves
-        StSquareHigh: begin
-          mul_a_q <= $signed({5'b0, magnitude[CorrW-1:HalfW]});
-          mul_b_q <= $signed({6'b0, magnitude[CorrW-1:HalfW]});
-          state_q <= StSquareCross;
-        end
-        StSquareCross: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else begin
-            settle_q <= 1'b0;
-            square_q <= PowerW'(product_q[31:0]) << (2 * HalfW);
-            mul_b_q  <= $signed({6'b0, magnitude[HalfW-1:0]});
-            state_q  <= StSquareLow;
+        // Issue the 24 partial products and sum them as they return
+        StProduct: begin
+          if (issuing_q) begin
+            mul_a_q <= $signed({5'b0, left_half});
+            mul_b_q <= $signed({6'b0, right_half});
+            issue_q <= issue_q + 1'b1;
+            if (issue_q == LastStep) begin
+              issuing_q <= 1'b0;
+            end
           end
-        end
-        StSquareLow: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else begin
-            settle_q <= 1'b0;
-            square_q <= square_q + (PowerW'(product_q[31:0]) << (HalfW + 1));
-            mul_a_q  <= $signed({5'b0, magnitude[HalfW-1:0]});
-            state_q  <= StSquareLast;
-          end
-        end
-        StSquareLast: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
-          end else begin
-            settle_q <= 1'b0;
-            square_q <= square_q + PowerW'(product_q[31:0]);
-            state_q  <= StForget;
+          if (step2_valid_q) begin
+            if (step2_q[4]) begin
+              cross_sum_q <= cross_sum_q + cross_term;
+            end else begin
+              square_sum_q <= square_sum_q + SquareW'(shifted_product);
+            end
+            if (step2_q == LastStep) begin
+              previous_q <= prompt_i;
+              state_q <= StForget;
+            end
           end
         end
 
-        // Forget one part in 128 and add the square, one half-word add per
-        // clock. The high half of the forget term reads only bits above the
-        // low half, so writing the low half first does not change it.
+        // Forget a share of each sum and add the new term, one half-word add
+        // per clock. The high half of the forget term reads only bits above
+        // the low half, so writing the low half first does not change it.
         StForget, StAccumulate: begin
           settle_q <= !settle_q;
           if (!settle_q) begin
             carry_q <= low_sum[PowerLowW];
             if (component_q) begin
-              power_q_q[PowerLowW-1:0] <= low_sum[PowerLowW-1:0];
+              power_q[PowerLowW-1:0] <= low_sum[PowerLowW-1:0];
             end else begin
-              power_i_q[PowerLowW-1:0] <= low_sum[PowerLowW-1:0];
+              signal_q[PowerLowW-1:0] <= low_sum[PowerLowW-1:0];
             end
           end else begin
             if (component_q) begin
-              power_q_q[PowerW-1:PowerLowW] <= high_sum;
+              power_q[PowerW-1:PowerLowW] <= high_sum;
             end else begin
-              power_i_q[PowerW-1:PowerLowW] <= high_sum;
+              signal_q[PowerW-1:PowerLowW] <= high_sum;
             end
             if (state_q == StForget) begin
               state_q <= StAccumulate;
             end else if (component_q) begin
-              count_q <= (count_q >= PublishCount) ? PublishCount : count_q + 7'd1;
+              count_q <= (count_q >= CountMax) ? CountMax : count_q + 7'd1;
               state_q <= StDifference;
             end else begin
               component_q <= 1'b1;
-              state_q <= StSquareHigh;
+              state_q <= StForget;
             end
           end
         end
 
-        // Publish once 64 dumps of this length are counted
+        // Publish once enough pairs of this length are counted
         StDifference: begin
-          difference_q <= power_i_q - power_q_q;
+          difference_q <= $signed(power_q) - signal_q;
           log_index_q <= '0;
           log_sum_q <= '0;
-          if (count_q < PublishCount) begin
+          if (count_q < publish_q) begin
             state_q <= StFinish;
           end else begin
             published_q <= 1'b1;
-            if (power_i_q <= power_q_q) begin
+            if (signal_q <= 0) begin
               cn0_q   <= '0;
               state_q <= StFinish;
-            end else if (power_q_q == '0) begin
+            end else if ($signed(power_q) <= signal_q) begin
               cn0_q   <= Cn0Max;
               state_q <= StFinish;
             end else begin
@@ -373,8 +468,10 @@ module bul_loop_cn0
   end
 
   assign done_o = done_q;
-  assign power_i_o = power_i_q;
-  assign power_q_o = power_q_q;
+  assign signal_o = signal_q;
+  assign power_o = power_q;
+  assign previous_o = previous_q;
+  assign pair_o = pair_q;
   assign count_o = count_q;
   assign count_length_o = count_length_q;
   assign cn0_o = cn0_q;
@@ -383,5 +480,6 @@ module bul_loop_cn0
   `BUL_ASSERT(Cn0StartIdle, start_i |-> state_q == StIdle, clk_i, rst_ni)
   `BUL_ASSERT(Cn0LogOperandNonZero, state_q == StLogStart |-> log_operand != '0, clk_i, rst_ni)
   `BUL_ASSERT(Cn0MantissaRange, state_q == StLogSquare |-> mantissa_q[MantW-1], clk_i, rst_ni)
+  `BUL_ASSERT(Cn0PowerNonNegative, state_q == StDifference |-> !power_q[PowerW-1], clk_i, rst_ni)
 
 endmodule

@@ -35,9 +35,9 @@ module bul_loop_processor
   localparam int unsigned WordSelW = 5;
   localparam int unsigned RamAddrW = ChanW + WordSelW;
   localparam int unsigned RamDepth = 1024;
-  localparam int unsigned StateWords = 26;
-  localparam int unsigned ReadWords = 26;
-  localparam int unsigned PowerW = 54;
+  localparam int unsigned StateWords = 28;
+  localparam int unsigned ReadWords = 28;
+  localparam int unsigned PowerW = 56;
   localparam int unsigned HistBins = 20;
   localparam int unsigned HistW = 16;
   localparam int unsigned PhaseW = 5;
@@ -50,6 +50,7 @@ module bul_loop_processor
 
   localparam logic [ChanW-1:0] LaneChannels = ChanW'(SlotsPerLane);
   localparam logic [15:0] MetricInit = 16'd16384;
+  localparam logic [2:0] MetricShiftBase = 3'd3;
   localparam logic [StartSampleW-1:0] ApplyDelay = 2 * NcoUpdateDelay;
   localparam logic [WordSelW-1:0] WordStep = 1;
   localparam logic [WordSelW-1:0] IntegratorWords = 3;
@@ -97,7 +98,7 @@ module bul_loop_processor
   logic [NumChannels-1:0][PhaseW-1:0] chan_bit_edge_q;
   logic [NumChannels-1:0][PhaseW-1:0] chan_hist_bin_q;
   logic [NumChannels-1:0] chan_prev_one_q;
-  logic [NumChannels-1:0] chan_prev_partial_q;
+  logic [NumChannels-1:0] chan_cn0_pair_q;
   logic [NumChannels-1:0] chan_soft_armed_q;
   logic [NumChannels-1:0] chan_soft_split_q;
   logic [NumChannels-1:0][4:0] chan_soft_length_q;
@@ -138,6 +139,8 @@ module bul_loop_processor
   logic [CoefW-1:0] pll_threshold_q;
   logic [CoefW-1:0] fll_threshold_q;
   logic [7:0] lock_count_q;
+  logic [1:0] lock_average_q;
+  logic [1:0] cn0_average_q;
   logic third_order_q;
   logic fallback_stop_q;
   spacing_e spacing_q;
@@ -163,8 +166,10 @@ module bul_loop_processor
   logic [15:0] cn0_q;
   logic [6:0] cn0_count_q;
   logic [4:0] cn0_length_q;
-  logic [PowerW-1:0] power_i_q;
-  logic [PowerW-1:0] power_q_q;
+  logic signed [PowerW-1:0] signal_sum_q;
+  logic [PowerW-1:0] power_sum_q;
+  corr_t previous_prompt_q;
+  logic cn0_pair_q;
   logic published_q;
   logic bit_sync_q;
   logic [PhaseW-1:0] bit_edge_q;
@@ -174,7 +179,6 @@ module bul_loop_processor
   logic [HistW-1:0] hist_max_q;
   logic [PhaseW-1:0] hist_bin_q;
   logic prev_one_q;
-  logic prev_partial_q;
   logic sign_change_q;
   logic decide_q;
   logic soft_armed_q;
@@ -235,8 +239,12 @@ module bul_loop_processor
   dump_record_t record_in;
   logic cn0_start;
   logic cn0_done;
-  logic [PowerW-1:0] cn0_power_i;
-  logic [PowerW-1:0] cn0_power_q;
+  logic signed [PowerW-1:0] cn0_signal;
+  logic [PowerW-1:0] cn0_power;
+  corr_t cn0_previous;
+  logic cn0_pair;
+  logic cn0_inside;
+  logic signed [7:0] pair_edge_distance;
   logic [6:0] cn0_count;
   logic [4:0] cn0_length;
   logic [15:0] cn0_value;
@@ -274,12 +282,13 @@ module bul_loop_processor
     return $signed({angle[AngleW-2], angle[AngleW-2:0]});
   endfunction
 
-  function automatic logic [15:0] metric_step(logic [15:0] metric, logic signed [ErrorW-1:0] error);
+  function automatic logic [15:0] metric_step(logic [15:0] metric, logic signed [ErrorW-1:0] error,
+                                             logic [1:0] average);
     logic [15:0] magnitude;
     logic signed [16:0] delta;
     magnitude = error[ErrorW-1] ? $unsigned(-error) : $unsigned(error);
     delta = $signed({1'b0, magnitude}) - $signed({1'b0, metric});
-    return $unsigned(16'($signed({1'b0, metric}) + (delta >>> 3)));
+    return $unsigned(16'($signed({1'b0, metric}) + (delta >>> (MetricShiftBase + 3'(average)))));
   endfunction
 
   function automatic logic signed [CorrW+7:0] sign_extend_sum(logic signed [CorrW-1:0] value);
@@ -417,6 +426,13 @@ module bul_loop_processor
   // C/N0 from the prompt power of phase-locked dumps
   assign cn0_start = (state_q == StEstimate) && !launched_q;
 
+  // A pair lies inside one data bit when bit sync places no bit edge on the
+  // epoch that closed the previous dump
+  assign pair_edge_distance = $signed({3'b0, dump_q.epoch_phase}) -
+      $signed({3'b0, dump_q.length_ms}) - $signed({3'b0, bit_edge_q});
+  assign cn0_inside = bit_sync_q && pair_edge_distance != 8'sd0 &&
+      pair_edge_distance != -8'sd20 && pair_edge_distance != -8'sd40;
+
   bul_loop_cn0 #(
       .PowerW(PowerW)
   ) u_cn0 (
@@ -424,17 +440,23 @@ module bul_loop_processor
       .rst_ni        (rst_ni),
       .start_i       (cn0_start),
       .locked_i      (locked_mode),
-      .partial_i     (dump_q.partial || prev_partial_q),
+      .partial_i     (dump_q.partial),
+      .inside_i      (cn0_inside),
+      .average_i     (cn0_average_q),
       .length_i      (dump_q.length_ms),
       .prompt_i      (dump_q.prompt),
-      .power_i_i     (power_i_q),
-      .power_q_i     (power_q_q),
+      .signal_i      (signal_sum_q),
+      .power_i       (power_sum_q),
+      .previous_i    (previous_prompt_q),
+      .pair_i        (cn0_pair_q),
       .count_i       (cn0_count_q),
       .count_length_i(cn0_length_q),
       .cn0_i         (cn0_q),
       .done_o        (cn0_done),
-      .power_i_o     (cn0_power_i),
-      .power_q_o     (cn0_power_q),
+      .signal_o      (cn0_signal),
+      .power_o       (cn0_power),
+      .previous_o    (cn0_previous),
+      .pair_o        (cn0_pair),
       .count_o       (cn0_count),
       .count_length_o(cn0_length),
       .cn0_o         (cn0_value),
@@ -494,15 +516,17 @@ module bul_loop_processor
       5'd5:  ram_write_data = $unsigned(carrier_word);
       5'd6:  ram_write_data = code_word;
       5'd7:  ram_write_data = bit_number_q;
-      5'd8:  ram_write_data = power_i_q[WordW-1:0];
-      5'd9:  ram_write_data = WordW'(power_i_q[PowerW-1:WordW]);
-      5'd10: ram_write_data = power_q_q[WordW-1:0];
-      5'd11: ram_write_data = WordW'(power_q_q[PowerW-1:WordW]);
+      5'd8:  ram_write_data = $unsigned(signal_sum_q[WordW-1:0]);
+      5'd9:  ram_write_data = WordW'($unsigned(signal_sum_q[PowerW-1:WordW]));
+      5'd10: ram_write_data = power_sum_q[WordW-1:0];
+      5'd11: ram_write_data = WordW'(power_sum_q[PowerW-1:WordW]);
       5'd12: ram_write_data = $unsigned(soft_i_q);
       5'd13: ram_write_data = $unsigned(soft_q_q);
       5'd14: ram_write_data = {hist_max_q, hist_total_q};
+      5'd26: ram_write_data = WordW'($unsigned(previous_prompt_q.i));
+      5'd27: ram_write_data = WordW'($unsigned(previous_prompt_q.q));
       default: begin
-        if (word_q >= WordSelW'(HistFirstWord)) begin
+        if (word_q >= WordSelW'(HistFirstWord) && word_q < WordSelW'(HistFirstWord + HistBins / 2)) begin
           ram_write_data = hist_words[HistPairW'(word_q-WordSelW'(HistFirstWord))];
         end
       end
@@ -561,6 +585,8 @@ module bul_loop_processor
       pll_threshold_q <= '0;
       fll_threshold_q <= '0;
       lock_count_q <= '0;
+      lock_average_q <= '0;
+      cn0_average_q <= '0;
       third_order_q <= 1'b0;
       fallback_stop_q <= 1'b0;
       spacing_q <= Spacing1;
@@ -592,8 +618,10 @@ module bul_loop_processor
       cn0_q <= '0;
       cn0_count_q <= '0;
       cn0_length_q <= '0;
-      power_i_q <= '0;
-      power_q_q <= '0;
+      signal_sum_q <= '0;
+      power_sum_q <= '0;
+      previous_prompt_q <= '0;
+      cn0_pair_q <= 1'b0;
       published_q <= 1'b0;
       bit_sync_q <= 1'b0;
       bit_edge_q <= '0;
@@ -603,7 +631,6 @@ module bul_loop_processor
       hist_max_q <= '0;
       hist_bin_q <= '0;
       prev_one_q <= 1'b0;
-      prev_partial_q <= 1'b0;
       sign_change_q <= 1'b0;
       decide_q <= 1'b0;
       share_q <= '0;
@@ -629,7 +656,7 @@ module bul_loop_processor
       chan_bit_edge_q <= '0;
       chan_hist_bin_q <= '0;
       chan_prev_one_q <= '0;
-      chan_prev_partial_q <= '0;
+      chan_cn0_pair_q <= '0;
       chan_soft_armed_q <= '0;
       chan_soft_split_q <= '0;
       chan_soft_length_q <= '0;
@@ -693,6 +720,8 @@ module bul_loop_processor
           pll_threshold_q <= active_cfg_i[channel_q].pll_lock_threshold;
           fll_threshold_q <= active_cfg_i[channel_q].fll_lock_threshold;
           lock_count_q <= active_cfg_i[channel_q].lock_count;
+          lock_average_q <= active_cfg_i[channel_q].lock_average;
+          cn0_average_q <= active_cfg_i[channel_q].cn0_average;
           third_order_q <= active_cfg_i[channel_q].pll_third_order;
           fallback_stop_q <= active_cfg_i[channel_q].fallback_stop;
           spacing_q <= active_cfg_i[channel_q].spacing;
@@ -728,8 +757,10 @@ module bul_loop_processor
             cn0_q <= '0;
             cn0_count_q <= '0;
             cn0_length_q <= '0;
-            power_i_q <= '0;
-            power_q_q <= '0;
+            signal_sum_q <= '0;
+            power_sum_q <= '0;
+            previous_prompt_q <= '0;
+            cn0_pair_q <= 1'b0;
             bit_sync_q <= 1'b0;
             bit_edge_q <= '0;
             bit_number_q <= '0;
@@ -738,7 +769,6 @@ module bul_loop_processor
             hist_max_q <= '0;
             hist_bin_q <= '0;
             prev_one_q <= 1'b0;
-            prev_partial_q <= 1'b0;
             soft_armed_q <= 1'b0;
             soft_split_q <= 1'b0;
             soft_length_q <= '0;
@@ -764,7 +794,7 @@ module bul_loop_processor
             bit_edge_q <= chan_bit_edge_q[channel_q];
             hist_bin_q <= chan_hist_bin_q[channel_q];
             prev_one_q <= chan_prev_one_q[channel_q];
-            prev_partial_q <= chan_prev_partial_q[channel_q];
+            cn0_pair_q <= chan_cn0_pair_q[channel_q];
             soft_armed_q <= chan_soft_armed_q[channel_q];
             soft_split_q <= chan_soft_split_q[channel_q];
             soft_length_q <= chan_soft_length_q[channel_q];
@@ -787,10 +817,12 @@ module bul_loop_processor
               5'd3: {prev_angle_q, pll_metric_q} <= read_data_q;
               5'd4: {fll_metric_q, pll_count_q, fll_count_q} <= read_data_q;
               5'd7: bit_number_q <= read_data_q;
-              5'd8: power_i_q[WordW-1:0] <= read_data_q;
-              5'd9: power_i_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
-              5'd10: power_q_q[WordW-1:0] <= read_data_q;
-              5'd11: power_q_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd8: signal_sum_q[WordW-1:0] <= read_data_q;
+              5'd9: signal_sum_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd10: power_sum_q[WordW-1:0] <= read_data_q;
+              5'd11: power_sum_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd26: previous_prompt_q.i <= read_data_q[CorrW-1:0];
+              5'd27: previous_prompt_q.q <= read_data_q[CorrW-1:0];
               5'd12: soft_i_q <= $signed(read_data_q);
               5'd13: soft_q_q <= $signed(read_data_q);
               5'd14: {hist_max_q, hist_total_q} <= read_data_q;
@@ -854,9 +886,9 @@ module bul_loop_processor
 
         // Filter the error magnitudes
         StMetric: begin
-          pll_metric_q <= metric_step(pll_metric_q, phase_error_q);
+          pll_metric_q <= metric_step(pll_metric_q, phase_error_q, lock_average_q);
           if (had_prev_q) begin
-            fll_metric_q <= metric_step(fll_metric_q, freq_error_q);
+            fll_metric_q <= metric_step(fll_metric_q, freq_error_q, lock_average_q);
           end
           prev_angle_q <= theta_q;
           state_q <= StLock;
@@ -880,8 +912,10 @@ module bul_loop_processor
             cn0_q <= cn0_value;
             cn0_count_q <= cn0_count;
             cn0_length_q <= cn0_length;
-            power_i_q <= cn0_power_i;
-            power_q_q <= cn0_power_q;
+            signal_sum_q <= cn0_signal;
+            power_sum_q <= cn0_power;
+            previous_prompt_q <= cn0_previous;
+            cn0_pair_q <= cn0_pair;
             published_q <= cn0_published;
             state_q <= StHistogram;
           end
@@ -1026,7 +1060,7 @@ module bul_loop_processor
             chan_bit_edge_q[channel_q] <= bit_edge_q;
             chan_hist_bin_q[channel_q] <= hist_bin_q;
             chan_prev_one_q[channel_q] <= prev_one_q;
-            chan_prev_partial_q[channel_q] <= dump_q.partial;
+            chan_cn0_pair_q[channel_q] <= cn0_pair_q;
             chan_soft_armed_q[channel_q] <= soft_armed_q;
             chan_soft_split_q[channel_q] <= soft_split_q;
             chan_soft_length_q[channel_q] <= soft_length_q;

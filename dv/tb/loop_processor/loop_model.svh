@@ -20,8 +20,11 @@ typedef struct {
   int unsigned cn0;
   int unsigned cn0_count;
   int unsigned cn0_length;
-  longint unsigned power_i;
-  longint unsigned power_q;
+  longint signal_sum;
+  longint unsigned power_sum;
+  longint prev_prompt_i;
+  longint prev_prompt_q;
+  bit cn0_pair;
   bit bit_sync;
   int unsigned bit_edge;
   int unsigned bit_number;
@@ -30,7 +33,6 @@ typedef struct {
   int unsigned hist_max;
   int unsigned hist_bin;
   bit prev_one;
-  bit prev_partial;
   bit soft_armed;
   bit soft_split;
   int unsigned soft_length;
@@ -90,8 +92,11 @@ class loop_model;
     s.cn0 = 0;
     s.cn0_count = 0;
     s.cn0_length = 0;
-    s.power_i = 0;
-    s.power_q = 0;
+    s.signal_sum = 0;
+    s.power_sum = 0;
+    s.prev_prompt_i = 0;
+    s.prev_prompt_q = 0;
+    s.cn0_pair = 0;
     s.bit_sync = 0;
     s.bit_edge = 0;
     s.bit_number = 0;
@@ -100,7 +105,6 @@ class loop_model;
     s.hist_max = 0;
     s.hist_bin = 0;
     s.prev_one = 0;
-    s.prev_partial = 0;
     s.soft_armed = 0;
     s.soft_split = 0;
     s.soft_length = 0;
@@ -129,43 +133,71 @@ class loop_model;
     return 256 * e + f;
   endfunction
 
-  localparam longint unsigned PowerMask = (longint'(1) << 54) - 1;
-
-  // C/N0 step of one dump
+  // C/N0 step of one dump. The sums stay inside 56 bits, so a longint holds
+  // them exactly.
   static function void estimate(inout model_chan_t s, input dump_t d, input bit locked,
-                                output bit published);
-    longint unsigned a, b;
+                                input bit [1:0] average, output bit published);
+    longint i, q, z, term;
+    int forget, needed, distance;
+    bit in_bit;
     published = 0;
     if (!locked) begin
-      s.power_i = 0;
-      s.power_q = 0;
+      s.signal_sum = 0;
+      s.power_sum = 0;
+      s.prev_prompt_i = 0;
+      s.prev_prompt_q = 0;
+      s.cn0_pair = 0;
       s.cn0_count = 0;
       s.cn0_length = 0;
       s.cn0 = 0;
       return;
     end
-    if (d.partial || s.prev_partial) return;
+    if (d.partial) begin
+      s.cn0_pair = 0;
+      return;
+    end
+    i = sext24(d.prompt.i);
+    q = sext24(d.prompt.q);
     if (d.length_ms != s.cn0_length) begin
-      s.power_i = 0;
-      s.power_q = 0;
+      s.signal_sum = 0;
+      s.power_sum = 0;
       s.cn0_count = 0;
       s.cn0_length = d.length_ms;
+      s.prev_prompt_i = i;
+      s.prev_prompt_q = q;
+      s.cn0_pair = 1;
+      return;
     end
-    a = abs64(sext24(d.prompt.i));
-    b = abs64(sext24(d.prompt.q));
-    s.power_i = (s.power_i - (s.power_i >> 7) + a * a) & PowerMask;
-    s.power_q = (s.power_q - (s.power_q >> 7) + b * b) & PowerMask;
+    if (!s.cn0_pair) begin
+      s.prev_prompt_i = i;
+      s.prev_prompt_q = q;
+      s.cn0_pair = 1;
+      return;
+    end
+
+    // Pair product, signed inside one data bit and its magnitude otherwise
+    distance = int'(d.epoch_phase) - int'(d.length_ms) - int'(s.bit_edge);
+    in_bit = s.bit_sync && ((distance % 20) != 0);
+    z = i * s.prev_prompt_i + q * s.prev_prompt_q;
+    term = 2 * ((in_bit || z >= 0) ? z : -z);
+    forget = 7 - int'(average);
+    needed = 64 >> average;
+    s.signal_sum = s.signal_sum - (s.signal_sum >>> forget) + term;
+    s.power_sum = s.power_sum - (s.power_sum >> forget) +
+        longint'(i * i + q * q + s.prev_prompt_i * s.prev_prompt_i + s.prev_prompt_q * s.prev_prompt_q);
+    s.prev_prompt_i = i;
+    s.prev_prompt_q = q;
     s.cn0_count = (s.cn0_count >= 64) ? 64 : s.cn0_count + 1;
-    if (s.cn0_count < 64) return;
+    if (s.cn0_count < needed) return;
     published = 1;
-    if (s.power_i <= s.power_q) begin
+    if (s.signal_sum <= 0) begin
       s.cn0 = 0;
-    end else if (s.power_q == 0) begin
+    end else if (longint'(s.power_sum) <= s.signal_sum) begin
       s.cn0 = 65535;
     end else begin
       longint dl, v;
-      dl = lg(s.power_i - s.power_q) - lg(s.power_q) - lg(s.cn0_length);
-      v = ((dl * 19266 + 8192) >>> 14) + 2699;
+      dl = lg(s.signal_sum) - lg(longint'(s.power_sum) - s.signal_sum) - lg(s.cn0_length);
+      v = ((dl * 19266 + 8192) >>> 14) + 3000;
       s.cn0 = (v < 0) ? 0 : (v > 65535) ? 65535 : int'(v);
     end
   endfunction
@@ -362,9 +394,11 @@ class loop_model;
     s.code_word = ((longint'(1) << 29) + aid + (v >>> 16)) & 32'hffff_ffff;
 
     // Lock detectors
-    s.pll_metric = 16'(longint'(s.pll_metric) + ((abs64(e_p) - longint'(s.pll_metric)) >>> 3));
+    s.pll_metric = 16'(longint'(s.pll_metric) +
+                       ((abs64(e_p) - longint'(s.pll_metric)) >>> (3 + cfg.lock_average)));
     if (had_prev) begin
-      s.fll_metric = 16'(longint'(s.fll_metric) + ((abs64(d_f) - longint'(s.fll_metric)) >>> 3));
+      s.fll_metric = 16'(longint'(s.fll_metric) +
+                         ((abs64(d_f) - longint'(s.fll_metric)) >>> (3 + cfg.lock_average)));
     end
     sign_change = had_prev && (((theta - s.prev_angle) & 16'hc000) == 16'h4000 ||
                                ((theta - s.prev_angle) & 16'hc000) == 16'h8000);
@@ -381,7 +415,7 @@ class loop_model;
     res.lost = pll && ((old_pll_lock && !s.pll_lock) || (old_fll_lock && !s.fll_lock));
 
     // C/N0
-    estimate(s, d, pll, published);
+    estimate(s, d, pll, cfg.cn0_average, published);
     res.published = published;
 
     // Bit-edge histogram
@@ -409,7 +443,6 @@ class loop_model;
       end
     end
     s.prev_one = d.length_ms == 1;
-    s.prev_partial = d.partial;
 
     // Soft bit
     if (s.bit_sync) begin

@@ -196,6 +196,12 @@ module tb_loop_processor;
           16'(s.fll_metric), 8'(s.pll_count), 8'(s.fll_count)});
     check($sformatf("ch%0d carrier word", channel), ram_word(channel, 5), u32(s.carrier_word));
     check($sformatf("ch%0d code word", channel), ram_word(channel, 6), u32(s.code_word));
+    check($sformatf("ch%0d signal sum", channel), {ram_word(channel, 9)[23:0], ram_word(channel, 8)[31:0]},
+          64'(s.signal_sum) & 64'h00ff_ffff_ffff_ffff);
+    check($sformatf("ch%0d power sum", channel), {ram_word(channel, 11)[23:0], ram_word(channel, 10)[31:0]},
+          s.power_sum);
+    check($sformatf("ch%0d previous prompt", channel), {ram_word(channel, 27)[23:0], ram_word(channel, 26)[23:0]},
+          {24'(s.prev_prompt_q), 24'(s.prev_prompt_i)});
   endfunction
 
   // Match the outputs against the model, in dump order
@@ -322,6 +328,8 @@ module tb_loop_processor;
     c.pll_lock_threshold = 16'($urandom_range(1000, 12000));
     c.fll_lock_threshold = 16'($urandom_range(1000, 12000));
     c.lock_count = 8'($urandom_range(0, 3));
+    c.lock_average = 2'($urandom_range(0, 3));
+    c.cn0_average = 2'($urandom_range(0, 3));
     c.bit_sync_min_count = 16'($urandom_range(0, 3));
     c.bit_sync_threshold = 8'($urandom_range(0, 255));
     return c;
@@ -602,7 +610,7 @@ module tb_loop_processor;
   endfunction
 
   task automatic track_dump(int unsigned channel, int unsigned length, bit partial, real cn0_dbhz,
-                            real sigma_ms, int unsigned edge_phase);
+                            real sigma_ms, int unsigned edge_phase, real phase_rad = 0.0);
     dump_t d;
     dump_t dumps[NumChannels];
     bit present[NumChannels];
@@ -625,8 +633,8 @@ module tb_loop_processor;
     d.epoch_count = 32'(track_epoch[channel]);
     d.epoch_phase = 5'(track_epoch[channel] % 20);
     d.close_sample = 48'(next_close);
-    d.prompt.i = CorrW'(longint'(sum_i + sigma * gauss()));
-    d.prompt.q = CorrW'(longint'(sigma * gauss()));
+    d.prompt.i = CorrW'(longint'(sum_i * $cos(phase_rad) + sigma * gauss()));
+    d.prompt.q = CorrW'(longint'(sum_i * $sin(phase_rad) + sigma * gauss()));
     d.early.i = CorrW'(longint'(0.75 * sum_i + sigma * gauss()));
     d.early.q = CorrW'(longint'(sigma * gauss()));
     d.late.i = CorrW'(longint'(0.75 * sum_i + sigma * gauss()));
@@ -753,23 +761,26 @@ module tb_loop_processor;
   endtask
 
   // C/N0 estimate against the signal's C/N0, over 400 dumps after lock
-  task automatic cn0_point(int unsigned channel, real cn0_dbhz, int unsigned length,
-                           real tolerance_db);
+  task automatic cn0_point(int unsigned channel, real cn0_dbhz, int unsigned length, real bias_db,
+                           real tolerance_db, real phase_rad = 0.0, bit [1:0] average = 2'd0,
+                           int unsigned dumps = 400);
     int estimate;
     cfg[channel] = tracking_cfg();
+    cfg[channel].cn0_average = average;
     assignment[channel] = assignment[channel] + 1;
     track_epoch[channel] = 0;
     track_bits[channel].delete();
     track_bits[channel][99] = 1'b0;
-    for (int k = 0; k < 400; k++) begin
-      track_dump(channel, length, 1'b0, cn0_dbhz, 2000.0, 0);
+    for (int k = 0; k < int'(dumps); k++) begin
+      track_dump(channel, length, 1'b0, cn0_dbhz, 2000.0, 0, phase_rad);
     end
     estimate = int'(model.chan[channel].cn0);
-    $display("loop_processor:   %0.0f dB-Hz, %0d ms dumps: C/N0 %0.2f dB-Hz (tolerance %0.2f dB)",
-             cn0_dbhz, length, real'(estimate) / 100.0, tolerance_db);
+    $display(
+        "loop_processor:   %0.0f dB-Hz, %0d ms dumps, phase %0.2f rad, average %0d, %0d dumps: C/N0 %0.2f dB-Hz (tolerance %0.2f dB)",
+        cn0_dbhz, length, phase_rad, average, dumps, real'(estimate) / 100.0, tolerance_db);
     if (model.chan[channel].mode != TrackPll) fail("C/N0 channel not in PLL");
-    if (real'(estimate) / 100.0 - cn0_dbhz > tolerance_db ||
-        cn0_dbhz - real'(estimate) / 100.0 > tolerance_db) begin
+    if (real'(estimate) / 100.0 - cn0_dbhz - bias_db > tolerance_db ||
+        cn0_dbhz + bias_db - real'(estimate) / 100.0 > tolerance_db) begin
       fail("C/N0 estimate off");
     end
   endtask
@@ -994,13 +1005,21 @@ module tb_loop_processor;
     $display("loop_processor: bit sync, soft bits and weak-signal mode");
     weak_signal_test();
 
-    // C/N0 accuracy, tolerance three standard deviations of the estimator
+    // C/N0 accuracy without bit sync, against the estimator's stated mean error and three of
+    // its standard deviations
     $display("loop_processor: C/N0 estimate against the signal");
-    cn0_point(4, 30.0, 1, 2.2);
-    cn0_point(4, 45.0, 1, 1.3);
-    cn0_point(4, 55.0, 1, 1.2);
-    cn0_point(4, 20.0, 20, 1.7);
-    cn0_point(4, 30.0, 20, 1.2);
+    cn0_point(4, 30.0, 1, 1.62, 1.3);
+    cn0_point(4, 45.0, 1, 0.02, 1.1);
+    cn0_point(4, 55.0, 1, 0.02, 1.1);
+    cn0_point(4, 20.0, 20, 0.45, 1.3);
+    cn0_point(4, 30.0, 20, 0.02, 1.1);
+
+    // A static carrier phase error of 0.4 rad leaves the estimate where it was
+    cn0_point(4, 50.0, 1, 0.01, 1.1, 0.4);
+
+    // The shortest average publishes after 8 pairs, its standard deviation 2 dB
+    cn0_point(4, 40.0, 1, 0.26, 6.0, 0.0, 2'd3, 16);
+    if (model.chan[4].cn0_count < 8 || model.chan[4].cn0 == 0) fail("short C/N0 average not published");
 
     // Closed loop with a simple plant
     $display("loop_processor: closed loop, FLL pull-in then PLL");
