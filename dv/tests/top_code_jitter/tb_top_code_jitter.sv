@@ -120,6 +120,49 @@ module tb_top_code_jitter;
     spread = $sqrt((square / real'(count) - mean * mean) / real'(count));
   endfunction
 
+  // Average the float discriminator over exactly the samples of each of a channel's dumps,
+  // from the DFE output that the model logged, the first dump starting at the channel's
+  // start sample with the partial period that the lane folds into it
+  function automatic real float_dumps(int channel, bul_sat sat, real offset, longint start,
+                                      output int count);
+    real sum;
+    longint first;
+    sum = 0.0;
+    count = 0;
+    first = start;
+    foreach (host.received[host.RingDump][r]) begin
+      dump_record_t dump;
+      dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (dump.header.record_type != RecordDump) continue;
+      if (int'(dump.channel) != channel || dump.header.flags[0]) continue;
+      sum += float_model.dump_discriminator(sat, offset, Spacing, first,
+                                            longint'(dump.close_sample), env.model.dfe_count,
+                                            env.model.dfe_out_i, env.model.dfe_out_q);
+      first = longint'(dump.close_sample) + 1;
+      count++;
+    end
+    return count > 0 ? sum / real'(count) : 0.0;
+  endfunction
+
+  // Return the mean offset of a held channel's replica from the truth, from the code phase
+  // of its measurement records
+  function automatic real replica_offset(int channel, bul_sat sat, real offset);
+    real sum;
+    int count;
+    sum = 0.0;
+    count = 0;
+    foreach (host.received[host.RingMeas][r]) begin
+      meas_record_t record;
+      bul_track_error_t error_seen;
+      record = meas_record_t'(host.received[host.RingMeas][r]);
+      if (int'(record.channel) != channel) continue;
+      error_seen = env.truth_error(record, sat);
+      sum += error_seen.code_error_chips - offset;
+      count++;
+    end
+    return count > 0 ? sum / real'(count) : 99.0;
+  endfunction
+
   // Find where the mean discriminator of one delay's held channels crosses zero
   function automatic bit zero_crossing(real means[NumOffsets], output real crossing);
     for (int j = 0; j + 1 < NumOffsets; j++) begin
@@ -190,21 +233,22 @@ module tb_top_code_jitter;
     write_channel(ClosedMoving, sat_moving, 0.0, 1, moving_start);
     write_channel(ClosedHigh, sat_high, 0.0, 1, high_start);
     axil.write(16'h0008, 32'd1);
+    env.model.keep_dfe = 1;
     env.run_ms(RunMs);
     env.drain();
 
-    // Correlate the same samples in floating point, and each satellite alone without noise
-    $display("top_code_jitter: floating-point correlator on %0d recorded samples",
-             fe.produced.size());
+    // Correlate each dump's own DFE samples in floating point, and each satellite alone
+    // without noise
+    $display("top_code_jitter: floating-point correlator on %0d logged DFE samples",
+             env.model.dfe_count.size());
     float_model = new(fe, env.fe_origin);
     last = longint'(fe.produced.size());
     for (int i = 0; i < NumDelays; i++) begin
-      float_model.dfe_recorded();
       for (int j = 0; j < NumOffsets; j++) begin
-        float_means[j] =
-            float_model.discriminator(sat_static[i], offsets[j], start + 64 * j, last, periods);
+        float_means[j] = float_dumps(NumOffsets * i + j, sat_static[i], offsets[j], start + 64 * j,
+                                     periods);
         env.check(periods >= RunMs - 4, $sformatf(
-                  "float correlator has %0d periods at delay %0d", periods, i));
+                  "float correlator has %0d dumps at delay %0d", periods, i));
       end
       env.check(zero_crossing(float_means, float_crossings[i]), $sformatf(
                 "float discriminator of edge position %0d/64 does not cross zero", 2 * i + 1));
@@ -225,6 +269,12 @@ module tb_top_code_jitter;
       env.check(
           zero_crossing(means, crossings[i]), $sformatf(
           "discriminator of edge position %0d/64 does not cross zero within 1/16 chip", 2 * i + 1));
+
+      $display(
+          "top_code_jitter: edges %0d/64 chip before a sample: held replicas %.5f, %.5f, %.5f chip from their offsets (measurement records)",
+          2 * i + 1, replica_offset(NumOffsets * i, sat_static[i], offsets[0]), replica_offset(
+          NumOffsets * i + 1, sat_static[i], offsets[1]), replica_offset(
+          NumOffsets * i + 2, sat_static[i], offsets[2]));
 
       // Remove the noise shared with the float correlator
       reduced[i] = crossings[i] - float_crossings[i] + clean_crossings[i];
