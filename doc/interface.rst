@@ -606,7 +606,7 @@ over 2^(7 - ``cn0_average``) dumps' time constant and published once
 Its arithmetic and accuracy are given in *Loop processor*, C/N0 estimator.
 
 Both lock detectors average their errors over about 2^(4 + ``lock_average``)
-dumps. A longer average lets a weak channel hold lock with thresholds that
+dumps, with ``lock_average`` up to 5. A longer average lets a weak channel hold lock with thresholds that
 still detect a lost signal. How to choose ``lock_average``, the thresholds and
 ``lock_count`` is given in *Loop processor*, Choosing the thresholds.
 

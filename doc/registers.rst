@@ -314,7 +314,7 @@ resets to the values in the table.
    "+0x24", "CH_PLL_COEF2", "15:0", "0000", "``pll_k3`` [15:0]"
    "+0x28", "CH_DLL_COEF", "31:0", "00000000", "``dll_k1`` [15:0], ``dll_k2`` [31:16]"
    "+0x2C", "CH_LOCK", "31:0", "00000000", "``pll_lock_threshold`` [15:0], ``fll_lock_threshold`` [31:16]"
-   "+0x30", "CH_LOCK_COUNT", "13:12, 9:0", "0000", "``lock_count`` [7:0], ``lock_average`` [9:8], lock metric average of about 2^(4 + n) dumps, ``cn0_average`` [13:12], C/N0 average of 2^(7 - n) dumps"
+   "+0x30", "CH_LOCK_COUNT", "13:0", "0000", "``lock_count`` [7:0], ``lock_average`` [10:8], lock metric average of about 2^(4 + n) dumps (n up to 5), ``cn0_average`` [13:12], C/N0 average of 2^(7 - n) dumps"
    "+0x40", "CH_BIT_SYNC", "23:0", "000000", "``bit_sync_min_count`` [15:0], ``bit_sync_threshold`` [23:16] Q0.8"
    "+0x44", "CH_WEAK", "0", "0", "``weak_enable`` [0]"
    "+0x48", "CH_WEAK_CN0", "31:0", "00000000", "``weak_enter_cn0`` [15:0], ``weak_exit_cn0`` [31:16], 0.01 dB-Hz"

@@ -445,8 +445,9 @@ the active bank, with a debounce of ``lock_count`` dumps.
 * ``fll_metric = fll_metric + ((|d_f| - fll_metric) >>> a)``, only when
   ``prev_valid`` was set before this dump (``d_f`` is real).
 
-The shift is ``a = 3 + lock_average``, so with ``lock_average`` 0 to 3 each
-metric averages about 15, 31, 63 or 127 dumps.
+The shift is ``a = 3 + min(lock_average, 5)``, so with ``lock_average`` 0 to 5
+each metric averages about 15, 31, 63, 127, 255 or 511 dumps (6 and 7 act as
+5).
 
 For each detector, with ``in = (metric < threshold)`` (``pll_lock_threshold``
 or ``fll_lock_threshold``, unsigned) and n = max(``lock_count``, 1): if ``in``
@@ -458,7 +459,12 @@ is not updated.
 Choosing the thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each metric averages about 15 dumps, so on a weak signal it moves widely
+There are two rules: one for channels that must hold lock only down to about
+40 dB-Hz with 1 ms dumps (or 25 dB-Hz with 20 ms dumps), which keeps
+``lock_average`` at 0 and reacts within a few tens of dumps, and one for weak
+signals below that, which averages the metrics over hundreds of dumps.
+
+With ``lock_average`` 0 each metric averages about 15 dumps, so on a weak signal it moves widely
 around its mean, and thresholds that suit a strong signal let noise alone end
 the lock of a weak one. The table gives the mean and standard deviation of
 both metrics in phase lock, in units of 2^-16 cycle (182 units a degree). The
@@ -517,6 +523,55 @@ Wherever step 1 gives an FLL threshold above 8,192 (below about 35 dB-Hz with
 with a threshold below 8,192, commit the value of step 1 once
 ``chan_status_o`` shows ``TrackPll``, as for the FLL coefficients, and commit
 the pull-in value again on a loss of lock.
+
+Weak signals
+~~~~~~~~~~~~
+
+Below about 40 dB-Hz with 1 ms dumps the rule above leaves too little room
+between the metric of a tracking channel and its threshold, and a real channel
+has more phase error than the white-noise model of the table. In the
+top-level test ``top_bitsync`` a 35 dB-Hz channel in ``TrackPll`` with 1 ms
+dumps, an 18 Hz PLL and a 10 Hz FLL assistance had a mean ``|e_p|`` of 5,454
+(30 degrees) with a mean ``e_p`` of +3,437, against 3,568 for the table. Its PLL
+metric, averaged over about 15 dumps, stayed above the rule's 6,116 for 16
+dumps in a row 36 ms after ``pll_lock`` rose, and the fall of ``pll_lock`` sent
+the channel back to ``TrackFll``. The FLL metric stayed below its threshold.
+
+For a channel that must hold lock below 40 dB-Hz with 1 ms dumps, or below
+25 dB-Hz with 20 ms dumps, you should therefore average longer:
+
+#. Set ``lock_average`` to 5 with 1 ms dumps, or to 2 with 20 ms dumps.
+#. Set ``pll_lock_threshold`` to 7,400 (40.6 degrees) and ``lock_count`` to 16.
+#. Pull in with an ``fll_lock_threshold`` below 8,192 (for example 8,000), and
+   commit 65,535 once ``chan_status_o`` shows ``TrackPll``, which leaves the
+   detection of a lost signal to the PLL detector. The FLL metric of a weak
+   signal lies within about two of its standard deviations of the noise mean,
+   so it cannot tell a lost signal from noise. Commit the pull-in value again
+   on a loss of lock.
+
+``dv/scripts/lock_metrics.py`` gives these figures for the rule, with the
+white-noise model of the table (mean and 99th percentile of the dumps from the
+loss of the signal to the fall of ``pll_lock``):
+
+=====  ====  ==============================  ===========================
+Dump   C/N0  Losses to noise                 Lost signal detected after
+=====  ====  ==============================  ===========================
+1 ms   28    none in 2,400 s                 250 dumps, 99% within 442
+1 ms   30    none in 2,400 s                 350 dumps, 99% within 579
+1 ms   35    none in 2,400 s                 529 dumps, 99% within 710
+1 ms   40    none in 2,400 s                 609 dumps, 99% within 871
+20 ms  18    one in 900 s                    61 dumps, 99% within 159
+20 ms  20    none in 18,000 s                72 dumps, 99% within 159
+20 ms  25    none in 18,000 s                89 dumps, 99% within 175
+=====  ====  ==============================  ===========================
+
+A lost signal is therefore detected within 1,000 dumps with 1 ms dumps and
+within 200 dumps with 20 ms dumps. The time grows with the C/N0, because the
+metric of a strong signal starts further below the threshold. In the
+``top_bitsync`` run above, the mean ``|e_p|`` of the 40 and 45 dB-Hz channels
+matched the table's values about 2 dB lower, and that of the 35 dB-Hz channel
+about 4 dB lower. The rule meets the 28 dB-Hz row without a loss, which leaves
+about 2 dB for a channel given as 30 dB-Hz.
 
 C/N0 estimator
 --------------

@@ -128,7 +128,7 @@ def main():
           f"{args.channels} x {args.dumps} dumps")
     print(f"{'C/N0':>6} {'PLL mean':>9} {'sd':>6} {'FLL mean':>9} {'sd':>6} "
           f"{'PLL thr':>8} {'FLL thr':>8} {'losses':>7} {'s between':>10} "
-          f"{'fade dumps':>10}")
+          f"{'fade mean/99%':>14}")
     for cn0 in args.cn0:
         thresholds = (args.pll_threshold, args.fll_threshold)
         if args.sigmas is not None:
@@ -144,11 +144,12 @@ def main():
         # Time a real loss of signal from the same settled state
         detect = simulate(args, cn0, thresholds, args.seed + 2000, fade=True)
         found = detect[detect > 0]
-        fade = f"{found.mean():.1f}" if found.size == detect.size else "missed"
+        fade = (f"{found.mean():.1f}/{np.quantile(found, 0.99):.0f}"
+                if found.size == detect.size else "missed")
         print(f"{cn0:6.1f} {degrees(pll.mean()):9.2f} {degrees(pll.std()):6.2f} "
               f"{degrees(fll.mean()):9.2f} {degrees(fll.std()):6.2f} "
               f"{thresholds[0]:8d} {thresholds[1]:8d} {losses:7d} {between:>10} "
-              f"{fade:>10}")
+              f"{fade:>14}")
 
 
 if __name__ == "__main__":
