@@ -100,7 +100,7 @@ module bul_host_banks
       5'd11: data = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
       5'd12: begin
         data[7:0]   = cfg.lock_count;
-        data[9:8]   = cfg.lock_average;
+        data[10:8]  = cfg.lock_average;
         data[13:12] = cfg.cn0_average;
       end
       5'd16: data[23:0] = {cfg.bit_sync_threshold, cfg.bit_sync_min_count};
@@ -142,7 +142,7 @@ module bul_host_banks
       5'd11: {result.fll_lock_threshold, result.pll_lock_threshold} = data;
       5'd12: begin
         result.lock_count   = data[7:0];
-        result.lock_average = data[9:8];
+        result.lock_average = data[10:8];
         result.cn0_average  = data[13:12];
       end
       5'd16: {result.bit_sync_threshold, result.bit_sync_min_count} = data[23:0];

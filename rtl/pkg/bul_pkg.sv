@@ -338,7 +338,7 @@ package bul_pkg;
     logic [CoefW-1:0] pll_lock_threshold;
     logic [CoefW-1:0] fll_lock_threshold;
     logic [7:0] lock_count;
-    logic [1:0] lock_average;  // lock metric filter of 2^(3 + n) dumps
+    logic [2:0] lock_average;  // lock metric filter of 2^(3 + min(n, 5)) dumps
     logic [1:0] cn0_average;  // C/N0 average of 2^(7 - n) dumps
     // bit sync
     logic [15:0] bit_sync_min_count;  // prompt sign changes before a decision

@@ -51,6 +51,7 @@ module bul_loop_processor
   localparam logic [ChanW-1:0] LaneChannels = ChanW'(SlotsPerLane);
   localparam logic [15:0] MetricInit = 16'd16384;
   localparam logic [2:0] MetricShiftBase = 3'd3;
+  localparam logic [2:0] MetricAverageMax = 3'd5;
   localparam logic [StartSampleW-1:0] ApplyDelay = 2 * NcoUpdateDelay;
   localparam logic [WordSelW-1:0] WordStep = 1;
   localparam logic [WordSelW-1:0] IntegratorWords = 3;
@@ -139,7 +140,7 @@ module bul_loop_processor
   logic [CoefW-1:0] pll_threshold_q;
   logic [CoefW-1:0] fll_threshold_q;
   logic [7:0] lock_count_q;
-  logic [1:0] lock_average_q;
+  logic [2:0] lock_average_q;
   logic [1:0] cn0_average_q;
   logic third_order_q;
   logic fallback_stop_q;
@@ -283,12 +284,15 @@ module bul_loop_processor
   endfunction
 
   function automatic logic [15:0] metric_step(logic [15:0] metric, logic signed [ErrorW-1:0] error,
-                                             logic [1:0] average);
+                                             logic [2:0] average);
     logic [15:0] magnitude;
     logic signed [16:0] delta;
+    logic [3:0] shift;
     magnitude = error[ErrorW-1] ? $unsigned(-error) : $unsigned(error);
     delta = $signed({1'b0, magnitude}) - $signed({1'b0, metric});
-    return $unsigned(16'($signed({1'b0, metric}) + (delta >>> (MetricShiftBase + 3'(average)))));
+    shift = {1'b0, MetricShiftBase} + ((average > MetricAverageMax) ? {1'b0, MetricAverageMax} :
+        {1'b0, average});
+    return $unsigned(16'($signed({1'b0, metric}) + (delta >>> shift)));
   endfunction
 
   function automatic logic signed [CorrW+7:0] sign_extend_sum(logic signed [CorrW-1:0] value);

@@ -360,7 +360,7 @@ module tb_host_if;
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_33FF,
+      32'h0000_37FF,
       32'h0,
       32'h0,
       32'h0,
@@ -744,7 +744,7 @@ module tb_host_if;
       9: d = 32'(cfg.pll_k3);
       10: d = {cfg.dll_k2, cfg.dll_k1};
       11: d = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
-      12: d = {18'b0, cfg.cn0_average, 2'b0, cfg.lock_average, cfg.lock_count};
+      12: d = {18'b0, cfg.cn0_average, 1'b0, cfg.lock_average, cfg.lock_count};
       16: d = {8'b0, cfg.bit_sync_threshold, cfg.bit_sync_min_count};
       17: d = 32'(cfg.weak_enable);
       18: d = {cfg.weak_exit_cn0, cfg.weak_enter_cn0};

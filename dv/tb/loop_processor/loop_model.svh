@@ -202,6 +202,11 @@ class loop_model;
     end
   endfunction
 
+  // Shift of the lock metric filters
+  static function int metric_shift(bit [2:0] average);
+    return 3 + ((average > 5) ? 5 : int'(average));
+  endfunction
+
   // Rounded scaled product
   static function longint sp(longint x, longint m, int s);
     return (x * m + (longint'(1) <<< (s - 1))) >>> s;
@@ -395,10 +400,10 @@ class loop_model;
 
     // Lock detectors
     s.pll_metric = 16'(longint'(s.pll_metric) +
-                       ((abs64(e_p) - longint'(s.pll_metric)) >>> (3 + cfg.lock_average)));
+                       ((abs64(e_p) - longint'(s.pll_metric)) >>> metric_shift(cfg.lock_average)));
     if (had_prev) begin
       s.fll_metric = 16'(longint'(s.fll_metric) +
-                         ((abs64(d_f) - longint'(s.fll_metric)) >>> (3 + cfg.lock_average)));
+                         ((abs64(d_f) - longint'(s.fll_metric)) >>> metric_shift(cfg.lock_average)));
     end
     sign_change = had_prev && (((theta - s.prev_angle) & 16'hc000) == 16'h4000 ||
                                ((theta - s.prev_angle) & 16'hc000) == 16'h8000);

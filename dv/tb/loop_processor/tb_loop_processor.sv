@@ -328,7 +328,7 @@ module tb_loop_processor;
     c.pll_lock_threshold = 16'($urandom_range(1000, 12000));
     c.fll_lock_threshold = 16'($urandom_range(1000, 12000));
     c.lock_count = 8'($urandom_range(0, 3));
-    c.lock_average = 2'($urandom_range(0, 3));
+    c.lock_average = 3'($urandom_range(0, 7));
     c.cn0_average = 2'($urandom_range(0, 3));
     c.bit_sync_min_count = 16'($urandom_range(0, 3));
     c.bit_sync_threshold = 8'($urandom_range(0, 255));
