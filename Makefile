@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal jitter fft-busy detection clean list-tests
+.PHONY: all lint test elab synth mutants formal jitter lock-hold fft-busy detection clean list-tests
 
 all: lint elab test
 
@@ -40,6 +40,11 @@ formal:
 
 test-%:
 	@bash dv/scripts/run_test.sh $*
+
+# Lock hold at 30 and 35 dB-Hz over 2 s of signal and the loss of a vanished signal,
+# outside make test (top_lock_hold in make test is an 80 ms smoke run)
+lock-hold:
+	@PLUSARGS="+lock_long +hold_ms=2000" bash dv/scripts/run_test.sh top_lock_hold
 
 # The benchmark command of the FFT load target, about 20 minutes, outside make test
 fft-busy:

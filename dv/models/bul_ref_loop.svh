@@ -481,7 +481,7 @@ class bul_ref_loop;
     pll_lock_before = s.pll_lock;
     fll_lock_before = s.fll_lock;
     limit = bank.lock_count == 0 ? 1 : int'(bank.lock_count);
-    metric_shift = 3 + int'(bank.lock_average);
+    metric_shift = 3 + (bank.lock_average > 5 ? 5 : int'(bank.lock_average));
     s.pll_metric = s.pll_metric + (((e_p < 0 ? -e_p : e_p) - s.pll_metric) >>> metric_shift);
     fll_metric_updated = s.prev_valid;
     if (fll_metric_updated)

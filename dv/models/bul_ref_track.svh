@@ -70,7 +70,7 @@ class bul_ref_track;
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_33FF,
+      32'h0000_3FFF,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
@@ -203,7 +203,7 @@ class bul_ref_track;
     cfg.pll_lock_threshold = w[11][15:0];
     cfg.fll_lock_threshold = w[11][31:16];
     cfg.lock_count = w[12][7:0];
-    cfg.lock_average = w[12][9:8];
+    cfg.lock_average = w[12][10:8];
     cfg.cn0_average = w[12][13:12];
     cfg.bit_sync_min_count = w[16][15:0];
     cfg.bit_sync_threshold = w[16][23:16];

@@ -9,6 +9,7 @@ typedef struct {
   int pll_lock_threshold;
   int fll_lock_threshold;
   int lock_count;
+  int lock_average;
   dump_len_e dump_len;
   spacing_e spacing;
   bit fallback_stop;
@@ -93,6 +94,7 @@ class bul_ref_track_env;
     settings.pll_lock_threshold = 4000;
     settings.fll_lock_threshold = 4000;
     settings.lock_count = 4;
+    settings.lock_average = 0;
     settings.dump_len = DumpLen1;
     settings.spacing = SpacingHalf;
     settings.fallback_stop = 0;
@@ -113,7 +115,7 @@ class bul_ref_track_env;
     end
     words[3] = {coef(15300.0 * settings.dll_hz * settings.dll_hz), coef(11200.0 * settings.dll_hz)};
     words[4] = {16'(settings.fll_lock_threshold), 16'(settings.pll_lock_threshold)};
-    words[5] = 32'(settings.lock_count);
+    words[5] = (32'(settings.lock_average) << 8) | 32'(settings.lock_count);
   endfunction
 
   // Write the loop words of a shadow bank

@@ -9,6 +9,7 @@ module bul_tb_top;
   // Top-level tests, one line each, instance named as its module
   tb_top_acq tb_top_acq ();
   tb_top_bitsync tb_top_bitsync ();
+  tb_top_cn0 tb_top_cn0 ();
   tb_top_code_jitter tb_top_code_jitter ();
   tb_top_commits tb_top_commits ();
   tb_top_dfe_agc tb_top_dfe_agc ();
@@ -26,6 +27,7 @@ module bul_tb_top;
   tb_top_host tb_top_host ();
   tb_top_host_rings tb_top_host_rings ();
   tb_top_jitter tb_top_jitter ();
+  tb_top_lock_hold tb_top_lock_hold ();
   tb_top_reassign tb_top_reassign ();
   tb_top_ring_rate tb_top_ring_rate ();
   tb_top_search tb_top_search ();
@@ -34,6 +36,7 @@ module bul_tb_top;
   tb_top_track tb_top_track ();
   tb_top_track_reset tb_top_track_reset ();
   tb_top_weak tb_top_weak ();
+  tb_top_weak_commits tb_top_weak_commits ();
   tb_top_verify_handoff tb_top_verify_handoff ();
   tb_top_xcorr tb_top_xcorr ();
 

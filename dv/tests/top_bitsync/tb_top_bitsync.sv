@@ -37,6 +37,21 @@ module tb_top_bitsync;
   localparam int RuleLockCount = 16;
   localparam int RulePllCap = 7000;
   localparam int RuleCappedCount = 64;
+
+  // Weak-signal rule below 40 dB-Hz with 1 ms dumps (Weak signals): longer metric average,
+  // PLL threshold 7,400, and the FLL detector left out once the channel tracks
+  localparam real WeakRuleBelow = 40.0;
+  localparam int WeakAverage = 5;
+  localparam int WeakPll = 7400;
+  localparam int WeakFll = 65535;
+  localparam int WeakCount = 16;
+
+  // First-estimate accuracy of the C/N0 estimator on 1 ms dumps with bit sync
+  // (C/N0 estimator, Accuracy): standard deviation in dB at 35, 40 and 45 dB-Hz, and the
+  // bound on the mean error
+  localparam real AccuracyCn0[3] = '{35.0, 40.0, 45.0};
+  localparam real FirstSd[3] = '{0.86, 0.71, 0.69};
+  localparam real FirstMeanDb = 0.5;
   localparam int PullInPll = 6000;
   localparam int PullInFll = 8000;
   localparam int PullInCount = 4;
@@ -192,6 +207,18 @@ module tb_top_bitsync;
   function automatic void lock_rule(real cn0_dbhz, inout bul_loop_settings_t rule);
     int row;
     row = 0;
+    rule.lock_average = 0;
+    if (cn0_dbhz < WeakRuleBelow) begin
+      rule.pll_lock_threshold = WeakPll;
+      rule.fll_lock_threshold = WeakFll;
+      rule.lock_count = WeakCount;
+      rule.lock_average = WeakAverage;
+      $display(
+          "top_bitsync: weak-signal lock rule at %.2f dB-Hz: PLL %0d, FLL %0d, count %0d, average %0d",
+          cn0_dbhz, rule.pll_lock_threshold, rule.fll_lock_threshold, rule.lock_count,
+          rule.lock_average);
+      return;
+    end
     for (int r = 0; r < MetricRows; r++) if (MetricCn0[r] <= cn0_dbhz) row = r;
     rule.pll_lock_threshold = int'($floor(PllMean[row] + RuleSigmas * PllSd[row] + 0.5));
     rule.fll_lock_threshold = int'($floor(FllMean[row] + RuleSigmas * FllSd[row] + 0.5));
@@ -206,15 +233,15 @@ module tb_top_bitsync;
         rule.lock_count);
   endfunction
 
-  // Return the standard deviation in dB that the estimator's accuracy statement gives for
-  // an exponential average over a number of 1 ms dumps
-  function automatic real cn0_sigma(real cn0_dbhz, int dumps);
-    real rho, weight_sum, square_sum, effective;
-    rho = $pow(10.0, cn0_dbhz / 10.0) * 1.0e-3;
-    weight_sum = 128.0 * (1.0 - $pow(127.0 / 128.0, real'(dumps)));
-    square_sum = (1.0 - $pow(127.0 / 128.0, 2.0 * real'(dumps))) / (1.0 - $pow(127.0 / 128.0, 2.0));
-    effective = weight_sum * weight_sum / square_sum;
-    return 4.34 * $sqrt(((1.0 + 2.0 * rho) / (rho * rho) + 2.0 + 2.0 / rho) / effective);
+  // Return the first-estimate standard deviation of the accuracy statement at a C/N0,
+  // interpolated between its rows
+  function automatic real cn0_sigma(real cn0_dbhz);
+    if (cn0_dbhz <= AccuracyCn0[0]) return FirstSd[0];
+    for (int r = 0; r + 1 < 3; r++)
+    if (cn0_dbhz <= AccuracyCn0[r+1])
+      return FirstSd[r] + (FirstSd[r+1] - FirstSd[r]) * (cn0_dbhz - AccuracyCn0[r])
+          / (AccuracyCn0[r+1] - AccuracyCn0[r]);
+    return FirstSd[2];
   endfunction
 
   // Report the mode, lock and bit-sync changes of a channel
@@ -233,32 +260,66 @@ module tb_top_bitsync;
     end
   endfunction
 
-  // Check the last published C/N0 of each level channel
+  // Report the model's lock metrics over the dumps before each loss of lock of a channel,
+  // which shows the detector that fell
+  function automatic void report_lock_losses(int channel);
+    int history[$];
+    track_mode_e last_mode;
+    last_mode = TrackFll;
+    foreach (env.model.loop_events[e]) begin
+      bul_loop_event_t entry;
+      entry = env.model.loop_events[e];
+      if (entry.channel != channel || entry.stale) continue;
+      if (last_mode inside {TrackPll, TrackWeak} && entry.loop.mode == TrackFll) begin
+        $display("top_bitsync: channel %0d lost lock on the dump closing at DFE sample %0d",
+                 channel, entry.close_n);
+        foreach (history[h]) begin
+          bul_loop_event_t past;
+          past = env.model.loop_events[history[h]];
+          $display(
+              "top_bitsync:   dump at %0d: e_p %0d d_f %0d, PLL metric %0d count %0d lock %0d, FLL metric %0d count %0d lock %0d",
+              past.close_n, past.trace.e_p, past.trace.d_f, past.loop.pll_metric,
+              past.loop.pll_count, past.loop.pll_lock, past.loop.fll_metric, past.loop.fll_count,
+              past.loop.fll_lock);
+        end
+        $display("top_bitsync:   losing dump: e_p %0d d_f %0d", entry.trace.e_p, entry.trace.d_f);
+      end
+      last_mode = entry.loop.mode;
+      history.push_back(e);
+      if (history.size() > 20) void'(history.pop_front());
+    end
+  endfunction
+
+  // Check the last published C/N0 of each level channel against a float correlation of the
+  // DFE output over the channel's dumps in PLL mode
   function automatic void check_cn0();
     for (int level = 0; level < Levels; level++) begin
       meas_record_t last;
-      int pll_records;
+      longint pll_from;
+      int blocks;
       bit found;
       real seen, expected, bound;
       found = 0;
-      pll_records = 0;
+      pll_from = -1;
       foreach (host.received[host.RingMeas][r]) begin
         meas_record_t record;
         record = meas_record_t'(host.received[host.RingMeas][r]);
         if (int'(record.channel) != LevelChannel[level]) continue;
-        if (record.mode == TrackPll) pll_records++;
+        if (record.mode != TrackPll) pll_from = -1;
+        else if (pll_from < 0) pll_from = longint'(record.sample_count);
         last  = record;
         found = 1;
       end
-      env.check(found && last.cn0 != 0, $sformatf(
+      env.check(found && last.cn0 != 0 && pll_from >= 0, $sformatf(
                 "channel %0d published no C/N0", LevelChannel[level]));
-      if (!found || last.cn0 == 0) continue;
+      if (!found || last.cn0 == 0 || pll_from < 0) continue;
       seen = real'(last.cn0) / 100.0;
-      expected = effective_cn0(LevelCn0[level], level_sats[level]);
-      bound = Sigmas * cn0_sigma(expected, pll_records < 64 ? 64 : pll_records) + RoundingDb;
+      expected = env.meter.window_dbhz(level + 1, pll_from, longint'(last.sample_count), blocks);
+      bound = FirstMeanDb + Sigmas * cn0_sigma(expected) + RoundingDb;
       $display(
-          "top_bitsync: channel %0d at %.1f dB-Hz: C/N0 %.2f dB-Hz, expected %.2f after the quantizer and cross-correlation, bound +/-%.2f dB",
-          LevelChannel[level], LevelCn0[level], seen, expected, bound);
+          "top_bitsync: channel %0d at %.1f dB-Hz: C/N0 %.2f dB-Hz, float correlation of the DFE output %.2f over %0d periods (Gaussian model %.2f), bound +/-%.2f dB",
+          LevelChannel[level], LevelCn0[level], seen, expected, blocks,
+          effective_cn0(LevelCn0[level], level_sats[level]), bound);
       env.check(seen > expected - bound && seen < expected + bound, $sformatf(
                 "channel %0d C/N0 %.2f dB-Hz, expected %.2f +/- %.2f",
                 LevelChannel[level],
@@ -329,6 +390,11 @@ module tb_top_bitsync;
                   level_sats[level], now + 2 * FeSamplesPerMs + 300 * level), DumpLen1);
     axil.write(host.RegCommit, 32'(GenSetup));
     bit_end = expected_edge();
+
+    // Correlate the DFE output in float for the C/N0 checks
+    env.meter = new(fe, env.fe_origin, fe.sats);
+    env.meter.first_count = now;
+    env.model.keep_dfe = 1;
     $display("top_bitsync: main channel from sample %0d, data bits end on epochs %0d mod 20",
              main_start, bit_end);
 
@@ -387,6 +453,7 @@ module tb_top_bitsync;
     $display("top_bitsync: checking the soft bits, the commits and the C/N0 estimates");
     report_modes(Main);
     foreach (LevelChannel[level]) report_modes(LevelChannel[level]);
+    foreach (LevelChannel[level]) report_lock_losses(LevelChannel[level]);
     check_soft_bits();
     check_commit_dumps(bit_end);
     check_cn0();
