@@ -551,20 +551,11 @@ Tracking
      - Reassignment of a channel in weak-signal mode and random commits on
        weak-signal channels (design review findings 1 and 4) are tested in
        the unit tests only.
-   * - Weak-signal PLL coefficients
-     - ``top_jitter`` (and ``top_weak``) set the weak PLL from the analog
-       coefficient table for 5 Hz (7,000 and 748). With 20 ms dumps these
-       give a noise bandwidth of 7.57 Hz with the 1 Hz FLL assistance
-       against 5.39 Hz by the analog formula (float loop model of
-       ``jitter_stats.py``), and the weak 2 Hz DLL gives 2.24 Hz. The loop
-       processor document now gives design bandwidths for 20 ms dumps, and
-       the tests have not been changed to them.
-   * - Long jitter runs without the model
-     - The long runs of ``make jitter`` leave the reference model off, so
-       their records are not compared with the model. The gain in processor
-       time was not measured. The effective C/N0 of the figures is computed, and checked by a
-       float correlation of the front end (45.67 against 45.72 dB-Hz and
-       24.64 against 24.43 dB-Hz over 400 ms), not measured in the block.
+   * - Long jitter runs without the tracking model
+     - The long runs of ``make jitter`` run the reference DFE model, whose
+       output feeds the float C/N0 measurement, but leave the tracking model
+       off, so their records are not compared with the model. The smoke run
+       of ``top_jitter`` in ``make test`` compares every record.
    * - Carrier Doppler mean limit of ``top_track``
      - ``top_track`` checks the mean of 8 carrier words against 1.5 Hz. For
        its loops the standard deviation of that mean is about 0.88 Hz, so the

@@ -911,18 +911,77 @@ Costas loop removed.
        codes slide over the sample grid. After the settling time every
        measurement record is compared with the truth, the carrier phase
        folded to half a cycle, each channel about its own mean, and the
-       rounding of the 1/1024 fields is removed. The noise bandwidths come
-       from the committed coefficients, the PLL's with the gain of the FLL
-       assistance added to its proportional term (15.36 Hz). In ``make
-       test`` it is a smoke run of 14 ms on three channels that checks the
-       records and the arithmetic of the measurement but not the target.
-       The long runs of ``make jitter`` run without the reference model and
-       write the truth error of every measurement record, and
-       ``jitter_stats.py`` pools them (see Long tests).
+       rounding of the 1/1024 fields is removed. Each loop takes the
+       coefficients that the loop processor document (Coefficient design)
+       gives for its bandwidth and dump length: PLL 15 Hz and DLL 2 Hz on
+       1 ms dumps, weak PLL 5 Hz and weak DLL 2 Hz on 20 ms dumps, the PLLs
+       with the FLL assistance of 1,400. The test computes the noise
+       bandwidth of the sampled loop from the committed words (state update
+       with the words applied 1,024 DFE samples after the closing epoch) and
+       requires each within 0.5% of its configured value. The effective
+       C/N0 is measured by a floating-point correlation of the reference
+       DFE model's output with the truth code, data and carrier over the
+       measured samples, and must lie within 1 dB (2 dB in the smoke run) of
+       the Gaussian model of the 2-bit quantizer and the other satellites.
+       In ``make test`` it is a smoke run of 14 ms on three channels that
+       checks the records and the arithmetic of the measurement but not the
+       target. The long runs of ``make jitter`` run the DFE model without the
+       tracking model and write the truth error of every measurement record
+       and the float C/N0 of every channel, and ``jitter_stats.py`` pools
+       them (see Long tests).
      - smoke run: both jitters below three times the thermal figure. Long
        run (``make jitter``): the 95% interval of each jitter's ratio to the
        thermal figure at the effective C/N0 lies within 0.8 to 1.2. An
        interval that reaches past either bound is reported as not decided
+   * - ``top_cn0``
+     - Two channels each at 30, 40 and 50 dB-Hz and two more satellites at
+       45 dB-Hz, all with data bits, 1 ms dumps, PLL 15 Hz and DLL 2 Hz from
+       the design rule, ``cn0_average`` 1. The channels are held in FLL
+       pull-in (FLL threshold 0) until every one shows bit sync, so that
+       every pair of the estimate is taken with bit sync, and then released.
+       Each channel's first published estimate is compared with the C/N0
+       measured by a floating-point correlation of the reference DFE model's
+       output (bit-exact with the block's DFE) with the truth code, data and
+       carrier over the code periods from the channel's first PLL record to
+       the estimate, so the quantizer, the DFE and the other satellites are
+       included. The lanes of the model are off, and records are not
+       compared.
+     - within 0.5 dB (the stated mean error of a first estimate) plus three
+       times 1.4 times the first-estimate standard deviation of the accuracy
+       table (1.23, 0.71 and 0.67 dB at 30, 40 and 50 dB-Hz), plus 0.03 dB of
+       rounding
+   * - ``top_weak_commits``
+     - Five satellites at 40 dB-Hz with data bits. Four channels on both
+       lanes enter weak-signal mode after bit sync (``weak_enter_cn0``
+       45 dB-Hz, ``cn0_average`` 3) with the weak loops of the design rule
+       (5 Hz and 2 Hz on 20 ms dumps). Then 20 commits at random times carry
+       random weak PLL and DLL coefficients, tap offsets and lock thresholds
+       to three of them, which splits their 20 ms dumps and bits, and
+       halfway the fourth is reassigned to another satellite in the middle
+       of a bit. Every dump, soft-bit and measurement record bit-exact with
+       the reference model. For every channel the epoch counts add up
+       within each assignment, close samples rise, and every measurement
+       record inside a dump carries the dump's generation. The reassigned
+       channel has one stale dump, and its new assignment starts in FLL
+       pull-in on 1 ms dumps.
+     - at least 10 partial dumps and 10 partial soft bits from the 20
+       commits, at least one 20 ms dump per committed channel
+   * - ``top_lock_hold``
+     - Two satellites each at 30 and 35 dB-Hz with data bits, 1 ms dumps,
+       PLL 15 Hz and DLL 2 Hz from the design rule. The channels pull in with
+       PLL 7,000, FLL 8,000 and lock count 4, and once all show ``TrackPll``
+       the test commits the weak-signal rule of the loop processor document
+       (Weak signals): ``lock_average`` 5, PLL threshold 7,400, lock count 16,
+       FLL threshold 65,535. From 26 ms after the commit every measurement
+       record must show ``TrackPll`` with PLL lock and ``LOCK_LOST`` must stay
+       clear. ``make lock-hold`` holds for 2 s of signal and then switches off
+       one satellite at each level and times the fall of ``LOCK_LOST`` in
+       dumps, while the other two must keep lock. In ``make test`` it is a
+       smoke run of 80 ms that checks the settings and the hold over that
+       time but not the 2 s or the loss of a vanished signal. The reference
+       model is off, and records are not compared.
+     - no record without lock, loss within the 1,000 dumps that the
+       document states
    * - ``top_track_reset``
      - Two channels track, the block is reset in mid-tracking while rings
        write, a write to ``DFE_CONTROL`` is presented in the first clock after
