@@ -358,33 +358,23 @@ Failing tests
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
        and 7/64 chip before a DFE sample, 1/8-chip spacing, code loop held
-       open at three offsets. With the noise shared with a floating-point
-       correlator removed, the DLL resting points spread by 0.0026 chip
-       against half the thermal figure of the 3.6 Hz loop, 0.00075 chip. The
-       stimulus adds nothing (a replica matched to the filter rests at one
-       point), and the mean-over-sample replica shape accounts for
-       0.0006 chip. The rest is the difference between the lane's sums and
-       the float correlator's, -0.0021 chip at the 7/64 position. It is not
-       a systematic offset of the lane. A copy of the test with the
-       front-end noise switched off (run from an own build under
-       ``build/``, not committed) puts the lane within +0.0004, +0.0006,
-       +0.0004 and -0.0005 chip of the float correlator at the four
-       positions, and the same build with the noise on gives the failing
-       figures again, every record of both runs equal to the reference
-       model. Most of the difference is therefore noise that the two
-       correlators do not share. The lane's first dump holds the folded
-       samples before its first epoch, which the float correlator drops
-       with its partial first period. Leaving that dump out moves the
-       lane's zero by -0.0037 to +0.0010 chip at the four positions with
-       noise and by 0.0002 to 0.0004 chip without, so the comparison's
-       noise cancellation is off by about one dump. Without noise the
-       2-bit input is hard-limited and the 4-bit requantization is not
-       dithered, so the remaining 0.00115 chip spread of that run is not
-       representative of a noisy input, and which of the requantization
-       and the 16-sector carrier table causes it has not been separated.
-       The test needs a float correlator over exactly the samples of each
-       dump. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
-       0 Hz, 1 kHz and 4.3 kHz).
+       open at three offsets. The floating-point correlator now takes the
+       reference DFE model's output, which is bit-exact with the samples the
+       lane sees, and forms each dump's discriminator over exactly that
+       dump's samples, the first dump with the partial period that the lane
+       folds into it. The noise is therefore shared sample for sample. The
+       lane's discriminator zero still differs from the float zero by
+       +0.00087, -0.00223, +0.00016 and -0.00075 chip at the four positions
+       (seed 1), and with the noise-free float zeros added the resting
+       points spread by 0.0032 chip against half the thermal figure of the
+       3.6 Hz loop, 0.00075 chip. The earlier explanation, noise that the
+       two correlators did not share, does not hold, so the difference lies
+       in the lane's replica or arithmetic against the float replica (the
+       mean of the code over the 1/8 chip after the phase). The case is with
+       the lane's designer. An earlier run with the front-end noise switched
+       off (a copy of the test, not committed) put the lane within 0.0006
+       chip of a float correlator without requantization. The closed loops
+       pass (0.0033, 0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - The requirements' cross-correlation case with PRN 1 tracked. The
        tests now capture only after the channel has published its first
