@@ -71,6 +71,7 @@ rtl/track/bul_loop_filter.sv
 rtl/track/bul_loop_processor.sv
 rtl/track/bul_loop_record_fifo.sv
 rtl/track/bul_loop_status.sv
+rtl/track/bul_loop_sync.sv
 rtl/track/bul_loop_update.sv
 rtl/track/bul_time_base.sv
 rtl/top/bul_baseband.sv

@@ -57,10 +57,6 @@ module bul_loop_processor
   localparam logic [WordSelW-1:0] IntegratorWords = 3;
   localparam logic [BudgetW-1:0] BudgetStep = 1;
   localparam logic [7:0] CountStep = 1;
-  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(HistBins - 1);
-  localparam logic [PhaseW-1:0] PhaseBins = PhaseW'(HistBins);
-  localparam logic [HistW-1:0] HistStep = 1;
-  localparam logic [31:0] BitStep = 1;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -95,14 +91,7 @@ module bul_loop_processor
   logic [NumChannels-1:0][15:0] chan_cn0_q;
   logic [NumChannels-1:0][6:0] chan_cn0_count_q;
   logic [NumChannels-1:0][4:0] chan_cn0_length_q;
-  logic [NumChannels-1:0] chan_bit_sync_q;
-  logic [NumChannels-1:0][PhaseW-1:0] chan_bit_edge_q;
-  logic [NumChannels-1:0][PhaseW-1:0] chan_hist_bin_q;
-  logic [NumChannels-1:0] chan_prev_one_q;
   logic [NumChannels-1:0] chan_cn0_pair_q;
-  logic [NumChannels-1:0] chan_soft_armed_q;
-  logic [NumChannels-1:0] chan_soft_split_q;
-  logic [NumChannels-1:0][4:0] chan_soft_length_q;
 
   // Sequencer
   state_e state_q;
@@ -172,23 +161,7 @@ module bul_loop_processor
   corr_t previous_prompt_q;
   logic cn0_pair_q;
   logic published_q;
-  logic bit_sync_q;
-  logic [PhaseW-1:0] bit_edge_q;
-  logic [31:0] bit_number_q;
-  logic [HistBins-1:0][HistW-1:0] hist_q;
-  logic [HistW-1:0] hist_total_q;
-  logic [HistW-1:0] hist_max_q;
-  logic [PhaseW-1:0] hist_bin_q;
-  logic prev_one_q;
   logic sign_change_q;
-  logic decide_q;
-  logic soft_armed_q;
-  logic soft_split_q;
-  logic [4:0] soft_length_q;
-  logic signed [SoftW-1:0] soft_i_q;
-  logic signed [SoftW-1:0] soft_q_q;
-  logic soft_emit_q;
-  softbit_record_t softbit_q;
 
   // Discriminator results and filter terms
   logic [AngleW-1:0] theta_q;
@@ -253,19 +226,18 @@ module bul_loop_processor
   logic status_stage;
   chan_status_t status_value;
   logic locked_mode;
-  logic [PhaseW-1:0] change_bin;
-  logic change_counted_q;
-  logic [PhaseW-1:0] change_bin_q;
-  logic [HistW-1:0] change_value_q;
-  logic [HistW-1:0] bin_next_q;
-  logic bin_new_max_q;
-  logic [PhaseW-1:0] edge_distance;
-  logic [PhaseW-1:0] edge_span;
-  logic on_edge;
   logic [AngleW-1:0] angle_step;
-  logic [23:0] share;
-  logic [23:0] share_q;
+  logic sync_clear;
+  logic sync_restore;
+  logic bit_sync;
+  logic [PhaseW-1:0] bit_edge;
+  logic [WordW-1:0] bit_number;
+  logic signed [SoftW-1:0] soft_i;
+  logic signed [SoftW-1:0] soft_q;
+  logic [WordW-1:0] hist_summary;
   logic [HistBins/2-1:0][WordW-1:0] hist_words;
+  softbit_record_t softbit;
+  logic soft_emit;
 
   // Detector results
   logic [7:0] lock_needed;
@@ -433,8 +405,8 @@ module bul_loop_processor
   // A pair lies inside one data bit when bit sync places no bit edge on the
   // epoch that closed the previous dump
   assign pair_edge_distance = $signed({3'b0, dump_q.epoch_phase}) -
-      $signed({3'b0, dump_q.length_ms}) - $signed({3'b0, bit_edge_q});
-  assign cn0_inside = bit_sync_q && pair_edge_distance != 8'sd0 &&
+      $signed({3'b0, dump_q.length_ms}) - $signed({3'b0, bit_edge});
+  assign cn0_inside = bit_sync && pair_edge_distance != 8'sd0 &&
       pair_edge_distance != -8'sd20 && pair_edge_distance != -8'sd40;
 
   bul_loop_cn0 #(
@@ -467,46 +439,54 @@ module bul_loop_processor
       .published_o   (cn0_published)
   );
 
-  // Two histogram bins per RAM word
-  for (genvar pair = 0; pair < HistBins / 2; pair++) begin : gen_hist_words
-    assign hist_words[pair] = {hist_q[2*pair+1], hist_q[2*pair]};
-  end
-
-  // Share of the changes that the strongest bin must hold
-  assign share = 24'(sync_threshold_q) * 24'(hist_total_q);
-
   // A turn of more than a quarter cycle is a sign change
   assign angle_step = theta_q - prev_angle_q;
 
-  // Bin of a sign change, at the epoch that closed the previous dump
-  assign change_bin = (dump_q.epoch_phase == '0) ? PhaseLast : dump_q.epoch_phase - 1'b1;
+  // Bit-edge histogram, bit sync and soft bits
+  assign sync_clear = (state_q == StCheck) && !dump_q.superseded &&
+      (!chan_valid_q[channel_q] || chan_assignment_q[channel_q] != dump_q.assignment);
+  assign sync_restore = (state_q == StCheck) && !dump_q.superseded && !sync_clear &&
+      chan_mode_q[channel_q] != TrackStopped;
 
-  // Stage the histogram step over two clocks. Its inputs hold from StMetric
-  // on, and StLock and StEstimate take at least two clocks, so the staged
-  // values are those of the dump when StHistogram uses them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      change_counted_q <= 1'b0;
-      change_bin_q <= '0;
-      change_value_q <= '0;
-      bin_next_q <= '0;
-      bin_new_max_q <= 1'b0;
-    end else begin
-      change_counted_q <= !bit_sync_q && sync_min_count_q != '0 && had_prev_q && prev_one_q &&
-          dump_q.length_ms == 5'd1 && sign_change_q;
-      change_bin_q <= change_bin;
-      change_value_q <= hist_q[change_bin];
-      bin_next_q <= (change_value_q == '1) ? change_value_q : change_value_q + HistStep;
-      bin_new_max_q <= ((change_value_q == '1) ? change_value_q : change_value_q + HistStep) >
-          hist_max_q;
-    end
-  end
-
-  // Distance of the closing epoch from the last bit edge
-  assign edge_distance = (dump_q.epoch_phase >= bit_edge_q) ? dump_q.epoch_phase - bit_edge_q :
-      dump_q.epoch_phase + PhaseBins - bit_edge_q;
-  assign on_edge = edge_distance == '0;
-  assign edge_span = on_edge ? PhaseBins : edge_distance;
+  bul_loop_sync #(
+      .HistBins     (HistBins),
+      .HistW        (HistW),
+      .PhaseW       (PhaseW),
+      .SoftW        (SoftW),
+      .WordW        (WordW),
+      .WordSelW     (WordSelW),
+      .HistFirstWord(HistFirstWord)
+  ) u_sync (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .channel_i    (channel_q),
+      .start_i      (state_q == StCheck),
+      .clear_i      (sync_clear),
+      .restore_i    (sync_restore),
+      .load_valid_i (state_q == StRead && read_valid2_q),
+      .load_word_i  (read_word2_q),
+      .load_data_i  (read_data_q),
+      .histogram_i  (state_q == StHistogram),
+      .share_i      (state_q == StShare),
+      .decide_i     (state_q == StDecide),
+      .soft_i       (state_q == StSoft),
+      .save_i       (state_q == StSend && live_q),
+      .dump_i       (dump_q),
+      .had_prev_i   (had_prev_q),
+      .sign_change_i(sign_change_q),
+      .pll_lock_i   (pll_lock_q),
+      .min_count_i  (sync_min_count_q),
+      .threshold_i  (sync_threshold_q),
+      .bit_sync_o   (bit_sync),
+      .bit_edge_o   (bit_edge),
+      .bit_number_o (bit_number),
+      .soft_i_o     (soft_i),
+      .soft_q_o     (soft_q),
+      .summary_o    (hist_summary),
+      .hist_words_o (hist_words),
+      .softbit_o    (softbit),
+      .emit_o       (soft_emit)
+  );
 
   // Loop state RAM, 32 words per channel
   always_comb begin
@@ -519,14 +499,14 @@ module bul_loop_processor
       5'd4:  ram_write_data = {fll_metric_q, pll_count_q, fll_count_q};
       5'd5:  ram_write_data = $unsigned(carrier_word);
       5'd6:  ram_write_data = code_word;
-      5'd7:  ram_write_data = bit_number_q;
+      5'd7:  ram_write_data = bit_number;
       5'd8:  ram_write_data = $unsigned(signal_sum_q[WordW-1:0]);
       5'd9:  ram_write_data = WordW'($unsigned(signal_sum_q[PowerW-1:WordW]));
       5'd10: ram_write_data = power_sum_q[WordW-1:0];
       5'd11: ram_write_data = WordW'(power_sum_q[PowerW-1:WordW]);
-      5'd12: ram_write_data = $unsigned(soft_i_q);
-      5'd13: ram_write_data = $unsigned(soft_q_q);
-      5'd14: ram_write_data = {hist_max_q, hist_total_q};
+      5'd12: ram_write_data = $unsigned(soft_i);
+      5'd13: ram_write_data = $unsigned(soft_q);
+      5'd14: ram_write_data = hist_summary;
       5'd26: ram_write_data = WordW'($unsigned(previous_prompt_q.i));
       5'd27: ram_write_data = WordW'($unsigned(previous_prompt_q.q));
       default: begin
@@ -627,24 +607,7 @@ module bul_loop_processor
       previous_prompt_q <= '0;
       cn0_pair_q <= 1'b0;
       published_q <= 1'b0;
-      bit_sync_q <= 1'b0;
-      bit_edge_q <= '0;
-      bit_number_q <= '0;
-      hist_q <= '0;
-      hist_total_q <= '0;
-      hist_max_q <= '0;
-      hist_bin_q <= '0;
-      prev_one_q <= 1'b0;
       sign_change_q <= 1'b0;
-      decide_q <= 1'b0;
-      share_q <= '0;
-      soft_armed_q <= 1'b0;
-      soft_split_q <= 1'b0;
-      soft_length_q <= '0;
-      soft_i_q <= '0;
-      soft_q_q <= '0;
-      soft_emit_q <= 1'b0;
-      softbit_q <= '0;
       chan_valid_q <= '0;
       chan_assignment_q <= '0;
       chan_prev_valid_q <= '0;
@@ -656,14 +619,7 @@ module bul_loop_processor
       chan_cn0_q <= '0;
       chan_cn0_count_q <= '0;
       chan_cn0_length_q <= '0;
-      chan_bit_sync_q <= '0;
-      chan_bit_edge_q <= '0;
-      chan_hist_bin_q <= '0;
-      chan_prev_one_q <= '0;
       chan_cn0_pair_q <= '0;
-      chan_soft_armed_q <= '0;
-      chan_soft_split_q <= '0;
-      chan_soft_length_q <= '0;
     end else begin
       nco_valid_q <= 1'b0;
       lock_lost_q <= '0;
@@ -739,8 +695,6 @@ module bul_loop_processor
           launched_q <= 1'b0;
           vector_q <= '0;
           word_q <= '0;
-          soft_emit_q <= 1'b0;
-          decide_q <= 1'b0;
           if (dump_q.superseded) begin
             live_q  <= 1'b0;
             state_q <= StSend;
@@ -765,19 +719,6 @@ module bul_loop_processor
             power_sum_q <= '0;
             previous_prompt_q <= '0;
             cn0_pair_q <= 1'b0;
-            bit_sync_q <= 1'b0;
-            bit_edge_q <= '0;
-            bit_number_q <= '0;
-            hist_q <= '0;
-            hist_total_q <= '0;
-            hist_max_q <= '0;
-            hist_bin_q <= '0;
-            prev_one_q <= 1'b0;
-            soft_armed_q <= 1'b0;
-            soft_split_q <= 1'b0;
-            soft_length_q <= '0;
-            soft_i_q <= '0;
-            soft_q_q <= '0;
             state_q <= StCordic;
           end else if (chan_mode_q[channel_q] == TrackStopped) begin
             live_q  <= 1'b0;
@@ -794,14 +735,7 @@ module bul_loop_processor
             cn0_q <= chan_cn0_q[channel_q];
             cn0_count_q <= chan_cn0_count_q[channel_q];
             cn0_length_q <= chan_cn0_length_q[channel_q];
-            bit_sync_q <= chan_bit_sync_q[channel_q];
-            bit_edge_q <= chan_bit_edge_q[channel_q];
-            hist_bin_q <= chan_hist_bin_q[channel_q];
-            prev_one_q <= chan_prev_one_q[channel_q];
             cn0_pair_q <= chan_cn0_pair_q[channel_q];
-            soft_armed_q <= chan_soft_armed_q[channel_q];
-            soft_split_q <= chan_soft_split_q[channel_q];
-            soft_length_q <= chan_soft_length_q[channel_q];
             read_issue_q <= 1'b1;
             state_q <= StRead;
           end
@@ -820,23 +754,13 @@ module bul_loop_processor
               5'd0, 5'd1, 5'd2, 5'd5, 5'd6, 5'd15: ;
               5'd3: {prev_angle_q, pll_metric_q} <= read_data_q;
               5'd4: {fll_metric_q, pll_count_q, fll_count_q} <= read_data_q;
-              5'd7: bit_number_q <= read_data_q;
               5'd8: signal_sum_q[WordW-1:0] <= read_data_q;
               5'd9: signal_sum_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
               5'd10: power_sum_q[WordW-1:0] <= read_data_q;
               5'd11: power_sum_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
               5'd26: previous_prompt_q.i <= read_data_q[CorrW-1:0];
               5'd27: previous_prompt_q.q <= read_data_q[CorrW-1:0];
-              5'd12: soft_i_q <= $signed(read_data_q);
-              5'd13: soft_q_q <= $signed(read_data_q);
-              5'd14: {hist_max_q, hist_total_q} <= read_data_q;
-              default: begin
-                for (int unsigned pair = 0; pair < HistBins / 2; pair++) begin
-                  if (read_word2_q == WordSelW'(HistFirstWord + pair)) begin
-                    {hist_q[2*pair+1], hist_q[2*pair]} <= read_data_q;
-                  end
-                end
-              end
+              default: ;
             endcase
             if (read_word2_q == WordSelW'(ReadWords - 1)) begin
               state_q <= StCordic;
@@ -925,83 +849,11 @@ module bul_loop_processor
           end
         end
 
-        // Count sign changes between consecutive 1 ms dumps
-        StHistogram: begin
-          if (change_counted_q) begin
-            hist_q[change_bin_q] <= bin_next_q;
-            hist_total_q <= (hist_total_q == '1) ? hist_total_q : hist_total_q + HistStep;
-            if (bin_new_max_q) begin
-              hist_max_q <= bin_next_q;
-              hist_bin_q <= change_bin_q;
-            end
-            decide_q <= 1'b1;
-          end
-          prev_one_q <= dump_q.length_ms == 5'd1;
-          state_q <= StShare;
-        end
-
-        // Multiply the threshold by the changes
-        StShare: begin
-          share_q <= share;
-          state_q <= StDecide;
-        end
-
-        // Declare bit sync once the strongest bin holds its share
-        StDecide: begin
-          if (decide_q && hist_total_q >= sync_min_count_q) begin
-            if ({hist_max_q, 8'b0} >= share_q) begin
-              bit_sync_q <= 1'b1;
-              bit_edge_q <= hist_bin_q;
-            end else begin
-              hist_q <= '0;
-              hist_total_q <= '0;
-              hist_max_q <= '0;
-              hist_bin_q <= '0;
-            end
-          end
-          state_q <= StSoft;
-        end
-
-        // Add the prompt into the soft bit
-        StSoft: begin
-          if (bit_sync_q) begin
-            if (!soft_armed_q || dump_q.length_ms > edge_span) begin
-              soft_armed_q <= on_edge;
-              soft_i_q <= '0;
-              soft_q_q <= '0;
-              soft_length_q <= '0;
-              soft_split_q <= 1'b0;
-            end else begin
-              soft_i_q <= soft_i_q + SoftW'(dump_q.prompt.i);
-              soft_q_q <= soft_q_q + SoftW'(dump_q.prompt.q);
-              soft_length_q <= soft_length_q + dump_q.length_ms;
-              if (on_edge || dump_q.partial) begin
-                soft_emit_q <= 1'b1;
-                soft_i_q <= '0;
-                soft_q_q <= '0;
-                soft_length_q <= '0;
-                soft_split_q <= dump_q.partial;
-              end
-            end
-            if (on_edge) begin
-              bit_number_q <= bit_number_q + BitStep;
-            end
-          end
-          softbit_q <= '0;
-          softbit_q.header.flags <= {5'b0, pll_lock_q, soft_split_q || dump_q.partial, 1'b0};
-          softbit_q.header.record_type <= RecordSoftBit;
-          softbit_q.header.generation <= dump_q.generation;
-          softbit_q.epoch_count <= dump_q.epoch_count;
-          softbit_q.channel <= {3'b0, dump_q.channel};
-          softbit_q.prn <= {3'b0, dump_q.prn};
-          softbit_q.assignment <= dump_q.assignment;
-          softbit_q.length_ms <= soft_length_q + dump_q.length_ms;
-          softbit_q.prompt.i <= soft_i_q + SoftW'(dump_q.prompt.i);
-          softbit_q.prompt.q <= soft_q_q + SoftW'(dump_q.prompt.q);
-          softbit_q.close_sample <= dump_q.close_sample;
-          softbit_q.bit_number <= bit_number_q;
-          state_q <= StMode;
-        end
+        // Bit-edge histogram, bit sync and soft bit, one step a clock
+        StHistogram: state_q <= StShare;
+        StShare: state_q <= StDecide;
+        StDecide: state_q <= StSoft;
+        StSoft: state_q <= StMode;
 
         // Change mode
         StMode: begin
@@ -1018,7 +870,7 @@ module bul_loop_processor
             fll_count_q <= '0;
             pll_metric_q <= MetricInit;
             fll_metric_q <= MetricInit;
-          end else if (mode_q == TrackPll && weak_enable_q && bit_sync_q && published_q &&
+          end else if (mode_q == TrackPll && weak_enable_q && bit_sync && published_q &&
                        cn0_q < weak_enter_q) begin
             mode_q <= TrackWeak;
           end else if (mode_q == TrackWeak &&
@@ -1048,8 +900,8 @@ module bul_loop_processor
             nco_update_q.carrier_freq <= carrier_word;
             nco_update_q.code_rate <= code_word;
             nco_update_q.weak_mode <= mode_q == TrackWeak;
-            nco_update_q.bit_sync <= bit_sync_q;
-            nco_update_q.bit_edge <= bit_edge_q;
+            nco_update_q.bit_sync <= bit_sync;
+            nco_update_q.bit_edge <= bit_edge;
             lock_lost_q[channel_q] <= lost_q;
             chan_valid_q[channel_q] <= 1'b1;
             chan_assignment_q[channel_q] <= dump_q.assignment;
@@ -1060,17 +912,10 @@ module bul_loop_processor
             chan_cn0_q[channel_q] <= cn0_q;
             chan_cn0_count_q[channel_q] <= cn0_count_q;
             chan_cn0_length_q[channel_q] <= cn0_length_q;
-            chan_bit_sync_q[channel_q] <= bit_sync_q;
-            chan_bit_edge_q[channel_q] <= bit_edge_q;
-            chan_hist_bin_q[channel_q] <= hist_bin_q;
-            chan_prev_one_q[channel_q] <= prev_one_q;
             chan_cn0_pair_q[channel_q] <= cn0_pair_q;
-            chan_soft_armed_q[channel_q] <= soft_armed_q;
-            chan_soft_split_q[channel_q] <= soft_split_q;
-            chan_soft_length_q[channel_q] <= soft_length_q;
           end
           if (!record_wait) begin
-            state_q <= (live_q && soft_emit_q) ? StSoftSend : StIdle;
+            state_q <= (live_q && soft_emit) ? StSoftSend : StIdle;
           end
         end
 
@@ -1115,7 +960,7 @@ module bul_loop_processor
 
   // Queue the dump record, then the soft bit that the dump ends
   assign record_push = ((state_q == StSend) && !record_wait) || (state_q == StSoftSend);
-  assign record_in = (state_q == StSoftSend) ? dump_record_t'(softbit_q) : record;
+  assign record_in = (state_q == StSoftSend) ? dump_record_t'(softbit) : record;
 
   bul_loop_record_fifo u_record_fifo (
       .clk_i    (clk_i),
@@ -1140,8 +985,8 @@ module bul_loop_processor
       status_value.pll_lock = pll_lock_q;
       status_value.fll_lock = fll_lock_q;
       status_value.cn0 = cn0_q;
-      status_value.bit_sync = bit_sync_q;
-      status_value.bit_edge_ms = bit_edge_q;
+      status_value.bit_sync = bit_sync;
+      status_value.bit_edge_ms = bit_edge;
     end
   end
 
@@ -1176,10 +1021,6 @@ module bul_loop_processor
   `BUL_ASSERT(
       DumpSlotInRange,
       (!dump_push_valid_i[0] || dump_push_slot_i[0] < SlotW'(SlotsPerLane)) && (!dump_push_valid_i[1] || dump_push_slot_i[1] < SlotW'(SlotsPerLane)),
-      clk_i, rst_ni)
-  `BUL_ASSERT(
-      HistogramStageHolds,
-      (state_q == StHistogram) |-> (change_bin_q == change_bin && change_value_q == hist_q[change_bin]),
       clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(UpdateKnown, nco_valid_q ? nco_update_q : '0, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)

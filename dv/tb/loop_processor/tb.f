@@ -10,5 +10,6 @@ rtl/track/bul_loop_update.sv
 rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_record_fifo.sv
 rtl/track/bul_loop_status.sv
+rtl/track/bul_loop_sync.sv
 rtl/track/bul_loop_processor.sv
 dv/tb/loop_processor/tb_loop_processor.sv
