@@ -68,6 +68,7 @@ rtl/track/bul_loop_cordic.sv
 rtl/track/bul_loop_divider.sv
 rtl/track/bul_loop_dump_queue.sv
 rtl/track/bul_loop_filter.sv
+rtl/track/bul_loop_lock.sv
 rtl/track/bul_loop_processor.sv
 rtl/track/bul_loop_record_fifo.sv
 rtl/track/bul_loop_status.sv

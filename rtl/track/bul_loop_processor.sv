@@ -50,13 +50,10 @@ module bul_loop_processor
 
   localparam logic [ChanW-1:0] LaneChannels = ChanW'(SlotsPerLane);
   localparam logic [15:0] MetricInit = 16'd16384;
-  localparam logic [2:0] MetricShiftBase = 3'd3;
-  localparam logic [2:0] MetricAverageMax = 3'd5;
   localparam logic [StartSampleW-1:0] ApplyDelay = 2 * NcoUpdateDelay;
   localparam logic [WordSelW-1:0] WordStep = 1;
   localparam logic [WordSelW-1:0] IntegratorWords = 3;
   localparam logic [BudgetW-1:0] BudgetStep = 1;
-  localparam logic [7:0] CountStep = 1;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -240,9 +237,8 @@ module bul_loop_processor
   logic soft_emit;
 
   // Detector results
-  logic [7:0] lock_needed;
-  logic pll_in;
-  logic fll_in;
+  logic [15:0] pll_metric_next;
+  logic [15:0] fll_metric_next;
   logic pll_lock_next;
   logic fll_lock_next;
   logic [7:0] pll_count_next;
@@ -255,17 +251,6 @@ module bul_loop_processor
     return $signed({angle[AngleW-2], angle[AngleW-2:0]});
   endfunction
 
-  function automatic logic [15:0] metric_step(logic [15:0] metric, logic signed [ErrorW-1:0] error,
-                                             logic [2:0] average);
-    logic [15:0] magnitude;
-    logic signed [16:0] delta;
-    logic [3:0] shift;
-    magnitude = error[ErrorW-1] ? $unsigned(-error) : $unsigned(error);
-    delta = $signed({1'b0, magnitude}) - $signed({1'b0, metric});
-    shift = {1'b0, MetricShiftBase} + ((average > MetricAverageMax) ? {1'b0, MetricAverageMax} :
-        {1'b0, average});
-    return $unsigned(16'($signed({1'b0, metric}) + (delta >>> shift)));
-  endfunction
 
   function automatic logic signed [CorrW+7:0] sign_extend_sum(logic signed [CorrW-1:0] value);
     return $signed({{8{value[CorrW-1]}}, value});
@@ -361,43 +346,41 @@ module bul_loop_processor
       .code_word_o    (code_word)
   );
 
-  // Lock detectors with debounce
-  assign lock_needed = (lock_count_q == '0) ? CountStep : lock_count_q;
-  assign pll_in = (pll_metric_q < pll_threshold_q);
-  assign fll_in = (fll_metric_q < fll_threshold_q);
+  // Lock detectors
+  assign locked_mode = (mode_q == TrackPll) || (mode_q == TrackWeak);
 
-  always_comb begin
-    pll_lock_next  = pll_lock_q;
-    pll_count_next = '0;
-    if (pll_in != pll_lock_q) begin
-      pll_count_next = pll_count_q + CountStep;
-      if (pll_count_next >= lock_needed) begin
-        pll_lock_next  = pll_in;
-        pll_count_next = '0;
-      end
-    end
-
-    fll_lock_next  = fll_lock_q;
-    fll_count_next = fll_count_q;
-    if (had_prev_q) begin
-      fll_count_next = '0;
-      if (fll_in != fll_lock_q) begin
-        fll_count_next = fll_count_q + CountStep;
-        if (fll_count_next >= lock_needed) begin
-          fll_lock_next  = fll_in;
-          fll_count_next = '0;
-        end
-      end
-    end
-  end
+  bul_loop_lock #(
+      .ErrorW (ErrorW),
+      .MetricW(16),
+      .CountW (8)
+  ) u_lock (
+      .pll_metric_i   (pll_metric_q),
+      .fll_metric_i   (fll_metric_q),
+      .phase_error_i  (phase_error_q),
+      .freq_error_i   (freq_error_q),
+      .average_i      (lock_average_q),
+      .pll_metric_o   (pll_metric_next),
+      .fll_metric_o   (fll_metric_next),
+      .pll_threshold_i(pll_threshold_q),
+      .fll_threshold_i(fll_threshold_q),
+      .lock_count_i   (lock_count_q),
+      .had_prev_i     (had_prev_q),
+      .locked_mode_i  (locked_mode),
+      .pll_lock_i     (pll_lock_q),
+      .fll_lock_i     (fll_lock_q),
+      .pll_count_i    (pll_count_q),
+      .fll_count_i    (fll_count_q),
+      .pll_lock_o     (pll_lock_next),
+      .fll_lock_o     (fll_lock_next),
+      .pll_count_o    (pll_count_next),
+      .fll_count_o    (fll_count_next),
+      .lost_o         (lock_lost)
+  );
 
   // Normalized early-minus-late with its sign
   assign quotient_signed = $signed({1'b0, quotient_q});
   assign early_late = (mag_early_q >= mag_late_q) ? quotient_signed : -quotient_signed;
 
-  assign locked_mode = (mode_q == TrackPll) || (mode_q == TrackWeak);
-  assign lock_lost = locked_mode &&
-      ((pll_lock_q && !pll_lock_next) || (fll_lock_q && !fll_lock_next));
 
   // C/N0 from the prompt power of phase-locked dumps
   assign cn0_start = (state_q == StEstimate) && !launched_q;
@@ -814,9 +797,9 @@ module bul_loop_processor
 
         // Filter the error magnitudes
         StMetric: begin
-          pll_metric_q <= metric_step(pll_metric_q, phase_error_q, lock_average_q);
+          pll_metric_q <= pll_metric_next;
           if (had_prev_q) begin
-            fll_metric_q <= metric_step(fll_metric_q, freq_error_q, lock_average_q);
+            fll_metric_q <= fll_metric_next;
           end
           prev_angle_q <= theta_q;
           state_q <= StLock;

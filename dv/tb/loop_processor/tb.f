@@ -6,6 +6,7 @@ rtl/track/bul_loop_dump_queue.sv
 rtl/track/bul_loop_cordic.sv
 rtl/track/bul_loop_divider.sv
 rtl/track/bul_loop_filter.sv
+rtl/track/bul_loop_lock.sv
 rtl/track/bul_loop_update.sv
 rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_record_fifo.sv
