@@ -63,6 +63,7 @@ rtl/host/bul_host_ring_writer.sv
 rtl/track/bul_ca_gen.sv
 rtl/track/bul_corr_lane.sv
 rtl/track/bul_corr_lane_accum.sv
+rtl/track/bul_corr_lane_updates.sv
 rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_cordic.sv
 rtl/track/bul_loop_divider.sv

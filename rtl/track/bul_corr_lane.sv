@@ -135,17 +135,6 @@ module bul_corr_lane
   logic [SlotsPerLane-1:0] weak_q;
   logic [SlotsPerLane-1:0] realign_q;
 
-  // Newest NCO update per slot
-  logic [SlotsPerLane-1:0] update_valid_q;
-  logic [AssignW-1:0] update_assignment_q[SlotsPerLane];
-  logic [SlotsPerLane-1:0] update_stop_q;
-  logic [StartSampleW-1:0] update_sample_q[SlotsPerLane];
-  logic signed [NcoW-1:0] update_carrier_freq_q[SlotsPerLane];
-  logic [NcoW-1:0] update_code_rate_q[SlotsPerLane];
-  logic [SlotsPerLane-1:0] update_weak_q;
-  logic [SlotsPerLane-1:0] update_bit_sync_q;
-  logic [EpochPhaseW-1:0] update_bit_edge_q[SlotsPerLane];
-
   // ---------------------------------------------------------------------------
   // Sample hold and slot sequence
   // ---------------------------------------------------------------------------
@@ -174,61 +163,41 @@ module bul_corr_lane
   // ---------------------------------------------------------------------------
   // Stage 0: update and start checks
   // ---------------------------------------------------------------------------
-  logic [StartSampleW-1:0] update_distance;
   logic [StartSampleW-1:0] start_distance;
-  logic update_reached;
   logic update_due;
+  logic update_stop;
+  logic signed [NcoW-1:0] update_carrier_freq;
+  logic [NcoW-1:0] update_code_rate;
+  logic update_weak;
+  logic update_bit_sync;
+  logic [EpochPhaseW-1:0] update_bit_edge;
   logic restart_candidate;
-  logic update_arrival;
-  logic [SlotW-1:0] update_arrival_slot;
-  logic [ChanW:0] update_offset;
 
-  assign update_distance = hold_time_q.sample_count[StartSampleW-1:0] - update_sample_q[slot_q];
+  // Newest NCO update per slot
+  bul_corr_lane_updates #(
+      .LaneIndex  (LaneIndex),
+      .EpochPhaseW(EpochPhaseW)
+  ) u_updates (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .nco_update_valid_i(nco_update_valid_i),
+      .nco_update_i      (nco_update_i),
+      .run_i             (run_q),
+      .slot_i            (slot_q),
+      .sample_count_i    (hold_time_q.sample_count[StartSampleW-1:0]),
+      .slot_running_i    (mode_q[slot_q] == SlotRunning),
+      .slot_assignment_i (assignment_q[slot_q]),
+      .due_o             (update_due),
+      .stop_o            (update_stop),
+      .carrier_freq_o    (update_carrier_freq),
+      .code_rate_o       (update_code_rate),
+      .weak_o            (update_weak),
+      .bit_sync_o        (update_bit_sync),
+      .bit_edge_o        (update_bit_edge)
+  );
+
   assign start_distance = hold_time_q.sample_count[StartSampleW-1:0] - start_sample_q[slot_q];
-  assign update_reached = run_q && update_valid_q[slot_q] && !update_distance[StartSampleW-1];
-  assign update_due = update_reached && update_distance == '0 &&
-                      mode_q[slot_q] == SlotRunning &&
-                      update_assignment_q[slot_q] == assignment_q[slot_q];
   assign restart_candidate = mode_q[slot_q] == SlotWaiting && !start_distance[StartSampleW-1];
-
-  // Take updates addressed to this lane
-  assign update_offset = {1'b0, nco_update_i.channel} - (ChanW + 1)'(FirstChannel);
-  assign update_arrival = nco_update_valid_i && update_offset < (ChanW + 1)'(SlotsPerLane);
-  assign update_arrival_slot = update_offset[SlotW-1:0];
-
-  // Store arrivals ahead of the first-stage clear. An update that arrives in the
-  // clock that consumes the previous one must survive it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_valid_q <= '0;
-      update_stop_q <= '0;
-      update_weak_q <= '0;
-      update_bit_sync_q <= '0;
-      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-        update_assignment_q[slot] <= '0;
-        update_sample_q[slot] <= '0;
-        update_carrier_freq_q[slot] <= '0;
-        update_code_rate_q[slot] <= '0;
-        update_bit_edge_q[slot] <= '0;
-      end
-    end else begin
-      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-        if (update_arrival && update_arrival_slot == SlotW'(slot)) begin
-          update_valid_q[slot] <= 1'b1;
-          update_stop_q[slot] <= nco_update_i.stop;
-          update_assignment_q[slot] <= nco_update_i.assignment;
-          update_sample_q[slot] <= nco_update_i.apply_sample;
-          update_carrier_freq_q[slot] <= nco_update_i.carrier_freq;
-          update_code_rate_q[slot] <= nco_update_i.code_rate;
-          update_weak_q[slot] <= nco_update_i.weak_mode;
-          update_bit_sync_q[slot] <= nco_update_i.bit_sync;
-          update_bit_edge_q[slot] <= nco_update_i.bit_edge;
-        end else if (update_reached && slot_q == SlotW'(slot)) begin
-          update_valid_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // Stage 0 to stage 1 registers
   logic s1_valid_q;
@@ -265,12 +234,12 @@ module bul_corr_lane
       s1_time_q <= hold_time_q;
       s1_candidate_q <= run_q && restart_candidate;
       s1_due_q <= update_due;
-      s1_stop_q <= update_stop_q[slot_q];
-      s1_update_carrier_freq_q <= update_carrier_freq_q[slot_q];
-      s1_update_code_rate_q <= update_code_rate_q[slot_q];
-      s1_update_weak_q <= update_weak_q[slot_q];
-      s1_update_bit_sync_q <= update_bit_sync_q[slot_q];
-      s1_update_bit_edge_q <= update_bit_edge_q[slot_q];
+      s1_stop_q <= update_stop;
+      s1_update_carrier_freq_q <= update_carrier_freq;
+      s1_update_code_rate_q <= update_code_rate;
+      s1_update_weak_q <= update_weak;
+      s1_update_bit_sync_q <= update_bit_sync;
+      s1_update_bit_edge_q <= update_bit_edge;
     end
   end
 
