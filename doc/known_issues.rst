@@ -340,20 +340,20 @@ Failing tests
        is right, the reported power is not. A wider power word or a
        saturation flag in the record would be needed.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
-       record equals the reference model. Every channel now pulls in with
-       wide lock settings (PLL 6,000, FLL 8,000, lock count 4), and once the
-       three level channels show ``TrackPll`` (16 ms) the test commits each
-       one's settings from the rule of the loop processor document, at the
-       table row at or below its computed C/N0 after the quantizer and the
-       other satellites (channel 13 at 34.25 dB-Hz: PLL 6,116, FLL 8,610,
-       lock count 16). Channel 13 still falls back to FLL pull-in at 71 ms,
-       which clears the C/N0 average, where the rule expects a loss to noise
-       about once in 100,000 dumps. Channels 14 and 15 read 0.7 and 1.6 dB
-       below their computed levels, so channel 13 may sit nearer 33 dB-Hz,
-       and the test keeps the 10 Hz FLL assistance of the pull-in, which the
-       document's metric table does not include. Which detector fell is not
-       known. One seed was run.
+     - The 35 dB-Hz channel 13 publishes no C/N0 within the run, because
+       it falls back to FLL pull-in at 71 ms under the lock settings that
+       the test commits from the loop processor's first threshold rule
+       (PLL 6,116, FLL 8,610, lock count 16, ``lock_average`` 0). The
+       metrics of the RTL were recorded on one seed: the PLL detector fell,
+       after the PLL metric had stayed above 6,116 for 16 dumps, and the FLL
+       metric stayed below its threshold. In ``TrackPll`` the channel's
+       mean ``|e_p|`` was 5,454 (30 degrees) with a mean ``e_p`` of +3,437,
+       against 3,568 for the white-noise table at 35 dB-Hz, and the 40 and
+       45 dB-Hz channels matched the table about 2 dB lower. The loop
+       processor document now gives a weak-signal rule with a longer metric
+       average (``lock_average``); the test still applies the first rule,
+       and with the new C/N0 estimator its expected records change, so it
+       fails until the test and the reference model follow the document.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
@@ -498,24 +498,26 @@ Tracking
    * - Item
      - State and reason
    * - C/N0 accuracy
-     - The in-phase and quadrature power estimator averages about 255
-       dumps: 1.35 dB standard deviation at 25 dB-Hz and 3.2 dB at 20 dB-Hz
-       with 1 ms dumps, 0.56 dB at 20 dB-Hz with 20 ms dumps. The decision to
-       enter weak-signal mode is made on 1 ms dumps. The estimate reads 0 in
-       FLL pull-in, a carrier phase error biases it low, and a change of dump
-       length restarts the average (1.28 s in weak-signal mode). In
-       ``top_bitsync`` the 45 dB-Hz channel read 1.55 dB low, about two
-       standard deviations, on one seed.
+     - The pair estimator is not biased by a carrier phase error, but
+       without bit sync on 1 ms dumps it reads high at low C/N0 (+1.62 dB at
+       30 dB-Hz, +5.3 dB at 25 dB-Hz, +10 dB at 20 dB-Hz), because it then
+       decides each data transition from the pair itself. With bit sync its
+       standard deviation is 2.5 dB at 20 dB-Hz and 1.06 dB at 25 dB-Hz with
+       1 ms dumps (``cn0_average`` 0, settled). The decision to enter
+       weak-signal mode is made on 1 ms dumps. The estimate reads 0 in FLL
+       pull-in, and a change of dump length restarts the average (1.28 s in
+       weak-signal mode with ``cn0_average`` 0). The figures come from
+       ``dv/scripts/cn0_accuracy.py``; the estimator has not yet been run
+       against the floating-point C/N0 of the DFE output at the top level.
    * - Lock detectors on 1 ms dumps below about 32 dB-Hz
-     - Each lock metric averages about 15 dumps. Below about 32 dB-Hz with
-       1 ms dumps the PLL metric in lock lies within 2.5 of its standard
-       deviations of the noise mean, so no threshold both keeps the lock and
-       detects a lost signal quickly. At 30 dB-Hz a threshold of 7,000 with
-       a lock count of 64 gave no loss to noise in 2,000 s and took 366
-       dumps to detect a lost signal (calculated with
-       ``dv/scripts/lock_metrics.py``, not simulated in RTL). A longer,
-       programmable metric average would need a new channel field. At
-       25 dB-Hz the PLL metric of 1 ms dumps in lock averages 41 degrees
+     - With ``lock_average`` 5 each metric averages about 511 dumps, and the
+       weak-signal rule (PLL threshold 7,400, lock count 16, FLL detector
+       off in ``TrackPll``) gave no loss to noise in 2,400 s at 28 dB-Hz and
+       detects a lost signal within 1,000 dumps (calculated with
+       ``dv/scripts/lock_metrics.py`` on a white-noise model, not simulated
+       in RTL). The 2 s top-level hold at 30 and 35 dB-Hz has not been run,
+       and real channels showed more phase error than the model, so the
+       margin at 30 dB-Hz is about 2 dB. At 25 dB-Hz the PLL metric of 1 ms dumps in lock averages 41 degrees
        against 45 degrees for noise, so neither detector can tell lock from
        noise there, and a channel reaches such levels in weak-signal mode
        only by fading there from a stronger signal.
@@ -527,11 +529,9 @@ Tracking
        The document tells the host to pull in with a threshold below 8,192.
    * - C/N0 after a loss of lock
      - A fall back to ``TrackFll`` clears the C/N0 average, so ``cn0`` reads
-       0 until 64 counted dumps after the channel is back in ``TrackPll``.
-       The estimator takes the signal from I and the noise from Q, so it
-       must not average while the carrier is not phase locked, and an
-       estimate kept from before the loss would describe a signal that may
-       have gone. Holding the average over the pull-in and resuming it
+       0 until ``64 >> cn0_average`` counted pairs after the channel is back
+       in ``TrackPll``. An estimate kept from before the loss would describe
+       a signal that may have gone. Holding the average over the pull-in and resuming it
        would spare the wait after a loss caused by noise, and is not built.
    * - Bit sync
      - The histogram counts sign changes between consecutive 1 ms dumps

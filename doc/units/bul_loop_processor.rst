@@ -426,7 +426,7 @@ words (see *Correlator lane*, Dump intervals).
 The apply sample is exactly 1,024 DFE samples after the epoch that closed the
 dump. The processing budget is 400 clocks per dump, so 24 dumps closing on one
 sample are answered within 9,600 of the 12,288 clocks of the delay. A live dump
-needs up to about 350 clocks from the pop to the update (the most for a channel in
+needs up to about 370 clocks from the pop to the update (the most for a channel in
 ``TrackPll`` with a third-order PLL and a published C/N0 estimate), and a
 stale or stopped dump a few. The figures measured by ``make
 test-loop_processor`` are listed in the README. An assertion
@@ -940,6 +940,11 @@ soft-bit records follow, that the channel enters weak-signal mode below
 ``weak_enter_cn0`` and returns above ``weak_exit_cn0``, that a commit inside
 a 20 ms bit gives two partial records, and that a reassignment in
 weak-signal mode restarts in FLL pull-in without bit sync and with the reset
-status. The C/N0 estimate is checked against the signal's C/N0, within three
-standard deviations of the estimator, at 30, 45 and 55 dB-Hz with 1 ms dumps
-and at 20 and 30 dB-Hz with 20 ms dumps.
+status. The C/N0 estimate is checked against the signal's C/N0 plus the
+estimator's stated mean error, within three of its standard deviations, at
+30, 45 and 55 dB-Hz with 1 ms dumps and at 20 and 30 dB-Hz with 20 ms dumps,
+all without bit sync, at 50 dB-Hz with a static carrier phase error of
+0.4 rad, and with ``cn0_average`` 3 after 16 dumps. The random banks draw
+``lock_average`` and ``cn0_average`` over their whole ranges, and the
+estimator sums and the stored prompt are compared with the model in the
+state RAM.
