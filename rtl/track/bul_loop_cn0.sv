@@ -50,8 +50,9 @@ module bul_loop_cn0
   localparam logic [6:0] CountMax = 7'd64;
   localparam logic [2:0] ForgetBase = 3'd7;
   localparam logic [StepW-1:0] LastStep = StepW'(23);
-  localparam logic signed [17:0] LogScale = 18'sd19266;
-  localparam logic signed [31:0] ScaleRound = 32'sd8192;
+  localparam int unsigned MulW = 16;
+  localparam logic [MulW-1:0] LogScale = 16'd19266;
+  localparam logic [31:0] ScaleRound = 32'd8192;
   localparam logic signed [31:0] Cn0Offset = 32'sd3000;
   localparam logic [15:0] Cn0Max = 16'hffff;
 
@@ -90,10 +91,11 @@ module bul_loop_cn0
   logic [LeadW-1:0] lead_q;
   logic [FracBits-1:0] fraction_q;
   logic signed [LogW+1:0] log_sum_q;
-  logic signed [16:0] mul_a_q;
-  logic signed [17:0] mul_b_q;
-  logic signed [31:0] product;
-  logic signed [31:0] product_q;
+  logic [MulW-1:0] mul_a_q;
+  logic [MulW-1:0] mul_b_q;
+  logic [2*MulW-1:0] product;
+  logic [2*MulW-1:0] product_q;
+  logic scale_negative_q;
   logic settle_q;
   logic carry_q;
 
@@ -140,9 +142,11 @@ module bul_loop_cn0
     return value[CorrW-1] ? $unsigned(-value) : $unsigned(value);
   endfunction
 
-  // Share one 17 x 18 signed multiplier. Its product is registered, so a
-  // product issued in one clock is summed two clocks later.
-  assign product = 32'(mul_a_q * mul_b_q);
+  // Share one 16 x 16 unsigned multiplier. Its product is registered, so a
+  // product issued in one clock is summed two clocks later. The scale step
+  // multiplies the magnitude of the logarithm and restores its sign after
+  // the rounding shift, which keeps the multiplier unsigned for timing.
+  assign product = mul_a_q * mul_b_q;
 
   // Pick the factors of a product: I I, Q Q, I' I', Q' Q', I I' and Q Q'
   always_comb begin
@@ -224,7 +228,8 @@ module bul_loop_cn0
 
   // One squaring step of the fraction
   assign mantissa_next = product_q[31:15];
-  assign scaled = (product_q + ScaleRound) >>> 14;
+  assign scaled = scale_negative_q ? -$signed(32'((product_q + ScaleRound - 32'd1) >> 14)) :
+      $signed(32'((product_q + ScaleRound) >> 14));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,6 +257,7 @@ module bul_loop_cn0
       mul_a_q <= '0;
       mul_b_q <= '0;
       product_q <= '0;
+      scale_negative_q <= 1'b0;
       settle_q <= 1'b0;
       carry_q <= 1'b0;
       issue_q <= '0;
@@ -322,8 +328,8 @@ module bul_loop_cn0
         // Issue the 24 partial products and sum them as they return
         StProduct: begin
           if (issuing_q) begin
-            mul_a_q <= $signed({5'b0, left_half});
-            mul_b_q <= $signed({6'b0, right_half});
+            mul_a_q <= MulW'(left_half);
+            mul_b_q <= MulW'(right_half);
             issue_q <= issue_q + 1'b1;
             if (issue_q == LastStep) begin
               issuing_q <= 1'b0;
@@ -397,8 +403,8 @@ module bul_loop_cn0
         StLogStart: begin
           lead_q <= lead;
           mantissa_q <= normalized;
-          mul_a_q <= $signed({1'b0, normalized});
-          mul_b_q <= $signed({2'b0, normalized});
+          mul_a_q <= normalized;
+          mul_b_q <= normalized;
           fraction_q <= '0;
           log_step_q <= '0;
           state_q <= StLogSquare;
@@ -429,16 +435,17 @@ module bul_loop_cn0
             log_index_q <= log_index_q + 2'd1;
             state_q <= (log_index_q == 2'd2) ? StScale : StLogStart;
           end else begin
-            mul_a_q <= $signed({1'b0, mantissa_q});
-            mul_b_q <= $signed({2'b0, mantissa_q});
+            mul_a_q <= mantissa_q;
+            mul_b_q <= mantissa_q;
             state_q <= StLogSquare;
           end
         end
 
         // Turn the base-2 logarithm into 0.01 dB-Hz
         StScale: begin
-          mul_a_q <= 17'(log_sum_q);
+          mul_a_q <= log_sum_q[LogW+1] ? MulW'($unsigned(-log_sum_q)) : MulW'($unsigned(log_sum_q));
           mul_b_q <= LogScale;
+          scale_negative_q <= log_sum_q[LogW+1];
           state_q <= StClamp;
         end
         StClamp: begin
