@@ -26,8 +26,10 @@ module bul_loop_sync
     input  logic                                       decide_i,
     input  logic                                       soft_i,
     input  logic                                       save_i,
-    // Dump and settings
+    // Dump and settings. The taps other than the prompt are not used here.
+    // verilator lint_off UNUSEDSIGNAL
     input  dump_t                                      dump_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                       had_prev_i,
     input  logic                                       sign_change_i,
     input  logic                                       pll_lock_i,
