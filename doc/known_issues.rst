@@ -385,8 +385,13 @@ Failing tests
        The test needs a float correlator over exactly the samples of each
        dump. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
        0 Hz, 1 kHz and 4.3 kHz).
-   * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
-     - The requirements' cross-correlation case with PRN 1 tracked. The
+   * - ``top_xcorr_tracked_swap``
+     - ``top_xcorr_tracked`` passes since the C/N0 estimator takes pairs of
+       consecutive prompts: the channel published 49.27 dB-Hz at ms 76 and
+       latched 49.86 dB-Hz for the 50 dB-Hz PRN 1 (one seed), and no
+       leakage peak of PRN 1 is confirmed. ``top_xcorr_tracked_swap`` has
+       not been run on that estimator and stays listed. The history of both
+       follows. The requirements' cross-correlation case with PRN 1 tracked. The
        tests now capture only after the channel has published its first
        C/N0 (64 counted dumps in PLL mode, at ms 75), so the channel
        qualifies as a stronger source. In ``top_xcorr_tracked`` all 20
@@ -611,12 +616,12 @@ Search
        peak. The scheduler document advises a ``leak_margin`` of 6 dB or
        more.
    * - Power of a tracked source
-     - A tracked channel's power in the check comes from its latched C/N0.
-       The estimate reads low while the channel's carrier phase error is
-       large, and the predicted leakage is low by the same amount. In
-       ``top_xcorr_tracked`` the channel latched 43.89 dB-Hz for PRN 1 at
-       50 dB-Hz, 6.1 dB low, which lets a leakage peak of PRN 1 pass the
-       check (see Failing tests). The scheduler document advises to include
+     - A tracked channel's power in the check comes from its latched C/N0,
+       so an estimate that reads low lets a leakage peak pass the check. The
+       in-phase and quadrature estimator read 43.89 dB-Hz for PRN 1 at
+       50 dB-Hz in ``top_xcorr_tracked`` while the carrier phase error was
+       large. The pair estimator is not biased by the phase error and
+       latched 49.86 dB-Hz there. The scheduler document advises to include
        such a PRN in the command, so that its measured power is used as
        well. The check does not measure a tracked channel's power itself.
    * - Cross-correlation lobes of equal height
