@@ -578,7 +578,12 @@ Verilator command on the same file list) with the seeds in the tests.
        record may lie on the false peak (the strong satellite's Doppler, the
        cell of 109.05 chips, or its mirror in the swap) or anywhere away from
        the truth, and the log says in which records the true peak appears.
-     - ``top_xcorr_tracked`` fails (20 records equal to the reference
+     - ``top_xcorr_tracked`` passes with the pair C/N0 estimator (seed 1,
+       134 ms of block time, 602 s of processor time in the combined build):
+       the channel published 49.27 dB-Hz at ms 76 and latched 49.86 dB-Hz,
+       its phase carried to the time tag -0.028 chip from the truth, and no
+       record is confirmed away from the truth. Before it, the test failed
+       (20 records equal to the reference
        model, 133 ms of block time, 607 s of processor time in its own
        build). The channel published C/N0 40.94 dB-Hz at ms 75 and latched
        43.89 dB-Hz, its phase carried to the time tag 0.028 chip from the
