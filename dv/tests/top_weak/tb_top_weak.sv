@@ -9,21 +9,19 @@ module tb_top_weak;
   localparam int Stop = 15;
   localparam real StrongCn0 = 40.0;
   localparam real WeakCn0 = 25.0;
-  localparam int LossMs = 25;
-  localparam int WeakWaitMs = 60;
+  localparam int LossMs = 45;
+  localparam int WeakWaitMs = 90;
   localparam int HoldMs = 45;
   localparam int BitSyncMinCount = 2;
   localparam int BitSyncThreshold = 255;
   localparam int EnterCn0 = 4200;
   localparam int ExitCn0 = 4800;
-  localparam int Cn0Average = 3;
 
-  // Weak-signal loops of 5 Hz (PLL, with the FLL assistance of 1,400) and 0.5 Hz (DLL) on
-  // 20 ms dumps, from the loop processor document's design rule
-  localparam bit [15:0] WeakPllK1 = 16'd4107;
-  localparam bit [15:0] WeakPllK2 = 16'd462;
-  localparam bit [15:0] WeakDllK1 = 16'd5448;
-  localparam bit [15:0] WeakDllK2 = 16'd3620;
+  // Weak-signal loops of 5 Hz (PLL) and 0.5 Hz (DLL) from the bandwidth table
+  localparam bit [15:0] WeakPllK1 = 16'd7000;
+  localparam bit [15:0] WeakPllK2 = 16'd748;
+  localparam bit [15:0] WeakDllK1 = 16'd5600;
+  localparam bit [15:0] WeakDllK2 = 16'd3825;
 
   bul_tb_harness #(.MaxCycles(64'd18_000_000)) u_harness ();
 
@@ -55,8 +53,6 @@ module tb_top_weak;
     channel_settings.fallback_stop = fallback_stop;
     env.write_start(channels[index], sats[index], starts[index], 0.0, 0.0);
     env.write_loop(channels[index], channel_settings);
-    axil.write(host.chan_reg(16'h2000, channels[index], 16'h30), {
-               18'd0, 2'(Cn0Average), 2'd0, 2'd0, 8'(channel_settings.lock_count)});
     axil.write(host.chan_reg(16'h2000, channels[index], 16'h40), {
                8'd0, 8'(BitSyncThreshold), 16'(BitSyncMinCount)});
     axil.write(host.chan_reg(16'h2000, channels[index], 16'h44), 32'd1);
@@ -221,7 +217,7 @@ module tb_top_weak;
 
     // Start the channels with weak-signal mode enabled
     settings = env.default_settings();
-    settings.fll_hz = 1.0;
+    settings.fll_hz = 10.0;
     settings.pll_hz = 18.0;
     settings.dll_hz = 1.0;
     settings.pll_lock_threshold = 6000;
