@@ -35,8 +35,11 @@ Findings
        is reassigned only at unit level: ``corr_lane`` drops an old
        assignment's update that carries weak mode and falls due after the
        restart, and runs the new assignment on 1 ms dumps, and
-       ``loop_processor`` restarts it in FLL pull-in without bit sync. No
-       top-level test reassigns a channel in weak-signal mode.
+       ``loop_processor`` restarts it in FLL pull-in without bit sync.
+       ``top_weak_commits`` reassigns a channel in weak-signal mode at the
+       top level in the middle of a bit, with every record compared with
+       the reference model, one stale dump and the new assignment in FLL
+       pull-in on 1 ms dumps. It has not yet run to its end.
    * - 2
      - A cold search reports PRN 26's cross-correlation peak of PRN 1 at
        0 Hz and 109.05 chips, which passes a verification dwell because
@@ -74,8 +77,12 @@ Findings
      - ``top_commits`` (1,000 random commits under traffic, each change at
        its epoch, no epoch or dump lost, untouched channels equal to a run
        without commits), ``corr_lane`` (partial dump at a commit epoch),
-       ``loop_processor`` (update scaled by dump length). Passing. The
-       weak-signal part waits for that mode.
+       ``loop_processor`` (update scaled by dump length). Passing.
+       ``top_weak_commits`` puts 20 random commits on three weak-signal
+       channels (20 ms dumps after bit sync), splitting dumps and bits, and
+       checks every record against the reference model, the epoch counts of
+       every assignment, and that every measurement inside a dump carries
+       the dump's generation. It has not yet run to its end.
    * - 5
      - A handoff stamped with an old generation sends a channel back a
        generation, or erases a pending host commit.

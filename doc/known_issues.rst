@@ -65,26 +65,22 @@ Targets not met or not measured
        and host changes, gives -252.78 ns, -25.29 ns after buffering. See
        Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
-     - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
-       channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
-       pass skipped, it had passed on the same build just before). On the
-       shared machine each run got about a quarter of a core, and the runs
-       were stopped after 250 ms of signal (1,640 s of processor time each),
-       so ``jitter_stats.py`` pooled their error files up to that point
-       (3.5 channel-seconds at 50 dB-Hz, 6.2 at 25 dB-Hz after settling). No
-       figure is decided against the 20% bound (see the README for the
-       figures). The carrier jitter lies above the thermal figure at both
-       levels, at 25 dB-Hz by 21% to 57% (95% interval) against the
-       configured 5.39 Hz and by 2% to 33% against the 7.57 Hz that the
-       same coefficients give with 20 ms dumps (see Weak-signal PLL
-       coefficients below). The code intervals are ±30%, far too wide. The
-       effective C/N0 counts the 2-bit quantizer and the other satellites
-       but not the DFE, and the C/N0 estimates of ``top_bitsync`` read 0.7
-       and 1.6 dB below those computed levels, which may explain part of the
-       excess. A ±10% interval needs about 7 channel-seconds for the PLL and
-       55 for the 2 Hz DLL at 50 dB-Hz, and 14 and 50 at 25 dB-Hz, which is
-       several hours of three parallel runs on an idle machine.
-       ``top_jitter`` in ``make test`` is a smoke run.
+     - ``make jitter`` ran one 50 dB-Hz and one 25 dB-Hz run of 24 channels
+       (``JITTER_JOBS=2 JITTER_RUNS="50:24:480 25:24:400"``) with the loops
+       of the design rule (PLL 15 Hz and DLL 2 Hz on 1 ms dumps, weak PLL
+       5 Hz and weak DLL 2 Hz on 20 ms dumps, each the noise bandwidth of the
+       discrete loop) and the effective C/N0 measured by a float correlation
+       of the DFE output (45.76 and 24.42 dB-Hz). On the loaded shared
+       machine each run got 10 to 40% of a core, and both were stopped after
+       about 297 ms of signal, so ``jitter_stats.py`` pooled their error files
+       up to that point (4.7 and 4.3 channel-seconds after settling). The
+       carrier jitter at 25 dB-Hz fails, 1.25 to 1.93 times the thermal figure
+       (95% interval), now that the weak PLL's configured bandwidth is that of
+       the discrete loop, so the excess is not a bandwidth error. The carrier
+       jitter at 50 dB-Hz (1.16 to 1.51) and both code jitters (0.76 to 1.35
+       and 0.76 to 1.30) are not decided. A ±10% interval needs about
+       7 channel-seconds for the 15 Hz PLL and 55 for the 2 Hz DLL. See the
+       README for the figures. ``top_jitter`` in ``make test`` is a smoke run.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
        measured on the benchmark command at the top level. A first run was
@@ -340,20 +336,28 @@ Failing tests
        is right, the reported power is not. A wider power word or a
        saturation flag in the record would be needed.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run, because
-       it falls back to FLL pull-in at 71 ms under the lock settings that
-       the test commits from the loop processor's first threshold rule
-       (PLL 6,116, FLL 8,610, lock count 16, ``lock_average`` 0). The
-       metrics of the RTL were recorded on one seed: the PLL detector fell,
-       after the PLL metric had stayed above 6,116 for 16 dumps, and the FLL
-       metric stayed below its threshold. In ``TrackPll`` the channel's
-       mean ``|e_p|`` was 5,454 (30 degrees) with a mean ``e_p`` of +3,437,
-       against 3,568 for the white-noise table at 35 dB-Hz, and the 40 and
-       45 dB-Hz channels matched the table about 2 dB lower. The loop
-       processor document now gives a weak-signal rule with a longer metric
-       average (``lock_average``); the test still applies the first rule,
-       and with the new C/N0 estimator its expected records change, so it
-       fails until the test and the reference model follow the document.
+     - With the first threshold rule the 35 dB-Hz channel 13 fell back to
+       FLL pull-in at 71 ms by its PLL detector (PLL metric above 6,116 for
+       16 dumps, mean ``|e_p|`` 5,454 with a mean ``e_p`` of +3,437, FLL
+       metric below its threshold, RTL metrics on one seed). The test now
+       commits the weak-signal rule of the loop processor document below
+       40 dB-Hz (``lock_average`` 5, PLL 7,400, lock count 16, FLL 65,535
+       once in ``TrackPll``) to the 35 and 40 dB-Hz channels, checks each
+       channel's C/N0 against a float correlation of the DFE output over
+       its PLL dumps within the first-estimate accuracy of the new
+       estimator, and prints the reference model's lock metrics before any
+       loss of lock. The reference model follows the pair estimator and the
+       3-bit ``lock_average``. This version was built and started in the
+       combined build but had not run to its end when the work was handed
+       over, so it stays listed with its result unknown.
+   * - ``top_cn0``, ``top_weak_commits``, ``top_lock_hold``
+     - New tests (see the test plan), built in the combined build.
+       ``top_cn0`` and ``top_weak_commits`` were started but had not run
+       to their end when the work was handed over, on a shared machine
+       where each simulation got about 11% of a core, and the smoke run of
+       ``top_lock_hold`` was not started. They are listed until a run shows
+       their result. ``make lock-hold`` (2 s of lock hold and the loss of a
+       vanished signal) has not been run.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
@@ -543,9 +547,10 @@ Tracking
        positions lie within about 0.0007 chip of each other for that shape,
        and a wider front end gives a larger dependence (0.003 chip at 4 MHz).
    * - Weak-signal reassignment and commits at the top level
-     - Reassignment of a channel in weak-signal mode and random commits on
-       weak-signal channels (design review findings 1 and 4) are tested in
-       the unit tests only.
+     - ``top_weak_commits`` reassigns a channel in weak-signal mode and puts
+       20 random commits on weak-signal channels at the top level, with
+       every record compared with the model. It has not yet run to its end
+       (see the tests above).
    * - Long jitter runs without the tracking model
      - The long runs of ``make jitter`` run the reference DFE model, whose
        output feeds the float C/N0 measurement, but leave the tracking model

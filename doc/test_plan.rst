@@ -896,8 +896,12 @@ Costas loop removed.
        the zero of their mean code discriminator (formed from the early and
        late sums of the dump records as the loop processor forms it) gives
        the resting point of a DLL at that delay. The floating-point
-       correlator ``bul_ref_track_float`` finds the same zero on the same
-       samples, and on each satellite alone without noise. The resting point
+       correlator ``bul_ref_track_float`` finds the same zero from the
+       reference DFE model's output (bit-exact with the lane's input), each
+       dump taken over exactly its own samples, the first from the start
+       sample with the folded partial period, and on each satellite alone
+       without noise. The held replicas' measured code phase against the
+       truth plus their offset is printed. The resting point
        with the noise removed is the RTL zero minus the float zero on the
        same samples plus the noise-free zero, and its spread over the four
        edge positions is checked. Three closed code loops (k1 56,000, k2
@@ -1166,27 +1170,29 @@ processor and the staged status were merged, and have not been run since.
        About 490 s of processor time in its own build.
      - passes
    * - ``top_code_jitter``
-     - 404 dumps and 420 measurements bit-exact with the 8-bit replica
-       weight. Resting points with the noise removed at edge positions 1/64,
-       3/64, 5/64 and 7/64 chip: -0.00025, -0.00018, +0.00016 and
-       -0.00241 chip, a spread of 0.0026 chip against the bound of
-       0.00075 chip (0.0023 chip with the 6-bit weight). Closed loops:
-       0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
-       4.3 kHz over 20 epochs.
-     - fails (see below)
+     - Combined build, with the float truth over each dump's own DFE
+       samples: 404 dumps and 420 measurements bit-exact. The held replicas
+       lie -0.00031 to 0.00000 chip from the truth plus their offsets. Lane
+       zero minus float zero on the same samples at edge positions 1/64,
+       3/64, 5/64 and 7/64 chip: +0.00087, -0.00223, +0.00016 and
+       -0.00075 chip. Resting points with the noise removed: +0.00117,
+       -0.00201, -0.00006 and -0.00104 chip, a spread of 0.0032 chip
+       against the bound of 0.00075 chip. Closed loops: 0.0033 chip rms at
+       0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at 4.3 kHz over 20
+       epochs. 134 s of processor time.
+     - fails (see below; the analysis below predates the per-dump truth)
    * - ``top_jitter``
-     - Smoke run in its own build (88 s of processor time): 30 dumps and
-       35 measurements bit-exact, carrier jitter 0.49 and code jitter 0.12 of
-       the thermal figure over 17 records, far too few to judge the target.
-       ``make jitter`` with one 50 dB-Hz and two 25 dB-Hz runs of 24
-       channels was stopped after 250 ms of signal (1,640 s of processor
-       time each). Carrier jitter 0.00397 cycle at 50 dB-Hz (ratio 1.07 to
-       1.42, 95%) and 0.03161 cycle at 25 dB-Hz (ratio 1.21 to 1.57 against
-       the configured bandwidth, 1.02 to 1.33 against the discrete loop's),
-       code jitter 0.00356 and 0.04913 chip (ratios 0.74 to 1.34 and 0.86 to
-       1.31). No channel left its mode or lock after settling. The target is
-       not decided at either level (see *Known issues*).
-     - passes
+     - Smoke run in its own build (67 s of processor time) with the design-rule
+       loops: noise bandwidths 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
+       committed words, 30 dumps and 35 measurements bit-exact, float C/N0
+       49.27 dB-Hz against 48.92 dB-Hz from the Gaussian model. ``make
+       jitter`` with one 50 dB-Hz and one 25 dB-Hz run of 24 channels was
+       stopped after about 297 ms of signal: carrier jitter 0.00420 cycle at
+       50 dB-Hz (ratio 1.16 to 1.51, 95%) and 0.03382 cycle at 25 dB-Hz
+       (1.25 to 1.93, fails), code jitter 0.00360 and 0.04525 chip (0.76 to
+       1.35 and 0.76 to 1.30). No channel left its mode or lock after
+       settling (see *Known issues*).
+     - passes (smoke)
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
        hypothesis, so the refined Doppler is the same), cell 623 and 2/16,

@@ -103,10 +103,10 @@ Figures are filled in only from runs of the named make target.
 | C/N0 estimate of the loop processor against the signal, in PLL, without bit sync | within three standard deviations of the estimator, about its stated mean error | 30, 45, 55 dB-Hz with 1 ms dumps: 32.06 (mean error +1.62 stated), 44.15, 55.05; 20, 30 dB-Hz with 20 ms dumps: 20.36, 30.08; 50 dB-Hz with a 0.4 rad phase error: 49.84 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
-| Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.72 dB-Hz after the 2-bit quantizer), PLL 15.36 Hz, 1 ms dumps | within 20% of the thermal figure, 0.00325 cycle | 0.00397 cycle, 95% interval 0.00349 to 0.00462 (ratio 1.07 to 1.42), not decided, runs stopped after 250 ms | `make jitter` |
-| Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00373 chip | 0.00356 chip, 95% interval 0.00276 to 0.00500 (ratio 0.74 to 1.34), not decided | `make jitter` |
-| Carrier-phase jitter at 25 dB-Hz in weak-signal mode, 20 ms dumps, 24 satellites (effective 24.43 dB-Hz), weak PLL 5.39 Hz by the analog formula | within 20% of the thermal figure, 0.02317 cycle | 0.03161 cycle, 95% interval 0.02791 to 0.03646 (ratio 1.21 to 1.57), fails; ratio 1.02 to 1.33 against the 7.57 Hz of the discrete loop | `make jitter` |
-| Code jitter at 25 dB-Hz in weak-signal mode, weak DLL 2 Hz | within 20% of the thermal figure, 0.04729 chip | 0.04913 chip, 95% interval 0.04082 to 0.06172 (ratio 0.86 to 1.31), not decided | `make jitter` |
+| Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.76 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00320 cycle | 0.00420 cycle, 95% interval 0.00372 to 0.00483 (ratio 1.16 to 1.51), not decided, one run stopped after 297 ms of signal | `make jitter` |
+| Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00371 chip | 0.00360 chip, 95% interval 0.00282 to 0.00500 (ratio 0.76 to 1.35), not decided | `make jitter` |
+| Carrier-phase jitter at 25 dB-Hz in weak-signal mode, 20 ms dumps, 24 satellites (effective 24.42 dB-Hz), weak PLL 5 Hz noise bandwidth of the discrete loop | within 20% of the thermal figure, 0.02234 cycle | 0.03382 cycle, 95% interval 0.02785 to 0.04309 (ratio 1.25 to 1.93), fails, one run stopped after 298 ms of signal | `make jitter` |
+| Code jitter at 25 dB-Hz in weak-signal mode, weak DLL 2 Hz | within 20% of the thermal figure, 0.04736 chip | 0.04525 chip, 95% interval 0.03574 to 0.06171 (ratio 0.76 to 1.30), not decided | `make jitter` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter, float truth over each dump's own DFE samples | spread below half the thermal jitter, 0.00075 chip | 0.0032 chip, fails (the lane's zero differs from the float zero on the same samples by up to 0.0022 chip) | `make test-top_code_jitter` |
 | Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records in weak-signal mode with PLL lock after the drop, two 20 ms dumps on bit edges, two soft bits, every record bit-exact | `make test-top_weak` |
 | Four notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0034 cycle, every record bit-exact | `make test-top_dfe_retune` |
@@ -117,8 +117,9 @@ Figures are filled in only from runs of the named make target.
 Not measured yet: detection probability over 200 trials (`make detection`,
 built but not run), FFT busy over the benchmark command at the top level
 (`make fft-busy`, not run to its end, see `doc/known_issues.rst`), carrier and code jitter at 50 and
-25 dB-Hz to a confidence that decides the 20% bound (`make jitter` was
-stopped after 250 ms of signal, see `doc/known_issues.rst`), and placement and
+25 dB-Hz to a confidence that decides the 20% bound (see `doc/known_issues.rst`),
+lock hold at 30 and 35 dB-Hz over 2 s of signal with the loss of a vanished
+signal (`make lock-hold`, built, not run), and placement and
 routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
 Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
