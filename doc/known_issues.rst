@@ -352,9 +352,15 @@ Failing tests
        over, so it stays listed with its result unknown.
    * - ``top_cn0``, ``top_weak_commits``, ``top_lock_hold``
      - New tests (see the test plan), built in the combined build.
-       ``top_cn0`` and ``top_weak_commits`` were started but had not run
-       to their end when the work was handed over, on a shared machine
-       where each simulation got about 11% of a core, and the smoke run of
+       ``top_cn0`` fails on seed 1 before any comparison: it holds the six
+       channels in FLL pull-in until all show bit sync, and within 140 ms
+       not all of them did (``bit_sync_min_count`` 2 and
+       ``bit_sync_threshold`` 255, which one noise-driven sign change in
+       another bin resets, most likely at 30 dB-Hz), so no estimate was
+       published. The release rule or the bit-sync settings of the test
+       must change. ``top_weak_commits`` was started but had not run to its
+       end when the work was handed over, on a shared machine where each
+       simulation got about 11% of a core, and the smoke run of
        ``top_lock_hold`` was not started. They are listed until a run shows
        their result. ``make lock-hold`` (2 s of lock hold and the loss of a
        vanished signal) has not been run.
