@@ -119,8 +119,10 @@ built but not run), FFT busy over the benchmark command at the top level
 (`make fft-busy`, not run to its end, see `doc/known_issues.rst`), carrier and code jitter at 50 and
 25 dB-Hz to a confidence that decides the 20% bound (see `doc/known_issues.rst`),
 lock hold at 30 and 35 dB-Hz over 2 s of signal with the loss of a vanished
-signal (`make lock-hold`, built, not run), and placement and
-routing. Slow-corner slack before placement for each unit is listed in
+signal (`make lock-hold`, built, not run), the C/N0 at 30, 40 and 50 dB-Hz
+against a float correlation of the DFE output at the top level
+(`make test-top_cn0`, which fails before its comparison, see
+`doc/known_issues.rst`), and placement and routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
 Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
 `bul_loop_processor` meets it after buffering and misses it by 0.32 ns
