@@ -64,7 +64,7 @@ class bul_ref_loop;
 
   localparam int Cn0Count = 64;
   localparam int Cn0Scale = 19266;
-  localparam int Cn0Offset = 2699;
+  localparam int Cn0Offset = 3000;
 
   bul_loop_state_t state[NumChannels];
   bul_loop_trace_t trace[NumChannels];

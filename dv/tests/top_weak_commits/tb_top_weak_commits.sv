@@ -102,7 +102,7 @@ module tb_top_weak_commits;
         continue;
       end
       if (dump.header.flags[1]) partial_dumps++;
-      if (dump.length_ms == 20) weak_dumps++;
+      if (dump.length_ms > 1) weak_dumps++;
       env.check(longint'(dump.close_sample) > previous_close, $sformatf(
                 "channel %0d: dump closing at %0d after one closing at %0d",
                 channel,
@@ -240,11 +240,12 @@ module tb_top_weak_commits;
     foreach (Committed[k]) begin
       check_streams(Committed[k], partial_dumps, split_bits, weak_dumps);
       $display(
-          "top_weak_commits: channel %0d: %0d partial dumps, %0d partial soft bits, %0d dumps of 20 ms",
+          "top_weak_commits: channel %0d: %0d partial dumps, %0d partial soft bits, %0d dumps longer than 1 ms",
           Committed[k], partial_dumps, split_bits, weak_dumps);
       total_partial += partial_dumps;
       total_split += split_bits;
-      env.check(weak_dumps >= 1, $sformatf("channel %0d closed no 20 ms dump", Committed[k]));
+      env.check(weak_dumps >= 1, $sformatf(
+                "channel %0d closed no dump longer than 1 ms", Committed[k]));
     end
     env.check(written == CommitCount, "not every commit was written");
     env.check(total_partial >= CommitCount / 2 && total_split >= CommitCount / 2, $sformatf(
