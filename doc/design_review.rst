@@ -39,7 +39,9 @@ Findings
        ``top_weak_commits`` reassigns a channel in weak-signal mode at the
        top level in the middle of a bit, with every record compared with
        the reference model, one stale dump and the new assignment in FLL
-       pull-in on 1 ms dumps. It has not yet run to its end.
+       pull-in on 1 ms dumps. Its first run matched every dump record; it
+       is listed in the known issues until a rerun after the model's C/N0
+       offset fix.
    * - 2
      - A cold search reports PRN 26's cross-correlation peak of PRN 1 at
        0 Hz and 109.05 chips, which passes a verification dwell because
@@ -82,7 +84,9 @@ Findings
        channels (20 ms dumps after bit sync), splitting dumps and bits, and
        checks every record against the reference model, the epoch counts of
        every assignment, and that every measurement inside a dump carries
-       the dump's generation. It has not yet run to its end.
+       the dump's generation. Its first run split 29 dumps and 34 soft
+       bits with every dump record equal to the model; it is listed in the
+       known issues until a rerun after the model's C/N0 offset fix.
    * - 5
      - A handoff stamped with an old generation sends a channel back a
        generation, or erases a pending host commit.

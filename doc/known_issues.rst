@@ -342,14 +342,16 @@ Failing tests
        metric below its threshold, RTL metrics on one seed). The test now
        commits the weak-signal rule of the loop processor document below
        40 dB-Hz (``lock_average`` 5, PLL 7,400, lock count 16, FLL 65,535
-       once in ``TrackPll``) to the 35 and 40 dB-Hz channels, checks each
-       channel's C/N0 against a float correlation of the DFE output over
-       its PLL dumps within the first-estimate accuracy of the new
-       estimator, and prints the reference model's lock metrics before any
-       loss of lock. The reference model follows the pair estimator and the
-       3-bit ``lock_average``. This version was built and started in the
-       combined build but had not run to its end when the work was handed
-       over, so it stays listed with its result unknown.
+       once in ``TrackPll``) to the 35 and 40 dB-Hz channels and checks each
+       channel's C/N0 against a float correlation of the DFE output over its
+       PLL dumps. On seed 1 channel 13 then held PLL lock to the end, and the
+       C/N0 estimates were 34.99, 37.48 and 43.52 dB-Hz against float values
+       of 34.94, 38.05 and 44.08 dB-Hz, within their bounds. All 320 dumps
+       and the soft bits equalled the reference model, and 39 measurement
+       records differed only in ``cn0``, by exactly 3.01 dB, because the
+       model still used the old offset of 2,699 where the document gives
+       3,000. The model is fixed and the test has not been rerun, so it stays
+       listed. The run took 2,430 s on the loaded machine.
    * - ``top_cn0``, ``top_weak_commits``, ``top_lock_hold``
      - New tests (see the test plan), built in the combined build.
        ``top_cn0`` fails on seed 1 before any comparison: it holds the six
@@ -358,11 +360,18 @@ Failing tests
        ``bit_sync_threshold`` 255, which one noise-driven sign change in
        another bin resets, most likely at 30 dB-Hz), so no estimate was
        published. The release rule or the bit-sync settings of the test
-       must change. ``top_weak_commits`` was started but had not run to its
-       end when the work was handed over, on a shared machine where each
-       simulation got about 11% of a core, and the smoke run of
-       ``top_lock_hold`` was not started. They are listed until a run shows
-       their result. ``make lock-hold`` (2 s of lock hold and the loss of a
+       must change. ``top_weak_commits`` on seed 1: 20 commits split 29
+       dumps and 34 soft bits of the three committed weak channels, all 268
+       dump records equalled the model, every measurement inside a dump
+       carried the dump's generation, the epoch counts added up, and the
+       channel reassigned in weak-signal mode had one stale dump and
+       restarted in FLL pull-in. It failed on 373 measurement records that
+       differed only in ``cn0`` by the model's old C/N0 offset, and on its
+       own check of a 20 ms dump per committed channel, which the commits
+       had split on two channels. Both are fixed (the check now asks for a
+       dump longer than 1 ms), and the test has not been rerun. The smoke
+       run of ``top_lock_hold`` was not started. They are listed until a
+       run shows their result. ``make lock-hold`` (2 s of lock hold and the loss of a
        vanished signal) has not been run.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
@@ -554,9 +563,10 @@ Tracking
        and a wider front end gives a larger dependence (0.003 chip at 4 MHz).
    * - Weak-signal reassignment and commits at the top level
      - ``top_weak_commits`` reassigns a channel in weak-signal mode and puts
-       20 random commits on weak-signal channels at the top level, with
-       every record compared with the model. It has not yet run to its end
-       (see the tests above).
+       20 random commits on weak-signal channels at the top level. Its first
+       run matched every dump record and failed on the model's old C/N0
+       offset and one check of its own (see the tests above), and it has not
+       been rerun since their fix.
    * - Long jitter runs without the tracking model
      - The long runs of ``make jitter`` run the reference DFE model, whose
        output feeds the float C/N0 measurement, but leave the tracking model

@@ -974,7 +974,7 @@ Costas loop removed.
        channel has one stale dump, and its new assignment starts in FLL
        pull-in on 1 ms dumps.
      - at least 10 partial dumps and 10 partial soft bits from the 20
-       commits, at least one 20 ms dump per committed channel
+       commits, at least one dump longer than 1 ms per committed channel
    * - ``top_lock_hold``
      - Two satellites each at 30 and 35 dB-Hz with data bits, 1 ms dumps,
        PLL 15 Hz and DLL 2 Hz from the design rule. The channels pull in with
