@@ -161,6 +161,19 @@ and resets its loop state. The old assignment's running interval is closed as
 a dump marked superseded. The samples before the new assignment's first code
 epoch are folded into its first dump.
 
+A running channel never applies a pending bank at its assignment's first code
+epoch, and a bank that is pending then applies at the second epoch. The first
+epoch ends the fold, so it closes no dump, and the samples before it belong to
+the first dump. Applying a bank there would either close a partial dump of the
+fold, which holds less than one code period and can follow the superseded dump
+of the previous assignment by less than one code period, or start the new
+generation inside the first dump, which would then mix two generations. The
+first rule breaks the one-dump-per-code-period limit on which the dump
+registers and the loop processor's status staging rely, and the second the
+rule that no record mixes generations. A commit that reaches a channel between
+its restart and its first epoch therefore takes effect one code period later
+than one that reaches it after the first epoch.
+
 A commit that changes a channel's coherent length (``dump_len``) applies as a
 whole, every field of the bank with it, at the channel's next data-bit edge
 once the channel has bit sync. The bit edge is a regular dump boundary, so
@@ -607,10 +620,18 @@ changes only between consecutive 1 ms dumps. The histogram runs while
 on, the dump intervals end on bit edges (the next epoch closes the running
 interval to align them), and soft-bit records are written.
 
-The C/N0 estimate is formed in PLL and weak-signal tracking from the power of
-the in-phase and quadrature prompt sums, averaged over about 255 dumps of one
-length, and it is published once 64 dumps of that length have been counted.
+The C/N0 estimate is formed in PLL and weak-signal tracking from pairs of
+consecutive prompt sums of one length, the power they have in common against
+their total power, so a carrier phase error does not bias it. It is averaged
+over 2^(7 - ``cn0_average``) dumps' time constant and published once
+64 >> ``cn0_average`` pairs of that length have been counted, so you can set
+``cn0_average`` to get a first estimate sooner at the cost of a wider spread.
 Its arithmetic and accuracy are given in *Loop processor*, C/N0 estimator.
+
+Both lock detectors average their errors over about 2^(4 + ``lock_average``)
+dumps, with ``lock_average`` up to 5. A longer average lets a weak channel hold lock with thresholds that
+still detect a lost signal. How to choose ``lock_average``, the thresholds and
+``lock_count`` is given in *Loop processor*, Choosing the thresholds.
 
 Weak-signal mode needs ``weak_enable`` and bit sync. The modes change as
 follows, and a change applies from the channel's next dump:

@@ -52,26 +52,22 @@ Targets not met or not measured
        and host changes, gives -252.78 ns, -25.29 ns after buffering. See
        Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
-     - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
-       channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
-       pass skipped, it had passed on the same build just before). On the
-       shared machine each run got about a quarter of a core, and the runs
-       were stopped after 250 ms of signal (1,640 s of processor time each),
-       so ``jitter_stats.py`` pooled their error files up to that point
-       (3.5 channel-seconds at 50 dB-Hz, 6.2 at 25 dB-Hz after settling). No
-       figure is decided against the 20% bound (see the README for the
-       figures). The carrier jitter lies above the thermal figure at both
-       levels, at 25 dB-Hz by 21% to 57% (95% interval) against the
-       configured 5.39 Hz and by 2% to 33% against the 7.57 Hz that the
-       same coefficients give with 20 ms dumps (see Weak-signal PLL
-       coefficients below). The code intervals are ±30%, far too wide. The
-       effective C/N0 counts the 2-bit quantizer and the other satellites
-       but not the DFE, and the C/N0 estimates of ``top_bitsync`` read 0.7
-       and 1.6 dB below those computed levels, which may explain part of the
-       excess. A ±10% interval needs about 7 channel-seconds for the PLL and
-       55 for the 2 Hz DLL at 50 dB-Hz, and 14 and 50 at 25 dB-Hz, which is
-       several hours of three parallel runs on an idle machine.
-       ``top_jitter`` in ``make test`` is a smoke run.
+     - ``make jitter`` ran one 50 dB-Hz and one 25 dB-Hz run of 24 channels
+       (``JITTER_JOBS=2 JITTER_RUNS="50:24:480 25:24:400"``) with the loops
+       of the design rule (PLL 15 Hz and DLL 2 Hz on 1 ms dumps, weak PLL
+       5 Hz and weak DLL 2 Hz on 20 ms dumps, each the noise bandwidth of the
+       discrete loop) and the effective C/N0 measured by a float correlation
+       of the DFE output (45.76 and 24.42 dB-Hz). On the loaded shared
+       machine each run got 10 to 40% of a core, and both were stopped after
+       about 297 ms of signal, so ``jitter_stats.py`` pooled their error files
+       up to that point (4.7 and 4.3 channel-seconds after settling). The
+       carrier jitter at 25 dB-Hz fails, 1.25 to 1.93 times the thermal figure
+       (95% interval), now that the weak PLL's configured bandwidth is that of
+       the discrete loop, so the excess is not a bandwidth error. The carrier
+       jitter at 50 dB-Hz (1.16 to 1.51) and both code jitters (0.76 to 1.35
+       and 0.76 to 1.30) are not decided. A ±10% interval needs about
+       7 channel-seconds for the 15 Hz PLL and 55 for the 2 Hz DLL. See the
+       README for the figures. ``top_jitter`` in ``make test`` is a smoke run.
    * - FFT busy over the benchmark command
      - ``make fft-busy`` has not run to its end, so the 90% target is not
        measured on the benchmark command at the top level. A first run was
@@ -284,53 +280,71 @@ Failing tests
        this release's changes to the check (five leakage cells) and to the
        inverse-frame bound, which changed the powers slightly.
    * - ``top_bitsync``
-     - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
-       record equals the reference model. Every channel now pulls in with
-       wide lock settings (PLL 6,000, FLL 8,000, lock count 4), and once the
-       three level channels show ``TrackPll`` (16 ms) the test commits each
-       one's settings from the rule of the loop processor document, at the
-       table row at or below its computed C/N0 after the quantizer and the
-       other satellites (channel 13 at 34.25 dB-Hz: PLL 6,116, FLL 8,610,
-       lock count 16). Channel 13 still falls back to FLL pull-in at 71 ms,
-       which clears the C/N0 average, where the rule expects a loss to noise
-       about once in 100,000 dumps. Channels 14 and 15 read 0.7 and 1.6 dB
-       below their computed levels, so channel 13 may sit nearer 33 dB-Hz,
-       and the test keeps the 10 Hz FLL assistance of the pull-in, which the
-       document's metric table does not include. Which detector fell is not
-       known. One seed was run.
+     - With the first threshold rule the 35 dB-Hz channel 13 fell back to
+       FLL pull-in at 71 ms by its PLL detector (PLL metric above 6,116 for
+       16 dumps, mean ``|e_p|`` 5,454 with a mean ``e_p`` of +3,437, FLL
+       metric below its threshold, RTL metrics on one seed). The test now
+       commits the weak-signal rule of the loop processor document below
+       40 dB-Hz (``lock_average`` 5, PLL 7,400, lock count 16, FLL 65,535
+       once in ``TrackPll``) to the 35 and 40 dB-Hz channels and checks each
+       channel's C/N0 against a float correlation of the DFE output over its
+       PLL dumps. On seed 1 channel 13 then held PLL lock to the end, and the
+       C/N0 estimates were 34.99, 37.48 and 43.52 dB-Hz against float values
+       of 34.94, 38.05 and 44.08 dB-Hz, within their bounds. All 320 dumps
+       and the soft bits equalled the reference model, and 39 measurement
+       records differed only in ``cn0``, by exactly 3.01 dB, because the
+       model still used the old offset of 2,699 where the document gives
+       3,000. The model is fixed and the test has not been rerun, so it stays
+       listed. The run took 2,430 s on the loaded machine.
+   * - ``top_cn0``, ``top_weak_commits``, ``top_lock_hold``
+     - New tests (see the test plan), built in the combined build.
+       ``top_cn0`` fails on seed 1 before any comparison: it holds the six
+       channels in FLL pull-in until all show bit sync, and within 140 ms
+       not all of them did (``bit_sync_min_count`` 2 and
+       ``bit_sync_threshold`` 255, which one noise-driven sign change in
+       another bin resets, most likely at 30 dB-Hz), so no estimate was
+       published. The release rule or the bit-sync settings of the test
+       must change. ``top_weak_commits`` on seed 1: 20 commits split 29
+       dumps and 34 soft bits of the three committed weak channels, all 268
+       dump records equalled the model, every measurement inside a dump
+       carried the dump's generation, the epoch counts added up, and the
+       channel reassigned in weak-signal mode had one stale dump and
+       restarted in FLL pull-in. It failed on 373 measurement records that
+       differed only in ``cn0`` by the model's old C/N0 offset, and on its
+       own check of a 20 ms dump per committed channel, which the commits
+       had split on two channels. Both are fixed (the check now asks for a
+       dump longer than 1 ms), and the test has not been rerun. The smoke
+       run of ``top_lock_hold`` was not started. They are listed until a
+       run shows their result. ``make lock-hold`` (2 s of lock hold and the loss of a
+       vanished signal) has not been run.
    * - ``top_code_jitter``
      - Four satellites at 50 dB-Hz and 0 Hz behind the front-end model's
        2 MHz band-limiting filter, with their chip edges at 1/64, 3/64, 5/64
        and 7/64 chip before a DFE sample, 1/8-chip spacing, code loop held
-       open at three offsets. With the noise shared with a floating-point
-       correlator removed, the DLL resting points spread by 0.0026 chip
-       against half the thermal figure of the 3.6 Hz loop, 0.00075 chip. The
-       stimulus adds nothing (a replica matched to the filter rests at one
-       point), and the mean-over-sample replica shape accounts for
-       0.0006 chip. The rest is the difference between the lane's sums and
-       the float correlator's, -0.0021 chip at the 7/64 position. It is not
-       a systematic offset of the lane. A copy of the test with the
-       front-end noise switched off (run from an own build under
-       ``build/``, not committed) puts the lane within +0.0004, +0.0006,
-       +0.0004 and -0.0005 chip of the float correlator at the four
-       positions, and the same build with the noise on gives the failing
-       figures again, every record of both runs equal to the reference
-       model. Most of the difference is therefore noise that the two
-       correlators do not share. The lane's first dump holds the folded
-       samples before its first epoch, which the float correlator drops
-       with its partial first period. Leaving that dump out moves the
-       lane's zero by -0.0037 to +0.0010 chip at the four positions with
-       noise and by 0.0002 to 0.0004 chip without, so the comparison's
-       noise cancellation is off by about one dump. Without noise the
-       2-bit input is hard-limited and the 4-bit requantization is not
-       dithered, so the remaining 0.00115 chip spread of that run is not
-       representative of a noisy input, and which of the requantization
-       and the 16-sector carrier table causes it has not been separated.
-       The test needs a float correlator over exactly the samples of each
-       dump. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
-       0 Hz, 1 kHz and 4.3 kHz).
-   * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
-     - The requirements' cross-correlation case with PRN 1 tracked. The
+       open at three offsets. The floating-point correlator now takes the
+       reference DFE model's output, which is bit-exact with the samples the
+       lane sees, and forms each dump's discriminator over exactly that
+       dump's samples, the first dump with the partial period that the lane
+       folds into it. The noise is therefore shared sample for sample. The
+       lane's discriminator zero still differs from the float zero by
+       +0.00087, -0.00223, +0.00016 and -0.00075 chip at the four positions
+       (seed 1), and with the noise-free float zeros added the resting
+       points spread by 0.0032 chip against half the thermal figure of the
+       3.6 Hz loop, 0.00075 chip. The earlier explanation, noise that the
+       two correlators did not share, does not hold, so the difference lies
+       in the lane's replica or arithmetic against the float replica (the
+       mean of the code over the 1/8 chip after the phase). The case is with
+       the lane's designer. An earlier run with the front-end noise switched
+       off (a copy of the test, not committed) put the lane within 0.0006
+       chip of a float correlator without requantization. The closed loops
+       pass (0.0033, 0.0018 and 0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
+   * - ``top_xcorr_tracked_swap``
+     - ``top_xcorr_tracked`` passes since the C/N0 estimator takes pairs of
+       consecutive prompts: the channel published 49.27 dB-Hz at ms 76 and
+       latched 49.86 dB-Hz for the 50 dB-Hz PRN 1 (one seed), and no
+       leakage peak of PRN 1 is confirmed. ``top_xcorr_tracked_swap`` has
+       not been run on that estimator and stays listed. The history of both
+       follows. The requirements' cross-correlation case with PRN 1 tracked. The
        tests now capture only after the channel has published its first
        C/N0 (64 counted dumps in PLL mode, at ms 75), so the channel
        qualifies as a stronger source. In ``top_xcorr_tracked`` all 20
@@ -442,24 +456,26 @@ Tracking
    * - Item
      - State and reason
    * - C/N0 accuracy
-     - The in-phase and quadrature power estimator averages about 255
-       dumps: 1.35 dB standard deviation at 25 dB-Hz and 3.2 dB at 20 dB-Hz
-       with 1 ms dumps, 0.56 dB at 20 dB-Hz with 20 ms dumps. The decision to
-       enter weak-signal mode is made on 1 ms dumps. The estimate reads 0 in
-       FLL pull-in, a carrier phase error biases it low, and a change of dump
-       length restarts the average (1.28 s in weak-signal mode). In
-       ``top_bitsync`` the 45 dB-Hz channel read 1.55 dB low, about two
-       standard deviations, on one seed.
+     - The pair estimator is not biased by a carrier phase error, but
+       without bit sync on 1 ms dumps it reads high at low C/N0 (+1.62 dB at
+       30 dB-Hz, +5.3 dB at 25 dB-Hz, +10 dB at 20 dB-Hz), because it then
+       decides each data transition from the pair itself. With bit sync its
+       standard deviation is 2.5 dB at 20 dB-Hz and 1.06 dB at 25 dB-Hz with
+       1 ms dumps (``cn0_average`` 0, settled). The decision to enter
+       weak-signal mode is made on 1 ms dumps. The estimate reads 0 in FLL
+       pull-in, and a change of dump length restarts the average (1.28 s in
+       weak-signal mode with ``cn0_average`` 0). The figures come from
+       ``dv/scripts/cn0_accuracy.py``; the estimator has not yet been run
+       against the floating-point C/N0 of the DFE output at the top level.
    * - Lock detectors on 1 ms dumps below about 32 dB-Hz
-     - Each lock metric averages about 15 dumps. Below about 32 dB-Hz with
-       1 ms dumps the PLL metric in lock lies within 2.5 of its standard
-       deviations of the noise mean, so no threshold both keeps the lock and
-       detects a lost signal quickly. At 30 dB-Hz a threshold of 7,000 with
-       a lock count of 64 gave no loss to noise in 2,000 s and took 366
-       dumps to detect a lost signal (calculated with
-       ``dv/scripts/lock_metrics.py``, not simulated in RTL). A longer,
-       programmable metric average would need a new channel field. At
-       25 dB-Hz the PLL metric of 1 ms dumps in lock averages 41 degrees
+     - With ``lock_average`` 5 each metric averages about 511 dumps, and the
+       weak-signal rule (PLL threshold 7,400, lock count 16, FLL detector
+       off in ``TrackPll``) gave no loss to noise in 2,400 s at 28 dB-Hz and
+       detects a lost signal within 1,000 dumps (calculated with
+       ``dv/scripts/lock_metrics.py`` on a white-noise model, not simulated
+       in RTL). The 2 s top-level hold at 30 and 35 dB-Hz has not been run,
+       and real channels showed more phase error than the model, so the
+       margin at 30 dB-Hz is about 2 dB. At 25 dB-Hz the PLL metric of 1 ms dumps in lock averages 41 degrees
        against 45 degrees for noise, so neither detector can tell lock from
        noise there, and a channel reaches such levels in weak-signal mode
        only by fading there from a stronger signal.
@@ -471,11 +487,9 @@ Tracking
        The document tells the host to pull in with a threshold below 8,192.
    * - C/N0 after a loss of lock
      - A fall back to ``TrackFll`` clears the C/N0 average, so ``cn0`` reads
-       0 until 64 counted dumps after the channel is back in ``TrackPll``.
-       The estimator takes the signal from I and the noise from Q, so it
-       must not average while the carrier is not phase locked, and an
-       estimate kept from before the loss would describe a signal that may
-       have gone. Holding the average over the pull-in and resuming it
+       0 until ``64 >> cn0_average`` counted pairs after the channel is back
+       in ``TrackPll``. An estimate kept from before the loss would describe
+       a signal that may have gone. Holding the average over the pull-in and resuming it
        would spare the wait after a loss caused by noise, and is not built.
    * - Bit sync
      - The histogram counts sign changes between consecutive 1 ms dumps
@@ -492,23 +506,16 @@ Tracking
        positions lie within about 0.0007 chip of each other for that shape,
        and a wider front end gives a larger dependence (0.003 chip at 4 MHz).
    * - Weak-signal reassignment and commits at the top level
-     - Reassignment of a channel in weak-signal mode and random commits on
-       weak-signal channels (design review findings 1 and 4) are tested in
-       the unit tests only.
-   * - Weak-signal PLL coefficients
-     - ``top_jitter`` (and ``top_weak``) set the weak PLL from the analog
-       coefficient table for 5 Hz (7,000 and 748). With 20 ms dumps these
-       give a noise bandwidth of 7.57 Hz with the 1 Hz FLL assistance
-       against 5.39 Hz by the analog formula (float loop model of
-       ``jitter_stats.py``), and the weak 2 Hz DLL gives 2.24 Hz. The loop
-       processor document now gives design bandwidths for 20 ms dumps, and
-       the tests have not been changed to them.
-   * - Long jitter runs without the model
-     - The long runs of ``make jitter`` leave the reference model off, so
-       their records are not compared with the model. The gain in processor
-       time was not measured. The effective C/N0 of the figures is computed, and checked by a
-       float correlation of the front end (45.67 against 45.72 dB-Hz and
-       24.64 against 24.43 dB-Hz over 400 ms), not measured in the block.
+     - ``top_weak_commits`` reassigns a channel in weak-signal mode and puts
+       20 random commits on weak-signal channels at the top level. Its first
+       run matched every dump record and failed on the model's old C/N0
+       offset and one check of its own (see the tests above), and it has not
+       been rerun since their fix.
+   * - Long jitter runs without the tracking model
+     - The long runs of ``make jitter`` run the reference DFE model, whose
+       output feeds the float C/N0 measurement, but leave the tracking model
+       off, so their records are not compared with the model. The smoke run
+       of ``top_jitter`` in ``make test`` compares every record.
    * - Carrier Doppler mean limit of ``top_track``
      - ``top_track`` checks the mean of 8 carrier words against 1.5 Hz. For
        its loops the standard deviation of that mean is about 0.88 Hz, so the
@@ -555,12 +562,12 @@ Search
        peak. The scheduler document advises a ``leak_margin`` of 6 dB or
        more.
    * - Power of a tracked source
-     - A tracked channel's power in the check comes from its latched C/N0.
-       The estimate reads low while the channel's carrier phase error is
-       large, and the predicted leakage is low by the same amount. In
-       ``top_xcorr_tracked`` the channel latched 43.89 dB-Hz for PRN 1 at
-       50 dB-Hz, 6.1 dB low, which lets a leakage peak of PRN 1 pass the
-       check (see Failing tests). The scheduler document advises to include
+     - A tracked channel's power in the check comes from its latched C/N0,
+       so an estimate that reads low lets a leakage peak pass the check. The
+       in-phase and quadrature estimator read 43.89 dB-Hz for PRN 1 at
+       50 dB-Hz in ``top_xcorr_tracked`` while the carrier phase error was
+       large. The pair estimator is not biased by the phase error and
+       latched 49.86 dB-Hz there. The scheduler document advises to include
        such a PRN in the command, so that its measured power is used as
        well. The check does not measure a tracked channel's power itself.
    * - Cross-correlation lobes of equal height

@@ -718,7 +718,12 @@ Verilator command on the same file list) with the seeds in the tests.
        record may lie on the false peak (the strong satellite's Doppler, the
        cell of 109.05 chips, or its mirror in the swap) or anywhere away from
        the truth, and the log says in which records the true peak appears.
-     - ``top_xcorr_tracked`` fails (20 records equal to the reference
+     - ``top_xcorr_tracked`` passes with the pair C/N0 estimator (seed 1,
+       134 ms of block time, 602 s of processor time in the combined build):
+       the channel published 49.27 dB-Hz at ms 76 and latched 49.86 dB-Hz,
+       its phase carried to the time tag -0.028 chip from the truth, and no
+       record is confirmed away from the truth. Before it, the test failed
+       (20 records equal to the reference
        model, 133 ms of block time, 607 s of processor time in its own
        build). The channel published C/N0 40.94 dB-Hz at ms 75 and latched
        43.89 dB-Hz, its phase carried to the time tag 0.028 chip from the
@@ -1031,8 +1036,12 @@ Costas loop removed.
        the zero of their mean code discriminator (formed from the early and
        late sums of the dump records as the loop processor forms it) gives
        the resting point of a DLL at that delay. The floating-point
-       correlator ``bul_ref_track_float`` finds the same zero on the same
-       samples, and on each satellite alone without noise. The resting point
+       correlator ``bul_ref_track_float`` finds the same zero from the
+       reference DFE model's output (bit-exact with the lane's input), each
+       dump taken over exactly its own samples, the first from the start
+       sample with the folded partial period, and on each satellite alone
+       without noise. The held replicas' measured code phase against the
+       truth plus their offset is printed. The resting point
        with the noise removed is the RTL zero minus the float zero on the
        same samples plus the noise-free zero, and its spread over the four
        edge positions is checked. Three closed code loops (k1 56,000, k2
@@ -1051,18 +1060,77 @@ Costas loop removed.
        codes slide over the sample grid. After the settling time every
        measurement record is compared with the truth, the carrier phase
        folded to half a cycle, each channel about its own mean, and the
-       rounding of the 1/1024 fields is removed. The noise bandwidths come
-       from the committed coefficients, the PLL's with the gain of the FLL
-       assistance added to its proportional term (15.36 Hz). In ``make
-       test`` it is a smoke run of 14 ms on three channels that checks the
-       records and the arithmetic of the measurement but not the target.
-       The long runs of ``make jitter`` run without the reference model and
-       write the truth error of every measurement record, and
-       ``jitter_stats.py`` pools them (see Long tests).
+       rounding of the 1/1024 fields is removed. Each loop takes the
+       coefficients that the loop processor document (Coefficient design)
+       gives for its bandwidth and dump length: PLL 15 Hz and DLL 2 Hz on
+       1 ms dumps, weak PLL 5 Hz and weak DLL 2 Hz on 20 ms dumps, the PLLs
+       with the FLL assistance of 1,400. The test computes the noise
+       bandwidth of the sampled loop from the committed words (state update
+       with the words applied 1,024 DFE samples after the closing epoch) and
+       requires each within 0.5% of its configured value. The effective
+       C/N0 is measured by a floating-point correlation of the reference
+       DFE model's output with the truth code, data and carrier over the
+       measured samples, and must lie within 1 dB (2 dB in the smoke run) of
+       the Gaussian model of the 2-bit quantizer and the other satellites.
+       In ``make test`` it is a smoke run of 14 ms on three channels that
+       checks the records and the arithmetic of the measurement but not the
+       target. The long runs of ``make jitter`` run the DFE model without the
+       tracking model and write the truth error of every measurement record
+       and the float C/N0 of every channel, and ``jitter_stats.py`` pools
+       them (see Long tests).
      - smoke run: both jitters below three times the thermal figure. Long
        run (``make jitter``): the 95% interval of each jitter's ratio to the
        thermal figure at the effective C/N0 lies within 0.8 to 1.2. An
        interval that reaches past either bound is reported as not decided
+   * - ``top_cn0``
+     - Two channels each at 30, 40 and 50 dB-Hz and two more satellites at
+       45 dB-Hz, all with data bits, 1 ms dumps, PLL 15 Hz and DLL 2 Hz from
+       the design rule, ``cn0_average`` 1. The channels are held in FLL
+       pull-in (FLL threshold 0) until every one shows bit sync, so that
+       every pair of the estimate is taken with bit sync, and then released.
+       Each channel's first published estimate is compared with the C/N0
+       measured by a floating-point correlation of the reference DFE model's
+       output (bit-exact with the block's DFE) with the truth code, data and
+       carrier over the code periods from the channel's first PLL record to
+       the estimate, so the quantizer, the DFE and the other satellites are
+       included. The lanes of the model are off, and records are not
+       compared.
+     - within 0.5 dB (the stated mean error of a first estimate) plus three
+       times 1.4 times the first-estimate standard deviation of the accuracy
+       table (1.23, 0.71 and 0.67 dB at 30, 40 and 50 dB-Hz), plus 0.03 dB of
+       rounding
+   * - ``top_weak_commits``
+     - Five satellites at 40 dB-Hz with data bits. Four channels on both
+       lanes enter weak-signal mode after bit sync (``weak_enter_cn0``
+       45 dB-Hz, ``cn0_average`` 3) with the weak loops of the design rule
+       (5 Hz and 2 Hz on 20 ms dumps). Then 20 commits at random times carry
+       random weak PLL and DLL coefficients, tap offsets and lock thresholds
+       to three of them, which splits their 20 ms dumps and bits, and
+       halfway the fourth is reassigned to another satellite in the middle
+       of a bit. Every dump, soft-bit and measurement record bit-exact with
+       the reference model. For every channel the epoch counts add up
+       within each assignment, close samples rise, and every measurement
+       record inside a dump carries the dump's generation. The reassigned
+       channel has one stale dump, and its new assignment starts in FLL
+       pull-in on 1 ms dumps.
+     - at least 10 partial dumps and 10 partial soft bits from the 20
+       commits, at least one dump longer than 1 ms per committed channel
+   * - ``top_lock_hold``
+     - Two satellites each at 30 and 35 dB-Hz with data bits, 1 ms dumps,
+       PLL 15 Hz and DLL 2 Hz from the design rule. The channels pull in with
+       PLL 7,000, FLL 8,000 and lock count 4, and once all show ``TrackPll``
+       the test commits the weak-signal rule of the loop processor document
+       (Weak signals): ``lock_average`` 5, PLL threshold 7,400, lock count 16,
+       FLL threshold 65,535. From 26 ms after the commit every measurement
+       record must show ``TrackPll`` with PLL lock and ``LOCK_LOST`` must stay
+       clear. ``make lock-hold`` holds for 2 s of signal and then switches off
+       one satellite at each level and times the fall of ``LOCK_LOST`` in
+       dumps, while the other two must keep lock. In ``make test`` it is a
+       smoke run of 80 ms that checks the settings and the hold over that
+       time but not the 2 s or the loss of a vanished signal. The reference
+       model is off, and records are not compared.
+     - no record without lock, loss within the 1,000 dumps that the
+       document states
    * - ``top_track_reset``
      - Two channels track, the block is reset in mid-tracking while rings
        write, a write to ``DFE_CONTROL`` is presented in the first clock after
@@ -1242,27 +1310,29 @@ processor and the staged status were merged, and have not been run since.
        About 490 s of processor time in its own build.
      - passes
    * - ``top_code_jitter``
-     - 404 dumps and 420 measurements bit-exact with the 8-bit replica
-       weight. Resting points with the noise removed at edge positions 1/64,
-       3/64, 5/64 and 7/64 chip: -0.00025, -0.00018, +0.00016 and
-       -0.00241 chip, a spread of 0.0026 chip against the bound of
-       0.00075 chip (0.0023 chip with the 6-bit weight). Closed loops:
-       0.0033 chip rms at 0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at
-       4.3 kHz over 20 epochs.
-     - fails (see below)
+     - Combined build, with the float truth over each dump's own DFE
+       samples: 404 dumps and 420 measurements bit-exact. The held replicas
+       lie -0.00031 to 0.00000 chip from the truth plus their offsets. Lane
+       zero minus float zero on the same samples at edge positions 1/64,
+       3/64, 5/64 and 7/64 chip: +0.00087, -0.00223, +0.00016 and
+       -0.00075 chip. Resting points with the noise removed: +0.00117,
+       -0.00201, -0.00006 and -0.00104 chip, a spread of 0.0032 chip
+       against the bound of 0.00075 chip. Closed loops: 0.0033 chip rms at
+       0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at 4.3 kHz over 20
+       epochs. 134 s of processor time.
+     - fails (see below; the analysis below predates the per-dump truth)
    * - ``top_jitter``
-     - Smoke run in its own build (88 s of processor time): 30 dumps and
-       35 measurements bit-exact, carrier jitter 0.49 and code jitter 0.12 of
-       the thermal figure over 17 records, far too few to judge the target.
-       ``make jitter`` with one 50 dB-Hz and two 25 dB-Hz runs of 24
-       channels was stopped after 250 ms of signal (1,640 s of processor
-       time each). Carrier jitter 0.00397 cycle at 50 dB-Hz (ratio 1.07 to
-       1.42, 95%) and 0.03161 cycle at 25 dB-Hz (ratio 1.21 to 1.57 against
-       the configured bandwidth, 1.02 to 1.33 against the discrete loop's),
-       code jitter 0.00356 and 0.04913 chip (ratios 0.74 to 1.34 and 0.86 to
-       1.31). No channel left its mode or lock after settling. The target is
-       not decided at either level (see *Known issues*).
-     - passes
+     - Smoke run in its own build (67 s of processor time) with the design-rule
+       loops: noise bandwidths 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
+       committed words, 30 dumps and 35 measurements bit-exact, float C/N0
+       49.27 dB-Hz against 48.92 dB-Hz from the Gaussian model. ``make
+       jitter`` with one 50 dB-Hz and one 25 dB-Hz run of 24 channels was
+       stopped after about 297 ms of signal: carrier jitter 0.00420 cycle at
+       50 dB-Hz (ratio 1.16 to 1.51, 95%) and 0.03382 cycle at 25 dB-Hz
+       (1.25 to 1.93, fails), code jitter 0.00360 and 0.04525 chip (0.76 to
+       1.35 and 0.76 to 1.30). No channel left its mode or lock after
+       settling (see *Known issues*).
+     - passes (smoke)
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
        hypothesis, so the refined Doppler is the same), cell 623 and 2/16,

@@ -70,7 +70,7 @@ class bul_ref_track;
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_00FF,
+      32'h0000_3FFF,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
@@ -123,6 +123,13 @@ class bul_ref_track;
   int updates_applied = 0;
   int updates_dropped = 0;
   bit keep_loop_events = 1;
+
+  // DFE output log, taken and emptied by the test
+  bit keep_dfe = 0;
+  bit dfe_only = 0;
+  longint dfe_count[$];
+  int dfe_out_i[$];
+  int dfe_out_q[$];
 
   function new(bul_ref_track_monitor monitor);
     this.monitor = monitor;
@@ -196,6 +203,8 @@ class bul_ref_track;
     cfg.pll_lock_threshold = w[11][15:0];
     cfg.fll_lock_threshold = w[11][31:16];
     cfg.lock_count = w[12][7:0];
+    cfg.lock_average = w[12][10:8];
+    cfg.cn0_average = w[12][13:12];
     cfg.bit_sync_min_count = w[16][15:0];
     cfg.bit_sync_threshold = w[16][23:16];
     cfg.weak_enable = w[17][0];
@@ -312,6 +321,18 @@ class bul_ref_track;
           ))
         error("DFE model out of step");
       fe_next += 2;
+
+      // Log the DFE output for a float correlation, and skip the lanes when only that is wanted
+      if (keep_dfe) begin
+        dfe_count.push_back(2 * dfe_n);
+        dfe_out_i.push_back(dfe_i);
+        dfe_out_q.push_back(dfe_q);
+      end
+      if (dfe_only) begin
+        dfe_n++;
+        samples_done++;
+        continue;
+      end
       sample (edge_t, dfe_i, dfe_q);
     end
   endfunction

@@ -9,6 +9,7 @@ typedef struct {
   int pll_lock_threshold;
   int fll_lock_threshold;
   int lock_count;
+  int lock_average;
   dump_len_e dump_len;
   spacing_e spacing;
   bit fallback_stop;
@@ -48,6 +49,9 @@ class bul_ref_track_env;
 
   // Mean delay of the echoes that smooth the code edges, subtracted from the truth
   real smear_chips = 0.0;
+
+  // Float correlation of the DFE output, fed while the model logs it
+  bul_cn0_meter meter;
 
   // Records already compared, per ring
   int dumps_compared = 0;
@@ -90,6 +94,7 @@ class bul_ref_track_env;
     settings.pll_lock_threshold = 4000;
     settings.fll_lock_threshold = 4000;
     settings.lock_count = 4;
+    settings.lock_average = 0;
     settings.dump_len = DumpLen1;
     settings.spacing = SpacingHalf;
     settings.fallback_stop = 0;
@@ -110,7 +115,7 @@ class bul_ref_track_env;
     end
     words[3] = {coef(15300.0 * settings.dll_hz * settings.dll_hz), coef(11200.0 * settings.dll_hz)};
     words[4] = {16'(settings.fll_lock_threshold), 16'(settings.pll_lock_threshold)};
-    words[5] = 32'(settings.lock_count);
+    words[5] = (32'(settings.lock_average) << 8) | 32'(settings.lock_count);
   endfunction
 
   // Write the loop words of a shadow bank
@@ -315,6 +320,16 @@ class bul_ref_track_env;
   // Run the model on everything the monitor has seen
   function void advance();
     model.advance(monitor.clock);
+    feed_meter();
+  endfunction
+
+  // Hand the logged DFE output to the C/N0 meter
+  function void feed_meter();
+    if (meter == null) return;
+    foreach (model.dfe_count[i]) meter.add(model.dfe_count[i], model.dfe_out_i[i], model.dfe_out_q[i]);
+    model.dfe_count.delete();
+    model.dfe_out_i.delete();
+    model.dfe_out_q.delete();
   endfunction
 
   // Compare the records received so far with the model, in order

@@ -35,9 +35,9 @@ module bul_loop_processor
   localparam int unsigned WordSelW = 5;
   localparam int unsigned RamAddrW = ChanW + WordSelW;
   localparam int unsigned RamDepth = 1024;
-  localparam int unsigned StateWords = 26;
-  localparam int unsigned ReadWords = 26;
-  localparam int unsigned PowerW = 54;
+  localparam int unsigned StateWords = 28;
+  localparam int unsigned ReadWords = 28;
+  localparam int unsigned PowerW = 56;
   localparam int unsigned HistBins = 20;
   localparam int unsigned HistW = 16;
   localparam int unsigned PhaseW = 5;
@@ -54,11 +54,6 @@ module bul_loop_processor
   localparam logic [WordSelW-1:0] WordStep = 1;
   localparam logic [WordSelW-1:0] IntegratorWords = 3;
   localparam logic [BudgetW-1:0] BudgetStep = 1;
-  localparam logic [7:0] CountStep = 1;
-  localparam logic [PhaseW-1:0] PhaseLast = PhaseW'(HistBins - 1);
-  localparam logic [PhaseW-1:0] PhaseBins = PhaseW'(HistBins);
-  localparam logic [HistW-1:0] HistStep = 1;
-  localparam logic [31:0] BitStep = 1;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -93,14 +88,7 @@ module bul_loop_processor
   logic [NumChannels-1:0][15:0] chan_cn0_q;
   logic [NumChannels-1:0][6:0] chan_cn0_count_q;
   logic [NumChannels-1:0][4:0] chan_cn0_length_q;
-  logic [NumChannels-1:0] chan_bit_sync_q;
-  logic [NumChannels-1:0][PhaseW-1:0] chan_bit_edge_q;
-  logic [NumChannels-1:0][PhaseW-1:0] chan_hist_bin_q;
-  logic [NumChannels-1:0] chan_prev_one_q;
-  logic [NumChannels-1:0] chan_prev_partial_q;
-  logic [NumChannels-1:0] chan_soft_armed_q;
-  logic [NumChannels-1:0] chan_soft_split_q;
-  logic [NumChannels-1:0][4:0] chan_soft_length_q;
+  logic [NumChannels-1:0] chan_cn0_pair_q;
 
   // Sequencer
   state_e state_q;
@@ -138,6 +126,8 @@ module bul_loop_processor
   logic [CoefW-1:0] pll_threshold_q;
   logic [CoefW-1:0] fll_threshold_q;
   logic [7:0] lock_count_q;
+  logic [2:0] lock_average_q;
+  logic [1:0] cn0_average_q;
   logic third_order_q;
   logic fallback_stop_q;
   spacing_e spacing_q;
@@ -163,27 +153,12 @@ module bul_loop_processor
   logic [15:0] cn0_q;
   logic [6:0] cn0_count_q;
   logic [4:0] cn0_length_q;
-  logic [PowerW-1:0] power_i_q;
-  logic [PowerW-1:0] power_q_q;
+  logic signed [PowerW-1:0] signal_sum_q;
+  logic [PowerW-1:0] power_sum_q;
+  corr_t previous_prompt_q;
+  logic cn0_pair_q;
   logic published_q;
-  logic bit_sync_q;
-  logic [PhaseW-1:0] bit_edge_q;
-  logic [31:0] bit_number_q;
-  logic [HistBins-1:0][HistW-1:0] hist_q;
-  logic [HistW-1:0] hist_total_q;
-  logic [HistW-1:0] hist_max_q;
-  logic [PhaseW-1:0] hist_bin_q;
-  logic prev_one_q;
-  logic prev_partial_q;
   logic sign_change_q;
-  logic decide_q;
-  logic soft_armed_q;
-  logic soft_split_q;
-  logic [4:0] soft_length_q;
-  logic signed [SoftW-1:0] soft_i_q;
-  logic signed [SoftW-1:0] soft_q_q;
-  logic soft_emit_q;
-  softbit_record_t softbit_q;
 
   // Discriminator results and filter terms
   logic [AngleW-1:0] theta_q;
@@ -235,8 +210,12 @@ module bul_loop_processor
   dump_record_t record_in;
   logic cn0_start;
   logic cn0_done;
-  logic [PowerW-1:0] cn0_power_i;
-  logic [PowerW-1:0] cn0_power_q;
+  logic signed [PowerW-1:0] cn0_signal;
+  logic [PowerW-1:0] cn0_power;
+  corr_t cn0_previous;
+  logic cn0_pair;
+  logic cn0_inside;
+  logic signed [7:0] pair_edge_distance;
   logic [6:0] cn0_count;
   logic [4:0] cn0_length;
   logic [15:0] cn0_value;
@@ -244,24 +223,22 @@ module bul_loop_processor
   logic status_stage;
   chan_status_t status_value;
   logic locked_mode;
-  logic [PhaseW-1:0] change_bin;
-  logic change_counted_q;
-  logic [PhaseW-1:0] change_bin_q;
-  logic [HistW-1:0] change_value_q;
-  logic [HistW-1:0] bin_next_q;
-  logic bin_new_max_q;
-  logic [PhaseW-1:0] edge_distance;
-  logic [PhaseW-1:0] edge_span;
-  logic on_edge;
   logic [AngleW-1:0] angle_step;
-  logic [23:0] share;
-  logic [23:0] share_q;
+  logic sync_clear;
+  logic sync_restore;
+  logic bit_sync;
+  logic [PhaseW-1:0] bit_edge;
+  logic [WordW-1:0] bit_number;
+  logic signed [SoftW-1:0] soft_i;
+  logic signed [SoftW-1:0] soft_q;
+  logic [WordW-1:0] hist_summary;
   logic [HistBins/2-1:0][WordW-1:0] hist_words;
+  softbit_record_t softbit;
+  logic soft_emit;
 
   // Detector results
-  logic [7:0] lock_needed;
-  logic pll_in;
-  logic fll_in;
+  logic [15:0] pll_metric_next;
+  logic [15:0] fll_metric_next;
   logic pll_lock_next;
   logic fll_lock_next;
   logic [7:0] pll_count_next;
@@ -274,13 +251,6 @@ module bul_loop_processor
     return $signed({angle[AngleW-2], angle[AngleW-2:0]});
   endfunction
 
-  function automatic logic [15:0] metric_step(logic [15:0] metric, logic signed [ErrorW-1:0] error);
-    logic [15:0] magnitude;
-    logic signed [16:0] delta;
-    magnitude = error[ErrorW-1] ? $unsigned(-error) : $unsigned(error);
-    delta = $signed({1'b0, magnitude}) - $signed({1'b0, metric});
-    return $unsigned(16'($signed({1'b0, metric}) + (delta >>> 3)));
-  endfunction
 
   function automatic logic signed [CorrW+7:0] sign_extend_sum(logic signed [CorrW-1:0] value);
     return $signed({{8{value[CorrW-1]}}, value});
@@ -376,46 +346,51 @@ module bul_loop_processor
       .code_word_o    (code_word)
   );
 
-  // Lock detectors with debounce
-  assign lock_needed = (lock_count_q == '0) ? CountStep : lock_count_q;
-  assign pll_in = (pll_metric_q < pll_threshold_q);
-  assign fll_in = (fll_metric_q < fll_threshold_q);
+  // Lock detectors
+  assign locked_mode = (mode_q == TrackPll) || (mode_q == TrackWeak);
 
-  always_comb begin
-    pll_lock_next  = pll_lock_q;
-    pll_count_next = '0;
-    if (pll_in != pll_lock_q) begin
-      pll_count_next = pll_count_q + CountStep;
-      if (pll_count_next >= lock_needed) begin
-        pll_lock_next  = pll_in;
-        pll_count_next = '0;
-      end
-    end
-
-    fll_lock_next  = fll_lock_q;
-    fll_count_next = fll_count_q;
-    if (had_prev_q) begin
-      fll_count_next = '0;
-      if (fll_in != fll_lock_q) begin
-        fll_count_next = fll_count_q + CountStep;
-        if (fll_count_next >= lock_needed) begin
-          fll_lock_next  = fll_in;
-          fll_count_next = '0;
-        end
-      end
-    end
-  end
+  bul_loop_lock #(
+      .ErrorW (ErrorW),
+      .MetricW(16),
+      .CountW (8)
+  ) u_lock (
+      .pll_metric_i   (pll_metric_q),
+      .fll_metric_i   (fll_metric_q),
+      .phase_error_i  (phase_error_q),
+      .freq_error_i   (freq_error_q),
+      .average_i      (lock_average_q),
+      .pll_metric_o   (pll_metric_next),
+      .fll_metric_o   (fll_metric_next),
+      .pll_threshold_i(pll_threshold_q),
+      .fll_threshold_i(fll_threshold_q),
+      .lock_count_i   (lock_count_q),
+      .had_prev_i     (had_prev_q),
+      .locked_mode_i  (locked_mode),
+      .pll_lock_i     (pll_lock_q),
+      .fll_lock_i     (fll_lock_q),
+      .pll_count_i    (pll_count_q),
+      .fll_count_i    (fll_count_q),
+      .pll_lock_o     (pll_lock_next),
+      .fll_lock_o     (fll_lock_next),
+      .pll_count_o    (pll_count_next),
+      .fll_count_o    (fll_count_next),
+      .lost_o         (lock_lost)
+  );
 
   // Normalized early-minus-late with its sign
   assign quotient_signed = $signed({1'b0, quotient_q});
   assign early_late = (mag_early_q >= mag_late_q) ? quotient_signed : -quotient_signed;
 
-  assign locked_mode = (mode_q == TrackPll) || (mode_q == TrackWeak);
-  assign lock_lost = locked_mode &&
-      ((pll_lock_q && !pll_lock_next) || (fll_lock_q && !fll_lock_next));
 
   // C/N0 from the prompt power of phase-locked dumps
   assign cn0_start = (state_q == StEstimate) && !launched_q;
+
+  // A pair lies inside one data bit when bit sync places no bit edge on the
+  // epoch that closed the previous dump
+  assign pair_edge_distance = $signed({3'b0, dump_q.epoch_phase}) -
+      $signed({3'b0, dump_q.length_ms}) - $signed({3'b0, bit_edge});
+  assign cn0_inside = bit_sync && pair_edge_distance != 8'sd0 &&
+      pair_edge_distance != -8'sd20 && pair_edge_distance != -8'sd40;
 
   bul_loop_cn0 #(
       .PowerW(PowerW)
@@ -424,63 +399,77 @@ module bul_loop_processor
       .rst_ni        (rst_ni),
       .start_i       (cn0_start),
       .locked_i      (locked_mode),
-      .partial_i     (dump_q.partial || prev_partial_q),
+      .partial_i     (dump_q.partial),
+      .inside_i      (cn0_inside),
+      .average_i     (cn0_average_q),
       .length_i      (dump_q.length_ms),
       .prompt_i      (dump_q.prompt),
-      .power_i_i     (power_i_q),
-      .power_q_i     (power_q_q),
+      .signal_i      (signal_sum_q),
+      .power_i       (power_sum_q),
+      .previous_i    (previous_prompt_q),
+      .pair_i        (cn0_pair_q),
       .count_i       (cn0_count_q),
       .count_length_i(cn0_length_q),
       .cn0_i         (cn0_q),
       .done_o        (cn0_done),
-      .power_i_o     (cn0_power_i),
-      .power_q_o     (cn0_power_q),
+      .signal_o      (cn0_signal),
+      .power_o       (cn0_power),
+      .previous_o    (cn0_previous),
+      .pair_o        (cn0_pair),
       .count_o       (cn0_count),
       .count_length_o(cn0_length),
       .cn0_o         (cn0_value),
       .published_o   (cn0_published)
   );
 
-  // Two histogram bins per RAM word
-  for (genvar pair = 0; pair < HistBins / 2; pair++) begin : gen_hist_words
-    assign hist_words[pair] = {hist_q[2*pair+1], hist_q[2*pair]};
-  end
-
-  // Share of the changes that the strongest bin must hold
-  assign share = 24'(sync_threshold_q) * 24'(hist_total_q);
-
   // A turn of more than a quarter cycle is a sign change
   assign angle_step = theta_q - prev_angle_q;
 
-  // Bin of a sign change, at the epoch that closed the previous dump
-  assign change_bin = (dump_q.epoch_phase == '0) ? PhaseLast : dump_q.epoch_phase - 1'b1;
+  // Bit-edge histogram, bit sync and soft bits
+  assign sync_clear = (state_q == StCheck) && !dump_q.superseded &&
+      (!chan_valid_q[channel_q] || chan_assignment_q[channel_q] != dump_q.assignment);
+  assign sync_restore = (state_q == StCheck) && !dump_q.superseded && !sync_clear &&
+      chan_mode_q[channel_q] != TrackStopped;
 
-  // Stage the histogram step over two clocks. Its inputs hold from StMetric
-  // on, and StLock and StEstimate take at least two clocks, so the staged
-  // values are those of the dump when StHistogram uses them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      change_counted_q <= 1'b0;
-      change_bin_q <= '0;
-      change_value_q <= '0;
-      bin_next_q <= '0;
-      bin_new_max_q <= 1'b0;
-    end else begin
-      change_counted_q <= !bit_sync_q && sync_min_count_q != '0 && had_prev_q && prev_one_q &&
-          dump_q.length_ms == 5'd1 && sign_change_q;
-      change_bin_q <= change_bin;
-      change_value_q <= hist_q[change_bin];
-      bin_next_q <= (change_value_q == '1) ? change_value_q : change_value_q + HistStep;
-      bin_new_max_q <= ((change_value_q == '1) ? change_value_q : change_value_q + HistStep) >
-          hist_max_q;
-    end
-  end
-
-  // Distance of the closing epoch from the last bit edge
-  assign edge_distance = (dump_q.epoch_phase >= bit_edge_q) ? dump_q.epoch_phase - bit_edge_q :
-      dump_q.epoch_phase + PhaseBins - bit_edge_q;
-  assign on_edge = edge_distance == '0;
-  assign edge_span = on_edge ? PhaseBins : edge_distance;
+  bul_loop_sync #(
+      .HistBins     (HistBins),
+      .HistW        (HistW),
+      .PhaseW       (PhaseW),
+      .SoftW        (SoftW),
+      .WordW        (WordW),
+      .WordSelW     (WordSelW),
+      .HistFirstWord(HistFirstWord)
+  ) u_sync (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .channel_i    (channel_q),
+      .start_i      (state_q == StCheck),
+      .clear_i      (sync_clear),
+      .restore_i    (sync_restore),
+      .load_valid_i (state_q == StRead && read_valid2_q),
+      .load_word_i  (read_word2_q),
+      .load_data_i  (read_data_q),
+      .histogram_i  (state_q == StHistogram),
+      .share_i      (state_q == StShare),
+      .decide_i     (state_q == StDecide),
+      .soft_i       (state_q == StSoft),
+      .save_i       (state_q == StSend && live_q),
+      .dump_i       (dump_q),
+      .had_prev_i   (had_prev_q),
+      .sign_change_i(sign_change_q),
+      .pll_lock_i   (pll_lock_q),
+      .min_count_i  (sync_min_count_q),
+      .threshold_i  (sync_threshold_q),
+      .bit_sync_o   (bit_sync),
+      .bit_edge_o   (bit_edge),
+      .bit_number_o (bit_number),
+      .soft_i_o     (soft_i),
+      .soft_q_o     (soft_q),
+      .summary_o    (hist_summary),
+      .hist_words_o (hist_words),
+      .softbit_o    (softbit),
+      .emit_o       (soft_emit)
+  );
 
   // Loop state RAM, 32 words per channel
   always_comb begin
@@ -493,16 +482,18 @@ module bul_loop_processor
       5'd4:  ram_write_data = {fll_metric_q, pll_count_q, fll_count_q};
       5'd5:  ram_write_data = $unsigned(carrier_word);
       5'd6:  ram_write_data = code_word;
-      5'd7:  ram_write_data = bit_number_q;
-      5'd8:  ram_write_data = power_i_q[WordW-1:0];
-      5'd9:  ram_write_data = WordW'(power_i_q[PowerW-1:WordW]);
-      5'd10: ram_write_data = power_q_q[WordW-1:0];
-      5'd11: ram_write_data = WordW'(power_q_q[PowerW-1:WordW]);
-      5'd12: ram_write_data = $unsigned(soft_i_q);
-      5'd13: ram_write_data = $unsigned(soft_q_q);
-      5'd14: ram_write_data = {hist_max_q, hist_total_q};
+      5'd7:  ram_write_data = bit_number;
+      5'd8:  ram_write_data = $unsigned(signal_sum_q[WordW-1:0]);
+      5'd9:  ram_write_data = WordW'($unsigned(signal_sum_q[PowerW-1:WordW]));
+      5'd10: ram_write_data = power_sum_q[WordW-1:0];
+      5'd11: ram_write_data = WordW'(power_sum_q[PowerW-1:WordW]);
+      5'd12: ram_write_data = $unsigned(soft_i);
+      5'd13: ram_write_data = $unsigned(soft_q);
+      5'd14: ram_write_data = hist_summary;
+      5'd26: ram_write_data = WordW'($unsigned(previous_prompt_q.i));
+      5'd27: ram_write_data = WordW'($unsigned(previous_prompt_q.q));
       default: begin
-        if (word_q >= WordSelW'(HistFirstWord)) begin
+        if (word_q >= WordSelW'(HistFirstWord) && word_q < WordSelW'(HistFirstWord + HistBins / 2)) begin
           ram_write_data = hist_words[HistPairW'(word_q-WordSelW'(HistFirstWord))];
         end
       end
@@ -561,6 +552,8 @@ module bul_loop_processor
       pll_threshold_q <= '0;
       fll_threshold_q <= '0;
       lock_count_q <= '0;
+      lock_average_q <= '0;
+      cn0_average_q <= '0;
       third_order_q <= 1'b0;
       fallback_stop_q <= 1'b0;
       spacing_q <= Spacing1;
@@ -592,28 +585,12 @@ module bul_loop_processor
       cn0_q <= '0;
       cn0_count_q <= '0;
       cn0_length_q <= '0;
-      power_i_q <= '0;
-      power_q_q <= '0;
+      signal_sum_q <= '0;
+      power_sum_q <= '0;
+      previous_prompt_q <= '0;
+      cn0_pair_q <= 1'b0;
       published_q <= 1'b0;
-      bit_sync_q <= 1'b0;
-      bit_edge_q <= '0;
-      bit_number_q <= '0;
-      hist_q <= '0;
-      hist_total_q <= '0;
-      hist_max_q <= '0;
-      hist_bin_q <= '0;
-      prev_one_q <= 1'b0;
-      prev_partial_q <= 1'b0;
       sign_change_q <= 1'b0;
-      decide_q <= 1'b0;
-      share_q <= '0;
-      soft_armed_q <= 1'b0;
-      soft_split_q <= 1'b0;
-      soft_length_q <= '0;
-      soft_i_q <= '0;
-      soft_q_q <= '0;
-      soft_emit_q <= 1'b0;
-      softbit_q <= '0;
       chan_valid_q <= '0;
       chan_assignment_q <= '0;
       chan_prev_valid_q <= '0;
@@ -625,14 +602,7 @@ module bul_loop_processor
       chan_cn0_q <= '0;
       chan_cn0_count_q <= '0;
       chan_cn0_length_q <= '0;
-      chan_bit_sync_q <= '0;
-      chan_bit_edge_q <= '0;
-      chan_hist_bin_q <= '0;
-      chan_prev_one_q <= '0;
-      chan_prev_partial_q <= '0;
-      chan_soft_armed_q <= '0;
-      chan_soft_split_q <= '0;
-      chan_soft_length_q <= '0;
+      chan_cn0_pair_q <= '0;
     end else begin
       nco_valid_q <= 1'b0;
       lock_lost_q <= '0;
@@ -693,6 +663,8 @@ module bul_loop_processor
           pll_threshold_q <= active_cfg_i[channel_q].pll_lock_threshold;
           fll_threshold_q <= active_cfg_i[channel_q].fll_lock_threshold;
           lock_count_q <= active_cfg_i[channel_q].lock_count;
+          lock_average_q <= active_cfg_i[channel_q].lock_average;
+          cn0_average_q <= active_cfg_i[channel_q].cn0_average;
           third_order_q <= active_cfg_i[channel_q].pll_third_order;
           fallback_stop_q <= active_cfg_i[channel_q].fallback_stop;
           spacing_q <= active_cfg_i[channel_q].spacing;
@@ -706,8 +678,6 @@ module bul_loop_processor
           launched_q <= 1'b0;
           vector_q <= '0;
           word_q <= '0;
-          soft_emit_q <= 1'b0;
-          decide_q <= 1'b0;
           if (dump_q.superseded) begin
             live_q  <= 1'b0;
             state_q <= StSend;
@@ -728,22 +698,10 @@ module bul_loop_processor
             cn0_q <= '0;
             cn0_count_q <= '0;
             cn0_length_q <= '0;
-            power_i_q <= '0;
-            power_q_q <= '0;
-            bit_sync_q <= 1'b0;
-            bit_edge_q <= '0;
-            bit_number_q <= '0;
-            hist_q <= '0;
-            hist_total_q <= '0;
-            hist_max_q <= '0;
-            hist_bin_q <= '0;
-            prev_one_q <= 1'b0;
-            prev_partial_q <= 1'b0;
-            soft_armed_q <= 1'b0;
-            soft_split_q <= 1'b0;
-            soft_length_q <= '0;
-            soft_i_q <= '0;
-            soft_q_q <= '0;
+            signal_sum_q <= '0;
+            power_sum_q <= '0;
+            previous_prompt_q <= '0;
+            cn0_pair_q <= 1'b0;
             state_q <= StCordic;
           end else if (chan_mode_q[channel_q] == TrackStopped) begin
             live_q  <= 1'b0;
@@ -760,14 +718,7 @@ module bul_loop_processor
             cn0_q <= chan_cn0_q[channel_q];
             cn0_count_q <= chan_cn0_count_q[channel_q];
             cn0_length_q <= chan_cn0_length_q[channel_q];
-            bit_sync_q <= chan_bit_sync_q[channel_q];
-            bit_edge_q <= chan_bit_edge_q[channel_q];
-            hist_bin_q <= chan_hist_bin_q[channel_q];
-            prev_one_q <= chan_prev_one_q[channel_q];
-            prev_partial_q <= chan_prev_partial_q[channel_q];
-            soft_armed_q <= chan_soft_armed_q[channel_q];
-            soft_split_q <= chan_soft_split_q[channel_q];
-            soft_length_q <= chan_soft_length_q[channel_q];
+            cn0_pair_q <= chan_cn0_pair_q[channel_q];
             read_issue_q <= 1'b1;
             state_q <= StRead;
           end
@@ -786,21 +737,13 @@ module bul_loop_processor
               5'd0, 5'd1, 5'd2, 5'd5, 5'd6, 5'd15: ;
               5'd3: {prev_angle_q, pll_metric_q} <= read_data_q;
               5'd4: {fll_metric_q, pll_count_q, fll_count_q} <= read_data_q;
-              5'd7: bit_number_q <= read_data_q;
-              5'd8: power_i_q[WordW-1:0] <= read_data_q;
-              5'd9: power_i_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
-              5'd10: power_q_q[WordW-1:0] <= read_data_q;
-              5'd11: power_q_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
-              5'd12: soft_i_q <= $signed(read_data_q);
-              5'd13: soft_q_q <= $signed(read_data_q);
-              5'd14: {hist_max_q, hist_total_q} <= read_data_q;
-              default: begin
-                for (int unsigned pair = 0; pair < HistBins / 2; pair++) begin
-                  if (read_word2_q == WordSelW'(HistFirstWord + pair)) begin
-                    {hist_q[2*pair+1], hist_q[2*pair]} <= read_data_q;
-                  end
-                end
-              end
+              5'd8: signal_sum_q[WordW-1:0] <= read_data_q;
+              5'd9: signal_sum_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd10: power_sum_q[WordW-1:0] <= read_data_q;
+              5'd11: power_sum_q[PowerW-1:WordW] <= read_data_q[PowerW-WordW-1:0];
+              5'd26: previous_prompt_q.i <= read_data_q[CorrW-1:0];
+              5'd27: previous_prompt_q.q <= read_data_q[CorrW-1:0];
+              default: ;
             endcase
             if (read_word2_q == WordSelW'(ReadWords - 1)) begin
               state_q <= StCordic;
@@ -854,9 +797,9 @@ module bul_loop_processor
 
         // Filter the error magnitudes
         StMetric: begin
-          pll_metric_q <= metric_step(pll_metric_q, phase_error_q);
+          pll_metric_q <= pll_metric_next;
           if (had_prev_q) begin
-            fll_metric_q <= metric_step(fll_metric_q, freq_error_q);
+            fll_metric_q <= fll_metric_next;
           end
           prev_angle_q <= theta_q;
           state_q <= StLock;
@@ -880,90 +823,20 @@ module bul_loop_processor
             cn0_q <= cn0_value;
             cn0_count_q <= cn0_count;
             cn0_length_q <= cn0_length;
-            power_i_q <= cn0_power_i;
-            power_q_q <= cn0_power_q;
+            signal_sum_q <= cn0_signal;
+            power_sum_q <= cn0_power;
+            previous_prompt_q <= cn0_previous;
+            cn0_pair_q <= cn0_pair;
             published_q <= cn0_published;
             state_q <= StHistogram;
           end
         end
 
-        // Count sign changes between consecutive 1 ms dumps
-        StHistogram: begin
-          if (change_counted_q) begin
-            hist_q[change_bin_q] <= bin_next_q;
-            hist_total_q <= (hist_total_q == '1) ? hist_total_q : hist_total_q + HistStep;
-            if (bin_new_max_q) begin
-              hist_max_q <= bin_next_q;
-              hist_bin_q <= change_bin_q;
-            end
-            decide_q <= 1'b1;
-          end
-          prev_one_q <= dump_q.length_ms == 5'd1;
-          state_q <= StShare;
-        end
-
-        // Multiply the threshold by the changes
-        StShare: begin
-          share_q <= share;
-          state_q <= StDecide;
-        end
-
-        // Declare bit sync once the strongest bin holds its share
-        StDecide: begin
-          if (decide_q && hist_total_q >= sync_min_count_q) begin
-            if ({hist_max_q, 8'b0} >= share_q) begin
-              bit_sync_q <= 1'b1;
-              bit_edge_q <= hist_bin_q;
-            end else begin
-              hist_q <= '0;
-              hist_total_q <= '0;
-              hist_max_q <= '0;
-              hist_bin_q <= '0;
-            end
-          end
-          state_q <= StSoft;
-        end
-
-        // Add the prompt into the soft bit
-        StSoft: begin
-          if (bit_sync_q) begin
-            if (!soft_armed_q || dump_q.length_ms > edge_span) begin
-              soft_armed_q <= on_edge;
-              soft_i_q <= '0;
-              soft_q_q <= '0;
-              soft_length_q <= '0;
-              soft_split_q <= 1'b0;
-            end else begin
-              soft_i_q <= soft_i_q + SoftW'(dump_q.prompt.i);
-              soft_q_q <= soft_q_q + SoftW'(dump_q.prompt.q);
-              soft_length_q <= soft_length_q + dump_q.length_ms;
-              if (on_edge || dump_q.partial) begin
-                soft_emit_q <= 1'b1;
-                soft_i_q <= '0;
-                soft_q_q <= '0;
-                soft_length_q <= '0;
-                soft_split_q <= dump_q.partial;
-              end
-            end
-            if (on_edge) begin
-              bit_number_q <= bit_number_q + BitStep;
-            end
-          end
-          softbit_q <= '0;
-          softbit_q.header.flags <= {5'b0, pll_lock_q, soft_split_q || dump_q.partial, 1'b0};
-          softbit_q.header.record_type <= RecordSoftBit;
-          softbit_q.header.generation <= dump_q.generation;
-          softbit_q.epoch_count <= dump_q.epoch_count;
-          softbit_q.channel <= {3'b0, dump_q.channel};
-          softbit_q.prn <= {3'b0, dump_q.prn};
-          softbit_q.assignment <= dump_q.assignment;
-          softbit_q.length_ms <= soft_length_q + dump_q.length_ms;
-          softbit_q.prompt.i <= soft_i_q + SoftW'(dump_q.prompt.i);
-          softbit_q.prompt.q <= soft_q_q + SoftW'(dump_q.prompt.q);
-          softbit_q.close_sample <= dump_q.close_sample;
-          softbit_q.bit_number <= bit_number_q;
-          state_q <= StMode;
-        end
+        // Bit-edge histogram, bit sync and soft bit, one step a clock
+        StHistogram: state_q <= StShare;
+        StShare: state_q <= StDecide;
+        StDecide: state_q <= StSoft;
+        StSoft: state_q <= StMode;
 
         // Change mode
         StMode: begin
@@ -980,7 +853,7 @@ module bul_loop_processor
             fll_count_q <= '0;
             pll_metric_q <= MetricInit;
             fll_metric_q <= MetricInit;
-          end else if (mode_q == TrackPll && weak_enable_q && bit_sync_q && published_q &&
+          end else if (mode_q == TrackPll && weak_enable_q && bit_sync && published_q &&
                        cn0_q < weak_enter_q) begin
             mode_q <= TrackWeak;
           end else if (mode_q == TrackWeak &&
@@ -1010,8 +883,8 @@ module bul_loop_processor
             nco_update_q.carrier_freq <= carrier_word;
             nco_update_q.code_rate <= code_word;
             nco_update_q.weak_mode <= mode_q == TrackWeak;
-            nco_update_q.bit_sync <= bit_sync_q;
-            nco_update_q.bit_edge <= bit_edge_q;
+            nco_update_q.bit_sync <= bit_sync;
+            nco_update_q.bit_edge <= bit_edge;
             lock_lost_q[channel_q] <= lost_q;
             chan_valid_q[channel_q] <= 1'b1;
             chan_assignment_q[channel_q] <= dump_q.assignment;
@@ -1022,17 +895,10 @@ module bul_loop_processor
             chan_cn0_q[channel_q] <= cn0_q;
             chan_cn0_count_q[channel_q] <= cn0_count_q;
             chan_cn0_length_q[channel_q] <= cn0_length_q;
-            chan_bit_sync_q[channel_q] <= bit_sync_q;
-            chan_bit_edge_q[channel_q] <= bit_edge_q;
-            chan_hist_bin_q[channel_q] <= hist_bin_q;
-            chan_prev_one_q[channel_q] <= prev_one_q;
-            chan_prev_partial_q[channel_q] <= dump_q.partial;
-            chan_soft_armed_q[channel_q] <= soft_armed_q;
-            chan_soft_split_q[channel_q] <= soft_split_q;
-            chan_soft_length_q[channel_q] <= soft_length_q;
+            chan_cn0_pair_q[channel_q] <= cn0_pair_q;
           end
           if (!record_wait) begin
-            state_q <= (live_q && soft_emit_q) ? StSoftSend : StIdle;
+            state_q <= (live_q && soft_emit) ? StSoftSend : StIdle;
           end
         end
 
@@ -1077,7 +943,7 @@ module bul_loop_processor
 
   // Queue the dump record, then the soft bit that the dump ends
   assign record_push = ((state_q == StSend) && !record_wait) || (state_q == StSoftSend);
-  assign record_in = (state_q == StSoftSend) ? dump_record_t'(softbit_q) : record;
+  assign record_in = (state_q == StSoftSend) ? dump_record_t'(softbit) : record;
 
   bul_loop_record_fifo u_record_fifo (
       .clk_i    (clk_i),
@@ -1102,8 +968,8 @@ module bul_loop_processor
       status_value.pll_lock = pll_lock_q;
       status_value.fll_lock = fll_lock_q;
       status_value.cn0 = cn0_q;
-      status_value.bit_sync = bit_sync_q;
-      status_value.bit_edge_ms = bit_edge_q;
+      status_value.bit_sync = bit_sync;
+      status_value.bit_edge_ms = bit_edge;
     end
   end
 
@@ -1138,10 +1004,6 @@ module bul_loop_processor
   `BUL_ASSERT(
       DumpSlotInRange,
       (!dump_push_valid_i[0] || dump_push_slot_i[0] < SlotW'(SlotsPerLane)) && (!dump_push_valid_i[1] || dump_push_slot_i[1] < SlotW'(SlotsPerLane)),
-      clk_i, rst_ni)
-  `BUL_ASSERT(
-      HistogramStageHolds,
-      (state_q == StHistogram) |-> (change_bin_q == change_bin && change_value_q == hist_q[change_bin]),
       clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(UpdateKnown, nco_valid_q ? nco_update_q : '0, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
