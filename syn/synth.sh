@@ -106,8 +106,16 @@ buffered=$(grep -A1 "^worst setup slack after buffering" "$work/buffered.rpt" | 
 echo "synth: worst slack, synthesized netlist without buffering: $plain"
 echo "synth: worst slack after repair_design, no wire RC: $buffered"
 grep -E "Inserted|Design area" "$work/buffered.rpt" || true
-if ! grep -E "Chip area|Number of cells" "$stat" | head -n 4; then
+# Report the whole hierarchy where units were kept as modules
+summary="$work/synth_summary.txt"
+if grep -q "=== design hierarchy ===" "$stat"; then
+  sed -n '/=== design hierarchy ===/,$p' "$stat" >"$summary"
+else
+  cp "$stat" "$summary"
+fi
+if ! grep -E "Chip area for (top )?module|^ +[0-9]+ +[0-9.e+]+ cells$" "$summary" | head -n 2 | grep -q .; then
   echo "synth: cell statistics missing in $stat"
   exit 1
 fi
+grep -E "Chip area for (top )?module|^ +[0-9]+ +[0-9.e+]+ cells$" "$summary" | head -n 2
 echo "synth: reports in $work/timing.rpt and $work/buffered.rpt"

@@ -225,6 +225,11 @@ module bul_baseband
   logic dump_record_dropped;
   logic [NumChannels-1:0] lock_lost;
 
+  // Keep every unit as its own module in synthesis, flattened only inside as
+  // in its own synthesis. Registers that a unit duplicates for fanout, such
+  // as the lanes' one-hot slot copies, must not merge across the flat design
+  // into one register with the load of every copy.
+
   // Reset synchronizer
   bul_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -233,6 +238,7 @@ module bul_baseband
   );
 
   // Front end
+  (* keep_hierarchy *)
   bul_dfe u_dfe (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
@@ -250,6 +256,7 @@ module bul_baseband
       .dfe_sample_o              (dfe_sample)
   );
 
+  (* keep_hierarchy *)
   bul_time_base u_time_base (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -266,6 +273,7 @@ module bul_baseband
   );
 
   // Acquisition path
+  (* keep_hierarchy *)
   bul_acq_resampler u_acq_resampler (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -278,6 +286,7 @@ module bul_baseband
       .acq_ms_o         (acq_ms)
   );
 
+  (* keep_hierarchy *)
   bul_capture_buffer u_capture_buffer (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -317,6 +326,7 @@ module bul_baseband
       .dma_last_o           (dma_last)
   );
 
+  (* keep_hierarchy *)
   bul_fft u_fft (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
@@ -333,6 +343,7 @@ module bul_baseband
       .busy_o     (fft_busy)
   );
 
+  (* keep_hierarchy *)
   bul_search_datapath u_search_datapath (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -367,6 +378,7 @@ module bul_baseband
       .leak_power_o     (leak_power)
   );
 
+  (* keep_hierarchy *)
   bul_nca u_nca (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -382,6 +394,7 @@ module bul_baseband
       .idle_o        (nca_idle)
   );
 
+  (* keep_hierarchy *)
   bul_search_scheduler u_search_scheduler (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -445,6 +458,7 @@ module bul_baseband
   );
 
   // Tracking path
+  (* keep_hierarchy *)
   bul_corr_lane #(
       .LaneIndex(0)
   ) u_corr_lane0 (
@@ -467,6 +481,7 @@ module bul_baseband
       .meas_entry_o        (meas_entry[0])
   );
 
+  (* keep_hierarchy *)
   bul_corr_lane #(
       .LaneIndex(1)
   ) u_corr_lane1 (
@@ -489,6 +504,7 @@ module bul_baseband
       .meas_entry_o        (meas_entry[1])
   );
 
+  (* keep_hierarchy *)
   bul_loop_processor u_loop_processor (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -510,6 +526,7 @@ module bul_baseband
   );
 
   // Host interface
+  (* keep_hierarchy *)
   bul_host_if u_host_if (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
