@@ -322,6 +322,16 @@ The manager has a 32-bit address, so a capture-out command whose
 with status 1, owns nothing and writes nothing to host memory. The other
 opcodes ignore word 4.
 
+The host interface decides this refusal itself when it reads the command, and
+the command never reaches the scheduler. It holds the command until every
+command before it has written its last result record, so results stay in
+command order, and then writes one result record and advances CONSUMER. The
+record has status 1, the command's ``command_id``, ``last_of_command`` set,
+the generation of the search bank that is active at that time and zero in
+every other field. CMD_DONE and CMD_CONSUMED are set as for any other
+command. The refused command does not start, so a pending search bank commit
+stays pending for the next command.
+
 Result
 ~~~~~~
 

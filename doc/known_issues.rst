@@ -706,15 +706,6 @@ Host interface
        reports done once the bursts in flight are answered, so the 8,192-clock
        bound holds for any length while the memory answers a write within
        about 8,000 clocks.
-   * - Capture-out refusal through an unknown opcode
-     - A capture-out whose address has bits [63:32] set reaches the
-       scheduler with opcode 0xFF and is refused there as an unknown opcode.
-       The refusal therefore relies on the scheduler's opcode check, and the
-       scheduler and the block's reference model do not check the address
-       themselves. The unit testbench checks the command given to the
-       scheduler. ``top_host_rings`` checks at the top level that
-       the command gets status 1, issues no burst and leaves the region not
-       owned.
    * - Ring counters near 2^32
      - ``top_host_rings`` takes CONSUMER of the result ring across 2^32.
        PRODUCER of the output rings, CONSUMER of the command ring and

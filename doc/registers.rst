@@ -90,7 +90,7 @@ set one clock after the ring index advances or the ring stops.
    "1", "MEAS_PROGRESS", "the measurement ring PRODUCER advances"
    "2", "DUMP_PROGRESS", "the dump ring PRODUCER advances"
    "3", "CMD_CONSUMED", "the command ring CONSUMER advances"
-   "4", "CMD_DONE", "the scheduler finishes a command"
+   "4", "CMD_DONE", "the last result record of a command is taken for the result ring"
    "5", "RING_ERROR", "any ring stops on an error response"
    "6", "LOCK_LOST", "any channel loses lock (LOCK_LOST says which)"
    "7", "TIME_MARK", "the time base captures a time mark"

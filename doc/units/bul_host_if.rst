@@ -407,9 +407,15 @@ command is discarded, the ring stops and reports it as an output ring does, and
 CONSUMER does not move. ``restart`` clears the stop.
 
 A capture-out command (opcode 3) whose ``capture_address`` has any of bits
-[63:32] set is given on ``cmd_o`` with opcode 0xFF and every other field as
-read. The scheduler refuses the unknown opcode with a result of status 1 and
-starts no stream, so an address above 4 GB never reaches the 32-bit manager.
+[63:32] set is never given on ``cmd_o``. The reader counts the commands given
+on ``cmd_o`` whose last result has not been taken (``cmd_done_i``), and holds
+the refused command until that count is zero. It then offers a status 1
+result with the command's ``command_id``, ``last_of_command`` set and the
+active search generation, which takes the result ring's input in place of the
+scheduler's port, and advances CONSUMER when the ring takes it. The scheduler
+has no command in that clock, so its result port is idle and
+``result_ready_o`` is held low. IRQ_STATUS bits 3 and 4 are set one clock
+later. The count holds at zero on a ``cmd_done_i`` with no command given.
 
 Capture-out
 ===========

@@ -29,35 +29,57 @@ module bul_host_cmd_reader
 
     output logic     cmd_valid_o,
     input  logic     cmd_ready_i,
-    output command_t cmd_o
+    output command_t cmd_o,
+    input  logic     cmd_done_i,
+
+    input  logic           [GenW-1:0] generation_i,
+    output logic                      refuse_valid_o,
+    input  logic                      refuse_ready_i,
+    output result_record_t            refuse_o,
+    output logic                      refused_o
 );
 
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [7:0] OpcodeRefused = 8'hFF;
+  localparam int unsigned OutstandingW = 8;
 
-  logic     [        31:0] consumer_q;
-  logic                    stopped_q;
-  logic     [         1:0] resp_q;
-  logic                    ar_pending_q;
-  logic                    reading_q;
-  logic     [   BeatW-1:0] beat_q;
-  logic                    beat_error_q;
-  logic     [         1:0] beat_resp_q;
-  logic     [AxiAddrW-1:0] addr_q;
-  record_t                 command_q;
-  logic                    cmd_valid_q;
-  logic                    consumed_q;
-  logic                    error_q;
+  logic     [            31:0] consumer_q;
+  logic                        stopped_q;
+  logic     [             1:0] resp_q;
+  logic                        ar_pending_q;
+  logic                        reading_q;
+  logic     [       BeatW-1:0] beat_q;
+  logic                        beat_error_q;
+  logic     [             1:0] beat_resp_q;
+  logic     [    AxiAddrW-1:0] addr_q;
+  record_t                     command_q;
+  logic                        cmd_valid_q;
+  logic                        consumed_q;
+  logic                        error_q;
+  logic     [OutstandingW-1:0] outstanding_q;
+  logic                        refuse_valid_q;
+  logic     [        GenW-1:0] refuse_generation_q;
+  logic                        refused_q;
 
-  logic                    start;
-  logic                    beat;
-  logic                    beat_bad;
-  logic                    last_beat;
-  logic     [        31:0] index_mask;
-  command_t                command;
+  logic                        start;
+  logic                        beat;
+  logic                        beat_bad;
+  logic                        last_beat;
+  logic     [            31:0] index_mask;
+  command_t                    command;
+  logic                        address_high;
+  logic                        given;
+  logic                        refuse_taken;
 
   assign index_mask = ~(32'hFFFF_FFFF << size_log2_i);
+  assign command = command_t'(command_q);
+
+  // The manager has a 32-bit address, so a capture-out above 4 GB is refused
+  // here and never reaches the scheduler
+  assign address_high = command.opcode == CmdCaptureOut &&
+      command.capture_address[63:AxiAddrW] != '0;
+  assign given = cmd_valid_o && cmd_ready_i;
+  assign refuse_taken = refuse_valid_q && refuse_ready_i;
   assign start = enable_i && !stopped_q && !restart_i && producer_i != consumer_q &&
       !ar_pending_q && !reading_q && !cmd_valid_q;
 
@@ -80,8 +102,10 @@ module bul_host_cmd_reader
       cmd_valid_q  <= 1'b0;
       consumed_q   <= 1'b0;
       error_q      <= 1'b0;
+      refused_q    <= 1'b0;
     end else begin
-      consumed_q <= cmd_valid_q && cmd_ready_i;
+      consumed_q <= given || refuse_taken;
+      refused_q  <= refuse_taken;
       error_q    <= 1'b0;
 
       // Read the command at the consumer index
@@ -116,7 +140,7 @@ module bul_host_cmd_reader
           cmd_valid_q <= 1'b1;
         end
       end
-      if (cmd_valid_q && cmd_ready_i) begin
+      if (given || refuse_taken) begin
         cmd_valid_q <= 1'b0;
         consumer_q  <= consumer_q + 32'd1;
       end
@@ -134,29 +158,60 @@ module bul_host_cmd_reader
     end
   end
 
-  assign ar_valid_o  = ar_pending_q;
-  assign ar_addr_o   = addr_q;
-  assign cmd_valid_o = cmd_valid_q;
-
-  // Refuse a capture-out above 4 GB. The manager has a 32-bit address, so the
-  // command leaves with an unknown opcode, which the scheduler reports as
-  // malformed, instead of writing low host memory.
-  always_comb begin
-    command = command_t'(command_q);
-    if (command.opcode == CmdCaptureOut && command.capture_address[63:AxiAddrW] != '0) begin
-      command.opcode = cmd_opcode_e'(OpcodeRefused);
+  // Count the commands given whose last result is not yet written. A refusal
+  // waits until none is left, so results stay in command order. The count
+  // holds at zero on a stray done.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (given && !(cmd_done_i && outstanding_q != '0)) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (!given && cmd_done_i && outstanding_q != '0) begin
+      outstanding_q <= outstanding_q - 1'b1;
     end
   end
 
-  assign cmd_o      = command;
-  assign consumer_o = consumer_q;
-  assign stopped_o  = stopped_q;
-  assign resp_o     = resp_q;
-  assign consumed_o = consumed_q;
-  assign error_o    = error_q;
+  // Refuse the held command once the earlier ones are done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refuse_valid_q      <= 1'b0;
+      refuse_generation_q <= '0;
+    end else if (refuse_taken) begin
+      refuse_valid_q <= 1'b0;
+    end else if (cmd_valid_q && address_high && outstanding_q == '0 && !refuse_valid_q) begin
+      refuse_valid_q      <= 1'b1;
+      refuse_generation_q <= generation_i;
+    end
+  end
+
+  always_comb begin
+    refuse_o = '0;
+    refuse_o.header.flags = ResultMalformed;
+    refuse_o.header.record_type = RecordResult;
+    refuse_o.header.generation = refuse_generation_q;
+    refuse_o.command_id = command.command_id;
+    refuse_o.last_of_command = 1'b1;
+  end
+
+  assign ar_valid_o     = ar_pending_q;
+  assign ar_addr_o      = addr_q;
+  assign cmd_valid_o    = cmd_valid_q && !address_high;
+  assign refuse_valid_o = refuse_valid_q;
+  assign refused_o      = refused_q;
+
+  assign cmd_o          = command;
+  assign consumer_o     = consumer_q;
+  assign stopped_o      = stopped_q;
+  assign resp_o         = resp_q;
+  assign consumed_o     = consumed_q;
+  assign error_o        = error_q;
 
   `BUL_ASSERT(ArHeld, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_addr_o), clk_i, rst_ni)
   `BUL_ASSERT(CmdHeld, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o), clk_i, rst_ni)
+  `BUL_ASSERT(RefuseHeld, refuse_valid_o && !refuse_ready_i |=> refuse_valid_o && $stable(refuse_o),
+              clk_i, rst_ni)
+  `BUL_ASSERT(RefuseOnlyHighAddress, refuse_valid_o |-> cmd_valid_q && address_high, clk_i, rst_ni)
+  `BUL_ASSERT(OutstandingBelowLimit, outstanding_q != '1, clk_i, rst_ni)
   `BUL_ASSERT(LastOnEighthBeat, beat && r_last_i |-> beat_q == BeatW'(RecordBeats - 1), clk_i,
               rst_ni)
 

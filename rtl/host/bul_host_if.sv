@@ -160,74 +160,78 @@ module bul_host_if
   localparam int unsigned CaptureWriter = 3;
 
   // Register bus
-  logic                                               reg_wr;
-  logic         [        AxilAddrW-1:0]               reg_wr_addr;
-  logic         [        AxilDataW-1:0]               reg_wr_data;
-  logic         [                  3:0]               reg_wr_strb;
-  logic                                               reg_rd;
-  logic         [        AxilAddrW-1:0]               reg_rd_addr;
-  logic         [        AxilDataW-1:0]               regs_rd_data;
-  logic         [        AxilDataW-1:0]               banks_rd_data;
-  logic         [        AxilDataW-1:0]               notch_rd_data;
-  logic                                               reg_rd_done;
-  logic         [        AxilDataW-1:0]               reg_rd_data;
-  logic                                               reg_rd_error;
-  logic                                               notch_wr_hit;
-  logic                                               notch_rd_hit;
-  logic                                               regs_wr_hit;
-  logic                                               banks_wr_hit;
-  logic                                               regs_rd_hit;
-  logic                                               banks_rd_hit;
-  logic                                               databits_wr_hit;
-  logic                                               databits_rd_hit;
-  logic         [        AxilDataW-1:0]               databits_rd_data;
-  logic                                               search_commit;
-  logic                                               search_taken;
-  logic                                               commit_refused;
-  logic         [          NumIrqs-1:0]               irq_set;
+  logic                                                 reg_wr;
+  logic           [        AxilAddrW-1:0]               reg_wr_addr;
+  logic           [        AxilDataW-1:0]               reg_wr_data;
+  logic           [                  3:0]               reg_wr_strb;
+  logic                                                 reg_rd;
+  logic           [        AxilAddrW-1:0]               reg_rd_addr;
+  logic           [        AxilDataW-1:0]               regs_rd_data;
+  logic           [        AxilDataW-1:0]               banks_rd_data;
+  logic           [        AxilDataW-1:0]               notch_rd_data;
+  logic                                                 reg_rd_done;
+  logic           [        AxilDataW-1:0]               reg_rd_data;
+  logic                                                 reg_rd_error;
+  logic                                                 notch_wr_hit;
+  logic                                                 notch_rd_hit;
+  logic                                                 regs_wr_hit;
+  logic                                                 banks_wr_hit;
+  logic                                                 regs_rd_hit;
+  logic                                                 banks_rd_hit;
+  logic                                                 databits_wr_hit;
+  logic                                                 databits_rd_hit;
+  logic           [        AxilDataW-1:0]               databits_rd_data;
+  logic                                                 search_commit;
+  logic                                                 search_taken;
+  logic                                                 commit_refused;
+  logic           [          NumIrqs-1:0]               irq_set;
 
   // Ring control and status
-  logic         [         NumRings-1:0][AxiAddrW-1:0] ring_base;
-  logic         [         NumRings-1:0][         4:0] ring_size_log2;
-  logic         [         NumRings-1:0]               ring_enable;
-  logic         [         NumRings-1:0]               ring_restart;
-  logic         [         NumRings-1:0][        31:0] ring_host_index;
-  logic         [         NumRings-1:0][        31:0] ring_block_index;
-  logic         [         NumRings-1:0]               ring_stopped;
-  logic         [         NumRings-1:0][         1:0] ring_resp;
-  logic         [         NumRings-1:0][        31:0] ring_dropped;
-  logic         [         NumRings-1:0][        31:0] ring_sequence;
-  logic         [         NumRings-1:0]               ring_progress;
-  logic         [         NumRings-1:0]               ring_error;
-  logic         [                 31:0]               epochs_dropped;
+  logic           [         NumRings-1:0][AxiAddrW-1:0] ring_base;
+  logic           [         NumRings-1:0][         4:0] ring_size_log2;
+  logic           [         NumRings-1:0]               ring_enable;
+  logic           [         NumRings-1:0]               ring_restart;
+  logic           [         NumRings-1:0][        31:0] ring_host_index;
+  logic           [         NumRings-1:0][        31:0] ring_block_index;
+  logic           [         NumRings-1:0]               ring_stopped;
+  logic           [         NumRings-1:0][         1:0] ring_resp;
+  logic           [         NumRings-1:0][        31:0] ring_dropped;
+  logic           [         NumRings-1:0][        31:0] ring_sequence;
+  logic           [         NumRings-1:0]               ring_progress;
+  logic           [         NumRings-1:0]               ring_error;
+  logic           [                 31:0]               epochs_dropped;
 
   // Records into the output rings
-  logic         [NumRings-1:ResultRing]               rec_valid;
-  logic         [NumRings-1:ResultRing]               rec_dropped;
-  logic         [NumRings-1:ResultRing]               rec_ready;
-  record_t      [NumRings-1:ResultRing]               rec;
-  logic                                               meas_rec_valid;
-  logic                                               meas_rec_ready;
-  meas_record_t                                       meas_rec;
+  logic           [NumRings-1:ResultRing]               rec_valid;
+  logic           [NumRings-1:ResultRing]               rec_dropped;
+  logic           [NumRings-1:ResultRing]               rec_ready;
+  record_t        [NumRings-1:ResultRing]               rec;
+  logic                                                 refuse_valid;
+  logic                                                 refuse_ready;
+  result_record_t                                       refuse;
+  logic                                                 command_refused;
+  logic                                                 meas_rec_valid;
+  logic                                                 meas_rec_ready;
+  meas_record_t                                         meas_rec;
 
   // Manager channels
-  logic         [       NumWriters-1:0]               wr_aw_valid;
-  logic         [       NumWriters-1:0]               wr_aw_ready;
-  logic         [       NumWriters-1:0][AxiAddrW-1:0] wr_aw_addr;
-  logic         [       NumWriters-1:0][         7:0] wr_aw_len;
-  logic         [       NumWriters-1:0]               wr_w_valid;
-  logic         [       NumWriters-1:0]               wr_w_ready;
-  logic         [       NumWriters-1:0][AxiDataW-1:0] wr_w_data;
-  logic         [       NumWriters-1:0]               wr_w_last;
-  logic         [       NumWriters-1:0]               wr_b_valid;
-  logic         [                  1:0]               b_resp;
-  logic                                               rd_ar_valid;
-  logic                                               rd_ar_ready;
-  logic         [         AxiAddrW-1:0]               rd_ar_addr;
-  logic                                               rd_r_valid;
-  logic         [         AxiDataW-1:0]               r_data;
-  logic         [                  1:0]               r_resp;
-  logic                                               r_last;
+  logic           [       NumWriters-1:0]               wr_aw_valid;
+  logic           [       NumWriters-1:0]               wr_aw_ready;
+  logic           [       NumWriters-1:0][AxiAddrW-1:0] wr_aw_addr;
+  logic           [       NumWriters-1:0][         7:0] wr_aw_len;
+  logic           [       NumWriters-1:0]               wr_w_valid;
+  logic           [       NumWriters-1:0]               wr_w_ready;
+  logic           [       NumWriters-1:0][AxiDataW-1:0] wr_w_data;
+  logic           [       NumWriters-1:0]               wr_w_last;
+  logic           [       NumWriters-1:0]               wr_b_valid;
+  logic           [                  1:0]               b_resp;
+  logic                                                 rd_ar_valid;
+  logic                                                 rd_ar_ready;
+  logic           [         AxiAddrW-1:0]               rd_ar_addr;
+  logic                                                 rd_r_valid;
+  logic           [         AxiDataW-1:0]               r_data;
+  logic           [                  1:0]               r_resp;
+  logic                                                 r_last;
 
   bul_host_axil_slave u_axil_slave (
       .clk_i           (clk_i),
@@ -345,7 +349,7 @@ module bul_host_if
     irq_set[1]  = ring_progress[MeasRing];
     irq_set[2]  = ring_progress[DumpRing];
     irq_set[3]  = ring_progress[CmdRing];
-    irq_set[4]  = cmd_done_i;
+    irq_set[4]  = cmd_done_i || command_refused;
     irq_set[5]  = |ring_error;
     irq_set[6]  = |lock_lost_i;
     irq_set[7]  = time_mark_event_i;
@@ -484,28 +488,34 @@ module bul_host_if
 
   // Command ring
   bul_host_cmd_reader u_cmd_reader (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .base_i     (ring_base[CmdRing]),
-      .size_log2_i(ring_size_log2[CmdRing]),
-      .enable_i   (ring_enable[CmdRing]),
-      .restart_i  (ring_restart[CmdRing]),
-      .producer_i (ring_host_index[CmdRing]),
-      .consumer_o (ring_block_index[CmdRing]),
-      .stopped_o  (ring_stopped[CmdRing]),
-      .resp_o     (ring_resp[CmdRing]),
-      .consumed_o (ring_progress[CmdRing]),
-      .error_o    (ring_error[CmdRing]),
-      .ar_valid_o (rd_ar_valid),
-      .ar_ready_i (rd_ar_ready),
-      .ar_addr_o  (rd_ar_addr),
-      .r_valid_i  (rd_r_valid),
-      .r_data_i   (r_data),
-      .r_resp_i   (r_resp),
-      .r_last_i   (r_last),
-      .cmd_valid_o(cmd_valid_o),
-      .cmd_ready_i(cmd_ready_i),
-      .cmd_o      (cmd_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .base_i        (ring_base[CmdRing]),
+      .size_log2_i   (ring_size_log2[CmdRing]),
+      .enable_i      (ring_enable[CmdRing]),
+      .restart_i     (ring_restart[CmdRing]),
+      .producer_i    (ring_host_index[CmdRing]),
+      .consumer_o    (ring_block_index[CmdRing]),
+      .stopped_o     (ring_stopped[CmdRing]),
+      .resp_o        (ring_resp[CmdRing]),
+      .consumed_o    (ring_progress[CmdRing]),
+      .error_o       (ring_error[CmdRing]),
+      .ar_valid_o    (rd_ar_valid),
+      .ar_ready_i    (rd_ar_ready),
+      .ar_addr_o     (rd_ar_addr),
+      .r_valid_i     (rd_r_valid),
+      .r_data_i      (r_data),
+      .r_resp_i      (r_resp),
+      .r_last_i      (r_last),
+      .cmd_valid_o   (cmd_valid_o),
+      .cmd_ready_i   (cmd_ready_i),
+      .cmd_o         (cmd_o),
+      .cmd_done_i    (cmd_done_i),
+      .generation_i  (search_generation_o),
+      .refuse_valid_o(refuse_valid),
+      .refuse_ready_i(refuse_ready),
+      .refuse_o      (refuse),
+      .refused_o     (command_refused)
   );
 
   assign ring_dropped[CmdRing]  = '0;
@@ -527,9 +537,12 @@ module bul_host_if
   assign rec_dropped[ResultRing] = 1'b0;
   assign rec_dropped[MeasRing]   = 1'b0;
   assign rec_dropped[DumpRing]   = dump_record_dropped_i;
-  assign rec_valid[ResultRing]   = result_valid_i;
-  assign rec[ResultRing]         = record_t'(result_i);
-  assign result_ready_o          = rec_ready[ResultRing];
+  // A refusal waits until the scheduler has no command, so it never meets a
+  // scheduler result
+  assign rec_valid[ResultRing]   = result_valid_i || refuse_valid;
+  assign rec[ResultRing]         = refuse_valid ? record_t'(refuse) : record_t'(result_i);
+  assign result_ready_o          = rec_ready[ResultRing] && !refuse_valid;
+  assign refuse_ready            = rec_ready[ResultRing];
   assign rec_valid[MeasRing]     = meas_rec_valid;
   assign rec[MeasRing]           = record_t'(meas_rec);
   assign meas_rec_ready          = rec_ready[MeasRing];
@@ -669,5 +682,6 @@ module bul_host_if
   `BUL_ASSERT(OneRegisterOwner, $onehot0(rd_hit), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
+  `BUL_ASSERT(RefusalAlone, !(refuse_valid && result_valid_i), clk_i, rst_ni)
 
 endmodule

@@ -417,6 +417,7 @@ module tb_host_if;
   logic m_spvalid;
   logic [15:0] m_spgen;
   logic [15:0] m_sagen;
+  bit m_refusal_event = 1'b0;
   logic [31:0] m_rw[logic [15:0]];
   logic [31:0] m_rw_mask[logic [15:0]];
   logic [13:0] m_irq_status;
@@ -1099,7 +1100,8 @@ module tb_host_if;
     end
 
     // Interrupt events the model sees at the ports
-    irq_set[4]   = cmd_done;
+    irq_set[4]   = cmd_done || m_refusal_event;
+    m_refusal_event = 1'b0;
     irq_set[6]   = |lock_lost;
     irq_set[7]   = time_mark_event;
     irq_set[8]   = pps_event;
@@ -2472,26 +2474,100 @@ module tb_host_if;
     axil_write(16'h40C, 32'h3);
     take_command(cmds[10], "command after restart");
     read_expect(16'h414, 32'd11, "command CONSUMER after restart");
-    // A capture-out whose address has bits [63:32] set leaves with opcode 0xFF
-    begin
-      record_t above[4];
-      record_t want;
-      logic [31:0] high[4] = '{32'h0000_0001, 32'h0, 32'h8000_0000, 32'hFFFF_FFFF};
-      logic [7:0] opcode[4] = '{8'h03, 8'h03, 8'h03, 8'h01};
-      for (int k = 0; k < 4; k++) begin
-        above[k] = random_record(opcode[k], 320 + k);
-        above[k][4*64+32+:32] = high[k];
-        put_command(3 + k, above[k]);
-      end
-      axil_write(16'h410, 32'd15);
-      for (int k = 0; k < 4; k++) begin
-        want = above[k];
-        if (opcode[k] == 8'h03 && high[k] != 0) want[55:48] = 8'hFF;
-        take_command(want, $sformatf(
-                     "capture-out address high word %h, opcode %h", high[k], opcode[k]));
-      end
-      read_expect(16'h414, 32'd15, "command CONSUMER after the address checks");
+  endtask
+
+  // Finish commands as the scheduler does, one CMD_DONE pulse each
+  task automatic finish_commands(int count);
+    for (int k = 0; k < count; k++) begin
+      @(negedge clk);
+      cmd_done <= 1'b1;
+      @(negedge clk);
+      cmd_done <= 1'b0;
     end
+  endtask
+
+  // The result the host interface writes for a capture-out above 4 GB
+  function automatic record_t refusal_record(record_t command, int seq);
+    result_record_t r;
+    command_t c;
+    c = command_t'(command);
+    r = '0;
+    r.header.seq_number = 32'(seq);
+    r.header.generation = m_sagen;
+    r.header.record_type = RecordResult;
+    r.header.flags = ResultMalformed;
+    r.command_id = c.command_id;
+    r.last_of_command = 1'b1;
+    return record_t'(r);
+  endfunction
+
+  // Check that nothing is given or written while earlier commands run
+  task automatic expect_refusal_waits(logic [31:0] producer, logic [31:0] consumer, string what);
+    wait_cycles(300);
+    expect_eq({what, ": no command given"}, cmd_valid, 0);
+    read_expect(16'h450, producer, {what, ": result PRODUCER"});
+    read_expect(16'h414, consumer, {what, ": command CONSUMER"});
+  endtask
+
+  task automatic expect_refusal(record_t command, logic [31:0] producer, int seq,
+                                logic [31:0] consumer, string what);
+    wait_reg(16'h450, producer + 1, {what, ": result PRODUCER after the refusal"});
+    m_refusal_event = 1'b1;
+    expect_eq({what, ": refusal record"}, mem_record(32'h1800_0000 + 32'(64 * (producer % 8))) ==
+              refusal_record(command, seq), 1);
+    read_expect(16'h414, consumer, {what, ": command CONSUMER after the refusal"});
+  endtask
+
+  // A capture-out with any of address bits [63:32] set gets a result of status
+  // 1 from the host interface once every earlier command has finished, and is
+  // never given to the scheduler. Other opcodes ignore word 4.
+  task automatic test_command_refusal();
+    record_t cmds[5];
+    logic [31:0] high[5] = '{32'h0000_0001, 32'h0, 32'h8000_0000, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    logic [7:0] opcode[5] = '{8'h03, 8'h03, 8'h03, 8'h01, 8'h03};
+    logic [31:0] producer;
+    logic [31:0] seq;
+    logic [31:0] d;
+    $display("[%0d] test: capture-out above 4 GB refused in command order", cycle);
+    ring_setup(1, 32'h1800_0000, 3);
+    axil_read(16'h450, producer);
+    axil_write(16'h454, producer);
+    axil_read(16'h460, seq);
+    for (int k = 0; k < 5; k++) begin
+      cmds[k] = random_record(opcode[k], 320 + k);
+      cmds[k][4*64+32+:32] = high[k];
+      put_command(3 + k, cmds[k]);
+    end
+    axil_write(16'h018, 32'h0010);
+    axil_write(16'h410, 32'd16);
+
+    // Eleven commands given earlier have not finished
+    expect_refusal_waits(producer, 32'd11, "refusal behind eleven commands");
+    finish_commands(10);
+    expect_refusal_waits(producer, 32'd11, "refusal behind one command");
+    axil_read(16'h018, d);
+    expect_eq("CMD_DONE from the finished commands", d[4], 1);
+    axil_write(16'h018, 32'h0010);
+    finish_commands(1);
+    expect_refusal(cmds[0], producer, seq, 32'd12, "first refusal");
+    axil_read(16'h018, d);
+    expect_eq("CMD_DONE from the refusal", d[4], 1);
+    axil_write(16'h018, 32'h0010);
+
+    // The next capture-out is given, and the refusal behind it waits for it
+    take_command(cmds[1], "capture-out with address bits [63:32] zero");
+    expect_refusal_waits(producer + 1, 32'd13, "refusal behind a capture-out");
+    finish_commands(1);
+    expect_refusal(cmds[2], producer + 1, seq + 1, 32'd14, "second refusal");
+
+    // A search ignores word 4
+    take_command(cmds[3], "search with address bits [63:32] set");
+    expect_refusal_waits(producer + 2, 32'd15, "refusal behind a search");
+    finish_commands(1);
+    expect_refusal(cmds[4], producer + 2, seq + 2, 32'd16, "third refusal");
+    read_expect(16'h460, seq + 3, "result SEQUENCE after three refusals");
+    wait_cycles(100);
+    expect_eq("no command given after the last refusal", cmd_valid, 0);
   endtask
 
   task automatic run_capout(logic [1:0] region, int offset, int words, logic [31:0] addr,
@@ -2739,6 +2815,7 @@ module tb_host_if;
     test_ring_rate();
     test_meas_ring();
     test_command_ring();
+    test_command_refusal();
     test_capture_out();
     test_capture_out_abort();
     test_reset_in_dma();
