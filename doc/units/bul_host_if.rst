@@ -179,15 +179,18 @@ Notch apply
 The notch bank follows the channel rule with one taker. The pending notch bank,
 its generation and its valid bit are driven on ``notch_pending_o``,
 ``notch_pending_generation_o`` and ``notch_pending_valid_o`` from registers.
-At its apply sample the DFE takes the pending outputs and asserts
-``notch_apply_i`` in the same clock with the generation it took on
+At its apply sample the DFE takes the pending outputs in one clock and asserts
+``notch_apply_i`` in the next with the generation it took on
 ``notch_apply_generation_i``. If that generation equals the pending generation,
 the pending bank is copied to the active notch bank (0x180) at the end of the
-clock and the valid bit is cleared. A commit of the notch bank in the same clock
-writes the new bank into the pending bank and leaves the valid bit set, so it
-applies at the following apply sample. The DFE must assert ``notch_apply_i``
-only while the valid bit is set, and the unit checks this and the generation
-with assertions.
+clock and the valid bit is cleared. A commit of the notch bank in the clock in
+which the DFE takes the outputs makes the pending generation differ from the
+applied one, so the new bank stays pending. A commit in the clock of the apply
+writes the new bank into the pending bank and leaves the valid bit set. Either
+way the new bank applies at the following apply sample. The DFE must assert
+``notch_apply_i`` only while the valid bit is set, and the unit checks this
+with an assertion, together with a generation that differs from the pending one
+only after a commit in the previous clock.
 
 Search take
 -----------

@@ -176,10 +176,12 @@ module bul_host_notch_bank
   assign notch_pending_valid_o      = pending_valid_q;
   assign notch_pending_generation_o = pending_gen_q;
 
-  // The DFE takes the pending bank in the clock of its apply
+  // The DFE takes the pending bank one clock before its apply, so only a
+  // commit in that clock can leave another generation pending
   `BUL_ASSERT(ApplyPendingValid, notch_apply_i |-> pending_valid_q, clk_i, rst_ni)
-  `BUL_ASSERT(ApplyGenerationMatches, notch_apply_i |-> notch_apply_generation_i == pending_gen_q,
-              clk_i, rst_ni)
+  `BUL_ASSERT(ApplyGenerationTaken,
+              notch_apply_i |-> notch_apply_generation_i == pending_gen_q || $past
+              (commit && dirty_q), clk_i, rst_ni)
   `BUL_ASSERT(CommitLeavesPending, commit && dirty_q |=> pending_valid_q && !dirty_q, clk_i, rst_ni)
 
 endmodule

@@ -407,6 +407,7 @@ module tb_host_if;
   logic m_npvalid;
   logic [15:0] m_npgen;
   int commit_notch_apply_coincidences = 0;
+  int notch_apply_other_generation = 0;
   logic [31:0] m_ashadow[NumPrns][3];
   logic [31:0] m_apending[NumPrns][3];
   logic [31:0] m_aactive[NumPrns][3];
@@ -964,6 +965,8 @@ module tb_host_if;
       m_nactive = m_npending;
       m_npvalid = 1'b0;
       if (commit_now && m_ndirty) commit_notch_apply_coincidences++;
+    end else if (notch_apply && m_npvalid) begin
+      notch_apply_other_generation++;
     end
 
     // Search take
@@ -1421,9 +1424,22 @@ module tb_host_if;
   // DFE model: take the pending notch bank on request
   // ---------------------------------------------------------------------------
   bit force_notch_apply = 1'b0;
+  bit force_notch_read = 1'b0;
+  bit notch_read_held = 1'b0;
+  logic [GenW-1:0] notch_read_generation;
 
+  // A read request takes the pending generation now and applies it in the next
+  // clock, as the DFE does
   always @(negedge clk) begin
-    if (rst_n && force_notch_apply && notch_pending_valid) begin
+    if (rst_n && notch_read_held) begin
+      notch_apply <= 1'b1;
+      notch_apply_generation <= notch_read_generation;
+      notch_read_held <= 1'b0;
+    end else if (rst_n && force_notch_read && notch_pending_valid) begin
+      notch_apply <= 1'b0;
+      notch_read_generation <= notch_pending_generation;
+      notch_read_held <= 1'b1;
+    end else if (rst_n && force_notch_apply && notch_pending_valid) begin
       notch_apply <= 1'b1;
       notch_apply_generation <= notch_pending_generation;
     end else begin
@@ -1790,6 +1806,35 @@ module tb_host_if;
       read_expect(16'h18C, m_nshadow[1][1], "active NOTCH1_FREQ after the sweep step");
     end
     expect_eq("commit and notch apply met in one clock", commit_notch_apply_coincidences > 0, 1);
+
+    // Sweep a commit across the clock in which the DFE reads the pending bank,
+    // one clock before its apply. A commit in that clock leaves the apply with
+    // the older generation, which must not clear the newer pending bank.
+    for (int delay = 0; delay < 8; delay++) begin
+      axil_write(16'h160, $urandom());
+      gen++;
+      axil_write(16'h008, 32'(gen));
+      axil_write(16'h16C, $urandom());
+      gen++;
+      fork
+        axil_write(16'h008, 32'(gen));
+        begin
+          repeat (delay) @(sampled);
+          force_notch_read = 1'b1;
+          @(sampled);
+          force_notch_read = 1'b0;
+        end
+      join
+      wait_cycles(3);
+      read_expect(16'h194, 32'(m_npvalid), "notch PENDING after a read beside a commit");
+      force_notch_apply = 1'b1;
+      wait_cycles(3);
+      force_notch_apply = 1'b0;
+      read_expect(16'h194, 32'h0, "notch bank applied after the sweep step");
+      read_expect(16'h18C, m_nshadow[1][1], "active NOTCH1_FREQ after the sweep step");
+    end
+    expect_eq("notch apply with a generation other than the pending one",
+              notch_apply_other_generation > 0, 1);
   endtask
 
   task automatic drain_pending();
