@@ -31,6 +31,7 @@ class bul_axi_mem;
   int min_latency = 2;
   int max_latency = 40;
   bit keep_after_reset = 0;  // deliver responses of transactions cut by a reset
+  int b_allowed[16] = '{default: -1};  // write responses still allowed per ID, -1 for any
   bul_axi_error_rule_t error_rules[$];
 
   // Statistics and checks
@@ -109,6 +110,13 @@ class bul_axi_mem;
     if (prot != 0) protocol_error($sformatf("%s prot %0h, expected 0", kind, prot));
   endfunction
 
+  // Write responses of one ID held back and waiting
+  function int held_responses(bit [3:0] id);
+    int count = 0;
+    foreach (b_pending[i]) if (b_pending[i].id == id) count++;
+    return count;
+  endfunction
+
   function int outstanding();
     return aw_queue.size() + b_pending.size() + r_pending.size();
   endfunction
@@ -180,7 +188,10 @@ class bul_axi_mem;
       r_pending.push_back(burst);
       read_bursts++;
     end
-    if (vif.bvalid && vif.bready) b_pending.delete(b_index);
+    if (vif.bvalid && vif.bready) begin
+      if (b_allowed[b_pending[b_index].id] > 0) b_allowed[b_pending[b_index].id]--;
+      b_pending.delete(b_index);
+    end
     if (vif.rvalid && vif.rready) begin
       r_beat++;
       if (r_beat == r_pending[0].beats) begin
@@ -244,6 +255,7 @@ class bul_axi_mem;
       foreach (b_pending[i]) begin
         if (seen[b_pending[i].id]) continue;
         seen[b_pending[i].id] = 1;
+        if (b_allowed[b_pending[i].id] == 0) continue;
         if (b_pending[i].due <= clock && rng.range(0, 99) < valid_percent) begin
           b_index = i;
           break;

@@ -25,6 +25,8 @@ module bul_tb_top;
   tb_top_handoff tb_top_handoff ();
   tb_top_host tb_top_host ();
   tb_top_host_rings tb_top_host_rings ();
+  tb_top_host_notch tb_top_host_notch ();
+  tb_top_host_restart tb_top_host_restart ();
   tb_top_jitter tb_top_jitter ();
   tb_top_reassign tb_top_reassign ();
   tb_top_ring_rate tb_top_ring_rate ();
