@@ -18,6 +18,10 @@ export SDC_FILE = $(BUL_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# The flow flattens the design, but bul_baseband marks every unit instance
+# keep_hierarchy, so the whole design is synthesized hierarchically at the unit
+# boundaries. Registers that a unit duplicates for fanout then survive as in
+# the unit's own synthesis instead of merging across units.
 export SYNTH_HIERARCHICAL ?= 0
 # Constant tables such as the FFT twiddle ROM are inferred as memories and
 # map to logic, so the guard sits above the largest table.

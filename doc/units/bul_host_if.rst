@@ -260,8 +260,10 @@ beat can be presented before the address when AWREADY is low, as AXI4 allows.
 The capture-out stream holds up to two DMA words in a buffer of its own, and
 ``dma_ready_o`` is high while that buffer has room, so no handshake passes
 straight from the buffer DMA port to the AXI4 port. Other sources can be granted while earlier
-bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
-are high outside reset, because every source can always take its responses.
+bursts wait for their responses. Responses are routed by ID from a register,
+so a B response reaches its source one clock after the handshake. BREADY and
+RREADY are high outside reset, because every source can always take its
+responses.
 
 Responses left over from before a reset
 ---------------------------------------
@@ -290,7 +292,9 @@ a dropped record leaves a gap. A record offered while the FIFO has room enters
 the FIFO. When the FIFO is full, the record is held (``result_ready_o`` or
 ``dump_record_ready_o`` low) while the ring drains, which is while the ring is
 enabled, not stopped and not full. When the FIFO is full and the ring does not
-drain, the record is taken and dropped, and DROPPED counts it. A disabled ring
+drain, the record is taken and dropped, and DROPPED counts it two clocks
+later. The FIFO decides between waiting and dropping on the ring's fill level
+of the previous clock. A disabled ring
 takes and discards every record without giving it a number.
 
 The writer writes the FIFO records in order, each with one 8-beat burst at
@@ -348,9 +352,9 @@ response latency (``make test-host_if``):
 
    "1", "100%", "0.100", "0.100"
    "12", "100%", "0.100", "0.100"
-   "40", "100%", "0.071", "0.0755"
-   "200", "100%", "0.0185", "0.0188"
-   "200", "70%", "0.0130 (70% of R)", "0.0185"
+   "40", "100%", "0.071", "0.0741"
+   "200", "100%", "0.0185", "0.0187"
+   "200", "70%", "0.0130 (70% of R)", "0.0183"
 
 The rings share the write channels, so one ring never waits for another ring's
 response.

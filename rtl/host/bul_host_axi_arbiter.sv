@@ -195,14 +195,28 @@ module bul_host_axi_arbiter
     wr_w_ready_o[grant_q] = locked_q && !w_done_q && w_room;
   end
 
-  // Route write responses by ID, responses to other IDs are discarded
+  // Route write responses by ID from a register, responses to other IDs are
+  // discarded. The writers take every response, so BREADY needs no feedback
+  // and the response decode starts from flops.
+  logic [NumWriters-1:0] b_valid_q;
+  logic [           1:0] b_resp_q;
+
   assign m_axi_bready_o = ready_enable_q;
-  assign b_resp_o       = m_axi_bresp_i;
-  always_comb begin
-    for (int unsigned i = 0; i < NumWriters; i++) begin
-      wr_b_valid_o[i] = m_axi_bvalid_i && m_axi_bready_o && m_axi_bid_i == AxiIdW'(i + 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumWriters; i++) begin
+        b_valid_q[i] <= m_axi_bvalid_i && m_axi_bready_o && m_axi_bid_i == AxiIdW'(i + 1);
+      end
+      b_resp_q <= m_axi_bresp_i;
     end
   end
+
+  assign wr_b_valid_o    = b_valid_q;
+  assign b_resp_o        = b_resp_q;
 
   // Command reads
   assign m_axi_arid_o    = ReadId;

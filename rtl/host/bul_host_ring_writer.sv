@@ -44,6 +44,7 @@ module bul_host_ring_writer
   localparam int unsigned PtrW = $clog2(FifoDepth);
   localparam int unsigned BeatW = $clog2(RecordBeats);
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam int unsigned DropW = CountW + 2;
 
   logic                   ready_enable_q;
   logic    [        31:0] producer_q;
@@ -61,6 +62,9 @@ module bul_host_ring_writer
   logic    [AxiAddrW-1:0] addr_q;
   logic                   progress_q;
   logic                   error_q;
+  logic    [        31:0] next_index_q;
+  logic                   ring_full_q;
+  logic    [   DropW-1:0] drop_count_q;
 
   logic                   ring_full;
   logic                   window_full;
@@ -84,14 +88,16 @@ module bul_host_ring_writer
   logic    [  CountW-1:0] held_next;
   logic    [        31:0] used;
   logic    [        31:0] used_issued;
-  logic    [        31:0] next_index;
   logic    [        31:0] index_mask;
+  logic    [   DropW-1:0] drop_count;
 
-  // Ring fill level, with and without the records in flight
+  // Ring fill level, with and without the records in flight. The level
+  // without them is registered, because it only decides whether a record
+  // offered to a full FIFO waits or drops, and a CONSUMER write or a response
+  // that reaches it one clock later changes nothing else.
   assign used            = producer_q - consumer_i;
-  assign next_index      = producer_q + 32'(issued_q - discard_q);
-  assign used_issued     = next_index - consumer_i;
-  assign ring_full       = (used >> size_log2_i) != '0;
+  assign used_issued     = next_index_q - consumer_i;
+  assign ring_full       = ring_full_q;
   assign window_full     = (used_issued >> size_log2_i) != '0;
   assign drain           = enable_i && !stopped_q && !ring_full;
   assign index_mask      = ~(32'hFFFF_FFFF << size_log2_i);
@@ -159,6 +165,7 @@ module bul_host_ring_writer
       producer_q     <= '0;
       sequence_q     <= '0;
       dropped_q      <= '0;
+      drop_count_q   <= '0;
       stopped_q      <= 1'b0;
       resp_q         <= RespOkay;
       issued_q       <= '0;
@@ -185,7 +192,7 @@ module bul_host_ring_writer
         w_active_q   <= 1'b1;
         beat_q       <= '0;
         slot_q       <= head_slot + PtrW'(issued_q);
-        addr_q       <= base_i + ((next_index & index_mask) << 6);
+        addr_q       <= base_i + ((next_index_q & index_mask) << 6);
       end
       if (aw_valid_o && aw_ready_i) begin
         aw_pending_q <= 1'b0;
@@ -211,18 +218,42 @@ module bul_host_ring_writer
         discard_q <= issued_q - CountW'(1'b1) + CountW'(start);
       end
 
-      // Count drops, held records leave on a restart
+      // Held records leave on a restart
       if (restart_i) begin
         stopped_q <= 1'b0;
-        resp_q <= RespOkay;
-        held_q <= '0;
-        dropped_q <= dropped_q + 32'(drop) + 32'(dropped_outside) + 32'(flushed) +
-            32'(held_next) + 32'(response_kept && !stopped_q);
+        resp_q    <= RespOkay;
+        held_q    <= '0;
       end else begin
         held_q <= held_next;
-        dropped_q <= dropped_q + 32'(drop) + 32'(dropped_outside) +
-            32'(response_kept && !stopped_q);
       end
+
+      // Count drops one clock late, so that the sum ends in a narrow register
+      drop_count_q <= drop_count;
+      dropped_q    <= dropped_q + 32'(drop_count_q);
+    end
+  end
+
+  // Drops of this clock
+  always_comb begin
+    drop_count = DropW'(drop) + DropW'(dropped_outside) + DropW'(response_kept && !stopped_q);
+    if (restart_i) begin
+      drop_count = drop_count + DropW'(flushed) + DropW'(held_next);
+    end
+  end
+
+  // Index of the next burst, PRODUCER plus the bursts in flight that are not
+  // discarded. A failed burst and every burst behind it give their index back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_index_q <= '0;
+      ring_full_q  <= 1'b0;
+    end else begin
+      if (response_error) begin
+        next_index_q <= producer_q;
+      end else if (start) begin
+        next_index_q <= next_index_q + 32'd1;
+      end
+      ring_full_q <= (used >> size_log2_i) != '0;
     end
   end
 
@@ -243,6 +274,8 @@ module bul_host_ring_writer
   `BUL_ASSERT(InFlightPresent, issued_q <= count, clk_i, rst_ni)
   `BUL_ASSERT(OutstandingInRange, issued_q <= CountW'(MaxOutstanding), clk_i, rst_ni)
   `BUL_ASSERT(DiscardInFlight, discard_q <= issued_q, clk_i, rst_ni)
+  `BUL_ASSERT(NextIndexTracked, next_index_q == producer_q + 32'(issued_q - discard_q), clk_i,
+              rst_ni)
   `BUL_ASSERT(RoomInRange, count + held_q <= CountW'(FifoDepth), clk_i, rst_ni)
   `BUL_ASSERT(HoldOnlyWhileDraining, rec_valid_i && !rec_ready_o |-> enable_i && drain, clk_i,
               rst_ni)
