@@ -55,6 +55,7 @@ rtl/host/bul_host_capture_out.sv
 rtl/host/bul_host_databits.sv
 rtl/host/bul_host_cmd_reader.sv
 rtl/host/bul_host_if.sv
+rtl/host/bul_host_manager.sv
 rtl/host/bul_host_meas_packer.sv
 rtl/host/bul_host_notch_bank.sv
 rtl/host/bul_host_record_fifo.sv

@@ -151,87 +151,54 @@ module bul_host_if
 );
 
   localparam int unsigned NumRings = 4;
-  localparam int unsigned NumWriters = 4;
   localparam int unsigned NumIrqs = 14;
   localparam int unsigned CmdRing = 0;
   localparam int unsigned ResultRing = 1;
   localparam int unsigned MeasRing = 2;
   localparam int unsigned DumpRing = 3;
-  localparam int unsigned CaptureWriter = 3;
 
   // Register bus
-  logic                                                 reg_wr;
-  logic           [        AxilAddrW-1:0]               reg_wr_addr;
-  logic           [        AxilDataW-1:0]               reg_wr_data;
-  logic           [                  3:0]               reg_wr_strb;
-  logic                                                 reg_rd;
-  logic           [        AxilAddrW-1:0]               reg_rd_addr;
-  logic           [        AxilDataW-1:0]               regs_rd_data;
-  logic           [        AxilDataW-1:0]               banks_rd_data;
-  logic           [        AxilDataW-1:0]               notch_rd_data;
-  logic                                                 reg_rd_done;
-  logic           [        AxilDataW-1:0]               reg_rd_data;
-  logic                                                 reg_rd_error;
-  logic                                                 notch_wr_hit;
-  logic                                                 notch_rd_hit;
-  logic                                                 regs_wr_hit;
-  logic                                                 banks_wr_hit;
-  logic                                                 regs_rd_hit;
-  logic                                                 banks_rd_hit;
-  logic                                                 databits_wr_hit;
-  logic                                                 databits_rd_hit;
-  logic           [        AxilDataW-1:0]               databits_rd_data;
-  logic                                                 search_commit;
-  logic                                                 search_taken;
-  logic                                                 commit_refused;
-  logic           [          NumIrqs-1:0]               irq_set;
+  logic                               reg_wr;
+  logic [AxilAddrW-1:0]               reg_wr_addr;
+  logic [AxilDataW-1:0]               reg_wr_data;
+  logic [          3:0]               reg_wr_strb;
+  logic                               reg_rd;
+  logic [AxilAddrW-1:0]               reg_rd_addr;
+  logic [AxilDataW-1:0]               regs_rd_data;
+  logic [AxilDataW-1:0]               banks_rd_data;
+  logic [AxilDataW-1:0]               notch_rd_data;
+  logic                               reg_rd_done;
+  logic [AxilDataW-1:0]               reg_rd_data;
+  logic                               reg_rd_error;
+  logic                               notch_wr_hit;
+  logic                               notch_rd_hit;
+  logic                               regs_wr_hit;
+  logic                               banks_wr_hit;
+  logic                               regs_rd_hit;
+  logic                               banks_rd_hit;
+  logic                               databits_wr_hit;
+  logic                               databits_rd_hit;
+  logic [AxilDataW-1:0]               databits_rd_data;
+  logic                               search_commit;
+  logic                               search_taken;
+  logic                               commit_refused;
+  logic [  NumIrqs-1:0]               irq_set;
 
   // Ring control and status
-  logic           [         NumRings-1:0][AxiAddrW-1:0] ring_base;
-  logic           [         NumRings-1:0][         4:0] ring_size_log2;
-  logic           [         NumRings-1:0]               ring_enable;
-  logic           [         NumRings-1:0]               ring_restart;
-  logic           [         NumRings-1:0][        31:0] ring_host_index;
-  logic           [         NumRings-1:0][        31:0] ring_block_index;
-  logic           [         NumRings-1:0]               ring_stopped;
-  logic           [         NumRings-1:0][         1:0] ring_resp;
-  logic           [         NumRings-1:0][        31:0] ring_dropped;
-  logic           [         NumRings-1:0][        31:0] ring_sequence;
-  logic           [         NumRings-1:0]               ring_progress;
-  logic           [         NumRings-1:0]               ring_error;
-  logic           [                 31:0]               epochs_dropped;
-
-  // Records into the output rings
-  logic           [NumRings-1:ResultRing]               rec_valid;
-  logic           [NumRings-1:ResultRing]               rec_dropped;
-  logic           [NumRings-1:ResultRing]               rec_ready;
-  record_t        [NumRings-1:ResultRing]               rec;
-  logic                                                 refuse_valid;
-  logic                                                 refuse_ready;
-  result_record_t                                       refuse;
-  logic                                                 command_refused;
-  logic                                                 meas_rec_valid;
-  logic                                                 meas_rec_ready;
-  meas_record_t                                         meas_rec;
-
-  // Manager channels
-  logic           [       NumWriters-1:0]               wr_aw_valid;
-  logic           [       NumWriters-1:0]               wr_aw_ready;
-  logic           [       NumWriters-1:0][AxiAddrW-1:0] wr_aw_addr;
-  logic           [       NumWriters-1:0][         7:0] wr_aw_len;
-  logic           [       NumWriters-1:0]               wr_w_valid;
-  logic           [       NumWriters-1:0]               wr_w_ready;
-  logic           [       NumWriters-1:0][AxiDataW-1:0] wr_w_data;
-  logic           [       NumWriters-1:0]               wr_w_last;
-  logic           [       NumWriters-1:0]               wr_b_valid;
-  logic           [                  1:0]               b_resp;
-  logic                                                 rd_ar_valid;
-  logic                                                 rd_ar_ready;
-  logic           [         AxiAddrW-1:0]               rd_ar_addr;
-  logic                                                 rd_r_valid;
-  logic           [         AxiDataW-1:0]               r_data;
-  logic           [                  1:0]               r_resp;
-  logic                                                 r_last;
+  logic [ NumRings-1:0][AxiAddrW-1:0] ring_base;
+  logic [ NumRings-1:0][         4:0] ring_size_log2;
+  logic [ NumRings-1:0]               ring_enable;
+  logic [ NumRings-1:0]               ring_restart;
+  logic [ NumRings-1:0][        31:0] ring_host_index;
+  logic [ NumRings-1:0][        31:0] ring_block_index;
+  logic [ NumRings-1:0]               ring_stopped;
+  logic [ NumRings-1:0][         1:0] ring_resp;
+  logic [ NumRings-1:0][        31:0] ring_dropped;
+  logic [ NumRings-1:0][        31:0] ring_sequence;
+  logic [ NumRings-1:0]               ring_progress;
+  logic [ NumRings-1:0]               ring_error;
+  logic [         31:0]               epochs_dropped;
+  logic                               command_refused;
 
   bul_host_axil_slave u_axil_slave (
       .clk_i           (clk_i),
@@ -486,108 +453,74 @@ module bul_host_if
       .notch_apply_generation_i  (notch_apply_generation_i)
   );
 
-  // Command ring
-  bul_host_cmd_reader u_cmd_reader (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .base_i        (ring_base[CmdRing]),
-      .size_log2_i   (ring_size_log2[CmdRing]),
-      .enable_i      (ring_enable[CmdRing]),
-      .restart_i     (ring_restart[CmdRing]),
-      .producer_i    (ring_host_index[CmdRing]),
-      .consumer_o    (ring_block_index[CmdRing]),
-      .stopped_o     (ring_stopped[CmdRing]),
-      .resp_o        (ring_resp[CmdRing]),
-      .consumed_o    (ring_progress[CmdRing]),
-      .error_o       (ring_error[CmdRing]),
-      .ar_valid_o    (rd_ar_valid),
-      .ar_ready_i    (rd_ar_ready),
-      .ar_addr_o     (rd_ar_addr),
-      .r_valid_i     (rd_r_valid),
-      .r_data_i      (r_data),
-      .r_resp_i      (r_resp),
-      .r_last_i      (r_last),
-      .cmd_valid_o   (cmd_valid_o),
-      .cmd_ready_i   (cmd_ready_i),
-      .cmd_o         (cmd_o),
-      .cmd_done_i    (cmd_done_i),
-      .generation_i  (search_generation_o),
-      .refuse_valid_o(refuse_valid),
-      .refuse_ready_i(refuse_ready),
-      .refuse_o      (refuse),
-      .refused_o     (command_refused)
-  );
-
-  assign ring_dropped[CmdRing]  = '0;
-  assign ring_sequence[CmdRing] = '0;
-
-  // Output ring sources
-  bul_host_meas_packer u_meas_packer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .meas_valid_i    (meas_valid_i),
-      .meas_entry_i    (meas_entry_i),
-      .chan_status_i   (chan_status_i),
-      .rec_valid_o     (meas_rec_valid),
-      .rec_ready_i     (meas_rec_ready),
-      .rec_o           (meas_rec),
-      .epochs_dropped_o(epochs_dropped)
-  );
-
-  assign rec_dropped[ResultRing] = 1'b0;
-  assign rec_dropped[MeasRing]   = 1'b0;
-  assign rec_dropped[DumpRing]   = dump_record_dropped_i;
-  // A refusal waits until the scheduler has no command, so it never meets a
-  // scheduler result
-  assign rec_valid[ResultRing]   = result_valid_i || refuse_valid;
-  assign rec[ResultRing]         = refuse_valid ? record_t'(refuse) : record_t'(result_i);
-  assign result_ready_o          = rec_ready[ResultRing] && !refuse_valid;
-  assign refuse_ready            = rec_ready[ResultRing];
-  assign rec_valid[MeasRing]     = meas_rec_valid;
-  assign rec[MeasRing]           = record_t'(meas_rec);
-  assign meas_rec_ready          = rec_ready[MeasRing];
-  assign rec_valid[DumpRing]     = dump_record_valid_i;
-  assign rec[DumpRing]           = record_t'(dump_record_i);
-  assign dump_record_ready_o     = rec_ready[DumpRing];
-
-  // Output rings
-  for (genvar n = ResultRing; n < NumRings; n++) begin : gen_ring
-    bul_host_ring_writer u_writer (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .rec_valid_i  (rec_valid[n]),
-        .rec_ready_o  (rec_ready[n]),
-        .rec_i        (rec[n]),
-        .rec_dropped_i(rec_dropped[n]),
-        .base_i       (ring_base[n]),
-        .size_log2_i  (ring_size_log2[n]),
-        .enable_i     (ring_enable[n]),
-        .restart_i    (ring_restart[n]),
-        .consumer_i   (ring_host_index[n]),
-        .producer_o   (ring_block_index[n]),
-        .stopped_o    (ring_stopped[n]),
-        .resp_o       (ring_resp[n]),
-        .dropped_o    (ring_dropped[n]),
-        .sequence_o   (ring_sequence[n]),
-        .progress_o   (ring_progress[n]),
-        .error_o      (ring_error[n]),
-        .aw_valid_o   (wr_aw_valid[n-1]),
-        .aw_ready_i   (wr_aw_ready[n-1]),
-        .aw_addr_o    (wr_aw_addr[n-1]),
-        .w_valid_o    (wr_w_valid[n-1]),
-        .w_ready_i    (wr_w_ready[n-1]),
-        .w_data_o     (wr_w_data[n-1]),
-        .w_last_o     (wr_w_last[n-1]),
-        .b_valid_i    (wr_b_valid[n-1]),
-        .b_resp_i     (b_resp)
-    );
-    assign wr_aw_len[n-1] = 8'(RecordBeats - 1);
-  end
-
-  // Capture-out
-  bul_host_capture_out u_capture_out (
+  // AXI4 manager and rings
+  bul_host_manager #(
+      .NumRings(NumRings)
+  ) u_manager (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
+      .m_axi_awid_o         (m_axi_awid_o),
+      .m_axi_awaddr_o       (m_axi_awaddr_o),
+      .m_axi_awlen_o        (m_axi_awlen_o),
+      .m_axi_awsize_o       (m_axi_awsize_o),
+      .m_axi_awburst_o      (m_axi_awburst_o),
+      .m_axi_awcache_o      (m_axi_awcache_o),
+      .m_axi_awprot_o       (m_axi_awprot_o),
+      .m_axi_awvalid_o      (m_axi_awvalid_o),
+      .m_axi_awready_i      (m_axi_awready_i),
+      .m_axi_wdata_o        (m_axi_wdata_o),
+      .m_axi_wstrb_o        (m_axi_wstrb_o),
+      .m_axi_wlast_o        (m_axi_wlast_o),
+      .m_axi_wvalid_o       (m_axi_wvalid_o),
+      .m_axi_wready_i       (m_axi_wready_i),
+      .m_axi_bid_i          (m_axi_bid_i),
+      .m_axi_bresp_i        (m_axi_bresp_i),
+      .m_axi_bvalid_i       (m_axi_bvalid_i),
+      .m_axi_bready_o       (m_axi_bready_o),
+      .m_axi_arid_o         (m_axi_arid_o),
+      .m_axi_araddr_o       (m_axi_araddr_o),
+      .m_axi_arlen_o        (m_axi_arlen_o),
+      .m_axi_arsize_o       (m_axi_arsize_o),
+      .m_axi_arburst_o      (m_axi_arburst_o),
+      .m_axi_arcache_o      (m_axi_arcache_o),
+      .m_axi_arprot_o       (m_axi_arprot_o),
+      .m_axi_arvalid_o      (m_axi_arvalid_o),
+      .m_axi_arready_i      (m_axi_arready_i),
+      .m_axi_rid_i          (m_axi_rid_i),
+      .m_axi_rdata_i        (m_axi_rdata_i),
+      .m_axi_rresp_i        (m_axi_rresp_i),
+      .m_axi_rlast_i        (m_axi_rlast_i),
+      .m_axi_rvalid_i       (m_axi_rvalid_i),
+      .m_axi_rready_o       (m_axi_rready_o),
+      .ring_base_i          (ring_base),
+      .ring_size_log2_i     (ring_size_log2),
+      .ring_enable_i        (ring_enable),
+      .ring_restart_i       (ring_restart),
+      .ring_host_index_i    (ring_host_index),
+      .ring_block_index_o   (ring_block_index),
+      .ring_stopped_o       (ring_stopped),
+      .ring_resp_o          (ring_resp),
+      .ring_dropped_o       (ring_dropped),
+      .ring_sequence_o      (ring_sequence),
+      .ring_progress_o      (ring_progress),
+      .ring_error_o         (ring_error),
+      .epochs_dropped_o     (epochs_dropped),
+      .cmd_valid_o          (cmd_valid_o),
+      .cmd_ready_i          (cmd_ready_i),
+      .cmd_o                (cmd_o),
+      .cmd_done_i           (cmd_done_i),
+      .search_generation_i  (search_generation_o),
+      .command_refused_o    (command_refused),
+      .result_valid_i       (result_valid_i),
+      .result_ready_o       (result_ready_o),
+      .result_i             (result_i),
+      .meas_valid_i         (meas_valid_i),
+      .meas_entry_i         (meas_entry_i),
+      .chan_status_i        (chan_status_i),
+      .dump_record_valid_i  (dump_record_valid_i),
+      .dump_record_ready_o  (dump_record_ready_o),
+      .dump_record_i        (dump_record_i),
+      .dump_record_dropped_i(dump_record_dropped_i),
       .capout_valid_i       (capout_valid_i),
       .capout_ready_o       (capout_ready_o),
       .capout_region_i      (capout_region_i),
@@ -605,75 +538,7 @@ module bul_host_if
       .dma_valid_i          (dma_valid_i),
       .dma_ready_o          (dma_ready_o),
       .dma_data_i           (dma_data_i),
-      .dma_last_i           (dma_last_i),
-      .aw_valid_o           (wr_aw_valid[CaptureWriter]),
-      .aw_ready_i           (wr_aw_ready[CaptureWriter]),
-      .aw_addr_o            (wr_aw_addr[CaptureWriter]),
-      .aw_len_o             (wr_aw_len[CaptureWriter]),
-      .w_valid_o            (wr_w_valid[CaptureWriter]),
-      .w_ready_i            (wr_w_ready[CaptureWriter]),
-      .w_data_o             (wr_w_data[CaptureWriter]),
-      .w_last_o             (wr_w_last[CaptureWriter]),
-      .b_valid_i            (wr_b_valid[CaptureWriter]),
-      .b_resp_i             (b_resp)
-  );
-
-  // Manager
-  bul_host_axi_arbiter #(
-      .NumWriters(NumWriters)
-  ) u_axi_arbiter (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .wr_aw_valid_i  (wr_aw_valid),
-      .wr_aw_ready_o  (wr_aw_ready),
-      .wr_aw_addr_i   (wr_aw_addr),
-      .wr_aw_len_i    (wr_aw_len),
-      .wr_w_valid_i   (wr_w_valid),
-      .wr_w_ready_o   (wr_w_ready),
-      .wr_w_data_i    (wr_w_data),
-      .wr_w_last_i    (wr_w_last),
-      .wr_b_valid_o   (wr_b_valid),
-      .b_resp_o       (b_resp),
-      .rd_ar_valid_i  (rd_ar_valid),
-      .rd_ar_ready_o  (rd_ar_ready),
-      .rd_ar_addr_i   (rd_ar_addr),
-      .rd_r_valid_o   (rd_r_valid),
-      .r_data_o       (r_data),
-      .r_resp_o       (r_resp),
-      .r_last_o       (r_last),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awsize_o (m_axi_awsize_o),
-      .m_axi_awburst_o(m_axi_awburst_o),
-      .m_axi_awcache_o(m_axi_awcache_o),
-      .m_axi_awprot_o (m_axi_awprot_o),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_wdata_o  (m_axi_wdata_o),
-      .m_axi_wstrb_o  (m_axi_wstrb_o),
-      .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o),
-      .m_axi_arid_o   (m_axi_arid_o),
-      .m_axi_araddr_o (m_axi_araddr_o),
-      .m_axi_arlen_o  (m_axi_arlen_o),
-      .m_axi_arsize_o (m_axi_arsize_o),
-      .m_axi_arburst_o(m_axi_arburst_o),
-      .m_axi_arcache_o(m_axi_arcache_o),
-      .m_axi_arprot_o (m_axi_arprot_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_rid_i    (m_axi_rid_i),
-      .m_axi_rdata_i  (m_axi_rdata_i),
-      .m_axi_rresp_i  (m_axi_rresp_i),
-      .m_axi_rlast_i  (m_axi_rlast_i),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o)
+      .dma_last_i           (dma_last_i)
   );
 
   // Invariants, the protection bits are otherwise ignored
@@ -682,6 +547,5 @@ module bul_host_if
   `BUL_ASSERT(OneRegisterOwner, $onehot0(rd_hit), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
-  `BUL_ASSERT(RefusalAlone, !(refuse_valid && result_valid_i), clk_i, rst_ni)
 
 endmodule

@@ -11,6 +11,7 @@ rtl/host/bul_host_meas_packer.sv
 rtl/host/bul_host_notch_bank.sv
 rtl/host/bul_host_capture_out.sv
 rtl/host/bul_host_axi_arbiter.sv
+rtl/host/bul_host_manager.sv
 rtl/host/bul_host_if.sv
 dv/tb/host_if/tb_host_if_axi_mem.sv
 dv/tb/host_if/tb_host_if.sv
