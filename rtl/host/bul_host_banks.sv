@@ -4,6 +4,7 @@
 
 module bul_host_banks
   import bul_pkg::*;
+  import bul_host_bank_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -45,29 +46,6 @@ module bul_host_banks
     output logic commit_refused_o
 );
 
-  localparam logic [4:0] ChanWords = 5'd13;
-  localparam logic [4:0] ChanPendingGen = 5'd13;
-  localparam logic [4:0] ChanPendingValid = 5'd14;
-  localparam logic [4:0] ChanActiveGen = 5'd13;
-  localparam logic [4:0] ChanExtraFirst = 5'd16;
-  localparam logic [4:0] ChanExtraLast = 5'd20;
-  localparam logic [3:0] SearchWords = 4'd5;
-  localparam logic [3:0] SearchGeneration = 4'd5;
-  localparam logic [3:0] SearchCheck = 4'd8;
-  localparam logic [3:0] SearchVerify = 4'd9;
-  localparam logic [1:0] AssistWords = 2'd3;
-  localparam logic [1:0] DatabitWords = 2'd3;
-  localparam logic [ChanW-1:0] ChanCount = ChanW'(NumChannels);
-  localparam int unsigned ChanSlots = 21;
-  localparam int unsigned SearchSlots = 10;
-  localparam int unsigned WriteGroups = 6;
-  localparam int unsigned GroupChannels = NumChannels / WriteGroups;
-
-  localparam logic [AxilAddrW-1:0] AddrCommit = 16'h0008;
-  localparam logic [AxilAddrW-1:0] AddrCommitPending = 16'h000C;
-  localparam logic [AxilAddrW-1:0] AddrCommitRefused = 16'h0010;
-  localparam logic [AxilAddrW-1:0] AddrSearchStatus = 16'h0014;
-  localparam logic [AxilAddrW-1:0] AddrShadowDirty = 16'h0038;
 
   // Channel bank word layout
   function automatic logic [31:0] chan_word(chan_cfg_t cfg, logic [4:0] word);
@@ -233,171 +211,100 @@ module bul_host_banks
 
   localparam chan_cfg_t ChanReset = chan_reset();
 
-  // Word classes of the bank layouts
-  function automatic logic chan_field_word(logic [4:0] word);
-    return word < ChanWords || (word >= ChanExtraFirst && word <= ChanExtraLast);
-  endfunction
-
-  function automatic logic search_field_word(logic [3:0] word);
-    return word < SearchWords || word == SearchCheck || word == SearchVerify;
-  endfunction
 
   // Bank state
-  chan_cfg_t     [NumChannels-1:0]           shadow_q;
-  chan_cfg_t     [NumChannels-1:0]           shadow_d;
-  logic          [NumChannels-1:0]           dirty_q;
-  logic          [NumChannels-1:0]           dirty_d;
-  chan_cfg_t     [NumChannels-1:0]           pending_q;
-  chan_cfg_t     [NumChannels-1:0]           pending_d;
-  logic          [NumChannels-1:0][GenW-1:0] pending_gen_q;
-  logic          [NumChannels-1:0][GenW-1:0] pending_gen_d;
-  logic          [NumChannels-1:0]           pending_valid_q;
-  logic          [NumChannels-1:0]           pending_valid_d;
-  chan_cfg_t     [NumChannels-1:0]           active_q;
-  chan_cfg_t     [NumChannels-1:0]           active_d;
-  logic          [NumChannels-1:0][GenW-1:0] active_gen_q;
-  logic          [NumChannels-1:0][GenW-1:0] active_gen_d;
-  logic          [NumChannels-1:0]           refused_q;
-  logic          [NumChannels-1:0]           refused_d;
-  logic          [NumChannels-1:0]           refuse;
-  logic          [NumChannels-1:0]           apply;
-  logic          [       GenW-1:0]           last_gen_q;
+  chan_cfg_t     [NumChannels-1:0]                                   shadow_q;
+  chan_cfg_t     [NumChannels-1:0]                                   shadow_d;
+  logic          [NumChannels-1:0]                                   dirty_q;
+  logic          [NumChannels-1:0]                                   dirty_d;
+  chan_cfg_t     [NumChannels-1:0]                                   pending_q;
+  chan_cfg_t     [NumChannels-1:0]                                   pending_d;
+  logic          [NumChannels-1:0][       GenW-1:0]                  pending_gen_q;
+  logic          [NumChannels-1:0][       GenW-1:0]                  pending_gen_d;
+  logic          [NumChannels-1:0]                                   pending_valid_q;
+  logic          [NumChannels-1:0]                                   pending_valid_d;
+  chan_cfg_t     [NumChannels-1:0]                                   active_q;
+  chan_cfg_t     [NumChannels-1:0]                                   active_d;
+  logic          [NumChannels-1:0][       GenW-1:0]                  active_gen_q;
+  logic          [NumChannels-1:0][       GenW-1:0]                  active_gen_d;
+  logic          [NumChannels-1:0]                                   refused_q;
+  logic          [NumChannels-1:0]                                   refused_d;
+  logic          [NumChannels-1:0]                                   refuse;
+  logic          [NumChannels-1:0]                                   apply;
+  logic          [       GenW-1:0]                                   last_gen_q;
 
-  search_cfg_t                               search_shadow_q;
-  search_cfg_t                               search_shadow_d;
-  assist_entry_t [    NumPrns-1:0]           assist_shadow_q;
-  assist_entry_t [    NumPrns-1:0]           assist_shadow_d;
-  logic                                      search_dirty_q;
-  search_cfg_t                               search_pending_q;
-  assist_entry_t [    NumPrns-1:0]           assist_pending_q;
-  logic          [       GenW-1:0]           search_pending_gen_q;
-  logic                                      search_pending_valid_q;
-  search_cfg_t                               search_active_q;
-  assist_entry_t [    NumPrns-1:0]           assist_active_q;
-  logic          [       GenW-1:0]           search_active_gen_q;
+  search_cfg_t                                                       search_shadow_q;
+  search_cfg_t                                                       search_shadow_d;
+  assist_entry_t [    NumPrns-1:0]                                   assist_shadow_q;
+  assist_entry_t [    NumPrns-1:0]                                   assist_shadow_d;
+  logic                                                              search_dirty_q;
+  search_cfg_t                                                       search_pending_q;
+  assist_entry_t [    NumPrns-1:0]                                   assist_pending_q;
+  logic          [       GenW-1:0]                                   search_pending_gen_q;
+  logic                                                              search_pending_valid_q;
+  search_cfg_t                                                       search_active_q;
+  assist_entry_t [    NumPrns-1:0]                                   assist_active_q;
+  logic          [       GenW-1:0]                                   search_active_gen_q;
 
-  // Decode the write address
-  function automatic logic chan_write(logic [AxilAddrW-1:0] addr);
-    return addr[1:0] == 2'b00 && addr[15:12] == 4'h2 && addr[11:7] < ChanCount &&
-        chan_field_word(addr[6:2]);
-  endfunction
+  logic          [NumChannels-1:0]                                   wr_chan;
+  logic          [  ChanSlots-1:0]                                   wr_chan_word_sel;
+  logic                                                              wr_search;
+  logic          [SearchSlots-1:0]                                   wr_search_word_sel;
+  logic          [    NumPrns-1:0]                                   wr_assist;
+  logic          [AssistWords-1:0]                                   wr_assist_word_sel;
+  logic                                                              wr_databit;
+  logic                                                              wr_refused;
+  logic          [NumChannels-1:0]                                   wr_refused_clear;
+  logic                                                              commit;
+  logic          [       GenW-1:0]                                   commit_gen;
+  logic          [WriteGroups-1:0][  AxilDataW-1:0]                  wr_data;
+  logic          [WriteGroups-1:0][            3:0]                  wr_strb;
+  logic          [  AxilDataW-1:0]                                   wr_search_data;
+  logic          [            3:0]                                   wr_search_strb;
+  logic          [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en;
+  logic          [GlobalWords-1:0]                                   global_en;
+  logic          [SearchBanks-1:0][SearchSlots-1:0]                  search_en;
+  logic          [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en;
+  logic                                                              handoff_take;
 
-  function automatic logic search_write(logic [AxilAddrW-1:0] addr);
-    return addr[1:0] == 2'b00 && addr[15:6] == 10'h020 && search_field_word(addr[5:2]);
-  endfunction
+  // Write selects and read enables
+  bul_host_bank_decode u_decode (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reg_wr_i            (reg_wr_i),
+      .reg_wr_addr_i       (reg_wr_addr_i),
+      .reg_wr_data_i       (reg_wr_data_i),
+      .reg_wr_strb_i       (reg_wr_strb_i),
+      .aw_load_i           (aw_load_i),
+      .aw_addr_i           (aw_addr_i),
+      .w_load_i            (w_load_i),
+      .w_data_i            (w_data_i),
+      .w_strb_i            (w_strb_i),
+      .wr_hit_o            (wr_hit_o),
+      .rd_start_i          (rd_start_i),
+      .hit_addr_i          (hit_addr_i),
+      .rd_hit_o            (rd_hit_o),
+      .wr_chan_o           (wr_chan),
+      .wr_chan_word_sel_o  (wr_chan_word_sel),
+      .wr_search_o         (wr_search),
+      .wr_search_word_sel_o(wr_search_word_sel),
+      .wr_assist_o         (wr_assist),
+      .wr_assist_word_sel_o(wr_assist_word_sel),
+      .wr_databit_o        (wr_databit),
+      .wr_refused_o        (wr_refused),
+      .wr_refused_clear_o  (wr_refused_clear),
+      .commit_o            (commit),
+      .commit_gen_o        (commit_gen),
+      .wr_data_o           (wr_data),
+      .wr_strb_o           (wr_strb),
+      .wr_search_data_o    (wr_search_data),
+      .wr_search_strb_o    (wr_search_strb),
+      .chan_en_o           (chan_en),
+      .global_en_o         (global_en),
+      .search_en_o         (search_en),
+      .assist_en_o         (assist_en)
+  );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic assist_write(logic [AxilAddrW-1:0] addr);
-    return addr[1:0] == 2'b00 && addr[15:9] == 7'h08 && addr[3:2] < AssistWords;
-  endfunction
-  function automatic logic databit_write(logic [AxilAddrW-1:0] addr);
-    return addr[1:0] == 2'b00 && addr[15:9] == 7'h0C && addr[3:2] < DatabitWords;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Write selects. The slave holds the write address and data for at least
-  // one clock before it performs the write, so the banks decode them when they
-  // are accepted and keep one-hot selects and copies of the data per group of
-  // channels. The write is then performed from registers in the same clock as
-  // the rest of the block, and no write net drives a whole bank.
-  logic [NumChannels-1:0]                wr_chan_sel_q;
-  logic [  ChanSlots-1:0]                wr_chan_word_sel_q;
-  logic                                  wr_search_sel_q;
-  logic [SearchSlots-1:0]                wr_search_word_sel_q;
-  logic [    NumPrns-1:0]                wr_assist_sel_q;
-  logic [AssistWords-1:0]                wr_assist_word_sel_q;
-  logic                                  wr_databit_sel_q;
-  logic                                  wr_commit_sel_q;
-  logic                                  wr_refused_sel_q;
-  logic [       GenW-1:0]                wr_gen_q;
-  logic [NumChannels-1:0]                wr_refused_clear_q;
-  logic [WriteGroups-1:0][AxilDataW-1:0] wr_data_q;
-  logic [WriteGroups-1:0][          3:0] wr_strb_q;
-  logic [  AxilDataW-1:0]                wr_search_data_q;
-  logic [            3:0]                wr_search_strb_q;
-  logic [NumChannels-1:0]                wr_chan;
-  logic                                  wr_search;
-  logic [    NumPrns-1:0]                wr_assist;
-  logic                                  wr_refused;
-  logic [       GenW-1:0]                commit_gen;
-  logic                                  commit;
-  logic                                  handoff_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_chan_sel_q        <= '0;
-      wr_chan_word_sel_q   <= '0;
-      wr_search_sel_q      <= 1'b0;
-      wr_search_word_sel_q <= '0;
-      wr_assist_sel_q      <= '0;
-      wr_assist_word_sel_q <= '0;
-      wr_databit_sel_q     <= 1'b0;
-      wr_commit_sel_q      <= 1'b0;
-      wr_refused_sel_q     <= 1'b0;
-      wr_gen_q             <= '0;
-      wr_refused_clear_q   <= '0;
-    end else begin
-      if (aw_load_i) begin
-        for (int unsigned c = 0; c < NumChannels; c++) begin
-          wr_chan_sel_q[c] <= chan_write(aw_addr_i) && aw_addr_i[11:7] == ChanW'(c);
-        end
-        for (int unsigned w = 0; w < ChanSlots; w++) begin
-          wr_chan_word_sel_q[w] <= aw_addr_i[6:2] == 5'(w);
-        end
-        wr_search_sel_q <= search_write(aw_addr_i);
-        for (int unsigned w = 0; w < SearchSlots; w++) begin
-          wr_search_word_sel_q[w] <= aw_addr_i[5:2] == 4'(w);
-        end
-        for (int unsigned p = 0; p < NumPrns; p++) begin
-          wr_assist_sel_q[p] <= assist_write(aw_addr_i) && aw_addr_i[8:4] == PrnW'(p);
-        end
-        for (int unsigned w = 0; w < AssistWords; w++) begin
-          wr_assist_word_sel_q[w] <= aw_addr_i[3:2] == 2'(w);
-        end
-        wr_databit_sel_q <= databit_write(aw_addr_i);
-        wr_commit_sel_q  <= aw_addr_i == AddrCommit;
-        wr_refused_sel_q <= aw_addr_i == AddrCommitRefused;
-      end
-      if (w_load_i) begin
-        wr_gen_q           <= w_data_i[GenW-1:0];
-        wr_refused_clear_q <= w_data_i[NumChannels-1:0];
-      end
-    end
-  end
-
-  // Copy the data per group, kept apart in synthesis
-  for (genvar g = 0; g < WriteGroups; g++) begin : gen_write_copies
-    (* keep *)
-    always_ff @(posedge clk_i) begin
-      if (w_load_i) begin
-        wr_data_q[g] <= w_data_i;
-        wr_strb_q[g] <= w_strb_i;
-      end
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    if (w_load_i) begin
-      wr_search_data_q <= w_data_i;
-      wr_search_strb_q <= w_strb_i;
-    end
-  end
-
-  // Qualify the selects with the write
-  always_comb begin
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      wr_chan[c] = reg_wr_i && wr_chan_sel_q[c];
-    end
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      wr_assist[p] = reg_wr_i && wr_assist_sel_q[p];
-    end
-  end
-
-  assign wr_search = reg_wr_i && wr_search_sel_q;
-  assign wr_refused = reg_wr_i && wr_refused_sel_q;
-  assign commit = reg_wr_i && wr_commit_sel_q;
-  assign commit_gen = wr_gen_q;
   assign handoff_take = handoff_valid_i && handoff_ready_o;
 
   // Next state of the channel banks
@@ -433,12 +340,12 @@ module bul_host_banks
 
       // Write the shadow bank
       for (int unsigned w = 0; w < ChanSlots; w++) begin
-        if (wr_chan[c] && wr_chan_word_sel_q[w] && chan_field_word(5'(w))) begin
+        if (wr_chan[c] && wr_chan_word_sel[w] && chan_field_word(5'(w))) begin
           shadow_d[c] = chan_word_set(
             shadow_q[c],
             5'(w),
             strobe_merge(
-              chan_word(shadow_q[c], 5'(w)), wr_data_q[c/GroupChannels], wr_strb_q[c/GroupChannels])
+              chan_word(shadow_q[c], 5'(w)), wr_data[c/GroupChannels], wr_strb[c/GroupChannels])
           );
         end
       end
@@ -487,7 +394,7 @@ module bul_host_banks
     // Clear refusals, a new refusal wins
     refused_d = refused_q;
     if (wr_refused) begin
-      refused_d = refused_q & ~wr_refused_clear_q;
+      refused_d = refused_q & ~wr_refused_clear;
     end
     refused_d = refused_d | refuse;
   end
@@ -523,23 +430,23 @@ module bul_host_banks
     search_shadow_d = search_shadow_q;
     assist_shadow_d = assist_shadow_q;
     for (int unsigned w = 0; w < SearchSlots; w++) begin
-      if (wr_search && wr_search_word_sel_q[w]) begin
+      if (wr_search && wr_search_word_sel[w]) begin
         search_shadow_d = search_word_set(
           search_shadow_q,
           4'(w),
           strobe_merge(
-            search_word(search_shadow_q, 4'(w)), wr_search_data_q, wr_search_strb_q)
+            search_word(search_shadow_q, 4'(w)), wr_search_data, wr_search_strb)
         );
       end
     end
     for (int unsigned p = 0; p < NumPrns; p++) begin
       for (int unsigned w = 0; w < AssistWords; w++) begin
-        if (wr_assist[p] && wr_assist_word_sel_q[w]) begin
+        if (wr_assist[p] && wr_assist_word_sel[w]) begin
           assist_shadow_d[p] = assist_word_set(
             assist_shadow_q[p],
             2'(w),
             strobe_merge(
-              assist_word(assist_shadow_q[p], 2'(w)), wr_search_data_q, wr_search_strb_q)
+              assist_word(assist_shadow_q[p], 2'(w)), wr_search_data, wr_search_strb)
           );
         end
       end
@@ -562,7 +469,7 @@ module bul_host_banks
     end else begin
       search_shadow_q <= search_shadow_d;
       assist_shadow_q <= assist_shadow_d;
-      if (wr_search || wr_assist != '0 || (reg_wr_i && wr_databit_sel_q)) begin
+      if (wr_search || wr_assist != '0 || wr_databit) begin
         search_dirty_q <= 1'b1;
       end
       if (search_take_i && search_pending_valid_q) begin
@@ -581,171 +488,30 @@ module bul_host_banks
     end
   end
 
-  // Decode every address of the banks
-  function automatic logic bank_hit(logic [AxilAddrW-1:0] addr);
-    logic [ChanW-1:0] channel;
-    logic [4:0] word;
-    logic hit;
-    channel = addr[11:7];
-    word = addr[6:2];
-    hit = addr == AddrCommit || addr == AddrCommitPending || addr == AddrCommitRefused ||
-        addr == AddrSearchStatus || addr == AddrShadowDirty;
-    if (addr[1:0] == 2'b00) begin
-      if (addr[15:12] == 4'h2 && channel < ChanCount && chan_field_word(word)) begin
-        hit = 1'b1;
-      end
-      if (addr[15:12] == 4'h4 && channel < ChanCount && (chan_field_word(
-              word
-          ) || word == ChanPendingGen || word == ChanPendingValid)) begin
-        hit = 1'b1;
-      end
-      if (addr[15:12] == 4'h6 && channel < ChanCount && (chan_field_word(
-              word
-          ) || word == ChanActiveGen)) begin
-        hit = 1'b1;
-      end
-      if (addr[15:6] == 10'h020 && search_field_word(addr[5:2])) begin
-        hit = 1'b1;
-      end
-      if (addr[15:6] == 10'h024 && (search_field_word(
-              addr[5:2]
-          ) || addr[5:2] == SearchGeneration)) begin
-        hit = 1'b1;
-      end
-      if ((addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) && addr[3:2] < AssistWords) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
 
-  assign wr_hit_o = bank_hit(reg_wr_addr_i);
-  assign rd_hit_o = bank_hit(hit_addr_i);
+  // Merge every enabled word in the third clock of a read
+  logic [AxilDataW-1:0] rd_data_q;
+  logic [AxilDataW-1:0] rd_data_d;
 
-  // Read pipeline. The clock after the address is held registers one-hot
-  // selects of the bank, channel and word, the next clock registers one
-  // enable per register word, and the third clock registers the AND-OR of
-  // every word with its enable. No select then drives more than a few dozen
-  // loads, because synthesis does not buffer the outputs of flops.
-  localparam int unsigned ChanBanks = 3;
-  localparam int unsigned GlobalWords = 5;
-  localparam int unsigned SearchBanks = 2;
-  localparam int unsigned AssistBanks = 2;
-  localparam int unsigned BankShadow = 0;
-  localparam int unsigned BankPending = 1;
-  localparam int unsigned BankActive = 2;
-
-  function automatic logic chan_readable(int unsigned bank, logic [4:0] word);
-    logic readable;
-    readable = chan_field_word(word);
-    if (bank == BankPending && (word == ChanPendingGen || word == ChanPendingValid)) begin
-      readable = 1'b1;
-    end
-    if (bank == BankActive && word == ChanActiveGen) begin
-      readable = 1'b1;
-    end
-    return readable;
-  endfunction
-
-  logic                                                     rd_start;
-  logic [  ChanBanks-1:0][NumChannels-1:0]                  chan_sel_q;
-  logic [  ChanSlots-1:0]                                   chan_word_sel_q;
-  logic [GlobalWords-1:0]                                   global_sel_q;
-  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_sel_q;
-  logic [AssistBanks-1:0][    NumPrns-1:0]                  assist_sel_q;
-  logic [AssistWords-1:0]                                   assist_word_sel_q;
-  logic [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en_q;
-  logic [GlobalWords-1:0]                                   global_en_q;
-  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_en_q;
-  logic [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en_q;
-  logic [  AxilDataW-1:0]                                   rd_data_q;
-  logic [  AxilDataW-1:0]                                   rd_data_d;
-
-  assign rd_start = rd_start_i && bank_hit(hit_addr_i);
-
-  // Decode into one-hot selects
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chan_sel_q        <= '0;
-      chan_word_sel_q   <= '0;
-      global_sel_q      <= '0;
-      search_sel_q      <= '0;
-      assist_sel_q      <= '0;
-      assist_word_sel_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < ChanBanks; b++) begin
-        for (int unsigned c = 0; c < NumChannels; c++) begin
-          chan_sel_q[b][c] <= rd_start && hit_addr_i[15:12] == 4'(2 + 2 * b) &&
-              hit_addr_i[11:7] == ChanW'(c) && chan_readable(b, hit_addr_i[6:2]);
-        end
-      end
-      for (int unsigned w = 0; w < ChanSlots; w++) begin
-        chan_word_sel_q[w] <= rd_start && hit_addr_i[6:2] == 5'(w);
-      end
-      global_sel_q[0] <= rd_start && hit_addr_i == AddrCommit;
-      global_sel_q[1] <= rd_start && hit_addr_i == AddrCommitPending;
-      global_sel_q[2] <= rd_start && hit_addr_i == AddrCommitRefused;
-      global_sel_q[3] <= rd_start && hit_addr_i == AddrSearchStatus;
-      global_sel_q[4] <= rd_start && hit_addr_i == AddrShadowDirty;
-      for (int unsigned w = 0; w < SearchSlots; w++) begin
-        search_sel_q[0][w] <= rd_start && hit_addr_i[15:6] == 10'h020 && hit_addr_i[5:2] == 4'(w);
-        search_sel_q[1][w] <= rd_start && hit_addr_i[15:6] == 10'h024 && hit_addr_i[5:2] == 4'(w);
-      end
-      for (int unsigned p = 0; p < NumPrns; p++) begin
-        assist_sel_q[0][p] <= rd_start && hit_addr_i[15:9] == 7'h08 && hit_addr_i[8:4] == PrnW'(p);
-        assist_sel_q[1][p] <= rd_start && hit_addr_i[15:9] == 7'h0A && hit_addr_i[8:4] == PrnW'(p);
-      end
-      for (int unsigned w = 0; w < AssistWords; w++) begin
-        assist_word_sel_q[w] <= rd_start && hit_addr_i[3:2] == 2'(w);
-      end
-    end
-  end
-
-  // Form one enable per register word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chan_en_q   <= '0;
-      global_en_q <= '0;
-      search_en_q <= '0;
-      assist_en_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < ChanBanks; b++) begin
-        for (int unsigned c = 0; c < NumChannels; c++) begin
-          for (int unsigned w = 0; w < ChanSlots; w++) begin
-            chan_en_q[b][c][w] <= chan_sel_q[b][c] && chan_word_sel_q[w];
-          end
-        end
-      end
-      global_en_q <= global_sel_q;
-      search_en_q <= search_sel_q;
-      for (int unsigned k = 0; k < AssistBanks; k++) begin
-        for (int unsigned p = 0; p < NumPrns; p++) begin
-          for (int unsigned w = 0; w < AssistWords; w++) begin
-            assist_en_q[k][p][w] <= assist_sel_q[k][p] && assist_word_sel_q[w];
-          end
-        end
-      end
-    end
-  end
 
   // Merge every enabled word
   always_comb begin
     rd_data_d = '0;
-    if (global_en_q[0]) rd_data_d = rd_data_d | 32'(last_gen_q);
-    if (global_en_q[1]) rd_data_d = rd_data_d | 32'(pending_valid_q);
-    if (global_en_q[2]) rd_data_d = rd_data_d | 32'(refused_q);
-    if (global_en_q[3]) begin
+    if (global_en[0]) rd_data_d = rd_data_d | 32'(last_gen_q);
+    if (global_en[1]) rd_data_d = rd_data_d | 32'(pending_valid_q);
+    if (global_en[2]) rd_data_d = rd_data_d | 32'(refused_q);
+    if (global_en[3]) begin
       rd_data_d = rd_data_d | {
         search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
       };
     end
-    if (global_en_q[4]) rd_data_d = rd_data_d | 32'(dirty_q);
+    if (global_en[4]) rd_data_d = rd_data_d | 32'(dirty_q);
     for (int unsigned c = 0; c < NumChannels; c++) begin
       for (int unsigned w = 0; w < ChanSlots; w++) begin
-        if (chan_en_q[BankShadow][c][w]) begin
+        if (chan_en[BankShadow][c][w]) begin
           rd_data_d = rd_data_d | chan_word(shadow_q[c], 5'(w));
         end
-        if (chan_en_q[BankPending][c][w]) begin
+        if (chan_en[BankPending][c][w]) begin
           if (5'(w) == ChanPendingGen) begin
             rd_data_d = rd_data_d | 32'(pending_gen_q[c]);
           end else if (5'(w) == ChanPendingValid) begin
@@ -754,7 +520,7 @@ module bul_host_banks
             rd_data_d = rd_data_d | chan_word(pending_q[c], 5'(w));
           end
         end
-        if (chan_en_q[BankActive][c][w]) begin
+        if (chan_en[BankActive][c][w]) begin
           if (5'(w) == ChanActiveGen) begin
             rd_data_d = rd_data_d | 32'(active_gen_q[c]);
           end else begin
@@ -764,8 +530,8 @@ module bul_host_banks
       end
     end
     for (int unsigned w = 0; w < SearchSlots; w++) begin
-      if (search_en_q[0][w]) rd_data_d = rd_data_d | search_word(search_shadow_q, 4'(w));
-      if (search_en_q[1][w]) begin
+      if (search_en[0][w]) rd_data_d = rd_data_d | search_word(search_shadow_q, 4'(w));
+      if (search_en[1][w]) begin
         if (4'(w) == SearchGeneration) begin
           rd_data_d = rd_data_d | 32'(search_active_gen_q);
         end else begin
@@ -775,8 +541,8 @@ module bul_host_banks
     end
     for (int unsigned p = 0; p < NumPrns; p++) begin
       for (int unsigned w = 0; w < AssistWords; w++) begin
-        if (assist_en_q[0][p][w]) rd_data_d = rd_data_d | assist_word(assist_shadow_q[p], 2'(w));
-        if (assist_en_q[1][p][w]) rd_data_d = rd_data_d | assist_word(assist_active_q[p], 2'(w));
+        if (assist_en[0][p][w]) rd_data_d = rd_data_d | assist_word(assist_shadow_q[p], 2'(w));
+        if (assist_en[1][p][w]) rd_data_d = rd_data_d | assist_word(assist_active_q[p], 2'(w));
       end
     end
   end
@@ -831,13 +597,6 @@ module bul_host_banks
                 bank_apply_i[l].generation == pending_gen_q[bank_apply_i[l].channel],
                 clk_i, rst_ni)
   end
-  `BUL_ASSERT(WriteOneChannel, $onehot0(wr_chan_sel_q), clk_i, rst_ni)
-  `BUL_ASSERT(WriteOneEntry, $onehot0(wr_assist_sel_q), clk_i, rst_ni)
-  `BUL_ASSERT(
-      WriteSelectsMatch,
-      reg_wr_i |-> (wr_chan_sel_q != '0) == chan_write(reg_wr_addr_i
-      ) && wr_commit_sel_q == (reg_wr_addr_i == AddrCommit) && wr_data_q[0] == reg_wr_data_i && wr_strb_q[0] == reg_wr_strb_i,
-      clk_i, rst_ni)
   `BUL_ASSERT(HandoffChannelInRange, handoff_valid_i |-> handoff_i.channel < ChanCount, clk_i,
               rst_ni)
   `BUL_ASSERT(

@@ -2,6 +2,8 @@
 rtl/pkg/bul_pkg.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_regs.sv
+rtl/host/bul_host_bank_pkg.sv
+rtl/host/bul_host_bank_decode.sv
 rtl/host/bul_host_banks.sv
 rtl/host/bul_host_databits.sv
 rtl/host/bul_host_record_fifo.sv

@@ -1,0 +1,339 @@
+// Host bank address decode
+
+`include "bul_assert.svh"
+
+module bul_host_bank_decode
+  import bul_pkg::*;
+  import bul_host_bank_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                 reg_wr_i,
+    input  logic [AxilAddrW-1:0] reg_wr_addr_i,
+    input  logic [AxilDataW-1:0] reg_wr_data_i,
+    input  logic [          3:0] reg_wr_strb_i,
+    input  logic                 aw_load_i,
+    input  logic [AxilAddrW-1:0] aw_addr_i,
+    input  logic                 w_load_i,
+    input  logic [AxilDataW-1:0] w_data_i,
+    input  logic [          3:0] w_strb_i,
+    output logic                 wr_hit_o,
+    input  logic                 rd_start_i,
+    input  logic [AxilAddrW-1:0] hit_addr_i,
+    output logic                 rd_hit_o,
+
+    // Writes
+    output logic [NumChannels-1:0]                wr_chan_o,
+    output logic [  ChanSlots-1:0]                wr_chan_word_sel_o,
+    output logic                                  wr_search_o,
+    output logic [SearchSlots-1:0]                wr_search_word_sel_o,
+    output logic [    NumPrns-1:0]                wr_assist_o,
+    output logic [AssistWords-1:0]                wr_assist_word_sel_o,
+    output logic                                  wr_databit_o,
+    output logic                                  wr_refused_o,
+    output logic [NumChannels-1:0]                wr_refused_clear_o,
+    output logic                                  commit_o,
+    output logic [       GenW-1:0]                commit_gen_o,
+    output logic [WriteGroups-1:0][AxilDataW-1:0] wr_data_o,
+    output logic [WriteGroups-1:0][          3:0] wr_strb_o,
+    output logic [  AxilDataW-1:0]                wr_search_data_o,
+    output logic [            3:0]                wr_search_strb_o,
+
+    // Read enables
+    output logic [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en_o,
+    output logic [GlobalWords-1:0]                                   global_en_o,
+    output logic [SearchBanks-1:0][SearchSlots-1:0]                  search_en_o,
+    output logic [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en_o
+);
+
+  // Decode the write address
+  function automatic logic chan_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:12] == 4'h2 && addr[11:7] < ChanCount &&
+        chan_field_word(addr[6:2]);
+  endfunction
+
+  function automatic logic search_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:6] == 10'h020 && search_field_word(addr[5:2]);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic assist_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:9] == 7'h08 && addr[3:2] < AssistWords;
+  endfunction
+  function automatic logic databit_write(logic [AxilAddrW-1:0] addr);
+    return addr[1:0] == 2'b00 && addr[15:9] == 7'h0C && addr[3:2] < DatabitWords;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write selects. The slave holds the write address and data for at least
+  // one clock before it performs the write, so the banks decode them when they
+  // are accepted and keep one-hot selects and copies of the data per group of
+  // channels. The write is then performed from registers in the same clock as
+  // the rest of the block, and no write net drives a whole bank.
+  logic [NumChannels-1:0]                wr_chan_sel_q;
+  logic [  ChanSlots-1:0]                wr_chan_word_sel_q;
+  logic                                  wr_search_sel_q;
+  logic [SearchSlots-1:0]                wr_search_word_sel_q;
+  logic [    NumPrns-1:0]                wr_assist_sel_q;
+  logic [AssistWords-1:0]                wr_assist_word_sel_q;
+  logic                                  wr_databit_sel_q;
+  logic                                  wr_commit_sel_q;
+  logic                                  wr_refused_sel_q;
+  logic [       GenW-1:0]                wr_gen_q;
+  logic [NumChannels-1:0]                wr_refused_clear_q;
+  logic [WriteGroups-1:0][AxilDataW-1:0] wr_data_q;
+  logic [WriteGroups-1:0][          3:0] wr_strb_q;
+  logic [  AxilDataW-1:0]                wr_search_data_q;
+  logic [            3:0]                wr_search_strb_q;
+
+  logic [NumChannels-1:0]                wr_chan;
+  logic                                  wr_search;
+  logic [    NumPrns-1:0]                wr_assist;
+  logic                                  wr_refused;
+  logic                                  commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_chan_sel_q        <= '0;
+      wr_chan_word_sel_q   <= '0;
+      wr_search_sel_q      <= 1'b0;
+      wr_search_word_sel_q <= '0;
+      wr_assist_sel_q      <= '0;
+      wr_assist_word_sel_q <= '0;
+      wr_databit_sel_q     <= 1'b0;
+      wr_commit_sel_q      <= 1'b0;
+      wr_refused_sel_q     <= 1'b0;
+      wr_gen_q             <= '0;
+      wr_refused_clear_q   <= '0;
+    end else begin
+      if (aw_load_i) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          wr_chan_sel_q[c] <= chan_write(aw_addr_i) && aw_addr_i[11:7] == ChanW'(c);
+        end
+        for (int unsigned w = 0; w < ChanSlots; w++) begin
+          wr_chan_word_sel_q[w] <= aw_addr_i[6:2] == 5'(w);
+        end
+        wr_search_sel_q <= search_write(aw_addr_i);
+        for (int unsigned w = 0; w < SearchSlots; w++) begin
+          wr_search_word_sel_q[w] <= aw_addr_i[5:2] == 4'(w);
+        end
+        for (int unsigned p = 0; p < NumPrns; p++) begin
+          wr_assist_sel_q[p] <= assist_write(aw_addr_i) && aw_addr_i[8:4] == PrnW'(p);
+        end
+        for (int unsigned w = 0; w < AssistWords; w++) begin
+          wr_assist_word_sel_q[w] <= aw_addr_i[3:2] == 2'(w);
+        end
+        wr_databit_sel_q <= databit_write(aw_addr_i);
+        wr_commit_sel_q  <= aw_addr_i == AddrCommit;
+        wr_refused_sel_q <= aw_addr_i == AddrCommitRefused;
+      end
+      if (w_load_i) begin
+        wr_gen_q           <= w_data_i[GenW-1:0];
+        wr_refused_clear_q <= w_data_i[NumChannels-1:0];
+      end
+    end
+  end
+
+  // Copy the data per group, kept apart in synthesis
+  for (genvar g = 0; g < WriteGroups; g++) begin : gen_write_copies
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (w_load_i) begin
+        wr_data_q[g] <= w_data_i;
+        wr_strb_q[g] <= w_strb_i;
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (w_load_i) begin
+      wr_search_data_q <= w_data_i;
+      wr_search_strb_q <= w_strb_i;
+    end
+  end
+
+  // Qualify the selects with the write
+  always_comb begin
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      wr_chan[c] = reg_wr_i && wr_chan_sel_q[c];
+    end
+    for (int unsigned p = 0; p < NumPrns; p++) begin
+      wr_assist[p] = reg_wr_i && wr_assist_sel_q[p];
+    end
+  end
+
+  assign wr_search = reg_wr_i && wr_search_sel_q;
+  assign wr_refused = reg_wr_i && wr_refused_sel_q;
+  assign commit = reg_wr_i && wr_commit_sel_q;
+
+
+  // Decode every address of the banks
+  function automatic logic bank_hit(logic [AxilAddrW-1:0] addr);
+    logic [ChanW-1:0] channel;
+    logic [4:0] word;
+    logic hit;
+    channel = addr[11:7];
+    word = addr[6:2];
+    hit = addr == AddrCommit || addr == AddrCommitPending || addr == AddrCommitRefused ||
+        addr == AddrSearchStatus || addr == AddrShadowDirty;
+    if (addr[1:0] == 2'b00) begin
+      if (addr[15:12] == 4'h2 && channel < ChanCount && chan_field_word(word)) begin
+        hit = 1'b1;
+      end
+      if (addr[15:12] == 4'h4 && channel < ChanCount && (chan_field_word(
+              word
+          ) || word == ChanPendingGen || word == ChanPendingValid)) begin
+        hit = 1'b1;
+      end
+      if (addr[15:12] == 4'h6 && channel < ChanCount && (chan_field_word(
+              word
+          ) || word == ChanActiveGen)) begin
+        hit = 1'b1;
+      end
+      if (addr[15:6] == 10'h020 && search_field_word(addr[5:2])) begin
+        hit = 1'b1;
+      end
+      if (addr[15:6] == 10'h024 && (search_field_word(
+              addr[5:2]
+          ) || addr[5:2] == SearchGeneration)) begin
+        hit = 1'b1;
+      end
+      if ((addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) && addr[3:2] < AssistWords) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  assign wr_hit_o = bank_hit(reg_wr_addr_i);
+  assign rd_hit_o = bank_hit(hit_addr_i);
+
+  // Read pipeline. The clock after the address is held registers one-hot
+  // selects of the bank, channel and word, and the next clock registers one
+  // enable per register word. The banks register the AND-OR of every word
+  // with its enable in the third clock. No select then drives more than a few
+  // dozen loads, because synthesis does not buffer the outputs of flops.
+
+  function automatic logic chan_readable(int unsigned bank, logic [4:0] word);
+    logic readable;
+    readable = chan_field_word(word);
+    if (bank == BankPending && (word == ChanPendingGen || word == ChanPendingValid)) begin
+      readable = 1'b1;
+    end
+    if (bank == BankActive && word == ChanActiveGen) begin
+      readable = 1'b1;
+    end
+    return readable;
+  endfunction
+
+  logic                                                     rd_start;
+  logic [  ChanBanks-1:0][NumChannels-1:0]                  chan_sel_q;
+  logic [  ChanSlots-1:0]                                   chan_word_sel_q;
+  logic [GlobalWords-1:0]                                   global_sel_q;
+  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_sel_q;
+  logic [AssistBanks-1:0][    NumPrns-1:0]                  assist_sel_q;
+  logic [AssistWords-1:0]                                   assist_word_sel_q;
+  logic [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en_q;
+  logic [GlobalWords-1:0]                                   global_en_q;
+  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_en_q;
+  logic [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en_q;
+
+  assign rd_start = rd_start_i && bank_hit(hit_addr_i);
+
+  // Decode into one-hot selects
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_sel_q        <= '0;
+      chan_word_sel_q   <= '0;
+      global_sel_q      <= '0;
+      search_sel_q      <= '0;
+      assist_sel_q      <= '0;
+      assist_word_sel_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < ChanBanks; b++) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          chan_sel_q[b][c] <= rd_start && hit_addr_i[15:12] == 4'(2 + 2 * b) &&
+              hit_addr_i[11:7] == ChanW'(c) && chan_readable(b, hit_addr_i[6:2]);
+        end
+      end
+      for (int unsigned w = 0; w < ChanSlots; w++) begin
+        chan_word_sel_q[w] <= rd_start && hit_addr_i[6:2] == 5'(w);
+      end
+      global_sel_q[0] <= rd_start && hit_addr_i == AddrCommit;
+      global_sel_q[1] <= rd_start && hit_addr_i == AddrCommitPending;
+      global_sel_q[2] <= rd_start && hit_addr_i == AddrCommitRefused;
+      global_sel_q[3] <= rd_start && hit_addr_i == AddrSearchStatus;
+      global_sel_q[4] <= rd_start && hit_addr_i == AddrShadowDirty;
+      for (int unsigned w = 0; w < SearchSlots; w++) begin
+        search_sel_q[0][w] <= rd_start && hit_addr_i[15:6] == 10'h020 && hit_addr_i[5:2] == 4'(w);
+        search_sel_q[1][w] <= rd_start && hit_addr_i[15:6] == 10'h024 && hit_addr_i[5:2] == 4'(w);
+      end
+      for (int unsigned p = 0; p < NumPrns; p++) begin
+        assist_sel_q[0][p] <= rd_start && hit_addr_i[15:9] == 7'h08 && hit_addr_i[8:4] == PrnW'(p);
+        assist_sel_q[1][p] <= rd_start && hit_addr_i[15:9] == 7'h0A && hit_addr_i[8:4] == PrnW'(p);
+      end
+      for (int unsigned w = 0; w < AssistWords; w++) begin
+        assist_word_sel_q[w] <= rd_start && hit_addr_i[3:2] == 2'(w);
+      end
+    end
+  end
+
+  // Form one enable per register word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_en_q   <= '0;
+      global_en_q <= '0;
+      search_en_q <= '0;
+      assist_en_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < ChanBanks; b++) begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          for (int unsigned w = 0; w < ChanSlots; w++) begin
+            chan_en_q[b][c][w] <= chan_sel_q[b][c] && chan_word_sel_q[w];
+          end
+        end
+      end
+      global_en_q <= global_sel_q;
+      search_en_q <= search_sel_q;
+      for (int unsigned k = 0; k < AssistBanks; k++) begin
+        for (int unsigned p = 0; p < NumPrns; p++) begin
+          for (int unsigned w = 0; w < AssistWords; w++) begin
+            assist_en_q[k][p][w] <= assist_sel_q[k][p] && assist_word_sel_q[w];
+          end
+        end
+      end
+    end
+  end
+
+  // Outputs
+  assign wr_chan_o            = wr_chan;
+  assign wr_chan_word_sel_o   = wr_chan_word_sel_q;
+  assign wr_search_o          = wr_search;
+  assign wr_search_word_sel_o = wr_search_word_sel_q;
+  assign wr_assist_o          = wr_assist;
+  assign wr_assist_word_sel_o = wr_assist_word_sel_q;
+  assign wr_databit_o         = reg_wr_i && wr_databit_sel_q;
+  assign wr_refused_o         = wr_refused;
+  assign wr_refused_clear_o   = wr_refused_clear_q;
+  assign commit_o             = commit;
+  assign commit_gen_o         = wr_gen_q;
+  assign wr_data_o            = wr_data_q;
+  assign wr_strb_o            = wr_strb_q;
+  assign wr_search_data_o     = wr_search_data_q;
+  assign wr_search_strb_o     = wr_search_strb_q;
+  assign chan_en_o            = chan_en_q;
+  assign global_en_o          = global_en_q;
+  assign search_en_o          = search_en_q;
+  assign assist_en_o          = assist_en_q;
+
+  `BUL_ASSERT(WriteOneChannel, $onehot0(wr_chan_sel_q), clk_i, rst_ni)
+  `BUL_ASSERT(WriteOneEntry, $onehot0(wr_assist_sel_q), clk_i, rst_ni)
+  `BUL_ASSERT(
+      WriteSelectsMatch,
+      reg_wr_i |-> (wr_chan_sel_q != '0) == chan_write(reg_wr_addr_i
+      ) && wr_commit_sel_q == (reg_wr_addr_i == AddrCommit) && wr_data_q[0] == reg_wr_data_i && wr_strb_q[0] == reg_wr_strb_i,
+      clk_i, rst_ni)
+
+endmodule
