@@ -64,6 +64,7 @@ module bul_host_ring_writer
   logic                   error_q;
   logic    [        31:0] next_index_q;
   logic                   ring_full_q;
+  logic                   window_full_q;
   logic    [   DropW-1:0] drop_count_q;
 
   logic                   ring_full;
@@ -91,14 +92,16 @@ module bul_host_ring_writer
   logic    [        31:0] index_mask;
   logic    [   DropW-1:0] drop_count;
 
-  // Ring fill level, with and without the records in flight. The level
-  // without them is registered, because it only decides whether a record
-  // offered to a full FIFO waits or drops, and a CONSUMER write or a response
-  // that reaches it one clock later changes nothing else.
+  // Ring fill level, with and without the records in flight, both from
+  // registers. The level without them only decides whether a record offered to
+  // a full FIFO waits or drops. The level with them only holds back a start,
+  // and a start is never followed by another in the next clock, so the level
+  // is up to date at every start. A CONSUMER write that reaches either one
+  // clock later only frees room one clock later.
   assign used            = producer_q - consumer_i;
   assign used_issued     = next_index_q - consumer_i;
   assign ring_full       = ring_full_q;
-  assign window_full     = (used_issued >> size_log2_i) != '0;
+  assign window_full     = window_full_q;
   assign drain           = enable_i && !stopped_q && !ring_full;
   assign index_mask      = ~(32'hFFFF_FFFF << size_log2_i);
 
@@ -245,15 +248,17 @@ module bul_host_ring_writer
   // discarded. A failed burst and every burst behind it give their index back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_index_q <= '0;
-      ring_full_q  <= 1'b0;
+      next_index_q  <= '0;
+      ring_full_q   <= 1'b0;
+      window_full_q <= 1'b0;
     end else begin
       if (response_error) begin
         next_index_q <= producer_q;
       end else if (start) begin
         next_index_q <= next_index_q + 32'd1;
       end
-      ring_full_q <= (used >> size_log2_i) != '0;
+      ring_full_q   <= (used & ~index_mask) != '0;
+      window_full_q <= (used_issued & ~index_mask) != '0;
     end
   end
 
@@ -274,6 +279,7 @@ module bul_host_ring_writer
   `BUL_ASSERT(InFlightPresent, issued_q <= count, clk_i, rst_ni)
   `BUL_ASSERT(OutstandingInRange, issued_q <= CountW'(MaxOutstanding), clk_i, rst_ni)
   `BUL_ASSERT(DiscardInFlight, discard_q <= issued_q, clk_i, rst_ni)
+  `BUL_ASSERT(StartsApart, start |=> !start, clk_i, rst_ni)
   `BUL_ASSERT(NextIndexTracked, next_index_q == producer_q + 32'(issued_q - discard_q), clk_i,
               rst_ni)
   `BUL_ASSERT(RoomInRange, count + held_q <= CountW'(FifoDepth), clk_i, rst_ni)
