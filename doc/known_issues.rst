@@ -711,9 +711,6 @@ Host interface
        PRODUCER of the output rings, CONSUMER of the command ring and
        SEQUENCE count from reset and are read-only, so their wrap is not
        tested.
-   * - Host cases not tested
-     - A restart while discarded bursts are still in flight and a notch apply
-       whose generation differs from the pending one are not covered.
    * - Responses after reset with a reused ID
      - A response left over from before a reset that carries an ID the
        manager has reused since can be taken as the new transaction's

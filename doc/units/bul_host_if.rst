@@ -16,12 +16,15 @@ The unit is built from these modules:
    :header: "module", "job"
    :widths: 26, 74
 
-   "bul_host_if", "top of the unit, interrupt and performance counters"
+   "bul_host_if", "top of the unit, register read pipeline and interrupt events"
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
-   "bul_host_banks", "channel and search banks, commit, apply, handoff and take"
+   "bul_host_banks", "channel and search banks, commit, apply, handoff and take, read merge"
+   "bul_host_bank_decode", "bank write selects and data copies, bank read selects and word enables"
+   "bul_host_bank_pkg", "bank layout constants and word classes"
    "bul_host_databits", "data-bit table of the search bank and its read port"
    "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
+   "bul_host_manager", "AXI4 manager side, its rings and the capture-out refusal record"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
    "bul_host_record_fifo", "four-record FIFO of one output ring"
    "bul_host_ring_writer", "sequence numbers, drops and bursts of one output ring"
