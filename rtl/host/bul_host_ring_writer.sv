@@ -96,8 +96,8 @@ module bul_host_ring_writer
   // registers. The level without them only decides whether a record offered to
   // a full FIFO waits or drops. The level with them only holds back a start,
   // and a start is never followed by another in the next clock, so the level
-  // is up to date at every start. A CONSUMER write that reaches either one
-  // clock later only frees room one clock later.
+  // is up to date at every start. A CONSUMER write takes effect one clock
+  // later.
   assign used            = producer_q - consumer_i;
   assign used_issued     = next_index_q - consumer_i;
   assign ring_full       = ring_full_q;
