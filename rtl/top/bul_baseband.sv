@@ -1,5 +1,16 @@
 // Bulrush-GPS baseband top
 
+// Keep every unit as its own module in synthesis, flattened only inside as in
+// its own synthesis. Registers that a unit duplicates for fanout, such as the
+// lanes' one-hot slot copies, must not merge across the flat design into one
+// register with the load of every copy. The elaboration check flattens
+// everything, so that it still sees paths between units.
+`ifdef BUL_SYNTH
+`define BUL_UNIT (* keep_hierarchy *)
+`else
+`define BUL_UNIT
+`endif
+
 module bul_baseband
   import bul_pkg::*;
 (
@@ -225,10 +236,6 @@ module bul_baseband
   logic dump_record_dropped;
   logic [NumChannels-1:0] lock_lost;
 
-  // Keep every unit as its own module in synthesis, flattened only inside as
-  // in its own synthesis. Registers that a unit duplicates for fanout, such
-  // as the lanes' one-hot slot copies, must not merge across the flat design
-  // into one register with the load of every copy.
 
   // Reset synchronizer
   bul_reset_sync u_reset_sync (
@@ -238,7 +245,7 @@ module bul_baseband
   );
 
   // Front end
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_dfe u_dfe (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
@@ -256,7 +263,7 @@ module bul_baseband
       .dfe_sample_o              (dfe_sample)
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_time_base u_time_base (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -273,7 +280,7 @@ module bul_baseband
   );
 
   // Acquisition path
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_acq_resampler u_acq_resampler (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -286,7 +293,7 @@ module bul_baseband
       .acq_ms_o         (acq_ms)
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_capture_buffer u_capture_buffer (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -326,7 +333,7 @@ module bul_baseband
       .dma_last_o           (dma_last)
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_fft u_fft (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
@@ -343,7 +350,7 @@ module bul_baseband
       .busy_o     (fft_busy)
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_search_datapath u_search_datapath (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -378,7 +385,7 @@ module bul_baseband
       .leak_power_o     (leak_power)
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_nca u_nca (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -394,7 +401,7 @@ module bul_baseband
       .idle_o        (nca_idle)
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_search_scheduler u_search_scheduler (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -458,7 +465,7 @@ module bul_baseband
   );
 
   // Tracking path
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_corr_lane #(
       .LaneIndex(0)
   ) u_corr_lane0 (
@@ -481,7 +488,7 @@ module bul_baseband
       .meas_entry_o        (meas_entry[0])
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_corr_lane #(
       .LaneIndex(1)
   ) u_corr_lane1 (
@@ -504,7 +511,7 @@ module bul_baseband
       .meas_entry_o        (meas_entry[1])
   );
 
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_loop_processor u_loop_processor (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -526,7 +533,7 @@ module bul_baseband
   );
 
   // Host interface
-  (* keep_hierarchy *)
+  `BUL_UNIT
   bul_host_if u_host_if (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
