@@ -56,13 +56,15 @@ Targets not met or not measured
    * - Target
      - State and reason
    * - Timing at 98.208 MHz before placement
-     - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering) and
+     - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering, on the RTL before
+       this release's ring writer changes, not measured since) and
        ``bul_search_scheduler`` (-62.93 ns, -7.89 ns after buffering) miss
        the clock at the slow corner after two or more attempts each.
        ``bul_loop_processor`` meets it after buffering (+1.35 ns) and misses
        it by 0.32 ns before, on a fanout that buffering removes. The whole
        design, synthesized on the RTL before this release's tracking, search
-       and host changes, gives -252.78 ns, -25.29 ns after buffering. See
+       and host changes, gives -252.78 ns, -25.29 ns after buffering. Its
+       hierarchical synthesis on this release's RTL had not finished. See
        Timing below.
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
@@ -774,6 +776,15 @@ rows below without a buffered figure were measured before the step existed,
 and a path there that is dominated by one net with a fanout of hundreds is a
 placement-stage item and not logic depth.
 
+The whole design is synthesized hierarchically at the unit boundaries. Under
+``BUL_SYNTH`` every unit instance in ``bul_baseband`` carries
+``keep_hierarchy``, so each unit is flattened and optimized on its own as in
+its own synthesis, and registers that a unit duplicates for fanout cannot
+merge with registers of another unit. ``make synth`` in this form was started
+on this release's RTL before the host interface changes and had not finished,
+so the whole design has no figure on this release's RTL. The figures below are
+from the last flat synthesis.
+
 The whole design was synthesized with ``make synth`` on the RTL before this
 release's tracking, search and host changes (about two hours of Yosys, most
 of it in ABC on the flattened netlist of
@@ -926,41 +937,23 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
        the feed into the product stage as 16 x 8 halves, first gave -0.185 ns
        and now uses 4-bit slices over two adds.
    * - ``bul_host_if``
-     - -4.06 ns, buffered -4.21 ns
-     - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
-       (6.24 mm2) before placement, total negative slack -2,805 ns, and
-       1,607 buffers inserted by ``repair_design``. The worst paths run from
-       the dump ring writer's beat counter (392 loads before buffering)
-       through the FIFO beat select and the write arbiter to
-       ``m_axi_wdata_o``, against the 40% output budget of the unit ports.
-       Before the three attempts the unit had -236.7 ns, its worst path from
-       the register read address flop with 7,267 loads. The second attempt
-       (-86.5 ns) read the banks through registered one-hot selects and one
-       registered enable per register word. The third walks the measurement
-       buffer with a registered one-hot select and offers each record from
-       a register, and decodes bank writes into one-hot selects and
-       per-group data copies when the slave accepts the address and data,
-       so the write is still performed in the same clock. The search take
-       enable still drives the whole active search bank and assistance
-       table, and the per-channel commit and apply enables each drive a
-       436-bit bank, because they come from ports or from the bank state in
-       the clock they act.
-
-       The same target on this release's RTL before the data-bit table and
-       the write buffer gave -6.27 ns (total -948 ns) and -4.64 ns after
-       ``repair_design`` inserted 1,614 buffers (total -691 ns), with the
-       same unbuffered worst paths from the dump ring writer's beat counter
-       to ``m_axi_wdata_o``. After buffering the worst paths are the ring
-       writers' DROPPED counters, from ``discard_q`` through the response
-       decode and the five-operand sum into ``dropped_q``. The fourth
-       attempt registers every write beat in a two-beat buffer in the
-       manager, so the beat select and the grant end in flops and
-       ``m_axi_wdata_o`` leaves from a register at one beat per clock. With
-       it and the data-bit table the target gives -4.06 ns (total
-       -1,928 ns) and -4.21 ns after ``repair_design`` inserted 1,633
-       buffers (total -1,659 ns). No path to ``m_axi_wdata_o`` is among the
-       ten worst. The worst paths now run from the dump ring writer's
+     - -4.06 ns, buffered -4.21 ns, on the RTL before the ring writer changes
+     - ``make synth DESIGN_NAME=bul_host_if`` on the RTL before this
+       release's ring writer changes gave -4.06 ns and -4.21 ns after
+       ``repair_design``. Its worst paths ran from the dump ring writer's
        ``issued_q`` through the next ring index and the burst address sum
-       into ``aw_addr_o``, before and after buffering. The total negative
-       slack grew, which has not been analysed, and the DROPPED sum has not
-       been worked on.
+       into ``aw_addr_o``, and after buffering through the five-operand sum
+       of the DROPPED counters. Two attempts followed. The first keeps the
+       next burst index in a register, sums the drops of a clock into a
+       narrow register that DROPPED adds one clock later, registers the fill
+       level that decides between holding and dropping a record, and
+       registers the write responses in the arbiter. The second registers
+       the fill level that holds back a burst start. ``make synth
+       DESIGN_NAME=bul_host_manager`` on the first attempt's RTL gives
+       -1.557 ns before and after ``repair_design``, and every failing path
+       starts at a ring register input (``ring_host_index_i``,
+       ``ring_enable_i``, ``ring_size_log2_i``) with the 40% input budget of
+       a port, which inside ``bul_host_if`` are flops of ``bul_host_regs``.
+       The second attempt shortens that path. The synthesis of the whole
+       unit on the second attempt's RTL had not finished, so the unit has no
+       figure on this release's RTL.
