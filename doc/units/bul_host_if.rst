@@ -16,12 +16,15 @@ The unit is built from these modules:
    :header: "module", "job"
    :widths: 26, 74
 
-   "bul_host_if", "top of the unit, interrupt and performance counters"
+   "bul_host_if", "top of the unit, register read pipeline and interrupt events"
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
-   "bul_host_banks", "channel and search banks, commit, apply, handoff and take"
+   "bul_host_banks", "channel and search banks, commit, apply, handoff and take, read merge"
+   "bul_host_bank_decode", "bank write selects and data copies, bank read selects and word enables"
+   "bul_host_bank_pkg", "bank layout constants and word classes"
    "bul_host_databits", "data-bit table of the search bank and its read port"
    "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
+   "bul_host_manager", "AXI4 manager side, its rings and the capture-out refusal record"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
    "bul_host_record_fifo", "four-record FIFO of one output ring"
    "bul_host_ring_writer", "sequence numbers, drops and bursts of one output ring"
@@ -179,15 +182,18 @@ Notch apply
 The notch bank follows the channel rule with one taker. The pending notch bank,
 its generation and its valid bit are driven on ``notch_pending_o``,
 ``notch_pending_generation_o`` and ``notch_pending_valid_o`` from registers.
-At its apply sample the DFE takes the pending outputs and asserts
-``notch_apply_i`` in the same clock with the generation it took on
+At its apply sample the DFE takes the pending outputs in one clock and asserts
+``notch_apply_i`` in the next with the generation it took on
 ``notch_apply_generation_i``. If that generation equals the pending generation,
 the pending bank is copied to the active notch bank (0x180) at the end of the
-clock and the valid bit is cleared. A commit of the notch bank in the same clock
-writes the new bank into the pending bank and leaves the valid bit set, so it
-applies at the following apply sample. The DFE must assert ``notch_apply_i``
-only while the valid bit is set, and the unit checks this and the generation
-with assertions.
+clock and the valid bit is cleared. A commit of the notch bank in the clock in
+which the DFE takes the outputs makes the pending generation differ from the
+applied one, so the new bank stays pending. A commit in the clock of the apply
+writes the new bank into the pending bank and leaves the valid bit set. Either
+way the new bank applies at the following apply sample. The DFE must assert
+``notch_apply_i`` only while the valid bit is set, and the unit checks this
+with an assertion, together with a generation that differs from the pending one
+only after a commit in the previous clock.
 
 Search take
 -----------
@@ -257,8 +263,10 @@ beat can be presented before the address when AWREADY is low, as AXI4 allows.
 The capture-out stream holds up to two DMA words in a buffer of its own, and
 ``dma_ready_o`` is high while that buffer has room, so no handshake passes
 straight from the buffer DMA port to the AXI4 port. Other sources can be granted while earlier
-bursts wait for their responses. Responses are routed by ID. BREADY and RREADY
-are high outside reset, because every source can always take its responses.
+bursts wait for their responses. Responses are routed by ID from a register,
+so a B response reaches its source one clock after the handshake. BREADY and
+RREADY are high outside reset, because every source can always take its
+responses.
 
 Responses left over from before a reset
 ---------------------------------------
@@ -287,7 +295,9 @@ a dropped record leaves a gap. A record offered while the FIFO has room enters
 the FIFO. When the FIFO is full, the record is held (``result_ready_o`` or
 ``dump_record_ready_o`` low) while the ring drains, which is while the ring is
 enabled, not stopped and not full. When the FIFO is full and the ring does not
-drain, the record is taken and dropped, and DROPPED counts it. A disabled ring
+drain, the record is taken and dropped, and DROPPED counts it two clocks
+later. The FIFO decides between waiting and dropping on the ring's fill level
+of the previous clock. A disabled ring
 takes and discards every record without giving it a number.
 
 The writer writes the FIFO records in order, each with one 8-beat burst at
@@ -345,9 +355,9 @@ response latency (``make test-host_if``):
 
    "1", "100%", "0.100", "0.100"
    "12", "100%", "0.100", "0.100"
-   "40", "100%", "0.071", "0.0755"
-   "200", "100%", "0.0185", "0.0188"
-   "200", "70%", "0.0130 (70% of R)", "0.0185"
+   "40", "100%", "0.071", "0.0741"
+   "200", "100%", "0.0185", "0.0187"
+   "200", "70%", "0.0130 (70% of R)", "0.0183"
 
 The rings share the write channels, so one ring never waits for another ring's
 response.
@@ -407,9 +417,15 @@ command is discarded, the ring stops and reports it as an output ring does, and
 CONSUMER does not move. ``restart`` clears the stop.
 
 A capture-out command (opcode 3) whose ``capture_address`` has any of bits
-[63:32] set is given on ``cmd_o`` with opcode 0xFF and every other field as
-read. The scheduler refuses the unknown opcode with a result of status 1 and
-starts no stream, so an address above 4 GB never reaches the 32-bit manager.
+[63:32] set is never given on ``cmd_o``. The reader counts the commands given
+on ``cmd_o`` whose last result has not been taken (``cmd_done_i``), and holds
+the refused command until that count is zero. It then offers a status 1
+result with the command's ``command_id``, ``last_of_command`` set and the
+active search generation, which takes the result ring's input in place of the
+scheduler's port, and advances CONSUMER when the ring takes it. The scheduler
+has no command in that clock, so its result port is idle and
+``result_ready_o`` is held low. IRQ_STATUS bits 3 and 4 are set one clock
+later. The count holds at zero on a ``cmd_done_i`` with no command given.
 
 Capture-out
 ===========

@@ -1,5 +1,16 @@
 // Bulrush-GPS baseband top
 
+// Keep every unit as its own module in synthesis, flattened only inside as in
+// its own synthesis. Registers that a unit duplicates for fanout, such as the
+// lanes' one-hot slot copies, must not merge across the flat design into one
+// register with the load of every copy. The elaboration check flattens
+// everything, so that it still sees paths between units.
+`ifdef BUL_SYNTH
+`define BUL_UNIT (* keep_hierarchy *)
+`else
+`define BUL_UNIT
+`endif
+
 module bul_baseband
   import bul_pkg::*;
 (
@@ -225,6 +236,7 @@ module bul_baseband
   logic dump_record_dropped;
   logic [NumChannels-1:0] lock_lost;
 
+
   // Reset synchronizer
   bul_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -233,6 +245,7 @@ module bul_baseband
   );
 
   // Front end
+  `BUL_UNIT
   bul_dfe u_dfe (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
@@ -250,6 +263,7 @@ module bul_baseband
       .dfe_sample_o              (dfe_sample)
   );
 
+  `BUL_UNIT
   bul_time_base u_time_base (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -266,6 +280,7 @@ module bul_baseband
   );
 
   // Acquisition path
+  `BUL_UNIT
   bul_acq_resampler u_acq_resampler (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -278,6 +293,7 @@ module bul_baseband
       .acq_ms_o         (acq_ms)
   );
 
+  `BUL_UNIT
   bul_capture_buffer u_capture_buffer (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -317,6 +333,7 @@ module bul_baseband
       .dma_last_o           (dma_last)
   );
 
+  `BUL_UNIT
   bul_fft u_fft (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
@@ -333,6 +350,7 @@ module bul_baseband
       .busy_o     (fft_busy)
   );
 
+  `BUL_UNIT
   bul_search_datapath u_search_datapath (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -367,6 +385,7 @@ module bul_baseband
       .leak_power_o     (leak_power)
   );
 
+  `BUL_UNIT
   bul_nca u_nca (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -382,6 +401,7 @@ module bul_baseband
       .idle_o        (nca_idle)
   );
 
+  `BUL_UNIT
   bul_search_scheduler u_search_scheduler (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -445,6 +465,7 @@ module bul_baseband
   );
 
   // Tracking path
+  `BUL_UNIT
   bul_corr_lane #(
       .LaneIndex(0)
   ) u_corr_lane0 (
@@ -467,6 +488,7 @@ module bul_baseband
       .meas_entry_o        (meas_entry[0])
   );
 
+  `BUL_UNIT
   bul_corr_lane #(
       .LaneIndex(1)
   ) u_corr_lane1 (
@@ -489,6 +511,7 @@ module bul_baseband
       .meas_entry_o        (meas_entry[1])
   );
 
+  `BUL_UNIT
   bul_loop_processor u_loop_processor (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -510,6 +533,7 @@ module bul_baseband
   );
 
   // Host interface
+  `BUL_UNIT
   bul_host_if u_host_if (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),

@@ -2,6 +2,8 @@
 rtl/pkg/bul_pkg.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_regs.sv
+rtl/host/bul_host_bank_pkg.sv
+rtl/host/bul_host_bank_decode.sv
 rtl/host/bul_host_banks.sv
 rtl/host/bul_host_databits.sv
 rtl/host/bul_host_record_fifo.sv
@@ -11,6 +13,7 @@ rtl/host/bul_host_meas_packer.sv
 rtl/host/bul_host_notch_bank.sv
 rtl/host/bul_host_capture_out.sv
 rtl/host/bul_host_axi_arbiter.sv
+rtl/host/bul_host_manager.sv
 rtl/host/bul_host_if.sv
 dv/tb/host_if/tb_host_if_axi_mem.sv
 dv/tb/host_if/tb_host_if.sv
