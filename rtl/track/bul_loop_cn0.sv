@@ -93,9 +93,13 @@ module bul_loop_cn0
   logic signed [LogW+1:0] log_sum_q;
   logic [MulW-1:0] mul_a_q;
   logic [MulW-1:0] mul_b_q;
-  logic [2*MulW-1:0] product;
+  logic [MulW+7:0] part_low;
+  logic [MulW+7:0] part_high;
+  logic [MulW+7:0] part_low_q;
+  logic [MulW+7:0] part_high_q;
   logic [2*MulW-1:0] product_q;
   logic scale_negative_q;
+  logic [1:0] wait_q;
   logic settle_q;
   logic carry_q;
 
@@ -106,6 +110,8 @@ module bul_loop_cn0
   logic step1_valid_q;
   logic [StepW-1:0] step2_q;
   logic step2_valid_q;
+  logic [StepW-1:0] step3_q;
+  logic step3_valid_q;
   logic [SquareW-1:0] square_sum_q;
   logic signed [CrossW-1:0] cross_sum_q;
 
@@ -138,15 +144,56 @@ module bul_loop_cn0
   logic [16:0] mantissa_next;
   logic signed [31:0] scaled;
 
+  // Logarithm of a dump length, LG(L) for L = 1 to 31 by the estimator's own
+  // steps, so that the third logarithm needs no squaring
+  function automatic logic [LogW-1:0] length_log(logic [4:0] length);
+    unique case (length)
+      5'd1: return LogW'(0);
+      5'd2: return LogW'(256);
+      5'd3: return LogW'(405);
+      5'd4: return LogW'(512);
+      5'd5: return LogW'(594);
+      5'd6: return LogW'(661);
+      5'd7: return LogW'(718);
+      5'd8: return LogW'(768);
+      5'd9: return LogW'(811);
+      5'd10: return LogW'(850);
+      5'd11: return LogW'(885);
+      5'd12: return LogW'(917);
+      5'd13: return LogW'(947);
+      5'd14: return LogW'(974);
+      5'd15: return LogW'(1000);
+      5'd16: return LogW'(1024);
+      5'd17: return LogW'(1046);
+      5'd18: return LogW'(1067);
+      5'd19: return LogW'(1087);
+      5'd20: return LogW'(1106);
+      5'd21: return LogW'(1124);
+      5'd22: return LogW'(1141);
+      5'd23: return LogW'(1158);
+      5'd24: return LogW'(1173);
+      5'd25: return LogW'(1188);
+      5'd26: return LogW'(1203);
+      5'd27: return LogW'(1217);
+      5'd28: return LogW'(1230);
+      5'd29: return LogW'(1243);
+      5'd30: return LogW'(1256);
+      5'd31: return LogW'(1268);
+      default: return '0;
+    endcase
+  endfunction
+
   function automatic logic [CorrW-1:0] abs_value(logic signed [CorrW-1:0] value);
     return value[CorrW-1] ? $unsigned(-value) : $unsigned(value);
   endfunction
 
-  // Share one 16 x 16 unsigned multiplier. Its product is registered, so a
-  // product issued in one clock is summed two clocks later. The scale step
+  // Share one 16 x 16 unsigned multiplier in two stages, two registered
+  // 16 x 8 products and their sum, because one stage misses the clock. A
+  // product issued in one clock is used three clocks later. The scale step
   // multiplies the magnitude of the logarithm and restores its sign after
-  // the rounding shift, which keeps the multiplier unsigned for timing.
-  assign product = mul_a_q * mul_b_q;
+  // the rounding shift, which keeps the multiplier unsigned.
+  assign part_low = mul_a_q * mul_b_q[7:0];
+  assign part_high = mul_a_q * mul_b_q[MulW-1:8];
 
   // Pick the factors of a product: I I, Q Q, I' I', Q' Q', I I' and Q Q'
   always_comb begin
@@ -171,12 +218,12 @@ module bul_loop_cn0
 
   // Place a partial product by its halves, and sign a cross term by the data
   always_comb begin
-    unique case (step2_q[1:0])
+    unique case (step3_q[1:0])
       2'b00: shifted_product = ProductW'(product_q[2*HalfW-1:0]) << (2 * HalfW);
       2'b11: shifted_product = ProductW'(product_q[2*HalfW-1:0]);
       default: shifted_product = ProductW'(product_q[2*HalfW-1:0]) << HalfW;
     endcase
-    negate = step2_q[2] ? (prompt_i.q[CorrW-1] ^ previous_q.q[CorrW-1]) :
+    negate = step3_q[2] ? (prompt_i.q[CorrW-1] ^ previous_q.q[CorrW-1]) :
         (prompt_i.i[CorrW-1] ^ previous_q.i[CorrW-1]);
     cross_term = negate ? -$signed({2'b0, shifted_product}) : $signed({2'b0, shifted_product});
   end
@@ -202,13 +249,7 @@ module bul_loop_cn0
       PowerHighW'(carry_in);
 
   // Pick the operand of the next logarithm
-  always_comb begin
-    case (log_index_q)
-      2'd0: log_operand = $unsigned(signal_q);
-      2'd1: log_operand = $unsigned(difference_q);
-      default: log_operand = PowerW'(count_length_q);
-    endcase
-  end
+  assign log_operand = log_index_q[0] ? $unsigned(difference_q) : $unsigned(signal_q);
 
   // Find the leading one and bring it to bit 15
   always_comb begin
@@ -256,8 +297,11 @@ module bul_loop_cn0
       log_sum_q <= '0;
       mul_a_q <= '0;
       mul_b_q <= '0;
+      part_low_q <= '0;
+      part_high_q <= '0;
       product_q <= '0;
       scale_negative_q <= 1'b0;
+      wait_q <= '0;
       settle_q <= 1'b0;
       carry_q <= 1'b0;
       issue_q <= '0;
@@ -266,15 +310,21 @@ module bul_loop_cn0
       step1_valid_q <= 1'b0;
       step2_q <= '0;
       step2_valid_q <= 1'b0;
+      step3_q <= '0;
+      step3_valid_q <= 1'b0;
       square_sum_q <= '0;
       cross_sum_q <= '0;
     end else begin
       done_q <= 1'b0;
-      product_q <= product;
+      part_low_q <= part_low;
+      part_high_q <= part_high;
+      product_q <= 32'(part_low_q) + (32'(part_high_q) << 8);
       step1_q <= issue_q;
       step1_valid_q <= issuing_q;
       step2_q <= step1_q;
       step2_valid_q <= step1_valid_q;
+      step3_q <= step2_q;
+      step3_valid_q <= step2_valid_q;
       unique case (state_q)
         // Sort the dump, restart the average on a new length
         StIdle: begin
@@ -335,13 +385,13 @@ module bul_loop_cn0
               issuing_q <= 1'b0;
             end
           end
-          if (step2_valid_q) begin
-            if (step2_q[4]) begin
+          if (step3_valid_q) begin
+            if (step3_q[4]) begin
               cross_sum_q <= cross_sum_q + cross_term;
             end else begin
               square_sum_q <= square_sum_q + SquareW'(shifted_product);
             end
-            if (step2_q == LastStep) begin
+            if (step3_q == LastStep) begin
               previous_q <= prompt_i;
               state_q <= StForget;
             end
@@ -410,10 +460,10 @@ module bul_loop_cn0
           state_q <= StLogSquare;
         end
         StLogSquare: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
+          if (wait_q != 2'd2) begin
+            wait_q <= wait_q + 2'd1;
           end else begin
-            settle_q <= 1'b0;
+            wait_q <= '0;
             if (mantissa_next[MantW]) begin
               mantissa_q <= mantissa_next[MantW:1];
               fraction_q <= {fraction_q[FracBits-2:0], 1'b1};
@@ -433,7 +483,11 @@ module bul_loop_cn0
                 {2'b0, lead_q, fraction_q}
             );
             log_index_q <= log_index_q + 2'd1;
-            state_q <= (log_index_q == 2'd2) ? StScale : StLogStart;
+            if (log_index_q != 2'd0) begin
+              log_sum_q <= log_sum_q - $signed({2'b0, lead_q, fraction_q}) -
+                  $signed({2'b0, length_log(count_length_q)});
+            end
+            state_q <= (log_index_q != 2'd0) ? StScale : StLogStart;
           end else begin
             mul_a_q <= mantissa_q;
             mul_b_q <= mantissa_q;
@@ -449,10 +503,10 @@ module bul_loop_cn0
           state_q <= StClamp;
         end
         StClamp: begin
-          if (!settle_q) begin
-            settle_q <= 1'b1;
+          if (wait_q != 2'd2) begin
+            wait_q <= wait_q + 2'd1;
           end else begin
-            settle_q <= 1'b0;
+            wait_q <= '0;
             if (scaled + Cn0Offset < 0) begin
               cn0_q <= '0;
             end else if (scaled + Cn0Offset > 32'(Cn0Max)) begin
