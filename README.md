@@ -99,8 +99,8 @@ Figures are filled in only from runs of the named make target.
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
 | 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost: 196 dump, 168 measurement and 27 result records, DROPPED 0 on every ring | `make test-top_ring_rate` |
-| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 268 at most, 239 on average, smallest margin to the apply sample 1,074 front-end samples (362 at most over the whole unit test, with random C/N0 averaging lengths) | `make test-loop_processor` |
-| C/N0 estimate of the loop processor against the signal, in PLL, without bit sync | within three standard deviations of the estimator, about its stated mean error | 30, 45, 55 dB-Hz with 1 ms dumps: 32.06 (mean error +1.62 stated), 44.15, 55.05; 20, 30 dB-Hz with 20 ms dumps: 20.36, 30.08; 50 dB-Hz with a 0.4 rad phase error: 49.84 | `make test-loop_processor` |
+| Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 268 at most, 239 on average, smallest margin to the apply sample 1,074 front-end samples (355 at most over the whole unit test, with random C/N0 averaging lengths) | `make test-loop_processor` |
+| C/N0 estimate of the loop processor against the signal, in PLL, without bit sync | within three standard deviations of the estimator, about its stated mean error | 30, 45, 55 dB-Hz with 1 ms dumps: 31.71 (mean error +1.62 stated), 44.63, 55.29; 20, 30 dB-Hz with 20 ms dumps: 20.87 (+0.45 stated), 29.78; 50 dB-Hz with a 0.4 rad phase error: 50.24 | `make test-loop_processor` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.72 dB-Hz after the 2-bit quantizer), PLL 15.36 Hz, 1 ms dumps | within 20% of the thermal figure, 0.00325 cycle | 0.00397 cycle, 95% interval 0.00349 to 0.00462 (ratio 1.07 to 1.42), not decided, runs stopped after 250 ms | `make jitter` |
