@@ -122,7 +122,7 @@ stopped after 250 ms of signal, see `doc/known_issues.rst`), and placement and
 routing. Slow-corner slack before placement for each unit is listed in
 `doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
 Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
-`bul_loop_processor` meets it before buffering (+0.40 ns). The whole design, synthesized on
+`bul_loop_processor` meets it before and after buffering (+0.40 ns). The whole design, synthesized on
 the RTL before this release's tracking, search and host changes, has
 1,375,878 cells and 25.97 mm2 with a worst slack of -252.78 ns, -25.29 ns
 after buffering (`make synth`).
