@@ -29,6 +29,7 @@ typedef struct {
 typedef struct {
   bit active;
   int prn;  // PRN - 1
+  int assignment;  // assignment count
   bit [31:0] sample;  // low 32 bits of the front-end sample count
   int code_chip;
   int code_frac_1024;
@@ -159,6 +160,7 @@ class bul_ref_search;
   bul_candidate_t candidates[32][$];
   bul_verified_t verified[$];
   int leak_frames = 0;
+  int measure_count = 0;  // tracked-source measurements of the last command
   // Result status of a PRN without the data bits that its blocks need
   static const bit [7:0] StatusDataBitsMissing = 8'h08;
   // Active data-bit table as a command reads it at its start, no bits unless a test sets them
@@ -580,6 +582,57 @@ class bul_ref_search;
     return energy > 24'hFF_FFFF ? 24'hFF_FFFF : energy;
   endfunction
 
+  // Measure a latched channel's power in the capture: one pass of one bin over the search span
+  // at the channel's Doppler and code phase carried to T0, with the wipe-off of the candidate's
+  // PRN when own_bits is set, and return the largest peak within two cells of that phase
+  function longint measure(bul_latch_entry_t entry, int candidate_prn, bit own_bits,
+                           int start_ms, bit [31:0] t0, int k_ms, int blocks);
+    bul_job_plan_t job;
+    nca_bin_result_t results[32];
+    bul_databit_t kept;
+    bit [31:0] words[$];
+    int dopplers[$][$];
+    int rotations[$];
+    int drift_dopplers[$];
+    int row[$];
+    int carried_cell, doppler_source;
+    longint best;
+    carried_cell = int'((2048 - (latch_phase(entry, t0) + 511) / 1023) % 2048);
+    doppler_source = int'((longint'($signed(entry.carrier_freq)) * 8184000 +
+                           (longint'(1) << 31)) >>> 32);
+    job = '{default: 0};
+    job.prn = entry.prn + 1;
+    job.fine_steps = 1;
+    job.cells_log2 = 6;
+    job.window_start = (carried_cell + 2048 - 32) % 2048;
+    words.push_back(32'((longint'($signed(entry.carrier_freq)) * 1023 + 128) >>> 8));
+    words.push_back(words[0]);
+    row.push_back(doppler_source);
+    dopplers.push_back(row);
+    rotations.push_back(0);
+    drift_dopplers.push_back(doppler_source);
+
+    // Lend the candidate PRN's data-bit entry, or none, to the source PRN for the pass
+    kept = databits[job.prn-1];
+    databits[job.prn-1] = own_bits ? databits[candidate_prn-1] : '{default: 0};
+    code(job.prn);
+    run_pass(start_ms, t0, k_ms, blocks, job, 1, 1, words, dopplers, rotations, drift_dopplers,
+             results);
+    databits[job.prn-1] = kept;
+
+    // Take the largest of the four peaks near the carried phase
+    best = 0;
+    for (int i = 0; i < 4; i++)
+    if (cyclic_distance(int'(results[0].peaks[i].code_cell), carried_cell) <= 2 &&
+        longint'(results[0].peaks[i].power) > best)
+      best = longint'(results[0].peaks[i].power);
+    measure_count++;
+    if (verbose > 0)
+      $display("ref search: measured channel PRN %0d at carried_cell %0d, %0d Hz, own bits %0d: %0d",
+               job.prn, carried_cell, doppler_source, own_bits, best);
+    return best;
+  endfunction
+
   // Derive the wipe-off fields of one summed block from the PRN's data bits. The block starts
   // block_sample samples after the first sample of a span at receiver ms span_tag. Return 1
   // when the bits cover the block, and zero fields otherwise.
@@ -794,35 +847,52 @@ class bul_ref_search;
     end
 
     // Check phase
+    measure_count = 0;
     begin
       bul_candidate_t passed[32];
       bit has_passed[32];
+      bit measured_empty[24];
+      longint power_empty[24];
       foreach (has_passed[p]) has_passed[p] = 0;
+      foreach (measured_empty[c]) measured_empty[c] = 0;
       for (int prn = 1; prn <= 32; prn++) begin
+        bit measured_own[24];
+        longint power_own[24];
+        bit own_bits;
+
+        // Find the PRN's wipe-off set: its own when its bits cover a block of the search span
+        own_bits = 0;
+        for (int b = 0; b < blocks; b++) begin
+          bit [7:0] signs;
+          int edge_ms, edge_sample;
+          if (block_bits(prn, t0, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms, edge_sample))
+            own_bits = 1;
+        end
+        foreach (measured_own[c]) measured_own[c] = 0;
         for (int rank = 0; rank < candidates[prn-1].size(); rank++) begin
           bul_candidate_t candidate;
           result_record_t record;
-          longint own, best, field;
-          int sources, best_source;
+          longint own, best, field, best_power;
+          int sources, best_source, best_assignment;
           bit any;
           candidate = candidates[prn-1][rank];
           own = lambda(candidate.power);
           sources = 0;
           best = 0;
           best_source = 0;
+          best_power = 0;
+          best_assignment = 0;
           any = 0;
           code(prn);
 
           // Test every stronger source and predict its leakage
           for (int s = 0; s < 24 + 32; s++) begin
-            longint strength, phase, difference, leakage, power;
+            longint strength, phase, difference, leakage, power, estimate, source_power;
             int doppler_source, kq, source_prn;
             bul_cplx_t spectrum[2048];
             int exponent, spectrum_bits;
             if (s < 24) begin
               if (!latch[s].active || latch[s].prn == prn - 1) continue;
-              strength = lambda(longint'(candidate.floor)) + gamma(latch[s].cn0) + lambda(k_ms) -
-                  2548;
               doppler_source = int'((longint'($signed(latch[s].carrier_freq)) * 8184000 +
                                      (longint'(1) << 31)) >>> 32);
               phase = latch_phase(latch[s], t0);
@@ -830,17 +900,40 @@ class bul_ref_search;
             end else begin
               source_prn = s - 24 + 1;
               if (source_prn == prn || candidates[source_prn-1].size() == 0) continue;
-              strength = lambda(candidates[source_prn-1][0].power);
               doppler_source = candidates[source_prn-1][0].doppler;
               phase = 1023 * longint'((2048 - candidates[source_prn-1][0].code_cell) % 2048);
             end
-            if (strength - own < mu(int'(cfg.check_margin))) continue;
             difference = longint'(doppler_source) - longint'(candidate.doppler);
             kq = int'((difference + 500 - ((difference + 500) % 1000 + 1000) % 1000) / 1000);
             if (kq < -16 || kq > 15) continue;
             if ((difference - 1000 * kq > 0 ? difference - 1000 * kq : 1000 * kq - difference)
                 > longint'(cfg.doppler_tolerance_hz))
               continue;
+
+            // Select a channel by its latched C/N0 with 6 dB allowed, then measure it once per
+            // wipe-off set
+            if (s < 24) begin
+              estimate = lambda(longint'(candidate.floor)) + gamma(latch[s].cn0) + lambda(k_ms) -
+                  2548;
+              if (latch[s].cn0 != 0 && estimate + 510 - own < mu(int'(cfg.check_margin))) continue;
+              if (own_bits && !measured_own[s]) begin
+                power_own[s] = measure(latch[s], prn, 1, int'(command.search_start_ms), t0, k_ms,
+                                       blocks);
+                measured_own[s] = 1;
+                code(prn);
+              end
+              if (!own_bits && !measured_empty[s]) begin
+                power_empty[s] = measure(latch[s], prn, 0, int'(command.search_start_ms), t0,
+                                         k_ms, blocks);
+                measured_empty[s] = 1;
+                code(prn);
+              end
+              source_power = own_bits ? power_own[s] : power_empty[s];
+            end else begin
+              source_power = candidates[source_prn-1][0].power;
+            end
+            strength = lambda(source_power);
+            if (strength - own < mu(int'(cfg.check_margin))) continue;
             replica(source_prn, phase, spectrum, exponent, spectrum_bits);
             // Take the largest leakage over the five cells around the candidate
             power = 0;
@@ -866,6 +959,8 @@ class bul_ref_search;
             if (!any || leakage > best) begin
               best = leakage;
               best_source = s < 24 ? s : 32 + source_prn - 1;
+              best_power = source_power;
+              best_assignment = s < 24 ? latch[s].assignment : 0;
             end
             any = 1;
             sources++;
@@ -883,12 +978,14 @@ class bul_ref_search;
           record.peaks[0].peak.code_cell = CellW'(candidate.code_cell);
           record.peaks[0].peak.power = NcaW'(candidate.power);
           record.peaks[0].reserved[1:0] = 2'(rank);
+          record.detected = !(any && own - best < mu(int'(cfg.leak_margin)));
+          if (!record.detected) record.header.flags = 8'(ResultCrossRejected);
           // Limit the largest leakage in the record field only
           field = best < 0 ? 0 : (best > 8191 ? 8191 : best);
           record.peaks[1] = 64'(field[12:0]) | (64'(sources) << 16) | (64'(best_source) << 24)
+              | (64'(!record.detected && rank == candidates[prn-1].size() - 1) << 30)
               | (64'(any) << 31);
-          record.detected = !(any && own - best < mu(int'(cfg.leak_margin)));
-          if (!record.detected) record.header.flags = 8'(ResultCrossRejected);
+          record.peaks[2] = 64'(best_power[23:0]) | (64'(best_assignment[7:0]) << 24);
           records.push_back(record);
           if (record.detected) begin
             passed[prn-1] = candidate;

@@ -21,6 +21,11 @@ class bul_search_scenario;
   int strong_prn = 1;  // cross-correlation case
   int weak_prn = 26;
   real strong_doppler_hz = 0.0;
+  real weak_delay_chips = 604.03;  // weak satellite of the cross-correlation tests
+  real weak_offset_hz = 4000.0;
+  real weak_dbhz = 25.0;
+  bit weak_direct = 0;  // set to receive the weak one directly instead of through echoes
+  int long_k_ms = 0;  // one long block with host bits instead of 8 ms x 4, 0 for none
   bit [31:0] if_freq = 32'h4000_0000;
   int requant_shift = 5;
 
@@ -96,12 +101,12 @@ class bul_search_scenario;
     strong_sat.add_echo(0.25, -9.0, 0.05);
     strong_sat.add_echo(0.9, -12.0, 0.1);
     fe.add_sat(strong_sat);
-    weak_sat = new(weak_prn, 604.03, strong_hz + 4000.0, 25.0);
+    weak_sat = new(weak_prn, weak_delay_chips, strong_hz + weak_offset_hz, weak_dbhz);
     weak_sat.carrier_phase_cycles = 0.6;
     echo_delay = '{0.0, 0.4, 1.1};
     echo_gain = '{0.0, -4.0, -9.0};
     echo_phase = '{0.0, 0.35, 0.8};
-    weak_sat.echoes_only(echo_delay, echo_gain, echo_phase);
+    if (!weak_direct) weak_sat.echoes_only(echo_delay, echo_gain, echo_phase);
     fe.add_sat(weak_sat);
     target_prn = weak_prn;
 
@@ -117,7 +122,7 @@ class bul_search_scenario;
     cfg.check_margin = 8'd24;
     cfg.verify_margin = 8'd30;
     cfg.doppler_tolerance_hz = 16'd60;
-    cfg.leak_margin = 8'd24;
+    cfg.leak_margin = 8'd36;  // default, 9 dB
     cfg.max_candidates = 3'd4;
     cfg.verify_step_hz = 16'd50;
     cfg.verify_steps = 4'd2;
@@ -143,6 +148,15 @@ class bul_search_scenario;
     command.n = 4;
     command.verify_k_ms = 8;
     command.verify_n = 2;
+    if (long_k_ms > 0) begin
+      command.search_length_ms = 16'(long_k_ms);
+      command.k_ms = 8'(long_k_ms);
+      command.n = 1;
+      command.verify_start_ms = 16'(long_k_ms);
+      command.verify_length_ms = 20;
+      command.verify_k_ms = 20;
+      command.verify_n = 1;
+    end
 
     // Give both PRNs a 6 kHz window that holds both Dopplers, and the whole code period
     if (assisted)
@@ -154,6 +168,37 @@ class bul_search_scenario;
         assist[p].code_center = CellW'(1024);
         assist[p].code_half_width = CellW'(1024);
       end
+  endfunction
+
+  // Give both satellites of the cross-correlation case data bits, the strong one's edges 5 ms
+  // after the weak one's, and search one 40 ms block with the weak PRN's bits from the host
+  function void xcorr_bits_scenario();
+    long_k_ms = 40;
+    num_segments = 8;
+    cfg.threshold_factor = 16'd2358;  // exponential factor 9.21 for 10^-4 per cell, N = 1
+    fe.sats[0].random_bits(fe.rng, 16);
+    fe.sats[0].data_offset_ms = 5;
+    fe.sats[1].random_bits(fe.rng, 16);
+    fe.sats[1].data_offset_ms = 0;
+    xcorr_command(0, 1);
+  endfunction
+
+  // Set the strong satellite's bits over the first block of the span so that their sum cancels
+  // without the weak PRN's wipe-off. The bit that holds the span start may already be on air,
+  // so only the two after it are changed.
+  function void cancel_strong_bits();
+    bul_sat sat;
+    longint first;
+    int size, index;
+    bit held;
+    sat = fe.sats[0];
+    size = sat.data_bits.size();
+    first = longint'($floor((code_chips_at(sat, start_ms, 0.0) - 1023.0 * sat.data_offset_ms)
+                            / 20460.0));
+    index = int'((first % size + size) % size);
+    held = sat.data_bits[index];
+    sat.data_bits[(index+1)%size] = !held;
+    sat.data_bits[(index+2)%size] = held;
   endfunction
 
   // Place the benchmark search of the architecture: PRNs at 45 dB-Hz inside ±1.5 kHz and ±32 chip
@@ -176,7 +221,7 @@ class bul_search_scenario;
     cfg.check_margin = 8'd24;
     cfg.verify_margin = 8'd40;
     cfg.doppler_tolerance_hz = 16'd60;
-    cfg.leak_margin = 8'd12;
+    cfg.leak_margin = 8'd36;  // default, 9 dB
     cfg.max_candidates = 3'd2;
     cfg.verify_step_hz = 16'd50;
     cfg.verify_steps = 4'd2;

@@ -14,6 +14,9 @@ module tb_top_xcorr;
   localparam real FeSamplesPerMs = 16368.0;
   localparam real DopplerToleranceHz = 500.0;
   localparam real CellTolerance = 3.0;
+  localparam real ClearDelayChips = 801.6;  // leakage of PRN 1 at -25 dB there
+  localparam real ClearOffsetHz = 3000.0;
+  localparam int ReassignPrn = 12;
 
   bul_tb_harness #(.MaxCycles(64'd40_000_000)) u_harness ();
 
@@ -28,6 +31,7 @@ module tb_top_xcorr;
   bit [15:0] generation = 16'd20;
   real float_ratio_limit;
   real truth_hz;
+  bit expect_truth;  // the weak satellite must be confirmed at its truth
   int errors = 0;
   int checks = 0;
 
@@ -87,9 +91,62 @@ module tb_top_xcorr;
     return dopplers.size() > 0 && leak_db.size() == dopplers.size();
   endfunction
 
+  // Give the host the weak PRN's data bits over the region and the model the same table
+  function automatic void give_bits();
+    scenario.give_bits(1, scenario.start_ms, 4);
+    ref_model.search.databits = scenario.databits;
+    $display("top_xcorr: host bits of PRN %0d from ms %0d sample %0d: %0d bits, signs %04b",
+             scenario.weak_prn, $signed(scenario.databits[scenario.weak_prn-1].edge_ms),
+             scenario.databits[scenario.weak_prn-1].edge_sample,
+             scenario.databits[scenario.weak_prn-1].bit_count,
+             scenario.databits[scenario.weak_prn-1].signs[3:0]);
+  endfunction
+
+  // Run the NumPy search of the region on one grid
+  function automatic bit float_search(string grid, string out);
+    int status;
+    status = $system($sformatf(
+                     "python3 dv/scripts/float_search.py --slip --capture %s/capture.txt --grid %s/%s --out %s/%s > %s/%s.log 2>&1",
+                     build_dir, build_dir, grid, build_dir, out, build_dir, out));
+    check(status == 0, $sformatf("float search of %s failed with status %0d", grid, status));
+    return status == 0;
+  endfunction
+
+  // Write the region and search it in floating point: the weak PRN's grid with a probe at the
+  // false peak and the strong satellite as the source of leakage, and with a probe at the truth
+  task automatic run_float();
+    scenario.write_capture(build_dir, "capture.txt");
+    scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
+                        scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz
+                        ), 0, 1);
+    scenario.write_grid(build_dir, "grid_truth.json", scenario.weak_prn, scenario.cell_of(
+                        scenario.weak_prn, scenario.weak_delay_chips, truth_hz), 0, 1);
+    void'(float_search("grid_weak.json", "float_weak.txt"));
+    void'(float_search("grid_truth.json", "float_truth.txt"));
+  endtask
+
+  // Read the float search's peak to mean near the truth in the truth's bin
+  function automatic real truth_ratio();
+    int fd, index, doppler, cell_index;
+    real ratio, found;
+    string line;
+    found = -1.0;
+    fd = $fopen({build_dir, "/float_truth.txt"}, "r");
+    if (fd == 0) return found;
+    while ($fgets(
+        line, fd
+    ) > 0)
+    if ($sscanf(
+            line, "probe %d %d %d %f", index, doppler, cell_index, ratio
+        ) == 4 && real'(doppler) == truth_hz)
+      found = ratio;
+    $fclose(fd);
+    return found;
+  endfunction
+
   // Show what a plain float search of the weak PRN reports. With expect_false set, its best
   // peak must lie away from the truth and be explained by the strong satellite's leakage alone.
-  task automatic check_float(string name, bit expect_false);
+  task automatic check_float(string name, bit expect_false, bit expect_lead);
     int dopplers[$], cells[$];
     real ratios[$], leak_db[$], leak_ratios[$], probe_ratio;
     int  best;
@@ -100,7 +157,7 @@ module tb_top_xcorr;
     if (!ok) return;
     best = 0;
     foreach (ratios[b]) if (ratios[b] > ratios[best]) best = b;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     foreach (dopplers[b])
       $display(
           "top_xcorr: float PRN %0d %0d Hz: best cell %0d peak to mean %0.2f, leakage there %0.1f dB, leakage alone gives %0.2f",
@@ -121,6 +178,9 @@ module tb_top_xcorr;
         "top_xcorr: float search reports PRN %0d at %0d Hz cell %0d (%0.2f chips), peak to mean %0.2f against a threshold of %0.2f, %s",
         scenario.weak_prn, dopplers[best], cells[best], real'(cells[best]) * 1023.0 / 2048.0,
         ratios[best], float_ratio_limit, at_truth ? "at the truth" : "away from the truth");
+    if (expect_lead)
+      check(ratios[best] > float_ratio_limit && at_truth, $sformatf(
+            "float search best peak of PRN %0d is not at its truth", scenario.weak_prn));
     if (!expect_false) return;
     check(ratios[best] > float_ratio_limit && !at_truth, $sformatf(
           "float search best peak of PRN %0d is not a false detection", scenario.weak_prn));
@@ -136,7 +196,7 @@ module tb_top_xcorr;
     real truth_cell;
     if (int'(record.prn) != scenario.weak_prn - 1 || !record.detected) return 0;
     if (record.header.flags != 8'(ResultOk) || record.phase != 2'd2) return 0;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     return cell_distance(
         real'(record.peaks[0].peak.code_cell), truth_cell
     ) > CellTolerance || real'($signed(
@@ -161,7 +221,7 @@ module tb_top_xcorr;
   function automatic void describe_truth(const ref result_record_t records[$], input string label);
     real truth_cell;
     int near_peaks;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     near_peaks = 0;
     foreach (records[r]) begin
       result_record_t record;
@@ -185,6 +245,31 @@ module tb_top_xcorr;
       $display(
           "top_xcorr: %s: the true peak of PRN %0d (%0.0f Hz, cell %0.1f) is among no record's four peaks",
           label, scenario.weak_prn, truth_hz, truth_cell);
+  endfunction
+
+  // Say whether the weak PRN is confirmed at its truth, and if not, how the float search sees it
+  function automatic void report_truth(const ref result_record_t records[$], input string label);
+    real truth_cell, ratio;
+    bit found;
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
+    found = 0;
+    foreach (records[r])
+    if (int'(records[r].prn) == scenario.weak_prn - 1 && records[r].phase == 2'd2 &&
+        records[r].detected && !false_report(records[r])) begin
+      found = 1;
+      $display(
+          "top_xcorr: %s: PRN %0d detected at its truth: %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
+          label, scenario.weak_prn, $signed(records[r].doppler_hz),
+          records[r].peaks[0].peak.code_cell, truth_hz, truth_cell);
+    end
+    if (!found) begin
+      ratio = truth_ratio();
+      $display(
+          "top_xcorr: %s: PRN %0d not detected; the float search gives peak to mean %0.2f within 1.5 cells of its truth (%0.0f Hz, cell %0.1f) against a threshold of %0.2f",
+          label, scenario.weak_prn, ratio, truth_hz, truth_cell, float_ratio_limit);
+    end
+    if (expect_truth)
+      check(found, $sformatf("%s: PRN %0d is not confirmed at its truth", label, scenario.weak_prn));
   endfunction
 
   // Count the false reports among a command's records and say what became of the truth
@@ -229,7 +314,7 @@ module tb_top_xcorr;
         $display(
             "top_xcorr: %s: PRN %0d phase %0d reported at %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
             label, scenario.weak_prn, record.phase, $signed(record.doppler_hz),
-            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(scenario.weak_prn, 604.03,
+            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips,
                                                                        truth_hz));
       end
     end
@@ -296,6 +381,7 @@ module tb_top_xcorr;
       check(false_seen == 0, $sformatf(
             "%s: %0d false reports of PRN %0d", label, false_seen, scenario.weak_prn));
     describe_truth(seen_records, label);
+    report_truth(seen_records, label);
 
     // Check that the false peak at the strong satellite's Doppler is never confirmed
     foreach (seen_records[r])
@@ -345,22 +431,43 @@ module tb_top_xcorr;
              start);
   endtask
 
-  // Wait until the tracking channel publishes its first C/N0, then place the snapshot just after
-  // it, so that the region's latch holds a C/N0 and the channel can qualify as a source
-  task automatic wait_cn0();
+  // Wait until the tracking channel reaches PLL tracking, then place the snapshot just after it
+  task automatic wait_pll();
     bit [31:0] status, ms;
     int polls;
     polls = 0;
     do begin
-      clocks(20_000);
+      clocks(5_000);
       axil.read(16'h8000 + 16'(Channel * 16), status);
       polls++;
-    end while (status[31:16] == 0 && polls < 1000);
+    end while (status[1:0] != 2'(TrackPll) && polls < 2000);
     axil.read(host.RegMsCount, ms);
-    check(status[31:16] != 0, $sformatf("channel %0d published no C/N0 by ms %0d", Channel, ms));
-    $display("top_xcorr: channel %0d published C/N0 %0d at ms %0d, mode %0d", Channel,
-             status[31:16], ms, status[1:0]);
+    check(status[1:0] == 2'(TrackPll), $sformatf("channel %0d is not in PLL tracking by ms %0d",
+                                                 Channel, ms));
+    $display("top_xcorr: channel %0d in PLL tracking at ms %0d, C/N0 %0d", Channel, ms,
+             status[31:16]);
     scenario.start_ms = longint'(ms) + 2;
+  endtask
+
+  // Reassign the tracking channel to another PRN and wait until its active bank holds it
+  task automatic reassign_channel(int prn);
+    bul_loop_settings_t settings;
+    bit [31:0] control;
+    int polls;
+    settings = bul_ref_track_env::default_settings();
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h00), bul_ref_track_env::control_word(
+               1, 0, prn, settings));
+    axil.write(host.RegCommit, 32'd3);
+    polls = 0;
+    do begin
+      clocks(2_000);
+      axil.read(host.chan_reg(16'h6000, Channel, 16'h00), control);
+      polls++;
+    end while (control[12:8] != 5'(prn - 1) && polls < 100);
+    check(control[12:8] == 5'(prn - 1), $sformatf(
+          "channel %0d active bank holds PRN field %0d after the reassignment to PRN %0d", Channel,
+          control[12:8], prn));
+    $display("top_xcorr: channel %0d reassigned to PRN %0d after the capture", Channel, prn);
   endtask
 
   // Take the channel latch of the region from the measurement records of its epoch
@@ -385,6 +492,7 @@ module tb_top_xcorr;
     if (!found) return;
     entry.active = 1;
     entry.prn = int'(record.prn);
+    entry.assignment = int'(record.assignment);
     entry.sample = record.sample_count[31:0];
     entry.code_chip = int'(record.code_phase_1024 >> 10);
     entry.code_frac_1024 = int'(record.code_phase_1024[9:0]);
@@ -404,19 +512,18 @@ module tb_top_xcorr;
     if (error > 1023 * 1024) error -= 1023 * 2048;
     if (error < -1023 * 1024) error += 1023 * 2048;
     $display(
-        "top_xcorr: latch of channel %0d at sample %0d: chip %0d + %0d/1024, C/N0 %0d, carried to ms %0d: %0.4f chip from the truth",
-        Channel, entry.sample, entry.code_chip, entry.code_frac_1024, entry.cn0, time_tag,
+        "top_xcorr: latch of channel %0d at sample %0d: PRN %0d, assignment %0d, chip %0d + %0d/1024, C/N0 %0d, carried to ms %0d: %0.4f chip from the truth",
+        Channel, entry.sample, entry.prn + 1, entry.assignment, entry.code_chip,
+        entry.code_frac_1024, entry.cn0, time_tag,
         real'(error) / 2048.0);
     check(
         error <= 100 && error >= -100, $sformatf(
         "latched phase carried to the time tag is %0.4f chip from the truth", real'(error) / 2048.0
         ));
-    check(entry.cn0 > 0,
-          "the latched C/N0 is zero, so the tracked channel cannot qualify as a source");
   endtask
 
   initial begin
-    bit ok, swap, model_only, check_off, expect_float, tracked, ring;
+    bit ok, swap, model_only, tracked, ring, clear, reassign, bits;
     real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
     u_harness.wait_selected();
@@ -427,36 +534,43 @@ module tb_top_xcorr;
     model_only = $test$plusargs("model_only");
     tracked = $test$plusargs("tracked");
     ring = $test$plusargs("ring");
+    clear = $test$plusargs("clear");
+    reassign = $test$plusargs("reassign");
+    bits = $test$plusargs("bits");
+    expect_truth = clear;
 
-    // The untracked runs show the false peak in the float search and disable the check once
-    check_off = !tracked;
-    expect_float = !tracked;
+    // Place the requirements' case, or a direct weak satellite away from every strong lobe
     fe = new(u_harness.fe_if, FeSeed + 64'(swap));
     ref_model = new();
     scenario = new(fe, ref_model);
+    if (clear) begin
+      scenario.weak_delay_chips = ClearDelayChips;
+      scenario.weak_offset_hz = ClearOffsetHz;
+      scenario.weak_dbhz = strong_dbhz - 10.0;
+      scenario.weak_direct = 1;
+    end
     scenario.xcorr_scenario(swap, strong_dbhz, strong_hz);
-    truth_hz = strong_hz + 4000.0;
+    if (bits) scenario.xcorr_bits_scenario();
+    truth_hz = strong_hz + scenario.weak_offset_hz;
     fe.start_gap = 400;
     float_ratio_limit = real'(scenario.cfg.threshold_factor) / 256.0;
     $display(
-        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at 25 dB-Hz, %0.0f Hz, 604.03 chips through echoes only%s%s",
-        scenario.strong_prn, strong_dbhz, strong_hz, scenario.weak_prn, truth_hz,
-        tracked ? ", strong satellite tracked" : "", ring ? ", ring region" : "");
-
-    // Write the capture and the weak PRN's grid for the float search and stop
-    if ($test$plusargs("gen_search")) begin
-      void'(scenario.prepare());
-      scenario.write_files(build_dir);
-      scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
-                          scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz
-                          ), 0);
-      $display("top_xcorr: wrote the capture for the float search");
-      $finish;
-    end
+        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at %0.1f dB-Hz, %0.0f Hz, %0.2f chips%s, leak margin %0d%s%s%s",
+        scenario.strong_prn, strong_dbhz, strong_hz, scenario.weak_prn, scenario.weak_dbhz,
+        truth_hz, scenario.weak_delay_chips, scenario.weak_direct ? "" : " through echoes only",
+        scenario.cfg.leak_margin, tracked ? ", strong satellite tracked" : "",
+        reassign ? " and its channel reassigned after the capture" : "",
+        ring ? ", ring region" : "");
+    if (bits)
+      $display(
+          "top_xcorr: both satellites carry data bits, PRN %0d's edges 5 ms after PRN %0d's, one %0d ms block with host bits for PRN %0d only",
+          scenario.strong_prn, scenario.weak_prn, scenario.long_k_ms, scenario.weak_prn);
 
     if (model_only) begin
       time_tag = 32'(scenario.start_ms);
+      if (bits) scenario.cancel_strong_bits();
       check(scenario.prepare(), "reference capture is short");
+      if (bits) give_bits();
     end else begin
       axil = new(u_harness.axil_if, 64'd61);
       mem = new(u_harness.axi_if, 64'd62);
@@ -493,8 +607,8 @@ module tb_top_xcorr;
                  scenario.region);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                             RegionCmdRing);
-        // Freeze once the ring holds a whole region and the channel has published its C/N0
-        wait_cn0();
+        // Freeze once the ring holds a whole region and the channel tracks in PLL
+        wait_pll();
         do begin
           clocks(5000);
           axil.read(host.RegMsCount, ms);
@@ -504,7 +618,8 @@ module tb_top_xcorr;
         $display("top_xcorr: ring frozen at ms %0d", ms);
         host.wait_region(scenario.region, RegionValid, 4 * 98208, ok);
       end else begin
-        if (tracked) wait_cn0();
+        if (tracked) wait_pll();
+        if (bits) scenario.cancel_strong_bits();
         $display("top_xcorr: capturing %0d ms in region %0d from ms %0d",
                  8 * scenario.num_segments, scenario.region, scenario.start_ms);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
@@ -516,12 +631,19 @@ module tb_top_xcorr;
       axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
       scenario.start_ms = longint'(time_tag);
       if (tracked) read_latch(time_tag);
+      if (reassign) reassign_channel(ReassignPrn);
+      if (bits) give_bits();
       ref_model.consume(fe.produced);
       check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
             "reference capture is short");
       fe.keep_samples = 0;
     end
-    if (!tracked) check_float("float_weak.txt", expect_float);
+
+    // Search the captured region in floating point. Without a tracked channel the requirements'
+    // case must show its false peak there, and the direct weak satellite must lead at its truth.
+    scenario.xcorr_command(ring, 1);
+    run_float();
+    check_float("float_weak.txt", !tracked && !clear, clear);
 
     // Search cold and with assistance, the weak PRN alone when the strong one is tracked. The
     // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz.
@@ -531,11 +653,21 @@ module tb_top_xcorr;
     end
     scenario.xcorr_command(1, !tracked);
     run_command(time_tag, "assisted", 0, model_only);
-    if (check_off) begin
+    if (!tracked && !clear) begin
       scenario.xcorr_command(0, 1);
       scenario.command.command_id[12] = 1'b1;
       scenario.cfg.check_margin = 8'd255;
       run_command(time_tag, "cold with no source qualifying", 1, model_only);
+    end
+
+    // Show that a check of the channel's new PRN instead of the latched one reports the leakage
+    if (reassign) begin
+      bul_latch_entry_t kept;
+      kept = ref_model.search.latch[Channel];
+      ref_model.search.latch[Channel].prn = ReassignPrn - 1;
+      scenario.xcorr_command(1, 0);
+      run_command(time_tag, "assisted, model checking the channel's new PRN", 1, 1);
+      ref_model.search.latch[Channel] = kept;
     end
 
     if (!model_only) begin
