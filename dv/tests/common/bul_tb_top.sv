@@ -23,6 +23,7 @@ module bul_tb_top;
   tb_top_false_alarm tb_top_false_alarm ();
   tb_top_fft_busy tb_top_fft_busy ();
   tb_top_handoff tb_top_handoff ();
+  tb_top_handoff_cold tb_top_handoff_cold ();
   tb_top_host tb_top_host ();
   tb_top_host_rings tb_top_host_rings ();
   tb_top_jitter tb_top_jitter ();
