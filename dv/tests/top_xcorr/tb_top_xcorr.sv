@@ -14,7 +14,7 @@ module tb_top_xcorr;
   localparam real FeSamplesPerMs = 16368.0;
   localparam real DopplerToleranceHz = 500.0;
   localparam real CellTolerance = 3.0;
-  localparam real ClearDelayChips = 801.6;  // leakage of PRN 1 at -25 dB there
+  localparam real ClearDelayChips = 150.3;  // leakage of PRN 1 at -25 dB near this cell
   localparam real ClearOffsetHz = 3000.0;
   localparam int ReassignPrn = 12;
 
@@ -32,6 +32,7 @@ module tb_top_xcorr;
   real float_ratio_limit;
   real truth_hz;
   bit expect_truth;  // the weak satellite must be confirmed at its truth
+  longint strongest_candidate;  // power of the weak PRN's first checked candidate
   int errors = 0;
   int checks = 0;
 
@@ -296,7 +297,7 @@ module tb_top_xcorr;
         );
       if (record.phase == 2'd1)
         $display(
-            "top_xcorr: %s: PRN %0d check: log power %0d, largest leakage %0d from source %0d, %0d sources, margin %0d",
+            "top_xcorr: %s: PRN %0d check: log power %0d, largest leakage %0d from source %0d (power %0d, assignment %0d), %0d sources, margin %0d%s",
             label,
             int'(record.prn) + 1,
             bul_ref_search::lambda(
@@ -304,10 +305,13 @@ module tb_top_xcorr;
             ),
             record.peaks[1][12:0],
             record.peaks[1][29:24],
+            record.peaks[2][23:0],
+            record.peaks[2][31:24],
             record.peaks[1][21:16],
             bul_ref_search::mu(
                 int'(scenario.cfg.leak_margin)
-            )
+            ),
+            record.peaks[1][30] ? ", every rank rejected" : ""
         );
       if (false_report(record)) begin
         false_reports++;
@@ -340,8 +344,11 @@ module tb_top_xcorr;
     result_record_t seen_records[$];
     ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation + 1,
                                  time_tag, expected);
-    $display("top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames",
-             label, expected.size(), ref_model.search.leak_frames);
+    $display(
+        "top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames, %0d measurements",
+        label, expected.size(), ref_model.search.leak_frames, ref_model.search.measure_count);
+    if (ref_model.search.candidates[scenario.weak_prn-1].size() > 0)
+      strongest_candidate = ref_model.search.candidates[scenario.weak_prn-1][0].power;
     false_predicted = summarize(expected, {label, " (reference)"});
     if (expect_false)
       check(false_predicted > 0, $sformatf(
@@ -470,6 +477,31 @@ module tb_top_xcorr;
     $display("top_xcorr: channel %0d reassigned to PRN %0d after the capture", Channel, prn);
   endtask
 
+  // Give the model a latch of the strong satellite taken from the truth at the region's end, in
+  // place of the block's latch, for runs of the model alone
+  function automatic void truth_latch(bit [31:0] time_tag);
+    bul_latch_entry_t entry;
+    longint sample;
+    real chips, doppler;
+    sample = (longint'(time_tag) + 8 * longint'(scenario.num_segments)) * 16368;
+    chips = fe.code_chips(fe.sats[0], sample - longint'(bul_ref_track_env::FilterDelay)) -
+        bul_ref_track_env::ReplicaCentre;
+    chips = chips - 1023.0 * $floor(chips / 1023.0);
+    doppler = fe.sats[0].doppler_hz;
+    entry.active = 1;
+    entry.prn = scenario.strong_prn - 1;
+    entry.assignment = 1;
+    entry.sample = 32'(sample);
+    entry.code_chip = int'($floor(chips));
+    entry.code_frac_1024 = int'($floor((chips - $floor(chips)) * 1024.0));
+    entry.carrier_freq = 32'(longint'($floor(doppler / 8.184e6 * 4294967296.0 + 0.5)));
+    entry.code_rate = 32'(longint'($floor(536870912.0 * (1.0 + doppler / 1575.42e6) + 0.5)));
+    entry.cn0 = 0;
+    ref_model.search.latch[Channel] = entry;
+    $display("top_xcorr: model alone, latch of PRN %0d from the truth: chip %0d + %0d/1024",
+             scenario.strong_prn, entry.code_chip, entry.code_frac_1024);
+  endfunction
+
   // Take the channel latch of the region from the measurement records of its epoch
   task automatic read_latch(bit [31:0] time_tag);
     bit found;
@@ -570,6 +602,7 @@ module tb_top_xcorr;
       time_tag = 32'(scenario.start_ms);
       if (bits) scenario.cancel_strong_bits();
       check(scenario.prepare(), "reference capture is short");
+      if (tracked) truth_latch(time_tag);
       if (bits) give_bits();
     end else begin
       axil = new(u_harness.axil_if, 64'd61);
@@ -646,8 +679,9 @@ module tb_top_xcorr;
     check_float("float_weak.txt", !tracked && !clear, clear);
 
     // Search cold and with assistance, the weak PRN alone when the strong one is tracked. The
-    // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz.
-    if (!ring) begin
+    // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz. The
+    // review cases run the assisted command alone.
+    if (!ring && !reassign && !bits) begin
       scenario.xcorr_command(0, !tracked);
       run_command(time_tag, "cold", 0, model_only);
     end
@@ -658,6 +692,26 @@ module tb_top_xcorr;
       scenario.command.command_id[12] = 1'b1;
       scenario.cfg.check_margin = 8'd255;
       run_command(time_tag, "cold with no source qualifying", 1, model_only);
+    end
+
+    // Show that the strong channel measured without the weak PRN's wipe-off would not qualify as
+    // a source of the weak PRN's strongest candidate, while with it, it does
+    if (bits) begin
+      longint plain, wiped, candidate;
+      plain = ref_model.search.measure(ref_model.search.latch[Channel], scenario.weak_prn, 0, 0,
+                                       time_tag, scenario.long_k_ms, 1);
+      wiped = ref_model.search.measure(ref_model.search.latch[Channel], scenario.weak_prn, 1, 0,
+                                       time_tag, scenario.long_k_ms, 1);
+      candidate = strongest_candidate;
+      $display(
+          "top_xcorr: PRN %0d measured %0d without PRN %0d's wipe-off and %0d with it, against the candidate's %0d and a check margin of %0d",
+          scenario.strong_prn, plain, scenario.weak_prn, wiped, candidate,
+          bul_ref_search::mu(int'(scenario.cfg.check_margin)));
+      check(bul_ref_search::lambda(plain) - bul_ref_search::lambda(candidate) <
+                bul_ref_search::mu(int'(scenario.cfg.check_margin)) &&
+                bul_ref_search::lambda(wiped) - bul_ref_search::lambda(candidate) >=
+                bul_ref_search::mu(int'(scenario.cfg.check_margin)),
+            "the strong channel qualifies alike with and without the weak PRN's wipe-off");
     end
 
     // Show that a check of the channel's new PRN instead of the latched one reports the leakage
