@@ -533,74 +533,73 @@ Verilator command on the same file list) with the seeds in the tests.
        command of both PRNs (1 kHz bins from -5 to +4 kHz, K = 8 ms, N = 4,
        verification on the last 16 ms), so PRN 1 is a stronger candidate of
        the same command, then the cold command with ``check_margin`` 255 so
-       that no source qualifies. Every record is compared with the reference
+       that no source qualifies. Every command uses the default
+       ``leak_margin`` of 36. Every record is compared with the reference
        model. A report is a confirmed verification record, and PRN 26 must
-       never be reported away from its truth. The NumPy search of the same
-       capture must find PRN 26's best peak away from the truth, above the
-       threshold, and explained by PRN 1's leakage alone. With the check
-       disabled the reference model must report a false peak.
-     - passes with the pass floor, the product stage and five leakage frames
-       per source (69 records equal to the reference model, 1,660 s on a
-       loaded machine). The cold command rejects PRN 26's candidates at
-       2,000 Hz cell 461 (log power 3,710 against a largest leakage of
-       3,287), -1,000 Hz cell 301 and 1,000 Hz cell 1,624, passes rank 3
-       (1,000 Hz, cell 993, log power 3,579 against 3,008), and its
-       verification peaks at cell 978, so it is not confirmed (status 7). The assisted command
-       likewise passes its -1,000 Hz candidate and does not confirm it.
-       Before these changes (66 records) the NumPy search found PRN 26 at
-       2,000 Hz, cell 461, peak to mean 8.47 against 3.98, and the check
-       passed rank 1 (-1,000 Hz), whose verification peaked at cell 866, more
-       than 2 cells from the checked cell, so PRN 26 was not confirmed in
-       the reference model and in the block alike.
-       With the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461.
-       The true PRN 26 (4,000 Hz, cell 1,209) is among no record's four
-       peaks in this 32 ms search.
+       never be reported away from its truth, which rules out the false
+       0 Hz, 109.05-chip peak and every other leakage lobe of PRN 1. After
+       the capture the test writes the region and runs the NumPy search of
+       PRN 26 on it (``dv/scripts/float_search.py``), which must find PRN
+       26's best peak away from the truth, above the threshold, and explained
+       by PRN 1's leakage alone. With the check disabled the reference model
+       must report a false peak. For each command the log says whether PRN
+       26 is detected at its truth, and if not, gives the NumPy peak to mean
+       within 1.5 cells of the truth against the threshold.
+     - RESULT_TOP_XCORR
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
        strong one is searched in PRN order. The false peak that mirrors
        109.05 chips lies at 84.49 chips.
-     - passes (68 records equal, 1,029 s under load). The NumPy search finds
-       PRN 1 at 0 Hz, cell 666, peak to mean 6.52, leakage alone 6.64. The
-       check rejects two candidates and passes a third at 3,000 Hz, which the
-       verification does not confirm, so no false peak is reported. With the
-       check disabled PRN 1 is confirmed at 0 Hz, cell 667. The true PRN 1 is
-       never a candidate.
+     - RESULT_TOP_XCORR_SWAP
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3, and the commands searching the weak PRN alone, so the
-       tracked channel is the only source. The snapshot starts 2 ms after
-       the channel publishes its first C/N0 (64 counted dumps in PLL mode),
-       so the latch holds a C/N0. The channel latch is read from the
-       measurement record of the latch epoch, given to the reference model,
-       and its phase carried to the time tag must lie within 0.05 chip of the
-       truth. The latched C/N0 must not be zero. No confirmed verification
-       record may lie on the false peak (the strong satellite's Doppler, the
-       cell of 109.05 chips, or its mirror in the swap) or anywhere away from
-       the truth, and the log says in which records the true peak appears.
-     - ``top_xcorr_tracked`` fails (20 records equal to the reference
-       model, 133 ms of block time, 607 s of processor time in its own
-       build). The channel published C/N0 40.94 dB-Hz at ms 75 and latched
-       43.89 dB-Hz, its phase carried to the time tag 0.028 chip from the
-       truth. The false 0 Hz, 109.05-chip peak is not reported. The cold
-       command confirms PRN 26 at -3,000 Hz, cell 501, away from the truth,
-       in the block and the model alike, and the assisted command's
-       candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
-       1,209) is among no record's four peaks. ``top_xcorr_tracked_swap``
-       fails the same way (20 records equal, PRN 1 confirmed at -5,000 Hz,
-       cell 490, in the cold command, 634 s of processor time). With the
-       five leakage frames per source, the product stage and the data-bit
-       path merged, ``top_xcorr_tracked`` still fails with all 20 records
-       equal to the reference model: both commands now confirm PRN 26 at
-       2,000 Hz, cell 461 (log power 3,586 against a predicted leakage of
-       2,981 from channel 3), 692 s under load. The swap (20 records equal)
-       confirms PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at
-       2,000 Hz, cell 234, in the assisted one, 652 s under load.
+       tracked channel is the only source and the check measures its power
+       in the capture. The snapshot starts 2 ms after the channel first
+       shows PLL tracking, without waiting for a C/N0. The channel latch is
+       read from the measurement record of the latch epoch, given to the
+       reference model, and its phase carried to the time tag must lie
+       within 0.05 chip of the truth. No confirmed verification record may
+       lie on the false peak or anywhere away from the truth, and the log
+       says what became of the true peak, as in ``top_xcorr``.
+     - RESULT_TOP_XCORR_TRACKED
+   * - ``top_xcorr_clear``
+     - A weak satellite that is not a leakage lobe: PRN 1 as in ``top_xcorr``
+       and PRN 26 received directly at 40 dB-Hz, 10 dB below it, 3,000 Hz
+       away and at 150.3 chips, where PRN 1's leakage within two cells is
+       about -25 dB (the median cell of that bin is -26 dB, the largest lobe
+       -20 dB). The cold and the assisted command of ``top_xcorr`` with both
+       PRNs and the default margin. PRN 1 qualifies as a source and its
+       leakage pass runs, and PRN 26 must be confirmed at its truth in both
+       commands, every record equal to the reference model. The NumPy search
+       must put PRN 26's best peak at its truth.
+     - RESULT_TOP_XCORR_CLEAR
+   * - ``top_xcorr_reassign``
+     - Review case C1: ``top_xcorr_tracked`` with channel 3 reassigned to
+       PRN 12 after the capture and before the command, checked in the
+       channel's active bank. The assisted command must still measure and
+       test PRN 1 from the latch, every record equal to the reference model
+       with the latched entry. The reference model then runs the same
+       command with PRN 12 in the latch in place of PRN 1, as a check of the
+       channel's current PRN would, and must report a false peak there.
+     - RESULT_TOP_XCORR_REASSIGN
+   * - ``top_xcorr_bits``
+     - Review case C2: ``top_xcorr_tracked`` with data bits on both
+       satellites, PRN 1's edges 5 ms after PRN 26's, and one assisted
+       command of one 40 ms block (threshold factor 9.21 for N = 1) with host
+       bits for PRN 26 only, verified on 20 ms. Before the capture the test
+       sets PRN 1's two bits after the span start so that its bits cancel
+       over the block without PRN 26's wipe-off. The reference model's
+       measurement of channel 3 without the wipe-off must fall short of
+       ``check_margin`` over PRN 26's strongest candidate and with it must
+       reach it, and no leakage lobe of PRN 1 may be reported.
+     - RESULT_TOP_XCORR_BITS
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
        48 ms ring started at the beginning of the run and frozen once the
-       ring holds a whole region and the channel has published its C/N0, so
+       ring holds a whole region and the channel tracks in PLL, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
      - passes
@@ -636,6 +635,24 @@ Verilator command on the same file list) with the seeds in the tests.
        0.075 chip from the truth, and the channel is in PLL lock after
        17 ms and still 8 ms later. 47 ms of block time, 450 s of processor
        time in the combined build, against 776 s with the fixed 40 ms)
+   * - ``top_handoff_cold``
+     - Design review case R5 at its smallest: PRN 14 at 1,500 Hz and PRN 22
+       at -1,000 Hz, both 44 dB-Hz, each midway between two bins of a cold
+       search with 500 Hz bins (K = 1 ms, N = 8), searched in one command with
+       an absent PRN 30, verified with 13 steps of 50 Hz (Kv = 4 ms, Nv = 2)
+       and handed off to channels 5 and 6. Each best search bin must be
+       250 Hz from the truth. Records against the reference model, each
+       active bank against the model's refined handoff, the handed-off
+       Doppler within 25 Hz and the code phase within 0.1 chip of the truth,
+       and both channels in PLL lock within 40 ms and still 8 ms later. The
+       test then carries each handoff 2 s further with the model's handoff
+       rule (bit-exact with the block at the real start), as a handoff made
+       seconds after the capture would be, and requires the code phase
+       there within 0.1 chip plus the drift of a 25 Hz error over 2 s
+       (0.1325 chip). For comparison it prints the same handoff from the
+       search bin alone. The 2 s are not simulated, and no 32-PRN search is
+       run.
+     - RESULT_TOP_HANDOFF_COLD
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
@@ -669,8 +686,7 @@ Design review findings
      - ``top_reassign``
    * - 2
      - Cross-correlation case as cold and assisted commands
-     - ``top_xcorr`` (passes), ``top_xcorr_swap``, ``top_xcorr_tracked`` and
-       ``top_xcorr_tracked_swap`` (fail, see the known issues)
+     - STATUS_FINDING_2
    * - 3
      - Command without a verification span gives status 3 and owns nothing
      - ``top_host`` (status record), ``top_acq`` (status record and the
@@ -715,12 +731,18 @@ Design review findings
        verification region while the search phase runs.
    * - R5
      - Handoff after a long cold search with 500 Hz bins
-     - ``top_verify_handoff`` (one satellite, 500 Hz bins, passes). The
-       cold search of 32 PRNs with a weak satellite is not run.
+     - STATUS_R5
    * - R6
      - Cross-correlation check on a ring region frozen long after its start
-     - ``top_ring_latch`` (a 48 ms ring frozen once the channel has
-       published its C/N0, passes). A ring frozen at ms 10,000 is not run.
+     - ``top_ring_latch`` (a 48 ms ring frozen once the channel tracks in
+       PLL). A ring frozen at ms 10,000 is not run.
+   * - C1
+     - Strong channel reassigned between the capture and the check
+     - STATUS_C1
+   * - C2
+     - High-sensitivity command with host bits for the weak PRN only beside
+       a tracked strong PRN whose bit edges fall 5 ms later
+     - STATUS_C2
 
 Tracking
 --------
@@ -1574,10 +1596,9 @@ hours, so it belongs in a separate long run. ``detection_stats.py`` already
 gives its non-central chi-square prediction.
 ``top_search_wrap`` captures 40 ms (59 ms of block time before its stimulus
 was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
-and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
-processor time in its own build). The tracked variants and
-``top_ring_latch`` first wait for the channel's C/N0. Mark them long when the
-suite is split.
+(64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
+and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
+TIMES_XCORR Mark them long when the suite is split.
 
 Two runs are kept out of ``make test`` because they take too long:
 
