@@ -365,7 +365,14 @@ Phase   Bits     Field            Meaning
 1       w5 21:16 sources          Number of qualifying stronger sources
 1       w5 29:24 source           Source of the largest leakage: channel 0
                                   to 23, or 32 + PRN - 1 of a candidate
+1       w5 30    exhausted        Rejected, and the PRN's last candidate:
+                                  every rank of the PRN was rejected
 1       w5 31    any_source       At least one source qualified
+1       w6 23:0  source_power     Power of the source of the largest
+                                  leakage: measured power of a channel,
+                                  search power of a candidate (0 when none)
+1       w6 31:24 source_assign    Latched assignment count of that channel
+                                  (0 for a candidate or none)
 2       w4 39:35 code_frac        Refined code offset in 1/16 cell, signed,
                                   added to word 4's code_cell
 2       w5 63:35 refined_doppler  Interpolated Doppler in Hz, signed
@@ -479,13 +486,19 @@ A command runs in three phases. The search phase searches every PRN and
 keeps each PRN's strongest distinct peaks as candidates (``max_candidates``
 of them). The check phase tests each PRN's best candidate against the
 stronger sources of the same span: channels that were tracking when the
-region was captured, and the best candidates of the other PRNs. A source
-qualifies when it is stronger by ``check_margin`` and its Doppler differs
-from the candidate's by a whole number of kHz within
-``doppler_tolerance_hz``. For each, the block predicts the cross-correlation
-leakage by running the source's replica through the FFT against the
-candidate's code, and rejects the candidate (status 6) when it does not exceed
-the leakage by ``leak_margin``. The PRN's next candidate is then tried. The
+region was captured, and the best candidates of the other PRNs. The power of
+a tracked channel is measured in the same capture, by searching its latched
+PRN at its latched Doppler and code phase over the search span with the
+candidate's blocks and data-bit wipe-off. Its C/N0 only selects the channels
+that are measured. A source qualifies when it is stronger by
+``check_margin`` and its Doppler differs from the candidate's by a whole
+number of kHz within ``doppler_tolerance_hz``. For each, the block predicts
+the cross-correlation leakage by running the source's replica through the FFT
+against the candidate's code, and rejects the candidate (status 6) when it
+does not exceed the leakage by ``leak_margin``, whose default is 36 (9 dB,
+which allows for echoes of the source within about a chip). The PRN's next
+candidate is then tried. A PRN whose candidates are all rejected is not
+verified, and its last check record has ``exhausted`` set. The
 verification phase searches each surviving candidate again on the
 verification span over ±``verify_steps`` steps of ``verify_step_hz``,
 interpolates the peak in Doppler and code phase, and confirms it when the peak
@@ -497,9 +510,11 @@ gives the exact rules.
 
 The capture of a region (the end of a snapshot or a ring freeze) latches the
 state of all channels for the check phase through a measurement epoch, whose
-records also enter the measurement ring. For a ring region the block carries
-each channel's code phase back to the region's time tag with the channel's
-own code rate.
+records also enter the measurement ring. The latch holds each channel's PRN,
+assignment count, code phase, Doppler and C/N0, and the check uses nothing
+else, so a channel reassigned after the capture is checked as the satellite
+it tracked then. For a ring region the block carries each channel's code
+phase back to the region's time tag with the channel's own code rate.
 
 Data bits for high-sensitivity search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,8 +14,9 @@ A search command runs in three phases, so that no weak candidate is judged
 before every stronger one is known. The search phase searches every PRN of the
 command and keeps each PRN's best peaks in a candidate table. The check phase
 tests each candidate against the stronger sources it can see (tracked
-channels and the best candidates of other PRNs) by predicting their
-cross-correlation leakage with leakage passes through the FFT. The
+channels, whose power it measures in the same capture, and the best
+candidates of other PRNs) by predicting their cross-correlation leakage with
+leakage passes through the FFT. The
 verification phase searches each surviving candidate again on the command's
 verification span over a fine Doppler grid, interpolates the peak in Doppler
 and code phase, and only then reports it as detected and hands it off. The sums of the
@@ -408,7 +409,9 @@ increasing PRN order and reads one entry per clock: ``databit_read_o`` is high
 for one clock with ``databit_prn_o`` = PRN - 1, and the entry is taken from
 ``databit_entry_i`` two clocks later. The host interface takes the table with
 the search bank on ``search_take_o``, so every entry stays the same for the
-whole command. The check phase issues no sums and does not use the bits.
+whole command. The check phase reads no entries. Its measurement sums use the
+search phase's entries, which stay in place until the verification phase reads
+its own.
 
 For a phase whose span starts at receiver ms T (T0 in the search phase, Tv in
 the verification phase, as in the records) and a PRN entry with ``edge_ms``,
@@ -503,7 +506,8 @@ The scheduler takes the accumulator's bin results in slot order and writes one
 search record per bin, in the order jobs, passes, slots.
 ``nca_result_ready_o`` is high when the record register is free, the
 candidate table has finished the previous bin and the scheduler is in the
-search phase.
+search phase. In the check phase it is high while a measurement waits for its
+bin result, which is taken without a record.
 
 .. list-table:: Search record (phase 0)
    :header-rows: 1
@@ -566,12 +570,16 @@ Check phase
 -----------
 
 The check phase starts when the last search record has been formed and the
-candidate table holds the last job. It walks
-the PRNs that have candidates in increasing PRN order. For a PRN it checks
-candidate rank 0. If the candidate passes, the PRN's remaining candidates are
-not checked and the candidate goes on to the verification phase. If it is
-rejected, rank 1 is checked, and so on. A PRN whose candidates are all
-rejected is not verified.
+candidate table holds the last job. It walks the PRNs that have candidates in
+increasing PRN order. For a PRN it checks candidate rank 0. If the candidate
+passes, the PRN's remaining candidates are not checked and the candidate goes
+on to the verification phase. If it is rejected, rank 1 is checked, and so on.
+
+A PRN whose candidates are rejected at every rank is not verified and not
+handed off. It gets no verification record, and the check record of its last
+candidate has ``exhausted`` set (word 5 bit 30), so you can tell from the
+records alone that the PRN was searched, had candidates and was not detected.
+The search records of the PRN still show its peaks.
 
 Log-domain measures
 ~~~~~~~~~~~~~~~~~~~
@@ -585,6 +593,10 @@ no divider. For an unsigned x below 2^32:
 * A margin m in dB/4 becomes μ(m) = (m x 5,443 + 128) >> 8.
 * A C/N0 value n in 0.01 dB-Hz becomes γ(n) = (n x 3,483 + 2,048) >> 12.
 
+Every power that the check compares (a candidate's, a candidate source's and
+a measured one) comes from a pass of the same command with the same K and the
+same blocks, so the passes share one power scale and no conversion is made.
+
 Stronger sources
 ~~~~~~~~~~~~~~~~
 
@@ -593,23 +605,125 @@ The candidate under check has PRN p, power Pc, code cell c, Doppler Dc (its
 is tested on its own:
 
 #. Tracked channels 0 to 23, from the channel latch of the search region
-   (see Channel latch). A channel is a source when its latched entry is
-   active and its PRN is not p. Its log power is
-   Λs = λ(Fc) + γ(cn0) + λ(K) - 2,548, where cn0 is the latched C/N0, K is
-   ``k_ms`` and 2,548 is λ(1,000). Its Doppler is
+   (see Channel latch). Only latched values are used, so a channel that was
+   reassigned after the capture is still checked as the satellite it tracked
+   then. A channel is a possible source when its latched entry is active and
+   its latched PRN s is not p. Its Doppler is
    Ds = (``carrier_freq`` x 8,184,000 + 2^31) >>> 32, with the 32-bit signed
-   word and a 64-bit product. Its replica phase is R as given under Channel
-   latch.
+   word and a 64-bit product, and its replica phase is R as given under
+   Channel latch. Its power is measured in the capture (see Tracked-source
+   measurement), and its log power is Λs = λ(Pm), where Pm is the measured
+   power for the candidate's wipe-off set.
 #. The rank-0 candidates of the other PRNs of the command, in increasing PRN
    order, whatever their own check outcome. Such a candidate with power Ps,
    cell cs and Doppler Ds has the log power Λs = λ(Ps) and the replica phase
    R = 1,023 x ((2,048 - cs) mod 2,048).
 
-A source qualifies when all of the following hold:
+With Δ = Ds - Dc and kq = floor((Δ + 500) / 1,000), the Doppler test passes
+when kq lies in -16 to 15 and \|Δ - 1,000 x kq\| <= ``doppler_tolerance_hz``.
+A source qualifies when the Doppler test passes and
+Λs - λ(Pc) >= μ(``check_margin``), signed.
 
-* Λs - λ(Pc) >= μ(``check_margin``), signed.
-* With Δ = Ds - Dc and kq = floor((Δ + 500) / 1,000), kq lies in -16 to 15 and
-  \|Δ - 1,000 x kq\| <= ``doppler_tolerance_hz``.
+The latched C/N0 of a channel only decides whether the channel is measured
+for the candidate. With Λe = λ(Fc) + γ(cn0) + λ(K) - 2,548, where cn0 is the
+latched C/N0, K is ``k_ms`` and 2,548 is λ(1,000), the channel is selected
+when the Doppler test passes and either cn0 is 0 or
+Λe + 510 - λ(Pc) >= μ(``check_margin``), signed. The 510 is μ(24), an
+allowance of 6 dB for an estimate that reads low, as it does while the
+carrier phase error of a channel that has just reached PLL is still large. A
+cn0 of 0 means that the channel had no estimate at the latch (FLL pull-in, or
+PLL before its first estimate), and such a channel is always selected. A
+channel that is not selected is not a source of the candidate and costs no
+frames. A selected channel is measured unless it already has a measurement
+for the candidate's wipe-off set, and it then qualifies or not by its
+measured power like any other source.
+
+Tracked-source measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A measurement searches the latched PRN s over the search span at the
+channel's Doppler and code phase carried to T0, with the blocks, N and
+data-bit wipe-off of the candidate's PRN p, and takes the largest power
+within two cells of the carried code phase. The leakage into p carries the
+product of the source's data bits and p's wipe-off, so the measurement must
+carry the same product, or a source whose bits cancel in a long block would
+not qualify while its leakage does.
+
+The wipe-off set of PRN p is empty when p's data-bit entry covers no block of
+the search phase (see Data bits), which is always the case when the command
+has no host bits, and is p's own otherwise. A channel is measured at most once
+per command for the empty set, and at most once per PRN for a PRN's own set.
+Measurements for the empty set are kept until the end of the check phase, and
+those for p's own set until the check moves on to the next PRN, so a PRN's own
+set is never needed again.
+
+The measurement runs where the selected channel is reached in the walk of
+sources. The leakage frames of the previous source are issued first and the
+scheduler waits until every frame of the check phase is done and the
+accumulator has no open pass. The measurement is then one accumulator pass of
+one bin over the search span:
+
+* cm = (2,048 - floor((R + 511) / 1,023)) mod 2,048, the cell of the carried
+  code phase, with R from the channel latch.
+* Wm = (``carrier_freq`` x 1,023 + 2^7) >>> 8 modulo 2^32, the fine NCO word of
+  the channel's Doppler (exact, because 8.184 / 2.048 = 1,023 / 256).
+* The pass has ``num_bins`` 1, ``cells_log2`` 6, ``window_start``
+  (cm - 32) mod 2,048 and ``threshold_factor`` as in the search phase.
+
+.. list-table:: Operations of a measurement (fields not listed are 0)
+   :header-rows: 1
+
+   * - Operation
+     - Fields
+   * - ``DpOpCode``
+     - ``prn`` = s, ``code_bank`` = the next code bank of the check phase
+   * - ``DpOpSum`` of block b
+     - ``read_port`` = ``sum_bank`` = b mod 2, ``region`` =
+       ``search_region``, ``start_offset`` = (``search_start_ms`` + b x K) x
+       2,048, ``k_ms`` = K, ``fine_freq0`` = ``fine_freq1`` = Wm,
+       ``code_drift`` = -e(Ds), ``prn`` = p, and ``data_signs``,
+       ``bit_edge_ms`` and ``bit_edge_sample`` of p's block b as in the
+       search phase when the set is p's own (0 for the empty set)
+   * - ``DpOpForward`` of block b
+     - ``sum_lane`` 0, ``sum_bank`` = b mod 2, ``spectrum_bank`` = the next
+       spectrum bank of the check phase, ``prn`` = s
+   * - ``DpOpInverse`` of block b
+     - ``spectrum_bank`` of block b's forward frame, ``code_bank`` of the
+       measurement, ``prn`` = s, ``rotate_bins`` 0, ``bin_slot`` 0,
+       ``cell_offset`` = ((b x K x e(Ds) + 2^20) >>> 21) mod 2,048,
+       ``first_block`` = (b = 0), ``last_block`` = (b = N - 1)
+
+The operations follow the rules of the search streams (see Operation order)
+with one hypothesis per block: the code frame first, a sum into a sum bank
+whose previous forward frame has been issued, a forward frame when its sum
+is done, and an inverse frame when its forward frame and the code frame are
+done and the pass has started. ``nca_pass_valid_o`` pulses once, before the
+first inverse frame, and at most four frames are outstanding. The frames
+are issued in the order C, F0, F1, I0, F2, I1 and so on to F(N - 1), I(N - 2)
+and I(N - 1), each waiting for its operands, and the sums in the order S0 to
+S(N - 1), each as soon as its bank is free. When a sum and a frame are both
+ready the frame goes first. Code and spectrum banks continue the check phase's
+alternation.
+
+The bin result of the pass is not written as a record. The measured power Pm
+is the largest ``power`` of its four peaks whose ``code_cell`` is within
+cyclic distance 2 of cm, or 0 when none is, in which case the channel cannot
+qualify. The check goes on when the result has been taken and
+``nca_pass_done_i`` has been seen.
+
+A measurement has 2N + 1 frames and N sums of K ms. The two sum banks read
+through their own ports, so two sums run at once, and the FFT is fed during
+the blocks when a sum of K ms takes no longer than two blocks' frames, that
+is for K of 4 ms or less. For a larger K the reads set the pace and a block
+takes about 1,024 K clocks against 4,096 clocks of frames. Each measurement
+also costs the first sum (about 2,048 K clocks) and the drain of its pass
+(about 6,000 clocks) with the FFT idle, so a measurement takes about
+max(4,096, 1,024 K) x N + 2,048 K + 8,000 clocks. The leakage frames of the
+candidate follow at once, with the usual look-ahead. A command measures at
+most 24 channels for the empty set, and only channels that the C/N0 selects,
+so a command with no tracked channel near its candidates has no measurement
+and no extra cost (the benchmark command of Phase order and FFT load is such
+a command).
 
 Leakage pass
 ~~~~~~~~~~~~
@@ -650,26 +764,47 @@ Frames of the check phase are issued like those of the search phase: the
 replica frame of the next source comes before the leakage frames of the
 current one, so the FFT stays fed while a candidate has sources. The order is
 therefore C, R0, R1, L0 x 5, R2, L1 x 5 and so on, ending with the last
-source's five leakage frames. Code banks alternate with every code frame and spectrum banks
-with every replica frame, both starting from bank 0 at the start of the check
-phase, and the verification phase starts its banks from 0 again like a
-command start.
+source's five leakage frames. A measurement breaks this chain: the leakage
+frames of the source before it are issued and done before the measurement's
+code frame. Code banks alternate with every code frame and spectrum banks
+with every replica frame and every forward frame of a measurement, both
+starting from bank 0 at the start of the check phase, and the verification
+phase starts its banks from 0 again like a command start. A measurement takes
+the next code bank, and the candidate's own code frame, when it is issued
+after a measurement, takes the one after.
 
-The prediction takes the source's strength from one path. Echoes that
-arrive nearly in phase with the direct path raise both the source's
-correlation peak and its leakage, and the leakage more than the peak. For the
-echoes of the requirements' cross-correlation case (0.25 chip at -9 dB and
-0.9 chip at -12 dB), ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
-real leakage at its lobes up to 2.3 dB above this prediction when Λs is the
-source's measured peak (a candidate source), and up to 4.2 dB above it when
-Λs is the direct path's power. The second case applies to a tracked channel
-whose C/N0 was estimated on the direct path. A tracked channel's C/N0 is an
-estimate, and it reads low while the carrier phase error of the channel is
-not yet small (see *Loop processor*, C/N0 estimator), which lowers Λleak by
-the same amount. You should set ``leak_margin`` to at least 24 (6 dB), and
-include a strong tracked PRN in the command's PRN set when its channel has
-only recently reached PLL tracking, so that it is also tested as a candidate
-source with its measured power.
+Echoes and the leak margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Λleak predicts the leakage of one path from the source's measured peak, the
+largest power within two cells of its code phase (a tracked channel's
+measurement, or a candidate source's own peak). Echoes within about a chip of
+the direct path add to the leakage at some lobes more than they add to the
+peak, and an echo that arrives out of phase lowers the peak, so the real
+leakage can exceed Λleak by a few dB. The check does not predict from each
+resolved peak, because echoes closer than a chip are not resolved at two
+cells a chip. It allows for them in the margin instead.
+
+The default ``leak_margin`` is 36 (9 dB), and every test uses it. It is 6 dB
+for the noise in the candidate's power plus 3 dB for echoes. The 3 dB is the
+worst excess of the real leakage over Λleak, rounded up to a whole dB, that
+``dv/tb/search_scheduler/leakage_echoes.py`` finds for the strong satellite
+of the requirements' cross-correlation case, which is the worst echo case
+among the channel studies' cases that the tests use for a strong source:
+2.77 dB, with echoes of 0.25 chip at -9 dB and 0.9 chip at -12 dB in every
+echo phase from 0 to 0.9 cycle in steps of 0.1 cycle, over six PRN pairs, two
+code delays and Doppler offsets of -5 to 5 kHz, at every leakage lobe within
+3 dB of the largest of its search. A weak satellite that is not a leakage
+lobe of a stronger one lies 10 dB or more below it and at an unrelated code
+phase. Its headroom over the largest C/A cross-correlation at whole-kHz
+offsets (about -21 dB) is then about 11 dB, which the default leaves room
+for.
+
+A source seen only through echoes of similar strength is not covered. For a
+first ray followed by echoes of 0.4 chip at -4 dB and 1.1 chips at -9 dB the
+script finds up to 7.3 dB of excess, and a leakage lobe of such a source can
+pass the check with the default margin. A larger ``leak_margin`` covers it at
+the cost of rejecting weak satellites within that margin of a leakage lobe.
 
 .. list-table:: Check record (phase 1), one per checked candidate
    :header-rows: 1
@@ -696,8 +831,14 @@ source with its measured power.
      - Bits 12:0 Λmax limited to 0 to 8,191 (0 when no source qualified),
        bits 21:16 the number of qualifying sources, bits 29:24 the source of
        Λmax (channel number 0 to 23, or 32 + PRN - 1 for a candidate source,
-       0 when none), bit 31 set when a source qualified
-   * - ``peaks[2]``, ``peaks[3]``
+       0 when none), bit 30 ``exhausted`` (the candidate is rejected and is
+       the PRN's last, so every rank of the PRN was rejected), bit 31 set
+       when a source qualified
+   * - ``peaks[2]`` (word 6)
+     - Bits 23:0 the power of the source of Λmax (Pm of a channel, Ps of a
+       candidate source), bits 31:24 the latched assignment count of that
+       channel (0 for a candidate source), both 0 when no source qualified
+   * - ``peaks[3]``
      - 0
 
 Channel latch
@@ -709,14 +850,16 @@ pulses ``latch_request_o``, which the time base treats like a host request for
 a measurement epoch, and stores the 24 entries of the first epoch whose
 channel 0 entry reaches ``meas_valid_i`` in the clock after the request or
 later. Every entry is stored with
-the region: ``active``, ``prn``, the low 32 bits of ``sample_count`` (S),
-``code_chip``, ``code_frac_1024``, ``carrier_freq``, and the ``cn0`` of the
-channel's ``chan_status_i`` in the clock the entry arrives. Requests of
-several regions are served one at a time in region order, each with its own
-epoch. Because the latch epoch is an ordinary measurement epoch, its records
-also enter the measurement ring. A region's latch stays until the region
-becomes valid again, which cannot happen while a command owns it. Before its
-first latch a region's entries are all inactive.
+the region: ``active``, ``prn``, ``assignment``, the low 32 bits of
+``sample_count`` (S), ``code_chip``, ``code_frac_1024``, ``carrier_freq``,
+``code_rate``, and the ``cn0`` of the channel's ``chan_status_i`` in the clock
+the entry arrives. The check phase reads nothing else about a channel, so a
+reassignment, a commit or a loss of lock after the capture does not change
+the check. Requests of several regions are served one at a time in region
+order, each with its own epoch. Because the latch epoch is an ordinary
+measurement epoch, its records also enter the measurement ring. A region's
+latch stays until the region becomes valid again, which cannot happen while a
+command owns it. Before its first latch a region's entries are all inactive.
 
 The check phase carries each tracked channel's code phase from the latched
 sample back, or forward, to the first DFE sample of receiver ms T0 with the
@@ -903,7 +1046,9 @@ of the last verification pass (about 6,000 clocks each) and the decisions of
 the check phase (about 500 clocks per PRN without a qualifying source), so
 the FFT is busy for about 99% of the command. Each qualifying source adds six
 frames and each checked candidate with sources adds one code frame and about
-6,000 clocks of drain.
+6,000 clocks of drain. Each measurement of a tracked channel adds the cost
+given under Tracked-source measurement. The benchmark command has no tracked
+channel, so it has no measurement.
 
 ``make test-search_scheduler`` runs a command of the benchmark shape with 2
 PRNs and N = 12 against a datapath model that feeds frames back to back,

@@ -184,6 +184,7 @@
 #define BUL_SEARCH_DOPPLER_TOLERANCE_MASK 0x0000FFFFu
 #define BUL_SEARCH_LEAK_MARGIN_SHIFT 16
 #define BUL_SEARCH_LEAK_MARGIN_MASK 0x00FF0000u
+#define BUL_SEARCH_LEAK_MARGIN_DEFAULT 36u  /* 9 dB, allows for echoes within a chip */
 #define BUL_SEARCH_MAX_CANDIDATES_SHIFT 24
 #define BUL_SEARCH_MAX_CANDIDATES_MASK 0x07000000u
 #define BUL_SEARCH_VERIFY_STEP_MASK 0x0000FFFFu
@@ -302,6 +303,18 @@
 #define BUL_RESULT_CROSS_REJECTED  0x06u
 #define BUL_RESULT_NOT_CONFIRMED   0x07u
 #define BUL_RESULT_DATA_BITS_MISSING 0x08u
+
+/* Check record (phase 1), words 5 and 6 */
+#define BUL_CHECK_LEAK_LOG_MASK        0x00001FFFu
+#define BUL_CHECK_SOURCES_SHIFT        16
+#define BUL_CHECK_SOURCES_MASK         0x003F0000u
+#define BUL_CHECK_SOURCE_SHIFT         24
+#define BUL_CHECK_SOURCE_MASK          0x3F000000u
+#define BUL_CHECK_EXHAUSTED            (1u << 30)
+#define BUL_CHECK_ANY_SOURCE           (1u << 31)
+#define BUL_CHECK_SOURCE_POWER_MASK    0x00FFFFFFu
+#define BUL_CHECK_SOURCE_ASSIGN_SHIFT  24
+#define BUL_CHECK_SOURCE_ASSIGN_MASK   0xFF000000u
 
 /*
  * Records are 64 bytes in little-endian host memory. The bit fields below

@@ -44,10 +44,10 @@ def db(value):
     return 10 * np.log10(value)
 
 
-def paths(prn, delay):
+def paths(prn, delay, echo_list=ECHOES):
     direct = acquisition_samples(prn, delay, 0.0, 0.15)
     echoes = direct.copy()
-    for extra, gain, phase in ECHOES:
+    for extra, gain, phase in echo_list:
         echoes += acquisition_samples(prn, delay + extra, gain, 0.15 + phase)
     return direct, echoes
 
@@ -95,5 +95,37 @@ def main():
               f"largest {excess[:, column].max():+.2f} dB")
 
 
+def worst_over_phases(name, profile):
+    """Largest excess over the measured-peak prediction, with every echo phase from 0 to 0.9 cycle."""
+    worst = -100.0
+    for step in range(10):
+        echo_list = [(extra, gain, (step * 0.1 * (index + 1)) % 1.0)
+                     for index, (extra, gain) in enumerate(profile)]
+        for strong, weak in PAIRS[:6]:
+            for delay in (608.27, 100.6):
+                direct, echoes = paths(strong, delay, echo_list)
+                measured = search_power(echoes, strong, 0.0).max()
+                for khz in range(-5, 6):
+                    plain = search_power(direct, weak, -1000.0 * khz)
+                    real = search_power(echoes, weak, -1000.0 * khz)
+                    widest = window_max(plain)
+                    lobes = (real >= np.roll(real, 1)) & (real >= np.roll(real, -1)) & (real > real.max() / 2)
+                    peak = search_power(direct, strong, 0.0).max()
+                    for cell in np.nonzero(lobes)[0]:
+                        worst = max(worst, db(real[cell] / widest[cell] * peak / measured))
+        print(f"  {name}: echo phase step {step + 1} of 10, worst so far {worst:+.2f} dB")
+    return worst
+
+
+def sweep():
+    print("worst excess over the measured-peak prediction over echo phases, 6 pairs, 2 delays, -5 to 5 kHz:")
+    strong = worst_over_phases("strong satellite of the case, 0.25 chip -9 dB and 0.9 chip -12 dB",
+                               [(0.25, -9.0), (0.9, -12.0)])
+    nlos = worst_over_phases("echoes only, 0.4 chip -4 dB and 1.1 chip -9 dB behind a 0 dB first ray",
+                             [(0.4, -4.0), (1.1, -9.0)])
+    print(f"strong satellite of the case: {strong:+.2f} dB, echoes-only profile: {nlos:+.2f} dB")
+
+
 if __name__ == "__main__":
     main()
+    sweep()
