@@ -36,6 +36,7 @@ rtl/acq/bul_search_scheduler_databits.sv
 rtl/acq/bul_search_scheduler_results.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
+rtl/acq/bul_search_leak_measure.sv
 rtl/acq/bul_search_leak_check.sv
 rtl/acq/bul_search_leak_latch.sv
 rtl/acq/bul_search_spectrum_store.sv

@@ -649,9 +649,11 @@ product of the source's data bits and p's wipe-off, so the measurement must
 carry the same product, or a source whose bits cancel in a long block would
 not qualify while its leakage does.
 
-The wipe-off set of PRN p is empty when p's data-bit entry covers no block of
-the search phase (see Data bits), which is always the case when the command
-has no host bits, and is p's own otherwise. A channel is measured at most once
+The wipe-off set of PRN p is empty when p's data-bit entry has a
+``bit_count`` of 0 or an ``edge_ms`` more than 4,095 ms from T0 (see Data
+bits), which is always the case when the command has no host bits, and is p's
+own otherwise. An own set whose bits happen to cover no block gives the same
+sums as the empty set, so only the number of measurements differs. A channel is measured at most once
 per command for the empty set, and at most once per PRN for a PRN's own set.
 Measurements for the empty set are kept until the end of the check phase, and
 those for p's own set until the check moves on to the next PRN, so a PRN's own

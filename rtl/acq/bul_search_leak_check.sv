@@ -19,6 +19,13 @@ module bul_search_leak_check
     input logic [       7:0] leak_margin_i,
     input logic [      15:0] tolerance_hz_i,
 
+    // Search span and data bits, for the measurement of tracked sources
+    input logic          [    RegionW-1:0] region_i,
+    input logic          [BufferAddrW-1:0] span_offset_i,
+    input logic          [            7:0] blocks_i,
+    input logic          [           15:0] threshold_factor_i,
+    input databit_plan_t [    NumPrns-1:0] plans_i,
+
     // Candidate table
     input  logic       [NumPrns-1:0][RankCountW-1:0] counts_i,
     output logic                                     table_read_valid_o,
@@ -43,6 +50,14 @@ module bul_search_leak_check
     input  dp_done_t            dp_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [NcaW-1:0] leak_power_i,
+
+    // Accumulator pass of a measurement
+    output logic            nca_pass_valid_o,
+    output nca_pass_t       nca_pass_o,
+    input  logic            nca_result_valid_i,
+    output logic            nca_result_ready_o,
+    input  nca_bin_result_t nca_result_i,
+    input  logic            nca_pass_done_i,
 
     // Check records and the candidates that passed
     output logic                                    record_valid_o,
@@ -77,6 +92,12 @@ module bul_search_leak_check
     CheckProduct,
     CheckRemainder,
     CheckQualify,
+    CheckMeasureCell,
+    CheckMeasureFix,
+    CheckMeasureStart,
+    CheckMeasure,
+    CheckMeasured,
+    CheckMeasuredQualify,
     CheckIssueCode,
     CheckIssueReplica,
     CheckIssueLeak,
@@ -114,6 +135,9 @@ module bul_search_leak_check
   localparam int unsigned LeakStepW = 3;
   localparam logic [LeakStepW-1:0] LastLeakStep = 3'd4;
   localparam logic [CellW-1:0] LeakSideCells = CellW'(2);
+  localparam logic signed [SignedLogW-1:0] EstimateAllowance = 16'sd510;  // 6 dB
+  localparam int unsigned CellQuotientW = 36;
+  localparam logic [ChipW:0] Chips = 11'd1023;
 
   check_state_e state_q;
   logic [PrnW-1:0] prn_q;
@@ -161,6 +185,28 @@ module bul_search_leak_check
   logic [ChipsW-1:0] chips_q;
   logic [10:0] chip_frac_q;
 
+  // Measurement of a tracked source for the candidate's wipe-off set
+  logic signed [SignedLogW-1:0] estimate_log_q;
+  logic own_set_q;
+  logic [NumChannels-1:0] empty_valid_q;
+  logic [NumChannels-1:0] own_valid_q;
+  logic [NumChannels-1:0][NcaW-1:0] empty_power_q;
+  logic [NumChannels-1:0][NcaW-1:0] own_power_q;
+  logic [NcaW-1:0] source_power_q;
+  logic [AssignW-1:0] source_assign_q;
+  logic [CellQuotientW-1:0] cell_quotient_q;
+  logic [21:0] cell_dividend_q;
+  logic [CellW-1:0] measure_cell_q;
+  logic [NcoW-1:0] measure_word_q;
+  logic flush_measure_q;
+  logic measure_start_q;
+  logic measuring;
+  logic measure_done;
+  logic [NcaW-1:0] measure_power;
+  logic measure_op_valid;
+  dp_op_t measure_op;
+  logic check_done_valid;
+
   // Leakage passes of the candidate
   logic code_issued_q;
   logic code_next_q;
@@ -179,6 +225,8 @@ module bul_search_leak_check
   logic [OutW-1:0] frames_out_q;
   logic [SignedLogW-1:0] fifo_log_q[FifoDepth];
   logic [SourceW-1:0] fifo_id_q[FifoDepth];
+  logic [NcaW-1:0] fifo_power_q[FifoDepth];
+  logic [AssignW-1:0] fifo_assign_q[FifoDepth];
   logic [FifoPtrW-1:0] fifo_head_q;
   logic [FifoPtrW-1:0] fifo_tail_q;
   logic [FifoPtrW:0] leaks_out_q;
@@ -188,11 +236,16 @@ module bul_search_leak_check
   logic [NcaW-1:0] leak_power_q;
   logic [SignedLogW-1:0] leak_source_log_q;
   logic [SourceW-1:0] leak_source_id_q;
+  logic [NcaW-1:0] leak_source_power_q;
+  logic [AssignW-1:0] leak_source_assign_q;
   logic any_q;
   logic [5:0] sources_q;
   logic signed [SignedLogW-1:0] max_log_q;
   logic [SourceW-1:0] max_id_q;
+  logic [NcaW-1:0] max_power_q;
+  logic [AssignW-1:0] max_assign_q;
   logic rejected_q;
+  logic exhausted;
 
   logic op_valid_q;
   dp_op_t op_q;
@@ -216,7 +269,9 @@ module bul_search_leak_check
 
   // Leakage frame d = leak_step - 2 reads the output at cell c + d
   assign leak_cell = candidate_q.code_cell + CellW'(leak_step_q) - LeakSideCells;
-  assign op_accept = op_valid_q && dp_op_ready_i;
+  assign op_accept = op_valid_q && dp_op_ready_i && !measuring;
+  assign check_done_valid = dp_done_valid_i && !measuring;
+  assign exhausted = rejected_q && !(RankCountW'(rank_q) + 1'b1 < counts_i[prn_q]);
 
   // Reduce whole chips modulo 1023 by folding 10-bit digits
   assign digit_sum = 12'(chips_q[9:0]) + 12'(chips_q[19:10]) + 12'(chips_q[29:20]) +
@@ -230,7 +285,7 @@ module bul_search_leak_check
   end
 
   // Count a source's leakage results and keep the largest
-  assign leak_last = dp_done_valid_i && (dp_done_i.kind == DpOpLeak) &&
+  assign leak_last = check_done_valid && (dp_done_i.kind == DpOpLeak) &&
       (leak_count_q == LastLeakStep);
   assign leak_best = (leak_count_q == '0 || leak_power_i > leak_best_q) ? leak_power_i :
       leak_best_q;
@@ -297,6 +352,20 @@ module bul_search_leak_check
       product_q <= '0;
       chips_q <= '0;
       chip_frac_q <= '0;
+      estimate_log_q <= '0;
+      own_set_q <= 1'b0;
+      empty_valid_q <= '0;
+      own_valid_q <= '0;
+      empty_power_q <= '0;
+      own_power_q <= '0;
+      source_power_q <= '0;
+      source_assign_q <= '0;
+      cell_quotient_q <= '0;
+      cell_dividend_q <= '0;
+      measure_cell_q <= '0;
+      measure_word_q <= '0;
+      flush_measure_q <= 1'b0;
+      measure_start_q <= 1'b0;
       code_issued_q <= 1'b0;
       code_next_q <= 1'b0;
       code_bank_q <= 1'b0;
@@ -317,6 +386,8 @@ module bul_search_leak_check
       state_q <= CheckIdle;
       read_pending_q <= 1'b0;
       read_start_q <= 1'b0;
+      measure_start_q <= 1'b0;
+      flush_measure_q <= 1'b0;
       op_valid_q <= 1'b0;
       previous_valid_q <= 1'b0;
       leak_step_q <= '0;
@@ -325,6 +396,7 @@ module bul_search_leak_check
       end
     end else begin
       read_start_q <= 1'b0;
+      measure_start_q <= 1'b0;
       if (op_accept) begin
         op_valid_q <= 1'b0;
       end
@@ -337,6 +409,7 @@ module bul_search_leak_check
           if (start_i) begin
             prn_q <= '0;
             survivor_set_q <= '0;
+            empty_valid_q <= '0;
             code_next_q <= 1'b0;
             spectrum_bank_q <= 1'b0;
             t0_samples_q <= (time_tag_i << 14) - (time_tag_i << 4);
@@ -351,6 +424,8 @@ module bul_search_leak_check
         CheckPick: begin
           if (counts_i[prn_q] != '0) begin
             rank_q <= '0;
+            own_set_q <= (plans_i[prn_q].count != '0);
+            own_valid_q <= '0;
             read_pending_q <= 1'b1;
             read_start_q <= 1'b1;
             state_q <= CheckCandidate;
@@ -420,6 +495,7 @@ module bul_search_leak_check
             gamma_q <= LogW'(cn0_scaled >> 12);
             source_prn_q <= entry_q.prn;
             source_id_q <= source_q;
+            source_assign_q <= entry_q.assignment;
             partial_q[0] <= ProductW'($unsigned(entry_q.carrier_freq[15:0]) * 24'(DopplerPerWord));
             partial_q[1] <= ProductW'($signed(
                 entry_q.carrier_freq[31:16]
@@ -434,7 +510,7 @@ module bul_search_leak_check
         // Multiply the elapsed DFE samples by the code rate one bit per clock
         CheckTrackedProduct: begin
           doppler_product_q <= partial_q[0] + (partial_q[1] <<< 16) + 64'sd2147483648;
-          source_log_q <= tracked_base_q + SignedLogW'({1'b0, gamma_q});
+          estimate_log_q <= tracked_base_q + SignedLogW'({1'b0, gamma_q});
           phase_product_q <= '0;
           multiplicand_q <= ProductW'(delta_dfe_q);
           multiplier_q <= entry_q.code_rate;
@@ -483,6 +559,8 @@ module bul_search_leak_check
           logic [CellW-1:0] back;
           back = -other_q.code_cell;
           source_log_q <= SignedLogW'({1'b0, log2_fixed(32'(other_q.power))});
+          source_power_q <= other_q.power;
+          source_assign_q <= '0;
           source_prn_q <= other_prn;
           source_id_q <= CandidateSourceBase + SourceW'(other_prn);
           source_hz_q <= other_q.doppler_hz;
@@ -530,13 +608,98 @@ module bul_search_leak_check
           state_q <= CheckQualify;
         end
 
+        // Doppler test, then the C/N0 selection of a channel or the power test of a candidate
         CheckQualify: begin
+          logic doppler_ok;
+          logic selected;
           logic qualifies;
-          qualifies = in_range_q && quotient_q >= -20'sd16 && quotient_q <= 20'sd15 &&
+          doppler_ok = in_range_q && quotient_q >= -20'sd16 && quotient_q <= 20'sd15 &&
               remainder_q <= $signed({4'd0, tolerance_hz_i}) &&
-              remainder_q >= -$signed({4'd0, tolerance_hz_i}) &&
+              remainder_q >= -$signed({4'd0, tolerance_hz_i});
+          selected = doppler_ok && ((entry_q.cn0 == '0) ||
+                                    (estimate_log_q + EstimateAllowance -
+                                     $signed({2'b0, candidate_log_q}) >=
+              $signed({2'b0, check_log_q})));
+          qualifies = doppler_ok &&
               (source_log_q - $signed({2'b0, candidate_log_q}) >= $signed({2'b0, check_log_q}));
-          if (qualifies) begin
+          if (source_q < SourceW'(TrackedSources)) begin
+            if (!selected) begin
+              source_q <= source_q + 1'b1;
+              state_q  <= CheckSource;
+            end else if (own_set_q ? own_valid_q[ChanW'(source_q)] : empty_valid_q[ChanW'(source_q)]) begin
+              state_q <= CheckMeasured;
+            end else begin
+              cell_dividend_q <= 22'(replica_phase_q) + 22'd511;
+              state_q <= CheckMeasureCell;
+            end
+          end else if (qualifies) begin
+            state_q <= code_issued_q ? CheckIssueReplica : CheckIssueCode;
+          end else begin
+            source_q <= source_q + 1'b1;
+            state_q  <= CheckSource;
+          end
+        end
+
+        // Cell of the carried code phase, floor((R + 511) / 1023) by a reciprocal and a correction
+        CheckMeasureCell: begin
+          cell_quotient_q <= (CellQuotientW'(cell_dividend_q) << 13) +
+              (CellQuotientW'(cell_dividend_q) << 3) + CellQuotientW'(cell_dividend_q);
+          measure_word_q <= NcoW'(((64'(entry_q.carrier_freq) <<< 10) - 64'(entry_q.carrier_freq) +
+                                   64'sd128) >>> 8);
+          state_q <= CheckMeasureFix;
+        end
+
+        CheckMeasureFix: begin
+          logic [12:0] estimate;
+          logic signed [23:0] rest;
+          estimate = 13'(cell_quotient_q >> 23);
+          rest = $signed({2'b0, cell_dividend_q}) - $signed(24'(estimate) << 10) +
+              $signed(24'(estimate));
+          if (rest < 0) begin
+            estimate = estimate - 1'b1;
+          end else if (rest >= $signed(24'(Chips))) begin
+            estimate = estimate + 1'b1;
+          end
+          measure_cell_q <= -CellW'(estimate);
+          flush_measure_q <= 1'b1;
+          state_q <= CheckFlush;
+        end
+
+        // Measure the channel once the frames of the previous source are done
+        CheckMeasureStart: begin
+          measure_start_q <= 1'b1;
+          flush_measure_q <= 1'b0;
+          state_q <= CheckMeasure;
+        end
+
+        CheckMeasure: begin
+          if (measure_done) begin
+            if (own_set_q) begin
+              own_valid_q[ChanW'(source_q)] <= 1'b1;
+              own_power_q[ChanW'(source_q)] <= measure_power;
+            end else begin
+              empty_valid_q[ChanW'(source_q)] <= 1'b1;
+              empty_power_q[ChanW'(source_q)] <= measure_power;
+            end
+            code_next_q <= !code_next_q;
+            spectrum_bank_q <= spectrum_bank_q ^ blocks_i[0];
+            state_q <= CheckMeasured;
+          end
+        end
+
+        CheckMeasured: begin
+          source_power_q <= own_set_q ? own_power_q[ChanW'(source_q)] : empty_power_q[ChanW'(source_q)];
+          source_log_q <= SignedLogW'({
+            1'b0,
+            log2_fixed(
+                32'(own_set_q ? own_power_q[ChanW'(source_q)] : empty_power_q[ChanW'(source_q)])
+            )
+          });
+          state_q <= CheckMeasuredQualify;
+        end
+
+        CheckMeasuredQualify: begin
+          if (source_log_q - $signed({2'b0, candidate_log_q}) >= $signed({2'b0, check_log_q})) begin
             state_q <= code_issued_q ? CheckIssueReplica : CheckIssueCode;
           end else begin
             source_q <= source_q + 1'b1;
@@ -630,7 +793,7 @@ module bul_search_leak_check
         CheckDrain: begin
           if (!op_valid_q && frames_out_q == '0 && leaks_out_q == '0 && !leak_seen_q &&
               !leak_ready_q) begin
-            state_q <= CheckDecide;
+            state_q <= flush_measure_q ? CheckMeasureStart : CheckDecide;
           end
         end
 
@@ -659,7 +822,10 @@ module bul_search_leak_check
             record_q.peaks[0].peak.code_cell <= candidate_q.code_cell;
             record_q.peaks[0].peak.power <= candidate_q.power;
             record_q.peaks[0].reserved <= 29'(rank_q);
-            record_q.peaks[1] <= {32'd0, any_q, 1'b0, max_id_q, 2'd0, sources_q, 3'd0, clamped_max};
+            record_q.peaks[1] <= {
+              32'd0, any_q, exhausted, max_id_q, 2'd0, sources_q, 3'd0, clamped_max
+            };
+            record_q.peaks[2] <= any_q ? 64'({max_assign_q, max_power_q}) : '0;
             if (!rejected_q) begin
               survivor_set_q[prn_q] <= 1'b1;
               survivor_doppler_q[prn_q] <= candidate_q.doppler_hz;
@@ -713,9 +879,15 @@ module bul_search_leak_check
       sources_q <= '0;
       max_log_q <= '0;
       max_id_q <= '0;
+      max_power_q <= '0;
+      max_assign_q <= '0;
+      leak_source_power_q <= '0;
+      leak_source_assign_q <= '0;
       for (int i = 0; i < FifoDepth; i++) begin
         fifo_log_q[i] <= '0;
-        fifo_id_q[i]  <= '0;
+        fifo_id_q[i] <= '0;
+        fifo_power_q[i] <= '0;
+        fifo_assign_q[i] <= '0;
       end
     end else if (clear_i || start_i) begin
       spectrum_full_q <= '0;
@@ -729,7 +901,7 @@ module bul_search_leak_check
       leak_count_q <= '0;
     end else begin
       // Count frames from issue to done
-      frames_out_q <= frames_out_q + OutW'(op_accept) - OutW'(dp_done_valid_i);
+      frames_out_q <= frames_out_q + OutW'(op_accept) - OutW'(check_done_valid);
 
       // Mark the banks that the issued and finished frames fill
       if (op_accept && op_q.kind == DpOpReplica) begin
@@ -738,10 +910,10 @@ module bul_search_leak_check
       if (op_accept && op_q.kind == DpOpCode) begin
         code_full_q <= 1'b0;
       end
-      if (dp_done_valid_i && dp_done_i.kind == DpOpReplica) begin
+      if (check_done_valid && dp_done_i.kind == DpOpReplica) begin
         spectrum_full_q[dp_done_i.spectrum_bank] <= 1'b1;
       end
-      if (dp_done_valid_i && dp_done_i.kind == DpOpCode) begin
+      if (check_done_valid && dp_done_i.kind == DpOpCode) begin
         code_full_q <= 1'b1;
       end
 
@@ -749,13 +921,15 @@ module bul_search_leak_check
       if (op_accept && op_q.kind == DpOpReplica) begin
         fifo_log_q[fifo_tail_q] <= source_log_q;
         fifo_id_q[fifo_tail_q] <= source_id_q;
+        fifo_power_q[fifo_tail_q] <= source_power_q;
+        fifo_assign_q[fifo_tail_q] <= source_assign_q;
         fifo_tail_q <= fifo_tail_q + 1'b1;
       end
       leaks_out_q <= leaks_out_q + (FifoPtrW + 1)'(op_accept && op_q.kind == DpOpReplica) -
           (FifoPtrW + 1)'(leak_last);
 
       // Keep the largest of a source's five leakage powers
-      if (dp_done_valid_i && dp_done_i.kind == DpOpLeak) begin
+      if (check_done_valid && dp_done_i.kind == DpOpLeak) begin
         leak_count_q <= leak_last ? '0 : leak_count_q + 1'b1;
         leak_best_q  <= leak_best;
       end
@@ -766,6 +940,8 @@ module bul_search_leak_check
         leak_power_q <= leak_best;
         leak_source_log_q <= fifo_log_q[fifo_head_q];
         leak_source_id_q <= fifo_id_q[fifo_head_q];
+        leak_source_power_q <= fifo_power_q[fifo_head_q];
+        leak_source_assign_q <= fifo_assign_q[fifo_head_q];
         fifo_head_q <= fifo_head_q + 1'b1;
       end
       leak_ready_q <= leak_seen_q;
@@ -777,11 +953,15 @@ module bul_search_leak_check
         sources_q <= '0;
         max_log_q <= '0;
         max_id_q <= '0;
+        max_power_q <= '0;
+        max_assign_q <= '0;
       end else if (leak_ready_q) begin
         sources_q <= sources_q + 1'b1;
         if (!any_q || leak_log_q > max_log_q) begin
           max_log_q <= leak_log_q;
-          max_id_q  <= leak_source_id_q;
+          max_id_q <= leak_source_id_q;
+          max_power_q <= leak_source_power_q;
+          max_assign_q <= leak_source_assign_q;
         end
         any_q <= 1'b1;
       end
@@ -796,8 +976,44 @@ module bul_search_leak_check
       (source_q < SourceW'(TrackedSources));
   assign latch_channel_o = ChanW'(source_q);
 
-  assign dp_op_valid_o = op_valid_q;
-  assign dp_op_o = op_q;
+  // Measurement of a tracked source, which has the datapath and the accumulator to itself
+  bul_search_leak_measure u_measure (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .start_i           (measure_start_q),
+      .source_prn_i      (source_prn_q),
+      .prn_i             (prn_q),
+      .cell_i            (measure_cell_q),
+      .fine_word_i       (measure_word_q),
+      .doppler_hz_i      (source_hz_q),
+      .bits_i            (own_set_q),
+      .plan_i            (plans_i[prn_q]),
+      .region_i          (region_i),
+      .span_offset_i     (span_offset_i),
+      .k_ms_i            (k_ms_i),
+      .blocks_i          (blocks_i),
+      .threshold_factor_i(threshold_factor_i),
+      .code_bank_i       (code_next_q),
+      .spectrum_bank_i   (spectrum_bank_q),
+      .dp_op_valid_o     (measure_op_valid),
+      .dp_op_ready_i     (dp_op_ready_i),
+      .dp_op_o           (measure_op),
+      .dp_done_valid_i   (dp_done_valid_i),
+      .dp_done_i         (dp_done_i),
+      .nca_pass_valid_o  (nca_pass_valid_o),
+      .nca_pass_o        (nca_pass_o),
+      .nca_result_valid_i(nca_result_valid_i),
+      .nca_result_ready_o(nca_result_ready_o),
+      .nca_result_i      (nca_result_i),
+      .nca_pass_done_i   (nca_pass_done_i),
+      .busy_o            (measuring),
+      .done_o            (measure_done),
+      .power_o           (measure_power)
+  );
+
+  assign dp_op_valid_o = measuring ? measure_op_valid : op_valid_q;
+  assign dp_op_o = measuring ? measure_op : op_q;
   assign record_valid_o = record_valid_q;
   assign record_o = record_q;
   assign survivor_set_o = survivor_set_q;
@@ -805,17 +1021,19 @@ module bul_search_leak_check
   assign survivor_cell_o = survivor_cell_q;
   assign done_o = (state_q == CheckDone) && !record_valid_q;
 
-  `BUL_ASSERT(CheckOpStable, (op_valid_q && !dp_op_ready_i && !clear_i) |=> (op_valid_q && $stable
+  `BUL_ASSERT(CheckOpStable, (op_valid_q && !op_accept && !clear_i) |=> (op_valid_q && $stable
                              (op_q)), clk_i, rst_ni)
+  `BUL_ASSERT(CheckQuietWhileMeasuring,
+              !measuring || (!op_valid_q && frames_out_q == '0 && leaks_out_q == '0), clk_i, rst_ni)
   `BUL_ASSERT(CheckFramesBound, frames_out_q <= OutW'(MaxFramesOut), clk_i, rst_ni)
   `BUL_ASSERT(
       CheckLeakOrder,
       !(op_valid_q && op_q.kind == DpOpLeak) || (spectrum_full_q[op_q.spectrum_bank] && code_full_q),
       clk_i, rst_ni)
-  `BUL_ASSERT(CheckDoneExpected, !dp_done_valid_i || frames_out_q != '0, clk_i, rst_ni)
+  `BUL_ASSERT(CheckDoneExpected, !check_done_valid || frames_out_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(CheckLeakCount, leak_count_q <= LastLeakStep, clk_i, rst_ni)
   `BUL_ASSERT(CheckLeakResultExpected,
-              !(dp_done_valid_i && dp_done_i.kind == DpOpLeak) || leaks_out_q != '0, clk_i, rst_ni)
+              !(check_done_valid && dp_done_i.kind == DpOpLeak) || leaks_out_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(CheckRotateRange, !(op_valid_q && op_q.kind == DpOpLeak) || ($signed
               (op_q.rotate_bins) >= -16 && $signed(op_q.rotate_bins) <= 15), clk_i, rst_ni)
 

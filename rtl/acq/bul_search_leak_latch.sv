@@ -82,6 +82,7 @@ module bul_search_leak_latch
     latch_entry_t value;
     value.active = entry.active;
     value.prn = entry.prn;
+    value.assignment = entry.assignment;
     value.sample_low = entry.sample_count[31:0];
     value.code_phase = {entry.code_chip, entry.code_frac_1024};
     value.carrier_freq = entry.carrier_freq;

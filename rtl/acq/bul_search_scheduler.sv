@@ -215,6 +215,11 @@ module bul_search_scheduler
   logic [NumPrns-1:0][RankCountW-1:0] table_counts;
   logic check_op_valid;
   dp_op_t check_op;
+  logic check_pass_valid;
+  nca_pass_t check_pass;
+  logic check_result_ready;
+  nca_pass_t issue_pass;
+  logic results_ready;
   logic check_record_valid;
   logic check_record_ready;
   result_record_t check_record;
@@ -759,7 +764,7 @@ module bul_search_scheduler
       .dp_done_valid_i(dp_done_valid_i && (state_q != CmdCross)),
       .dp_done_i(dp_done_i),
       .nca_pass_valid_o(issue_pass_valid),
-      .nca_pass_o(nca_pass_o),
+      .nca_pass_o(issue_pass),
       .nca_pass_done_i(nca_pass_done_i),
       .idle_o(issue_idle)
   );
@@ -777,7 +782,7 @@ module bul_search_scheduler
       .generation_i      (generation_q),
       .time_tag_i        (verify_phase_q ? verify_time_tag_q : time_tag_q),
       .nca_result_valid_i(nca_result_valid_i),
-      .nca_result_ready_o(nca_result_ready_o),
+      .nca_result_ready_o(results_ready),
       .nca_result_i      (nca_result_i),
       .record_valid_o    (record_valid),
       .record_o          (bin_record),
@@ -818,6 +823,11 @@ module bul_search_scheduler
       .check_margin_i    (cfg_q.check_margin),
       .leak_margin_i     (cfg_q.leak_margin),
       .tolerance_hz_i    (cfg_q.doppler_tolerance_hz),
+      .region_i          (cmd_q.search_region),
+      .span_offset_i     (BufferAddrW'({cmd_q.search_start_ms, 11'd0})),
+      .blocks_i          (cmd_q.n),
+      .threshold_factor_i(cfg_q.threshold_factor),
+      .plans_i           (databit_plan),
       .counts_i          (table_counts),
       .table_read_valid_o(table_read_valid),
       .table_read_prn_o  (table_read_prn),
@@ -834,6 +844,12 @@ module bul_search_scheduler
       .dp_done_valid_i   (dp_done_valid_i && (state_q == CmdCross)),
       .dp_done_i         (dp_done_i),
       .leak_power_i      (dp_leak_power_i),
+      .nca_pass_valid_o  (check_pass_valid),
+      .nca_pass_o        (check_pass),
+      .nca_result_valid_i(nca_result_valid_i && (state_q == CmdCross)),
+      .nca_result_ready_o(check_result_ready),
+      .nca_result_i      (nca_result_i),
+      .nca_pass_done_i   (nca_pass_done_i && (state_q == CmdCross)),
       .record_valid_o    (check_record_valid),
       .record_ready_i    (check_record_ready),
       .record_o          (check_record),
@@ -900,7 +916,10 @@ module bul_search_scheduler
   // Operations leave from the issue streams or the check, never while aborting
   assign dp_op_valid_o = engine_run && ((state_q == CmdCross) ? check_op_valid : issue_op_valid);
   assign dp_op_o = (state_q == CmdCross) ? check_op : issue_op;
-  assign nca_pass_valid_o = engine_run && issue_pass_valid;
+  assign nca_pass_valid_o = engine_run && ((state_q == CmdCross) ? check_pass_valid :
+      issue_pass_valid);
+  assign nca_pass_o = (state_q == CmdCross) ? check_pass : issue_pass;
+  assign nca_result_ready_o = (state_q == CmdCross) ? check_result_ready : results_ready;
 
   // ---------------------------------------------------------------------------
   // Result records

@@ -86,6 +86,7 @@ package bul_search_scheduler_pkg;
   typedef struct packed {
     logic active;
     logic [PrnW-1:0] prn;
+    logic [AssignW-1:0] assignment;
     logic [31:0] sample_low;  // low bits of the sample count of the latch
     logic [ChipW+9:0] code_phase;  // 1/1024 chip
     logic signed [NcoW-1:0] carrier_freq;

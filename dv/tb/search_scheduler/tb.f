@@ -1,4 +1,5 @@
 +incdir+rtl/common
++incdir+dv/tb/search_scheduler
 rtl/pkg/bul_pkg.sv
 rtl/acq/bul_search_scheduler_pkg.sv
 rtl/common/bul_sram_1p.sv
@@ -9,6 +10,7 @@ rtl/acq/bul_search_scheduler_issue.sv
 rtl/acq/bul_search_scheduler_results.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
+rtl/acq/bul_search_leak_measure.sv
 rtl/acq/bul_search_leak_check.sv
 rtl/acq/bul_search_leak_latch.sv
 rtl/acq/bul_search_scheduler_handoff.sv

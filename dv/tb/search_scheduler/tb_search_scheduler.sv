@@ -363,7 +363,7 @@ module tb_search_scheduler;
         code_filled[b] = 0;
         unit_busy[b] = 0;
       end
-      feeding  = 0;
+      feeding = 0;
       aborting = 0;
       products_accepted = 0;
       products_started = 0;
@@ -426,8 +426,9 @@ module tb_search_scheduler;
       if (products_started < products_accepted &&
           cycle >= accepted_at[products_started] + ProductLead &&
           (products_started == 0 || product_ready[products_started-1] <= cycle) &&
-          (products_started < 2 || (product_feed.exists(products_started - 2) &&
-                                    product_feed[products_started-2] + 1024 <= cycle))) begin
+          (products_started < 2 || (product_feed.exists(
+              products_started - 2
+          ) && product_feed[products_started-2] + 1024 <= cycle))) begin
         product_ready[products_started] = cycle + ProductClocks;
         products_started++;
       end
@@ -457,9 +458,9 @@ module tb_search_scheduler;
 
       // Feed frames back to back
       if (feeding && cycle >= feed_end) feeding = 0;
-      if (!feeding && frame_queue.size() > 0 && (!product_frame(frame_queue[0]) ||
-                                                 (products_fed < products_started &&
-                                                  product_ready[products_fed] <= cycle))) begin
+      if (!feeding && frame_queue.size() > 0 && (!product_frame(
+              frame_queue[0]
+          ) || (products_fed < products_started && product_ready[products_fed] <= cycle))) begin
         feed_op = frame_queue.pop_front();
         if (product_frame(feed_op)) begin
           product_feed[products_fed] = cycle;
@@ -550,6 +551,8 @@ module tb_search_scheduler;
   nca_bin_result_t nca_queue[$];
   nca_bin_result_t nca_log[$];
   int detect_percent = 30;
+  // Power of the peak at the carried cell of every measurement, or -1 for the scripted one
+  int measure_power = -1;
 
   // In a 64-cell window the strongest peak lies near the centre and its neighbours follow it
   function automatic nca_bin_result_t script_result(int prn, int slot, int seq, nca_pass_t pass);
@@ -572,6 +575,10 @@ module tb_search_scheduler;
       r.peaks[2].code_cell = r.peaks[0].code_cell - CellW'((h >> 14) % 2 == 0 ? 1 : 5);
     end
     r.saturated = ((h >> 12) % 16) == 0;
+    if (measure_power >= 0 && dut.state_q == dut.CmdCross) begin
+      r.peaks[0].code_cell = CellW'(int'(pass.window_start) + 32);
+      r.peaks[0].power = NcaW'(measure_power);
+    end
     return r;
   endfunction
 
@@ -873,6 +880,7 @@ module tb_search_scheduler;
         meas_entry[l].active = entries[ch].active;
         meas_entry[l].channel = ChanW'(ch);
         meas_entry[l].prn = PrnW'(entries[ch].prn);
+        meas_entry[l].assignment = AssignW'(entries[ch].assignment);
         meas_entry[l].sample_count = SampleCountW'(entries[ch].sample_low);
         meas_entry[l].code_chip = ChipW'(entries[ch].code_phase >> 10);
         meas_entry[l].code_frac_1024 = 10'(entries[ch].code_phase);
@@ -896,6 +904,7 @@ module tb_search_scheduler;
     cand_t cands[NumPrns][$];
     int counts[NumPrns];
     dp_op_t check_ops[$];
+    dp_op_t measure_sums[$];
     result_record_t check_records[$];
     bit pass_set[NumPrns];
     cand_t chosen[NumPrns];
@@ -956,9 +965,10 @@ module tb_search_scheduler;
     end
     for (int p = 0; p < NumPrns; p++) counts[p] = cands[p].size();
 
-    // Check phase from the table and the latch of the search region
-    check_expect(cands, counts, latch_model[c.search_region], cfg, c, gen, t0, check_ops,
-                 check_records, pass_set, chosen);
+    // Check phase from the table, the latch of the search region and the measurement results
+    at = search_bins;
+    check_expect(cands, counts, latch_model[c.search_region], cfg, c, gen, t0, databit_table,
+                 nca_log, at, check_ops, measure_sums, check_records, pass_set, chosen);
     foreach (check_records[i]) expected.push_back(check_records[i]);
 
     // Refuse the candidates whose long verification blocks the data bits do not cover
@@ -978,7 +988,6 @@ module tb_search_scheduler;
     plan_verify(cfg, pass_set, chosen, vpasses);
     streams_of(c.verify_region, int'(c.verify_start_ms), int'(c.verify_k_ms), int'(c.verify_n),
                vpasses, vsums, vframes, vbins);
-    at = search_bins;
     foreach (vpasses[i]) begin
       nca_bin_result_t bin_results[$];
       result_record_t rec;
@@ -1005,14 +1014,16 @@ module tb_search_scheduler;
     streams(c, passes, sums, frames, sbins);
     apply_bits(sums, databit_table, t0, int'(c.search_start_ms), int'(c.k_ms));
     apply_bits(vsums, databit_table, tv, int'(c.verify_start_ms), int'(c.verify_k_ms));
+    apply_bits(measure_sums, databit_table, t0, int'(c.search_start_ms), int'(c.k_ms));
     foreach (check_ops[i]) frames.push_back(check_ops[i]);
+    foreach (measure_sums[i]) sums.push_back(measure_sums[i]);
     foreach (vsums[i]) sums.push_back(vsums[i]);
     foreach (sums[i]) if (sums[i].data_signs != 0) wiped_sums++;
 
     // One data-bit read per PRN of each phase
     if (reads != $countones(prn_set) + survivors)
-      fail($sformatf("%s: %0d data-bit reads, %0d expected", name, reads,
-                     $countones(prn_set) + survivors));
+      fail($sformatf(
+           "%s: %0d data-bit reads, %0d expected", name, reads, $countones(prn_set) + survivors));
     foreach (vframes[i]) frames.push_back(vframes[i]);
     check_streams(name, sums, frames, 0);
 
@@ -1087,6 +1098,8 @@ module tb_search_scheduler;
       if (check_records[i].header.flags == 8'(ResultCrossRejected)) last_rejected++;
   endtask
 
+  `include "tb_search_scheduler_check.svh"
+
   int last_check_ops;
   int last_verify_jobs;
   int wiped_sums = 0;
@@ -1124,7 +1137,9 @@ module tb_search_scheduler;
       for (int p = 0; p < NumPrns; p++) if (!entries[p].enable) prn_set[p] = 0;
     if (c.k_ms > 20)
       for (int p = 0; p < NumPrns; p++)
-        if (prn_set[p] && !phase_covered(databit_table[p], tag + c.search_start_ms, int'(c.k_ms), int'(c.n)))
+        if (prn_set[p] && !phase_covered(
+                databit_table[p], tag + c.search_start_ms, int'(c.k_ms), int'(c.n)
+            ))
           refused[p] = 1;
     searched.prn_mask = c.prn_mask & ~refused;
     plan(searched, cfg, entries, passes);
@@ -1335,16 +1350,36 @@ module tb_search_scheduler;
 
       // Bit 0 starts at ms 2,995 of region 2 (tag 3,000), 700 samples in
       foreach (databit_table[p]) databit_table[p] = '0;
-      databit_table[2] = '{edge_ms: 32'd2995, edge_sample: 11'd700, bit_count: 6'd6,
-                           signs: 32'hA5C3_1E69};
-      databit_table[4] = '{edge_ms: 32'd2995, edge_sample: 11'd700, bit_count: 6'd3,
-                           signs: 32'hFFFF_FFFF};
-      databit_table[8] = '{edge_ms: 32'd2995, edge_sample: 11'd700, bit_count: 6'd0,
-                           signs: 32'h1234_5678};
-      databit_table[11] = '{edge_ms: 32'd3001, edge_sample: 11'd0, bit_count: 6'd32,
-                            signs: 32'h0F0F_0F0F};
-      databit_table[17] = '{edge_ms: 32'd2980, edge_sample: 11'd0, bit_count: 6'd40,
-                            signs: 32'h5555_55A6};
+      databit_table[2] = '{
+          edge_ms: 32'd2995,
+          edge_sample: 11'd700,
+          bit_count: 6'd6,
+          signs: 32'hA5C3_1E69
+      };
+      databit_table[4] = '{
+          edge_ms: 32'd2995,
+          edge_sample: 11'd700,
+          bit_count: 6'd3,
+          signs: 32'hFFFF_FFFF
+      };
+      databit_table[8] = '{
+          edge_ms: 32'd2995,
+          edge_sample: 11'd700,
+          bit_count: 6'd0,
+          signs: 32'h1234_5678
+      };
+      databit_table[11] = '{
+          edge_ms: 32'd3001,
+          edge_sample: 11'd0,
+          bit_count: 6'd32,
+          signs: 32'h0F0F_0F0F
+      };
+      databit_table[17] = '{
+          edge_ms: 32'd2980,
+          edge_sample: 11'd0,
+          bit_count: 6'd40,
+          signs: 32'h5555_55A6
+      };
 
       // K = 64 refuses PRNs 5, 9 and 12; the 16 ms verification blocks of PRN 3 are
       // covered but the last, and PRN 18 with its grid on the ms edge is covered throughout
@@ -1364,8 +1399,12 @@ module tb_search_scheduler;
       run_search("data bits K 128", c, cfg_h, entries_a, 9, tags[2], clocks);
 
       // K = 24 with every PRN refused ends the command with its refusal records
-      databit_table[20] = '{edge_ms: 32'd5000, edge_sample: 11'd0, bit_count: 6'd32,
-                            signs: 32'hFFFF_0000};
+      databit_table[20] = '{
+          edge_ms: 32'd5000,
+          edge_sample: 11'd0,
+          bit_count: 6'd32,
+          signs: 32'hFFFF_0000
+      };
       c = search_command(62, CmdSearchCold, 2, 40, 24, 24, 1, 0, 0, 8, 32'h0010_0110, 1'b0);
       run_search("data bits all refused", c, cfg_h, entries_a, 9, tags[2], clocks);
       if (records.size() != 3) fail("data bits all refused: 3 refusal records expected");
@@ -1753,6 +1792,7 @@ module tb_search_scheduler;
       entries[3] = '{
           active: 1'b1,
           prn: 11,
+          assignment: 7,
           sample_low: ((t0 + 20) * 16368 + 1234) & 64'hffff_ffff,
           code_phase: 123456,
           carrier_freq: 0,
@@ -1762,6 +1802,7 @@ module tb_search_scheduler;
       entries[17] = '{
           active: 1'b1,
           prn: 2,
+          assignment: 3,
           sample_low: ((t0 + 25) * 16368) & 64'hffff_ffff,
           code_phase: 777,
           carrier_freq: 2099,
@@ -1771,6 +1812,7 @@ module tb_search_scheduler;
       entries[20] = '{
           active: 1'b0,
           prn: 4,
+          assignment: 1,
           sample_low: 0,
           code_phase: 5,
           carrier_freq: 0,
@@ -1779,6 +1821,7 @@ module tb_search_scheduler;
       };
       latch_region(0, entries);
       detect_percent = 60;
+      measure_power = 3000000;
       c = search_command(70, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b1);
       run_search("tracked channel", c, cfg_t, entries_a, 11, tags[0], clocks);
       foreach (records[i]) begin
@@ -1789,6 +1832,7 @@ module tb_search_scheduler;
       $display("[%0d] tracked channel: %0d check records with a tracked source, %0d leakage ops",
                cycle, tracked_sources, last_check_ops);
       if (tracked_sources == 0) fail("tracked channel: no check against a latched channel");
+      measure_power  = -1;
       detect_percent = 30;
     end
 
@@ -1814,6 +1858,10 @@ module tb_search_scheduler;
       if (last_rejected < 2 || multi_rank == 0) fail("rejection: next candidates not exercised");
       detect_percent = 30;
     end
+
+    run_check_cases();
+    $display("[%0d] %0d check records of PRNs rejected at every rank", cycle, exhausted_records);
+    if (exhausted_records == 0) fail("no PRN rejected at every rank");
 
     // Abort during a leakage pass and during the verification phase
     for (int phase = 0; phase < 2; phase++) begin

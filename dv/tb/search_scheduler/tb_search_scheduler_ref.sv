@@ -34,6 +34,7 @@ package tb_search_scheduler_ref;
   typedef struct {
     bit active;
     int prn;
+    int assignment;
     longint sample_low;
     int code_phase;
     int carrier_freq;
@@ -452,20 +453,103 @@ package tb_search_scheduler_ref;
     return int'(pos_mod(q + 511, 2095104));
   endfunction
 
-  // Expected check phase: operations, records and the candidates that pass
-  function automatic void check_expect(input cand_t cands[NumPrns][$], input int counts[NumPrns],
-                                       input latch_t latch[NumChannels], input search_cfg_t cfg,
-                                       input command_t cmd, input int gen, input longint t0,
-                                       output dp_op_t ops[$], output result_record_t records[$],
-                                       output bit pass_set[NumPrns], output cand_t chosen[NumPrns]);
+  // Measurements of tracked channels, and those whose power the C/N0 alone would have missed
+  int measurements = 0;
+  int low_estimate_sources = 0;
+  int exhausted_records = 0;
+  int own_set_measurements = 0;
+
+  // Whether a PRN's data-bit entry can cover any block of a span from receiver ms t
+  function automatic bit usable_bits(databit_entry_t e, longint t);
+    longint gap = longint'($signed(32'(32'(t) - e.edge_ms)));
+    return e.bit_count != 0 && gap <= 4095 && gap >= -4096;
+  endfunction
+
+  // Operations of one measurement pass, and the largest peak within two cells of its cell
+  function automatic void measure_expect(
+      input latch_t e, input int ds, input int rp, input int p, input command_t cmd,
+      input int code_bank, input int spectrum_bank, ref dp_op_t ops[$], ref dp_op_t msums[$],
+      input nca_bin_result_t result, output int power);
+    int k = int'(cmd.k_ms);
+    int n = int'(cmd.n);
+    int cm = int'(pos_mod(2048 - floor_div(longint'(rp) + 511, 1023), 2048));
+    longint word = ((longint'(e.carrier_freq) * 1023 + 128) >>> 8) & 64'hffff_ffff;
+    longint drift = code_doppler(ds);
+    dp_op_t op;
+    op = '0;
+    op.kind = DpOpCode;
+    op.prn = PrnW'(e.prn);
+    op.code_bank = code_bank[0];
+    ops.push_back(op);
+    for (int t = 0; t <= n; t++) begin
+      if (t < n) begin
+        op = '0;
+        op.kind = DpOpForward;
+        op.sum_bank = t[0];
+        op.spectrum_bank = 1'(spectrum_bank + t);
+        op.prn = PrnW'(e.prn);
+        ops.push_back(op);
+      end
+      if (t >= 1) begin
+        int b = t - 1;
+        op = '0;
+        op.kind = DpOpInverse;
+        op.spectrum_bank = 1'(spectrum_bank + b);
+        op.code_bank = code_bank[0];
+        op.prn = PrnW'(e.prn);
+        op.cell_offset = CellW'((longint'(b * k) * drift + (longint'(1) <<< 20)) >>> 21);
+        op.first_block = (b == 0);
+        op.last_block = (b == n - 1);
+        ops.push_back(op);
+      end
+    end
+    for (int b = 0; b < n; b++) begin
+      op = '0;
+      op.kind = DpOpSum;
+      op.read_port = b[0];
+      op.region = cmd.search_region;
+      op.start_offset = BufferAddrW'((int'(cmd.search_start_ms) + b * k) * 2048);
+      op.k_ms = 8'(k);
+      op.sum_bank = b[0];
+      op.fine_freq0 = NcoW'(word);
+      op.fine_freq1 = NcoW'(word);
+      op.code_drift = NcoW'(-drift);
+      op.prn = PrnW'(p);
+      msums.push_back(op);
+    end
+    power = 0;
+    for (int i = 0; i < 4; i++) begin
+      int d = int'(pos_mod(int'(result.peaks[i].code_cell) - cm, 2048));
+      if ((d <= 2 || d >= 2046) && int'(result.peaks[i].power) > power)
+        power = int'(result.peaks[i].power);
+    end
+    measurements++;
+  endfunction
+
+  // Expected check phase: operations, records and the candidates that pass. Measurement
+  // results are taken from the accumulator's log from index at on.
+  function automatic void check_expect(
+      input cand_t cands[NumPrns][$], input int counts[NumPrns], input latch_t latch[NumChannels],
+      input search_cfg_t cfg, input command_t cmd, input int gen, input longint t0,
+      input databit_entry_t bits[NumPrns], input nca_bin_result_t results[$], inout int at,
+      output dp_op_t ops[$], output dp_op_t msums[$], output result_record_t records[$],
+      output bit pass_set[NumPrns], output cand_t chosen[NumPrns]);
     int code_bank = 0;
     int spectrum_bank = 0;
     int mu_check = mu(int'(cfg.check_margin));
     int mu_leak = mu(int'(cfg.leak_margin));
+    bit empty_done[NumChannels];
+    int empty_power[NumChannels];
     ops = {};
+    msums = {};
     records = {};
+    for (int ch = 0; ch < NumChannels; ch++) empty_done[ch] = 0;
     for (int p = 0; p < NumPrns; p++) pass_set[p] = 0;
     for (int p = 0; p < NumPrns; p++) begin
+      bit own_set = usable_bits(bits[p], t0);
+      bit own_done[NumChannels];
+      int own_power[NumChannels];
+      for (int ch = 0; ch < NumChannels; ch++) own_done[ch] = 0;
       for (int r = 0; r < counts[p]; r++) begin
         cand_t c = cands[p][r];
         int lc = lambda(longint'(c.power));
@@ -479,26 +563,78 @@ package tb_search_scheduler_ref;
         bit have_pending = 0;
         int pending_log = 0;
         int pending_id = 0;
+        int pending_power = 0;
+        int pending_assign = 0;
         int logs[$];
         int ids[$];
+        int powers[$];
+        int assigns[$];
+        int max_power = 0;
+        int max_assign = 0;
         dp_op_t leaks[$];
         bit code_done = 0;
+        bit candidate_bank = 0;
         result_record_t rec;
         for (int s = 0; s < NumChannels + NumPrns; s++) begin
-          int ls, ds, rp, sprn, sid;
+          int ls, ds, rp, sprn, sid, spower, sassign;
           longint delta;
           int kq, resid;
           bit in_range;
+          bit doppler_ok;
           if (s < NumChannels) begin
             latch_t e = latch[s];
             longint prod;
+            int estimate;
             if (!e.active || e.prn == p) continue;
-            ls   = base + gamma_cn0(e.cn0);
+            estimate = base + gamma_cn0(e.cn0);
             prod = longint'(e.carrier_freq) * 8184000 + (longint'(1) << 31);
-            ds   = int'(prod >>> 32);
-            rp   = tracked_phase(e, t0);
+            ds = int'(prod >>> 32);
+            rp = tracked_phase(e, t0);
             sprn = e.prn;
-            sid  = s;
+            sid = s;
+            sassign = e.assignment;
+            delta = longint'(ds) - longint'(c.doppler);
+            in_range = (delta <= 17000) && (delta >= -17000);
+            kq = in_range ? floor_div(delta + 500, 1000) : 0;
+            resid = int'(delta) - 1000 * kq;
+            doppler_ok = in_range && kq >= -16 && kq <= 15 &&
+                resid <= int'(cfg.doppler_tolerance_hz) && resid >= -int'(cfg.doppler_tolerance_hz);
+            if (!doppler_ok) continue;
+            if (!(e.cn0 == 0 || estimate + 510 - lc >= mu_check)) continue;
+            if (own_set ? !own_done[s] : !empty_done[s]) begin
+              int power;
+              // The leakage frames of the previous source come first
+              if (have_pending) begin
+                push_leaks(pending, c.peak_cell, ops);
+                leaks.push_back(pending);
+                logs.push_back(pending_log);
+                ids.push_back(pending_id);
+                powers.push_back(pending_power);
+                assigns.push_back(pending_assign);
+                have_pending = 0;
+              end
+              if (at >= results.size()) begin
+                $display("check_expect: measurement result %0d missing", at);
+                power = 0;
+              end else begin
+                measure_expect(e, ds, rp, p, cmd, code_bank, spectrum_bank, ops, msums, results[at],
+                               power);
+              end
+              at++;
+              code_bank++;
+              spectrum_bank += int'(cmd.n);
+              if (own_set) begin
+                own_done[s]  = 1;
+                own_power[s] = power;
+                own_set_measurements++;
+              end else begin
+                empty_done[s]  = 1;
+                empty_power[s] = power;
+              end
+            end
+            spower = own_set ? own_power[s] : empty_power[s];
+            ls = lambda(longint'(spower));
+            if (ls - lc >= mu_check && estimate - lc < mu_check) low_estimate_sources++;
           end else begin
             int q = s - NumChannels;
             cand_t o;
@@ -509,6 +645,8 @@ package tb_search_scheduler_ref;
             rp = 1023 * ((2048 - o.peak_cell) % 2048);
             sprn = q;
             sid = 32 + q;
+            spower = o.power;
+            sassign = 0;
           end
           delta = longint'(ds) - longint'(c.doppler);
           if ($test$plusargs("debug_check"))
@@ -535,6 +673,7 @@ package tb_search_scheduler_ref;
             op.code_bank = code_bank[0];
             ops.push_back(op);
             code_done = 1;
+            candidate_bank = code_bank[0];
             code_bank++;
           end
           begin
@@ -550,16 +689,20 @@ package tb_search_scheduler_ref;
             leaks.push_back(pending);
             logs.push_back(pending_log);
             ids.push_back(pending_id);
+            powers.push_back(pending_power);
+            assigns.push_back(pending_assign);
           end
           pending = '0;
           pending.kind = DpOpLeak;
           pending.prn = PrnW'(p);
           pending.spectrum_bank = spectrum_bank[0];
-          pending.code_bank = 1'((code_bank - 1));
+          pending.code_bank = candidate_bank;
           pending.rotate_bins = 6'(kq);
           pending.cell_offset = CellW'((2048 - c.peak_cell) % 2048);
           pending_log = ls;
           pending_id = sid;
+          pending_power = spower;
+          pending_assign = sassign;
           have_pending = 1;
           spectrum_bank++;
         end
@@ -568,6 +711,8 @@ package tb_search_scheduler_ref;
           leaks.push_back(pending);
           logs.push_back(pending_log);
           ids.push_back(pending_id);
+          powers.push_back(pending_power);
+          assigns.push_back(pending_assign);
         end
         foreach (leaks[i]) begin
           int x = leak_window(leaks[i], c.peak_cell);
@@ -575,7 +720,9 @@ package tb_search_scheduler_ref;
           sources++;
           if (!any || l > max_log) begin
             max_log = l;
-            max_id  = ids[i];
+            max_id = ids[i];
+            max_power = powers[i];
+            max_assign = assigns[i];
           end
           any = 1;
         end
@@ -599,8 +746,17 @@ package tb_search_scheduler_ref;
         rec.peaks[0].peak.power = NcaW'(c.power);
         rec.peaks[0].reserved = 29'(r);
         rec.peaks[1] = peak_word_t'({
-          32'd0, any, 1'b0, 6'(max_id), 2'd0, 6'(sources), 3'd0, 13'(limit_leak(max_log))
+          32'd0,
+          any,
+          rejected && r == counts[p] - 1,
+          6'(max_id),
+          2'd0,
+          6'(sources),
+          3'd0,
+          13'(limit_leak(max_log))
         });
+        rec.peaks[2] = any ? peak_word_t'({32'd0, 8'(max_assign), 24'(max_power)}) : '0;
+        if (rejected && r == counts[p] - 1) exhausted_records++;
         records.push_back(rec);
         if (!rejected) begin
           pass_set[p] = 1;
