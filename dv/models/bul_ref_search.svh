@@ -860,14 +860,10 @@ class bul_ref_search;
         longint power_own[24];
         bit own_bits;
 
-        // Find the PRN's wipe-off set: its own when its bits cover a block of the search span
-        own_bits = 0;
-        for (int b = 0; b < blocks; b++) begin
-          bit [7:0] signs;
-          int edge_ms, edge_sample;
-          if (block_bits(prn, t0, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms, edge_sample))
-            own_bits = 1;
-        end
+        // Take the PRN's own wipe-off set when it has bits with an edge near the span
+        own_bits = databits[prn-1].bit_count != 0 &&
+            $signed(databits[prn-1].edge_ms - t0) <= 4095 &&
+            $signed(databits[prn-1].edge_ms - t0) >= -4095;
         foreach (measured_own[c]) measured_own[c] = 0;
         for (int rank = 0; rank < candidates[prn-1].size(); rank++) begin
           bul_candidate_t candidate;
