@@ -49,10 +49,8 @@ Findings
        best candidates of other PRNs, leakage passes issued and judged,
        rejected candidates followed by the next rank. Passing.
        ``search_datapath``: leakage power of a replica against its own and
-       another PRN's code, bit-exact with the unit model. Passing. At the
-       top level, ``top_xcorr`` and its variants run the requirements' case
-       cold, with PRN 1 tracked and in both PRN orders (results in the known
-       issues).
+       another PRN's code, bit-exact with the unit model. Passing.
+       STATUS_2_REVIEW
    * - 3
      - A benchmark command with no disjoint verification span waits
        forever on a capture it blocks, or leaves the FFT idle.
@@ -183,7 +181,7 @@ Second reading
        scripted accumulator results. ``top_verify_handoff`` (cold search
        with 500 Hz bins, satellite 240 Hz from the nearest bin, handoff
        Doppler 14 Hz and code phase 0.075 chip from the truth, PLL lock).
-       The long cold search of 32 PRNs is not run.
+       STATUS_R5_REVIEW
    * - R6
      - A ring region's time tag is its oldest sample, but the channels were
        latched at the capture start, so the leakage replica of a tracked
@@ -197,3 +195,41 @@ Second reading
        their code rates and compared with the reference. Passing. At the
        top level ``top_ring_latch`` runs a ring frozen at ms 80 with the
        strong satellite tracked at 3,080 Hz (result in the known issues).
+
+Review of the check, power scale and banks changes
+--------------------------------------------------
+
+Three later changes to the plan were reviewed the same way: a tracked
+source's power is measured in the capture instead of taken from its C/N0, the
+search power gets a scale per pass, and the configuration banks may move to
+SRAM. Each finding below was shown with a failing case, and the plan now
+carries its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The capture latches channel 7 on PRN 1 (50 dB-Hz, 0 Hz). During the
+       search the host reassigns channel 7 to PRN 12. A check that reads the
+       channel's current PRN measures PRN 12 at PRN 1's code phase, finds
+       noise, and reports PRN 26's leakage peak at 0 Hz, 109.05 chips.
+     - high
+     - The capture latch stores each channel's PRN and assignment count, and
+       the check uses only latched values.
+     - STATUS_C1_REVIEW
+   * - C2
+     - PRN 26 is searched with host bits at K = 40 ms beside a tracked PRN 1
+       whose bit edges fall 5 ms later. A measurement of PRN 1 without PRN
+       26's wipe-off sums its bits to zero, so PRN 1 does not qualify, while
+       its leakage through PRN 26's wipe-off keeps half its amplitude and is
+       detected.
+     - medium
+     - The source is measured with the blocks, N and wipe-off of the
+       candidate's PRN.
+     - STATUS_C2_REVIEW

@@ -597,28 +597,16 @@ Search
 
    * - Item
      - State and reason
-   * - Leakage prediction from one path
-     - The check phase predicts a source's leakage from one replica at the
-       source's code phase, as the largest over the candidate's cell and the
-       two cells each side. The window follows lobes that an echo moves by up
-       to a chip, but echoes nearly in phase with the direct path also raise
-       the lobes. ``dv/tb/search_scheduler/leakage_echoes.py`` finds the
-       real leakage up to 2.3 dB above the prediction when the source's
-       power is measured in the search and up to 4.2 dB above it when the
-       power is the direct path's (echoes of the requirements' case, 12 PRN
-       pairs). In ``top_xcorr`` PRN 1's echoes raise its leakage into PRN 26
-       at 2,000 Hz, cell 461, from -21.2 dB to -18.2 dB below PRN 1's own
-       peak. The scheduler document advises a ``leak_margin`` of 6 dB or
-       more.
-   * - Power of a tracked source
-     - A tracked channel's power in the check comes from its latched C/N0.
-       The estimate reads low while the channel's carrier phase error is
-       large, and the predicted leakage is low by the same amount. In
-       ``top_xcorr_tracked`` the channel latched 43.89 dB-Hz for PRN 1 at
-       50 dB-Hz, 6.1 dB low, which lets a leakage peak of PRN 1 pass the
-       check (see Failing tests). The scheduler document advises to include
-       such a PRN in the command, so that its measured power is used as
-       well. The check does not measure a tracked channel's power itself.
+   * - Sources seen through echoes of similar strength
+     - The check predicts a source's leakage from one replica at its
+       measured peak and allows for echoes in the default ``leak_margin`` of
+       9 dB (scheduler document, Echoes and the leak margin). That covers
+       echoes like those of the requirements' strong satellite, up to
+       2.77 dB above the prediction. A source received through a first ray
+       and echoes of 0.4 chip at -4 dB and 1.1 chips at -9 dB leaks up to
+       7.3 dB above it, so a leakage lobe of such a source can pass the check
+       with the default margin. No top-level test has a strong source of
+       that kind.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
@@ -633,9 +621,12 @@ Search
        of which 384 and 288 words are used. The latch epoch is an ordinary
        measurement epoch, so it also writes measurement records.
    * - Long cold search of the second design reading
-     - ``top_verify_handoff`` checks the refined Doppler and code phase on a
-       small cold search. The cold search of 32 PRNs with seconds between
-       capture and handoff is not run.
+     - ``top_handoff_cold`` runs the smallest search with the same Doppler
+       error (500 Hz bins, two satellites midway between bins) and hands off
+       at once. The handoff seconds after the capture is evaluated by
+       carrying the block's refined handoff 2 s further with the model's
+       rule, not by simulating the 2 s, and the cold search of 32 PRNs is
+       not run.
    * - Inverse frame products
      - The FFT input bound of an Inverse or Leak frame now comes from the
        rounded products of the frame, which the product stage forms one
