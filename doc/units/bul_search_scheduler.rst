@@ -712,7 +712,8 @@ one bin over the search span:
      - ``spectrum_bank`` of block b's forward frame, ``code_bank`` of the
        measurement, ``prn`` = s, ``rotate_bins`` 0, ``bin_slot`` 0,
        ``cell_offset`` = ((b x K x e(Ds) + 2^20) >>> 21) mod 2,048,
-       ``first_block`` = (b = 0), ``last_block`` = (b = N - 1)
+       ``first_block`` = (b = 0), ``last_block`` = (b = N - 1),
+       ``power_scale`` of ``k_ms`` as in the search phase
 
 The operations follow the rules of the search streams (see Operation order)
 with one hypothesis per block: the code frame first, a sum into a sum bank
@@ -842,6 +843,9 @@ the cost of rejecting weak satellites within that margin of a leakage lobe.
      - 1
    * - ``detected``
      - 1 when the candidate passes
+   * - ``saturated``
+     - The ``saturated`` of the candidate's search pass, or of the
+       measurement of any channel selected for the candidate
    * - ``time_tag_ms``
      - T0, as in the search records
    * - ``doppler_hz``, ``floor``, ``threshold``
@@ -994,6 +998,14 @@ channel has been used, the detection is only reported. The handoff request
 is made in the clock after the candidate's verification record is formed,
 and the handoff of the last one is completed before the command's last record
 is presented.
+
+A handoff is meant to place the channel within 25 Hz and 0.1 chip of the
+satellite at ``start_sample``, for a candidate confirmed by a verification
+peak at least ``verify_margin`` over the floor and with ``verify_step_hz`` of
+at most 100 Hz, however long the command took. The code phase is carried
+from the verification span with the refined Doppler, so a Doppler error of
+25 Hz moves it by 0.016 chip per second between the span and
+``start_sample``.
 
 The fields are computed from the refined Doppler D = Dr (Hz), the cell c = c*
 with the fraction δc, the verification span's time tag T0 = Tv, and Tn, the

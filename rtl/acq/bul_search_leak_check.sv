@@ -24,6 +24,7 @@ module bul_search_leak_check
     input logic          [BufferAddrW-1:0] span_offset_i,
     input logic          [            7:0] blocks_i,
     input logic          [           15:0] threshold_factor_i,
+    input power_scale_t                    power_scale_i,
     input databit_plan_t [    NumPrns-1:0] plans_i,
 
     // Candidate table
@@ -192,6 +193,10 @@ module bul_search_leak_check
   logic [NumChannels-1:0] own_valid_q;
   logic [NumChannels-1:0][NcaW-1:0] empty_power_q;
   logic [NumChannels-1:0][NcaW-1:0] own_power_q;
+  logic [NumChannels-1:0] empty_saturated_q;
+  logic [NumChannels-1:0] own_saturated_q;
+  logic candidate_saturated_q;
+  logic measure_saturated;
   logic [NcaW-1:0] source_power_q;
   logic [AssignW-1:0] source_assign_q;
   logic [CellQuotientW-1:0] cell_quotient_q;
@@ -358,6 +363,9 @@ module bul_search_leak_check
       own_valid_q <= '0;
       empty_power_q <= '0;
       own_power_q <= '0;
+      empty_saturated_q <= '0;
+      own_saturated_q <= '0;
+      candidate_saturated_q <= 1'b0;
       source_power_q <= '0;
       source_assign_q <= '0;
       cell_quotient_q <= '0;
@@ -445,6 +453,7 @@ module bul_search_leak_check
         end
 
         CheckCandidateLogs: begin
+          candidate_saturated_q <= candidate_q.saturated;
           candidate_log_q <= log2_fixed(32'(candidate_q.power));
           floor_log_q <= log2_fixed(candidate_q.floor);
           source_q <= '0;
@@ -677,9 +686,11 @@ module bul_search_leak_check
             if (own_set_q) begin
               own_valid_q[ChanW'(source_q)] <= 1'b1;
               own_power_q[ChanW'(source_q)] <= measure_power;
+              own_saturated_q[ChanW'(source_q)] <= measure_saturated;
             end else begin
               empty_valid_q[ChanW'(source_q)] <= 1'b1;
               empty_power_q[ChanW'(source_q)] <= measure_power;
+              empty_saturated_q[ChanW'(source_q)] <= measure_saturated;
             end
             code_next_q <= !code_next_q;
             spectrum_bank_q <= spectrum_bank_q ^ blocks_i[0];
@@ -688,6 +699,8 @@ module bul_search_leak_check
         end
 
         CheckMeasured: begin
+          candidate_saturated_q <= candidate_saturated_q | (own_set_q ?
+              own_saturated_q[ChanW'(source_q)] : empty_saturated_q[ChanW'(source_q)]);
           source_power_q <= own_set_q ? own_power_q[ChanW'(source_q)] : empty_power_q[ChanW'(source_q)];
           source_log_q <= SignedLogW'({
             1'b0,
@@ -815,6 +828,7 @@ module bul_search_leak_check
             record_q.bin_slot <= 8'(candidate_q.bin_slot);
             record_q.phase <= 2'd1;
             record_q.detected <= !rejected_q;
+            record_q.saturated <= candidate_saturated_q;
             record_q.time_tag_ms <= time_tag_i;
             record_q.doppler_hz <= candidate_q.doppler_hz;
             record_q.floor <= candidate_q.floor;
@@ -994,6 +1008,7 @@ module bul_search_leak_check
       .k_ms_i            (k_ms_i),
       .blocks_i          (blocks_i),
       .threshold_factor_i(threshold_factor_i),
+      .power_scale_i     (power_scale_i),
       .code_bank_i       (code_next_q),
       .spectrum_bank_i   (spectrum_bank_q),
       .dp_op_valid_o     (measure_op_valid),
@@ -1009,7 +1024,8 @@ module bul_search_leak_check
       .nca_pass_done_i   (nca_pass_done_i),
       .busy_o            (measuring),
       .done_o            (measure_done),
-      .power_o           (measure_power)
+      .power_o           (measure_power),
+      .saturated_o       (measure_saturated)
   );
 
   assign dp_op_valid_o = measuring ? measure_op_valid : op_valid_q;

@@ -23,6 +23,7 @@ module bul_search_leak_measure
     input logic          [            7:0] k_ms_i,
     input logic          [            7:0] blocks_i,
     input logic          [           15:0] threshold_factor_i,
+    input power_scale_t                    power_scale_i,
     input logic                            code_bank_i,
     input logic                            spectrum_bank_i,
 
@@ -41,7 +42,7 @@ module bul_search_leak_measure
     output nca_pass_t       nca_pass_o,
     input  logic            nca_result_valid_i,
     output logic            nca_result_ready_o,
-    // Only the peaks of the bin result are used
+    // Only the peaks and the flag of the bin result are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  nca_bin_result_t nca_result_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -49,7 +50,8 @@ module bul_search_leak_measure
 
     output logic            busy_o,
     output logic            done_o,
-    output logic [NcaW-1:0] power_o
+    output logic [NcaW-1:0] power_o,
+    output logic            saturated_o
 );
 
   `include "bul_assert.svh"
@@ -104,6 +106,7 @@ module bul_search_leak_measure
   logic result_taken_q;
   logic pass_done_q;
   logic [NcaW-1:0] power_q;
+  logic saturated_q;
 
   // Data bits of the block at the sum cursor
   logic signed [BitIndexW-1:0] bit_index_q;
@@ -207,6 +210,7 @@ module bul_search_leak_measure
       result_taken_q <= 1'b0;
       pass_done_q <= 1'b0;
       power_q <= '0;
+      saturated_q <= 1'b0;
       bit_index_q <= '0;
       bit_ms_q <= '0;
       settle_q <= '0;
@@ -325,6 +329,7 @@ module bul_search_leak_measure
             op_q.cell_offset <= CellW'((inv_offset_q + NcoW'(RoundShift21)) >> 21);
             op_q.first_block <= (inv_block_q == '0);
             op_q.last_block <= (inv_block_q == blocks_i - 1'b1);
+            op_q.power_scale <= power_scale_i;
             inv_offset_q <= inv_offset_q + block_step_q;
             inv_block_q <= inv_block_q + 1'b1;
           end
@@ -365,6 +370,7 @@ module bul_search_leak_measure
           if (nca_result_valid_i && !result_taken_q) begin
             result_taken_q <= 1'b1;
             power_q <= near_power;
+            saturated_q <= nca_result_i.saturated;
           end
           if (nca_pass_done_i) begin
             pass_done_q <= 1'b1;
@@ -426,6 +432,7 @@ module bul_search_leak_measure
   assign busy_o = (state_q != MeasureIdle) || start_i;
   assign done_o = (state_q == MeasureDone);
   assign power_o = power_q;
+  assign saturated_o = saturated_q;
   assign dp_op_valid_o = op_valid_q;
   assign dp_op_o = op_q;
   assign nca_pass_valid_o = pass_valid_q;

@@ -716,7 +716,7 @@ module bul_search_scheduler
 
   // Data bits of the search phase's PRNs, then of the candidates to verify
   // The phase of a walk is known from its start clock on
-  assign bits_set = bits_verify_d ? survivor_set : prn_set_q;
+  assign bits_set   = bits_verify_d ? survivor_set : prn_set_q;
 
   bul_search_scheduler_databits u_databits (
       .clk_i          (clk_i),
@@ -848,6 +848,7 @@ module bul_search_scheduler
       .span_offset_i     (BufferAddrW'({cmd_q.search_start_ms, 11'd0})),
       .blocks_i          (cmd_q.n),
       .threshold_factor_i(cfg_q.threshold_factor),
+      .power_scale_i     (search_scale_q),
       .plans_i           (databit_plan),
       .counts_i          (table_counts),
       .table_read_valid_o(table_read_valid),

@@ -105,6 +105,7 @@ module bul_search_scheduler_candidates
     offered.doppler_hz = bin_q.record.doppler_hz;
     offered.floor = bin_q.record.floor;
     offered.threshold = bin_q.record.threshold;
+    offered.saturated = bin_q.record.saturated;
   end
 
   assign above = {8'd0, offered.power} > offered.threshold;

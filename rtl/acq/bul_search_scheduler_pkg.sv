@@ -80,6 +80,7 @@ package bul_search_scheduler_pkg;
     logic signed [HzW-1:0] doppler_hz;
     logic [31:0] floor;
     logic [31:0] threshold;
+    logic saturated;  // a power of the candidate's search pass was clipped
   } candidate_t;
 
   // One latched channel

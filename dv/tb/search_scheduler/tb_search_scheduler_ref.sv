@@ -29,6 +29,7 @@ package tb_search_scheduler_ref;
     int doppler;
     longint floor;
     longint threshold;
+    bit saturated;
   } cand_t;
 
   typedef struct {
@@ -381,6 +382,7 @@ package tb_search_scheduler_ref;
       c.doppler = doppler_hz;
       c.floor = longint'(r.floor);
       c.threshold = longint'(r.threshold);
+      c.saturated = r.saturated;
       if (longint'(c.power) <= c.threshold) continue;
       foreach (list[i]) begin
         int d = (list[i].peak_cell - c.peak_cell + 2048) % 2048;
@@ -516,6 +518,7 @@ package tb_search_scheduler_ref;
         op.cell_offset = CellW'((longint'(b * k) * drift + (longint'(1) <<< 20)) >>> 21);
         op.first_block = (b == 0);
         op.last_block = (b == n - 1);
+        op.power_scale = power_scale_of(k);
         ops.push_back(op);
       end
     end
@@ -556,6 +559,7 @@ package tb_search_scheduler_ref;
     int mu_leak = mu(int'(cfg.leak_margin));
     bit empty_done[NumChannels];
     int empty_power[NumChannels];
+    bit empty_saturated[NumChannels];
     ops = {};
     msums = {};
     records = {};
@@ -565,9 +569,11 @@ package tb_search_scheduler_ref;
       bit own_set = usable_bits(bits[p], t0);
       bit own_done[NumChannels];
       int own_power[NumChannels];
+      bit own_saturated[NumChannels];
       for (int ch = 0; ch < NumChannels; ch++) own_done[ch] = 0;
       for (int r = 0; r < counts[p]; r++) begin
         cand_t c = cands[p][r];
+        bit saturated = c.saturated;
         int lc = lambda(longint'(c.power));
         int base = lambda(c.floor) + lambda(longint'(cmd.k_ms)) - 2548;
         int sources = 0;
@@ -619,6 +625,7 @@ package tb_search_scheduler_ref;
             if (!(e.cn0 == 0 || estimate + 510 - lc >= mu_check)) continue;
             if (own_set ? !own_done[s] : !empty_done[s]) begin
               int power;
+              bit clipped = 0;
               // The leakage frames of the previous source come first
               if (have_pending) begin
                 push_leaks(pending, c.peak_cell, ops);
@@ -635,20 +642,24 @@ package tb_search_scheduler_ref;
               end else begin
                 measure_expect(e, ds, rp, p, cmd, code_bank, spectrum_bank, ops, msums, results[at],
                                power);
+                clipped = results[at].saturated;
               end
               at++;
               code_bank++;
               spectrum_bank += int'(cmd.n);
               if (own_set) begin
-                own_done[s]  = 1;
+                own_done[s] = 1;
                 own_power[s] = power;
+                own_saturated[s] = clipped;
                 own_set_measurements++;
               end else begin
-                empty_done[s]  = 1;
+                empty_done[s] = 1;
                 empty_power[s] = power;
+                empty_saturated[s] = clipped;
               end
             end
             spower = own_set ? own_power[s] : empty_power[s];
+            saturated |= own_set ? own_saturated[s] : empty_saturated[s];
             ls = lambda(longint'(spower));
             if (ls - lc >= mu_check && estimate - lc < mu_check) low_estimate_sources++;
           end else begin
@@ -754,6 +765,7 @@ package tb_search_scheduler_ref;
         rec.bin_slot = 8'(c.slot);
         rec.phase = 2'd1;
         rec.detected = !rejected;
+        rec.saturated = saturated;
         rec.power_scale = power_scale_of(int'(cmd.k_ms));
         rec.time_tag_ms = MsW'(t0);
         rec.doppler_hz = 32'(c.doppler);
