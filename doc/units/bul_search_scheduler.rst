@@ -502,6 +502,28 @@ command has no check and no verification phase, and when every candidate is
 refused, it has no verification records. The last refusal record then ends
 the command.
 
+Output stage
+~~~~~~~~~~~~
+
+Every record source presents its record from its own register: the bin
+records of the results unit, the check records, the verification records, the
+refusal records (formed from the next set of pending refusals, so the
+register always shows the lowest pending PRN) and the status record, whose
+fields are registers of the command. The scheduler takes one record at a time
+from the source of its phase and only while the output stage has room, which
+is a count of the records taken and not yet accepted by the port. It never
+depends on ``result_ready_i`` in the same clock.
+
+A taken record passes through a select register and then a hold register,
+which keeps it until its ``last_of_command`` is known: 0 when the next record
+of the command reaches the select register, 1 when the command has reached
+its final state with no record left. The marked record then enters a
+two-entry queue whose head drives ``result_valid_o`` and ``result_o``. Every
+wide register of the stage is loaded from registered controls, so neither
+``result_ready_i`` nor a source's valid reaches a 512-bit load enable in one
+clock. Up to three records of a command can be in the stage, and a record
+reaches the port three clocks after it is taken at the earliest.
+
 .. list-table:: Refusal record for missing data bits
    :header-rows: 1
 
@@ -956,15 +978,15 @@ Command timing
      - t + 5
    * - ``databit_read_o`` for the first PRN of the search phase
      - the clock after the last acquire, then one PRN per clock
-   * - Refusal record presented
-     - t + 5 for a failed check, t + 6 or t + 8 for a refused acquire
+   * - Status record on ``result_valid_o``
+     - t + 7 for a failed check, t + 8 or t + 10 for a refused acquire
    * - Release of each owned region
      - one per clock, starting in the clock after the last record of a
        search command (of whichever phase) is formed and the last handoff
        has left
-   * - Final record presented
-     - the clock after the last release, or a clock later when it is a
-       status record (abort, capture-out)
+   * - Final record on ``result_valid_o``
+     - two clocks after the last release, or four when it is a status
+       record (abort, capture-out)
    * - ``cmd_done_o``
      - the clock in which ``result_ready_i`` takes the final record
 

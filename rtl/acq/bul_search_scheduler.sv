@@ -161,6 +161,7 @@ module bul_search_scheduler
   logic [NumPrns-1:0] refuse_pending_q, refuse_pending_d;
   logic [PrnW-1:0] refuse_prn;
   result_record_t refuse_record;
+  result_record_t refuse_record_q;
   logic engine_started_q;
   logic abort_timing_q;
   logic [AbortCountW-1:0] abort_clocks_q;
@@ -237,12 +238,12 @@ module bul_search_scheduler
   logic verify_record_last;
   logic verify_idle;
 
-  // Output stage, one record held until the next one shows it is not the last
+  // Output stage
   logic in_valid;
   logic in_take;
   result_record_t in_record;
-  logic held_valid_q;
-  result_record_t held_q;
+  logic output_room;
+  logic output_idle;
   logic status_sent_q;
   logic status_pending;
   logic final_ready;
@@ -442,7 +443,7 @@ module bul_search_scheduler
       // streams' data-bit arithmetic.
       CmdRefuse: begin
         if (in_take) begin
-          refuse_pending_d = refuse_pending_q & ~(32'd1 << refuse_prn);
+          refuse_pending_d = refuse_pending_q & ~(32'd1 << refuse_record_q.prn);
         end
         if (refuse_pending_q == '0) begin
           if (bits_verify_q && (survivor_set & ~refused_q) != '0) begin
@@ -935,19 +936,24 @@ module bul_search_scheduler
     status_record.command_id = cmd_q.command_id;
   end
 
-  // Refusal for missing data bits, lowest PRN first
+  // Refusal for missing data bits, lowest PRN first. The record is formed from
+  // the next pending set, so its register always shows the lowest pending PRN.
   always_comb begin
     refuse_prn = '0;
     for (int unsigned p = NumPrns; p > 0; p--) begin
-      if (refuse_pending_q[p-1]) begin
+      if (refuse_pending_d[p-1]) begin
         refuse_prn = PrnW'(p - 1);
       end
     end
     refuse_record = status_record;
     refuse_record.header.flags = ResultDataBitsMissing;
     refuse_record.prn = refuse_prn;
-    refuse_record.phase = bits_verify_q ? 2'd2 : 2'd0;
-    refuse_record.time_tag_ms = bits_verify_q ? verify_time_tag_q : time_tag_q;
+    refuse_record.phase = bits_verify_d ? 2'd2 : 2'd0;
+    refuse_record.time_tag_ms = bits_verify_d ? verify_time_tag_q : time_tag_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    refuse_record_q <= refuse_record;
   end
 
   // Pick the record source of the phase
@@ -962,7 +968,7 @@ module bul_search_scheduler
       end
       CmdRefuse: begin
         in_valid  = (refuse_pending_q != '0);
-        in_record = refuse_record;
+        in_record = refuse_record_q;
       end
       CmdCross: begin
         in_valid = check_record_valid;
@@ -983,39 +989,33 @@ module bul_search_scheduler
   end
 
   assign final_ready = (state_q == CmdFinal) && !status_pending;
-  assign in_take = in_valid && (!held_valid_q || result_accept) &&
-      ((state_q != CmdSearch) || table_ready);
+  assign in_take = in_valid && output_room && ((state_q != CmdSearch) || table_ready);
   assign check_record_ready = in_take && (state_q == CmdCross);
   assign verify_record_ready = in_take && (state_q == CmdVerify);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_valid_q  <= 1'b0;
-      held_q        <= '0;
       status_sent_q <= 1'b0;
-    end else begin
-      if (result_accept) begin
-        held_valid_q <= 1'b0;
-      end
-      if (in_take) begin
-        held_valid_q <= 1'b1;
-        held_q <= in_record;
-        held_q.last_of_command <= 1'b0;
-      end
-      if (state_q == CmdFinal && in_take) begin
-        status_sent_q <= 1'b1;
-      end else if (state_q == CmdIdle) begin
-        status_sent_q <= 1'b0;
-      end
+    end else if (state_q == CmdFinal && in_take) begin
+      status_sent_q <= 1'b1;
+    end else if (state_q == CmdIdle) begin
+      status_sent_q <= 1'b0;
     end
   end
 
-  // Present the held record once the next one exists or the command has ended
-  assign result_valid_o = held_valid_q && (in_valid || final_ready);
-  always_comb begin
-    result_o = held_q;
-    result_o.last_of_command = final_ready && !in_valid;
-  end
+  // Mark the last record one record ahead and queue the records for the port
+  bul_search_scheduler_output u_output (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (in_take),
+      .record_i      (in_record),
+      .room_o        (output_room),
+      .final_i       (final_ready),
+      .result_valid_o(result_valid_o),
+      .result_ready_i(result_ready_i),
+      .result_o      (result_o),
+      .idle_o        (output_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Abort bound
@@ -1050,6 +1050,7 @@ module bul_search_scheduler
   `BUL_ASSERT(SchedEngineDrained,
               !(cmd_done_o && final_search_q && engine_started_q) || (planner_done && issue_idle),
               clk_i, rst_ni)
+  `BUL_ASSERT(SchedOutputEmptyIdle, (state_q != CmdIdle) || output_idle, clk_i, rst_ni)
   `BUL_ASSERT(SchedRefusalsPending, (refuse_pending_q & ~refused_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(SchedNoRefusalOutside, (state_q == CmdRefuse) || (refuse_pending_q == '0), clk_i,
               rst_ni)

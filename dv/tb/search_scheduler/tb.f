@@ -7,6 +7,7 @@ rtl/acq/bul_search_scheduler_databits.sv
 rtl/acq/bul_search_scheduler_planner.sv
 rtl/acq/bul_search_scheduler_issue.sv
 rtl/acq/bul_search_scheduler_results.sv
+rtl/acq/bul_search_scheduler_output.sv
 rtl/acq/bul_search_power_scale.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
