@@ -19,6 +19,7 @@ rtl/acq/bul_fft_twiddle.sv
 rtl/acq/bul_fft_twiddle_rom.sv
 rtl/acq/bul_nca.sv
 rtl/acq/bul_nca_reciprocal.sv
+rtl/acq/bul_search_power_scale.sv
 rtl/acq/bul_nca_bin_result.sv
 rtl/acq/bul_search_datapath.sv
 rtl/acq/bul_search_fft_sink.sv
@@ -34,6 +35,7 @@ rtl/acq/bul_search_scheduler_planner.sv
 rtl/acq/bul_search_scheduler_queue.sv
 rtl/acq/bul_search_scheduler_databits.sv
 rtl/acq/bul_search_scheduler_results.sv
+rtl/acq/bul_search_scheduler_output.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
 rtl/acq/bul_search_leak_measure.sv

@@ -361,7 +361,8 @@ follows at the earliest in the next clock.
    * - ``DpOpInverse``
      - ``spectrum_bank`` of its hypothesis, ``code_bank`` of the job, ``prn``,
        ``rotate_bins`` = r(k), ``bin_slot``, ``cell_offset``, ``first_block``
-       = (b = 0), ``last_block`` = (b = N - 1)
+       = (b = 0), ``last_block`` = (b = N - 1), ``power_scale`` of K (see
+       Power scale)
    * - ``DpOpReplica``
      - ``prn`` of the source, ``replica_phase`` = R, ``spectrum_bank``
    * - ``DpOpLeak``
@@ -397,6 +398,22 @@ offset keeps the peak in the code cell it had in block 0, across the wrap at
      - 0 for cold, window_start for assisted
    * - ``threshold_factor``
      - ``search_cfg_i.threshold_factor``
+
+Power scale
+-----------
+
+Every inverse frame of a pass carries the power scale of the pass's K in
+``power_scale``: ``mult`` and ``shift`` from the table of the search datapath
+(bul_search_datapath, Power scale), which is the constant table module
+bul_search_power_scale. The search phase takes K = ``k_ms`` and the
+verification phase K = ``verify_k_ms``. Frames that the check phase sends
+through the accumulator to measure a tracked source use the candidate's
+``k_ms`` and so share the candidate's scale, which keeps the log-domain
+comparisons of the check free of any scale term. The leakage frames need no
+scale because the datapath gives their power on its fixed leakage scale.
+
+The scheduler looks both scales up when a command starts and holds them for
+the command, so the table is off every timing path of the issue logic.
 
 Data bits
 ---------
@@ -488,6 +505,28 @@ command has no check and no verification phase, and when every candidate is
 refused, it has no verification records. The last refusal record then ends
 the command.
 
+Output stage
+~~~~~~~~~~~~
+
+Every record source presents its record from its own register: the bin
+records of the results unit, the check records, the verification records, the
+refusal records (formed from the next set of pending refusals, so the
+register always shows the lowest pending PRN) and the status record, whose
+fields are registers of the command. The scheduler takes one record at a time
+from the source of its phase and only while the output stage has room, which
+is a count of the records taken and not yet accepted by the port. It never
+depends on ``result_ready_i`` in the same clock.
+
+A taken record passes through a select register and then a hold register,
+which keeps it until its ``last_of_command`` is known: 0 when the next record
+of the command reaches the select register, 1 when the command has reached
+its final state with no record left. The marked record then enters a
+two-entry queue whose head drives ``result_valid_o`` and ``result_o``. Every
+wide register of the stage is loaded from registered controls, so neither
+``result_ready_i`` nor a source's valid reaches a 512-bit load enable in one
+clock. Up to three records of a command can be in the stage, and a record
+reaches the port three clocks after it is taken at the earliest.
+
 .. list-table:: Refusal record for missing data bits
    :header-rows: 1
 
@@ -525,7 +564,9 @@ bin result, which is taken without a record.
    * - ``detected``
      - ``peaks[0].power`` > ``threshold`` (24-bit power zero-extended)
    * - ``saturated``
-     - The bin result's ``saturated``
+     - The bin result's ``saturated``, the flag of the whole pass
+   * - ``power_scale_mult``, ``power_scale_shift``
+     - The power scale of K = ``k_ms`` (see Power scale)
    * - ``time_tag_ms``
      - T0 = ``time_tag_ms`` of the search region + ``search_start_ms``, read
        when the region is acquired
@@ -693,7 +734,8 @@ one bin over the search span:
      - ``spectrum_bank`` of block b's forward frame, ``code_bank`` of the
        measurement, ``prn`` = s, ``rotate_bins`` 0, ``bin_slot`` 0,
        ``cell_offset`` = ((b x K x e(Ds) + 2^20) >>> 21) mod 2,048,
-       ``first_block`` = (b = 0), ``last_block`` = (b = N - 1)
+       ``first_block`` = (b = 0), ``last_block`` = (b = N - 1),
+       ``power_scale`` of ``k_ms`` as in the search phase
 
 The operations follow the rules of the search streams (see Operation order)
 with one hypothesis per block: the code frame first, a sum into a sum bank
@@ -823,6 +865,9 @@ the cost of rejecting weak satellites within that margin of a leakage lobe.
      - 1
    * - ``detected``
      - 1 when the candidate passes
+   * - ``saturated``
+     - The ``saturated`` of the candidate's search pass, or of the
+       measurement of any channel selected for the candidate
    * - ``time_tag_ms``
      - T0, as in the search records
    * - ``doppler_hz``, ``floor``, ``threshold``
@@ -976,6 +1021,14 @@ is made in the clock after the candidate's verification record is formed,
 and the handoff of the last one is completed before the command's last record
 is presented.
 
+A handoff is meant to place the channel within 25 Hz and 0.1 chip of the
+satellite at ``start_sample``, for a candidate confirmed by a verification
+peak at least ``verify_margin`` over the floor and with ``verify_step_hz`` of
+at most 100 Hz, however long the command took. The code phase is carried
+from the verification span with the refined Doppler, so a Doppler error of
+25 Hz moves it by 0.016 chip per second between the span and
+``start_sample``.
+
 The fields are computed from the refined Doppler D = Dr (Hz), the cell c = c*
 with the fraction δc, the verification span's time tag T0 = Tv, and Tn, the
 ``time_status_i.ms_count`` sampled when the handoff unit takes the request.
@@ -1084,15 +1137,15 @@ Command timing
      - t + 5
    * - ``databit_read_o`` for the first PRN of the search phase
      - the clock after the last acquire, then one PRN per clock
-   * - Refusal record presented
-     - t + 5 for a failed check, t + 6 or t + 8 for a refused acquire
+   * - Status record on ``result_valid_o``
+     - t + 7 for a failed check, t + 8 or t + 10 for a refused acquire
    * - Release of each owned region
      - one per clock, starting in the clock after the last record of a
        search command (of whichever phase) is formed and the last handoff
        has left
-   * - Final record presented
-     - the clock after the last release, or a clock later when it is a
-       status record (abort, capture-out)
+   * - Final record on ``result_valid_o``
+     - two clocks after the last release, or four when it is a status
+       record (abort, capture-out)
    * - ``cmd_done_o``
      - the clock in which ``result_ready_i`` takes the final record
 
