@@ -555,7 +555,7 @@ module tb_top_xcorr;
   endtask
 
   initial begin
-    bit ok, swap, model_only, tracked, ring, clear, reassign, bits;
+    bit ok, swap, model_only, tracked, ring, clear, reassign, bits, backdoor;
     real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
     u_harness.wait_selected();
@@ -569,6 +569,7 @@ module tb_top_xcorr;
     clear = $test$plusargs("clear");
     reassign = $test$plusargs("reassign");
     bits = $test$plusargs("bits");
+    backdoor = $test$plusargs("backdoor") && !tracked;
     expect_truth = clear;
 
     // Place the requirements' case, or a direct weak satellite away from every strong lobe
@@ -650,6 +651,19 @@ module tb_top_xcorr;
                             RegionCmdFreeze);
         $display("top_xcorr: ring frozen at ms %0d", ms);
         host.wait_region(scenario.region, RegionValid, 4 * 98208, ok);
+      end else if (backdoor) begin
+        logic [63:0] words[$];
+
+        // Fill the region from the reference chain instead of capturing it
+        check(scenario.prepare(), "reference capture is short");
+        for (int w = 0; w < 1024 * scenario.num_segments; w++)
+          words.push_back(ref_model.region_word(scenario.start_ms, w));
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdSnapshot, u_harness.BackdoorParkMs);
+        u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
+        $display("top_xcorr: %0d ms from ms %0d filled into region %0d by backdoor",
+                 8 * scenario.num_segments, scenario.start_ms, scenario.region);
+        host.wait_region(scenario.region, RegionValid, 98208, ok);
       end else begin
         if (tracked) wait_pll();
         if (bits) scenario.cancel_strong_bits();
@@ -666,9 +680,11 @@ module tb_top_xcorr;
       if (tracked) read_latch(time_tag);
       if (reassign) reassign_channel(ReassignPrn);
       if (bits) give_bits();
-      ref_model.consume(fe.produced);
-      check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
-            "reference capture is short");
+      if (!backdoor) begin
+        ref_model.consume(fe.produced);
+        check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
+              "reference capture is short");
+      end
       fe.keep_samples = 0;
     end
 
