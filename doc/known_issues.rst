@@ -85,23 +85,12 @@ Targets not met or not measured
        55 for the 2 Hz DLL at 50 dB-Hz, and 14 and 50 at 25 dB-Hz, which is
        several hours of three parallel runs on an idle machine.
        ``top_jitter`` in ``make test`` is a smoke run.
-   * - FFT busy over the benchmark command
-     - ``make fft-busy`` has not run to its end, so the 90% target is not
-       measured on the benchmark command at the top level. A first run was
-       stopped under load. A second, on the RTL before this release's search
-       changes, captured the 128 ms region and started the command, and then
-       the capture buffer's ``RequestStart`` assertion stopped it after
-       2,433 s of run time, with no record written. The assertion's bound
-       wrapped to zero for a region of all 16 segments and is fixed (the
-       capture buffer unit test now reads such a region). A third run on this
-       release's RTL was stopped by hand after about 40 minutes, before the
-       end of its capture, so that it would not load the last CI run. The
-       smoke run
-       ``top_fft_busy`` (two PRNs, 16 ms search, 8 ms verification) measured
-       98.53% over the whole command, and
-       the scheduler testbench measured 99.29% over the 8-PRN, N = 24 command
-       with scripted accumulator results and a model of the datapath's
-       product stage.
+   * - FFT busy over the benchmark command on this release's RTL
+     - ``make fft-busy`` ran to its end on the RTL before this release's
+       per-pass power scale and measurement of tracked sources and measured
+       99.90% (see the README). It has not been run again on this release's
+       RTL. The benchmark command has no tracked channel, so the check phase
+       runs no measurement in it.
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) is

@@ -38,6 +38,9 @@ rtl/acq/bul_search_scheduler_results.sv
 rtl/acq/bul_search_scheduler_output.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
+rtl/acq/bul_search_leak_doppler.sv
+rtl/acq/bul_search_leak_tracked.sv
+rtl/acq/bul_search_leak_results.sv
 rtl/acq/bul_search_leak_measure.sv
 rtl/acq/bul_search_leak_check.sv
 rtl/acq/bul_search_leak_latch.sv

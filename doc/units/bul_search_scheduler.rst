@@ -1168,7 +1168,7 @@ once (no ``dp_op_valid_o`` and no ``nca_pass_valid_o`` from the clock after the
 pulse), pulses ``dp_abort_o`` in the clock after the pulse, and stops taking bin
 results. The abort works the same way in every phase of a search command: while the
 data bits are read or refusal records written, in the search phase, during a
-leakage pass of the check phase and in the verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
+leakage pass or a measurement of the check phase and in the verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
 high and a handoff in flight has been taken. It then releases every region
 the command owns, one per clock, and pulses ``abort_done_o`` in the clock
 after the last release. For a search command the regions are released and

@@ -80,21 +80,11 @@ module bul_search_leak_check
     CheckCandidateBase,
     CheckSource,
     CheckTracked,
-    CheckTrackedProduct,
-    CheckTrackedMultiply,
-    CheckTrackedAdvance,
-    CheckTrackedPhase,
-    CheckTrackedChips,
-    CheckTrackedFold,
+    CheckTrackedWait,
     CheckOther,
     CheckDelta,
-    CheckQuotient,
-    CheckScale,
-    CheckProduct,
-    CheckRemainder,
+    CheckDopplerWait,
     CheckQualify,
-    CheckMeasureCell,
-    CheckMeasureFix,
     CheckMeasureStart,
     CheckMeasure,
     CheckMeasured,
@@ -110,35 +100,17 @@ module bul_search_leak_check
   } check_state_e;
 
   localparam int unsigned SourceW = 6;
-  localparam int unsigned MultiplyStepW = 5;
   localparam int unsigned TrackedSources = NumChannels;
   localparam int unsigned LastSource = NumChannels + NumPrns - 1;
-  localparam int unsigned OutW = 3;
-  localparam int unsigned MaxFramesOut = 4;
-  localparam int unsigned FifoDepth = 4;
-  localparam int unsigned FifoPtrW = 2;
-  localparam int unsigned ProductW = 64;
-  localparam int unsigned PhaseW = 44;
-  localparam int unsigned ChipsW = 34;
-  localparam int unsigned DeltaW = 20;
   localparam int unsigned SignedLogW = LogW + 2;
   localparam logic [LogW-1:0] LogThousand = 14'd2548;
-  localparam logic [LogW-1:0] LogReplicaPeak = 14'd5632;
   localparam int unsigned LeakFieldW = 13;
   localparam logic [LogW-1:0] LogMax = 14'd8191;
-  localparam logic signed [DeltaW-1:0] DeltaLimit = 20'sd17000;
-  localparam logic signed [DeltaW-1:0] Thousand = 20'sd1000;
-  localparam logic signed [DeltaW-1:0] HalfThousand = 20'sd500;
-  localparam logic signed [DeltaW+15:0] ThousandReciprocal = 36'sd16778;  // ceil(2^24 / 1000)
-  localparam logic signed [63:0] DopplerPerWord = 64'sd8184000;
-  localparam logic [ChipsW-1:0] ChipBias = ChipsW'(1023) << 18;
   localparam logic [SourceW-1:0] CandidateSourceBase = 6'd32;
   localparam int unsigned LeakStepW = 3;
   localparam logic [LeakStepW-1:0] LastLeakStep = 3'd4;
   localparam logic [CellW-1:0] LeakSideCells = CellW'(2);
   localparam logic signed [SignedLogW-1:0] EstimateAllowance = 16'sd510;  // 6 dB
-  localparam int unsigned CellQuotientW = 36;
-  localparam logic [ChipW:0] Chips = 11'd1023;
 
   check_state_e state_q;
   logic [PrnW-1:0] prn_q;
@@ -166,25 +138,13 @@ module bul_search_leak_check
   logic signed [SignedLogW-1:0] source_log_q;
   logic signed [HzW-1:0] source_hz_q;
   logic [20:0] replica_phase_q;
-  logic signed [ProductW-1:0] doppler_product_q;
-  logic signed [ProductW-1:0] partial_q[4];
-  logic signed [ProductW-1:0] phase_product_q;
-  logic signed [ProductW-1:0] multiplicand_q;
-  logic [NcoW-1:0] multiplier_q;
-  logic [MultiplyStepW-1:0] multiply_step_q;
-  logic signed [PhaseW-1:0] advance_q;
-  logic signed [PhaseW-1:0] position_q;
   logic signed [HzW-1:0] delta_full_q;
-  logic [LogW-1:0] gamma_q;
-  logic signed [31:0] delta_dfe_q;
-  logic signed [DeltaW-1:0] delta_q;
-  logic in_range_q;
-  logic signed [DeltaW-1:0] quotient_q;
-  logic signed [DeltaW-1:0] remainder_q;
-  logic signed [DeltaW-1:0] shift_q;
-  logic signed [DeltaW-1:0] product_q;
-  logic [ChipsW-1:0] chips_q;
-  logic [10:0] chip_frac_q;
+  logic doppler_start_q;
+  logic doppler_done;
+  logic doppler_match;
+  logic signed [5:0] doppler_rotate;
+  logic doppler_match_q;
+  logic signed [5:0] rotate_q;
 
   // Measurement of a tracked source for the candidate's wipe-off set
   logic signed [SignedLogW-1:0] estimate_log_q;
@@ -199,10 +159,6 @@ module bul_search_leak_check
   logic measure_saturated;
   logic [NcaW-1:0] source_power_q;
   logic [AssignW-1:0] source_assign_q;
-  logic [CellQuotientW-1:0] cell_quotient_q;
-  logic [21:0] cell_dividend_q;
-  logic [CellW-1:0] measure_cell_q;
-  logic [NcoW-1:0] measure_word_q;
   logic flush_measure_q;
   logic measure_start_q;
   logic measuring;
@@ -212,43 +168,38 @@ module bul_search_leak_check
   dp_op_t measure_op;
   logic check_done_valid;
 
+  // Channel carried to the span start
+  logic tracked_start_q;
+  logic tracked_done;
+  logic signed [HzW-1:0] tracked_hz;
+  logic [20:0] tracked_phase;
+  logic [LogW-1:0] tracked_cn0_log;
+  logic [CellW-1:0] tracked_cell;
+  logic [NcoW-1:0] tracked_word;
+
+  // Leakage frames in flight and the largest leakage
+  logic [1:0] spectrum_full;
+  logic code_full;
+  logic frames_room;
+  logic leaks_room;
+  logic results_idle;
+  logic any_source;
+  logic [5:0] sources;
+  logic signed [SignedLogW-1:0] max_log;
+  logic [SourceW-1:0] max_id;
+  logic [NcaW-1:0] max_power;
+  logic [AssignW-1:0] max_assign;
+
   // Leakage passes of the candidate
   logic code_issued_q;
   logic code_next_q;
   logic code_bank_q;
   logic spectrum_bank_q;
-  logic [1:0] spectrum_full_q;
-  logic code_full_q;
   logic previous_valid_q;
   logic previous_bank_q;
   logic signed [5:0] previous_rotate_q;
   logic [LeakStepW-1:0] leak_step_q;
   logic [CellW-1:0] leak_cell;
-  logic [LeakStepW-1:0] leak_count_q;
-  logic [NcaW-1:0] leak_best_q;
-  logic [NcaW-1:0] leak_best;
-  logic [OutW-1:0] frames_out_q;
-  logic [SignedLogW-1:0] fifo_log_q[FifoDepth];
-  logic [SourceW-1:0] fifo_id_q[FifoDepth];
-  logic [NcaW-1:0] fifo_power_q[FifoDepth];
-  logic [AssignW-1:0] fifo_assign_q[FifoDepth];
-  logic [FifoPtrW-1:0] fifo_head_q;
-  logic [FifoPtrW-1:0] fifo_tail_q;
-  logic [FifoPtrW:0] leaks_out_q;
-  logic leak_seen_q;
-  logic leak_ready_q;
-  logic signed [SignedLogW-1:0] leak_log_q;
-  logic [NcaW-1:0] leak_power_q;
-  logic [SignedLogW-1:0] leak_source_log_q;
-  logic [SourceW-1:0] leak_source_id_q;
-  logic [NcaW-1:0] leak_source_power_q;
-  logic [AssignW-1:0] leak_source_assign_q;
-  logic any_q;
-  logic [5:0] sources_q;
-  logic signed [SignedLogW-1:0] max_log_q;
-  logic [SourceW-1:0] max_id_q;
-  logic [NcaW-1:0] max_power_q;
-  logic [AssignW-1:0] max_assign_q;
   logic rejected_q;
   logic exhausted;
 
@@ -262,11 +213,7 @@ module bul_search_leak_check
   logic [NumPrns-1:0][CellW-1:0] survivor_cell_q;
 
   // Combinational helpers
-  logic leak_last;
   logic [PrnW-1:0] other_prn;
-  logic [11:0] digit_sum;
-  logic [11:0] chip_fold;
-  logic [ChipW:0] chip_mod;
   logic [LeakFieldW-1:0] clamped_max;
   logic signed [SignedLogW:0] leak_headroom;
 
@@ -278,34 +225,17 @@ module bul_search_leak_check
   assign check_done_valid = dp_done_valid_i && !measuring;
   assign exhausted = rejected_q && !(RankCountW'(rank_q) + 1'b1 < counts_i[prn_q]);
 
-  // Reduce whole chips modulo 1023 by folding 10-bit digits
-  assign digit_sum = 12'(chips_q[9:0]) + 12'(chips_q[19:10]) + 12'(chips_q[29:20]) +
-      12'(chips_q[ChipsW-1:30]);
-  assign chip_fold = 12'(digit_sum[9:0]) + 12'(digit_sum[11:10]);
-  always_comb begin
-    chip_mod = (ChipW + 1)'(chip_fold[9:0]) + (ChipW + 1)'(chip_fold[11:10]);
-    if (chip_mod >= (ChipW + 1)'(CaChips)) begin
-      chip_mod = chip_mod - (ChipW + 1)'(CaChips);
-    end
-  end
-
-  // Count a source's leakage results and keep the largest
-  assign leak_last = check_done_valid && (dp_done_i.kind == DpOpLeak) &&
-      (leak_count_q == LastLeakStep);
-  assign leak_best = (leak_count_q == '0 || leak_power_i > leak_best_q) ? leak_power_i :
-      leak_best_q;
-
   // Compare the candidate with the exact largest leakage, not the limited one
-  assign leak_headroom = $signed({3'b0, candidate_log_q}) - (SignedLogW + 1)'(max_log_q);
+  assign leak_headroom = $signed({3'b0, candidate_log_q}) - (SignedLogW + 1)'(max_log);
 
   // Limit the largest leakage to 0 to 8,191 for its 13-bit record field
   always_comb begin
-    if (max_log_q < 0) begin
+    if (max_log < 0) begin
       clamped_max = '0;
-    end else if (max_log_q > SignedLogW'({1'b0, LogMax})) begin
+    end else if (max_log > SignedLogW'({1'b0, LogMax})) begin
       clamped_max = LeakFieldW'(LogMax);
     end else begin
-      clamped_max = LeakFieldW'(max_log_q);
+      clamped_max = LeakFieldW'(max_log);
     end
   end
 
@@ -336,27 +266,10 @@ module bul_search_leak_check
       source_log_q <= '0;
       source_hz_q <= '0;
       replica_phase_q <= '0;
-      doppler_product_q <= '0;
-      for (int k = 0; k < 4; k++) begin
-        partial_q[k] <= '0;
-      end
-      phase_product_q <= '0;
-      multiplicand_q <= '0;
-      multiplier_q <= '0;
-      multiply_step_q <= '0;
-      advance_q <= '0;
-      position_q <= '0;
       delta_full_q <= '0;
-      gamma_q <= '0;
-      delta_dfe_q <= '0;
-      delta_q <= '0;
-      in_range_q <= 1'b0;
-      quotient_q <= '0;
-      remainder_q <= '0;
-      shift_q <= '0;
-      product_q <= '0;
-      chips_q <= '0;
-      chip_frac_q <= '0;
+      doppler_start_q <= 1'b0;
+      doppler_match_q <= 1'b0;
+      rotate_q <= '0;
       estimate_log_q <= '0;
       own_set_q <= 1'b0;
       empty_valid_q <= '0;
@@ -368,10 +281,8 @@ module bul_search_leak_check
       candidate_saturated_q <= 1'b0;
       source_power_q <= '0;
       source_assign_q <= '0;
-      cell_quotient_q <= '0;
-      cell_dividend_q <= '0;
-      measure_cell_q <= '0;
-      measure_word_q <= '0;
+      tracked_start_q <= 1'b0;
+      doppler_start_q <= 1'b0;
       flush_measure_q <= 1'b0;
       measure_start_q <= 1'b0;
       code_issued_q <= 1'b0;
@@ -395,6 +306,8 @@ module bul_search_leak_check
       read_pending_q <= 1'b0;
       read_start_q <= 1'b0;
       measure_start_q <= 1'b0;
+      tracked_start_q <= 1'b0;
+      doppler_start_q <= 1'b0;
       flush_measure_q <= 1'b0;
       op_valid_q <= 1'b0;
       previous_valid_q <= 1'b0;
@@ -405,6 +318,8 @@ module bul_search_leak_check
     end else begin
       read_start_q <= 1'b0;
       measure_start_q <= 1'b0;
+      tracked_start_q <= 1'b0;
+      doppler_start_q <= 1'b0;
       if (op_accept) begin
         op_valid_q <= 1'b0;
       end
@@ -493,74 +408,28 @@ module bul_search_leak_check
           end
         end
 
-        // Tracked channel: power from C/N0, Doppler and phase carried to the span start
+        // Tracked channel: Doppler, code phase and C/N0 carried to the span start
         CheckTracked: begin
           if (!entry_q.active || entry_q.prn == prn_q) begin
             source_q <= source_q + 1'b1;
             state_q  <= CheckSource;
           end else begin
-            logic [27:0] cn0_scaled;
-            cn0_scaled = 28'(entry_q.cn0) * 28'(LogPerCentiDbHz) + 28'd2048;
-            gamma_q <= LogW'(cn0_scaled >> 12);
             source_prn_q <= entry_q.prn;
             source_id_q <= source_q;
             source_assign_q <= entry_q.assignment;
-            partial_q[0] <= ProductW'($unsigned(entry_q.carrier_freq[15:0]) * 24'(DopplerPerWord));
-            partial_q[1] <= ProductW'($signed(
-                entry_q.carrier_freq[31:16]
-            ) * $signed(
-                {1'b0, 24'(DopplerPerWord)}
-            ));
-            delta_dfe_q <= $signed(t0_samples_q - entry_q.sample_low) >>> 1;
-            state_q <= CheckTrackedProduct;
+            tracked_start_q <= 1'b1;
+            state_q <= CheckTrackedWait;
           end
         end
 
-        // Multiply the elapsed DFE samples by the code rate one bit per clock
-        CheckTrackedProduct: begin
-          doppler_product_q <= partial_q[0] + (partial_q[1] <<< 16) + 64'sd2147483648;
-          estimate_log_q <= tracked_base_q + SignedLogW'({1'b0, gamma_q});
-          phase_product_q <= '0;
-          multiplicand_q <= ProductW'(delta_dfe_q);
-          multiplier_q <= entry_q.code_rate;
-          multiply_step_q <= '0;
-          state_q <= CheckTrackedMultiply;
-        end
-
-        CheckTrackedMultiply: begin
-          source_hz_q <= HzW'(doppler_product_q >>> 32);
-          if (multiplier_q[0]) begin
-            phase_product_q <= phase_product_q + multiplicand_q;
+        CheckTrackedWait: begin
+          if (tracked_done) begin
+            source_hz_q <= tracked_hz;
+            replica_phase_q <= tracked_phase;
+            estimate_log_q <= tracked_base_q + SignedLogW'({1'b0, tracked_cn0_log});
+            delta_full_q <= tracked_hz - $signed(candidate_q.doppler_hz);
+            state_q <= CheckDelta;
           end
-          multiplicand_q <= multiplicand_q <<< 1;
-          multiplier_q <= multiplier_q >> 1;
-          multiply_step_q <= multiply_step_q + 1'b1;
-          if (multiply_step_q == MultiplyStepW'(NcoW - 1)) begin
-            state_q <= CheckTrackedAdvance;
-          end
-        end
-
-        // Q + 511 in 1/2048 chip, split into whole chips and the fraction
-        CheckTrackedAdvance: begin
-          advance_q <= PhaseW'((phase_product_q + 64'sd1048576) >>> 21);
-          state_q   <= CheckTrackedPhase;
-        end
-
-        CheckTrackedPhase: begin
-          position_q <= (PhaseW'({1'b0, entry_q.code_phase}) <<< 1) + advance_q + PhaseW'(511);
-          state_q <= CheckTrackedChips;
-        end
-
-        CheckTrackedChips: begin
-          chips_q <= ChipsW'(position_q >>> 11) + ChipBias;
-          chip_frac_q <= position_q[10:0];
-          state_q <= CheckTrackedFold;
-        end
-
-        CheckTrackedFold: begin
-          replica_phase_q <= {chip_mod[ChipW-1:0], chip_frac_q};
-          delta_full_q <= source_hz_q - $signed(candidate_q.doppler_hz);
-          state_q <= CheckDelta;
         end
 
         // Candidate source: its power, Doppler and the phase of its code epoch
@@ -578,43 +447,18 @@ module bul_search_leak_check
           state_q <= CheckDelta;
         end
 
+        // Whole-kHz Doppler test of the source
         CheckDelta: begin
-          delta_q <= DeltaW'(delta_full_q);
-          in_range_q <= (delta_full_q <= HzW'(DeltaLimit)) && (delta_full_q >= -HzW'(DeltaLimit));
-          state_q <= CheckQuotient;
+          doppler_start_q <= 1'b1;
+          state_q <= CheckDopplerWait;
         end
 
-        // Nearest whole kHz, floor((delta + 500) / 1000) by reciprocal and correction
-        CheckQuotient: begin
-          shift_q <= delta_q + HalfThousand;
-          state_q <= CheckScale;
-        end
-
-        CheckScale: begin
-          logic signed [DeltaW+15:0] scaled;
-          scaled = (DeltaW + 16)'(shift_q) * ThousandReciprocal;
-          quotient_q <= DeltaW'(scaled >>> 24);
-          state_q <= CheckProduct;
-        end
-
-        CheckProduct: begin
-          product_q <= quotient_q * Thousand;
-          state_q   <= CheckRemainder;
-        end
-
-        CheckRemainder: begin
-          logic signed [DeltaW-1:0] rest;
-          rest = shift_q - product_q;
-          if (rest >= Thousand) begin
-            quotient_q  <= quotient_q + 1'b1;
-            remainder_q <= rest - Thousand - HalfThousand;
-          end else if (rest < 0) begin
-            quotient_q  <= quotient_q - 1'b1;
-            remainder_q <= rest + Thousand - HalfThousand;
-          end else begin
-            remainder_q <= rest - HalfThousand;
+        CheckDopplerWait: begin
+          if (doppler_done) begin
+            doppler_match_q <= doppler_match;
+            rotate_q <= doppler_rotate;
+            state_q <= CheckQualify;
           end
-          state_q <= CheckQualify;
         end
 
         // Doppler test, then the C/N0 selection of a channel or the power test of a candidate
@@ -622,9 +466,7 @@ module bul_search_leak_check
           logic doppler_ok;
           logic selected;
           logic qualifies;
-          doppler_ok = in_range_q && quotient_q >= -20'sd16 && quotient_q <= 20'sd15 &&
-              remainder_q <= $signed({4'd0, tolerance_hz_i}) &&
-              remainder_q >= -$signed({4'd0, tolerance_hz_i});
+          doppler_ok = doppler_match_q;
           selected = doppler_ok && ((entry_q.cn0 == '0) ||
                                     (estimate_log_q + EstimateAllowance -
                                      $signed({2'b0, candidate_log_q}) >=
@@ -638,8 +480,8 @@ module bul_search_leak_check
             end else if (own_set_q ? own_valid_q[ChanW'(source_q)] : empty_valid_q[ChanW'(source_q)]) begin
               state_q <= CheckMeasured;
             end else begin
-              cell_dividend_q <= 22'(replica_phase_q) + 22'd511;
-              state_q <= CheckMeasureCell;
+              flush_measure_q <= 1'b1;
+              state_q <= CheckFlush;
             end
           end else if (qualifies) begin
             state_q <= code_issued_q ? CheckIssueReplica : CheckIssueCode;
@@ -647,31 +489,6 @@ module bul_search_leak_check
             source_q <= source_q + 1'b1;
             state_q  <= CheckSource;
           end
-        end
-
-        // Cell of the carried code phase, floor((R + 511) / 1023) by a reciprocal and a correction
-        CheckMeasureCell: begin
-          cell_quotient_q <= (CellQuotientW'(cell_dividend_q) << 13) +
-              (CellQuotientW'(cell_dividend_q) << 3) + CellQuotientW'(cell_dividend_q);
-          measure_word_q <= NcoW'(((64'(entry_q.carrier_freq) <<< 10) - 64'(entry_q.carrier_freq) +
-                                   64'sd128) >>> 8);
-          state_q <= CheckMeasureFix;
-        end
-
-        CheckMeasureFix: begin
-          logic [12:0] estimate;
-          logic signed [23:0] rest;
-          estimate = 13'(cell_quotient_q >> 23);
-          rest = $signed({2'b0, cell_dividend_q}) - $signed(24'(estimate) << 10) +
-              $signed(24'(estimate));
-          if (rest < 0) begin
-            estimate = estimate - 1'b1;
-          end else if (rest >= $signed(24'(Chips))) begin
-            estimate = estimate + 1'b1;
-          end
-          measure_cell_q <= -CellW'(estimate);
-          flush_measure_q <= 1'b1;
-          state_q <= CheckFlush;
         end
 
         // Measure the channel once the frames of the previous source are done
@@ -722,7 +539,7 @@ module bul_search_leak_check
 
         // Code frame of the candidate before its first leakage pass
         CheckIssueCode: begin
-          if (!op_valid_q && frames_out_q < OutW'(MaxFramesOut)) begin
+          if (!op_valid_q && frames_room) begin
             op_valid_q <= 1'b1;
             op_q <= '0;
             op_q.kind <= DpOpCode;
@@ -736,8 +553,7 @@ module bul_search_leak_check
         end
 
         CheckIssueReplica: begin
-          if (!op_valid_q && frames_out_q < OutW'(MaxFramesOut) &&
-              leaks_out_q < (FifoPtrW + 1)'(FifoDepth - 1)) begin
+          if (!op_valid_q && frames_room && leaks_room) begin
             op_valid_q <= 1'b1;
             op_q <= '0;
             op_q.kind <= DpOpReplica;
@@ -754,11 +570,11 @@ module bul_search_leak_check
           if (!previous_valid_q) begin
             previous_valid_q <= 1'b1;
             previous_bank_q <= !spectrum_bank_q;
-            previous_rotate_q <= 6'(quotient_q);
+            previous_rotate_q <= rotate_q;
             source_q <= source_q + 1'b1;
             state_q <= CheckSource;
-          end else if (!op_valid_q && frames_out_q < OutW'(MaxFramesOut) &&
-                       spectrum_full_q[previous_bank_q] && code_full_q) begin
+          end else if (!op_valid_q && frames_room &&
+                       spectrum_full[previous_bank_q] && code_full) begin
             op_valid_q <= 1'b1;
             op_q <= '0;
             op_q.kind <= DpOpLeak;
@@ -770,7 +586,7 @@ module bul_search_leak_check
             if (leak_step_q == LastLeakStep) begin
               leak_step_q <= '0;
               previous_bank_q <= !spectrum_bank_q;
-              previous_rotate_q <= 6'(quotient_q);
+              previous_rotate_q <= rotate_q;
               source_q <= source_q + 1'b1;
               state_q <= CheckSource;
             end else begin
@@ -783,8 +599,8 @@ module bul_search_leak_check
         CheckFlush: begin
           if (!previous_valid_q) begin
             state_q <= CheckDrain;
-          end else if (!op_valid_q && frames_out_q < OutW'(MaxFramesOut) &&
-                       spectrum_full_q[previous_bank_q] && code_full_q) begin
+          end else if (!op_valid_q && frames_room &&
+                       spectrum_full[previous_bank_q] && code_full) begin
             op_valid_q <= 1'b1;
             op_q <= '0;
             op_q.kind <= DpOpLeak;
@@ -804,14 +620,13 @@ module bul_search_leak_check
         end
 
         CheckDrain: begin
-          if (!op_valid_q && frames_out_q == '0 && leaks_out_q == '0 && !leak_seen_q &&
-              !leak_ready_q) begin
+          if (!op_valid_q && results_idle) begin
             state_q <= flush_measure_q ? CheckMeasureStart : CheckDecide;
           end
         end
 
         CheckDecide: begin
-          rejected_q <= any_q && (leak_headroom < $signed({3'b0, leak_margin_log_q}));
+          rejected_q <= any_source && (leak_headroom < $signed({3'b0, leak_margin_log_q}));
           state_q <= CheckRecord;
         end
 
@@ -837,9 +652,9 @@ module bul_search_leak_check
             record_q.peaks[0].peak.power <= candidate_q.power;
             record_q.peaks[0].reserved <= 29'(rank_q);
             record_q.peaks[1] <= {
-              32'd0, any_q, exhausted, max_id_q, 2'd0, sources_q, 3'd0, clamped_max
+              32'd0, any_source, exhausted, max_id, 2'd0, sources, 3'd0, clamped_max
             };
-            record_q.peaks[2] <= any_q ? 64'({max_assign_q, max_power_q}) : '0;
+            record_q.peaks[2] <= any_source ? 64'({max_assign, max_power}) : '0;
             if (!rejected_q) begin
               survivor_set_q[prn_q] <= 1'b1;
               survivor_doppler_q[prn_q] <= candidate_q.doppler_hz;
@@ -870,117 +685,66 @@ module bul_search_leak_check
   end
 
   // ---------------------------------------------------------------------------
-  // Frame scoreboard and leakage results
+  // Channel arithmetic, leakage results and measurements
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spectrum_full_q <= '0;
-      code_full_q <= 1'b0;
-      frames_out_q <= '0;
-      fifo_head_q <= '0;
-      fifo_tail_q <= '0;
-      leaks_out_q <= '0;
-      leak_seen_q <= 1'b0;
-      leak_ready_q <= 1'b0;
-      leak_count_q <= '0;
-      leak_best_q <= '0;
-      leak_log_q <= '0;
-      leak_power_q <= '0;
-      leak_source_log_q <= '0;
-      leak_source_id_q <= '0;
-      any_q <= 1'b0;
-      sources_q <= '0;
-      max_log_q <= '0;
-      max_id_q <= '0;
-      max_power_q <= '0;
-      max_assign_q <= '0;
-      leak_source_power_q <= '0;
-      leak_source_assign_q <= '0;
-      for (int i = 0; i < FifoDepth; i++) begin
-        fifo_log_q[i] <= '0;
-        fifo_id_q[i] <= '0;
-        fifo_power_q[i] <= '0;
-        fifo_assign_q[i] <= '0;
-      end
-    end else if (clear_i || start_i) begin
-      spectrum_full_q <= '0;
-      code_full_q <= 1'b0;
-      frames_out_q <= '0;
-      fifo_head_q <= '0;
-      fifo_tail_q <= '0;
-      leaks_out_q <= '0;
-      leak_seen_q <= 1'b0;
-      leak_ready_q <= 1'b0;
-      leak_count_q <= '0;
-    end else begin
-      // Count frames from issue to done
-      frames_out_q <= frames_out_q + OutW'(op_accept) - OutW'(check_done_valid);
+  bul_search_leak_tracked u_tracked (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .start_i        (tracked_start_q),
+      .entry_i        (entry_q),
+      .t0_samples_i   (t0_samples_q),
+      .done_o         (tracked_done),
+      .doppler_hz_o   (tracked_hz),
+      .replica_phase_o(tracked_phase),
+      .cn0_log_o      (tracked_cn0_log),
+      .cell_o         (tracked_cell),
+      .fine_word_o    (tracked_word)
+  );
 
-      // Mark the banks that the issued and finished frames fill
-      if (op_accept && op_q.kind == DpOpReplica) begin
-        spectrum_full_q[op_q.spectrum_bank] <= 1'b0;
-      end
-      if (op_accept && op_q.kind == DpOpCode) begin
-        code_full_q <= 1'b0;
-      end
-      if (check_done_valid && dp_done_i.kind == DpOpReplica) begin
-        spectrum_full_q[dp_done_i.spectrum_bank] <= 1'b1;
-      end
-      if (check_done_valid && dp_done_i.kind == DpOpCode) begin
-        code_full_q <= 1'b1;
-      end
+  bul_search_leak_doppler u_doppler (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .start_i       (doppler_start_q),
+      .delta_hz_i    (delta_full_q),
+      .tolerance_hz_i(tolerance_hz_i),
+      .done_o        (doppler_done),
+      .match_o       (doppler_match),
+      .rotate_o      (doppler_rotate)
+  );
 
-      // Queue the source of each replica for its leakage result
-      if (op_accept && op_q.kind == DpOpReplica) begin
-        fifo_log_q[fifo_tail_q] <= source_log_q;
-        fifo_id_q[fifo_tail_q] <= source_id_q;
-        fifo_power_q[fifo_tail_q] <= source_power_q;
-        fifo_assign_q[fifo_tail_q] <= source_assign_q;
-        fifo_tail_q <= fifo_tail_q + 1'b1;
-      end
-      leaks_out_q <= leaks_out_q + (FifoPtrW + 1)'(op_accept && op_q.kind == DpOpReplica) -
-          (FifoPtrW + 1)'(leak_last);
-
-      // Keep the largest of a source's five leakage powers
-      if (check_done_valid && dp_done_i.kind == DpOpLeak) begin
-        leak_count_q <= leak_last ? '0 : leak_count_q + 1'b1;
-        leak_best_q  <= leak_best;
-      end
-
-      // Take the leakage power with its source, then update the largest leakage
-      leak_seen_q <= leak_last;
-      if (leak_last) begin
-        leak_power_q <= leak_best;
-        leak_source_log_q <= fifo_log_q[fifo_head_q];
-        leak_source_id_q <= fifo_id_q[fifo_head_q];
-        leak_source_power_q <= fifo_power_q[fifo_head_q];
-        leak_source_assign_q <= fifo_assign_q[fifo_head_q];
-        fifo_head_q <= fifo_head_q + 1'b1;
-      end
-      leak_ready_q <= leak_seen_q;
-      leak_log_q <= leak_source_log_q + SignedLogW'({1'b0, log2_fixed(
-          32'(leak_power_q)
-      )}) - SignedLogW'({1'b0, LogReplicaPeak});
-      if (state_q == CheckCandidateLogs) begin
-        any_q <= 1'b0;
-        sources_q <= '0;
-        max_log_q <= '0;
-        max_id_q <= '0;
-        max_power_q <= '0;
-        max_assign_q <= '0;
-      end else if (leak_ready_q) begin
-        sources_q <= sources_q + 1'b1;
-        if (!any_q || leak_log_q > max_log_q) begin
-          max_log_q <= leak_log_q;
-          max_id_q <= leak_source_id_q;
-          max_power_q <= leak_source_power_q;
-          max_assign_q <= leak_source_assign_q;
-        end
-        any_q <= 1'b1;
-      end
-    end
-  end
+  bul_search_leak_results #(
+      .SourceW   (SourceW),
+      .SignedLogW(SignedLogW)
+  ) u_results (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i || start_i),
+      .candidate_start_i (state_q == CheckCandidateLogs),
+      .op_accept_i       (op_accept),
+      .op_kind_i         (op_q.kind),
+      .op_spectrum_bank_i(op_q.spectrum_bank),
+      .source_log_i      (source_log_q),
+      .source_id_i       (source_id_q),
+      .source_power_i    (source_power_q),
+      .source_assign_i   (source_assign_q),
+      .dp_done_valid_i   (check_done_valid),
+      .dp_done_i         (dp_done_i),
+      .leak_power_i      (leak_power_i),
+      .spectrum_full_o   (spectrum_full),
+      .code_full_o       (code_full),
+      .frames_room_o     (frames_room),
+      .leaks_room_o      (leaks_room),
+      .idle_o            (results_idle),
+      .any_o             (any_source),
+      .sources_o         (sources),
+      .max_log_o         (max_log),
+      .max_id_o          (max_id),
+      .max_power_o       (max_power),
+      .max_assign_o      (max_assign)
+  );
 
   assign table_read_valid_o = read_start_q &&
       ((state_q == CheckCandidate) || (state_q == CheckSource && source_q >= SourceW'(TrackedSources)));
@@ -998,8 +762,8 @@ module bul_search_leak_check
       .start_i           (measure_start_q),
       .source_prn_i      (source_prn_q),
       .prn_i             (prn_q),
-      .cell_i            (measure_cell_q),
-      .fine_word_i       (measure_word_q),
+      .cell_i            (tracked_cell),
+      .fine_word_i       (tracked_word),
       .doppler_hz_i      (source_hz_q),
       .bits_i            (own_set_q),
       .plan_i            (plans_i[prn_q]),
@@ -1039,17 +803,11 @@ module bul_search_leak_check
 
   `BUL_ASSERT(CheckOpStable, (op_valid_q && !op_accept && !clear_i) |=> (op_valid_q && $stable
                              (op_q)), clk_i, rst_ni)
-  `BUL_ASSERT(CheckQuietWhileMeasuring,
-              !measuring || (!op_valid_q && frames_out_q == '0 && leaks_out_q == '0), clk_i, rst_ni)
-  `BUL_ASSERT(CheckFramesBound, frames_out_q <= OutW'(MaxFramesOut), clk_i, rst_ni)
+  `BUL_ASSERT(CheckQuietWhileMeasuring, !measuring || (!op_valid_q && results_idle), clk_i, rst_ni)
   `BUL_ASSERT(
       CheckLeakOrder,
-      !(op_valid_q && op_q.kind == DpOpLeak) || (spectrum_full_q[op_q.spectrum_bank] && code_full_q),
+      !(op_valid_q && op_q.kind == DpOpLeak) || (spectrum_full[op_q.spectrum_bank] && code_full),
       clk_i, rst_ni)
-  `BUL_ASSERT(CheckDoneExpected, !check_done_valid || frames_out_q != '0, clk_i, rst_ni)
-  `BUL_ASSERT(CheckLeakCount, leak_count_q <= LastLeakStep, clk_i, rst_ni)
-  `BUL_ASSERT(CheckLeakResultExpected,
-              !(check_done_valid && dp_done_i.kind == DpOpLeak) || leaks_out_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(CheckRotateRange, !(op_valid_q && op_q.kind == DpOpLeak) || ($signed
               (op_q.rotate_bins) >= -16 && $signed(op_q.rotate_bins) <= 15), clk_i, rst_ni)
 

@@ -105,6 +105,30 @@
     if (measurements - measured_first <= own_set_measurements - own_before)
       fail("measured sources with data bits: no measurement for the empty set");
     foreach (databit_table[p]) databit_table[p] = '0;
+
+    // Abort while a measurement feeds its frames
+    $display("[%0d] abort during a measurement", cycle);
+    begin
+      longint abort_at;
+      int dones = done_count;
+      int aborts = abort_done_count;
+      clear_logs();
+      c = search_command(83, CmdSearchCold, 2, 2, 40, 10, 4, 2, 100, 20, 32'h0000_0015, 1'b0);
+      push_command(c);
+      while (!(dut.u_check.measuring && feeding && feed_op.kind == DpOpInverse)) @(negedge clk);
+      abort = 1'b1;
+      abort_at = cycle;
+      @(negedge clk);
+      abort = 1'b0;
+      while (abort_done_count == aborts) @(negedge clk);
+      $display("[%0d] abort during a measurement done after %0d clocks", cycle, cycle - abort_at);
+      if (cycle - abort_at > 8192) fail("abort during a measurement took more than 8,192 clocks");
+      if (owned_total() != 0) fail("abort during a measurement: regions still owned");
+      while (done_count == dones) @(negedge clk);
+      if (records.size() == 0 || records[$] !== status_record(83, ResultAborted, 16))
+        fail("abort during a measurement: last record is not the aborted record");
+      repeat (4) @(posedge clk);
+    end
     measure_power = -1;
     detect_percent = 30;
     commit_bank(cfg_b, entries_b, 4);

@@ -94,6 +94,7 @@ Figures are filled in only from runs of the named make target.
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
 | Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage | `make test-top_search_abort` |
+| FFT busy over the benchmark command at the top level (8 PRNs, 96 ms search and 32 ms verification span, K = 4, N = 24), check and verification included | at least 90% | 99.90% (14,110,438 of 14,124,819 clocks), 208 records bit-exact with the model, 8 of 8 satellites confirmed, 2,017 s of run time; run on the RTL before the per-pass power scale and the measurement of tracked sources (the command has no tracked channel, so it has no measurement) | `make fft-busy` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
@@ -115,8 +116,7 @@ Figures are filled in only from runs of the named make target.
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 
 Not measured yet: detection probability over 200 trials (`make detection`,
-built but not run), FFT busy over the benchmark command at the top level
-(`make fft-busy`, not run to its end, see `doc/known_issues.rst`), carrier and code jitter at 50 and
+built but not run), carrier and code jitter at 50 and
 25 dB-Hz to a confidence that decides the 20% bound (`make jitter` was
 stopped after 250 ms of signal, see `doc/known_issues.rst`), and placement and
 routing. Slow-corner slack before placement for each unit is listed in
