@@ -222,7 +222,10 @@ carries its fix.
      - high
      - The capture latch stores each channel's PRN and assignment count, and
        the check uses only latched values.
-     - STATUS_C1_REVIEW
+     - ``top_xcorr_reassign``: the strong channel is reassigned to PRN 12
+       after the capture, the check still measures and tests PRN 1 from the
+       latch and rejects every leakage candidate, and the reference model
+       with PRN 12 in the latch confirms the leakage peak. Passing.
    * - C2
      - PRN 26 is searched with host bits at K = 40 ms beside a tracked PRN 1
        whose bit edges fall 5 ms later. A measurement of PRN 1 without PRN
@@ -232,4 +235,7 @@ carries its fix.
      - medium
      - The source is measured with the blocks, N and wipe-off of the
        candidate's PRN.
-     - STATUS_C2_REVIEW
+     - ``top_xcorr_bits``: one 40 ms block with host bits for PRN 26 only,
+       PRN 1 tracked with its bits set to cancel over the block without the
+       wipe-off (measured 120 without it, 31,887 with it, against a
+       candidate at 773). Every leakage candidate is rejected. Passing.

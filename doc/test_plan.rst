@@ -610,7 +610,19 @@ Verilator command on the same file list) with the seeds in the tests.
        must report a false peak. For each command the log says whether PRN
        26 is detected at its truth, and if not, gives the NumPy peak to mean
        within 1.5 cells of the truth against the threshold.
-     - RESULT_TOP_XCORR
+     - passes with the region filled by backdoor (68 records equal to the
+       reference model, 149 s of processor time). The cold command rejects
+       all four PRN 26 candidates against PRN 1 as a candidate source
+       (2,000 Hz cell 461, log power 2,802 against a largest leakage of
+       2,353, then -1,000 Hz cell 301, 1,000 Hz cells 1,624 and 993), and the
+       last check record has ``exhausted`` set, so PRN 26 gets no
+       verification record. The assisted command likewise rejects all four.
+       The NumPy search finds PRN 26's best peak at 2,000 Hz, cell 461, peak
+       to mean 8.47 against 3.98, explained by PRN 1's leakage alone. With
+       the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461. PRN 26
+       is not detected: its true peak (4,000 Hz, cell 1,209) is among no
+       record's four peaks, and the NumPy search gives it a peak to mean of
+       1.65 against 3.98.
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
@@ -628,7 +640,20 @@ Verilator command on the same file list) with the seeds in the tests.
        within 0.05 chip of the truth. No confirmed verification record may
        lie on the false peak or anywhere away from the truth, and the log
        says what became of the true peak, as in ``top_xcorr``.
-     - RESULT_TOP_XCORR_TRACKED
+     - both pass. The channel shows PLL tracking at ms 11 with no C/N0 yet
+       and latches a C/N0 of 0, so it is always measured. Its phase carried
+       to the time tag is 0.014 chip from the truth (0.018 chip in the swap).
+       In ``top_xcorr_tracked`` (24 records equal, 314 s of processor time)
+       the measurement gives PRN 1 a power of 99,040, and both commands
+       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,852
+       against a predicted leakage of 2,387 from channel 3, then -1,000 Hz
+       cells 281 and 1,534 and 2,000 Hz cell 571), the last with
+       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.15
+       within 1.5 cells of its truth against 3.98). In
+       ``top_xcorr_tracked_swap`` (24 records equal, 346 s) PRN 26 measures
+       101,578, both commands reject all four PRN 1 candidates (among them
+       3,000 Hz cell 438, log power 2,637 against 2,083), and PRN 1 is not
+       detected (NumPy 1.85 against 3.98).
    * - ``top_xcorr_clear``
      - A weak satellite that is not a leakage lobe: PRN 1 as in ``top_xcorr``
        and PRN 26 received directly at 40 dB-Hz, 10 dB below it, 3,000 Hz
@@ -648,7 +673,13 @@ Verilator command on the same file list) with the seeds in the tests.
        with the latched entry. The reference model then runs the same
        command with PRN 12 in the latch in place of PRN 1, as a check of the
        channel's current PRN would, and must report a false peak there.
-     - RESULT_TOP_XCORR_REASSIGN
+     - passes (10 records equal, 336 s of processor time). Channel 3's active
+       bank holds PRN 12 before the command starts. The check measures PRN 1
+       from the latch (power 99,040, assignment 1 in word 6 of each check
+       record) and rejects all four PRN 26 candidates, as in
+       ``top_xcorr_tracked``. With PRN 12 in the latch the reference model
+       measures noise, no source qualifies, and PRN 26 is confirmed at
+       2,000 Hz, cell 461, the case that the latch prevents.
    * - ``top_xcorr_bits``
      - Review case C2: ``top_xcorr_tracked`` with data bits on both
        satellites, PRN 1's edges 5 ms after PRN 26's, and one assisted
@@ -659,7 +690,14 @@ Verilator command on the same file list) with the seeds in the tests.
        measurement of channel 3 without the wipe-off must fall short of
        ``check_margin`` over PRN 26's strongest candidate and with it must
        reach it, and no leakage lobe of PRN 1 may be reported.
-     - RESULT_TOP_XCORR_BITS
+     - passes (9 records equal, 366 s of processor time). The channel latched
+       a C/N0 of 40.57 dB-Hz. The model measures PRN 1 at 120 without PRN
+       26's wipe-off and 31,887 with it, against PRN 26's strongest candidate
+       at 773 and a ``check_margin`` of 510 log units, so only the measurement
+       with the wipe-off qualifies. The check rejects PRN 26's candidates at
+       2,000 Hz cell 461, -1,000 Hz cell 866 and 3,000 Hz cell 187, the last
+       with ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean
+       4.61 within 1.5 cells of its truth against 9.21).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
