@@ -50,7 +50,13 @@ Findings
        rejected candidates followed by the next rank. Passing.
        ``search_datapath``: leakage power of a replica against its own and
        another PRN's code, bit-exact with the unit model. Passing.
-       STATUS_2_REVIEW
+       At the top level the requirements' case runs cold and assisted, in
+       both PRN orders, with the strong PRN in the command (``top_xcorr``,
+       ``top_xcorr_swap``) and tracked (``top_xcorr_tracked``,
+       ``top_xcorr_tracked_swap``), and no leakage lobe of the strong PRN is
+       reported with the default 9 dB leak margin. ``top_xcorr_clear``
+       confirms a weak satellite 10 dB below a strong one that is not a
+       leakage lobe. Passing.
    * - 3
      - A benchmark command with no disjoint verification span waits
        forever on a capture it blocks, or leaves the FFT idle.

@@ -628,7 +628,14 @@ Verilator command on the same file list) with the seeds in the tests.
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
        strong one is searched in PRN order. The false peak that mirrors
        109.05 chips lies at 84.49 chips.
-     - RESULT_TOP_XCORR_SWAP
+     - passes with the region filled by backdoor (68 records equal, 140 s of
+       processor time). Both commands reject all four PRN 1 candidates
+       against PRN 26 as a candidate source (among them 0 Hz cell 666, log
+       power 2,651 against 2,260, and in the assisted command 3,000 Hz cell
+       438, 2,612 against 2,102, which the 6 dB margin let through before),
+       the last with ``exhausted`` set. The NumPy search finds PRN 1's best
+       peak at 0 Hz, cell 666, peak to mean 6.52. PRN 1 is not detected
+       (NumPy 1.97 within 1.5 cells of its truth against 3.98).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3, and the commands searching the weak PRN alone, so the
@@ -664,7 +671,12 @@ Verilator command on the same file list) with the seeds in the tests.
        leakage pass runs, and PRN 26 must be confirmed at its truth in both
        commands, every record equal to the reference model. The NumPy search
        must put PRN 26's best peak at its truth.
-     - RESULT_TOP_XCORR_CLEAR
+     - passes with the region filled by backdoor (40 records equal, 69 s of
+       processor time). PRN 26's candidate at 3,000 Hz, cell 301 has a log
+       power of 3,179 against a predicted leakage of 1,797 from PRN 1
+       (16.2 dB apart against the 9 dB margin), passes the check and is
+       confirmed at its truth in both commands. The NumPy search puts its
+       best peak there (peak to mean 23.87 against 3.98).
    * - ``top_xcorr_reassign``
      - Review case C1: ``top_xcorr_tracked`` with channel 3 reassigned to
        PRN 12 after the capture and before the command, checked in the
@@ -789,7 +801,11 @@ Design review findings
      - ``top_reassign``
    * - 2
      - Cross-correlation case as cold and assisted commands
-     - STATUS_FINDING_2
+     - ``top_xcorr`` and ``top_xcorr_swap`` (strong PRN in the command),
+       ``top_xcorr_tracked`` and ``top_xcorr_tracked_swap`` (strong PRN
+       tracked), each cold and assisted, all passing with the default
+       margin. ``top_xcorr_clear`` (a weak satellite that is not a leakage
+       lobe is still confirmed) passes.
    * - 3
      - Command without a verification span gives status 3 and owns nothing
      - ``top_host`` (status record), ``top_acq`` (status record and the
@@ -841,11 +857,11 @@ Design review findings
        PLL). A ring frozen at ms 10,000 is not run.
    * - C1
      - Strong channel reassigned between the capture and the check
-     - STATUS_C1
+     - ``top_xcorr_reassign`` (passes)
    * - C2
      - High-sensitivity command with host bits for the weak PRN only beside
        a tracked strong PRN whose bit edges fall 5 ms later
-     - STATUS_C2
+     - ``top_xcorr_bits`` (passes)
 
 Tracking
 --------
