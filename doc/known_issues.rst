@@ -319,17 +319,6 @@ Failing tests
        The capture buffer assertion that stopped this test before is fixed.
        The test's 80 dB-Hz input is far stronger than a 128 ms dwell needs,
        and the same dwell at a weaker level has not been run.
-   * - ``top_xcorr_swap``
-     - The requirements' cross-correlation case with the PRN numbers
-       swapped (PRN 26 strong, PRN 1 weak), without a tracked channel. All 68
-       records equal the reference model, but the assisted command confirms
-       PRN 1 at 3,050 Hz, cell 438, a leakage lobe of PRN 26: its check
-       passes by 2 log units over the 510 margin (log power 3,544 against a
-       predicted leakage of 3,032). The prediction from the direct path of
-       the candidate source misses the echoes (scheduler document, Leakage
-       pass), here by about the whole 6 dB margin. The test passed before
-       this release's changes to the check (five leakage cells) and to the
-       inverse-frame bound, which changed the powers slightly.
    * - ``top_bitsync``
      - The 35 dB-Hz channel 13 publishes no C/N0 within the run. Every
        record equals the reference model. Every channel now pulls in with
@@ -376,40 +365,6 @@ Failing tests
        The test needs a float correlator over exactly the samples of each
        dump. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
        0 Hz, 1 kHz and 4.3 kHz).
-   * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
-     - The requirements' cross-correlation case with PRN 1 tracked. The
-       tests now capture only after the channel has published its first
-       C/N0 (64 counted dumps in PLL mode, at ms 75), so the channel
-       qualifies as a stronger source. In ``top_xcorr_tracked`` all 20
-       records equal the reference model and the false 0 Hz, 109.05-chip
-       peak is never reported, but the cold command's PRN 26 candidate at
-       -3,000 Hz, cell 501, passes the check (its log power 3,590 against a
-       predicted leakage of 2,833, 8.9 dB apart) and is confirmed there,
-       away from the truth. The assisted command's candidate at -1,000 Hz
-       passes the check and is not confirmed. ``top_xcorr_tracked_swap``
-       (20 records equal) likewise confirms PRN 1 at -5,000 Hz, cell 490.
-       Both peaks are the strong PRN's leakage:
-       ``dv/tb/search_scheduler/leakage_echoes.py`` puts cell 501 at
-       -21.26 dB below PRN 1's own peak for the direct path (the largest of
-       cells 499 to 503) and at -18.85 dB with the echoes, and cell 490 of
-       the swap at -23.72 dB (-23.28 dB at cell 489) and -19.82 dB. Of the
-       8.9 dB between the candidate and the prediction, the echoes explain
-       2.4 dB, the noise in the candidate's power 0.4 dB, and the channel's
-       latched C/N0 of 43.89 dB-Hz for the 50 dB-Hz signal the remaining
-       6.1 dB. The five-cell prediction does not change cell 501, so both
-       tests still fail with it. They would pass the 6 dB ``leak_margin``
-       with a C/N0 within about 3 dB of the truth, or with PRN 1 in the
-       command's PRN set, which the scheduler document now advises. Neither
-       has been run.
-       On main with the search, hs and host branches merged (five leakage
-       frames per source, the product stage and the data-bit path),
-       ``top_xcorr_tracked`` again has all 20 records equal to the reference
-       model, but both commands now confirm PRN 26 at 2,000 Hz, cell 461:
-       the check predicts PRN 1's leakage at 2,981 against the candidate's
-       log power of 3,586, 605 apart against a margin of 510.
-       ``top_xcorr_tracked_swap`` on that state (20 records equal) confirms
-       PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at 2,000 Hz,
-       cell 234, in the assisted command.
 
 Weaknesses and limits
 ---------------------

@@ -1717,7 +1717,14 @@ gives its non-central chi-square prediction.
 was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
 (64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
 and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
-TIMES_XCORR Mark them long when the suite is split.
+In the combined build, on a machine loaded about three times over, the
+untracked forms took 149 s (``top_xcorr``), 140 s (``top_xcorr_swap``) and
+69 s (``top_xcorr_clear``) of processor time with the region filled by
+backdoor, and the tracked forms, which capture through the RTL because the
+latch must come from the channel, 314 s (``top_xcorr_tracked``), 346 s
+(``top_xcorr_tracked_swap``), 336 s (``top_xcorr_reassign``) and 366 s
+(``top_xcorr_bits``), above the 240 s aimed at for a test. Mark them long
+when the suite is split.
 
 Two runs are kept out of ``make test`` because they take too long:
 
