@@ -610,13 +610,32 @@ Verilator command on the same file list) with the seeds in the tests.
        must report a false peak. For each command the log says whether PRN
        26 is detected at its truth, and if not, gives the NumPy peak to mean
        within 1.5 cells of the truth against the threshold.
-     - RESULT_TOP_XCORR
+     - passes with the region filled by backdoor (68 records equal to the
+       reference model, 149 s of processor time). The cold command rejects
+       all four PRN 26 candidates against PRN 1 as a candidate source
+       (2,000 Hz cell 461, log power 2,802 against a largest leakage of
+       2,353, then -1,000 Hz cell 301, 1,000 Hz cells 1,624 and 993), and the
+       last check record has ``exhausted`` set, so PRN 26 gets no
+       verification record. The assisted command likewise rejects all four.
+       The NumPy search finds PRN 26's best peak at 2,000 Hz, cell 461, peak
+       to mean 8.47 against 3.98, explained by PRN 1's leakage alone. With
+       the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461. PRN 26
+       is not detected: its true peak (4,000 Hz, cell 1,209) is among no
+       record's four peaks, and the NumPy search gives it a peak to mean of
+       1.65 against 3.98.
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
        strong one is searched in PRN order. The false peak that mirrors
        109.05 chips lies at 84.49 chips.
-     - RESULT_TOP_XCORR_SWAP
+     - passes with the region filled by backdoor (68 records equal, 140 s of
+       processor time). Both commands reject all four PRN 1 candidates
+       against PRN 26 as a candidate source (among them 0 Hz cell 666, log
+       power 2,651 against 2,260, and in the assisted command 3,000 Hz cell
+       438, 2,612 against 2,102, which the 6 dB margin let through before),
+       the last with ``exhausted`` set. The NumPy search finds PRN 1's best
+       peak at 0 Hz, cell 666, peak to mean 6.52. PRN 1 is not detected
+       (NumPy 1.97 within 1.5 cells of its truth against 3.98).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3, and the commands searching the weak PRN alone, so the
@@ -628,7 +647,20 @@ Verilator command on the same file list) with the seeds in the tests.
        within 0.05 chip of the truth. No confirmed verification record may
        lie on the false peak or anywhere away from the truth, and the log
        says what became of the true peak, as in ``top_xcorr``.
-     - RESULT_TOP_XCORR_TRACKED
+     - both pass. The channel shows PLL tracking at ms 11 with no C/N0 yet
+       and latches a C/N0 of 0, so it is always measured. Its phase carried
+       to the time tag is 0.014 chip from the truth (0.018 chip in the swap).
+       In ``top_xcorr_tracked`` (24 records equal, 314 s of processor time)
+       the measurement gives PRN 1 a power of 99,040, and both commands
+       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,852
+       against a predicted leakage of 2,387 from channel 3, then -1,000 Hz
+       cells 281 and 1,534 and 2,000 Hz cell 571), the last with
+       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.15
+       within 1.5 cells of its truth against 3.98). In
+       ``top_xcorr_tracked_swap`` (24 records equal, 346 s) PRN 26 measures
+       101,578, both commands reject all four PRN 1 candidates (among them
+       3,000 Hz cell 438, log power 2,637 against 2,083), and PRN 1 is not
+       detected (NumPy 1.85 against 3.98).
    * - ``top_xcorr_clear``
      - A weak satellite that is not a leakage lobe: PRN 1 as in ``top_xcorr``
        and PRN 26 received directly at 40 dB-Hz, 10 dB below it, 3,000 Hz
@@ -639,7 +671,12 @@ Verilator command on the same file list) with the seeds in the tests.
        leakage pass runs, and PRN 26 must be confirmed at its truth in both
        commands, every record equal to the reference model. The NumPy search
        must put PRN 26's best peak at its truth.
-     - RESULT_TOP_XCORR_CLEAR
+     - passes with the region filled by backdoor (40 records equal, 69 s of
+       processor time). PRN 26's candidate at 3,000 Hz, cell 301 has a log
+       power of 3,179 against a predicted leakage of 1,797 from PRN 1
+       (16.2 dB apart against the 9 dB margin), passes the check and is
+       confirmed at its truth in both commands. The NumPy search puts its
+       best peak there (peak to mean 23.87 against 3.98).
    * - ``top_xcorr_reassign``
      - Review case C1: ``top_xcorr_tracked`` with channel 3 reassigned to
        PRN 12 after the capture and before the command, checked in the
@@ -648,7 +685,13 @@ Verilator command on the same file list) with the seeds in the tests.
        with the latched entry. The reference model then runs the same
        command with PRN 12 in the latch in place of PRN 1, as a check of the
        channel's current PRN would, and must report a false peak there.
-     - RESULT_TOP_XCORR_REASSIGN
+     - passes (10 records equal, 336 s of processor time). Channel 3's active
+       bank holds PRN 12 before the command starts. The check measures PRN 1
+       from the latch (power 99,040, assignment 1 in word 6 of each check
+       record) and rejects all four PRN 26 candidates, as in
+       ``top_xcorr_tracked``. With PRN 12 in the latch the reference model
+       measures noise, no source qualifies, and PRN 26 is confirmed at
+       2,000 Hz, cell 461, the case that the latch prevents.
    * - ``top_xcorr_bits``
      - Review case C2: ``top_xcorr_tracked`` with data bits on both
        satellites, PRN 1's edges 5 ms after PRN 26's, and one assisted
@@ -659,7 +702,14 @@ Verilator command on the same file list) with the seeds in the tests.
        measurement of channel 3 without the wipe-off must fall short of
        ``check_margin`` over PRN 26's strongest candidate and with it must
        reach it, and no leakage lobe of PRN 1 may be reported.
-     - RESULT_TOP_XCORR_BITS
+     - passes (9 records equal, 366 s of processor time). The channel latched
+       a C/N0 of 40.57 dB-Hz. The model measures PRN 1 at 120 without PRN
+       26's wipe-off and 31,887 with it, against PRN 26's strongest candidate
+       at 773 and a ``check_margin`` of 510 log units, so only the measurement
+       with the wipe-off qualifies. The check rejects PRN 26's candidates at
+       2,000 Hz cell 461, -1,000 Hz cell 866 and 3,000 Hz cell 187, the last
+       with ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean
+       4.61 within 1.5 cells of its truth against 9.21).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
@@ -753,7 +803,11 @@ Design review findings
      - ``top_reassign``
    * - 2
      - Cross-correlation case as cold and assisted commands
-     - STATUS_FINDING_2
+     - ``top_xcorr`` and ``top_xcorr_swap`` (strong PRN in the command),
+       ``top_xcorr_tracked`` and ``top_xcorr_tracked_swap`` (strong PRN
+       tracked), each cold and assisted, all passing with the default
+       margin. ``top_xcorr_clear`` (a weak satellite that is not a leakage
+       lobe is still confirmed) passes.
    * - 3
      - Command without a verification span gives status 3 and owns nothing
      - ``top_host`` (status record), ``top_acq`` (status record and the
@@ -805,11 +859,11 @@ Design review findings
        PLL). A ring frozen at ms 10,000 is not run.
    * - C1
      - Strong channel reassigned between the capture and the check
-     - STATUS_C1
+     - ``top_xcorr_reassign`` (passes)
    * - C2
      - High-sensitivity command with host bits for the weak PRN only beside
        a tracked strong PRN whose bit edges fall 5 ms later
-     - STATUS_C2
+     - ``top_xcorr_bits`` (passes)
 
 Tracking
 --------
@@ -1665,7 +1719,14 @@ gives its non-central chi-square prediction.
 was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
 (64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
 and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
-TIMES_XCORR Mark them long when the suite is split.
+In the combined build, on a machine loaded about three times over, the
+untracked forms took 149 s (``top_xcorr``), 140 s (``top_xcorr_swap``) and
+69 s (``top_xcorr_clear``) of processor time with the region filled by
+backdoor, and the tracked forms, which capture through the RTL because the
+latch must come from the channel, 314 s (``top_xcorr_tracked``), 346 s
+(``top_xcorr_tracked_swap``), 336 s (``top_xcorr_reassign``) and 366 s
+(``top_xcorr_bits``), above the 240 s aimed at for a test. Mark them long
+when the suite is split.
 
 Two runs are kept out of ``make test`` because they take too long:
 
