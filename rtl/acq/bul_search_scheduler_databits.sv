@@ -27,7 +27,7 @@ module bul_search_scheduler_databits
 
   `include "bul_assert.svh"
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 6;
   localparam int unsigned OffsetW = 14;
   localparam int unsigned QuotientW = 10;
   localparam logic signed [MsW-1:0] NearestMs = 32'sd4095;
@@ -61,6 +61,9 @@ module bul_search_scheduler_databits
   databit_plan_t start_q;
   logic [9:0] span_end;
   logic signed [BitIndexW-1:0] last_bit;
+  logic signed [BitIndexW-1:0] last_bit_q;
+  logic signed [BitIndexW-1:0] first_index_q;
+  logic [BitCountW-1:0] cover_count_q;
 
   databit_plan_t [NumPrns-1:0] plan_q;
   logic [NumPrns-1:0] covered_q;
@@ -137,6 +140,9 @@ module bul_search_scheduler_databits
       end
       plan_q <= '0;
       covered_q <= '0;
+      last_bit_q <= '0;
+      first_index_q <= '0;
+      cover_count_q <= '0;
     end else begin
       // Take the entry two clocks after its read
       begin
@@ -176,12 +182,16 @@ module bul_search_scheduler_databits
         start_q.sample <= CellW'(SamplesPerMs - (CellW + 1)'(edge_sample_q[1]));
       end
 
-      // Store the PRN's plan and whether every block of the phase is covered
+      // Store the PRN's plan, then whether every block of the phase is covered
       if (valid_q[4]) begin
         plan_q[prn_q[4]] <= start_q;
-        covered_q[prn_q[4]] <= (start_q.count != '0) && (start_q.index >= 0) && (last_bit < $signed(
-            {4'd0, start_q.count}
-        ));
+        last_bit_q <= last_bit;
+        first_index_q <= start_q.index;
+        cover_count_q <= start_q.count;
+      end
+      if (valid_q[5]) begin
+        covered_q[prn_q[5]] <= (cover_count_q != '0) && (first_index_q >= 0) &&
+            (last_bit_q < $signed({4'd0, cover_count_q}));
       end
     end
   end

@@ -143,6 +143,9 @@ module bul_search_scheduler_verify
     end
   end
 
+  logic record_load;
+  logic signed [HzW-1:0] refined_hz;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= VerifyBins;
@@ -174,9 +177,7 @@ module bul_search_scheduler_verify
       offset_hz_q <= '0;
       record_valid_q <= 1'b0;
       record_last_q <= 1'b0;
-      record_q <= '0;
       detection_valid_q <= 1'b0;
-      detection_q <= '0;
     end else if (clear_i) begin
       state_q <= VerifyBins;
       slot_q <= '0;
@@ -290,23 +291,8 @@ module bul_search_scheduler_verify
 
         VerifyRecord: begin
           if (!record_valid_q) begin
-            logic signed [HzW-1:0] refined;
-            refined = best_q.record.doppler_hz + offset_hz_q;
             record_valid_q <= 1'b1;
             record_last_q <= job_command_end_q;
-            record_q <= best_q.record;
-            record_q.header.flags <= confirmed_q ? ResultOk : ResultNotConfirmed;
-            record_q.phase <= 2'd2;
-            record_q.detected <= confirmed_q;
-            record_q.last_of_command <= 1'b0;
-            record_q.peaks[0].reserved <= 29'($unsigned(code_frac_q));
-            record_q.peaks[1].reserved <= 29'($unsigned(refined));
-            detection_q <= '{
-                prn: best_q.record.prn,
-                doppler_hz: refined,
-                code_cell: best_cell,
-                code_frac: code_frac_q
-            };
             best_valid_q <= 1'b0;
             slot_q <= '0;
             if (confirmed_q && handoff_enable_i) begin
@@ -327,6 +313,34 @@ module bul_search_scheduler_verify
           state_q <= VerifyBins;
         end
       endcase
+    end
+  end
+
+  // Load the record and the detection without the clear in their enable, which
+  // would otherwise fan out to every record bit and miss the clock. A record
+  // loaded in the clock of a clear is never presented, because the clear holds
+  // record_valid_q low.
+  assign record_load = (state_q == VerifyRecord) && !record_valid_q;
+  assign refined_hz  = best_q.record.doppler_hz + offset_hz_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+      detection_q <= '0;
+    end else if (record_load) begin
+      record_q <= best_q.record;
+      record_q.header.flags <= confirmed_q ? ResultOk : ResultNotConfirmed;
+      record_q.phase <= 2'd2;
+      record_q.detected <= confirmed_q;
+      record_q.last_of_command <= 1'b0;
+      record_q.peaks[0].reserved <= 29'($unsigned(code_frac_q));
+      record_q.peaks[1].reserved <= 29'($unsigned(refined_hz));
+      detection_q <= '{
+          prn: best_q.record.prn,
+          doppler_hz: refined_hz,
+          code_cell: best_cell,
+          code_frac: code_frac_q
+      };
     end
   end
 
