@@ -542,6 +542,15 @@ Search
        7.3 dB above it, so a leakage lobe of such a source can pass the check
        with the default margin. No top-level test has a strong source of
        that kind.
+   * - FFT load of the measurement of tracked sources
+     - A measurement runs alone, after the leakage frames of the source
+       before it are done, so the FFT waits for its first sum and the drain
+       of its pass (about 2,048 K + 8,000 clocks), and for K above 4 ms the
+       sums set the pace of its blocks (scheduler document, Tracked-source
+       measurement). Commands with many tracked channels near their
+       candidates lose FFT time in the check phase. Nothing measures this:
+       the benchmark command has no tracked channel, and the tracked
+       cross-correlation tests do not count FFT busy.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
