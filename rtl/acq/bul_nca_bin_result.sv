@@ -42,7 +42,7 @@ module bul_nca_bin_result
   localparam int unsigned FloorPipeDepth = 7;
 
   typedef struct packed {
-    logic [BinSlotW-1:0] bin;
+    logic [BinSlotW-1:0]  bin;
     peak_t [NumPeaks-1:0] peaks;
   } entry_t;
 

@@ -7,13 +7,13 @@ module bul_search_power
     input logic rst_ni,
     input logic abort_i,
 
-    input logic                        valid_i,
-    input fft_cplx_t                   data_i,
-    input logic signed [  FftExpW-1:0] exponent_i,
-    input power_scale_t                scale_i,
-    input logic        [FftIndexW-1:0] index_i,
-    input logic                        last_i,
-    input dp_op_t                      op_i,
+    input logic                         valid_i,
+    input fft_cplx_t                    data_i,
+    input logic signed  [  FftExpW-1:0] exponent_i,
+    input power_scale_t                 scale_i,
+    input logic         [FftIndexW-1:0] index_i,
+    input logic                         last_i,
+    input dp_op_t                       op_i,
 
     output logic        nca_valid_o,
     output nca_sample_t nca_sample_o,
@@ -124,9 +124,9 @@ module bul_search_power
   always_ff @(posedge clk_i) begin
     re_square_q <= join_partials(re_high_q, re_low_q);
     im_square_q <= join_partials(im_high_q, im_low_q);
-    shift_q[2] <= shift_q[1];
-    mult_q[2] <= mult_q[1];
-    info_q[2] <= info_q[1];
+    shift_q[2]  <= shift_q[1];
+    mult_q[2]   <= mult_q[1];
+    info_q[2]   <= info_q[1];
   end
 
   // Stage 3: power
@@ -154,7 +154,7 @@ module bul_search_power
 
   // Stage 6: shift to twice the power, that is right by r - 1 or left by 1 - r
   assign right_value = product_q5 >> (shift_q[5] - 10'sd1);
-  assign left_value = (ProductW + DoubleW)'(product_q5) << (10'sd1 - shift_q[5]);
+  assign left_value  = (ProductW + DoubleW)'(product_q5) << (10'sd1 - shift_q[5]);
 
   always_comb begin
     double_value = '0;

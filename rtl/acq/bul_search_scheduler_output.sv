@@ -121,9 +121,8 @@ module bul_search_scheduler_output
               occupancy_q == CountW'(select_valid_q) + CountW'(hold_valid_q) + CountW'(count_q),
               clk_i, rst_ni)
   `BUL_ASSERT(OutputNoTakeAtEnd, !(final_i && take_i), clk_i, rst_ni)
-  `BUL_ASSERT(OutputResultStable,
-              (result_valid_o && !result_ready_i) |=> (result_valid_o && $stable(result_o)), clk_i,
-              rst_ni)
+  `BUL_ASSERT(OutputResultStable, (result_valid_o && !result_ready_i) |=> (result_valid_o && $stable
+                                  (result_o)), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(OutputValidKnown, result_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -14,11 +14,11 @@ module bul_search_scheduler_results
     input  pass_desc_t [RingDepth-1:0] ring_i,
     output logic       [ RingPtrW-1:0] result_ptr_o,
 
-    input logic signed [   HzW-1:0] step_hz_i,
-    input logic        [CmdIdW-1:0] command_id_i,
-    input logic        [  GenW-1:0] generation_i,
-    input logic        [   MsW-1:0] time_tag_i,
-    input power_scale_t             power_scale_i,
+    input logic signed  [   HzW-1:0] step_hz_i,
+    input logic         [CmdIdW-1:0] command_id_i,
+    input logic         [  GenW-1:0] generation_i,
+    input logic         [   MsW-1:0] time_tag_i,
+    input power_scale_t              power_scale_i,
 
     input  logic            nca_result_valid_i,
     output logic            nca_result_ready_o,
