@@ -30,12 +30,14 @@ rtl/acq/bul_search_power.sv
 rtl/acq/bul_search_replica.sv
 rtl/acq/bul_search_scheduler.sv
 rtl/acq/bul_search_scheduler_handoff.sv
+rtl/acq/bul_search_scheduler_sums.sv
 rtl/acq/bul_search_scheduler_issue.sv
 rtl/acq/bul_search_scheduler_planner.sv
 rtl/acq/bul_search_scheduler_queue.sv
 rtl/acq/bul_search_scheduler_databits.sv
 rtl/acq/bul_search_scheduler_results.sv
 rtl/acq/bul_search_scheduler_output.sv
+rtl/acq/bul_search_scheduler_control.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
 rtl/acq/bul_search_leak_check.sv

@@ -87,105 +87,51 @@ module bul_search_scheduler
 
   `include "bul_assert.svh"
 
-  typedef enum logic [3:0] {
-    CmdIdle,
-    CmdTake,
-    CmdSettle,
-    CmdCheck,
-    CmdAcquireSearch,
-    CmdAcquireVerify,
-    CmdBits,
-    CmdRefuse,
-    CmdSearch,
-    CmdCross,
-    CmdVerify,
-    CmdCapture,
-    CmdCaptureWait,
-    CmdAbortDrain,
-    CmdRelease,
-    CmdFinal
-  } cmd_state_e;
-
-  localparam int unsigned AbortBound = 8192;
-  localparam int unsigned AbortCountW = 14;
-  localparam int unsigned SpanW = 17;
-  localparam int unsigned WordsPerMs = 128;
-  localparam logic [31:0] MaxCaptureWords = 32'd16384;
-  localparam logic [7:0] MaxUncoveredMs = 8'd20;
-
-  cmd_state_e state_q, state_d;
-  // The host sequence and reserved words of a command are not used
+  // Command control
+  cmd_state_e state_q;
+  // The host sequence and reserved words of a command are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   command_t cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic queue_valid;
   command_t queue_data;
   logic queue_pop;
-
-  logic own_search_q, own_search_d;
-  logic own_verify_q, own_verify_d;
-  result_status_e status_q, status_d;
-  logic final_search_q, final_search_d;
-  logic abort_seen_q, abort_seen_d;
-  logic abort_done_q, abort_done_d;
-  logic dp_abort_q, dp_abort_d;
-  logic capout_abort_q, capout_abort_d;
-  logic clear_q;
+  result_status_e status_q;
+  logic [GenW-1:0] generation_q;
+  logic final_search_q;
+  logic handoff_cmd_q;
+  logic assisted_q;
+  logic [NumPrns-1:0] prn_set_q;
+  logic [NumPrns-1:0] refused_q;
+  logic [NumPrns-1:0] refuse_pending_q;
+  logic [NumPrns-1:0] refuse_pending_d;
+  logic bits_verify_q;
+  logic bits_verify_d;
+  logic [NumPrns-1:0] bits_set;
+  logic bits_start;
   logic run_start;
   logic cross_start;
   logic verify_start;
   logic verify_phase_q;
-  logic cross_started_q;
-  search_cfg_t cfg_q;
-  logic release_wait;
-  logic verify_select;
-  logic handoff_cmd_q, handoff_cmd_d;
-  logic assisted_q, assisted_d;
-  logic [NumPrns-1:0] prn_set_q, prn_set_d;
-  logic [GenW-1:0] generation_q, generation_d;
-  logic [MsW-1:0] region_tag_q, region_tag_d;
-  logic [MsW-1:0] verify_tag_q, verify_tag_d;
+  logic clear_q;
+  logic engine_started_q;
   logic [MsW-1:0] time_tag_q;
   logic [MsW-1:0] verify_time_tag_q;
+  logic [15:0] search_kn;
+  logic [15:0] verify_kn;
+  logic release_wait;
+  logic verify_select;
+  search_cfg_t cfg_q;
   power_scale_t search_scale;
   power_scale_t verify_scale;
   power_scale_t search_scale_q;
   power_scale_t verify_scale_q;
-  logic bits_start;
-  logic bits_verify_q, bits_verify_d;
   logic bits_done;
-  logic [NumPrns-1:0] bits_set;
   databit_plan_t [NumPrns-1:0] databit_plan;
   logic [NumPrns-1:0] covered;
-  logic [NumPrns-1:0] refused_q, refused_d;
-  logic [NumPrns-1:0] refuse_pending_q, refuse_pending_d;
   logic [PrnW-1:0] refuse_prn;
   result_record_t refuse_record;
   result_record_t refuse_record_q;
-  logic engine_started_q;
-  logic abort_timing_q;
-  logic [AbortCountW-1:0] abort_clocks_q;
-
-  // Command checks
-  logic is_cold;
-  logic is_assisted;
-  logic is_search;
-  logic is_capture;
-  logic [NumPrns-1:0] assist_enabled;
-  logic [NumPrns-1:0] prn_set;
-  logic [SpanW-1:0] search_region_ms;
-  logic [SpanW-1:0] verify_region_ms;
-  logic [SpanW-1:0] search_end;
-  logic [SpanW-1:0] verify_end;
-  logic [15:0] search_kn;
-  logic [15:0] verify_kn;
-  logic search_malformed;
-  logic verify_malformed;
-  logic capture_malformed;
-  logic [34:0] capture_end;
-  logic same_region;
-  logic search_sized;
-  logic verify_sized;
 
   // Submodule links
   pass_desc_t [RingDepth-1:0] ring;
@@ -263,434 +209,97 @@ module bul_search_scheduler
       .pop_data_o  (queue_data)
   );
 
-  assign queue_pop = (state_q == CmdIdle) && queue_valid;
 
   // ---------------------------------------------------------------------------
-  // Command checks
+  // Command control
   // ---------------------------------------------------------------------------
 
-  assign is_cold = (cmd_q.opcode == CmdSearchCold);
-  assign is_assisted = (cmd_q.opcode == CmdSearchAssisted);
-  assign is_search = is_cold || is_assisted;
-  assign is_capture = (cmd_q.opcode == CmdCaptureOut);
-  assign same_region = (cmd_q.verify_region == cmd_q.search_region);
+  bul_search_scheduler_control u_control (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .queue_valid_i        (queue_valid),
+      .queue_data_i         (queue_data),
+      .queue_pop_o          (queue_pop),
+      .abort_i              (abort_i),
+      .abort_done_o         (abort_done_o),
+      .cmd_done_i           (cmd_done_o),
+      .active_o             (active_o),
+      .handoff_pool_i       (search_cfg_i.handoff_pool),
+      .assist_i             (assist_i),
+      .search_generation_i  (search_generation_i),
+      .search_take_o        (search_take_o),
+      .region_status_i      (region_status_i),
+      .acquire_valid_o      (acquire_valid_o),
+      .acquire_region_o     (acquire_region_o),
+      .acquire_ok_i         (acquire_ok_i),
+      .release_valid_o      (release_valid_o),
+      .release_region_o     (release_region_o),
+      .release_wait_i       (release_wait),
+      .capout_valid_o       (capout_valid_o),
+      .capout_ready_i       (capout_ready_i),
+      .capout_region_o      (capout_region_o),
+      .capout_word_offset_o (capout_word_offset_o),
+      .capout_words_o       (capout_words_o),
+      .capout_address_o     (capout_address_o),
+      .capout_done_i        (capout_done_i),
+      .capout_error_i       (capout_error_i),
+      .capout_abort_o       (capout_abort_o),
+      .covered_i            (covered),
+      .bits_done_i          (bits_done),
+      .survivor_set_i       (survivor_set),
+      .record_take_i        (in_take),
+      .refuse_prn_i         (refuse_record_q.prn),
+      .search_end_i         (record_accept && bin_record.command_end),
+      .table_idle_i         (table_idle),
+      .check_done_i         (check_done),
+      .verify_end_i         (verify_record_valid && verify_record_ready && verify_record_last),
+      .dp_idle_i            (dp_idle_i),
+      .nca_idle_i           (nca_idle_i),
+      .handoff_busy_i       (handoff_valid_o),
+      .dp_abort_o           (dp_abort_o),
+      .pool_busy_o          (pool_busy_o),
+      .state_o              (state_q),
+      .cmd_o                (cmd_q),
+      .status_o             (status_q),
+      .generation_o         (generation_q),
+      .final_search_o       (final_search_q),
+      .handoff_cmd_o        (handoff_cmd_q),
+      .assisted_o           (assisted_q),
+      .prn_set_o            (prn_set_q),
+      .refused_o            (refused_q),
+      .refuse_pending_o     (refuse_pending_q),
+      .refuse_pending_next_o(refuse_pending_d),
+      .bits_verify_o        (bits_verify_q),
+      .bits_verify_next_o   (bits_verify_d),
+      .bits_set_o           (bits_set),
+      .bits_start_o         (bits_start),
+      .run_start_o          (run_start),
+      .cross_start_o        (cross_start),
+      .verify_start_o       (verify_start),
+      .verify_phase_o       (verify_phase_q),
+      .clear_o              (clear_q),
+      .engine_started_o     (engine_started_q),
+      .time_tag_o           (time_tag_q),
+      .verify_time_tag_o    (verify_time_tag_q),
+      .search_kn_o          (search_kn),
+      .verify_kn_o          (verify_kn)
+  );
 
-  always_comb begin
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      assist_enabled[p] = assist_i[p].enable;
-    end
-  end
-  assign prn_set = is_assisted ? (cmd_q.prn_mask & assist_enabled) : cmd_q.prn_mask;
+  assign release_wait = !handoff_idle || detection_valid || !verify_idle;
 
-  assign search_region_ms = SpanW'({region_status_i[cmd_q.search_region].num_segments, 3'd0});
-  assign verify_region_ms = SpanW'({region_status_i[cmd_q.verify_region].num_segments, 3'd0});
-  assign search_end = SpanW'(cmd_q.search_start_ms) + SpanW'(cmd_q.search_length_ms);
-  assign verify_end = SpanW'(cmd_q.verify_start_ms) + SpanW'(cmd_q.verify_length_ms);
-  assign search_kn = cmd_q.k_ms * cmd_q.n;
-  assign verify_kn = cmd_q.verify_k_ms * cmd_q.verify_n;
-
-  // Check a span against a region's size only once a capture has given it one.
-  // An idle region has no size yet, and its acquire is refused as not valid.
-  assign search_sized = (region_status_i[cmd_q.search_region].state != RegionIdle);
-  assign verify_sized = (region_status_i[cmd_q.verify_region].state != RegionIdle);
-
-  assign search_malformed = (cmd_q.k_ms == '0) || (cmd_q.n == '0) ||
-      (cmd_q.search_length_ms == '0) || (search_sized && (search_end > search_region_ms)) ||
-      (search_kn > cmd_q.search_length_ms) || (prn_set == '0);
-  assign verify_malformed = (cmd_q.verify_k_ms == '0) || (cmd_q.verify_n == '0) ||
-      (cmd_q.verify_length_ms == '0) || (verify_sized && (verify_end > verify_region_ms)) ||
-      (verify_kn > cmd_q.verify_length_ms) || (same_region &&
-      !((verify_end <= SpanW'(cmd_q.search_start_ms)) ||
-        (search_end <= SpanW'(cmd_q.verify_start_ms))));
-  assign capture_end = 35'(cmd_q.search_start_ms) * 35'(WordsPerMs) + 35'(cmd_q.capture_words);
-  assign capture_malformed = (cmd_q.capture_words == '0) ||
-      (cmd_q.capture_words > MaxCaptureWords) ||
-      (search_sized && (capture_end > 35'(search_region_ms) * 35'(WordsPerMs)));
-
-  // ---------------------------------------------------------------------------
-  // Command sequence
-  // ---------------------------------------------------------------------------
-
-  assign result_accept = result_valid_o && result_ready_i;
-  assign cmd_done_o = result_accept && result_o.last_of_command;
-
-  always_comb begin
-    state_d = state_q;
-    own_search_d = own_search_q;
-    own_verify_d = own_verify_q;
-    status_d = status_q;
-    final_search_d = final_search_q;
-    abort_seen_d = abort_seen_q;
-    abort_done_d = 1'b0;
-    dp_abort_d = 1'b0;
-    capout_abort_d = 1'b0;
-    handoff_cmd_d = handoff_cmd_q;
-    assisted_d = assisted_q;
-    prn_set_d = prn_set_q;
-    generation_d = generation_q;
-    region_tag_d = region_tag_q;
-    verify_tag_d = verify_tag_q;
-    run_start = 1'b0;
-    cross_start = 1'b0;
-    verify_start = 1'b0;
-    bits_start = 1'b0;
-    bits_verify_d = bits_verify_q;
-    refused_d = refused_q;
-    refuse_pending_d = refuse_pending_q;
-
-    case (state_q)
-      CmdIdle: begin
-        if (abort_i) begin
-          abort_done_d = 1'b1;
-        end
-        if (queue_valid) begin
-          status_d = ResultOk;
-          final_search_d = 1'b0;
-          abort_seen_d = 1'b0;
-          handoff_cmd_d = 1'b0;
-          state_d = CmdTake;
-        end
-      end
-
-      // Take the search bank, then read it two clocks later
-      CmdTake: begin
-        state_d = CmdSettle;
-      end
-
-      CmdSettle: begin
-        state_d = CmdCheck;
-      end
-
-      CmdCheck: begin
-        generation_d = search_generation_i;
-        assisted_d = is_assisted;
-        prn_set_d = prn_set;
-        if (abort_seen_q) begin
-          status_d = ResultAborted;
-          abort_done_d = 1'b1;
-          state_d = CmdFinal;
-        end else if (!is_search && !is_capture) begin
-          status_d = ResultMalformed;
-          state_d  = CmdFinal;
-        end else if (is_capture && capture_malformed) begin
-          status_d = ResultMalformed;
-          state_d  = CmdFinal;
-        end else if (is_search && search_malformed) begin
-          status_d = ResultMalformed;
-          state_d  = CmdFinal;
-        end else if (is_search && !cmd_q.verify_enable) begin
-          status_d = ResultNoVerifySpan;
-          state_d  = CmdFinal;
-        end else if (is_search && verify_malformed) begin
-          status_d = ResultMalformed;
-          state_d  = CmdFinal;
-        end else begin
-          handoff_cmd_d = is_search && cmd_q.flags[0];
-          state_d = CmdAcquireSearch;
-        end
-      end
-
-      // Own the search region, then the verification region
-      CmdAcquireSearch: begin
-        if (acquire_ok_i) begin
-          own_search_d = 1'b1;
-          region_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
-          verify_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
-          if (is_search && !same_region) begin
-            state_d = CmdAcquireVerify;
-          end else if (is_search) begin
-            state_d = CmdBits;
-            bits_start = 1'b1;
-            bits_verify_d = 1'b0;
-          end else begin
-            state_d = CmdCapture;
-          end
-        end else begin
-          status_d = ResultRegionNotValid;
-          state_d  = CmdFinal;
-        end
-      end
-
-      CmdAcquireVerify: begin
-        if (acquire_ok_i) begin
-          own_verify_d = 1'b1;
-          verify_tag_d = region_status_i[cmd_q.verify_region].time_tag_ms;
-          state_d = CmdBits;
-          bits_start = 1'b1;
-          bits_verify_d = 1'b0;
-        end else begin
-          status_d = ResultRegionNotValid;
-          state_d  = CmdRelease;
-        end
-      end
-
-      // Read the data bits of the phase, then refuse the PRNs that a long block leaves uncovered
-      CmdBits: begin
-        if (bits_done) begin
-          if ((bits_verify_q ? cmd_q.verify_k_ms : cmd_q.k_ms) > MaxUncoveredMs) begin
-            refused_d = bits_set & ~covered;
-          end else begin
-            refused_d = '0;
-          end
-          refuse_pending_d = refused_d;
-          state_d = CmdRefuse;
-        end
-      end
-
-      // Write a record for each refused PRN, then run the phase on the others.
-      // Start the phase from the registered pending set, because a start from
-      // the record handshake would put result_ready_i in front of the issue
-      // streams' data-bit arithmetic.
-      CmdRefuse: begin
-        if (in_take) begin
-          refuse_pending_d = refuse_pending_q & ~(32'd1 << refuse_record_q.prn);
-        end
-        if (refuse_pending_q == '0) begin
-          if (bits_verify_q && (survivor_set & ~refused_q) != '0) begin
-            state_d = CmdVerify;
-            verify_start = 1'b1;
-          end else if (!bits_verify_q && (prn_set_q & ~refused_q) != '0) begin
-            state_d   = CmdSearch;
-            run_start = 1'b1;
-          end else begin
-            final_search_d = 1'b1;
-            state_d = CmdRelease;
-          end
-        end
-      end
-
-      // Search until the last search record has entered the candidate table
-      CmdSearch: begin
-        if (record_accept && bin_record.command_end) begin
-          state_d = CmdCross;
-        end
-      end
-
-      // Check the candidates once the table holds the last job, then verify the ones that passed
-      CmdCross: begin
-        cross_start = table_idle && !cross_started_q;
-        if (check_done) begin
-          if (survivor_set != '0) begin
-            state_d = CmdBits;
-            bits_start = 1'b1;
-            bits_verify_d = 1'b1;
-          end else begin
-            final_search_d = 1'b1;
-            state_d = CmdRelease;
-          end
-        end
-      end
-
-      // Verify until the last record is formed and the last handoff is out
-      CmdVerify: begin
-        if (verify_record_valid && verify_record_ready && verify_record_last) begin
-          final_search_d = 1'b1;
-          state_d = CmdRelease;
-        end
-      end
-
-      CmdCapture: begin
-        if (capout_ready_i) begin
-          state_d = CmdCaptureWait;
-        end
-      end
-
-      CmdCaptureWait: begin
-        if (capout_done_i) begin
-          if (abort_seen_q) begin
-            status_d = ResultAborted;
-          end else if (capout_error_i) begin
-            status_d = ResultBusError;
-          end
-          state_d = CmdRelease;
-        end
-      end
-
-      // Wait for the datapath, the accumulator and a handoff on the port
-      CmdAbortDrain: begin
-        if (dp_idle_i && nca_idle_i && !handoff_valid_o) begin
-          state_d = CmdRelease;
-        end
-      end
-
-      // Release after the last handoff has left
-      CmdRelease: begin
-        if (release_wait) begin
-        end else if (own_search_q) begin
-          own_search_d = 1'b0;
-        end else if (own_verify_q) begin
-          own_verify_d = 1'b0;
-        end
-        if (!release_wait && !own_search_d && !own_verify_d) begin
-          state_d = CmdFinal;
-          if (abort_seen_q) begin
-            abort_done_d = 1'b1;
-          end
-        end
-      end
-
-      CmdFinal: begin
-        if (abort_i) begin
-          abort_done_d = 1'b1;
-        end
-        if (cmd_done_o) begin
-          state_d = CmdIdle;
-        end
-      end
-
-      default: begin
-        state_d = CmdIdle;
-      end
-    endcase
-
-    // Stop the running command on an abort
-    if (abort_i) begin
-      case (state_q)
-        // Finish the checks first so the record carries the new generation
-        CmdTake, CmdSettle: begin
-          abort_seen_d = 1'b1;
-        end
-        CmdCheck: begin
-          status_d = ResultAborted;
-          abort_done_d = 1'b1;
-          state_d = CmdFinal;
-          handoff_cmd_d = 1'b0;
-        end
-        CmdAcquireSearch, CmdAcquireVerify, CmdBits, CmdRefuse, CmdSearch, CmdCross, CmdVerify: begin
-          if (state_d == CmdFinal) begin
-            abort_done_d = 1'b1;
-          end else begin
-            status_d = ResultAborted;
-            abort_seen_d = 1'b1;
-            final_search_d = 1'b0;
-            dp_abort_d = 1'b1;
-            state_d = CmdAbortDrain;
-          end
-        end
-        CmdCapture, CmdCaptureWait: begin
-          abort_seen_d   = 1'b1;
-          capout_abort_d = 1'b1;
-        end
-        CmdAbortDrain: begin
-        end
-        CmdRelease: begin
-          if (!abort_seen_q) begin
-            abort_done_d = 1'b1;
-          end
-        end
-        CmdIdle, CmdFinal: begin
-        end
-        default: begin
-        end
-      endcase
-    end
-
-    if (cmd_done_o) begin
-      handoff_cmd_d = 1'b0;
-    end
-  end
-
+  // Copy the search bank, which is stable from the second clock after the take,
+  // and look up the power scales of the command's two coherent lengths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= CmdIdle;
-      cmd_q <= '0;
-      own_search_q <= 1'b0;
-      own_verify_q <= 1'b0;
-      status_q <= ResultOk;
-      final_search_q <= 1'b0;
-      abort_seen_q <= 1'b0;
-      abort_done_q <= 1'b0;
-      dp_abort_q <= 1'b0;
-      capout_abort_q <= 1'b0;
-      handoff_cmd_q <= 1'b0;
-      assisted_q <= 1'b0;
-      prn_set_q <= '0;
-      generation_q <= '0;
-      region_tag_q <= '0;
-      verify_tag_q <= '0;
-      time_tag_q <= '0;
-      verify_time_tag_q <= '0;
+      cfg_q <= '0;
       search_scale_q <= '0;
       verify_scale_q <= '0;
-      clear_q <= 1'b0;
-      verify_phase_q <= 1'b0;
-      cross_started_q <= 1'b0;
-      cfg_q <= '0;
-      bits_verify_q <= 1'b0;
-      refused_q <= '0;
-      refuse_pending_q <= '0;
-      engine_started_q <= 1'b0;
     end else begin
-      // Copy the search bank, which is stable from the second clock after the take
-      cfg_q   <= search_cfg_i;
-      state_q <= state_d;
-      if (queue_pop) begin
-        cmd_q <= queue_data;
-      end
-      own_search_q <= own_search_d;
-      own_verify_q <= own_verify_d;
-      status_q <= status_d;
-      final_search_q <= final_search_d;
-      abort_seen_q <= abort_seen_d;
-      abort_done_q <= abort_done_d;
-      dp_abort_q <= dp_abort_d;
-      capout_abort_q <= capout_abort_d;
-      handoff_cmd_q <= handoff_cmd_d;
-      assisted_q <= assisted_d;
-      prn_set_q <= prn_set_d;
-      generation_q <= generation_d;
-      region_tag_q <= region_tag_d;
-      verify_tag_q <= verify_tag_d;
-      bits_verify_q <= bits_verify_d;
-      refused_q <= refused_d;
-      refuse_pending_q <= refuse_pending_d;
-      if (clear_q) begin
-        engine_started_q <= 1'b0;
-      end else if (run_start) begin
-        engine_started_q <= 1'b1;
-      end
-
-      // Add the start offsets a clock after the acquire, long before a record needs them
-      time_tag_q <= region_tag_q + MsW'(cmd_q.search_start_ms);
-      verify_time_tag_q <= verify_tag_q + MsW'(cmd_q.verify_start_ms);
+      cfg_q <= search_cfg_i;
       search_scale_q <= search_scale;
       verify_scale_q <= verify_scale;
-
-      // Clear the search engine a clock after an abort or the last record
-      clear_q <= dp_abort_d || cmd_done_o;
-      if (clear_q) begin
-        verify_phase_q <= 1'b0;
-      end else if (verify_start) begin
-        verify_phase_q <= 1'b1;
-      end
-      if (clear_q || run_start) begin
-        cross_started_q <= 1'b0;
-      end else if (cross_start) begin
-        cross_started_q <= 1'b1;
-      end
     end
   end
-
-  assign search_take_o = (state_q == CmdTake);
-  assign active_o = (state_q != CmdIdle);
-  assign abort_done_o = abort_done_q;
-  assign dp_abort_o = dp_abort_q;
-  assign capout_abort_o = capout_abort_q;
-
-  assign acquire_valid_o = (state_q == CmdAcquireSearch) || (state_q == CmdAcquireVerify);
-  assign acquire_region_o = (state_q == CmdAcquireVerify) ? cmd_q.verify_region :
-      cmd_q.search_region;
-  assign release_wait = !handoff_idle || detection_valid || !verify_idle;
-  assign release_valid_o = (state_q == CmdRelease) && !release_wait && (own_search_q || own_verify_q);
-  assign release_region_o = own_search_q ? cmd_q.search_region : cmd_q.verify_region;
-
-  assign capout_valid_o = (state_q == CmdCapture);
-  assign capout_region_o = cmd_q.search_region;
-  assign capout_word_offset_o = WordAddrW'(cmd_q.search_start_ms * WordsPerMs);
-  assign capout_words_o = (WordAddrW + 1)'(cmd_q.capture_words);
-  assign capout_address_o = cmd_q.capture_address;
-
-  assign pool_busy_o = handoff_cmd_q ? search_cfg_i.handoff_pool : '0;
 
   // ---------------------------------------------------------------------------
   // Search engine
@@ -708,11 +317,10 @@ module bul_search_scheduler
       .k_ms_i (cmd_q.verify_k_ms),
       .scale_o(verify_scale)
   );
+
   assign engine_run = (state_q == CmdSearch) || (state_q == CmdCross) || (state_q == CmdVerify);
 
   // Data bits of the search phase's PRNs, then of the candidates to verify
-  // The phase of a walk is known from its start clock on
-  assign bits_set = bits_verify_d ? survivor_set : prn_set_q;
 
   bul_search_scheduler_databits u_databits (
       .clk_i          (clk_i),
@@ -1003,6 +611,9 @@ module bul_search_scheduler
     end
   end
 
+  assign result_accept = result_valid_o && result_ready_i;
+  assign cmd_done_o = result_accept && result_o.last_of_command;
+
   // Mark the last record one record ahead and queue the records for the port
   bul_search_scheduler_output u_output (
       .clk_i         (clk_i),
@@ -1017,43 +628,15 @@ module bul_search_scheduler
       .idle_o        (output_idle)
   );
 
-  // ---------------------------------------------------------------------------
-  // Abort bound
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_timing_q <= 1'b0;
-      abort_clocks_q <= '0;
-    end else if (dp_abort_d) begin
-      abort_timing_q <= 1'b1;
-      abort_clocks_q <= '0;
-    end else if (abort_done_q) begin
-      abort_timing_q <= 1'b0;
-    end else if (abort_timing_q && abort_clocks_q != '1) begin
-      abort_clocks_q <= abort_clocks_q + 1'b1;
-    end
-  end
-
-  `BUL_ASSERT(SchedAbortBound, !abort_timing_q || abort_clocks_q < AbortCountW'(AbortBound), clk_i,
-              rst_ni)
-  `BUL_ASSERT(SchedNothingOwnedIdle, (state_q != CmdIdle) || (!own_search_q && !own_verify_q),
-              clk_i, rst_ni)
   `BUL_ASSERT(SchedNoOpWhileAborting, (state_q != CmdAbortDrain) || !dp_op_valid_o, clk_i, rst_ni)
   `BUL_ASSERT(SchedResultStable, (result_valid_o && !result_ready_i) |=> (result_valid_o && $stable
                                  (result_o)), clk_i, rst_ni)
   `BUL_ASSERT(SchedCapoutStable, (capout_valid_o && !capout_ready_i) |=> capout_valid_o, clk_i,
               rst_ni)
-  `BUL_ASSERT(SchedTakeOnlyAtStart, !search_take_o || $past(state_q) == CmdIdle, clk_i, rst_ni)
-  `BUL_ASSERT(SchedNoAcquireOwned,
-              !(acquire_valid_o && state_q == CmdAcquireSearch) || !own_search_q, clk_i, rst_ni)
   `BUL_ASSERT(SchedEngineDrained,
               !(cmd_done_o && final_search_q && engine_started_q) || (planner_done && issue_idle),
               clk_i, rst_ni)
   `BUL_ASSERT(SchedOutputEmptyIdle, (state_q != CmdIdle) || output_idle, clk_i, rst_ni)
-  `BUL_ASSERT(SchedRefusalsPending, (refuse_pending_q & ~refused_q) == '0, clk_i, rst_ni)
-  `BUL_ASSERT(SchedNoRefusalOutside, (state_q == CmdRefuse) || (refuse_pending_q == '0), clk_i,
-              rst_ni)
   `BUL_ASSERT_KNOWN(SchedResultValidKnown, result_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(SchedOpValidKnown, dp_op_valid_o, clk_i, rst_ni)
 

@@ -13,15 +13,15 @@ module bul_search_scheduler_issue
     input pass_desc_t [RingDepth-1:0] ring_i,
     input logic       [ RingPtrW-1:0] write_ptr_i,
 
-    input logic        [    RegionW-1:0] region_i,
-    input logic        [BufferAddrW-1:0] span_offset_i,
-    input logic        [            7:0] k_ms_i,
-    input power_scale_t                  power_scale_i,
-    input logic        [            7:0] blocks_i,
-    input logic signed [        HzW-1:0] step_hz_i,
-    input logic        [       NcoW-1:0] step_word_i,
-    input logic        [           15:0] threshold_factor_i,
-    input logic                          final_release_i,
+    input logic         [    RegionW-1:0] region_i,
+    input logic         [BufferAddrW-1:0] span_offset_i,
+    input logic         [            7:0] k_ms_i,
+    input power_scale_t                   power_scale_i,
+    input logic         [            7:0] blocks_i,
+    input logic signed  [        HzW-1:0] step_hz_i,
+    input logic         [       NcoW-1:0] step_word_i,
+    input logic         [           15:0] threshold_factor_i,
+    input logic                           final_release_i,
 
     output logic     dp_op_valid_o,
     input  logic     dp_op_ready_i,
@@ -41,10 +41,8 @@ module bul_search_scheduler_issue
   localparam int unsigned MaxFramesOut = 4;
   localparam int unsigned MaxFinalOut = 32;
   localparam int unsigned OutW = 6;
-  localparam int unsigned PairW = 3;
   localparam int unsigned BlockMs = 16;
   localparam int unsigned SettleW = 3;
-  localparam logic [SettleW-1:0] SumSettle = 3'd4;
   localparam logic [SettleW-1:0] InvSettle = 3'd7;
   localparam int unsigned SliceW = 9;
   localparam int unsigned HalfW = HzW / 2;
@@ -63,54 +61,16 @@ module bul_search_scheduler_issue
   } frame_state_e;
 
   // Sum stream
-  logic sum_active_q;
-  logic [RingPtrW-1:0] sum_ptr_q;
-  logic [7:0] sum_block_q;
-  logic [PairW-1:0] sum_pair_q;
-  logic [BufferAddrW-1:0] sum_offset_q;
-  logic [NcoW-1:0] sum_word_q;
-  logic signed [HzW-1:0] sum_doppler_q;
-  logic sum_bank_q;
-  logic sum_valid_q;
-  dp_op_t sum_op_q;
+  logic sum_valid;
+  dp_op_t sum_op;
+  logic sum_build;
+  logic sum_build_bank;
+  logic sum_active;
   // Each stream reads only its own fields of the shared pass descriptor
   /* verilator lint_off UNUSEDSIGNAL */
-  pass_desc_t sum_desc;
   pass_desc_t fwd_desc;
   pass_desc_t inv_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic sum_build;
-  logic [NcoW-1:0] sum_word;
-  logic signed [HzW-1:0] sum_doppler;
-  logic [SettleW-1:0] sum_settle_q;
-  logic [NcoW-1:0] sum_word_r_q;
-  logic [NcoW-1:0] sum_word_next_q;
-  logic signed [HzW-1:0] sum_doppler_r_q;
-  logic signed [HalfW:0] sum_doppler_half[2];
-  logic signed [PartialW-1:0] sum_partial_q[2][2];
-  logic signed [HalfSumW-1:0] sum_half_q[2];
-  logic signed [DriftSumW-1:0] sum_drift_sum;
-  logic [NcoW-1:0] sum_drift_q;
-  logic sum_block_end;
-  logic sum_pass_end;
-
-  // Data bits of the block at the sum cursor
-  logic signed [BitIndexW-1:0] bit_index_q;
-  logic [BitMsW-1:0] bit_ms_q;
-  logic signed [BitIndexW-1:0] bit_index;
-  logic [BitMsW-1:0] bit_ms;
-  logic [9:0] bit_ms_next;
-  logic [5:0] bit_carry;
-  logic [9:0] bit_span_end;
-  logic signed [BitIndexW-1:0] bit_last;
-  logic bit_at_edge;
-  logic bit_covered;
-  logic [5:0] bit_shift;
-  logic [7:0] bit_signs_shifted;
-  logic bit_covered_q;
-  logic [7:0] data_signs_q;
-  logic [4:0] bit_edge_ms_q;
-  logic [CellW-1:0] bit_edge_sample_q;
 
   // Frame stream
   frame_state_e frame_state_q;
@@ -196,167 +156,27 @@ module bul_search_scheduler_issue
     end
   end
 
-  assign sum_desc = ring_i[sum_ptr_q[RingIndexW-1:0]];
-  assign sum_word = (sum_pair_q == '0) ? sum_desc.fine_word_first : sum_word_q;
-  assign sum_doppler = (sum_pair_q == '0) ? sum_desc.doppler_sum_first : sum_doppler_q;
-  // Scale the Doppler to the code drift over four clocks, from 16-bit halves of
-  // the Doppler times 9-bit slices of the constant
-  assign sum_doppler_half[0] = $signed({1'b0, sum_doppler_r_q[HalfW-1:0]});
-  assign sum_doppler_half[1] = $signed({sum_doppler_r_q[HzW-1], sum_doppler_r_q[HzW-1:HalfW]});
-  assign sum_drift_sum = (DriftSumW'(sum_half_q[1]) <<< HalfW) + DriftSumW'(sum_half_q[0]) +
-      DriftSumW'(RoundShift16);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_word_r_q <= '0;
-      sum_word_next_q <= '0;
-      sum_doppler_r_q <= '0;
-      for (int unsigned h = 0; h < 2; h++) begin
-        sum_partial_q[h][0] <= '0;
-        sum_partial_q[h][1] <= '0;
-        sum_half_q[h] <= '0;
-      end
-      sum_drift_q <= '0;
-    end else begin
-      sum_word_r_q <= sum_word;
-      sum_word_next_q <= sum_word_r_q + step_word_i;
-      sum_doppler_r_q <= sum_doppler;
-      for (int unsigned h = 0; h < 2; h++) begin
-        for (int unsigned k = 0; k < 2; k++) begin
-          sum_partial_q[h][k] <= sum_doppler_half[h] * DriftSlice[k];
-        end
-        sum_half_q[h] <= (HalfSumW'(sum_partial_q[h][1]) <<< SliceW) + HalfSumW'(sum_partial_q[h][0]);
-      end
-      sum_drift_q <= $unsigned(NcoW'(-(sum_drift_sum >>> 16)));
-    end
-  end
-  // Place the block in the PRN's bits, restarting at block 0 of every pass
-  assign bit_index = (sum_block_q == '0) ? sum_desc.bits.index : bit_index_q;
-  assign bit_ms = (sum_block_q == '0) ? sum_desc.bits.ms : bit_ms_q;
-  assign bit_ms_next = 10'(bit_ms) + 10'(k_ms_i);
-  assign bit_carry = per_bit(bit_ms_next);
-  assign bit_at_edge = (bit_ms == '0) && (sum_desc.bits.sample == '0);
-  assign bit_span_end = bit_ms_next - 10'(sum_desc.bits.sample == '0);
-  assign bit_last = bit_index + BitIndexW'(per_bit(bit_span_end));
-  assign bit_covered = (sum_desc.bits.count != '0) && (bit_index >= 0) && (bit_last < $signed(
-      {4'd0, sum_desc.bits.count}
-  ));
-
-  // Period p carries bit j + p, or bit j + p - 1 when the block starts on an edge
-  assign bit_shift = 6'(bit_index) + 6'(!bit_at_edge);
-  assign bit_signs_shifted = 8'({sum_desc.bits.signs, 1'b0} >> bit_shift);
-
-  // Register the fields, which settle with the fine word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bit_covered_q <= 1'b0;
-      data_signs_q <= '0;
-      bit_edge_ms_q <= '0;
-      bit_edge_sample_q <= '0;
-    end else begin
-      bit_covered_q <= bit_covered;
-      data_signs_q <= bit_covered ? {bit_signs_shifted[7:1], bit_signs_shifted[0] && !bit_at_edge} :
-          '0;
-      if (!bit_covered || bit_at_edge) begin
-        bit_edge_ms_q <= '0;
-        bit_edge_sample_q <= '0;
-      end else if (sum_desc.bits.sample == '0) begin
-        bit_edge_ms_q <= MsPerBit - bit_ms;
-        bit_edge_sample_q <= '0;
-      end else begin
-        bit_edge_ms_q <= MsPerBit - 1'b1 - bit_ms;
-        bit_edge_sample_q <= -sum_desc.bits.sample;
-      end
-    end
-  end
-
-  assign sum_block_end = ({1'b0, sum_pair_q, 1'b0} + 5'd2) >= sum_desc.fine_count;
-  assign sum_pass_end = sum_block_end && (sum_block_q == blocks_i - 1'b1);
-  assign sum_build = sum_active_q && !sum_valid_q && (sum_ptr_q != write_ptr_i) &&
-      (sum_settle_q == '0) && !sum_busy_q[sum_bank_q] && !clear_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_active_q <= 1'b0;
-      sum_ptr_q <= '0;
-      sum_block_q <= '0;
-      sum_pair_q <= '0;
-      sum_offset_q <= '0;
-      sum_word_q <= '0;
-      sum_doppler_q <= '0;
-      sum_bank_q <= 1'b0;
-      sum_valid_q <= 1'b0;
-      sum_op_q <= '0;
-      sum_settle_q <= SumSettle;
-      bit_index_q <= '0;
-      bit_ms_q <= '0;
-    end else if (clear_i) begin
-      sum_active_q <= 1'b0;
-      sum_valid_q  <= 1'b0;
-    end else if (start_i) begin
-      sum_active_q <= 1'b1;
-      sum_ptr_q <= '0;
-      sum_block_q <= '0;
-      sum_pair_q <= '0;
-      sum_offset_q <= span_offset_i;
-      sum_bank_q <= 1'b0;
-      sum_settle_q <= SumSettle;
-    end else begin
-      if (accept && !select_frame) begin
-        sum_valid_q <= 1'b0;
-      end
-
-      // Let the word and drift pipeline settle on a new descriptor or pair
-      if (sum_ptr_q == write_ptr_i) begin
-        sum_settle_q <= SumSettle;
-      end else if (sum_settle_q != '0) begin
-        sum_settle_q <= sum_settle_q - 1'b1;
-      end
-
-      // Build the next sum
-      if (sum_build) begin
-        sum_valid_q <= 1'b1;
-        sum_op_q <= '0;
-        sum_op_q.kind <= DpOpSum;
-        sum_op_q.read_port <= sum_bank_q;
-        sum_op_q.region <= region_i;
-        sum_op_q.start_offset <= sum_offset_q;
-        sum_op_q.k_ms <= k_ms_i;
-        sum_op_q.sum_bank <= sum_bank_q;
-        sum_op_q.fine_freq0 <= $signed(sum_word_r_q);
-        sum_op_q.fine_freq1 <= $signed(sum_word_next_q);
-        sum_op_q.code_drift <= $signed(sum_drift_q);
-        sum_op_q.data_signs <= data_signs_q;
-        sum_op_q.bit_edge_ms <= bit_edge_ms_q;
-        sum_op_q.bit_edge_sample <= bit_edge_sample_q;
-        sum_op_q.prn <= sum_desc.prn;
-        sum_bank_q <= !sum_bank_q;
-        sum_word_q <= sum_word_next_q + step_word_i;
-        sum_doppler_q <= sum_doppler_r_q + (step_hz_q <<< 1);
-        sum_settle_q <= SumSettle;
-
-        // Step to the next pair, block or pass
-        if (!sum_block_end) begin
-          sum_pair_q <= sum_pair_q + 1'b1;
-        end else begin
-          sum_pair_q <= '0;
-          if (!sum_pass_end) begin
-            sum_block_q <= sum_block_q + 1'b1;
-            sum_offset_q <= sum_offset_q + BufferAddrW'({k_ms_i, 11'd0});
-            bit_index_q <= bit_index + BitIndexW'(bit_carry);
-            bit_ms_q <= BitMsW'(bit_ms_next - 10'(bit_carry) * 10'(MsPerBit));
-          end else begin
-            sum_block_q <= '0;
-            sum_offset_q <= span_offset_i;
-            sum_ptr_q <= sum_ptr_q + 1'b1;
-            if (sum_desc.command_last) begin
-              sum_active_q <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
+  bul_search_scheduler_sums u_sums (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (start_i),
+      .ring_i       (ring_i),
+      .write_ptr_i  (write_ptr_i),
+      .region_i     (region_i),
+      .span_offset_i(span_offset_i),
+      .k_ms_i       (k_ms_i),
+      .blocks_i     (blocks_i),
+      .step_hz_i    (step_hz_i),
+      .step_word_i  (step_word_i),
+      .bank_busy_i  (sum_busy_q),
+      .sum_valid_o  (sum_valid),
+      .sum_op_o     (sum_op),
+      .taken_i      (accept && !select_frame),
+      .build_o      (sum_build),
+      .build_bank_o (sum_build_bank),
+      .active_o     (sum_active)
+  );
 
   // ---------------------------------------------------------------------------
   // Frame stream
@@ -645,7 +465,7 @@ module bul_search_scheduler_issue
 
       // Mark banks claimed by new operations
       if (sum_build) begin
-        sum_busy_q[sum_bank_q] <= 1'b1;
+        sum_busy_q[sum_build_bank] <= 1'b1;
       end
       if (fwd_build) begin
         spec_full_q[fwd_spec_bank_q] <= 1'b0;
@@ -678,8 +498,8 @@ module bul_search_scheduler_issue
   // Keep the presented operation until it is taken, because the ready
   // depends on the kind.
   assign select_frame = hold_q ? hold_frame_q : frame_valid_q;
-  assign dp_op_valid_o = select_frame ? frame_valid_q : sum_valid_q;
-  assign dp_op_o = select_frame ? frame_op_q : sum_op_q;
+  assign dp_op_valid_o = select_frame ? frame_valid_q : sum_valid;
+  assign dp_op_o = select_frame ? frame_op_q : sum_op;
   assign accept = dp_op_valid_o && dp_op_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -697,13 +517,11 @@ module bul_search_scheduler_issue
 
   assign nca_pass_valid_o = nca_pass_valid_q;
   assign nca_pass_o = nca_pass_q;
-  assign idle_o = !sum_active_q && !sum_valid_q && (frame_state_q == FrameIdle) && !frame_valid_q;
+  assign idle_o = !sum_active && !sum_valid && (frame_state_q == FrameIdle) && !frame_valid_q;
 
   `BUL_ASSERT(
       IssueOpStable, (dp_op_valid_o && !dp_op_ready_i && !clear_i) |=> (dp_op_valid_o && $stable
                      (dp_op_o)), clk_i, rst_ni)
-  `BUL_ASSERT(IssueBitMsRange, !sum_build || bit_ms < MsPerBit, clk_i, rst_ni)
-  `BUL_ASSERT(IssueBitsSettled, !sum_build || (bit_covered_q == bit_covered), clk_i, rst_ni)
   `BUL_ASSERT(IssueFramesBound, frames_out_q <= OutW'(MaxFramesOut), clk_i, rst_ni)
   `BUL_ASSERT(IssueFinalBound, final_out_q <= OutW'(MaxFinalOut), clk_i, rst_ni)
   `BUL_ASSERT(IssueFrameDoneExpected, !frame_done || frames_out_q != '0 || clear_i, clk_i, rst_ni)

@@ -4,6 +4,26 @@ package bul_search_scheduler_pkg;
 
   import bul_pkg::*;
 
+  // Command states
+  typedef enum logic [3:0] {
+    CmdIdle,
+    CmdTake,
+    CmdSettle,
+    CmdCheck,
+    CmdAcquireSearch,
+    CmdAcquireVerify,
+    CmdBits,
+    CmdRefuse,
+    CmdSearch,
+    CmdCross,
+    CmdVerify,
+    CmdCapture,
+    CmdCaptureWait,
+    CmdAbortDrain,
+    CmdRelease,
+    CmdFinal
+  } cmd_state_e;
+
   // Pass descriptor ring
   localparam int unsigned RingDepth = 4;
   localparam int unsigned RingIndexW = 2;

@@ -5,9 +5,11 @@ rtl/common/bul_sram_1p.sv
 rtl/acq/bul_search_scheduler_queue.sv
 rtl/acq/bul_search_scheduler_databits.sv
 rtl/acq/bul_search_scheduler_planner.sv
+rtl/acq/bul_search_scheduler_sums.sv
 rtl/acq/bul_search_scheduler_issue.sv
 rtl/acq/bul_search_scheduler_results.sv
 rtl/acq/bul_search_scheduler_output.sv
+rtl/acq/bul_search_scheduler_control.sv
 rtl/acq/bul_search_power_scale.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
