@@ -106,7 +106,6 @@ module bul_search_scheduler
   logic [NumPrns-1:0] refuse_pending_q;
   logic [NumPrns-1:0] refuse_pending_d;
   logic bits_verify_q;
-  logic bits_verify_d;
   logic [NumPrns-1:0] bits_set;
   logic bits_start;
   logic run_start;
@@ -270,7 +269,6 @@ module bul_search_scheduler
       .refuse_pending_o     (refuse_pending_q),
       .refuse_pending_next_o(refuse_pending_d),
       .bits_verify_o        (bits_verify_q),
-      .bits_verify_next_o   (bits_verify_d),
       .bits_set_o           (bits_set),
       .bits_start_o         (bits_start),
       .run_start_o          (run_start),
@@ -556,8 +554,8 @@ module bul_search_scheduler
     refuse_record = status_record;
     refuse_record.header.flags = ResultDataBitsMissing;
     refuse_record.prn = refuse_prn;
-    refuse_record.phase = bits_verify_d ? 2'd2 : 2'd0;
-    refuse_record.time_tag_ms = bits_verify_d ? verify_time_tag_q : time_tag_q;
+    refuse_record.phase = bits_verify_q ? 2'd2 : 2'd0;
+    refuse_record.time_tag_ms = bits_verify_q ? verify_time_tag_q : time_tag_q;
   end
 
   always_ff @(posedge clk_i) begin

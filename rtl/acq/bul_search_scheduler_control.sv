@@ -71,7 +71,6 @@ module bul_search_scheduler_control
     output logic           [NumPrns-1:0] refuse_pending_o,
     output logic           [NumPrns-1:0] refuse_pending_next_o,
     output logic                         bits_verify_o,
-    output logic                         bits_verify_next_o,
     output logic           [NumPrns-1:0] bits_set_o,
     output logic                         bits_start_o,
     output logic                         run_start_o,
@@ -585,7 +584,6 @@ module bul_search_scheduler_control
   assign refuse_pending_o = refuse_pending_q;
   assign refuse_pending_next_o = refuse_pending_d;
   assign bits_verify_o = bits_verify_q;
-  assign bits_verify_next_o = bits_verify_d;
   assign bits_set_o = bits_set;
   assign bits_start_o = bits_start;
   assign run_start_o = run_start;

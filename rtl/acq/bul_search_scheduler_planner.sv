@@ -132,6 +132,8 @@ module bul_search_scheduler_planner
   logic ring_full;
   logic emit;
   pass_desc_t desc;
+  pass_desc_t desc_q;
+  logic desc_fresh_q;
 
   logic [FineCountW-1:0] fine_left;
   logic [CoarseW:0] coarse_left;
@@ -303,13 +305,28 @@ module bul_search_scheduler_planner
   end
 
   assign rotate_last = $signed(
-      {desc.rotate_first[CoarseW-1], desc.rotate_first}
+      {desc_q.rotate_first[CoarseW-1], desc_q.rotate_first}
   ) - $signed(
-      {1'b0, desc.coarse_count}
+      {1'b0, desc_q.coarse_count}
   ) + 7'sd1;
 
   assign ring_full = ((write_ptr_q - result_ptr_i) == RingPtrW'(RingDepth));
-  assign emit = (state_q == PlanEmit) && !ring_full && !clear_i;
+  assign emit = (state_q == PlanEmit) && desc_fresh_q && !ring_full && !clear_i;
+
+  // Register the pass one clock before it is written. The register is fresh
+  // after a clock in the emit state without a write, so at most every other
+  // clock writes a pass.
+  always_ff @(posedge clk_i) begin
+    desc_q <= desc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_fresh_q <= 1'b0;
+    end else begin
+      desc_fresh_q <= (state_q == PlanEmit) && !emit && !clear_i;
+    end
+  end
 
   // Fit fine groups into the pass, even when split
   always_comb begin
@@ -460,7 +477,7 @@ module bul_search_scheduler_planner
         end
       end
 
-      // Write one pass per clock while the ring has room
+      // Write one pass every other clock while the ring has room
       PlanEmit: begin
         if (emit) begin
           if (!coarse_group_last) begin
@@ -564,7 +581,7 @@ module bul_search_scheduler_planner
   // Store emitted passes
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      ring_q[write_ptr_q[RingIndexW-1:0]] <= desc;
+      ring_q[write_ptr_q[RingIndexW-1:0]] <= desc_q;
     end
   end
 
@@ -579,9 +596,11 @@ module bul_search_scheduler_planner
   `BUL_ASSERT(PlannerGroupBits, state_q != PlanBase || verify_q || fine_per_pass_q < 5'd16, clk_i,
               rst_ni)
   `BUL_ASSERT(PlannerRingNoOverflow, !emit || !ring_full, clk_i, rst_ni)
-  `BUL_ASSERT(PlannerBinsFit, !emit || (desc.num_bins != '0 && desc.num_bins <= {1'b0, MaxCoarse}),
-              clk_i, rst_ni)
+  `BUL_ASSERT(PlannerBinsFit,
+              !emit || (desc_q.num_bins != '0 && desc_q.num_bins <= {1'b0, MaxCoarse}), clk_i,
+              rst_ni)
   `BUL_ASSERT(PlannerRotateRange,
-              !emit || (desc.rotate_first <= 6'sd15 && (rotate_last >= -7'sd16)), clk_i, rst_ni)
+              !emit || (desc_q.rotate_first <= 6'sd15 && (rotate_last >= -7'sd16)), clk_i, rst_ni)
+  `BUL_ASSERT(PlannerFreshPass, !emit || desc_q == desc, clk_i, rst_ni)
 
 endmodule
