@@ -57,7 +57,7 @@ Targets not met or not measured
      - State and reason
    * - Timing at 98.208 MHz before placement
      - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering) and
-       ``bul_search_scheduler`` (-62.93 ns, -7.89 ns after buffering) miss
+       ``bul_search_scheduler`` (-5.15 ns, -5.05 ns after buffering) miss
        the clock at the slow corner after two or more attempts each.
        ``bul_loop_processor`` meets it after buffering (+1.35 ns) and misses
        it by 0.32 ns before, on a fanout that buffering removes. The whole
@@ -839,13 +839,13 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
      - Twiddle multiply, split into two 16x8 halves. 123,801 cells and
        2.32 mm2, the same figures in a run on this branch.
    * - ``bul_nca``
-     - +1.59 ns
+     - +1.44 ns
      - Input sample to the window offset and the kept flag of the pairing
-       register. 44,148 cells and 1.06 mm2 with the two bank macros,
-       including the pass result store of 4,672 bits in flops and the
-       reciprocal multiply of the floor, which is split into six 16 x 16
-       slice products and two adds. The same figures in a run on this
-       branch.
+       register. 43,028 cells and 1.04 mm2 with the two bank macros,
+       including the pass result store in flops and the reciprocal multiply
+       of the floor, which is split into six 16 x 16 slice products and two
+       adds. Measured with the pass-wide saturated flag and the clipped
+       input.
    * - ``bul_loop_processor``
      - -0.32 ns, buffered +1.35 ns
      - Before buffering, the worst paths (total -15.7 ns) run from one copy
@@ -881,62 +881,38 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -62.93 ns, buffered -7.89 ns
-     - With the data-bit reads, the refusal records and the five leakage
-       frames, ``make synth DESIGN_NAME=bul_search_scheduler`` gives
-       -62.93 ns for the synthesized netlist (total -30,667 ns) and -7.89 ns
-       after ``repair_design`` inserted 1,223 buffers in 1,196 nets, with
-       2.98 mm2 of cells. Both worst paths run from the command state
-       (``state_q``) into the command status (``status_q``) through two
-       state decodes with 319 and 238 loads, and before buffering a third
-       net with 678 loads. These are the output-stage selects described
-       below, which now also choose the refusal records. The buffered figure
-       is 0.31 ns worse than the release's. A first run of this change gave
-       -18.70 ns and -8.61 ns, with its buffered worst path from
-       ``result_ready_i`` through the handshake of the last refusal record
-       into the start of the next phase and the issue unit's data-bit fields
-       (``u_issue.bit_edge_sample_q``). The phase now starts from the
-       registered set of pending refusals, one clock later, which removed
-       that path, and the figures above are from that RTL. No further
-       attempt was made. The figures of the release before were -21.57 ns
-       for the synthesized netlist and -7.58 ns after
-       ``repair_design`` inserted 1,163 buffers in 959 nets, worst path from
-       the engine clear register into the verification unit's held record
-       (``u_verify.record_o``). The figures below are from the second of two
-       attempts, before the buffering step existed, with 2,004 failing
-       endpoints. Every failing endpoint's worst path
-       runs through a net with a fanout above 64 that synthesis leaves
-       unbuffered: the command state decodes that select the record source
-       and load the 512-bit held record (320, 408 and 258 loads, -21.74 ns),
-       the engine clear (295 loads, -8.66 ns), the command queue's read
-       index (256 loads, -3.69 ns), ``acquire_ok_i`` (106 loads, -2.24 ns)
-       and the check unit's state (88 loads, -0.35 ns). No failing endpoint
-       has a worst path whose nets all have a fanout of 64 or less. The
-       first attempt selected the picked PRN's assistance and verification
-       entries through a registered one-hot pick and formed the code drift
-       from 16-bit slices of the Doppler over one more clock. It
-       measured -13.01 ns, the best figure, on the same output-stage paths
-       (163 loads on the third net), and -0.62 ns for the worst path of
-       fanout 64 or less (the check's kHz remainder), then the cell offset
-       product (-0.24 ns) and the planner's pass descriptor (-0.11 ns). The
-       second attempt removed those paths and the verification divider's
-       variable shift (-1.87 ns, 73 loads) and PRN-indexed checked cell
-       (-1.12 ns, 90 loads), but left the output stage alone, whose mapping
-       then moved the worst slack to -21.74 ns. Before these attempts the
-       unit had -36.44 ns on the planner's PRN register (774 loads) and
-       -3.61 ns of fanout 64 or less in the sum stream's 32 x 9 drift
-       products. The output stage needs its load enable and record selects
-       buffered at placement. Registered copies do not split such a net
-       before then, because synthesis merges flip-flops with the same input
-       (seen on a two-flop example with the flow's Yosys).
+     - -5.15 ns, buffered -5.05 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler``, second of two
+       attempts on this change: 205,120 cells (3.28 mm2), -5.15 ns for the
+       synthesized netlist (total -4,287 ns) and -5.05 ns after
+       ``repair_design`` inserted 1,158 buffers in 1,064 nets (total
+       -372 ns). The worst paths after buffering end in the data-bit
+       reader's coverage flags and usable flag (``u_databits.covered_o``,
+       ``u_databits.usable_q``), from ``databit_entry_i`` against the 40%
+       input budget and from the command register. The first attempt
+       registered the output stage (a select and a hold register and a
+       two-entry queue behind a registered room count) and gave -8.58 ns
+       and -7.32 ns after buffering (total -1,951 ns, 350 failing
+       endpoints). Its worst paths after buffering were the verification
+       unit's held record (237 endpoints, -7.32 ns, the engine clear into
+       one gate that drives the load enable of 308 record bits, left
+       unbuffered by ``repair_design``), the sum stream's data-bit fields
+       (38, -5.21 ns), the data-bit reader (33, -2.90 ns), the check unit
+       (4, -0.66 ns), the planner's pass descriptor (25, -0.64 ns), the
+       handoff unit (10, -0.26 ns) and the refusal record (3, -0.21 ns,
+       from ``acquire_ok_i``). The second attempt registers the sum
+       stream's descriptor and forms its data-bit fields over two clocks,
+       registers the planner's pass descriptor one clock before it is
+       written, and forms the refusal record from the registered phase.
+       Before this change the unit gave -62.93 ns and -7.89 ns after
+       buffering, with its worst paths in the output stage's selects.
    * - ``bul_search_datapath``
-     - +0.82 ns
+     - +0.79 ns
      - ``op_i`` (the kind) to ``op_ready_o``, port to port against the unit
-       port budgets. 90,854 cells and 3.94 mm2 with the macros, against
-       86,426 cells and 3.28 mm2 before the product stage, whose four
-       product store macros take 0.56 mm2. The product multiply, moved from
-       the feed into the product stage as 16 x 8 halves, first gave -0.185 ns
-       and now uses 4-bit slices over two adds.
+       port budgets. 94,080 cells and 3.99 mm2 with the macros, with the
+       power scale's two 16 x 8 multiplier halves and the rounding shift
+       in two more stages of the power pipeline. The product multiply of the
+       product stage uses 4-bit slices over two adds.
    * - ``bul_host_if``
      - -4.06 ns, buffered -4.21 ns
      - ``make synth DESIGN_NAME=bul_host_if``, third attempt: 438,946 cells
