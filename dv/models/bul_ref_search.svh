@@ -894,11 +894,13 @@ class bul_ref_search;
       bit has_passed[32];
       bit measured_empty[24];
       longint power_empty[24];
+      bit clipped_empty[24];
       foreach (has_passed[p]) has_passed[p] = 0;
       foreach (measured_empty[c]) measured_empty[c] = 0;
       for (int prn = 1; prn <= 32; prn++) begin
         bit measured_own[24];
         longint power_own[24];
+        bit clipped_own[24];
         bit own_bits;
 
         // Take the PRN's own wipe-off set when it has bits with an edge near the span
@@ -911,8 +913,9 @@ class bul_ref_search;
           result_record_t record;
           longint own, best, field, best_power;
           int sources, best_source, best_assignment;
-          bit any;
+          bit any, measure_clipped;
           candidate = candidates[prn-1][rank];
+          measure_clipped = 0;
           own = lambda(candidate.power);
           sources = 0;
           best = 0;
@@ -957,15 +960,18 @@ class bul_ref_search;
                 power_own[s] = measure(latch[s], prn, 1, int'(command.search_start_ms), t0, k_ms,
                                        blocks);
                 measured_own[s] = 1;
+                clipped_own[s] = pass_saturated;
                 code(prn);
               end
               if (!own_bits && !measured_empty[s]) begin
                 power_empty[s] = measure(latch[s], prn, 0, int'(command.search_start_ms), t0,
                                          k_ms, blocks);
                 measured_empty[s] = 1;
+                clipped_empty[s] = pass_saturated;
                 code(prn);
               end
               source_power = own_bits ? power_own[s] : power_empty[s];
+              if (own_bits ? clipped_own[s] : clipped_empty[s]) measure_clipped = 1;
             end else begin
               source_power = candidates[source_prn-1][0].power;
             end
@@ -1015,7 +1021,8 @@ class bul_ref_search;
           record.peaks[0].peak.code_cell = CellW'(candidate.code_cell);
           record.peaks[0].peak.power = NcaW'(candidate.power);
           record.peaks[0].reserved[1:0] = 2'(rank);
-          record.saturated = candidate.saturated;
+          // Flag a clipped power of the candidate's pass or of a selected channel's measurement
+          record.saturated = candidate.saturated || measure_clipped;
           record.power_scale = power_scale(k_ms);
           record.detected = !(any && own - best < mu(int'(cfg.leak_margin)));
           if (!record.detected) record.header.flags = 8'(ResultCrossRejected);

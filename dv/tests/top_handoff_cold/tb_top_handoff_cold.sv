@@ -131,7 +131,8 @@ module tb_top_handoff_cold;
 
   // Compare a handed-off active bank with the model and the truth, then carry the same handoff
   // LaterMs further with the model's rule, once from the refined Doppler and once from the
-  // search bin, as a handoff made seconds after the capture would be
+  // search bin, as a handoff made seconds after the capture would be. The refined one must stay
+  // within the same 0.1 chip, which the handoff is meant to hold however long the command took.
   task automatic check_handoff(int index, bul_verified_t outcome, int bin_hz);
     bit [31:0] words[7];
     bit [31:0] carrier, rate, chip, frac, ts, later;
@@ -168,7 +169,7 @@ module tb_top_handoff_cold;
     coarse.refined_doppler = bin_hz;
     bul_ref_search::handoff_fields(coarse, outcome.time_tag, later, carrier, rate, chip, frac);
     bin_error = code_error(index, later * 16368, chip, frac);
-    later_limit = CodeTolerance + DopplerTolerance * real'(LaterMs) / 1000.0 * 1.023e6 / 1575.42e6;
+    later_limit = CodeTolerance;
     $display(
         "top_handoff_cold: PRN %0d handed off %0d ms later: code phase %.4f chip from the truth with the refined Doppler (limit %.4f), %.4f chip with the %0d Hz bin",
         Prns[index], LaterMs, later_error, later_limit, bin_error, bin_hz);

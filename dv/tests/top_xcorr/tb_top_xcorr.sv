@@ -153,6 +153,7 @@ module tb_top_xcorr;
     int  best;
     real truth_cell;
     bit ok, at_truth;
+    string where;
     ok = read_float(name, dopplers, cells, ratios, leak_db, leak_ratios, probe_ratio);
     check(ok, $sformatf("float search result %s missing or incomplete", name));
     if (!ok) return;
@@ -175,10 +176,11 @@ module tb_top_xcorr;
              scenario.false_peak_chips(), probe_ratio);
     at_truth = real'(dopplers[best]) == truth_hz &&
         cell_distance(real'(cells[best]), truth_cell) <= CellTolerance;
+    where = at_truth ? "at the truth" : "away from the truth";
     $display(
         "top_xcorr: float search reports PRN %0d at %0d Hz cell %0d (%0.2f chips), peak to mean %0.2f against a threshold of %0.2f, %s",
         scenario.weak_prn, dopplers[best], cells[best], real'(cells[best]) * 1023.0 / 2048.0,
-        ratios[best], float_ratio_limit, at_truth ? "at the truth" : "away from the truth");
+        ratios[best], float_ratio_limit, where);
     if (expect_lead)
       check(ratios[best] > float_ratio_limit && at_truth, $sformatf(
             "float search best peak of PRN %0d is not at its truth", scenario.weak_prn));
@@ -276,6 +278,7 @@ module tb_top_xcorr;
   // Count the false reports among a command's records and say what became of the truth
   function automatic int summarize(const ref result_record_t records[$], input string label);
     int false_reports;
+    string exhausted;
     false_reports = 0;
     foreach (records[r]) begin
       result_record_t record;
@@ -295,6 +298,7 @@ module tb_top_xcorr;
             record.peaks[0].peak.code_cell,
             record.floor
         );
+      exhausted = record.peaks[1][30] ? ", every rank rejected" : "";
       if (record.phase == 2'd1)
         $display(
             "top_xcorr: %s: PRN %0d check: log power %0d, largest leakage %0d from source %0d (power %0d, assignment %0d), %0d sources, margin %0d%s",
@@ -311,7 +315,7 @@ module tb_top_xcorr;
             bul_ref_search::mu(
                 int'(scenario.cfg.leak_margin)
             ),
-            record.peaks[1][30] ? ", every rank rejected" : ""
+            exhausted
         );
       if (false_report(record)) begin
         false_reports++;
@@ -558,6 +562,7 @@ module tb_top_xcorr;
     bit ok, swap, model_only, tracked, ring, clear, reassign, bits, backdoor;
     real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
+    string paths, form;
     u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_xcorr";
     if (!$value$plusargs("strong_dbhz=%f", strong_dbhz)) strong_dbhz = 50.0;
@@ -587,13 +592,15 @@ module tb_top_xcorr;
     truth_hz = strong_hz + scenario.weak_offset_hz;
     fe.start_gap = 400;
     float_ratio_limit = real'(scenario.cfg.threshold_factor) / 256.0;
+    paths = scenario.weak_direct ? "" : " through echoes only";
+    form = "";
+    if (tracked) form = {form, ", strong satellite tracked"};
+    if (reassign) form = {form, " and its channel reassigned after the capture"};
+    if (ring) form = {form, ", ring region"};
     $display(
-        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at %0.1f dB-Hz, %0.0f Hz, %0.2f chips%s, leak margin %0d%s%s%s",
+        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at %0.1f dB-Hz, %0.0f Hz, %0.2f chips%s, leak margin %0d%s",
         scenario.strong_prn, strong_dbhz, strong_hz, scenario.weak_prn, scenario.weak_dbhz,
-        truth_hz, scenario.weak_delay_chips, scenario.weak_direct ? "" : " through echoes only",
-        scenario.cfg.leak_margin, tracked ? ", strong satellite tracked" : "",
-        reassign ? " and its channel reassigned after the capture" : "",
-        ring ? ", ring region" : "");
+        truth_hz, scenario.weak_delay_chips, paths, scenario.cfg.leak_margin, form);
     if (bits)
       $display(
           "top_xcorr: both satellites carry data bits, PRN %0d's edges 5 ms after PRN %0d's, one %0d ms block with host bits for PRN %0d only",
