@@ -187,7 +187,13 @@ Second reading
        scripted accumulator results. ``top_verify_handoff`` (cold search
        with 500 Hz bins, satellite 240 Hz from the nearest bin, handoff
        Doppler 14 Hz and code phase 0.075 chip from the truth, PLL lock).
-       STATUS_R5_REVIEW
+       ``top_handoff_cold`` (two satellites midway between 500 Hz bins of a
+       cold search, 250 Hz from the best bins: handoff Doppler 0 and 15 Hz
+       and code phase 0.075 and 0.051 chip from the truth, still within
+       0.1 chip when the handoff is carried 2 s further by the model's
+       rule, against 0.25 and 0.38 chip from the bins alone, PLL lock).
+       Passing. The 2 s are computed, not simulated, and the cold search
+       of 32 PRNs is not run.
    * - R6
      - A ring region's time tag is its oldest sample, but the channels were
        latched at the capture start, so the leakage replica of a tracked

@@ -97,7 +97,7 @@ Figures are filled in only from runs of the named make target.
 | Weak satellite 10 dB below a strong one, 3 kHz away at an unrelated code phase, default leak margin | confirmed at its truth | confirmed at 3,000 Hz, cell 301 (truth 300.9) in the cold and the assisted command, 16.2 dB over the predicted leakage against the 9 dB margin | `make test-top_xcorr_clear` |
 | Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
 | High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 31,887 with the weak PRN's wipe-off and 120 without it, 9 records equal to the model | `make test-top_xcorr_bits` |
-ROW_HANDOFF
+| Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
 | Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage | `make test-top_search_abort` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it), 52 records bit-exact with the model | `make test-top_fft_busy` |
