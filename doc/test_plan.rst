@@ -222,9 +222,11 @@ the interfaces, the device and the port assertions.
      - Grid and pass planning of the scheduler, summing lanes with fine NCO,
        wipe-off and code-Doppler slip, code, forward and inverse frames,
        power scaling, accumulator with window, floor, threshold and top-four
-       peaks, the candidate table, the check phase (stronger sources, the
-       log-domain measures, replica and leakage frames, the channel latch
-       carried to the time tag), the verification pass with its
+       peaks, the candidate table, the check phase (stronger sources
+       selected by C/N0, the measurement of tracked sources in the capture
+       with the candidate's wipe-off, the log-domain measures, replica and
+       leakage frames, the channel latch with PRN and assignment count
+       carried to the time tag, the exhausted flag), the verification pass with its
        interpolation, the handoff fields from the refined values, and the
        search, check and verification records of a command
      - ``model_selftest``, every search test
@@ -272,7 +274,10 @@ in vectorized form) and ``float_search.py`` (the floating-point search map of a
 with its echoes, searches it with the weak PRN's replica, and writes for every
 bin the leakage at the best cell in dB below the strong satellite's own peak
 and the peak-to-mean ratio that the leakage alone would give, scaled by the
-strong satellite's power as its own float search measures it. A test's ``pre_run.sh`` runs the test's
+strong satellite's power as its own float search measures it. The
+cross-correlation tests write the region once it is captured or filled and
+run ``float_search.py`` from the simulation, with a probe at the false peak
+and one at the weak satellite's truth. Other tests' ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
