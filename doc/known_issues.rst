@@ -566,6 +566,13 @@ Search
      - The candidate table and the channel latch each use one 1024x64 macro
        of which 384 and 288 words are used. The latch epoch is an ordinary
        measurement epoch, so it also writes measurement records.
+   * - Run time of the tracked cross-correlation tests
+     - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``,
+       ``top_xcorr_reassign`` and ``top_xcorr_bits`` took 314 to 366 s of
+       processor time each, above the 240 s aimed at for a test. They wait
+       for PLL tracking (ms 11) and capture 48 or 64 ms through the RTL,
+       because the channel latch must come from the tracking channel, so the
+       backdoor fill does not shorten them.
    * - Long cold search of the second design reading
      - ``top_handoff_cold`` runs the smallest search with the same Doppler
        error (500 Hz bins, two satellites midway between bins) and hands off
