@@ -577,7 +577,7 @@ module tb_top_xcorr;
     backdoor = $test$plusargs("backdoor") && !tracked;
     expect_truth = clear;
 
-    // Place the requirements' case, or a direct weak satellite away from every strong lobe
+    // Place the requirements' case, or a direct weak satellite at an unrelated code phase
     fe = new(u_harness.fe_if, FeSeed + 64'(swap));
     ref_model = new();
     scenario = new(fe, ref_model);
