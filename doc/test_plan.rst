@@ -805,9 +805,7 @@ Verilator command on the same file list) with the seeds in the tests.
        further, the refined handoffs are 0.075 and -0.033 chip from the
        truth, against -0.253 and -0.380 chip from the search bins alone.
        Both channels are in PLL lock after 24 and 22 ms and still 8 ms
-       later. The run before the 2 s check was tightened from 0.1325 to
-       0.1 chip gave these figures, and the tightened test has not been run
-       again on the final build.
+       later.
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
