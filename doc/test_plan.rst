@@ -153,10 +153,35 @@ the backdoor never reach the device's pins, so afterwards the design's DFE and
 time base no longer follow the reference chain, and its receiver millisecond
 count stays behind the region's time tag. A test that checks the DFE, the
 time base, tracking or a handoff after the fill must capture through the RTL.
-The fill raises no capture-done interrupt.
+The fill raises no capture-done interrupt. The front-end model must run
+without its gain law (``gain_law`` cleared), because samples drawn ahead of
+the pins cannot follow ``fe_gain_o``.
 
-Every top-level test that captures does so through the RTL unless it names
-``+backdoor`` in its ``plusargs`` file.
+The tests below use the backdoor, each through ``+backdoor`` in its
+``plusargs`` file. Every other top-level test that captures does so through
+the RTL, among them ``top_search``, ``top_acq`` and ``top_backdoor`` for
+snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Region
+   * - ``top_search_wrap``
+     - 5 segments, assisted search across the code wrap
+   * - ``top_search_cold3``
+     - 1 segment, 3-bit input, cold search of two PRNs
+   * - ``top_search_bits``
+     - 3 segments, data-bit wipe-off
+   * - ``top_false_alarm``
+     - noise only, 96 bins
+   * - ``top_fft_busy``
+     - the two-PRN smoke run of the FFT load figure, and ``make fft-busy``
+   * - ``top_detection``
+     - each smoke trial (``make detection`` still captures through the RTL)
+   * - ``top_search_abort``
+     - aborts in every phase of a command
 
 Models
 ------
@@ -222,9 +247,11 @@ the interfaces, the device and the port assertions.
      - Grid and pass planning of the scheduler, summing lanes with fine NCO,
        wipe-off and code-Doppler slip, code, forward and inverse frames,
        power scaling, accumulator with window, floor, threshold and top-four
-       peaks, the candidate table, the check phase (stronger sources, the
-       log-domain measures, replica and leakage frames, the channel latch
-       carried to the time tag), the verification pass with its
+       peaks, the candidate table, the check phase (stronger sources
+       selected by C/N0, the measurement of tracked sources in the capture
+       with the candidate's wipe-off, the log-domain measures, replica and
+       leakage frames, the channel latch with PRN and assignment count
+       carried to the time tag, the exhausted flag), the verification pass with its
        interpolation, the handoff fields from the refined values, and the
        search, check and verification records of a command
      - ``model_selftest``, every search test
@@ -272,7 +299,10 @@ in vectorized form) and ``float_search.py`` (the floating-point search map of a
 with its echoes, searches it with the weak PRN's replica, and writes for every
 bin the leakage at the best cell in dB below the strong satellite's own peak
 and the peak-to-mean ratio that the leakage alone would give, scaled by the
-strong satellite's power as its own float search measures it. A test's ``pre_run.sh`` runs the test's
+strong satellite's power as its own float search measures it. The
+cross-correlation tests write the region once it is captured or filled and
+run ``float_search.py`` from the simulation, with a probe at the false peak
+and one at the weak satellite's truth. Other tests' ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
@@ -763,11 +793,19 @@ Verilator command on the same file list) with the seeds in the tests.
        test then carries each handoff 2 s further with the model's handoff
        rule (bit-exact with the block at the real start), as a handoff made
        seconds after the capture would be, and requires the code phase
-       there within 0.1 chip plus the drift of a 25 Hz error over 2 s
-       (0.1325 chip). For comparison it prints the same handoff from the
-       search bin alone. The 2 s are not simulated, and no 32-PRN search is
-       run.
-     - RESULT_TOP_HANDOFF_COLD
+       there within the same 0.1 chip, which the scheduler document states
+       for a handoff however long the command took. For comparison it prints
+       the same handoff from the search bin alone. The 2 s are not
+       simulated, and no 32-PRN search is run.
+     - passes (30 records equal, 270 s of processor time). Both best search
+       bins are 250 Hz from the truth (1,250 and -1,250 Hz). The
+       verification refines PRN 14 to 1,500 Hz and PRN 22 to -985 Hz, the
+       active banks equal the model's handoffs, and the code phases at the
+       start sample are 0.075 and -0.051 chip from the truth. Carried 2 s
+       further, the refined handoffs are 0.075 and -0.033 chip from the
+       truth, against -0.253 and -0.380 chip from the search bins alone.
+       Both channels are in PLL lock after 24 and 22 ms and still 8 ms
+       later.
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
@@ -852,7 +890,10 @@ Design review findings
        verification region while the search phase runs.
    * - R5
      - Handoff after a long cold search with 500 Hz bins
-     - STATUS_R5
+     - ``top_handoff_cold`` (two satellites midway between 500 Hz bins,
+       handoff within 25 Hz and 0.1 chip, also when carried 2 s further by
+       the model's rule, PLL lock, passes). ``top_verify_handoff`` (one
+       satellite 240 Hz from a bin, passes). No 32-PRN search is run.
    * - R6
      - Cross-correlation check on a ring region frozen long after its start
      - ``top_ring_latch`` (a 48 ms ring frozen once the channel tracks in
@@ -1708,15 +1749,14 @@ because its loop gain times the 20 ms dump is not small), and the ratios
 against the nominal C/N0, for reference. The target uses the configured
 bandwidth and the effective C/N0.
 
-``top_search_wrap`` runs 59 ms of block time, about 210 s, and is the only
-acquisition test beyond the three-minute budget of a CI test. Mark it long when
-the suite is split. The detection test (200 trials at the C/N0 where the NumPy
+``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
+processor time in the combined build, against about 210 s when it captured
+59 ms of block time through the RTL. The detection test (200 trials at the C/N0 where the NumPy
 search reaches P_D 0.95, at least 0.90 detected) is not built. At about 4 s of
 simulation per millisecond of signal, 200 trials of even a short capture take
 hours, so it belongs in a separate long run. ``detection_stats.py`` already
 gives its non-central chi-square prediction.
-``top_search_wrap`` captures 40 ms (59 ms of block time before its stimulus
-was moved to 19,000 Hz). ``top_xcorr`` and its variants run 48 ms of capture
+``top_xcorr`` and its variants run 48 ms of capture
 (64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
 and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
 In the combined build, on a machine loaded about three times over, the

@@ -67,7 +67,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs this. A clean run took 40 minutes on the 8-core developer machine (2,420 s). From processor times it is estimated at about 110 minutes on a 2-core machine, close to its 120-minute limit (see CI run time in `doc/known_issues.rst`). |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs them, with `make formal` beside `make mutants` on machines with four or more processors. Its run time is given below. |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. `make test TESTS="fft top_search"` runs a few. Builds compile through ccache in `build/ccache`. |
@@ -78,6 +78,18 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
+
+### CI run time
+
+The suite runs one simulation per processor (`nproc`), so you measure the
+2-core figure by pinning the whole run, for example
+`HOME= taskset -c 0,1 .ci/run` in a fresh clone. The aims are the project's.
+
+| Figure | Aim | This release | How it was measured |
+| --- | --- | --- | --- |
+| `make lint elab test` on the 8-core machine | 10 minutes, 15 at most | not measured, about 19 minutes by estimate | estimate from processor times of single runs (see CI run time in `doc/known_issues.rst`) |
+| `.ci/run` on the 8-core machine | 30 minutes | not measured, about 30 minutes by estimate; 40 minutes (2,420 s) measured on the release before | estimate as above; the earlier figure is a clean `.ci/run` with an empty `HOME` |
+| `.ci/run` on two processors | 90 minutes, 120 at most | not measured, about 100 minutes by estimate | estimate as above |
 
 ## Measured results
 
@@ -97,11 +109,11 @@ Figures are filled in only from runs of the named make target.
 | Weak satellite 10 dB below a strong one, 3 kHz away at an unrelated code phase, default leak margin | confirmed at its truth | confirmed at 3,000 Hz, cell 301 (truth 300.9) in the cold and the assisted command, 16.2 dB over the predicted leakage against the 9 dB margin | `make test-top_xcorr_clear` |
 | Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
 | High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 31,887 with the weak PRN's wipe-off and 120 without it, 9 records equal to the model | `make test-top_xcorr_bits` |
-ROW_HANDOFF
+| Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
-| Abort to region release in each phase of a command | within 8,192 clocks | search 1,110, check (during a leakage pass) 759, verification 1,068, capture-out 114 clocks, with the product stage | `make test-top_search_abort` |
+| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,116, check (during a leakage pass) 750, verification 1,038, capture-out 78 clocks, with the product stage | `make test-top_search_abort` |
 | FFT busy over the benchmark command at the top level (8 PRNs, 96 ms search and 32 ms verification span, K = 4, N = 24), check and verification included | at least 90% | 99.90% (14,110,438 of 14,124,819 clocks), 208 records bit-exact with the model, 8 of 8 satellites confirmed, 2,017 s of run time; run on the RTL before the per-pass power scale and the measurement of tracked sources (the command has no tracked channel, so it has no measurement) | `make fft-busy` |
-| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53% with the product stage (98.61% before it), 52 records bit-exact with the model | `make test-top_fft_busy` |
+| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.52% with the product stage (98.53% with the region captured through the RTL), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
