@@ -54,10 +54,14 @@ Findings
        best candidates of other PRNs, leakage passes issued and judged,
        rejected candidates followed by the next rank. Passing.
        ``search_datapath``: leakage power of a replica against its own and
-       another PRN's code, bit-exact with the unit model. Passing. At the
-       top level, ``top_xcorr`` and its variants run the requirements' case
-       cold, with PRN 1 tracked and in both PRN orders (results in the known
-       issues).
+       another PRN's code, bit-exact with the unit model. Passing.
+       At the top level the requirements' case runs cold and assisted, in
+       both PRN orders, with the strong PRN in the command (``top_xcorr``,
+       ``top_xcorr_swap``) and tracked (``top_xcorr_tracked``,
+       ``top_xcorr_tracked_swap``), and no leakage lobe of the strong PRN is
+       reported with the default 9 dB leak margin. ``top_xcorr_clear``
+       confirms a weak satellite 10 dB below a strong one that is not a
+       leakage lobe. Passing.
    * - 3
      - A benchmark command with no disjoint verification span waits
        forever on a capture it blocks, or leaves the FFT idle.
@@ -194,7 +198,13 @@ Second reading
        scripted accumulator results. ``top_verify_handoff`` (cold search
        with 500 Hz bins, satellite 240 Hz from the nearest bin, handoff
        Doppler 14 Hz and code phase 0.075 chip from the truth, PLL lock).
-       The long cold search of 32 PRNs is not run.
+       ``top_handoff_cold`` (two satellites midway between 500 Hz bins of a
+       cold search, 250 Hz from the best bins: handoff Doppler 0 and 15 Hz
+       and code phase 0.075 and 0.051 chip from the truth, still within
+       0.1 chip when the handoff is carried 2 s further by the model's
+       rule, against 0.25 and 0.38 chip from the bins alone, PLL lock).
+       Passing. The 2 s are computed, not simulated, and the cold search
+       of 32 PRNs is not run.
    * - R6
      - A ring region's time tag is its oldest sample, but the channels were
        latched at the capture start, so the leakage replica of a tracked
@@ -227,6 +237,31 @@ carries its fix.
      - Severity
      - Fix
      - Covered by
+   * - C1
+     - The capture latches channel 7 on PRN 1 (50 dB-Hz, 0 Hz). During the
+       search the host reassigns channel 7 to PRN 12. A check that reads the
+       channel's current PRN measures PRN 12 at PRN 1's code phase, finds
+       noise, and reports PRN 26's leakage peak at 0 Hz, 109.05 chips.
+     - high
+     - The capture latch stores each channel's PRN and assignment count, and
+       the check uses only latched values.
+     - ``top_xcorr_reassign``: the strong channel is reassigned to PRN 12
+       after the capture, the check still measures and tests PRN 1 from the
+       latch and rejects every leakage candidate, and the reference model
+       with PRN 12 in the latch confirms the leakage peak. Passing.
+   * - C2
+     - PRN 26 is searched with host bits at K = 40 ms beside a tracked PRN 1
+       whose bit edges fall 5 ms later. A measurement of PRN 1 without PRN
+       26's wipe-off sums its bits to zero, so PRN 1 does not qualify, while
+       its leakage through PRN 26's wipe-off keeps half its amplitude and is
+       detected.
+     - medium
+     - The source is measured with the blocks, N and wipe-off of the
+       candidate's PRN.
+     - ``top_xcorr_bits``: one 40 ms block with host bits for PRN 26 only,
+       PRN 1 tracked with its bits set to cancel over the block without the
+       wipe-off (measured 120 without it, 31,887 with it, against a
+       candidate at 773). Every leakage candidate is rejected. Passing.
    * - C3
      - With one power scale for every K and N and 2^5 units of noise per
        frame at N = 128, the cells have at most 36 dB of headroom over the

@@ -46,6 +46,8 @@ Targets not met or not measured
      - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering, on the RTL before
        this release's ring writer changes, not measured since) and
        ``bul_search_scheduler`` (-62.93 ns, -7.89 ns after buffering) miss
+     - ``bul_host_if`` (-4.06 ns, -4.21 ns after buffering) and
+       ``bul_search_scheduler`` (-5.15 ns, -5.05 ns after buffering) miss
        the clock at the slow corner after two or more attempts each.
        ``bul_loop_processor`` meets it before and after buffering (+0.40 ns
        with the pair C/N0 estimator and the split units). The whole
@@ -87,6 +89,32 @@ Targets not met or not measured
        the scheduler testbench measured 99.29% over the 8-PRN, N = 24 command
        with scripted accumulator results and a model of the datapath's
        product stage.
+     - ``make jitter`` ran one run at 50 dB-Hz and two at 25 dB-Hz, 24
+       channels each (``JITTER_RUNS="50:24:300 25:24:200 25:24:200"``, smoke
+       pass skipped, it had passed on the same build just before). On the
+       shared machine each run got about a quarter of a core, and the runs
+       were stopped after 250 ms of signal (1,640 s of processor time each),
+       so ``jitter_stats.py`` pooled their error files up to that point
+       (3.5 channel-seconds at 50 dB-Hz, 6.2 at 25 dB-Hz after settling). No
+       figure is decided against the 20% bound (see the README for the
+       figures). The carrier jitter lies above the thermal figure at both
+       levels, at 25 dB-Hz by 21% to 57% (95% interval) against the
+       configured 5.39 Hz and by 2% to 33% against the 7.57 Hz that the
+       same coefficients give with 20 ms dumps (see Weak-signal PLL
+       coefficients below). The code intervals are ±30%, far too wide. The
+       effective C/N0 counts the 2-bit quantizer and the other satellites
+       but not the DFE, and the C/N0 estimates of ``top_bitsync`` read 0.7
+       and 1.6 dB below those computed levels, which may explain part of the
+       excess. A ±10% interval needs about 7 channel-seconds for the PLL and
+       55 for the 2 Hz DLL at 50 dB-Hz, and 14 and 50 at 25 dB-Hz, which is
+       several hours of three parallel runs on an idle machine.
+       ``top_jitter`` in ``make test`` is a smoke run.
+   * - FFT busy over the benchmark command on this release's RTL
+     - ``make fft-busy`` ran to its end on the RTL before this release's
+       per-pass power scale and measurement of tracked sources and measured
+       99.90% (see the README). It has not been run again on this release's
+       RTL. The benchmark command has no tracked channel, so the check phase
+       runs no measurement in it.
    * - Detection probability over 200 trials
      - ``make detection`` (float P_D sweep, then 200 RTL trials at the C/N0
        of P_D 0.95, compared with the non-central chi-square prediction) has
@@ -281,6 +309,18 @@ Failing tests
        pass), here by about the whole 6 dB margin. The test passed before
        this release's changes to the check (five leakage cells) and to the
        inverse-frame bound, which changed the powers slightly.
+   * - ``top_search_long``
+     - The whole 128 ms buffer as region 0 (16 segments), PRN 21 at 80 dB-Hz,
+       a search of six 20 ms blocks, one 120 ms block with host bits and a
+       PRN refused with status 8. All 7 records equal the reference model,
+       and the peak follows the code drift from cell 0 to cell 1 over the six
+       blocks. The peak power is held at the datapath's power limit of
+       2^24 - 1, as in ``top_search_strong``, so it lies 21.22 dB over the
+       floor against 27.11 dB for the NumPy search, and 12.48 dB against
+       27.13 dB for the 120 ms block, whose floor the held peak also raises.
+       The capture buffer assertion that stopped this test before is fixed.
+       The test's 80 dB-Hz input is far stronger than a 128 ms dwell needs,
+       and the same dwell at a weaker level has not been run.
    * - ``top_bitsync``
      - With the first threshold rule the 35 dB-Hz channel 13 fell back to
        FLL pull-in at 71 ms by its PLL detector (PLL metric above 6,116 for
@@ -379,6 +419,33 @@ Failing tests
        ``top_xcorr_tracked_swap`` on that state (20 records equal) confirms
        PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at 2,000 Hz,
        cell 234, in the assisted command.
+       open at three offsets. With the noise shared with a floating-point
+       correlator removed, the DLL resting points spread by 0.0026 chip
+       against half the thermal figure of the 3.6 Hz loop, 0.00075 chip. The
+       stimulus adds nothing (a replica matched to the filter rests at one
+       point), and the mean-over-sample replica shape accounts for
+       0.0006 chip. The rest is the difference between the lane's sums and
+       the float correlator's, -0.0021 chip at the 7/64 position. It is not
+       a systematic offset of the lane. A copy of the test with the
+       front-end noise switched off (run from an own build under
+       ``build/``, not committed) puts the lane within +0.0004, +0.0006,
+       +0.0004 and -0.0005 chip of the float correlator at the four
+       positions, and the same build with the noise on gives the failing
+       figures again, every record of both runs equal to the reference
+       model. Most of the difference is therefore noise that the two
+       correlators do not share. The lane's first dump holds the folded
+       samples before its first epoch, which the float correlator drops
+       with its partial first period. Leaving that dump out moves the
+       lane's zero by -0.0037 to +0.0010 chip at the four positions with
+       noise and by 0.0002 to 0.0004 chip without, so the comparison's
+       noise cancellation is off by about one dump. Without noise the
+       2-bit input is hard-limited and the 4-bit requantization is not
+       dithered, so the remaining 0.00115 chip spread of that run is not
+       representative of a noisy input, and which of the requantization
+       and the 16-sector carrier table causes it has not been separated.
+       The test needs a float correlator over exactly the samples of each
+       dump. The closed loops pass (0.0033, 0.0018 and 0.0008 chip rms at
+       0 Hz, 1 kHz and 4.3 kHz).
 
 Weaknesses and limits
 ---------------------
@@ -572,6 +639,25 @@ Search
        latched 49.86 dB-Hz there. The scheduler document advises to include
        such a PRN in the command, so that its measured power is used as
        well. The check does not measure a tracked channel's power itself.
+   * - Sources seen through echoes of similar strength
+     - The check predicts a source's leakage from one replica at its
+       measured peak and allows for echoes in the default ``leak_margin`` of
+       9 dB (scheduler document, Echoes and the leak margin). That covers
+       echoes like those of the requirements' strong satellite, up to
+       2.77 dB above the prediction. A source received through a first ray
+       and echoes of 0.4 chip at -4 dB and 1.1 chips at -9 dB leaks up to
+       7.3 dB above it, so a leakage lobe of such a source can pass the check
+       with the default margin. No top-level test has a strong source of
+       that kind.
+   * - FFT load of the measurement of tracked sources
+     - A measurement runs alone, after the leakage frames of the source
+       before it are done, so the FFT waits for its first sum and the drain
+       of its pass (about 2,048 K + 8,000 clocks), and for K above 4 ms the
+       sums set the pace of its blocks (scheduler document, Tracked-source
+       measurement). Commands with many tracked channels near their
+       candidates lose FFT time in the check phase. Nothing measures this:
+       the benchmark command has no tracked channel, and the tracked
+       cross-correlation tests do not count FFT busy.
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
@@ -585,10 +671,20 @@ Search
      - The candidate table and the channel latch each use one 1024x64 macro
        of which 384 and 288 words are used. The latch epoch is an ordinary
        measurement epoch, so it also writes measurement records.
+   * - Run time of the tracked cross-correlation tests
+     - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``,
+       ``top_xcorr_reassign`` and ``top_xcorr_bits`` took 314 to 366 s of
+       processor time each, above the 240 s aimed at for a test. They wait
+       for PLL tracking (ms 11) and capture 48 or 64 ms through the RTL,
+       because the channel latch must come from the tracking channel, so the
+       backdoor fill does not shorten them.
    * - Long cold search of the second design reading
-     - ``top_verify_handoff`` checks the refined Doppler and code phase on a
-       small cold search. The cold search of 32 PRNs with seconds between
-       capture and handoff is not run.
+     - ``top_handoff_cold`` runs the smallest search with the same Doppler
+       error (500 Hz bins, two satellites midway between bins) and hands off
+       at once. The handoff seconds after the capture is evaluated by
+       carrying the block's refined handoff 2 s further with the model's
+       rule, not by simulating the 2 s, and the cold search of 32 PRNs is
+       not run.
    * - Inverse frame products
      - The FFT input bound of an Inverse or Leak frame now comes from the
        rounded products of the frame, which the product stage forms one
@@ -809,13 +905,13 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
      - Twiddle multiply, split into two 16x8 halves. 123,801 cells and
        2.32 mm2, the same figures in a run on this branch.
    * - ``bul_nca``
-     - +1.59 ns
+     - +1.44 ns
      - Input sample to the window offset and the kept flag of the pairing
-       register. 44,148 cells and 1.06 mm2 with the two bank macros,
-       including the pass result store of 4,672 bits in flops and the
-       reciprocal multiply of the floor, which is split into six 16 x 16
-       slice products and two adds. The same figures in a run on this
-       branch.
+       register. 43,028 cells and 1.04 mm2 with the two bank macros,
+       including the pass result store in flops and the reciprocal multiply
+       of the floor, which is split into six 16 x 16 slice products and two
+       adds. Measured with the pass-wide saturated flag and the clipped
+       input.
    * - ``bul_loop_processor``
      - +0.40 ns
      - With the pair C/N0 estimator, bul_loop_sync and bul_loop_lock, the
@@ -858,62 +954,38 @@ cells, 20.8 mm2 and -258 ns. No placement or routing has been run.
        took the accumulate stage from -20.8 ns (one slot register driving
        878 loads) to positive slack.
    * - ``bul_search_scheduler``
-     - -62.93 ns, buffered -7.89 ns
-     - With the data-bit reads, the refusal records and the five leakage
-       frames, ``make synth DESIGN_NAME=bul_search_scheduler`` gives
-       -62.93 ns for the synthesized netlist (total -30,667 ns) and -7.89 ns
-       after ``repair_design`` inserted 1,223 buffers in 1,196 nets, with
-       2.98 mm2 of cells. Both worst paths run from the command state
-       (``state_q``) into the command status (``status_q``) through two
-       state decodes with 319 and 238 loads, and before buffering a third
-       net with 678 loads. These are the output-stage selects described
-       below, which now also choose the refusal records. The buffered figure
-       is 0.31 ns worse than the release's. A first run of this change gave
-       -18.70 ns and -8.61 ns, with its buffered worst path from
-       ``result_ready_i`` through the handshake of the last refusal record
-       into the start of the next phase and the issue unit's data-bit fields
-       (``u_issue.bit_edge_sample_q``). The phase now starts from the
-       registered set of pending refusals, one clock later, which removed
-       that path, and the figures above are from that RTL. No further
-       attempt was made. The figures of the release before were -21.57 ns
-       for the synthesized netlist and -7.58 ns after
-       ``repair_design`` inserted 1,163 buffers in 959 nets, worst path from
-       the engine clear register into the verification unit's held record
-       (``u_verify.record_o``). The figures below are from the second of two
-       attempts, before the buffering step existed, with 2,004 failing
-       endpoints. Every failing endpoint's worst path
-       runs through a net with a fanout above 64 that synthesis leaves
-       unbuffered: the command state decodes that select the record source
-       and load the 512-bit held record (320, 408 and 258 loads, -21.74 ns),
-       the engine clear (295 loads, -8.66 ns), the command queue's read
-       index (256 loads, -3.69 ns), ``acquire_ok_i`` (106 loads, -2.24 ns)
-       and the check unit's state (88 loads, -0.35 ns). No failing endpoint
-       has a worst path whose nets all have a fanout of 64 or less. The
-       first attempt selected the picked PRN's assistance and verification
-       entries through a registered one-hot pick and formed the code drift
-       from 16-bit slices of the Doppler over one more clock. It
-       measured -13.01 ns, the best figure, on the same output-stage paths
-       (163 loads on the third net), and -0.62 ns for the worst path of
-       fanout 64 or less (the check's kHz remainder), then the cell offset
-       product (-0.24 ns) and the planner's pass descriptor (-0.11 ns). The
-       second attempt removed those paths and the verification divider's
-       variable shift (-1.87 ns, 73 loads) and PRN-indexed checked cell
-       (-1.12 ns, 90 loads), but left the output stage alone, whose mapping
-       then moved the worst slack to -21.74 ns. Before these attempts the
-       unit had -36.44 ns on the planner's PRN register (774 loads) and
-       -3.61 ns of fanout 64 or less in the sum stream's 32 x 9 drift
-       products. The output stage needs its load enable and record selects
-       buffered at placement. Registered copies do not split such a net
-       before then, because synthesis merges flip-flops with the same input
-       (seen on a two-flop example with the flow's Yosys).
+     - -5.15 ns, buffered -5.05 ns
+     - ``make synth DESIGN_NAME=bul_search_scheduler``, second of two
+       attempts on this change: 205,120 cells (3.28 mm2), -5.15 ns for the
+       synthesized netlist (total -4,287 ns) and -5.05 ns after
+       ``repair_design`` inserted 1,158 buffers in 1,064 nets (total
+       -372 ns). The worst paths after buffering end in the data-bit
+       reader's coverage flags and usable flag (``u_databits.covered_o``,
+       ``u_databits.usable_q``), from ``databit_entry_i`` against the 40%
+       input budget and from the command register. The first attempt
+       registered the output stage (a select and a hold register and a
+       two-entry queue behind a registered room count) and gave -8.58 ns
+       and -7.32 ns after buffering (total -1,951 ns, 350 failing
+       endpoints). Its worst paths after buffering were the verification
+       unit's held record (237 endpoints, -7.32 ns, the engine clear into
+       one gate that drives the load enable of 308 record bits, left
+       unbuffered by ``repair_design``), the sum stream's data-bit fields
+       (38, -5.21 ns), the data-bit reader (33, -2.90 ns), the check unit
+       (4, -0.66 ns), the planner's pass descriptor (25, -0.64 ns), the
+       handoff unit (10, -0.26 ns) and the refusal record (3, -0.21 ns,
+       from ``acquire_ok_i``). The second attempt registers the sum
+       stream's descriptor and forms its data-bit fields over two clocks,
+       registers the planner's pass descriptor one clock before it is
+       written, and forms the refusal record from the registered phase.
+       Before this change the unit gave -62.93 ns and -7.89 ns after
+       buffering, with its worst paths in the output stage's selects.
    * - ``bul_search_datapath``
-     - +0.82 ns
+     - +0.79 ns
      - ``op_i`` (the kind) to ``op_ready_o``, port to port against the unit
-       port budgets. 90,854 cells and 3.94 mm2 with the macros, against
-       86,426 cells and 3.28 mm2 before the product stage, whose four
-       product store macros take 0.56 mm2. The product multiply, moved from
-       the feed into the product stage as 16 x 8 halves, first gave -0.185 ns
-       and now uses 4-bit slices over two adds.
+       port budgets. 94,080 cells and 3.99 mm2 with the macros, with the
+       power scale's two 16 x 8 multiplier halves and the rounding shift
+       in two more stages of the power pipeline. The product multiply of the
+       product stage uses 4-bit slices over two adds.
    * - ``bul_host_if``
      - -4.06 ns, buffered -4.21 ns, on the RTL before the ring writer changes
      - ``make synth DESIGN_NAME=bul_host_if`` on the RTL before this

@@ -245,9 +245,11 @@ the interfaces, the device and the port assertions.
      - Grid and pass planning of the scheduler, summing lanes with fine NCO,
        wipe-off and code-Doppler slip, code, forward and inverse frames,
        power scaling, accumulator with window, floor, threshold and top-four
-       peaks, the candidate table, the check phase (stronger sources, the
-       log-domain measures, replica and leakage frames, the channel latch
-       carried to the time tag), the verification pass with its
+       peaks, the candidate table, the check phase (stronger sources
+       selected by C/N0, the measurement of tracked sources in the capture
+       with the candidate's wipe-off, the log-domain measures, replica and
+       leakage frames, the channel latch with PRN and assignment count
+       carried to the time tag, the exhausted flag), the verification pass with its
        interpolation, the handoff fields from the refined values, and the
        search, check and verification records of a command
      - ``model_selftest``, every search test
@@ -295,7 +297,10 @@ in vectorized form) and ``float_search.py`` (the floating-point search map of a
 with its echoes, searches it with the weak PRN's replica, and writes for every
 bin the leakage at the best cell in dB below the strong satellite's own peak
 and the peak-to-mean ratio that the leakage alone would give, scaled by the
-strong satellite's power as its own float search measures it. A test's ``pre_run.sh`` runs the test's
+strong satellite's power as its own float search measures it. The
+cross-correlation tests write the region once it is captured or filled and
+run ``float_search.py`` from the simulation, with a probe at the false peak
+and one at the weak satellite's truth. Other tests' ``pre_run.sh`` runs the test's
 own simulation binary with ``+gen_search`` to write the capture that the
 front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
@@ -673,79 +678,123 @@ Verilator command on the same file list) with the seeds in the tests.
        command of both PRNs (1 kHz bins from -5 to +4 kHz, K = 8 ms, N = 4,
        verification on the last 16 ms), so PRN 1 is a stronger candidate of
        the same command, then the cold command with ``check_margin`` 255 so
-       that no source qualifies. Every record is compared with the reference
+       that no source qualifies. Every command uses the default
+       ``leak_margin`` of 36. Every record is compared with the reference
        model. A report is a confirmed verification record, and PRN 26 must
-       never be reported away from its truth. The NumPy search of the same
-       capture must find PRN 26's best peak away from the truth, above the
-       threshold, and explained by PRN 1's leakage alone. With the check
-       disabled the reference model must report a false peak.
-     - passes with the pass floor, the product stage and five leakage frames
-       per source (69 records equal to the reference model, 1,660 s on a
-       loaded machine). The cold command rejects PRN 26's candidates at
-       2,000 Hz cell 461 (log power 3,710 against a largest leakage of
-       3,287), -1,000 Hz cell 301 and 1,000 Hz cell 1,624, passes rank 3
-       (1,000 Hz, cell 993, log power 3,579 against 3,008), and its
-       verification peaks at cell 978, so it is not confirmed (status 7). The assisted command
-       likewise passes its -1,000 Hz candidate and does not confirm it.
-       Before these changes (66 records) the NumPy search found PRN 26 at
-       2,000 Hz, cell 461, peak to mean 8.47 against 3.98, and the check
-       passed rank 1 (-1,000 Hz), whose verification peaked at cell 866, more
-       than 2 cells from the checked cell, so PRN 26 was not confirmed in
-       the reference model and in the block alike.
-       With the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461.
-       The true PRN 26 (4,000 Hz, cell 1,209) is among no record's four
-       peaks in this 32 ms search.
+       never be reported away from its truth, which rules out the false
+       0 Hz, 109.05-chip peak and every other leakage lobe of PRN 1. After
+       the capture the test writes the region and runs the NumPy search of
+       PRN 26 on it (``dv/scripts/float_search.py``), which must find PRN
+       26's best peak away from the truth, above the threshold, and explained
+       by PRN 1's leakage alone. With the check disabled the reference model
+       must report a false peak. For each command the log says whether PRN
+       26 is detected at its truth, and if not, gives the NumPy peak to mean
+       within 1.5 cells of the truth against the threshold.
+     - passes with the region filled by backdoor (68 records equal to the
+       reference model, 149 s of processor time). The cold command rejects
+       all four PRN 26 candidates against PRN 1 as a candidate source
+       (2,000 Hz cell 461, log power 2,802 against a largest leakage of
+       2,353, then -1,000 Hz cell 301, 1,000 Hz cells 1,624 and 993), and the
+       last check record has ``exhausted`` set, so PRN 26 gets no
+       verification record. The assisted command likewise rejects all four.
+       The NumPy search finds PRN 26's best peak at 2,000 Hz, cell 461, peak
+       to mean 8.47 against 3.98, explained by PRN 1's leakage alone. With
+       the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461. PRN 26
+       is not detected: its true peak (4,000 Hz, cell 1,209) is among no
+       record's four peaks, and the NumPy search gives it a peak to mean of
+       1.65 against 3.98.
    * - ``top_xcorr_swap``
      - ``top_xcorr`` with the roles of the PRNs exchanged: PRN 26 strong at
        0 Hz and PRN 1 weak at 4,000 Hz, so the weak PRN is checked before the
        strong one is searched in PRN order. The false peak that mirrors
        109.05 chips lies at 84.49 chips.
-     - passes (68 records equal, 1,029 s under load). The NumPy search finds
-       PRN 1 at 0 Hz, cell 666, peak to mean 6.52, leakage alone 6.64. The
-       check rejects two candidates and passes a third at 3,000 Hz, which the
-       verification does not confirm, so no false peak is reported. With the
-       check disabled PRN 1 is confirmed at 0 Hz, cell 667. The true PRN 1 is
-       never a candidate.
+     - passes with the region filled by backdoor (68 records equal, 140 s of
+       processor time). Both commands reject all four PRN 1 candidates
+       against PRN 26 as a candidate source (among them 0 Hz cell 666, log
+       power 2,651 against 2,260, and in the assisted command 3,000 Hz cell
+       438, 2,612 against 2,102, which the 6 dB margin let through before),
+       the last with ``exhausted`` set. The NumPy search finds PRN 1's best
+       peak at 0 Hz, cell 666, peak to mean 6.52. PRN 1 is not detected
+       (NumPy 1.97 within 1.5 cells of its truth against 3.98).
    * - ``top_xcorr_tracked``, ``top_xcorr_tracked_swap``
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3, and the commands searching the weak PRN alone, so the
-       tracked channel is the only source. The snapshot starts 2 ms after
-       the channel publishes its first C/N0 (64 counted dumps in PLL mode),
-       so the latch holds a C/N0. The channel latch is read from the
-       measurement record of the latch epoch, given to the reference model,
-       and its phase carried to the time tag must lie within 0.05 chip of the
-       truth. The latched C/N0 must not be zero. No confirmed verification
-       record may lie on the false peak (the strong satellite's Doppler, the
-       cell of 109.05 chips, or its mirror in the swap) or anywhere away from
-       the truth, and the log says in which records the true peak appears.
-     - ``top_xcorr_tracked`` passes with the pair C/N0 estimator (seed 1,
-       134 ms of block time, 602 s of processor time in the combined build):
-       the channel published 49.27 dB-Hz at ms 76 and latched 49.86 dB-Hz,
-       its phase carried to the time tag -0.028 chip from the truth, and no
-       record is confirmed away from the truth. Before it, the test failed
-       (20 records equal to the reference
-       model, 133 ms of block time, 607 s of processor time in its own
-       build). The channel published C/N0 40.94 dB-Hz at ms 75 and latched
-       43.89 dB-Hz, its phase carried to the time tag 0.028 chip from the
-       truth. The false 0 Hz, 109.05-chip peak is not reported. The cold
-       command confirms PRN 26 at -3,000 Hz, cell 501, away from the truth,
-       in the block and the model alike, and the assisted command's
-       candidate is not confirmed. The true PRN 26 peak (4,000 Hz, cell
-       1,209) is among no record's four peaks. ``top_xcorr_tracked_swap``
-       fails the same way (20 records equal, PRN 1 confirmed at -5,000 Hz,
-       cell 490, in the cold command, 634 s of processor time). With the
-       five leakage frames per source, the product stage and the data-bit
-       path merged, ``top_xcorr_tracked`` still fails with all 20 records
-       equal to the reference model: both commands now confirm PRN 26 at
-       2,000 Hz, cell 461 (log power 3,586 against a predicted leakage of
-       2,981 from channel 3), 692 s under load. The swap (20 records equal)
-       confirms PRN 1 at -3,000 Hz, cell 1,552, in the cold command and at
-       2,000 Hz, cell 234, in the assisted one, 652 s under load.
+       tracked channel is the only source and the check measures its power
+       in the capture. The snapshot starts 2 ms after the channel first
+       shows PLL tracking, without waiting for a C/N0. The channel latch is
+       read from the measurement record of the latch epoch, given to the
+       reference model, and its phase carried to the time tag must lie
+       within 0.05 chip of the truth. No confirmed verification record may
+       lie on the false peak or anywhere away from the truth, and the log
+       says what became of the true peak, as in ``top_xcorr``.
+     - both pass. The channel shows PLL tracking at ms 11 with no C/N0 yet
+       and latches a C/N0 of 0, so it is always measured. Its phase carried
+       to the time tag is 0.014 chip from the truth (0.018 chip in the swap).
+       In ``top_xcorr_tracked`` (24 records equal, 314 s of processor time)
+       the measurement gives PRN 1 a power of 99,040, and both commands
+       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,852
+       against a predicted leakage of 2,387 from channel 3, then -1,000 Hz
+       cells 281 and 1,534 and 2,000 Hz cell 571), the last with
+       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.15
+       within 1.5 cells of its truth against 3.98). In
+       ``top_xcorr_tracked_swap`` (24 records equal, 346 s) PRN 26 measures
+       101,578, both commands reject all four PRN 1 candidates (among them
+       3,000 Hz cell 438, log power 2,637 against 2,083), and PRN 1 is not
+       detected (NumPy 1.85 against 3.98).
+   * - ``top_xcorr_clear``
+     - A weak satellite that is not a leakage lobe: PRN 1 as in ``top_xcorr``
+       and PRN 26 received directly at 40 dB-Hz, 10 dB below it, 3,000 Hz
+       away and at 150.3 chips, where PRN 1's leakage within two cells is
+       about -25 dB (the median cell of that bin is -26 dB, the largest lobe
+       -20 dB). The cold and the assisted command of ``top_xcorr`` with both
+       PRNs and the default margin. PRN 1 qualifies as a source and its
+       leakage pass runs, and PRN 26 must be confirmed at its truth in both
+       commands, every record equal to the reference model. The NumPy search
+       must put PRN 26's best peak at its truth.
+     - passes with the region filled by backdoor (40 records equal, 69 s of
+       processor time). PRN 26's candidate at 3,000 Hz, cell 301 has a log
+       power of 3,179 against a predicted leakage of 1,797 from PRN 1
+       (16.2 dB apart against the 9 dB margin), passes the check and is
+       confirmed at its truth in both commands. The NumPy search puts its
+       best peak there (peak to mean 23.87 against 3.98).
+   * - ``top_xcorr_reassign``
+     - Review case C1: ``top_xcorr_tracked`` with channel 3 reassigned to
+       PRN 12 after the capture and before the command, checked in the
+       channel's active bank. The assisted command must still measure and
+       test PRN 1 from the latch, every record equal to the reference model
+       with the latched entry. The reference model then runs the same
+       command with PRN 12 in the latch in place of PRN 1, as a check of the
+       channel's current PRN would, and must report a false peak there.
+     - passes (10 records equal, 336 s of processor time). Channel 3's active
+       bank holds PRN 12 before the command starts. The check measures PRN 1
+       from the latch (power 99,040, assignment 1 in word 6 of each check
+       record) and rejects all four PRN 26 candidates, as in
+       ``top_xcorr_tracked``. With PRN 12 in the latch the reference model
+       measures noise, no source qualifies, and PRN 26 is confirmed at
+       2,000 Hz, cell 461, the case that the latch prevents.
+   * - ``top_xcorr_bits``
+     - Review case C2: ``top_xcorr_tracked`` with data bits on both
+       satellites, PRN 1's edges 5 ms after PRN 26's, and one assisted
+       command of one 40 ms block (threshold factor 9.21 for N = 1) with host
+       bits for PRN 26 only, verified on 20 ms. Before the capture the test
+       sets PRN 1's two bits after the span start so that its bits cancel
+       over the block without PRN 26's wipe-off. The reference model's
+       measurement of channel 3 without the wipe-off must fall short of
+       ``check_margin`` over PRN 26's strongest candidate and with it must
+       reach it, and no leakage lobe of PRN 1 may be reported.
+     - passes (9 records equal, 366 s of processor time). The channel latched
+       a C/N0 of 40.57 dB-Hz. The model measures PRN 1 at 120 without PRN
+       26's wipe-off and 31,887 with it, against PRN 26's strongest candidate
+       at 773 and a ``check_margin`` of 510 log units, so only the measurement
+       with the wipe-off qualifies. The check rejects PRN 26's candidates at
+       2,000 Hz cell 461, -1,000 Hz cell 866 and 3,000 Hz cell 187, the last
+       with ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean
+       4.61 within 1.5 cells of its truth against 9.21).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
        48 ms ring started at the beginning of the run and frozen once the
-       ring holds a whole region and the channel has published its C/N0, so
+       ring holds a whole region and the channel tracks in PLL, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
      - passes
@@ -781,6 +830,32 @@ Verilator command on the same file list) with the seeds in the tests.
        0.075 chip from the truth, and the channel is in PLL lock after
        17 ms and still 8 ms later. 47 ms of block time, 450 s of processor
        time in the combined build, against 776 s with the fixed 40 ms)
+   * - ``top_handoff_cold``
+     - Design review case R5 at its smallest: PRN 14 at 1,500 Hz and PRN 22
+       at -1,000 Hz, both 44 dB-Hz, each midway between two bins of a cold
+       search with 500 Hz bins (K = 1 ms, N = 8), searched in one command with
+       an absent PRN 30, verified with 13 steps of 50 Hz (Kv = 4 ms, Nv = 2)
+       and handed off to channels 5 and 6. Each best search bin must be
+       250 Hz from the truth. Records against the reference model, each
+       active bank against the model's refined handoff, the handed-off
+       Doppler within 25 Hz and the code phase within 0.1 chip of the truth,
+       and both channels in PLL lock within 40 ms and still 8 ms later. The
+       test then carries each handoff 2 s further with the model's handoff
+       rule (bit-exact with the block at the real start), as a handoff made
+       seconds after the capture would be, and requires the code phase
+       there within the same 0.1 chip, which the scheduler document states
+       for a handoff however long the command took. For comparison it prints
+       the same handoff from the search bin alone. The 2 s are not
+       simulated, and no 32-PRN search is run.
+     - passes (30 records equal, 270 s of processor time). Both best search
+       bins are 250 Hz from the truth (1,250 and -1,250 Hz). The
+       verification refines PRN 14 to 1,500 Hz and PRN 22 to -985 Hz, the
+       active banks equal the model's handoffs, and the code phases at the
+       start sample are 0.075 and -0.051 chip from the truth. Carried 2 s
+       further, the refined handoffs are 0.075 and -0.033 chip from the
+       truth, against -0.253 and -0.380 chip from the search bins alone.
+       Both channels are in PLL lock after 24 and 22 ms and still 8 ms
+       later.
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
@@ -794,9 +869,11 @@ Verilator command on the same file list) with the seeds in the tests.
        satellite must be confirmed.
      - smoke run passes (52 records equal, FFT busy 627,600 of 636,422
        clocks, 98.6%, 32 ms of block time, 292 s of processor time in the
-       combined build, against 562 s for the earlier N = 6 smoke run). ``make fft-busy`` was started on a
-       loaded machine and stopped after 32 minutes, before its command
-       ended, so the benchmark figure is not measured.
+       combined build, against 562 s for the earlier N = 6 smoke run).
+       ``make fft-busy`` ran to its end on the RTL before the per-pass
+       power scale and the measurement of tracked sources: 208 records
+       equal, 8 satellites confirmed, FFT busy 14,110,438 of 14,124,819
+       clocks, 99.90%, 2,017 s of run time.
 
 Design review findings
 ----------------------
@@ -814,8 +891,11 @@ Design review findings
      - ``top_reassign``
    * - 2
      - Cross-correlation case as cold and assisted commands
-     - ``top_xcorr`` (passes), ``top_xcorr_swap``, ``top_xcorr_tracked`` and
-       ``top_xcorr_tracked_swap`` (fail, see the known issues)
+     - ``top_xcorr`` and ``top_xcorr_swap`` (strong PRN in the command),
+       ``top_xcorr_tracked`` and ``top_xcorr_tracked_swap`` (strong PRN
+       tracked), each cold and assisted, all passing with the default
+       margin. ``top_xcorr_clear`` (a weak satellite that is not a leakage
+       lobe is still confirmed) passes.
    * - 3
      - Command without a verification span gives status 3 and owns nothing
      - ``top_host`` (status record), ``top_acq`` (status record and the
@@ -860,12 +940,21 @@ Design review findings
        verification region while the search phase runs.
    * - R5
      - Handoff after a long cold search with 500 Hz bins
-     - ``top_verify_handoff`` (one satellite, 500 Hz bins, passes). The
-       cold search of 32 PRNs with a weak satellite is not run.
+     - ``top_handoff_cold`` (two satellites midway between 500 Hz bins,
+       handoff within 25 Hz and 0.1 chip, also when carried 2 s further by
+       the model's rule, PLL lock, passes). ``top_verify_handoff`` (one
+       satellite 240 Hz from a bin, passes). No 32-PRN search is run.
    * - R6
      - Cross-correlation check on a ring region frozen long after its start
-     - ``top_ring_latch`` (a 48 ms ring frozen once the channel has
-       published its C/N0, passes). A ring frozen at ms 10,000 is not run.
+     - ``top_ring_latch`` (a 48 ms ring frozen once the channel tracks in
+       PLL). A ring frozen at ms 10,000 is not run.
+   * - C1
+     - Strong channel reassigned between the capture and the check
+     - ``top_xcorr_reassign`` (passes)
+   * - C2
+     - High-sensitivity command with host bits for the weak PRN only beside
+       a tracked strong PRN whose bit edges fall 5 ms later
+     - ``top_xcorr_bits`` (passes)
 
 Tracking
 --------
@@ -1781,10 +1870,16 @@ processor time in the combined build, against about 210 s when it captured
 search reaches P_D 0.95, at least 0.90 detected) runs outside ``make test``
 as ``make detection`` (see below).
 ``top_xcorr`` and its variants run 48 ms of capture
-and three commands (``top_xcorr`` took 75 ms of block time and 334 s of
-processor time in its own build). The tracked variants and
-``top_ring_latch`` first wait for the channel's C/N0. Mark them long when the
-suite is split.
+(64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
+and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
+In the combined build, on a machine loaded about three times over, the
+untracked forms took 149 s (``top_xcorr``), 140 s (``top_xcorr_swap``) and
+69 s (``top_xcorr_clear``) of processor time with the region filled by
+backdoor, and the tracked forms, which capture through the RTL because the
+latch must come from the channel, 314 s (``top_xcorr_tracked``), 346 s
+(``top_xcorr_tracked_swap``), 336 s (``top_xcorr_reassign``) and 366 s
+(``top_xcorr_bits``), above the 240 s aimed at for a test. Mark them long
+when the suite is split.
 
 Two runs are kept out of ``make test`` because they take too long:
 

@@ -4,6 +4,26 @@ package bul_search_scheduler_pkg;
 
   import bul_pkg::*;
 
+  // Command states
+  typedef enum logic [3:0] {
+    CmdIdle,
+    CmdTake,
+    CmdSettle,
+    CmdCheck,
+    CmdAcquireSearch,
+    CmdAcquireVerify,
+    CmdBits,
+    CmdRefuse,
+    CmdSearch,
+    CmdCross,
+    CmdVerify,
+    CmdCapture,
+    CmdCaptureWait,
+    CmdAbortDrain,
+    CmdRelease,
+    CmdFinal
+  } cmd_state_e;
+
   // Pass descriptor ring
   localparam int unsigned RingDepth = 4;
   localparam int unsigned RingIndexW = 2;
@@ -80,12 +100,14 @@ package bul_search_scheduler_pkg;
     logic signed [HzW-1:0] doppler_hz;
     logic [31:0] floor;
     logic [31:0] threshold;
+    logic saturated;  // a power of the candidate's search pass was clipped
   } candidate_t;
 
   // One latched channel
   typedef struct packed {
     logic active;
     logic [PrnW-1:0] prn;
+    logic [AssignW-1:0] assignment;
     logic [31:0] sample_low;  // low bits of the sample count of the latch
     logic [ChipW+9:0] code_phase;  // 1/1024 chip
     logic signed [NcoW-1:0] carrier_freq;

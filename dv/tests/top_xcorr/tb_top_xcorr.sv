@@ -14,6 +14,9 @@ module tb_top_xcorr;
   localparam real FeSamplesPerMs = 16368.0;
   localparam real DopplerToleranceHz = 500.0;
   localparam real CellTolerance = 3.0;
+  localparam real ClearDelayChips = 150.3;  // leakage of PRN 1 at -25 dB near this cell
+  localparam real ClearOffsetHz = 3000.0;
+  localparam int ReassignPrn = 12;
 
   bul_tb_harness #(.MaxCycles(64'd40_000_000)) u_harness ();
 
@@ -28,6 +31,8 @@ module tb_top_xcorr;
   bit [15:0] generation = 16'd20;
   real float_ratio_limit;
   real truth_hz;
+  bit expect_truth;  // the weak satellite must be confirmed at its truth
+  longint strongest_candidate;  // power of the weak PRN's first checked candidate
   int errors = 0;
   int checks = 0;
 
@@ -87,20 +92,74 @@ module tb_top_xcorr;
     return dopplers.size() > 0 && leak_db.size() == dopplers.size();
   endfunction
 
+  // Give the host the weak PRN's data bits over the region and the model the same table
+  function automatic void give_bits();
+    scenario.give_bits(1, scenario.start_ms, 4);
+    ref_model.search.databits = scenario.databits;
+    $display("top_xcorr: host bits of PRN %0d from ms %0d sample %0d: %0d bits, signs %04b",
+             scenario.weak_prn, $signed(scenario.databits[scenario.weak_prn-1].edge_ms),
+             scenario.databits[scenario.weak_prn-1].edge_sample,
+             scenario.databits[scenario.weak_prn-1].bit_count,
+             scenario.databits[scenario.weak_prn-1].signs[3:0]);
+  endfunction
+
+  // Run the NumPy search of the region on one grid
+  function automatic bit float_search(string grid, string out);
+    int status;
+    status = $system($sformatf(
+                     "python3 dv/scripts/float_search.py --slip --capture %s/capture.txt --grid %s/%s --out %s/%s > %s/%s.log 2>&1",
+                     build_dir, build_dir, grid, build_dir, out, build_dir, out));
+    check(status == 0, $sformatf("float search of %s failed with status %0d", grid, status));
+    return status == 0;
+  endfunction
+
+  // Write the region and search it in floating point: the weak PRN's grid with a probe at the
+  // false peak and the strong satellite as the source of leakage, and with a probe at the truth
+  task automatic run_float();
+    scenario.write_capture(build_dir, "capture.txt");
+    scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
+                        scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz
+                        ), 0, 1);
+    scenario.write_grid(build_dir, "grid_truth.json", scenario.weak_prn, scenario.cell_of(
+                        scenario.weak_prn, scenario.weak_delay_chips, truth_hz), 0, 1);
+    void'(float_search("grid_weak.json", "float_weak.txt"));
+    void'(float_search("grid_truth.json", "float_truth.txt"));
+  endtask
+
+  // Read the float search's peak to mean near the truth in the truth's bin
+  function automatic real truth_ratio();
+    int fd, index, doppler, cell_index;
+    real ratio, found;
+    string line;
+    found = -1.0;
+    fd = $fopen({build_dir, "/float_truth.txt"}, "r");
+    if (fd == 0) return found;
+    while ($fgets(
+        line, fd
+    ) > 0)
+    if ($sscanf(
+            line, "probe %d %d %d %f", index, doppler, cell_index, ratio
+        ) == 4 && real'(doppler) == truth_hz)
+      found = ratio;
+    $fclose(fd);
+    return found;
+  endfunction
+
   // Show what a plain float search of the weak PRN reports. With expect_false set, its best
   // peak must lie away from the truth and be explained by the strong satellite's leakage alone.
-  task automatic check_float(string name, bit expect_false);
+  task automatic check_float(string name, bit expect_false, bit expect_lead);
     int dopplers[$], cells[$];
     real ratios[$], leak_db[$], leak_ratios[$], probe_ratio;
     int  best;
     real truth_cell;
     bit ok, at_truth;
+    string where;
     ok = read_float(name, dopplers, cells, ratios, leak_db, leak_ratios, probe_ratio);
     check(ok, $sformatf("float search result %s missing or incomplete", name));
     if (!ok) return;
     best = 0;
     foreach (ratios[b]) if (ratios[b] > ratios[best]) best = b;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     foreach (dopplers[b])
       $display(
           "top_xcorr: float PRN %0d %0d Hz: best cell %0d peak to mean %0.2f, leakage there %0.1f dB, leakage alone gives %0.2f",
@@ -117,10 +176,14 @@ module tb_top_xcorr;
              scenario.false_peak_chips(), probe_ratio);
     at_truth = real'(dopplers[best]) == truth_hz &&
         cell_distance(real'(cells[best]), truth_cell) <= CellTolerance;
+    where = at_truth ? "at the truth" : "away from the truth";
     $display(
         "top_xcorr: float search reports PRN %0d at %0d Hz cell %0d (%0.2f chips), peak to mean %0.2f against a threshold of %0.2f, %s",
         scenario.weak_prn, dopplers[best], cells[best], real'(cells[best]) * 1023.0 / 2048.0,
-        ratios[best], float_ratio_limit, at_truth ? "at the truth" : "away from the truth");
+        ratios[best], float_ratio_limit, where);
+    if (expect_lead)
+      check(ratios[best] > float_ratio_limit && at_truth, $sformatf(
+            "float search best peak of PRN %0d is not at its truth", scenario.weak_prn));
     if (!expect_false) return;
     check(ratios[best] > float_ratio_limit && !at_truth, $sformatf(
           "float search best peak of PRN %0d is not a false detection", scenario.weak_prn));
@@ -136,7 +199,7 @@ module tb_top_xcorr;
     real truth_cell;
     if (int'(record.prn) != scenario.weak_prn - 1 || !record.detected) return 0;
     if (record.header.flags != 8'(ResultOk) || record.phase != 2'd2) return 0;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     return cell_distance(
         real'(record.peaks[0].peak.code_cell), truth_cell
     ) > CellTolerance || real'($signed(
@@ -161,7 +224,7 @@ module tb_top_xcorr;
   function automatic void describe_truth(const ref result_record_t records[$], input string label);
     real truth_cell;
     int near_peaks;
-    truth_cell = scenario.cell_of(scenario.weak_prn, 604.03, truth_hz);
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     near_peaks = 0;
     foreach (records[r]) begin
       result_record_t record;
@@ -187,9 +250,35 @@ module tb_top_xcorr;
           label, scenario.weak_prn, truth_hz, truth_cell);
   endfunction
 
+  // Say whether the weak PRN is confirmed at its truth, and if not, how the float search sees it
+  function automatic void report_truth(const ref result_record_t records[$], input string label);
+    real truth_cell, ratio;
+    bit found;
+    truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
+    found = 0;
+    foreach (records[r])
+    if (int'(records[r].prn) == scenario.weak_prn - 1 && records[r].phase == 2'd2 &&
+        records[r].detected && !false_report(records[r])) begin
+      found = 1;
+      $display(
+          "top_xcorr: %s: PRN %0d detected at its truth: %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
+          label, scenario.weak_prn, $signed(records[r].doppler_hz),
+          records[r].peaks[0].peak.code_cell, truth_hz, truth_cell);
+    end
+    if (!found) begin
+      ratio = truth_ratio();
+      $display(
+          "top_xcorr: %s: PRN %0d not detected; the float search gives peak to mean %0.2f within 1.5 cells of its truth (%0.0f Hz, cell %0.1f) against a threshold of %0.2f",
+          label, scenario.weak_prn, ratio, truth_hz, truth_cell, float_ratio_limit);
+    end
+    if (expect_truth)
+      check(found, $sformatf("%s: PRN %0d is not confirmed at its truth", label, scenario.weak_prn));
+  endfunction
+
   // Count the false reports among a command's records and say what became of the truth
   function automatic int summarize(const ref result_record_t records[$], input string label);
     int false_reports;
+    string exhausted;
     false_reports = 0;
     foreach (records[r]) begin
       result_record_t record;
@@ -209,9 +298,10 @@ module tb_top_xcorr;
             record.peaks[0].peak.code_cell,
             record.floor
         );
+      exhausted = record.peaks[1][30] ? ", every rank rejected" : "";
       if (record.phase == 2'd1)
         $display(
-            "top_xcorr: %s: PRN %0d check: log power %0d, largest leakage %0d from source %0d, %0d sources, margin %0d",
+            "top_xcorr: %s: PRN %0d check: log power %0d, largest leakage %0d from source %0d (power %0d, assignment %0d), %0d sources, margin %0d%s",
             label,
             int'(record.prn) + 1,
             bul_ref_search::lambda(
@@ -219,17 +309,20 @@ module tb_top_xcorr;
             ),
             record.peaks[1][12:0],
             record.peaks[1][29:24],
+            record.peaks[2][23:0],
+            record.peaks[2][31:24],
             record.peaks[1][21:16],
             bul_ref_search::mu(
                 int'(scenario.cfg.leak_margin)
-            )
+            ),
+            exhausted
         );
       if (false_report(record)) begin
         false_reports++;
         $display(
             "top_xcorr: %s: PRN %0d phase %0d reported at %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
             label, scenario.weak_prn, record.phase, $signed(record.doppler_hz),
-            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(scenario.weak_prn, 604.03,
+            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips,
                                                                        truth_hz));
       end
     end
@@ -255,8 +348,11 @@ module tb_top_xcorr;
     result_record_t seen_records[$];
     ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation + 1,
                                  time_tag, expected);
-    $display("top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames",
-             label, expected.size(), ref_model.search.leak_frames);
+    $display(
+        "top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames, %0d measurements",
+        label, expected.size(), ref_model.search.leak_frames, ref_model.search.measure_count);
+    if (ref_model.search.candidates[scenario.weak_prn-1].size() > 0)
+      strongest_candidate = ref_model.search.candidates[scenario.weak_prn-1][0].power;
     false_predicted = summarize(expected, {label, " (reference)"});
     if (expect_false)
       check(false_predicted > 0, $sformatf(
@@ -296,6 +392,7 @@ module tb_top_xcorr;
       check(false_seen == 0, $sformatf(
             "%s: %0d false reports of PRN %0d", label, false_seen, scenario.weak_prn));
     describe_truth(seen_records, label);
+    report_truth(seen_records, label);
 
     // Check that the false peak at the strong satellite's Doppler is never confirmed
     foreach (seen_records[r])
@@ -345,23 +442,69 @@ module tb_top_xcorr;
              start);
   endtask
 
-  // Wait until the tracking channel publishes its first C/N0, then place the snapshot just after
-  // it, so that the region's latch holds a C/N0 and the channel can qualify as a source
-  task automatic wait_cn0();
+  // Wait until the tracking channel reaches PLL tracking, then place the snapshot just after it
+  task automatic wait_pll();
     bit [31:0] status, ms;
     int polls;
     polls = 0;
     do begin
-      clocks(20_000);
+      clocks(5_000);
       axil.read(16'h8000 + 16'(Channel * 16), status);
       polls++;
-    end while (status[31:16] == 0 && polls < 1000);
+    end while (status[1:0] != 2'(TrackPll) && polls < 2000);
     axil.read(host.RegMsCount, ms);
-    check(status[31:16] != 0, $sformatf("channel %0d published no C/N0 by ms %0d", Channel, ms));
-    $display("top_xcorr: channel %0d published C/N0 %0d at ms %0d, mode %0d", Channel,
-             status[31:16], ms, status[1:0]);
+    check(status[1:0] == 2'(TrackPll), $sformatf("channel %0d is not in PLL tracking by ms %0d",
+                                                 Channel, ms));
+    $display("top_xcorr: channel %0d in PLL tracking at ms %0d, C/N0 %0d", Channel, ms,
+             status[31:16]);
     scenario.start_ms = longint'(ms) + 2;
   endtask
+
+  // Reassign the tracking channel to another PRN and wait until its active bank holds it
+  task automatic reassign_channel(int prn);
+    bul_loop_settings_t settings;
+    bit [31:0] control;
+    int polls;
+    settings = bul_ref_track_env::default_settings();
+    axil.write(host.chan_reg(16'h2000, Channel, 16'h00), bul_ref_track_env::control_word(
+               1, 0, prn, settings));
+    axil.write(host.RegCommit, 32'd3);
+    polls = 0;
+    do begin
+      clocks(2_000);
+      axil.read(host.chan_reg(16'h6000, Channel, 16'h00), control);
+      polls++;
+    end while (control[12:8] != 5'(prn - 1) && polls < 100);
+    check(control[12:8] == 5'(prn - 1), $sformatf(
+          "channel %0d active bank holds PRN field %0d after the reassignment to PRN %0d", Channel,
+          control[12:8], prn));
+    $display("top_xcorr: channel %0d reassigned to PRN %0d after the capture", Channel, prn);
+  endtask
+
+  // Give the model a latch of the strong satellite taken from the truth at the region's end, in
+  // place of the block's latch, for runs of the model alone
+  function automatic void truth_latch(bit [31:0] time_tag);
+    bul_latch_entry_t entry;
+    longint sample;
+    real chips, doppler;
+    sample = (longint'(time_tag) + 8 * longint'(scenario.num_segments)) * 16368;
+    chips = fe.code_chips(fe.sats[0], sample - longint'(bul_ref_track_env::FilterDelay)) -
+        bul_ref_track_env::ReplicaCentre;
+    chips = chips - 1023.0 * $floor(chips / 1023.0);
+    doppler = fe.sats[0].doppler_hz;
+    entry.active = 1;
+    entry.prn = scenario.strong_prn - 1;
+    entry.assignment = 1;
+    entry.sample = 32'(sample);
+    entry.code_chip = int'($floor(chips));
+    entry.code_frac_1024 = int'($floor((chips - $floor(chips)) * 1024.0));
+    entry.carrier_freq = 32'(longint'($floor(doppler / 8.184e6 * 4294967296.0 + 0.5)));
+    entry.code_rate = 32'(longint'($floor(536870912.0 * (1.0 + doppler / 1575.42e6) + 0.5)));
+    entry.cn0 = 0;
+    ref_model.search.latch[Channel] = entry;
+    $display("top_xcorr: model alone, latch of PRN %0d from the truth: chip %0d + %0d/1024",
+             scenario.strong_prn, entry.code_chip, entry.code_frac_1024);
+  endfunction
 
   // Take the channel latch of the region from the measurement records of its epoch
   task automatic read_latch(bit [31:0] time_tag);
@@ -385,6 +528,7 @@ module tb_top_xcorr;
     if (!found) return;
     entry.active = 1;
     entry.prn = int'(record.prn);
+    entry.assignment = int'(record.assignment);
     entry.sample = record.sample_count[31:0];
     entry.code_chip = int'(record.code_phase_1024 >> 10);
     entry.code_frac_1024 = int'(record.code_phase_1024[9:0]);
@@ -404,21 +548,21 @@ module tb_top_xcorr;
     if (error > 1023 * 1024) error -= 1023 * 2048;
     if (error < -1023 * 1024) error += 1023 * 2048;
     $display(
-        "top_xcorr: latch of channel %0d at sample %0d: chip %0d + %0d/1024, C/N0 %0d, carried to ms %0d: %0.4f chip from the truth",
-        Channel, entry.sample, entry.code_chip, entry.code_frac_1024, entry.cn0, time_tag,
+        "top_xcorr: latch of channel %0d at sample %0d: PRN %0d, assignment %0d, chip %0d + %0d/1024, C/N0 %0d, carried to ms %0d: %0.4f chip from the truth",
+        Channel, entry.sample, entry.prn + 1, entry.assignment, entry.code_chip,
+        entry.code_frac_1024, entry.cn0, time_tag,
         real'(error) / 2048.0);
     check(
         error <= 100 && error >= -100, $sformatf(
         "latched phase carried to the time tag is %0.4f chip from the truth", real'(error) / 2048.0
         ));
-    check(entry.cn0 > 0,
-          "the latched C/N0 is zero, so the tracked channel cannot qualify as a source");
   endtask
 
   initial begin
-    bit ok, swap, model_only, check_off, expect_float, tracked, ring;
+    bit ok, swap, model_only, tracked, ring, clear, reassign, bits, backdoor;
     real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
+    string paths, form;
     u_harness.wait_selected();
     if (!$value$plusargs("build=%s", build_dir)) build_dir = "build/test/top_xcorr";
     if (!$value$plusargs("strong_dbhz=%f", strong_dbhz)) strong_dbhz = 50.0;
@@ -427,36 +571,47 @@ module tb_top_xcorr;
     model_only = $test$plusargs("model_only");
     tracked = $test$plusargs("tracked");
     ring = $test$plusargs("ring");
+    clear = $test$plusargs("clear");
+    reassign = $test$plusargs("reassign");
+    bits = $test$plusargs("bits");
+    backdoor = $test$plusargs("backdoor") && !tracked;
+    expect_truth = clear;
 
-    // The untracked runs show the false peak in the float search and disable the check once
-    check_off = !tracked;
-    expect_float = !tracked;
+    // Place the requirements' case, or a direct weak satellite at an unrelated code phase
     fe = new(u_harness.fe_if, FeSeed + 64'(swap));
     ref_model = new();
     scenario = new(fe, ref_model);
+    if (clear) begin
+      scenario.weak_delay_chips = ClearDelayChips;
+      scenario.weak_offset_hz = ClearOffsetHz;
+      scenario.weak_dbhz = strong_dbhz - 10.0;
+      scenario.weak_direct = 1;
+    end
     scenario.xcorr_scenario(swap, strong_dbhz, strong_hz);
-    truth_hz = strong_hz + 4000.0;
+    if (bits) scenario.xcorr_bits_scenario();
+    truth_hz = strong_hz + scenario.weak_offset_hz;
     fe.start_gap = 400;
     float_ratio_limit = real'(scenario.cfg.threshold_factor) / 256.0;
+    paths = scenario.weak_direct ? "" : " through echoes only";
+    form = "";
+    if (tracked) form = {form, ", strong satellite tracked"};
+    if (reassign) form = {form, " and its channel reassigned after the capture"};
+    if (ring) form = {form, ", ring region"};
     $display(
-        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at 25 dB-Hz, %0.0f Hz, 604.03 chips through echoes only%s%s",
-        scenario.strong_prn, strong_dbhz, strong_hz, scenario.weak_prn, truth_hz,
-        tracked ? ", strong satellite tracked" : "", ring ? ", ring region" : "");
-
-    // Write the capture and the weak PRN's grid for the float search and stop
-    if ($test$plusargs("gen_search")) begin
-      void'(scenario.prepare());
-      scenario.write_files(build_dir);
-      scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
-                          scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz
-                          ), 0);
-      $display("top_xcorr: wrote the capture for the float search");
-      $finish;
-    end
+        "top_xcorr: PRN %0d at %0.1f dB-Hz, %0.0f Hz, 608.27 chips beside PRN %0d at %0.1f dB-Hz, %0.0f Hz, %0.2f chips%s, leak margin %0d%s",
+        scenario.strong_prn, strong_dbhz, strong_hz, scenario.weak_prn, scenario.weak_dbhz,
+        truth_hz, scenario.weak_delay_chips, paths, scenario.cfg.leak_margin, form);
+    if (bits)
+      $display(
+          "top_xcorr: both satellites carry data bits, PRN %0d's edges 5 ms after PRN %0d's, one %0d ms block with host bits for PRN %0d only",
+          scenario.strong_prn, scenario.weak_prn, scenario.long_k_ms, scenario.weak_prn);
 
     if (model_only) begin
       time_tag = 32'(scenario.start_ms);
+      if (bits) scenario.cancel_strong_bits();
       check(scenario.prepare(), "reference capture is short");
+      if (tracked) truth_latch(time_tag);
+      if (bits) give_bits();
     end else begin
       axil = new(u_harness.axil_if, 64'd61);
       mem = new(u_harness.axi_if, 64'd62);
@@ -493,8 +648,8 @@ module tb_top_xcorr;
                  scenario.region);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                             RegionCmdRing);
-        // Freeze once the ring holds a whole region and the channel has published its C/N0
-        wait_cn0();
+        // Freeze once the ring holds a whole region and the channel tracks in PLL
+        wait_pll();
         do begin
           clocks(5000);
           axil.read(host.RegMsCount, ms);
@@ -503,8 +658,22 @@ module tb_top_xcorr;
                             RegionCmdFreeze);
         $display("top_xcorr: ring frozen at ms %0d", ms);
         host.wait_region(scenario.region, RegionValid, 4 * 98208, ok);
+      end else if (backdoor) begin
+        logic [63:0] words[$];
+
+        // Fill the region from the reference chain instead of capturing it
+        check(scenario.prepare(), "reference capture is short");
+        for (int w = 0; w < 1024 * scenario.num_segments; w++)
+          words.push_back(ref_model.region_word(scenario.start_ms, w));
+        host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
+                            RegionCmdSnapshot, u_harness.BackdoorParkMs);
+        u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
+        $display("top_xcorr: %0d ms from ms %0d filled into region %0d by backdoor",
+                 8 * scenario.num_segments, scenario.start_ms, scenario.region);
+        host.wait_region(scenario.region, RegionValid, 98208, ok);
       end else begin
-        if (tracked) wait_cn0();
+        if (tracked) wait_pll();
+        if (bits) scenario.cancel_strong_bits();
         $display("top_xcorr: capturing %0d ms in region %0d from ms %0d",
                  8 * scenario.num_segments, scenario.region, scenario.start_ms);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
@@ -516,26 +685,66 @@ module tb_top_xcorr;
       axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
       scenario.start_ms = longint'(time_tag);
       if (tracked) read_latch(time_tag);
-      ref_model.consume(fe.produced);
-      check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
-            "reference capture is short");
+      if (reassign) reassign_channel(ReassignPrn);
+      if (bits) give_bits();
+      if (!backdoor) begin
+        ref_model.consume(fe.produced);
+        check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
+              "reference capture is short");
+      end
       fe.keep_samples = 0;
     end
-    if (!tracked) check_float("float_weak.txt", expect_float);
+
+    // Search the captured region in floating point. Without a tracked channel the requirements'
+    // case must show its false peak there, and the direct weak satellite must lead at its truth.
+    scenario.xcorr_command(ring, 1);
+    run_float();
+    check_float("float_weak.txt", !tracked && !clear, clear);
 
     // Search cold and with assistance, the weak PRN alone when the strong one is tracked. The
-    // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz.
-    if (!ring) begin
+    // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz. The
+    // review cases run the assisted command alone.
+    if (!ring && !reassign && !bits) begin
       scenario.xcorr_command(0, !tracked);
       run_command(time_tag, "cold", 0, model_only);
     end
     scenario.xcorr_command(1, !tracked);
     run_command(time_tag, "assisted", 0, model_only);
-    if (check_off) begin
+    if (!tracked && !clear) begin
       scenario.xcorr_command(0, 1);
       scenario.command.command_id[12] = 1'b1;
       scenario.cfg.check_margin = 8'd255;
       run_command(time_tag, "cold with no source qualifying", 1, model_only);
+    end
+
+    // Show that the strong channel measured without the weak PRN's wipe-off would not qualify as
+    // a source of the weak PRN's strongest candidate, while with it, it does
+    if (bits) begin
+      longint plain, wiped, candidate;
+      plain = ref_model.search.measure(ref_model.search.latch[Channel], scenario.weak_prn, 0, 0,
+                                       time_tag, scenario.long_k_ms, 1);
+      wiped = ref_model.search.measure(ref_model.search.latch[Channel], scenario.weak_prn, 1, 0,
+                                       time_tag, scenario.long_k_ms, 1);
+      candidate = strongest_candidate;
+      $display(
+          "top_xcorr: PRN %0d measured %0d without PRN %0d's wipe-off and %0d with it, against the candidate's %0d and a check margin of %0d",
+          scenario.strong_prn, plain, scenario.weak_prn, wiped, candidate,
+          bul_ref_search::mu(int'(scenario.cfg.check_margin)));
+      check(bul_ref_search::lambda(plain) - bul_ref_search::lambda(candidate) <
+                bul_ref_search::mu(int'(scenario.cfg.check_margin)) &&
+                bul_ref_search::lambda(wiped) - bul_ref_search::lambda(candidate) >=
+                bul_ref_search::mu(int'(scenario.cfg.check_margin)),
+            "the strong channel qualifies alike with and without the weak PRN's wipe-off");
+    end
+
+    // Show that a check of the channel's new PRN instead of the latched one reports the leakage
+    if (reassign) begin
+      bul_latch_entry_t kept;
+      kept = ref_model.search.latch[Channel];
+      ref_model.search.latch[Channel].prn = ReassignPrn - 1;
+      scenario.xcorr_command(1, 0);
+      run_command(time_tag, "assisted, model checking the channel's new PRN", 1, 1);
+      ref_model.search.latch[Channel] = kept;
     end
 
     if (!model_only) begin

@@ -109,8 +109,15 @@ Figures are filled in only from runs of the named make target.
 | Peak carried across the 1,023-chip wrap by code Doppler during a 127 ms block with host bits, 23 dB-Hz, -9,500 Hz, truth from cell 2,047.20 to 0.77 | detected at the truth, within 1 dB of a NumPy search of the same capture, records bit-exact with the model, and missed without host bits | detected at cell 2,047, 10.72 dB over the floor (NumPy 10.76 dB, threshold 9.64 dB); without host bits NumPy gives 1.16 dB (six 20 ms blocks) and 0.16 dB (127 blocks of 1 ms) at the truth; 7 of 7 records bit-exact | `make test-top_search_drift` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
+| The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, default 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
+| The same case with the strong PRN tracked, capture once the channel is in PLL, both PRN orders | no leakage lobe of the strong PRN reported for the weak one | none reported: the strong channel is measured in the capture (PLL at ms 11, latched C/N0 0) and every weak-PRN candidate is rejected, 24 records equal to the model in each order | `make test-top_xcorr_tracked`, `make test-top_xcorr_tracked_swap` |
+| Weak satellite 10 dB below a strong one, 3 kHz away at an unrelated code phase, default leak margin | confirmed at its truth | confirmed at 3,000 Hz, cell 301 (truth 300.9) in the cold and the assisted command, 16.2 dB over the predicted leakage against the 9 dB margin | `make test-top_xcorr_clear` |
+| Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
+| High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 31,887 with the weak PRN's wipe-off and 120 without it, 9 records equal to the model | `make test-top_xcorr_bits` |
+| Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
 | Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
 | Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,116, check (during a leakage pass) 750, verification 1,038, capture-out 78 clocks, with the product stage | `make test-top_search_abort` |
+| FFT busy over the benchmark command at the top level (8 PRNs, 96 ms search and 32 ms verification span, K = 4, N = 24), check and verification included | at least 90% | 99.90% (14,110,438 of 14,124,819 clocks), 208 records bit-exact with the model, 8 of 8 satellites confirmed, 2,017 s of run time; run on the RTL before the per-pass power scale and the measurement of tracked sources (the command has no tracked channel, so it has no measurement) | `make fft-busy` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.52% with the product stage (98.53% with the region captured through the RTL), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
@@ -132,8 +139,7 @@ Figures are filled in only from runs of the named make target.
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 
 Not measured yet: detection probability over 200 trials (`make detection`,
-built but not run), FFT busy over the benchmark command at the top level
-(`make fft-busy`, not run to its end, see `doc/known_issues.rst`), carrier and code jitter at 50 and
+built but not run), carrier and code jitter at 50 and
 25 dB-Hz to a confidence that decides the 20% bound (see `doc/known_issues.rst`),
 lock hold at 30 and 35 dB-Hz over 2 s of signal with the loss of a vanished
 signal (`make lock-hold`, built, not run), the C/N0 at 30, 40 and 50 dB-Hz
