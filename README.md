@@ -39,15 +39,21 @@ and nothing crosses a clock boundary.
   FFT-IFFT with two fine-frequency lanes, coherent blocks of up to 20 ms,
   or up to 128 ms with the host's navigation data bits wiped off, Doppler by
   spectrum rotation, a non-coherent accumulator with code-Doppler
-  compensation, one noise floor over every cell of a pass, threshold and
-  top-four peaks per bin, and a command-driven scheduler that
-  runs each command in search, check and verification phases: candidates are
-  checked against tracked channels and stronger candidates by leakage passes
-  through the FFT, survivors are searched again on a disjoint span, and
-  handoffs use the interpolated Doppler and code phase.
+  compensation, a power scale per pass from K so that no 2-bit input
+  clips the 24-bit cells, a saturated flag and the scale in every result,
+  one noise floor over every cell of a pass, threshold and top-four peaks
+  per bin, and a command-driven scheduler that runs each command in search,
+  check and verification phases: candidates are checked against stronger
+  candidates and tracked channels by leakage passes through the FFT, a
+  tracked channel's power is measured in the same capture with the
+  candidate's blocks and data-bit wipe-off, survivors are searched again on
+  a disjoint span, and handoffs use the interpolated Doppler and code
+  phase.
 - Tracking: 24 channels on two time-shared correlator lanes with carrier and
   code NCOs, five complex correlators with a soft replica at chip edges,
-  FLL, PLL and DLL loops with lock detection, C/N0 estimation, bit sync from
+  FLL, PLL and DLL loops with lock detection over a host-set metric
+  average, C/N0 estimation from pairs of prompts with a host-set averaging
+  length, bit sync from
   a 20-bin bit-edge histogram, soft-bit records, weak-signal tracking with
   20 ms coherent dumps, and simultaneous measurement of all channels.
 - Safe reconfiguration: every channel and search field is written to a
