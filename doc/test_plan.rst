@@ -898,6 +898,12 @@ Design review findings
      - Cross-correlation check on a ring region frozen long after its start
      - ``top_ring_latch`` (a 48 ms ring frozen once the channel tracks in
        PLL). A ring frozen at ms 10,000 is not run.
+   * - F2
+     - Three measured and qualifying channels of one candidate, so that a
+       measurement follows a first one after the candidate's code frame
+     - unit test ``search_scheduler`` (op stream against the reference, and
+       every leakage frame must read a code bank holding its candidate's
+       code)
    * - C1
      - Strong channel reassigned between the capture and the check
      - ``top_xcorr_reassign`` (passes)

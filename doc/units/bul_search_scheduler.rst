@@ -719,7 +719,7 @@ one bin over the search span:
    * - Operation
      - Fields
    * - ``DpOpCode``
-     - ``prn`` = s, ``code_bank`` = the next code bank of the check phase
+     - ``prn`` = s, ``code_bank`` as given under Leakage pass
    * - ``DpOpSum`` of block b
      - ``read_port`` = ``sum_bank`` = b mod 2, ``region`` =
        ``search_region``, ``start_offset`` = (``search_start_ms`` + b x K) x
@@ -746,8 +746,8 @@ first inverse frame, and at most four frames are outstanding. The frames
 are issued in the order C, F0, F1, I0, F2, I1 and so on to F(N - 1), I(N - 2)
 and I(N - 1), each waiting for its operands, and the sums in the order S0 to
 S(N - 1), each as soon as its bank is free. When a sum and a frame are both
-ready the frame goes first. Code and spectrum banks continue the check phase's
-alternation.
+ready the frame goes first. Spectrum banks continue the check phase's
+alternation, and the code bank follows the rule under Leakage pass.
 
 The bin result of the pass is not written as a record. The measured power Pm
 is the largest ``power`` of its four peaks whose ``code_cell`` is within
@@ -813,9 +813,19 @@ frames of the source before it are issued and done before the measurement's
 code frame. Code banks alternate with every code frame and spectrum banks
 with every replica frame and every forward frame of a measurement, both
 starting from bank 0 at the start of the check phase, and the verification
-phase starts its banks from 0 again like a command start. A measurement takes
-the next code bank, and the candidate's own code frame, when it is issued
-after a measurement, takes the one after.
+phase starts its banks from 0 again like a command start.
+
+The candidate's code frame is issued once, and its leakage frames read that
+bank until the candidate is decided, so a measurement must not refill it. A
+measurement that comes before the candidate's code frame takes the next code
+bank, and the candidate's code frame then takes the one after. A measurement
+that comes after the candidate's code frame takes the bank that does not hold
+the candidate's code spectrum and does not advance the alternation, so every
+later measurement of the candidate takes that same bank. For a candidate with
+selected channels 2, 5 and 9, each measured and qualifying, the code banks
+are 0 (channel 2), 1 (candidate), 0 (channel 5) and 0 (channel 9), and every
+leakage frame reads bank 1. The next candidate's first code frame then takes
+bank 0.
 
 Echoes and the leak margin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

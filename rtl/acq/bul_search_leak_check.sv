@@ -509,7 +509,11 @@ module bul_search_leak_check
               empty_power_q[ChanW'(source_q)] <= measure_power;
               empty_saturated_q[ChanW'(source_q)] <= measure_saturated;
             end
-            code_next_q <= !code_next_q;
+            // Keep the candidate's code bank for its leakage frames. A measurement after
+            // the candidate's code frame used the other bank and leaves the alternation.
+            if (!code_issued_q) begin
+              code_next_q <= !code_next_q;
+            end
             spectrum_bank_q <= spectrum_bank_q ^ blocks_i[0];
             state_q <= CheckMeasured;
           end
@@ -810,5 +814,7 @@ module bul_search_leak_check
       clk_i, rst_ni)
   `BUL_ASSERT(CheckRotateRange, !(op_valid_q && op_q.kind == DpOpLeak) || ($signed
               (op_q.rotate_bins) >= -16 && $signed(op_q.rotate_bins) <= 15), clk_i, rst_ni)
+  `BUL_ASSERT(CheckMeasureKeepsCode, !(measuring && code_issued_q) || (code_next_q != code_bank_q),
+              clk_i, rst_ni)
 
 endmodule

@@ -330,6 +330,10 @@ module tb_search_scheduler;
   longint product_ready[int];
   longint product_feed[int];
 
+  // PRN of the last code frame issued into each code bank
+  int code_prn[2];
+  int leak_bank_checks = 0;
+
   function automatic bit product_frame(dp_op_t op);
     return op.kind == DpOpInverse || op.kind == DpOpLeak;
   endfunction
@@ -361,6 +365,7 @@ module tb_search_scheduler;
         sum_filled[b] = 0;
         spectrum_filled[b] = 0;
         code_filled[b] = 0;
+        code_prn[b] = -1;
         unit_busy[b] = 0;
       end
       feeding = 0;
@@ -388,6 +393,7 @@ module tb_search_scheduler;
           end
           DpOpCode: begin
             code_filled[op.code_bank] = 0;
+            code_prn[op.code_bank] = int'(op.prn);
             frame_queue.push_back(op);
             issued_frames.push_back(op);
           end
@@ -399,6 +405,11 @@ module tb_search_scheduler;
           DpOpLeak: begin
             if (!spectrum_filled[op.spectrum_bank]) fail("leak before its replica is done");
             if (!code_filled[op.code_bank]) fail("leak before its code frame is done");
+            // The code bank must still hold the candidate's own code spectrum
+            if (code_prn[op.code_bank] != int'(op.prn))
+              fail($sformatf("leak of PRN %0d reads code bank %0d, which holds PRN %0d",
+                             op.prn, op.code_bank, code_prn[op.code_bank]));
+            leak_bank_checks++;
             frame_queue.push_back(op);
             issued_frames.push_back(op);
           end

@@ -77,6 +77,34 @@
       if (records[i].phase == 2'd1 && records[i].peaks[1][31] && records[i].peaks[1][29:24] < 6'd24)
         fail("weak measured sources: a channel qualified");
 
+    // Three measured channels of one candidate: the later measurements must keep the
+    // candidate's code spectrum for its leakage frames
+    $display("[%0d] measurements after the candidate's code frame", cycle);
+    begin
+      int shared_before = shared_bank_measurements;
+      int checks_before = leak_bank_checks;
+      int errors_before = errors;
+      measured_latch(tags[0] + 2, entries);
+      foreach (entries[ch]) if (ch != 2 && ch != 5 && ch != 8) entries[ch].active = 1'b0;
+      foreach (entries[ch]) entries[ch].cn0 = 0;
+      latch_region(0, entries);
+      measure_power = 4000000;
+      measured_first = measurements;
+      c = search_command(84, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b0);
+      run_search("measurements after the code frame", c, cfg_m, entries_a, 15, tags[0], clocks);
+      $display("[%0d] measurements after the code frame: %0d measurements, %0d after a first one past the code frame, %0d leakage frames checked against their code bank",
+               cycle, measurements - measured_first, shared_bank_measurements - shared_before,
+               leak_bank_checks - checks_before);
+      if (measurements - measured_first < 3)
+        fail("measurements after the code frame: fewer than three measurements");
+      if (shared_bank_measurements == shared_before)
+        fail("measurements after the code frame: no second measurement after the code frame");
+      if (leak_bank_checks == checks_before)
+        fail("measurements after the code frame: no leakage frame issued");
+      if (errors == errors_before)
+        $display("[%0d] measurements after the code frame: passed", cycle);
+    end
+
     // With host bits each PRN has its own wipe-off set and its own measurements
     $display("[%0d] measured sources with data bits", cycle);
     measure_power = 4000000;

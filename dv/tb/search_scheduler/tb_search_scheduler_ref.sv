@@ -476,6 +476,9 @@ package tb_search_scheduler_ref;
   int low_estimate_sources = 0;
   int exhausted_records = 0;
   int own_set_measurements = 0;
+  // Measurements that follow a first one after the candidate's code frame, where plain
+  // alternation of code banks would refill the candidate's own bank
+  int shared_bank_measurements = 0;
 
   // Whether a PRN's data-bit entry can cover any block of a span from receiver ms t
   function automatic bit usable_bits(databit_entry_t e, longint t);
@@ -596,6 +599,7 @@ package tb_search_scheduler_ref;
         dp_op_t leaks[$];
         bit code_done = 0;
         bit candidate_bank = 0;
+        int after_code = 0;
         result_record_t rec;
         for (int s = 0; s < NumChannels + NumPrns; s++) begin
           int ls, ds, rp, sprn, sid, spower, sassign;
@@ -640,12 +644,18 @@ package tb_search_scheduler_ref;
                 $display("check_expect: measurement result %0d missing", at);
                 power = 0;
               end else begin
-                measure_expect(e, ds, rp, p, cmd, code_bank, spectrum_bank, ops, msums, results[at],
-                               power);
+                // After the candidate's code frame, measure in the other code bank
+                measure_expect(e, ds, rp, p, cmd, code_done ? int'(!candidate_bank) : code_bank,
+                               spectrum_bank, ops, msums, results[at], power);
                 clipped = results[at].saturated;
               end
               at++;
-              code_bank++;
+              if (code_done) begin
+                if (after_code > 0) shared_bank_measurements++;
+                after_code++;
+              end else begin
+                code_bank++;
+              end
               spectrum_bank += int'(cmd.n);
               if (own_set) begin
                 own_done[s] = 1;
