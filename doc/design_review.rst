@@ -251,3 +251,121 @@ carries its fix.
        PRN 1 tracked with its bits set to cancel over the block without the
        wipe-off (measured 120 without it, 31,887 with it, against a
        candidate at 773). Every leakage candidate is rejected. Passing.
+
+Review of the product stage and the measurement frames
+------------------------------------------------------
+
+The product stage of Inverse and Leak frames and the measurement passes of
+the check phase were reviewed from the specification alone. The review worked
+out its timing figures from the specification's latencies with an event model
+of the issue rules, so the FFT-load figures below are estimates and no make
+target measured them. It reported five faults (F1 to F5) and six points on
+which the specification gives no rule (U1 to U6). A finding that is not fixed
+is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The first Inverse of a pass is issued only after the previous pass is
+       done, and it reaches the FFT 2,070 clocks after its issue, so the FFT
+       idles about 2,160 clocks at every pass boundary. One-bin passes (cold
+       search, ``code_half_width`` above 512, verification and measurement
+       passes) also lose about 44 clocks a hypothesis. An assisted search
+       with C = 1, F = 4, W = 2,048, K = 2 and N = 4 keeps the FFT 87 % busy
+       against the 90 % required, and 64 % with N = 1.
+     - high
+     - Not fixed. The proposed fix issues the next pass's first Inverse
+       after the current pass's last one, pulses ``nca_pass_valid_o`` on its
+       own and gives the accumulator a floor and threshold per stored pass.
+       It changes the scheduler, the accumulator and the interface and was
+       not started.
+     - None. The ``fft-busy`` benchmark shape (12 bins) is not affected and
+       no test has a one-bin-pass shape.
+   * - F2
+     - Code banks alternate, the candidate's code frame is issued once and
+       each measurement took the next code bank. With channels 2, 5 and 9
+       measured for one candidate, the measurement of channel 9 refilled the
+       candidate's code bank, so its leakage frames measured channel 9's
+       autocorrelation, up to 36 dB below the true leakage.
+     - high
+     - A measurement after the candidate's code frame takes the other code
+       bank and does not advance the alternation (scheduler document,
+       Leakage pass). An assertion in the check checks the bank.
+     - ``search_scheduler``, case "measurements after the candidate's code
+       frame", with a testbench check that every leakage frame reads a code
+       bank holding its candidate's code. Fails on the RTL before the fix,
+       passes after it.
+   * - F3
+     - Measurements run one at a time and read-bound. A benchmark-sized
+       command with K = 20, N = 4 and 24 selected channels keeps the FFT
+       59 % to 69 % busy, and with host bits on every PRN the check phase
+       alone can take 1.34 s.
+     - high
+     - Not fixed. The proposed fix plans every measurement of a wipe-off set
+       before the walk, runs them back to back with look-ahead and puts two
+       channels in one Sum. It is a rework of the check phase.
+     - None. No test counts FFT busy with tracked channels.
+   * - F4
+     - A candidate source is judged by its own power without the
+       candidate's wipe-off. A strong untracked PRN without host bits whose
+       bits change mid-block loses 14 dB of Ps while its leakage into a PRN
+       with host bits keeps full strength, so the leakage lobe passes the
+       9 dB margin.
+     - medium
+     - Not fixed. The proposed fix measures a candidate source like a
+       tracked one when the wipe-off sets differ.
+     - None.
+   * - F5
+     - The time base can drop the latch epoch, and the specification did not
+       say what the check then uses.
+     - medium
+     - Not fixed. The scheduler document (Channel latch) now states what the
+       check does: it stalls until a later epoch, or takes some channels
+       from the previous latch. The latch epoch can still be dropped, and
+       the record does not show it.
+     - None. Stated from reading the RTL, not tested.
+   * - U1
+     - The product store's banks and its two-frames-back condition after an
+       abort or a reset are not specified.
+     - undecided
+     - Not fixed.
+     - None.
+   * - U2
+     - The 32 last-block limit counts frames to the acceptance of their
+       result record, but verification and measurement passes write no
+       record.
+     - undecided
+     - Not fixed.
+     - None.
+   * - U3
+     - Which code bank the leakage frames read after one or more
+       measurements.
+     - undecided
+     - Decided with F2 (scheduler document, Leakage pass).
+     - As F2.
+   * - U4
+     - Whether stopped channels, or disabled channels with a pending
+       handoff, are active in the latch.
+     - undecided
+     - Not fixed.
+     - None.
+   * - U5
+     - The abort waits for a handoff in flight to be taken, with no bound on
+       ``handoff_ready_i``, so the 8,192-clock bound depends on it.
+     - undecided
+     - Not fixed.
+     - None.
+   * - U6
+     - No rule ties ``doppler_tolerance_hz`` to half the fine step, although
+       a lobe's strongest bin can lie up to half a fine step (62.5 Hz for the
+       benchmark) from Ds - 1,000 kq.
+     - undecided
+     - Not fixed.
+     - None.

@@ -515,14 +515,65 @@ Search
        with the default margin. No top-level test has a strong source of
        that kind.
    * - FFT load of the measurement of tracked sources
-     - A measurement runs alone, after the leakage frames of the source
-       before it are done, so the FFT waits for its first sum and the drain
-       of its pass (about 2,048 K + 8,000 clocks), and for K above 4 ms the
-       sums set the pace of its blocks (scheduler document, Tracked-source
-       measurement). Commands with many tracked channels near their
-       candidates lose FFT time in the check phase. Nothing measures this:
-       the benchmark command has no tracked channel, and the tracked
-       cross-correlation tests do not count FFT busy.
+     - Not fixed. A measurement runs alone, after the leakage frames of the
+       source before it are done, so the FFT waits for its first sum and the
+       drain of its pass (about 2,048 K + 8,000 clocks), and for K above
+       4 ms the sums set the pace of its blocks (scheduler document,
+       Tracked-source measurement). The design review (finding F3) estimates
+       59 % to 69 % FFT busy for a command with K = 20, N = 4 and 24 selected
+       channels, and up to 1.34 s of check phase with host bits on every
+       PRN. No make target measures this: the benchmark command has no
+       tracked channel, and the tracked cross-correlation tests do not count
+       FFT busy. Planning the measurements ahead and running them back to
+       back is a rework of the check phase that was not started.
+   * - FFT idle at pass boundaries and in one-bin passes
+     - Not fixed. The first Inverse of a pass waits for the previous pass to
+       be done and then for the product stage, so the FFT idles about 2,160
+       clocks per pass, and one-bin passes lose about 44 clocks a
+       hypothesis. The design review (finding F1) estimates 87 % FFT busy
+       for an assisted search with C = 1, F = 4, W = 2,048, K = 2 and N = 4,
+       against the 90 % required, and 64 % with N = 1. No make target
+       measures it: ``make fft-busy`` runs the 12-bin benchmark shape, which
+       the review estimates at 99.7 %. The fix changes the pass handshake
+       with the accumulator and the interface.
+   * - Candidate sources without the candidate's wipe-off
+     - Not fixed. A candidate source is judged by the power of its own
+       search, summed without the candidate's data-bit wipe-off. A strong
+       untracked PRN without host bits whose bits change mid-block can read
+       up to 14 dB low while its leakage into a PRN with host bits keeps
+       full strength, so the leakage lobe can pass the check (design review,
+       finding F4). No test has this case. The fix measures such a source
+       like a tracked channel and was not started.
+   * - Dropped latch epoch
+     - Not fixed. The time base can drop the latch epoch, and the check then
+       stalls until a later epoch or takes some channels from the region's
+       previous latch (scheduler document, Channel latch). The check record
+       does not show it, and with no later epoch the command ends only by an
+       abort. The behavior was stated from reading the RTL and no test
+       drops the epoch (design review, finding F5).
+   * - Product store after an abort or a reset
+     - Not decided. The specification does not say which product bank the
+       next Inverse or Leak frame uses after an abort or a reset, or whether
+       the condition on the frame two earlier is cleared (design review, U1).
+       No test checks the product stage across an abort.
+   * - Last-block limit of passes without records
+     - Not decided. The limit of 32 last-block frames counts a frame until
+       its result record is accepted, but verification and measurement
+       passes write no record, so when their frames stop counting is not
+       specified (design review, U2).
+   * - Active channels in the latch
+     - Not decided. The specification does not say whether stopped channels,
+       or disabled channels with a pending handoff, are active in the latch
+       (design review, U4).
+   * - Abort bound and the handoff port
+     - Not decided. The abort waits until a handoff in flight is taken, and
+       nothing bounds ``handoff_ready_i``, so the 8,192-clock abort bound
+       holds only when the tracker takes a handoff in time (design review,
+       U5).
+   * - Doppler tolerance against the fine step
+     - Not decided. A leakage lobe's strongest bin can lie up to half a fine
+       step (62.5 Hz for the benchmark) from Ds - 1,000 kq, and no rule or
+       default ties ``doppler_tolerance_hz`` to it (design review, U6).
    * - Cross-correlation lobes of equal height
      - PRN 1 and PRN 26 have about 250 lags with a cross-correlation of -65
        or +63 out of 1,023, so the false peak of the requirements at 0 Hz and
@@ -572,8 +623,9 @@ Search
        32,256, so they never saturate.
    * - Review of the product stage
      - The product store and the one frame of look-ahead add a RAM to the
-       architecture's table and change the frame latency. They have not
-       had a review of the kind recorded in the design review.
+       architecture's table and change the frame latency. The review of the
+       product stage and the measurement frames is recorded in the design
+       review, and its open findings are listed above.
    * - Ranking of nearly equal bins
      - In ``top_search`` the float search finds the 1,375 Hz and 1,625 Hz
        bins of one pass within 10.7% of each other in peak power. With the

@@ -918,6 +918,27 @@ measurement epoch, its records also enter the measurement ring. A region's
 latch stays until the region becomes valid again, which cannot happen while a
 command owns it. Before its first latch a region's entries are all inactive.
 
+The latch store does one thing at a time, and a read by the check phase
+waits while a latch waits for its epoch. A read that arrives while a request
+is pending but not yet started is served first, from the entries already
+stored. The time base can drop the latch epoch when the request comes while
+an earlier epoch's records are still being queued. The check phase then
+behaves as follows:
+
+* While the latch still waits for an epoch, the check phase stalls at its
+  first tracked channel until the time base delivers a later epoch (a
+  periodic epoch, a time mark or a ``MEAS_REQUEST`` epoch). It latches and
+  uses the entries of that epoch, so a channel reassigned in between is
+  checked as its new satellite. With no later epoch the command ends only by
+  an abort, which keeps its 8,192-clock bound.
+* When the latch of another region was waiting too, the region's own
+  request is still pending when its check reads. A read that finds the store
+  idle is then served before the request starts, so the check can take some
+  channels from the region's previous latch (inactive entries before its
+  first one, which skips them as sources) and the rest from a later epoch.
+
+The check record does not show either case.
+
 The check phase carries each tracked channel's code phase from the latched
 sample back, or forward, to the first DFE sample of receiver ms T0 with the
 channel's own code rate. This is what places the replica of a ring region,
