@@ -1218,7 +1218,7 @@ host interface ends a transfer within about 8,000 clocks of the request.
 After the release the command writes its final record with ``ResultAborted``
 (when a record is still waiting in the record register, that record leaves
 first). Records the accumulator had not delivered are dropped, and so are the
-rest of the grid, the rest of the check and verification phases and a handoff
+refusal records not yet written, the rest of the grid, the rest of the check and verification phases and a handoff
 that had not reached the port.
 ``cmd_done_o`` pulses when the aborted record is accepted. The queue is not
 affected, and the next command starts after that.

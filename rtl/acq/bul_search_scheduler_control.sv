@@ -451,6 +451,8 @@ module bul_search_scheduler_control
             abort_seen_d = 1'b1;
             final_search_d = 1'b0;
             dp_abort_d = 1'b1;
+            // Drop the refusal records that have not been written
+            refuse_pending_d = '0;
             state_d = CmdAbortDrain;
           end
         end

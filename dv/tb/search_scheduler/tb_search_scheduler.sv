@@ -1421,6 +1421,61 @@ module tb_search_scheduler;
       run_search("data bits all refused", c, cfg_h, entries_a, 9, tags[2], clocks);
       if (records.size() != 3) fail("data bits all refused: 3 refusal records expected");
 
+      // Abort while refusal records wait: the rest are dropped and the aborted record ends it
+      $display("[%0d] abort during refusal records", cycle);
+      begin
+        longint abort_at;
+        int dones;
+        int aborts;
+        int refusals;
+        databit_entry_t saved[NumPrns];
+        dones = done_count;
+        aborts = abort_done_count;
+        refusals = 0;
+        saved = databit_table;
+        // Refuse eight PRNs, more than the output stage holds while the port stalls
+        for (int p = 21; p <= 25; p++) databit_table[p] = databit_table[20];
+        clear_logs();
+        result_stall_percent = 100;
+        c = search_command(64, CmdSearchCold, 2, 40, 24, 24, 1, 0, 0, 8, 32'h03F0_0110, 1'b0);
+        push_command(c);
+        while (dut.state_q != dut.CmdRefuse) @(negedge clk);
+        repeat (6) @(negedge clk);
+        if (dut.refuse_pending_q == '0) fail("abort during refusal records: none pending");
+        abort = 1'b1;
+        abort_at = cycle;
+        @(negedge clk);
+        abort = 1'b0;
+        result_stall_percent = 20;
+        while (abort_done_count == aborts) @(negedge clk);
+        $display("[%0d] abort during refusal records done after %0d clocks, %0d still pending",
+                 cycle, cycle - abort_at, $countones(dut.refuse_pending_q));
+        if (cycle - abort_at > 8192) fail("abort during refusal records took more than 8,192 clocks");
+        if (owned_total() != 0) fail("abort during refusal records: regions still owned");
+        if (dut.refuse_pending_q != '0) fail("abort during refusal records: refusals still pending");
+        while (done_count == dones) @(negedge clk);
+        // Let any record that follows the end of the command arrive, so it is seen here
+        repeat (64) @(negedge clk);
+        foreach (records[i])
+          $display("[%0d] abort during refusal records: record %0d command %0d generation %0d %s",
+                   cycle, i, records[i].command_id, records[i].header.generation,
+                   record_text(records[i]));
+        if (records.size() == 0 || records[$] !== status_record(64, ResultAborted, 9))
+          fail("abort during refusal records: last record is not the aborted record");
+        if (done_count != dones + 1)
+          fail($sformatf("abort during refusal records: %0d command ends", done_count - dones));
+        foreach (records[i])
+          if (i < records.size() - 1) begin
+            if (records[i].header.flags == ResultDataBitsMissing) refusals++;
+            else fail($sformatf("abort during refusal records: record %0d is not a refusal", i));
+          end
+        $display("[%0d] abort during refusal records: %0d refusal records before the aborted one",
+                 cycle, refusals);
+        if (refusals >= 8) fail("abort during refusal records: every refusal record written");
+        databit_table = saved;
+        repeat (4) @(posedge clk);
+      end
+
       // Short blocks are never refused: covered ones are wiped off, the others summed as they are
       c = search_command(63, CmdSearchCold, 2, 20, 40, 10, 4, 2, 100, 20, 32'h0002_0914, 1'b0);
       c.verify_k_ms = 8'd5;
@@ -1499,7 +1554,7 @@ module tb_search_scheduler;
     wait_done(clocks);
     check_status("capture-out of a region never captured", 23, ResultRegionNotValid, 4);
     region_info[3].num_segments = 5'd1;
-    if (takes != 21) fail($sformatf("%0d takes after 21 commands", takes));
+    if (takes != 22) fail($sformatf("%0d takes after 22 commands", takes));
 
     // Capture-out with a bus error, then a good one, then one past the region
     $display("[%0d] capture-out", cycle);
