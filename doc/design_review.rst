@@ -299,9 +299,13 @@ is listed in the known issues.
        bank and does not advance the alternation (scheduler document,
        Leakage pass). An assertion in the check checks the bank.
      - ``search_scheduler``, case "measurements after the candidate's code
-       frame", with a testbench check that every leakage frame reads a code
-       bank holding its candidate's code. Fails on the RTL before the fix,
-       passes after it.
+       frame" (channels 2, 5 and 8 measured for one candidate), with a
+       testbench check that every leakage frame reads a code bank holding its
+       candidate's code. On the RTL before the fix the leakage frames of the
+       third channel read the bank holding its code and the op stream
+       differs from the reference. Passes after the fix, and
+       ``top_xcorr_tracked``, ``top_xcorr_reassign`` and ``top_xcorr_bits``
+       pass with it.
    * - F3
      - Measurements run one at a time and read-bound. A benchmark-sized
        command with K = 20, N = 4 and 24 selected channels keeps the FFT
