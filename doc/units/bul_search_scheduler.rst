@@ -719,7 +719,7 @@ one bin over the search span:
    * - Operation
      - Fields
    * - ``DpOpCode``
-     - ``prn`` = s, ``code_bank`` = the next code bank of the check phase
+     - ``prn`` = s, ``code_bank`` as given under Leakage pass
    * - ``DpOpSum`` of block b
      - ``read_port`` = ``sum_bank`` = b mod 2, ``region`` =
        ``search_region``, ``start_offset`` = (``search_start_ms`` + b x K) x
@@ -746,8 +746,8 @@ first inverse frame, and at most four frames are outstanding. The frames
 are issued in the order C, F0, F1, I0, F2, I1 and so on to F(N - 1), I(N - 2)
 and I(N - 1), each waiting for its operands, and the sums in the order S0 to
 S(N - 1), each as soon as its bank is free. When a sum and a frame are both
-ready the frame goes first. Code and spectrum banks continue the check phase's
-alternation.
+ready the frame goes first. Spectrum banks continue the check phase's
+alternation, and the code bank follows the rule under Leakage pass.
 
 The bin result of the pass is not written as a record. The measured power Pm
 is the largest ``power`` of its four peaks whose ``code_cell`` is within
@@ -813,9 +813,19 @@ frames of the source before it are issued and done before the measurement's
 code frame. Code banks alternate with every code frame and spectrum banks
 with every replica frame and every forward frame of a measurement, both
 starting from bank 0 at the start of the check phase, and the verification
-phase starts its banks from 0 again like a command start. A measurement takes
-the next code bank, and the candidate's own code frame, when it is issued
-after a measurement, takes the one after.
+phase starts its banks from 0 again like a command start.
+
+The candidate's code frame is issued once, and its leakage frames read that
+bank until the candidate is decided, so a measurement must not refill it. A
+measurement that comes before the candidate's code frame takes the next code
+bank, and the candidate's code frame then takes the one after. A measurement
+that comes after the candidate's code frame takes the bank that does not hold
+the candidate's code spectrum and does not advance the alternation, so every
+later measurement of the candidate takes that same bank. For a candidate with
+selected channels 2, 5 and 9, each measured and qualifying, the code banks
+are 0 (channel 2), 1 (candidate), 0 (channel 5) and 0 (channel 9), and every
+leakage frame reads bank 1. The next candidate's first code frame then takes
+bank 0.
 
 Echoes and the leak margin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -907,6 +917,27 @@ order, each with its own epoch. Because the latch epoch is an ordinary
 measurement epoch, its records also enter the measurement ring. A region's
 latch stays until the region becomes valid again, which cannot happen while a
 command owns it. Before its first latch a region's entries are all inactive.
+
+The latch store does one thing at a time, and a read by the check phase
+waits while a latch waits for its epoch. A read that arrives while a request
+is pending but not yet started is served first, from the entries already
+stored. The time base can drop the latch epoch when the request comes while
+an earlier epoch's records are still being queued. The check phase then
+behaves as follows:
+
+* While the latch still waits for an epoch, the check phase stalls at its
+  first tracked channel until the time base delivers a later epoch (a
+  periodic epoch, a time mark or a ``MEAS_REQUEST`` epoch). It latches and
+  uses the entries of that epoch, so a channel reassigned in between is
+  checked as its new satellite. With no later epoch the command ends only by
+  an abort, which keeps its 8,192-clock bound.
+* When the latch of another region was waiting too, the region's own
+  request is still pending when its check reads. A read that finds the store
+  idle is then served before the request starts, so the check can take some
+  channels from the region's previous latch (inactive entries before its
+  first one, which skips them as sources) and the rest from a later epoch.
+
+The check record does not show either case.
 
 The check phase carries each tracked channel's code phase from the latched
 sample back, or forward, to the first DFE sample of receiver ms T0 with the
@@ -1187,7 +1218,7 @@ host interface ends a transfer within about 8,000 clocks of the request.
 After the release the command writes its final record with ``ResultAborted``
 (when a record is still waiting in the record register, that record leaves
 first). Records the accumulator had not delivered are dropped, and so are the
-rest of the grid, the rest of the check and verification phases and a handoff
+refusal records not yet written, the rest of the grid, the rest of the check and verification phases and a handoff
 that had not reached the port.
 ``cmd_done_o`` pulses when the aborted record is accepted. The queue is not
 affected, and the next command starts after that.
