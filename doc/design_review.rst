@@ -280,6 +280,29 @@ carries its fix.
        0.06 dB of the NumPy search. K = 128 ms leaves no room for the
        verification span in the buffer. Also ``top_search_strong`` and
        ``top_search_long``. Passing.
+   * - C4
+     - COMMIT of generation 5 at clock 0 and of generation 6 to the same
+       channel at clock 140, with the channel's epoch at 600 and a setup
+       window S of 512 clocks. A rule that applies whatever is pending at the
+       epoch applies generation 6 before its window, and a window rule
+       without a restart applies generation 5, whose data is gone.
+     - medium
+     - Each pending bank carries a due clock (COMMIT plus S, a handoff at its
+       write), only a due bank applies, and a replacing commit restarts the
+       window.
+     - Not covered. The banks are still flops, written in the clock of the
+       COMMIT, and the SRAM banks with their due clocks are not built (see
+       the known issues).
+   * - C5
+     - Channels 3 and 15 have epochs on one sample after a commit to all 24
+       channels. One single-port bank must serve 24 reads and 24 active
+       writes, and the last channels get their fields after their slot
+       deadline.
+     - high
+     - One macro set per lane, with pending and active as a pair of copies
+       chosen by a pointer that the epoch flips, and the lane's reads first
+       on the port.
+     - Not covered, for the same reason as C4.
 
 Review of the product stage and the measurement frames
 ------------------------------------------------------
