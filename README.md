@@ -82,6 +82,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
+| `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is an 80 ms smoke run). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
 
@@ -91,11 +92,11 @@ The suite runs one simulation per processor (`nproc`), so you measure the
 2-core figure by pinning the whole run, for example
 `HOME= taskset -c 0,1 .ci/run` in a fresh clone. The aims are the project's.
 
-| Figure | Aim | This release | How it was measured |
+| Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 10 minutes, 15 at most | not measured, about 19 minutes by estimate | estimate from processor times of single runs (see CI run time in `doc/known_issues.rst`) |
-| `.ci/run` on the 8-core machine | 30 minutes | not measured, about 30 minutes by estimate; 40 minutes (2,420 s) measured on the release before | estimate as above; the earlier figure is a clean `.ci/run` with an empty `HOME` |
-| `.ci/run` on two processors | 90 minutes, 120 at most | not measured, about 100 minutes by estimate | estimate as above |
+| `make lint elab test` on the 8-core machine | 15 minutes | @L8@ | the stage times of a clean `.ci/run` with an empty `HOME` on this release |
+| `.ci/run` on the 8-core machine | 30 minutes | @C8@ | the same run |
+| `.ci/run` on two processors | 90 minutes | 89.2 minutes (5,354 s) on the RTL before this release's search, tracking and host changes, with 52 of the 64 tests; not measured on this release, @E2@ by estimate | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
 
 ## Measured results
 
@@ -104,11 +105,11 @@ Figures are filled in only from runs of the named make target.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
-| Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the pass floor (12 bins of one pass share floor 236), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
+| Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the power scale (12 bins of one pass share floor 153), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
 | False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 14 bins, about 0.77 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
 | False alarms on noise at the benchmark's K = 4 ms, N = 24, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 17 bins, about 0.95 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_bench` |
-| Data-bit wipe-off with a bit edge 5 ms into a 20 ms block, K = 20 | peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | without host bits 13.58 dB (NumPy 13.52), with them 20.31 dB (NumPy 20.27), all 9 records bit-exact | `make test-top_search_bits` |
+| Data-bit wipe-off with a bit edge 5 ms into a 20 ms block, K = 20 | peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | without host bits 13.54 dB (NumPy 13.52), with them 20.22 dB (NumPy 20.27), all 9 records bit-exact | `make test-top_search_bits` |
 | Strongest 2-bit input (80 dB-Hz) at K = 1, 20 and 127 ms with host bits, each at N = 1 and the largest N of the 128 ms buffer | no saturated record, peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | none saturated, 15 of 15 records bit-exact, 27.24 to 27.61 dB against NumPy 27.20 to 27.57 dB (at most 0.06 dB apart), largest peak 0.42 x 2^24 | `make test-top_search_range` |
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
 | Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
@@ -121,10 +122,10 @@ Figures are filled in only from runs of the named make target.
 | Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
 | High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 31,887 with the weak PRN's wipe-off and 120 without it, 9 records equal to the model | `make test-top_xcorr_bits` |
 | Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
-| Abort to region release | within 8,192 clocks | 24 clocks with the product stage, where the frame engine was waiting for products at the abort (1,860 before it) | `make test-top_acq` |
-| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,116, check (during a leakage pass) 750, verification 1,038, capture-out 78 clocks, with the product stage | `make test-top_search_abort` |
-| FFT busy over the benchmark command at the top level (8 PRNs, 96 ms search and 32 ms verification span, K = 4, N = 24), check and verification included | at least 90% | 99.90% (14,110,438 of 14,124,819 clocks), 208 records bit-exact with the model, 8 of 8 satellites confirmed, 2,017 s of run time; run on the RTL before the per-pass power scale and the measurement of tracked sources (the command has no tracked channel, so it has no measurement) | `make fft-busy` |
-| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.52% with the product stage (98.53% with the region captured through the RTL), 52 records bit-exact with the model | `make test-top_fft_busy` |
+| Abort to region release | within 8,192 clocks | 36 clocks | `make test-top_acq` |
+| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,110, check (during a leakage pass) 744, verification 1,032, capture-out 78 clocks | `make test-top_search_abort` |
+| FFT busy over the benchmark command at the top level (8 PRNs, 96 ms search and 32 ms verification span, K = 4, N = 24), check and verification included | at least 90% | 99.90% (14,110,438 of 14,124,819 clocks), 208 records bit-exact with the model, 8 of 8 satellites confirmed, 2,017 s of run time; run on the RTL before this release's search changes (power scale, output stage, measurement of tracked sources) and with a leak margin of 12 where the scenario now sets the default 36; the command has no tracked channel, so it has no measurement | `make fft-busy` |
+| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53%, 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
@@ -144,20 +145,17 @@ Figures are filled in only from runs of the named make target.
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 
-Not measured yet: detection probability over 200 trials (`make detection`,
-built but not run), carrier and code jitter at 50 and
-25 dB-Hz to a confidence that decides the 20% bound (see `doc/known_issues.rst`),
-lock hold at 30 and 35 dB-Hz over 2 s of signal with the loss of a vanished
-signal (`make lock-hold`, built, not run), the C/N0 at 30, 40 and 50 dB-Hz
-against a float correlation of the DFE output at the top level
-(`make test-top_cn0`, which fails before its comparison, see
-`doc/known_issues.rst`), and placement and routing. Slow-corner slack before placement for each unit is listed in
-`doc/known_issues.rst` (measured with `make synth DESIGN_NAME=<unit>`).
-Two units miss the clock there: `bul_host_if` and `bul_search_scheduler`.
-`bul_loop_processor` meets it before and after buffering (+0.40 ns). The whole design, synthesized on
-the RTL before this release's tracking, search and host changes, has
-1,375,878 cells and 25.97 mm2 with a worst slack of -252.78 ns, -25.29 ns
-after buffering (`make synth`).
+Not measured yet: carrier and code jitter at 50 and 25 dB-Hz to a confidence
+that decides the 20% bound (`make jitter`, pooled over about 297 ms of signal
+per level, see the rows above), lock hold over 2 s (`make lock-hold`, built,
+not run), the C/N0 of 30, 40 and 50 dB-Hz channels against a float
+correlation of the DFE output in `top_cn0`, which fails before its comparison
+(three channels of `top_bitsync` compare within the stated accuracy), and
+placement and routing. The slow-corner slack of each unit before placement is
+in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
+the clock except `bul_search_scheduler` (-5.05 ns after buffering), and
+`bul_host_if` and the whole design have no figure on this release's RTL,
+because their syntheses did not finish.
 
 ## Known issues
 
