@@ -81,7 +81,21 @@ Targets not met or not measured
        the time is the design's own simulation (76% in a perf profile of
        ``top_handoff``), so only fewer simulated clocks shorten the suite.
    * - Detection probability over 200 trials
-     - @DETECT@
+     - Not met. ``make detection`` (``DETECTION_CN0=40.3``) detected 175 of
+       200 RTL trials (0.875) against the target of 0.90, at the 40.3 dB-Hz
+       where the NumPy search of the same 2-bit captures reaches P_D 0.95
+       (its sweep of 100 captures per level gave 0.93 at 40 and 1.00 at
+       41 dB-Hz, so the C/N0 itself is known to about ±0.3 dB). Every record
+       of the 25 simulations equalled the reference model, so the block and
+       the model lose the same detections, and the loss lies in the
+       fixed-point search against the float one. Where it is lost (the power
+       scale's rounding at K = 1 ms, where the mean noise is 32 units, the
+       floor, or the threshold's 1/256 steps) is not analysed. The
+       non-central chi-square prediction that the run prints, 1.00, leaves
+       out the quantizer and straddle losses and disagrees with the float
+       search. The run used the RTL with the power scale before this
+       release's check-phase and output-stage changes, which do not act on
+       its one-PRN commands.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not
