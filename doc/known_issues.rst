@@ -76,8 +76,14 @@ Targets not met or not measured
        them ``top_false_alarm_bench``, ``top_cn0``, ``top_weak_commits``,
        ``top_lock_hold`` and ``top_xcorr_reassign`` of 500 to 700 s of
        processor time each, so its 2-core run is longer and was not measured;
-       by the processor times of the 8-core run below it is an estimate of
-       @EST2@ minutes. The 8-core figures of the release are @CI8@. Most of
+       from the processor time that the added tests take it is estimated at
+       about 120 minutes, at the limit. On the 8-core machine a clean
+       ``.ci/run`` of the release took 2,389 s (39.8 minutes): lint 13 s,
+       elab 48 s, ``make test`` 1,716 s (so ``make lint elab test`` took
+       29.6 minutes), then ``make formal`` (149 s) and ``make mutants``
+       (612 s) side by side. Neither 8-core aim is met. The longest items
+       are the ``search_scheduler`` unit build at ``-Os`` and the 500 to
+       950 s top-level tests. Most of
        the time is the design's own simulation (76% in a perf profile of
        ``top_handoff``), so only fewer simulated clocks shorten the suite.
    * - Detection probability over 200 trials

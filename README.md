@@ -94,9 +94,9 @@ The suite runs one simulation per processor (`nproc`), so you measure the
 
 | Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 15 minutes | @L8@ | the stage times of a clean `.ci/run` with an empty `HOME` on this release |
-| `.ci/run` on the 8-core machine | 30 minutes | @C8@ | the same run |
-| `.ci/run` on two processors | 90 minutes | 89.2 minutes (5,354 s) on the RTL before this release's search, tracking and host changes, with 52 of the 64 tests; not measured on this release, @E2@ by estimate | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
+| `make lint elab test` on the 8-core machine | 15 minutes | 29.6 minutes (lint 13 s, elab 48 s, `make test` 1,716 s), not met | the stage times of a clean `.ci/run` with an empty `HOME` on this release |
+| `.ci/run` on the 8-core machine | 30 minutes | 39.8 minutes (2,389 s, with `make formal` 149 s and `make mutants` 612 s side by side), not met; one simulation of another run shared the machine for the first 6 minutes, and the run's mutant stage failed on one row whose line had moved, which was then pointed at its new line and rerun alone (killed) | the same run |
+| `.ci/run` on two processors | 90 minutes | 89.2 minutes (5,354 s) on the RTL before this release's search, tracking and host changes, with 52 of the 64 tests; not measured on this release, about 120 minutes, at the limit, by estimate | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
 
 ## Measured results
 
