@@ -72,110 +72,70 @@ module bul_search_leak_check
 
   `include "bul_assert.svh"
 
-  typedef enum logic [5:0] {
-    CheckIdle,
-    CheckPick,
-    CheckCandidate,
-    CheckCandidateLogs,
-    CheckCandidateBase,
-    CheckSource,
-    CheckTracked,
-    CheckTrackedWait,
-    CheckOther,
-    CheckDelta,
-    CheckDopplerWait,
-    CheckQualify,
-    CheckMeasureStart,
-    CheckMeasure,
-    CheckMeasured,
-    CheckMeasuredQualify,
-    CheckIssueCode,
-    CheckIssueReplica,
-    CheckIssueLeak,
-    CheckFlush,
-    CheckDrain,
-    CheckDecide,
-    CheckRecord,
-    CheckDone
-  } check_state_e;
-
   localparam int unsigned SourceW = 6;
   localparam int unsigned TrackedSources = NumChannels;
   localparam int unsigned LastSource = NumChannels + NumPrns - 1;
   localparam int unsigned SignedLogW = LogW + 2;
-  localparam logic [LogW-1:0] LogThousand = 14'd2548;
   localparam int unsigned LeakFieldW = 13;
   localparam logic [LogW-1:0] LogMax = 14'd8191;
-  localparam logic [SourceW-1:0] CandidateSourceBase = 6'd32;
-  localparam int unsigned LeakStepW = 3;
-  localparam logic [LeakStepW-1:0] LastLeakStep = 3'd4;
-  localparam logic [CellW-1:0] LeakSideCells = CellW'(2);
-  localparam logic signed [SignedLogW-1:0] EstimateAllowance = 16'sd510;  // 6 dB
 
   check_state_e state_q;
   logic [PrnW-1:0] prn_q;
   logic [RankW-1:0] rank_q;
   candidate_t candidate_q;
   logic [LogW-1:0] candidate_log_q;
-  logic [LogW-1:0] floor_log_q;
-  logic signed [SignedLogW-1:0] tracked_base_q;
   logic [LogW-1:0] check_log_q;
   logic [LogW-1:0] leak_margin_log_q;
-  logic [LogW-1:0] k_log_q;
-  logic [31:0] t0_samples_q;
   logic [SourceW-1:0] source_q;
   logic read_pending_q;
   logic read_start_q;
-
-  // Source under test
-  latch_entry_t entry_q;
-  // A candidate source needs its power, cell and Doppler only
-  /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t other_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [PrnW-1:0] source_prn_q;
-  logic [SourceW-1:0] source_id_q;
-  logic signed [SignedLogW-1:0] source_log_q;
-  logic signed [HzW-1:0] source_hz_q;
-  logic [20:0] replica_phase_q;
-  logic signed [HzW-1:0] delta_full_q;
-  logic doppler_start_q;
-  logic doppler_done;
-  logic doppler_match;
-  logic signed [5:0] doppler_rotate;
-  logic doppler_match_q;
-  logic signed [5:0] rotate_q;
-
-  // Measurement of a tracked source for the candidate's wipe-off set
-  logic signed [SignedLogW-1:0] estimate_log_q;
   logic own_set_q;
-  logic [NumChannels-1:0] empty_valid_q;
-  logic [NumChannels-1:0] own_valid_q;
-  logic [NumChannels-1:0][NcaW-1:0] empty_power_q;
-  logic [NumChannels-1:0][NcaW-1:0] own_power_q;
-  logic [NumChannels-1:0] empty_saturated_q;
-  logic [NumChannels-1:0] own_saturated_q;
   logic candidate_saturated_q;
-  logic measure_saturated;
-  logic [NcaW-1:0] source_power_q;
-  logic [AssignW-1:0] source_assign_q;
   logic flush_measure_q;
   logic measure_start_q;
+  logic rejected_q;
+  logic exhausted;
+
+  // Source under test
+  logic tracked_skip;
+  logic tracked_done;
+  logic doppler_done;
+  logic doppler_match;
+  logic estimate_passes;
+  logic power_passes;
+  logic stored;
+  logic stored_saturated;
+  logic [PrnW-1:0] source_prn;
+  logic [SourceW-1:0] source_id;
+  logic signed [SignedLogW-1:0] source_log;
+  logic [NcaW-1:0] source_power;
+  logic [AssignW-1:0] source_assign;
+  logic signed [HzW-1:0] source_hz;
+  logic [20:0] replica_phase;
+  logic signed [5:0] rotate;
+  logic [CellW-1:0] tracked_cell;
+  logic [NcoW-1:0] tracked_word;
+
+  // Measurement of a tracked source for the candidate's wipe-off set
   logic measuring;
   logic measure_done;
+  logic measure_saturated;
   logic [NcaW-1:0] measure_power;
   logic measure_op_valid;
   dp_op_t measure_op;
   logic check_done_valid;
 
-  // Channel carried to the span start
-  logic tracked_start_q;
-  logic tracked_done;
-  logic signed [HzW-1:0] tracked_hz;
-  logic [20:0] tracked_phase;
-  logic [LogW-1:0] tracked_cn0_log;
-  logic [CellW-1:0] tracked_cell;
-  logic [NcoW-1:0] tracked_word;
+  // Frames of the candidate and its sources
+  logic op_valid;
+  dp_op_t op;
+  logic op_accept;
+  logic frame_free;
+  logic replica_free;
+  logic leak_pending;
+  logic leak_last;
+  logic code_issued;
+  logic code_next;
+  logic spectrum_bank;
 
   // Leakage frames in flight and the largest leakage
   logic [1:0] spectrum_full;
@@ -190,22 +150,6 @@ module bul_search_leak_check
   logic [NcaW-1:0] max_power;
   logic [AssignW-1:0] max_assign;
 
-  // Leakage passes of the candidate
-  logic code_issued_q;
-  logic code_next_q;
-  logic code_bank_q;
-  logic spectrum_bank_q;
-  logic previous_valid_q;
-  logic previous_bank_q;
-  logic signed [5:0] previous_rotate_q;
-  logic [LeakStepW-1:0] leak_step_q;
-  logic [CellW-1:0] leak_cell;
-  logic rejected_q;
-  logic exhausted;
-
-  logic op_valid_q;
-  dp_op_t op_q;
-  logic op_accept;
   logic record_valid_q;
   result_record_t record_q;
   logic [NumPrns-1:0] survivor_set_q;
@@ -218,10 +162,6 @@ module bul_search_leak_check
   logic signed [SignedLogW:0] leak_headroom;
 
   assign other_prn = PrnW'(source_q - SourceW'(TrackedSources));
-
-  // Leakage frame d = leak_step - 2 reads the output at cell c + d
-  assign leak_cell = candidate_q.code_cell + CellW'(leak_step_q) - LeakSideCells;
-  assign op_accept = op_valid_q && dp_op_ready_i && !measuring;
   assign check_done_valid = dp_done_valid_i && !measuring;
   assign exhausted = rejected_q && !(RankCountW'(rank_q) + 1'b1 < counts_i[prn_q]);
 
@@ -250,52 +190,16 @@ module bul_search_leak_check
       rank_q <= '0;
       candidate_q <= '0;
       candidate_log_q <= '0;
-      floor_log_q <= '0;
-      tracked_base_q <= '0;
       check_log_q <= '0;
       leak_margin_log_q <= '0;
-      k_log_q <= '0;
-      t0_samples_q <= '0;
       source_q <= '0;
       read_pending_q <= 1'b0;
       read_start_q <= 1'b0;
-      entry_q <= '0;
-      other_q <= '0;
-      source_prn_q <= '0;
-      source_id_q <= '0;
-      source_log_q <= '0;
-      source_hz_q <= '0;
-      replica_phase_q <= '0;
-      delta_full_q <= '0;
-      doppler_start_q <= 1'b0;
-      doppler_match_q <= 1'b0;
-      rotate_q <= '0;
-      estimate_log_q <= '0;
       own_set_q <= 1'b0;
-      empty_valid_q <= '0;
-      own_valid_q <= '0;
-      empty_power_q <= '0;
-      own_power_q <= '0;
-      empty_saturated_q <= '0;
-      own_saturated_q <= '0;
       candidate_saturated_q <= 1'b0;
-      source_power_q <= '0;
-      source_assign_q <= '0;
-      tracked_start_q <= 1'b0;
-      doppler_start_q <= 1'b0;
       flush_measure_q <= 1'b0;
       measure_start_q <= 1'b0;
-      code_issued_q <= 1'b0;
-      code_next_q <= 1'b0;
-      code_bank_q <= 1'b0;
-      spectrum_bank_q <= 1'b0;
-      previous_valid_q <= 1'b0;
-      previous_bank_q <= 1'b0;
-      previous_rotate_q <= '0;
-      leak_step_q <= '0;
       rejected_q <= 1'b0;
-      op_valid_q <= 1'b0;
-      op_q <= '0;
       record_valid_q <= 1'b0;
       record_q <= '0;
       survivor_set_q <= '0;
@@ -306,23 +210,13 @@ module bul_search_leak_check
       read_pending_q <= 1'b0;
       read_start_q <= 1'b0;
       measure_start_q <= 1'b0;
-      tracked_start_q <= 1'b0;
-      doppler_start_q <= 1'b0;
       flush_measure_q <= 1'b0;
-      op_valid_q <= 1'b0;
-      previous_valid_q <= 1'b0;
-      leak_step_q <= '0;
       if (record_ready_i) begin
         record_valid_q <= 1'b0;
       end
     end else begin
       read_start_q <= 1'b0;
       measure_start_q <= 1'b0;
-      tracked_start_q <= 1'b0;
-      doppler_start_q <= 1'b0;
-      if (op_accept) begin
-        op_valid_q <= 1'b0;
-      end
       if (record_valid_q && record_ready_i) begin
         record_valid_q <= 1'b0;
       end
@@ -332,11 +226,6 @@ module bul_search_leak_check
           if (start_i) begin
             prn_q <= '0;
             survivor_set_q <= '0;
-            empty_valid_q <= '0;
-            code_next_q <= 1'b0;
-            spectrum_bank_q <= 1'b0;
-            t0_samples_q <= (time_tag_i << 14) - (time_tag_i << 4);
-            k_log_q <= log2_fixed(32'(k_ms_i));
             check_log_q <= margin_log(check_margin_i);
             leak_margin_log_q <= margin_log(leak_margin_i);
             state_q <= CheckPick;
@@ -348,7 +237,6 @@ module bul_search_leak_check
           if (counts_i[prn_q] != '0) begin
             rank_q <= '0;
             own_set_q <= (plans_i[prn_q].count != '0);
-            own_valid_q <= '0;
             read_pending_q <= 1'b1;
             read_start_q <= 1'b1;
             state_q <= CheckCandidate;
@@ -370,16 +258,11 @@ module bul_search_leak_check
         CheckCandidateLogs: begin
           candidate_saturated_q <= candidate_q.saturated;
           candidate_log_q <= log2_fixed(32'(candidate_q.power));
-          floor_log_q <= log2_fixed(candidate_q.floor);
           source_q <= '0;
-          code_issued_q <= 1'b0;
-          previous_valid_q <= 1'b0;
           state_q <= CheckCandidateBase;
         end
 
         CheckCandidateBase: begin
-          tracked_base_q <= SignedLogW'({1'b0, floor_log_q}) + SignedLogW'({1'b0, k_log_q}) -
-              SignedLogW'({1'b0, LogThousand});
           state_q <= CheckSource;
         end
 
@@ -393,7 +276,6 @@ module bul_search_leak_check
               read_start_q   <= 1'b1;
             end else if (latch_read_done_i) begin
               read_pending_q <= 1'b0;
-              entry_q <= latch_data_i;
               state_q <= CheckTracked;
             end
           end else if (other_prn == prn_q || counts_i[other_prn] == '0) begin
@@ -403,88 +285,55 @@ module bul_search_leak_check
             read_start_q   <= 1'b1;
           end else if (table_read_done_i) begin
             read_pending_q <= 1'b0;
-            other_q <= table_read_data_i;
             state_q <= CheckOther;
           end
         end
 
         // Tracked channel: Doppler, code phase and C/N0 carried to the span start
         CheckTracked: begin
-          if (!entry_q.active || entry_q.prn == prn_q) begin
+          if (tracked_skip) begin
             source_q <= source_q + 1'b1;
             state_q  <= CheckSource;
           end else begin
-            source_prn_q <= entry_q.prn;
-            source_id_q <= source_q;
-            source_assign_q <= entry_q.assignment;
-            tracked_start_q <= 1'b1;
             state_q <= CheckTrackedWait;
           end
         end
 
         CheckTrackedWait: begin
           if (tracked_done) begin
-            source_hz_q <= tracked_hz;
-            replica_phase_q <= tracked_phase;
-            estimate_log_q <= tracked_base_q + SignedLogW'({1'b0, tracked_cn0_log});
-            delta_full_q <= tracked_hz - $signed(candidate_q.doppler_hz);
             state_q <= CheckDelta;
           end
         end
 
-        // Candidate source: its power, Doppler and the phase of its code epoch
         CheckOther: begin
-          logic [CellW-1:0] back;
-          back = -other_q.code_cell;
-          source_log_q <= SignedLogW'({1'b0, log2_fixed(32'(other_q.power))});
-          source_power_q <= other_q.power;
-          source_assign_q <= '0;
-          source_prn_q <= other_prn;
-          source_id_q <= CandidateSourceBase + SourceW'(other_prn);
-          source_hz_q <= other_q.doppler_hz;
-          replica_phase_q <= 21'(back) * 21'(CaChips);
-          delta_full_q <= $signed(other_q.doppler_hz) - $signed(candidate_q.doppler_hz);
           state_q <= CheckDelta;
         end
 
         // Whole-kHz Doppler test of the source
         CheckDelta: begin
-          doppler_start_q <= 1'b1;
           state_q <= CheckDopplerWait;
         end
 
         CheckDopplerWait: begin
           if (doppler_done) begin
-            doppler_match_q <= doppler_match;
-            rotate_q <= doppler_rotate;
             state_q <= CheckQualify;
           end
         end
 
         // Doppler test, then the C/N0 selection of a channel or the power test of a candidate
         CheckQualify: begin
-          logic doppler_ok;
-          logic selected;
-          logic qualifies;
-          doppler_ok = doppler_match_q;
-          selected = doppler_ok && ((entry_q.cn0 == '0) ||
-                                    (estimate_log_q + EstimateAllowance -
-                                     $signed({2'b0, candidate_log_q}) >=
-              $signed({2'b0, check_log_q})));
-          qualifies = doppler_ok &&
-              (source_log_q - $signed({2'b0, candidate_log_q}) >= $signed({2'b0, check_log_q}));
           if (source_q < SourceW'(TrackedSources)) begin
-            if (!selected) begin
+            if (!(doppler_match && estimate_passes)) begin
               source_q <= source_q + 1'b1;
               state_q  <= CheckSource;
-            end else if (own_set_q ? own_valid_q[ChanW'(source_q)] : empty_valid_q[ChanW'(source_q)]) begin
+            end else if (stored) begin
               state_q <= CheckMeasured;
             end else begin
               flush_measure_q <= 1'b1;
               state_q <= CheckFlush;
             end
-          end else if (qualifies) begin
-            state_q <= code_issued_q ? CheckIssueReplica : CheckIssueCode;
+          end else if (doppler_match && power_passes) begin
+            state_q <= code_issued ? CheckIssueReplica : CheckIssueCode;
           end else begin
             source_q <= source_q + 1'b1;
             state_q  <= CheckSource;
@@ -500,131 +349,52 @@ module bul_search_leak_check
 
         CheckMeasure: begin
           if (measure_done) begin
-            if (own_set_q) begin
-              own_valid_q[ChanW'(source_q)] <= 1'b1;
-              own_power_q[ChanW'(source_q)] <= measure_power;
-              own_saturated_q[ChanW'(source_q)] <= measure_saturated;
-            end else begin
-              empty_valid_q[ChanW'(source_q)] <= 1'b1;
-              empty_power_q[ChanW'(source_q)] <= measure_power;
-              empty_saturated_q[ChanW'(source_q)] <= measure_saturated;
-            end
-            // Keep the candidate's code bank for its leakage frames. A measurement after
-            // the candidate's code frame used the other bank and leaves the alternation.
-            if (!code_issued_q) begin
-              code_next_q <= !code_next_q;
-            end
-            spectrum_bank_q <= spectrum_bank_q ^ blocks_i[0];
             state_q <= CheckMeasured;
           end
         end
 
         CheckMeasured: begin
-          candidate_saturated_q <= candidate_saturated_q | (own_set_q ?
-              own_saturated_q[ChanW'(source_q)] : empty_saturated_q[ChanW'(source_q)]);
-          source_power_q <= own_set_q ? own_power_q[ChanW'(source_q)] : empty_power_q[ChanW'(source_q)];
-          source_log_q <= SignedLogW'({
-            1'b0,
-            log2_fixed(
-                32'(own_set_q ? own_power_q[ChanW'(source_q)] : empty_power_q[ChanW'(source_q)])
-            )
-          });
+          candidate_saturated_q <= candidate_saturated_q | stored_saturated;
           state_q <= CheckMeasuredQualify;
         end
 
         CheckMeasuredQualify: begin
-          if (source_log_q - $signed({2'b0, candidate_log_q}) >= $signed({2'b0, check_log_q})) begin
-            state_q <= code_issued_q ? CheckIssueReplica : CheckIssueCode;
+          if (power_passes) begin
+            state_q <= code_issued ? CheckIssueReplica : CheckIssueCode;
           end else begin
             source_q <= source_q + 1'b1;
             state_q  <= CheckSource;
           end
         end
 
-        // Code frame of the candidate before its first leakage pass
         CheckIssueCode: begin
-          if (!op_valid_q && frames_room) begin
-            op_valid_q <= 1'b1;
-            op_q <= '0;
-            op_q.kind <= DpOpCode;
-            op_q.prn <= prn_q;
-            op_q.code_bank <= code_next_q;
-            code_bank_q <= code_next_q;
-            code_next_q <= !code_next_q;
-            code_issued_q <= 1'b1;
+          if (frame_free) begin
             state_q <= CheckIssueReplica;
           end
         end
 
         CheckIssueReplica: begin
-          if (!op_valid_q && frames_room && leaks_room) begin
-            op_valid_q <= 1'b1;
-            op_q <= '0;
-            op_q.kind <= DpOpReplica;
-            op_q.prn <= source_prn_q;
-            op_q.replica_phase <= replica_phase_q;
-            op_q.spectrum_bank <= spectrum_bank_q;
-            spectrum_bank_q <= !spectrum_bank_q;
+          if (replica_free) begin
             state_q <= CheckIssueLeak;
           end
         end
 
-        // Five leakage frames of the source before, then note this source as the pending one
+        // Leakage frames of the source before, then the next source
         CheckIssueLeak: begin
-          if (!previous_valid_q) begin
-            previous_valid_q <= 1'b1;
-            previous_bank_q <= !spectrum_bank_q;
-            previous_rotate_q <= rotate_q;
+          if (!leak_pending || leak_last) begin
             source_q <= source_q + 1'b1;
-            state_q <= CheckSource;
-          end else if (!op_valid_q && frames_room &&
-                       spectrum_full[previous_bank_q] && code_full) begin
-            op_valid_q <= 1'b1;
-            op_q <= '0;
-            op_q.kind <= DpOpLeak;
-            op_q.prn <= prn_q;
-            op_q.spectrum_bank <= previous_bank_q;
-            op_q.code_bank <= code_bank_q;
-            op_q.rotate_bins <= previous_rotate_q;
-            op_q.cell_offset <= -leak_cell;
-            if (leak_step_q == LastLeakStep) begin
-              leak_step_q <= '0;
-              previous_bank_q <= !spectrum_bank_q;
-              previous_rotate_q <= rotate_q;
-              source_q <= source_q + 1'b1;
-              state_q <= CheckSource;
-            end else begin
-              leak_step_q <= leak_step_q + 1'b1;
-            end
+            state_q  <= CheckSource;
           end
         end
 
-        // Leakage frames of the last source
         CheckFlush: begin
-          if (!previous_valid_q) begin
+          if (!leak_pending || leak_last) begin
             state_q <= CheckDrain;
-          end else if (!op_valid_q && frames_room &&
-                       spectrum_full[previous_bank_q] && code_full) begin
-            op_valid_q <= 1'b1;
-            op_q <= '0;
-            op_q.kind <= DpOpLeak;
-            op_q.prn <= prn_q;
-            op_q.spectrum_bank <= previous_bank_q;
-            op_q.code_bank <= code_bank_q;
-            op_q.rotate_bins <= previous_rotate_q;
-            op_q.cell_offset <= -leak_cell;
-            if (leak_step_q == LastLeakStep) begin
-              leak_step_q <= '0;
-              previous_valid_q <= 1'b0;
-              state_q <= CheckDrain;
-            end else begin
-              leak_step_q <= leak_step_q + 1'b1;
-            end
           end
         end
 
         CheckDrain: begin
-          if (!op_valid_q && results_idle) begin
+          if (!op_valid && results_idle) begin
             state_q <= flush_measure_q ? CheckMeasureStart : CheckDecide;
           end
         end
@@ -689,34 +459,86 @@ module bul_search_leak_check
   end
 
   // ---------------------------------------------------------------------------
-  // Channel arithmetic, leakage results and measurements
+  // Source arithmetic, frames, leakage results and measurements
   // ---------------------------------------------------------------------------
 
-  bul_search_leak_tracked u_tracked (
+  bul_search_leak_source #(
+      .SourceW   (SourceW),
+      .SignedLogW(SignedLogW)
+  ) u_source (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .start_i            (start_i),
+      .state_i            (state_q),
+      .time_tag_i         (time_tag_i),
+      .k_ms_i             (k_ms_i),
+      .tolerance_hz_i     (tolerance_hz_i),
+      .prn_i              (prn_q),
+      .candidate_hz_i     (candidate_q.doppler_hz),
+      .candidate_floor_i  (candidate_q.floor),
+      .candidate_log_i    (candidate_log_q),
+      .check_log_i        (check_log_q),
+      .source_i           (source_q),
+      .other_prn_i        (other_prn),
+      .read_pending_i     (read_pending_q),
+      .own_set_i          (own_set_q),
+      .latch_read_done_i  (latch_read_done_i),
+      .latch_data_i       (latch_data_i),
+      .table_read_done_i  (table_read_done_i),
+      .table_read_data_i  (table_read_data_i),
+      .measure_done_i     (measure_done),
+      .measure_power_i    (measure_power),
+      .measure_saturated_i(measure_saturated),
+      .tracked_skip_o     (tracked_skip),
+      .tracked_done_o     (tracked_done),
+      .doppler_done_o     (doppler_done),
+      .doppler_match_o    (doppler_match),
+      .estimate_passes_o  (estimate_passes),
+      .power_passes_o     (power_passes),
+      .stored_o           (stored),
+      .stored_saturated_o (stored_saturated),
+      .source_prn_o       (source_prn),
+      .source_id_o        (source_id),
+      .source_log_o       (source_log),
+      .source_power_o     (source_power),
+      .source_assign_o    (source_assign),
+      .source_hz_o        (source_hz),
+      .replica_phase_o    (replica_phase),
+      .rotate_o           (rotate),
+      .tracked_cell_o     (tracked_cell),
+      .tracked_word_o     (tracked_word)
+  );
+
+  bul_search_leak_issue u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
-      .start_i        (tracked_start_q),
-      .entry_i        (entry_q),
-      .t0_samples_i   (t0_samples_q),
-      .done_o         (tracked_done),
-      .doppler_hz_o   (tracked_hz),
-      .replica_phase_o(tracked_phase),
-      .cn0_log_o      (tracked_cn0_log),
-      .cell_o         (tracked_cell),
-      .fine_word_o    (tracked_word)
-  );
-
-  bul_search_leak_doppler u_doppler (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .start_i       (doppler_start_q),
-      .delta_hz_i    (delta_full_q),
-      .tolerance_hz_i(tolerance_hz_i),
-      .done_o        (doppler_done),
-      .match_o       (doppler_match),
-      .rotate_o      (doppler_rotate)
+      .start_i        (start_i),
+      .state_i        (state_q),
+      .prn_i          (prn_q),
+      .code_cell_i    (candidate_q.code_cell),
+      .source_prn_i   (source_prn),
+      .replica_phase_i(replica_phase),
+      .rotate_i       (rotate),
+      .odd_blocks_i   (blocks_i[0]),
+      .frames_room_i  (frames_room),
+      .leaks_room_i   (leaks_room),
+      .spectrum_full_i(spectrum_full),
+      .code_full_i    (code_full),
+      .measuring_i    (measuring),
+      .measure_done_i (measure_done),
+      .op_valid_o     (op_valid),
+      .dp_op_ready_i  (dp_op_ready_i),
+      .op_o           (op),
+      .op_accept_o    (op_accept),
+      .frame_free_o   (frame_free),
+      .replica_free_o (replica_free),
+      .pending_o      (leak_pending),
+      .leak_last_o    (leak_last),
+      .code_issued_o  (code_issued),
+      .code_next_o    (code_next),
+      .spectrum_bank_o(spectrum_bank)
   );
 
   bul_search_leak_results #(
@@ -728,12 +550,12 @@ module bul_search_leak_check
       .clear_i           (clear_i || start_i),
       .candidate_start_i (state_q == CheckCandidateLogs),
       .op_accept_i       (op_accept),
-      .op_kind_i         (op_q.kind),
-      .op_spectrum_bank_i(op_q.spectrum_bank),
-      .source_log_i      (source_log_q),
-      .source_id_i       (source_id_q),
-      .source_power_i    (source_power_q),
-      .source_assign_i   (source_assign_q),
+      .op_kind_i         (op.kind),
+      .op_spectrum_bank_i(op.spectrum_bank),
+      .source_log_i      (source_log),
+      .source_id_i       (source_id),
+      .source_power_i    (source_power),
+      .source_assign_i   (source_assign),
       .dp_done_valid_i   (check_done_valid),
       .dp_done_i         (dp_done_i),
       .leak_power_i      (leak_power_i),
@@ -764,11 +586,11 @@ module bul_search_leak_check
       .rst_ni            (rst_ni),
       .clear_i           (clear_i),
       .start_i           (measure_start_q),
-      .source_prn_i      (source_prn_q),
+      .source_prn_i      (source_prn),
       .prn_i             (prn_q),
       .cell_i            (tracked_cell),
       .fine_word_i       (tracked_word),
-      .doppler_hz_i      (source_hz_q),
+      .doppler_hz_i      (source_hz),
       .bits_i            (own_set_q),
       .plan_i            (plans_i[prn_q]),
       .region_i          (region_i),
@@ -777,8 +599,8 @@ module bul_search_leak_check
       .blocks_i          (blocks_i),
       .threshold_factor_i(threshold_factor_i),
       .power_scale_i     (power_scale_i),
-      .code_bank_i       (code_next_q),
-      .spectrum_bank_i   (spectrum_bank_q),
+      .code_bank_i       (code_next),
+      .spectrum_bank_i   (spectrum_bank),
       .dp_op_valid_o     (measure_op_valid),
       .dp_op_ready_i     (dp_op_ready_i),
       .dp_op_o           (measure_op),
@@ -796,8 +618,8 @@ module bul_search_leak_check
       .saturated_o       (measure_saturated)
   );
 
-  assign dp_op_valid_o = measuring ? measure_op_valid : op_valid_q;
-  assign dp_op_o = measuring ? measure_op : op_q;
+  assign dp_op_valid_o = measuring ? measure_op_valid : op_valid;
+  assign dp_op_o = measuring ? measure_op : op;
   assign record_valid_o = record_valid_q;
   assign record_o = record_q;
   assign survivor_set_o = survivor_set_q;
@@ -805,16 +627,9 @@ module bul_search_leak_check
   assign survivor_cell_o = survivor_cell_q;
   assign done_o = (state_q == CheckDone) && !record_valid_q;
 
-  `BUL_ASSERT(CheckOpStable, (op_valid_q && !op_accept && !clear_i) |=> (op_valid_q && $stable
-                             (op_q)), clk_i, rst_ni)
-  `BUL_ASSERT(CheckQuietWhileMeasuring, !measuring || (!op_valid_q && results_idle), clk_i, rst_ni)
-  `BUL_ASSERT(
-      CheckLeakOrder,
-      !(op_valid_q && op_q.kind == DpOpLeak) || (spectrum_full[op_q.spectrum_bank] && code_full),
-      clk_i, rst_ni)
-  `BUL_ASSERT(CheckRotateRange, !(op_valid_q && op_q.kind == DpOpLeak) || ($signed
-              (op_q.rotate_bins) >= -16 && $signed(op_q.rotate_bins) <= 15), clk_i, rst_ni)
-  `BUL_ASSERT(CheckMeasureKeepsCode, !(measuring && code_issued_q) || (code_next_q != code_bank_q),
-              clk_i, rst_ni)
+  `BUL_ASSERT(CheckQuietWhileMeasuring, !measuring || (!op_valid && results_idle), clk_i, rst_ni)
+  `BUL_ASSERT(CheckRecordHeld,
+              (record_valid_q && !record_ready_i && !clear_i) |=> (record_valid_q && $stable
+              (record_q)), clk_i, rst_ni)
 
 endmodule

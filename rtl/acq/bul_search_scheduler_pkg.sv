@@ -24,6 +24,34 @@ package bul_search_scheduler_pkg;
     CmdFinal
   } cmd_state_e;
 
+  // Check phase states
+  typedef enum logic [5:0] {
+    CheckIdle,
+    CheckPick,
+    CheckCandidate,
+    CheckCandidateLogs,
+    CheckCandidateBase,
+    CheckSource,
+    CheckTracked,
+    CheckTrackedWait,
+    CheckOther,
+    CheckDelta,
+    CheckDopplerWait,
+    CheckQualify,
+    CheckMeasureStart,
+    CheckMeasure,
+    CheckMeasured,
+    CheckMeasuredQualify,
+    CheckIssueCode,
+    CheckIssueReplica,
+    CheckIssueLeak,
+    CheckFlush,
+    CheckDrain,
+    CheckDecide,
+    CheckRecord,
+    CheckDone
+  } check_state_e;
+
   // Pass descriptor ring
   localparam int unsigned RingDepth = 4;
   localparam int unsigned RingIndexW = 2;

@@ -18,6 +18,8 @@ rtl/acq/bul_search_leak_doppler.sv
 rtl/acq/bul_search_leak_tracked.sv
 rtl/acq/bul_search_leak_results.sv
 rtl/acq/bul_search_leak_measure.sv
+rtl/acq/bul_search_leak_source.sv
+rtl/acq/bul_search_leak_issue.sv
 rtl/acq/bul_search_leak_check.sv
 rtl/acq/bul_search_leak_latch.sv
 rtl/acq/bul_search_scheduler_handoff.sv
