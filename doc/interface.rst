@@ -377,7 +377,8 @@ Word   Bits    Field              Meaning
 1      49:44   power_scale_shift  Power scale right shift of this pass
 2      31:0    time_tag_ms        Receiver ms of the span's first sample
 2      63:32   doppler_hz         Bin Doppler in Hz, signed
-3      31:0    floor              Noise floor of the pass
+3      31:0    floor              Noise floor of the pass, over every
+                                  code cell of its bins
 3      63:32   threshold          Floor times the threshold factor
 4..7   23:0    power              Peak power, strongest peak in word 4
 4..7   34:24   code_cell          Peak code cell, 2,048 cells per code period
@@ -524,9 +525,11 @@ and code cells. The bins of a cold search cover ±``COLD_RANGE`` in 1 kHz
 rotations of the spectrum plus ``FINE_STEPS`` fine frequencies. An assisted
 search takes the Doppler and code windows of the PRN's assistance entry.
 Detection compares the strongest peak of each bin with the noise floor of the
-pass times ``THRESHOLD_FACTOR``. The floor is the mean final power of every
-cell of the pass, over all of its bins, rounded down, so every search record
-of one pass carries the same ``floor`` and ``threshold``.
+pass times ``THRESHOLD_FACTOR``. The floor is the mean power of a code cell
+summed over the blocks of the pass, rounded down. It is taken over all 2,048
+cells of every bin of the pass, also when the code window is narrower, so a
+peak inside a narrow window does not raise it. Every search record of one
+pass carries the same ``floor`` and ``threshold``.
 
 A command runs in three phases. The search phase searches every PRN and
 keeps each PRN's strongest distinct peaks as candidates (``max_candidates``
