@@ -393,7 +393,7 @@ module bul_nca
 
   // Unused stream fields
   logic unused_fields;
-  assign unused_fields = ^{stream.addr, stream.power, stream.clipped, stream.first_block};
+  assign unused_fields = ^{stream.addr, stream.clipped, stream.first_block};
 
   // Collect the last block of each bin
   assign frame_end = stream_valid && stream.frame_last && stream.last_block;
@@ -402,6 +402,8 @@ module bul_nca
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (abort_i),
+      .power_valid_i     (stream_valid),
+      .power_i           (stream.power),
       .value_valid_i     (stream_valid && stream.keep && stream.last_block),
       .value_i           (stream_value),
       .value_cell_i      (stream.code_cell),
@@ -409,7 +411,6 @@ module bul_nca
       .frame_bin_i       (stream.bin),
       .pass_saturated_i  (saturated_q[stream.generation] || stream_saturated),
       .frame_pass_last_i (stream.pass_last),
-      .cells_log2_i      (cells_log2_q[stream.generation]),
       .threshold_factor_i(factor_q[stream.generation]),
       .result_valid_o    (result_valid_o),
       .result_ready_i    (result_ready_i),

@@ -7,6 +7,10 @@ module bul_nca_bin_result
     input logic rst_ni,
     input logic clear_i,
 
+    // every sample power of the pass, for the floor
+    input logic            power_valid_i,
+    input logic [NcaW-1:0] power_i,
+
     // final values of a last-block frame
     input logic                value_valid_i,
     input logic [    NcaW-1:0] value_i,
@@ -15,7 +19,6 @@ module bul_nca_bin_result
     input logic [BinSlotW-1:0] frame_bin_i,
     input logic                pass_saturated_i,
     input logic                frame_pass_last_i,
-    input logic [         3:0] cells_log2_i,
     input logic [        15:0] threshold_factor_i,
 
     // results of the pass
@@ -32,8 +35,7 @@ module bul_nca_bin_result
   localparam int unsigned MaxBins = 32;
   localparam int unsigned EntryPtrW = $clog2(MaxBins);
   localparam int unsigned BinsW = EntryPtrW + 2;
-  localparam int unsigned BinSumW = NcaW + CellW;
-  localparam int unsigned PassSumW = NcaW + CellW;
+  localparam int unsigned TotalW = 48;
   localparam int unsigned MeanW = NcaW + EntryPtrW;
   localparam int unsigned ReciprocalW = 35;
   localparam int unsigned ReciprocalShift = 34;
@@ -46,34 +48,32 @@ module bul_nca_bin_result
     peak_t [NumPeaks-1:0] peaks;
   } entry_t;
 
-  // Running bin sum and peak list
-  logic [BinSumW-1:0] sum_q;
-  logic [BinSumW-1:0] sum_next;
+  // Running pass sum and peak list
+  logic [TotalW-1:0] total_q;
+  logic [TotalW-1:0] total_next;
   peak_t [NumPeaks-1:0] peaks_q;
   peak_t [NumPeaks-1:0] peaks_next;
   logic [NumPeaks-1:0] greater;
 
   // Finished bin
   logic finish_valid_q;
-  logic [BinSumW-1:0] finish_sum_q;
   entry_t finish_entry_q;
   logic finish_pass_last_q;
   logic finish_saturated_q;
-  logic [3:0] finish_cells_log2_q;
   logic [15:0] finish_factor_q;
 
   // Result store and pass sum
   entry_t [MaxBins-1:0] store_q;
   logic [EntryPtrW-1:0] write_ptr_q;
-  logic [PassSumW-1:0] pass_sum_q;
+  logic [TotalW-CellW-1:0] pass_mean_q;
   logic [BinsW-1:0] pass_bins_q;
   logic [EntryPtrW-1:0] pass_last_entry_q;
   logic pass_saturated_q;
-  logic [3:0] pass_cells_log2_q;
   logic [15:0] pass_factor_q;
 
   // Floor pipeline, stage 0 holds the completed pass sum
   logic [FloorPipeDepth-1:0] floor_stage_q;
+  logic [MeanW-1:0] mean_limit;
   logic [MeanW-1:0] mean_q;
   logic [ReciprocalW-1:0] reciprocal;
   logic [ReciprocalW-1:0] reciprocal_q;
@@ -119,60 +119,51 @@ module bul_nca_bin_result
     if (!value_valid_i) begin
       peaks_next = peaks_q;
     end
-    sum_next = sum_q + (value_valid_i ? BinSumW'(value_i) : '0);
+    total_next = total_q + (power_valid_i ? TotalW'(power_i) : '0);
   end
 
-  // Track the frame
+  // Track the frame and the pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q <= '0;
+      total_q <= '0;
       peaks_q <= '0;
       finish_valid_q <= 1'b0;
     end else if (clear_i) begin
-      sum_q <= '0;
+      total_q <= '0;
       peaks_q <= '0;
       finish_valid_q <= 1'b0;
     end else begin
       finish_valid_q <= frame_end_i;
-      if (frame_end_i) begin
-        sum_q   <= '0;
-        peaks_q <= '0;
-      end else begin
-        sum_q   <= sum_next;
-        peaks_q <= peaks_next;
-      end
+      total_q <= (frame_end_i && frame_pass_last_i) ? '0 : total_next;
+      peaks_q <= frame_end_i ? '0 : peaks_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (frame_end_i && frame_pass_last_i) begin
+      pass_mean_q <= total_next[TotalW-1:CellW];
+    end
     if (frame_end_i) begin
-      finish_sum_q <= sum_next;
       finish_entry_q.bin <= frame_bin_i;
       finish_entry_q.peaks <= peaks_next;
       finish_saturated_q <= pass_saturated_i;
       finish_pass_last_q <= frame_pass_last_i;
-      finish_cells_log2_q <= cells_log2_i;
       finish_factor_q <= threshold_factor_i;
     end
   end
 
-  // Store the bin and add its sum to the pass
+  // Store the bin
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      pass_sum_q <= '0;
+      write_ptr_q   <= '0;
       floor_stage_q <= '0;
     end else if (clear_i) begin
-      write_ptr_q <= '0;
-      pass_sum_q <= '0;
+      write_ptr_q   <= '0;
       floor_stage_q <= '0;
     end else begin
       floor_stage_q <= {floor_stage_q[FloorPipeDepth-2:0], finish_valid_q && finish_pass_last_q};
       if (finish_valid_q) begin
         write_ptr_q <= finish_pass_last_q ? '0 : write_ptr_q + 1'b1;
-        pass_sum_q  <= pass_sum_q + finish_sum_q;
-      end else if (floor_stage_q[0]) begin
-        pass_sum_q <= '0;
       end
     end
   end
@@ -184,14 +175,15 @@ module bul_nca_bin_result
     if (finish_valid_q && finish_pass_last_q) begin
       pass_bins_q <= BinsW'(write_ptr_q) + 1'b1;
       pass_last_entry_q <= write_ptr_q;
-      pass_cells_log2_q <= finish_cells_log2_q;
       pass_factor_q <= finish_factor_q;
       pass_saturated_q <= finish_saturated_q;
     end
   end
 
-  // Divide by the cells of the pass: shift by the bin width, then multiply by
-  // the reciprocal of the bin count
+  // Divide by the cells of the pass: shift by the 2,048 cells of a bin, limit
+  // the mean below 2^24 per bin, then multiply by the reciprocal of the bin count
+  assign mean_limit = MeanW'(((MeanW + 1)'(pass_bins_q) << NcaW) - 1'b1);
+
   bul_nca_reciprocal u_reciprocal (
       .bins_i      (pass_bins_q),
       .reciprocal_o(reciprocal)
@@ -199,7 +191,7 @@ module bul_nca_bin_result
 
   always_ff @(posedge clk_i) begin
     if (floor_stage_q[0]) begin
-      mean_q <= MeanW'(pass_sum_q >> pass_cells_log2_q);
+      mean_q <= (pass_mean_q > (TotalW - CellW)'(mean_limit)) ? mean_limit : MeanW'(pass_mean_q);
       reciprocal_q <= reciprocal;
     end
   end
@@ -309,9 +301,7 @@ module bul_nca_bin_result
   assign pass_done_o = pass_done_q;
   assign busy_o = finish_valid_q || floor_stage_q != '0 || draining_q || pass_done_q;
 
-  `BUL_ASSERT(SumNoOverflow, !(value_valid_i && sum_next < sum_q), clk_i, rst_ni)
-  `BUL_ASSERT(PassSumNoOverflow, !(finish_valid_q && (pass_sum_q + finish_sum_q) < pass_sum_q),
-              clk_i, rst_ni)
+  `BUL_ASSERT(TotalNoOverflow, !(power_valid_i && total_next < total_q), clk_i, rst_ni)
   `BUL_ASSERT(
       PeaksSorted,
       peaks_q[0].power >= peaks_q[1].power && peaks_q[1].power >= peaks_q[2].power && peaks_q[2].power >= peaks_q[3].power,

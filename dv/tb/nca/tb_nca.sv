@@ -108,6 +108,8 @@ module tb_nca;
     longint unsigned total;
     int unsigned value;
     int pos;
+    // Every sample of the pass counts in the floor, in the window or not
+    model_pass_sum += longint'(s.power);
     if (v < w) begin
       a = int'(s.bin_slot) * w + v;
       if (s.clipped) model_saturated = 1;
@@ -124,7 +126,6 @@ module tb_nca;
       end
       model_cell[a] = value;
       if (s.last_block) begin
-        model_pass_sum += value;
         pos = 4;
         for (int i = 3; i >= 0; i--) begin
           if (value > model_peaks[i].power) pos = i;
@@ -147,7 +148,8 @@ module tb_nca;
       model_frames_done++;
       model_clear_frame();
       if (model_frames_done == model_bins) begin
-        longint unsigned floor_value = model_pass_sum / longint'(model_bins << model_log2);
+        longint unsigned floor_value = model_pass_sum / longint'(model_bins * Cells);
+        if (floor_value > PowerMax) floor_value = PowerMax;
         foreach (model_pending_q[i]) begin
           r = model_pending_q[i];
           r.floor = 32'(floor_value);

@@ -755,8 +755,9 @@ module tb_search_datapath;
       b   = int'(nca_sample.bin_slot);
       v   = (int'(nca_sample.code_cell) - PassWindowStart + Points) % Points;
       pos = 4;
+      // Every sample counts in the floor, in the window or not
+      pass_sum[b] += nca_sample.power;
       if (v < (1 << PassLog2)) begin
-        pass_sum[b] += nca_sample.power;
         for (int i = 3; i >= 0; i--) if (nca_sample.power > pass_peaks[b][i].power) pos = i;
         if (pos < 4) begin
           for (int i = 3; i > pos; i--) pass_peaks[b][i] = pass_peaks[b][i-1];
@@ -772,7 +773,7 @@ module tb_search_datapath;
     longint total = 0;
     longint floor_value;
     for (int b = 0; b < PassBins; b++) total += pass_sum[b];
-    floor_value = total / longint'(PassBins << PassLog2);
+    floor_value = total / longint'(PassBins * Points);
     if (pass_results.size() != PassBins || pass_done_seen != 1) begin
       $display("TEST FAILED: %0d bin results and %0d pass_done pulses from the accumulator",
                pass_results.size(), pass_done_seen);
