@@ -94,10 +94,15 @@ Targets not met or not measured
        41 dB-Hz, so the C/N0 itself is known to about ±0.3 dB). Every record
        of the 25 simulations equalled the reference model, so the block and
        the model lose the same detections, and the loss lies in the
-       fixed-point search against the float one. Where it is lost (the power
-       scale's rounding at K = 1 ms, where the mean noise is 32 units, the
-       floor, or the threshold's 1/256 steps) is not analysed. The
-       non-central chi-square prediction that the run prints, 1.00, leaves
+       fixed-point search against the float one. The loss was the floor. The
+       NumPy search takes its mean over all 2,048 cells, and the accumulator
+       took it over the 64 cells of the window, where the peak raises it by
+       about P / 43, about 0.4 dB at the threshold. The accumulator now takes
+       the floor over all 2,048 cells of every bin (*bul_nca*, Bin results),
+       and ``make detection`` has not been run again since. The power scale's
+       rounding at 32 units, the threshold's 1/256 steps, the FFT and product
+       rounding and the NCO of amplitude 60 are each estimated below 0.01 dB.
+       The non-central chi-square prediction that the run prints, 1.00, leaves
        out the quantizer and straddle losses and disagrees with the float
        search. The run used the RTL with the power scale before this
        release's check-phase and output-stage changes, which do not act on
@@ -132,10 +137,10 @@ Targets not met or not measured
        The unit was not synthesized to completion on this release's RTL. The
        SRAM banks above would remove most of it.
    * - RTL files past about 600 lines of logic
-     - ``bul_loop_processor`` (about 690 lines of logic), ``bul_corr_lane``
-       (about 810 lines) and ``bul_search_leak_check`` (717 lines, about 460
-       of them the state machine) are still past the limit after their
-       first splits.
+     - ``bul_loop_processor`` (about 690 lines of logic) and
+       ``bul_corr_lane`` (about 810 lines) are still past the limit after
+       their first splits. Every file under rtl/acq is below it, the largest
+       being ``bul_search_scheduler`` with 574 lines of logic.
 
 Failing tests
 -------------
