@@ -74,13 +74,20 @@ rtl/host/bul_host_ring_writer.sv
 rtl/track/bul_ca_gen.sv
 rtl/track/bul_corr_lane.sv
 rtl/track/bul_corr_lane_accum.sv
+rtl/track/bul_corr_lane_epoch.sv
+rtl/track/bul_corr_lane_meas.sv
+rtl/track/bul_corr_lane_mix.sv
 rtl/track/bul_corr_lane_updates.sv
 rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_cordic.sv
 rtl/track/bul_loop_divider.sv
+rtl/track/bul_loop_estimate.sv
 rtl/track/bul_loop_dump_queue.sv
 rtl/track/bul_loop_filter.sv
 rtl/track/bul_loop_lock.sv
+rtl/track/bul_loop_mode.sv
+rtl/track/bul_loop_intake.sv
+rtl/track/bul_loop_send.sv
 rtl/track/bul_loop_processor.sv
 rtl/track/bul_loop_record_fifo.sv
 rtl/track/bul_loop_status.sv

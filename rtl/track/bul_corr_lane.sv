@@ -31,7 +31,6 @@ module bul_corr_lane
   localparam int unsigned WipeW = 7;
   localparam int unsigned WindowChips = 4;
   localparam int unsigned WeightFracW = 7;
-  localparam int unsigned TableW = 3;
   localparam int unsigned TableIndexW = 4;
   localparam int unsigned IntervalW = 5;
   localparam int unsigned EpochPhaseW = 5;
@@ -40,18 +39,6 @@ module bul_corr_lane
   localparam int unsigned FirstChannel = LaneIndex * SlotsPerLane;
   localparam logic [ChipW-1:0] LastChip = ChipW'(CaChips - 1);
   localparam logic [EpochPhaseW-1:0] EpochPhaseLast = EpochPhaseW'(19);
-  localparam logic [OffsetW-1:0] MaxOffset = OffsetW'(16);
-  localparam logic [EpochPhaseW-1:0] PhaseZero = '0;
-  localparam logic [EpochPhaseW-1:0] PhaseFive = EpochPhaseW'(5);
-  localparam logic [EpochPhaseW-1:0] PhaseTen = EpochPhaseW'(10);
-  localparam logic [EpochPhaseW-1:0] PhaseFifteen = EpochPhaseW'(15);
-
-  // Tap order shared with the accumulator
-  localparam int unsigned TapVeryEarly = 0;
-  localparam int unsigned TapEarly = 1;
-  localparam int unsigned TapPrompt = 2;
-  localparam int unsigned TapLate = 3;
-  localparam int unsigned TapVeryLate = 4;
 
   typedef enum logic [1:0] {
     SlotDisabled = 2'd0,
@@ -59,44 +46,6 @@ module bul_corr_lane
     SlotRunning  = 2'd2,
     SlotStopped  = 2'd3
   } slot_mode_e;
-
-  // Carrier table, round(3.5 cos) and round(3.5 sin) at the centre of each sixteenth
-  localparam logic signed [TableW-1:0] CosTable[16] = '{
-      3'sd3,
-      3'sd3,
-      3'sd2,
-      3'sd1,
-      -3'sd1,
-      -3'sd2,
-      -3'sd3,
-      -3'sd3,
-      -3'sd3,
-      -3'sd3,
-      -3'sd2,
-      -3'sd1,
-      3'sd1,
-      3'sd2,
-      3'sd3,
-      3'sd3
-  };
-  localparam logic signed [TableW-1:0] SinTable[16] = '{
-      3'sd1,
-      3'sd2,
-      3'sd3,
-      3'sd3,
-      3'sd3,
-      3'sd3,
-      3'sd2,
-      3'sd1,
-      -3'sd1,
-      -3'sd2,
-      -3'sd3,
-      -3'sd3,
-      -3'sd3,
-      -3'sd3,
-      -3'sd2,
-      -3'sd1
-  };
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -164,16 +113,16 @@ module bul_corr_lane
   // Stage 0: update and start checks
   // ---------------------------------------------------------------------------
   logic [StartSampleW-1:0] start_distance;
-  logic update_due;
-  logic update_stop;
-  logic signed [NcoW-1:0] update_carrier_freq;
-  logic [NcoW-1:0] update_code_rate;
-  logic update_weak;
-  logic update_bit_sync;
-  logic [EpochPhaseW-1:0] update_bit_edge;
+  logic s1_due;
+  logic s1_stop;
+  logic signed [NcoW-1:0] s1_update_carrier_freq;
+  logic [NcoW-1:0] s1_update_code_rate;
+  logic s1_update_weak;
+  logic s1_update_bit_sync;
+  logic [EpochPhaseW-1:0] s1_update_bit_edge;
   logic restart_candidate;
 
-  // Newest NCO update per slot
+  // Newest NCO update per slot, registered into stage 1
   bul_corr_lane_updates #(
       .LaneIndex  (LaneIndex),
       .EpochPhaseW(EpochPhaseW)
@@ -187,13 +136,13 @@ module bul_corr_lane
       .sample_count_i    (hold_time_q.sample_count[StartSampleW-1:0]),
       .slot_running_i    (mode_q[slot_q] == SlotRunning),
       .slot_assignment_i (assignment_q[slot_q]),
-      .due_o             (update_due),
-      .stop_o            (update_stop),
-      .carrier_freq_o    (update_carrier_freq),
-      .code_rate_o       (update_code_rate),
-      .weak_o            (update_weak),
-      .bit_sync_o        (update_bit_sync),
-      .bit_edge_o        (update_bit_edge)
+      .due_o             (s1_due),
+      .stop_o            (s1_stop),
+      .carrier_freq_o    (s1_update_carrier_freq),
+      .code_rate_o       (s1_update_code_rate),
+      .weak_o            (s1_update_weak),
+      .bit_sync_o        (s1_update_bit_sync),
+      .bit_edge_o        (s1_update_bit_edge)
   );
 
   assign start_distance = hold_time_q.sample_count[StartSampleW-1:0] - start_sample_q[slot_q];
@@ -205,13 +154,6 @@ module bul_corr_lane
   dfe_sample_t s1_sample_q;
   sample_time_t s1_time_q;
   logic s1_candidate_q;
-  logic s1_due_q;
-  logic s1_stop_q;
-  logic signed [NcoW-1:0] s1_update_carrier_freq_q;
-  logic [NcoW-1:0] s1_update_code_rate_q;
-  logic s1_update_weak_q;
-  logic s1_update_bit_sync_q;
-  logic [EpochPhaseW-1:0] s1_update_bit_edge_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,52 +162,18 @@ module bul_corr_lane
       s1_sample_q <= '0;
       s1_time_q <= '0;
       s1_candidate_q <= 1'b0;
-      s1_due_q <= 1'b0;
-      s1_stop_q <= 1'b0;
-      s1_update_carrier_freq_q <= '0;
-      s1_update_code_rate_q <= '0;
-      s1_update_weak_q <= 1'b0;
-      s1_update_bit_sync_q <= 1'b0;
-      s1_update_bit_edge_q <= '0;
     end else begin
       s1_valid_q <= run_q;
       s1_slot_q <= slot_q;
       s1_sample_q <= hold_sample_q;
       s1_time_q <= hold_time_q;
       s1_candidate_q <= run_q && restart_candidate;
-      s1_due_q <= update_due;
-      s1_stop_q <= update_stop;
-      s1_update_carrier_freq_q <= update_carrier_freq;
-      s1_update_code_rate_q <= update_code_rate;
-      s1_update_weak_q <= update_weak;
-      s1_update_bit_sync_q <= update_bit_sync;
-      s1_update_bit_edge_q <= update_bit_edge;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 1: phases of the sample, advance, wipe-off and tap positions
   // ---------------------------------------------------------------------------
-  // Test an epoch phase against the dump length
-  function automatic logic on_boundary(input logic [EpochPhaseW-1:0] phase,
-                                       input dump_len_e length);
-    case (length)
-      DumpLen1: return 1'b1;
-      DumpLen2: return !phase[0];
-      DumpLen4: return phase[1:0] == 2'd0;
-      DumpLen5:
-      return phase == PhaseZero || phase == PhaseFive || phase == PhaseTen || phase == PhaseFifteen;
-      DumpLen10: return phase == PhaseZero || phase == PhaseTen;
-      DumpLen20: return phase == PhaseZero;
-      default: return 1'b1;
-    endcase
-  endfunction
-
-  // Count an epoch modulo 20 from the epoch phase
-  function automatic logic [EpochPhaseW-1:0] epoch_modulo(input logic [EpochPhaseW-1:0] phase);
-    return (phase == EpochPhaseLast) ? '0 : phase + 1'b1;
-  endfunction
-
   logic [ChipW-1:0] s1_chip;
   logic [NcoW-1:0] s1_frac;
   logic [NcoW-1:0] s1_carrier_phase;
@@ -287,10 +195,6 @@ module bul_corr_lane
   logic s1_epoch;
   logic [EpochPhaseW-1:0] s1_next_epoch_phase;
   logic [EpochPhaseW-1:0] s1_epoch_modulo;
-  logic [EpochPhaseW-1:0] s1_bit_phase;
-  logic [EpochPhaseW-1:0] s1_boundary_phase;
-  dump_len_e s1_length;
-  logic s1_bit_edge;
   logic s1_boundary;
   logic s1_allow;
   logic s1_allow_length;
@@ -323,76 +227,53 @@ module bul_corr_lane
   end
 
   // Advance with the new words when an update is due
-  assign s1_advance_carrier_freq = (s1_due_q && !s1_stop_q) ? s1_update_carrier_freq_q
-                                                           : s1_carrier_freq;
-  assign s1_advance_code_rate = (s1_due_q && !s1_stop_q) ? s1_update_code_rate_q : s1_code_rate;
+  assign s1_advance_carrier_freq = (s1_due && !s1_stop) ? s1_update_carrier_freq : s1_carrier_freq;
+  assign s1_advance_code_rate = (s1_due && !s1_stop) ? s1_update_code_rate : s1_code_rate;
   assign s1_code_sum = {1'b0, s1_frac} + {1'b0, s1_advance_code_rate};
   assign s1_carrier_sum = {1'b0, s1_carrier_phase} + {1'b0, unsigned'(s1_advance_carrier_freq)};
 
-  // Remove the carrier
-  always_comb begin
-    logic [TableIndexW-1:0] index;
-    logic signed [WipeW-1:0] sample_i;
-    logic signed [WipeW-1:0] sample_q;
-    logic signed [WipeW-1:0] cosine;
-    logic signed [WipeW-1:0] sine;
-    index = s1_carrier_phase[NcoW-1-:TableIndexW];
-    sample_i = WipeW'(s1_sample_q.i);
-    sample_q = WipeW'(s1_sample_q.q);
-    cosine = WipeW'(CosTable[index]);
-    sine = WipeW'(SinTable[index]);
-    s1_wipe_i = sample_i * cosine + sample_q * sine;
-    s1_wipe_q = sample_q * cosine - sample_i * sine;
-  end
-
-  // Place the taps in sixteenths of a chip
-  always_comb begin
-    logic [TapPhaseW-1:0] base;
-    logic [TapPhaseW-1:0] very_early;
-    logic [TapPhaseW-1:0] very_late;
-    logic [TapPhaseW-1:0] half_spacing;
-    base = TapPhaseW'(s1_frac[NcoW-1-:4]);
-    very_early = TapPhaseW'((very_early_offset_q[s1_slot_q] > MaxOffset) ? MaxOffset
-                                                                         : very_early_offset_q[s1_slot_q]);
-    very_late = TapPhaseW'((very_late_offset_q[s1_slot_q] > MaxOffset) ? MaxOffset
-                                                                       : very_late_offset_q[s1_slot_q]);
-    case (spacing_q[s1_slot_q])
-      Spacing1: half_spacing = TapPhaseW'(8);
-      SpacingHalf: half_spacing = TapPhaseW'(4);
-      SpacingQuarter: half_spacing = TapPhaseW'(2);
-      SpacingEighth: half_spacing = TapPhaseW'(1);
-      default: half_spacing = TapPhaseW'(1);
-    endcase
-    s1_tap_phase[TapVeryEarly] = base + very_early;
-    s1_tap_phase[TapEarly] = base + half_spacing;
-    s1_tap_phase[TapPrompt] = base;
-    s1_tap_phase[TapLate] = base - half_spacing;
-    s1_tap_phase[TapVeryLate] = base - very_late;
-  end
+  // Remove the carrier and place the taps
+  bul_corr_lane_mix #(
+      .NumTaps   (NumTaps),
+      .TapPhaseW (TapPhaseW),
+      .WipeW     (WipeW),
+      .OffsetW   (OffsetW),
+      .TableIndex(TableIndexW)
+  ) u_mix (
+      .sample_i           (s1_sample_q),
+      .carrier_index_i    (s1_carrier_phase[NcoW-1-:TableIndexW]),
+      .code_sixteenth_i   (s1_frac[NcoW-1-:TableIndexW]),
+      .spacing_i          (spacing_q[s1_slot_q]),
+      .very_early_offset_i(very_early_offset_q[s1_slot_q]),
+      .very_late_offset_i (very_late_offset_q[s1_slot_q]),
+      .wipe_i_o           (s1_wipe_i),
+      .wipe_q_o           (s1_wipe_q),
+      .tap_phase_o        (s1_tap_phase)
+  );
 
   // Find the epoch and the dump boundary ahead of the decision stage
   assign s1_running = mode_q[s1_slot_q] == SlotRunning;
-  assign s1_epoch = s1_code_sum[NcoW] && s1_chip == LastChip;
-  assign s1_next_epoch_phase = !s1_epoch ? s1_epoch_phase :
-                               (s1_epoch_phase == EpochPhaseLast) ? '0 :
-                               s1_epoch_phase + 1'b1;
-  assign s1_epoch_modulo = epoch_modulo(s1_next_epoch_phase);
 
-  // Count epochs from the bit edge once it is known
-  assign s1_bit_phase = (s1_epoch_modulo >= bit_edge_q[s1_slot_q]) ?
-      s1_epoch_modulo - bit_edge_q[s1_slot_q] :
-      s1_epoch_modulo + EpochPhaseW'(20) - bit_edge_q[s1_slot_q];
-  assign s1_boundary_phase = bit_sync_q[s1_slot_q] ? s1_bit_phase : s1_next_epoch_phase;
-  assign s1_length = weak_q[s1_slot_q] ? DumpLen20 : dump_len_q[s1_slot_q];
-  assign s1_bit_edge = bit_sync_q[s1_slot_q] && s1_bit_phase == '0;
-  assign s1_boundary = s1_epoch && s1_first_seen && (realign_q[s1_slot_q] || on_boundary(
-      s1_boundary_phase, s1_length
-  ));
-
-  // A coherent-length change waits for a bit edge after bit sync
-  assign s1_allow = !s1_running || (s1_epoch && s1_first_seen);
-  assign s1_allow_length = !s1_running || (s1_epoch && s1_first_seen &&
-                                           (!bit_sync_q[s1_slot_q] || s1_bit_edge));
+  bul_corr_lane_epoch #(
+      .EpochPhaseW(EpochPhaseW)
+  ) u_epoch (
+      .running_i         (s1_running),
+      .code_carry_i      (s1_code_sum[NcoW]),
+      .chip_i            (s1_chip),
+      .first_seen_i      (s1_first_seen),
+      .epoch_phase_i     (s1_epoch_phase),
+      .bit_sync_i        (bit_sync_q[s1_slot_q]),
+      .bit_edge_i        (bit_edge_q[s1_slot_q]),
+      .weak_i            (weak_q[s1_slot_q]),
+      .realign_i         (realign_q[s1_slot_q]),
+      .dump_len_i        (dump_len_q[s1_slot_q]),
+      .epoch_o           (s1_epoch),
+      .next_epoch_phase_o(s1_next_epoch_phase),
+      .epoch_modulo_o    (s1_epoch_modulo),
+      .boundary_o        (s1_boundary),
+      .allow_o           (s1_allow),
+      .allow_length_o    (s1_allow_length)
+  );
 
   // Stage 1 to stage 2 registers
   logic s2_valid_q;
@@ -473,8 +354,8 @@ module bul_corr_lane
       s2_slot_q <= s1_slot_q;
       s2_time_q <= s1_time_q;
       s2_candidate_q <= s1_candidate_q;
-      s2_due_q <= s1_due_q;
-      s2_stop_q <= s1_stop_q;
+      s2_due_q <= s1_due;
+      s2_stop_q <= s1_stop;
       s2_chip_q <= s1_chip;
       s2_frac_top_q <= s1_frac[NcoW-1-:MeasFracW];
       s2_carrier_phase_top_q <= s1_carrier_phase[NcoW-1-:MeasFracW];
@@ -496,9 +377,9 @@ module bul_corr_lane
       s2_next_epoch_phase_q <= s1_next_epoch_phase;
       s2_epoch_modulo_q <= s1_epoch_modulo;
       s2_boundary_q <= s1_boundary;
-      s2_update_weak_q <= s1_update_weak_q;
-      s2_update_bit_sync_q <= s1_update_bit_sync_q;
-      s2_update_bit_edge_q <= s1_update_bit_edge_q;
+      s2_update_weak_q <= s1_update_weak;
+      s2_update_bit_sync_q <= s1_update_bit_sync;
+      s2_update_bit_edge_q <= s1_update_bit_edge;
 
       s2_allow_one_q <= s1_allow;
       s2_allow_length_one_q <= s1_allow_length;
@@ -539,8 +420,7 @@ module bul_corr_lane
 
   // Fields the lane does not use
   logic unused_inputs;
-  assign unused_inputs = ^{s2_time_q.ms_count, s2_time_q.ms_start,
-                           s2_pending.pll_third_order, s2_pending.fallback_stop, s2_pending.fll_k1,
+  assign unused_inputs = ^{s2_pending.pll_third_order, s2_pending.fallback_stop, s2_pending.fll_k1,
                            s2_pending.fll_k2, s2_pending.pll_k1, s2_pending.pll_k2,
                            s2_pending.pll_k3, s2_pending.dll_k1, s2_pending.dll_k2,
                            s2_pending.pll_lock_threshold, s2_pending.fll_lock_threshold,
@@ -710,32 +590,29 @@ module bul_corr_lane
   end
 
   // Latch the measurement entry
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meas_valid_o <= 1'b0;
-      meas_entry_o <= '0;
-    end else begin
-      meas_valid_o <= s2_valid_q && s2_time_q.meas_epoch;
-      if (s2_valid_q && s2_time_q.meas_epoch) begin
-        meas_entry_o <= '0;
-        meas_entry_o.active <= s2_run;
-        meas_entry_o.channel <= ChanW'(FirstChannel) + ChanW'(s2_slot_q);
-        meas_entry_o.prn <= prn_q[s2_slot_q];
-        meas_entry_o.generation <= generation_q[s2_slot_q];
-        meas_entry_o.assignment <= assignment_q[s2_slot_q];
-        meas_entry_o.epoch_number <= s2_time_q.epoch_number;
-        meas_entry_o.sample_count <= s2_time_q.sample_count;
-        if (s2_run) begin
-          meas_entry_o.code_chip <= s2_chip_q;
-          meas_entry_o.code_frac_1024 <= s2_frac_top_q;
-          meas_entry_o.code_epochs <= s2_epochs_q;
-          meas_entry_o.carrier_phase_1024 <= $signed({s2_carrier_cycles_q, s2_carrier_phase_top_q});
-          meas_entry_o.carrier_freq <= s2_carrier_freq_q;
-          meas_entry_o.code_rate <= s2_code_rate_q;
-        end
-      end
-    end
-  end
+  bul_corr_lane_meas #(
+      .LaneIndex(LaneIndex),
+      .MeasFracW(MeasFracW)
+  ) u_meas (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (s2_valid_q),
+      .run_i           (s2_run),
+      .slot_i          (s2_slot_q),
+      .time_i          (s2_time_q),
+      .prn_i           (prn_q[s2_slot_q]),
+      .generation_i    (generation_q[s2_slot_q]),
+      .assignment_i    (assignment_q[s2_slot_q]),
+      .chip_i          (s2_chip_q),
+      .frac_i          (s2_frac_top_q),
+      .epochs_i        (s2_epochs_q),
+      .carrier_cycles_i(s2_carrier_cycles_q),
+      .carrier_phase_i (s2_carrier_phase_top_q),
+      .carrier_freq_i  (s2_carrier_freq_q),
+      .code_rate_i     (s2_code_rate_q),
+      .meas_valid_o    (meas_valid_o),
+      .meas_entry_o    (meas_entry_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Stages 3 to 5: code window, replica, products and accumulators
@@ -806,7 +683,6 @@ module bul_corr_lane
   `BUL_ASSERT(UpdateDueWhenRunning, s2_due_q && s2_valid_q |-> s2_running, clk_i, rst_ni)
   `BUL_ASSERT(SlotInRange, run_q |-> slot_q < SlotW'(SlotsPerLane), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ApplyKnown, apply_o.valid, clk_i, rst_ni)
-  `BUL_ASSERT_KNOWN(MeasValidKnown, meas_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PushValidKnown, dump_push_valid_o, clk_i, rst_ni)
 
 endmodule

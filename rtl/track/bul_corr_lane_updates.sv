@@ -3,7 +3,7 @@
 module bul_corr_lane_updates
   import bul_pkg::*;
 #(
-    parameter int unsigned LaneIndex = 0,
+    parameter int unsigned LaneIndex   = 0,
     parameter int unsigned EpochPhaseW = 5
 ) (
     input  logic                           clk_i,
@@ -16,7 +16,7 @@ module bul_corr_lane_updates
     input  logic        [StartSampleW-1:0] sample_count_i,
     input  logic                           slot_running_i,
     input  logic        [     AssignW-1:0] slot_assignment_i,
-    // Newest update of that slot
+    // Newest update of that slot, one clock later
     output logic                           due_o,
     output logic                           stop_o,
     output logic signed [        NcoW-1:0] carrier_freq_o,
@@ -45,11 +45,19 @@ module bul_corr_lane_updates
   logic arrival;
   logic [SlotW-1:0] arrival_slot;
   logic [ChanW:0] offset;
+  logic due_q;
+  logic stop_out_q;
+  logic signed [NcoW-1:0] carrier_freq_out_q;
+  logic [NcoW-1:0] code_rate_out_q;
+  logic weak_out_q;
+  logic bit_sync_out_q;
+  logic [EpochPhaseW-1:0] bit_edge_out_q;
+  logic due;
 
   // An update is due on its apply sample, for the assignment it was made for
   assign distance = sample_count_i - sample_q[slot_i];
   assign reached = run_i && valid_q[slot_i] && !distance[StartSampleW-1];
-  assign due_o = reached && distance == '0 && slot_running_i &&
+  assign due = reached && distance == '0 && slot_running_i &&
       assignment_q[slot_i] == slot_assignment_i;
 
   // Take updates addressed to this lane
@@ -91,12 +99,34 @@ module bul_corr_lane_updates
     end
   end
 
-  assign stop_o = stop_q[slot_i];
-  assign carrier_freq_o = carrier_freq_q[slot_i];
-  assign code_rate_o = code_rate_q[slot_i];
-  assign weak_o = weak_q[slot_i];
-  assign bit_sync_o = bit_sync_q[slot_i];
-  assign bit_edge_o = bit_edge_q[slot_i];
+  // Register the update of the slot for the next stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= 1'b0;
+      stop_out_q <= 1'b0;
+      carrier_freq_out_q <= '0;
+      code_rate_out_q <= '0;
+      weak_out_q <= 1'b0;
+      bit_sync_out_q <= 1'b0;
+      bit_edge_out_q <= '0;
+    end else begin
+      due_q <= due;
+      stop_out_q <= stop_q[slot_i];
+      carrier_freq_out_q <= carrier_freq_q[slot_i];
+      code_rate_out_q <= code_rate_q[slot_i];
+      weak_out_q <= weak_q[slot_i];
+      bit_sync_out_q <= bit_sync_q[slot_i];
+      bit_edge_out_q <= bit_edge_q[slot_i];
+    end
+  end
+
+  assign due_o = due_q;
+  assign stop_o = stop_out_q;
+  assign carrier_freq_o = carrier_freq_out_q;
+  assign code_rate_o = code_rate_out_q;
+  assign weak_o = weak_out_q;
+  assign bit_sync_o = bit_sync_out_q;
+  assign bit_edge_o = bit_edge_out_q;
 
   `BUL_ASSERT(UpdateSlotInRange, run_i |-> slot_i < SlotW'(SlotsPerLane), clk_i, rst_ni)
 
