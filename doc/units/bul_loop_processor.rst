@@ -355,27 +355,40 @@ Order  T       B = 1   2       5       10      15      20
 Blank cells have B T above 0.15 and are not supported. The script
 ``dv/scripts/loop_coefficients.py`` finds g exactly for any B and T by
 bisection and prints the coefficients and the noise bandwidth of the discrete
-loop. The coefficients that it gives for the configurations of the jitter
-measurement are listed below.
+loop. With ``--loop fll`` it prints the FLL words of the rule, and
+``--fll-hz`` gives a PLL the assistance of an FLL of that bandwidth. The
+coefficients that it gives for the configurations of the jitter and
+weak-signal tests are listed below.
 
-=====================================  ======  ===========================================
-Loop                                   B, T    Coefficients
-=====================================  ======  ===========================================
-PLL, second order, ``fll_k1`` = 1,400  15 Hz,  ``pll_k1`` = 18,652, ``pll_k2`` = 6,131
+=====================================  =======  ===============================================
+Loop                                   B, T     Coefficients
+=====================================  =======  ===============================================
+PLL, second order, ``fll_k1`` = 1,400  15 Hz,   ``pll_k1`` = 18,652, ``pll_k2`` = 6,131
                                        1 ms
-DLL, second order                      2 Hz,   ``dll_k1`` = 22,250, ``dll_k2`` = 60,392
+DLL, second order                      2 Hz,    ``dll_k1`` = 22,250, ``dll_k2`` = 60,392
                                        1 ms
-Weak PLL, ``fll_k1`` = 1,400           5 Hz,   ``weak_pll_k1`` = 4,107, ``weak_pll_k2`` = 462
+Weak PLL, ``fll_k1`` = 1,400           5 Hz,    ``weak_pll_k1`` = 4,107, ``weak_pll_k2`` = 462
                                        20 ms
-Weak DLL                               2 Hz,   ``weak_dll_k1`` = 20,181,
-                                       20 ms   ``weak_dll_k2`` = 49,682
-=====================================  ======  ===========================================
+Weak DLL                               2 Hz,    ``weak_dll_k1`` = 20,181,
+                                       20 ms    ``weak_dll_k2`` = 49,682
+Weak DLL                               0.5 Hz,  ``weak_dll_k1`` = 5,447, ``weak_dll_k2`` = 3,620
+                                       20 ms
+FLL                                    1 Hz     ``fll_k1`` = 1,400, ``fll_k2`` = 120
+FLL                                    10 Hz    ``fll_k1`` = 14,000, ``fll_k2`` = 11,950
+=====================================  =======  ===============================================
 
 The weak coefficients and ``fll_k1`` are used on 20 ms dumps in ``TrackWeak``,
 so design them for T = 20 ms with the ``fll_k1`` that is active then. The
 analog values without g give a wider loop: the weak PLL of 5 Hz with
 ``fll_k1`` = 1,400 and 1,400 B in ``weak_pll_k1`` has a noise bandwidth of
 7.57 Hz on 20 ms dumps.
+
+Because the assistance is part of the PLL's proportional gain, a PLL exists
+for B and T only while ``fll_k1`` is at most 1,400 Bd (second order) or 1,605
+Bd (third order). A weak PLL of 5 Hz on 20 ms dumps needs ``fll_k1`` of 5,507
+or less, so you must commit an FLL of at most 3.9 Hz before the channel enters
+``TrackWeak``. With the 10 Hz FLL of the pull-in (``fll_k1`` = 14,000) the
+assistance alone has a noise bandwidth of 12.2 Hz on 20 ms dumps.
 
 NCO words
 ---------
@@ -473,18 +486,18 @@ prompt is a carrier in white Gaussian noise, and the thermal phase error of an
 both metrics have a mean of 8,192 (45 degrees) and a standard deviation of
 1,220.
 
-========  ====  =====================  =====================
-C/N0      Dump  PLL metric, mean (sd)  FLL metric, mean (sd)
-========  ====  =====================  =====================
-30 dB-Hz  1 ms  5,873 (1,107)          7,298 (1,307)
-34 dB-Hz  1 ms  4,018 (839)            5,525 (1,234)
-35 dB-Hz  1 ms  3,568 (750)            4,964 (1,154)
-40 dB-Hz  1 ms  1,928 (388)            2,694 (635)
-45 dB-Hz  1 ms  1,069 (211)            1,489 (346)
-50 dB-Hz  1 ms  597 (118)              832 (193)
-20 dB-Hz  20 ms 4,855 (979)            6,219 (1,283)
-25 dB-Hz  20 ms 2,651 (544)            3,548 (836)
-========  ====  =====================  =====================
+========  =====  =====================  =====================
+C/N0      Dump   PLL metric, mean (sd)  FLL metric, mean (sd)
+========  =====  =====================  =====================
+30 dB-Hz  1 ms   5,873 (1,107)          7,298 (1,307)
+34 dB-Hz  1 ms   4,018 (839)            5,525 (1,234)
+35 dB-Hz  1 ms   3,568 (750)            4,964 (1,154)
+40 dB-Hz  1 ms   1,928 (388)            2,694 (635)
+45 dB-Hz  1 ms   1,069 (211)            1,489 (346)
+50 dB-Hz  1 ms   597 (118)              832 (193)
+20 dB-Hz  20 ms  4,855 (979)            6,219 (1,283)
+25 dB-Hz  20 ms  2,651 (544)            3,548 (836)
+========  =====  =====================  =====================
 
 You should set the lock settings for the lowest C/N0 at which the channel must
 hold lock, with its dump length:

@@ -16,6 +16,7 @@ which is the bandwidth that makes the thermal-noise expressions hold. The
 design keeps the shape of the analog loop (second order with a damping of
 0.707, third order with the factors 1.1 and 2.4) and scales its natural
 frequency until the discrete noise bandwidth equals the wanted bandwidth.
+The FLL keeps the analog words for its bandwidth, which sets the pull-in.
 """
 
 import argparse
@@ -24,6 +25,8 @@ import math
 NCO_HZ = 8.184e6 / 2**32
 DELAY_S = 1024 / 8.184e6
 COEF_MAX = 65535
+FLL_K1_PER_HZ = 1400
+FLL_K2_PER_HZ2 = 119.5
 
 
 def gains(loop, coefs):
@@ -98,6 +101,9 @@ def rounded(coefs):
     for name in ("k1", "k2", "k3"):
         if name in out:
             value = round(out[name])
+            if value < 0 and name == "k1" and out.get("fll_k1", 0) > 0:
+                raise SystemExit(f"loop_coefficients: the FLL assistance fll_k1 = {out['fll_k1']} "
+                                 "is wider than this PLL on its own, so narrow the FLL first")
             if value < 0 or value > COEF_MAX:
                 raise SystemExit(f"loop_coefficients: {name} = {value} cannot be set")
             out[name] = value
@@ -117,9 +123,14 @@ def design(loop, order, bandwidth, dump_ms, fll_k1=0, fll_k2=0):
     return design_hz, rounded(analog(loop, order, design_hz, fll_k1, fll_k2))
 
 
+def fll_words(bandwidth):
+    """Return fll_k1 and fll_k2 of the FLL rule for a bandwidth in Hz."""
+    return rounded({"k1": FLL_K1_PER_HZ * bandwidth, "k2": FLL_K2_PER_HZ2 * bandwidth**2})
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--loop", choices=("pll", "dll"), default="pll")
+    parser.add_argument("--loop", choices=("fll", "pll", "dll"), default="pll")
     parser.add_argument("--order", type=int, choices=(2, 3), default=2)
     parser.add_argument("--bandwidth", type=float, required=True, help="noise bandwidth in Hz")
     parser.add_argument("--dump-ms", type=int, default=1, help="dump length in ms")
@@ -127,7 +138,18 @@ def main():
                         help="fll_k1 of the FLL assistance, for the PLL")
     parser.add_argument("--fll-k2", type=int, default=0,
                         help="fll_k2 of the FLL assistance, for a third-order PLL")
+    parser.add_argument("--fll-hz", type=float,
+                        help="bandwidth of the FLL assistance, sets --fll-k1 and --fll-k2 by the rule")
     args = parser.parse_args()
+
+    if args.loop == "fll":
+        words = fll_words(args.bandwidth)
+        print(f"loop_coefficients: fll, {args.bandwidth} Hz: fll_k1 {words['k1']}, "
+              f"fll_k2 {words['k2']}")
+        return
+    if args.fll_hz is not None:
+        words = fll_words(args.fll_hz)
+        args.fll_k1, args.fll_k2 = words["k1"], words["k2"]
 
     print(f"loop_coefficients: {args.loop}, order {args.order}, {args.bandwidth} Hz, "
           f"{args.dump_ms} ms dumps, fll_k1 {args.fll_k1}")
