@@ -158,7 +158,9 @@ the pins cannot follow ``fe_gain_o``.
 The tests below use the backdoor, each through ``+backdoor`` in its
 ``plusargs`` file. Every other top-level test that captures does so through
 the RTL, among them ``top_search``, ``top_acq`` and ``top_backdoor`` for
-snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
+snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings. The tracked
+forms of ``top_xcorr`` capture through the RTL too, because their check uses
+the latch of a channel that tracks the same samples at the pins.
 
 .. list-table::
    :header-rows: 1
@@ -172,8 +174,20 @@ snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
      - 1 segment, 3-bit input, cold search of two PRNs
    * - ``top_search_bits``
      - 3 segments, data-bit wipe-off
+   * - ``top_search_strong``
+     - 3 segments, one PRN at 80 dB-Hz
+   * - ``top_search_long``
+     - 16 segments, the whole buffer with data-bit wipe-off
+   * - ``top_search_range``, ``top_search_drift``
+     - 16 segments, one bin over the whole buffer
+   * - ``top_xcorr``, ``top_xcorr_swap``
+     - 6 segments, the cross-correlation case of the requirements
+   * - ``top_xcorr_clear``
+     - 6 segments, a weak satellite away from the leakage lobes
    * - ``top_false_alarm``
      - noise only, 96 bins
+   * - ``top_false_alarm_hs``, ``top_false_alarm_bench``
+     - noise only, 96 bins at K = 20 ms and at K = 4 ms with N = 24
    * - ``top_fft_busy``
      - the two-PRN smoke run of the FFT load figure, and ``make fft-busy``
    * - ``top_detection``
@@ -720,22 +734,24 @@ Verilator command on the same file list) with the seeds in the tests.
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3, and the commands searching the weak PRN alone, so the
        tracked channel is the only source and the check measures its power
-       in the capture. The snapshot starts 2 ms after the channel first
-       shows PLL tracking, without waiting for a C/N0. The channel latch is
-       read from the measurement record of the latch epoch, given to the
-       reference model, and its phase carried to the time tag must lie
-       within 0.05 chip of the truth. No confirmed verification record may
+       in the capture. The channel starts from the truth and the snapshot
+       starts 1 ms later, so the pull-in runs during the capture. The
+       channel must show PLL tracking once the region is valid, and the
+       measurement record of the latch epoch must give ``TrackPll``. The
+       channel latch is read from that record, given to the reference model,
+       and its phase carried to the time tag must lie within 0.05 chip of the
+       truth. No confirmed verification record may
        lie on the false peak or anywhere away from the truth, and the log
        says what became of the true peak, as in ``top_xcorr``.
-     - both pass. The channel shows PLL tracking at ms 11 with no C/N0 yet
-       and latches a C/N0 of 0, so it is always measured. Its phase carried
-       to the time tag is 0.014 chip from the truth (0.018 chip in the swap).
-       In ``top_xcorr_tracked`` (24 records equal, 314 s of processor time)
-       the measurement gives PRN 1 a power of 99,040, and both commands
-       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,852
-       against a predicted leakage of 2,387 from channel 3, then -1,000 Hz
-       cells 281 and 1,534 and 2,000 Hz cell 571), the last with
-       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.15
+     - both pass. The snapshot covers ms 4 to 51. The channel latches in
+       ``TrackPll`` with a C/N0 of 0 (no estimate yet), so it is always
+       measured. Its phase carried to the time tag is 0.0098 chip from the
+       truth. In ``top_xcorr_tracked`` (24 records equal, 61 ms of signal)
+       the measurement gives PRN 1 a power of 96,173, and both commands
+       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,808
+       against a predicted leakage of 2,407 from channel 3, then 1,000 Hz
+       cell 1,624 and -1,000 Hz cells 301 and 1,534), the last with
+       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.21
        within 1.5 cells of its truth against 3.98). In
        ``top_xcorr_tracked_swap`` (24 records equal, 346 s) PRN 26 measures
        101,578, both commands reject all four PRN 1 candidates (among them

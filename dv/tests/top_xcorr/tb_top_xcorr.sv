@@ -442,7 +442,7 @@ module tb_top_xcorr;
              start);
   endtask
 
-  // Wait until the tracking channel reaches PLL tracking, then place the snapshot just after it
+  // Wait until the tracking channel reaches PLL tracking
   task automatic wait_pll();
     bit [31:0] status, ms;
     int polls;
@@ -457,7 +457,13 @@ module tb_top_xcorr;
                                                  Channel, ms));
     $display("top_xcorr: channel %0d in PLL tracking at ms %0d, C/N0 %0d", Channel, ms,
              status[31:16]);
-    scenario.start_ms = longint'(ms) + 2;
+  endtask
+
+  // Place the snapshot 1 ms after the channel starts, so that the pull-in runs during the capture
+  task automatic place_snapshot();
+    bit [31:0] ms;
+    axil.read(host.RegMsCount, ms);
+    scenario.start_ms = longint'(ms) + 4;
   endtask
 
   // Reassign the tracking channel to another PRN and wait until its active bank holds it
@@ -526,6 +532,8 @@ module tb_top_xcorr;
     end
     check(found, "no measurement record of the region's channel latch");
     if (!found) return;
+    check(record.mode == TrackPll, $sformatf("channel %0d latched in mode %0d, not in PLL tracking",
+                                             Channel, record.mode));
     entry.active = 1;
     entry.prn = int'(record.prn);
     entry.assignment = int'(record.assignment);
@@ -653,7 +661,7 @@ module tb_top_xcorr;
         do begin
           clocks(5000);
           axil.read(host.RegMsCount, ms);
-        end while (ms < 8 * scenario.num_segments + 4);
+        end while (ms < 8 * scenario.num_segments + 2);
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                             RegionCmdFreeze);
         $display("top_xcorr: ring frozen at ms %0d", ms);
@@ -672,7 +680,7 @@ module tb_top_xcorr;
                  8 * scenario.num_segments, scenario.start_ms, scenario.region);
         host.wait_region(scenario.region, RegionValid, 98208, ok);
       end else begin
-        if (tracked) wait_pll();
+        if (tracked) place_snapshot();
         if (bits) scenario.cancel_strong_bits();
         $display("top_xcorr: capturing %0d ms in region %0d from ms %0d",
                  8 * scenario.num_segments, scenario.region, scenario.start_ms);
@@ -680,6 +688,7 @@ module tb_top_xcorr;
                             RegionCmdSnapshot, 32'(scenario.start_ms));
         host.wait_region(scenario.region, RegionValid,
                          int'(scenario.samples_needed() / 16368 + 2) * 98208, ok);
+        if (tracked) wait_pll();
       end
       check(ok, "region did not become valid");
       axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
