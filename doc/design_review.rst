@@ -260,8 +260,8 @@ carries its fix.
        candidate's PRN.
      - ``top_xcorr_bits``: one 40 ms block with host bits for PRN 26 only,
        PRN 1 tracked with its bits set to cancel over the block without the
-       wipe-off (measured 120 without it, 31,887 with it, against a
-       candidate at 773). Every leakage candidate is rejected. Passing.
+       wipe-off (measured 715 without it, 32,179 with it, against a
+       candidate at 779). Every leakage candidate is rejected. Passing.
    * - C3
      - With one power scale for every K and N and 2^5 units of noise per
        frame at N = 128, the cells have at most 36 dB of headroom over the

@@ -753,10 +753,11 @@ Verilator command on the same file list) with the seeds in the tests.
        cell 1,624 and -1,000 Hz cells 301 and 1,534), the last with
        ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.21
        within 1.5 cells of its truth against 3.98). In
-       ``top_xcorr_tracked_swap`` (24 records equal, 346 s) PRN 26 measures
-       101,578, both commands reject all four PRN 1 candidates (among them
-       3,000 Hz cell 438, log power 2,637 against 2,083), and PRN 1 is not
-       detected (NumPy 1.85 against 3.98).
+       ``top_xcorr_tracked_swap`` (24 records equal, 61 ms) the latched phase
+       is 0.0010 chip from the truth, PRN 26 measures 102,974, both commands
+       reject all four PRN 1 candidates (among them -2,000 Hz cell 1,975, log
+       power 2,669 against 2,407, and in the assisted command 3,000 Hz cell
+       439), and PRN 1 is not detected (NumPy 1.46 against 3.98).
    * - ``top_xcorr_clear``
      - A weak satellite that is not a leakage lobe: PRN 1 as in ``top_xcorr``
        and PRN 26 received directly at 40 dB-Hz, 10 dB below it, 3,000 Hz
@@ -781,9 +782,9 @@ Verilator command on the same file list) with the seeds in the tests.
        with the latched entry. The reference model then runs the same
        command with PRN 12 in the latch in place of PRN 1, as a check of the
        channel's current PRN would, and must report a false peak there.
-     - passes (10 records equal, 336 s of processor time). Channel 3's active
+     - passes (10 records equal, 56 ms of signal). Channel 3's active
        bank holds PRN 12 before the command starts. The check measures PRN 1
-       from the latch (power 99,040, assignment 1 in word 6 of each check
+       from the latch (power 96,173, assignment 1 in word 6 of each check
        record) and rejects all four PRN 26 candidates, as in
        ``top_xcorr_tracked``. With PRN 12 in the latch the reference model
        measures noise, no source qualifies, and PRN 26 is confirmed at
@@ -798,14 +799,15 @@ Verilator command on the same file list) with the seeds in the tests.
        measurement of channel 3 without the wipe-off must fall short of
        ``check_margin`` over PRN 26's strongest candidate and with it must
        reach it, and no leakage lobe of PRN 1 may be reported.
-     - passes (9 records equal, 366 s of processor time). The channel latched
-       a C/N0 of 40.57 dB-Hz. The model measures PRN 1 at 120 without PRN
-       26's wipe-off and 31,887 with it, against PRN 26's strongest candidate
-       at 773 and a ``check_margin`` of 510 log units, so only the measurement
-       with the wipe-off qualifies. The check rejects PRN 26's candidates at
-       2,000 Hz cell 461, -1,000 Hz cell 866 and 3,000 Hz cell 187, the last
-       with ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean
-       4.61 within 1.5 cells of its truth against 9.21).
+     - passes (8 records equal, 72 ms of signal). The snapshot covers ms 4
+       to 67 and the channel latches in ``TrackPll`` with a C/N0 of 0. The
+       model measures PRN 1 at 715 without PRN 26's wipe-off and 32,179 with
+       it, against PRN 26's strongest candidate at 779 and a
+       ``check_margin`` of 510 log units, so only the measurement with the
+       wipe-off qualifies. The check rejects PRN 26's candidates at 2,000 Hz
+       cell 461 and 0 Hz cell 327, the last with ``exhausted`` set. PRN 26 is
+       not detected (NumPy peak to mean 3.75 within 1.5 cells of its truth
+       against 9.21).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
@@ -813,7 +815,11 @@ Verilator command on the same file list) with the seeds in the tests.
        ring holds a whole region and the channel tracks in PLL, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
-     - passes
+     - passes (10 records equal, 55 ms of signal). The ring starts at ms 1
+       and is frozen at ms 50, 2 ms after it first holds a whole region, so
+       its time tag is ms 3. The latched phase carried back to it is
+       0.0015 chip from the truth, and all four PRN 26 candidates are
+       rejected against channel 3 (power 100,305).
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
@@ -1892,16 +1898,53 @@ processor time in the combined build, against about 210 s when it captured
 search reaches P_D 0.95, at least 0.90 detected) runs outside ``make test``
 as ``make detection`` (see below).
 ``top_xcorr`` and its variants run 48 ms of capture
-(64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
-and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
-In the combined build, on a machine loaded about three times over, the
-untracked forms took 149 s (``top_xcorr``), 140 s (``top_xcorr_swap``) and
-69 s (``top_xcorr_clear``) of processor time with the region filled by
-backdoor, and the tracked forms, which capture through the RTL because the
-latch must come from the channel, 314 s (``top_xcorr_tracked``), 346 s
-(``top_xcorr_tracked_swap``), 336 s (``top_xcorr_reassign``) and 366 s
-(``top_xcorr_bits``), above the 240 s aimed at for a test. Mark them long
-when the suite is split.
+(64 ms in ``top_xcorr_bits``) and up to three commands. The untracked forms
+fill their region by backdoor. The tracked forms capture through the RTL,
+because the latch must come from a channel that tracks the same samples, and
+they start the snapshot 1 ms after the channel, so that the pull-in overlaps
+the capture. The channel latch comes at the end of the capture, so the
+device must run for at least the region's 48 ms, and a backdoor fill would
+save no simulated time. The table gives the simulated time and the processor
+time of each tracked form in the combined build, one run each on the shared
+machine. The load average was about 25 for the runs before the change and 33
+for those after, and the processor time of ``top_xcorr_tracked`` per
+simulated ms rose from 4.0 s to 5.6 s with it, so compare the simulated
+times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Test
+     - Signal before
+     - Processor before
+     - Signal after
+     - Processor after
+   * - ``top_xcorr_tracked``
+     - 70 ms
+     - 281 s
+     - 61 ms
+     - 344 s
+   * - ``top_xcorr_tracked_swap``
+     - not run
+     - not run
+     - 61 ms
+     - 291 s
+   * - ``top_xcorr_reassign``
+     - not run
+     - not run
+     - 56 ms
+     - 241 s
+   * - ``top_xcorr_bits``
+     - 81 ms
+     - 351 s
+     - 72 ms
+     - 389 s
+   * - ``top_ring_latch``
+     - not run
+     - not run
+     - 55 ms
+     - 304 s
 
 Two runs are kept out of ``make test`` because they take too long:
 
