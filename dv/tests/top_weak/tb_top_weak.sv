@@ -16,6 +16,7 @@ module tb_top_weak;
   localparam int BitSyncThreshold = 255;
   localparam int EnterCn0 = 4200;
   localparam int ExitCn0 = 4800;
+  localparam int WeakCn0Average = 3;
 
   // Weak-signal loops of 5 Hz (PLL) and 0.5 Hz (DLL) from the bandwidth table
   localparam bit [15:0] WeakPllK1 = 16'd7000;
@@ -53,6 +54,13 @@ module tb_top_weak;
     channel_settings.fallback_stop = fallback_stop;
     env.write_start(channels[index], sats[index], starts[index], 0.0, 0.0);
     env.write_loop(channels[index], channel_settings);
+
+    // Give the weak channel a short C/N0 average, so that it enters weak-signal mode soon
+    // after bit sync. The other two keep the long average and stay in PLL tracking until
+    // their satellites are switched off, because a loss on 20 ms dumps is detected late.
+    if (index == 0)
+      axil.write(host.chan_reg(16'h2000, channels[index], 16'h30), {
+                 18'd0, 2'(WeakCn0Average), 4'd0, 8'(channel_settings.lock_count)});
     axil.write(host.chan_reg(16'h2000, channels[index], 16'h40), {
                8'd0, 8'(BitSyncThreshold), 16'(BitSyncMinCount)});
     axil.write(host.chan_reg(16'h2000, channels[index], 16'h44), 32'd1);
@@ -71,6 +79,18 @@ module tb_top_weak;
       record = meas_record_t'(host.received[host.RingMeas][r]);
       if (int'(record.channel) == channel) records.push_back(record);
     end
+  endfunction
+
+  // Return whether the weak channel has sent a 20 ms dump
+  function automatic bit weak_dump_seen();
+    foreach (host.received[host.RingDump][r]) begin
+      dump_record_t dump;
+      dump = dump_record_t'(host.received[host.RingDump][r]);
+      if (int'(dump.channel) == Weak && dump.header.record_type == RecordDump
+          && dump.length_ms == 20)
+        return 1;
+    end
+    return 0;
   endfunction
 
   // Check that the weak channel entered weak-signal mode and held lock at 25 dB-Hz
@@ -182,7 +202,8 @@ module tb_top_weak;
   initial begin
     longint now, loss_sample, drop_sample;
     bit [31:0] value;
-    int bit_end;
+    int bit_end, elapsed;
+    bit synced;
     u_harness.wait_selected();
     @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd1201);
@@ -232,18 +253,35 @@ module tb_top_weak;
     bit_end = expected_edge(0);
     $display("top_weak: weak channel data bits end on epochs %0d mod 20", bit_end);
 
-    // Switch off the satellites of the fallback and stopping channels
-    env.run_ms(LossMs);
+    // Switch off the satellites of the fallback and stopping channels once both track with
+    // PLL lock and bit sync
+    elapsed = 0;
+    synced = 0;
+    while (elapsed < LossMs && !synced) begin
+      bit [31:0] fallback_status, stop_status;
+      env.run_ms(1, 10);
+      elapsed++;
+      axil.read(16'h8000 + 16'(Fallback * 16), fallback_status);
+      axil.read(16'h8000 + 16'(Stop * 16), stop_status);
+      synced = fallback_status[1:0] == 2'(TrackPll) && fallback_status[4] && fallback_status[6]
+          && stop_status[1:0] == 2'(TrackPll) && stop_status[4] && stop_status[6];
+    end
     env.sample_count(loss_sample);
     sats[1].enable = 0;
     sats[2].enable = 0;
-    $display("top_weak: satellites of channels %0d and %0d switched off at sample %0d", Fallback,
-             Stop, loss_sample);
+    $display("top_weak: satellites of channels %0d and %0d switched off at sample %0d, %0d ms in",
+             Fallback, Stop, loss_sample, elapsed);
 
-    // Wait for weak-signal mode, then drop the weak channel's satellite to 25 dB-Hz
-    env.run_ms(WeakWaitMs - LossMs);
-    axil.read(16'h8000 + 16'(Weak * 16), value);
-    $display("top_weak: weak channel CH_STATUS %08h", value);
+    // Wait for weak-signal mode and its first 20 ms dump, then drop the weak channel's
+    // satellite to 25 dB-Hz. The drop must not fall on the 1 ms dumps before the lane
+    // switches, where the lock detector would see 25 dB-Hz on 1 ms dumps.
+    while (elapsed < WeakWaitMs) begin
+      env.run_ms(1, 10);
+      elapsed++;
+      axil.read(16'h8000 + 16'(Weak * 16), value);
+      if (value[1:0] == 2'(TrackWeak) && weak_dump_seen()) break;
+    end
+    $display("top_weak: weak channel CH_STATUS %08h after %0d ms", value, elapsed);
     env.check(
         value[1:0] == 2'(TrackWeak) && value[6] && int'(value[12:8]) == bit_end, $sformatf(
         "weak channel CH_STATUS %08h, expected weak-signal mode with bit edge %0d", value, bit_end

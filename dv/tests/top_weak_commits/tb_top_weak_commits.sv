@@ -10,7 +10,7 @@ module tb_top_weak_commits;
   localparam real Cn0 = 40.0;
   localparam int CommitCount = 20;
   localparam int EntryLimitMs = 70;
-  localparam int CommitMs = 50;
+  localparam int CommitMs = 30;
   localparam int AfterMs = 25;
   localparam int BitSyncMinCount = 2;
   localparam int BitSyncThreshold = 255;
@@ -147,13 +147,14 @@ module tb_top_weak_commits;
     monitor = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_weak_commits", axil, host, fe, monitor);
 
-    // Send data bits that change often on every satellite
+    // Send data bits that change often on every satellite, with the first bit edges early so
+    // that bit sync comes soon after pull-in
     foreach (sats[i]) begin
       sats[i] = new(Prns[i], 120.0 + 197.3 * i, -1400.0 + 650.0 * i, Cn0);
       sats[i].carrier_phase_cycles = 0.13 * i;
       foreach (pattern[b]) sats[i].data_bits.push_back(pattern[b]);
       sats[i].data_enable = 1;
-      sats[i].data_offset_ms = 4 + 5 * i;
+      sats[i].data_offset_ms = 4 + i;
       fe.add_sat(sats[i]);
     end
     fe.keep_samples = 0;
