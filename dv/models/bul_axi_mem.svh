@@ -230,22 +230,30 @@ class bul_axi_mem;
   local int b_index  = -1;
   local bit b_active = 0;
 
-  // Drive ready and response signals for the next clock
+  // Drive ready and response signals for the next clock. A handshake signal is assigned only
+  // when its value changes, because every nonblocking assignment from a class costs the
+  // simulator a forked process, and this model is the only driver of these signals.
   local function void drive_channels();
     bit [15:0] seen;
+    bit aw_ready, w_ready, ar_ready;
     if (!vif.rst_n) begin
-      vif.awready <= 1'b0;
-      vif.wready  <= 1'b0;
-      vif.arready <= 1'b0;
-      vif.bvalid  <= 1'b0;
-      vif.rvalid  <= 1'b0;
+      if (vif.awready !== 1'b0) vif.awready <= 1'b0;
+      if (vif.wready !== 1'b0) vif.wready <= 1'b0;
+      if (vif.arready !== 1'b0) vif.arready <= 1'b0;
+      if (vif.bvalid !== 1'b0) vif.bvalid <= 1'b0;
+      if (vif.rvalid !== 1'b0) vif.rvalid <= 1'b0;
       b_active = 0;
       if (!keep_after_reset) r_beat = 0;
       return;
     end
-    vif.awready <= rng.range(0, 99) < ready_percent && aw_queue.size() < 8;
-    vif.wready  <= rng.range(0, 99) < ready_percent;
-    vif.arready <= rng.range(0, 99) < ready_percent && r_pending.size() < 8;
+
+    // Draw the three ready signals in a fixed order
+    aw_ready = rng.range(0, 99) < ready_percent && aw_queue.size() < 8;
+    w_ready  = rng.range(0, 99) < ready_percent;
+    ar_ready = rng.range(0, 99) < ready_percent && r_pending.size() < 8;
+    if (vif.awready !== aw_ready) vif.awready <= aw_ready;
+    if (vif.wready !== w_ready) vif.wready <= w_ready;
+    if (vif.arready !== ar_ready) vif.arready <= ar_ready;
 
     // Hold a presented B until taken, else pick the oldest due burst of any ID
     if (!(vif.bvalid && !vif.bready) || !b_active) begin
@@ -266,7 +274,7 @@ class bul_axi_mem;
         vif.bid <= b_pending[b_index].id;
         vif.bresp <= b_pending[b_index].resp;
         b_active = 1;
-      end else begin
+      end else if (vif.bvalid !== 1'b0) begin
         vif.bvalid <= 1'b0;
       end
     end
@@ -281,7 +289,7 @@ class bul_axi_mem;
         vif.rdata <= r_pending[0].data[r_beat];
         vif.rresp <= r_pending[0].resp;
         vif.rlast <= r_beat == r_pending[0].beats - 1;
-      end else begin
+      end else if (vif.rvalid !== 1'b0) begin
         vif.rvalid <= 1'b0;
       end
     end

@@ -411,7 +411,9 @@ class bul_fe_model;
     return value * gain_ratio();
   endfunction
 
-  // Drive one strobe every six clocks, restarting the count after each reset
+  // Drive one strobe every six clocks, restarting the count after each reset. The strobe is
+  // cleared only when it is set, because each nonblocking assignment from a class costs the
+  // simulator a forked process.
   task run();
     int phase;
     int gap;
@@ -427,17 +429,17 @@ class bul_fe_model;
         produced.delete();
         if (!run_in_reset) begin
           phase = 0;
-          vif.fe_valid <= 1'b0;
+          if (vif.fe_valid !== 1'b0) vif.fe_valid <= 1'b0;
           continue;
         end
       end else if (gap > 0) begin
         gap--;
-        vif.fe_valid <= 1'b0;
+        if (vif.fe_valid !== 1'b0) vif.fe_valid <= 1'b0;
         if (gap == 0) phase = 0;
         else continue;
       end
       if (hold) begin
-        vif.fe_valid <= 1'b0;
+        if (vif.fe_valid !== 1'b0) vif.fe_valid <= 1'b0;
         continue;
       end
       if (phase == 0) begin
@@ -445,7 +447,7 @@ class bul_fe_model;
         vif.fe_sample <= next_sample();
         vif.fe_valid  <= 1'b1;
       end else begin
-        vif.fe_valid <= 1'b0;
+        if (vif.fe_valid !== 1'b0) vif.fe_valid <= 1'b0;
       end
       phase = (phase + 1) % 6;
     end

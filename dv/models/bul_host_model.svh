@@ -132,10 +132,12 @@ class bul_host_model;
 
   // Poll an output ring with a random service delay until stopped
   task automatic consume(int ring);
+    virtual bul_axil_if vif;
+    vif = axil.vif;
     consumer_run[ring] = 1;
     while (consumer_run[ring]) begin
-      repeat (rng.range(service_min[ring], service_max[ring])) @(posedge axil.vif.clk);
-      if (!axil.vif.rst_n) continue;
+      repeat (rng.range(service_min[ring], service_max[ring])) @(posedge vif.clk);
+      if (!vif.rst_n) continue;
       service(ring);
     end
   endtask

@@ -214,8 +214,10 @@ class bul_ref_track_env;
 
   // Run the model and the comparison while the block runs for some milliseconds
   task automatic run_ms(int ms, int report_ms = 5);
+    virtual bul_axil_if vif;
+    vif = axil.vif;
     for (int m = 1; m <= ms; m++) begin
-      repeat (98208) @(posedge axil.vif.clk);
+      repeat (98208) @(posedge vif.clk);
       advance();
       compare_records(model.segment);
       if (m % report_ms == 0 || m == ms)
