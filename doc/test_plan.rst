@@ -1112,12 +1112,13 @@ Costas loop removed.
      - Three satellites at 40 dB-Hz with data bits, on channels with bit
        sync, ``weak_enable``, ``weak_enter_cn0`` 42 dB-Hz and weak loops of
        5 Hz (PLL) and 0.5 Hz (DLL). The satellites of two channels are
-       switched off after 45 ms: the one with ``fallback_stop`` clear must
-       fall back to FLL pull-in with bit sync kept, and the one with it set
-       must stop, with its last dump stale and none after it, and both must
-       set ``LOCK_LOST``. The third channel must enter weak-signal mode at its
-       first C/N0 estimate with the bit edge of the truth. Its satellite then
-       drops to 25 dB-Hz, and for 45 ms every record must stay in weak-signal
+       switched off once both show PLL lock and bit sync (within 45 ms): the
+       one with ``fallback_stop`` clear must fall back to FLL pull-in with bit
+       sync kept, and the one with it set must stop, with its last dump stale
+       and none after it, and both must set ``LOCK_LOST``. The third channel,
+       with ``cn0_average`` 3, must enter weak-signal mode within 90 ms with
+       the bit edge of the truth. Once its first 20 ms dump has arrived, its
+       satellite drops to 25 dB-Hz, and for 45 ms every record must stay in weak-signal
        mode with PLL lock, every dump must last 20 ms and end on a bit edge,
        and every soft bit must carry the sent sign. Every record bit-exact.
      - all records in lock after the drop, at least two weak dumps and two
@@ -1533,6 +1534,13 @@ before the change, where one was made).
        inside this time. Not shortened, because the estimator needs its 64
        dumps and two 20 ms dumps need about 40 ms after the drop.
      - 1,601 s, not run again
+   * - ``top_weak_commits``
+     - 101 ms
+     - Weak-signal mode on all four channels, reached 46 ms after the start
+       with ``cn0_average`` 3 and the first bit edges of the satellites 4 to
+       8 ms in, then the 20 commits spread over 30 ms (50 ms before) and
+       25 ms for the 25 dumps that the new assignment must close.
+     - 709 s before, 523 s
    * - ``top_bitsync``
      - 92 ms
      - The first C/N0 estimate of the three level channels (PLL mode at
