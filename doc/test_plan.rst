@@ -72,7 +72,36 @@ only.
      - 46.5 s
      - 21,100
 
-The options take 18% off the processor time. A test runs as fast in the
+The options take 18% off the processor time. Two further sets were tried
+on ``top_xcorr_clear``, each run side by side with another build on the
+shared machine: ``OPT_FAST=-O3``, and ``-fno-pie -no-pie
+-fno-semantic-interposition -fno-plt`` with ``-O2``. Every run printed the
+same log apart from its timing lines. Against the default build, ``-O3``
+saved 2.4% in one pair and cost 4.0% in another, and the ``-fno-pie`` set
+saved 2.8%. That is below the 5% that a change needs, so the build keeps
+``-O2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Pair
+     - First build
+     - Second build
+   * - 1
+     - default, 89.0 s
+     - ``-O3``, 86.9 s
+   * - 2
+     - default, 81.9 s
+     - ``-fno-pie`` set, 79.6 s
+   * - 3
+     - ``-O3``, 78.6 s
+     - ``-fno-pie`` set, 82.7 s
+   * - 4
+     - default, 74.7 s
+     - ``-O3``, 77.6 s
+
+A test runs as fast in the
 combined build as in a build of its own: run side by side, ``top_backdoor``
 took 41.1 s of processor time in the combined build and 42.4 s alone. The
 suite builds the design once instead of once per test.
