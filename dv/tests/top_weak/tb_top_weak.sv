@@ -256,7 +256,7 @@ module tb_top_weak;
     // Switch off the satellites of the fallback and stopping channels once both track with
     // PLL lock and bit sync
     elapsed = 0;
-    synced = 0;
+    synced  = 0;
     while (elapsed < LossMs && !synced) begin
       bit [31:0] fallback_status, stop_status;
       env.run_ms(1, 10);
