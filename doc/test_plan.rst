@@ -1498,7 +1498,7 @@ Limits of the tracking runs
 
 The whole block simulates at about 4 s per millisecond of signal on a shared
 machine, so most tracking tests cover 16 to 40 ms (``top_bitsync`` and
-``top_weak``, which wait for C/N0 estimates, 92 and 135 ms). The loops are set
+``top_weak``, which wait for C/N0 estimates, 92 and 112 ms). The loops are set
 wide (FLL 20 Hz, PLL 25 to 46 Hz) and the channels start close to the truth, so
 that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only part
 of its initial 0.03 chip offset in the run. The closed code loops of
@@ -1526,14 +1526,15 @@ before the change, where one was made).
      - What sets the length
      - Processor time
    * - ``top_weak``
-     - 135 ms
-     - PLL mode about 10 ms after the start, the 64 dumps of the first C/N0
-       estimate, which must lie below ``weak_enter_cn0``, the change to 20 ms
-       dumps on a bit edge, then 45 ms at 25 dB-Hz for two 20 ms dumps and
-       two soft bits. The loss of the other two satellites at 45 ms falls
-       inside this time. Not shortened, because the estimator needs its 64
-       dumps and two 20 ms dumps need about 40 ms after the drop.
-     - 1,601 s, not run again
+     - 112 ms, was 135 ms
+     - PLL mode and bit sync, then weak-signal mode at a C/N0 estimate with
+       ``cn0_average`` 3 and the first 20 ms dump on a bit edge, which arrived
+       67 ms after the start, then 45 ms at 25 dB-Hz for two 20 ms dumps and
+       two soft bits. The other two satellites are switched off once their
+       channels have PLL lock and bit sync (34 ms), inside this time. The
+       hold is not shortened, because two 20 ms dumps need about 40 ms after
+       the drop.
+     - 948 s before, 479 s
    * - ``top_weak_commits``
      - 101 ms
      - Weak-signal mode on all four channels, reached 46 ms after the start
