@@ -44,7 +44,10 @@ for run in $runs; do
     sleep 10
   done
   echo "jitter_run: run $seed, $cn0 dB-Hz on $sats channels for $length ms, log in $log"
-  nice -n 10 "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$out" +jitter_long \
+
+  # Give each run its own session, because the kernel shares the processor among sessions
+  # and the runs would otherwise split one share
+  nice -n 10 setsid "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$out" +jitter_long \
     +jitter_no_model +jitter_seed="$seed" +jitter_errors="$errors" +jitter_ms="$length" \
     +jitter_settle_ms=100 +jitter_cn0="$cn0" +jitter_sats="$sats" >"$log" 2>&1 &
   pids+=($!)
