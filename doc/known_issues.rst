@@ -110,12 +110,6 @@ Targets not met or not measured
        ``dv/scripts/lock_metrics.py`` on a white-noise model. Channels in the
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
-   * - C/N0 against the effective C/N0 at the top level
-     - ``top_cn0`` (30, 40 and 50 dB-Hz against a float correlation of the
-       DFE output) fails before its comparison (see Failing tests).
-       ``top_bitsync`` compares three channels the same way and gives 34.99,
-       37.48 and 43.52 dB-Hz against 34.94, 38.05 and 44.08 dB-Hz, within the
-       estimator's stated accuracy.
    * - FFT busy outside the benchmark shape
      - Not fixed. The benchmark command gives 99.90% (``make fft-busy``).
        The design review of the product stage (F1 and F3) shows lower figures for passes of one
@@ -157,13 +151,6 @@ Failing tests
        cause lies in the lane's replica or arithmetic against the float
        replica and is not found. The closed loops pass (0.0033, 0.0018 and
        0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
-   * - ``top_cn0``
-     - The test holds six channels at 30, 40 and 50 dB-Hz in FLL pull-in
-       until all show bit sync, and within its 140 ms not all did, so no
-       estimate is compared with the float correlation of the DFE output.
-       The test's bit-sync settings or its release rule must change. The
-       estimator itself passes its unit test, and ``top_bitsync`` compares
-       three channels at the top level within the stated accuracy.
 
 Weaknesses and limits
 ---------------------
@@ -251,6 +238,23 @@ Tracking
        sets ``pll_lock`` is not returned to ``TrackFll`` while its FLL metric
        stays under the threshold, which noise does above 8,192. The document
        tells the host to pull in with a threshold below 8,192.
+   * - First C/N0 estimates below the float C/N0
+     - In ``top_cn0`` the first estimates of the four channels at 40 and
+       50 dB-Hz read 0.34 to 0.78 dB below the float correlation of the DFE
+       output over the same code periods (0.60 dB on average), and in
+       ``top_bitsync`` the 40 and 45 dB-Hz channels read 0.57 and 0.56 dB
+       below it. Each lies within the stated accuracy, but the offsets share
+       one sign, against a stated mean error below 0.5 dB. The float
+       correlation uses an exact replica, so a loss in the lane's replica
+       would show this way. The cause is not analysed.
+   * - Bit sync at 30 dB-Hz on 1 ms dumps
+     - With ``bit_sync_min_count`` 2 and ``bit_sync_threshold`` 255, as the
+       top-level tests set them, about one dump in six changes sign on noise
+       at 30 dB-Hz (calculated), and a change outside the edge bin clears
+       the histogram, so bit sync comes late or on a noise bin. ``top_cn0``
+       therefore takes bit sync at 40 dB-Hz before its satellites drop to
+       30 dB-Hz. The unit document gives no bit-sync setting for weak
+       signals, and no test takes bit sync below 35 dB-Hz.
    * - C/N0 after a loss of lock
      - A fall back to ``TrackFll`` clears the C/N0 average, so ``cn0`` reads
        0 until ``64 >> cn0_average`` pairs after the channel is back in

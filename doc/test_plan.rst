@@ -1182,8 +1182,16 @@ Costas loop removed.
        45 dB-Hz, all with data bits, 1 ms dumps, PLL 15 Hz and DLL 2 Hz from
        the design rule, ``cn0_average`` 1. The channels are held in FLL
        pull-in (FLL threshold 0) until every one shows bit sync, so that
-       every pair of the estimate is taken with bit sync, and then released.
-       Each channel's first published estimate is compared with the C/N0
+       every pair of the estimate is taken with bit sync. Until then the
+       30 dB-Hz satellites are sent at 40 dB-Hz, because at 30 dB-Hz about
+       one dump in six changes sign on noise and clears a histogram that
+       needs two changes in one bin (``bit_sync_min_count`` 2,
+       ``bit_sync_threshold`` 255), and each channel's first two bit edges
+       fall 4 and 24 code periods after its start. Then the satellites drop
+       to their levels and the channels enter ``TrackPll`` with an FLL
+       threshold of 65,535 and a PLL threshold of 0, so that no loss of lock
+       restarts the average. Each channel's first published estimate, from
+       PLL records that all follow the drop, is compared with the C/N0
        measured by a floating-point correlation of the reference DFE model's
        output (bit-exact with the block's DFE) with the truth code, data and
        carrier over the code periods from the channel's first PLL record to

@@ -10,10 +10,15 @@ module tb_top_cn0;
   localparam real LevelCn0[Levels] = '{30.0, 40.0, 50.0};
   localparam int Others = 2;
   localparam real OtherCn0 = 45.0;
-  localparam int MaxRunMs = 140;
+  localparam int MaxRunMs = 110;
   localparam int BitSyncMinCount = 2;
   localparam int BitSyncThreshold = 255;
   localparam int Cn0Average = 1;
+
+  // Every satellite is sent at 40 dB-Hz or more until bit sync, with its first two bit
+  // edges 4 and 24 code periods after its channel starts
+  localparam real SyncCn0 = 40.0;
+  localparam int EdgeLeadMs = 4;
 
   // First-estimate accuracy of the estimator on 1 ms dumps with bit sync, from the loop
   // processor document (C/N0 estimator, Accuracy): standard deviation for cn0_average 0,
@@ -40,6 +45,7 @@ module tb_top_cn0;
   bul_ref_track_monitor monitor;
   bul_ref_track_env env;
   bul_sat sats[$];
+  longint starts[Tracked];
   bul_loop_settings_t settings;
   bit pattern[8] = '{1, 0, 1, 1, 0, 1, 0, 0};
 
@@ -61,11 +67,20 @@ module tb_top_cn0;
     return 0;
   endfunction
 
+  // Return the epoch count modulo 20 of a channel's epochs that end a data bit
+  function automatic int expected_edge(int channel);
+    longint period;
+    period = longint'($floor(
+        (env.truth_chips(sats[channel], starts[channel]) - env.ReplicaCentre) / 1023.0));
+    return int'(((longint'(sats[channel].data_offset_ms) - period) % 20 + 20) % 20);
+  endfunction
+
   initial begin
     bit [31:0] words[6];
     longint now;
     int published;
     bit released;
+    longint drop_sample;
     u_harness.wait_selected();
     @(posedge u_harness.clk);
     axil = new(u_harness.axil_if, 64'd1501);
@@ -78,8 +93,10 @@ module tb_top_cn0;
     // Send two satellites at each level and two more that only add their signal
     for (int s = 0; s < Tracked + Others; s++) begin
       bul_sat sat;
+      real level;
+      level = s < Tracked ? LevelCn0[s/PerLevel] : OtherCn0;
       sat = new(3 + 2 * s, 57.0 + 131.7 * real'(s), -1900.0 + 710.0 * real'(s),
-                s < Tracked ? LevelCn0[s / PerLevel] : OtherCn0);
+                level < SyncCn0 ? SyncCn0 : level);
       sat.carrier_phase_cycles = 0.17 * real'(s);
       foreach (pattern[b]) sat.data_bits.push_back(pattern[b]);
       sat.data_enable = 1;
@@ -103,7 +120,9 @@ module tb_top_cn0;
 
     // Start the tracked channels on their satellites held in FLL pull-in (an FLL threshold
     // of 0 never locks) until they have bit sync, so that every pair of the estimate is
-    // taken with bit sync, as the accuracy statement assumes
+    // taken with bit sync, as the accuracy statement assumes. At 30 dB-Hz about one dump in six
+    // changes sign on noise, which clears a histogram that needs two changes in one bin, so
+    // the weak satellites are sent at 40 dB-Hz until bit sync.
     settings = env.default_settings();
     settings.fll_hz = 1.0;
     settings.pll_lock_threshold = 7000;
@@ -115,8 +134,10 @@ module tb_top_cn0;
     words[5] = {18'd0, 2'(Cn0Average), 2'd0, 2'd0, 8'd1};
     env.sample_count(now);
     for (int s = 0; s < Tracked; s++) begin
-      env.write_start(s, sats[s], env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 150 * s),
-                      0.0, 0.0);
+      starts[s] = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 150 * s);
+      sats[s].data_offset_ms = int'($floor(env.truth_chips(sats[s], starts[s]) / 1023.0))
+          + EdgeLeadMs;
+      env.write_start(s, sats[s], starts[s], 0.0, 0.0);
       for (int w = 0; w < 6; w++)
         axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
       axil.write(host.chan_reg(16'h2000, s, 16'h40), {
@@ -133,8 +154,10 @@ module tb_top_cn0;
     $display("top_cn0: %0d channels at 30, 40 and 50 dB-Hz and %0d more satellites at %.0f dB-Hz",
              Tracked, Others, OtherCn0);
 
-    // Release the FLL once every channel has bit sync, then run until every channel has
-    // published its first estimate
+    // Once every channel has bit sync, drop the weak satellites to their level and let every
+    // channel enter PLL tracking. The FLL threshold of 65,535 and the PLL threshold of 0 keep
+    // the channels in TrackPll, because a loss of lock would restart the average and its
+    // comparison window. Lock at 30 dB-Hz is the subject of top_lock_hold.
     released = 0;
     for (int ms = 1; ms <= MaxRunMs; ms++) begin
       repeat (98208) @(posedge u_harness.clk);
@@ -148,11 +171,24 @@ module tb_top_cn0;
           if (value[6]) synced++;
         end
         if (synced == Tracked) begin
-          for (int s = 0; s < Tracked; s++)
-            axil.write(host.chan_reg(16'h2000, s, 16'h2C), {16'd8000, 16'd7000});
+          for (int s = 0; s < Tracked; s++) begin
+            bit [31:0] value;
+            axil.read(16'h8000 + 16'(s * 16), value);
+            env.check(int'(value[12:8]) == expected_edge(s), $sformatf(
+                      "channel %0d: bit edge %0d, the data bits end on epochs %0d mod 20",
+                      s,
+                      value[12:8],
+                      expected_edge(s)
+                      ));
+            sats[s].cn0_dbhz = LevelCn0[s/PerLevel];
+            axil.write(host.chan_reg(16'h2000, s, 16'h2C), {16'd65535, 16'd0});
+          end
           axil.write(host.RegCommit, 32'd2);
+          env.sample_count(drop_sample);
           released = 1;
-          $display("top_cn0: every channel has bit sync at %0d ms, FLL threshold committed", ms);
+          $display(
+              "top_cn0: every channel has bit sync at %0d ms, satellites at their levels, PLL entry committed",
+              ms);
         end
         continue;
       end
@@ -184,6 +220,12 @@ module tb_top_cn0;
           "top_cn0: channel %0d at %.0f dB-Hz: first estimate %.2f dB-Hz at sample %0d, float C/N0 %.2f over %0d periods, bound +/-%.2f dB",
           s, sats[s].cn0_dbhz, seen, estimate.sample_count, expected, blocks, bound);
       env.check(blocks >= 30, $sformatf("channel %0d: %0d float periods", s, blocks));
+      env.check(pll_from > drop_sample, $sformatf(
+                "channel %0d: PLL records from sample %0d, before the drop at %0d",
+                s,
+                pll_from,
+                drop_sample
+                ));
       env.check(seen > expected - bound && seen < expected + bound, $sformatf(
                 "channel %0d C/N0 %.2f dB-Hz, float %.2f +/- %.2f", s, seen, expected, bound));
     end

@@ -133,6 +133,7 @@ Figures are filled in only from runs of the named make target.
 | 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost: 196 dump, 168 measurement and 27 result records, DROPPED 0 on every ring | `make test-top_ring_rate` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 268 at most, 239 on average, smallest margin to the apply sample 1,074 front-end samples (355 at most over the whole unit test, with random C/N0 averaging lengths) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL, without bit sync | within three standard deviations of the estimator, about its stated mean error | 30, 45, 55 dB-Hz with 1 ms dumps: 31.71 (mean error +1.62 stated), 44.63, 55.29; 20, 30 dB-Hz with 20 ms dumps: 20.87 (+0.45 stated), 29.78; 50 dB-Hz with a 0.4 rad phase error: 50.24 | `make test-loop_processor` |
+| First C/N0 estimate at the top level, two channels each at 30, 40 and 50 dB-Hz with two more satellites at 45 dB-Hz, 1 ms dumps, bit sync, `cn0_average` 1, against a float correlation of the DFE output over the same code periods | within 0.5 dB plus three times 1.4 first-estimate standard deviations, plus 0.03 dB (5.70, 3.51 and 3.34 dB) | 28.48 and 28.84 against 27.69 and 30.35 dB-Hz, 37.51 and 37.84 against 38.10 and 38.62, 47.74 and 47.99 against 48.08 and 48.67, each over 33 code periods | `make test-top_cn0` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.76 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00320 cycle | 0.00420 cycle, 95% interval 0.00372 to 0.00483 (ratio 1.16 to 1.51), not decided, one run stopped after 297 ms of signal | `make jitter` |
@@ -149,10 +150,7 @@ Figures are filled in only from runs of the named make target.
 Not measured yet: carrier and code jitter at 50 and 25 dB-Hz to a confidence
 that decides the 20% bound (`make jitter`, pooled over about 297 ms of signal
 per level, see the rows above), lock hold over 2 s (`make lock-hold`, built,
-not run), the C/N0 of 30, 40 and 50 dB-Hz channels against a float
-correlation of the DFE output in `top_cn0`, which fails before its comparison
-(three channels of `top_bitsync` compare within the stated accuracy), and
-placement and routing. The slow-corner slack of each unit before placement is
+not run), and placement and routing. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
 the clock except `bul_search_scheduler` (-5.05 ns after buffering), and
 `bul_host_if` and the whole design have no figure on this release's RTL,
