@@ -42,7 +42,7 @@ test-%:
 	@bash dv/scripts/run_test.sh $*
 
 # Lock hold at 30 and 35 dB-Hz over 2 s of signal and the loss of a vanished signal,
-# outside make test (top_lock_hold in make test is an 80 ms smoke run)
+# outside make test (top_lock_hold in make test is a 60 ms smoke run)
 lock-hold:
 	@PLUSARGS="+lock_long +hold_ms=2000" bash dv/scripts/run_test.sh top_lock_hold
 

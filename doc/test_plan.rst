@@ -1229,7 +1229,7 @@ Costas loop removed.
        clear. ``make lock-hold`` holds for 2 s of signal and then switches off
        one satellite at each level and times the fall of ``LOCK_LOST`` in
        dumps, while the other two must keep lock. In ``make test`` it is a
-       smoke run of 80 ms that checks the settings and the hold over that
+       smoke run of 60 ms that checks the settings and the hold over that
        time but not the 2 s or the loss of a vanished signal. The reference
        model is off, and records are not compared.
      - no record without lock, loss within the 1,000 dumps that the

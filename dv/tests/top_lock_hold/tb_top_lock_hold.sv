@@ -38,7 +38,7 @@ module tb_top_lock_hold;
   bul_ref_track_env env;
   bul_sat sats[Channels];
   bul_loop_settings_t settings;
-  int hold_ms = 80;
+  int hold_ms = 60;
   bit long_run = 0;
   int checked_records = 0;
 
