@@ -5,11 +5,14 @@ set -u -o pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root"
 
-# Each run is level:satellites[:milliseconds], with its own seed, and runs in parallel
+# Each run is level:satellites[:milliseconds], with its own seed from JITTER_FIRST_SEED up,
+# and runs in parallel. JITTER_POOL names error files of earlier runs, on other seeds, to
+# pool with these.
 run_ms="${JITTER_MS:-2000}"
 runs="${JITTER_RUNS:-50:24 25:24}"
 jobs="${JITTER_JOBS:-2}"
-out="build/jitter"
+first_seed="${JITTER_FIRST_SEED:-1}"
+out="${JITTER_OUT:-build/jitter}"
 mkdir -p "$out"
 
 # Build the testbench alone and run its smoke pass once, unless JITTER_SMOKE is 0
@@ -30,7 +33,7 @@ if [ ! -x "$sim" ]; then
 fi
 
 # Start the runs, at most jobs at a time, each writing its error samples
-seed=0
+seed=$((first_seed - 1))
 files=()
 pids=()
 logs=()
@@ -70,7 +73,18 @@ for i in "${!pids[@]}"; do
 done
 
 # Pool the runs of each level and judge them against the thermal jitter
-if ! python3 dv/scripts/jitter_stats.py "${files[@]}" | tee "$out/stats.log"; then
+pooled=()
+for file in ${JITTER_POOL:-}; do
+  if [ ! -s "$file" ]; then
+    echo "jitter_run: FAILED (no error file $file to pool)"
+    exit 1
+  fi
+  pooled+=("$file")
+done
+if [ "${#pooled[@]}" -gt 0 ]; then
+  echo "jitter_run: pooling ${#pooled[@]} earlier runs: ${pooled[*]}"
+fi
+if ! python3 dv/scripts/jitter_stats.py "${pooled[@]}" "${files[@]}" | tee "$out/stats.log"; then
   status=1
 fi
 exit $status
