@@ -81,8 +81,8 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
-| `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
-| `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is an 80 ms smoke run). |
+| `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`, `JITTER_FIRST_SEED`, `JITTER_OUT`, and `JITTER_POOL` for the error files of earlier runs on other seeds), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
+| `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is a 60 ms smoke run). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
 
@@ -133,6 +133,7 @@ Figures are filled in only from runs of the named make target.
 | 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost: 196 dump, 168 measurement and 27 result records, DROPPED 0 on every ring | `make test-top_ring_rate` |
 | Loop processor clocks per dump, 24 dumps closing on one sample | at most 400 | 268 at most, 239 on average, smallest margin to the apply sample 1,074 front-end samples (355 at most over the whole unit test, with random C/N0 averaging lengths) | `make test-loop_processor` |
 | C/N0 estimate of the loop processor against the signal, in PLL, without bit sync | within three standard deviations of the estimator, about its stated mean error | 30, 45, 55 dB-Hz with 1 ms dumps: 31.71 (mean error +1.62 stated), 44.63, 55.29; 20, 30 dB-Hz with 20 ms dumps: 20.87 (+0.45 stated), 29.78; 50 dB-Hz with a 0.4 rad phase error: 50.24 | `make test-loop_processor` |
+| First C/N0 estimate at the top level, two channels each at 30, 40 and 50 dB-Hz with two more satellites at 45 dB-Hz, 1 ms dumps, bit sync, `cn0_average` 1, against a float correlation of the DFE output over the same code periods | within 0.5 dB plus three times 1.4 first-estimate standard deviations, plus 0.03 dB (5.70, 3.51 and 3.34 dB) | 28.48 and 28.84 against 27.69 and 30.35 dB-Hz, 37.51 and 37.84 against 38.10 and 38.62, 47.74 and 47.99 against 48.08 and 48.67, each over 33 code periods | `make test-top_cn0` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.76 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00320 cycle | 0.00420 cycle, 95% interval 0.00372 to 0.00483 (ratio 1.16 to 1.51), not decided, one run stopped after 297 ms of signal | `make jitter` |
@@ -149,10 +150,7 @@ Figures are filled in only from runs of the named make target.
 Not measured yet: carrier and code jitter at 50 and 25 dB-Hz to a confidence
 that decides the 20% bound (`make jitter`, pooled over about 297 ms of signal
 per level, see the rows above), lock hold over 2 s (`make lock-hold`, built,
-not run), the C/N0 of 30, 40 and 50 dB-Hz channels against a float
-correlation of the DFE output in `top_cn0`, which fails before its comparison
-(three channels of `top_bitsync` compare within the stated accuracy), and
-placement and routing. The slow-corner slack of each unit before placement is
+not run), and placement and routing. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
 the clock except `bul_search_scheduler` (-5.05 ns after buffering), and
 `bul_host_if` and the whole design have no figure on this release's RTL,
