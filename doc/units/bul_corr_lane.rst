@@ -408,6 +408,48 @@ is a first dump of 20 epochs plus its fold) does not saturate while CR stays
 within 1.6 % of 2^29. The saturation logic covers configurations outside that
 range.
 
+Discriminator zero against a float correlator
+---------------------------------------------
+
+If you compare the lane with a floating-point correlator of the same DFE
+samples, use the replica of this document (the mean of the code over the 1/8
+chip after each tap) at the lane's own NCO phases, and compare the zeros of
+the normalized early-minus-late envelope discriminator. The zero of the lane
+then differs from the float zero only by the amounts below, measured by ``make
+test-corr_lane_zero`` at 1/8-chip spacing behind a 2 MHz front-end filter with
+chip edges 1/64, 3/64, 5/64 and 7/64 chip before a DFE sample, over 26 dumps
+of 1 ms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Lane zero minus float zero
+   * - Weight floored to 1/2,048 chip
+     - 0 to +1/2,048 chip (+0.00021 to +0.00028 chip with the replica half a
+       step off the grid)
+   * - Sums, with the carrier table value constant over the dump
+     - within 0.00004 chip, noise-free and at 50 dB-Hz
+   * - CORDIC and divider of the loop processor on the dump sums
+     - up to 0.00017 chip more
+   * - A change of the carrier table sector inside every dump, at 50 dB-Hz
+     - -0.00030, -0.00040, -0.00420 and -0.00001 chip at the four positions
+
+The last row is not a bias of the lane. The carrier table weights each sample
+with one of 16 complex values, and neighbouring sectors differ by up to 37
+degrees (3 + j and 3 - j about a quarter cycle). While the carrier phase stays
+inside one sector the weight is a constant factor, so the lane's sums are the
+float sums times that factor and share their noise exactly. When the phase
+crosses a sector edge inside a dump, which a PLL holding the signal on a
+multiple of 1/16 cycle does all the time, the noise of the samples on either
+side is weighted differently, so the lane's discriminator noise is no longer
+the noise of a float correlator of the raw samples. Noise that such a test
+subtracts then stays in the difference, by calculation up to about a third
+(tan 18.4 degrees) of the resting point's own noise when a dump is split
+evenly between two sectors. To share the noise, the float correlator must wipe each
+sample with the lane's table entry for the lane's carrier phase, or the test
+must hold the carrier phase inside one sector.
+
 Dump intervals
 --------------
 
@@ -687,6 +729,18 @@ and the commit, update, restart and reset rules below:
   assignment's updates still carry weak mode and one of them falls due after
   the restart (dropped as stale), and a return to 1 ms dumps that again
   waits for a bit edge.
+
+``make test-corr_lane_zero`` measures the figures of Discriminator zero
+against a float correlator. It runs 12 slots on four satellites behind the
+front-end filter, three per chip-edge position with the replica 1/16 chip early,
+aligned and 1/16 chip late, correlates every DFE sample in floating point at the
+lane's NCO phases, and finds each zero from the mean discriminators of 26 dumps.
+It checks that the lane's zero lies within 0.0001 chip of the float zero
+noise-free and at 50 dB-Hz with the carrier inside one table sector, and within
+0.0001 chip of the float zero with the 8-bit weight (and from -0.0001 to
+1/2,048 + 0.0001 chip above the exact one) with the replica half a weight step
+off the grid. The run
+with one sector change in every dump is measured and not checked.
 
 Known limitations
 -----------------
