@@ -497,9 +497,12 @@ the RTL two releases back, are 1,375,878 cells, 25.97 mm2 and -252.78 ns
        from ``databit_entry_i`` (40% input budget) and the command register.
        The output stage no longer appears among them. Not met.
    * - ``bul_loop_processor``
-     - +0.40 ns
-     - The C/N0 unit's product register into its cross-product sum. Worst
-       dump 355 clocks against the budget of 400.
+     - -34.59 ns, buffered +0.63 ns
+     - Before buffering, bit 2 of the intake's channel register drives 424
+       inputs, among them the state RAM address, and the netlist leaves it
+       unbuffered (the other bits carry 2 loads each). After buffering the
+       worst path is the C/N0 unit's product register into its partial sum.
+       129,204 cells. Worst dump 355 clocks against the budget of 400.
    * - ``bul_corr_lane``
      - +0.33 ns
      - Pending inputs to ``apply_o`` through the one-hot take.
