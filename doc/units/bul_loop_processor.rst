@@ -388,7 +388,8 @@ for B and T only while ``fll_k1`` is at most 1,400 Bd (second order) or 1,605
 Bd (third order). A weak PLL of 5 Hz on 20 ms dumps needs ``fll_k1`` of 5,507
 or less, so you must commit an FLL of at most 3.9 Hz before the channel enters
 ``TrackWeak``. With the 10 Hz FLL of the pull-in (``fll_k1`` = 14,000) the
-assistance alone has a noise bandwidth of 12.2 Hz on 20 ms dumps.
+assistance alone, a first-order loop, has a noise bandwidth of 9.9 Hz on 20 ms
+dumps.
 
 NCO words
 ---------
