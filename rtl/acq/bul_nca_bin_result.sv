@@ -49,6 +49,9 @@ module bul_nca_bin_result
   } entry_t;
 
   // Running pass sum and peak list
+  logic power_valid_q;
+  logic [NcaW-1:0] power_q;
+  logic pass_end_q;
   logic [TotalW-1:0] total_q;
   logic [TotalW-1:0] total_next;
   peak_t [NumPeaks-1:0] peaks_q;
@@ -119,28 +122,36 @@ module bul_nca_bin_result
     if (!value_valid_i) begin
       peaks_next = peaks_q;
     end
-    total_next = total_q + (power_valid_i ? TotalW'(power_i) : '0);
+    total_next = total_q + (power_valid_q ? TotalW'(power_q) : '0);
   end
 
-  // Track the frame and the pass
+  // Track the frame and the pass. The pass sum adds each power one clock after
+  // it arrives, to keep the 48-bit adder off the input path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      power_valid_q <= 1'b0;
+      pass_end_q <= 1'b0;
       total_q <= '0;
       peaks_q <= '0;
       finish_valid_q <= 1'b0;
     end else if (clear_i) begin
+      power_valid_q <= 1'b0;
+      pass_end_q <= 1'b0;
       total_q <= '0;
       peaks_q <= '0;
       finish_valid_q <= 1'b0;
     end else begin
+      power_valid_q <= power_valid_i;
+      pass_end_q <= frame_end_i && frame_pass_last_i;
       finish_valid_q <= frame_end_i;
-      total_q <= (frame_end_i && frame_pass_last_i) ? '0 : total_next;
+      total_q <= pass_end_q ? '0 : total_next;
       peaks_q <= frame_end_i ? '0 : peaks_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (frame_end_i && frame_pass_last_i) begin
+    power_q <= power_i;
+    if (pass_end_q) begin
       pass_mean_q <= total_next[TotalW-1:CellW];
     end
     if (frame_end_i) begin
@@ -301,7 +312,7 @@ module bul_nca_bin_result
   assign pass_done_o = pass_done_q;
   assign busy_o = finish_valid_q || floor_stage_q != '0 || draining_q || pass_done_q;
 
-  `BUL_ASSERT(TotalNoOverflow, !(power_valid_i && total_next < total_q), clk_i, rst_ni)
+  `BUL_ASSERT(TotalNoOverflow, !(power_valid_q && total_next < total_q), clk_i, rst_ni)
   `BUL_ASSERT(
       PeaksSorted,
       peaks_q[0].power >= peaks_q[1].power && peaks_q[1].power >= peaks_q[2].power && peaks_q[2].power >= peaks_q[3].power,
