@@ -267,7 +267,8 @@ def judge(name, unit, channels, thermal, thermal_nominal, thermal_discrete):
     return verdicts["configured bandwidth"]
 
 
-def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed):
+def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed,
+            locked_only=False):
     params, sats, _, _ = files[0][1]
     rng = np.random.default_rng(seed)
     dump_ms = int(params["dump_ms"])
@@ -348,6 +349,13 @@ def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed)
                       f"after the settling time, left out")
                 left_out += 1
                 continue
+            # Leave out a channel that loses lock, for the diagnostic figure only
+            lost = [e for e in after[settle_first:] if e[4] != wanted_mode or not e[5]]
+            if locked_only and lost:
+                print(f"jitter_stats:   {path}: channel {channel} leaves mode {wanted_mode} or "
+                      f"PLL lock {(lost[0][1] - origin) / FE_PER_MS:.0f} ms after its origin, "
+                      f"left out of this diagnostic")
+                continue
             index = [round((e[1] - after[0][1]) / FE_PER_MS) for e in after] if after else []
             if len(set(index)) != len(index) or (index and index[-1] + 1 != len(index)):
                 sys.exit(f"jitter_stats: {path}: channel {channel} records are not 1 ms apart")
@@ -406,6 +414,9 @@ def main():
     parser.add_argument("--check-ms", type=int, default=400,
                         help="length of the float correlation that checks the effective C/N0")
     parser.add_argument("--seed", type=int, default=1, help="seed of the models' noise")
+    parser.add_argument("--locked-only", action="store_true",
+                        help="leave out every channel that loses lock, as a diagnostic that "
+                        "gives no verdict")
     args = parser.parse_args()
 
     # Pool runs with the same level and loop settings
@@ -420,7 +431,10 @@ def main():
     for key in sorted(groups, reverse=True):
         verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms,
                             args.weak_settle_ms, args.check_ms,
-                            args.seed)
+                            args.seed, args.locked_only)
+    if args.locked_only:
+        print("jitter_stats: DIAGNOSTIC ONLY (channels that lost lock left out), no verdict")
+        return 1
     if all(v == "pass" for v in verdicts):
         print("jitter_stats: PASSED")
         return 0
