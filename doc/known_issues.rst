@@ -134,23 +134,7 @@ Targets not met or not measured
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Failure and reason
-   * - ``top_code_jitter``
-     - Four satellites at 50 dB-Hz behind the front-end model's 2 MHz filter,
-       chip edges 1/64, 3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip
-       spacing. The DLL resting points spread by 0.0032 chip against half the
-       thermal figure, 0.00075 chip. The float truth is formed from the
-       reference DFE output over exactly each dump's samples, so the noise is
-       shared sample for sample, and the lane's discriminator zero still
-       differs from it by +0.00087, -0.00223, +0.00016 and -0.00075 chip. The
-       cause lies in the lane's replica or arithmetic against the float
-       replica and is not found. The closed loops pass (0.0033, 0.0018 and
-       0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
+No test is listed in ``dv/known_failures.txt`` in this release.
 
 Weaknesses and limits
 ---------------------
@@ -275,9 +259,19 @@ Tracking
        generations).
    * - Soft replica edge width
      - The soft replica averages the code over one DFE sample. Behind a
-       2 MHz front end the resting points of different chip-edge positions
-       should lie within about 0.0007 chip of each other by calculation, and
-       ``top_code_jitter`` measures 0.0032 chip (see Failing tests).
+       2 MHz front end the resting points of four chip-edge positions lie
+       within 0.00054 chip of each other (``make test-top_code_jitter``),
+       0.0007 chip over 16 positions by calculation, against the bound of
+       0.00075 chip. A wider front-end filter moves them further apart
+       (0.0032 chip at 4 MHz, calculated).
+   * - Carrier table against a float correlator
+     - The lane weights each sample with one of 16 carrier table values,
+       and neighbouring sectors differ by up to 37 degrees. A carrier that
+       changes sector inside a dump therefore leaves the lane's noise
+       different from that of a float correlator of the same samples.
+       ``top_code_jitter`` holds the carrier of its held channels in the
+       middle of a sector for this reason, so the comparison is not made
+       with a tracking carrier.
    * - Long jitter runs without the tracking model
      - The long runs of ``make jitter`` leave the tracking model off, so
        their records are not compared. The smoke run ``top_jitter`` in

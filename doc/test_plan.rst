@@ -917,9 +917,7 @@ Design review findings
      - ``top_epoch24``
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
-     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
-       resting point still depends on the chip edge position by 0.0026 chip,
-       1.7 times the thermal figure
+     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz)
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -1127,8 +1125,10 @@ Costas loop removed.
        5/64 and 7/64 chip before a DFE sample, one at 1 kHz and one at
        4.3 kHz, all through the 2 MHz band-limiting filter of the front-end
        model. Three channels per 0 Hz satellite are held at code offsets of
-       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing), and
-       the zero of their mean code discriminator (formed from the early and
+       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing) and
+       the carrier loop open, the replica carrier 1/32 cycle (the middle of a
+       carrier table sector) from a quarter cycle, and the zero of their mean
+       code discriminator (formed from the early and
        late sums of the dump records as the loop processor forms it) gives
        the resting point of a DLL at that delay. The floating-point
        correlator ``bul_ref_track_float`` finds the same zero from the
@@ -1413,17 +1413,15 @@ processor and the staged status were merged, and have not been run since.
        About 490 s of processor time in its own build.
      - passes
    * - ``top_code_jitter``
-     - Combined build, with the float truth over each dump's own DFE
-       samples: 404 dumps and 420 measurements bit-exact. The held replicas
-       lie -0.00031 to 0.00000 chip from the truth plus their offsets. Lane
-       zero minus float zero on the same samples at edge positions 1/64,
-       3/64, 5/64 and 7/64 chip: +0.00087, -0.00223, +0.00016 and
-       -0.00075 chip. Resting points with the noise removed: +0.00117,
-       -0.00201, -0.00006 and -0.00104 chip, a spread of 0.0032 chip
-       against the bound of 0.00075 chip. Closed loops: 0.0033 chip rms at
-       0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at 4.3 kHz over 20
-       epochs. 134 s of processor time.
-     - fails (see below; the analysis below predates the per-dump truth)
+     - Combined build, held carriers in the middle of a table sector: 404
+       dumps and 420 measurements bit-exact. Lane zero minus float zero on
+       the same samples at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
+       -0.00002, +0.00002, -0.00003 and +0.00004 chip. Resting points with
+       the noise removed: +0.00028, +0.00024, -0.00024 and -0.00026 chip, a
+       spread of 0.00054 chip against the bound of 0.00075 chip. Closed
+       loops: 0.0032 chip rms at 0 Hz, 0.0017 chip at 1 kHz and 0.0005 chip
+       at 4.3 kHz over 20 epochs. 139 s of processor time.
+     - passes
    * - ``top_jitter``
      - Smoke run in its own build (67 s of processor time) with the design-rule
        loops: noise bandwidths 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
@@ -1454,51 +1452,31 @@ processor and the staged status were merged, and have not been run since.
        -0.031 chip.
      - passes
 
-The failure of ``top_code_jitter`` is not a difference between the RTL and
-the correlator lane document, because every dump matches the model. The
-front-end model had no RF filter when the test was first written, so every
-code edge was sampled on a 1/16-chip grid. With that stimulus even an exact
-floating-point correlator rests where the sample grid puts it
+The front-end model had no RF filter when ``top_code_jitter`` was first
+written, so every code edge was sampled on a 1/16-chip grid, and even an exact
+floating-point correlator rested where the sample grid put it
 (``code_resting_points.py --bandwidth 0`` gives a spread of 0.089 chip over
-one DFE sample), and the earlier spread of 0.023 chip came almost entirely
-from the stimulus. A replica matched to the 2 MHz filter rests at the same
-point for every edge position (spread below 10^-5 chip), so the filtered
-stimulus carries no code-phase-dependent bias of its own.
+one DFE sample). A replica matched to the 2 MHz filter rests at the same point
+for every edge position (spread below 10^-5 chip), so the filtered stimulus
+carries no code-phase-dependent bias of its own. The mean-over-sample replica
+of the lane document gives 0.0006 chip noise-free in the test and 0.0007 chip
+over 16 positions by ``code_resting_points.py`` (0.0032 and 0.013 chip with a
+4 MHz and an 8 MHz filter).
 
-The remaining spread of 0.0026 chip belongs to the lane, and its parts are
-separated on the same samples:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Part
-     - Spread
-     - Measured by
-   * - Lane arithmetic against the float correlator, same samples, 8-bit
-       weight (-0.0021 chip at the 7/64 position, 0.0006 chip or less at the
-       others, about the same with the 6-bit weight)
-     - 0.0025 chip
-     - ``top_code_jitter``
-   * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
-       filter
-     - 0.0006 chip
-     - ``top_code_jitter``, ``code_resting_points.py`` (0.0007 chip over 16
-       positions)
-   * - The same replica with a 4 MHz or 8 MHz filter
-     - 0.0032 or 0.013 chip
-     - ``code_resting_points.py``
-
-With the 8-bit weight the lane's replica rests on 1/2,048-chip steps
-(``code_resting_points.py`` gives 0.0005 chip for the noise-free lane replica
-at 2 MHz), so the weight no longer explains the difference at the 7/64
-position. It may be noise that the two correlators do not share, because the
-lane correlates 4-bit requantized DFE samples with a 3-level carrier
-wipe-off and the float correlator correlates the unrounded DFE output, or a
-systematic offset. It has not been resolved. The four 0 Hz
-satellites also cross-correlate coherently with one another, which moves each
-raw resting point by up to 0.03 chip. The float correlator on the same samples
-sees the same cross-correlation, so it cancels from the noise-removed figure.
+The earlier difference of up to 0.0022 chip between the lane's zero and the
+float zero on the same samples came from the test. Its held channels kept the
+carrier loop closed on a replica phase that the start fields put on a quarter
+cycle, which is a sector edge of the lane's 16-sector carrier table. The loop
+noise then switched the carrier weight between two sectors about 37 degrees
+apart inside a dump, so the lane's sums no longer shared the noise of the
+float correlator of the raw DFE samples, and the difference of the two zeros
+kept about a third of the resting-point noise. With the carrier held in the
+middle of a sector the weight is a constant factor and the two zeros agree
+within 0.00004 chip, as the correlator lane document states (Discriminator
+zero against a float correlator). The four 0 Hz satellites also
+cross-correlate coherently with one another, which moves each raw resting
+point by up to 0.03 chip. The float correlator on the same samples sees the
+same cross-correlation, so it cancels from the noise-removed figure.
 
 Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

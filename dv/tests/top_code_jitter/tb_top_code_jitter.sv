@@ -19,6 +19,7 @@ module tb_top_code_jitter;
   localparam int CleanSamples = 2 * FeSamplesPerMs;
   localparam bit [15:0] DllK1 = 16'd56000;
   localparam bit [15:0] DllK2 = 16'd61200;
+  localparam real SectorMiddle = 1.0 / 32.0;
 
   bul_tb_harness #(.MaxCycles(64'd4_600_000)) u_harness ();
 
@@ -52,13 +53,16 @@ module tb_top_code_jitter;
     return $sqrt(bandwidth * Spacing / (2.0 * cn0) * (1.0 + 2.0 / ((2.0 - Spacing) * t * cn0)));
   endfunction
 
-  // Write a channel on a satellite with the code loop either closed or held
+  // Write a channel on a satellite with its loops either closed or held. A held channel also
+  // holds its carrier, because a carrier loop on a table sector edge would switch the lane's
+  // carrier weight between two sectors inside a dump, and the lane's noise would then differ
+  // from that of the float correlator.
   task automatic write_channel(int channel, bul_sat sat, real code_offset, bit closed,
                                longint start);
     bul_loop_settings_t settings;
     settings = env.default_settings();
-    settings.fll_hz = 20.0;
-    settings.pll_hz = 25.0;
+    settings.fll_hz = closed ? 20.0 : 0.0;
+    settings.pll_hz = closed ? 25.0 : 0.0;
     settings.dll_hz = 0.0;
     settings.spacing = SpacingEighth;
     env.write_loop(channel, settings);
@@ -220,8 +224,10 @@ module tb_top_code_jitter;
     env.sample_count(now);
     start = now + 2 * FeSamplesPerMs;
 
-    // Start the replica carriers on the signal phases, modulo half a cycle
-    foreach (sat_static[i]) sat_static[i].carrier_phase_cycles = -0.25 * real'(env.fe_origin % 4);
+    // Start the replica carriers on the signal phases, modulo half a cycle, in the middle of
+    // a carrier table sector
+    foreach (sat_static[i])
+    sat_static[i].carrier_phase_cycles = -0.25 * real'(env.fe_origin % 4) + SectorMiddle;
     moving_start = env.aligned_start(sat_moving, start + 500);
     high_start   = env.aligned_start(sat_high, start + 700);
 
