@@ -1789,14 +1789,19 @@ Long tests
 ``make jitter`` runs ``dv/scripts/jitter_run.sh``, outside the per-landing CI.
 It builds ``top_jitter`` alone, runs its smoke pass (``JITTER_SMOKE=0``
 skips it when the build exists), and then runs the long runs of
-``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time (3 by default), each
-with ``nice -n 10`` and its own seed for the front-end noise and the host's
-service times. An entry of ``JITTER_RUNS`` is the level in dB-Hz, the number
-of satellites and optionally the run length in milliseconds (``JITTER_MS``
-otherwise). The long runs leave the reference model off, so the records are
-not compared with it there (the smoke pass compares them). Each run writes the truth error of every measurement record,
+``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time, each with ``nice -n
+10`` in its own session (the kernel shares the processor among sessions) and
+with its own seed for the front-end noise and the host's service times. An
+entry of ``JITTER_RUNS`` is the level in dB-Hz, the number of satellites and
+optionally the run length in milliseconds (``JITTER_MS`` otherwise). The seeds
+count up from ``JITTER_FIRST_SEED`` (1 by default), the logs and error files
+go to ``JITTER_OUT`` (``build/jitter`` by default), and ``JITTER_POOL`` names
+the error files of earlier runs on other seeds, which are pooled with the new
+ones. The long runs leave the tracking model off, so the records are not
+compared with it there (the smoke pass compares them). Each run writes the
+truth error of every measurement record and the float C/N0 of every channel,
 and ``dv/scripts/jitter_stats.py`` pools the runs of each level and judges
-them. Logs and error files go to ``build/jitter``.
+them.
 
 .. list-table::
    :header-rows: 1
@@ -1807,27 +1812,28 @@ them. Logs and error files go to ``build/jitter``.
      - Setting
    * - 50 dB-Hz
      - 24
-     - 1 ms dumps, PLL 15.36 Hz with its 1 Hz FLL assistance, DLL 2 Hz,
-       1/2-chip spacing. Each satellite's signal is noise to the other
-       channels, so the thermal figures use each channel's effective C/N0
-       after the 2-bit quantizer (45.72 dB-Hz with 24 satellites), see below.
+     - 1 ms dumps, PLL 15 Hz (``pll_k1`` 18,652, ``pll_k2`` 6,131 with the
+       FLL assistance ``fll_k1`` 1,400), DLL 2 Hz (22,250 and 60,392), 1/2-chip
+       spacing, lock thresholds 6,000 (PLL) and 8,000 (FLL) with a lock count
+       of 1.
    * - 25 dB-Hz
      - 24
-     - Weak-signal mode with 20 ms dumps (weak PLL coefficients 7,000 and
-       748, 5.39 Hz by the analog formula, weak DLL 2 Hz). The satellites
-       start at 40 dB-Hz with data bits, the channels enter weak-signal mode
-       at their first C/N0 estimate, and after 100 ms every satellite drops
-       to 25 dB-Hz. The effective C/N0 is 24.43 dB-Hz.
+     - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (4,107 and 462 with
+       ``fll_k1`` 1,400), weak DLL 2 Hz (20,181 and 49,682), the same lock
+       settings. The satellites start at 40 dB-Hz with data bits, the
+       channels enter weak-signal mode at their first C/N0 estimate, and after
+       100 ms every satellite drops to 25 dB-Hz.
 
-The effective C/N0 is computed from the front-end model's settings. The
-quantizer input (noise of sigma 1, thresholds at one sigma, every satellite)
-is taken as Gaussian, the 2-bit output (levels 1 and 3) as its linear part
-plus an uncorrelated distortion that is spread evenly over the band, and each
-other satellite adds its power times 2 / (3 R_c) to the noise density, the
-spectral separation of two rectangular-chip codes. The script checks the
-figure with a float correlation of the same front end (400 ms of every
-satellite's C/A code, the 2-bit quantizer, each channel correlated with its
-own truth code and carrier, C/N0 = E[I]^2 / (2 var(Q) T)).
+Every bandwidth is the noise bandwidth of the discrete loop, by the design
+rule of the loop processor document, and the smoke pass checks it within
+0.5% from the committed words. Each satellite's signal is noise to the other
+channels, so the thermal figures use the effective C/N0: the mean over the
+channels of the float correlation of the DFE output with each satellite's
+truth code, data and carrier (at 50 dB-Hz from the start, at 25 dB-Hz from
+100 ms after the drop). For comparison the script prints the figure of a
+Gaussian model of the 2-bit quantizer with the other satellites as white
+noise, and that of a NumPy correlation of 400 ms of the same 2-bit front end
+without the DFE.
 
 The error samples are independent only over the loop's correlation time. The
 script runs a floating-point model of the loop processor's filters (the
@@ -1835,26 +1841,26 @@ proportional, integral and FLL assistance terms of the committed
 coefficients, each word applied 1/8 ms after its dump's closing epoch) on
 white discriminator noise, and takes from it the autocorrelation of the
 record errors. The samples of each channel are decimated to the lag past
-which that autocorrelation stays within 1/e (26 ms for the 15.36 Hz PLL,
-about 210 ms for the 2 Hz DLL, 58 ms for the weak PLL with 20 ms dumps). Each
-channel's errors are taken from its start on the truth, or from the drop to
-25 dB-Hz, after a settling time of 100 ms, and about the mean of those
-records. The error variance builds up from that start over the loop's time
-constant, and the mean and the remaining correlation take a share of the
-sum of squares. The same loop model, run from a zero state with the same
-record selection, gives the expectation and the variance of each channel's
-sum of squares in units of the stationary variance, and so both the
-estimate and its degrees of freedom (those of a chi-square of the same
-spread). The 95% interval of the jitter is that chi-square's. The rounding of
-the 1/1024 record fields is removed. On error series that the loop model
-itself produces at the thermal level, the script recovers the jitter of the
-discrete loop within its interval.
+which that autocorrelation stays within 1/e (29 ms for the PLL, 215 ms for
+the DLL, 93 ms for the weak PLL and 222 ms for the weak DLL). Each channel's
+errors are taken from its start on the truth after 100 ms, or from 20 ms
+after the drop to 25 dB-Hz, and about the mean of those records. The error
+variance builds up from that start over the loop's time constant, and the
+mean and the remaining correlation take a share of the sum of squares. The
+same loop model, run from a zero state with the same record selection, gives
+the expectation and the variance of each channel's sum of squares in units of
+the stationary variance, and so both the estimate and its degrees of freedom
+(those of a chi-square of the same spread). The 95% interval of the jitter is
+that chi-square's. The rounding of the 1/1024 record fields is removed. On
+error series that the loop model itself produces at the thermal level, the
+script recovers the jitter of the discrete loop within its interval.
 
-The script also gives the noise bandwidth of the discrete loop, which
-exceeds the analog figure for the weak PLL (about 7.6 Hz against 5.39 Hz,
-because its loop gain times the 20 ms dump is not small), and the ratios
-against the nominal C/N0, for reference. The target uses the configured
-bandwidth and the effective C/N0.
+A figure passes when its whole interval lies within 0.8 to 1.2 of the thermal
+figure and fails when it lies wholly outside. A record out of its mode or
+without PLL lock after the settling time fails the run, and its samples stay
+in the figures. ``jitter_stats.py --locked-only`` leaves such channels out,
+as a diagnostic that gives no verdict and that is biased low, because the
+channels left out are those with the largest errors.
 
 ``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
 processor time in the combined build, against about 210 s when it captured
