@@ -968,9 +968,7 @@ Design review findings
      - ``top_epoch24``
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
-     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
-       resting point still depends on the chip edge position by 0.0026 chip,
-       1.7 times the thermal figure
+     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz)
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -1179,8 +1177,10 @@ Costas loop removed.
        5/64 and 7/64 chip before a DFE sample, one at 1 kHz and one at
        4.3 kHz, all through the 2 MHz band-limiting filter of the front-end
        model. Three channels per 0 Hz satellite are held at code offsets of
-       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing), and
-       the zero of their mean code discriminator (formed from the early and
+       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing) and
+       the carrier loop open, the replica carrier 1/32 cycle (the middle of a
+       carrier table sector) from a quarter cycle, and the zero of their mean
+       code discriminator (formed from the early and
        late sums of the dump records as the loop processor forms it) gives
        the resting point of a DLL at that delay. The floating-point
        correlator ``bul_ref_track_float`` finds the same zero from the
@@ -1465,17 +1465,15 @@ processor and the staged status were merged, and have not been run since.
        About 490 s of processor time in its own build.
      - passes
    * - ``top_code_jitter``
-     - Combined build, with the float truth over each dump's own DFE
-       samples: 404 dumps and 420 measurements bit-exact. The held replicas
-       lie -0.00031 to 0.00000 chip from the truth plus their offsets. Lane
-       zero minus float zero on the same samples at edge positions 1/64,
-       3/64, 5/64 and 7/64 chip: +0.00087, -0.00223, +0.00016 and
-       -0.00075 chip. Resting points with the noise removed: +0.00117,
-       -0.00201, -0.00006 and -0.00104 chip, a spread of 0.0032 chip
-       against the bound of 0.00075 chip. Closed loops: 0.0033 chip rms at
-       0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at 4.3 kHz over 20
-       epochs. 134 s of processor time.
-     - fails (see below; the analysis below predates the per-dump truth)
+     - Combined build, held carriers in the middle of a table sector: 404
+       dumps and 420 measurements bit-exact. Lane zero minus float zero on
+       the same samples at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
+       -0.00002, +0.00002, -0.00003 and +0.00004 chip. Resting points with
+       the noise removed: +0.00028, +0.00024, -0.00024 and -0.00026 chip, a
+       spread of 0.00054 chip against the bound of 0.00075 chip. Closed
+       loops: 0.0032 chip rms at 0 Hz, 0.0017 chip at 1 kHz and 0.0005 chip
+       at 4.3 kHz over 20 epochs. 139 s of processor time.
+     - passes
    * - ``top_jitter``
      - Smoke run in its own build (67 s of processor time) with the design-rule
        loops: noise bandwidths 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
@@ -1506,51 +1504,31 @@ processor and the staged status were merged, and have not been run since.
        -0.031 chip.
      - passes
 
-The failure of ``top_code_jitter`` is not a difference between the RTL and
-the correlator lane document, because every dump matches the model. The
-front-end model had no RF filter when the test was first written, so every
-code edge was sampled on a 1/16-chip grid. With that stimulus even an exact
-floating-point correlator rests where the sample grid puts it
+The front-end model had no RF filter when ``top_code_jitter`` was first
+written, so every code edge was sampled on a 1/16-chip grid, and even an exact
+floating-point correlator rested where the sample grid put it
 (``code_resting_points.py --bandwidth 0`` gives a spread of 0.089 chip over
-one DFE sample), and the earlier spread of 0.023 chip came almost entirely
-from the stimulus. A replica matched to the 2 MHz filter rests at the same
-point for every edge position (spread below 10^-5 chip), so the filtered
-stimulus carries no code-phase-dependent bias of its own.
+one DFE sample). A replica matched to the 2 MHz filter rests at the same point
+for every edge position (spread below 10^-5 chip), so the filtered stimulus
+carries no code-phase-dependent bias of its own. The mean-over-sample replica
+of the lane document gives 0.0006 chip noise-free in the test and 0.0007 chip
+over 16 positions by ``code_resting_points.py`` (0.0032 and 0.013 chip with a
+4 MHz and an 8 MHz filter).
 
-The remaining spread of 0.0026 chip belongs to the lane, and its parts are
-separated on the same samples:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Part
-     - Spread
-     - Measured by
-   * - Lane arithmetic against the float correlator, same samples, 8-bit
-       weight (-0.0021 chip at the 7/64 position, 0.0006 chip or less at the
-       others, about the same with the 6-bit weight)
-     - 0.0025 chip
-     - ``top_code_jitter``
-   * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
-       filter
-     - 0.0006 chip
-     - ``top_code_jitter``, ``code_resting_points.py`` (0.0007 chip over 16
-       positions)
-   * - The same replica with a 4 MHz or 8 MHz filter
-     - 0.0032 or 0.013 chip
-     - ``code_resting_points.py``
-
-With the 8-bit weight the lane's replica rests on 1/2,048-chip steps
-(``code_resting_points.py`` gives 0.0005 chip for the noise-free lane replica
-at 2 MHz), so the weight no longer explains the difference at the 7/64
-position. It may be noise that the two correlators do not share, because the
-lane correlates 4-bit requantized DFE samples with a 3-level carrier
-wipe-off and the float correlator correlates the unrounded DFE output, or a
-systematic offset. It has not been resolved. The four 0 Hz
-satellites also cross-correlate coherently with one another, which moves each
-raw resting point by up to 0.03 chip. The float correlator on the same samples
-sees the same cross-correlation, so it cancels from the noise-removed figure.
+The earlier difference of up to 0.0022 chip between the lane's zero and the
+float zero on the same samples came from the test. Its held channels kept the
+carrier loop closed on a replica phase that the start fields put on a quarter
+cycle, which is a sector edge of the lane's 16-sector carrier table. The loop
+noise then switched the carrier weight between two sectors about 37 degrees
+apart inside a dump, so the lane's sums no longer shared the noise of the
+float correlator of the raw DFE samples, and the difference of the two zeros
+kept about a third of the resting-point noise. With the carrier held in the
+middle of a sector the weight is a constant factor and the two zeros agree
+within 0.00004 chip, as the correlator lane document states (Discriminator
+zero against a float correlator). The four 0 Hz satellites also
+cross-correlate coherently with one another, which moves each raw resting
+point by up to 0.03 chip. The float correlator on the same samples sees the
+same cross-correlation, so it cancels from the noise-removed figure.
 
 Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1871,14 +1849,19 @@ Long tests
 ``make jitter`` runs ``dv/scripts/jitter_run.sh``, outside the per-landing CI.
 It builds ``top_jitter`` alone, runs its smoke pass (``JITTER_SMOKE=0``
 skips it when the build exists), and then runs the long runs of
-``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time (3 by default), each
-with ``nice -n 10`` and its own seed for the front-end noise and the host's
-service times. An entry of ``JITTER_RUNS`` is the level in dB-Hz, the number
-of satellites and optionally the run length in milliseconds (``JITTER_MS``
-otherwise). The long runs leave the reference model off, so the records are
-not compared with it there (the smoke pass compares them). Each run writes the truth error of every measurement record,
+``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time, each with ``nice -n
+10`` in its own session (the kernel shares the processor among sessions) and
+with its own seed for the front-end noise and the host's service times. An
+entry of ``JITTER_RUNS`` is the level in dB-Hz, the number of satellites and
+optionally the run length in milliseconds (``JITTER_MS`` otherwise). The seeds
+count up from ``JITTER_FIRST_SEED`` (1 by default), the logs and error files
+go to ``JITTER_OUT`` (``build/jitter`` by default), and ``JITTER_POOL`` names
+the error files of earlier runs on other seeds, which are pooled with the new
+ones. The long runs leave the tracking model off, so the records are not
+compared with it there (the smoke pass compares them). Each run writes the
+truth error of every measurement record and the float C/N0 of every channel,
 and ``dv/scripts/jitter_stats.py`` pools the runs of each level and judges
-them. Logs and error files go to ``build/jitter``.
+them.
 
 .. list-table::
    :header-rows: 1
@@ -1889,27 +1872,28 @@ them. Logs and error files go to ``build/jitter``.
      - Setting
    * - 50 dB-Hz
      - 24
-     - 1 ms dumps, PLL 15.36 Hz with its 1 Hz FLL assistance, DLL 2 Hz,
-       1/2-chip spacing. Each satellite's signal is noise to the other
-       channels, so the thermal figures use each channel's effective C/N0
-       after the 2-bit quantizer (45.72 dB-Hz with 24 satellites), see below.
+     - 1 ms dumps, PLL 15 Hz (``pll_k1`` 18,652, ``pll_k2`` 6,131 with the
+       FLL assistance ``fll_k1`` 1,400), DLL 2 Hz (22,250 and 60,392), 1/2-chip
+       spacing, lock thresholds 6,000 (PLL) and 8,000 (FLL) with a lock count
+       of 1.
    * - 25 dB-Hz
      - 24
-     - Weak-signal mode with 20 ms dumps (weak PLL coefficients 7,000 and
-       748, 5.39 Hz by the analog formula, weak DLL 2 Hz). The satellites
-       start at 40 dB-Hz with data bits, the channels enter weak-signal mode
-       at their first C/N0 estimate, and after 100 ms every satellite drops
-       to 25 dB-Hz. The effective C/N0 is 24.43 dB-Hz.
+     - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (4,107 and 462 with
+       ``fll_k1`` 1,400), weak DLL 2 Hz (20,181 and 49,682), the same lock
+       settings. The satellites start at 40 dB-Hz with data bits, the
+       channels enter weak-signal mode at their first C/N0 estimate, and after
+       100 ms every satellite drops to 25 dB-Hz.
 
-The effective C/N0 is computed from the front-end model's settings. The
-quantizer input (noise of sigma 1, thresholds at one sigma, every satellite)
-is taken as Gaussian, the 2-bit output (levels 1 and 3) as its linear part
-plus an uncorrelated distortion that is spread evenly over the band, and each
-other satellite adds its power times 2 / (3 R_c) to the noise density, the
-spectral separation of two rectangular-chip codes. The script checks the
-figure with a float correlation of the same front end (400 ms of every
-satellite's C/A code, the 2-bit quantizer, each channel correlated with its
-own truth code and carrier, C/N0 = E[I]^2 / (2 var(Q) T)).
+Every bandwidth is the noise bandwidth of the discrete loop, by the design
+rule of the loop processor document, and the smoke pass checks it within
+0.5% from the committed words. Each satellite's signal is noise to the other
+channels, so the thermal figures use the effective C/N0: the mean over the
+channels of the float correlation of the DFE output with each satellite's
+truth code, data and carrier (at 50 dB-Hz from the start, at 25 dB-Hz from
+100 ms after the drop). For comparison the script prints the figure of a
+Gaussian model of the 2-bit quantizer with the other satellites as white
+noise, and that of a NumPy correlation of 400 ms of the same 2-bit front end
+without the DFE.
 
 The error samples are independent only over the loop's correlation time. The
 script runs a floating-point model of the loop processor's filters (the
@@ -1917,26 +1901,26 @@ proportional, integral and FLL assistance terms of the committed
 coefficients, each word applied 1/8 ms after its dump's closing epoch) on
 white discriminator noise, and takes from it the autocorrelation of the
 record errors. The samples of each channel are decimated to the lag past
-which that autocorrelation stays within 1/e (26 ms for the 15.36 Hz PLL,
-about 210 ms for the 2 Hz DLL, 58 ms for the weak PLL with 20 ms dumps). Each
-channel's errors are taken from its start on the truth, or from the drop to
-25 dB-Hz, after a settling time of 100 ms, and about the mean of those
-records. The error variance builds up from that start over the loop's time
-constant, and the mean and the remaining correlation take a share of the
-sum of squares. The same loop model, run from a zero state with the same
-record selection, gives the expectation and the variance of each channel's
-sum of squares in units of the stationary variance, and so both the
-estimate and its degrees of freedom (those of a chi-square of the same
-spread). The 95% interval of the jitter is that chi-square's. The rounding of
-the 1/1024 record fields is removed. On error series that the loop model
-itself produces at the thermal level, the script recovers the jitter of the
-discrete loop within its interval.
+which that autocorrelation stays within 1/e (29 ms for the PLL, 215 ms for
+the DLL, 93 ms for the weak PLL and 222 ms for the weak DLL). Each channel's
+errors are taken from its start on the truth after 100 ms, or from 20 ms
+after the drop to 25 dB-Hz, and about the mean of those records. The error
+variance builds up from that start over the loop's time constant, and the
+mean and the remaining correlation take a share of the sum of squares. The
+same loop model, run from a zero state with the same record selection, gives
+the expectation and the variance of each channel's sum of squares in units of
+the stationary variance, and so both the estimate and its degrees of freedom
+(those of a chi-square of the same spread). The 95% interval of the jitter is
+that chi-square's. The rounding of the 1/1024 record fields is removed. On
+error series that the loop model itself produces at the thermal level, the
+script recovers the jitter of the discrete loop within its interval.
 
-The script also gives the noise bandwidth of the discrete loop, which
-exceeds the analog figure for the weak PLL (about 7.6 Hz against 5.39 Hz,
-because its loop gain times the 20 ms dump is not small), and the ratios
-against the nominal C/N0, for reference. The target uses the configured
-bandwidth and the effective C/N0.
+A figure passes when its whole interval lies within 0.8 to 1.2 of the thermal
+figure and fails when it lies wholly outside. A record out of its mode or
+without PLL lock after the settling time fails the run, and its samples stay
+in the figures. ``jitter_stats.py --locked-only`` leaves such channels out,
+as a diagnostic that gives no verdict and that is biased low, because the
+channels left out are those with the largest errors.
 
 ``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
 processor time in the combined build, against about 210 s when it captured
