@@ -528,7 +528,9 @@ Detection compares the strongest peak of each bin with the noise floor of the
 pass times ``THRESHOLD_FACTOR``. The floor is the mean power of a code cell
 summed over the blocks of the pass, rounded down. It is taken over all 2,048
 cells of every bin of the pass, also when the code window is narrower, so a
-peak inside a narrow window does not raise it. Every search record of one
+peak inside a narrow window raises it about 16 times less than a floor of the
+window's 64 cells would. The floor is limited to 2\ :sup:`24` - 1 and sums
+the cell powers before the accumulator limits them. Every search record of one
 pass carries the same ``floor`` and ``threshold``.
 
 A command runs in three phases. The search phase searches every PRN and

@@ -169,6 +169,14 @@ a pass carries the same floor, threshold and saturated flag.
 
 S is the sum of the sample powers as they arrive, before the accumulation,
 so a cell that saturates in the accumulator still counts with its full powers.
+S is cleared by reset, by clear_i and in the clock after the floor of a pass
+is formed, so a pass that is aborted leaves nothing in the next pass's floor.
+The scheduler starts the next pass only after nca_pass_done_o, so no sample
+of the next pass reaches S before the floor of the current one is formed.
+The saturated flag covers the cells that the accumulator keeps. A power that
+is clipped outside the code window enters S at its clipped value and sets no
+flag, so F can then read low. This needs a 2-bit input held at the
+resampler's limit for a whole block of K = 128 ms, and no test has it.
 S is held in 48 bits, which is enough for 8,192 frames of 2,048 samples of
 2\ :sup:`24` - 1, twice the 128 blocks of 32 bins that the scheduler can give.
 
@@ -190,11 +198,16 @@ The floor is the mean over all 2,048 cells of every bin of the pass, whatever
 the window width W, so a strong signal is diluted over num_bins x 2,048 cells.
 A signal whose powers exceed the noise mean by a total of E over the frames of
 the pass raises F by at most E / (num_bins x 2,048), rounded up. For a
-correlation peak of power P, the main lobe at two cells per chip holds about
-1.5 P in its own bin, and neighbouring Doppler bins of the same pass, spaced
-at half the coherent bandwidth, add about as much again. A pass of one bin
-therefore raises F by about P / 1,370, also with a window of 64 cells, and a
-pass of 12 bins, as in the benchmark search, by about P / 8,200.
+correlation peak of power P, a matched frame holds about 2.8 to 3.0 P in all,
+about 1.5 P in the main lobe at two cells per chip and the rest in the code's
+sidelobes spread over every lag, and a frame 1 kHz away holds about 1.4 to
+1.6 P. A pass of one bin therefore raises F by about P / 700, also with a
+window of 64 cells, and a pass of 12 bins, as in the benchmark search, by
+about P / 2,300. With the lower threshold that this gives a strong signal,
+its sidelobes inside the window and its bins 1 kHz away can exceed the
+threshold, so a strong satellite's records can show detections in those
+bins and sidelobe candidates. The verification of the strongest candidate
+is not affected, because the true peak ranks first.
 
 The floor is taken over the whole frame, and not over the window alone,
 because a peak inside a window of 64 cells would raise a window floor by about
