@@ -44,14 +44,13 @@ Targets not met or not measured
      - State and reason
    * - Timing at 98.208 MHz before placement
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
-       ``repair_design``, after two attempts on this release's RTL, on the
-       data-bit reader's coverage and usable flags. ``bul_host_if`` has no
-       figure on this release's RTL: its synthesis did not finish, and the
-       last figure, on the RTL before the ring writer changes, is -4.06 ns
-       and -4.21 ns after buffering. Every other unit meets the clock. The
-       whole design has no figure on this release's RTL, because its
-       hierarchical synthesis did not finish. See Timing below
-       (``make synth``).
+       ``repair_design``, after two attempts, on the data-bit reader's
+       coverage and usable flags. ``bul_host_if`` misses by 6.09 ns and by
+       0.51 ns after ``repair_design``, on two 32-bit statistics counters
+       fed straight from input ports. The whole design misses by 28.98 ns
+       and by 9.15 ns after ``repair_design``, with its worst path inside
+       the scheduler's check. Every other unit meets the clock after
+       ``repair_design``. See Timing below (``make synth``).
    * - Carrier and code jitter at 50 and 25 dB-Hz
      - Not decided. With the loops set by the design rule of the loop
        processor document (each bandwidth the noise bandwidth of the
@@ -459,11 +458,16 @@ OpenROAD ``repair_design``, with no wire delay, because nothing is placed.
 The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
-``keep`` attribute did not stop such a merge in a small Yosys test. The
-hierarchical synthesis has not finished on this release's RTL, so the whole
-design has no figure. The last whole-design figures, from a flat synthesis of
-the RTL two releases back, are 1,375,878 cells, 25.97 mm2 and -252.78 ns
-(-25.29 ns after buffering).
+``keep`` attribute did not stop such a merge in a small Yosys test. ``make
+synth`` of the whole design, on the RTL before this release's search floor,
+bank write and file-split changes, took 82 minutes of Yosys and gave
+1,550,969 cells and 30.75 mm2 with the SRAM macros (the host interface
+492,129 cells and 7.38 mm2, the scheduler 231,408 and 3.66 mm2, each lane
+about 141,000 and 2.13 mm2). Its worst slack is -28.98 ns, on the check's PRN
+register in the scheduler, which drives 551 inputs, and -9.15 ns after
+``repair_design``, on the same register into the check's data-bit signs.
+The unit figures below do not show this path, because the unit synthesis of
+the scheduler times its own inputs against the port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -513,11 +517,15 @@ the RTL two releases back, are 1,375,878 cells, 25.97 mm2 and -252.78 ns
      - +1.11 ns
      - Configuration to the epoch flag.
    * - ``bul_host_if``
-     - not measured
-     - The synthesis of this release's RTL did not finish. On the RTL before
-       the ring writer changes it gave -4.06 ns and -4.21 ns after buffering,
-       through the ring writers' burst index and DROPPED sums, which this
-       release registers. ``make synth DESIGN_NAME=bul_host_manager`` (the
-       AXI side alone, first attempt) gives -1.557 ns, every path from a
-       ring register input at the 40% input budget, which inside
-       ``bul_host_if`` comes from flops.
+     - -6.09 ns, buffered -0.51 ns
+     - On the RTL before this release's bank write change: 495,925 cells,
+       7.14 mm2. After buffering the worst paths run from ``meas_valid_i``
+       and ``fft_busy_i``, at the 40% input budget, through the carry chains
+       of the measurement packer's ``epochs_dropped`` counter and the
+       ``PERF_FFT_BUSY`` counter (-0.51 and -0.49 ns), then from the ring
+       writers' beat registers into the write arbiter's two-beat buffer
+       (-0.32 ns). Registering those inputs before the counters and
+       splitting the beat select are the fixes and are not made. Before
+       buffering the worst path is the ring writer's beat index into the
+       write buffer. The figure is the best of the attempts, so the miss is
+       listed.
