@@ -64,10 +64,10 @@ else
   options+=(-MAKEFLAGS OPT_GLOBAL=-O2)
 
   # Unit builds compile the model without optimization, because most unit
-  # runs take seconds. The three units whose runs take tens of seconds or
+  # runs take seconds. The units whose runs take tens of seconds or
   # more keep Verilator's -Os, as -O1 gave no clear gain over build and run.
   case "$name" in
-    corr_lane | search_scheduler | dfe) model_opt=-Os ;;
+    corr_lane | corr_lane_zero | search_scheduler | dfe) model_opt=-Os ;;
     *) model_opt=-O0 ;;
   esac
   options+=(-MAKEFLAGS "OPT_FAST=${UNIT_OPT:-$model_opt}")
