@@ -474,8 +474,9 @@ threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
      - The accumulator document now states that S is cleared by reset, by
        ``clear_i`` and after the floor of each pass, and that the scheduler
        starts the next pass only after ``nca_pass_done_o``.
-     - ``nca`` and ``top_search_abort`` (an abort in each phase, followed by
-       a command whose records equal the model).
+     - ``nca`` (an abort in mid-pass, then a pass whose floor the
+       testbench checks) and ``top_search_abort`` (aborts in each phase,
+       then a whole command whose records equal the model).
    * - R2
      - The dilution figures counted only the main lobe. A matched frame
        holds 2.8 to 3.0 P with its sidelobes, so one bin raises the floor by
