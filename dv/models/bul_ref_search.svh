@@ -153,7 +153,7 @@ class bul_ref_search;
   static const longint PowerNoiseConstant = 200613;
 
   int frames = 0;
-  longint pass_total;  // sum of the final values of every cell of the running pass
+  longint pass_total;  // sum of the powers of every sample of the running pass
   int verbose = 0;  // frames to describe
 
   // Channel latch of the search region, inactive unless a test sets it
@@ -492,6 +492,7 @@ class bul_ref_search;
     for (int p = 0; p < 2048; p++) begin
       int code_cell, offset, address;
       longint value;
+      total += power[p];
       code_cell = (time_index[p] + cell_offset) % 2048;
       offset = ((code_cell - job.window_start) % 2048 + 2048) % 2048;
       if (offset >= width) continue;
@@ -504,7 +505,6 @@ class bul_ref_search;
       end
       nca_cells[address] = int'(value);
       if (last) begin
-        total += value;
         if (value > result.peaks[3].power) begin
           int place;
           place = 3;
@@ -517,7 +517,7 @@ class bul_ref_search;
         end
       end
     end
-    if (last) pass_total += total;
+    pass_total += total;
   endfunction
 
   // Integer logarithm in 1/256 octave
@@ -772,7 +772,8 @@ class bul_ref_search;
     end
 
     // Give every bin of the pass the floor and the saturated flag of the whole pass
-    floor = pass_total / (longint'(fine_count * coarse_count) << job.cells_log2);
+    floor = pass_total / (longint'(fine_count * coarse_count) * 2048);
+    if (floor > 24'hFF_FFFF) floor = 24'hFF_FFFF;
     for (int slot = 0; slot < fine_count * coarse_count; slot++) begin
       results[slot].floor = 32'(floor);
       results[slot].saturated = pass_saturated;
