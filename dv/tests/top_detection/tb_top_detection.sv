@@ -87,16 +87,23 @@ module tb_top_detection;
     return truth;
   endfunction
 
-  // Tell whether a search record holds a peak above its threshold at the truth
-  function automatic bit detected(result_record_t record, real truth);
+  // Return the strongest listed peak of a search record within the tolerance of the truth
+  function automatic bit [31:0] truth_power(result_record_t record, real truth);
+    bit [31:0] power = 0;
     for (int i = 0; i < 4; i++) begin
       real distance;
       distance = real'(record.peaks[i].peak.code_cell) - truth;
       distance -= 2048.0 * $floor((distance + 1024.0) / 2048.0);
       if (distance < 0.0) distance = -distance;
-      if (distance <= CellTolerance && 32'(record.peaks[i].peak.power) > record.threshold) return 1;
+      if (distance <= CellTolerance && 32'(record.peaks[i].peak.power) > power)
+        power = 32'(record.peaks[i].peak.power);
     end
-    return 0;
+    return power;
+  endfunction
+
+  // Tell whether a search record holds a peak above its threshold at the truth
+  function automatic bit detected(result_record_t record, real truth);
+    return truth_power(record, truth) > record.threshold;
   endfunction
 
   initial begin
@@ -171,6 +178,8 @@ module tb_top_detection;
       result_record_t expected[$];
       int first;
       bit seen_hit, model_hit;
+      bit [31:0] seen_power, seen_floor, seen_threshold;
+      string line;
       truth = start_trial(t);
 
       // Empty the expected records, which are static and still hold the last trial's
@@ -183,7 +192,7 @@ module tb_top_detection;
         scenario.write_bank(host, 16'(100 + t));
         check(scenario.prepare(), "reference capture is short");
         for (int w = 0; w < 1024 * scenario.num_segments; w++)
-          words.push_back(ref_model.region_word(scenario.start_ms, w));
+        words.push_back(ref_model.region_word(scenario.start_ms, w));
         u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
       end else begin
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
@@ -207,22 +216,45 @@ module tb_top_detection;
             host.received[host.RingResult].size() - first,
             expected.size()
             ));
-      seen_hit  = 0;
+      if ($test$plusargs("write_captures")) begin
+        scenario.write_capture(build_dir, $sformatf("capture_%0d.txt", t));
+        scenario.write_grid(build_dir, $sformatf("grid_%0d.json", t), Prn, truth);
+      end
+      seen_hit = 0;
       model_hit = 0;
+      seen_power = 0;
+      seen_floor = 0;
+      seen_threshold = 0;
       for (int r = first; r < host.received[host.RingResult].size(); r++) begin
         result_record_t seen;
         seen = result_record_t'(host.received[host.RingResult][r]);
         if (r - first < expected.size())
           result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
                                $sformatf("trial %0d record %0d", t, r - first));
-        if (seen.phase == 2'd0) seen_hit |= detected(seen, truth);
+        if (seen.phase == 2'd0) begin
+          seen_hit |= detected(seen, truth);
+          if (truth_power(seen, truth) >= seen_power) begin
+            seen_power = truth_power(seen, truth);
+            seen_floor = seen.floor;
+            seen_threshold = seen.threshold;
+          end
+        end
       end
       foreach (expected[r])
       if (expected[r].phase == 2'd0) model_hit |= detected(expected[r], truth);
       hits += seen_hit;
       model_hits += model_hit;
-      $display("DETECTION seed %0d trial %0d cn0 %0.2f truth %0.2f detected %0d model %0d",
-               trial_seed, t, cn0, truth, seen_hit, model_hit);
+      line = $sformatf(
+          "DETECTION seed %0d trial %0d cn0 %0.2f truth %0.2f detected %0d model %0d",
+          trial_seed,
+          t,
+          cn0,
+          truth,
+          seen_hit,
+          model_hit
+      );
+      $display("%s power %0d floor %0d threshold %0d", line, seen_power, seen_floor,
+               seen_threshold);
     end
     $display("top_detection: %0d of %0d trials detected, reference model %0d", hits, trials,
              model_hits);
