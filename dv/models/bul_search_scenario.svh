@@ -456,6 +456,7 @@ class bul_search_scenario;
     $fwrite(fd, "{\"prn\": %0d, \"k_ms\": %0d, \"n\": %0d, \"start_ms\": %0d, ", prn, command.k_ms,
             command.n, command.search_start_ms);
     if (probe_cell >= 0.0) $fwrite(fd, "\"probe_cell\": %0.3f, ", probe_cell);
+    $fwrite(fd, "\"window_start\": %0d, \"cells\": %0d, ", job.window_start, 1 << job.cells_log2);
 
     // Give the host data bits on the capture's samples
     if (with_bits && databits[prn-1].bit_count > 0) begin

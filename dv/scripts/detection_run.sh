@@ -1,6 +1,12 @@
 #!/usr/bin/env bash
 # Detection probability: float P_D sweep, then RTL trials at the C/N0 of P_D 0.95
 #
+# The float search counts a detection by the block's own rule: the peak within
+# 1.5 cells of the truth above 1018/256 of the pass floor, which is the mean of
+# the pass's 64-cell code window. The figure over the mean of all 2,048 cells
+# is printed beside it. The RTL trials write their captures, and the float
+# search of those same captures is printed as a paired figure.
+#
 # DETECTION_CN0 skips the float sweep and runs the RTL trials at the given
 # C/N0, for example one interpolated by an earlier sweep. The trials capture
 # through the DFE and the resampler of the block, about 50 s of processor time
@@ -14,9 +20,22 @@ float_trials="${FLOAT_TRIALS:-100}"
 rtl_trials="${RTL_TRIALS:-200}"
 per_sim="${TRIALS_PER_SIM:-8}"
 jobs="${DETECTION_JOBS:-2}"
-levels="${FLOAT_CN0:-36 37 38 39 40 41 42}"
+levels="${FLOAT_CN0:-37 38 39 40 41 42 43}"
 out="build/detection"
 mkdir -p "$out"
+
+# Search one capture in float and tell whether its peak at the truth beats the threshold
+float_detected() {
+  python3 dv/scripts/float_search.py --capture "$1/capture_$2.txt" --grid "$1/grid_$2.json" \
+    --out "$1/float_$2.txt" >/dev/null || return 2
+  awk '$1 == "window" { seen = 1; if ($5 > 1018 / 256) found = 1 }
+    END { exit seen ? !found : 2 }' "$1/float_$2.txt"
+}
+
+# Tell whether the same peak beats the threshold over the mean of all 2,048 cells
+frame_detected() {
+  awk '$1 == "probe" && $5 > 1018 / 256 { found = 1 } END { exit !found }' "$1/float_$2.txt"
+}
 
 # Build the combined simulator and run the smoke trials once
 if ! bash dv/scripts/run_test.sh top_detection >"$out/smoke.log" 2>&1; then
@@ -45,18 +64,21 @@ for cn0 in $levels; do
     exit 1
   fi
   hits=0
+  frame_hits=0
   for ((t = 0; t < float_trials; t++)); do
-    python3 dv/scripts/float_search.py --capture "$dir/capture_$t.txt" --grid "$dir/grid_$t.json" \
-      --out "$dir/float_$t.txt" >/dev/null || { echo "detection: FAILED (float search)"; exit 1; }
-    # A trial is detected when the peak within 1.5 cells of the truth beats the threshold
-    if awk '$1 == "probe" && $5 > 1018 / 256 { found = 1 } END { exit !found }' "$dir/float_$t.txt"; then
-      hits=$((hits + 1))
-    fi
+    float_detected "$dir" "$t"
+    case $? in
+      0) hits=$((hits + 1)) ;;
+      1) ;;
+      *) echo "detection: FAILED (float search of $dir/capture_$t.txt)"; exit 1 ;;
+    esac
+    ! frame_detected "$dir" "$t" || frame_hits=$((frame_hits + 1))
   done
   echo "$cn0 $hits $float_trials" >>"$out/float.txt"
   predicted="$(python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$cn0" \
     --out "$dir/stats.json" | sed -n 's/.*P_D \([0-9.]*\).*/\1/p')"
-  echo "detection: $cn0 dB-Hz: float P_D $hits/$float_trials, chi-square prediction $predicted"
+  echo "detection: $cn0 dB-Hz: float P_D $hits/$float_trials ($frame_hits over the 2,048-cell" \
+    "mean), chi-square prediction $predicted"
 done
 
 # Interpolate the C/N0 of P_D 0.95
@@ -86,8 +108,28 @@ fill=""
 [ -z "${DETECTION_BACKDOOR:-}" ] || fill="+backdoor"
 rm -f "$out"/rtl_*.log
 echo "detection: $rtl_trials RTL trials in $sims simulations, $jobs at a time"
+rm -rf "$out"/rtl_*/
 seq 1 "$sims" | xargs -P "$jobs" -I{} bash -c \
-  "'$sim' $fill +cn0=$target +trials=$per_sim +trial_seed={} +build=$out/rtl_{} >$out/rtl_{}.log 2>&1"
+  "mkdir -p $out/rtl_{} && '$sim' $fill +write_captures +cn0=$target +trials=$per_sim \
+  +trial_seed={} +build=$out/rtl_{} >$out/rtl_{}.log 2>&1"
+
+# Search the same captures in float for the paired figure
+paired=0
+paired_frame=0
+paired_ran=0
+for ((s = 1; s <= sims; s++)); do
+  for ((t = 0; t < per_sim; t++)); do
+    [ -f "$out/rtl_$s/capture_$t.txt" ] || continue
+    float_detected "$out/rtl_$s" "$t"
+    case $? in
+      0) paired=$((paired + 1)) ;;
+      1) ;;
+      *) echo "detection: FAILED (float search of $out/rtl_$s/capture_$t.txt)"; exit 1 ;;
+    esac
+    ! frame_detected "$out/rtl_$s" "$t" || paired_frame=$((paired_frame + 1))
+    paired_ran=$((paired_ran + 1))
+  done
+done
 detected=$(cat "$out"/rtl_*.log | grep -c "^DETECTION .* detected 1") || true
 ran=$(cat "$out"/rtl_*.log | grep -c "^DETECTION ") || true
 failed=$(grep -L "TEST PASSED" "$out"/rtl_*.log | wc -l)
@@ -97,7 +139,9 @@ echo "detection: RTL detected $detected of $ran trials at $target dB-Hz, $failed
 source="interpolated by this run"
 [ -z "${DETECTION_CN0:-}" ] || source="given by DETECTION_CN0"
 echo "detection: at $target dB-Hz ($source): float P_D 0.95, RTL $detected/$ran, chi-square prediction $predicted"
-if [ "$ran" -lt "$rtl_trials" ] || [ "$failed" -ne 0 ]; then
+echo "detection: the float search of the RTL trials' own captures detected $paired of" \
+  "$paired_ran ($paired_frame over the 2,048-cell mean)"
+if [ "$ran" -lt "$rtl_trials" ] || [ "$failed" -ne 0 ] || [ "$paired_ran" -ne "$ran" ]; then
   echo "detection: FAILED (trials missing or records differ from the reference model)"
   exit 1
 fi

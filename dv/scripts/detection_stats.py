@@ -5,7 +5,9 @@ A cell of the accumulator holds the sum of N block powers. On noise alone it
 is a chi-square variable with 2N degrees of freedom, and the floor is its
 mean, so a cell divided by the floor follows a gamma law with shape N and
 scale 1/N. With a signal it is non-central with parameter 2 N K (C/N0) T,
-T = 1 ms, less the implementation loss.
+T = 1 ms, less the implementation loss. The floor of a pass is the mean of its
+cells, so in a narrow window it also holds the signal's main lobe, about 1.5
+times the peak's signal power spread over the window.
 """
 
 import argparse
@@ -25,12 +27,13 @@ def bin_rate(pfa, cells):
     return 1.0 - (1.0 - pfa) ** cells
 
 
-def detection(cn0_dbhz, k_ms, blocks, factor, loss_db):
+def detection(cn0_dbhz, k_ms, blocks, factor, loss_db, cells, lobe):
     """Return the detection chance of the signal cell."""
     snr = 2.0 * 10.0 ** ((cn0_dbhz - loss_db) / 10.0) * k_ms * 1e-3
     noncentrality = blocks * snr
-    # The floor is 2N in units of the noise power per component
-    return stats.ncx2.sf(factor * 2.0 * blocks, 2 * blocks, 2.0 * noncentrality)
+    # Take the floor as 2N in units of the noise power per component, plus the lobe
+    floor = 2.0 * blocks + lobe * noncentrality / cells
+    return stats.ncx2.sf(factor * floor, 2 * blocks, noncentrality)
 
 
 def main():
@@ -42,6 +45,8 @@ def main():
     parser.add_argument("--bins", type=int, default=1)
     parser.add_argument("--cn0", type=float, default=None)
     parser.add_argument("--loss-db", type=float, default=1.5)
+    parser.add_argument("--lobe", type=float, default=1.5,
+                        help="signal power of the main lobe in the floor, in peaks")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -63,7 +68,7 @@ def main():
     }
     if args.cn0 is not None:
         result["p_detect"] = detection(args.cn0, args.k_ms, args.blocks, q88 / 256.0,
-                                       args.loss_db)
+                                       args.loss_db, args.cells, args.lobe)
     with open(args.out, "w") as f:
         json.dump(result, f, indent=1)
         f.write("\n")

@@ -8,7 +8,11 @@ code cell. The map uses the ideal replica, no fixed-point scaling and the
 same code-Doppler cell compensation as the hardware.
 
 A grid may name a probe cell, whose peak-to-mean ratio is then written for
-every bin, and a stronger satellite of the capture. For that satellite the
+every bin, and a stronger satellite of the capture. With a probe cell and a
+code window (window_start and cells) the probe's peak is also written over the
+floor of the specified detection rule, the mean of the window's cells over
+every bin of the grid, which is the floor of a search pass that holds the
+grid's bins. For that satellite the
 same map is made from its noiseless signal, and the leakage at each bin's best
 cell is written in dB relative to the satellite's own correlation peak.
 """
@@ -91,11 +95,12 @@ def fold(span, doppler, slip):
     return folded
 
 
-def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None, slip=False):
+def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None, slip=False, window=None):
     code_spectrum = np.conj(np.fft.fft(replica(prn)))
     n = np.arange(2048 * k_ms)
     rows = []
     probes = []
+    window_means = []
     for doppler in dopplers:
         total = np.zeros(2048)
         for b in range(blocks):
@@ -111,9 +116,18 @@ def search(x, prn, dopplers, k_ms, blocks, start_ms, probe_cell=None, slip=False
             # Take the strongest cell within 1.5 cells of the probe
             near = np.arange(int(np.ceil(probe_cell - 1.5)), int(np.floor(probe_cell + 1.5)) + 1)
             probe = int(near[np.argmax(total[near % 2048])]) % 2048
-            probes.append((doppler, probe, float(total[probe]) / float(total.mean())))
+            probes.append((doppler, probe, float(total[probe]) / float(total.mean()), total[probe]))
+        if window is not None:
+            window_means.append(total[(window[0] + np.arange(window[1])) % 2048].mean())
         rows.append((doppler, cell, float(total[cell]), float(total.mean())))
-    return rows, probes
+
+    # Divide each probe peak by the pass floor, the mean of the window over every bin
+    window_probes = []
+    if window is not None and probe_cell is not None:
+        floor = float(np.mean(window_means))
+        window_probes = [(doppler, probe, float(power) / floor) for doppler, probe, _, power in probes]
+    probes = [(doppler, probe, ratio) for doppler, probe, ratio, _ in probes]
+    return rows, probes, window_probes
 
 
 def source_signal(source, region_ms, length_ms):
@@ -186,14 +200,18 @@ def main():
         print(f"float_search: wiping off {len(grid['bit_signs'])} data bits from sample "
               f"{grid['bit_edge']}")
         x = wipe_off(x, grid["bit_edge"], grid["bit_signs"])
-    rows, probes = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"],
-                          grid["start_ms"], grid.get("probe_cell"), args.slip)
+    window = (grid["window_start"], grid["cells"]) if "cells" in grid else None
+    rows, probes, window_probes = search(x, grid["prn"], grid["dopplers"], grid["k_ms"], grid["n"],
+                                         grid["start_ms"], grid.get("probe_cell"), args.slip,
+                                         window)
     best = max(range(len(rows)), key=lambda r: rows[r][2] / rows[r][3])
     with open(args.out, "w") as f:
         for index, (doppler, cell, peak, mean) in enumerate(rows):
             f.write(f"bin {index} {doppler} {cell} {peak / mean:.4f}\n")
         for index, (doppler, cell, ratio) in enumerate(probes):
             f.write(f"probe {index} {doppler} {cell} {ratio:.4f}\n")
+        for index, (doppler, cell, ratio) in enumerate(window_probes):
+            f.write(f"window {index} {doppler} {cell} {ratio:.4f}\n")
         if "source" in grid:
             for index, (level, ratio) in enumerate(leakage(x, grid, rows)):
                 f.write(f"leak {index} {rows[index][0]} {rows[index][1]} {level:.2f} {ratio:.4f}\n")
