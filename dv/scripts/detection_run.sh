@@ -21,7 +21,7 @@ rtl_trials="${RTL_TRIALS:-200}"
 per_sim="${TRIALS_PER_SIM:-8}"
 jobs="${DETECTION_JOBS:-2}"
 levels="${FLOAT_CN0:-37 38 39 40 41 42 43}"
-out="build/detection"
+out="${DETECTION_OUT:-build/detection}"
 mkdir -p "$out"
 
 # Search one capture in float and tell whether its peak at the truth beats the threshold
@@ -117,19 +117,32 @@ seq 1 "$sims" | xargs -P "$jobs" -I{} bash -c \
 paired=0
 paired_frame=0
 paired_ran=0
+agreed=0
+: >"$out/window_excess.txt"
 for ((s = 1; s <= sims; s++)); do
   for ((t = 0; t < per_sim; t++)); do
     [ -f "$out/rtl_$s/capture_$t.txt" ] || continue
     float_detected "$out/rtl_$s" "$t"
     case $? in
-      0) paired=$((paired + 1)) ;;
-      1) ;;
+      0) float_hit=1 ;;
+      1) float_hit=0 ;;
       *) echo "detection: FAILED (float search of $out/rtl_$s/capture_$t.txt)"; exit 1 ;;
     esac
+    paired=$((paired + float_hit))
     ! frame_detected "$out/rtl_$s" "$t" || paired_frame=$((paired_frame + 1))
     paired_ran=$((paired_ran + 1))
+
+    # Compare the trial's RTL decision with the float one
+    rtl_hit="$(sed -n "s/^DETECTION seed $s trial $t .* detected \([01]\) .*/\1/p" "$out/rtl_$s.log")"
+    [ "$rtl_hit" != "$float_hit" ] || agreed=$((agreed + 1))
+
+    # Keep the window mean over the 2,048-cell mean, the ratio of the two peak ratios
+    awk '$1 == "probe" { frame = $5 } $1 == "window" { window = $5 }
+      END { printf "%.5f\n", frame / window }' "$out/rtl_$s/float_$t.txt" >>"$out/window_excess.txt"
   done
 done
+excess="$(awk '{ sum += $1 } END { printf "%.1f", NR ? 100 * (sum / NR - 1) : 0 }' \
+  "$out/window_excess.txt")"
 detected=$(cat "$out"/rtl_*.log | grep -c "^DETECTION .* detected 1") || true
 ran=$(cat "$out"/rtl_*.log | grep -c "^DETECTION ") || true
 failed=$(grep -L "TEST PASSED" "$out"/rtl_*.log | wc -l)
@@ -140,7 +153,8 @@ source="interpolated by this run"
 [ -z "${DETECTION_CN0:-}" ] || source="given by DETECTION_CN0"
 echo "detection: at $target dB-Hz ($source): float P_D 0.95, RTL $detected/$ran, chi-square prediction $predicted"
 echo "detection: the float search of the RTL trials' own captures detected $paired of" \
-  "$paired_ran ($paired_frame over the 2,048-cell mean)"
+  "$paired_ran ($paired_frame over the 2,048-cell mean), RTL and float decisions equal in" \
+  "$agreed, window mean $excess% above the 2,048-cell mean"
 if [ "$ran" -lt "$rtl_trials" ] || [ "$failed" -ne 0 ] || [ "$paired_ran" -ne "$ran" ]; then
   echo "detection: FAILED (trials missing or records differ from the reference model)"
   exit 1
