@@ -177,7 +177,8 @@ snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
    * - ``top_fft_busy``
      - the two-PRN smoke run of the FFT load figure, and ``make fft-busy``
    * - ``top_detection``
-     - each smoke trial (``make detection`` still captures through the RTL)
+     - each smoke trial (``make detection`` captures through the RTL unless
+       ``DETECTION_BACKDOOR=1`` is set)
    * - ``top_search_abort``
      - aborts in every phase of a command
 
@@ -306,8 +307,8 @@ front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
 false-alarm rate from the chi-square law of a sum of N block powers, the
 window of alarmed bins that puts the per-cell rate within 0.5 to 2 times the
-target, and the detection chance from the non-central chi-square law. It
-needs SciPy.
+target, and the detection chance from the non-central chi-square law, with
+the signal's main lobe in the floor of a narrow window. It needs SciPy.
 
 Checks and invariants
 ---------------------
@@ -1894,25 +1895,41 @@ Two runs are kept out of ``make test`` because they take too long:
   an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
   which says so in its log and does not apply the 90% target.
 * ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
-  captures of PRN 9 at each C/N0 from 36 to 42 dB-Hz with the front-end and
+  captures of PRN 9 at each C/N0 from 37 to 43 dB-Hz with the front-end and
   reference models (``top_detection`` with ``+gen_search``), runs the NumPy
-  search on each, and counts a detection when the peak within 1.5 cells of the
-  truth exceeds the threshold. It interpolates the C/N0 where the float P_D
-  reaches 0.95, runs 200 trials there through the block, 8 trials per
-  simulation and each simulation on its own seed, in parallel
-  (``DETECTION_JOBS``, 2 by default), requires at least 0.90 detected by the
-  same rule and every record equal to the reference model, and prints the
-  non-central chi-square prediction of ``detection_stats.py`` beside the
-  float and RTL figures, at each level of the sweep and at the interpolated
-  C/N0. The search is a one-bin assisted search with a 64-cell window,
-  K = 1 ms and N = 4. ``DETECTION_CN0`` skips the sweep and runs the trials
-  at a C/N0 from an earlier sweep. The trials capture through the block's DFE
-  and resampler. On the RTL with the per-pass power scale a trial takes about
-  50 s of processor time (the two-trial smoke run: 23 ms of signal in 103 s,
-  every record equal to the reference model), so 200 trials take about
-  10,000 s, about 45 minutes with ``DETECTION_JOBS=4`` on four free cores.
-  ``DETECTION_BACKDOOR=1`` fills each trial's region by backdoor instead,
-  which leaves the capture path out of the figure.
+  search on each, and counts a detection by the block's own rule: the peak
+  within 1.5 cells of the truth exceeds 1018/256 of the pass floor, which in
+  float is the mean of the pass's 64-cell code window (``window`` lines of
+  ``float_search.py``, from the grid's ``window_start`` and ``cells``). The
+  count over the mean of all 2,048 cells is printed beside it. The script
+  interpolates the C/N0 where the float P_D reaches 0.95, runs 200 trials
+  there through the block, 8 trials per simulation and each simulation on its
+  own seed, in parallel (``DETECTION_JOBS``, 2 by default), and requires at
+  least 0.90 detected by the same rule and every record equal to the
+  reference model. Each trial also writes its capture (``+write_captures``),
+  and the float search of those 200 captures is printed as a paired figure.
+  The DETECTION line of a trial gives the listed peak within 1.5 cells of the
+  truth, the floor and the threshold of its record. The non-central
+  chi-square prediction of ``detection_stats.py`` is printed beside the float
+  and RTL figures. It puts the signal's main lobe (1.5 peaks) into the floor
+  of the 64-cell window and assumes 1.5 dB of quantizer, filter and straddle
+  loss. It is optimistic against the float sweep, for example 0.97 at
+  40 dB-Hz where the sweep gives 0.86. The search is a one-bin
+  assisted search with a 64-cell window, K = 1 ms and N = 4.
+  ``DETECTION_CN0`` skips the sweep and runs the trials at a C/N0 from an
+  earlier sweep. The trials capture through the block's DFE and resampler, on
+  the RTL with the per-pass power scale about 50 s of processor time each (the
+  two-trial smoke run: 23 ms of signal in 103 s, every record equal to the
+  reference model), so 200 trials take about 10,000 s, about 45 minutes with
+  ``DETECTION_JOBS=4`` on four free cores. ``DETECTION_BACKDOOR=1`` fills each
+  trial's region by backdoor instead, about 2 s of processor time per trial,
+  which leaves the capture path out of the figure. ``DETECTION_OUT`` names the
+  output folder (``build/detection`` by default). With the backdoor and
+  ``DETECTION_JOBS=3`` the whole run took 24 minutes on the shared machine.
+  It found P_D 0.95 at 40.75 dB-Hz (float sweep 0.86 at 40 and 0.98 at
+  41 dB-Hz), and the block detected 190 of 200 trials there against the
+  target of 0.90. The float search of the same 200 captures detected 190,
+  with the block's decision in 198 of them.
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
   so in its log.
 

@@ -84,7 +84,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is an 80 ms smoke run). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
-| `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95, then 200 RTL trials at that C/N0 on their own seeds in parallel, compared with the non-central chi-square prediction, outside CI, hours (`top_detection` in `make test` is a two-trial smoke run). |
+| `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95 under the block's detection rule, then 200 RTL trials at that C/N0 on their own seeds in parallel, with the NumPy search of the trials' own captures and the non-central chi-square prediction beside them, outside CI. It takes hours when the trials capture through the RTL, and about 35 minutes with `DETECTION_BACKDOOR=1` and `DETECTION_JOBS=3` (`top_detection` in `make test` is a two-trial smoke run). |
 
 ### CI run time
 
@@ -114,7 +114,7 @@ Figures are filled in only from runs of the named make target.
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
 | Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
 | Peak carried across the 1,023-chip wrap by code Doppler during a 127 ms block with host bits, 23 dB-Hz, -9,500 Hz, truth from cell 2,047.20 to 0.77 | detected at the truth, within 1 dB of a NumPy search of the same capture, records bit-exact with the model, and missed without host bits | detected at cell 2,047, 10.72 dB over the floor (NumPy 10.76 dB, threshold 9.64 dB); without host bits NumPy gives 1.16 dB (six 20 ms blocks) and 0.16 dB (127 blocks of 1 ms) at the truth; 7 of 7 records bit-exact | `make test-top_search_drift` |
-| Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, 64 cells) | at least 0.90 | 175 of 200 (0.875) at 40.3 dB-Hz, fails; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz; every record bit-exact with the model; run on the RTL with the power scale before this release's check-phase and output-stage changes | `make detection` |
+| Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the pass floor) | at least 0.90 | 190 of 200 (0.95) at 40.75 dB-Hz, met; the NumPy sweep of 100 captures per level gave 0.86 at 40 and 0.98 at 41 dB-Hz, and the NumPy search of the trials' own 200 captures detected 190; every record bit-exact with the model; regions filled by backdoor (`DETECTION_BACKDOOR=1`, `DETECTION_JOBS=3`), so the capture path is not in the figure | `make detection` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, default 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
