@@ -97,11 +97,14 @@ Targets not met or not measured
        threshold, one lost and one gained). The fixed-point search therefore
        loses no measurable detection against the float search of the same
        rule. Over the mean of all 2,048 cells the float sweep reaches P_D
-       0.95 at about 40.3 dB-Hz (0.93 at 40 and 1.00 at 41 dB-Hz), and an
-       earlier run that counted the float detections that way detected 175 of
-       200 there. The whole difference is the floor rule (see Search, Pass
-       floor of a narrow code window). The figures fill each region by
-       backdoor, so the capture path is not in them.
+       0.95 at about 40.3 dB-Hz (0.93 at 40 and 1.00 at 41 dB-Hz). There
+       ``make detection`` with ``DETECTION_CN0=40.3`` detected 175 of 200
+       and fails. The float search of the same 200 captures detected 175 by
+       the window rule, with the block's decision in all 200, and 190 over
+       the 2,048-cell mean, so the 15 lost trials are lost to the floor rule
+       (see Search, Pass floor of a narrow code window) and none to the
+       fixed-point arithmetic. The figures fill each region by backdoor, so
+       the capture path is not in them.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not

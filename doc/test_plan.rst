@@ -1929,7 +1929,10 @@ Two runs are kept out of ``make test`` because they take too long:
   It found P_D 0.95 at 40.75 dB-Hz (float sweep 0.86 at 40 and 0.98 at
   41 dB-Hz), and the block detected 190 of 200 trials there against the
   target of 0.90. The float search of the same 200 captures detected 190,
-  with the block's decision in 198 of them.
+  with the block's decision in 198 of them. At 40.3 dB-Hz, where the float
+  sweep over the 2,048-cell mean reaches P_D 0.95, ``DETECTION_CN0=40.3``
+  gave 175 of 200 (float 175 by the block's rule, with the same decision in
+  all 200, and 190 over the 2,048-cell mean).
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
   so in its log.
 

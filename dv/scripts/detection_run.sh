@@ -37,6 +37,12 @@ frame_detected() {
   awk '$1 == "probe" && $5 > 1018 / 256 { found = 1 } END { exit !found }' "$1/float_$2.txt"
 }
 
+# Check for the float search's and the prediction's packages before the long run
+if ! python3 -c "import numpy, scipy" 2>/dev/null; then
+  echo "detection: FAILED (NumPy and SciPy are needed)"
+  exit 1
+fi
+
 # Build the combined simulator and run the smoke trials once
 if ! bash dv/scripts/run_test.sh top_detection >"$out/smoke.log" 2>&1; then
   echo "detection: the smoke run of top_detection failed, see $out/smoke.log"
@@ -149,9 +155,9 @@ failed=$(grep -L "TEST PASSED" "$out"/rtl_*.log | wc -l)
 predicted="$(python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$target" \
   --out "$out/stats.json" | sed -n 's/.*P_D \([0-9.]*\).*/\1/p')"
 echo "detection: RTL detected $detected of $ran trials at $target dB-Hz, $failed simulations not passed"
-source="interpolated by this run"
+source="float P_D 0.95 interpolated by this run"
 [ -z "${DETECTION_CN0:-}" ] || source="given by DETECTION_CN0"
-echo "detection: at $target dB-Hz ($source): float P_D 0.95, RTL $detected/$ran, chi-square prediction $predicted"
+echo "detection: at $target dB-Hz ($source): RTL $detected/$ran, chi-square prediction $predicted"
 echo "detection: the float search of the RTL trials' own captures detected $paired of" \
   "$paired_ran ($paired_frame over the 2,048-cell mean), RTL and float decisions equal in" \
   "$agreed, window mean $excess% above the 2,048-cell mean"
