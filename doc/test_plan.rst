@@ -1924,7 +1924,8 @@ Two runs are kept out of ``make test`` because they take too long:
   ``DETECTION_JOBS=4`` on four free cores. ``DETECTION_BACKDOOR=1`` fills each
   trial's region by backdoor instead, about 2 s of processor time per trial,
   which leaves the capture path out of the figure. ``DETECTION_OUT`` names the
-  output folder (``build/detection`` by default). With the backdoor and
+  output folder (``build/detection`` by default). The run fails at once when
+  NumPy or SciPy is missing. With the backdoor and
   ``DETECTION_JOBS=3`` the whole run took 24 minutes on the shared machine.
   It found P_D 0.95 at 40.75 dB-Hz (float sweep 0.86 at 40 and 0.98 at
   41 dB-Hz), and the block detected 190 of 200 trials there against the

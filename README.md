@@ -84,7 +84,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is an 80 ms smoke run). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
-| `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95 under the block's detection rule, then 200 RTL trials at that C/N0 on their own seeds in parallel, with the NumPy search of the trials' own captures and the non-central chi-square prediction beside them, outside CI. It takes hours when the trials capture through the RTL, and about 35 minutes with `DETECTION_BACKDOOR=1` and `DETECTION_JOBS=3` (`top_detection` in `make test` is a two-trial smoke run). |
+| `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95 under the block's detection rule, then 200 RTL trials at that C/N0 on their own seeds in parallel, with the NumPy search of the trials' own captures and the non-central chi-square prediction beside them, outside CI. It takes hours when the trials capture through the RTL, and about half an hour with `DETECTION_BACKDOOR=1` and `DETECTION_JOBS=3` (`top_detection` in `make test` is a two-trial smoke run). |
 
 ### CI run time
 
