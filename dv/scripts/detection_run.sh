@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # Detection probability: float P_D sweep, then RTL trials at the C/N0 of P_D 0.95
 #
-# The float search counts a detection by the block's own rule: the peak within
-# 1.5 cells of the truth above 1018/256 of the pass floor, which is the mean of
-# the pass's 64-cell code window. The figure over the mean of all 2,048 cells
+# The float search counts a detection when the peak within 1.5 cells of the
+# truth exceeds 1018/256 of the mean of all 2,048 cells of the pass, which is
+# also the block's floor. The figure over the mean of the 64-cell code window
 # is printed beside it. The RTL trials write their captures, and the float
 # search of those same captures is printed as a paired figure.
 #
@@ -28,13 +28,13 @@ mkdir -p "$out"
 float_detected() {
   python3 dv/scripts/float_search.py --capture "$1/capture_$2.txt" --grid "$1/grid_$2.json" \
     --out "$1/float_$2.txt" >/dev/null || return 2
-  awk '$1 == "window" { seen = 1; if ($5 > 1018 / 256) found = 1 }
+  awk '$1 == "probe" { seen = 1; if ($5 > 1018 / 256) found = 1 }
     END { exit seen ? !found : 2 }' "$1/float_$2.txt"
 }
 
-# Tell whether the same peak beats the threshold over the mean of all 2,048 cells
-frame_detected() {
-  awk '$1 == "probe" && $5 > 1018 / 256 { found = 1 } END { exit !found }' "$1/float_$2.txt"
+# Tell whether the same peak beats the threshold over the mean of the code window
+window_detected() {
+  awk '$1 == "window" && $5 > 1018 / 256 { found = 1 } END { exit !found }' "$1/float_$2.txt"
 }
 
 # Check for the float search's and the prediction's packages before the long run
@@ -70,7 +70,7 @@ for cn0 in $levels; do
     exit 1
   fi
   hits=0
-  frame_hits=0
+  window_hits=0
   for ((t = 0; t < float_trials; t++)); do
     float_detected "$dir" "$t"
     case $? in
@@ -78,12 +78,12 @@ for cn0 in $levels; do
       1) ;;
       *) echo "detection: FAILED (float search of $dir/capture_$t.txt)"; exit 1 ;;
     esac
-    ! frame_detected "$dir" "$t" || frame_hits=$((frame_hits + 1))
+    ! window_detected "$dir" "$t" || window_hits=$((window_hits + 1))
   done
   echo "$cn0 $hits $float_trials" >>"$out/float.txt"
   predicted="$(python3 dv/scripts/detection_stats.py --blocks 4 --k-ms 1 --cells 64 --cn0 "$cn0" \
     --out "$dir/stats.json" | sed -n 's/.*P_D \([0-9.]*\).*/\1/p')"
-  echo "detection: $cn0 dB-Hz: float P_D $hits/$float_trials ($frame_hits over the 2,048-cell" \
+  echo "detection: $cn0 dB-Hz: float P_D $hits/$float_trials ($window_hits over the window" \
     "mean), chi-square prediction $predicted"
 done
 
@@ -121,7 +121,7 @@ seq 1 "$sims" | xargs -P "$jobs" -I{} bash -c \
 
 # Search the same captures in float for the paired figure
 paired=0
-paired_frame=0
+paired_window=0
 paired_ran=0
 agreed=0
 : >"$out/window_excess.txt"
@@ -135,7 +135,7 @@ for ((s = 1; s <= sims; s++)); do
       *) echo "detection: FAILED (float search of $out/rtl_$s/capture_$t.txt)"; exit 1 ;;
     esac
     paired=$((paired + float_hit))
-    ! frame_detected "$out/rtl_$s" "$t" || paired_frame=$((paired_frame + 1))
+    ! window_detected "$out/rtl_$s" "$t" || paired_window=$((paired_window + 1))
     paired_ran=$((paired_ran + 1))
 
     # Compare the trial's RTL decision with the float one
@@ -159,7 +159,7 @@ source="float P_D 0.95 interpolated by this run"
 [ -z "${DETECTION_CN0:-}" ] || source="given by DETECTION_CN0"
 echo "detection: at $target dB-Hz ($source): RTL $detected/$ran, chi-square prediction $predicted"
 echo "detection: the float search of the RTL trials' own captures detected $paired of" \
-  "$paired_ran ($paired_frame over the 2,048-cell mean), RTL and float decisions equal in" \
+  "$paired_ran ($paired_window over the window mean), RTL and float decisions equal in" \
   "$agreed, window mean $excess% above the 2,048-cell mean"
 if [ "$ran" -lt "$rtl_trials" ] || [ "$failed" -ne 0 ] || [ "$paired_ran" -ne "$ran" ]; then
   echo "detection: FAILED (trials missing or records differ from the reference model)"

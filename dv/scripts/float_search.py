@@ -10,11 +10,10 @@ same code-Doppler cell compensation as the hardware.
 A grid may name a probe cell, whose peak-to-mean ratio is then written for
 every bin, and a stronger satellite of the capture. With a probe cell and a
 code window (window_start and cells) the probe's peak is also written over the
-floor of the specified detection rule, the mean of the window's cells over
-every bin of the grid, which is the floor of a search pass that holds the
-grid's bins. For that satellite the
-same map is made from its noiseless signal, and the leakage at each bin's best
-cell is written in dB relative to the satellite's own correlation peak.
+mean of the window's cells over every bin of the grid, the floor that a search
+limited to its window would take. For the stronger satellite the same map is
+made from its noiseless signal, and the leakage at each bin's best cell is
+written in dB relative to the satellite's own correlation peak.
 """
 
 import argparse
