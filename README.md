@@ -152,9 +152,11 @@ that decides the 20% bound (`make jitter`, pooled over about 297 ms of signal
 per level, see the rows above), lock hold over 2 s (`make lock-hold`, built,
 not run), and placement and routing. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
-the clock except `bul_search_scheduler` (-5.05 ns after buffering), and
-`bul_host_if` and the whole design have no figure on this release's RTL,
-because their syntheses did not finish.
+the clock after buffering except `bul_search_scheduler` (-5.05 ns) and
+`bul_host_if` (-0.51 ns). The whole design (`make synth`, 1,550,969 cells,
+30.75 mm2 with the SRAM macros) misses by 9.15 ns after buffering, inside the
+scheduler's check; both of these figures are from the RTL before this
+release's floor, bank write and file-split changes.
 
 ## Known issues
 
