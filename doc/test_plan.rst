@@ -1384,24 +1384,32 @@ processor and the staged status were merged, and have not been run since.
        sample after it.
      - passes
    * - ``top_bitsync``
-     - 320 dump and soft-bit records and 359 measurements bit-exact. Main
-       channel bit sync with bit edge 4, as the truth gives. Soft bits:
+     - Combined build, with the weak-signal lock rule for the 35 dB-Hz
+       channel: 320 dump and soft-bit records and 359 measurements bit-exact.
+       Main channel bit sync with bit edge 4, as the truth gives. Soft bits:
        one whole bit of 20 ms and the split bit as 9 ms under generation 2
-       and 11 ms under generation 3, all with the sent sign. C/N0 35.14,
-       38.53 and 42.78 dB-Hz at 35, 40 and 45 dB-Hz against 34.25, 39.27 and
-       44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
-       processor time alone, 800 s in the combined build. That was before
-       the front-end, host and search changes were merged. Since then
-       (combined build, 1,055 s of processor time) every record is still
-       bit-exact and channels 14 and 15 read 38.54 and 42.78 dB-Hz, but
-       channel 13 loses lock at 44 ms and publishes no C/N0. With the lock
-       settings of the threshold rule committed at 16 ms (own build, 485 s
-       of processor time) all 320 dump and soft-bit records and 359
-       measurements are bit-exact, the soft bits and commits pass, channels
-       14 and 15 read 38.54 and 42.78 dB-Hz, and channel 13 sets PLL lock
-       at 34 ms, falls back to FLL pull-in at 71 ms and publishes no C/N0
-       (see *Known issues*).
-     - fails
+       and 11 ms under generation 3, all with the sent sign. The level
+       channels enter PLL mode at 13 to 16 ms and keep PLL lock. C/N0 34.99,
+       37.48 and 43.52 dB-Hz at 35, 40 and 45 dB-Hz against 34.94, 38.05 and
+       44.08 dB-Hz from the float correlation of the DFE output over 76 to 79
+       code periods, bounds ±3.11, ±2.84 and ±2.61 dB. 522 s of processor
+       time.
+     - passes
+   * - ``top_cn0``
+     - Combined build, lanes of the model off. Every channel has bit sync at
+       28 ms with the bit edge of the truth, and all six publish their first
+       estimate 32 pairs after entering ``TrackPll``: 28.48 and 28.84 dB-Hz
+       against 27.69 and 30.35 dB-Hz from the float correlation (30 dB-Hz),
+       37.51 and 37.84 against 38.10 and 38.62 (40 dB-Hz), 47.74 and 47.99
+       against 48.08 and 48.67 (50 dB-Hz), each over 33 code periods, bounds
+       ±5.70, ±3.51 and ±3.34 dB. 62 ms of signal, 318 s of processor time.
+     - passes
+   * - ``top_lock_hold``
+     - Combined build, 60 ms smoke hold. Every channel in PLL mode at 26 ms,
+       the weak-signal rule committed then, and no record without PLL lock
+       and ``LOCK_LOST`` clear over the checked records. 86 ms of signal,
+       446 s of processor time. ``make lock-hold`` has not been run.
+     - passes (smoke)
    * - ``top_weak``
      - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
        channel entered weak-signal mode with bit edge 4, as the truth gives,
@@ -1521,13 +1529,28 @@ before the change, where one was made).
      - 1,601 s, not run again
    * - ``top_bitsync``
      - 92 ms
-     - The first C/N0 estimate of the three level channels (PLL mode at
-       about 16 ms plus 64 dumps) and the commits at 40 and 74 ms. Not
-       shortened or lengthened. The lock settings of the threshold rule are
-       committed after a pull-in with lock count 4, because a lock count of
-       16 from the start would delay PLL mode by about 12 ms and the first
-       estimate past the end of the run. It fails (see *Known issues*).
-     - 1,055 s, 485 s in its own build
+     - The first C/N0 estimate of the three level channels (PLL mode at 13
+       to 16 ms plus 64 dumps at ``cn0_average`` 0, about 80 ms) and the
+       main channel's bits. Bit sync needs two bit edges (about 5 and 25 ms),
+       the coherent-length commit waits for the next edge (45 ms), a whole
+       20 ms bit follows, and the split bit's second part closes on the edge
+       at 85 ms. Not shortened, because each of these steps is checked and
+       a shorter C/N0 average would widen the estimate's bound.
+     - 522 s
+   * - ``top_cn0``
+     - 62 ms
+     - Bit sync on every channel (about 28 ms, the weak satellites at
+       40 dB-Hz until then and the first two bit edges placed 4 and 24 code
+       periods after each start), then 32 pairs of ``cn0_average`` 1 in
+       ``TrackPll``. Shortened from a 140 ms run whose 30 dB-Hz channels
+       never reached bit sync.
+     - 318 s (850 s of wall time in a clean ``make test`` before)
+   * - ``top_lock_hold``
+     - 86 ms
+     - PLL mode on every channel (26 ms), the 26 ms for the committed rule to
+       raise PLL lock, then the checked hold. The smoke hold was shortened
+       from 80 to 60 ms, which leaves 34 ms of checked records per channel.
+     - 446 s (611 s of wall time in a clean ``make test`` before)
    * - ``top_track``
      - 40 ms
      - FLL to PLL mode 8 ms and PLL lock 15 ms after the start, then the
