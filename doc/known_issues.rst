@@ -52,18 +52,35 @@ Targets not met or not measured
        whole design has no figure on this release's RTL, because its
        hierarchical synthesis did not finish. See Timing below
        (``make synth``).
-   * - Carrier and code jitter at 50 and 25 dB-Hz
-     - Not decided. With the loops set by the design rule of the loop
-       processor document (each bandwidth the noise bandwidth of the
-       discrete loop) and the effective C/N0 measured by a float
-       correlation of the DFE output (45.76 and 24.42 dB-Hz), ``make
-       jitter`` pooled about 297 ms of signal per level on 24 channels. The
-       ratios to the thermal figure (95% intervals) are: carrier at 50 dB-Hz
-       1.16 to 1.51, code at 50 dB-Hz 0.76 to 1.35, carrier at 25 dB-Hz in
-       weak-signal mode 1.25 to 1.93 (fails), code at 25 dB-Hz 0.76 to 1.30.
-       A ±10% interval needs about 7 channel-seconds for the 15 Hz PLL and
-       55 for the 2 Hz DLL, several hours of simulation. The carrier excess
-       at 25 dB-Hz is not a bandwidth error and its cause is not known.
+   * - Carrier jitter at 25 dB-Hz
+     - Fails after the second attempt. ``make jitter`` pooled two runs of
+       24 channels in weak-signal mode (seeds 2 and 3, 550 ms after the drop,
+       25.4 channel-seconds) at an effective C/N0 of 24.40 dB-Hz from the
+       float correlation of the DFE output: 0.04307 cycle against the thermal
+       0.02239 cycle, ratio 1.750 to 2.137 (95%). Three of the 48 channels
+       fell back to FLL pull-in 206, 246 and 421 ms after the drop. Before
+       each fall their carrier error had drifted from about 0.02 to
+       0.1 cycle over 100 to 150 ms, above the 6,000 (33 degree) PLL
+       threshold of the test's lock settings (lock count 1). Which detector
+       fell was not recorded. Their samples stay in the figure. Left out
+       (``jitter_stats.py --locked-only``, a diagnostic that is biased low
+       and gives no verdict), the other 45 give a ratio of 1.004 to 1.234.
+       A drift of 0.1 cycle is far beyond the thermal figure, and its cause
+       is not known. The code jitter at 25 dB-Hz passes (0.04619 chip
+       against 0.04748, ratio 0.862 to 1.116).
+   * - Carrier jitter at 50 dB-Hz at the bound
+     - Passes only at the bound. ``make jitter`` pooled four runs of 24
+       channels (seeds 1, 4, 5 and 6, 700 ms and three of 420 ms, 37.1
+       channel-seconds after 100 ms of settling) at an effective C/N0 of
+       45.77 dB-Hz: 0.00366 cycle against the thermal 0.00319 cycle, ratio
+       1.096 to 1.200 (95%). The carrier error still settles after 100 ms.
+       Its rms in 50 ms windows of all channels was 0.0050 and 0.0046 cycle
+       from 100 to 150 ms in two runs, against about 0.0030 cycle after
+       200 ms, and the 420 ms runs, which hold that window in a larger share,
+       gave higher ratios than the 700 ms run. With 200 ms of settling, a
+       choice made after the runs, the pooled ratio is 0.890 to 0.987. The
+       cause of the slow settling is not analysed. The code jitter at
+       50 dB-Hz passes (0.00388 chip against 0.00370, ratio 0.945 to 1.178).
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90

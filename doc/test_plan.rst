@@ -1431,17 +1431,19 @@ processor and the staged status were merged, and have not been run since.
        at 4.3 kHz over 20 epochs. 139 s of processor time.
      - passes
    * - ``top_jitter``
-     - Smoke run in its own build (67 s of processor time) with the design-rule
-       loops: noise bandwidths 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
-       committed words, 30 dumps and 35 measurements bit-exact, float C/N0
-       49.27 dB-Hz against 48.92 dB-Hz from the Gaussian model. ``make
-       jitter`` with one 50 dB-Hz and one 25 dB-Hz run of 24 channels was
-       stopped after about 297 ms of signal: carrier jitter 0.00420 cycle at
-       50 dB-Hz (ratio 1.16 to 1.51, 95%) and 0.03382 cycle at 25 dB-Hz
-       (1.25 to 1.93, fails), code jitter 0.00360 and 0.04525 chip (0.76 to
-       1.35 and 0.76 to 1.30). No channel left its mode or lock after
-       settling (see *Known issues*).
-     - passes (smoke)
+     - Smoke run in its own build (56 s of processor time) with the
+       design-rule loops: 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
+       committed words, every record bit-exact. ``make jitter`` in two
+       invocations, the second pooling the first (``JITTER_POOL``): at
+       50 dB-Hz seeds 1, 4, 5 and 6 (700 ms and three of 420 ms, 37.1
+       channel-seconds), carrier 0.00366 cycle (ratio 1.096 to 1.200, 95%,
+       passes at the bound) and code 0.00388 chip (0.945 to 1.178, passes);
+       at 25 dB-Hz seeds 2 and 3 (550 ms after the drop, 25.4
+       channel-seconds), carrier 0.04307 cycle (1.750 to 2.137, fails) and
+       code 0.04619 chip (0.862 to 1.116, passes). Three of the 48 weak
+       channels fell back to FLL pull-in, so the run fails (see *Known
+       issues*).
+     - passes (smoke), ``make jitter`` fails
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
        hypothesis, so the refined Doppler is the same), cell 623 and 2/16,

@@ -136,10 +136,10 @@ Figures are filled in only from runs of the named make target.
 | First C/N0 estimate at the top level, two channels each at 30, 40 and 50 dB-Hz with two more satellites at 45 dB-Hz, 1 ms dumps, bit sync, `cn0_average` 1, against a float correlation of the DFE output over the same code periods | within 0.5 dB plus three times 1.4 first-estimate standard deviations, plus 0.03 dB (5.70, 3.51 and 3.34 dB) | 28.48 and 28.84 against 27.69 and 30.35 dB-Hz, 37.51 and 37.84 against 38.10 and 38.62, 47.74 and 47.99 against 48.08 and 48.67, each over 33 code periods | `make test-top_cn0` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
-| Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.76 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00320 cycle | 0.00420 cycle, 95% interval 0.00372 to 0.00483 (ratio 1.16 to 1.51), not decided, one run stopped after 297 ms of signal | `make jitter` |
-| Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00371 chip | 0.00360 chip, 95% interval 0.00282 to 0.00500 (ratio 0.76 to 1.35), not decided | `make jitter` |
-| Carrier-phase jitter at 25 dB-Hz in weak-signal mode, 20 ms dumps, 24 satellites (effective 24.42 dB-Hz), weak PLL 5 Hz noise bandwidth of the discrete loop | within 20% of the thermal figure, 0.02234 cycle | 0.03382 cycle, 95% interval 0.02785 to 0.04309 (ratio 1.25 to 1.93), fails, one run stopped after 298 ms of signal | `make jitter` |
-| Code jitter at 25 dB-Hz in weak-signal mode, weak DLL 2 Hz | within 20% of the thermal figure, 0.04736 chip | 0.04525 chip, 95% interval 0.03574 to 0.06171 (ratio 0.76 to 1.30), not decided | `make jitter` |
+| Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.77 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00319 cycle | 0.00366 cycle, 95% interval 0.00350 to 0.00383 (ratio 1.096 to 1.200), passes at the bound; four runs of 420 to 700 ms, 37.1 channel-seconds after 100 ms of settling (the settling transient is in `doc/known_issues.rst`) | `make jitter` |
+| Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00370 chip | 0.00388 chip, 95% interval 0.00350 to 0.00436 (ratio 0.945 to 1.178), passes | `make jitter` |
+| Carrier-phase jitter at 25 dB-Hz in weak-signal mode, 20 ms dumps, 24 satellites (effective 24.40 dB-Hz), weak PLL 5 Hz noise bandwidth of the discrete loop | within 20% of the thermal figure, 0.02239 cycle | 0.04307 cycle, 95% interval 0.03918 to 0.04783 (ratio 1.750 to 2.137), fails; two runs of 550 ms after the drop, 25.4 channel-seconds, 3 of 48 channels lost lock | `make jitter` |
+| Code jitter at 25 dB-Hz in weak-signal mode, weak DLL 2 Hz | within 20% of the thermal figure, 0.04748 chip | 0.04619 chip, 95% interval 0.04094 to 0.05299 (ratio 0.862 to 1.116), passes | `make jitter` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter, float truth over each dump's own DFE samples, held carriers in the middle of a carrier table sector | spread below half the thermal jitter, 0.00075 chip | 0.00054 chip, passes (the lane's zero lies within 0.00004 chip of the float zero on the same samples) | `make test-top_code_jitter` |
 | Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records in weak-signal mode with PLL lock after the drop, two 20 ms dumps on bit edges, two soft bits, every record bit-exact | `make test-top_weak` |
 | Four notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0034 cycle, every record bit-exact | `make test-top_dfe_retune` |
@@ -147,10 +147,8 @@ Figures are filled in only from runs of the named make target.
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 
-Not measured yet: carrier and code jitter at 50 and 25 dB-Hz to a confidence
-that decides the 20% bound (`make jitter`, pooled over about 297 ms of signal
-per level, see the rows above), lock hold over 2 s (`make lock-hold`, built,
-not run), and placement and routing. The slow-corner slack of each unit before placement is
+Not measured yet: lock hold over 2 s (`make lock-hold`, built, not run), and
+placement and routing. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
 the clock except `bul_search_scheduler` (-5.05 ns after buffering), and
 `bul_host_if` and the whole design have no figure on this release's RTL,
