@@ -505,7 +505,7 @@ Verilator command on the same file list) with the seeds in the tests.
        the reference model record for record and with the NumPy search
      - passes with the pass floor, the 32 last-block frames, the product
        stage and the data-bit path merged (14 records equal with the check
-       and verification records, the 12 bins of the pass share floor 236,
+       and verification records, the 12 bins of the pass share floor 145,
        best bin 1,375 Hz and cell 601 as in the NumPy search, 85 s under
        load)
    * - ``top_search_cold3``

@@ -105,7 +105,7 @@ Figures are filled in only from runs of the named make target.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
-| Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the power scale (12 bins of one pass share floor 153), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
+| Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the power scale (12 bins of one pass share floor 145), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
 | False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
 | False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 14 bins, about 0.77 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
 | False alarms on noise at the benchmark's K = 4 ms, N = 24, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 17 bins, about 0.95 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_bench` |
