@@ -500,7 +500,7 @@ unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
 ``keep`` attribute did not stop such a merge in a small Yosys test. ``make
 synth`` of the whole design, on the RTL before this release's search floor,
-bank write and file-split changes, took 82 minutes of Yosys and gave
+and file-split changes, took 82 minutes of Yosys and gave
 1,550,969 cells and 30.75 mm2 with the SRAM macros (the host interface
 492,129 cells and 7.38 mm2, the scheduler 231,408 and 3.66 mm2, each lane
 about 141,000 and 2.13 mm2). Its worst slack is -28.98 ns, on the check's PRN
@@ -558,8 +558,7 @@ the scheduler times its own inputs against the port budgets.
      - Configuration to the epoch flag.
    * - ``bul_host_if``
      - -6.09 ns, buffered -0.51 ns
-     - On the RTL before this release's bank write change: 495,925 cells,
-       7.14 mm2. After buffering the worst paths run from ``meas_valid_i``
+     - 495,925 cells, 7.14 mm2. After buffering the worst paths run from ``meas_valid_i``
        and ``fft_busy_i``, at the 40% input budget, through the carry chains
        of the measurement packer's ``epochs_dropped`` counter and the
        ``PERF_FFT_BUSY`` counter (-0.51 and -0.49 ns), then from the ring

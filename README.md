@@ -153,8 +153,8 @@ in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
 the clock after buffering except `bul_search_scheduler` (-5.05 ns) and
 `bul_host_if` (-0.51 ns). The whole design (`make synth`, 1,550,969 cells,
 30.75 mm2 with the SRAM macros) misses by 9.15 ns after buffering, inside the
-scheduler's check; both of these figures are from the RTL before this
-release's floor, bank write and file-split changes.
+scheduler's check. That figure is from the RTL before this release's floor and
+file-split changes.
 
 ## Known issues
 
