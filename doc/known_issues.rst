@@ -499,7 +499,7 @@ The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
 ``keep`` attribute did not stop such a merge in a small Yosys test. ``make
-synth`` of the whole design, on the RTL before this release's search floor,
+synth`` of the whole design, on the RTL before this release's search floor
 and file-split changes, took 82 minutes of Yosys and gave
 1,550,969 cells and 30.75 mm2 with the SRAM macros (the host interface
 492,129 cells and 7.38 mm2, the scheduler 231,408 and 3.66 mm2, each lane
