@@ -102,25 +102,6 @@ Targets not met or not measured
        950 s top-level tests. Most of
        the time is the design's own simulation (76% in a perf profile of
        ``top_handoff``), so only fewer simulated clocks shorten the suite.
-   * - Detection probability over 200 trials
-     - Met under the block's own detection rule, and not met against a float
-       search whose floor is the mean of all 2,048 cells. ``make detection``
-       (``DETECTION_BACKDOOR=1``, ``DETECTION_JOBS=3``) detected 190 of 200
-       RTL trials at 40.75 dB-Hz, where the NumPy search with the pass floor
-       of the 64-cell window reaches P_D 0.95, and the NumPy search of the
-       trials' own captures detected 190 of them, with the same decision as
-       the block in 198 trials (the other two lay within 2% of the
-       threshold, one lost and one gained). The fixed-point search therefore
-       loses no measurable detection against the float search of the same
-       rule. Over the mean of all 2,048 cells the float sweep reaches P_D
-       0.95 at about 40.3 dB-Hz (0.93 at 40 and 1.00 at 41 dB-Hz). There
-       ``make detection`` with ``DETECTION_CN0=40.3`` detected 175 of 200
-       and fails. The float search of the same 200 captures detected 175 by
-       the window rule, with the block's decision in all 200, and 190 over
-       the 2,048-cell mean, so the 15 lost trials are lost to the floor rule
-       (see Search, Pass floor of a narrow code window) and none to the
-       fixed-point arithmetic. The figures fill each region by backdoor, so
-       the capture path is not in them.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not
@@ -388,20 +369,14 @@ Search
      - The Doppler interpolation uses the strongest peak of each neighbour
        bin, and the code interpolation finds a neighbour cell only among the
        bin's other three peaks.
-   * - Pass floor of a narrow code window
-     - Not changed. The floor is the mean of the pass's own cells, so in a
-       64-cell window it holds the signal's main lobe. Over the 200 trials
-       of ``make detection`` at 40.75 dB-Hz (K = 1 ms, N = 4, one bin) the
-       float mean of the window was 15.9% (0.64 dB) above the mean of all
-       2,048 cells, about what the accumulator document gives for the main
-       lobe of a peak P in a 64-cell pass (P / 43). The float sweep of the
-       same run reaches P_D 0.95 at 40.75 dB-Hz under this rule and at about
-       40.3 dB-Hz with the floor taken over all 2,048 cells (0.93 at 40 and
-       1.00 at 41 dB-Hz), so a one-bin 64-cell pass loses about 0.45 dB
-       against a whole-frame floor. A cold pass is not affected. A floor
-       formed from the power of all 2,048 cells of every frame of the pass,
-       a running sum with no storage, would spread the lobe over 32 times as
-       many cells. It needs a change of the specification.
+   * - Floor of a pass and a strong signal
+     - The floor is the mean of all 2,048 cells of every bin of the pass.
+       A strong signal raises it by about P / 700 per bin, so its sidelobes
+       inside the window and its bins 1 kHz away can exceed the threshold
+       and show as detected records or candidates. The strongest candidate
+       is verified first, so the command's result stands. A power clipped
+       outside the code window enters the floor at its clipped value and
+       sets no saturated flag. No test has that case.
    * - Ranking of nearly equal bins
      - Bins whose float powers differ by less than the fixed-point error, a
        few percent, can be ranked differently from a float search.

@@ -2074,43 +2074,42 @@ Two runs are kept out of ``make test`` because they take too long:
 * ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
   captures of PRN 9 at each C/N0 from 37 to 43 dB-Hz with the front-end and
   reference models (``top_detection`` with ``+gen_search``), runs the NumPy
-  search on each, and counts a detection by the block's own rule: the peak
-  within 1.5 cells of the truth exceeds 1018/256 of the pass floor, which in
-  float is the mean of the pass's 64-cell code window (``window`` lines of
-  ``float_search.py``, from the grid's ``window_start`` and ``cells``). The
-  count over the mean of all 2,048 cells is printed beside it. The script
+  search on each, and counts a detection when the peak within 1.5 cells of
+  the truth exceeds 1018/256 of the mean of all 2,048 cells of the pass,
+  which is also the block's floor (``probe`` lines of ``float_search.py``).
+  The count over the mean of the 64-cell code window alone is printed beside
+  it (``window`` lines, from the grid's ``window_start`` and ``cells``). The
+  script
   interpolates the C/N0 where the float P_D reaches 0.95, runs 200 trials
   there through the block, 8 trials per simulation and each simulation on its
   own seed, in parallel (``DETECTION_JOBS``, 2 by default), and requires at
-  least 0.90 detected by the same rule and every record equal to the
-  reference model. Each trial also writes its capture (``+write_captures``),
-  and the float search of those 200 captures is printed as a paired figure.
-  The DETECTION line of a trial gives the listed peak within 1.5 cells of the
-  truth, the floor and the threshold of its record. The non-central
-  chi-square prediction of ``detection_stats.py`` is printed beside the float
-  and RTL figures. It puts the signal's main lobe (1.5 peaks) into the floor
-  of the 64-cell window and assumes 1.5 dB of quantizer, filter and straddle
-  loss. It is optimistic against the float sweep, for example 0.97 at
-  40 dB-Hz where the sweep gives 0.86. The search is a one-bin
-  assisted search with a 64-cell window, K = 1 ms and N = 4.
-  ``DETECTION_CN0`` skips the sweep and runs the trials at a C/N0 from an
-  earlier sweep. The trials capture through the block's DFE and resampler, on
-  the RTL with the per-pass power scale about 50 s of processor time each (the
-  two-trial smoke run: 23 ms of signal in 103 s, every record equal to the
-  reference model), so 200 trials take about 10,000 s, about 45 minutes with
-  ``DETECTION_JOBS=4`` on four free cores. ``DETECTION_BACKDOOR=1`` fills each
-  trial's region by backdoor instead, about 2 s of processor time per trial,
-  which leaves the capture path out of the figure. ``DETECTION_OUT`` names the
-  output folder (``build/detection`` by default). The run fails at once when
-  NumPy or SciPy is missing. With the backdoor and
-  ``DETECTION_JOBS=3`` the whole run took 24 minutes on the shared machine.
-  It found P_D 0.95 at 40.75 dB-Hz (float sweep 0.86 at 40 and 0.98 at
-  41 dB-Hz), and the block detected 190 of 200 trials there against the
-  target of 0.90. The float search of the same 200 captures detected 190,
-  with the block's decision in 198 of them. At 40.3 dB-Hz, where the float
-  sweep over the 2,048-cell mean reaches P_D 0.95, ``DETECTION_CN0=40.3``
-  gave 175 of 200 (float 175 by the block's rule, with the same decision in
-  all 200, and 190 over the 2,048-cell mean).
+  least 0.90 detected and every record equal to the reference model. Each
+  trial also writes its capture (``+write_captures``), and the float search
+  of those 200 captures is printed as a paired figure. The DETECTION line of
+  a trial gives the listed peak within 1.5 cells of the truth, the floor and
+  the threshold of its record. The non-central chi-square prediction of
+  ``detection_stats.py`` is printed beside the float and RTL figures. It
+  assumes 1.5 dB of quantizer, filter and straddle loss and is optimistic
+  against the float sweep. The search is a one-bin assisted search with a
+  64-cell window, K = 1 ms and N = 4. ``DETECTION_CN0`` skips the sweep and
+  runs the trials at a C/N0 from an earlier sweep. The trials capture through
+  the block's DFE and resampler, about 50 s of processor time each, so 200
+  trials take about 45 minutes with ``DETECTION_JOBS=4`` on four free cores.
+  ``DETECTION_BACKDOOR=1`` fills each trial's region by backdoor instead,
+  about 2 s of processor time per trial, which leaves the capture path out of
+  the figure. ``DETECTION_OUT`` names the output folder (``build/detection``
+  by default). The run fails at once when NumPy or SciPy is missing.
+
+  The float sweep of 100 captures per level reaches P_D 0.95 at 40.3 dB-Hz
+  (0.93 at 40 and 1.00 at 41 dB-Hz). ``DETECTION_CN0=40.3
+  DETECTION_BACKDOOR=1 DETECTION_JOBS=4 make detection`` then detected 190 of
+  200 trials on the whole-pass floor, every record equal to the reference
+  model, and the float search of the same 200 captures detected 190, with the
+  block's decision in all 200. Before the floor change the block took the
+  floor over the 64-cell window, which held the peak's own lobe (14 to 17%
+  above the 2,048-cell mean), and the same run gave 175 of 200. On that
+  design 24 trials at 40.75 dB-Hz captured through the DFE and the resampler
+  matched the backdoor trials of the same seeds.
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
   so in its log.
 
