@@ -120,16 +120,10 @@ Targets not met or not measured
        K = 20 ms fall to 59 to 69% by the same model, because a measurement
        runs alone. Neither is measured in RTL.
    * - Bank area
-     - ``make synth DESIGN_NAME=bul_host_if`` gave 496,179 cells and
-       7.08 mm2 of cells before placement on the RTL before this release,
-       mostly the three channel-bank copies and the data-bit table in flops.
-       The unit was not synthesized to completion on this release's RTL. The
+     - ``make synth DESIGN_NAME=bul_host_if`` gives 495,925 cells and
+       7.14 mm2 of cells before placement, mostly the three channel-bank
+       copies and the data-bit table in flops. The target is 3 mm2. The
        SRAM banks above would remove most of it.
-   * - RTL files past about 600 lines of logic
-     - ``bul_loop_processor`` (about 690 lines of logic) and
-       ``bul_corr_lane`` (about 810 lines) are still past the limit after
-       their first splits. Every file under rtl/acq is below it, the largest
-       being ``bul_search_scheduler`` with 574 lines of logic.
 
 Failing tests
 -------------
