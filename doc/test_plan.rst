@@ -529,9 +529,9 @@ Verilator command on the same file list) with the seeds in the tests.
        capture without and with the same wipe-off, within 1 dB, as is the
        gain of the wipe-off. ``+model_only`` runs the reference model alone.
      - passes (all 9 records equal to the reference model). Without host
-       bits the peak is 13.58 dB over the floor (NumPy 13.52 dB), with them
-       20.31 dB (NumPy 20.27 dB), a gain of 6.73 dB (NumPy 6.74 dB). With the
-       bits inverted the peak is 20.29 dB at the same cell, because the
+       bits the peak is 13.54 dB over the floor (NumPy 13.52 dB), with them
+       20.22 dB (NumPy 20.27 dB), a gain of 6.68 dB (NumPy 6.74 dB). With the
+       bits inverted the peak is 20.20 dB at the same cell, because the
        FFT's rounding is not symmetric about zero, so the check allows
        0.1 dB there (174 s in its own build on a loaded machine)
    * - ``top_search_strong``
@@ -866,8 +866,8 @@ Verilator command on the same file list) with the seeds in the tests.
        against 8,192 clocks, the records before the aborted record must be
        the reference model's prediction, and the next predicted record must
        belong to the phase aimed at. The whole command then runs once more.
-     - passes (search 1,110, check 759, verification 1,068 and capture-out
-       114 clocks from the abort to the release)
+     - passes (search 1,110, check 744, verification 1,032 and capture-out
+       78 clocks from the abort to the release)
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
@@ -919,8 +919,8 @@ Verilator command on the same file list) with the seeds in the tests.
        read after its last record, and must be at least 90% in the benchmark
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 627,600 of 636,422
-       clocks, 98.6%, 32 ms of block time, 292 s of processor time in the
+     - smoke run passes (52 records equal, FFT busy 642,234 of 651,784
+       clocks, 98.53%, 32 ms of block time, 292 s of processor time in the
        combined build, against 562 s for the earlier N = 6 smoke run).
        ``make fft-busy`` ran to its end on the RTL before the per-pass
        power scale and the measurement of tracked sources: 208 records
