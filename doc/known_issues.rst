@@ -83,25 +83,24 @@ Targets not met or not measured
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90
-       minutes on two processors. A clean ``.ci/run`` pinned to two
+       minutes on two processors. A clean ``.ci/run`` of this release on the
+       8-core machine took 2,012 s (33.5 minutes): lint 9 s, elab 41 s,
+       ``make test`` 1,444 s (so ``make lint elab test`` took 24.9 minutes),
+       then ``make formal`` (109 s) and ``make mutants`` (518 s) side by
+       side. Neither 8-core aim is met. A clean ``.ci/run`` pinned to two
        processors (``HOME= taskset -c 0,1 .ci/run``, every other process kept
-       off those two) took 5,354 s (89.2 minutes: lint 10 s, elab 41 s,
-       ``make test`` 4,189 s, ``make formal`` 86 s, ``make mutants``
-       1,021 s) on the release's RTL before the search, tracking and host
-       changes were merged, with 52 tests. The release has 64 tests, among
-       them ``top_false_alarm_bench``, ``top_cn0``, ``top_weak_commits``,
-       ``top_lock_hold`` and ``top_xcorr_reassign`` of 500 to 700 s of
-       processor time each, so its 2-core run is longer and was not measured;
-       from the processor time that the added tests take it is estimated at
-       about 120 minutes, at the limit. On the 8-core machine a clean
-       ``.ci/run`` of the release took 2,389 s (39.8 minutes): lint 13 s,
-       elab 48 s, ``make test`` 1,716 s (so ``make lint elab test`` took
-       29.6 minutes), then ``make formal`` (149 s) and ``make mutants``
-       (612 s) side by side. Neither 8-core aim is met. The longest items
-       are the ``search_scheduler`` unit build at ``-Os`` and the 500 to
-       950 s top-level tests. Most of
-       the time is the design's own simulation (76% in a perf profile of
-       ``top_handoff``), so only fewer simulated clocks shorten the suite.
+       off those two) took 4,858 s (81.0 minutes) on an integration state in
+       which the reference model did not yet follow the new search floor, so
+       20 search tests stopped at their first record mismatch, and which
+       lacked ``corr_lane_zero`` and ``top_commit_window``. Adding the
+       missing run time of those tests, scaled from the 8-core run, gives
+       about 88 to 90 minutes for this release, an estimate at the aim.
+       Eight simulations at once run each about 1.7 times slower than two,
+       so the 8-core figures gain less from the processors than their count
+       suggests. Most of the time is the design's own simulation (84% in a
+       perf profile of ``top_weak``, with the host interface's banks about a
+       quarter of it), so only fewer simulated clocks or a cheaper design
+       shorten the suite.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not
@@ -448,12 +447,13 @@ Verification environment
        ``dv/models/`` was written from the documents by engineers who did
        not read the RTL, and the same engineers wrote its tests.
    * - Long tests
-     - ``top_weak``, ``top_false_alarm_bench`` and the four tracked
-       cross-correlation tests take 300 to 700 s of processor time each,
-       because they simulate tens of milliseconds of the design at about 4
-       to 6 s of processor time per millisecond (perf profile of
-       ``top_handoff``: 76% of the time in the design, 1.4% in the front-end
-       model).
+     - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
+       ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each
+       (wall seconds of the 8-core run, one simulation per processor),
+       because they simulate 60 to 120 ms of the design at about 4 to 6 s of
+       processor time per millisecond. A perf profile of ``top_weak`` puts
+       84% of the time in the design and harness, 9% in the testbench
+       classes and 7% in the simulator's runtime.
 
 Timing
 ------

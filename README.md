@@ -94,9 +94,9 @@ The suite runs one simulation per processor (`nproc`), so you measure the
 
 | Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 15 minutes | 29.6 minutes (lint 13 s, elab 48 s, `make test` 1,716 s), not met | the stage times of a clean `.ci/run` with an empty `HOME` on this release |
-| `.ci/run` on the 8-core machine | 30 minutes | 39.8 minutes (2,389 s, with `make formal` 149 s and `make mutants` 612 s side by side), not met; one simulation of another run shared the machine for the first 6 minutes, and the run's mutant stage failed on one row whose line had moved, which was then pointed at its new line and rerun alone (killed) | the same run |
-| `.ci/run` on two processors | 90 minutes | 89.2 minutes (5,354 s) on the RTL before this release's search, tracking and host changes, with 52 of the 64 tests; not measured on this release, about 120 minutes, at the limit, by estimate | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
+| `make lint elab test` on the 8-core machine | 15 minutes | 24.9 minutes (lint 9 s, elab 41 s, `make test` 1,444 s, 66 tests passed), not met | the stage times of a clean `.ci/run` of this release with an empty `HOME`, nothing else running |
+| `.ci/run` on the 8-core machine | 30 minutes | 33.5 minutes (2,012 s, with `make formal` 109 s and `make mutants` 518 s side by side), not met | the same run |
+| `.ci/run` on two processors | 90 minutes | 81.0 minutes (4,858 s: lint 8 s, elab 23 s, `make test` 3,619 s, `make formal` 109 s, `make mutants` 1,099 s) measured on an integration state before the reference model followed the new search floor, so 20 search tests stopped at their first record mismatch and two later tests were not yet in it; about 88 to 90 minutes for this release by estimate | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors; the estimate adds the missing run time of those tests, scaled from the 8-core run |
 
 ## Measured results
 
