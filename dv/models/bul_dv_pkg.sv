@@ -21,6 +21,7 @@ package bul_dv_pkg;
   `include "bul_axi_mem.svh"
   `include "bul_host_model.svh"
   `include "bul_ref_track_env.svh"
+  `include "bul_generation_check.svh"
   `include "bul_dfe_env.svh"
   `include "bul_scoreboard.svh"
   `include "bul_search_scenario.svh"

@@ -36,6 +36,18 @@ typedef struct {
   meas_record_t record;
 } bul_meas_expect_t;
 
+// One pending bank as the model applied or replaced it
+typedef struct {
+  int segment;
+  int channel;
+  bit [GenW-1:0] generation;
+  longint commit_clock;
+  longint due_clock;
+  longint take_n;
+  bit replaced;
+  bit waits_bit_edge;
+} bul_bank_event_t;
+
 typedef struct {
   int segment;
   dump_record_t record;
@@ -91,6 +103,8 @@ class bul_ref_track;
   chan_cfg_t pending[NumChannels];
   bit [GenW-1:0] pending_generation[NumChannels];
   bit [NumChannels-1:0] pending_valid;
+  longint pending_commit_clock[NumChannels];
+  longint pending_due[NumChannels];
   chan_cfg_t active[NumChannels];
   bit [GenW-1:0] active_generation[NumChannels];
   bit epoch_enable;
@@ -123,6 +137,15 @@ class bul_ref_track;
   int updates_applied = 0;
   int updates_dropped = 0;
   bit keep_loop_events = 1;
+
+  // Clocks from a COMMIT write to the first epoch that may apply it
+  int setup_window = 0;
+
+  // Last clock of a slot's pass in which a due bank still applies
+  longint slot_clock;
+
+  // Every bank taken or replaced, in the order of the takes and replacements
+  bul_bank_event_t bank_events[$];
 
   // DFE output log, taken and emptied by the test
   bit keep_dfe = 0;
@@ -157,6 +180,8 @@ class bul_ref_track;
       pending[c] = bank;
       active[c] = bank;
       pending_generation[c] = '0;
+      pending_commit_clock[c] = 0;
+      pending_due[c] = 0;
       active_generation[c] = '0;
       slots[c] = '{mode: SlotDisabled, default: 0};
       slots[c].mode = SlotDisabled;
@@ -242,8 +267,11 @@ class bul_ref_track;
       16'h0008: begin
         for (int c = 0; c < NumChannels; c++) begin
           if (!dirty[c]) continue;
+          if (pending_valid[c]) log_bank(c, 1, -1);
           pending[c] = words_to_cfg(shadow[c]);
           pending_generation[c] = write.data[15:0];
+          pending_commit_clock[c] = write.clock;
+          pending_due[c] = write.clock + longint'(setup_window);
           pending_valid[c] = 1;
           dirty[c] = 0;
         end
@@ -253,6 +281,21 @@ class bul_ref_track;
       16'h0204: epoch_period = int'(merge(32'(epoch_period), write.data, write.strobe) & 32'hFFFF);
       default:  ;
     endcase
+  endfunction
+
+  // Log the pending bank of a channel as taken at a DFE sample or replaced
+  function void log_bank(int channel, bit replaced, longint take_n);
+    bul_bank_event_t entry;
+    entry.segment = segment;
+    entry.channel = channel;
+    entry.generation = pending_generation[channel];
+    entry.commit_clock = pending_commit_clock[channel];
+    entry.due_clock = pending_due[channel];
+    entry.take_n = take_n;
+    entry.replaced = replaced;
+    entry.waits_bit_edge = slots[channel].mode == SlotRunning && slots[channel].bit_sync
+        && pending[channel].dump_len != slots[channel].cfg.dump_len;
+    bank_events.push_back(entry);
   endfunction
 
   function void apply_writes_until(longint clock);
@@ -358,7 +401,8 @@ class bul_ref_track;
     loop.show_staged(t.sample_count[31:0]);
 
     for (int s = 0; s < SlotsPerLane; s++) begin
-      apply_writes_until(edge_t + 2 + s);
+      slot_clock = edge_t + 2 + s;
+      apply_writes_until(slot_clock);
       for (int lane = 0; lane < NumLanes; lane++) begin
         int c;
         c = lane * SlotsPerLane + s;
@@ -490,13 +534,14 @@ class bul_ref_track;
     code_sum = {1'b0, fraction0} + {1'b0, code_advance};
     epoch = chip0 == 10'd1022 && code_sum[32];
 
-    // Take the pending bank, a coherent-length change after bit sync only on a bit edge
+    // Take the pending bank once due, a coherent-length change after bit sync only on a bit edge
     epoch_phase = int'((epochs0 + 32'(epoch)) % 20);
     edge_distance = (epoch_phase - s.bit_edge + 20) % 20;
     keeps_length = pending[c].dump_len == s.cfg.dump_len;
-    take = pending_valid[c] && ((s.mode == SlotRunning && epoch && s.first_seen
-                                 && (keeps_length || !s.bit_sync || edge_distance == 0))
-                                || s.mode != SlotRunning);
+    take = pending_valid[c] && pending_due[c] <= slot_clock
+        && ((s.mode == SlotRunning && epoch && s.first_seen
+             && (keeps_length || !s.bit_sync || edge_distance == 0))
+            || s.mode != SlotRunning);
     reassign = 0;
     if (take) begin
       new_cfg = pending[c];
@@ -506,6 +551,7 @@ class bul_ref_track;
       active[c] = pending[c];
       active_generation[c] = pending_generation[c];
       pending_valid[c] = 0;
+      log_bank(c, 0, dfe_n);
       takes++;
     end
     restart = candidate && !take;

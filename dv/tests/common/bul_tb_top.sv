@@ -12,6 +12,7 @@ module bul_tb_top;
   tb_top_bitsync tb_top_bitsync ();
   tb_top_cn0 tb_top_cn0 ();
   tb_top_code_jitter tb_top_code_jitter ();
+  tb_top_commit_window tb_top_commit_window ();
   tb_top_commits tb_top_commits ();
   tb_top_dfe_agc tb_top_dfe_agc ();
   tb_top_dfe_exact tb_top_dfe_exact ();

@@ -19,6 +19,7 @@ module tb_top_commits;
   bul_ref_track_env env;
   bul_dv_rng rng;
   bul_sat sats[4];
+  bul_generation_check generations;
 
   int commit_count = 1000;
   int run_ms = 24;
@@ -28,6 +29,14 @@ module tb_top_commits;
   longint commit_clocks[$];
   int aim_offsets[int];
   int kinds[6];
+
+  // Aimed commits, each with the DFE sample of its epoch and where its due clock fell
+  typedef struct {
+    bit [15:0] generation;
+    longint epoch_n;
+    int landed;
+  } aimed_t;
+  aimed_t aimed[$];
 
   function automatic bul_sat sat_of(int prn);
     foreach (sats[i]) if (sats[i].prn == prn) return sats[i];
@@ -89,14 +98,15 @@ module tb_top_commits;
     control[channel][1] = 0;
   endtask
 
-  // Commit with the write landing at an offset from the next millisecond's first strobe
+  // Commit with the due clock landing at an offset from the next millisecond's first strobe
   int latency = 3;
   task automatic aimed_commit(int offset);
     longint next_ms, target, called;
     int saved, landed;
-    next_ms = (monitor.clock - strobe_clock(0)) / 12 + 40;
+    aimed_t entry;
+    next_ms = (monitor.clock - strobe_clock(0)) / 12 + 40 + env.model.setup_window / 12;
     next_ms = (next_ms / DfeSamplesPerMs + 1) * DfeSamplesPerMs;
-    target = strobe_clock(next_ms) + offset;
+    target = strobe_clock(next_ms) + offset - env.model.setup_window;
     saved = axil.max_delay;
     axil.max_delay = 0;
     while (monitor.clock < target - latency) @(posedge u_harness.clk);
@@ -105,11 +115,100 @@ module tb_top_commits;
     axil.write(16'h0008, 32'(generation));
     axil.max_delay = saved;
     commit_clocks.push_back(monitor.writes[$].clock);
-    landed  = int'(monitor.writes[$].clock - strobe_clock(next_ms));
+    landed = int'(monitor.writes[$].clock + env.model.setup_window - strobe_clock(next_ms));
     latency = int'(monitor.writes[$].clock - called);
     if (aim_offsets.exists(landed)) aim_offsets[landed]++;
     else aim_offsets[landed] = 1;
+    entry.generation = generation;
+    entry.epoch_n = next_ms;
+    entry.landed = landed;
+    aimed.push_back(entry);
+
+    // Hold the next commit until the epoch has read the pending bank
+    while (monitor.clock < strobe_clock(next_ms) + 20) @(posedge u_harness.clk);
   endtask
+
+  // Check that each aimed commit was taken at the epoch its due clock gives. The timing
+  // channel sits in slot 0 of lane 0, which reads its pending bank 3 clocks after the strobe.
+  // A coherent-length change on a channel with bit sync waits for a bit edge instead.
+  function automatic void check_aimed();
+    int on_time, later, replaced, wrong;
+    on_time  = 0;
+    later    = 0;
+    replaced = 0;
+    wrong    = 0;
+    foreach (aimed[a]) begin
+      longint take_n;
+      bit found, was_replaced, waits;
+      found = 0;
+      was_replaced = 0;
+      waits = 0;
+      foreach (env.model.bank_events[e]) begin
+        bul_bank_event_t event_entry;
+        event_entry = env.model.bank_events[e];
+        if (event_entry.segment != env.model.segment || event_entry.channel != TimingChannel
+            || event_entry.generation != aimed[a].generation)
+          continue;
+        found = 1;
+        was_replaced = event_entry.replaced;
+        waits = event_entry.waits_bit_edge;
+        take_n = event_entry.take_n;
+      end
+      if (!found) begin
+        wrong++;
+        env.error($sformatf("aimed generation %0d never left the timing channel's pending bank",
+                            aimed[a].generation));
+      end else if (was_replaced) begin
+        replaced++;
+        if (aimed[a].landed <= 2 && !waits) begin
+          wrong++;
+          env.error($sformatf("aimed generation %0d was due at its epoch but was replaced",
+                              aimed[a].generation));
+        end
+      end else if (aimed[a].landed <= 2 && !waits) begin
+        if (take_n == aimed[a].epoch_n) on_time++;
+        else begin
+          wrong++;
+          env.error($sformatf(
+                    "aimed generation %0d due %0d clocks after the strobe taken at sample %0d, not %0d",
+                    aimed[a].generation,
+                    aimed[a].landed,
+                    2 * take_n,
+                    2 * aimed[a].epoch_n
+                    ));
+        end
+      end else if (take_n > aimed[a].epoch_n
+                   || (waits && aimed[a].landed <= 2 && take_n == aimed[a].epoch_n)) begin
+        later++;
+      end else begin
+        wrong++;
+        env.error($sformatf(
+                  "aimed generation %0d due %0d clocks after the strobe taken at sample %0d, before its window",
+                  aimed[a].generation,
+                  aimed[a].landed,
+                  2 * take_n
+                  ));
+      end
+    end
+    $display(
+        "top_commits: aimed commits taken at their epoch %0d, later %0d, replaced %0d, wrong %0d",
+        on_time, later, replaced, wrong);
+    env.check(wrong == 0 && on_time > 0 && later > 0,
+              "aimed commits did not split at the last clock of their window");
+  endfunction
+
+  // Check that no dump of a committed channel was lost or repeated within its assignment
+  function automatic void check_touched_streams();
+    int assignments[$], counts[$], total;
+    bit stale_last[$];
+    total = 0;
+    foreach (Touched[t]) begin
+      env.check_dump_stream(Touched[t], assignments, counts, stale_last);
+      foreach (counts[i]) total += counts[i];
+    end
+    $display("top_commits: %0d dumps of the committed channels count their epochs without a gap",
+             total);
+  endfunction
 
   // Check that the timing channel's dumps closed on millisecond starts
   function automatic void check_timing_channel();
@@ -227,6 +326,8 @@ module tb_top_commits;
     rng = new(64'd505);
     monitor = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_commits", axil, host, fe, monitor);
+    generations = new();
+    $display("top_commits: setup window of %0d clocks", env.model.setup_window);
     sats[0] = new(3, 0.0, 0.0, 49.0);
     sats[1] = new(9, 402.6, 2450.0, 47.0);
     sats[2] = new(22, 77.1, -980.0, 46.0);
@@ -334,6 +435,9 @@ module tb_top_commits;
     env.check(commit_clocks.size() == commit_count, "not every commit was written");
     check_timing_channel();
     check_epochs();
+    check_aimed();
+    check_touched_streams();
+    generations.run(env);
     check_untouched(settle_clock);
 
     if (env.total_errors() == 0 && env.checks > 0) $display("TEST PASSED");
