@@ -106,8 +106,8 @@ class bul_generation_check;
         env.check(!shown[c].exists(g), $sformatf(
                   "channel %0d: replaced generation %0d appears in a record", c, g));
     end
-    foreach (take_generation[c]) foreach (take_generation[c][i])
-    if (shown[c].exists(int'(take_generation[c][i]))) seen_taken++;
+    foreach (take_generation[c])
+    foreach (take_generation[c][i]) if (shown[c].exists(int'(take_generation[c][i]))) seen_taken++;
     env.check(mismatches == 0, $sformatf(
               "%0d of %0d records carry another generation than the model's takes give",
               mismatches,

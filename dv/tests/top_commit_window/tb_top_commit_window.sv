@@ -71,13 +71,15 @@ module tb_top_commit_window;
     control[21:20] = 2'(rng.range(0, 3));
     axil.write(host.chan_reg(16'h2000, channel, 16'h00), control);
     if (control_only) return;
-    case (rng.range(0, 2))
+    case (rng.range(
+        0, 2
+    ))
       0:
       axil.write(host.chan_reg(16'h2000, channel, 16'h04), 32'(rng.range(0, 20)) | (32'(rng.range(
                  0, 20)) << 8));
       1:
-      axil.write(host.chan_reg(16'h2000, channel, 16'h2C), 32'(rng.range(1000, 8000)) | (32'(rng.range(
-                 1000, 8000)) << 16));
+      axil.write(host.chan_reg(16'h2000, channel, 16'h2C), 32'(rng.range(1000, 8000
+                 )) | (32'(rng.range(1000, 8000)) << 16));
       default: axil.write(host.chan_reg(16'h2000, channel, 16'h30), 32'(rng.range(0, 8)));
     endcase
   endtask
@@ -144,9 +146,8 @@ module tb_top_commit_window;
       for (int channel = 0; channel < NumChannels; channel++)
       if (channels[channel]) random_change(channel, 1);
       axil.max_delay = saved;
-      commit_at({c.label, ", replacing"},
-                strobe_clock(epoch_n) + c.replacing_offset - env.model.setup_window, epoch_n,
-                channels);
+      commit_at({c.label, ", replacing"}, strobe_clock(epoch_n
+                ) + c.replacing_offset - env.model.setup_window, epoch_n, channels);
     end
   endtask
 
@@ -194,8 +195,12 @@ module tb_top_commit_window;
                   "model: channel %0d generation %0d %s, the rule gives %s",
                   entry.channel,
                   entry.generation,
-                  entry.replaced ? "replaced" : $sformatf("taken at sample %0d", 2 * entry.take_n),
-                  want < 0 ? "replaced" : $sformatf("sample %0d", 2 * want)
+                  entry.replaced ? "replaced" : $sformatf(
+                      "taken at sample %0d", 2 * entry.take_n
+                  ),
+                  want < 0 ? "replaced" : $sformatf(
+                      "sample %0d", 2 * want
+                  )
                   ));
     end
     $display("top_commit_window: the model's takes agree with the rule in %0d banks", agreed);
@@ -245,13 +250,15 @@ module tb_top_commit_window;
                 || 2 * take + 2 * DfeSamplesPerMs > meas_sample[meas_sample.size()-1])) begin
           continue;
         end
-        env.check(first_dump > 0 && dump_close[first_dump-1] == 2 * take
-                  && dump_close[first_dump] > 2 * take, $sformatf(
-                  "channel %0d: first dump of generation %0d is not the one after the dump at its epoch, sample %0d",
-                  channel,
-                  g,
-                  2 * take
-                  ));
+        env.check(
+            first_dump > 0 && dump_close[first_dump-1] == 2 * take
+                  && dump_close[first_dump] > 2 * take,
+            $sformatf(
+            "channel %0d: first dump of generation %0d is not the one after the dump at its epoch, sample %0d",
+            channel,
+            g,
+            2 * take
+            ));
         env.check(first_meas >= 0 && meas_sample[first_meas] == 2 * take + 2 * DfeSamplesPerMs,
                   $sformatf(
                   "channel %0d: generation %0d first measured at sample %0d, expected %0d",
@@ -325,8 +332,8 @@ module tb_top_commit_window;
       settings.dump_len = channel % 2 == 0 ? DumpLen1 : DumpLen2;
       env.write_loop(channel, settings);
       axil.write(host.chan_reg(16'h2000, channel, 16'h08), 32'(2 * start_n));
-      axil.write(host.chan_reg(16'h2000, channel, 16'h00), env.control_word(1, 0, channel + 1,
-                                                                             settings));
+      axil.write(host.chan_reg(16'h2000, channel, 16'h00), env.control_word(
+                 1, 0, channel + 1, settings));
     end
     generation = 1;
     axil.write(16'h0008, 32'(generation));
@@ -338,7 +345,9 @@ module tb_top_commit_window;
       foreach (cases[i]) begin
         longint epoch_n;
         epoch_n = case_epoch(i);
-        while (monitor.clock < strobe_clock(epoch_n - DfeSamplesPerMs) + 100)
+        while (monitor.clock < strobe_clock(
+            epoch_n - DfeSamplesPerMs
+        ) + 100)
         @(posedge u_harness.clk);
         run_case(cases[i], epoch_n);
       end
@@ -352,7 +361,7 @@ module tb_top_commit_window;
     check_records(on_time, replaced);
     generations.run(env);
     taken_before = 0;
-    taken_after = 0;
+    taken_after  = 0;
     foreach (commits[k]) begin
       for (int channel = 0; channel < NumChannels; channel++) begin
         longint take;

@@ -115,7 +115,7 @@ module tb_top_commits;
     axil.write(16'h0008, 32'(generation));
     axil.max_delay = saved;
     commit_clocks.push_back(monitor.writes[$].clock);
-    landed = int'(monitor.writes[$].clock + env.model.setup_window - strobe_clock(next_ms));
+    landed  = int'(monitor.writes[$].clock + env.model.setup_window - strobe_clock(next_ms));
     latency = int'(monitor.writes[$].clock - called);
     if (aim_offsets.exists(landed)) aim_offsets[landed]++;
     else aim_offsets[landed] = 1;
@@ -156,14 +156,17 @@ module tb_top_commits;
       end
       if (!found) begin
         wrong++;
-        env.error($sformatf("aimed generation %0d never left the timing channel's pending bank",
-                            aimed[a].generation));
+        env.error(
+            $sformatf(
+            "aimed generation %0d never left the timing channel's pending bank", aimed[a].generation
+            ));
       end else if (was_replaced) begin
         replaced++;
         if (aimed[a].landed <= 2 && !waits) begin
           wrong++;
-          env.error($sformatf("aimed generation %0d was due at its epoch but was replaced",
-                              aimed[a].generation));
+          env.error(
+              $sformatf(
+              "aimed generation %0d was due at its epoch but was replaced", aimed[a].generation));
         end
       end else if (aimed[a].landed <= 2 && !waits) begin
         if (take_n == aimed[a].epoch_n) on_time++;
