@@ -13,14 +13,19 @@ class bul_generation_check;
   // Generations and take samples of each channel, in take order
   local longint take_sample[NumChannels][$];
   local bit [GenW-1:0] take_generation[NumChannels][$];
-  local bit replaced_generation[NumChannels][int];
-  local bit shown[NumChannels][int];
+  local bit replaced_generation[int];
+  local bit shown[int];
+
+  // Key of a channel and generation in the sets above
+  static function int key(int channel, bit [GenW-1:0] generation);
+    return (channel << GenW) | int'(generation);
+  endfunction
 
   // Return the generation the model gives a channel for a record at a sample count
   function bit [GenW-1:0] expected(int channel, longint sample);
     bit [GenW-1:0] generation;
     generation = '0;
-    foreach (take_sample[channel][i]) begin
+    for (int i = 0; i < take_sample[channel].size(); i++) begin
       if (take_sample[channel][i] >= sample) break;
       generation = take_generation[channel][i];
     end
@@ -32,7 +37,7 @@ class bul_generation_check;
     bit [GenW-1:0] want;
     records++;
     want = expected(channel, sample);
-    shown[channel][int'(generation)] = 1;
+    shown[key(channel, generation)] = 1;
     if (generation == want) return;
     mismatches++;
     if (mismatches <= 10)
@@ -50,12 +55,12 @@ class bul_generation_check;
   function void run(bul_ref_track_env env);
     int segment;
     segment = env.model.segment;
-    foreach (take_sample[c]) begin
+    for (int c = 0; c < NumChannels; c++) begin
       take_sample[c].delete();
       take_generation[c].delete();
-      replaced_generation[c].delete();
-      shown[c].delete();
     end
+    replaced_generation.delete();
+    shown.delete();
     records = 0;
     mismatches = 0;
     taken = 0;
@@ -66,7 +71,7 @@ class bul_generation_check;
       entry = env.model.bank_events[e];
       if (entry.segment != segment) continue;
       if (entry.replaced) begin
-        replaced_generation[entry.channel][int'(entry.generation)] = 1;
+        replaced_generation[key(entry.channel, entry.generation)] = 1;
         replaced++;
       end else begin
         take_sample[entry.channel].push_back(2 * entry.take_n);
@@ -98,16 +103,17 @@ class bul_generation_check;
     end
 
     // Check that no replaced generation reached its channel
-    foreach (replaced_generation[c, g]) begin
-      bit applied;
-      applied = 0;
-      foreach (take_generation[c][i]) if (int'(take_generation[c][i]) == g) applied = 1;
-      if (!applied)
-        env.check(!shown[c].exists(g), $sformatf(
-                  "channel %0d: replaced generation %0d appears in a record", c, g));
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int i = 0; i < take_generation[c].size(); i++) begin
+        if (shown.exists(key(c, take_generation[c][i]))) seen_taken++;
+        if (replaced_generation.exists(key(c, take_generation[c][i])))
+          replaced_generation.delete(key(c, take_generation[c][i]));
+      end
     end
-    foreach (take_generation[c])
-    foreach (take_generation[c][i]) if (shown[c].exists(int'(take_generation[c][i]))) seen_taken++;
+    foreach (replaced_generation[k])
+    env.check(!shown.exists(k), $sformatf(
+              "channel %0d: replaced generation %0d appears in a record", k >> GenW, k % (1 << GenW)
+              ));
     env.check(mismatches == 0, $sformatf(
               "%0d of %0d records carry another generation than the model's takes give",
               mismatches,

@@ -45,7 +45,7 @@ module tb_top_commit_window;
   longint first_epoch_n;
 
   // Outcome of the specification's rule per channel and generation: a take sample or -1
-  longint expected_take[NumChannels][int];
+  longint expected_take[int];
 
   // Front-end strobe clock of a DFE sample, from the steady strobe pattern
   function automatic longint strobe_clock(longint n);
@@ -164,14 +164,15 @@ module tb_top_commit_window;
         limit = deadline(n, channel);
         while (next < commits.size() && commits[next].clock <= limit) begin
           if (commits[next].channels[channel]) begin
-            if (pending >= 0) expected_take[channel][int'(commits[pending].generation)] = -1;
+            if (pending >= 0)
+              expected_take[bul_generation_check::key(channel, commits[pending].generation)] = -1;
             pending = next;
             due = commits[next].clock + longint'(env.model.setup_window);
           end
           next++;
         end
         if (pending >= 0 && due <= limit) begin
-          expected_take[channel][int'(commits[pending].generation)] = n;
+          expected_take[bul_generation_check::key(channel, commits[pending].generation)] = n;
           pending = -1;
         end
       end
@@ -187,8 +188,9 @@ module tb_top_commit_window;
       longint want;
       entry = env.model.bank_events[e];
       if (entry.segment != env.model.segment || int'(entry.generation) < 2) continue;
-      if (!expected_take[entry.channel].exists(int'(entry.generation))) continue;
-      want = expected_take[entry.channel][int'(entry.generation)];
+      if (!expected_take.exists(bul_generation_check::key(entry.channel, entry.generation)))
+        continue;
+      want = expected_take[bul_generation_check::key(entry.channel, entry.generation)];
       if ((entry.replaced && want == -1) || (!entry.replaced && want == entry.take_n)) agreed++;
       else
         env.error($sformatf(
@@ -229,10 +231,12 @@ module tb_top_commit_window;
         meas_sample.push_back(longint'(record.sample_count));
         meas_generation.push_back(record.header.generation);
       end
-      foreach (expected_take[channel][g]) begin
-        int first_dump, first_meas;
+      foreach (expected_take[k]) begin
+        int first_dump, first_meas, g;
         longint take;
-        take = expected_take[channel][g];
+        if (k >> GenW != channel) continue;
+        g = k % (1 << GenW);
+        take = expected_take[k];
         first_dump = -1;
         first_meas = -1;
         foreach (dump_generation[i])
@@ -366,8 +370,9 @@ module tb_top_commit_window;
       for (int channel = 0; channel < NumChannels; channel++) begin
         longint take;
         if (!commits[k].channels[channel]) continue;
-        if (!expected_take[channel].exists(int'(commits[k].generation))) continue;
-        take = expected_take[channel][int'(commits[k].generation)];
+        if (!expected_take.exists(bul_generation_check::key(channel, commits[k].generation)))
+          continue;
+        take = expected_take[bul_generation_check::key(channel, commits[k].generation)];
         if (take == commits[k].epoch_n) taken_before++;
         else if (take > commits[k].epoch_n) taken_after++;
       end
