@@ -31,8 +31,15 @@ class bul_ref_track_monitor;
   local bit [15:0] aw_address;
   local bit [31:0] w_data;
   local bit [3:0] w_strobe;
-  local longint bvalid_due[$];
+  local bul_reg_write_t awaiting[$];
   local bit bvalid_last;
+
+  // Return whether the slave may hold a write while a bank copy runs
+  static function bit may_hold(bit [15:0] address);
+    return address == 16'h0008 || (address >= 16'h0800 && address < 16'h0900)
+        || (address >= 16'h1000 && address < 16'h1400) || (address >= 16'h1800 && address < 16'h1C00)
+        || (address >= 16'h2000 && address < 16'h4000);
+  endfunction
 
   function new(virtual bul_fe_if fe_vif, virtual bul_axil_if axil_vif);
     this.fe_vif   = fe_vif;
@@ -52,7 +59,7 @@ class bul_ref_track_monitor;
         in_reset = 1;
         aw_seen  = 0;
         w_seen   = 0;
-        bvalid_due.delete();
+        awaiting.delete();
         bvalid_last = 0;
         continue;
       end
@@ -72,14 +79,26 @@ class bul_ref_track_monitor;
         fe_segment.push_back(segment);
       end
 
-      // Check that BVALID rises in the clock after the write
+      // Log a write as performed in the clock before its BVALID rises. Only a shadow bank
+      // or COMMIT write may be held past the clock after its handshakes.
       if (axil_vif.bvalid === 1'b1 && !bvalid_last) begin
-        if (bvalid_due.size() == 0 || bvalid_due[0] != clock) begin
+        if (awaiting.size() == 0) begin
           timing_errors++;
-          $display("ERROR track_monitor: BVALID rose in clock %0d, expected %0d", clock,
-                   bvalid_due.size() ? bvalid_due[0] : -1);
+          $display("ERROR track_monitor: BVALID rose in clock %0d without a write", clock);
+        end else begin
+          bul_reg_write_t write;
+          write = awaiting.pop_front();
+          if (clock - 1 < write.clock || (clock - 1 > write.clock && !may_hold(
+                  write.address
+              ))) begin
+            timing_errors++;
+            $display(
+                "ERROR track_monitor: BVALID of the write to %04h rose in clock %0d, expected %0d",
+                write.address, clock, write.clock + 1);
+          end
+          write.clock = clock - 1;
+          writes.push_back(write);
         end
-        if (bvalid_due.size() > 0) void'(bvalid_due.pop_front());
       end
       bvalid_last = axil_vif.bvalid === 1'b1;
 
@@ -102,8 +121,7 @@ class bul_ref_track_monitor;
         write.address = aw_address;
         write.data = w_data;
         write.strobe = w_strobe;
-        writes.push_back(write);
-        bvalid_due.push_back(write.clock + 1);
+        awaiting.push_back(write);
         aw_seen = 0;
         w_seen  = 0;
       end
