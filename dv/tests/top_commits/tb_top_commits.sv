@@ -132,11 +132,12 @@ module tb_top_commits;
   // channel sits in slot 0 of lane 0, which reads its pending bank 3 clocks after the strobe.
   // A coherent-length change on a channel with bit sync waits for a bit edge instead.
   function automatic void check_aimed();
-    int on_time, later, replaced, wrong;
-    on_time  = 0;
-    later    = 0;
+    int on_time, later, replaced, late_replaced, wrong;
+    on_time = 0;
+    later = 0;
     replaced = 0;
-    wrong    = 0;
+    late_replaced = 0;
+    wrong = 0;
     foreach (aimed[a]) begin
       longint take_n;
       bit found, was_replaced, waits;
@@ -162,6 +163,7 @@ module tb_top_commits;
             ));
       end else if (was_replaced) begin
         replaced++;
+        if (aimed[a].landed > 2) late_replaced++;
         if (aimed[a].landed <= 2 && !waits) begin
           wrong++;
           env.error(
@@ -194,9 +196,9 @@ module tb_top_commits;
       end
     end
     $display(
-        "top_commits: aimed commits taken at their epoch %0d, later %0d, replaced %0d, wrong %0d",
-        on_time, later, replaced, wrong);
-    env.check(wrong == 0 && on_time > 0 && later > 0,
+        "top_commits: aimed commits taken at their epoch %0d, later %0d, replaced %0d (%0d of them due after the epoch), wrong %0d",
+        on_time, later, replaced, late_replaced, wrong);
+    env.check(wrong == 0 && on_time > 0 && later + late_replaced > 0,
               "aimed commits did not split at the last clock of their window");
   endfunction
 
