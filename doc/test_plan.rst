@@ -910,8 +910,10 @@ Design review findings
        the pool committed, handoff stamped with the newest generation)
    * - 6
      - Commit swept over a 12-clock window around an epoch with a latch
-     - ``top_commits`` (20-clock sweep around the epoch slot, once per
-       millisecond)
+     - ``top_commits`` (20-clock sweep of the due clock around the epoch
+       slot, once per millisecond), ``top_commit_window`` (due clock swept
+       from 17 clocks before to 14 clocks after the take point of every slot
+       of both lanes, with a measurement latch on every epoch)
    * - 7
      - All 24 channels closing dumps on one sample
      - ``top_epoch24``
@@ -961,6 +963,16 @@ Design review findings
      - High-sensitivity command with host bits for the weak PRN only beside
        a tracked strong PRN whose bit edges fall 5 ms later
      - ``top_xcorr_bits`` (passes)
+   * - C4
+     - Commit replaced inside its setup window, each generation applied at
+       the epoch its due clock gives or never seen
+     - ``top_commit_window`` (four replacing cases), ``top_commits``
+       (replacements at random)
+   * - C5
+     - Due commits on all 24 channels with their epochs on one DFE sample,
+       repeated, every channel's first dump under the new generation
+     - ``top_commit_window`` (four cases of 24 due commits, and the 24
+       channels of every sweep case)
 
 Tracking
 --------
@@ -975,14 +987,21 @@ up from zero without a gap.
 
 The model is fed from the pins. A monitor samples the front-end strobe and
 sample in the middle of every clock, and it logs each register write with the
-clock in which the slave performs it, which is the clock after both the
-address and the data handshakes (*bul_host_if*, AXI4-Lite slave). It also
-checks that BVALID rises in the following clock. With these clocks the model
-applies each write to the shadow, pending and active banks in the same order
-as the block does. DFE sample n is strobed to the lanes 11 clocks after the
-front-end strobe of sample 2n + 1, slot s reads the pending bank in clock
-T + 3 + s, and a commit performed in that clock or later waits for the next
-epoch. A dump goes through the loop model as soon as it closes, and its NCO
+clock in which the slave performs it, which is the clock before BVALID rises.
+That is the clock after both the address and the data handshakes
+(*bul_host_if*, AXI4-Lite slave), and the monitor fails a write whose BVALID
+comes at any other clock, except a shadow-bank or ``COMMIT`` write, which the
+slave may hold while a bank copy runs. With these clocks the model applies
+each write to the shadow, pending and active banks in the same order as the
+block does. DFE sample n is strobed to the lanes in clock T, 11 clocks after
+the front-end strobe of sample 2n + 1, and the take point of slot s is clock
+T + 2 + s. Each pending bank carries the due clock of the write that last
+replaced it, the clock of its ``COMMIT`` plus the setup window S, and a slot
+takes it only at a take point at or after that clock (*Bulrush-GPS interface
+specification*, Commits and generations). The model logs every bank it takes,
+with its DFE sample, and every bank a later commit replaces, and the commit
+tests check the records and their own prediction against this log. A dump
+goes through the loop model as soon as it closes, and its NCO
 update is stored in the slot at once. This is exact because every update is
 applied 1,024 DFE samples later and the slot cannot close another dump in
 between.
@@ -1068,11 +1087,41 @@ Costas loop removed.
        coefficients, spacing, dump length, early and late offsets, new
        satellites, reloads and disables. Once per millisecond a commit is aimed
        at the epoch of a channel whose code epochs fall on the millisecond
-       start, which is also a measurement epoch, with offsets swept from 3
-       clocks before the strobe to 16 after it. Every record bit-exact,
-       measurement epoch numbers without a gap, and the dumps of two untouched
+       start, which is also a measurement epoch, with its due clock swept from
+       4 clocks before the strobe to 16 after it. Every record bit-exact,
+       measurement epoch numbers without a gap, epoch counts without a gap in
+       every dump stream of a committed channel, and the dumps of two untouched
        channels equal to a model run without any of the other channels' writes.
-     - both the last clock before and the first clock of the slot must be hit
+       Every dump, soft-bit and measurement record must carry the generation
+       of the model's last take on its channel before its sample, and no
+       replaced generation may appear.
+     - both the last clock before and the first clock of the slot must be hit.
+       An aimed commit due by the take point of the timing channel (slot 0)
+       must be taken at that epoch, and one due later must not.
+   * - ``top_commit_window``
+     - All 24 channels run with open loops and one code phase, so every code
+       epoch of every channel falls on a millisecond start, which is also a
+       measurement epoch. Channels with an even number close 1 ms dumps and
+       the others 2 ms dumps, and the cases fall 2 and 3 ms apart in turn, so
+       that a take meets both a regular boundary and the middle of an
+       interval. Each case changes spacing, early and late offsets, lock
+       thresholds or lock count on all 24 channels and commits them: four
+       cases of 24 due commits (due 300 and 60 clocks before the strobe, on
+       the strobe, and in the last clock of slot 0), seven sweep cases (due 4
+       clocks before to 16 clocks after the strobe, so that the due clock
+       falls from 17 clocks before to 14 clocks after the take point of each
+       slot), and four replacing cases. These commit all 24 channels and
+       replace 8 or all 24 of them with a second commit, the two due clocks
+       aimed at 88 before and 52 after the strobe, 160 and 20 before it, 88
+       before and 8 after it, and 5 and 60 after it. The second commit lands
+       later where its shadow writes take longer than the gap. The test applies the specification's rule to the
+       clocks at which the commits were performed and gives each channel and
+       generation its take epoch or marks it replaced.
+     - the model's log must agree with the rule for every bank. For every
+       channel, the first dump of a generation must follow the dump closed at
+       its take epoch and the first measurement must be the next epoch's,
+       and no replaced generation may appear. Both outcomes of the window and
+       a replacement must occur. Every record bit-exact.
    * - ``top_epoch24``
      - All 24 channels start on one sample with one code phase and rate, so
        they close dumps on one sample every millisecond. The code rate runs
