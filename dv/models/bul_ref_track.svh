@@ -138,10 +138,11 @@ class bul_ref_track;
   int updates_dropped = 0;
   bit keep_loop_events = 1;
 
-  // Clocks from a COMMIT write to the first epoch that may apply it
+  // Setup window S, the clocks from a performed COMMIT write to its due clock. The banks in
+  // flops have none, so a commit performed up to a take point applies there.
   int setup_window = 0;
 
-  // Last clock of a slot's pass in which a due bank still applies
+  // Take point of the slot being run, the last clock that a due clock may reach
   longint slot_clock;
 
   // Every bank taken or replaced, in the order of the takes and replacements
@@ -534,7 +535,7 @@ class bul_ref_track;
     code_sum = {1'b0, fraction0} + {1'b0, code_advance};
     epoch = chip0 == 10'd1022 && code_sum[32];
 
-    // Take the pending bank once due, a coherent-length change after bit sync only on a bit edge
+    // Take a due pending bank, a coherent-length change after bit sync only on a bit edge
     epoch_phase = int'((epochs0 + 32'(epoch)) % 20);
     edge_distance = (epoch_phase - s.bit_edge + 20) % 20;
     keeps_length = pending[c].dump_len == s.cfg.dump_len;

@@ -426,7 +426,7 @@ module tb_top_commits;
     // Report where the aimed commits landed
     foreach (aim_offsets[offset])
     $display(
-        "top_commits: %0d commits performed %0d clocks after the epoch strobe",
+        "top_commits: %0d aimed commits due %0d clocks after the epoch strobe",
         aim_offsets[offset],
         offset
     );
