@@ -290,9 +290,17 @@ carries its fix.
      - Each pending bank carries a due clock (COMMIT plus S, a handoff at its
        write), only a due bank applies, and a replacing commit restarts the
        window.
-     - Not covered. The banks are still flops, written in the clock of the
-       COMMIT, and the SRAM banks with their due clocks are not built (see
-       the known issues).
+     - ``top_commit_window``: four cases that commit all 24 channels and
+       replace 8 or all 24 of them with a second commit before, inside and
+       after the epoch, each generation checked against the take epoch that
+       the specification's rule gives from the clocks of the writes, or
+       against never appearing. ``top_commits`` replaces pending banks at
+       random about 1,000 times. Both pass on the banks in flops, whose
+       setup window is 0. The SRAM banks with S = 512 are not built, so the
+       failing case itself has not been run. A copy of the tests with the
+       model's window set to 512 fails against the flop banks, with 240 of
+       1,872 records of ``top_commit_window`` under another generation than
+       the rule gives, so the tests tell the two rules apart.
    * - C5
      - Channels 3 and 15 have epochs on one sample after a commit to all 24
        channels. One single-port bank must serve 24 reads and 24 active
@@ -302,7 +310,15 @@ carries its fix.
      - One macro set per lane, with pending and active as a pair of copies
        chosen by a pointer that the epoch flips, and the lane's reads first
        on the port.
-     - Not covered, for the same reason as C4.
+     - ``top_commit_window``: 24 channels with open loops and their code
+       epochs and measurement latches on one DFE sample every millisecond.
+       Four cases commit all 24 channels due 300 and 60 clocks before the
+       strobe, on it and in the last clock of slot 0, and each of the seven
+       sweep cases commits all 24 as well. Every channel's first dump under
+       each new generation must follow the dump closed at its epoch and be
+       bit-exact with the model, so a field read late shows as a difference.
+       Passing on the banks in flops. The single-port SRAM banks are not
+       built, so the read load of the finding has not been run.
 
 Review of the product stage and the measurement frames
 ------------------------------------------------------

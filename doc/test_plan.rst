@@ -1392,8 +1392,10 @@ lane with the 6-bit replica weight, ``top_track``, ``top_bitsync``,
 ``top_code_jitter`` and ``top_jitter`` (combined build) were last run on the
 lane with the 8-bit weight, ``top_jitter`` after the last merge of the host
 and build changes.
-``top_commits`` and ``top_track_reset`` were last run before that loop
-processor and the staged status were merged, and have not been run since.
+``top_track_reset`` was last run before that loop processor and the staged
+status were merged, and has not been run since. ``top_commits`` and
+``top_commit_window`` were run in the combined build on the banks in flops,
+with the model's setup window at 0.
 
 .. list-table::
    :header-rows: 1
@@ -1414,10 +1416,22 @@ processor and the staged status were merged, and have not been run since.
        chip on the new satellites.
      - passes
    * - ``top_commits``
-     - 1,000 commits, 779 banks taken, 51 restarts, 146 dumps and 178
-       measurements bit-exact. Aimed commits landed from 4 clocks before to
-       16 clocks after the epoch strobe, each clock at least once. 51 dumps of
-       the untouched channels equal the run without commits.
+     - 1,000 commits, 779 banks taken, 1,009 replaced, 51 restarts, 146 dumps
+       and 178 measurements bit-exact, each with the generation of the
+       model's last take before it. Aimed commits due from 4 clocks before to
+       16 clocks after the epoch strobe, each clock at least once. The 10 due
+       by the take point were taken at their epoch, and the 14 due later were
+       not (all of them replaced before the next epoch). 95 dumps of the
+       committed channels without an epoch gap, and 51 dumps of the untouched
+       channels equal the run without commits. 144 s of processor time.
+     - passes
+   * - ``top_commit_window``
+     - 19 commits in 15 cases, 846 dumps and 1,032 measurements bit-exact.
+       The model's log agrees with the rule for all 424 banks. 398 channel
+       generations first seen in the dump after their epoch and in the next
+       epoch's measurement, 264 of them taken at the epoch they were aimed
+       at and 134 one epoch later, and 26 replaced and never seen. 282 s of
+       processor time.
      - passes
    * - ``top_epoch24``
      - 384 dumps and 432 measurements bit-exact. 16 samples closed 24 dumps
