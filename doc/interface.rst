@@ -145,8 +145,8 @@ generation, and marks it pending. Later shadow writes belong to the next
 commit. A commit that reaches a bank whose previous commit is still pending
 replaces it, so the older generation never becomes active on that bank.
 
-A channel's pending bank becomes active at the channel's next code epoch.
-If that epoch does not end the running dump interval (N > 1), the channel
+A channel's pending bank becomes active at the channel's first code epoch
+at or after its due clock (see Setup window below). If that epoch does not end the running dump interval (N > 1), the channel
 closes the interval there as a partial dump under the old generation and
 starts a new interval under the new generation. The new interval runs to the
 next regular boundary. The tracking loops use the new coefficients from the
@@ -182,12 +182,77 @@ next code epoch like any other commit. A channel that is stopped or disabled
 has no code epochs, so it applies a pending commit at its next DFE sample.
 
 A search bank commit (search fields, the assistance table and the data-bit
-table) becomes active when the next command starts. A running command keeps the search bank it
-started with, so all its result records carry one generation.
+table) becomes active when the first command starts at or after its due
+clock. A command that starts earlier runs with the active bank, and the
+pending bank waits for the next start. A running command keeps the search
+bank it started with, so all its result records carry one generation.
 
 Every output record carries the generation that was active for all of its
 data. A dump closed by a commit carries the old generation and the next dump
 the new one.
+
+Setup window
+~~~~~~~~~~~~
+
+The banks are held in SRAM. A COMMIT write marks each dirty bank pending at
+once and then copies its contents from the shadow bank into the pending copy
+in the background. Each pending bank therefore carries a due clock, and it is
+applied only at a take point whose clock is at or after the due clock. The
+clock of a change is known from the clock of its write alone, whatever the
+number of dirty banks.
+
+================================ ===============================================
+Quantity                         Value
+================================ ===============================================
+Setup window S                   512 clocks
+Due clock of a commit            t + S, where t is the clock in which the slave
+                                 performs the COMMIT write
+Due clock of a handoff           h + 32, where h is the clock of the handoff
+                                 handshake
+Take point of channel c on DFE   clock T + 3 + (c mod 12), where T is the clock
+sample n                         in which DFE sample n is strobed to the lanes,
+                                 11 clocks after the front-end strobe of sample
+                                 2n + 1
+Copy of one commit               ends at most 200 clocks after t
+================================ ===============================================
+
+The rules for a channel are as follows.
+
+* The commit acts on the bank state in clock t. The refusals, the dirty bits,
+  ``COMMIT_PENDING``, ``CH_PENDING_VALID``, ``CH_PENDING_GENERATION`` and the
+  generation that a handoff is stamped with change at the end of clock t, as
+  without the window.
+* A channel takes its pending bank at the first take point that the rules
+  above allow (a code epoch other than the assignment's first, the bit edge
+  for a coherent-length change after bit sync, or any DFE sample while the
+  channel is not running) and whose clock is at or after the due clock. At a
+  take point before the due clock the channel goes on under its active bank.
+* A commit or a handoff that reaches a channel whose bank is still pending
+  replaces that bank in the clock of its write, whether or not the older bank
+  was due, and its own window starts there. The older generation never
+  becomes active on the channel.
+* ``CH_PENDING_VALID`` bit 1 is set from the due clock until the bank is taken
+  or replaced.
+
+A search bank is due at t + S, and the command start that takes it must come at
+or after that clock. ``SEARCH_STATUS`` bit 3 shows that the pending search
+bank is due.
+
+While a copy runs, the slave holds a write to a shadow bank (channel, search,
+assistance or data-bit) or to ``COMMIT``. It performs the held write in the
+clock after the copy ends, and BVALID rises one clock later as for every
+write, so a copy never mixes two commits. Every other write is performed as
+usual, but the slave holds one write at a time, so a write that follows a
+held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
+0x2000 to 0x7FFF) returns the contents after the copy, and its RVALID can
+come up to 250 clocks later than for other registers. ``SEARCH_STATUS`` bit 4
+is set while a copy runs.
+
+A handoff is not taken while a copy runs (``handoff_ready_o`` low), so a
+handoff never writes a pending bank during a copy. It is taken in the clock
+after the copy ends, and its due clock counts from that handshake. The pool
+channels of a handing-off command are refused by every commit, so a copy never
+touches a channel that a handoff writes.
 
 Handoff
 ~~~~~~~
@@ -787,16 +852,33 @@ Where requests meet
 ================================== ========================================
 Requests                           Outcome
 ================================== ========================================
-Commit, code epoch and measurement A commit copied into the pending bank
-latch on one sample                before the channel's epoch slot reads it
-                                   applies at that epoch. One copied in the
-                                   same clock or later applies at the next
-                                   epoch. The latch reports the state before
-                                   the commit.
-Commit replaces a pending commit   The newer generation replaces the older,
-                                   which never becomes active
+Commit, code epoch and measurement A commit whose due clock is at or before
+latch on one sample                the channel's take point applies at that
+                                   epoch. One whose due clock is later
+                                   applies at a later epoch. The latch
+                                   reports the state before the commit.
+COMMIT write within S clocks       The bank applies at the first allowed
+before an epoch                    epoch at or after t + S, so a COMMIT at
+                                   t = P - S or earlier for a take point P
+                                   applies there and one at P - S + 1 or
+                                   later does not
+Commit replaces a pending commit   The newer generation replaces the older
+inside its window                  at the clock of its write and its window
+                                   restarts there. The older never becomes
+                                   active, even when its due clock passes
+                                   before the channel's next epoch.
 Two commits to one bank before its The last one wins
 epoch
+Due commits on all 24 channels and Every channel takes its bank at that
+epochs on one DFE sample           epoch, and every channel's first dump
+                                   after it carries the new generation
+Shadow write or COMMIT during a    Held by the slave and performed in the
+copy                               clock after the copy ends
+Handoff during a copy              Waits with ``handoff_valid_i`` high and
+                                   is taken in the clock after the copy ends
+Command start before the search    The command runs with the active search
+bank is due                        bank, and the pending one waits for the
+                                   next command start
 NCO update and commit on one       A reassignment drops the update (stale
 sample                             assignment). Otherwise both apply.
 Coherent-length commit after bit   Waits for the next bit edge with every

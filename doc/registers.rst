@@ -62,6 +62,8 @@ SEARCH_STATUS fields:
    "0", "pending", "a committed search bank waits for the next command start"
    "1", "busy", "the scheduler runs a command (search active)"
    "2", "dirty", "the search shadow bank was written since the last commit"
+   "3", "due", "the pending search bank has reached its due clock"
+   "4", "copying", "a commit copies shadow banks into their pending copies"
    "31:16", "active_generation", "generation of the active search bank"
 
 Both performance counters count every clock in which their input is high, wrap
@@ -331,7 +333,7 @@ The pending bank adds two RO words and the active bank adds one:
    :widths: 8, 22, 10, 8, 10, 42
 
    "+0x34", "CH_PENDING_GENERATION", "pending", "15:0", "0000", "generation of the pending bank"
-   "+0x38", "CH_PENDING_VALID", "pending", "0", "0", "the pending bank waits for the channel's next code epoch"
+   "+0x38", "CH_PENDING_VALID", "pending", "1:0", "0", "``valid`` [0], the pending bank waits for the channel's take, ``due`` [1], it has reached its due clock"
    "+0x34", "CH_ACTIVE_GENERATION", "active", "15:0", "0000", "generation of the active bank"
 
 Channel status (0x8000 + 0x10 c)
@@ -360,7 +362,11 @@ for every bank that is dirty:
 * A dirty notch bank is copied to the pending notch bank with generation G.
 
 COMMIT then reads back G, and G becomes the newest committed generation that a
-handoff is stamped with, even when no bank was dirty. A pending channel bank
-becomes active at the channel's next code epoch, a pending search bank at
-the next command start, and a pending notch bank at the DFE's apply sample. The rules for commits that meet an epoch, a handoff or
+handoff is stamped with, even when no bank was dirty. The contents reach the
+pending channel and search banks in the background, within 200 clocks, and
+every pending bank is due S = 512 clocks after the write. A pending channel
+bank becomes active at the channel's first code epoch at or after its due
+clock, a pending search bank at the first command start at or after it, and a
+pending notch bank at the DFE's apply sample. A shadow write or COMMIT that
+the slave would perform while the copy runs is held until it ends. The rules for commits that meet an epoch, a handoff or
 a command start in one clock are given in bul_host_if under Banks.

@@ -28,6 +28,8 @@
 #define BUL_SEARCH_STATUS_PENDING        (1u << 0)
 #define BUL_SEARCH_STATUS_BUSY           (1u << 1)
 #define BUL_SEARCH_STATUS_DIRTY          (1u << 2)
+#define BUL_SEARCH_STATUS_DUE            (1u << 3)
+#define BUL_SEARCH_STATUS_COPYING        (1u << 4)
 #define BUL_SEARCH_STATUS_GEN_SHIFT      16
 #define BUL_SEARCH_STATUS_GEN_MASK       0xFFFF0000u
 
@@ -246,6 +248,13 @@
 #define BUL_CH_PENDING_GENERATION  0x34u
 #define BUL_CH_PENDING_VALID       0x38u
 #define BUL_CH_ACTIVE_GENERATION   0x34u
+
+#define BUL_CH_PENDING_VALID_VALID (1u << 0)
+#define BUL_CH_PENDING_VALID_DUE   (1u << 1)
+
+/* Setup window of a commit in clocks, and the copy bound */
+#define BUL_COMMIT_SETUP_CLOCKS    512u
+#define BUL_COMMIT_COPY_CLOCKS     200u
 
 #define BUL_CH_ENABLE              (1u << 0)
 #define BUL_CH_RELOAD              (1u << 1)
