@@ -207,12 +207,12 @@ Quantity                         Value
 Setup window S                   512 clocks
 Due clock of a commit            t + S, where t is the clock in which the slave
                                  performs the COMMIT write
-Due clock of a handoff           h + 32, where h is the clock of the handoff
-                                 handshake
-Take point of channel c on DFE   clock T + 3 + (c mod 12), where T is the clock
+Due clock of a handoff           h, the clock of the handoff handshake
+Take point of channel c on DFE   clock T + 2 + (c mod 12), where T is the clock
 sample n                         in which DFE sample n is strobed to the lanes,
                                  11 clocks after the front-end strobe of sample
-                                 2n + 1
+                                 2n + 1. The lane reads the pending state in
+                                 the clock after the take point.
 Copy of one commit               ends at most 200 clocks after t
 ================================ ===============================================
 
@@ -227,6 +227,8 @@ The rules for a channel are as follows.
   for a coherent-length change after bit sync, or any DFE sample while the
   channel is not running) and whose clock is at or after the due clock. At a
   take point before the due clock the channel goes on under its active bank.
+  With S = 0 this is the rule of a block without the window, in which a write
+  performed up to the take point reaches the take.
 * A commit or a handoff that reaches a channel whose bank is still pending
   replaces that bank in the clock of its write, whether or not the older bank
   was due, and its own window starts there. The older generation never
@@ -250,9 +252,9 @@ is set while a copy runs.
 
 A handoff is not taken while a copy runs (``handoff_ready_o`` low), so a
 handoff never writes a pending bank during a copy. It is taken in the clock
-after the copy ends, and its due clock counts from that handshake. The pool
-channels of a handing-off command are refused by every commit, so a copy never
-touches a channel that a handoff writes.
+after the copy ends, and that handshake is its due clock. The pool channels of
+a handing-off command are refused by every commit, so a copy never touches a
+channel that a handoff writes.
 
 Handoff
 ~~~~~~~
