@@ -243,7 +243,10 @@ bank is due.
 While a copy runs, the slave holds a write to a shadow bank (channel, search,
 assistance or data-bit) or to ``COMMIT``. It performs the held write in the
 clock after the copy ends, and BVALID rises one clock later as for every
-write, so a copy never mixes two commits. Every other write is performed as
+write, so a copy never mixes two commits. Such a write is also held while the
+banks finish an earlier bank write, bank read or handoff, which takes at most
+16 clocks, and while ``handoff_valid_i`` is high, so a handoff and a commit
+never meet in one clock. Every other write is performed as
 usual, but the slave holds one write at a time, so a write that follows a
 held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
 0x2000 to 0x7FFF) returns the contents after the copy, and its RVALID can
