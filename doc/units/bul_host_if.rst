@@ -19,8 +19,8 @@ The unit is built from these modules:
    "bul_host_if", "top of the unit, register read pipeline and interrupt events"
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
-   "bul_host_banks", "channel and search banks, commit, apply, handoff and take, read merge"
-   "bul_host_bank_decode", "bank write selects and data copies, bank read selects and word enables"
+   "bul_host_banks", "channel and search banks, commit, apply, handoff and take, read multiplexer"
+   "bul_host_bank_decode", "bank write selects and data copies, bank read decode"
    "bul_host_bank_pkg", "bank layout constants and word classes"
    "bul_host_databits", "data-bit table of the search bank and its read port"
    "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
@@ -95,12 +95,13 @@ response has been accepted.
 Reads pass through a pipeline. In the first clock after the address handshake
 the address is held. In the second the address is decoded, and the part of the
 unit that owns the register registers its decode. The channel, search and
-assistance banks register one-hot selects of the bank, the channel or entry
-and the word, and the other parts register a copy of the address. In the third
-clock the banks register one enable per register word and the other parts
-copy the address again. In the fourth clock the read is performed, that is,
-every part selects its register and registers the value at the end of the
-clock. In the fifth clock the slave registers the data and the response, and
+assistance banks register the kind of read, the bank copy, the channel or
+entry and the word, and the other parts register a copy of the address. In
+the third clock the banks move their decode one register on and the other
+parts copy the address again. In the fourth clock the read is performed, that
+is, every part selects its register and registers the value at the end of the
+clock. The banks index the addressed word once, and a part that is not
+addressed registers zero. In the fifth clock the slave registers the data and the response, and
 RVALID is high from the end of that clock. ARREADY stays low from the address
 handshake until RDATA has been accepted, so one read is in the pipeline at a
 time. A read and a write
@@ -126,7 +127,9 @@ write data and strobes when it accepts them, into one-hot selects of the
 channel or entry and the word and one copy of the data per group of four
 channels. The slave holds both for at least one clock before it performs the
 write, so the banks perform it from these registers in the same clock as the
-rest of the unit, and no write net drives a whole bank.
+rest of the unit, and no write net drives a whole bank. Each register word of
+a bank is written only in the clock of a write to that word, of a commit or
+take that copies its bank, or of an apply or handoff of its channel.
 
 Channel apply
 -------------
@@ -222,9 +225,8 @@ high in clock t, ``databit_entry_o`` gives the active entry of PRN
 ``databit_prn_i`` + 1 from clock t + 2, and holds it until the entry of the
 next read replaces it. Reads can come in every clock. The entry is taken from
 the active table at the end of clock t, so a read in the clock of a take
-returns the entry of the new generation. The first clock registers a one-hot
-select of the PRN and the second registers the selected entry, so the output
-is a register.
+returns the entry of the new generation. The first clock registers the PRN
+and the second registers the entry it indexes, so the output is a register.
 
 The three copies are flops. Each is 2,592 bits, under the 4,096 bits at
 which the design moves an array to a macro, and each is read or written whole

@@ -40,11 +40,8 @@ module bul_host_bank_decode
     output logic [  AxilDataW-1:0]                wr_search_data_o,
     output logic [            3:0]                wr_search_strb_o,
 
-    // Read enables
-    output logic [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en_o,
-    output logic [GlobalWords-1:0]                                   global_en_o,
-    output logic [SearchBanks-1:0][SearchSlots-1:0]                  search_en_o,
-    output logic [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en_o
+    // Read
+    output bank_read_t read_o
 );
 
   // Decode the write address
@@ -210,11 +207,10 @@ module bul_host_bank_decode
   assign wr_hit_o = bank_hit(reg_wr_addr_i);
   assign rd_hit_o = bank_hit(hit_addr_i);
 
-  // Read pipeline. The clock after the address is held registers one-hot
-  // selects of the bank, channel and word, and the next clock registers one
-  // enable per register word. The banks register the AND-OR of every word
-  // with its enable in the third clock. No select then drives more than a few
-  // dozen loads, because synthesis does not buffer the outputs of flops.
+  // Read pipeline. The clock after the address is held registers the decoded
+  // read, the next clock moves it to the banks, and the banks register the
+  // addressed word in the third clock. The index and word load only on a
+  // read, so an idle clock moves no more than the kind.
 
   function automatic logic chan_readable(int unsigned bank, logic [4:0] word);
     logic readable;
@@ -228,82 +224,80 @@ module bul_host_bank_decode
     return readable;
   endfunction
 
-  logic                                                     rd_start;
-  logic [  ChanBanks-1:0][NumChannels-1:0]                  chan_sel_q;
-  logic [  ChanSlots-1:0]                                   chan_word_sel_q;
-  logic [GlobalWords-1:0]                                   global_sel_q;
-  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_sel_q;
-  logic [AssistBanks-1:0][    NumPrns-1:0]                  assist_sel_q;
-  logic [AssistWords-1:0]                                   assist_word_sel_q;
-  logic [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en_q;
-  logic [GlobalWords-1:0]                                   global_en_q;
-  logic [SearchBanks-1:0][SearchSlots-1:0]                  search_en_q;
-  logic [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en_q;
+  // Classify a bank address
+  function automatic bank_read_t read_decode(logic [AxilAddrW-1:0] addr);
+    bank_read_t read;
+    read = '0;
+    read.index = addr[11:7];
+    read.word = addr[6:2];
+    for (int unsigned b = 0; b < ChanBanks; b++) begin
+      if (addr[15:12] == 4'(2 + 2 * b) && addr[11:7] < ChanCount && chan_readable(
+              b, addr[6:2]
+          )) begin
+        read.kind = ReadChan;
+        read.bank = 2'(b);
+      end
+    end
+    if (addr[15:6] == 10'h020 || addr[15:6] == 10'h024) begin
+      read.kind  = ReadSearch;
+      read.bank  = {1'b0, addr[8]};
+      read.index = '0;
+      read.word  = {1'b0, addr[5:2]};
+    end
+    if (addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) begin
+      read.kind  = ReadAssist;
+      read.bank  = {1'b0, addr[10]};
+      read.index = addr[8:4];
+      read.word  = {3'b0, addr[3:2]};
+    end
+    if (addr == AddrCommit) begin
+      read.kind = ReadGlobal;
+      read.word = 5'd0;
+    end
+    if (addr == AddrCommitPending) begin
+      read.kind = ReadGlobal;
+      read.word = 5'd1;
+    end
+    if (addr == AddrCommitRefused) begin
+      read.kind = ReadGlobal;
+      read.word = 5'd2;
+    end
+    if (addr == AddrSearchStatus) begin
+      read.kind = ReadGlobal;
+      read.word = 5'd3;
+    end
+    if (addr == AddrShadowDirty) begin
+      read.kind = ReadGlobal;
+      read.word = 5'd4;
+    end
+    return read;
+  endfunction
+
+  logic       rd_start;
+  bank_read_t read_q;
+  bank_read_t read_en_q;
 
   assign rd_start = rd_start_i && bank_hit(hit_addr_i);
 
-  // Decode into one-hot selects
+  // Decode the held address
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chan_sel_q        <= '0;
-      chan_word_sel_q   <= '0;
-      global_sel_q      <= '0;
-      search_sel_q      <= '0;
-      assist_sel_q      <= '0;
-      assist_word_sel_q <= '0;
+      read_q <= '0;
+    end else if (rd_start) begin
+      read_q <= read_decode(hit_addr_i);
     end else begin
-      for (int unsigned b = 0; b < ChanBanks; b++) begin
-        for (int unsigned c = 0; c < NumChannels; c++) begin
-          chan_sel_q[b][c] <= rd_start && hit_addr_i[15:12] == 4'(2 + 2 * b) &&
-              hit_addr_i[11:7] == ChanW'(c) && chan_readable(b, hit_addr_i[6:2]);
-        end
-      end
-      for (int unsigned w = 0; w < ChanSlots; w++) begin
-        chan_word_sel_q[w] <= rd_start && hit_addr_i[6:2] == 5'(w);
-      end
-      global_sel_q[0] <= rd_start && hit_addr_i == AddrCommit;
-      global_sel_q[1] <= rd_start && hit_addr_i == AddrCommitPending;
-      global_sel_q[2] <= rd_start && hit_addr_i == AddrCommitRefused;
-      global_sel_q[3] <= rd_start && hit_addr_i == AddrSearchStatus;
-      global_sel_q[4] <= rd_start && hit_addr_i == AddrShadowDirty;
-      for (int unsigned w = 0; w < SearchSlots; w++) begin
-        search_sel_q[0][w] <= rd_start && hit_addr_i[15:6] == 10'h020 && hit_addr_i[5:2] == 4'(w);
-        search_sel_q[1][w] <= rd_start && hit_addr_i[15:6] == 10'h024 && hit_addr_i[5:2] == 4'(w);
-      end
-      for (int unsigned p = 0; p < NumPrns; p++) begin
-        assist_sel_q[0][p] <= rd_start && hit_addr_i[15:9] == 7'h08 && hit_addr_i[8:4] == PrnW'(p);
-        assist_sel_q[1][p] <= rd_start && hit_addr_i[15:9] == 7'h0A && hit_addr_i[8:4] == PrnW'(p);
-      end
-      for (int unsigned w = 0; w < AssistWords; w++) begin
-        assist_word_sel_q[w] <= rd_start && hit_addr_i[3:2] == 2'(w);
-      end
+      read_q.kind <= ReadNone;
     end
   end
 
-  // Form one enable per register word
+  // Pass the read to the banks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chan_en_q   <= '0;
-      global_en_q <= '0;
-      search_en_q <= '0;
-      assist_en_q <= '0;
+      read_en_q <= '0;
+    end else if (read_q.kind != ReadNone) begin
+      read_en_q <= read_q;
     end else begin
-      for (int unsigned b = 0; b < ChanBanks; b++) begin
-        for (int unsigned c = 0; c < NumChannels; c++) begin
-          for (int unsigned w = 0; w < ChanSlots; w++) begin
-            chan_en_q[b][c][w] <= chan_sel_q[b][c] && chan_word_sel_q[w];
-          end
-        end
-      end
-      global_en_q <= global_sel_q;
-      search_en_q <= search_sel_q;
-      for (int unsigned k = 0; k < AssistBanks; k++) begin
-        for (int unsigned p = 0; p < NumPrns; p++) begin
-          for (int unsigned w = 0; w < AssistWords; w++) begin
-            assist_en_q[k][p][w] <= assist_sel_q[k][p] && assist_word_sel_q[w];
-          end
-        end
-      end
+      read_en_q.kind <= ReadNone;
     end
   end
 
@@ -323,10 +317,7 @@ module bul_host_bank_decode
   assign wr_strb_o            = wr_strb_q;
   assign wr_search_data_o     = wr_search_data_q;
   assign wr_search_strb_o     = wr_search_strb_q;
-  assign chan_en_o            = chan_en_q;
-  assign global_en_o          = global_en_q;
-  assign search_en_o          = search_en_q;
-  assign assist_en_o          = assist_en_q;
+  assign read_o               = read_en_q;
 
   `BUL_ASSERT(WriteOneChannel, $onehot0(wr_chan_sel_q), clk_i, rst_ni)
   `BUL_ASSERT(WriteOneEntry, $onehot0(wr_assist_sel_q), clk_i, rst_ni)

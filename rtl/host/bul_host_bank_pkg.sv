@@ -29,12 +29,25 @@ package bul_host_bank_pkg;
 
   // Read pipeline banks
   localparam int unsigned ChanBanks = 3;
-  localparam int unsigned GlobalWords = 5;
-  localparam int unsigned SearchBanks = 2;
-  localparam int unsigned AssistBanks = 2;
   localparam int unsigned BankShadow = 0;
   localparam int unsigned BankPending = 1;
   localparam int unsigned BankActive = 2;
+
+  // One register read of the banks, decoded from its address
+  typedef enum logic [2:0] {
+    ReadNone   = 3'd0,
+    ReadGlobal = 3'd1,
+    ReadChan   = 3'd2,
+    ReadSearch = 3'd3,
+    ReadAssist = 3'd4
+  } bank_read_e;
+
+  typedef struct packed {
+    bank_read_e kind;
+    logic [1:0] bank;  // shadow, pending or active copy
+    logic [ChanW-1:0] index;  // channel or PRN
+    logic [4:0] word;  // word of the bank, or global register
+  } bank_read_t;
 
   // Word classes of the bank layouts
   function automatic logic chan_field_word(logic [4:0] word);

@@ -219,61 +219,74 @@ module bul_host_banks
 
   localparam chan_cfg_t ChanReset = chan_reset();
 
+  // A committed bank is never marked as a handoff
+  function automatic chan_cfg_t commit_bank(chan_cfg_t cfg);
+    chan_cfg_t result;
+    result = cfg;
+    result.handoff = 1'b0;
+    return result;
+  endfunction
+
+  // The handoff's channel is decoded apart
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chan_cfg_t handoff_bank(chan_cfg_t cfg, handoff_t handoff);
+    chan_cfg_t result;
+    result              = cfg;
+    result.prn          = handoff.prn;
+    result.start_sample = handoff.start_sample;
+    result.carrier_freq = handoff.carrier_freq;
+    result.code_rate    = handoff.code_rate;
+    result.code_chip    = handoff.code_chip;
+    result.code_frac    = handoff.code_frac;
+    result.enable       = 1'b1;
+    result.handoff      = 1'b1;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 
   // Bank state
-  chan_cfg_t     [NumChannels-1:0]                                   shadow_q;
-  chan_cfg_t     [NumChannels-1:0]                                   shadow_d;
-  logic          [NumChannels-1:0]                                   dirty_q;
-  logic          [NumChannels-1:0]                                   dirty_d;
-  chan_cfg_t     [NumChannels-1:0]                                   pending_q;
-  chan_cfg_t     [NumChannels-1:0]                                   pending_d;
-  logic          [NumChannels-1:0][       GenW-1:0]                  pending_gen_q;
-  logic          [NumChannels-1:0][       GenW-1:0]                  pending_gen_d;
-  logic          [NumChannels-1:0]                                   pending_valid_q;
-  logic          [NumChannels-1:0]                                   pending_valid_d;
-  chan_cfg_t     [NumChannels-1:0]                                   active_q;
-  chan_cfg_t     [NumChannels-1:0]                                   active_d;
-  logic          [NumChannels-1:0][       GenW-1:0]                  active_gen_q;
-  logic          [NumChannels-1:0][       GenW-1:0]                  active_gen_d;
-  logic          [NumChannels-1:0]                                   refused_q;
-  logic          [NumChannels-1:0]                                   refused_d;
-  logic          [NumChannels-1:0]                                   refuse;
-  logic          [NumChannels-1:0]                                   apply;
-  logic          [       GenW-1:0]                                   last_gen_q;
+  chan_cfg_t     [NumChannels-1:0]                shadow_q;
+  logic          [NumChannels-1:0]                dirty_q;
+  chan_cfg_t     [NumChannels-1:0]                pending_q;
+  logic          [NumChannels-1:0][     GenW-1:0] pending_gen_q;
+  logic          [NumChannels-1:0]                pending_valid_q;
+  chan_cfg_t     [NumChannels-1:0]                active_q;
+  logic          [NumChannels-1:0][     GenW-1:0] active_gen_q;
+  logic          [NumChannels-1:0]                refused_q;
+  logic          [NumChannels-1:0]                refuse;
+  logic          [NumChannels-1:0]                apply;
+  logic          [NumChannels-1:0]                handoff_here;
+  logic          [       GenW-1:0]                last_gen_q;
 
-  search_cfg_t                                                       search_shadow_q;
-  search_cfg_t                                                       search_shadow_d;
-  assist_entry_t [    NumPrns-1:0]                                   assist_shadow_q;
-  assist_entry_t [    NumPrns-1:0]                                   assist_shadow_d;
-  logic                                                              search_dirty_q;
-  search_cfg_t                                                       search_pending_q;
-  assist_entry_t [    NumPrns-1:0]                                   assist_pending_q;
-  logic          [       GenW-1:0]                                   search_pending_gen_q;
-  logic                                                              search_pending_valid_q;
-  search_cfg_t                                                       search_active_q;
-  assist_entry_t [    NumPrns-1:0]                                   assist_active_q;
-  logic          [       GenW-1:0]                                   search_active_gen_q;
+  search_cfg_t                                    search_shadow_q;
+  assist_entry_t [    NumPrns-1:0]                assist_shadow_q;
+  logic                                           search_dirty_q;
+  search_cfg_t                                    search_pending_q;
+  assist_entry_t [    NumPrns-1:0]                assist_pending_q;
+  logic          [       GenW-1:0]                search_pending_gen_q;
+  logic                                           search_pending_valid_q;
+  search_cfg_t                                    search_active_q;
+  assist_entry_t [    NumPrns-1:0]                assist_active_q;
+  logic          [       GenW-1:0]                search_active_gen_q;
 
-  logic          [NumChannels-1:0]                                   wr_chan;
-  logic          [  ChanSlots-1:0]                                   wr_chan_word_sel;
-  logic                                                              wr_search;
-  logic          [SearchSlots-1:0]                                   wr_search_word_sel;
-  logic          [    NumPrns-1:0]                                   wr_assist;
-  logic          [AssistWords-1:0]                                   wr_assist_word_sel;
-  logic                                                              wr_databit;
-  logic                                                              wr_refused;
-  logic          [NumChannels-1:0]                                   wr_refused_clear;
-  logic                                                              commit;
-  logic          [       GenW-1:0]                                   commit_gen;
-  logic          [WriteGroups-1:0][  AxilDataW-1:0]                  wr_data;
-  logic          [WriteGroups-1:0][            3:0]                  wr_strb;
-  logic          [  AxilDataW-1:0]                                   wr_search_data;
-  logic          [            3:0]                                   wr_search_strb;
-  logic          [  ChanBanks-1:0][NumChannels-1:0][  ChanSlots-1:0] chan_en;
-  logic          [GlobalWords-1:0]                                   global_en;
-  logic          [SearchBanks-1:0][SearchSlots-1:0]                  search_en;
-  logic          [AssistBanks-1:0][    NumPrns-1:0][AssistWords-1:0] assist_en;
-  logic                                                              handoff_take;
+  logic          [NumChannels-1:0]                wr_chan;
+  logic          [  ChanSlots-1:0]                wr_chan_word_sel;
+  logic                                           wr_search;
+  logic          [SearchSlots-1:0]                wr_search_word_sel;
+  logic          [    NumPrns-1:0]                wr_assist;
+  logic          [AssistWords-1:0]                wr_assist_word_sel;
+  logic                                           wr_databit;
+  logic                                           wr_refused;
+  logic          [NumChannels-1:0]                wr_refused_clear;
+  logic                                           commit;
+  logic          [       GenW-1:0]                commit_gen;
+  logic          [WriteGroups-1:0][AxilDataW-1:0] wr_data;
+  logic          [WriteGroups-1:0][          3:0] wr_strb;
+  logic          [  AxilDataW-1:0]                wr_search_data;
+  logic          [            3:0]                wr_search_strb;
+  bank_read_t                                     read;
+  logic                                           handoff_take;
 
   // Write selects and read enables
   bul_host_bank_decode u_decode (
@@ -307,161 +320,104 @@ module bul_host_banks
       .wr_strb_o           (wr_strb),
       .wr_search_data_o    (wr_search_data),
       .wr_search_strb_o    (wr_search_strb),
-      .chan_en_o           (chan_en),
-      .global_en_o         (global_en),
-      .search_en_o         (search_en),
-      .assist_en_o         (assist_en)
+      .read_o              (read)
   );
 
   assign handoff_take = handoff_valid_i && handoff_ready_o;
 
-  // Next state of the channel banks
+  // Decode the apply, handoff and refusal of each channel
   always_comb begin
-    shadow_d        = shadow_q;
-    dirty_d         = dirty_q;
-    pending_d       = pending_q;
-    pending_gen_d   = pending_gen_q;
-    pending_valid_d = pending_valid_q;
-    active_d        = active_q;
-    active_gen_d    = active_gen_q;
-    refuse          = '0;
-    apply           = '0;
-
+    apply        = '0;
+    handoff_here = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (bank_apply_i[l].valid) begin
         apply[bank_apply_i[l].channel] = 1'b1;
       end
     end
-
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      logic      handoff_here;
-      chan_cfg_t handoff_cfg;
-
-      handoff_here = handoff_take && handoff_i.channel == ChanW'(c);
-
-      // Apply at the channel's code epoch
-      if (apply[c]) begin
-        active_d[c]        = pending_q[c];
-        active_gen_d[c]    = pending_gen_q[c];
-        pending_valid_d[c] = 1'b0;
-      end
-
-      // Write the shadow bank
-      for (int unsigned w = 0; w < ChanSlots; w++) begin
-        if (wr_chan[c] && wr_chan_word_sel[w] && chan_field_word(5'(w))) begin
-          shadow_d[c] = chan_word_set(
-            shadow_q[c],
-            5'(w),
-            strobe_merge(
-              chan_word(shadow_q[c], 5'(w)), wr_data[c/GroupChannels], wr_strb[c/GroupChannels])
-          );
-        end
-      end
-      if (wr_chan[c]) begin
-        dirty_d[c] = 1'b1;
-      end
-
-      // Commit or refuse the dirty bank
-      if (commit && dirty_q[c]) begin
-        if (pool_busy_i[c] || handoff_here) begin
-          refuse[c] = 1'b1;
-        end else begin
-          pending_d[c]         = shadow_q[c];
-          pending_d[c].handoff = 1'b0;
-          pending_gen_d[c]     = commit_gen;
-          pending_valid_d[c]   = 1'b1;
-          dirty_d[c]           = 1'b0;
-        end
-      end
-
-      // Hand off on top of the newest bank of the channel, the select is
-      // qualified by the handoff so that it is not a flop with a wide fanout
-      handoff_cfg              = (handoff_here && pending_valid_q[c]) ? pending_q[c] : active_q[c];
-      handoff_cfg.prn          = handoff_i.prn;
-      handoff_cfg.start_sample = handoff_i.start_sample;
-      handoff_cfg.carrier_freq = handoff_i.carrier_freq;
-      handoff_cfg.code_rate    = handoff_i.code_rate;
-      handoff_cfg.code_chip    = handoff_i.code_chip;
-      handoff_cfg.code_frac    = handoff_i.code_frac;
-      handoff_cfg.enable       = 1'b1;
-      handoff_cfg.handoff      = 1'b1;
-      if (handoff_here) begin
-        pending_d[c]             = handoff_cfg;
-        pending_gen_d[c]         = last_gen_q;
-        pending_valid_d[c]       = 1'b1;
-        shadow_d[c].prn          = handoff_i.prn;
-        shadow_d[c].start_sample = handoff_i.start_sample;
-        shadow_d[c].carrier_freq = handoff_i.carrier_freq;
-        shadow_d[c].code_rate    = handoff_i.code_rate;
-        shadow_d[c].code_chip    = handoff_i.code_chip;
-        shadow_d[c].code_frac    = handoff_i.code_frac;
-        shadow_d[c].enable       = 1'b1;
-      end
+    if (handoff_take) begin
+      handoff_here[handoff_i.channel] = 1'b1;
     end
-
-    // Clear refusals, a new refusal wins
-    refused_d = refused_q;
-    if (wr_refused) begin
-      refused_d = refused_q & ~wr_refused_clear;
-    end
-    refused_d = refused_d | refuse;
+    refuse = commit ? dirty_q & (pool_busy_i | handoff_here) : '0;
   end
 
+  // Channel banks. Later assignments win, so a commit replaces the bank that
+  // an apply takes in the same clock and a handoff replaces both.
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_chan_banks
+    logic [AxilDataW-1:0] data;
+    logic [          3:0] strb;
+
+    assign data = wr_data[c/GroupChannels];
+    assign strb = wr_strb[c/GroupChannels];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_q[c]        <= ChanReset;
+        dirty_q[c]         <= 1'b0;
+        pending_q[c]       <= ChanReset;
+        pending_gen_q[c]   <= '0;
+        pending_valid_q[c] <= 1'b0;
+        active_q[c]        <= ChanReset;
+        active_gen_q[c]    <= '0;
+      end else begin
+        // Apply at the channel's code epoch
+        if (apply[c]) begin
+          active_q[c]        <= pending_q[c];
+          active_gen_q[c]    <= pending_gen_q[c];
+          pending_valid_q[c] <= 1'b0;
+        end
+
+        // Write the addressed shadow word
+        if (wr_chan[c]) begin
+          dirty_q[c] <= 1'b1;
+          for (int unsigned w = 0; w < ChanSlots; w++) begin
+            if (wr_chan_word_sel[w] && chan_field_word(5'(w))) begin
+              shadow_q[c] <= chan_word_set(shadow_q[c], 5'(w),
+                                           strobe_merge(chan_word(shadow_q[c], 5'(w)), data, strb));
+            end
+          end
+        end
+
+        // Commit the dirty bank unless it is refused
+        if (commit && dirty_q[c] && !refuse[c]) begin
+          pending_q[c]       <= commit_bank(shadow_q[c]);
+          pending_gen_q[c]   <= commit_gen;
+          pending_valid_q[c] <= 1'b1;
+          dirty_q[c]         <= 1'b0;
+        end
+
+        // Hand off on top of the newest bank of the channel
+        if (handoff_here[c]) begin
+          pending_q[c] <= handoff_bank(pending_valid_q[c] ? pending_q[c] : active_q[c], handoff_i);
+          pending_gen_q[c] <= last_gen_q;
+          pending_valid_q[c] <= 1'b1;
+          shadow_q[c].prn <= handoff_i.prn;
+          shadow_q[c].start_sample <= handoff_i.start_sample;
+          shadow_q[c].carrier_freq <= handoff_i.carrier_freq;
+          shadow_q[c].code_rate <= handoff_i.code_rate;
+          shadow_q[c].code_chip <= handoff_i.code_chip;
+          shadow_q[c].code_frac <= handoff_i.code_frac;
+          shadow_q[c].enable <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Clear refusals, a new refusal wins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q        <= '{default: ChanReset};
-      dirty_q         <= '0;
-      pending_q       <= '{default: ChanReset};
-      pending_gen_q   <= '0;
-      pending_valid_q <= '0;
-      active_q        <= '{default: ChanReset};
-      active_gen_q    <= '0;
-      refused_q       <= '0;
-      last_gen_q      <= '0;
+      refused_q  <= '0;
+      last_gen_q <= '0;
     end else begin
-      shadow_q        <= shadow_d;
-      dirty_q         <= dirty_d;
-      pending_q       <= pending_d;
-      pending_gen_q   <= pending_gen_d;
-      pending_valid_q <= pending_valid_d;
-      active_q        <= active_d;
-      active_gen_q    <= active_gen_d;
-      refused_q       <= refused_d;
+      if (wr_refused || refuse != '0) begin
+        refused_q <= (wr_refused ? refused_q & ~wr_refused_clear : refused_q) | refuse;
+      end
       if (commit) begin
         last_gen_q <= commit_gen;
       end
     end
   end
 
-  // Write the search shadow bank
-  always_comb begin
-    search_shadow_d = search_shadow_q;
-    assist_shadow_d = assist_shadow_q;
-    for (int unsigned w = 0; w < SearchSlots; w++) begin
-      if (wr_search && wr_search_word_sel[w]) begin
-        search_shadow_d = search_word_set(
-          search_shadow_q,
-          4'(w),
-          strobe_merge(
-            search_word(search_shadow_q, 4'(w)), wr_search_data, wr_search_strb)
-        );
-      end
-    end
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      for (int unsigned w = 0; w < AssistWords; w++) begin
-        if (wr_assist[p] && wr_assist_word_sel[w]) begin
-          assist_shadow_d[p] = assist_word_set(
-            assist_shadow_q[p],
-            2'(w),
-            strobe_merge(
-              assist_word(assist_shadow_q[p], 2'(w)), wr_search_data, wr_search_strb)
-          );
-        end
-      end
-    end
-  end
-
-  // Commit and take the search bank
+  // Write the search shadow bank, commit it and take it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       search_shadow_q        <= '0;
@@ -475,8 +431,32 @@ module bul_host_banks
       assist_active_q        <= '0;
       search_active_gen_q    <= '0;
     end else begin
-      search_shadow_q <= search_shadow_d;
-      assist_shadow_q <= assist_shadow_d;
+      if (wr_search) begin
+        for (int unsigned w = 0; w < SearchSlots; w++) begin
+          if (wr_search_word_sel[w]) begin
+            search_shadow_q <= search_word_set(
+                search_shadow_q,
+                4'(w),
+                strobe_merge(
+                    search_word(search_shadow_q, 4'(w)), wr_search_data, wr_search_strb)
+            );
+          end
+        end
+      end
+      if (wr_assist != '0) begin
+        for (int unsigned p = 0; p < NumPrns; p++) begin
+          for (int unsigned w = 0; w < AssistWords; w++) begin
+            if (wr_assist[p] && wr_assist_word_sel[w]) begin
+              assist_shadow_q[p] <= assist_word_set(
+                  assist_shadow_q[p],
+                  2'(w),
+                  strobe_merge(
+                      assist_word(assist_shadow_q[p], 2'(w)), wr_search_data, wr_search_strb)
+              );
+            end
+          end
+        end
+      end
       if (wr_search || wr_assist != '0 || wr_databit) begin
         search_dirty_q <= 1'b1;
       end
@@ -496,70 +476,62 @@ module bul_host_banks
     end
   end
 
-
-  // Merge every enabled word in the third clock of a read
+  // Register the addressed word in the third clock of a read
   logic [AxilDataW-1:0] rd_data_q;
-  logic [AxilDataW-1:0] rd_data_d;
-
-
-  // Merge every enabled word
-  always_comb begin
-    rd_data_d = '0;
-    if (global_en[0]) rd_data_d = rd_data_d | 32'(last_gen_q);
-    if (global_en[1]) rd_data_d = rd_data_d | 32'(pending_valid_q);
-    if (global_en[2]) rd_data_d = rd_data_d | 32'(refused_q);
-    if (global_en[3]) begin
-      rd_data_d = rd_data_d | {
-        search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
-      };
-    end
-    if (global_en[4]) rd_data_d = rd_data_d | 32'(dirty_q);
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      for (int unsigned w = 0; w < ChanSlots; w++) begin
-        if (chan_en[BankShadow][c][w]) begin
-          rd_data_d = rd_data_d | chan_word(shadow_q[c], 5'(w));
-        end
-        if (chan_en[BankPending][c][w]) begin
-          if (5'(w) == ChanPendingGen) begin
-            rd_data_d = rd_data_d | 32'(pending_gen_q[c]);
-          end else if (5'(w) == ChanPendingValid) begin
-            rd_data_d = rd_data_d | 32'(pending_valid_q[c]);
-          end else begin
-            rd_data_d = rd_data_d | chan_word(pending_q[c], 5'(w));
-          end
-        end
-        if (chan_en[BankActive][c][w]) begin
-          if (5'(w) == ChanActiveGen) begin
-            rd_data_d = rd_data_d | 32'(active_gen_q[c]);
-          end else begin
-            rd_data_d = rd_data_d | chan_word(active_q[c], 5'(w));
-          end
-        end
-      end
-    end
-    for (int unsigned w = 0; w < SearchSlots; w++) begin
-      if (search_en[0][w]) rd_data_d = rd_data_d | search_word(search_shadow_q, 4'(w));
-      if (search_en[1][w]) begin
-        if (4'(w) == SearchGeneration) begin
-          rd_data_d = rd_data_d | 32'(search_active_gen_q);
-        end else begin
-          rd_data_d = rd_data_d | search_word(search_active_q, 4'(w));
-        end
-      end
-    end
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      for (int unsigned w = 0; w < AssistWords; w++) begin
-        if (assist_en[0][p][w]) rd_data_d = rd_data_d | assist_word(assist_shadow_q[p], 2'(w));
-        if (assist_en[1][p][w]) rd_data_d = rd_data_d | assist_word(assist_active_q[p], 2'(w));
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_q <= '0;
     end else begin
-      rd_data_q <= rd_data_d;
+      case (read.kind)
+        ReadGlobal: begin
+          case (read.word[2:0])
+            3'd0: rd_data_q <= 32'(last_gen_q);
+            3'd1: rd_data_q <= 32'(pending_valid_q);
+            3'd2: rd_data_q <= 32'(refused_q);
+            3'd3: begin
+              rd_data_q <= {
+                search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
+              };
+            end
+            default: rd_data_q <= 32'(dirty_q);
+          endcase
+        end
+        ReadChan: begin
+          if (read.bank == 2'(BankShadow)) begin
+            rd_data_q <= chan_word(shadow_q[read.index], read.word);
+          end else if (read.bank == 2'(BankPending)) begin
+            if (read.word == ChanPendingGen) begin
+              rd_data_q <= 32'(pending_gen_q[read.index]);
+            end else if (read.word == ChanPendingValid) begin
+              rd_data_q <= 32'(pending_valid_q[read.index]);
+            end else begin
+              rd_data_q <= chan_word(pending_q[read.index], read.word);
+            end
+          end else if (read.word == ChanActiveGen) begin
+            rd_data_q <= 32'(active_gen_q[read.index]);
+          end else begin
+            rd_data_q <= chan_word(active_q[read.index], read.word);
+          end
+        end
+        ReadSearch: begin
+          if (read.bank == 2'd0) begin
+            rd_data_q <= search_word(search_shadow_q, read.word[3:0]);
+          end else if (read.word[3:0] == SearchGeneration) begin
+            rd_data_q <= 32'(search_active_gen_q);
+          end else begin
+            rd_data_q <= search_word(search_active_q, read.word[3:0]);
+          end
+        end
+        ReadAssist: begin
+          if (read.bank == 2'd0) begin
+            rd_data_q <= assist_word(assist_shadow_q[read.index], read.word[1:0]);
+          end else begin
+            rd_data_q <= assist_word(assist_active_q[read.index], read.word[1:0]);
+          end
+        end
+        default: rd_data_q <= '0;
+      endcase
     end
   end
 

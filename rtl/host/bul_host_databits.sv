@@ -30,9 +30,6 @@ module bul_host_databits
 );
 
   localparam int unsigned EntryWords = 3;
-  localparam int unsigned Tables = 2;
-  localparam int unsigned TableShadow = 0;
-  localparam int unsigned TableActive = 1;
   localparam logic [5:0] MaxBits = 6'd32;
   localparam logic [6:0] ShadowBase = 7'h0C;
   localparam logic [6:0] ActiveBase = 7'h0E;
@@ -87,7 +84,6 @@ module bul_host_databits
 
   // Table state
   databit_entry_t [   NumPrns-1:0] shadow_q;
-  databit_entry_t [   NumPrns-1:0] shadow_d;
   databit_entry_t [   NumPrns-1:0] pending_q;
   databit_entry_t [   NumPrns-1:0] active_q;
 
@@ -119,27 +115,24 @@ module bul_host_databits
     end
   end
 
-  // Write the shadow table
-  always_comb begin
-    shadow_d = shadow_q;
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      for (int unsigned w = 0; w < EntryWords; w++) begin
-        if (reg_wr_i && wr_entry_sel_q[p] && wr_word_sel_q[w]) begin
-          shadow_d[p] = entry_word_set(
-              shadow_q[p], w, strobe_merge(entry_word(shadow_q[p], w), wr_data_q, wr_strb_q));
-        end
-      end
-    end
-  end
-
-  // Commit with the search bank, take at a command start
+  // Write the addressed shadow word, commit with the search bank and take at
+  // a command start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q  <= '0;
       pending_q <= '0;
       active_q  <= '0;
     end else begin
-      shadow_q <= shadow_d;
+      if (reg_wr_i && wr_entry_sel_q != '0) begin
+        for (int unsigned p = 0; p < NumPrns; p++) begin
+          for (int unsigned w = 0; w < EntryWords; w++) begin
+            if (wr_entry_sel_q[p] && wr_word_sel_q[w]) begin
+              shadow_q[p] <= entry_word_set(
+                  shadow_q[p], w, strobe_merge(entry_word(shadow_q[p], w), wr_data_q, wr_strb_q));
+            end
+          end
+        end
+      end
       if (search_commit_i) begin
         pending_q <= shadow_q;
       end
@@ -153,109 +146,96 @@ module bul_host_databits
   assign wr_hit_o = table_hit(reg_wr_addr_i, ShadowBase) || table_hit(reg_wr_addr_i, ActiveBase);
   assign rd_hit_o = table_hit(hit_addr_i, ShadowBase) || table_hit(hit_addr_i, ActiveBase);
 
-  // Register read, in step with the bank read pipeline
-  logic [Tables-1:0][NumPrns-1:0] rd_entry_sel_q;
-  logic [EntryWords-1:0] rd_word_sel_q;
-  logic [Tables-1:0][NumPrns-1:0][EntryWords-1:0] rd_en_q;
-  logic [AxilDataW-1:0] rd_data_q;
-  logic [AxilDataW-1:0] rd_data_d;
+  // Register read, in step with the bank read pipeline. The table, entry and
+  // word are decoded in the first clock, moved in the second, and the
+  // addressed word is registered in the third.
+  typedef struct packed {
+    logic valid;
+    logic active;
+    logic [PrnW-1:0] prn;
+    logic [1:0] word;
+  } table_read_t;
 
-  // Decode into one-hot selects
+  table_read_t                 read_q;
+  table_read_t                 read_en_q;
+  logic                        rd_shadow;
+  logic                        rd_active;
+  logic        [AxilDataW-1:0] rd_data_q;
+
+  assign rd_shadow = rd_start_i && table_hit(hit_addr_i, ShadowBase);
+  assign rd_active = rd_start_i && table_hit(hit_addr_i, ActiveBase);
+
+  // Decode the held address
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_entry_sel_q <= '0;
-      rd_word_sel_q  <= '0;
+      read_q <= '0;
+    end else if (rd_shadow || rd_active) begin
+      read_q.valid  <= 1'b1;
+      read_q.active <= rd_active;
+      read_q.prn    <= hit_addr_i[8:4];
+      read_q.word   <= hit_addr_i[3:2];
     end else begin
-      for (int unsigned p = 0; p < NumPrns; p++) begin
-        rd_entry_sel_q[TableShadow][p] <= rd_start_i && table_hit(
-            hit_addr_i, ShadowBase
-        ) && hit_addr_i[8:4] == PrnW'(p);
-        rd_entry_sel_q[TableActive][p] <= rd_start_i && table_hit(
-            hit_addr_i, ActiveBase
-        ) && hit_addr_i[8:4] == PrnW'(p);
-      end
-      for (int unsigned w = 0; w < EntryWords; w++) begin
-        rd_word_sel_q[w] <= rd_start_i && hit_addr_i[3:2] == 2'(w);
-      end
+      read_q.valid <= 1'b0;
     end
   end
 
-  // Form one enable per register word
+  // Move the read a clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_en_q <= '0;
+      read_en_q <= '0;
+    end else if (read_q.valid) begin
+      read_en_q <= read_q;
     end else begin
-      for (int unsigned t = 0; t < Tables; t++) begin
-        for (int unsigned p = 0; p < NumPrns; p++) begin
-          for (int unsigned w = 0; w < EntryWords; w++) begin
-            rd_en_q[t][p][w] <= rd_entry_sel_q[t][p] && rd_word_sel_q[w];
-          end
-        end
-      end
+      read_en_q.valid <= 1'b0;
     end
   end
 
-  // Merge every enabled word
-  always_comb begin
-    rd_data_d = '0;
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      for (int unsigned w = 0; w < EntryWords; w++) begin
-        if (rd_en_q[TableShadow][p][w]) rd_data_d = rd_data_d | entry_word(shadow_q[p], w);
-        if (rd_en_q[TableActive][p][w]) rd_data_d = rd_data_d | entry_word(active_q[p], w);
-      end
-    end
-  end
-
+  // Register the addressed word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_q <= '0;
+    end else if (!read_en_q.valid) begin
+      rd_data_q <= '0;
+    end else if (read_en_q.active) begin
+      rd_data_q <= entry_word(active_q[read_en_q.prn], 32'(read_en_q.word));
     end else begin
-      rd_data_q <= rd_data_d;
+      rd_data_q <= entry_word(shadow_q[read_en_q.prn], 32'(read_en_q.word));
     end
   end
 
   assign rd_data_o = rd_data_q;
 
-  // Scheduler read port: a one-hot select of the PRN in the first clock and
-  // the selected active entry in the second, so the entry is that of the
-  // active table after the clock of the read
-  logic           [NumPrns-1:0] port_sel_q;
-  databit_entry_t               port_entry_q;
-  databit_entry_t               port_entry_d;
+  // Scheduler read port. The PRN is registered in the first clock and the
+  // active entry in the second, so the entry is that of the active table
+  // after the clock of the read, and it is held between reads.
+  logic                      port_valid_q;
+  logic           [PrnW-1:0] port_prn_q;
+  databit_entry_t            port_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_sel_q <= '0;
+      port_valid_q <= 1'b0;
+      port_prn_q   <= '0;
     end else begin
-      for (int unsigned p = 0; p < NumPrns; p++) begin
-        port_sel_q[p] <= databit_read_i && databit_prn_i == PrnW'(p);
+      port_valid_q <= databit_read_i;
+      if (databit_read_i) begin
+        port_prn_q <= databit_prn_i;
       end
     end
   end
 
-  always_comb begin
-    port_entry_d = '0;
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      if (port_sel_q[p]) begin
-        port_entry_d = port_entry_d | active_q[p];
-      end
-    end
-  end
-
-  // Hold the last entry read between reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_entry_q <= '0;
-    end else if (port_sel_q != '0) begin
-      port_entry_q <= port_entry_d;
+    end else if (port_valid_q) begin
+      port_entry_q <= active_q[port_prn_q];
     end
   end
 
   assign databit_entry_o = port_entry_q;
 
   `BUL_ASSERT(WriteOneEntry, $onehot0(wr_entry_sel_q), clk_i, rst_ni)
-  `BUL_ASSERT(ReadOneEntry, $onehot0(rd_entry_sel_q), clk_i, rst_ni)
-  `BUL_ASSERT(PortOneEntry, $onehot0(port_sel_q), clk_i, rst_ni)
+  `BUL_ASSERT(ReadOneTable, !(rd_shadow && rd_active), clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PortReadKnown, databit_read_i, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PortPrnKnown, databit_read_i ? databit_prn_i : '0, clk_i, rst_ni)
   for (genvar p = 0; p < NumPrns; p++) begin : gen_entry_checks
