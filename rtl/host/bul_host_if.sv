@@ -234,10 +234,10 @@ module bul_host_if
 
   // Read pipeline. The clock after the address is held registers the decode
   // and a copy of the address for the part that owns the register. The banks
-  // form one-hot word enables in the next clock, and the other parts register
-  // a second copy of the address. In the third clock every part reads its
-  // register and registers the value, and the slave registers the merged
-  // value one clock later.
+  // move their decoded read one register on in the next clock, and the other
+  // parts register a second copy of the address. In the third clock every
+  // part reads its register and registers the value, and the slave registers
+  // the merged value one clock later.
   localparam int unsigned NumSources = 3;
   localparam int unsigned SourceRegs = 0;
   localparam int unsigned SourceNotch = 2;
