@@ -17,16 +17,19 @@ Features not built
    * - Feature
      - State and reason
    * - Configuration banks in SRAM
-     - The shadow, pending and active channel banks (10,464 bits each), the
-       search bank, the assistance table and the data-bit table (three
-       copies of 2,592 bits) are flops. The architecture's SRAM form (one
-       macro set per lane, a pointer-selected pending and active pair, a due
-       clock after a setup window of at most 512 clocks) is not built, and
-       neither are the three port changes it needs: no second copy of the
-       lanes' slot fields in the host interface, a one-channel read port for
-       the loop processor's active fields, and a read port for the
-       scheduler's assistance table. ``bul_host_if`` therefore stays at
-       about 7.1 mm2 of cells (see Bank area).
+     - The channel banks are in SRAM (``bul_host_chan_banks``, one set of
+       seven 64 x 64 macros per lane, a pointer-selected pending and active
+       pair, a due clock after the setup window of 512 clocks, the copy in
+       the background and the write hold of the slave), and the loop
+       processor reads one channel's active bank through its read port. The
+       search bank, the assistance table and the data-bit table are still
+       flops, and so is the scheduler's whole assistance table
+       (``assist_o``), so the read port for it is not built. The unit test
+       ``host_if`` and the proof ``host_banks`` still check the banks in
+       flops and fail on this RTL. The lane fields of each channel's newest
+       bank are kept in flops (161 bits a channel) so that the lanes take
+       them at the epoch unchanged. ``make synth DESIGN_NAME=bul_host_if``
+       was not run on this RTL, so the area is not known.
    * - Coverage target
      - ``make coverage`` (90% of lines and branches and the test plan's cover
        points) is not built.

@@ -60,6 +60,7 @@ rtl/host/bul_host_axi_arbiter.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_bank_pkg.sv
 rtl/host/bul_host_bank_decode.sv
+rtl/host/bul_host_chan_banks.sv
 rtl/host/bul_host_banks.sv
 rtl/host/bul_host_capture_out.sv
 rtl/host/bul_host_databits.sv

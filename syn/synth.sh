@@ -35,7 +35,8 @@ read_liberty $FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.
 foreach lib [glob $sram_dir/RM_IHPSG13_*_1024x64_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_*_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_2P_512x32_c2_bm_bist_slow_1p08V_125C.lib \
-  $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib] {
+  $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib \
+  $sram_dir/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist
@@ -72,7 +73,8 @@ read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach lib [glob $sram_dir/RM_IHPSG13_*_1024x64_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_*_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_2P_512x32_c2_bm_bist_slow_1p08V_125C.lib \
-  $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib] {
+  $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib \
+  $sram_dir/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist

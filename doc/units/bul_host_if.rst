@@ -19,7 +19,8 @@ The unit is built from these modules:
    "bul_host_if", "top of the unit, register read pipeline and interrupt events"
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
-   "bul_host_banks", "channel and search banks, commit, apply, handoff and take, read multiplexer"
+   "bul_host_banks", "search bank, commit and take, global bank registers, read multiplexer"
+   "bul_host_chan_banks", "channel banks in SRAM, copy, setup window, apply, handoff, loop processor read"
    "bul_host_bank_decode", "bank write selects and data copies, bank read decode"
    "bul_host_bank_pkg", "bank layout constants and word classes"
    "bul_host_databits", "data-bit table of the search bank and its read port"
@@ -59,7 +60,8 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "region_status_i", "in", "region_status_t [4]", "region state"
    "capture_done_i, capture_refused_i", "in", "logic [4]", "interrupt events, one bit per region"
    "chan_pending_o, chan_pending_generation_o, chan_pending_valid_o", "out", "chan_cfg_t [24], [24][15:0], [24]", "pending channel banks"
-   "chan_active_o", "out", "chan_cfg_t [24]", "active channel banks"
+   "active_read_i, active_channel_i", "in", "logic, [4:0]", "the loop processor reads one channel's active bank"
+   "active_cfg_o", "out", "chan_cfg_t", "the bank read, two clocks after the read"
    "bank_apply_i", "in", "bank_apply_t [2]", "a lane takes a pending bank"
    "chan_status_i", "in", "chan_status_t [24]", "tracking state"
    "lock_lost_i", "in", "logic [24]", "one-clock loss-of-lock events"
@@ -114,38 +116,81 @@ clock after it rises. BVALID and RVALID are low in reset.
 Banks
 =====
 
-Each of the 24 channels has a shadow, a pending and an active ``chan_cfg_t``
-bank, and the search engine has a shadow, a pending and an active search bank
-(``search_cfg_t`` and 32 ``assist_entry_t``). The host writes the shadow banks,
-and a COMMIT write copies the dirty ones to the pending banks as described in
-the register map under Commits. The pending channel banks, their generations
-and their valid bits are driven on ``chan_pending_o``,
-``chan_pending_generation_o`` and ``chan_pending_valid_o`` from registers.
+Each of the 24 channels has a shadow bank and a pair of bank copies, one of
+which is the active bank and the other the pending bank, chosen by a select
+bit per channel in flops. The search engine has a shadow, a pending and an
+active search bank (``search_cfg_t`` and 32 ``assist_entry_t``) and the
+data-bit table, which stay in flops in this release. The host writes the
+shadow banks, and a COMMIT write marks the dirty ones pending and copies
+them to their pending copies in the background, as the interface
+specification gives under Setup window.
 
-The banks decode the write address when the slave accepts it and copy the
-write data and strobes when it accepts them, into one-hot selects of the
-channel or entry and the word and one copy of the data per group of four
-channels. The slave holds both for at least one clock before it performs the
-write, so the banks perform it from these registers in the same clock as the
-rest of the unit, and no write net drives a whole bank. Each register word of
-a bank is written only in the clock of a write to that word, of a commit or
-take that copies its bank, or of an apply or handoff of its channel.
+The channel banks of a lane are held in one macro set of seven 64 x 64
+single-port macros (``RM_IHPSG13_1P_64x64_c2_bm_bist`` behind
+``bul_sram_1p``) side by side, so that a row of 448 bits holds one whole
+``chan_cfg_t`` (436 bits). Row ``4 s + k`` holds copy k of slot s, where copy
+0 is the shadow bank and copies 1 and 2 are the pair. Every macro output is
+registered before any logic, and each lane runs one job at a time on its port:
+a row read, a clock of macro access, a clock in which the registered row is
+merged, and a row write. The jobs, in priority order, are a handoff (its
+pending row, then its shadow row), the copy of one committed channel, a
+register read and a shadow write. The loop processor's read takes the port
+before any job, so its data is ready two clocks after the read, and a job
+whose read or write meets it waits a clock.
+
+.. csv-table::
+   :header: "job", "row read", "row written"
+   :widths: 20, 40, 40
+
+   "copy", "shadow", "the copy that is not active, ``handoff`` cleared"
+   "shadow write", "shadow", "shadow, with the addressed word merged by its strobes"
+   "handoff, pending", "pending copy if valid, else the active copy", "the pending copy after the handshake clock"
+   "handoff, shadow", "shadow", "shadow, with the handoff fields"
+   "register read", "the addressed copy", "none"
+
+A commit sets the pending valid bit, the generation and a setup counter of
+``S`` = 512 in the clock of the write and leaves the copy to the job. The lane
+fields of each channel's newest bank (``enable``, ``reload``, ``handoff``,
+``prn``, ``dump_len``, ``spacing``, the two offsets and the start fields) are
+kept in flops and loaded when the copy writes the pending row, so the lanes
+take them at the epoch without a macro read. ``chan_pending_valid_o`` is a
+register that rises in the clock after the due clock, so a lane's take point
+sees the bank only when it is due. The apply flips the select bit, copies the
+generation and clears the valid bit, and writes no RAM.
+
+While a job or a copy runs, the unit holds a shadow write or COMMIT in the
+slave and keeps ``handoff_ready_o`` low. The slave also holds a bank write
+while a handoff is offered, so a handoff and a commit never meet in one clock.
+A copy of 12 channels per lane takes 48 clocks and one clock more for each
+loop-processor read that meets it, well inside the bound of 200 clocks that
+an assertion checks.
+
+Note that a handoff is due at its handshake while its pending row is written
+a few clocks later. A lane that takes the handoff at once flips the pair
+before the row is written, so the loop processor must not read the channel's
+active bank in those clocks. It only reads it then for the superseded dump of
+the old assignment, whose bank fields it does not use.
 
 Channel apply
 -------------
 
-At a channel's code epoch its lane samples the pending outputs of that channel
-and, if the valid bit was set, asserts ``bank_apply_i[lane]`` in the same clock
-with ``valid``, the channel number (0 to 23, lane 0 applies channels 0 to 11 and
-lane 1 channels 12 to 23) and the generation it read. At the end of that clock
-the pending bank and its generation are copied to the active bank and the active
-generation, and the pending valid bit is cleared. If a commit copy or a handoff
-lands on the same channel in the same clock, the new bank is written into the
-pending bank and its valid bit stays set, so it applies at the channel's
-following epoch. The active bank then holds the older pending bank, and the
-newer one is never lost. Both lanes can apply in the same clock. A lane must
-apply only a channel of its own whose valid bit it read as set, with the
-generation it read, and the unit checks this with assertions.
+In the clock after a channel's take point its lane samples
+``chan_pending_valid_o`` and the pending lane fields and, if the valid bit was
+set, asserts ``bank_apply_i[lane]`` in the same clock with ``valid``, the channel number
+(lane 0 applies channels 0 to 11 and lane 1 channels 12 to 23) and the
+generation it read. At the end of that clock the select bit flips and the
+pending generation becomes the active generation. A commit or handoff that
+lands on the same channel in the same clock becomes the new pending bank in
+the other copy of the pair. A lane must apply only a channel of its own whose
+valid bit it read as set, with the generation it read, and the unit checks
+this with assertions.
+
+Loop processor read
+-------------------
+
+When ``active_read_i`` is high in clock t, ``active_cfg_o`` gives the active
+bank of channel ``active_channel_i`` in clock t + 2, from the registered
+macro output. The read takes its lane's port in clock t whatever job runs.
 
 Handoff
 -------

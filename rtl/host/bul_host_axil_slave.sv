@@ -27,6 +27,8 @@ module bul_host_axil_slave
     input  logic                 s_axil_rready_i,
 
     output logic                 reg_wr_o,
+    output logic [AxilAddrW-1:0] reg_wr_held_addr_o,
+    input  logic                 reg_wr_hold_i,
     output logic [AxilAddrW-1:0] reg_wr_addr_o,
     output logic [AxilDataW-1:0] reg_wr_data_o,
     output logic [          3:0] reg_wr_strb_o,
@@ -69,10 +71,11 @@ module bul_host_axil_slave
   assign s_axil_wready_o  = ready_enable_q && !w_held_q && !bvalid_q;
   assign s_axil_arready_o = ready_enable_q && !rd_busy_q;
 
-  // Perform the write once address and data are both held. The write fields
+  // Perform the write once address and data are both held and the part that
+  // owns the address lets it through. The write fields
   // are gated by the write so that they leave through logic that synthesis
   // can buffer, because they fan out to every shadow bank.
-  assign reg_wr_o         = aw_held_q && w_held_q && !bvalid_q;
+  assign reg_wr_o         = aw_held_q && w_held_q && !bvalid_q && !reg_wr_hold_i;
   assign reg_wr_addr_o    = reg_wr_o ? aw_addr_q : '0;
   assign reg_wr_data_o    = reg_wr_o ? w_data_q : '0;
   assign reg_wr_strb_o    = reg_wr_o ? w_strb_q : '0;
@@ -107,9 +110,11 @@ module bul_host_axil_slave
     end
   end
 
+  assign reg_wr_held_addr_o = aw_addr_q;
+
   // Hold the read address one clock, then wait for the read pipeline
-  assign reg_rd_o      = rd_held_q;
-  assign reg_rd_addr_o = ar_addr_q;
+  assign reg_rd_o           = rd_held_q;
+  assign reg_rd_addr_o      = ar_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -25,7 +25,7 @@ module bul_host_bank_decode
 
     // Writes
     output logic [NumChannels-1:0]                wr_chan_o,
-    output logic [  ChanSlots-1:0]                wr_chan_word_sel_o,
+    output logic [            4:0]                wr_chan_word_o,
     output logic                                  wr_search_o,
     output logic [SearchSlots-1:0]                wr_search_word_sel_o,
     output logic [    NumPrns-1:0]                wr_assist_o,
@@ -69,7 +69,7 @@ module bul_host_bank_decode
   // channels. The write is then performed from registers in the same clock as
   // the rest of the block, and no write net drives a whole bank.
   logic [NumChannels-1:0]                wr_chan_sel_q;
-  logic [  ChanSlots-1:0]                wr_chan_word_sel_q;
+  logic [            4:0]                wr_chan_word_q;
   logic                                  wr_search_sel_q;
   logic [SearchSlots-1:0]                wr_search_word_sel_q;
   logic [    NumPrns-1:0]                wr_assist_sel_q;
@@ -93,7 +93,7 @@ module bul_host_bank_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_chan_sel_q        <= '0;
-      wr_chan_word_sel_q   <= '0;
+      wr_chan_word_q       <= '0;
       wr_search_sel_q      <= 1'b0;
       wr_search_word_sel_q <= '0;
       wr_assist_sel_q      <= '0;
@@ -108,9 +108,7 @@ module bul_host_bank_decode
         for (int unsigned c = 0; c < NumChannels; c++) begin
           wr_chan_sel_q[c] <= chan_write(aw_addr_i) && aw_addr_i[11:7] == ChanW'(c);
         end
-        for (int unsigned w = 0; w < ChanSlots; w++) begin
-          wr_chan_word_sel_q[w] <= aw_addr_i[6:2] == 5'(w);
-        end
+        wr_chan_word_q  <= aw_addr_i[6:2];
         wr_search_sel_q <= search_write(aw_addr_i);
         for (int unsigned w = 0; w < SearchSlots; w++) begin
           wr_search_word_sel_q[w] <= aw_addr_i[5:2] == 4'(w);
@@ -303,7 +301,7 @@ module bul_host_bank_decode
 
   // Outputs
   assign wr_chan_o            = wr_chan;
-  assign wr_chan_word_sel_o   = wr_chan_word_sel_q;
+  assign wr_chan_word_o       = wr_chan_word_q;
   assign wr_search_o          = wr_search;
   assign wr_search_word_sel_o = wr_search_word_sel_q;
   assign wr_assist_o          = wr_assist;

@@ -23,12 +23,18 @@ module bul_host_banks
     input  logic [AxilAddrW-1:0] hit_addr_i,
     output logic [AxilDataW-1:0] rd_data_o,
     output logic                 rd_hit_o,
+    output logic                 rd_wait_o,
+    output logic                 rd_done_o,
+    output logic                 wr_hold_o,
+    input  logic [AxilAddrW-1:0] wr_held_addr_i,
 
     output chan_cfg_t   [NumChannels-1:0]           chan_pending_o,
     output logic        [NumChannels-1:0][GenW-1:0] chan_pending_generation_o,
     output logic        [NumChannels-1:0]           chan_pending_valid_o,
-    output chan_cfg_t   [NumChannels-1:0]           chan_active_o,
     input  bank_apply_t [   NumLanes-1:0]           bank_apply_i,
+    input  logic                                    active_read_i,
+    input  logic        [      ChanW-1:0]           active_channel_i,
+    output chan_cfg_t                               active_cfg_o,
 
     output search_cfg_t                 search_cfg_o,
     output assist_entry_t [NumPrns-1:0] assist_o,
@@ -46,92 +52,6 @@ module bul_host_banks
     output logic commit_refused_o
 );
 
-
-  // Channel bank word layout
-  function automatic logic [31:0] chan_word(chan_cfg_t cfg, logic [4:0] word);
-    logic [31:0] data;
-    data = '0;
-    case (word)
-      5'd0: begin
-        data[0]     = cfg.enable;
-        data[1]     = cfg.reload;
-        data[2]     = cfg.handoff;
-        data[12:8]  = cfg.prn;
-        data[18:16] = cfg.dump_len;
-        data[21:20] = cfg.spacing;
-        data[24]    = cfg.pll_third_order;
-        data[25]    = cfg.fallback_stop;
-      end
-      5'd1: begin
-        data[4:0]  = cfg.very_early_offset;
-        data[12:8] = cfg.very_late_offset;
-      end
-      5'd2: data = cfg.start_sample;
-      5'd3: data = $unsigned(cfg.carrier_freq);
-      5'd4: data = cfg.code_rate;
-      5'd5: data[ChipW-1:0] = cfg.code_chip;
-      5'd6: data = cfg.code_frac;
-      5'd7: data = {cfg.fll_k2, cfg.fll_k1};
-      5'd8: data = {cfg.pll_k2, cfg.pll_k1};
-      5'd9: data[15:0] = cfg.pll_k3;
-      5'd10: data = {cfg.dll_k2, cfg.dll_k1};
-      5'd11: data = {cfg.fll_lock_threshold, cfg.pll_lock_threshold};
-      5'd12: begin
-        data[7:0]   = cfg.lock_count;
-        data[10:8]  = cfg.lock_average;
-        data[13:12] = cfg.cn0_average;
-      end
-      5'd16: data[23:0] = {cfg.bit_sync_threshold, cfg.bit_sync_min_count};
-      5'd17: data[0] = cfg.weak_enable;
-      5'd18: data = {cfg.weak_exit_cn0, cfg.weak_enter_cn0};
-      5'd19: data = {cfg.weak_pll_k2, cfg.weak_pll_k1};
-      5'd20: data = {cfg.weak_dll_k2, cfg.weak_dll_k1};
-      default: data = '0;
-    endcase
-    return data;
-  endfunction
-
-  function automatic chan_cfg_t chan_word_set(chan_cfg_t cfg, logic [4:0] word, logic [31:0] data);
-    chan_cfg_t result;
-    result = cfg;
-    case (word)
-      5'd0: begin
-        result.enable          = data[0];
-        result.reload          = data[1];
-        result.prn             = data[12:8];
-        result.dump_len        = dump_len_e'(data[18:16]);
-        result.spacing         = spacing_e'(data[21:20]);
-        result.pll_third_order = data[24];
-        result.fallback_stop   = data[25];
-      end
-      5'd1: begin
-        result.very_early_offset = data[4:0];
-        result.very_late_offset  = data[12:8];
-      end
-      5'd2: result.start_sample = data;
-      5'd3: result.carrier_freq = $signed(data);
-      5'd4: result.code_rate = data;
-      5'd5: result.code_chip = data[ChipW-1:0];
-      5'd6: result.code_frac = data;
-      5'd7: {result.fll_k2, result.fll_k1} = data;
-      5'd8: {result.pll_k2, result.pll_k1} = data;
-      5'd9: result.pll_k3 = data[15:0];
-      5'd10: {result.dll_k2, result.dll_k1} = data;
-      5'd11: {result.fll_lock_threshold, result.pll_lock_threshold} = data;
-      5'd12: begin
-        result.lock_count   = data[7:0];
-        result.lock_average = data[10:8];
-        result.cn0_average  = data[13:12];
-      end
-      5'd16: {result.bit_sync_threshold, result.bit_sync_min_count} = data[23:0];
-      5'd17: result.weak_enable = data[0];
-      5'd18: {result.weak_exit_cn0, result.weak_enter_cn0} = data;
-      5'd19: {result.weak_pll_k2, result.weak_pll_k1} = data;
-      5'd20: {result.weak_dll_k2, result.weak_dll_k1} = data;
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
 
   // Search bank word layout
   function automatic logic [31:0] search_word(search_cfg_t cfg, logic [3:0] word);
@@ -210,54 +130,20 @@ module bul_host_banks
     return data;
   endfunction
 
-  function automatic chan_cfg_t chan_reset();
-    chan_cfg_t cfg;
-    cfg = '0;
-    cfg.code_rate = 32'h2000_0000;
-    return cfg;
-  endfunction
-
-  localparam chan_cfg_t ChanReset = chan_reset();
-
-  // A committed bank is never marked as a handoff
-  function automatic chan_cfg_t commit_bank(chan_cfg_t cfg);
-    chan_cfg_t result;
-    result = cfg;
-    result.handoff = 1'b0;
-    return result;
-  endfunction
-
-  // The handoff's channel is decoded apart
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic chan_cfg_t handoff_bank(chan_cfg_t cfg, handoff_t handoff);
-    chan_cfg_t result;
-    result              = cfg;
-    result.prn          = handoff.prn;
-    result.start_sample = handoff.start_sample;
-    result.carrier_freq = handoff.carrier_freq;
-    result.code_rate    = handoff.code_rate;
-    result.code_chip    = handoff.code_chip;
-    result.code_frac    = handoff.code_frac;
-    result.enable       = 1'b1;
-    result.handoff      = 1'b1;
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
 
   // Bank state
-  chan_cfg_t     [NumChannels-1:0]                shadow_q;
-  logic          [NumChannels-1:0]                dirty_q;
-  chan_cfg_t     [NumChannels-1:0]                pending_q;
-  logic          [NumChannels-1:0][     GenW-1:0] pending_gen_q;
-  logic          [NumChannels-1:0]                pending_valid_q;
-  chan_cfg_t     [NumChannels-1:0]                active_q;
-  logic          [NumChannels-1:0][     GenW-1:0] active_gen_q;
+  logic          [NumChannels-1:0]                dirty;
+  logic          [NumChannels-1:0]                pending_valid;
+  logic          [NumChannels-1:0]                pending_due;
+  logic          [NumChannels-1:0][     GenW-1:0] pending_gen;
+  logic          [NumChannels-1:0][     GenW-1:0] active_gen;
   logic          [NumChannels-1:0]                refused_q;
   logic          [NumChannels-1:0]                refuse;
-  logic          [NumChannels-1:0]                apply;
-  logic          [NumChannels-1:0]                handoff_here;
   logic          [       GenW-1:0]                last_gen_q;
+  logic                                           chan_busy;
+  logic                                           copying;
+  logic                                           chan_rd_valid;
+  logic          [  AxilDataW-1:0]                chan_rd_data;
 
   search_cfg_t                                    search_shadow_q;
   assist_entry_t [    NumPrns-1:0]                assist_shadow_q;
@@ -266,12 +152,14 @@ module bul_host_banks
   assist_entry_t [    NumPrns-1:0]                assist_pending_q;
   logic          [       GenW-1:0]                search_pending_gen_q;
   logic                                           search_pending_valid_q;
+  logic          [       DueW-1:0]                search_window_q;
   search_cfg_t                                    search_active_q;
   assist_entry_t [    NumPrns-1:0]                assist_active_q;
   logic          [       GenW-1:0]                search_active_gen_q;
+  logic                                           search_take;
 
   logic          [NumChannels-1:0]                wr_chan;
-  logic          [  ChanSlots-1:0]                wr_chan_word_sel;
+  logic          [            4:0]                wr_chan_word;
   logic                                           wr_search;
   logic          [SearchSlots-1:0]                wr_search_word_sel;
   logic          [    NumPrns-1:0]                wr_assist;
@@ -286,6 +174,7 @@ module bul_host_banks
   logic          [  AxilDataW-1:0]                wr_search_data;
   logic          [            3:0]                wr_search_strb;
   bank_read_t                                     read;
+  logic                                           chan_word_read;
   logic                                           handoff_take;
 
   // Write selects and read enables
@@ -306,7 +195,7 @@ module bul_host_banks
       .hit_addr_i          (hit_addr_i),
       .rd_hit_o            (rd_hit_o),
       .wr_chan_o           (wr_chan),
-      .wr_chan_word_sel_o  (wr_chan_word_sel),
+      .wr_chan_word_o      (wr_chan_word),
       .wr_search_o         (wr_search),
       .wr_search_word_sel_o(wr_search_word_sel),
       .wr_assist_o         (wr_assist),
@@ -325,82 +214,50 @@ module bul_host_banks
 
   assign handoff_take = handoff_valid_i && handoff_ready_o;
 
-  // Decode the apply, handoff and refusal of each channel
-  always_comb begin
-    apply        = '0;
-    handoff_here = '0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (bank_apply_i[l].valid) begin
-        apply[bank_apply_i[l].channel] = 1'b1;
-      end
-    end
-    if (handoff_take) begin
-      handoff_here[handoff_i.channel] = 1'b1;
-    end
-    refuse = commit ? dirty_q & (pool_busy_i | handoff_here) : '0;
-  end
+  // Channel banks in SRAM
+  bul_host_chan_banks u_chan_banks (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .wr_chan_i                (wr_chan),
+      .wr_word_i                (wr_chan_word),
+      .wr_data_i                (wr_data[0]),
+      .wr_strb_i                (wr_strb[0]),
+      .commit_i                 (commit),
+      .commit_gen_i             (commit_gen),
+      .last_gen_i               (last_gen_q),
+      .pool_busy_i              (pool_busy_i),
+      .refuse_o                 (refuse),
+      .busy_o                   (chan_busy),
+      .copying_o                (copying),
+      .rd_req_i                 (chan_word_read),
+      .rd_bank_i                (read.bank),
+      .rd_channel_i             (read.index),
+      .rd_word_i                (read.word),
+      .rd_valid_o               (chan_rd_valid),
+      .rd_data_o                (chan_rd_data),
+      .handoff_take_i           (handoff_take),
+      .handoff_i                (handoff_i),
+      .chan_pending_o           (chan_pending_o),
+      .chan_pending_generation_o(chan_pending_generation_o),
+      .chan_pending_ready_o     (chan_pending_valid_o),
+      .bank_apply_i             (bank_apply_i),
+      .active_read_i            (active_read_i),
+      .active_channel_i         (active_channel_i),
+      .active_cfg_o             (active_cfg_o),
+      .dirty_o                  (dirty),
+      .pending_valid_o          (pending_valid),
+      .pending_due_o            (pending_due),
+      .pending_gen_o            (pending_gen),
+      .active_gen_o             (active_gen)
+  );
 
-  // Channel banks. Later assignments win, so a commit replaces the bank that
-  // an apply takes in the same clock and a handoff replaces both.
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_chan_banks
-    logic [AxilDataW-1:0] data;
-    logic [          3:0] strb;
+  // Hold a bank write while the banks are busy or a handoff is offered
+  function automatic logic bank_write(logic [AxilAddrW-1:0] addr);
+    return addr == AddrCommit || addr[15:11] == 5'b00001 || addr[15:13] == 3'b001 ||
+        (addr[15:12] == 4'h1 && !addr[10]);
+  endfunction
 
-    assign data = wr_data[c/GroupChannels];
-    assign strb = wr_strb[c/GroupChannels];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        shadow_q[c]        <= ChanReset;
-        dirty_q[c]         <= 1'b0;
-        pending_q[c]       <= ChanReset;
-        pending_gen_q[c]   <= '0;
-        pending_valid_q[c] <= 1'b0;
-        active_q[c]        <= ChanReset;
-        active_gen_q[c]    <= '0;
-      end else begin
-        // Apply at the channel's code epoch
-        if (apply[c]) begin
-          active_q[c]        <= pending_q[c];
-          active_gen_q[c]    <= pending_gen_q[c];
-          pending_valid_q[c] <= 1'b0;
-        end
-
-        // Write the addressed shadow word
-        if (wr_chan[c]) begin
-          dirty_q[c] <= 1'b1;
-          for (int unsigned w = 0; w < ChanSlots; w++) begin
-            if (wr_chan_word_sel[w] && chan_field_word(5'(w))) begin
-              shadow_q[c] <= chan_word_set(shadow_q[c], 5'(w),
-                                           strobe_merge(chan_word(shadow_q[c], 5'(w)), data, strb));
-            end
-          end
-        end
-
-        // Commit the dirty bank unless it is refused
-        if (commit && dirty_q[c] && !refuse[c]) begin
-          pending_q[c]       <= commit_bank(shadow_q[c]);
-          pending_gen_q[c]   <= commit_gen;
-          pending_valid_q[c] <= 1'b1;
-          dirty_q[c]         <= 1'b0;
-        end
-
-        // Hand off on top of the newest bank of the channel
-        if (handoff_here[c]) begin
-          pending_q[c] <= handoff_bank(pending_valid_q[c] ? pending_q[c] : active_q[c], handoff_i);
-          pending_gen_q[c] <= last_gen_q;
-          pending_valid_q[c] <= 1'b1;
-          shadow_q[c].prn <= handoff_i.prn;
-          shadow_q[c].start_sample <= handoff_i.start_sample;
-          shadow_q[c].carrier_freq <= handoff_i.carrier_freq;
-          shadow_q[c].code_rate <= handoff_i.code_rate;
-          shadow_q[c].code_chip <= handoff_i.code_chip;
-          shadow_q[c].code_frac <= handoff_i.code_frac;
-          shadow_q[c].enable <= 1'b1;
-        end
-      end
-    end
-  end
+  assign wr_hold_o = bank_write(wr_held_addr_i) && (chan_busy || handoff_valid_i);
 
   // Clear refusals, a new refusal wins
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -417,6 +274,12 @@ module bul_host_banks
     end
   end
 
+  // A pending search bank is taken at a command start on or after its due clock
+  logic search_due;
+
+  assign search_due  = search_pending_valid_q && search_window_q == '0;
+  assign search_take = search_take_i && search_due;
+
   // Write the search shadow bank, commit it and take it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,6 +290,7 @@ module bul_host_banks
       assist_pending_q       <= '0;
       search_pending_gen_q   <= '0;
       search_pending_valid_q <= 1'b0;
+      search_window_q        <= '0;
       search_active_q        <= '0;
       assist_active_q        <= '0;
       search_active_gen_q    <= '0;
@@ -460,7 +324,10 @@ module bul_host_banks
       if (wr_search || wr_assist != '0 || wr_databit) begin
         search_dirty_q <= 1'b1;
       end
-      if (search_take_i && search_pending_valid_q) begin
+      if (search_window_q != '0) begin
+        search_window_q <= search_window_q - 1'b1;
+      end
+      if (search_take) begin
         search_active_q        <= search_pending_q;
         assist_active_q        <= assist_pending_q;
         search_active_gen_q    <= search_pending_gen_q;
@@ -471,47 +338,57 @@ module bul_host_banks
         assist_pending_q       <= assist_shadow_q;
         search_pending_gen_q   <= commit_gen;
         search_pending_valid_q <= 1'b1;
+        search_window_q        <= DueW'(SetupWindow - 1);
         search_dirty_q         <= 1'b0;
       end
     end
   end
 
-  // Register the addressed word in the third clock of a read
+  // Register the addressed word in the third clock of a read. Channel bank
+  // words come from the macros when the lane's port is free, and the read
+  // then ends later.
   logic [AxilDataW-1:0] rd_data_q;
+  logic                 rd_done_q;
+
+  assign chan_word_read = read.kind == ReadChan &&
+      !(read.bank == 2'(BankPending) && (read.word == ChanPendingGen || read.word == ChanPendingValid)) &&
+      !(read.bank == 2'(BankActive) && read.word == ChanActiveGen);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_q <= '0;
+      rd_done_q <= 1'b0;
     end else begin
+      rd_done_q <= read.kind != ReadNone && !chan_word_read || chan_rd_valid;
       case (read.kind)
         ReadGlobal: begin
           case (read.word[2:0])
             3'd0: rd_data_q <= 32'(last_gen_q);
-            3'd1: rd_data_q <= 32'(pending_valid_q);
+            3'd1: rd_data_q <= 32'(pending_valid);
             3'd2: rd_data_q <= 32'(refused_q);
             3'd3: begin
               rd_data_q <= {
-                search_active_gen_q, 13'b0, search_dirty_q, search_active_i, search_pending_valid_q
+                search_active_gen_q,
+                11'b0,
+                copying,
+                search_due,
+                search_dirty_q,
+                search_active_i,
+                search_pending_valid_q
               };
             end
-            default: rd_data_q <= 32'(dirty_q);
+            default: rd_data_q <= 32'(dirty);
           endcase
         end
         ReadChan: begin
-          if (read.bank == 2'(BankShadow)) begin
-            rd_data_q <= chan_word(shadow_q[read.index], read.word);
-          end else if (read.bank == 2'(BankPending)) begin
-            if (read.word == ChanPendingGen) begin
-              rd_data_q <= 32'(pending_gen_q[read.index]);
-            end else if (read.word == ChanPendingValid) begin
-              rd_data_q <= 32'(pending_valid_q[read.index]);
-            end else begin
-              rd_data_q <= chan_word(pending_q[read.index], read.word);
-            end
-          end else if (read.word == ChanActiveGen) begin
-            rd_data_q <= 32'(active_gen_q[read.index]);
+          if (read.bank == 2'(BankPending) && read.word == ChanPendingGen) begin
+            rd_data_q <= 32'(pending_gen[read.index]);
+          end else if (read.bank == 2'(BankPending) && read.word == ChanPendingValid) begin
+            rd_data_q <= {30'b0, pending_due[read.index], pending_valid[read.index]};
+          end else if (read.bank == 2'(BankActive) && read.word == ChanActiveGen) begin
+            rd_data_q <= 32'(active_gen[read.index]);
           end else begin
-            rd_data_q <= chan_word(active_q[read.index], read.word);
+            rd_data_q <= '0;
           end
         end
         ReadSearch: begin
@@ -530,26 +407,24 @@ module bul_host_banks
             rd_data_q <= assist_word(assist_active_q[read.index], read.word[1:0]);
           end
         end
-        default: rd_data_q <= '0;
+        default: rd_data_q <= chan_rd_valid ? chan_rd_data : '0;
       endcase
     end
   end
 
-  assign rd_data_o                 = rd_data_q;
+  assign rd_data_o           = rd_data_q;
+  assign rd_done_o           = rd_done_q;
+  assign rd_wait_o           = chan_word_read;
 
   // Outputs
-  assign chan_pending_o            = pending_q;
-  assign chan_pending_generation_o = pending_gen_q;
-  assign chan_pending_valid_o      = pending_valid_q;
-  assign chan_active_o             = active_q;
-  assign search_cfg_o              = search_active_q;
-  assign assist_o                  = assist_active_q;
-  assign search_generation_o       = search_active_gen_q;
-  assign commit_refused_o          = |refuse;
+  assign search_cfg_o        = search_active_q;
+  assign assist_o            = assist_active_q;
+  assign search_generation_o = search_active_gen_q;
+  assign commit_refused_o    = |refuse;
 
   // The data-bit table follows the search bank's commit and take
-  assign search_commit_o           = commit && search_dirty_q;
-  assign search_taken_o            = search_take_i && search_pending_valid_q;
+  assign search_commit_o     = commit && search_dirty_q;
+  assign search_taken_o      = search_take;
 
   // Accept handoffs whenever out of reset
   logic handoff_enable_q;
@@ -560,7 +435,7 @@ module bul_host_banks
       handoff_enable_q <= 1'b1;
     end
   end
-  assign handoff_ready_o = handoff_enable_q;
+  assign handoff_ready_o = handoff_enable_q && !chan_busy;
 
   // Invariants of the apply protocol
   for (genvar l = 0; l < NumLanes; l++) begin : gen_apply_checks
@@ -570,18 +445,20 @@ module bul_host_banks
         ApplyOwnLane,
         bank_apply_i[l].valid |-> (bank_apply_i[l].channel >= ChanW'(SlotsPerLane)) == (l == 1),
         clk_i, rst_ni)
-    `BUL_ASSERT(ApplyPendingValid,
-                bank_apply_i[l].valid |-> pending_valid_q[bank_apply_i[l].channel], clk_i, rst_ni)
+    `BUL_ASSERT(ApplyOnlyDue, bank_apply_i[l].valid |-> pending_due[bank_apply_i[l].channel], clk_i,
+                rst_ni)
     `BUL_ASSERT(ApplyGenerationMatches,
                 bank_apply_i[l].valid |->
-                bank_apply_i[l].generation == pending_gen_q[bank_apply_i[l].channel],
+                bank_apply_i[l].generation == pending_gen[bank_apply_i[l].channel],
                 clk_i, rst_ni)
   end
+  `BUL_ASSERT(NoBankWriteWhileBusy, !(wr_hold_o && reg_wr_i && reg_wr_addr_i == wr_held_addr_i),
+              clk_i, rst_ni)
   `BUL_ASSERT(HandoffChannelInRange, handoff_valid_i |-> handoff_i.channel < ChanCount, clk_i,
               rst_ni)
   `BUL_ASSERT(
       CommitNeverDropped,
-      commit |=> (pending_valid_q | refused_q | dirty_q) == ((pending_valid_q | refused_q | dirty_q) | $past
-      (dirty_q)), clk_i, rst_ni)
+      commit |=> (pending_valid | refused_q | dirty) == ((pending_valid | refused_q | dirty) | $past
+      (dirty)), clk_i, rst_ni)
 
 endmodule

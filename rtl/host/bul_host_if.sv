@@ -94,7 +94,9 @@ module bul_host_if
     output chan_cfg_t    [NumChannels-1:0]           chan_pending_o,
     output logic         [NumChannels-1:0][GenW-1:0] chan_pending_generation_o,
     output logic         [NumChannels-1:0]           chan_pending_valid_o,
-    output chan_cfg_t    [NumChannels-1:0]           chan_active_o,
+    input  logic                                     active_read_i,
+    input  logic         [      ChanW-1:0]           active_channel_i,
+    output chan_cfg_t                                active_cfg_o,
     input  bank_apply_t  [   NumLanes-1:0]           bank_apply_i,
     input  chan_status_t [NumChannels-1:0]           chan_status_i,
     input  logic         [NumChannels-1:0]           lock_lost_i,
@@ -159,6 +161,10 @@ module bul_host_if
 
   // Register bus
   logic                               reg_wr;
+  logic [AxilAddrW-1:0]               reg_wr_held_addr;
+  logic                               reg_wr_hold;
+  logic                               banks_rd_wait;
+  logic                               banks_rd_done;
   logic [AxilAddrW-1:0]               reg_wr_addr;
   logic [AxilDataW-1:0]               reg_wr_data;
   logic [          3:0]               reg_wr_strb;
@@ -201,35 +207,37 @@ module bul_host_if
   logic                               command_refused;
 
   bul_host_axil_slave u_axil_slave (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .reg_wr_o        (reg_wr),
-      .reg_wr_addr_o   (reg_wr_addr),
-      .reg_wr_data_o   (reg_wr_data),
-      .reg_wr_strb_o   (reg_wr_strb),
-      .reg_wr_error_i  (!(regs_wr_hit || banks_wr_hit || notch_wr_hit || databits_wr_hit)),
-      .reg_rd_o        (reg_rd),
-      .reg_rd_addr_o   (reg_rd_addr),
-      .reg_rd_done_i   (reg_rd_done),
-      .reg_rd_data_i   (reg_rd_data),
-      .reg_rd_error_i  (reg_rd_error)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s_axil_awaddr_i   (s_axil_awaddr_i),
+      .s_axil_awvalid_i  (s_axil_awvalid_i),
+      .s_axil_awready_o  (s_axil_awready_o),
+      .s_axil_wdata_i    (s_axil_wdata_i),
+      .s_axil_wstrb_i    (s_axil_wstrb_i),
+      .s_axil_wvalid_i   (s_axil_wvalid_i),
+      .s_axil_wready_o   (s_axil_wready_o),
+      .s_axil_bresp_o    (s_axil_bresp_o),
+      .s_axil_bvalid_o   (s_axil_bvalid_o),
+      .s_axil_bready_i   (s_axil_bready_i),
+      .s_axil_araddr_i   (s_axil_araddr_i),
+      .s_axil_arvalid_i  (s_axil_arvalid_i),
+      .s_axil_arready_o  (s_axil_arready_o),
+      .s_axil_rdata_o    (s_axil_rdata_o),
+      .s_axil_rresp_o    (s_axil_rresp_o),
+      .s_axil_rvalid_o   (s_axil_rvalid_o),
+      .s_axil_rready_i   (s_axil_rready_i),
+      .reg_wr_o          (reg_wr),
+      .reg_wr_held_addr_o(reg_wr_held_addr),
+      .reg_wr_hold_i     (reg_wr_hold),
+      .reg_wr_addr_o     (reg_wr_addr),
+      .reg_wr_data_o     (reg_wr_data),
+      .reg_wr_strb_o     (reg_wr_strb),
+      .reg_wr_error_i    (!(regs_wr_hit || banks_wr_hit || notch_wr_hit || databits_wr_hit)),
+      .reg_rd_o          (reg_rd),
+      .reg_rd_addr_o     (reg_rd_addr),
+      .reg_rd_done_i     (reg_rd_done),
+      .reg_rd_data_i     (reg_rd_data),
+      .reg_rd_error_i    (reg_rd_error)
   );
 
   // Read pipeline. The clock after the address is held registers the decode
@@ -237,7 +245,8 @@ module bul_host_if
   // move their decoded read one register on in the next clock, and the other
   // parts register a second copy of the address. In the third clock every
   // part reads its register and registers the value, and the slave registers
-  // the merged value one clock later.
+  // the merged value one clock later. A word of a channel bank comes from the
+  // macros, and the read then waits for the banks.
   localparam int unsigned NumSources = 3;
   localparam int unsigned SourceRegs = 0;
   localparam int unsigned SourceNotch = 2;
@@ -251,6 +260,7 @@ module bul_host_if
   logic [NumSources-1:0][AxilAddrW-1:0] rd_c_addr_q;
   logic [NumSources-1:0][AxilAddrW-1:0] rd_c_addr;
   logic                                 rd_d_valid_q;
+  logic                                 rd_wait_q;
   logic                                 rd_d_error_q;
   logic [ AxilDataW-1:0]                rd_d_regs_q;
   logic [ AxilDataW-1:0]                rd_d_notch_q;
@@ -267,6 +277,7 @@ module bul_host_if
       rd_c_hit_q   <= '0;
       rd_c_addr_q  <= '0;
       rd_d_valid_q <= 1'b0;
+      rd_wait_q    <= 1'b0;
       rd_d_error_q <= 1'b0;
       rd_d_regs_q  <= '0;
       rd_d_notch_q <= '0;
@@ -289,8 +300,13 @@ module bul_host_if
         end
       end
 
-      // Read the owning part
-      rd_d_valid_q <= rd_c_valid_q;
+      // Read the owning part, or wait for a bank word from the macros
+      rd_d_valid_q <= rd_c_valid_q && !banks_rd_wait;
+      if (rd_c_valid_q && banks_rd_wait) begin
+        rd_wait_q <= 1'b1;
+      end else if (banks_rd_done) begin
+        rd_wait_q <= 1'b0;
+      end
       rd_d_error_q <= rd_c_valid_q && rd_c_hit_q == '0;
       rd_d_regs_q  <= rd_c_hit_q[SourceRegs] ? regs_rd_data : '0;
       rd_d_notch_q <= rd_c_hit_q[SourceNotch] ? notch_rd_data : '0;
@@ -306,7 +322,7 @@ module bul_host_if
 
   // Merge the parts, the banks read zero when they are not addressed
   assign reg_rd_data  = rd_d_regs_q | rd_d_notch_q | banks_rd_data | databits_rd_data;
-  assign reg_rd_done  = rd_d_valid_q;
+  assign reg_rd_done  = rd_d_valid_q || banks_rd_done && rd_wait_q;
   assign reg_rd_error = rd_d_error_q;
 
   // Interrupt events
@@ -391,10 +407,16 @@ module bul_host_if
       .hit_addr_i               (reg_rd_addr),
       .rd_data_o                (banks_rd_data),
       .rd_hit_o                 (banks_rd_hit),
+      .rd_wait_o                (banks_rd_wait),
+      .rd_done_o                (banks_rd_done),
+      .wr_hold_o                (reg_wr_hold),
+      .wr_held_addr_i           (reg_wr_held_addr),
       .chan_pending_o           (chan_pending_o),
       .chan_pending_generation_o(chan_pending_generation_o),
       .chan_pending_valid_o     (chan_pending_valid_o),
-      .chan_active_o            (chan_active_o),
+      .active_read_i            (active_read_i),
+      .active_channel_i         (active_channel_i),
+      .active_cfg_o             (active_cfg_o),
       .bank_apply_i             (bank_apply_i),
       .search_cfg_o             (search_cfg_o),
       .assist_o                 (assist_o),

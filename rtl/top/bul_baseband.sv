@@ -219,7 +219,9 @@ module bul_baseband
   chan_cfg_t [NumChannels-1:0] chan_pending;
   logic [NumChannels-1:0][GenW-1:0] chan_pending_generation;
   logic [NumChannels-1:0] chan_pending_valid;
-  chan_cfg_t [NumChannels-1:0] chan_active;
+  logic active_read;
+  logic [ChanW-1:0] active_channel;
+  chan_cfg_t active_cfg;
   bank_apply_t [NumLanes-1:0] bank_apply;
   logic nco_update_valid;
   nco_update_t nco_update;
@@ -519,7 +521,9 @@ module bul_baseband
       .dump_push_slot_i     (dump_push_slot),
       .dump_read_slot_o     (dump_read_slot),
       .dump_read_i          (dump_read),
-      .active_cfg_i         (chan_active),
+      .active_read_o        (active_read),
+      .active_channel_o     (active_channel),
+      .active_cfg_i         (active_cfg),
       .dfe_valid_i          (dfe_valid),
       .sample_time_i        (sample_time),
       .nco_update_valid_o   (nco_update_valid),
@@ -613,7 +617,9 @@ module bul_baseband
       .chan_pending_o            (chan_pending),
       .chan_pending_generation_o (chan_pending_generation),
       .chan_pending_valid_o      (chan_pending_valid),
-      .chan_active_o             (chan_active),
+      .active_read_i             (active_read),
+      .active_channel_i          (active_channel),
+      .active_cfg_o              (active_cfg),
       .bank_apply_i              (bank_apply),
       .chan_status_i             (chan_status),
       .lock_lost_i               (lock_lost),

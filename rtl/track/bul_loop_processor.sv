@@ -11,7 +11,9 @@ module bul_loop_processor
     input  dump_t        [   NumLanes-1:0]            dump_read_i,
     // The lane and start fields of the bank and most of the time base are not used here
     // verilator lint_off UNUSEDSIGNAL
-    input  chan_cfg_t    [NumChannels-1:0]            active_cfg_i,
+    output logic                                      active_read_o,
+    output logic         [      ChanW-1:0]            active_channel_o,
+    input  chan_cfg_t                                 active_cfg_i,
     input  logic                                      dfe_valid_i,
     input  sample_time_t                              sample_time_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -271,6 +273,10 @@ module bul_loop_processor
   );
 
   assign queue_pop = (state_q == StIdle) && !queue_empty;
+
+  // Read the channel's active bank as it is popped, for the fetch
+  assign active_read_o = queue_pop;
+  assign active_channel_o = queue_head;
 
   // Discriminator units
   always_comb begin
@@ -637,37 +643,37 @@ module bul_loop_processor
         // Register the dump and the active bank
         StFetch: begin
           dump_q <= dump_read_i[lane_q];
-          start_carrier_q <= active_cfg_i[channel_q].carrier_freq;
-          start_code_q <= active_cfg_i[channel_q].code_rate;
-          fll_k1_q <= active_cfg_i[channel_q].fll_k1;
-          fll_k2_q <= active_cfg_i[channel_q].fll_k2;
-          pll_k3_q <= active_cfg_i[channel_q].pll_k3;
+          start_carrier_q <= active_cfg_i.carrier_freq;
+          start_code_q <= active_cfg_i.code_rate;
+          fll_k1_q <= active_cfg_i.fll_k1;
+          fll_k2_q <= active_cfg_i.fll_k2;
+          pll_k3_q <= active_cfg_i.pll_k3;
           // A new assignment starts in FLL pull-in and never uses the weak set
           if (chan_mode_q[channel_q] == TrackWeak && chan_valid_q[channel_q] &&
               chan_assignment_q[channel_q] == dump_read_i[lane_q].assignment) begin
-            pll_k1_q <= active_cfg_i[channel_q].weak_pll_k1;
-            pll_k2_q <= active_cfg_i[channel_q].weak_pll_k2;
-            dll_k1_q <= active_cfg_i[channel_q].weak_dll_k1;
-            dll_k2_q <= active_cfg_i[channel_q].weak_dll_k2;
+            pll_k1_q <= active_cfg_i.weak_pll_k1;
+            pll_k2_q <= active_cfg_i.weak_pll_k2;
+            dll_k1_q <= active_cfg_i.weak_dll_k1;
+            dll_k2_q <= active_cfg_i.weak_dll_k2;
           end else begin
-            pll_k1_q <= active_cfg_i[channel_q].pll_k1;
-            pll_k2_q <= active_cfg_i[channel_q].pll_k2;
-            dll_k1_q <= active_cfg_i[channel_q].dll_k1;
-            dll_k2_q <= active_cfg_i[channel_q].dll_k2;
+            pll_k1_q <= active_cfg_i.pll_k1;
+            pll_k2_q <= active_cfg_i.pll_k2;
+            dll_k1_q <= active_cfg_i.dll_k1;
+            dll_k2_q <= active_cfg_i.dll_k2;
           end
-          sync_min_count_q <= active_cfg_i[channel_q].bit_sync_min_count;
-          sync_threshold_q <= active_cfg_i[channel_q].bit_sync_threshold;
-          weak_enable_q <= active_cfg_i[channel_q].weak_enable;
-          weak_enter_q <= active_cfg_i[channel_q].weak_enter_cn0;
-          weak_exit_q <= active_cfg_i[channel_q].weak_exit_cn0;
-          pll_threshold_q <= active_cfg_i[channel_q].pll_lock_threshold;
-          fll_threshold_q <= active_cfg_i[channel_q].fll_lock_threshold;
-          lock_count_q <= active_cfg_i[channel_q].lock_count;
-          lock_average_q <= active_cfg_i[channel_q].lock_average;
-          cn0_average_q <= active_cfg_i[channel_q].cn0_average;
-          third_order_q <= active_cfg_i[channel_q].pll_third_order;
-          fallback_stop_q <= active_cfg_i[channel_q].fallback_stop;
-          spacing_q <= active_cfg_i[channel_q].spacing;
+          sync_min_count_q <= active_cfg_i.bit_sync_min_count;
+          sync_threshold_q <= active_cfg_i.bit_sync_threshold;
+          weak_enable_q <= active_cfg_i.weak_enable;
+          weak_enter_q <= active_cfg_i.weak_enter_cn0;
+          weak_exit_q <= active_cfg_i.weak_exit_cn0;
+          pll_threshold_q <= active_cfg_i.pll_lock_threshold;
+          fll_threshold_q <= active_cfg_i.fll_lock_threshold;
+          lock_count_q <= active_cfg_i.lock_count;
+          lock_average_q <= active_cfg_i.lock_average;
+          cn0_average_q <= active_cfg_i.cn0_average;
+          third_order_q <= active_cfg_i.pll_third_order;
+          fallback_stop_q <= active_cfg_i.fallback_stop;
+          spacing_q <= active_cfg_i.spacing;
           state_q <= StCheck;
         end
 

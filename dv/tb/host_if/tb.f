@@ -1,9 +1,11 @@
 +incdir+rtl/common
 rtl/pkg/bul_pkg.sv
+rtl/common/bul_sram_1p.sv
 rtl/host/bul_host_axil_slave.sv
 rtl/host/bul_host_regs.sv
 rtl/host/bul_host_bank_pkg.sv
 rtl/host/bul_host_bank_decode.sv
+rtl/host/bul_host_chan_banks.sv
 rtl/host/bul_host_banks.sv
 rtl/host/bul_host_databits.sv
 rtl/host/bul_host_record_fifo.sv

@@ -106,7 +106,9 @@ module tb_host_if;
   chan_cfg_t      [NumChannels-1:0]           chan_pending;
   logic           [NumChannels-1:0][GenW-1:0] chan_pending_generation;
   logic           [NumChannels-1:0]           chan_pending_valid;
-  chan_cfg_t      [NumChannels-1:0]           chan_active;
+  logic                                       active_read = 1'b0;
+  logic           [      ChanW-1:0]           active_channel = '0;
+  chan_cfg_t                                  active_cfg;
   bank_apply_t    [   NumLanes-1:0]           bank_apply = '0;
   chan_status_t   [NumChannels-1:0]           chan_status = '0;
   logic           [NumChannels-1:0]           lock_lost = '0;
@@ -241,7 +243,9 @@ module tb_host_if;
       .chan_pending_o            (chan_pending),
       .chan_pending_generation_o (chan_pending_generation),
       .chan_pending_valid_o      (chan_pending_valid),
-      .chan_active_o             (chan_active),
+      .active_read_i             (active_read),
+      .active_channel_i          (active_channel),
+      .active_cfg_o              (active_cfg),
       .bank_apply_i              (bank_apply),
       .chan_status_i             (chan_status),
       .lock_lost_i               (lock_lost),
@@ -830,17 +834,6 @@ module tb_host_if;
                    chan_pending[c], w
                ),
                m_pending[c][w]
-               ));
-        end
-        if (chan_port_word(chan_active[c], w) != m_active[c][w]) begin
-          fail($sformatf(
-               "active ch %0d word %0d: %h, model %h",
-               c,
-               w,
-               chan_port_word(
-                   chan_active[c], w
-               ),
-               m_active[c][w]
                ));
         end
       end

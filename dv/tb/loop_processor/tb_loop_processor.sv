@@ -18,6 +18,18 @@ module tb_loop_processor;
   logic [NumLanes-1:0][SlotW-1:0] read_slot;
   dump_t [NumLanes-1:0] read_dump;
   chan_cfg_t [NumChannels-1:0] cfg;
+  logic active_read;
+  logic [ChanW-1:0] active_channel;
+  chan_cfg_t active_cfg;
+  logic [ChanW-1:0] active_read_channel_q;
+
+  // Give the read channel's bank two clocks after the read, as the host does
+  always_ff @(posedge clk) begin
+    if (active_read) begin
+      active_read_channel_q <= active_channel;
+    end
+    active_cfg <= cfg[active_read_channel_q];
+  end
   sample_time_t sample_time;
   logic nco_valid;
   nco_update_t nco_update;
@@ -36,7 +48,9 @@ module tb_loop_processor;
       .dump_push_slot_i     (push_slot),
       .dump_read_slot_o     (read_slot),
       .dump_read_i          (read_dump),
-      .active_cfg_i         (cfg),
+      .active_read_o        (active_read),
+      .active_channel_o     (active_channel),
+      .active_cfg_i         (active_cfg),
       .dfe_valid_i          (dfe_valid),
       .sample_time_i        (sample_time),
       .nco_update_valid_o   (nco_valid),
