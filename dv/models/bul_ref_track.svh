@@ -138,9 +138,9 @@ class bul_ref_track;
   int updates_dropped = 0;
   bit keep_loop_events = 1;
 
-  // Setup window S, the clocks from a performed COMMIT write to its due clock. The banks in
-  // flops have none, so a commit performed up to a take point applies there.
-  int setup_window = 0;
+  // Setup window S, the clocks from a performed COMMIT write to its due clock (interface
+  // specification, Setup window)
+  int setup_window = 512;
 
   // Take point of the slot being run, the last clock that a due clock may reach
   longint slot_clock;
