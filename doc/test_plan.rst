@@ -1430,7 +1430,7 @@ with the model's setup window at 0.
        The model's log agrees with the rule for all 424 banks. 398 channel
        generations first seen in the dump after their epoch and in the next
        epoch's measurement, 264 of them taken at the epoch they were aimed
-       at and 134 one epoch later, and 26 replaced and never seen. 282 s of
+       at and 134 one epoch later, and 26 replaced and never seen. 248 s of
        processor time.
      - passes
    * - ``top_epoch24``
