@@ -295,10 +295,11 @@ carries its fix.
        after the epoch, each generation checked against the take epoch that
        the specification's rule gives from the clocks of the writes, or
        against never appearing. ``top_commits`` replaces pending banks at
-       random about 1,000 times. Both pass on the banks in flops, whose
-       setup window is 0. The SRAM banks with S = 512 are not built, so the
-       failing case itself has not been run. A copy of the tests with the
-       model's window set to 512 fails against the flop banks, with 240 of
+       random about 1,000 times. Both pass on the channel banks in SRAM with
+       S = 512, where the case of the finding ran as written (due 88 clocks
+       before the strobe, replaced by a commit due 52 after it), and passed
+       before on the banks in flops with S = 0. A copy of the tests with the
+       model's window at 512 fails against the banks in flops, with 240 of
        1,872 records of ``top_commit_window`` under another generation than
        the rule gives, so the tests tell the two rules apart.
    * - C5
@@ -317,8 +318,10 @@ carries its fix.
        sweep cases commits all 24 as well. Every channel's first dump under
        each new generation must follow the dump closed at its epoch and be
        bit-exact with the model, so a field read late shows as a difference.
-       Passing on the banks in flops. The single-port SRAM banks are not
-       built, so the read load of the finding has not been run.
+       Passing on the channel banks in SRAM with S = 512, and on the banks in
+       flops. The lanes take their fields from flops that hold each channel's
+       newest bank, so the 24 reads of the finding do not reach the macros,
+       and only the loop processor's reads of the active banks do.
 
 Review of the product stage and the measurement frames
 ------------------------------------------------------

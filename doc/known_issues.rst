@@ -272,13 +272,9 @@ Tracking
        there could hold less than one code period, and not closing one would
        mix two generations (interface specification, Commits and
        generations).
-   * - Commit window tests on the banks in flops
-     - ``top_commit_window`` and ``top_commits`` apply the setup window rule
-       with the model's window at 0, the value of the banks in flops. The
-       review cases C4 and C5 at S = 512, with the background copy and its
-       held writes, have not been run, because the SRAM banks are not built.
-       The monitor accepts a held shadow-bank or ``COMMIT`` write at any
-       later clock and does not check how long it was held.
+   * - Held bank writes
+     - The tracking monitor accepts a held shadow-bank or ``COMMIT`` write
+       at any later clock and does not check how long the slave held it.
    * - Late aimed commits in ``top_commits``
      - Every aimed commit due after its epoch was replaced by a random commit
        before the next epoch, so this test shows only that it was not taken

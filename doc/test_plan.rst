@@ -1394,8 +1394,9 @@ lane with the 8-bit weight, ``top_jitter`` after the last merge of the host
 and build changes.
 ``top_track_reset`` was last run before that loop processor and the staged
 status were merged, and has not been run since. ``top_commits`` and
-``top_commit_window`` were run in the combined build on the banks in flops,
-with the model's setup window at 0.
+``top_commit_window`` were run in the combined build on the channel banks in
+SRAM with the model's setup window at 512 clocks, and passed before that on
+the banks in flops with the window at 0 (figures in parentheses).
 
 .. list-table::
    :header-rows: 1
@@ -1416,22 +1417,28 @@ with the model's setup window at 0.
        chip on the new satellites.
      - passes
    * - ``top_commits``
-     - 1,000 commits, 779 banks taken, 1,009 replaced, 51 restarts, 146 dumps
-       and 178 measurements bit-exact, each with the generation of the
-       model's last take before it. Aimed commits due from 4 clocks before to
-       16 clocks after the epoch strobe, each clock at least once. The 10 due
-       by the take point were taken at their epoch, and the 14 due later were
-       not (all of them replaced before the next epoch). 95 dumps of the
-       committed channels without an epoch gap, and 51 dumps of the untouched
-       channels equal the run without commits. 144 s of processor time.
+     - 1,000 commits, 708 banks taken (779), 1,080 replaced (1,009), 49
+       restarts (51), 147 dumps and 180 measurements (146 and 178) bit-exact,
+       each with the generation of the model's last take before it. Aimed
+       commits due from 4 clocks before to 16 clocks after the epoch strobe,
+       each clock at least once. The 10 due by the take point were taken at
+       their epoch, and the 14 due later were not (all of them replaced before
+       the next epoch). 96 dumps (95) of the committed channels without an
+       epoch gap, and 51 dumps of the untouched channels equal the run without
+       commits. 120 s of processor time (144 s).
      - passes
    * - ``top_commit_window``
-     - 19 commits in 15 cases, 846 dumps and 1,032 measurements bit-exact.
-       The model's log agrees with the rule for all 424 banks. 398 channel
-       generations first seen in the dump after their epoch and in the next
-       epoch's measurement, 264 of them taken at the epoch they were aimed
-       at and 134 one epoch later, and 26 replaced and never seen. 248 s of
-       processor time.
+     - 19 commits in 15 cases, 838 dumps (846) and 1,032 measurements
+       bit-exact. The model's log agrees with the rule for all 424 banks. 360
+       channel generations (398) first seen in the dump after their epoch and
+       in the next epoch's measurement, 214 of them (264) taken at the epoch
+       they were aimed at and 146 (134) one epoch later, and 64 (26) replaced
+       and never seen. The review case C4 ran as aimed: due 88 clocks before
+       the strobe, replaced on 8 channels by a commit due 52 after it, which
+       applied one epoch later while the first never appeared there. The
+       second commit of the two cases that replace all 24 channels came due
+       117 and 207 clocks after the strobe, later than aimed, because the
+       slave held its 24 shadow writes. 216 s of processor time (248 s).
      - passes
    * - ``top_epoch24``
      - 384 dumps and 432 measurements bit-exact. 16 samples closed 24 dumps
