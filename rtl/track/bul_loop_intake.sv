@@ -9,7 +9,10 @@ module bul_loop_intake
     input  logic      [   NumLanes-1:0][SlotW-1:0] dump_push_slot_i,
     output logic      [   NumLanes-1:0][SlotW-1:0] dump_read_slot_o,
     input  dump_t     [   NumLanes-1:0]            dump_read_i,
-    input  chan_cfg_t [NumChannels-1:0]            active_cfg_i,
+    // One channel's active bank, read as the channel is popped and given two clocks later
+    output logic                                   active_read_o,
+    output logic      [      ChanW-1:0]            active_channel_o,
+    input  chan_cfg_t                              active_cfg_i,
     input  logic                                   pop_i,
     output logic                                   waiting_o,
     input  logic                                   fetch_i,
@@ -54,7 +57,9 @@ module bul_loop_intake
   assign waiting_o = !queue_empty;
 
   assign fetched = dump_read_i[lane_q];
-  assign active = active_cfg_i[channel_q];
+  assign active = active_cfg_i;
+  assign active_read_o = queue_pop;
+  assign active_channel_o = queue_head;
 
   // Pop a channel, show its slot to the lane and register its dump and bank
   always_ff @(posedge clk_i or negedge rst_ni) begin

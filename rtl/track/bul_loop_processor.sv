@@ -9,9 +9,11 @@ module bul_loop_processor
     input  logic         [   NumLanes-1:0][SlotW-1:0] dump_push_slot_i,
     output logic         [   NumLanes-1:0][SlotW-1:0] dump_read_slot_o,
     input  dump_t        [   NumLanes-1:0]            dump_read_i,
+    output logic                                      active_read_o,
+    output logic         [      ChanW-1:0]            active_channel_o,
     // The lane and start fields of the bank and most of the time base are not used here
     // verilator lint_off UNUSEDSIGNAL
-    input  chan_cfg_t    [NumChannels-1:0]            active_cfg_i,
+    input  chan_cfg_t                                 active_cfg_i,
     input  logic                                      dfe_valid_i,
     input  sample_time_t                              sample_time_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -194,6 +196,8 @@ module bul_loop_processor
       .dump_push_slot_i   (dump_push_slot_i),
       .dump_read_slot_o   (dump_read_slot_o),
       .dump_read_i        (dump_read_i),
+      .active_read_o      (active_read_o),
+      .active_channel_o   (active_channel_o),
       .active_cfg_i       (active_cfg_i),
       .pop_i              (state_q == StIdle),
       .waiting_o          (dump_waiting),
