@@ -29,7 +29,18 @@ Features not built
        flops and fail on this RTL. The lane fields of each channel's newest
        bank are kept in flops (161 bits a channel) so that the lanes take
        them at the epoch unchanged. ``make synth DESIGN_NAME=bul_host_if``
-       was not run on this RTL, so the area is not known.
+       was not run on this RTL, so the area is not known. The tracking model
+       in this tree still applies a commit at the next take point and logs a
+       write at its handshakes, so the top-level tests that commit fail here
+       until it follows the setup window and takes a write's clock from its
+       BVALID.
+   * - Handoff row written after its due clock
+     - A handoff is due at its handshake, and its pending row is written a few
+       clocks later. A lane that takes it at once flips the pair first, so a
+       loop processor read of that channel's active bank in those clocks
+       would get the old row. The loop processor only reads it then for the
+       superseded dump of the old assignment, whose bank fields it does not
+       use. No test covers it.
    * - Coverage target
      - ``make coverage`` (90% of lines and branches and the test plan's cover
        points) is not built.
