@@ -190,7 +190,11 @@ Loop processor read
 
 When ``active_read_i`` is high in clock t, ``active_cfg_o`` gives the active
 bank of channel ``active_channel_i`` in clock t + 2, from the registered
-macro output. The read takes its lane's port in clock t whatever job runs.
+macro output. The read takes its lane's port in clock t whatever job runs,
+and reads can come in every clock. After reset the unit writes every row with
+the reset bank in its first 64 clocks, and the port must not be read before
+then, which an assertion checks. The loop processor has no dump to process
+that early.
 
 Handoff
 -------

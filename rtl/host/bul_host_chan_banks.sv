@@ -157,6 +157,7 @@ module bul_host_chan_banks
   logic      [            1:0]                   handoff_src_q;
   logic      [            1:0]                   handoff_dst_q;
   logic                                          active_lane_q;
+  logic                                          active_lane_out_q;
 
   // Per-lane results
   logic      [   NumLanes-1:0]                   lane_busy;
@@ -421,20 +422,21 @@ module bul_host_chan_banks
   // Hold each request until a lane takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_job_q      <= 1'b0;
-      wr_channel_q  <= '0;
-      wr_word_q     <= '0;
-      wr_data_q     <= '0;
-      wr_strb_q     <= '0;
-      rd_job_q      <= 1'b0;
-      rd_channel_q  <= '0;
-      rd_copy_q     <= '0;
-      rd_word_q     <= '0;
-      handoff_job_q <= 1'b0;
-      handoff_q     <= '0;
-      handoff_src_q <= '0;
-      handoff_dst_q <= '0;
-      active_lane_q <= 1'b0;
+      wr_job_q          <= 1'b0;
+      wr_channel_q      <= '0;
+      wr_word_q         <= '0;
+      wr_data_q         <= '0;
+      wr_strb_q         <= '0;
+      rd_job_q          <= 1'b0;
+      rd_channel_q      <= '0;
+      rd_copy_q         <= '0;
+      rd_word_q         <= '0;
+      handoff_job_q     <= 1'b0;
+      handoff_q         <= '0;
+      handoff_src_q     <= '0;
+      handoff_dst_q     <= '0;
+      active_lane_q     <= 1'b0;
+      active_lane_out_q <= 1'b0;
     end else begin
       if (wr_taken != '0) begin
         wr_job_q <= 1'b0;
@@ -484,9 +486,12 @@ module bul_host_chan_banks
         handoff_dst_q <= pair_copy(!(active_sel_q[handoff_i.channel] ^ apply[handoff_i.channel]));
       end
 
+      // Follow each read's lane to its output clock, so reads can come in
+      // every clock
       if (active_read_i) begin
         active_lane_q <= active_channel_i >= ChanW'(SlotsPerLane);
       end
+      active_lane_out_q <= active_lane_q;
     end
   end
 
@@ -576,7 +581,7 @@ module bul_host_chan_banks
   assign refuse_o = refuse;
   assign rd_valid_o = rd_valid != '0;
   assign rd_data_o = rd_valid[1] ? rd_data[1] : rd_data[0];
-  assign active_cfg_o = row_cfg(out_q[active_lane_q]);
+  assign active_cfg_o = row_cfg(out_q[active_lane_out_q]);
   assign chan_pending_o = lane_q;
   assign chan_pending_generation_o = pending_gen_q;
   assign chan_pending_ready_o = ready_q;
@@ -586,6 +591,7 @@ module bul_host_chan_banks
   assign pending_gen_o = pending_gen_q;
   assign active_gen_o = active_gen_q;
 
+  `BUL_ASSERT(LoopReadAfterInit, active_read_i |-> init_q == '0, clk_i, rst_ni)
   `BUL_ASSERT(ApplyOnlyReady, (apply & ~ready_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(CopyEndsInTime, copy_clocks_q < 8'(CopyClocks), clk_i, rst_ni)
   `BUL_ASSERT(HandoffNotDuringJob, handoff_take_i |-> !busy_o, clk_i, rst_ni)

@@ -439,6 +439,13 @@ module tb_host_if;
   int commit_take_coincidences = 0;
   int databit_writes = 0;
   int databit_port_reads = 0;
+
+  // Loop processor reads of the active banks, in flight
+  longint active_due[$];
+  int active_want_channel[$];
+  chan_words_t active_want[$];
+  int active_reads = 0;
+  int active_read_percent = 10;
   int databit_take_reads = 0;
   int commit_refusals = 0;
 
@@ -1135,6 +1142,9 @@ module tb_host_if;
       wr_exp_err.delete();
       databit_due.delete();
       databit_want.delete();
+      active_due.delete();
+      active_want_channel.delete();
+      active_want.delete();
       m_dport = '0;
     end else if (monitor_on) begin
       logic [31:0] d;
@@ -1150,6 +1160,25 @@ module tb_host_if;
       end
       if (databit_entry != m_dport) begin
         fail($sformatf("data-bit read port %h, model %h", databit_entry, m_dport));
+      end
+
+      // Compare the loop processor's read with the active bank of its clock
+      if (active_due.size() > 0 && active_due[0] == cycle) begin
+        int c = active_want_channel.pop_front();
+        void'(active_due.pop_front());
+        for (int w = 0; w < ChanWords; w++) begin
+          if (chan_port_word(active_cfg, w) != active_want[0][w]) begin
+            fail($sformatf("active read ch %0d word %0d: %h, model %h", c, w,
+                           chan_port_word(active_cfg, w), active_want[0][w]));
+          end
+        end
+        active_want.delete(0);
+        active_reads++;
+      end
+      if (active_read) begin
+        active_due.push_back(cycle + 2);
+        active_want_channel.push_back(int'(active_channel));
+        active_want.push_back(m_active[active_channel]);
       end
 
       // Reads see the state before the updates of the second clock after the decode
@@ -1382,6 +1411,16 @@ module tb_host_if;
     axil_read(addr, data);
     expect_eq(what, data, want);
   endtask
+
+  // Read random channels' active banks as the loop processor does, from 64
+  // clocks after reset, when the banks hold their reset values
+  int clocks_out_of_reset = 0;
+
+  always @(negedge clk) begin
+    clocks_out_of_reset = rst_n ? clocks_out_of_reset + 1 : 0;
+    active_read <= clocks_out_of_reset > 64 && $urandom_range(0, 99) < active_read_percent;
+    active_channel <= ChanW'($urandom_range(0, NumChannels - 1));
+  end
 
   // ---------------------------------------------------------------------------
   // Lane model: apply pending banks at random code epochs
@@ -2151,6 +2190,7 @@ module tb_host_if;
     expect_eq("port reads in the clock of a take", databit_take_reads > 0, 1);
     $display("[%0d] data-bit table: %0d writes, %0d port reads checked", cycle, databit_writes,
              databit_port_reads);
+    $display("[%0d] active bank reads checked so far: %0d", cycle, active_reads);
   endtask
 
   task automatic test_result_ring();
