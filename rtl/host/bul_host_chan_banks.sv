@@ -34,15 +34,18 @@ module bul_host_chan_banks
     input logic     handoff_take_i,
     input handoff_t handoff_i,
 
-    // Lanes
-    output chan_cfg_t   [NumChannels-1:0]           chan_pending_o,
-    output logic        [NumChannels-1:0][GenW-1:0] chan_pending_generation_o,
-    output logic        [NumChannels-1:0]           chan_pending_ready_o,
-    input  bank_apply_t [   NumLanes-1:0]           bank_apply_i,
+    // Lanes, the slot fields of a taken bank three clocks after the take
+    output chan_take_t   [NumChannels-1:0]           chan_take_o,
+    output logic         [NumChannels-1:0][GenW-1:0] chan_pending_generation_o,
+    output logic         [NumChannels-1:0]           chan_pending_ready_o,
+    input  bank_apply_t  [   NumLanes-1:0]           bank_apply_i,
+    output slot_return_t [   NumLanes-1:0]           slot_return_o,
 
-    // Loop processor, the active bank of one channel two clocks after the read
+    // Loop processor, the active bank of one channel two clocks after a read
+    // taken while active_ready_o is high
     input  logic                  active_read_i,
     input  logic      [ChanW-1:0] active_channel_i,
+    output logic                  active_ready_o,
     output chan_cfg_t             active_cfg_o,
 
     // Register state
@@ -56,6 +59,10 @@ module bul_host_chan_banks
   localparam int unsigned RowW = MacroCount * MacroW;
   localparam int unsigned RowAddrW = 6;
   localparam int unsigned CfgW = $bits(chan_cfg_t);
+
+  // A handoff's pending row is written within this many clocks of its
+  // handshake, with up to 12 lane reads ahead of each of its two accesses
+  localparam int unsigned HandoffDue = 16;
 
   // Row of one copy of a slot's bank
   function automatic logic [RowAddrW-1:0] row_address(logic [SlotW-1:0] slot, logic [1:0] copy);
@@ -93,15 +100,20 @@ module bul_host_chan_banks
     return result;
   endfunction
 
-  // Fields that the lanes take from a pending bank, the rest are zero
-  function automatic chan_cfg_t lane_fields(chan_cfg_t cfg);
-    chan_cfg_t result;
-    result                   = '0;
-    result.enable            = cfg.enable;
-    result.reload            = cfg.reload;
-    result.handoff           = cfg.handoff;
-    result.prn               = cfg.prn;
-    result.dump_len          = cfg.dump_len;
+  // Fields that decide a take
+  function automatic chan_take_t take_fields(chan_cfg_t cfg);
+    chan_take_t result;
+    result.enable   = cfg.enable;
+    result.reload   = cfg.reload;
+    result.handoff  = cfg.handoff;
+    result.prn      = cfg.prn;
+    result.dump_len = cfg.dump_len;
+    return result;
+  endfunction
+
+  // Fields that a lane keeps per slot
+  function automatic slot_fields_t slot_fields(chan_cfg_t cfg);
+    slot_fields_t result;
     result.spacing           = cfg.spacing;
     result.very_early_offset = cfg.very_early_offset;
     result.very_late_offset  = cfg.very_late_offset;
@@ -110,6 +122,16 @@ module bul_host_chan_banks
     result.code_rate         = cfg.code_rate;
     result.code_chip         = cfg.code_chip;
     result.code_frac         = cfg.code_frac;
+    return result;
+  endfunction
+
+  // Take fields of a handoff's bank
+  function automatic chan_take_t handoff_take(chan_take_t take, handoff_t handoff);
+    chan_take_t result;
+    result         = take;
+    result.prn     = handoff.prn;
+    result.enable  = 1'b1;
+    result.handoff = 1'b1;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -123,52 +145,61 @@ module bul_host_chan_banks
     return data;
   endfunction
 
-  localparam chan_cfg_t LaneReset = lane_fields(chan_reset());
+  localparam chan_take_t TakeReset = take_fields(chan_reset());
 
   // Channel state
-  logic      [NumChannels-1:0]                   dirty_q;
-  logic      [NumChannels-1:0]                   pending_valid_q;
-  logic      [NumChannels-1:0][        GenW-1:0] pending_gen_q;
-  logic      [NumChannels-1:0][        GenW-1:0] active_gen_q;
-  logic      [NumChannels-1:0]                   active_sel_q;
-  logic      [NumChannels-1:0][        DueW-1:0] window_q;
-  logic      [NumChannels-1:0]                   ready_q;
-  logic      [NumChannels-1:0]                   copy_q;
-  chan_cfg_t [NumChannels-1:0]                   lane_q;
-  logic      [NumChannels-1:0]                   apply;
-  logic      [NumChannels-1:0]                   handoff_here;
-  logic      [NumChannels-1:0]                   refuse;
-  logic      [NumChannels-1:0]                   take_commit;
-  logic      [NumChannels-1:0]                   copied;
-  logic      [   NumLanes-1:0][SlotsPerLane-1:0] copied_lane;
+  logic       [NumChannels-1:0]                   dirty_q;
+  logic       [NumChannels-1:0]                   pending_valid_q;
+  logic       [NumChannels-1:0][        GenW-1:0] pending_gen_q;
+  logic       [NumChannels-1:0][        GenW-1:0] active_gen_q;
+  logic       [NumChannels-1:0]                   active_sel_q;
+  logic       [NumChannels-1:0][        DueW-1:0] window_q;
+  logic       [NumChannels-1:0]                   ready_q;
+  logic       [NumChannels-1:0]                   copy_q;
+  chan_take_t [NumChannels-1:0]                   take_q;
+  logic       [NumChannels-1:0]                   apply;
+  logic       [NumChannels-1:0]                   handoff_here;
+  logic       [NumChannels-1:0]                   refuse;
+  logic       [NumChannels-1:0]                   take_commit;
+  logic       [NumChannels-1:0]                   copied;
+  logic       [   NumLanes-1:0][SlotsPerLane-1:0] copied_lane;
 
   // Requests waiting for a lane's port
-  logic                                          wr_job_q;
-  logic      [      ChanW-1:0]                   wr_channel_q;
-  logic      [            4:0]                   wr_word_q;
-  logic      [  AxilDataW-1:0]                   wr_data_q;
-  logic      [            3:0]                   wr_strb_q;
-  logic                                          rd_job_q;
-  logic      [      ChanW-1:0]                   rd_channel_q;
-  logic      [            1:0]                   rd_copy_q;
-  logic      [            4:0]                   rd_word_q;
-  logic                                          handoff_job_q;
-  handoff_t                                      handoff_q;
-  logic      [            1:0]                   handoff_src_q;
-  logic      [            1:0]                   handoff_dst_q;
-  logic                                          active_lane_q;
-  logic                                          active_lane_out_q;
+  logic                                           wr_job_q;
+  logic       [      ChanW-1:0]                   wr_channel_q;
+  logic       [            4:0]                   wr_word_q;
+  logic       [  AxilDataW-1:0]                   wr_data_q;
+  logic       [            3:0]                   wr_strb_q;
+  logic                                           rd_job_q;
+  logic       [      ChanW-1:0]                   rd_channel_q;
+  logic       [            1:0]                   rd_copy_q;
+  logic       [            4:0]                   rd_word_q;
+  logic                                           handoff_job_q;
+  handoff_t                                       handoff_q;
+  logic       [            1:0]                   handoff_src_q;
+  logic       [            1:0]                   handoff_dst_q;
+  logic                                           active_lane_q;
+  logic                                           active_lane_out_q;
+
+  // Lane reads of a taken bank, from the apply to the registered macro output
+  logic       [   NumLanes-1:0]                   lane_read_q;
+  logic       [   NumLanes-1:0][       SlotW-1:0] lane_read_slot_q;
+  logic       [   NumLanes-1:0]                   lane_access_q;
+  logic       [   NumLanes-1:0][       SlotW-1:0] lane_access_slot_q;
+  logic       [   NumLanes-1:0]                   lane_return_q;
+  logic       [   NumLanes-1:0][       SlotW-1:0] lane_return_slot_q;
+  logic       [   NumLanes-1:0]                   handoff_row_busy;
 
   // Per-lane results
-  logic      [   NumLanes-1:0]                   lane_busy;
-  logic      [   NumLanes-1:0]                   init_q;
-  logic      [   NumLanes-1:0][    RowAddrW-1:0] init_row_q;
-  logic      [   NumLanes-1:0]                   wr_taken;
-  logic      [   NumLanes-1:0]                   handoff_taken;
-  logic      [   NumLanes-1:0][        RowW-1:0] out_q;
-  logic      [   NumLanes-1:0][        RowW-1:0] copy_row;
-  logic      [   NumLanes-1:0]                   rd_valid;
-  logic      [   NumLanes-1:0][            31:0] rd_data;
+  logic       [   NumLanes-1:0]                   lane_busy;
+  logic       [   NumLanes-1:0]                   init_q;
+  logic       [   NumLanes-1:0][    RowAddrW-1:0] init_row_q;
+  logic       [   NumLanes-1:0]                   wr_taken;
+  logic       [   NumLanes-1:0]                   handoff_taken;
+  logic       [   NumLanes-1:0][        RowW-1:0] out_q;
+  logic       [   NumLanes-1:0][        RowW-1:0] copy_row;
+  logic       [   NumLanes-1:0]                   rd_valid;
+  logic       [   NumLanes-1:0][            31:0] rd_data;
 
   // Decode the apply, handoff and refusal of each channel
   always_comb begin
@@ -214,6 +245,8 @@ module bul_host_chan_banks
     logic      [        RowW-1:0] row_q;
     logic                         lp_read;
     logic      [       SlotW-1:0] lp_slot;
+    logic                         port_taken;
+    logic      [       ChanW-1:0] lane_channel;
     logic                         req;
     logic                         we;
     logic      [    RowAddrW-1:0] addr;
@@ -231,9 +264,12 @@ module bul_host_chan_banks
     assign copy_wait = copy_q[First+:SlotsPerLane];
     assign copy_pick = copy_wait & ~(copy_wait - 1'b1);
 
-    // The loop processor's read takes the port first, so its data is fixed
+    // The lane's read of a taken bank has the port first, then the loop
+    // processor's read, so both return at a fixed clock
     assign lp_read = active_read_i && (active_channel_i >= ChanW'(SlotsPerLane)) == (l == 1);
     assign lp_slot = SlotW'(active_channel_i - FirstChannel);
+    assign lane_channel = FirstChannel + ChanW'(lane_read_slot_q[l]);
+    assign port_taken = lane_read_q[l] || lp_read;
 
     assign mine_wr = wr_job_q && (wr_channel_q >= ChanW'(SlotsPerLane)) == (l == 1);
     assign mine_rd = rd_job_q && (rd_channel_q >= ChanW'(SlotsPerLane)) == (l == 1);
@@ -247,7 +283,10 @@ module bul_host_chan_banks
       we    = 1'b0;
       addr  = row_address(slot_q, src_q);
       wdata = row_q;
-      if (init_q[l]) begin
+      if (lane_read_q[l]) begin
+        req  = 1'b1;
+        addr = row_address(lane_read_slot_q[l], pair_copy(active_sel_q[lane_channel]));
+      end else if (init_q[l]) begin
         req   = !lp_read;
         we    = 1'b1;
         addr  = init_row_q[l];
@@ -333,7 +372,7 @@ module bul_host_chan_banks
                 src_q  <= CopyShadow;
                 dst_q  <= CopyShadow;
               end
-            end else if (!lp_read) begin
+            end else if (!port_taken) begin
               phase_q <= PhaseAccess;
             end
           end
@@ -366,7 +405,7 @@ module bul_host_chan_banks
           end
 
           PhaseWrite: begin
-            if (!lp_read) begin
+            if (!port_taken) begin
               phase_q <= PhaseRead;
               if (job_q == JobHandoffPending) begin
                 job_q <= JobHandoffShadow;
@@ -390,22 +429,23 @@ module bul_host_chan_banks
 
     always_comb begin
       copied_lane[l] = '0;
-      if (job_q == JobCopy && phase_q == PhaseWrite && !lp_read) begin
+      if (job_q == JobCopy && phase_q == PhaseWrite && !port_taken) begin
         copied_lane[l][slot_q] = 1'b1;
       end
     end
 
-    assign copy_row[l]  = row_q;
-    assign rd_valid[l]  = job_q == JobRead && phase_q == PhaseCapture;
-    assign rd_data[l]   = chan_word(captured, rd_word_q);
+    assign copy_row[l] = row_q;
+    assign rd_valid[l] = job_q == JobRead && phase_q == PhaseCapture;
+    assign rd_data[l] = chan_word(captured, rd_word_q);
     assign lane_busy[l] = job_q != JobNone || init_q[l];
+    assign handoff_row_busy[l] = mine_handoff || job_q == JobHandoffPending;
 
     // Walk every row once after reset
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         init_q[l]     <= 1'b1;
         init_row_q[l] <= '0;
-      end else if (init_q[l] && !lp_read) begin
+      end else if (init_q[l] && !port_taken) begin
         init_row_q[l] <= init_row_q[l] + 1'b1;
         if (init_row_q[l] == '1) begin
           init_q[l] <= 1'b0;
@@ -413,6 +453,10 @@ module bul_host_chan_banks
       end
     end
 
+    `BUL_ASSERT(LaneReadAfterInit, lane_read_q[l] |-> !init_q[l], clk_i, rst_ni)
+    `BUL_ASSERT(LaneReadAfterHandoffRow,
+                lane_read_q[l] && job_q == JobHandoffPending |-> lane_read_slot_q[l] != slot_q,
+                clk_i, rst_ni)
     `BUL_ASSERT(
         CopyNeverWritesActive,
         we && job_q == JobCopy |-> dst_q != pair_copy(active_sel_q[FirstChannel+ChanW'(slot_q)]),
@@ -422,21 +466,27 @@ module bul_host_chan_banks
   // Hold each request until a lane takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_job_q          <= 1'b0;
-      wr_channel_q      <= '0;
-      wr_word_q         <= '0;
-      wr_data_q         <= '0;
-      wr_strb_q         <= '0;
-      rd_job_q          <= 1'b0;
-      rd_channel_q      <= '0;
-      rd_copy_q         <= '0;
-      rd_word_q         <= '0;
-      handoff_job_q     <= 1'b0;
-      handoff_q         <= '0;
-      handoff_src_q     <= '0;
-      handoff_dst_q     <= '0;
-      active_lane_q     <= 1'b0;
-      active_lane_out_q <= 1'b0;
+      wr_job_q           <= 1'b0;
+      wr_channel_q       <= '0;
+      wr_word_q          <= '0;
+      wr_data_q          <= '0;
+      wr_strb_q          <= '0;
+      rd_job_q           <= 1'b0;
+      rd_channel_q       <= '0;
+      rd_copy_q          <= '0;
+      rd_word_q          <= '0;
+      handoff_job_q      <= 1'b0;
+      handoff_q          <= '0;
+      handoff_src_q      <= '0;
+      handoff_dst_q      <= '0;
+      active_lane_q      <= 1'b0;
+      active_lane_out_q  <= 1'b0;
+      lane_read_q        <= '0;
+      lane_read_slot_q   <= '0;
+      lane_access_q      <= '0;
+      lane_access_slot_q <= '0;
+      lane_return_q      <= '0;
+      lane_return_slot_q <= '0;
     end else begin
       if (wr_taken != '0) begin
         wr_job_q <= 1'b0;
@@ -492,6 +542,16 @@ module bul_host_chan_banks
         active_lane_q <= active_channel_i >= ChanW'(SlotsPerLane);
       end
       active_lane_out_q <= active_lane_q;
+
+      // Read the new active row of each taken bank in the clock after the take
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        lane_read_q[l]        <= bank_apply_i[l].valid;
+        lane_read_slot_q[l]   <= SlotW'(bank_apply_i[l].channel - ChanW'(l * SlotsPerLane));
+        lane_access_q[l]      <= lane_read_q[l];
+        lane_access_slot_q[l] <= lane_read_slot_q[l];
+        lane_return_q[l]      <= lane_access_q[l];
+        lane_return_slot_q[l] <= lane_access_slot_q[l];
+      end
     end
   end
 
@@ -510,7 +570,7 @@ module bul_host_chan_banks
         window_q[c]        <= '0;
         ready_q[c]         <= 1'b0;
         copy_q[c]          <= 1'b0;
-        lane_q[c]          <= LaneReset;
+        take_q[c]          <= TakeReset;
       end else begin
         // Flip the pair at the apply, so the epoch writes no RAM
         if (apply[c]) begin
@@ -542,19 +602,19 @@ module bul_host_chan_banks
           copy_q[c]          <= 1'b1;
         end
 
-        // Keep the lane fields of the copied bank
+        // Keep the take fields of the copied bank
         if (copied[c]) begin
           copy_q[c] <= 1'b0;
-          lane_q[c] <= lane_fields(row_cfg(copy_row[Lane]));
+          take_q[c] <= take_fields(row_cfg(copy_row[Lane]));
         end
 
-        // A handoff is due at its handshake
+        // A handoff is due once its pending row is written
         if (handoff_here[c]) begin
           pending_gen_q[c]   <= last_gen_i;
           pending_valid_q[c] <= 1'b1;
-          window_q[c]        <= '0;
-          ready_q[c]         <= 1'b1;
-          lane_q[c]          <= handoff_fields(lane_q[c], handoff_i, 1'b1);
+          window_q[c]        <= DueW'(HandoffDue);
+          ready_q[c]         <= 1'b0;
+          take_q[c]          <= handoff_take(take_q[c], handoff_i);
         end
       end
     end
@@ -582,7 +642,14 @@ module bul_host_chan_banks
   assign rd_valid_o = rd_valid != '0;
   assign rd_data_o = rd_valid[1] ? rd_data[1] : rd_data[0];
   assign active_cfg_o = row_cfg(out_q[active_lane_out_q]);
-  assign chan_pending_o = lane_q;
+  assign active_ready_o = lane_read_q == '0 && handoff_row_busy == '0;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_returns
+    assign slot_return_o[l].valid  = lane_return_q[l];
+    assign slot_return_o[l].slot   = lane_return_slot_q[l];
+    assign slot_return_o[l].fields = slot_fields(row_cfg(out_q[l]));
+  end
+  assign chan_take_o = take_q;
   assign chan_pending_generation_o = pending_gen_q;
   assign chan_pending_ready_o = ready_q;
   assign dirty_o = dirty_q;
@@ -592,6 +659,7 @@ module bul_host_chan_banks
   assign active_gen_o = active_gen_q;
 
   `BUL_ASSERT(LoopReadAfterInit, active_read_i |-> init_q == '0, clk_i, rst_ni)
+  `BUL_ASSERT(LoopReadWhenReady, active_read_i |-> active_ready_o, clk_i, rst_ni)
   `BUL_ASSERT(ApplyOnlyReady, (apply & ~ready_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(CopyEndsInTime, copy_clocks_q < 8'(CopyClocks), clk_i, rst_ni)
   `BUL_ASSERT(HandoffNotDuringJob, handoff_take_i |-> !busy_o, clk_i, rst_ni)

@@ -370,6 +370,34 @@ package bul_pkg;
     logic [GenW-1:0] generation;
   } bank_apply_t;
 
+  // Host interface to lane: the pending bank fields that decide a take
+  typedef struct packed {
+    logic enable;
+    logic reload;
+    logic handoff;
+    logic [PrnW-1:0] prn;
+    dump_len_e dump_len;
+  } chan_take_t;
+
+  // Host interface to lane: the slot fields of a taken bank
+  typedef struct packed {
+    spacing_e spacing;
+    logic [4:0] very_early_offset;
+    logic [4:0] very_late_offset;
+    logic [StartSampleW-1:0] start_sample;
+    logic signed [NcoW-1:0] carrier_freq;
+    logic [NcoW-1:0] code_rate;
+    logic [ChipW-1:0] code_chip;
+    logic [NcoW-1:0] code_frac;
+  } slot_fields_t;
+
+  // Slot fields read back from the new active bank after a take
+  typedef struct packed {
+    logic valid;
+    logic [SlotW-1:0] slot;
+    slot_fields_t fields;
+  } slot_return_t;
+
   // Scheduler to host interface: a detection handed to a channel
   typedef struct packed {
     logic [ChanW-1:0] channel;

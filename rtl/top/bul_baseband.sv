@@ -216,13 +216,15 @@ module bul_baseband
   logic [NumChannels-1:0] pool_busy;
 
   // Channel banks and tracking
-  chan_cfg_t [NumChannels-1:0] chan_pending;
+  chan_take_t [NumChannels-1:0] chan_take;
   logic [NumChannels-1:0][GenW-1:0] chan_pending_generation;
   logic [NumChannels-1:0] chan_pending_valid;
   logic active_read;
   logic [ChanW-1:0] active_channel;
+  logic active_ready;
   chan_cfg_t active_cfg;
   bank_apply_t [NumLanes-1:0] bank_apply;
+  slot_return_t [NumLanes-1:0] slot_return;
   logic nco_update_valid;
   nco_update_t nco_update;
   logic [NumLanes-1:0] dump_push_valid;
@@ -476,10 +478,11 @@ module bul_baseband
       .dfe_valid_i         (dfe_valid),
       .dfe_sample_i        (dfe_sample),
       .sample_time_i       (sample_time),
-      .pending_cfg_i       (chan_pending[SlotsPerLane-1:0]),
+      .pending_take_i      (chan_take[SlotsPerLane-1:0]),
       .pending_generation_i(chan_pending_generation[SlotsPerLane-1:0]),
       .pending_valid_i     (chan_pending_valid[SlotsPerLane-1:0]),
       .apply_o             (bank_apply[0]),
+      .slot_return_i       (slot_return[0]),
       .nco_update_valid_i  (nco_update_valid),
       .nco_update_i        (nco_update),
       .dump_push_valid_o   (dump_push_valid[0]),
@@ -499,10 +502,11 @@ module bul_baseband
       .dfe_valid_i         (dfe_valid),
       .dfe_sample_i        (dfe_sample),
       .sample_time_i       (sample_time),
-      .pending_cfg_i       (chan_pending[NumChannels-1:SlotsPerLane]),
+      .pending_take_i      (chan_take[NumChannels-1:SlotsPerLane]),
       .pending_generation_i(chan_pending_generation[NumChannels-1:SlotsPerLane]),
       .pending_valid_i     (chan_pending_valid[NumChannels-1:SlotsPerLane]),
       .apply_o             (bank_apply[1]),
+      .slot_return_i       (slot_return[1]),
       .nco_update_valid_i  (nco_update_valid),
       .nco_update_i        (nco_update),
       .dump_push_valid_o   (dump_push_valid[1]),
@@ -523,6 +527,7 @@ module bul_baseband
       .dump_read_i          (dump_read),
       .active_read_o        (active_read),
       .active_channel_o     (active_channel),
+      .active_ready_i       (active_ready),
       .active_cfg_i         (active_cfg),
       .dfe_valid_i          (dfe_valid),
       .sample_time_i        (sample_time),
@@ -614,13 +619,15 @@ module bul_baseband
       .region_status_i           (region_status),
       .capture_done_i            (capture_done),
       .capture_refused_i         (capture_refused),
-      .chan_pending_o            (chan_pending),
+      .chan_take_o               (chan_take),
       .chan_pending_generation_o (chan_pending_generation),
       .chan_pending_valid_o      (chan_pending_valid),
       .active_read_i             (active_read),
       .active_channel_i          (active_channel),
+      .active_ready_o            (active_ready),
       .active_cfg_o              (active_cfg),
       .bank_apply_i              (bank_apply),
+      .slot_return_o             (slot_return),
       .chan_status_i             (chan_status),
       .lock_lost_i               (lock_lost),
       .meas_valid_i              (meas_valid),

@@ -10,10 +10,11 @@ module bul_corr_lane
     input  logic                                      dfe_valid_i,
     input  dfe_sample_t                               dfe_sample_i,
     input  sample_time_t                              sample_time_i,
-    input  chan_cfg_t    [SlotsPerLane-1:0]           pending_cfg_i,
+    input  chan_take_t   [SlotsPerLane-1:0]           pending_take_i,
     input  logic         [SlotsPerLane-1:0][GenW-1:0] pending_generation_i,
     input  logic         [SlotsPerLane-1:0]           pending_valid_i,
     output bank_apply_t                               apply_o,
+    input  slot_return_t                              slot_return_i,
     input  logic                                      nco_update_valid_i,
     input  nco_update_t                               nco_update_i,
     output logic                                      dump_push_valid_o,
@@ -54,7 +55,7 @@ module bul_corr_lane
   logic [GenW-1:0] generation_q[SlotsPerLane];
   logic [AssignW-1:0] assignment_q[SlotsPerLane];
 
-  // Configuration taken from the pending bank
+  // Configuration taken from the pending bank, the slot fields a few clocks later
   logic [PrnW-1:0] prn_q[SlotsPerLane];
   dump_len_e dump_len_q[SlotsPerLane];
   spacing_e spacing_q[SlotsPerLane];
@@ -397,7 +398,7 @@ module bul_corr_lane
   // Stage 2: epoch, commit, dump decisions and write-back
   // ---------------------------------------------------------------------------
   slot_mode_e s2_mode;
-  chan_cfg_t s2_pending;
+  chan_take_t s2_pending;
   logic s2_epoch;
   logic s2_running;
   logic [SlotsPerLane-1:0] s2_length_kept;
@@ -418,21 +419,8 @@ module bul_corr_lane
   slot_mode_e s2_next_mode;
 
 
-  // Fields the lane does not use
-  logic unused_inputs;
-  assign unused_inputs = ^{s2_pending.pll_third_order, s2_pending.fallback_stop, s2_pending.fll_k1,
-                           s2_pending.fll_k2, s2_pending.pll_k1, s2_pending.pll_k2,
-                           s2_pending.pll_k3, s2_pending.dll_k1, s2_pending.dll_k2,
-                           s2_pending.pll_lock_threshold, s2_pending.fll_lock_threshold,
-                           s2_pending.lock_count, s2_pending.lock_average,
-                           s2_pending.cn0_average, s2_pending.bit_sync_min_count,
-                           s2_pending.bit_sync_threshold, s2_pending.weak_enable,
-                           s2_pending.weak_enter_cn0, s2_pending.weak_exit_cn0,
-                           s2_pending.weak_pll_k1, s2_pending.weak_pll_k2, s2_pending.weak_dll_k1,
-                           s2_pending.weak_dll_k2};
-
   assign s2_mode = mode_q[s2_slot_q];
-  assign s2_pending = pending_cfg_i[s2_slot_q];
+  assign s2_pending = pending_take_i[s2_slot_q];
   assign s2_running = s2_mode == SlotRunning;
   assign s2_epoch = s2_epoch_q;
 
@@ -442,7 +430,7 @@ module bul_corr_lane
   // allows any other bank.
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-      s2_length_kept[slot] = pending_cfg_i[slot].dump_len == dump_len_q[slot];
+      s2_length_kept[slot] = pending_take_i[slot].dump_len == dump_len_q[slot];
     end
   end
   assign s2_take_slot = pending_valid_i & (s2_allow_length_q | (s2_length_kept & s2_allow_q));
@@ -519,14 +507,6 @@ module bul_corr_lane
         assignment_q[slot] <= '0;
         prn_q[slot] <= '0;
         dump_len_q[slot] <= DumpLen1;
-        spacing_q[slot] <= Spacing1;
-        very_early_offset_q[slot] <= '0;
-        very_late_offset_q[slot] <= '0;
-        start_sample_q[slot] <= '0;
-        start_carrier_freq_q[slot] <= '0;
-        start_code_rate_q[slot] <= '0;
-        start_chip_q[slot] <= '0;
-        start_frac_q[slot] <= '0;
         carrier_phase_q[slot] <= '0;
         carrier_cycles_q[slot] <= '0;
         carrier_freq_q[slot] <= '0;
@@ -577,14 +557,48 @@ module bul_corr_lane
         assignment_q[s2_slot_q] <= assignment_q[s2_slot_q] + AssignW'(s2_reassign);
         prn_q[s2_slot_q] <= s2_pending.prn;
         dump_len_q[s2_slot_q] <= s2_pending.dump_len;
-        spacing_q[s2_slot_q] <= s2_pending.spacing;
-        very_early_offset_q[s2_slot_q] <= s2_pending.very_early_offset;
-        very_late_offset_q[s2_slot_q] <= s2_pending.very_late_offset;
-        start_sample_q[s2_slot_q] <= s2_pending.start_sample;
-        start_carrier_freq_q[s2_slot_q] <= s2_pending.carrier_freq;
-        start_code_rate_q[s2_slot_q] <= s2_pending.code_rate;
-        start_chip_q[s2_slot_q] <= s2_pending.code_chip;
-        start_frac_q[s2_slot_q] <= s2_pending.code_frac;
+      end
+    end
+  end
+
+  // Write the slot fields of the new bank when they return from the host
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        spacing_q[slot] <= Spacing1;
+        very_early_offset_q[slot] <= '0;
+        very_late_offset_q[slot] <= '0;
+        start_sample_q[slot] <= '0;
+        start_carrier_freq_q[slot] <= '0;
+        start_code_rate_q[slot] <= '0;
+        start_chip_q[slot] <= '0;
+        start_frac_q[slot] <= '0;
+      end
+    end else if (slot_return_i.valid) begin
+      spacing_q[slot_return_i.slot] <= slot_return_i.fields.spacing;
+      very_early_offset_q[slot_return_i.slot] <= slot_return_i.fields.very_early_offset;
+      very_late_offset_q[slot_return_i.slot] <= slot_return_i.fields.very_late_offset;
+      start_sample_q[slot_return_i.slot] <= slot_return_i.fields.start_sample;
+      start_carrier_freq_q[slot_return_i.slot] <= slot_return_i.fields.carrier_freq;
+      start_code_rate_q[slot_return_i.slot] <= slot_return_i.fields.code_rate;
+      start_chip_q[slot_return_i.slot] <= slot_return_i.fields.code_chip;
+      start_frac_q[slot_return_i.slot] <= slot_return_i.fields.code_frac;
+    end
+  end
+
+  // Follow the slot fields still on their way from the host
+  logic [SlotsPerLane-1:0] fields_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fields_wait_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        if (s2_take_slot[slot]) begin
+          fields_wait_q[slot] <= 1'b1;
+        end else if (slot_return_i.valid && slot_return_i.slot == SlotW'(slot)) begin
+          fields_wait_q[slot] <= 1'b0;
+        end
       end
     end
   end
@@ -682,6 +696,9 @@ module bul_corr_lane
   `BUL_ASSERT(RestartNeverCloses, !(s2_restart && s2_close), clk_i, rst_ni)
   `BUL_ASSERT(UpdateDueWhenRunning, s2_due_q && s2_valid_q |-> s2_running, clk_i, rst_ni)
   `BUL_ASSERT(SlotInRange, run_q |-> slot_q < SlotW'(SlotsPerLane), clk_i, rst_ni)
+  `BUL_ASSERT(FieldsBeforeNextPass, run_q |-> !fields_wait_q[slot_q], clk_i, rst_ni)
+  `BUL_ASSERT(FieldsOnlyAfterTake, slot_return_i.valid |-> fields_wait_q[slot_return_i.slot],
+              clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(ApplyKnown, apply_o.valid, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PushValidKnown, dump_push_valid_o, clk_i, rst_ni)
 

@@ -12,6 +12,7 @@ module bul_loop_intake
     // One channel's active bank, read as the channel is popped and given two clocks later
     output logic                                   active_read_o,
     output logic      [      ChanW-1:0]            active_channel_o,
+    input  logic                                   active_ready_i,
     input  chan_cfg_t                              active_cfg_i,
     input  logic                                   pop_i,
     output logic                                   waiting_o,
@@ -53,8 +54,9 @@ module bul_loop_intake
       .head_o        (queue_head)
   );
 
-  assign queue_pop = pop_i && !queue_empty;
-  assign waiting_o = !queue_empty;
+  // Pop only when the bank port takes the read
+  assign queue_pop = pop_i && !queue_empty && active_ready_i;
+  assign waiting_o = !queue_empty && active_ready_i;
 
   assign fetched = dump_read_i[lane_q];
   assign active = active_cfg_i;

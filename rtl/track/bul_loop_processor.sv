@@ -11,6 +11,7 @@ module bul_loop_processor
     input  dump_t        [   NumLanes-1:0]            dump_read_i,
     output logic                                      active_read_o,
     output logic         [      ChanW-1:0]            active_channel_o,
+    input  logic                                      active_ready_i,
     // The lane and start fields of the bank and most of the time base are not used here
     // verilator lint_off UNUSEDSIGNAL
     input  chan_cfg_t                                 active_cfg_i,
@@ -198,6 +199,7 @@ module bul_loop_processor
       .dump_read_i        (dump_read_i),
       .active_read_o      (active_read_o),
       .active_channel_o   (active_channel_o),
+      .active_ready_i     (active_ready_i),
       .active_cfg_i       (active_cfg_i),
       .pop_i              (state_q == StIdle),
       .waiting_o          (dump_waiting),
