@@ -207,7 +207,8 @@ Quantity                         Value
 Setup window S                   512 clocks
 Due clock of a commit            t + S, where t is the clock in which the slave
                                  performs the COMMIT write
-Due clock of a handoff           h, the clock of the handoff handshake
+Due clock of a handoff           h + 16, where h is the clock of the handoff
+                                 handshake
 Take point of channel c on DFE   clock T + 2 + (c mod 12), where T is the clock
 sample n                         in which DFE sample n is strobed to the lanes,
                                  11 clocks after the front-end strobe of sample
@@ -255,9 +256,12 @@ is set while a copy runs.
 
 A handoff is not taken while a copy runs (``handoff_ready_o`` low), so a
 handoff never writes a pending bank during a copy. It is taken in the clock
-after the copy ends, and that handshake is its due clock. The pool channels of
-a handing-off command are refused by every commit, so a copy never touches a
-channel that a handoff writes.
+after the copy ends. Its pending bank is written into the pending copy a few
+clocks after the handshake, and at a take the lane reads its slot fields from
+that copy, so the handoff is due 16 clocks after the handshake, when the write
+has ended in every case. The pool channels of a handing-off command are
+refused by every commit, so a copy never touches a channel that a handoff
+writes.
 
 Handoff
 ~~~~~~~
@@ -267,8 +271,8 @@ phase confirms is handed to a channel of the handoff pool (``HANDOFF_POOL`` in t
 that channel's pending bank. The pending bank gets the channel's active bank
 with the PRN, start sample, carrier frequency, code rate and code phase
 replaced, enable set and the handoff bit set. It is stamped with the newest
-committed generation and reassigns the channel at its next DFE sample or code
-epoch. The PRN and start fields are also copied into the channel's shadow
+committed generation and reassigns the channel at its first DFE sample or
+code epoch at or after its due clock. The PRN and start fields are also copied into the channel's shadow
 bank, so a later host commit to that channel (for example a new loop
 bandwidth) keeps it on the handed-off satellite.
 

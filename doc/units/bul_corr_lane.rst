@@ -50,10 +50,11 @@ Ports
      - in
      - ``sample_time_t``
      - Time of the sample, valid with ``dfe_valid_i``
-   * - ``pending_cfg_i``
+   * - ``pending_take_i``
      - in
-     - ``chan_cfg_t [11:0]``
-     - Pending bank of the lane's 12 channels, index = slot
+     - ``chan_take_t [11:0]``
+     - Fields of each pending bank that decide its take (``enable``,
+       ``reload``, ``handoff``, ``prn``, ``dump_len``), index = slot
    * - ``pending_generation_i``
      - in
      - ``logic [11:0][GenW-1:0]``
@@ -67,6 +68,10 @@ Ports
      - ``bank_apply_t``
      - The lane took a pending bank in this clock (channel and generation are
        meaningful only with ``valid``)
+   * - ``slot_return_i``
+     - in
+     - ``slot_return_t``
+     - Slot fields of a taken bank, three clocks after the take
    * - ``nco_update_valid_i``
      - in
      - logic
@@ -119,9 +124,11 @@ gaps are allowed.
      - First stage. The slot's stored NCO update is read. An update presented
        in this clock or later is not seen by this pass.
    * - T + 3 + s
-     - ``pending_valid_i[s]``, ``pending_cfg_i[s]`` and
+     - ``pending_valid_i[s]``, ``pending_take_i[s]`` and
        ``pending_generation_i[s]`` are sampled, and ``apply_o`` is asserted
        in this same clock if the bank is taken.
+   * - T + 6 + s
+     - ``slot_return_i`` with the slot fields of a bank taken in T + 3 + s
    * - T + 4 + s
      - ``meas_valid_o`` with the slot's entry, if ``sample_time_i.meas_epoch``
        was set
@@ -530,9 +537,9 @@ previous dump was not read, where a read is any clock in which
 Commits
 -------
 
-The host interface shows every channel's pending bank. The lane samples
-``pending_valid_i[s]`` in clock T + 3 + s of every pass and takes the bank
-when:
+The host interface shows the take fields of every channel's pending bank.
+The lane samples ``pending_valid_i[s]`` in clock T + 3 + s of every pass and
+takes the bank when:
 
 * the slot is Running, the sample is a code epoch, it is not the
   assignment's first epoch, and either the bank keeps ``dump_len``, bit sync
@@ -550,6 +557,16 @@ channel and ``pending_generation_i[s]`` as sampled. In other clocks
 ``apply_o.valid`` is 0 and the other fields are undefined. The host interface clears the pending bank unless a
 new commit lands on that channel in the same clock. A bank that lands later
 is taken at the following epoch.
+
+The take writes ``prn``, ``dump_len``, the generation and the assignment
+count of the slot at once. The other fields of ``cfg`` (``spacing``, the two
+offsets and the start fields) come back from the host interface on
+``slot_return_i`` three clocks after the take, and the lane writes them in
+that clock. The pass that takes the bank has used them by then, and the
+slot's next pass starts at least six clocks later, so the slot sees the new
+fields exactly from the sample after the take. Assertions check that a return
+comes only for a slot with a take outstanding and that no pass of a slot
+starts while its fields are outstanding.
 
 A bank taken at an epoch applies from the next sample. The sample of the epoch
 belongs to the old configuration and generation, and a measurement on that

@@ -59,10 +59,12 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "region_cmd_valid_o, region_cmd_region_o, region_cmd_o", "out", "logic, [1:0], region_cmd_e", "one-clock pulse per REGION_COMMAND write"
    "region_status_i", "in", "region_status_t [4]", "region state"
    "capture_done_i, capture_refused_i", "in", "logic [4]", "interrupt events, one bit per region"
-   "chan_pending_o, chan_pending_generation_o, chan_pending_valid_o", "out", "chan_cfg_t [24], [24][15:0], [24]", "pending channel banks"
-   "active_read_i, active_channel_i", "in", "logic, [4:0]", "the loop processor reads one channel's active bank"
-   "active_cfg_o", "out", "chan_cfg_t", "the bank read, two clocks after the read"
+   "chan_take_o, chan_pending_generation_o, chan_pending_valid_o", "out", "chan_take_t [24], [24][15:0], [24]", "take fields, generation and due bit of the pending channel banks"
    "bank_apply_i", "in", "bank_apply_t [2]", "a lane takes a pending bank"
+   "slot_return_o", "out", "slot_return_t [2]", "slot fields of the taken bank, three clocks after the take"
+   "active_read_i, active_channel_i", "in", "logic, [4:0]", "the loop processor reads one channel's active bank"
+   "active_ready_o", "out", "logic", "the loop processor may read in this clock"
+   "active_cfg_o", "out", "chan_cfg_t", "the bank read, two clocks after the read"
    "chan_status_i", "in", "chan_status_t [24]", "tracking state"
    "lock_lost_i", "in", "logic [24]", "one-clock loss-of-lock events"
    "meas_valid_i, meas_entry_i", "in", "logic [2], meas_entry_t [2]", "measurement entries, 12 per lane and epoch"
@@ -134,9 +136,10 @@ registered before any logic, and each lane runs one job at a time on its port:
 a row read, a clock of macro access, a clock in which the registered row is
 merged, and a row write. The jobs, in priority order, are a handoff (its
 pending row, then its shadow row), the copy of one committed channel, a
-register read and a shadow write. The loop processor's read takes the port
-before any job, so its data is ready two clocks after the read, and a job
-whose read or write meets it waits a clock.
+register read and a shadow write. The lane's read of a taken bank has the port
+first and the loop processor's read second, so both return their data a fixed
+number of clocks after the read, and a job whose read or write meets one of
+them waits a clock.
 
 .. csv-table::
    :header: "job", "row read", "row written"
@@ -149,27 +152,40 @@ whose read or write meets it waits a clock.
    "register read", "the addressed copy", "none"
 
 A commit sets the pending valid bit, the generation and a setup counter of
-``S`` = 512 in the clock of the write and leaves the copy to the job. The lane
-fields of each channel's newest bank (``enable``, ``reload``, ``handoff``,
-``prn``, ``dump_len``, ``spacing``, the two offsets and the start fields) are
-kept in flops and loaded when the copy writes the pending row, so the lanes
-take them at the epoch without a macro read. ``chan_pending_valid_o`` is a
-register that rises in the clock after the due clock, so a lane's take point
-sees the bank only when it is due. The apply flips the select bit, copies the
-generation and clears the valid bit, and writes no RAM.
+``S`` = 512 in the clock of the write and leaves the copy to the job. The
+fields that decide a take (``chan_take_t``: ``enable``, ``reload``,
+``handoff``, ``prn`` and ``dump_len`` of each channel's newest bank) are kept
+in flops as part of the pending bank's state and loaded when the copy writes
+the pending row, so the lane decides the take without a macro read.
+``chan_pending_valid_o`` is a register that rises in the clock after the due
+clock, so a lane's take point sees the bank only when it is due. The apply
+flips the select bit, copies the generation and clears the valid bit, and
+writes no RAM. The rest of the lane's slot fields are read from the new
+active row after the take (see Channel apply).
+
+The channel state in flops is, per channel, the take fields (11 bits), the
+pending and active generations (2 x 16 bits), the setup counter (10 bits)
+and the dirty, pending valid, due, select and copy bits (5 bits), 58 bits in
+all and 1,392 bits for the 24 channels.
 
 While a job or a copy runs, the unit holds a shadow write or COMMIT in the
 slave and keeps ``handoff_ready_o`` low. The slave also holds a bank write
 while a handoff is offered, so a handoff and a commit never meet in one clock.
-A copy of 12 channels per lane takes 48 clocks and one clock more for each
-loop-processor read that meets it, well inside the bound of 200 clocks that
-an assertion checks.
+A copy of 12 channels per lane takes 60 clocks (five per channel) and one
+clock more for each lane or loop-processor read that meets it. A lane makes
+at most 12 reads per DFE sample of 48 clocks, so a copy ends within about 100
+clocks, inside the bound of 200 clocks that an assertion checks.
 
-Note that a handoff is due at its handshake while its pending row is written
-a few clocks later. A lane that takes the handoff at once flips the pair
-before the row is written, so the loop processor must not read the channel's
-active bank in those clocks. It only reads it then for the superseded dump of
-the old assignment, whose bank fields it does not use.
+A handoff is due 16 clocks after its handshake h, which is the latest clock in
+which its pending row is written. The job is chosen in clock h + 1 and reads
+its base row from h + 2, and its write comes three clocks after the read.
+While the job is queued or runs, ``active_ready_o`` is low, so only lane
+reads can delay it. They come in one run of at most 12 clocks per DFE sample,
+and the runs are 36 clocks apart, so either the read or the write waits at
+most 12 clocks and the write is performed by h + 17. A take at the take point
+h + 16 is seen by the lane in h + 17 and reads the row in h + 18. An assertion
+checks that a lane never reads the row of a handoff whose pending row is still
+to be written.
 
 Channel apply
 -------------
@@ -185,13 +201,27 @@ the other copy of the pair. A lane must apply only a channel of its own whose
 valid bit it read as set, with the generation it read, and the unit checks
 this with assertions.
 
+In the clock after an apply the unit reads the new active row of that channel
+on the lane's port, ahead of every other access, and in the clock after that
+it registers the macro output. ``slot_return_o[lane]`` carries ``valid``, the
+slot and the ``slot_fields_t`` of the row (``spacing``, the two offsets and
+the start fields) three clocks after the apply, and the lane writes its slot
+registers then. A lane applies at most one channel per clock and at most 12
+per DFE sample, so its reads never queue. The fields are written 42 clocks
+before the slot's next pass at one DFE sample every 48 clocks, and six clocks
+before it even at the lane's limit of one DFE sample every 12 clocks.
+
 Loop processor read
 -------------------
 
 When ``active_read_i`` is high in clock t, ``active_cfg_o`` gives the active
 bank of channel ``active_channel_i`` in clock t + 2, from the registered
-macro output. The read takes its lane's port in clock t whatever job runs,
-and reads can come in every clock. After reset the unit writes every row with
+macro output. The loop processor may read only in a clock where
+``active_ready_o`` is high, which an assertion checks. It is low in the clock
+after an apply on either lane, while that lane reads the taken bank, and while
+a handoff's pending row is queued or being written. The read takes its lane's
+port in clock t whatever job runs, and reads can come in every clock in which
+``active_ready_o`` is high. After reset the unit writes every row with
 the reset bank in its first 64 clocks, and the port must not be read before
 then, which an assertion checks. The loop processor has no dump to process
 that early.

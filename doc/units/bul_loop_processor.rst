@@ -30,7 +30,10 @@ Port                       Direction  Type                      Description
 ``dump_push_slot_i``       in         logic [1:0][3:0]          Slot of that dump
 ``dump_read_slot_o``       out        logic [1:0][3:0]          Slot whose dump register the lane shows
 ``dump_read_i``            in         ``dump_t`` [1:0]          Dump register of that slot, one clock later
-``active_cfg_i``           in         ``chan_cfg_t`` [23:0]     Active bank of every channel
+``active_read_o``          out        logic                     Read one channel's active bank
+``active_channel_o``       out        logic [4:0]               Channel of that read
+``active_ready_i``         in         logic                     The bank port takes a read in this clock
+``active_cfg_i``           in         ``chan_cfg_t``            Active bank of the channel read two clocks before
 ``dfe_valid_i``            in         logic                     DFE sample strobe, marks a new ``sample_time_i``
 ``sample_time_i``          in         ``sample_time_t``         Time base, for the deadline check and the status
 ``nco_update_valid_o``     out        logic                     One-clock strobe of a new NCO update
@@ -52,10 +55,13 @@ same clock, lane 0's channel is written first. Because a channel has at most
 one dump waiting or in processing, the queue can never overflow, and an
 assertion checks it.
 
-To process a dump, the loop processor pops the head, drives the slot on
-``dump_read_slot_o`` of that lane from a register, and two clocks later
-registers ``dump_read_i`` (which the lane registers once) and the channel's
-``active_cfg_i`` entry. The lane
+To process a dump, the loop processor pops the head in a clock where
+``active_ready_i`` is high, reads the channel's active bank in that clock,
+drives the slot on ``dump_read_slot_o`` of that lane from a register, and two
+clocks later registers ``dump_read_i`` (which the lane registers once) and
+``active_cfg_i``. The host interface holds ``active_ready_i`` low for at most
+12 clocks of every DFE sample and for at most 17 clocks after a handoff, so
+the wait adds little to the 400-clock budget of a dump. The lane
 must hold the dump register until the next dump of that slot, at least one
 millisecond later. The loop processor uses the active bank as it stands when it
 reads the dump.

@@ -24,9 +24,12 @@ module tb_corr_lane;
   dfe_sample_t dfe_sample = '0;
   sample_time_t sample_time = '0;
   chan_cfg_t [Slots-1:0] pending_cfg = '0;
+  chan_take_t [Slots-1:0] pending_take;
   logic [Slots-1:0][GenW-1:0] pending_generation = '0;
   logic [Slots-1:0] pending_valid = '0;
   bank_apply_t apply;
+  slot_return_t slot_return;
+  slot_return_t [2:0] return_pipe = '0;
   logic nco_update_valid = 1'b0;
   nco_update_t nco_update = '0;
   logic dump_push_valid;
@@ -46,10 +49,11 @@ module tb_corr_lane;
       .dfe_valid_i         (dfe_valid),
       .dfe_sample_i        (dfe_sample),
       .sample_time_i       (sample_time),
-      .pending_cfg_i       (pending_cfg),
+      .pending_take_i      (pending_take),
       .pending_generation_i(pending_generation),
       .pending_valid_i     (pending_valid),
       .apply_o             (apply),
+      .slot_return_i       (slot_return),
       .nco_update_valid_i  (nco_update_valid),
       .nco_update_i        (nco_update),
       .dump_push_valid_o   (dump_push_valid),
@@ -165,6 +169,19 @@ module tb_corr_lane;
   int pushes_seen = 0;
   int sweep_passed = 0;
 
+  function automatic slot_fields_t bank_slot_fields(chan_cfg_t cfg);
+    slot_fields_t fields;
+    fields.spacing           = cfg.spacing;
+    fields.very_early_offset = cfg.very_early_offset;
+    fields.very_late_offset  = cfg.very_late_offset;
+    fields.start_sample      = cfg.start_sample;
+    fields.carrier_freq      = cfg.carrier_freq;
+    fields.code_rate         = cfg.code_rate;
+    fields.code_chip         = cfg.code_chip;
+    fields.code_frac         = cfg.code_frac;
+    return fields;
+  endfunction
+
   function automatic void fail(string message);
     errors++;
     $display("[corr_lane] ERROR at cycle %0d: %s", cyc, message);
@@ -229,7 +246,36 @@ module tb_corr_lane;
     end
   end
 
-  // Host interface stand-in: copy lands at the clock edge, else clear on apply
+  // Host interface stand-in: show the take fields of each pending bank and
+  // return the slot fields of a taken bank three clocks after the take
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      pending_take[s].enable   = pending_cfg[s].enable;
+      pending_take[s].reload   = pending_cfg[s].reload;
+      pending_take[s].handoff  = pending_cfg[s].handoff;
+      pending_take[s].prn      = pending_cfg[s].prn;
+      pending_take[s].dump_len = pending_cfg[s].dump_len;
+    end
+  end
+
+  assign slot_return = return_pipe[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      return_pipe <= '0;
+    end else begin
+      return_pipe[0] <= '0;
+      if (apply.valid) begin
+        return_pipe[0].valid <= 1'b1;
+        return_pipe[0].slot <= SlotW'(int'(apply.channel) - LaneUnderTest * Slots);
+        return_pipe[0].fields <= bank_slot_fields(pending_cfg[int'(apply.channel) - LaneUnderTest * Slots]);
+      end
+      return_pipe[1] <= return_pipe[0];
+      return_pipe[2] <= return_pipe[1];
+    end
+  end
+
+  // Copy lands at the clock edge, else clear on apply
   always @(posedge clk) begin
     for (int s = 0; s < Slots; s++) begin
       if (copy_request[s]) begin

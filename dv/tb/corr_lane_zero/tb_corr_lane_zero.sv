@@ -30,9 +30,12 @@ module tb_corr_lane_zero;
   dfe_sample_t dfe_sample = '0;
   sample_time_t sample_time = '0;
   chan_cfg_t [Slots-1:0] pending_cfg = '0;
+  chan_take_t [Slots-1:0] pending_take;
   logic [Slots-1:0][GenW-1:0] pending_generation = '0;
   logic [Slots-1:0] pending_valid = '0;
   bank_apply_t apply;
+  slot_return_t slot_return;
+  slot_return_t [2:0] return_pipe = '0;
   nco_update_t nco_update = '0;
   logic dump_push_valid;
   logic [SlotW-1:0] dump_push_slot;
@@ -51,10 +54,11 @@ module tb_corr_lane_zero;
       .dfe_valid_i         (dfe_valid),
       .dfe_sample_i        (dfe_sample),
       .sample_time_i       (sample_time),
-      .pending_cfg_i       (pending_cfg),
+      .pending_take_i      (pending_take),
       .pending_generation_i(pending_generation),
       .pending_valid_i     (pending_valid),
       .apply_o             (apply),
+      .slot_return_i       (slot_return),
       .nco_update_valid_i  (1'b0),
       .nco_update_i        (nco_update),
       .dump_push_valid_o   (dump_push_valid),
@@ -64,6 +68,42 @@ module tb_corr_lane_zero;
       .meas_valid_o        (meas_valid),
       .meas_entry_o        (meas_entry)
   );
+
+  // Host interface stand-in: show the take fields of each pending bank and
+  // return the slot fields of a taken bank three clocks after the take
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      pending_take[s].enable   = pending_cfg[s].enable;
+      pending_take[s].reload   = pending_cfg[s].reload;
+      pending_take[s].handoff  = pending_cfg[s].handoff;
+      pending_take[s].prn      = pending_cfg[s].prn;
+      pending_take[s].dump_len = pending_cfg[s].dump_len;
+    end
+  end
+
+  assign slot_return = return_pipe[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      return_pipe <= '0;
+    end else begin
+      return_pipe[0] <= '0;
+      if (apply.valid) begin
+        return_pipe[0].valid <= 1'b1;
+        return_pipe[0].slot <= SlotW'(apply.channel);
+        return_pipe[0].fields.spacing <= pending_cfg[apply.channel].spacing;
+        return_pipe[0].fields.very_early_offset <= pending_cfg[apply.channel].very_early_offset;
+        return_pipe[0].fields.very_late_offset <= pending_cfg[apply.channel].very_late_offset;
+        return_pipe[0].fields.start_sample <= pending_cfg[apply.channel].start_sample;
+        return_pipe[0].fields.carrier_freq <= pending_cfg[apply.channel].carrier_freq;
+        return_pipe[0].fields.code_rate <= pending_cfg[apply.channel].code_rate;
+        return_pipe[0].fields.code_chip <= pending_cfg[apply.channel].code_chip;
+        return_pipe[0].fields.code_frac <= pending_cfg[apply.channel].code_frac;
+      end
+      return_pipe[1] <= return_pipe[0];
+      return_pipe[2] <= return_pipe[1];
+    end
+  end
 
   // Filtered chip pulse per 1/256 chip from -PulseHalf to PulseHalf chips
   real pulse[2*PulseHalf*PulseSteps+1];

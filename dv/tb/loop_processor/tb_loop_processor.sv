@@ -20,8 +20,18 @@ module tb_loop_processor;
   chan_cfg_t [NumChannels-1:0] cfg;
   logic active_read;
   logic [ChanW-1:0] active_channel;
+  logic active_ready;
   chan_cfg_t active_cfg;
   logic [ChanW-1:0] active_read_channel_q;
+  int unsigned port_phase = 0;
+
+  // Hold the bank port for 12 of every 48 clocks, as the lanes' reads after
+  // takes on every slot do
+  always_ff @(posedge clk) begin
+    port_phase <= (port_phase + 1) % 48;
+  end
+
+  assign active_ready = port_phase >= 12;
 
   // Give the read channel's bank two clocks after the read, as the host does
   always_ff @(posedge clk) begin
@@ -50,6 +60,7 @@ module tb_loop_processor;
       .dump_read_i          (read_dump),
       .active_read_o        (active_read),
       .active_channel_o     (active_channel),
+      .active_ready_i       (active_ready),
       .active_cfg_i         (active_cfg),
       .dfe_valid_i          (dfe_valid),
       .sample_time_i        (sample_time),
@@ -178,6 +189,13 @@ module tb_loop_processor;
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycles, message);
   endfunction
+
+  // Check that the bank port is read only while it is free
+  always @(posedge clk) begin
+    if (rst_n && active_read && !active_ready) begin
+      fail("active bank read while the port is held");
+    end
+  end
 
   function automatic void check(string what, longint unsigned got, longint unsigned exp);
     checks++;
