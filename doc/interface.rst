@@ -179,7 +179,8 @@ whole, every field of the bank with it, at the channel's next data-bit edge
 once the channel has bit sync. The bit edge is a regular dump boundary, so
 such a commit never closes a partial dump. Without bit sync it applies at the
 next code epoch like any other commit. A channel that is stopped or disabled
-has no code epochs, so it applies a pending commit at its next DFE sample.
+has no code epochs, so it applies a pending commit at its first DFE sample
+at or after the due clock.
 
 A search bank commit (search fields, the assistance table and the data-bit
 table) becomes active when the first command starts at or after its due

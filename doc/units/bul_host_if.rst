@@ -172,20 +172,27 @@ While a job or a copy runs, the unit holds a shadow write or COMMIT in the
 slave and keeps ``handoff_ready_o`` low. The slave also holds a bank write
 while a handoff is offered, so a handoff and a commit never meet in one clock.
 A copy of 12 channels per lane takes 60 clocks (five per channel) and one
-clock more for each lane or loop-processor read that meets it. A lane makes
-at most 12 reads per DFE sample of 48 clocks, so a copy ends within about 100
-clocks, inside the bound of 200 clocks that an assertion checks.
+clock more for each lane or loop-processor read that meets it. While a copy
+runs, commits are held and handoffs are not taken, so each channel takes a
+bank at most once during it, and its lane makes at most 12 reads. A copy
+therefore ends within about 100 clocks, inside the bound of 200 clocks that
+an assertion checks.
 
-A handoff is due 16 clocks after its handshake h, which is the latest clock in
-which its pending row is written. The job is chosen in clock h + 1 and reads
-its base row from h + 2, and its write comes three clocks after the read.
-While the job is queued or runs, ``active_ready_o`` is low, so only lane
-reads can delay it. They come in one run of at most 12 clocks per DFE sample,
-and the runs are 36 clocks apart, so either the read or the write waits at
-most 12 clocks and the write is performed by h + 17. A take at the take point
-h + 16 is seen by the lane in h + 17 and reads the row in h + 18. An assertion
-checks that a lane never reads the row of a handoff whose pending row is still
-to be written.
+A channel takes a bank at most once in 24 clocks. A bank that a commit
+writes is due 512 clocks later, and one that a handoff writes in the clock of
+a take or later is due 16 clocks after it, so the channel's next take is at
+least two passes (24 clocks) after the last. A lane therefore makes at most
+12 reads in any 24 clocks.
+
+A handoff is due 16 clocks after its handshake h. The job is chosen in clock
+h + 1 and reads its base row from h + 2, and its write comes at least three
+clocks after the read. While the job is queued or runs, ``active_ready_o`` is
+low, so only lane reads can delay its read and its write, by one clock each.
+There are at most 12 of them in the 16 clocks from h + 2, so the write is
+performed by h + 17. A take at the take point h + 16 is seen by the lane in
+h + 17, and the lane's row read comes in h + 18, one clock after the latest
+write. An assertion checks that a lane never reads the row of a handoff whose
+pending row is still to be written.
 
 Channel apply
 -------------
@@ -207,9 +214,16 @@ it registers the macro output. ``slot_return_o[lane]`` carries ``valid``, the
 slot and the ``slot_fields_t`` of the row (``spacing``, the two offsets and
 the start fields) three clocks after the apply, and the lane writes its slot
 registers then. A lane applies at most one channel per clock and at most 12
-per DFE sample, so its reads never queue. The fields are written 42 clocks
-before the slot's next pass at one DFE sample every 48 clocks, and six clocks
-before it even at the lane's limit of one DFE sample every 12 clocks.
+per DFE sample, so its reads never queue. For slot s of a sample strobed in
+clock T the take is in T + 3 + s, the row read in T + 4 + s and the return
+in T + 6 + s, and the slot's next pass starts in T + 13 + s, six clocks after
+the lane has written the fields.
+
+``chan_pending_valid_o``, ``chan_pending_generation_o`` and ``chan_take_o``
+are registers that hold the state after the writes of the previous clock. A
+commit or handoff that replaces a due bank in clock P therefore clears
+``chan_pending_valid_o`` in P + 1, and a lane whose take point is P does not
+take the replaced bank.
 
 Loop processor read
 -------------------
@@ -229,9 +243,10 @@ that early.
 Handoff
 -------
 
-``handoff_ready_o`` is high outside reset, so a handoff is taken in the clock of
-``handoff_valid_i``. For channel c = ``handoff_i.channel`` the unit writes the
-pending bank of c with:
+``handoff_ready_o`` is high outside reset while no job, copy or queued request
+is in the banks, and a handoff is taken in a clock where both it and
+``handoff_valid_i`` are high. For channel c = ``handoff_i.channel`` the unit
+writes the pending bank of c with:
 
 * all fields of the pending bank of c if its valid bit is set, and otherwise of
   the active bank of c,
@@ -242,13 +257,15 @@ pending bank of c with:
   before the clock of the handoff, and the valid bit set.
 
 Taking the fields of a pending bank keeps a committed change that has not yet
-reached the channel. In the same clock the shadow bank of c takes ``prn``,
+reached the channel. The unit chooses the two rows in the clock of the
+handshake, so a handoff in the clock of an apply of channel c is built on the
+bank that the apply makes active and written into the other copy. The
+pending row is written first and the shadow row of c then takes ``prn``,
 ``start_sample``, ``carrier_freq``, ``code_rate``, ``code_chip`` and
 ``code_frac`` from the handoff and ``enable`` = 1, so the host's next commit
-keeps the channel on its new satellite. The dirty bit of c is not changed. When
-a host write to the same shadow word lands in the same clock, the handoff
-values win for the fields it copies. A host commit in the same clock is refused
-for channel c.
+keeps the channel on its new satellite. The dirty bit of c is not changed. The
+slave holds shadow writes and COMMIT while a handoff is offered or its jobs
+run, so neither meets a handoff.
 
 Pool refusal
 ------------

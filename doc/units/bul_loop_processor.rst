@@ -59,9 +59,11 @@ To process a dump, the loop processor pops the head in a clock where
 ``active_ready_i`` is high, reads the channel's active bank in that clock,
 drives the slot on ``dump_read_slot_o`` of that lane from a register, and two
 clocks later registers ``dump_read_i`` (which the lane registers once) and
-``active_cfg_i``. The host interface holds ``active_ready_i`` low for at most
-12 clocks of every DFE sample and for at most 17 clocks after a handoff, so
-the wait adds little to the 400-clock budget of a dump. The lane
+``active_cfg_i``. The host interface holds ``active_ready_i`` low in the clock
+after each take of a bank by either lane and for at most 17 clocks after a
+handoff. A channel takes a bank at most once in 24 clocks, and apart from
+handoffs at most once in 512 clocks, so the wait adds little to the 400-clock
+budget of a dump. The lane
 must hold the dump register until the next dump of that slot, at least one
 millisecond later. The loop processor uses the active bank as it stands when it
 reads the dump.
