@@ -887,6 +887,13 @@ epoch
 Due commits on all 24 channels and Every channel takes its bank at that
 epochs on one DFE sample           epoch, and every channel's first dump
                                    after it carries the new generation
+Handoff in the clock of an apply   The handoff is built on the bank that
+to its channel                     the apply makes active and becomes the
+                                   new pending bank, due 16 clocks after
+                                   the handshake
+Commit or handoff in the take      The replaced bank is not taken at that
+point clock of a channel whose     take point, and the new bank waits for
+bank is due                        its own due clock
 Shadow write or COMMIT during a    Held by the slave and performed in the
 copy                               clock after the copy ends
 Handoff during a copy              Waits with ``handoff_valid_i`` high and
