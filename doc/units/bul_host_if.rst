@@ -570,4 +570,8 @@ measurement buffer, and ends every transfer. During reset the AXI4-Lite ready
 signals, every AXI4 manager valid signal, ``cmd_valid_o``, ``result_ready_o``,
 ``dump_record_ready_o``, ``handoff_ready_o``, ``capout_ready_o`` and
 ``dma_req_valid_o`` are low, and all pulses are low. After reset the rings are
-disabled and every bank is at its reset value.
+disabled and every bank is at its reset value. The channel-bank macros are
+written with the reset bank in the first 64 clocks after reset, and until
+then the slave holds every channel shadow write and COMMIT, a bank read
+waits for its job, and ``handoff_ready_o`` stays low, so every access sees
+the reset values.
