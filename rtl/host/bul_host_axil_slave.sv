@@ -27,6 +27,7 @@ module bul_host_axil_slave
     input  logic                 s_axil_rready_i,
 
     output logic                 reg_wr_o,
+    output logic                 reg_wr_waiting_o,
     output logic [AxilAddrW-1:0] reg_wr_held_addr_o,
     input  logic                 reg_wr_hold_i,
     output logic [AxilAddrW-1:0] reg_wr_addr_o,
@@ -110,6 +111,7 @@ module bul_host_axil_slave
     end
   end
 
+  assign reg_wr_waiting_o   = aw_held_q && w_held_q && !bvalid_q;
   assign reg_wr_held_addr_o = aw_addr_q;
 
   // Hold the read address one clock, then wait for the read pipeline

@@ -163,6 +163,9 @@ module bul_host_if
 
   // Register bus
   logic                               reg_wr;
+  logic                               reg_wr_waiting;
+  logic                               chan_write_waiting;
+  logic                               banks_handoff_ready;
   logic [AxilAddrW-1:0]               reg_wr_held_addr;
   logic                               reg_wr_hold;
   logic                               banks_rd_wait;
@@ -229,6 +232,7 @@ module bul_host_if
       .s_axil_rvalid_o   (s_axil_rvalid_o),
       .s_axil_rready_i   (s_axil_rready_i),
       .reg_wr_o          (reg_wr),
+      .reg_wr_waiting_o  (reg_wr_waiting),
       .reg_wr_held_addr_o(reg_wr_held_addr),
       .reg_wr_hold_i     (reg_wr_hold),
       .reg_wr_addr_o     (reg_wr_addr),
@@ -392,6 +396,12 @@ module bul_host_if
       .epochs_dropped_i   (epochs_dropped)
   );
 
+  // Take no handoff while a channel shadow write or COMMIT waits in the slave,
+  // so that such writes and back-to-back handoffs alternate
+  assign chan_write_waiting = reg_wr_waiting &&
+      (reg_wr_held_addr == bul_host_bank_pkg::AddrCommit || reg_wr_held_addr[15:13] == 3'b001);
+  assign handoff_ready_o = banks_handoff_ready && !chan_write_waiting;
+
   bul_host_banks u_banks (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
@@ -429,8 +439,8 @@ module bul_host_if
       .search_active_i          (search_active_i),
       .search_commit_o          (search_commit),
       .search_taken_o           (search_taken),
-      .handoff_valid_i          (handoff_valid_i),
-      .handoff_ready_o          (handoff_ready_o),
+      .handoff_valid_i          (handoff_valid_i && !chan_write_waiting),
+      .handoff_ready_o          (banks_handoff_ready),
       .handoff_i                (handoff_i),
       .pool_busy_i              (pool_busy_i),
       .commit_refused_o         (commit_refused)
