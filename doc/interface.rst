@@ -246,9 +246,13 @@ While a copy runs, the slave holds a write to a shadow bank (channel, search,
 assistance or data-bit) or to ``COMMIT``. It performs the held write in the
 clock after the copy ends, and BVALID rises one clock later as for every
 write, so a copy never mixes two commits. Such a write is also held while the
-banks finish an earlier bank write, bank read or handoff, which takes at most
-16 clocks, and while ``handoff_valid_i`` is high, so a handoff and a commit
-never meet in one clock. Every other write is performed as
+banks finish an earlier bank write or bank read, which takes at most 20
+clocks, or a handoff, which takes at most 40 clocks. A write to the search
+bank, the assistance table or the data-bit table is also held while
+``handoff_valid_i`` is high. While a write to a channel shadow bank or to
+``COMMIT`` waits in the slave, ``handoff_ready_o`` is low, so such a write
+never meets a handoff and waits for at most the copy or the one handoff that
+runs and then one bank read. Every other write is performed as
 usual, but the slave holds one write at a time, so a write that follows a
 held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
 0x2000 to 0x7FFF) returns the contents after the copy, and its RVALID can
