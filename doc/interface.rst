@@ -182,10 +182,11 @@ next code epoch like any other commit. A channel that is stopped or disabled
 has no code epochs, so it applies a pending commit at its next DFE sample.
 
 A search bank commit (search fields, the assistance table and the data-bit
-table) becomes active when the first command starts at or after its due
-clock. A command that starts earlier runs with the active bank, and the
-pending bank waits for the next start. A running command keeps the search
-bank it started with, so all its result records carry one generation.
+table) becomes active at the first command start after the clock in which the
+slave performs its COMMIT write. A command that starts in that clock or
+earlier runs with the active bank, and the pending bank waits for the next
+start. A running command keeps the search bank it started with, so all its
+result records carry one generation.
 
 Every output record carries the generation that was active for all of its
 data. A dump closed by a commit carries the old generation and the next dump
@@ -213,7 +214,8 @@ sample n                         in which DFE sample n is strobed to the lanes,
                                  11 clocks after the front-end strobe of sample
                                  2n + 1. The lane reads the pending state in
                                  the clock after the take point.
-Copy of one commit               ends at most 200 clocks after t
+Copy of one commit               ends at most 200 clocks after t, channel
+                                 and search banks together
 ================================ ===============================================
 
 The rules for a channel are as follows.
@@ -236,9 +238,11 @@ The rules for a channel are as follows.
 * ``CH_PENDING_VALID`` bit 1 is set from the due clock until the bank is taken
   or replaced.
 
-A search bank is due at t + S, and the command start that takes it must come at
-or after that clock. ``SEARCH_STATUS`` bit 3 shows that the pending search
-bank is due.
+The setup window applies to channel banks only, and a search bank has no due
+clock. A command start takes the pending search bank as soon as its copy has
+ended. If a command would start while the copy of a search bank commit runs,
+the start waits until the copy has ended, so the command always runs with
+the contents of the newest commit performed before the clock of its start.
 
 While a copy runs, the slave holds a write to a shadow bank (channel, search,
 assistance or data-bit) or to ``COMMIT``. It performs the held write in the
@@ -246,7 +250,10 @@ clock after the copy ends, and BVALID rises one clock later as for every
 write, so a copy never mixes two commits. Such a write is also held while the
 banks finish an earlier bank write, bank read or handoff, which takes at most
 16 clocks, and while ``handoff_valid_i`` is high, so a handoff and a commit
-never meet in one clock. Every other write is performed as
+never meet in one clock. A write to the search bank, the assistance table or
+the data-bit table can wait up to 40 clocks for an earlier one, because the
+scheduler's reads of the active tables take the RAM port first. Every other
+write is performed as
 usual, but the slave holds one write at a time, so a write that follows a
 held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
 0x2000 to 0x7FFF) returns the contents after the copy, and its RVALID can
@@ -886,9 +893,11 @@ Shadow write or COMMIT during a    Held by the slave and performed in the
 copy                               clock after the copy ends
 Handoff during a copy              Waits with ``handoff_valid_i`` high and
                                    is taken in the clock after the copy ends
-Command start before the search    The command runs with the active search
-bank is due                        bank, and the pending one waits for the
+Command start in the clock of a    The command runs with the active search
+COMMIT write                       bank, and the committed one waits for the
                                    next command start
+Command start during the copy of a The start waits until the copy ends, and
+search bank commit                 the command runs with the new search bank
 NCO update and commit on one       A reassignment drops the update (stale
 sample                             assignment). Otherwise both apply.
 Coherent-length commit after bit   Waits for the next bit edge with every

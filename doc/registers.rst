@@ -62,7 +62,7 @@ SEARCH_STATUS fields:
    "0", "pending", "a committed search bank waits for the next command start"
    "1", "busy", "the scheduler runs a command (search active)"
    "2", "dirty", "the search shadow bank was written since the last commit"
-   "3", "due", "the pending search bank has reached its due clock"
+   "3", "reserved", "reads as zero"
    "4", "copying", "a commit copies shadow banks into their pending copies"
    "31:16", "active_generation", "generation of the active search bank"
 
@@ -364,9 +364,10 @@ for every bank that is dirty:
 COMMIT then reads back G, and G becomes the newest committed generation that a
 handoff is stamped with, even when no bank was dirty. The contents reach the
 pending channel and search banks in the background, within 200 clocks, and
-every pending bank is due S = 512 clocks after the write. A pending channel
-bank becomes active at the channel's first code epoch at or after its due
-clock, a pending search bank at the first command start at or after it, and a
-pending notch bank at the DFE's apply sample. A shadow write or COMMIT that
+every pending channel bank is due S = 512 clocks after the write. A pending
+channel bank becomes active at the channel's first code epoch at or after its
+due clock, a pending search bank at the first command start after the clock
+of the write, once its copy has ended, and a pending notch bank at the DFE's
+apply sample. A shadow write or COMMIT that
 the slave would perform while the copy runs is held until it ends. The rules for commits that meet an epoch, a handoff or
 a command start in one clock are given in bul_host_if under Banks.

@@ -28,7 +28,6 @@
 #define BUL_SEARCH_STATUS_PENDING        (1u << 0)
 #define BUL_SEARCH_STATUS_BUSY           (1u << 1)
 #define BUL_SEARCH_STATUS_DIRTY          (1u << 2)
-#define BUL_SEARCH_STATUS_DUE            (1u << 3)
 #define BUL_SEARCH_STATUS_COPYING        (1u << 4)
 #define BUL_SEARCH_STATUS_GEN_SHIFT      16
 #define BUL_SEARCH_STATUS_GEN_MASK       0xFFFF0000u
