@@ -65,7 +65,7 @@ rtl/host/bul_host_bank_decode.sv
 rtl/host/bul_host_chan_banks.sv
 rtl/host/bul_host_banks.sv
 rtl/host/bul_host_capture_out.sv
-rtl/host/bul_host_databits.sv
+rtl/host/bul_host_search_banks.sv
 rtl/host/bul_host_cmd_reader.sv
 rtl/host/bul_host_if.sv
 rtl/host/bul_host_manager.sv

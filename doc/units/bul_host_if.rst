@@ -19,11 +19,11 @@ The unit is built from these modules:
    "bul_host_if", "top of the unit, register read pipeline and interrupt events"
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
-   "bul_host_banks", "search bank, commit and take, global bank registers, read multiplexer"
+   "bul_host_banks", "commit, global bank registers, write holds, read multiplexer"
+   "bul_host_search_banks", "search bank, assistance and data-bit tables in SRAM, copy, take, scheduler reads"
    "bul_host_chan_banks", "channel banks in SRAM, copy, setup window, apply, handoff, loop processor read"
    "bul_host_bank_decode", "bank write selects and data copies, bank read decode"
    "bul_host_bank_pkg", "bank layout constants and word classes"
-   "bul_host_databits", "data-bit table of the search bank and its read port"
    "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
    "bul_host_manager", "AXI4 manager side, its rings and the capture-out refusal record"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
@@ -68,8 +68,12 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "meas_valid_i, meas_entry_i", "in", "logic [2], meas_entry_t [2]", "measurement entries, 12 per lane and epoch"
    "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump and soft-bit records"
    "dump_record_dropped_i", "in", "logic", "one-clock pulse per record the loop processor dropped"
-   "search_cfg_o, assist_o, search_generation_o", "out", "search_cfg_t, assist_entry_t [32], [15:0]", "active search bank"
-   "search_take_i", "in", "logic", "a command starts"
+   "search_take_i", "in", "logic", "a command asks to start"
+   "search_ready_o", "out", "logic", "the command start may take the search bank (no copy runs)"
+   "search_cfg_o", "out", "search_cfg_t", "active search fields, two clocks after the take"
+   "assist_enable_o, search_generation_o", "out", "logic [32], [15:0]", "active enable bits and generation"
+   "assist_read_i, assist_prn_i", "in", "logic, [4:0]", "read the active assistance entry of PRN ``assist_prn_i`` + 1"
+   "assist_entry_o", "out", "assist_entry_t", "the entry read, two clocks after the read"
    "databit_read_i, databit_prn_i", "in", "logic, [4:0]", "read the active data-bit entry of PRN ``databit_prn_i`` + 1"
    "databit_entry_o", "out", "databit_entry_t", "the entry read, two clocks after the read"
    "cmd_valid_o, cmd_ready_i, cmd_o", "", "command_t", "commands to the scheduler"
@@ -118,9 +122,9 @@ Banks
 
 Each of the 24 channels has a shadow bank and a pair of bank copies, one of
 which is the active bank and the other the pending bank, chosen by a select
-bit per channel in flops. The search engine has a shadow, a pending and an
-active search bank (``search_cfg_t`` and 32 ``assist_entry_t``) and the
-data-bit table, which stay in flops in this release. The host writes the
+bit per channel in flops. The search bank (``search_cfg_t``, 32
+``assist_entry_t`` and 32 ``databit_entry_t``) has a shadow copy and a pair
+chosen the same way by one select bit. The host writes the
 shadow banks, and a COMMIT write marks the dirty ones pending and copies
 them to their pending copies in the background, as the interface
 specification gives under Setup window.
@@ -247,42 +251,76 @@ way the new bank applies at the following apply sample. The DFE must assert
 with an assertion, together with a generation that differs from the pending one
 only after a commit in the previous clock.
 
-Search take
+Search bank
 -----------
 
-The scheduler pulses ``search_take_i`` at each command start. If the pending
-search bank is valid, at the end of that clock it is copied to the active search
-bank and the active search generation, and the pending valid bit is cleared. A
-commit of the search bank in the same clock stays pending for the next command.
-``search_cfg_o``, ``assist_o`` and ``search_generation_o`` are the active bank
-from registers and change only at a take.
+The search bank is held in one macro set of three 256 x 64 single-port macros
+(``RM_IHPSG13_1P_256x64_c2_bm_bist`` behind ``bul_sram_1p``) side by side, so
+that a row of 192 bits is read at once. Row ``64 k + p`` holds copy k of PRN
+p + 1, its ``databit_entry_t`` in bits [80:0] and its ``assist_entry_t`` in
+bits [135:81], and row ``64 k + 32`` holds copy k of the ``search_cfg_t``
+(155 bits). Copy 0 is the shadow bank and copies 1 and 2 are the pair. The
+other rows are not used. After reset the unit writes the 99 rows in use with
+the reset bank in its first 99 clocks.
 
-Data-bit table
---------------
+Every macro output is registered, and one 192-bit register serves every read.
+Its contents are valid in exactly the second clock after the read, so each
+reader takes them in that clock. The scheduler's reads take the port first,
+and the unit runs one job at a time on the clocks that they leave: a row
+read, a clock of macro access and a row write from the registered row. The
+jobs, in priority order, are the copy of a commit, a register read and a
+shadow write. A scheduler read in the clock of a job's write sends the job
+back to its read.
 
-The data-bit table is part of the search bank. It has a shadow, a pending and
-an active copy of 32 ``databit_entry_t`` entries (81 bits each). A write to a
-shadow entry marks the search bank dirty. The commit that copies the search
-bank to its pending bank copies the shadow table to the pending table in the
-same clock, and the take that makes the pending search bank active copies the
-pending table to the active table in the same clock. A write or a commit
-during a command therefore never reaches the active table before the next
-take.
+.. csv-table::
+   :header: "job", "row read", "row written"
+   :widths: 20, 40, 40
 
-The scheduler reads one active entry at a time. When ``databit_read_i`` is
-high in clock t, ``databit_entry_o`` gives the active entry of PRN
-``databit_prn_i`` + 1 from clock t + 2, and holds it until the entry of the
-next read replaces it. Reads can come in every clock. The entry is taken from
-the active table at the end of clock t, so a read in the clock of a take
-returns the entry of the new generation. The first clock registers the PRN
-and the second registers the entry it indexes, so the output is a register.
+   "copy", "shadow, all 33 rows", "the copy that is not active"
+   "shadow write", "shadow", "shadow, with the addressed word merged by its strobes"
+   "register read", "shadow, or the active copy", "none"
 
-The three copies are flops. Each is 2,592 bits, under the 4,096 bits at
-which the design moves an array to a macro, and each is read or written whole
-in one clock: the shadow and pending tables at a commit, the pending and
-active tables at a take. A copy spread over the 32 entries would let a
-command start, or a commit land, part way through it and change the commit
-semantics at the ports, so no copy sits behind the RAM wrapper.
+A commit that finds the bank dirty sets the pending valid bit and the
+generation in the clock of the write and leaves the copy to the job. The copy
+takes three clocks a row, 99 clocks for the bank, plus up to three clocks for
+each scheduler read that meets it. The scheduler reads the data-bit table at
+most 32 times in a row and the assistance table at most once per PRN job, so
+the copy ends well inside the bound of 200 clocks, which an assertion checks.
+A shadow write waits for at most 32 scheduler reads and takes three clocks.
+
+The state that stays in flops is the select bit, the dirty and pending valid
+bits, the pending and active generations (32 bits) and three copies of the
+32 assistance enable bits (96 bits): the shadow bits, which a write to word 2
+of an entry sets together with its row, and the pair, which a commit loads
+from the shadow bits in the clock of the write. A command start needs the
+enable bits of every PRN at once to form its PRN set, which a macro cannot
+give in one read.
+
+Search take
+~~~~~~~~~~~
+
+``search_ready_o`` is low while a copy runs and during the reset walk. The
+scheduler holds ``search_take_i`` high from its command start until it sees
+``search_ready_o``, and the take is the clock in which both are high. If the
+pending bank is valid, at the end of that clock the select bit flips, the
+pending generation becomes the active generation and the pending valid bit
+is cleared. A commit of the search bank in the same clock stays pending for
+the next command, and its copy runs into the copy that has just become
+pending. The take reads the search row of the copy that is active after it,
+and ``search_cfg_o`` gives it in the second clock after the take. The
+scheduler copies it in that clock. ``assist_enable_o`` and
+``search_generation_o`` are registers and change only at a take.
+
+Scheduler reads
+~~~~~~~~~~~~~~~
+
+When ``assist_read_i`` or ``databit_read_i`` is high in clock t,
+``assist_entry_o`` or ``databit_entry_o`` gives the active entry of the PRN
+read in clock t + 2, and is not held after that clock. Reads can come in
+every clock, the two ports are never used in one clock, and neither is used in
+the clock of a take, which assertions check. A read in the clock of a take
+would see the copy that was active before it. The scheduler reads only while
+a command runs, so a read never meets a take.
 
 AXI4 manager
 ============

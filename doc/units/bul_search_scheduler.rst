@@ -57,14 +57,30 @@ Ports
      - out
      - logic
      - High while a command runs
-   * - ``search_cfg_i``, ``assist_i``, ``search_generation_i``
-     - in
-     - ``search_cfg_t``, ``assist_entry_t`` [31:0], logic [15:0]
-     - Active search bank
    * - ``search_take_o``
      - out
      - logic
-     - One-clock pulse at each command start
+     - High from each command start until the clock with ``search_ready_i``
+   * - ``search_ready_i``
+     - in
+     - logic
+     - The host interface can take the search bank (no copy runs)
+   * - ``search_cfg_i``
+     - in
+     - ``search_cfg_t``
+     - Active search fields, valid in the second clock after the take
+   * - ``assist_enable_i``, ``search_generation_i``
+     - in
+     - logic [31:0], logic [15:0]
+     - Enable bits of the active assistance entries, active generation
+   * - ``assist_read_o``, ``assist_prn_o``
+     - out
+     - logic, logic [4:0]
+     - Read of the active assistance table, one clock, PRN - 1
+   * - ``assist_entry_i``
+     - in
+     - ``assist_entry_t``
+     - Entry read, valid in the second clock after the read
    * - ``databit_read_o``, ``databit_prn_o``
      - out
      - logic, logic [4:0]
@@ -171,11 +187,14 @@ Commands
 The queue holds four commands. ``cmd_ready_o`` is high while it has room, and
 is low during reset and in the first clock after it. Commands run one at a
 time in queue order. A command starts when the scheduler is idle and the queue
-is not empty. The start pulses ``search_take_o`` for one clock, on which the
-host interface makes its pending search bank active. The scheduler reads
-``search_cfg_i``, ``assist_i`` and ``search_generation_i`` from the second clock
-after the pulse on, and uses them for the whole command, so a search commit
-made while a command runs applies from the next command. Every command takes
+is not empty. The start raises ``search_take_o`` and holds it until
+``search_ready_i`` is high, which the host interface keeps low while it copies
+a committed search bank. The take is the clock in which both are high, and in
+it the host interface makes its pending search bank active. In the second
+clock after the take the scheduler copies ``search_cfg_i`` into a register
+and reads ``assist_enable_i`` and ``search_generation_i``, and it uses them
+for the whole command, so a search commit made while a command runs applies
+from the next command. Every command takes
 the bank, including one that is then refused, and every record of a command
 carries the ``search_generation_i`` of its own take.
 
@@ -254,12 +273,16 @@ job searches a grid of Doppler bins by code cells, split into accumulator
 passes. All arithmetic below is on integers. ``>>>`` is an arithmetic shift
 (floor), and Hz values are 32-bit two's complement.
 
-Per job the scheduler computes:
+The planner starts a search job by picking the lowest PRN left in the set.
+In the clock of the pick it raises ``assist_read_o`` with ``assist_prn_o`` =
+PRN - 1, and two clocks later it takes the PRN's entry from
+``assist_entry_i``. Verification jobs read no entry. Per job the scheduler
+computes:
 
 * F = ``fine_steps``, or 1 if it is 0. s = ``fine_step_hz``.
 * Cold search: c = 0, cells_log2 = 11, window_start = 0, and
   C = 2 x min(16, ceil(``cold_range_hz`` / 1000)), or 1 if that is 0.
-* Assisted search, from the PRN's entry of ``assist_i``: c =
+* Assisted search, from the PRN's assistance entry: c =
   ``doppler_center_hz``, C = min(32, ceil(2 x ``doppler_half_width_hz`` /
   1000)), or 1 if that is 0. W = 2^cells_log2 is the smallest power of two
   from 64 to 2,048 that is at least 2 x ``code_half_width`` (2,048 if none
@@ -425,8 +448,8 @@ for the PRNs whose candidate passed the check. The scheduler walks the set in
 increasing PRN order and reads one entry per clock: ``databit_read_o`` is high
 for one clock with ``databit_prn_o`` = PRN - 1, and the entry is taken from
 ``databit_entry_i`` two clocks later. The host interface takes the table with
-the search bank on ``search_take_o``, so every entry stays the same for the
-whole command. The check phase reads no entries. Its measurement sums use the
+the search bank at the take, so every entry stays the same for the whole
+command. The check phase reads no entries. Its measurement sums use the
 search phase's entries, which stay in place until the verification phase reads
 its own.
 

@@ -16,11 +16,17 @@ module bul_search_scheduler
     output logic     cmd_done_o,
     output logic     active_o,
 
-    // Search bank (the cold and assisted fields are read by the planner)
+    // Search bank, taken when the host is ready and its fields valid two
+    // clocks after the take
     input  search_cfg_t                  search_cfg_i,
-    input  assist_entry_t  [NumPrns-1:0] assist_i,
+    input  logic           [NumPrns-1:0] assist_enable_i,
     input  logic           [   GenW-1:0] search_generation_i,
     output logic                         search_take_o,
+    input  logic                         search_ready_i,
+    // Active assistance table, entry valid two clocks after the read
+    output logic                         assist_read_o,
+    output logic           [   PrnW-1:0] assist_prn_o,
+    input  assist_entry_t                assist_entry_i,
     // Active data-bit table, entry valid two clocks after the read
     output logic                         databit_read_o,
     output logic           [   PrnW-1:0] databit_prn_o,
@@ -228,10 +234,11 @@ module bul_search_scheduler
       .abort_done_o         (abort_done_o),
       .cmd_done_i           (cmd_done_o),
       .active_o             (active_o),
-      .handoff_pool_i       (search_cfg_i.handoff_pool),
-      .assist_i             (assist_i),
+      .handoff_pool_i       (cfg_q.handoff_pool),
+      .assist_enable_i      (assist_enable_i),
       .search_generation_i  (search_generation_i),
       .search_take_o        (search_take_o),
+      .search_ready_i       (search_ready_i),
       .region_status_i      (region_status_i),
       .acquire_valid_o      (acquire_valid_o),
       .acquire_region_o     (acquire_region_o),
@@ -290,15 +297,17 @@ module bul_search_scheduler
 
   assign release_wait = !handoff_idle || detection_valid || !verify_idle;
 
-  // Copy the search bank, which is stable from the second clock after the take,
-  // and look up the power scales of the command's two coherent lengths
+  // Copy the search bank in the clock that it arrives, two clocks after the
+  // take, and look up the power scales of the command's two coherent lengths
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
       search_scale_q <= '0;
       verify_scale_q <= '0;
     end else begin
-      cfg_q <= search_cfg_i;
+      if (state_q == CmdCheck) begin
+        cfg_q <= search_cfg_i;
+      end
       search_scale_q <= search_scale;
       verify_scale_q <= verify_scale;
     end
@@ -351,7 +360,9 @@ module bul_search_scheduler
       .fine_steps_i    (cfg_q.fine_steps),
       .fine_step_hz_i  (cfg_q.fine_step_hz),
       .cold_range_hz_i (cfg_q.cold_range_hz),
-      .assist_i        (assist_i),
+      .assist_read_o   (assist_read_o),
+      .assist_prn_o    (assist_prn_o),
+      .assist_entry_i  (assist_entry_i),
       .databit_plan_i  (databit_plan),
       .verify_i        (verify_start),
       .verify_set_i    (survivor_set & ~refused_q),

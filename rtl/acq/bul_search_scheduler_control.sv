@@ -17,10 +17,11 @@ module bul_search_scheduler_control
     output logic     active_o,
 
     // Search bank
-    input  logic          [NumChannels-1:0] handoff_pool_i,
-    input  assist_entry_t [    NumPrns-1:0] assist_i,
-    input  logic          [       GenW-1:0] search_generation_i,
-    output logic                            search_take_o,
+    input  logic [NumChannels-1:0] handoff_pool_i,
+    input  logic [    NumPrns-1:0] assist_enable_i,
+    input  logic [       GenW-1:0] search_generation_i,
+    output logic                   search_take_o,
+    input  logic                   search_ready_i,
 
     // Capture buffer ownership
     input  region_status_t [NumRegions-1:0] region_status_i,
@@ -133,7 +134,6 @@ module bul_search_scheduler_control
   logic is_assisted;
   logic is_search;
   logic is_capture;
-  logic [NumPrns-1:0] assist_enabled;
   logic [NumPrns-1:0] prn_set;
   logic [SpanW-1:0] search_region_ms;
   logic [SpanW-1:0] verify_region_ms;
@@ -159,12 +159,7 @@ module bul_search_scheduler_control
   assign is_capture = (cmd_q.opcode == CmdCaptureOut);
   assign same_region = (cmd_q.verify_region == cmd_q.search_region);
 
-  always_comb begin
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      assist_enabled[p] = assist_i[p].enable;
-    end
-  end
-  assign prn_set = is_assisted ? (cmd_q.prn_mask & assist_enabled) : cmd_q.prn_mask;
+  assign prn_set = is_assisted ? (cmd_q.prn_mask & assist_enable_i) : cmd_q.prn_mask;
 
   assign search_region_ms = SpanW'({region_status_i[cmd_q.search_region].num_segments, 3'd0});
   assign verify_region_ms = SpanW'({region_status_i[cmd_q.verify_region].num_segments, 3'd0});
@@ -239,9 +234,12 @@ module bul_search_scheduler_control
         end
       end
 
-      // Take the search bank, then read it two clocks later
+      // Take the search bank once the host has copied it, then read it two
+      // clocks later
       CmdTake: begin
-        state_d = CmdSettle;
+        if (search_ready_i) begin
+          state_d = CmdSettle;
+        end
       end
 
       CmdSettle: begin
@@ -621,7 +619,8 @@ module bul_search_scheduler_control
               rst_ni)
   `BUL_ASSERT(SchedNothingOwnedIdle, (state_q != CmdIdle) || (!own_search_q && !own_verify_q),
               clk_i, rst_ni)
-  `BUL_ASSERT(SchedTakeOnlyAtStart, !search_take_o || $past(state_q) == CmdIdle, clk_i, rst_ni)
+  `BUL_ASSERT(SchedTakeOnlyAtStart, !search_take_o || $past(state_q) == CmdIdle || $past(state_q)
+              == CmdTake, clk_i, rst_ni)
   `BUL_ASSERT(SchedNoAcquireOwned,
               !(acquire_valid_o && state_q == CmdAcquireSearch) || !own_search_q, clk_i, rst_ni)
   `BUL_ASSERT(SchedRefusalsPending, (refuse_pending_q & ~refused_q) == '0, clk_i, rst_ni)

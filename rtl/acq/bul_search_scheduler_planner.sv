@@ -7,15 +7,20 @@ module bul_search_scheduler_planner
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                        start_i,
-    input logic                        clear_i,
-    input logic                        assisted_i,
-    input logic          [NumPrns-1:0] prn_set_i,
-    input logic          [        3:0] fine_steps_i,
-    input logic          [       15:0] fine_step_hz_i,
-    input logic          [       15:0] cold_range_hz_i,
-    input assist_entry_t [NumPrns-1:0] assist_i,
-    input databit_plan_t [NumPrns-1:0] databit_plan_i,
+    input  logic                        start_i,
+    input  logic                        clear_i,
+    input  logic                        assisted_i,
+    input  logic          [NumPrns-1:0] prn_set_i,
+    input  logic          [        3:0] fine_steps_i,
+    input  logic          [       15:0] fine_step_hz_i,
+    input  logic          [       15:0] cold_range_hz_i,
+    output logic                        assist_read_o,
+    output logic          [   PrnW-1:0] assist_prn_o,
+    // The enable bit is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  assist_entry_t               assist_entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  databit_plan_t [NumPrns-1:0] databit_plan_i,
 
     // Verification jobs around the candidates that passed the check
     input logic                                 verify_i,
@@ -38,6 +43,7 @@ module bul_search_scheduler_planner
   typedef enum logic [3:0] {
     PlanIdle,
     PlanPick,
+    PlanRead,
     PlanTarget,
     PlanCoarse,
     PlanQuotient,
@@ -77,7 +83,6 @@ module bul_search_scheduler_planner
   logic [PrnW-1:0] lowest_prn;
   logic [NumPrns-1:0] lowest_select;
   logic [NumPrns-1:0] pick_select_q;
-  assist_entry_t assist_entry;
   databit_plan_t databit_plan;
   logic signed [15:0] doppler_center_q;
   logic [CellW-1:0] code_center_q;
@@ -162,12 +167,10 @@ module bul_search_scheduler_planner
   assign lowest_select = remaining_q & (~remaining_q + 1'b1);
 
   always_comb begin
-    assist_entry = '0;
     databit_plan = '0;
     verify_doppler = '0;
     verify_cell = '0;
     for (int unsigned p = 0; p < NumPrns; p++) begin
-      assist_entry = assist_entry | (assist_i[p] & {$bits(assist_entry_t) {pick_select_q[p]}});
       databit_plan = databit_plan |
           (databit_plan_i[p] & {$bits(databit_plan_t) {pick_select_q[p]}});
       verify_doppler = verify_doppler | (verify_doppler_i[p] & {HzW{pick_select_q[p]}});
@@ -248,9 +251,9 @@ module bul_search_scheduler_planner
         pick_select_q <= lowest_select;
       end
       if (state_q == PlanTarget) begin
-        doppler_center_q <= assist_entry.doppler_center_hz;
-        code_center_q <= assist_entry.code_center;
-        code_half_width_q <= assist_entry.code_half_width;
+        doppler_center_q <= assist_entry_i.doppler_center_hz;
+        code_center_q <= assist_entry_i.code_center;
+        code_half_width_q <= assist_entry_i.code_half_width;
       end
 
       // Double the group steps on every wait clock, from one fine step
@@ -376,13 +379,18 @@ module bul_search_scheduler_planner
         end else begin
           prn_d = lowest_prn;
           remaining_d = remaining_q & ~(32'd1 << lowest_prn);
-          state_d = verify_q ? PlanVerify : PlanTarget;
+          state_d = verify_q ? PlanVerify : PlanRead;
         end
       end
 
-      // Read the Doppler window of the picked PRN a clock after the pick
+      // Wait for the assistance entry that the pick reads
+      PlanRead: begin
+        state_d = PlanTarget;
+      end
+
+      // Take the Doppler window of the picked PRN two clocks after the pick
       PlanTarget: begin
-        target_d = assisted_q ? TargetW'({assist_entry.doppler_half_width_hz, 1'b0}) :
+        target_d = assisted_q ? TargetW'({assist_entry_i.doppler_half_width_hz, 1'b0}) :
             TargetW'(cold_range_hz_i);
         count_acc_d = '0;
         count_d = '0;
@@ -584,6 +592,10 @@ module bul_search_scheduler_planner
       ring_q[write_ptr_q[RingIndexW-1:0]] <= desc_q;
     end
   end
+
+  // Read the picked PRN's assistance entry in the clock of the pick
+  assign assist_read_o = (state_q == PlanPick) && (remaining_q != '0) && !verify_q && !clear_i;
+  assign assist_prn_o = lowest_prn;
 
   assign ring_o = ring_q;
   assign write_ptr_o = write_ptr_q;

@@ -24,21 +24,20 @@ module bul_host_bank_decode
     output logic                 rd_hit_o,
 
     // Writes
-    output logic [NumChannels-1:0]                wr_chan_o,
-    output logic [            4:0]                wr_chan_word_o,
-    output logic                                  wr_search_o,
-    output logic [SearchSlots-1:0]                wr_search_word_sel_o,
-    output logic [    NumPrns-1:0]                wr_assist_o,
-    output logic [AssistWords-1:0]                wr_assist_word_sel_o,
-    output logic                                  wr_databit_o,
-    output logic                                  wr_refused_o,
-    output logic [NumChannels-1:0]                wr_refused_clear_o,
-    output logic                                  commit_o,
-    output logic [       GenW-1:0]                commit_gen_o,
-    output logic [WriteGroups-1:0][AxilDataW-1:0] wr_data_o,
-    output logic [WriteGroups-1:0][          3:0] wr_strb_o,
-    output logic [  AxilDataW-1:0]                wr_search_data_o,
-    output logic [            3:0]                wr_search_strb_o,
+    output logic   [NumChannels-1:0]                wr_chan_o,
+    output logic   [            4:0]                wr_chan_word_o,
+    output logic                                    wr_table_o,
+    output table_e                                  wr_table_kind_o,
+    output logic   [       PrnW-1:0]                wr_table_index_o,
+    output logic   [            3:0]                wr_table_word_o,
+    output logic                                    wr_refused_o,
+    output logic   [NumChannels-1:0]                wr_refused_clear_o,
+    output logic                                    commit_o,
+    output logic   [       GenW-1:0]                commit_gen_o,
+    output logic   [WriteGroups-1:0][AxilDataW-1:0] wr_data_o,
+    output logic   [WriteGroups-1:0][          3:0] wr_strb_o,
+    output logic   [  AxilDataW-1:0]                wr_search_data_o,
+    output logic   [            3:0]                wr_search_strb_o,
 
     // Read
     output bank_read_t read_o
@@ -68,58 +67,58 @@ module bul_host_bank_decode
   // are accepted and keep one-hot selects and copies of the data per group of
   // channels. The write is then performed from registers in the same clock as
   // the rest of the block, and no write net drives a whole bank.
-  logic [NumChannels-1:0]                wr_chan_sel_q;
-  logic [            4:0]                wr_chan_word_q;
-  logic                                  wr_search_sel_q;
-  logic [SearchSlots-1:0]                wr_search_word_sel_q;
-  logic [    NumPrns-1:0]                wr_assist_sel_q;
-  logic [AssistWords-1:0]                wr_assist_word_sel_q;
-  logic                                  wr_databit_sel_q;
-  logic                                  wr_commit_sel_q;
-  logic                                  wr_refused_sel_q;
-  logic [       GenW-1:0]                wr_gen_q;
-  logic [NumChannels-1:0]                wr_refused_clear_q;
-  logic [WriteGroups-1:0][AxilDataW-1:0] wr_data_q;
-  logic [WriteGroups-1:0][          3:0] wr_strb_q;
-  logic [  AxilDataW-1:0]                wr_search_data_q;
-  logic [            3:0]                wr_search_strb_q;
+  logic   [NumChannels-1:0]                wr_chan_sel_q;
+  logic   [            4:0]                wr_chan_word_q;
+  logic                                    wr_table_sel_q;
+  table_e                                  wr_table_kind_q;
+  logic   [       PrnW-1:0]                wr_table_index_q;
+  logic   [            3:0]                wr_table_word_q;
+  logic                                    wr_commit_sel_q;
+  logic                                    wr_refused_sel_q;
+  logic   [       GenW-1:0]                wr_gen_q;
+  logic   [NumChannels-1:0]                wr_refused_clear_q;
+  logic   [WriteGroups-1:0][AxilDataW-1:0] wr_data_q;
+  logic   [WriteGroups-1:0][          3:0] wr_strb_q;
+  logic   [  AxilDataW-1:0]                wr_search_data_q;
+  logic   [            3:0]                wr_search_strb_q;
 
-  logic [NumChannels-1:0]                wr_chan;
-  logic                                  wr_search;
-  logic [    NumPrns-1:0]                wr_assist;
-  logic                                  wr_refused;
-  logic                                  commit;
+  logic   [NumChannels-1:0]                wr_chan;
+  logic                                    wr_refused;
+  logic                                    commit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_chan_sel_q        <= '0;
-      wr_chan_word_q       <= '0;
-      wr_search_sel_q      <= 1'b0;
-      wr_search_word_sel_q <= '0;
-      wr_assist_sel_q      <= '0;
-      wr_assist_word_sel_q <= '0;
-      wr_databit_sel_q     <= 1'b0;
-      wr_commit_sel_q      <= 1'b0;
-      wr_refused_sel_q     <= 1'b0;
-      wr_gen_q             <= '0;
-      wr_refused_clear_q   <= '0;
+      wr_chan_sel_q      <= '0;
+      wr_chan_word_q     <= '0;
+      wr_table_sel_q     <= 1'b0;
+      wr_table_kind_q    <= TableSearch;
+      wr_table_index_q   <= '0;
+      wr_table_word_q    <= '0;
+      wr_commit_sel_q    <= 1'b0;
+      wr_refused_sel_q   <= 1'b0;
+      wr_gen_q           <= '0;
+      wr_refused_clear_q <= '0;
     end else begin
       if (aw_load_i) begin
         for (int unsigned c = 0; c < NumChannels; c++) begin
           wr_chan_sel_q[c] <= chan_write(aw_addr_i) && aw_addr_i[11:7] == ChanW'(c);
         end
-        wr_chan_word_q  <= aw_addr_i[6:2];
-        wr_search_sel_q <= search_write(aw_addr_i);
-        for (int unsigned w = 0; w < SearchSlots; w++) begin
-          wr_search_word_sel_q[w] <= aw_addr_i[5:2] == 4'(w);
+        wr_chan_word_q <= aw_addr_i[6:2];
+        wr_table_sel_q <= search_write(
+            aw_addr_i
+        ) || assist_write(
+            aw_addr_i
+        ) || databit_write(
+            aw_addr_i
+        );
+        if (search_write(aw_addr_i)) begin
+          wr_table_kind_q <= TableSearch;
+          wr_table_word_q <= aw_addr_i[5:2];
+        end else begin
+          wr_table_kind_q <= assist_write(aw_addr_i) ? TableAssist : TableDatabit;
+          wr_table_word_q <= {2'b00, aw_addr_i[3:2]};
         end
-        for (int unsigned p = 0; p < NumPrns; p++) begin
-          wr_assist_sel_q[p] <= assist_write(aw_addr_i) && aw_addr_i[8:4] == PrnW'(p);
-        end
-        for (int unsigned w = 0; w < AssistWords; w++) begin
-          wr_assist_word_sel_q[w] <= aw_addr_i[3:2] == 2'(w);
-        end
-        wr_databit_sel_q <= databit_write(aw_addr_i);
+        wr_table_index_q <= aw_addr_i[8:4];
         wr_commit_sel_q  <= aw_addr_i == AddrCommit;
         wr_refused_sel_q <= aw_addr_i == AddrCommitRefused;
       end
@@ -154,12 +153,8 @@ module bul_host_bank_decode
     for (int unsigned c = 0; c < NumChannels; c++) begin
       wr_chan[c] = reg_wr_i && wr_chan_sel_q[c];
     end
-    for (int unsigned p = 0; p < NumPrns; p++) begin
-      wr_assist[p] = reg_wr_i && wr_assist_sel_q[p];
-    end
   end
 
-  assign wr_search = reg_wr_i && wr_search_sel_q;
   assign wr_refused = reg_wr_i && wr_refused_sel_q;
   assign commit = reg_wr_i && wr_commit_sel_q;
 
@@ -196,6 +191,9 @@ module bul_host_bank_decode
         hit = 1'b1;
       end
       if ((addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) && addr[3:2] < AssistWords) begin
+        hit = 1'b1;
+      end
+      if ((addr[15:9] == 7'h0C || addr[15:9] == 7'h0E) && addr[3:2] < DatabitWords) begin
         hit = 1'b1;
       end
     end
@@ -244,6 +242,12 @@ module bul_host_bank_decode
     end
     if (addr[15:9] == 7'h08 || addr[15:9] == 7'h0A) begin
       read.kind  = ReadAssist;
+      read.bank  = {1'b0, addr[10]};
+      read.index = addr[8:4];
+      read.word  = {3'b0, addr[3:2]};
+    end
+    if (addr[15:9] == 7'h0C || addr[15:9] == 7'h0E) begin
+      read.kind  = ReadDatabit;
       read.bank  = {1'b0, addr[10]};
       read.index = addr[8:4];
       read.word  = {3'b0, addr[3:2]};
@@ -300,25 +304,23 @@ module bul_host_bank_decode
   end
 
   // Outputs
-  assign wr_chan_o            = wr_chan;
-  assign wr_chan_word_o       = wr_chan_word_q;
-  assign wr_search_o          = wr_search;
-  assign wr_search_word_sel_o = wr_search_word_sel_q;
-  assign wr_assist_o          = wr_assist;
-  assign wr_assist_word_sel_o = wr_assist_word_sel_q;
-  assign wr_databit_o         = reg_wr_i && wr_databit_sel_q;
-  assign wr_refused_o         = wr_refused;
-  assign wr_refused_clear_o   = wr_refused_clear_q;
-  assign commit_o             = commit;
-  assign commit_gen_o         = wr_gen_q;
-  assign wr_data_o            = wr_data_q;
-  assign wr_strb_o            = wr_strb_q;
-  assign wr_search_data_o     = wr_search_data_q;
-  assign wr_search_strb_o     = wr_search_strb_q;
-  assign read_o               = read_en_q;
+  assign wr_chan_o          = wr_chan;
+  assign wr_chan_word_o     = wr_chan_word_q;
+  assign wr_table_o         = reg_wr_i && wr_table_sel_q;
+  assign wr_table_kind_o    = wr_table_kind_q;
+  assign wr_table_index_o   = wr_table_index_q;
+  assign wr_table_word_o    = wr_table_word_q;
+  assign wr_refused_o       = wr_refused;
+  assign wr_refused_clear_o = wr_refused_clear_q;
+  assign commit_o           = commit;
+  assign commit_gen_o       = wr_gen_q;
+  assign wr_data_o          = wr_data_q;
+  assign wr_strb_o          = wr_strb_q;
+  assign wr_search_data_o   = wr_search_data_q;
+  assign wr_search_strb_o   = wr_search_strb_q;
+  assign read_o             = read_en_q;
 
   `BUL_ASSERT(WriteOneChannel, $onehot0(wr_chan_sel_q), clk_i, rst_ni)
-  `BUL_ASSERT(WriteOneEntry, $onehot0(wr_assist_sel_q), clk_i, rst_ni)
   `BUL_ASSERT(
       WriteSelectsMatch,
       reg_wr_i |-> (wr_chan_sel_q != '0) == chan_write(reg_wr_addr_i

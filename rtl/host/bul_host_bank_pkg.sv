@@ -16,7 +16,6 @@ package bul_host_bank_pkg;
   localparam logic [1:0] AssistWords = 2'd3;
   localparam logic [1:0] DatabitWords = 2'd3;
   localparam logic [ChanW-1:0] ChanCount = ChanW'(NumChannels);
-  localparam int unsigned SearchSlots = 10;
   localparam int unsigned WriteGroups = 1;
 
   localparam logic [AxilAddrW-1:0] AddrCommit = 16'h0008;
@@ -33,11 +32,12 @@ package bul_host_bank_pkg;
 
   // One register read of the banks, decoded from its address
   typedef enum logic [2:0] {
-    ReadNone   = 3'd0,
+    ReadNone = 3'd0,
     ReadGlobal = 3'd1,
-    ReadChan   = 3'd2,
+    ReadChan = 3'd2,
     ReadSearch = 3'd3,
-    ReadAssist = 3'd4
+    ReadAssist = 3'd4,
+    ReadDatabit = 3'd5
   } bank_read_e;
 
   typedef struct packed {
@@ -54,6 +54,18 @@ package bul_host_bank_pkg;
   localparam int unsigned DueW = 10;
   localparam int unsigned CopyClocks = 200;
   localparam logic [1:0] CopyShadow = 2'd0;
+
+  // Search bank in SRAM: one row per PRN for its assistance and data-bit
+  // entries and one row for the search fields, in three copies
+  localparam int unsigned SearchMacroCount = 3;
+  localparam int unsigned TableIndexW = 6;
+  localparam logic [TableIndexW-1:0] CfgIndex = 6'd32;
+
+  typedef enum logic [1:0] {
+    TableSearch  = 2'd0,
+    TableAssist  = 2'd1,
+    TableDatabit = 2'd2
+  } table_e;
 
   // Word classes of the bank layouts
   function automatic logic chan_field_word(logic [4:0] word);

@@ -109,9 +109,13 @@ module bul_host_if
 
     // Search
     output search_cfg_t                      search_cfg_o,
-    output assist_entry_t  [    NumPrns-1:0] assist_o,
+    output logic           [    NumPrns-1:0] assist_enable_o,
     output logic           [       GenW-1:0] search_generation_o,
     input  logic                             search_take_i,
+    output logic                             search_ready_o,
+    input  logic                             assist_read_i,
+    input  logic           [       PrnW-1:0] assist_prn_i,
+    output assist_entry_t                    assist_entry_o,
     input  logic                             databit_read_i,
     input  logic           [       PrnW-1:0] databit_prn_i,
     output databit_entry_t                   databit_entry_o,
@@ -182,11 +186,6 @@ module bul_host_if
   logic                               banks_wr_hit;
   logic                               regs_rd_hit;
   logic                               banks_rd_hit;
-  logic                               databits_wr_hit;
-  logic                               databits_rd_hit;
-  logic [AxilDataW-1:0]               databits_rd_data;
-  logic                               search_commit;
-  logic                               search_taken;
   logic                               commit_refused;
   logic [  NumIrqs-1:0]               irq_set;
 
@@ -232,7 +231,7 @@ module bul_host_if
       .reg_wr_addr_o     (reg_wr_addr),
       .reg_wr_data_o     (reg_wr_data),
       .reg_wr_strb_o     (reg_wr_strb),
-      .reg_wr_error_i    (!(regs_wr_hit || banks_wr_hit || notch_wr_hit || databits_wr_hit)),
+      .reg_wr_error_i    (!(regs_wr_hit || banks_wr_hit || notch_wr_hit)),
       .reg_rd_o          (reg_rd),
       .reg_rd_addr_o     (reg_rd_addr),
       .reg_rd_done_i     (reg_rd_done),
@@ -265,8 +264,7 @@ module bul_host_if
   logic [ AxilDataW-1:0]                rd_d_regs_q;
   logic [ AxilDataW-1:0]                rd_d_notch_q;
 
-  // The data-bit table reads in step with the banks and shares their source
-  assign rd_hit = {notch_rd_hit, banks_rd_hit || databits_rd_hit, regs_rd_hit};
+  assign rd_hit = {notch_rd_hit, banks_rd_hit, regs_rd_hit};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,7 +319,7 @@ module bul_host_if
   end
 
   // Merge the parts, the banks read zero when they are not addressed
-  assign reg_rd_data  = rd_d_regs_q | rd_d_notch_q | banks_rd_data | databits_rd_data;
+  assign reg_rd_data  = rd_d_regs_q | rd_d_notch_q | banks_rd_data;
   assign reg_rd_done  = rd_d_valid_q || banks_rd_done && rd_wait_q;
   assign reg_rd_error = rd_d_error_q;
 
@@ -419,39 +417,22 @@ module bul_host_if
       .active_cfg_o             (active_cfg_o),
       .bank_apply_i             (bank_apply_i),
       .search_cfg_o             (search_cfg_o),
-      .assist_o                 (assist_o),
+      .assist_enable_o          (assist_enable_o),
       .search_generation_o      (search_generation_o),
       .search_take_i            (search_take_i),
+      .search_ready_o           (search_ready_o),
       .search_active_i          (search_active_i),
-      .search_commit_o          (search_commit),
-      .search_taken_o           (search_taken),
+      .assist_read_i            (assist_read_i),
+      .assist_prn_i             (assist_prn_i),
+      .assist_entry_o           (assist_entry_o),
+      .databit_read_i           (databit_read_i),
+      .databit_prn_i            (databit_prn_i),
+      .databit_entry_o          (databit_entry_o),
       .handoff_valid_i          (handoff_valid_i),
       .handoff_ready_o          (handoff_ready_o),
       .handoff_i                (handoff_i),
       .pool_busy_i              (pool_busy_i),
       .commit_refused_o         (commit_refused)
-  );
-
-  bul_host_databits u_databits (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .reg_wr_i       (reg_wr),
-      .reg_wr_addr_i  (reg_wr_addr),
-      .aw_load_i      (s_axil_awvalid_i && s_axil_awready_o),
-      .aw_addr_i      (s_axil_awaddr_i),
-      .w_load_i       (s_axil_wvalid_i && s_axil_wready_o),
-      .w_data_i       (s_axil_wdata_i),
-      .w_strb_i       (s_axil_wstrb_i),
-      .wr_hit_o       (databits_wr_hit),
-      .rd_start_i     (reg_rd),
-      .hit_addr_i     (reg_rd_addr),
-      .rd_data_o      (databits_rd_data),
-      .rd_hit_o       (databits_rd_hit),
-      .search_commit_i(search_commit),
-      .search_take_i  (search_taken),
-      .databit_read_i (databit_read_i),
-      .databit_prn_i  (databit_prn_i),
-      .databit_entry_o(databit_entry_o)
   );
 
   bul_host_notch_bank u_notch_bank (

@@ -192,9 +192,13 @@ module bul_baseband
   logic cmd_done;
   logic search_active;
   search_cfg_t search_cfg;
-  assist_entry_t [NumPrns-1:0] assist;
+  logic [NumPrns-1:0] assist_enable;
   logic [GenW-1:0] search_generation;
   logic search_take;
+  logic search_ready;
+  logic assist_read;
+  logic [PrnW-1:0] assist_prn;
+  assist_entry_t assist_entry;
   logic databit_read;
   logic [PrnW-1:0] databit_prn;
   databit_entry_t databit_entry;
@@ -415,9 +419,13 @@ module bul_baseband
       .cmd_done_o          (cmd_done),
       .active_o            (search_active),
       .search_cfg_i        (search_cfg),
-      .assist_i            (assist),
+      .assist_enable_i     (assist_enable),
       .search_generation_i (search_generation),
       .search_take_o       (search_take),
+      .search_ready_i      (search_ready),
+      .assist_read_o       (assist_read),
+      .assist_prn_o        (assist_prn),
+      .assist_entry_i      (assist_entry),
       .databit_read_o      (databit_read),
       .databit_prn_o       (databit_prn),
       .databit_entry_i     (databit_entry),
@@ -630,9 +638,13 @@ module bul_baseband
       .dump_record_i             (dump_record),
       .dump_record_dropped_i     (dump_record_dropped),
       .search_cfg_o              (search_cfg),
-      .assist_o                  (assist),
+      .assist_enable_o           (assist_enable),
       .search_generation_o       (search_generation),
       .search_take_i             (search_take),
+      .search_ready_o            (search_ready),
+      .assist_read_i             (assist_read),
+      .assist_prn_i              (assist_prn),
+      .assist_entry_o            (assist_entry),
       .databit_read_i            (databit_read),
       .databit_prn_i             (databit_prn),
       .databit_entry_o           (databit_entry),

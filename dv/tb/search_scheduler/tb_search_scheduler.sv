@@ -27,9 +27,13 @@ module tb_search_scheduler;
   logic cmd_done;
   logic active;
   search_cfg_t search_cfg;
-  assist_entry_t [NumPrns-1:0] assist;
+  logic [NumPrns-1:0] assist_enable;
   logic [GenW-1:0] generation;
   logic search_take;
+  logic search_ready;
+  logic assist_read;
+  logic [PrnW-1:0] assist_prn;
+  assist_entry_t assist_entry;
   logic databit_read;
   logic [PrnW-1:0] databit_prn;
   databit_entry_t databit_entry;
@@ -88,9 +92,13 @@ module tb_search_scheduler;
       .cmd_done_o          (cmd_done),
       .active_o            (active),
       .search_cfg_i        (search_cfg),
-      .assist_i            (assist),
+      .assist_enable_i     (assist_enable),
       .search_generation_i (generation),
       .search_take_o       (search_take),
+      .search_ready_i      (search_ready),
+      .assist_read_o       (assist_read),
+      .assist_prn_o        (assist_prn),
+      .assist_entry_i      (assist_entry),
       .databit_read_o      (databit_read),
       .databit_prn_o       (databit_prn),
       .databit_entry_i     (databit_entry),
@@ -192,26 +200,85 @@ module tb_search_scheduler;
   logic [GenW-1:0] pending_generation;
   bit pending_valid = 1'b0;
   int takes = 0;
+  int take_waits = 0;
+  search_cfg_t active_cfg;
+  assist_entry_t active_assist[NumPrns];
+  int copy_left = 0;
+  logic [1:0] take_pipe;
 
+  // Hold the take for a while after each commit, as the host does while it
+  // copies the bank
   task automatic commit_bank(search_cfg_t cfg, assist_entry_t entries[NumPrns], int gen);
     @(negedge clk);
     pending_cfg = cfg;
     pending_assist = entries;
     pending_generation = GenW'(gen);
     pending_valid = 1'b1;
+    copy_left = 40 + (gen * 37) % 100;
   endtask
+
+  assign search_ready = (copy_left == 0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       takes <= 0;
-    end else if (search_take) begin
-      takes <= takes + 1;
-      if (pending_valid) begin
-        search_cfg <= pending_cfg;
-        for (int p = 0; p < NumPrns; p++) assist[p] <= pending_assist[p];
-        generation <= pending_generation;
-        pending_valid = 1'b0;
+      take_pipe <= '0;
+    end else begin
+      take_pipe <= {take_pipe[0], search_take && search_ready};
+      if (copy_left > 0) copy_left <= copy_left - 1;
+      if (search_take && !search_ready) take_waits <= take_waits + 1;
+      if (search_take && search_ready) begin
+        takes <= takes + 1;
+        if (pending_valid) begin
+          active_cfg <= pending_cfg;
+          for (int p = 0; p < NumPrns; p++) active_assist[p] <= pending_assist[p];
+          generation <= pending_generation;
+          pending_valid = 1'b0;
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPrns; p++) assist_enable[p] = active_assist[p].enable;
+  end
+
+  // Show the search fields only two clocks after the take, so a copy taken a
+  // clock early or late is seen
+  always_comb begin
+    if (take_pipe[1]) begin
+      search_cfg = active_cfg;
+    end else begin
+      search_cfg = search_cfg_t'({5{32'(cycle * 2654435761)}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active assistance table, read with two clocks of latency
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] assist_pipe;
+  logic [PrnW-1:0] assist_prn_pipe[2];
+  int assist_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assist_pipe <= '0;
+    end else begin
+      assist_pipe <= {assist_pipe[0], assist_read};
+      assist_prn_pipe[0] <= assist_prn;
+      assist_prn_pipe[1] <= assist_prn_pipe[0];
+      if (assist_read) assist_reads <= assist_reads + 1;
+      if (assist_read && !active) fail("assistance read without a command");
+      if (assist_read && databit_read) fail("assistance and data-bit reads in one clock");
+    end
+  end
+
+  always_comb begin
+    if (assist_pipe[1]) begin
+      assist_entry = active_assist[assist_prn_pipe[1]];
+    end else begin
+      assist_entry = assist_entry_t'({2{32'(cycle * 40503)}});
     end
   end
 
@@ -705,9 +772,12 @@ module tb_search_scheduler;
 
   // Check that the search bank is only taken at a command start
   bit was_active;
+  bit was_waiting;
   always @(posedge clk) begin
-    was_active <= rst_n && active;
-    if (rst_n && search_take && was_active) fail("search bank taken during a command");
+    was_active  <= rst_n && active;
+    was_waiting <= rst_n && search_take && !search_ready;
+    if (rst_n && search_take && was_active && !was_waiting)
+      fail("search bank taken during a command");
   end
 
   // Report progress
@@ -1223,8 +1293,8 @@ module tb_search_scheduler;
     meas_valid = '0;
     meas_entry = '0;
     chan_status = '0;
-    search_cfg = '0;
-    assist = '0;
+    active_cfg = '0;
+    foreach (active_assist[p]) active_assist[p] = '0;
     generation = '0;
     setup_regions();
 
@@ -1991,6 +2061,12 @@ module tb_search_scheduler;
         cycle, negative_leak_records, negative_tie_records);
     if (negative_tie_records == 0 && !$test$plusargs("full_benchmark"))
       fail("no largest leakage below 0 among several sources");
+
+    // Require command starts that waited for the copy and assistance reads
+    $display("[%0d] %0d clocks of command starts waiting for a copy, %0d assistance reads", cycle,
+             take_waits, assist_reads);
+    if (take_waits == 0) fail("no command start waited for a copy");
+    if (assist_reads == 0) fail("no assistance entry was read");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
