@@ -243,6 +243,16 @@ clock. A command start takes the pending search bank as soon as its copy has
 ended. If a command would start while the copy of a search bank commit runs,
 the start waits until the copy has ended, so the command always runs with
 the contents of the newest commit performed before the clock of its start.
+To make a command run with a commit, write ``COMMIT``, wait for its write
+response and only then advance the command ring's ``PRODUCER``. A command
+that is already in the ring or in the scheduler's queue when ``COMMIT`` is
+performed can run with either bank, and the generation in its records shows
+which.
+
+After reset the search bank, the assistance table and the data-bit table
+are written with their reset values in the first 100 clocks. A command
+start, a write and a read of these tables wait until then and then complete
+as usual, so a read returns the reset value.
 
 While a copy runs, the slave holds a write to a shadow bank (channel, search,
 assistance or data-bit) or to ``COMMIT``. It performs the held write in the

@@ -261,9 +261,11 @@ p + 1, its ``databit_entry_t`` in bits [80:0] and its ``assist_entry_t`` in
 bits [135:81], and row ``64 k + 32`` holds copy k of the ``search_cfg_t``
 (155 bits). Copy 0 is the shadow bank and copies 1 and 2 are the pair. The
 other rows are not used. After reset the unit writes the 99 rows in use with
-the reset bank in its first 99 clocks.
+the reset bank in its first 99 clocks. ``search_ready_o`` is low and every
+register access to the tables is held or waits until then.
 
-Every macro output is registered, and one 192-bit register serves every read.
+Every macro output is registered, and one 155-bit register on the used bits
+of the row serves every read.
 Its contents are valid in exactly the second clock after the read, so each
 reader takes them in that clock. The scheduler's reads take the port first,
 and the unit runs one job at a time on the clocks that they leave: a row
@@ -282,11 +284,21 @@ back to its read.
 
 A commit that finds the bank dirty sets the pending valid bit and the
 generation in the clock of the write and leaves the copy to the job. The copy
-takes three clocks a row, 99 clocks for the bank, plus up to three clocks for
-each scheduler read that meets it. The scheduler reads the data-bit table at
-most 32 times in a row and the assistance table at most once per PRN job, so
-the copy ends well inside the bound of 200 clocks, which an assertion checks.
-A shadow write waits for at most 32 scheduler reads and takes three clocks.
+takes one clock to start and three clocks a row, 100 clocks for the bank, and
+a scheduler read costs it at most one clock, or three when the read meets the
+clock of a row write. The scheduler reads the data-bit table in one run of at
+most 32 clocks per phase, and the assistance table once per search job, at
+least 13 clocks apart. A copy meets at most one run, because a command cannot
+start while a copy runs and its two runs are a search phase apart. A copy of
+200 clocks could therefore meet one run (at most 34 clocks) and 16 job reads
+(48 clocks), which gives at most 182 clocks, inside the bound of 200 that an
+assertion checks. A shadow write or a
+register read waits for the same run and takes three clocks.
+
+A register read of the active bank reads the copy that the select bit names
+in the clock of its row read, so a take between the read's address and its
+row read gives the contents after the take. A read and a shadow write queued
+together, for instance behind a copy, run read first.
 
 The state that stays in flops is the select bit, the dirty and pending valid
 bits, the pending and active generations (32 bits) and three copies of the
