@@ -183,10 +183,11 @@ has no code epochs, so it applies a pending commit at its first DFE sample
 at or after the due clock.
 
 A search bank commit (search fields, the assistance table and the data-bit
-table) becomes active when the first command starts at or after its due
-clock. A command that starts earlier runs with the active bank, and the
-pending bank waits for the next start. A running command keeps the search
-bank it started with, so all its result records carry one generation.
+table) becomes active at the first command start after the clock in which the
+slave performs its COMMIT write. A command that starts in that clock or
+earlier runs with the active bank, and the pending bank waits for the next
+start. A running command keeps the search bank it started with, so all its
+result records carry one generation.
 
 Every output record carries the generation that was active for all of its
 data. A dump closed by a commit carries the old generation and the next dump
@@ -215,7 +216,8 @@ sample n                         in which DFE sample n is strobed to the lanes,
                                  11 clocks after the front-end strobe of sample
                                  2n + 1. The lane reads the pending state in
                                  the clock after the take point.
-Copy of one commit               ends at most 200 clocks after t
+Copy of one commit               ends at most 200 clocks after t, channel
+                                 and search banks together
 ================================ ===============================================
 
 The rules for a channel are as follows.
@@ -238,9 +240,21 @@ The rules for a channel are as follows.
 * ``CH_PENDING_VALID`` bit 1 is set from the due clock until the bank is taken
   or replaced.
 
-A search bank is due at t + S, and the command start that takes it must come at
-or after that clock. ``SEARCH_STATUS`` bit 3 shows that the pending search
-bank is due.
+The setup window applies to channel banks only, and a search bank has no due
+clock. A command start takes the pending search bank as soon as its copy has
+ended. If a command would start while the copy of a search bank commit runs,
+the start waits until the copy has ended, so the command always runs with
+the contents of the newest commit performed before the clock of its start.
+To make a command run with a commit, write ``COMMIT``, wait for its write
+response and only then advance the command ring's ``PRODUCER``. A command
+that is already in the ring or in the scheduler's queue when ``COMMIT`` is
+performed can run with either bank, and the generation in its records shows
+which.
+
+After reset the search bank, the assistance table and the data-bit table
+are written with their reset values in the first 100 clocks. A command
+start, a write and a read of these tables wait until then and then complete
+as usual, so a read returns the reset value.
 
 While a copy runs, the slave holds a write to a shadow bank (channel, search,
 assistance or data-bit) or to ``COMMIT``. It performs the held write in the
@@ -252,7 +266,10 @@ bank, the assistance table or the data-bit table is also held while
 ``handoff_valid_i`` is high. While a write to a channel shadow bank or to
 ``COMMIT`` waits in the slave, ``handoff_ready_o`` is low, so such a write
 never meets a handoff and waits for at most the copy or the one handoff that
-runs and then one bank read. Every other write is performed as
+runs and then one bank read. A write to the search bank, the assistance
+table or the data-bit table can also wait up to 40 clocks for an earlier
+one, because the scheduler's reads of the active tables take the RAM port
+first. Every other write is performed as
 usual, but the slave holds one write at a time, so a write that follows a
 held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
 0x2000 to 0x7FFF) returns the contents after the copy, and its RVALID can
@@ -902,9 +919,11 @@ Shadow write or COMMIT during a    Held by the slave and performed in the
 copy                               clock after the copy ends
 Handoff during a copy              Waits with ``handoff_valid_i`` high and
                                    is taken in the clock after the copy ends
-Command start before the search    The command runs with the active search
-bank is due                        bank, and the pending one waits for the
+Command start in the clock of a    The command runs with the active search
+COMMIT write                       bank, and the committed one waits for the
                                    next command start
+Command start during the copy of a The start waits until the copy ends, and
+search bank commit                 the command runs with the new search bank
 NCO update and commit on one       A reassignment drops the update (stale
 sample                             assignment). Otherwise both apply.
 Coherent-length commit after bit   Waits for the next bit edge with every
