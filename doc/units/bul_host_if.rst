@@ -169,8 +169,12 @@ and the dirty, pending valid, due, select and copy bits (5 bits), 58 bits in
 all and 1,392 bits for the 24 channels.
 
 While a job or a copy runs, the unit holds a shadow write or COMMIT in the
-slave and keeps ``handoff_ready_o`` low. The slave also holds a bank write
-while a handoff is offered, so a handoff and a commit never meet in one clock.
+slave and keeps ``handoff_ready_o`` low. While a channel shadow write or
+COMMIT waits in the slave, ``handoff_ready_o`` is also low, so such a write is
+performed as soon as the running job or copy ends and back-to-back handoffs
+alternate with these writes. A queued bank read keeps the banks busy in the
+same way, so it runs before the next handoff. A write to the search tables is
+held while a handoff is offered.
 A copy of 12 channels per lane takes 60 clocks (five per channel) and one
 clock more for each lane or loop-processor read that meets it. While a copy
 runs, commits are held and handoffs are not taken, so each channel takes a
@@ -244,7 +248,8 @@ Handoff
 -------
 
 ``handoff_ready_o`` is high outside reset while no job, copy or queued request
-is in the banks, and a handoff is taken in a clock where both it and
+is in the banks and no channel shadow write or COMMIT waits in the slave, and
+a handoff is taken in a clock where both it and
 ``handoff_valid_i`` are high. For channel c = ``handoff_i.channel`` the unit
 writes the pending bank of c with:
 
@@ -263,9 +268,9 @@ bank that the apply makes active and written into the other copy. The
 pending row is written first and the shadow row of c then takes ``prn``,
 ``start_sample``, ``carrier_freq``, ``code_rate``, ``code_chip`` and
 ``code_frac`` from the handoff and ``enable`` = 1, so the host's next commit
-keeps the channel on its new satellite. The dirty bit of c is not changed. The
-slave holds shadow writes and COMMIT while a handoff is offered or its jobs
-run, so neither meets a handoff.
+keeps the channel on its new satellite. The dirty bit of c is not changed. A
+shadow write or COMMIT never meets a handoff, because it is held while the
+handoff's jobs run and a handoff is not taken while it waits.
 
 Pool refusal
 ------------
