@@ -175,6 +175,13 @@ performed as soon as the running job or copy ends and back-to-back handoffs
 alternate with these writes. A queued bank read keeps the banks busy in the
 same way, so it runs before the next handoff. A write to the search tables is
 held while a handoff is offered.
+A read of a channel-bank word chooses the copy in the clock in which its
+request reaches the channel banks (the shadow copy, the pending copy if the
+pending valid bit is set, and otherwise the active copy) and reads that row
+in its job. Commits and handoffs wait for the read job, so the row does not
+change in between, and the read returns the bank as it stood in the request
+clock even if the channel takes a bank before the row is read.
+
 A copy of 12 channels per lane takes 60 clocks (five per channel) and one
 clock more for each lane or loop-processor read that meets it. While a copy
 runs, commits are held and handoffs are not taken, so each channel takes a
