@@ -178,9 +178,12 @@ held while a handoff is offered.
 A read of a channel-bank word chooses the copy in the clock in which its
 request reaches the channel banks (the shadow copy, the pending copy if the
 pending valid bit is set, and otherwise the active copy) and reads that row
-in its job. Commits and handoffs wait for the read job, so the row does not
-change in between, and the read returns the bank as it stood in the request
-clock even if the channel takes a bank before the row is read.
+in its job. Commits and handoffs performed after the request clock wait for
+the read job, so the row does not change in between, and the read returns the
+bank as it stood in the request clock even if the channel takes a bank before
+the row is read. A COMMIT performed in the request clock itself is not held,
+and its copy runs before the read job, so a read of the pending bank in that
+clock returns the new commit's contents.
 
 A copy of 12 channels per lane takes 60 clocks (five per channel) and one
 clock more for each lane or loop-processor read that meets it. While a copy
