@@ -182,7 +182,7 @@ in its job. Commits and handoffs performed after the request clock wait for
 the read job, so the row does not change in between, and the read returns the
 bank as it stood in the request clock even if the channel takes a bank before
 the row is read. A COMMIT performed in the request clock itself is not held,
-and its copy runs before the read job, so a read of the pending bank in that
+and its copy runs before the read job, so a read of a valid pending bank in that
 clock returns the new commit's contents.
 
 A copy of 12 channels per lane takes 60 clocks (five per channel) and one
