@@ -25,8 +25,8 @@ module tb_loop_processor;
   logic [ChanW-1:0] active_read_channel_q;
   int unsigned port_phase = 0;
 
-  // Hold the bank port for 12 of every 48 clocks, as the lanes' reads after
-  // takes on every slot do
+  // Hold the bank port for 12 clocks in every 48, as a burst of lane reads
+  // after takes on every slot does
   always_ff @(posedge clk) begin
     port_phase <= (port_phase + 1) % 48;
   end
