@@ -95,6 +95,12 @@ low and ``irq_o`` and ``pps_o`` are low. An AXI4-Lite access presented in the
 first cycle after ``rst_ni`` rises waits with its valid asserted until the
 logic has left reset and is then accepted normally.
 
+The channel banks are written with their reset values in the first 64 clocks
+after the logic leaves reset. A channel shadow write or ``COMMIT`` accepted
+before then is held by the slave until the initialisation has ended, a read
+of a channel bank register returns its data after it, and no handoff is
+taken before it, so every access sees the reset values.
+
 Responses in flight
 ~~~~~~~~~~~~~~~~~~~
 
