@@ -250,7 +250,7 @@ performed can run with either bank, and the generation in its records shows
 which.
 
 After reset the search bank, the assistance table and the data-bit table
-are written with their reset values in the first 100 clocks. A command
+are written with their reset values in the first 40 clocks. A command
 start, a write and a read of these tables wait until then and then complete
 as usual, so a read returns the reset value.
 
@@ -261,9 +261,9 @@ write, so a copy never mixes two commits. Such a write is also held while the
 banks finish an earlier bank write, bank read or handoff, which takes at most
 16 clocks, and while ``handoff_valid_i`` is high, so a handoff and a commit
 never meet in one clock. A write to the search bank, the assistance table or
-the data-bit table can wait up to 40 clocks for an earlier one, because the
-scheduler's reads of the active tables take the RAM port first. Every other
-write is performed as
+the data-bit table can wait up to 40 clocks behind a read of an active search
+table, because the scheduler's reads of the active tables take their RAM port
+first. Every other write is performed as
 usual, but the slave holds one write at a time, so a write that follows a
 held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
 0x2000 to 0x7FFF) returns the contents after the copy, and its RVALID can

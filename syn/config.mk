@@ -8,8 +8,7 @@ BUL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
   RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
-  RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
-  RM_IHPSG13_1P_256x64_c2_bm_bist
+  RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist
 
 BUL_FILELIST ?= $(BUL_ROOT)/rtl/bul_syn.f
 export VERILOG_FILES = $(addprefix $(BUL_ROOT)/,$(shell grep -v -e '^\s*//' -e '^+' $(BUL_FILELIST)))

@@ -45,7 +45,6 @@ elif ! slang --top bul_baseband -DBUL_SYNTH -f rtl/bul_syn.f \
   "$sram_models"/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
   "$sram_models"/RM_IHPSG13_1P_1024x32_c2_bm_bist.v \
   "$sram_models"/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
-  "$sram_models"/RM_IHPSG13_1P_256x64_c2_bm_bist.v \
   "$sram_models"/RM_IHPSG13_2P_1024x32_c2_bm_bist.v \
   "$sram_models"/RM_IHPSG13_2P_512x32_c2_bm_bist.v \
   "$sram_models"/RM_IHPSG13_2P_256x32_c2_bm_bist.v \

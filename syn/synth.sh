@@ -36,8 +36,7 @@ foreach lib [glob $sram_dir/RM_IHPSG13_*_1024x64_c2_bm_bist_slow_1p08V_125C.lib 
   $sram_dir/RM_IHPSG13_*_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_2P_512x32_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib \
-  $sram_dir/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib \
-  $sram_dir/RM_IHPSG13_1P_256x64_c2_bm_bist_slow_1p08V_125C.lib] {
+  $sram_dir/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist
@@ -75,8 +74,7 @@ foreach lib [glob $sram_dir/RM_IHPSG13_*_1024x64_c2_bm_bist_slow_1p08V_125C.lib 
   $sram_dir/RM_IHPSG13_*_1024x32_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_2P_512x32_c2_bm_bist_slow_1p08V_125C.lib \
   $sram_dir/RM_IHPSG13_2P_256x32_c2_bm_bist_slow_1p08V_125C.lib \
-  $sram_dir/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib \
-  $sram_dir/RM_IHPSG13_1P_256x64_c2_bm_bist_slow_1p08V_125C.lib] {
+  $sram_dir/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib] {
   read_liberty \$lib
 }
 read_verilog $netlist

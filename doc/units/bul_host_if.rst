@@ -254,51 +254,39 @@ only after a commit in the previous clock.
 Search bank
 -----------
 
-The search bank is held in one macro set of three 256 x 64 single-port macros
-(``RM_IHPSG13_1P_256x64_c2_bm_bist`` behind ``bul_sram_1p``) side by side, so
-that a row of 192 bits is read at once. Row ``64 k + p`` holds copy k of PRN
-p + 1, its ``databit_entry_t`` in bits [80:0] and its ``assist_entry_t`` in
-bits [135:81], and row ``64 k + 32`` holds copy k of the ``search_cfg_t``
-(155 bits). Copy 0 is the shadow bank and copies 1 and 2 are the pair. The
-other rows are not used. After reset the unit writes the 99 rows in use with
-the reset bank in its first 99 clocks. ``search_ready_o`` is low and every
-register access to the tables is held or waits until then.
+Each copy of the search bank is held in its own set of three 64 x 64
+single-port macros (``RM_IHPSG13_1P_64x64_c2_bm_bist`` behind
+``bul_sram_1p``) side by side, so that a row of 192 bits is read at once.
+Copy 0 is the shadow bank and copies 1 and 2 are the pair. Row p of a copy
+holds PRN p + 1, its ``databit_entry_t`` in bits [80:0] and its
+``assist_entry_t`` in bits [135:81], and row 32 holds the ``search_cfg_t``
+(155 bits). The other rows are not used. After reset the unit writes the 33
+rows in use of every copy with the reset bank in its first 33 clocks.
+``search_ready_o`` is low and every register access to the tables is held or
+waits until then.
 
-Every macro output is registered, and one 155-bit register on the used bits
-of the row serves every read.
-Its contents are valid in exactly the second clock after the read, so each
-reader takes them in that clock. The scheduler's reads take the port first,
-and the unit runs one job at a time on the clocks that they leave: a row
-read, a clock of macro access and a row write from the registered row. The
-jobs, in priority order, are the copy of a commit, a register read and a
-shadow write. A scheduler read in the clock of a job's write sends the job
-back to its read.
+Each copy's macro outputs are registered on the 155 bits of the row in use,
+and the register holds a row in exactly the second clock after its read, so
+each reader takes it then. Because every copy has its own port, the readers
+of different copies never meet:
 
 .. csv-table::
-   :header: "job", "row read", "row written"
+   :header: "copy", "read by", "written by"
    :widths: 20, 40, 40
 
-   "copy", "shadow, all 33 rows", "the copy that is not active"
-   "shadow write", "shadow", "shadow, with the addressed word merged by its strobes"
-   "register read", "shadow, or the active copy", "none"
+   "shadow", "the copy, shadow register reads, shadow writes", "shadow writes (the addressed word merged by its strobes into the row read two clocks before)"
+   "active", "the scheduler's reads and take, active register reads", "none"
+   "pending", "none", "the copy"
 
 A commit that finds the bank dirty sets the pending valid bit and the
-generation in the clock of the write and leaves the copy to the job. The copy
-takes one clock to start and three clocks a row, 100 clocks for the bank, and
-a scheduler read costs it at most one clock, or three when the read meets the
-clock of a row write. The scheduler reads the data-bit table in one run of at
-most 32 clocks per phase, and the assistance table once per search job, at
-least 13 clocks apart. A copy meets at most one run, because a command cannot
-start while a copy runs and its two runs are a search phase apart. A copy of
-200 clocks could therefore meet one run (at most 34 clocks) and 16 job reads
-(48 clocks), which gives at most 182 clocks, inside the bound of 200 that an
-assertion checks. A shadow write or a
-register read waits for the same run and takes three clocks.
-
-A register read of the active bank reads the copy that the select bit names
-in the clock of its row read, so a take between the read's address and its
-row read gives the contents after the take. A read and a shadow write queued
-together, for instance behind a copy, run read first.
+generation in the clock of the write and starts the copy. The copy reads one
+shadow row every clock and writes it into the pending copy two clocks later,
+so it ends 35 clocks after the write whatever the scheduler does, well inside
+the bound of 200 clocks that an assertion checks. A register job (a read
+first, then a shadow write) runs when no copy runs and takes three clocks. A
+read of the active copy also waits while the scheduler reads it, which is at
+most one run of 32 clocks per phase (the data-bit entries of the phase's
+PRNs) or one clock per search job (its assistance entry).
 
 The state that stays in flops is the select bit, the dirty and pending valid
 bits, the pending and active generations (32 bits) and three copies of the
@@ -307,6 +295,11 @@ of an entry sets together with its row, and the pair, which a commit loads
 from the shadow bits in the clock of the write. A command start needs the
 enable bits of every PRN at once to form its PRN set, which a macro cannot
 give in one read.
+
+A register read of the active bank reads the copy that the select bit names
+in the clock of its row read, so a take between the read's address and its
+row read gives the contents after the take. A read and a shadow write queued
+together, for instance behind a copy, run read first.
 
 Search take
 ~~~~~~~~~~~

@@ -56,26 +56,6 @@ module bul_sram_1p #(
         .A_BIST_DIN ('0),
         .A_BIST_BM  ('0)
     );
-  end else if (Depth == 256 && Width == 64) begin : gen_256x64
-    RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i),
-        .A_WEN      (req_i & we_i),
-        .A_REN      (req_i & ~we_i),
-        .A_ADDR     (addr_i),
-        .A_DIN      (wdata_i),
-        .A_DLY      (1'b1),
-        .A_DOUT     (rdata_o),
-        .A_BM       ({Width{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
   end else if (Depth == 64 && Width == 64) begin : gen_64x64
     RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
         .A_CLK      (clk_i),

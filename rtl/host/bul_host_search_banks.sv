@@ -49,19 +49,12 @@ module bul_host_search_banks
 );
 
   localparam int unsigned RowW = SearchMacroCount * MacroW;
-  localparam int unsigned RowAddrW = 2 + TableIndexW;
+  localparam int unsigned SetCount = 3;
   localparam int unsigned DatabitW = $bits(databit_entry_t);
   localparam int unsigned AssistW = $bits(assist_entry_t);
   localparam int unsigned CfgW = $bits(search_cfg_t);
   localparam int unsigned UsedW = CfgW > DatabitW + AssistW ? CfgW : DatabitW + AssistW;
   localparam logic [5:0] MaxBits = 6'd32;
-  localparam logic [1:0] LastCopy = 2'd2;
-
-  // Row of one copy of a table entry
-  function automatic logic [RowAddrW-1:0] row_address(logic [1:0] copy,
-                                                      logic [TableIndexW-1:0] index);
-    return {copy, index};
-  endfunction
 
   // Copy of the pair that the select names
   function automatic logic [1:0] pair_copy(logic select);
@@ -252,7 +245,6 @@ module bul_host_search_banks
 
   typedef enum logic [1:0] {
     JobNone,
-    JobCopy,
     JobRead,
     JobWrite
   } job_e;
@@ -264,192 +256,231 @@ module bul_host_search_banks
   } phase_e;
 
   // Bank state
-  logic                                  dirty_q;
-  logic                                  pending_valid_q;
-  logic   [       GenW-1:0]              pending_gen_q;
-  logic   [       GenW-1:0]              active_gen_q;
-  logic                                  select_q;
-  logic   [    NumPrns-1:0]              enable_shadow_q;
-  logic   [            1:0][NumPrns-1:0] enable_pair_q;
-  logic                                  take;
-  logic                                  flip;
+  logic                                      dirty_q;
+  logic                                      pending_valid_q;
+  logic   [       GenW-1:0]                  pending_gen_q;
+  logic   [       GenW-1:0]                  active_gen_q;
+  logic                                      select_q;
+  logic   [    NumPrns-1:0]                  enable_shadow_q;
+  logic   [            1:0][    NumPrns-1:0] enable_pair_q;
+  logic                                      take;
+  logic                                      flip;
+  logic   [            1:0]                  active_set;
+  logic   [            1:0]                  pending_set;
 
-  // Jobs
-  job_e                                  job_q;
-  phase_e                                phase_q;
-  logic                                  copy_q;
-  logic   [TableIndexW-1:0]              copy_index_q;
-  logic                                  wr_job_q;
-  table_e                                wr_kind_q;
-  logic   [TableIndexW-1:0]              wr_index_q;
-  logic   [            3:0]              wr_word_q;
-  logic   [  AxilDataW-1:0]              wr_data_q;
-  logic   [            3:0]              wr_strb_q;
-  logic                                  rd_job_q;
-  table_e                                rd_kind_q;
-  logic                                  rd_active_q;
-  logic   [TableIndexW-1:0]              rd_index_q;
-  logic   [            3:0]              rd_word_q;
-  logic                                  init_q;
-  logic   [            1:0]              init_copy_q;
-  logic   [TableIndexW-1:0]              init_index_q;
+  // Copy, streamed one row a clock
+  logic                                      copy_q;
+  logic                                      copy_read_done_q;
+  logic   [TableIndexW-1:0]                  copy_read_index_q;
+  logic   [            1:0]                  copy_pipe_q;
+  logic   [            1:0][TableIndexW-1:0] copy_index_q;
+  logic                                      copy_read;
+  logic                                      copy_write;
 
-  // Macro port
-  logic                                  port_read;
-  logic   [   RowAddrW-1:0]              port_addr;
-  logic                                  req;
-  logic                                  we;
-  logic   [   RowAddrW-1:0]              addr;
-  logic   [       RowW-1:0]              wdata;
+  // Register jobs
+  job_e                                      job_q;
+  phase_e                                    phase_q;
+  logic                                      wr_job_q;
+  table_e                                    wr_kind_q;
+  logic   [TableIndexW-1:0]                  wr_index_q;
+  logic   [            3:0]                  wr_word_q;
+  logic   [  AxilDataW-1:0]                  wr_data_q;
+  logic   [            3:0]                  wr_strb_q;
+  logic                                      rd_job_q;
+  table_e                                    rd_kind_q;
+  logic                                      rd_active_q;
+  logic   [TableIndexW-1:0]                  rd_index_q;
+  logic   [            3:0]                  rd_word_q;
+  logic                                      rd_set_q;
+  logic                                      job_read;
+  logic                                      job_write;
+  logic                                      init_q;
+  logic   [TableIndexW-1:0]                  init_index_q;
+
+  // Macro ports, one per copy
+  logic                                      port_read;
+  logic   [            1:0]                  port_set;
+  logic   [TableIndexW-1:0]                  port_index;
+  logic   [   SetCount-1:0]                  req;
+  logic   [   SetCount-1:0]                  we;
+  logic   [   SetCount-1:0][TableIndexW-1:0] addr;
+  logic   [   SetCount-1:0][       RowW-1:0] wdata;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [       RowW-1:0]              rdata;
+  logic   [   SetCount-1:0][       RowW-1:0] rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [      UsedW-1:0]              out_q;
-  logic                                  read_last_q;
-  logic   [   RowAddrW-1:0]              job_source;
-  logic   [   RowAddrW-1:0]              job_target;
-  logic                                  job_read;
-  logic                                  job_write;
+  logic   [   SetCount-1:0]                  read_last_q;
+  logic   [   SetCount-1:0][      UsedW-1:0] out_q;
+  logic   [       RowW-1:0]                  shadow_row;
+  logic   [       RowW-1:0]                  active_row;
+
+  assign active_set = pair_copy(select_q);
+  assign pending_set = pair_copy(!select_q);
 
   // A command start takes the pending bank once its copy has ended
   assign ready_o = !copy_q && !init_q;
   assign take = take_i && ready_o;
   assign flip = take && pending_valid_q;
 
-  // The scheduler's reads take the port first, so their data is fixed. A take
-  // reads the search fields of the copy that becomes active.
+  // The scheduler reads only the active copy, and its reads take that copy's
+  // port first, so their data is fixed. A take reads the search fields of the
+  // copy that becomes active.
   assign port_read = take || assist_read_i || databit_read_i;
 
   always_comb begin
     if (take) begin
-      port_addr = row_address(pair_copy(select_q ^ pending_valid_q), CfgIndex);
+      port_set   = pair_copy(select_q ^ pending_valid_q);
+      port_index = CfgIndex;
     end else if (assist_read_i) begin
-      port_addr = row_address(pair_copy(select_q), {1'b0, assist_prn_i});
+      port_set   = active_set;
+      port_index = {1'b0, assist_prn_i};
     end else begin
-      port_addr = row_address(pair_copy(select_q), {1'b0, databit_prn_i});
+      port_set   = active_set;
+      port_index = {1'b0, databit_prn_i};
     end
   end
 
-  // Rows that a job reads and writes
+  // The copy reads the shadow copy and writes the pending copy, which no other
+  // reader uses, so it never waits
+  assign copy_read = copy_q && !copy_read_done_q && !init_q;
+  assign copy_write = copy_pipe_q[1];
+
+  // A register job waits only for a scheduler read of the active copy
+  assign job_read = job_q != JobNone && phase_q == PhaseRead &&
+      !(rd_active_q && job_q == JobRead && port_read);
+  assign job_write = job_q == JobWrite && phase_q == PhaseWrite;
+
+  assign shadow_row = RowW'(out_q[CopyShadow]);
+  assign active_row = RowW'(out_q[pair_copy(rd_set_q)]);
+
+  // Drive the macro ports. RAM contents are never assumed, so every row in use
+  // is written with the reset bank before the first access.
   always_comb begin
-    unique case (job_q)
-      JobCopy: begin
-        job_source = row_address(CopyShadow, copy_index_q);
-        job_target = row_address(pair_copy(!select_q), copy_index_q);
-      end
-      JobRead: begin
-        job_source = row_address(rd_active_q ? pair_copy(select_q) : CopyShadow, rd_index_q);
-        job_target = job_source;
-      end
-      default: begin
-        job_source = row_address(CopyShadow, wr_index_q);
-        job_target = job_source;
-      end
-    endcase
-  end
-
-  assign job_read = job_q != JobNone && phase_q == PhaseRead && !port_read && !init_q;
-  assign job_write = (job_q == JobCopy || job_q == JobWrite) && phase_q == PhaseWrite && !port_read;
-
-  // Drive the macro port. RAM contents are never assumed, so every row in use
-  // is written with the reset bank before the first job.
-  always_comb begin
-    req   = 1'b0;
-    we    = 1'b0;
-    addr  = job_source;
-    wdata = RowW'(out_q);
-    if (port_read) begin
-      req  = 1'b1;
-      addr = port_addr;
-    end else if (init_q) begin
-      req   = 1'b1;
-      we    = 1'b1;
-      addr  = row_address(init_copy_q, init_index_q);
-      wdata = '0;
-    end else if (job_read) begin
-      req = 1'b1;
-    end else if (job_write) begin
-      req  = 1'b1;
-      we   = 1'b1;
-      addr = job_target;
-      if (job_q == JobWrite) begin
-        wdata = row_write(RowW'(out_q), wr_kind_q, wr_word_q, wr_data_q, wr_strb_q);
-      end
-    end
-  end
-
-  for (genvar m = 0; m < SearchMacroCount; m++) begin : gen_macros
-    bul_sram_1p #(
-        .Depth(1 << RowAddrW),
-        .Width(MacroW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (req),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata[m*MacroW+:MacroW]),
-        .rdata_o(rdata[m*MacroW+:MacroW])
-    );
-  end
-
-  // Register the macro output after every read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_last_q <= 1'b0;
+    req   = '0;
+    we    = '0;
+    addr  = '0;
+    wdata = '0;
+    if (init_q) begin
+      req  = '1;
+      we   = '1;
+      addr = {SetCount{init_index_q}};
     end else begin
-      read_last_q <= req && !we;
+      if (port_read) begin
+        req[port_set]  = 1'b1;
+        addr[port_set] = port_index;
+      end
+      if (copy_read) begin
+        req[CopyShadow]  = 1'b1;
+        addr[CopyShadow] = copy_read_index_q;
+      end
+      if (copy_write) begin
+        req[pending_set]   = 1'b1;
+        we[pending_set]    = 1'b1;
+        addr[pending_set]  = copy_index_q[1];
+        wdata[pending_set] = shadow_row;
+      end
+      if (job_read && job_q == JobRead && rd_active_q) begin
+        req[active_set]  = 1'b1;
+        addr[active_set] = rd_index_q;
+      end else if (job_read) begin
+        req[CopyShadow]  = 1'b1;
+        addr[CopyShadow] = job_q == JobRead ? rd_index_q : wr_index_q;
+      end
+      if (job_write) begin
+        req[CopyShadow]   = 1'b1;
+        we[CopyShadow]    = 1'b1;
+        addr[CopyShadow]  = wr_index_q;
+        wdata[CopyShadow] = row_write(shadow_row, wr_kind_q, wr_word_q, wr_data_q, wr_strb_q);
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_last_q) begin
-      out_q <= rdata[UsedW-1:0];
+  for (genvar c = 0; c < SetCount; c++) begin : gen_copies
+    for (genvar m = 0; m < SearchMacroCount; m++) begin : gen_macros
+      bul_sram_1p #(
+          .Depth(1 << TableIndexW),
+          .Width(MacroW)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (req[c]),
+          .we_i   (we[c]),
+          .addr_i (addr[c]),
+          .wdata_i(wdata[c][m*MacroW+:MacroW]),
+          .rdata_o(rdata[c][m*MacroW+:MacroW])
+      );
+    end
+
+    // Register the macro output after every read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_last_q[c] <= 1'b0;
+      end else begin
+        read_last_q[c] <= req[c] && !we[c];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_last_q[c]) begin
+        out_q[c] <= rdata[c][UsedW-1:0];
+      end
     end
   end
 
-  // Walk the rows in use once after reset
+  // Walk the rows in use once after reset, all copies together
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_q       <= 1'b1;
-      init_copy_q  <= '0;
       init_index_q <= '0;
-    end else if (init_q && !port_read) begin
-      if (init_index_q != CfgIndex) begin
-        init_index_q <= init_index_q + 1'b1;
-      end else begin
-        init_index_q <= '0;
-        init_copy_q  <= init_copy_q + 1'b1;
-        if (init_copy_q == LastCopy) begin
-          init_q <= 1'b0;
-        end
+    end else if (init_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == CfgIndex) begin
+        init_q <= 1'b0;
       end
     end
   end
 
-  // Run one job at a time: a copy of every row, then a register read, then a
-  // shadow write. The row read comes back two clocks later, and a scheduler
-  // read in the clock of the write sends the job back to its read.
+  // Stream the copy: read a shadow row every clock, write it two clocks later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q        <= JobNone;
-      phase_q      <= PhaseRead;
-      copy_index_q <= '0;
+      copy_read_done_q  <= 1'b0;
+      copy_read_index_q <= '0;
+      copy_pipe_q       <= '0;
+      copy_index_q      <= '0;
+    end else begin
+      if (copy_read) begin
+        copy_read_index_q <= copy_read_index_q + 1'b1;
+        if (copy_read_index_q == CfgIndex) begin
+          copy_read_done_q <= 1'b1;
+        end
+      end
+      if (copy_write && copy_index_q[1] == CfgIndex) begin
+        copy_read_done_q  <= 1'b0;
+        copy_read_index_q <= '0;
+      end
+      copy_pipe_q     <= {copy_pipe_q[0], copy_read};
+      copy_index_q[0] <= copy_read_index_q;
+      copy_index_q[1] <= copy_index_q[0];
+    end
+  end
+
+  // Run one register job at a time, a read before a shadow write. The row read
+  // comes back two clocks later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q    <= JobNone;
+      phase_q  <= PhaseRead;
+      rd_set_q <= 1'b0;
     end else begin
       unique case (phase_q)
         PhaseRead: begin
           if (job_q == JobNone) begin
-            if (init_q) begin
-              job_q <= JobNone;
-            end else if (copy_q) begin
-              job_q        <= JobCopy;
-              copy_index_q <= '0;
-            end else if (rd_job_q) begin
+            if (!init_q && !copy_q && rd_job_q) begin
               job_q <= JobRead;
-            end else if (wr_job_q) begin
+            end else if (!init_q && !copy_q && wr_job_q) begin
               job_q <= JobWrite;
             end
           end else if (job_read) begin
-            phase_q <= PhaseWait;
+            phase_q  <= PhaseWait;
+            rd_set_q <= select_q;
           end
         end
 
@@ -457,15 +488,7 @@ module bul_host_search_banks
 
         PhaseWrite: begin
           phase_q <= PhaseRead;
-          if (job_q == JobRead) begin
-            job_q <= JobNone;
-          end else if (job_write) begin
-            if (job_q == JobCopy && copy_index_q != CfgIndex) begin
-              copy_index_q <= copy_index_q + 1'b1;
-            end else begin
-              job_q <= JobNone;
-            end
-          end
+          job_q   <= JobNone;
         end
 
         default: phase_q <= PhaseRead;
@@ -488,7 +511,7 @@ module bul_host_search_banks
       rd_index_q  <= '0;
       rd_word_q   <= '0;
     end else begin
-      if (job_q == JobWrite && job_write) begin
+      if (job_write) begin
         wr_job_q <= 1'b0;
       end
       if (wr_i) begin
@@ -546,7 +569,7 @@ module bul_host_search_banks
         enable_pair_q[!(select_q^flip)] <= enable_shadow_q;
         copy_q                          <= 1'b1;
       end
-      if (job_q == JobCopy && job_write && copy_index_q == CfgIndex) begin
+      if (copy_write && copy_index_q[1] == CfgIndex) begin
         copy_q <= 1'b0;
       end
     end
@@ -569,10 +592,10 @@ module bul_host_search_banks
   assign busy_o          = init_q || copy_q || job_q != JobNone || wr_job_q || rd_job_q;
   assign copying_o       = copy_q;
   assign rd_valid_o      = job_q == JobRead && phase_q == PhaseWrite;
-  assign rd_data_o       = row_word(RowW'(out_q), rd_kind_q, rd_word_q);
-  assign search_cfg_o    = row_cfg(RowW'(out_q));
-  assign assist_entry_o  = row_assist(RowW'(out_q));
-  assign databit_entry_o = row_databit(RowW'(out_q));
+  assign rd_data_o       = row_word(rd_active_q ? active_row : shadow_row, rd_kind_q, rd_word_q);
+  assign search_cfg_o    = row_cfg(RowW'(out_q[active_set]));
+  assign assist_entry_o  = row_assist(RowW'(out_q[active_set]));
+  assign databit_entry_o = row_databit(RowW'(out_q[active_set]));
   assign assist_enable_o = enable_pair_q[select_q];
   assign dirty_o         = dirty_q;
   assign pending_valid_o = pending_valid_q;
@@ -580,12 +603,13 @@ module bul_host_search_banks
 
   `BUL_ASSERT(PortReadsApart, $onehot0({take, assist_read_i, databit_read_i}), clk_i, rst_ni)
   `BUL_ASSERT(PortReadAfterInit, assist_read_i || databit_read_i |-> !init_q, clk_i, rst_ni)
-  `BUL_ASSERT(CopyNeverWritesActive, we && job_q == JobCopy |-> addr[RowAddrW-1-:2] != pair_copy(
-                                     select_q), clk_i, rst_ni)
+  `BUL_ASSERT(PortNeverMeetsCopy, !(port_read && copy_write && port_set == pending_set), clk_i,
+              rst_ni)
   `BUL_ASSERT(CopyEndsInTime, copy_clocks_q < 8'(CopyClocks), clk_i, rst_ni)
   `BUL_ASSERT(WriteNotDuringJob, wr_i |-> !busy_o, clk_i, rst_ni)
   `BUL_ASSERT(CommitNotDuringJob, commit_i |-> !busy_o, clk_i, rst_ni)
   `BUL_ASSERT(ReadNotDuringRead, rd_req_i |-> !rd_job_q, clk_i, rst_ni)
+
 `ifndef BUL_SYNTH
   // Follow each assistance read to its answer
   logic [1:0] assist_read_q;
