@@ -352,9 +352,10 @@ A write of generation G to COMMIT does the following in the clock of the write,
 for every bank that is dirty:
 
 * A channel bank whose channel is in the scheduler's handoff pool while a
-  handing-off command runs (``pool_busy``), or that receives a handoff in the
-  same clock, is refused. Its COMMIT_REFUSED bit and IRQ bit 12 are set, and the
-  shadow bank stays dirty so that a later commit carries it.
+  handing-off command runs (``pool_busy``) is refused. Its COMMIT_REFUSED bit
+  and IRQ bit 12 are set, and the shadow bank stays dirty so that a later
+  commit carries it. The slave never performs COMMIT in the clock of a handoff
+  handshake, so a commit and a handoff never reach a bank together.
 * Every other dirty channel bank is copied to its pending bank with generation G
   and ``handoff`` = 0. Its pending valid bit is set and its dirty bit cleared.
   A bank already pending on that channel is replaced.
