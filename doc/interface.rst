@@ -258,7 +258,7 @@ performed can run with either bank, and the generation in its records shows
 which.
 
 After reset the search bank, the assistance table and the data-bit table
-are written with their reset values in the first 100 clocks. A command
+are written with their reset values in the first 40 clocks. A command
 start, a write and a read of these tables wait until then and then complete
 as usual, so a read returns the reset value.
 
@@ -273,8 +273,9 @@ bank, the assistance table or the data-bit table is also held while
 ``COMMIT`` waits in the slave, ``handoff_ready_o`` is low, so such a write
 never meets a handoff and waits for at most the copy or the one handoff that
 runs and then one bank read. A write to the search bank, the assistance
-table or the data-bit table can also wait up to 40 clocks for an earlier
-one, because the scheduler's reads of the active tables take the RAM port
+table or the data-bit table can also wait up to 40 clocks behind a read of
+an active search table, because the scheduler's reads of the active tables
+take their RAM port
 first. Every other write is performed as
 usual, but the slave holds one write at a time, so a write that follows a
 held write waits behind it. A read of a bank register (0x0800 to 0x1FFF and
