@@ -7,23 +7,21 @@ module bul_host_record_fifo
 #(
     parameter  int unsigned Depth  = 4,
     localparam int unsigned PtrW   = $clog2(Depth),
-    localparam int unsigned CountW = $clog2(Depth + 1),
-    localparam int unsigned BeatW  = $clog2(RecordBeats)
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                   push_i,
-    input  record_t                push_data_i,
-    input  logic                   pop_i,
-    input  logic                   flush_i,
-    input  logic    [  CountW-1:0] keep_i,
-    output logic    [    PtrW-1:0] head_slot_o,
-    input  logic    [    PtrW-1:0] read_slot_i,
-    input  logic    [   BeatW-1:0] read_beat_i,
-    output logic    [AxiDataW-1:0] read_data_o,
-    output logic    [  CountW-1:0] count_o,
-    output logic    [  CountW-1:0] flushed_o
+    input  logic                                    push_i,
+    input  record_t                                 push_data_i,
+    input  logic                                    pop_i,
+    input  logic                                    flush_i,
+    input  logic    [  CountW-1:0]                  keep_i,
+    output logic    [    PtrW-1:0]                  head_slot_o,
+    input  logic    [   Depth-1:0][RecordBeats-1:0] read_select_i,
+    output logic    [AxiDataW-1:0]                  read_data_o,
+    output logic    [  CountW-1:0]                  count_o,
+    output logic    [  CountW-1:0]                  flushed_o
 );
 
   record_t [ Depth-1:0] entry_q;
@@ -62,22 +60,23 @@ module bul_host_record_fifo
     end
   end
 
-  // Select the beat inside each entry first, then the entry
-  logic [Depth-1:0][AxiDataW-1:0] beat_data;
-
+  // Select one beat of one entry with an AND-OR multiplexer
   always_comb begin
+    read_data_o = '0;
     for (int unsigned e = 0; e < Depth; e++) begin
-      beat_data[e] = entry_q[e][{read_beat_i, 6'd0}+:AxiDataW];
+      for (int unsigned b = 0; b < RecordBeats; b++) begin
+        read_data_o |= entry_q[e][b*AxiDataW+:AxiDataW] & {AxiDataW{read_select_i[e][b]}};
+      end
     end
   end
 
-  assign read_data_o = beat_data[read_slot_i];
   assign head_slot_o = read_ptr_q;
   assign count_o     = count_q;
 
   `BUL_ASSERT(NoOverflow, push_i |-> count_kept < CountW'(Depth), clk_i, rst_ni)
   `BUL_ASSERT(NoUnderflow, pop_i |-> count_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(KeepOnlyPresent, flush_i |-> keep_i <= count_q - CountW'(pop_i), clk_i, rst_ni)
+  `BUL_ASSERT(ReadOneBeat, $onehot0(read_select_i), clk_i, rst_ni)
   `BUL_ASSERT(CountInRange, count_q <= CountW'(Depth), clk_i, rst_ni)
 
 endmodule

@@ -137,29 +137,56 @@ module bul_host_ring_writer
   assign keep = issued_q - CountW'(response);
   assign held_next = held_q + CountW'(response_held);
 
-  // Qualify the beat select by the burst so that its fanout is buffered
-  logic [ PtrW-1:0] read_slot;
-  logic [BeatW-1:0] read_beat;
+  // Next burst position
+  logic                                  w_active_d;
+  logic [    BeatW-1:0]                  beat_d;
+  logic [     PtrW-1:0]                  slot_d;
+  logic [FifoDepth-1:0][RecordBeats-1:0] read_select_d;
+  logic [FifoDepth-1:0][RecordBeats-1:0] read_select_q;
 
-  assign read_slot = w_active_q ? slot_q : '0;
-  assign read_beat = w_active_q ? beat_q : '0;
+  always_comb begin
+    w_active_d = w_active_q;
+    beat_d     = beat_q;
+    slot_d     = slot_q;
+    if (start) begin
+      w_active_d = 1'b1;
+      beat_d     = '0;
+      slot_d     = head_slot + PtrW'(issued_q);
+    end
+    if (w_valid_o && w_ready_i) begin
+      beat_d = beat_q + BeatW'(1'b1);
+      if (w_last_o) begin
+        w_active_d = 1'b0;
+      end
+    end
+  end
+
+  // Decode the beat select a clock ahead into one flop per record and beat.
+  // Each flop then drives the 64 gates of its own beat, where a binary select
+  // bit would drive the multiplexers of all four records.
+  always_comb begin
+    for (int unsigned e = 0; e < FifoDepth; e++) begin
+      for (int unsigned b = 0; b < RecordBeats; b++) begin
+        read_select_d[e][b] = w_active_d && slot_d == PtrW'(e) && beat_d == BeatW'(b);
+      end
+    end
+  end
 
   bul_host_record_fifo #(
       .Depth(FifoDepth)
   ) u_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (push),
-      .push_data_i(numbered),
-      .pop_i      (response),
-      .flush_i    (restart_i),
-      .keep_i     (keep),
-      .head_slot_o(head_slot),
-      .read_slot_i(read_slot),
-      .read_beat_i(read_beat),
-      .read_data_o(w_data_o),
-      .count_o    (count),
-      .flushed_o  (flushed)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (push),
+      .push_data_i  (numbered),
+      .pop_i        (response),
+      .flush_i      (restart_i),
+      .keep_i       (keep),
+      .head_slot_o  (head_slot),
+      .read_select_i(read_select_q),
+      .read_data_o  (w_data_o),
+      .count_o      (count),
+      .flushed_o    (flushed)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,6 +205,7 @@ module bul_host_ring_writer
       w_active_q     <= 1'b0;
       beat_q         <= '0;
       slot_q         <= '0;
+      read_select_q  <= '0;
       addr_q         <= '0;
       progress_q     <= 1'b0;
       error_q        <= 1'b0;
@@ -192,21 +220,19 @@ module bul_host_ring_writer
       // Start a burst at the next free index
       if (start) begin
         aw_pending_q <= 1'b1;
-        w_active_q   <= 1'b1;
-        beat_q       <= '0;
-        slot_q       <= head_slot + PtrW'(issued_q);
         addr_q       <= base_i + ((next_index_q & index_mask) << 6);
       end
       if (aw_valid_o && aw_ready_i) begin
         aw_pending_q <= 1'b0;
       end
-      if (w_valid_o && w_ready_i) begin
-        beat_q <= beat_q + BeatW'(1'b1);
-        if (w_last_o) begin
-          w_active_q <= 1'b0;
-        end
-      end
-      issued_q <= issued_q + CountW'(start) - CountW'(response);
+
+      // Step through the beats of the burst
+      w_active_q    <= w_active_d;
+      beat_q        <= beat_d;
+      slot_q        <= slot_d;
+      read_select_q <= read_select_d;
+
+      issued_q      <= issued_q + CountW'(start) - CountW'(response);
 
       // Advance, or stop and discard the bursts behind the failed one
       if (response_ok) begin
@@ -283,6 +309,8 @@ module bul_host_ring_writer
   `BUL_ASSERT(NextIndexTracked, next_index_q == producer_q + 32'(issued_q - discard_q), clk_i,
               rst_ni)
   `BUL_ASSERT(RoomInRange, count + held_q <= CountW'(FifoDepth), clk_i, rst_ni)
+  `BUL_ASSERT(ReadSelectOneHot, $onehot0(read_select_q), clk_i, rst_ni)
+  `BUL_ASSERT(ReadSelectTracked, read_select_q[slot_q][beat_q] == w_active_q, clk_i, rst_ni)
   `BUL_ASSERT(HoldOnlyWhileDraining, rec_valid_i && !rec_ready_o |-> enable_i && drain, clk_i,
               rst_ni)
 
