@@ -481,6 +481,13 @@ when its response arrives and counted then, and the next record is written at
 PRODUCER. Clearing ``enable`` lets the bursts in flight finish and keeps the
 FIFO contents.
 
+A beat leaves the FIFO in the clock in which the writer offers it. The writer
+decodes the record and beat of its next W beat one clock ahead into one select
+flop for each of the 32 beats of the FIFO, and the FIFO combines the beats
+with an AND-OR multiplexer. Each select flop therefore drives the 64 gates of
+one beat, and the path into the manager's write buffer starts from flops of
+low fanout.
+
 Result records (``result_record_t``) and dump records (``dump_record_t``) arrive
 complete, and only ``header.seq_number`` is filled in. The dump ring also
 carries soft-bit records (``softbit_record_t``, record type 4), which the loop
