@@ -444,3 +444,106 @@ is listed in the known issues.
      - undecided
      - Not fixed.
      - None.
+
+Review of the configuration banks in SRAM
+-----------------------------------------
+
+The specification of the banks in SRAM (setup window, background copy, the
+pointer-selected pair, the lanes' slot fields read back after a take, the
+search tables in SRAM with the command start waiting for the copy) was
+reviewed from the requirements and the specification alone, before the RTL
+was finished. It reported eight findings (S1 to S8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - After reset the channel rows are written with the reset bank over 64
+       clocks while the slave accepts accesses from clock 2. A shadow write
+       to channel 11 in clock 3 is overwritten by the initialisation, and a
+       read in the first 64 clocks returns RAM contents that are never
+       assumed. The search tables had no initialisation at all.
+     - high
+     - Every bank access (shadow and bank-register reads and writes,
+       ``COMMIT``) waits until every bank macro has been initialised: 64
+       clocks for the channel banks, 33 for the search tables; a command
+       start waits too (interface, Clock and reset).
+     - ``top_bank_reset`` (bank accesses from the first clock after a
+       reset); ``host_if`` unit test (bank accesses right after reset).
+   * - S2
+     - The host interface document still had the search tables in flops,
+       copied in one clock, while the interface specified SRAM with a
+       waiting command start.
+     - high
+     - The unit document describes the search macros, the copy, the take as
+       a select flip and the scheduler's read ports.
+     - Documentation; the behaviour by the search tests below.
+   * - S3
+     - With the scheduler's reads first on one search RAM port, nothing
+       bounds the copy, the writes held behind it or an ``ABORT`` written
+       after a held bank write.
+     - high
+     - Each copy of the search tables has its own macro set, so the copy (35
+       clocks) and shadow writes never share a port with the scheduler; only
+       a register read of an active table can wait behind a data-bit run of
+       at most 32 reads.
+     - ``top_search_abort`` (a held shadow write behind a search bank copy,
+       bounded by the specification); assertions ``CopyEndsInTime`` and
+       ``PortNeverMeetsCopy`` in every top-level run.
+   * - S4
+     - (a) A handoff in the clock of an apply could build on the bank that
+       the apply had just made inactive and lose the applied commit. (b) A
+       replacing commit in the take-point clock could let the lane take the
+       old row under the new generation.
+     - medium
+     - The handoff's base row is chosen as a physical copy in its handshake
+       clock; the pending valid bit, the take fields and the generation are
+       registers of the state after the clock's writes. Both clocks are in
+       the interface's table of requests that meet.
+     - ``host_if`` unit test (a handoff at a take); ``top_commit_window``
+       (replacing commits in a take point).
+   * - S5
+     - Back-to-back handoffs could hold bank reads and held writes past
+       their stated bounds.
+     - medium
+     - While a channel shadow write or ``COMMIT`` waits in the slave,
+       ``handoff_ready_o`` is low, so such writes and handoffs alternate;
+       the hold bounds are given as one composed figure.
+     - ``host_if`` unit test (handoffs back to back behind a copy).
+   * - S6
+     - The host cannot know the clock in which its ``COMMIT`` is performed,
+       so a commit written a few hundred clocks before an epoch may apply
+       there or one code period later, where the requirements say "next
+       code epoch".
+     - medium
+     - Accepted as a departure: the epoch of a change follows from the
+       clock of its write alone, and every record's generation shows which
+       epoch took it. For the search bank the host rule is given: write
+       ``COMMIT``, wait for its write response, then advance the command
+       ring's producer index. A register with the due clock's sample count
+       was proposed and not built.
+     - ``top_commits`` and ``top_commit_window`` check every take against
+       the rule.
+   * - S7
+     - The clock in which a bank-register read samples the select bit, the
+       flop words and the row was not stated.
+     - low
+     - Stated in the host interface document. A read of a valid pending
+       channel bank requested in the clock of a ``COMMIT`` returns the new
+       commit's contents (listed).
+     - None.
+   * - S8
+     - Stale statements: same-clock handoff and commit rules, a
+       ``handoff_ready_o`` that is always high, the stopped-channel rule
+       without the due clock, bound arguments for 48 clocks per DFE sample,
+       and the handoff write clock.
+     - low
+     - Corrected in the interface, the register map and the unit
+       documents.
+     - Documentation.
