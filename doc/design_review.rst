@@ -260,8 +260,8 @@ carries its fix.
        candidate's PRN.
      - ``top_xcorr_bits``: one 40 ms block with host bits for PRN 26 only,
        PRN 1 tracked with its bits set to cancel over the block without the
-       wipe-off (measured 120 without it, 31,887 with it, against a
-       candidate at 773). Every leakage candidate is rejected. Passing.
+       wipe-off (measured 715 without it, 32,179 with it, against a
+       candidate at 779). Every leakage candidate is rejected. Passing.
    * - C3
      - With one power scale for every K and N and 2^5 units of noise per
        frame at N = 128, the cells have at most 36 dB of headroom over the
@@ -443,6 +443,67 @@ is listed in the known issues.
        benchmark) from Ds - 1,000 kq.
      - undecided
      - Not fixed.
+     - None.
+
+Review of the whole-pass floor
+------------------------------
+
+The floor of a search pass was changed from the mean of the cells that the
+accumulator keeps to the mean of all 2,048 cells of every bin of the pass, so
+that a peak in a narrow code window no longer raises its own threshold. The
+change was reviewed from the requirements, the interface specification and
+the accumulator, datapath and scheduler documents alone. The review worked
+the cases through by hand and with a small simulation of the C/A codes, so
+its figures are calculations and no make target measured them. It confirmed
+the 48-bit sum, the reciprocal division for every bin count, the 32-bit
+threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
+10\ :sup:`-4`), and reported four findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The documents did not say when the pass sum S is cleared. An abort
+       after block 12 of 24 in a 12-bin pass would leave about
+       9.4 x 10\ :sup:`6` in S, and if S were cleared only when a floor is
+       formed, the next pass's floor would read 50% high.
+     - medium
+     - The accumulator document now states that S is cleared by reset, by
+       ``clear_i`` and after the floor of each pass, and that the scheduler
+       starts the next pass only after ``nca_pass_done_o``.
+     - ``nca`` (an abort in mid-pass, then a pass whose floor the
+       testbench checks) and ``top_search_abort`` (aborts in each phase,
+       then a whole command whose records equal the model).
+   * - R2
+     - The dilution figures counted only the main lobe. A matched frame
+       holds 2.8 to 3.0 P with its sidelobes, so one bin raises the floor by
+       about P / 700, not P / 1,370. A strong signal's lower threshold then
+       lets its sidelobes and its bins 1 kHz away exceed the threshold.
+     - low
+     - The figures and the effect on a strong signal's records are
+       corrected in the accumulator document. The verification of the
+       strongest candidate is not affected.
+     - None beyond the search tests, whose records equal the model.
+   * - R3
+     - A power clipped outside the code window enters S at its clipped
+       value without setting ``saturated``, so the floor can read low.
+     - low
+     - Documented: the flag covers the kept cells. It needs a 2-bit input
+       held at the resampler's limit for a whole 128 ms block.
+     - None.
+   * - R4
+     - The interface specification said that a narrow-window peak does not
+       raise the floor, against the accumulator document's figure, and it
+       omitted the floor's 24-bit limit.
+     - low
+     - Reworded, with the limit and the rule that S sums powers before the
+       accumulator limits them.
      - None.
 
 Review of the configuration banks in SRAM

@@ -58,64 +58,63 @@ Targets not met or not measured
      - State and reason
    * - Timing at 98.208 MHz before placement
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
-       ``repair_design``, after two attempts on this release's RTL, on the
-       data-bit reader's coverage and usable flags. ``bul_host_if`` has no
-       figure on this release's RTL: its synthesis did not finish, and the
-       last figure, on the RTL before the ring writer changes, is -4.06 ns
-       and -4.21 ns after buffering. Every other unit meets the clock. The
-       whole design has no figure on this release's RTL, because its
-       hierarchical synthesis did not finish. See Timing below
-       (``make synth``).
-   * - Carrier and code jitter at 50 and 25 dB-Hz
-     - Not decided. With the loops set by the design rule of the loop
-       processor document (each bandwidth the noise bandwidth of the
-       discrete loop) and the effective C/N0 measured by a float
-       correlation of the DFE output (45.76 and 24.42 dB-Hz), ``make
-       jitter`` pooled about 297 ms of signal per level on 24 channels. The
-       ratios to the thermal figure (95% intervals) are: carrier at 50 dB-Hz
-       1.16 to 1.51, code at 50 dB-Hz 0.76 to 1.35, carrier at 25 dB-Hz in
-       weak-signal mode 1.25 to 1.93 (fails), code at 25 dB-Hz 0.76 to 1.30.
-       A ±10% interval needs about 7 channel-seconds for the 15 Hz PLL and
-       55 for the 2 Hz DLL, several hours of simulation. The carrier excess
-       at 25 dB-Hz is not a bandwidth error and its cause is not known.
+       ``repair_design``, after two attempts, on the data-bit reader's
+       coverage and usable flags. ``bul_host_if`` misses by 6.09 ns and by
+       0.51 ns after ``repair_design``, on two 32-bit statistics counters
+       fed straight from input ports. The whole design misses by 28.98 ns
+       and by 9.15 ns after ``repair_design``, with its worst path inside
+       the scheduler's check. Every other unit meets the clock after
+       ``repair_design``. See Timing below (``make synth``).
+   * - Carrier jitter at 25 dB-Hz
+     - Fails after the second attempt. ``make jitter`` pooled two runs of
+       24 channels in weak-signal mode (seeds 2 and 3, 550 ms after the drop,
+       25.4 channel-seconds) at an effective C/N0 of 24.40 dB-Hz from the
+       float correlation of the DFE output: 0.04307 cycle against the thermal
+       0.02239 cycle, ratio 1.750 to 2.137 (95%). Three of the 48 channels
+       fell back to FLL pull-in 206, 246 and 421 ms after the drop. Before
+       each fall their carrier error had drifted from about 0.02 to
+       0.1 cycle over 100 to 150 ms, above the 6,000 (33 degree) PLL
+       threshold of the test's lock settings (lock count 1). Which detector
+       fell was not recorded. Their samples stay in the figure. Left out
+       (``jitter_stats.py --locked-only``, a diagnostic that is biased low
+       and gives no verdict), the other 45 give a ratio of 1.004 to 1.234.
+       A drift of 0.1 cycle is far beyond the thermal figure, and its cause
+       is not known. The code jitter at 25 dB-Hz passes (0.04619 chip
+       against 0.04748, ratio 0.862 to 1.116).
+   * - Carrier jitter at 50 dB-Hz at the bound
+     - Passes only at the bound. ``make jitter`` pooled four runs of 24
+       channels (seeds 1, 4, 5 and 6, 700 ms and three of 420 ms, 37.1
+       channel-seconds after 100 ms of settling) at an effective C/N0 of
+       45.77 dB-Hz: 0.00366 cycle against the thermal 0.00319 cycle, ratio
+       1.096 to 1.200 (95%). The carrier error still settles after 100 ms.
+       Its rms in 50 ms windows of all channels was 0.0050 and 0.0046 cycle
+       from 100 to 150 ms in two runs, against about 0.0030 cycle after
+       200 ms, and the 420 ms runs, which hold that window in a larger share,
+       gave higher ratios than the 700 ms run. With 200 ms of settling, a
+       choice made after the runs, the pooled ratio is 0.890 to 0.987. The
+       cause of the slow settling is not analysed. The code jitter at
+       50 dB-Hz passes (0.00388 chip against 0.00370, ratio 0.945 to 1.178).
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90
-       minutes on two processors. A clean ``.ci/run`` pinned to two
+       minutes on two processors. A clean ``.ci/run`` of this release on the
+       8-core machine took 2,012 s (33.5 minutes): lint 9 s, elab 41 s,
+       ``make test`` 1,444 s (so ``make lint elab test`` took 24.9 minutes),
+       then ``make formal`` (109 s) and ``make mutants`` (518 s) side by
+       side. Neither 8-core aim is met. A clean ``.ci/run`` pinned to two
        processors (``HOME= taskset -c 0,1 .ci/run``, every other process kept
-       off those two) took 5,354 s (89.2 minutes: lint 10 s, elab 41 s,
-       ``make test`` 4,189 s, ``make formal`` 86 s, ``make mutants``
-       1,021 s) on the release's RTL before the search, tracking and host
-       changes were merged, with 52 tests. The release has 64 tests, among
-       them ``top_false_alarm_bench``, ``top_cn0``, ``top_weak_commits``,
-       ``top_lock_hold`` and ``top_xcorr_reassign`` of 500 to 700 s of
-       processor time each, so its 2-core run is longer and was not measured;
-       from the processor time that the added tests take it is estimated at
-       about 120 minutes, at the limit. On the 8-core machine a clean
-       ``.ci/run`` of the release took 2,389 s (39.8 minutes): lint 13 s,
-       elab 48 s, ``make test`` 1,716 s (so ``make lint elab test`` took
-       29.6 minutes), then ``make formal`` (149 s) and ``make mutants``
-       (612 s) side by side. Neither 8-core aim is met. The longest items
-       are the ``search_scheduler`` unit build at ``-Os`` and the 500 to
-       950 s top-level tests. Most of
-       the time is the design's own simulation (76% in a perf profile of
-       ``top_handoff``), so only fewer simulated clocks shorten the suite.
-   * - Detection probability over 200 trials
-     - Not met. ``make detection`` (``DETECTION_CN0=40.3``) detected 175 of
-       200 RTL trials (0.875) against the target of 0.90, at the 40.3 dB-Hz
-       where the NumPy search of the same 2-bit captures reaches P_D 0.95
-       (its sweep of 100 captures per level gave 0.93 at 40 and 1.00 at
-       41 dB-Hz, so the C/N0 itself is known to about ±0.3 dB). Every record
-       of the 25 simulations equalled the reference model, so the block and
-       the model lose the same detections, and the loss lies in the
-       fixed-point search against the float one. Where it is lost (the power
-       scale's rounding at K = 1 ms, where the mean noise is 32 units, the
-       floor, or the threshold's 1/256 steps) is not analysed. The
-       non-central chi-square prediction that the run prints, 1.00, leaves
-       out the quantizer and straddle losses and disagrees with the float
-       search. The run used the RTL with the power scale before this
-       release's check-phase and output-stage changes, which do not act on
-       its one-PRN commands.
+       off those two) took 4,858 s (81.0 minutes) on an integration state in
+       which the reference model did not yet follow the new search floor, so
+       20 search tests stopped at their first record mismatch, and which
+       lacked ``corr_lane_zero`` and ``top_commit_window``. Adding the
+       missing run time of those tests, scaled from the 8-core run, gives
+       about 88 to 90 minutes for this release, an estimate at the aim.
+       Eight simulations at once run each about 1.7 times slower than two,
+       so the 8-core figures gain less from the processors than their count
+       suggests. Most of the time is the design's own simulation (84% in a
+       perf profile of ``top_weak``, with the host interface's banks about a
+       quarter of it), so only fewer simulated clocks or a cheaper design
+       shorten the suite.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not
@@ -124,12 +123,6 @@ Targets not met or not measured
        ``dv/scripts/lock_metrics.py`` on a white-noise model. Channels in the
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
-   * - C/N0 against the effective C/N0 at the top level
-     - ``top_cn0`` (30, 40 and 50 dB-Hz against a float correlation of the
-       DFE output) fails before its comparison (see Failing tests).
-       ``top_bitsync`` compares three channels the same way and gives 34.99,
-       37.48 and 43.52 dB-Hz against 34.94, 38.05 and 44.08 dB-Hz, within the
-       estimator's stated accuracy.
    * - FFT busy outside the benchmark shape
      - Not fixed. The benchmark command gives 99.90% (``make fft-busy``).
        The design review of the product stage (F1 and F3) shows lower figures for passes of one
@@ -140,44 +133,15 @@ Targets not met or not measured
        K = 20 ms fall to 59 to 69% by the same model, because a measurement
        runs alone. Neither is measured in RTL.
    * - Bank area
-     - ``make synth DESIGN_NAME=bul_host_if`` gave 496,179 cells and
-       7.08 mm2 of cells before placement on the RTL before this release,
-       mostly the three channel-bank copies and the data-bit table in flops.
-       The unit was not synthesized to completion on this release's RTL. The
+     - ``make synth DESIGN_NAME=bul_host_if`` gives 495,925 cells and
+       7.14 mm2 of cells before placement, mostly the three channel-bank
+       copies and the data-bit table in flops. The target is 3 mm2. The
        SRAM banks above would remove most of it.
-   * - RTL files past about 600 lines of logic
-     - ``bul_loop_processor`` (about 690 lines of logic), ``bul_corr_lane``
-       (about 810 lines) and ``bul_search_leak_check`` (717 lines, about 460
-       of them the state machine) are still past the limit after their
-       first splits.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Failure and reason
-   * - ``top_code_jitter``
-     - Four satellites at 50 dB-Hz behind the front-end model's 2 MHz filter,
-       chip edges 1/64, 3/64, 5/64 and 7/64 chip before a DFE sample, 1/8-chip
-       spacing. The DLL resting points spread by 0.0032 chip against half the
-       thermal figure, 0.00075 chip. The float truth is formed from the
-       reference DFE output over exactly each dump's samples, so the noise is
-       shared sample for sample, and the lane's discriminator zero still
-       differs from it by +0.00087, -0.00223, +0.00016 and -0.00075 chip. The
-       cause lies in the lane's replica or arithmetic against the float
-       replica and is not found. The closed loops pass (0.0033, 0.0018 and
-       0.0008 chip rms at 0 Hz, 1 kHz and 4.3 kHz).
-   * - ``top_cn0``
-     - The test holds six channels at 30, 40 and 50 dB-Hz in FLL pull-in
-       until all show bit sync, and within its 140 ms not all did, so no
-       estimate is compared with the float correlation of the DFE output.
-       The test's bit-sync settings or its release rule must change. The
-       estimator itself passes its unit test, and ``top_bitsync`` compares
-       three channels at the top level within the stated accuracy.
+No test is listed in ``dv/known_failures.txt`` in this release.
 
 Weaknesses and limits
 ---------------------
@@ -265,6 +229,23 @@ Tracking
        sets ``pll_lock`` is not returned to ``TrackFll`` while its FLL metric
        stays under the threshold, which noise does above 8,192. The document
        tells the host to pull in with a threshold below 8,192.
+   * - First C/N0 estimates below the float C/N0
+     - In ``top_cn0`` the first estimates of the four channels at 40 and
+       50 dB-Hz read 0.34 to 0.78 dB below the float correlation of the DFE
+       output over the same code periods (0.60 dB on average), and in
+       ``top_bitsync`` the 40 and 45 dB-Hz channels read 0.57 and 0.56 dB
+       below it. Each lies within the stated accuracy, but the offsets share
+       one sign, against a stated mean error below 0.5 dB. The float
+       correlation uses an exact replica, so a loss in the lane's replica
+       would show this way. The cause is not analysed.
+   * - Bit sync at 30 dB-Hz on 1 ms dumps
+     - With ``bit_sync_min_count`` 2 and ``bit_sync_threshold`` 255, as the
+       top-level tests set them, about one dump in six changes sign on noise
+       at 30 dB-Hz (calculated), and a change outside the edge bin clears
+       the histogram, so bit sync comes late or on a noise bin. ``top_cn0``
+       therefore takes bit sync at 40 dB-Hz before its satellites drop to
+       30 dB-Hz. The unit document gives no bit-sync setting for weak
+       signals, and no test takes bit sync below 35 dB-Hz.
    * - C/N0 after a loss of lock
      - A fall back to ``TrackFll`` clears the C/N0 average, so ``cn0`` reads
        0 until ``64 >> cn0_average`` pairs after the channel is back in
@@ -292,9 +273,19 @@ Tracking
        early. ``top_commit_window`` shows such commits taken one epoch later.
    * - Soft replica edge width
      - The soft replica averages the code over one DFE sample. Behind a
-       2 MHz front end the resting points of different chip-edge positions
-       should lie within about 0.0007 chip of each other by calculation, and
-       ``top_code_jitter`` measures 0.0032 chip (see Failing tests).
+       2 MHz front end the resting points of four chip-edge positions lie
+       within 0.00054 chip of each other (``make test-top_code_jitter``),
+       0.0007 chip over 16 positions by calculation, against the bound of
+       0.00075 chip. A wider front-end filter moves them further apart
+       (0.0032 chip at 4 MHz, calculated).
+   * - Carrier table against a float correlator
+     - The lane weights each sample with one of 16 carrier table values,
+       and neighbouring sectors differ by up to 37 degrees. A carrier that
+       changes sector inside a dump therefore leaves the lane's noise
+       different from that of a float correlator of the same samples.
+       ``top_code_jitter`` holds the carrier of its held channels in the
+       middle of a sector for this reason, so the comparison is not made
+       with a tracking carrier.
    * - Long jitter runs without the tracking model
      - The long runs of ``make jitter`` leave the tracking model off, so
        their records are not compared. The smoke run ``top_jitter`` in
@@ -381,6 +372,14 @@ Search
      - The Doppler interpolation uses the strongest peak of each neighbour
        bin, and the code interpolation finds a neighbour cell only among the
        bin's other three peaks.
+   * - Floor of a pass and a strong signal
+     - The floor is the mean of all 2,048 cells of every bin of the pass.
+       A strong signal raises it by about P / 700 per bin, so its sidelobes
+       inside the window and its bins 1 kHz away can exceed the threshold
+       and show as detected records or candidates. The strongest candidate
+       is verified first, so the command's result stands. A power clipped
+       outside the code window enters the floor at its clipped value and
+       sets no saturated flag. No test has that case.
    * - Ranking of nearly equal bins
      - Bins whose float powers differ by less than the fixed-point error, a
        few percent, can be ranked differently from a float search.
@@ -458,12 +457,13 @@ Verification environment
        ``dv/models/`` was written from the documents by engineers who did
        not read the RTL, and the same engineers wrote its tests.
    * - Long tests
-     - ``top_weak``, ``top_false_alarm_bench`` and the four tracked
-       cross-correlation tests take 300 to 700 s of processor time each,
-       because they simulate tens of milliseconds of the design at about 4
-       to 6 s of processor time per millisecond (perf profile of
-       ``top_handoff``: 76% of the time in the design, 1.4% in the front-end
-       model).
+     - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
+       ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each
+       (wall seconds of the 8-core run, one simulation per processor),
+       because they simulate 60 to 120 ms of the design at about 4 to 6 s of
+       processor time per millisecond. A perf profile of ``top_weak`` puts
+       84% of the time in the design and harness, 9% in the testbench
+       classes and 7% in the simulator's runtime.
 
 Timing
 ------
@@ -477,11 +477,16 @@ OpenROAD ``repair_design``, with no wire delay, because nothing is placed.
 The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
-``keep`` attribute did not stop such a merge in a small Yosys test. The
-hierarchical synthesis has not finished on this release's RTL, so the whole
-design has no figure. The last whole-design figures, from a flat synthesis of
-the RTL two releases back, are 1,375,878 cells, 25.97 mm2 and -252.78 ns
-(-25.29 ns after buffering).
+``keep`` attribute did not stop such a merge in a small Yosys test. ``make
+synth`` of the whole design, on the RTL before this release's search floor
+and file-split changes, took 82 minutes of Yosys and gave
+1,550,969 cells and 30.75 mm2 with the SRAM macros (the host interface
+492,129 cells and 7.38 mm2, the scheduler 231,408 and 3.66 mm2, each lane
+about 141,000 and 2.13 mm2). Its worst slack is -28.98 ns, on the check's PRN
+register in the scheduler, which drives 551 inputs, and -9.15 ns after
+``repair_design``, on the same register into the check's data-bit signs.
+The unit figures below do not show this path, because the unit synthesis of
+the scheduler times its own inputs against the port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -518,9 +523,12 @@ the RTL two releases back, are 1,375,878 cells, 25.97 mm2 and -252.78 ns
        from ``databit_entry_i`` (40% input budget) and the command register.
        The output stage no longer appears among them. Not met.
    * - ``bul_loop_processor``
-     - +0.40 ns
-     - The C/N0 unit's product register into its cross-product sum. Worst
-       dump 355 clocks against the budget of 400.
+     - -34.59 ns, buffered +0.63 ns
+     - Before buffering, bit 2 of the intake's channel register drives 424
+       inputs, among them the state RAM address, and the netlist leaves it
+       unbuffered (the other bits carry 2 loads each). After buffering the
+       worst path is the C/N0 unit's product register into its partial sum.
+       129,204 cells. Worst dump 355 clocks against the budget of 400.
    * - ``bul_corr_lane``
      - +0.33 ns
      - Pending inputs to ``apply_o`` through the one-hot take.
@@ -528,11 +536,14 @@ the RTL two releases back, are 1,375,878 cells, 25.97 mm2 and -252.78 ns
      - +1.11 ns
      - Configuration to the epoch flag.
    * - ``bul_host_if``
-     - not measured
-     - The synthesis of this release's RTL did not finish. On the RTL before
-       the ring writer changes it gave -4.06 ns and -4.21 ns after buffering,
-       through the ring writers' burst index and DROPPED sums, which this
-       release registers. ``make synth DESIGN_NAME=bul_host_manager`` (the
-       AXI side alone, first attempt) gives -1.557 ns, every path from a
-       ring register input at the 40% input budget, which inside
-       ``bul_host_if`` comes from flops.
+     - -6.09 ns, buffered -0.51 ns
+     - 495,925 cells, 7.14 mm2. After buffering the worst paths run from ``meas_valid_i``
+       and ``fft_busy_i``, at the 40% input budget, through the carry chains
+       of the measurement packer's ``epochs_dropped`` counter and the
+       ``PERF_FFT_BUSY`` counter (-0.51 and -0.49 ns), then from the ring
+       writers' beat registers into the write arbiter's two-beat buffer
+       (-0.32 ns). Registering those inputs before the counters and
+       splitting the beat select are the fixes and are not made. Before
+       buffering the worst path is the ring writer's beat index into the
+       write buffer. The figure is the best of the attempts, so the miss is
+       listed.

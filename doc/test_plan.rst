@@ -72,7 +72,36 @@ only.
      - 46.5 s
      - 21,100
 
-The options take 18% off the processor time. A test runs as fast in the
+The options take 18% off the processor time. Two further sets were tried
+on ``top_xcorr_clear``, each run side by side with another build on the
+shared machine: ``OPT_FAST=-O3``, and ``-fno-pie -no-pie
+-fno-semantic-interposition -fno-plt`` with ``-O2``. Every run printed the
+same log apart from its timing lines. Against the default build, ``-O3``
+saved 2.4% in one pair and cost 4.0% in another, and the ``-fno-pie`` set
+saved 2.8%. That is below the 5% that a change needs, so the build keeps
+``-O2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Pair
+     - First build
+     - Second build
+   * - 1
+     - default, 89.0 s
+     - ``-O3``, 86.9 s
+   * - 2
+     - default, 81.9 s
+     - ``-fno-pie`` set, 79.6 s
+   * - 3
+     - ``-O3``, 78.6 s
+     - ``-fno-pie`` set, 82.7 s
+   * - 4
+     - default, 74.7 s
+     - ``-O3``, 77.6 s
+
+A test runs as fast in the
 combined build as in a build of its own: run side by side, ``top_backdoor``
 took 41.1 s of processor time in the combined build and 42.4 s alone. The
 suite builds the design once instead of once per test.
@@ -158,7 +187,9 @@ the pins cannot follow ``fe_gain_o``.
 The tests below use the backdoor, each through ``+backdoor`` in its
 ``plusargs`` file. Every other top-level test that captures does so through
 the RTL, among them ``top_search``, ``top_acq`` and ``top_backdoor`` for
-snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
+snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings. The tracked
+forms of ``top_xcorr`` capture through the RTL too, because their check uses
+the latch of a channel that tracks the same samples at the pins.
 
 .. list-table::
    :header-rows: 1
@@ -172,12 +203,25 @@ snapshots and ``top_backdoor`` and ``top_ring_latch`` for rings.
      - 1 segment, 3-bit input, cold search of two PRNs
    * - ``top_search_bits``
      - 3 segments, data-bit wipe-off
+   * - ``top_search_strong``
+     - 3 segments, one PRN at 80 dB-Hz
+   * - ``top_search_long``
+     - 16 segments, the whole buffer with data-bit wipe-off
+   * - ``top_search_range``, ``top_search_drift``
+     - 16 segments, one bin over the whole buffer
+   * - ``top_xcorr``, ``top_xcorr_swap``
+     - 6 segments, the cross-correlation case of the requirements
+   * - ``top_xcorr_clear``
+     - 6 segments, a weak satellite away from the leakage lobes
    * - ``top_false_alarm``
      - noise only, 96 bins
+   * - ``top_false_alarm_hs``, ``top_false_alarm_bench``
+     - noise only, 96 bins at K = 20 ms and at K = 4 ms with N = 24
    * - ``top_fft_busy``
      - the two-PRN smoke run of the FFT load figure, and ``make fft-busy``
    * - ``top_detection``
-     - each smoke trial (``make detection`` still captures through the RTL)
+     - each smoke trial (``make detection`` captures through the RTL unless
+       ``DETECTION_BACKDOOR=1`` is set)
    * - ``top_search_abort``
      - aborts in every phase of a command
 
@@ -306,8 +350,8 @@ front-end and reference models will produce, and then runs the NumPy search on
 it. ``detection_stats.py`` gives the threshold factor for a per-cell
 false-alarm rate from the chi-square law of a sum of N block powers, the
 window of alarmed bins that puts the per-cell rate within 0.5 to 2 times the
-target, and the detection chance from the non-central chi-square law. It
-needs SciPy.
+target, and the detection chance from the non-central chi-square law, with
+the signal's main lobe in the floor of a narrow window. It needs SciPy.
 
 Checks and invariants
 ---------------------
@@ -462,7 +506,7 @@ Verilator command on the same file list) with the seeds in the tests.
        the reference model record for record and with the NumPy search
      - passes with the pass floor, the 32 last-block frames, the product
        stage and the data-bit path merged (14 records equal with the check
-       and verification records, the 12 bins of the pass share floor 236,
+       and verification records, the 12 bins of the pass share floor 145,
        best bin 1,375 Hz and cell 601 as in the NumPy search, 85 s under
        load)
    * - ``top_search_cold3``
@@ -485,9 +529,9 @@ Verilator command on the same file list) with the seeds in the tests.
        capture without and with the same wipe-off, within 1 dB, as is the
        gain of the wipe-off. ``+model_only`` runs the reference model alone.
      - passes (all 9 records equal to the reference model). Without host
-       bits the peak is 13.58 dB over the floor (NumPy 13.52 dB), with them
-       20.31 dB (NumPy 20.27 dB), a gain of 6.73 dB (NumPy 6.74 dB). With the
-       bits inverted the peak is 20.29 dB at the same cell, because the
+       bits the peak is 13.54 dB over the floor (NumPy 13.52 dB), with them
+       20.22 dB (NumPy 20.27 dB), a gain of 6.68 dB (NumPy 6.74 dB). With the
+       bits inverted the peak is 20.20 dB at the same cell, because the
        FFT's rounding is not symmetric about zero, so the check allows
        0.1 dB there (174 s in its own build on a loaded machine)
    * - ``top_search_strong``
@@ -720,27 +764,30 @@ Verilator command on the same file list) with the seeds in the tests.
      - ``top_xcorr`` (and its swap) with the strong satellite tracked by
        channel 3, and the commands searching the weak PRN alone, so the
        tracked channel is the only source and the check measures its power
-       in the capture. The snapshot starts 2 ms after the channel first
-       shows PLL tracking, without waiting for a C/N0. The channel latch is
-       read from the measurement record of the latch epoch, given to the
-       reference model, and its phase carried to the time tag must lie
-       within 0.05 chip of the truth. No confirmed verification record may
+       in the capture. The channel starts from the truth and the snapshot
+       starts 1 ms later, so the pull-in runs during the capture. The
+       channel must show PLL tracking once the region is valid, and the
+       measurement record of the latch epoch must give ``TrackPll``. The
+       channel latch is read from that record, given to the reference model,
+       and its phase carried to the time tag must lie within 0.05 chip of the
+       truth. No confirmed verification record may
        lie on the false peak or anywhere away from the truth, and the log
        says what became of the true peak, as in ``top_xcorr``.
-     - both pass. The channel shows PLL tracking at ms 11 with no C/N0 yet
-       and latches a C/N0 of 0, so it is always measured. Its phase carried
-       to the time tag is 0.014 chip from the truth (0.018 chip in the swap).
-       In ``top_xcorr_tracked`` (24 records equal, 314 s of processor time)
-       the measurement gives PRN 1 a power of 99,040, and both commands
-       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,852
-       against a predicted leakage of 2,387 from channel 3, then -1,000 Hz
-       cells 281 and 1,534 and 2,000 Hz cell 571), the last with
-       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.15
+     - both pass. The snapshot covers ms 4 to 51. The channel latches in
+       ``TrackPll`` with a C/N0 of 0 (no estimate yet), so it is always
+       measured. Its phase carried to the time tag is 0.0098 chip from the
+       truth. In ``top_xcorr_tracked`` (24 records equal, 61 ms of signal)
+       the measurement gives PRN 1 a power of 96,173, and both commands
+       reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,808
+       against a predicted leakage of 2,407 from channel 3, then 1,000 Hz
+       cell 1,624 and -1,000 Hz cells 301 and 1,534), the last with
+       ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.21
        within 1.5 cells of its truth against 3.98). In
-       ``top_xcorr_tracked_swap`` (24 records equal, 346 s) PRN 26 measures
-       101,578, both commands reject all four PRN 1 candidates (among them
-       3,000 Hz cell 438, log power 2,637 against 2,083), and PRN 1 is not
-       detected (NumPy 1.85 against 3.98).
+       ``top_xcorr_tracked_swap`` (24 records equal, 61 ms) the latched phase
+       is 0.0010 chip from the truth, PRN 26 measures 102,974, both commands
+       reject all four PRN 1 candidates (among them -2,000 Hz cell 1,975, log
+       power 2,669 against 2,407, and in the assisted command 3,000 Hz cell
+       439), and PRN 1 is not detected (NumPy 1.46 against 3.98).
    * - ``top_xcorr_clear``
      - A weak satellite that is not a leakage lobe: PRN 1 as in ``top_xcorr``
        and PRN 26 received directly at 40 dB-Hz, 10 dB below it, 3,000 Hz
@@ -765,9 +812,9 @@ Verilator command on the same file list) with the seeds in the tests.
        with the latched entry. The reference model then runs the same
        command with PRN 12 in the latch in place of PRN 1, as a check of the
        channel's current PRN would, and must report a false peak there.
-     - passes (10 records equal, 336 s of processor time). Channel 3's active
+     - passes (10 records equal, 56 ms of signal). Channel 3's active
        bank holds PRN 12 before the command starts. The check measures PRN 1
-       from the latch (power 99,040, assignment 1 in word 6 of each check
+       from the latch (power 96,173, assignment 1 in word 6 of each check
        record) and rejects all four PRN 26 candidates, as in
        ``top_xcorr_tracked``. With PRN 12 in the latch the reference model
        measures noise, no source qualifies, and PRN 26 is confirmed at
@@ -782,14 +829,15 @@ Verilator command on the same file list) with the seeds in the tests.
        measurement of channel 3 without the wipe-off must fall short of
        ``check_margin`` over PRN 26's strongest candidate and with it must
        reach it, and no leakage lobe of PRN 1 may be reported.
-     - passes (9 records equal, 366 s of processor time). The channel latched
-       a C/N0 of 40.57 dB-Hz. The model measures PRN 1 at 120 without PRN
-       26's wipe-off and 31,887 with it, against PRN 26's strongest candidate
-       at 773 and a ``check_margin`` of 510 log units, so only the measurement
-       with the wipe-off qualifies. The check rejects PRN 26's candidates at
-       2,000 Hz cell 461, -1,000 Hz cell 866 and 3,000 Hz cell 187, the last
-       with ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean
-       4.61 within 1.5 cells of its truth against 9.21).
+     - passes (8 records equal, 72 ms of signal). The snapshot covers ms 4
+       to 67 and the channel latches in ``TrackPll`` with a C/N0 of 0. The
+       model measures PRN 1 at 715 without PRN 26's wipe-off and 32,179 with
+       it, against PRN 26's strongest candidate at 779 and a
+       ``check_margin`` of 510 log units, so only the measurement with the
+       wipe-off qualifies. The check rejects PRN 26's candidates at 2,000 Hz
+       cell 461 and 0 Hz cell 327, the last with ``exhausted`` set. PRN 26 is
+       not detected (NumPy peak to mean 3.75 within 1.5 cells of its truth
+       against 9.21).
    * - ``top_ring_latch``
      - The ring case of the second design reading: ``top_xcorr_tracked``
        with the strong satellite at 3,080 Hz and the weak one at 7,080 Hz, a
@@ -797,7 +845,11 @@ Verilator command on the same file list) with the seeds in the tests.
        ring holds a whole region and the channel tracks in PLL, so
        the channels are latched at the freeze and carried back about 48 ms to
        the time tag. Assisted command only (bins 2,080 to 7,080 Hz).
-     - passes
+     - passes (10 records equal, 55 ms of signal). The ring starts at ms 1
+       and is frozen at ms 50, 2 ms after it first holds a whole region, so
+       its time tag is ms 3. The latched phase carried back to it is
+       0.0015 chip from the truth, and all four PRN 26 candidates are
+       rejected against channel 3 (power 100,305).
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
@@ -814,8 +866,8 @@ Verilator command on the same file list) with the seeds in the tests.
        against 8,192 clocks, the records before the aborted record must be
        the reference model's prediction, and the next predicted record must
        belong to the phase aimed at. The whole command then runs once more.
-     - passes (search 1,110, check 759, verification 1,068 and capture-out
-       114 clocks from the abort to the release)
+     - passes (search 1,110, check 744, verification 1,032 and capture-out
+       78 clocks from the abort to the release)
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
@@ -867,8 +919,8 @@ Verilator command on the same file list) with the seeds in the tests.
        read after its last record, and must be at least 90% in the benchmark
        run. Every record is compared with the reference model and every
        satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 627,600 of 636,422
-       clocks, 98.6%, 32 ms of block time, 292 s of processor time in the
+     - smoke run passes (52 records equal, FFT busy 642,234 of 651,784
+       clocks, 98.53%, 32 ms of block time, 292 s of processor time in the
        combined build, against 562 s for the earlier N = 6 smoke run).
        ``make fft-busy`` ran to its end on the RTL before the per-pass
        power scale and the measurement of tracked sources: 208 records
@@ -919,9 +971,7 @@ Design review findings
      - ``top_epoch24``
    * - 8
      - Code jitter at 0 Hz, 1 kHz and high Doppler
-     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz), fails: at 0 Hz the DLL
-       resting point still depends on the chip edge position by 0.0026 chip,
-       1.7 times the thermal figure
+     - ``top_code_jitter`` (0 Hz, 1 kHz and 4.3 kHz)
    * - R1
      - Host bandwidth commit after a handoff keeps the handed-off satellite
      - ``top_handoff`` (assignment count unchanged, no stale dump)
@@ -1161,12 +1211,13 @@ Costas loop removed.
      - Three satellites at 40 dB-Hz with data bits, on channels with bit
        sync, ``weak_enable``, ``weak_enter_cn0`` 42 dB-Hz and weak loops of
        5 Hz (PLL) and 0.5 Hz (DLL). The satellites of two channels are
-       switched off after 45 ms: the one with ``fallback_stop`` clear must
-       fall back to FLL pull-in with bit sync kept, and the one with it set
-       must stop, with its last dump stale and none after it, and both must
-       set ``LOCK_LOST``. The third channel must enter weak-signal mode at its
-       first C/N0 estimate with the bit edge of the truth. Its satellite then
-       drops to 25 dB-Hz, and for 45 ms every record must stay in weak-signal
+       switched off once both show PLL lock and bit sync (within 45 ms): the
+       one with ``fallback_stop`` clear must fall back to FLL pull-in with bit
+       sync kept, and the one with it set must stop, with its last dump stale
+       and none after it, and both must set ``LOCK_LOST``. The third channel,
+       with ``cn0_average`` 3, must enter weak-signal mode within 90 ms with
+       the bit edge of the truth. Once its first 20 ms dump has arrived, its
+       satellite drops to 25 dB-Hz, and for 45 ms every record must stay in weak-signal
        mode with PLL lock, every dump must last 20 ms and end on a bit edge,
        and every soft bit must carry the sent sign. Every record bit-exact.
      - all records in lock after the drop, at least two weak dumps and two
@@ -1176,8 +1227,10 @@ Costas loop removed.
        5/64 and 7/64 chip before a DFE sample, one at 1 kHz and one at
        4.3 kHz, all through the 2 MHz band-limiting filter of the front-end
        model. Three channels per 0 Hz satellite are held at code offsets of
-       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing), and
-       the zero of their mean code discriminator (formed from the early and
+       -1/16, 0 and +1/16 chip with the code loop open (1/8 chip spacing) and
+       the carrier loop open, the replica carrier 1/32 cycle (the middle of a
+       carrier table sector) from a quarter cycle, and the zero of their mean
+       code discriminator (formed from the early and
        late sums of the dump records as the loop processor forms it) gives
        the resting point of a DLL at that delay. The floating-point
        correlator ``bul_ref_track_float`` finds the same zero from the
@@ -1231,8 +1284,16 @@ Costas loop removed.
        45 dB-Hz, all with data bits, 1 ms dumps, PLL 15 Hz and DLL 2 Hz from
        the design rule, ``cn0_average`` 1. The channels are held in FLL
        pull-in (FLL threshold 0) until every one shows bit sync, so that
-       every pair of the estimate is taken with bit sync, and then released.
-       Each channel's first published estimate is compared with the C/N0
+       every pair of the estimate is taken with bit sync. Until then the
+       30 dB-Hz satellites are sent at 40 dB-Hz, because at 30 dB-Hz about
+       one dump in six changes sign on noise and clears a histogram that
+       needs two changes in one bin (``bit_sync_min_count`` 2,
+       ``bit_sync_threshold`` 255), and each channel's first two bit edges
+       fall 4 and 24 code periods after its start. Then the satellites drop
+       to their levels and the channels enter ``TrackPll`` with an FLL
+       threshold of 65,535 and a PLL threshold of 0, so that no loss of lock
+       restarts the average. Each channel's first published estimate, from
+       PLL records that all follow the drop, is compared with the C/N0
        measured by a floating-point correlation of the reference DFE model's
        output (bit-exact with the block's DFE) with the truth code, data and
        carrier over the code periods from the channel's first PLL record to
@@ -1270,7 +1331,7 @@ Costas loop removed.
        clear. ``make lock-hold`` holds for 2 s of signal and then switches off
        one satellite at each level and times the fall of ``LOCK_LOST`` in
        dumps, while the other two must keep lock. In ``make test`` it is a
-       smoke run of 80 ms that checks the settings and the hold over that
+       smoke run of 60 ms that checks the settings and the hold over that
        time but not the 2 s or the loss of a vanished signal. The reference
        model is off, and records are not compared.
      - no record without lock, loss within the 1,000 dumps that the
@@ -1446,24 +1507,32 @@ the banks in flops with the window at 0 (figures in parentheses).
        sample after it.
      - passes
    * - ``top_bitsync``
-     - 320 dump and soft-bit records and 359 measurements bit-exact. Main
-       channel bit sync with bit edge 4, as the truth gives. Soft bits:
+     - Combined build, with the weak-signal lock rule for the 35 dB-Hz
+       channel: 320 dump and soft-bit records and 359 measurements bit-exact.
+       Main channel bit sync with bit edge 4, as the truth gives. Soft bits:
        one whole bit of 20 ms and the split bit as 9 ms under generation 2
-       and 11 ms under generation 3, all with the sent sign. C/N0 35.14,
-       38.53 and 42.78 dB-Hz at 35, 40 and 45 dB-Hz against 34.25, 39.27 and
-       44.33 expected, bounds ±2.91, ±2.41 and ±2.20 dB. About 250 s of
-       processor time alone, 800 s in the combined build. That was before
-       the front-end, host and search changes were merged. Since then
-       (combined build, 1,055 s of processor time) every record is still
-       bit-exact and channels 14 and 15 read 38.54 and 42.78 dB-Hz, but
-       channel 13 loses lock at 44 ms and publishes no C/N0. With the lock
-       settings of the threshold rule committed at 16 ms (own build, 485 s
-       of processor time) all 320 dump and soft-bit records and 359
-       measurements are bit-exact, the soft bits and commits pass, channels
-       14 and 15 read 38.54 and 42.78 dB-Hz, and channel 13 sets PLL lock
-       at 34 ms, falls back to FLL pull-in at 71 ms and publishes no C/N0
-       (see *Known issues*).
-     - fails
+       and 11 ms under generation 3, all with the sent sign. The level
+       channels enter PLL mode at 13 to 16 ms and keep PLL lock. C/N0 34.99,
+       37.48 and 43.52 dB-Hz at 35, 40 and 45 dB-Hz against 34.94, 38.05 and
+       44.08 dB-Hz from the float correlation of the DFE output over 76 to 79
+       code periods, bounds ±3.11, ±2.84 and ±2.61 dB. 522 s of processor
+       time.
+     - passes
+   * - ``top_cn0``
+     - Combined build, lanes of the model off. Every channel has bit sync at
+       28 ms with the bit edge of the truth, and all six publish their first
+       estimate 32 pairs after entering ``TrackPll``: 28.48 and 28.84 dB-Hz
+       against 27.69 and 30.35 dB-Hz from the float correlation (30 dB-Hz),
+       37.51 and 37.84 against 38.10 and 38.62 (40 dB-Hz), 47.74 and 47.99
+       against 48.08 and 48.67 (50 dB-Hz), each over 33 code periods, bounds
+       ±5.70, ±3.51 and ±3.34 dB. 62 ms of signal, 318 s of processor time.
+     - passes
+   * - ``top_lock_hold``
+     - Combined build, 60 ms smoke hold. Every channel in PLL mode at 26 ms,
+       the weak-signal rule committed then, and no record without PLL lock
+       and ``LOCK_LOST`` clear over the checked records. 86 ms of signal,
+       446 s of processor time. ``make lock-hold`` has not been run.
+     - passes (smoke)
    * - ``top_weak``
      - 264 dump and soft-bit records and 314 measurements bit-exact. The weak
        channel entered weak-signal mode with bit edge 4, as the truth gives,
@@ -1475,29 +1544,29 @@ the banks in flops with the window at 0 (figures in parentheses).
        About 490 s of processor time in its own build.
      - passes
    * - ``top_code_jitter``
-     - Combined build, with the float truth over each dump's own DFE
-       samples: 404 dumps and 420 measurements bit-exact. The held replicas
-       lie -0.00031 to 0.00000 chip from the truth plus their offsets. Lane
-       zero minus float zero on the same samples at edge positions 1/64,
-       3/64, 5/64 and 7/64 chip: +0.00087, -0.00223, +0.00016 and
-       -0.00075 chip. Resting points with the noise removed: +0.00117,
-       -0.00201, -0.00006 and -0.00104 chip, a spread of 0.0032 chip
-       against the bound of 0.00075 chip. Closed loops: 0.0033 chip rms at
-       0 Hz, 0.0018 chip at 1 kHz and 0.0008 chip at 4.3 kHz over 20
-       epochs. 134 s of processor time.
-     - fails (see below; the analysis below predates the per-dump truth)
+     - Combined build, held carriers in the middle of a table sector: 404
+       dumps and 420 measurements bit-exact. Lane zero minus float zero on
+       the same samples at edge positions 1/64, 3/64, 5/64 and 7/64 chip:
+       -0.00002, +0.00002, -0.00003 and +0.00004 chip. Resting points with
+       the noise removed: +0.00028, +0.00024, -0.00024 and -0.00026 chip, a
+       spread of 0.00054 chip against the bound of 0.00075 chip. Closed
+       loops: 0.0032 chip rms at 0 Hz, 0.0017 chip at 1 kHz and 0.0005 chip
+       at 4.3 kHz over 20 epochs. 139 s of processor time.
+     - passes
    * - ``top_jitter``
-     - Smoke run in its own build (67 s of processor time) with the design-rule
-       loops: noise bandwidths 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
-       committed words, 30 dumps and 35 measurements bit-exact, float C/N0
-       49.27 dB-Hz against 48.92 dB-Hz from the Gaussian model. ``make
-       jitter`` with one 50 dB-Hz and one 25 dB-Hz run of 24 channels was
-       stopped after about 297 ms of signal: carrier jitter 0.00420 cycle at
-       50 dB-Hz (ratio 1.16 to 1.51, 95%) and 0.03382 cycle at 25 dB-Hz
-       (1.25 to 1.93, fails), code jitter 0.00360 and 0.04525 chip (0.76 to
-       1.35 and 0.76 to 1.30). No channel left its mode or lock after
-       settling (see *Known issues*).
-     - passes (smoke)
+     - Smoke run in its own build (56 s of processor time) with the
+       design-rule loops: 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
+       committed words, every record bit-exact. ``make jitter`` in two
+       invocations, the second pooling the first (``JITTER_POOL``): at
+       50 dB-Hz seeds 1, 4, 5 and 6 (700 ms and three of 420 ms, 37.1
+       channel-seconds), carrier 0.00366 cycle (ratio 1.096 to 1.200, 95%,
+       passes at the bound) and code 0.00388 chip (0.945 to 1.178, passes);
+       at 25 dB-Hz seeds 2 and 3 (550 ms after the drop, 25.4
+       channel-seconds), carrier 0.04307 cycle (1.750 to 2.137, fails) and
+       code 0.04619 chip (0.862 to 1.116, passes). Three of the 48 weak
+       channels fell back to FLL pull-in, so the run fails (see *Known
+       issues*).
+     - passes (smoke), ``make jitter`` fails
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
        hypothesis, so the refined Doppler is the same), cell 623 and 2/16,
@@ -1516,58 +1585,38 @@ the banks in flops with the window at 0 (figures in parentheses).
        -0.031 chip.
      - passes
 
-The failure of ``top_code_jitter`` is not a difference between the RTL and
-the correlator lane document, because every dump matches the model. The
-front-end model had no RF filter when the test was first written, so every
-code edge was sampled on a 1/16-chip grid. With that stimulus even an exact
-floating-point correlator rests where the sample grid puts it
+The front-end model had no RF filter when ``top_code_jitter`` was first
+written, so every code edge was sampled on a 1/16-chip grid, and even an exact
+floating-point correlator rested where the sample grid put it
 (``code_resting_points.py --bandwidth 0`` gives a spread of 0.089 chip over
-one DFE sample), and the earlier spread of 0.023 chip came almost entirely
-from the stimulus. A replica matched to the 2 MHz filter rests at the same
-point for every edge position (spread below 10^-5 chip), so the filtered
-stimulus carries no code-phase-dependent bias of its own.
+one DFE sample). A replica matched to the 2 MHz filter rests at the same point
+for every edge position (spread below 10^-5 chip), so the filtered stimulus
+carries no code-phase-dependent bias of its own. The mean-over-sample replica
+of the lane document gives 0.0006 chip noise-free in the test and 0.0007 chip
+over 16 positions by ``code_resting_points.py`` (0.0032 and 0.013 chip with a
+4 MHz and an 8 MHz filter).
 
-The remaining spread of 0.0026 chip belongs to the lane, and its parts are
-separated on the same samples:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Part
-     - Spread
-     - Measured by
-   * - Lane arithmetic against the float correlator, same samples, 8-bit
-       weight (-0.0021 chip at the 7/64 position, 0.0006 chip or less at the
-       others, about the same with the 6-bit weight)
-     - 0.0025 chip
-     - ``top_code_jitter``
-   * - Mean-over-sample replica of the lane document, noise-free, 2 MHz
-       filter
-     - 0.0006 chip
-     - ``top_code_jitter``, ``code_resting_points.py`` (0.0007 chip over 16
-       positions)
-   * - The same replica with a 4 MHz or 8 MHz filter
-     - 0.0032 or 0.013 chip
-     - ``code_resting_points.py``
-
-With the 8-bit weight the lane's replica rests on 1/2,048-chip steps
-(``code_resting_points.py`` gives 0.0005 chip for the noise-free lane replica
-at 2 MHz), so the weight no longer explains the difference at the 7/64
-position. It may be noise that the two correlators do not share, because the
-lane correlates 4-bit requantized DFE samples with a 3-level carrier
-wipe-off and the float correlator correlates the unrounded DFE output, or a
-systematic offset. It has not been resolved. The four 0 Hz
-satellites also cross-correlate coherently with one another, which moves each
-raw resting point by up to 0.03 chip. The float correlator on the same samples
-sees the same cross-correlation, so it cancels from the noise-removed figure.
+The earlier difference of up to 0.0022 chip between the lane's zero and the
+float zero on the same samples came from the test. Its held channels kept the
+carrier loop closed on a replica phase that the start fields put on a quarter
+cycle, which is a sector edge of the lane's 16-sector carrier table. The loop
+noise then switched the carrier weight between two sectors about 37 degrees
+apart inside a dump, so the lane's sums no longer shared the noise of the
+float correlator of the raw DFE samples, and the difference of the two zeros
+kept about a third of the resting-point noise. With the carrier held in the
+middle of a sector the weight is a constant factor and the two zeros agree
+within 0.00004 chip, as the correlator lane document states (Discriminator
+zero against a float correlator). The four 0 Hz satellites also
+cross-correlate coherently with one another, which moves each raw resting
+point by up to 0.03 chip. The float correlator on the same samples sees the
+same cross-correlation, so it cancels from the noise-removed figure.
 
 Limits of the tracking runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole block simulates at about 4 s per millisecond of signal on a shared
 machine, so most tracking tests cover 16 to 40 ms (``top_bitsync`` and
-``top_weak``, which wait for C/N0 estimates, 92 and 135 ms). The loops are set
+``top_weak``, which wait for C/N0 estimates, 92 and 112 ms). The loops are set
 wide (FLL 20 Hz, PLL 25 to 46 Hz) and the channels start close to the truth, so
 that FLL pull-in and PLL lock happen within that time. A 2 Hz DLL moves only part
 of its initial 0.03 chip offset in the run. The closed code loops of
@@ -1595,23 +1644,46 @@ before the change, where one was made).
      - What sets the length
      - Processor time
    * - ``top_weak``
-     - 135 ms
-     - PLL mode about 10 ms after the start, the 64 dumps of the first C/N0
-       estimate, which must lie below ``weak_enter_cn0``, the change to 20 ms
-       dumps on a bit edge, then 45 ms at 25 dB-Hz for two 20 ms dumps and
-       two soft bits. The loss of the other two satellites at 45 ms falls
-       inside this time. Not shortened, because the estimator needs its 64
-       dumps and two 20 ms dumps need about 40 ms after the drop.
-     - 1,601 s, not run again
+     - 112 ms, was 135 ms
+     - PLL mode and bit sync, then weak-signal mode at a C/N0 estimate with
+       ``cn0_average`` 3 and the first 20 ms dump on a bit edge, which arrived
+       67 ms after the start, then 45 ms at 25 dB-Hz for two 20 ms dumps and
+       two soft bits. The other two satellites are switched off once their
+       channels have PLL lock and bit sync (34 ms), inside this time. The
+       hold is not shortened, because two 20 ms dumps need about 40 ms after
+       the drop.
+     - 948 s before, 479 s
+   * - ``top_weak_commits``
+     - 101 ms
+     - Weak-signal mode on all four channels, reached 46 ms after the start
+       with ``cn0_average`` 3 and the first bit edges of the satellites 4 to
+       8 ms in, then the 20 commits spread over 30 ms (50 ms before) and
+       25 ms for the 25 dumps that the new assignment must close.
+     - 709 s before, 523 s
    * - ``top_bitsync``
      - 92 ms
-     - The first C/N0 estimate of the three level channels (PLL mode at
-       about 16 ms plus 64 dumps) and the commits at 40 and 74 ms. Not
-       shortened or lengthened. The lock settings of the threshold rule are
-       committed after a pull-in with lock count 4, because a lock count of
-       16 from the start would delay PLL mode by about 12 ms and the first
-       estimate past the end of the run. It fails (see *Known issues*).
-     - 1,055 s, 485 s in its own build
+     - The first C/N0 estimate of the three level channels (PLL mode at 13
+       to 16 ms plus 64 dumps at ``cn0_average`` 0, about 80 ms) and the
+       main channel's bits. Bit sync needs two bit edges (about 5 and 25 ms),
+       the coherent-length commit waits for the next edge (45 ms), a whole
+       20 ms bit follows, and the split bit's second part closes on the edge
+       at 85 ms. Not shortened, because each of these steps is checked and
+       a shorter C/N0 average would widen the estimate's bound.
+     - 522 s
+   * - ``top_cn0``
+     - 62 ms
+     - Bit sync on every channel (about 28 ms, the weak satellites at
+       40 dB-Hz until then and the first two bit edges placed 4 and 24 code
+       periods after each start), then 32 pairs of ``cn0_average`` 1 in
+       ``TrackPll``. Shortened from a 140 ms run whose 30 dB-Hz channels
+       never reached bit sync.
+     - 318 s (850 s of wall time in a clean ``make test`` before)
+   * - ``top_lock_hold``
+     - 86 ms
+     - PLL mode on every channel (26 ms), the 26 ms for the committed rule to
+       raise PLL lock, then the checked hold. The smoke hold was shortened
+       from 80 to 60 ms, which leaves 34 ms of checked records per channel.
+     - 446 s (611 s of wall time in a clean ``make test`` before)
    * - ``top_track``
      - 40 ms
      - FLL to PLL mode 8 ms and PLL lock 15 ms after the start, then the
@@ -1873,14 +1945,19 @@ Long tests
 ``make jitter`` runs ``dv/scripts/jitter_run.sh``, outside the per-landing CI.
 It builds ``top_jitter`` alone, runs its smoke pass (``JITTER_SMOKE=0``
 skips it when the build exists), and then runs the long runs of
-``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time (3 by default), each
-with ``nice -n 10`` and its own seed for the front-end noise and the host's
-service times. An entry of ``JITTER_RUNS`` is the level in dB-Hz, the number
-of satellites and optionally the run length in milliseconds (``JITTER_MS``
-otherwise). The long runs leave the reference model off, so the records are
-not compared with it there (the smoke pass compares them). Each run writes the truth error of every measurement record,
+``JITTER_RUNS`` in parallel, ``JITTER_JOBS`` at a time, each with ``nice -n
+10`` in its own session (the kernel shares the processor among sessions) and
+with its own seed for the front-end noise and the host's service times. An
+entry of ``JITTER_RUNS`` is the level in dB-Hz, the number of satellites and
+optionally the run length in milliseconds (``JITTER_MS`` otherwise). The seeds
+count up from ``JITTER_FIRST_SEED`` (1 by default), the logs and error files
+go to ``JITTER_OUT`` (``build/jitter`` by default), and ``JITTER_POOL`` names
+the error files of earlier runs on other seeds, which are pooled with the new
+ones. The long runs leave the tracking model off, so the records are not
+compared with it there (the smoke pass compares them). Each run writes the
+truth error of every measurement record and the float C/N0 of every channel,
 and ``dv/scripts/jitter_stats.py`` pools the runs of each level and judges
-them. Logs and error files go to ``build/jitter``.
+them.
 
 .. list-table::
    :header-rows: 1
@@ -1891,27 +1968,28 @@ them. Logs and error files go to ``build/jitter``.
      - Setting
    * - 50 dB-Hz
      - 24
-     - 1 ms dumps, PLL 15.36 Hz with its 1 Hz FLL assistance, DLL 2 Hz,
-       1/2-chip spacing. Each satellite's signal is noise to the other
-       channels, so the thermal figures use each channel's effective C/N0
-       after the 2-bit quantizer (45.72 dB-Hz with 24 satellites), see below.
+     - 1 ms dumps, PLL 15 Hz (``pll_k1`` 18,652, ``pll_k2`` 6,131 with the
+       FLL assistance ``fll_k1`` 1,400), DLL 2 Hz (22,250 and 60,392), 1/2-chip
+       spacing, lock thresholds 6,000 (PLL) and 8,000 (FLL) with a lock count
+       of 1.
    * - 25 dB-Hz
      - 24
-     - Weak-signal mode with 20 ms dumps (weak PLL coefficients 7,000 and
-       748, 5.39 Hz by the analog formula, weak DLL 2 Hz). The satellites
-       start at 40 dB-Hz with data bits, the channels enter weak-signal mode
-       at their first C/N0 estimate, and after 100 ms every satellite drops
-       to 25 dB-Hz. The effective C/N0 is 24.43 dB-Hz.
+     - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (4,107 and 462 with
+       ``fll_k1`` 1,400), weak DLL 2 Hz (20,181 and 49,682), the same lock
+       settings. The satellites start at 40 dB-Hz with data bits, the
+       channels enter weak-signal mode at their first C/N0 estimate, and after
+       100 ms every satellite drops to 25 dB-Hz.
 
-The effective C/N0 is computed from the front-end model's settings. The
-quantizer input (noise of sigma 1, thresholds at one sigma, every satellite)
-is taken as Gaussian, the 2-bit output (levels 1 and 3) as its linear part
-plus an uncorrelated distortion that is spread evenly over the band, and each
-other satellite adds its power times 2 / (3 R_c) to the noise density, the
-spectral separation of two rectangular-chip codes. The script checks the
-figure with a float correlation of the same front end (400 ms of every
-satellite's C/A code, the 2-bit quantizer, each channel correlated with its
-own truth code and carrier, C/N0 = E[I]^2 / (2 var(Q) T)).
+Every bandwidth is the noise bandwidth of the discrete loop, by the design
+rule of the loop processor document, and the smoke pass checks it within
+0.5% from the committed words. Each satellite's signal is noise to the other
+channels, so the thermal figures use the effective C/N0: the mean over the
+channels of the float correlation of the DFE output with each satellite's
+truth code, data and carrier (at 50 dB-Hz from the start, at 25 dB-Hz from
+100 ms after the drop). For comparison the script prints the figure of a
+Gaussian model of the 2-bit quantizer with the other satellites as white
+noise, and that of a NumPy correlation of 400 ms of the same 2-bit front end
+without the DFE.
 
 The error samples are independent only over the loop's correlation time. The
 script runs a floating-point model of the loop processor's filters (the
@@ -1919,26 +1997,26 @@ proportional, integral and FLL assistance terms of the committed
 coefficients, each word applied 1/8 ms after its dump's closing epoch) on
 white discriminator noise, and takes from it the autocorrelation of the
 record errors. The samples of each channel are decimated to the lag past
-which that autocorrelation stays within 1/e (26 ms for the 15.36 Hz PLL,
-about 210 ms for the 2 Hz DLL, 58 ms for the weak PLL with 20 ms dumps). Each
-channel's errors are taken from its start on the truth, or from the drop to
-25 dB-Hz, after a settling time of 100 ms, and about the mean of those
-records. The error variance builds up from that start over the loop's time
-constant, and the mean and the remaining correlation take a share of the
-sum of squares. The same loop model, run from a zero state with the same
-record selection, gives the expectation and the variance of each channel's
-sum of squares in units of the stationary variance, and so both the
-estimate and its degrees of freedom (those of a chi-square of the same
-spread). The 95% interval of the jitter is that chi-square's. The rounding of
-the 1/1024 record fields is removed. On error series that the loop model
-itself produces at the thermal level, the script recovers the jitter of the
-discrete loop within its interval.
+which that autocorrelation stays within 1/e (29 ms for the PLL, 215 ms for
+the DLL, 93 ms for the weak PLL and 222 ms for the weak DLL). Each channel's
+errors are taken from its start on the truth after 100 ms, or from 20 ms
+after the drop to 25 dB-Hz, and about the mean of those records. The error
+variance builds up from that start over the loop's time constant, and the
+mean and the remaining correlation take a share of the sum of squares. The
+same loop model, run from a zero state with the same record selection, gives
+the expectation and the variance of each channel's sum of squares in units of
+the stationary variance, and so both the estimate and its degrees of freedom
+(those of a chi-square of the same spread). The 95% interval of the jitter is
+that chi-square's. The rounding of the 1/1024 record fields is removed. On
+error series that the loop model itself produces at the thermal level, the
+script recovers the jitter of the discrete loop within its interval.
 
-The script also gives the noise bandwidth of the discrete loop, which
-exceeds the analog figure for the weak PLL (about 7.6 Hz against 5.39 Hz,
-because its loop gain times the 20 ms dump is not small), and the ratios
-against the nominal C/N0, for reference. The target uses the configured
-bandwidth and the effective C/N0.
+A figure passes when its whole interval lies within 0.8 to 1.2 of the thermal
+figure and fails when it lies wholly outside. A record out of its mode or
+without PLL lock after the settling time fails the run, and its samples stay
+in the figures. ``jitter_stats.py --locked-only`` leaves such channels out,
+as a diagnostic that gives no verdict and that is biased low, because the
+channels left out are those with the largest errors.
 
 ``top_search_wrap`` fills its 40 ms region by backdoor and took 3.6 s of
 processor time in the combined build, against about 210 s when it captured
@@ -1946,16 +2024,53 @@ processor time in the combined build, against about 210 s when it captured
 search reaches P_D 0.95, at least 0.90 detected) runs outside ``make test``
 as ``make detection`` (see below).
 ``top_xcorr`` and its variants run 48 ms of capture
-(64 ms in ``top_xcorr_bits``) and up to three commands. The tracked variants
-and ``top_ring_latch`` first wait for the channel to reach PLL tracking.
-In the combined build, on a machine loaded about three times over, the
-untracked forms took 149 s (``top_xcorr``), 140 s (``top_xcorr_swap``) and
-69 s (``top_xcorr_clear``) of processor time with the region filled by
-backdoor, and the tracked forms, which capture through the RTL because the
-latch must come from the channel, 314 s (``top_xcorr_tracked``), 346 s
-(``top_xcorr_tracked_swap``), 336 s (``top_xcorr_reassign``) and 366 s
-(``top_xcorr_bits``), above the 240 s aimed at for a test. Mark them long
-when the suite is split.
+(64 ms in ``top_xcorr_bits``) and up to three commands. The untracked forms
+fill their region by backdoor. The tracked forms capture through the RTL,
+because the latch must come from a channel that tracks the same samples, and
+they start the snapshot 1 ms after the channel, so that the pull-in overlaps
+the capture. The channel latch comes at the end of the capture, so the
+device must run for at least the region's 48 ms, and a backdoor fill would
+save no simulated time. The table gives the simulated time and the processor
+time of each tracked form in the combined build, one run each on the shared
+machine. The load average was about 25 for the runs before the change and 33
+for those after, and the processor time of ``top_xcorr_tracked`` per
+simulated ms rose from 4.0 s to 5.6 s with it, so compare the simulated
+times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Test
+     - Signal before
+     - Processor before
+     - Signal after
+     - Processor after
+   * - ``top_xcorr_tracked``
+     - 70 ms
+     - 281 s
+     - 61 ms
+     - 344 s
+   * - ``top_xcorr_tracked_swap``
+     - not run
+     - not run
+     - 61 ms
+     - 291 s
+   * - ``top_xcorr_reassign``
+     - not run
+     - not run
+     - 56 ms
+     - 241 s
+   * - ``top_xcorr_bits``
+     - 81 ms
+     - 351 s
+     - 72 ms
+     - 389 s
+   * - ``top_ring_latch``
+     - not run
+     - not run
+     - 55 ms
+     - 304 s
 
 Two runs are kept out of ``make test`` because they take too long:
 
@@ -1964,25 +2079,44 @@ Two runs are kept out of ``make test`` because they take too long:
   an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
   which says so in its log and does not apply the 90% target.
 * ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
-  captures of PRN 9 at each C/N0 from 36 to 42 dB-Hz with the front-end and
+  captures of PRN 9 at each C/N0 from 37 to 43 dB-Hz with the front-end and
   reference models (``top_detection`` with ``+gen_search``), runs the NumPy
-  search on each, and counts a detection when the peak within 1.5 cells of the
-  truth exceeds the threshold. It interpolates the C/N0 where the float P_D
-  reaches 0.95, runs 200 trials there through the block, 8 trials per
-  simulation and each simulation on its own seed, in parallel
-  (``DETECTION_JOBS``, 2 by default), requires at least 0.90 detected by the
-  same rule and every record equal to the reference model, and prints the
-  non-central chi-square prediction of ``detection_stats.py`` beside the
-  float and RTL figures, at each level of the sweep and at the interpolated
-  C/N0. The search is a one-bin assisted search with a 64-cell window,
-  K = 1 ms and N = 4. ``DETECTION_CN0`` skips the sweep and runs the trials
-  at a C/N0 from an earlier sweep. The trials capture through the block's DFE
-  and resampler. On the RTL with the per-pass power scale a trial takes about
-  50 s of processor time (the two-trial smoke run: 23 ms of signal in 103 s,
-  every record equal to the reference model), so 200 trials take about
-  10,000 s, about 45 minutes with ``DETECTION_JOBS=4`` on four free cores.
+  search on each, and counts a detection when the peak within 1.5 cells of
+  the truth exceeds 1018/256 of the mean of all 2,048 cells of the pass,
+  which is also the block's floor (``probe`` lines of ``float_search.py``).
+  The count over the mean of the 64-cell code window alone is printed beside
+  it (``window`` lines, from the grid's ``window_start`` and ``cells``). The
+  script
+  interpolates the C/N0 where the float P_D reaches 0.95, runs 200 trials
+  there through the block, 8 trials per simulation and each simulation on its
+  own seed, in parallel (``DETECTION_JOBS``, 2 by default), and requires at
+  least 0.90 detected and every record equal to the reference model. Each
+  trial also writes its capture (``+write_captures``), and the float search
+  of those 200 captures is printed as a paired figure. The DETECTION line of
+  a trial gives the listed peak within 1.5 cells of the truth, the floor and
+  the threshold of its record. The non-central chi-square prediction of
+  ``detection_stats.py`` is printed beside the float and RTL figures. It
+  assumes 1.5 dB of quantizer, filter and straddle loss and is optimistic
+  against the float sweep. The search is a one-bin assisted search with a
+  64-cell window, K = 1 ms and N = 4. ``DETECTION_CN0`` skips the sweep and
+  runs the trials at a C/N0 from an earlier sweep. The trials capture through
+  the block's DFE and resampler, about 50 s of processor time each, so 200
+  trials take about 45 minutes with ``DETECTION_JOBS=4`` on four free cores.
   ``DETECTION_BACKDOOR=1`` fills each trial's region by backdoor instead,
-  which leaves the capture path out of the figure.
+  about 2 s of processor time per trial, which leaves the capture path out of
+  the figure. ``DETECTION_OUT`` names the output folder (``build/detection``
+  by default). The run fails at once when NumPy or SciPy is missing.
+
+  The float sweep of 100 captures per level reaches P_D 0.95 at 40.3 dB-Hz
+  (0.93 at 40 and 1.00 at 41 dB-Hz). ``DETECTION_CN0=40.3
+  DETECTION_BACKDOOR=1 DETECTION_JOBS=4 make detection`` then detected 190 of
+  200 trials on the whole-pass floor, every record equal to the reference
+  model, and the float search of the same 200 captures detected 190, with the
+  block's decision in all 200. Before the floor change the block took the
+  floor over the 64-cell window, which held the peak's own lobe (14 to 17%
+  above the 2,048-cell mean), and the same run gave 175 of 200. On that
+  design 24 trials at 40.75 dB-Hz captured through the DFE and the resampler
+  matched the backdoor trials of the same seeds.
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
   so in its log.
 
