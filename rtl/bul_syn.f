@@ -80,6 +80,7 @@ rtl/track/bul_corr_lane_accum.sv
 rtl/track/bul_corr_lane_epoch.sv
 rtl/track/bul_corr_lane_meas.sv
 rtl/track/bul_corr_lane_mix.sv
+rtl/track/bul_corr_lane_take.sv
 rtl/track/bul_corr_lane_updates.sv
 rtl/track/bul_loop_cn0.sv
 rtl/track/bul_loop_cordic.sv

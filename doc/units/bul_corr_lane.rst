@@ -20,6 +20,33 @@ entry per slot on measurement-epoch samples.
 Everything in this document is bit-exact. The reference model of the dumps,
 apply events and measurement entries is written from it.
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bul_corr_lane``
+     - Sample hold, slot sequence, pipeline registers, slot state and its
+       write-back, mode and dump decisions
+   * - ``bul_corr_lane_updates``
+     - NCO update store, the newest update of each slot
+   * - ``bul_corr_lane_mix``
+     - Carrier wipe-off and tap placement
+   * - ``bul_corr_lane_epoch``
+     - Code epoch, epoch phase, dump boundary and the epochs that allow a take
+   * - ``bul_corr_lane_take``
+     - Pending bank take, ``apply_o``, and the slot fields returned on
+       ``slot_return_i``
+   * - ``bul_corr_lane_meas``
+     - Measurement latch
+   * - ``bul_ca_gen``
+     - C/A code window lookup
+   * - ``bul_corr_lane_accum``
+     - Replica, correlators, accumulators and dump registers
+
 Ports
 -----
 

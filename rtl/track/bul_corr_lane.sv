@@ -37,7 +37,6 @@ module bul_corr_lane
   localparam int unsigned EpochPhaseW = 5;
   localparam int unsigned OffsetW = 5;
   localparam int unsigned MeasFracW = 10;
-  localparam int unsigned FirstChannel = LaneIndex * SlotsPerLane;
   localparam logic [ChipW-1:0] LastChip = ChipW'(CaChips - 1);
   localparam logic [EpochPhaseW-1:0] EpochPhaseLast = EpochPhaseW'(19);
 
@@ -55,17 +54,9 @@ module bul_corr_lane
   logic [GenW-1:0] generation_q[SlotsPerLane];
   logic [AssignW-1:0] assignment_q[SlotsPerLane];
 
-  // Configuration taken from the pending bank, the slot fields a few clocks later
+  // Configuration taken from the pending bank
   logic [PrnW-1:0] prn_q[SlotsPerLane];
-  dump_len_e dump_len_q[SlotsPerLane];
-  spacing_e spacing_q[SlotsPerLane];
-  logic [OffsetW-1:0] very_early_offset_q[SlotsPerLane];
-  logic [OffsetW-1:0] very_late_offset_q[SlotsPerLane];
-  logic [StartSampleW-1:0] start_sample_q[SlotsPerLane];
-  logic signed [NcoW-1:0] start_carrier_freq_q[SlotsPerLane];
-  logic [NcoW-1:0] start_code_rate_q[SlotsPerLane];
-  logic [ChipW-1:0] start_chip_q[SlotsPerLane];
-  logic [NcoW-1:0] start_frac_q[SlotsPerLane];
+  dump_len_e [SlotsPerLane-1:0] dump_len_q;
 
   // NCOs and epoch counters
   logic [NcoW-1:0] carrier_phase_q[SlotsPerLane];
@@ -113,6 +104,7 @@ module bul_corr_lane
   // ---------------------------------------------------------------------------
   // Stage 0: update and start checks
   // ---------------------------------------------------------------------------
+  logic [StartSampleW-1:0] start_sample;
   logic [StartSampleW-1:0] start_distance;
   logic s1_due;
   logic s1_stop;
@@ -146,7 +138,7 @@ module bul_corr_lane
       .bit_edge_o        (s1_update_bit_edge)
   );
 
-  assign start_distance = hold_time_q.sample_count[StartSampleW-1:0] - start_sample_q[slot_q];
+  assign start_distance = hold_time_q.sample_count[StartSampleW-1:0] - start_sample;
   assign restart_candidate = mode_q[slot_q] == SlotWaiting && !start_distance[StartSampleW-1];
 
   // Stage 0 to stage 1 registers
@@ -199,16 +191,23 @@ module bul_corr_lane
   logic s1_boundary;
   logic s1_allow;
   logic s1_allow_length;
+  spacing_e s1_spacing;
+  logic [OffsetW-1:0] s1_very_early_offset;
+  logic [OffsetW-1:0] s1_very_late_offset;
+  logic signed [NcoW-1:0] s1_start_carrier_freq;
+  logic [NcoW-1:0] s1_start_code_rate;
+  logic [ChipW-1:0] s1_start_chip;
+  logic [NcoW-1:0] s1_start_frac;
 
   // Select start values on a restart candidate
   always_comb begin
     if (s1_candidate_q) begin
-      s1_chip = (start_chip_q[s1_slot_q] > LastChip) ? '0 : start_chip_q[s1_slot_q];
-      s1_frac = start_frac_q[s1_slot_q];
+      s1_chip = (s1_start_chip > LastChip) ? '0 : s1_start_chip;
+      s1_frac = s1_start_frac;
       s1_carrier_phase = '0;
       s1_carrier_cycles = '0;
-      s1_carrier_freq = start_carrier_freq_q[s1_slot_q];
-      s1_code_rate = start_code_rate_q[s1_slot_q];
+      s1_carrier_freq = s1_start_carrier_freq;
+      s1_code_rate = s1_start_code_rate;
       s1_epochs = '0;
       s1_first_seen = 1'b0;
       s1_epoch_phase = EpochPhaseLast;
@@ -244,9 +243,9 @@ module bul_corr_lane
       .sample_i           (s1_sample_q),
       .carrier_index_i    (s1_carrier_phase[NcoW-1-:TableIndexW]),
       .code_sixteenth_i   (s1_frac[NcoW-1-:TableIndexW]),
-      .spacing_i          (spacing_q[s1_slot_q]),
-      .very_early_offset_i(very_early_offset_q[s1_slot_q]),
-      .very_late_offset_i (very_late_offset_q[s1_slot_q]),
+      .spacing_i          (s1_spacing),
+      .very_early_offset_i(s1_very_early_offset),
+      .very_late_offset_i (s1_very_late_offset),
       .wipe_i_o           (s1_wipe_i),
       .wipe_q_o           (s1_wipe_q),
       .tap_phase_o        (s1_tap_phase)
@@ -401,7 +400,6 @@ module bul_corr_lane
   chan_take_t s2_pending;
   logic s2_epoch;
   logic s2_running;
-  logic [SlotsPerLane-1:0] s2_length_kept;
   logic [SlotsPerLane-1:0] s2_take_slot;
   logic s2_take;
   logic s2_restart;
@@ -424,16 +422,36 @@ module bul_corr_lane
   assign s2_running = s2_mode == SlotRunning;
   assign s2_epoch = s2_epoch_q;
 
-  // Take the pending bank at an epoch, or at once when not running. The
-  // allowed slot is one-hot, so pending_valid_i passes through only an AND-OR
-  // on its way to apply_o. An epoch that allows a coherent-length change also
-  // allows any other bank.
-  always_comb begin
-    for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-      s2_length_kept[slot] = pending_take_i[slot].dump_len == dump_len_q[slot];
-    end
-  end
-  assign s2_take_slot = pending_valid_i & (s2_allow_length_q | (s2_length_kept & s2_allow_q));
+  // Take pending banks and hold the slot fields they return
+  bul_corr_lane_take #(
+      .LaneIndex(LaneIndex),
+      .OffsetW  (OffsetW)
+  ) u_take (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pending_take_i      (pending_take_i),
+      .pending_generation_i(pending_generation_i),
+      .pending_valid_i     (pending_valid_i),
+      .dump_len_i          (dump_len_q),
+      .decide_slot_i       (s2_slot_q),
+      .decide_select_i     (s2_slot_select_q),
+      .allow_i             (s2_allow_q),
+      .allow_length_i      (s2_allow_length_q),
+      .take_slot_o         (s2_take_slot),
+      .apply_o             (apply_o),
+      .slot_return_i       (slot_return_i),
+      .check_valid_i       (run_q),
+      .check_slot_i        (slot_q),
+      .start_sample_o      (start_sample),
+      .phase_slot_i        (s1_slot_q),
+      .spacing_o           (s1_spacing),
+      .very_early_offset_o (s1_very_early_offset),
+      .very_late_offset_o  (s1_very_late_offset),
+      .start_carrier_freq_o(s1_start_carrier_freq),
+      .start_code_rate_o   (s1_start_code_rate),
+      .start_chip_o        (s1_start_chip),
+      .start_frac_o        (s1_start_frac)
+  );
 
   // Decide the take a second time through the slot multiplexer for the slot
   // state, so that its fanout does not load the apply_o path
@@ -484,16 +502,6 @@ module bul_corr_lane
       s2_next_mode = SlotRunning;
     end else if (s2_stop_now) begin
       s2_next_mode = SlotStopped;
-    end
-  end
-
-  // Report the taken bank in the same clock
-  always_comb begin
-    apply_o.valid = |s2_take_slot;
-    apply_o.channel = ChanW'(FirstChannel) + ChanW'(s2_slot_q);
-    apply_o.generation = '0;
-    for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-      apply_o.generation |= pending_generation_i[slot] & {GenW{s2_slot_select_q[slot]}};
     end
   end
 
@@ -557,48 +565,6 @@ module bul_corr_lane
         assignment_q[s2_slot_q] <= assignment_q[s2_slot_q] + AssignW'(s2_reassign);
         prn_q[s2_slot_q] <= s2_pending.prn;
         dump_len_q[s2_slot_q] <= s2_pending.dump_len;
-      end
-    end
-  end
-
-  // Write the slot fields of the new bank when they return from the host
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-        spacing_q[slot] <= Spacing1;
-        very_early_offset_q[slot] <= '0;
-        very_late_offset_q[slot] <= '0;
-        start_sample_q[slot] <= '0;
-        start_carrier_freq_q[slot] <= '0;
-        start_code_rate_q[slot] <= '0;
-        start_chip_q[slot] <= '0;
-        start_frac_q[slot] <= '0;
-      end
-    end else if (slot_return_i.valid) begin
-      spacing_q[slot_return_i.slot] <= slot_return_i.fields.spacing;
-      very_early_offset_q[slot_return_i.slot] <= slot_return_i.fields.very_early_offset;
-      very_late_offset_q[slot_return_i.slot] <= slot_return_i.fields.very_late_offset;
-      start_sample_q[slot_return_i.slot] <= slot_return_i.fields.start_sample;
-      start_carrier_freq_q[slot_return_i.slot] <= slot_return_i.fields.carrier_freq;
-      start_code_rate_q[slot_return_i.slot] <= slot_return_i.fields.code_rate;
-      start_chip_q[slot_return_i.slot] <= slot_return_i.fields.code_chip;
-      start_frac_q[slot_return_i.slot] <= slot_return_i.fields.code_frac;
-    end
-  end
-
-  // Follow the slot fields still on their way from the host
-  logic [SlotsPerLane-1:0] fields_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fields_wait_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
-        if (s2_take_slot[slot]) begin
-          fields_wait_q[slot] <= 1'b1;
-        end else if (slot_return_i.valid && slot_return_i.slot == SlotW'(slot)) begin
-          fields_wait_q[slot] <= 1'b0;
-        end
       end
     end
   end
@@ -684,9 +650,6 @@ module bul_corr_lane
   `BUL_ASSERT(DfeSpacing, dfe_valid_i |-> !run_q || slot_q == SlotW'(SlotsPerLane - 1), clk_i,
               rst_ni)
   `BUL_ASSERT(TakeDecidedTwiceAlike, s2_take == |s2_take_slot, clk_i, rst_ni)
-  `BUL_ASSERT(TakeOnlyWithPending, apply_o.valid |-> pending_valid_i[s2_slot_q], clk_i, rst_ni)
-  `BUL_ASSERT(TakeInPassSlot,
-              s2_take_slot == '0 || s2_take_slot == (SlotsPerLane'(1) << s2_slot_q), clk_i, rst_ni)
   `BUL_ASSERT(
       LengthWaitsForBitEdge,
       s2_take && s2_running && bit_sync_q[s2_slot_q] && s2_pending.dump_len != dump_len_q[s2_slot_q] |-> s2_epoch_modulo_q == bit_edge_q[s2_slot_q],
@@ -696,10 +659,6 @@ module bul_corr_lane
   `BUL_ASSERT(RestartNeverCloses, !(s2_restart && s2_close), clk_i, rst_ni)
   `BUL_ASSERT(UpdateDueWhenRunning, s2_due_q && s2_valid_q |-> s2_running, clk_i, rst_ni)
   `BUL_ASSERT(SlotInRange, run_q |-> slot_q < SlotW'(SlotsPerLane), clk_i, rst_ni)
-  `BUL_ASSERT(FieldsBeforeNextPass, run_q |-> !fields_wait_q[slot_q], clk_i, rst_ni)
-  `BUL_ASSERT(FieldsOnlyAfterTake, slot_return_i.valid |-> fields_wait_q[slot_return_i.slot],
-              clk_i, rst_ni)
-  `BUL_ASSERT_KNOWN(ApplyKnown, apply_o.valid, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PushValidKnown, dump_push_valid_o, clk_i, rst_ni)
 
 endmodule

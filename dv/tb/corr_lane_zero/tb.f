@@ -6,6 +6,7 @@ rtl/track/bul_corr_lane_accum.sv
 rtl/track/bul_corr_lane_epoch.sv
 rtl/track/bul_corr_lane_meas.sv
 rtl/track/bul_corr_lane_mix.sv
+rtl/track/bul_corr_lane_take.sv
 rtl/track/bul_corr_lane_updates.sv
 rtl/track/bul_corr_lane.sv
 dv/tb/corr_lane_zero/tb_corr_lane_zero.sv
