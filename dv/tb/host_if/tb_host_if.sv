@@ -7,7 +7,7 @@ module tb_host_if;
 
   localparam int unsigned ChanWords = 21;
   localparam int unsigned SearchWords = 10;
-  localparam longint WatchdogCycles = 150_000;
+  localparam longint WatchdogCycles = 300_000;
 
   // Stated record rate of one output ring: one record per RecordClocks while
   // the W channel limits it, four records per round trip of L + RoundTrip
@@ -103,12 +103,14 @@ module tb_host_if;
   region_status_t [ NumRegions-1:0]           region_status = '0;
   logic           [ NumRegions-1:0]           capture_done = '0;
   logic           [ NumRegions-1:0]           capture_refused = '0;
-  chan_cfg_t      [NumChannels-1:0]           chan_pending;
+  chan_take_t     [NumChannels-1:0]           chan_take;
   logic           [NumChannels-1:0][GenW-1:0] chan_pending_generation;
   logic           [NumChannels-1:0]           chan_pending_valid;
   logic                                       active_read = 1'b0;
   logic           [      ChanW-1:0]           active_channel = '0;
   chan_cfg_t                                  active_cfg;
+  logic                                       active_ready;
+  slot_return_t   [   NumLanes-1:0]           slot_return;
   bank_apply_t    [   NumLanes-1:0]           bank_apply = '0;
   chan_status_t   [NumChannels-1:0]           chan_status = '0;
   logic           [NumChannels-1:0]           lock_lost = '0;
@@ -240,12 +242,14 @@ module tb_host_if;
       .region_status_i           (region_status),
       .capture_done_i            (capture_done),
       .capture_refused_i         (capture_refused),
-      .chan_pending_o            (chan_pending),
+      .chan_take_o               (chan_take),
       .chan_pending_generation_o (chan_pending_generation),
       .chan_pending_valid_o      (chan_pending_valid),
       .active_read_i             (active_read),
       .active_channel_i          (active_channel),
+      .active_ready_o            (active_ready),
       .active_cfg_o              (active_cfg),
+      .slot_return_o             (slot_return),
       .bank_apply_i              (bank_apply),
       .chan_status_i             (chan_status),
       .lock_lost_i               (lock_lost),
@@ -449,6 +453,73 @@ module tb_host_if;
   int databit_take_reads = 0;
   int commit_refusals = 0;
 
+  // Setup window, copy and hold bounds of the banks in SRAM
+  localparam longint SetupWindow = 512;
+  localparam longint HandoffDueDelay = 16;
+  localparam longint CopyBound = 200;
+  localparam longint SearchWriteBound = 40;
+  localparam longint SlotReturnDelay = 3;
+  localparam longint HandoffRowBound = 17;
+  localparam longint BankBusyBound = 16;
+  localparam longint InitClocks = 64;
+  localparam longint ReadLatency = 5;
+  localparam longint BankReadExtra = 250;
+  localparam int SamplePeriod = 12;
+  localparam int TakeOffset = 2;
+
+  longint m_due[NumChannels];
+  longint apply_clock[NumChannels];
+  logic [15:0] applied_generations[NumChannels][$];
+  int applies = 0;
+  int replacements = 0;
+  int handoffs = 0;
+  longint last_copy_commit = -1000;
+  longint last_bank_write = -1000;
+  longint last_handoff = -1000;
+  longint last_search_write = -1000;
+  longint reset_release = 0;
+  longint bank_read_from = -1;
+  longint bank_read_to = -1;
+  longint last_perform_clock = 0;
+  logic [15:0] last_perform_addr = '0;
+  longint held_write_worst = 0;
+  int held_writes = 0;
+  longint handoff_wait_worst = 0;
+  longint handoff_wait = 0;
+  longint bank_read_worst = 0;
+  int bank_reads_late = 0;
+  int bank_reads_ambiguous = 0;
+
+  // Inputs of one clock, applied to the model at the next edge once the slave
+  // has shown whether it performed a write in that clock
+  typedef struct {
+    bank_apply_t [NumLanes-1:0]    bank_apply;
+    logic                          notch_apply;
+    logic [GenW-1:0]               notch_apply_generation;
+    logic                          search_take;
+    logic                          handoff_valid;
+    logic                          handoff_ready;
+    handoff_t                      handoff;
+    logic [NumChannels-1:0]        pool_busy;
+    logic                          cmd_done;
+    logic                          abort_done;
+    logic                          time_mark_event;
+    logic                          pps_event;
+    logic                          epoch_event;
+    logic [NumRegions-1:0]         capture_done;
+    logic [NumRegions-1:0]         capture_refused;
+    logic [NumChannels-1:0]        lock_lost;
+    logic                          fft_busy;
+    logic                          search_active;
+    logic                          databit_read;
+    logic [PrnW-1:0]               databit_prn;
+  } clock_in_t;
+
+  clock_in_t prev_in;
+  bit prev_in_valid = 1'b0;
+
+  longint model_clock = 0;
+
   function automatic void model_reset();
     for (int c = 0; c < NumChannels; c++) begin
       for (int w = 0; w < ChanWords; w++) begin
@@ -460,6 +531,9 @@ module tb_host_if;
       m_agen[c]   = '0;
       m_pvalid[c] = 1'b0;
       m_dirty[c]  = 1'b0;
+      m_due[c]    = 0;
+      apply_clock[c] = 0;
+      applied_generations[c].delete();
     end
     m_refused  = '0;
     m_last_gen = '0;
@@ -631,7 +705,11 @@ module tb_host_if;
           'h008:   data = 32'(m_last_gen);
           'h00C:   for (int k = 0; k < NumChannels; k++) data[k] = m_pvalid[k];
           'h010:   data = 32'(m_refused);
-          'h014:   data = {m_sagen, 13'b0, m_sdirty, search_active, m_spvalid};
+          'h014: begin
+            // The copy flag is known only outside the copy bound
+            data = {m_sagen, 13'b0, m_sdirty, search_active, m_spvalid};
+            if (model_clock <= last_copy_commit + CopyBound + 1) mask = 32'hFFFF_FFEF;
+          end
           'h018: begin
             data = 32'(m_irq_status);
             mask = 32'h3FD0;
@@ -707,7 +785,9 @@ module tb_host_if;
       KindChanPending: begin
         c = (a - 'h4000) / 128;
         w = (a % 128) / 4;
-        data = (w == 13) ? 32'(m_pgen[c]) : (w == 14) ? 32'(m_pvalid[c]) : m_pending[c][w];
+        data = (w == 13) ? 32'(m_pgen[c]) :
+            (w == 14) ? {30'b0, m_pvalid[c] && model_clock >= m_due[c], m_pvalid[c]} :
+            m_pending[c][w];
       end
       KindChanActive: begin
         c = (a - 'h6000) / 128;
@@ -797,14 +877,6 @@ module tb_host_if;
   logic [15:0] m_aw_addr;
   logic [31:0] m_w_data;
   logic [3:0] m_w_strb;
-  logic m_rd_held = 1'b0;
-  logic m_rd_decode = 1'b0;
-  logic m_rd_select = 1'b0;
-  logic [15:0] m_rd_addr;
-  logic [31:0] rd_exp_data[$];
-  logic [31:0] rd_exp_mask[$];
-  logic rd_exp_err[$];
-  logic [15:0] rd_exp_addr[$];
   logic wr_exp_err[$];
   logic [31:0] last_read_data;
   logic [1:0] last_read_resp;
@@ -829,30 +901,110 @@ module tb_host_if;
     return e;
   endfunction
 
+  // Take fields of a channel bank: control bits, PRN and coherent length
+  const logic [31:0] TakeMask = 32'h0007_1F07;
+
+  function automatic logic [31:0] take_word(chan_take_t take);
+    logic [31:0] d = '0;
+    d[0] = take.enable;
+    d[1] = take.reload;
+    d[2] = take.handoff;
+    d[12:8] = take.prn;
+    d[18:16] = take.dump_len;
+    return d;
+  endfunction
+
+  // Slot fields as the words of a bank: spacing in word 0, offsets in word 1
+  // and the start fields in words 2 to 6
+  const logic [31:0] SlotMask[7] = '{
+      32'h0030_0000,
+      32'h0000_1F1F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_03FF,
+      32'hFFFF_FFFF
+  };
+
+  function automatic logic [31:0] slot_word(slot_fields_t f, int w);
+    chan_cfg_t cfg = '0;
+    cfg.spacing = f.spacing;
+    cfg.very_early_offset = f.very_early_offset;
+    cfg.very_late_offset = f.very_late_offset;
+    cfg.start_sample = f.start_sample;
+    cfg.carrier_freq = f.carrier_freq;
+    cfg.code_rate = f.code_rate;
+    cfg.code_chip = f.code_chip;
+    cfg.code_frac = f.code_frac;
+    return chan_port_word(cfg, w) & SlotMask[w];
+  endfunction
+
+  // Slot returns due after each take: clock, lane, channel and bank words
+  longint return_due[$];
+  int return_lane[$];
+  int return_channel[$];
+  chan_words_t return_want[$];
+  int slot_returns = 0;
+  longint last_apply_clock = -1000;
+  int loop_reads_held = 0;
+
   function automatic void check_outputs();
     for (int c = 0; c < NumChannels; c++) begin
-      for (int w = 0; w < ChanWords; w++) begin
-        if (chan_port_word(chan_pending[c], w) != m_pending[c][w]) begin
-          fail($sformatf(
-               "pending ch %0d word %0d: %h, model %h",
-               c,
-               w,
-               chan_port_word(
-                   chan_pending[c], w
-               ),
-               m_pending[c][w]
-               ));
-        end
+      logic due = m_pvalid[c] && cycle > m_due[c];
+      if (chan_pending_valid[c] != due) begin
+        fail($sformatf("pending valid ch %0d: %b, model %b (pending %b, due clock %0d)", c,
+                       chan_pending_valid[c], due, m_pvalid[c], m_due[c]));
       end
-      if (chan_pending_valid[c] != m_pvalid[c]) begin
-        fail($sformatf("pending valid ch %0d: %b, model %b", c, chan_pending_valid[c], m_pvalid[c]
-             ));
-      end
-      if (chan_pending_generation[c] != m_pgen[c]) begin
+      if (due && chan_pending_generation[c] != m_pgen[c]) begin
         fail($sformatf(
              "pending generation ch %0d: %h, model %h", c, chan_pending_generation[c], m_pgen[c]));
       end
+      if (due && take_word(chan_take[c]) != (m_pending[c][0] & TakeMask)) begin
+        fail($sformatf("take fields ch %0d: %h, pending bank %h", c, take_word(chan_take[c]),
+                       m_pending[c][0] & TakeMask));
+      end
+      if (!m_pvalid[c] && take_word(chan_take[c]) != (m_active[c][0] & TakeMask)) begin
+        fail($sformatf("take fields ch %0d: %h, active bank %h", c, take_word(chan_take[c]),
+                       m_active[c][0] & TakeMask));
+      end
     end
+    for (int l = 0; l < NumLanes; l++) begin
+      bit want = 1'b0;
+      foreach (return_due[k]) begin
+        if (return_due[k] == cycle && return_lane[k] == l) begin
+          want = 1'b1;
+          if (slot_return[l].slot != 4'(return_channel[k] % SlotsPerLane)) begin
+            fail($sformatf("slot return lane %0d: slot %0d, model %0d", l, slot_return[l].slot,
+                           return_channel[k] % SlotsPerLane));
+          end
+          for (int w = 0; w < 7; w++) begin
+            if (slot_return[l].valid &&
+                slot_word(slot_return[l].fields, w) != (return_want[k][w] & SlotMask[w])) begin
+              fail($sformatf("slot return ch %0d word %0d: %h, model %h", return_channel[k], w,
+                             slot_word(slot_return[l].fields, w), return_want[k][w] & SlotMask[w]));
+            end
+          end
+          slot_returns++;
+        end
+      end
+      if (slot_return[l].valid != want) begin
+        fail($sformatf("slot return valid lane %0d: %b, model %b", l, slot_return[l].valid, want));
+      end
+    end
+    while (return_due.size() > 0 && return_due[0] <= cycle) begin
+      void'(return_due.pop_front());
+      void'(return_lane.pop_front());
+      void'(return_channel.pop_front());
+      return_want.delete(0);
+    end
+
+    // The loop processor port is held in the clock after a take and while a
+    // handoff's pending row waits to be written
+    if (!active_ready && cycle > reset_release + InitClocks + 2 && cycle != last_apply_clock + 1 &&
+        !(cycle > last_handoff && cycle <= last_handoff + HandoffRowBound)) begin
+      fail($sformatf("active_ready_o low in clock %0d", cycle));
+    end
+    if (!active_ready) loop_reads_held++;
     for (int n = 0; n < NumNotches; n++) begin
       if ({12'b0, notch_pending[n].rate_log2, 4'b0, notch_pending[n].bandwidth_log2, 6'b0,
            notch_pending[n].adapt, notch_pending[n].enable} != m_npending[n][0] ||
@@ -922,26 +1074,26 @@ module tb_host_if;
   endfunction
 
   // Apply one clock of events to the model, in the order the rules give
-  function automatic void model_step();
+  function automatic void model_step(clock_in_t in, logic write_now, longint now);
     logic [31:0] old_pending[NumChannels][ChanWords] = m_pending;
     logic [31:0] old_active[NumChannels][ChanWords] = m_active;
     logic [31:0] old_shadow[NumChannels][ChanWords] = m_shadow;
     logic old_pvalid[NumChannels] = m_pvalid;
     logic old_dirty[NumChannels] = m_dirty;
     logic [15:0] old_last_gen = m_last_gen;
-    logic write_now = m_aw_held && m_w_held;
     logic [15:0] wa = m_aw_addr;
     kind_e kind = decode(wa);
     int unsigned a = wa;
     logic commit_now = write_now && a == 'h008;
     logic [15:0] g = m_w_data[15:0];
-    logic handoff_now = handoff_valid && handoff_ready;
-    int hc = handoff.channel;
+    logic handoff_now = in.handoff_valid && in.handoff_ready;
+    int hc = in.handoff.channel;
     logic [13:0] irq_set = '0;
     logic [13:0] irq_clear = '0;
     logic [23:0] lock_clear = '0;
     logic [23:0] refuse = '0;
     logic perf_clear = 1'b0;
+    logic copied = 1'b0;
 
     m_expect_abort = 1'b0;
     m_expect_meas_request = 1'b0;
@@ -949,28 +1101,39 @@ module tb_host_if;
 
     // Apply at code epochs
     for (int l = 0; l < NumLanes; l++) begin
-      if (bank_apply[l].valid) begin
-        int c = bank_apply[l].channel;
+      if (in.bank_apply[l].valid) begin
+        int c = in.bank_apply[l].channel;
+        if (!m_pvalid[c] || m_due[c] > now - 1 || in.bank_apply[l].generation != m_pgen[c]) begin
+          fail($sformatf("lane %0d took channel %0d generation %h in clock %0d, model %0s due %0d",
+                         l, c, in.bank_apply[l].generation, now,
+                         m_pvalid[c] ? "pending" : "not pending", m_due[c]));
+        end
         m_active[c] = old_pending[c];
         m_agen[c]   = m_pgen[c];
         m_pvalid[c] = 1'b0;
-        for (int k = 0; k < NumChannels; k++) begin
-          if (commit_now && old_dirty[k] && k == c) commit_apply_coincidences++;
-        end
+        applied_generations[c].push_back(m_pgen[c]);
+        apply_clock[c] = now;
+        last_apply_clock = now;
+        return_due.push_back(now + SlotReturnDelay);
+        return_lane.push_back(l);
+        return_channel.push_back(c);
+        return_want.push_back(old_pending[c]);
+        applies++;
+        if (commit_now && old_dirty[c]) commit_apply_coincidences++;
       end
     end
 
     // Notch apply by the DFE, only for the generation still pending
-    if (notch_apply && m_npvalid && notch_apply_generation == m_npgen) begin
+    if (in.notch_apply && m_npvalid && in.notch_apply_generation == m_npgen) begin
       m_nactive = m_npending;
       m_npvalid = 1'b0;
       if (commit_now && m_ndirty) commit_notch_apply_coincidences++;
-    end else if (notch_apply && m_npvalid) begin
+    end else if (in.notch_apply && m_npvalid) begin
       notch_apply_other_generation++;
     end
 
     // Search take
-    if (search_take && m_spvalid) begin
+    if (in.search_take && m_spvalid) begin
       m_sactive = m_spending;
       m_aactive = m_apending;
       m_dactive = m_dpending;
@@ -1049,20 +1212,26 @@ module tb_host_if;
 
     // Commit
     if (commit_now) begin
+      if (handoff_now) fail("COMMIT performed in the clock of a handoff");
       for (int c = 0; c < NumChannels; c++) begin
         if (old_dirty[c]) begin
-          if (pool_busy[c] || (handoff_now && hc == c)) begin
+          if (in.pool_busy[c] || (handoff_now && hc == c)) begin
             refuse[c] = 1'b1;
             commit_refusals++;
           end else begin
+            if (m_pvalid[c]) replacements++;
             m_pending[c] = old_shadow[c];
             m_pending[c][0][2] = 1'b0;
             m_pgen[c] = g;
             m_pvalid[c] = 1'b1;
+            m_due[c] = now + SetupWindow;
             m_dirty[c] = 1'b0;
+            copied = 1'b1;
           end
         end
       end
+      if (m_sdirty) copied = 1'b1;
+      if (copied) last_copy_commit = now;
       if (m_ndirty) begin
         m_npending = m_nshadow;
         m_npgen = g;
@@ -1084,45 +1253,120 @@ module tb_host_if;
     // Handoff
     if (handoff_now) begin
       logic [31:0] base[ChanWords];
+      handoff_t h = in.handoff;
       base = old_pvalid[hc] ? old_pending[hc] : old_active[hc];
-      base[0] = (base[0] & ~32'h0000_1F05) | {19'b0, handoff.prn, 8'h05};
-      base[2] = handoff.start_sample;
-      base[3] = handoff.carrier_freq;
-      base[4] = handoff.code_rate;
-      base[5] = 32'(handoff.code_chip);
-      base[6] = handoff.code_frac;
+      base[0] = (base[0] & ~32'h0000_1F05) | {19'b0, h.prn, 8'h05};
+      base[2] = h.start_sample;
+      base[3] = h.carrier_freq;
+      base[4] = h.code_rate;
+      base[5] = 32'(h.code_chip);
+      base[6] = h.code_frac;
+      if (old_pvalid[hc]) replacements++;
       m_pending[hc] = base;
       m_pgen[hc] = old_last_gen;
       m_pvalid[hc] = 1'b1;
-      m_shadow[hc][0] = (m_shadow[hc][0] & ~32'h0000_1F01) | {19'b0, handoff.prn, 8'h01};
-      m_shadow[hc][2] = handoff.start_sample;
-      m_shadow[hc][3] = handoff.carrier_freq;
-      m_shadow[hc][4] = handoff.code_rate;
-      m_shadow[hc][5] = 32'(handoff.code_chip);
-      m_shadow[hc][6] = handoff.code_frac;
+      m_due[hc] = now + HandoffDueDelay;
+      m_shadow[hc][0] = (m_shadow[hc][0] & ~32'h0000_1F01) | {19'b0, h.prn, 8'h01};
+      m_shadow[hc][2] = h.start_sample;
+      m_shadow[hc][3] = h.carrier_freq;
+      m_shadow[hc][4] = h.code_rate;
+      m_shadow[hc][5] = 32'(h.code_chip);
+      m_shadow[hc][6] = h.code_frac;
+      last_handoff = now;
+      handoffs++;
     end
 
     // Interrupt events the model sees at the ports
-    irq_set[4]   = cmd_done || m_refusal_event;
+    irq_set[4]   = in.cmd_done || m_refusal_event;
     m_refusal_event = 1'b0;
-    irq_set[6]   = |lock_lost;
-    irq_set[7]   = time_mark_event;
-    irq_set[8]   = pps_event;
-    irq_set[9]   = epoch_event;
-    irq_set[10]  = |capture_done;
-    irq_set[11]  = |capture_refused;
+    irq_set[6]   = |in.lock_lost;
+    irq_set[7]   = in.time_mark_event;
+    irq_set[8]   = in.pps_event;
+    irq_set[9]   = in.epoch_event;
+    irq_set[10]  = |in.capture_done;
+    irq_set[11]  = |in.capture_refused;
     irq_set[12]  = |refuse;
-    irq_set[13]  = abort_done;
+    irq_set[13]  = in.abort_done;
     m_irq_status = (m_irq_status & ~irq_clear & 14'h3FD0) | irq_set;
-    m_lock_lost  = (m_lock_lost & ~lock_clear) | lock_lost;
+    m_lock_lost  = (m_lock_lost & ~lock_clear) | in.lock_lost;
 
     // Performance counters
     if (perf_clear) begin
       m_perf_fft = '0;
       m_perf_search = '0;
     end else begin
-      m_perf_fft += 32'(fft_busy);
-      m_perf_search += 32'(search_active);
+      m_perf_fft += 32'(in.fft_busy);
+      m_perf_search += 32'(in.search_active);
+    end
+  endfunction
+
+  // Read in flight: address, clock of its handshake and the values the model
+  // allows, one per clock in which a bank read may be performed
+  bit rd_active = 1'b0;
+  bit rd_rvalid_seen = 1'b0;
+  logic [15:0] rd_addr;
+  longint rd_ar_clock;
+  longint rd_rvalid_clock;
+  logic [31:0] rd_snaps[$];
+  logic [31:0] rd_mask;
+  logic rd_err;
+  logic bvalid_q = 1'b0;
+  longint wr_ready_clock;
+  longint wr_aw_clock;
+  longint wr_w_clock;
+  bit wr_hold_reported = 1'b0;
+
+  function automatic bit bank_address(logic [15:0] addr);
+    return addr >= 16'h0800 && addr < 16'h8000;
+  endfunction
+
+  // The slave may hold a write to COMMIT or anywhere in the bank blocks. The
+  // specification names the shadow banks, and the unmapped words and the
+  // read-only copies between them are decoded with them.
+  function automatic bit held_write_address(logic [15:0] addr);
+    return addr == 16'h008 || bank_address(addr);
+  endfunction
+
+  function automatic bit search_write_address(logic [15:0] addr);
+    return (addr >= 16'h0800 && addr < 16'h0900) || (addr >= 16'h1000 && addr < 16'h1400) ||
+        (addr >= 16'h1800 && addr < 16'h1C00);
+  endfunction
+
+  // The banks may be busy in clock x: the copy of a commit, an earlier bank
+  // write, bank read or handoff, or the reset walk of the rows
+  function automatic bit banks_may_be_busy(longint x);
+    return x <= last_copy_commit + CopyBound || x <= last_bank_write + BankBusyBound ||
+        x <= last_handoff + BankBusyBound || x <= reset_release + InitClocks + 2 ||
+        (bank_read_from >= 0 && x >= bank_read_from && (bank_read_to < 0 || x <= bank_read_to));
+  endfunction
+
+  // Check the waits of clock x before the model takes its events
+  function automatic void check_waits(clock_in_t in, bit performed, longint x);
+    bit write_waits = m_aw_held && m_w_held && !performed && x >= wr_ready_clock;
+    if (write_waits) begin
+      if (!held_write_address(m_aw_addr)) begin
+        if (!wr_hold_reported) fail($sformatf("write %h held in clock %0d", m_aw_addr, x));
+        wr_hold_reported = 1'b1;
+      end else if (!banks_may_be_busy(x) && !in.handoff_valid &&
+                   !(search_write_address(m_aw_addr) && x <= last_search_write + SearchWriteBound))
+      begin
+        if (!wr_hold_reported) begin
+          fail($sformatf("write %h held in clock %0d, past every bound (ready in clock %0d)",
+                         m_aw_addr, x, wr_ready_clock));
+        end
+        wr_hold_reported = 1'b1;
+      end
+    end
+    if (performed && held_write_address(m_aw_addr) && in.handoff_valid) begin
+      fail($sformatf("bank write %h performed in clock %0d while a handoff is offered", m_aw_addr,
+                     x));
+    end
+    if (in.handoff_valid && !in.handoff_ready) begin
+      handoff_wait++;
+      if (handoff_wait > handoff_wait_worst) handoff_wait_worst = handoff_wait;
+      if (!banks_may_be_busy(x)) fail($sformatf("handoff not taken in clock %0d", x));
+    end else begin
+      handoff_wait = 0;
     end
   endfunction
 
@@ -1132,24 +1376,61 @@ module tb_host_if;
       model_reset();
       m_aw_held = 1'b0;
       m_w_held = 1'b0;
-      m_rd_held = 1'b0;
-      m_rd_decode = 1'b0;
-      m_rd_select = 1'b0;
-      rd_exp_data.delete();
-      rd_exp_mask.delete();
-      rd_exp_err.delete();
-      rd_exp_addr.delete();
+      rd_active = 1'b0;
+      rd_snaps.delete();
       wr_exp_err.delete();
       databit_due.delete();
       databit_want.delete();
       active_due.delete();
       active_want_channel.delete();
       active_want.delete();
+      return_due.delete();
+      return_lane.delete();
+      return_channel.delete();
+      return_want.delete();
       m_dport = '0;
+      prev_in_valid = 1'b0;
+      bvalid_q = 1'b0;
+      reset_release = cycle;
+      bank_read_from = -1;
+      bank_read_to = -1;
     end else if (monitor_on) begin
       logic [31:0] d;
       logic [31:0] m;
       logic e;
+      bit performed;
+
+      // Events of the previous clock, with the write the slave performed in it
+      performed = bvalid && !bvalid_q;
+      if (performed && !(m_aw_held && m_w_held)) fail("BVALID rose with no write held");
+      performed = performed && m_aw_held && m_w_held;
+      if (prev_in_valid) begin
+        check_waits(prev_in, performed, cycle - 1);
+        if (performed && held_write_address(m_aw_addr) && cycle - 1 > wr_ready_clock) begin
+          held_writes++;
+          if (cycle - 1 - wr_ready_clock > held_write_worst) begin
+            held_write_worst = cycle - 1 - wr_ready_clock;
+          end
+        end
+        m_irq_expected = |(m_irq_status & m_rw[16'h01C][13:0]);
+        model_step(prev_in, performed, cycle - 1);
+        if (prev_in.databit_read) begin
+          databit_due.push_back(cycle + 1);
+          databit_want.push_back(databit_from_words(m_dactive[prev_in.databit_prn]));
+          if (prev_in.search_take) databit_take_reads++;
+        end
+      end
+      if (performed) begin
+        wr_exp_err.push_back(decode(m_aw_addr) == KindNone);
+        if (held_write_address(m_aw_addr)) last_bank_write = cycle - 1;
+        if (search_write_address(m_aw_addr)) last_search_write = cycle - 1;
+        last_perform_clock = cycle - 1;
+        last_perform_addr = m_aw_addr;
+        m_aw_held = 1'b0;
+        m_w_held = 1'b0;
+        wr_hold_reported = 1'b0;
+      end
+      model_clock = cycle;
       check_outputs();
 
       // Compare the read port with the entry due in this clock or held
@@ -1164,7 +1445,8 @@ module tb_host_if;
 
       // Compare the loop processor's read with the active bank of its clock
       if (active_due.size() > 0 && active_due[0] == cycle) begin
-        int c = active_want_channel.pop_front();
+        int c;
+        c = active_want_channel.pop_front();
         void'(active_due.pop_front());
         for (int w = 0; w < ChanWords; w++) begin
           if (chan_port_word(active_cfg, w) != active_want[0][w]) begin
@@ -1175,84 +1457,93 @@ module tb_host_if;
         active_want.delete(0);
         active_reads++;
       end
+      if (active_read && !active_ready) fail("loop processor read with active_ready_o low");
       if (active_read) begin
         active_due.push_back(cycle + 2);
         active_want_channel.push_back(int'(active_channel));
         active_want.push_back(m_active[active_channel]);
       end
 
-      // Reads see the state before the updates of the second clock after the decode
-      if (m_rd_select) begin
-        model_read(m_rd_addr, d, m, e);
-        rd_exp_data.push_back(d);
-        rd_exp_mask.push_back(m);
-        rd_exp_err.push_back(e);
-        rd_exp_addr.push_back(m_rd_addr);
-        if (m_rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
-        m_rd_select = 1'b0;
+      // Reads see the state of the fourth clock after the address handshake;
+      // a bank read may be performed in any later clock before its RVALID
+      if (rd_active && !rd_rvalid_seen && !rvalid &&
+          (cycle == rd_ar_clock + 3 || (cycle > rd_ar_clock + 3 && bank_address(rd_addr)))) begin
+        model_read(rd_addr, d, m, e);
+        rd_snaps.push_back(d);
+        if (cycle == rd_ar_clock + 3) begin
+          rd_mask = m;
+          rd_err  = e;
+          if (rd_addr == 16'h214) m_sample_hi = time_status.sample_count[47:32];
+        end
       end
-      if (m_rd_decode) begin
-        m_rd_select = 1'b1;
-        m_rd_decode = 1'b0;
-      end
-      if (m_rd_held) begin
-        m_rd_decode = 1'b1;
-        m_rd_held   = 1'b0;
-      end
-      if (m_aw_held && m_w_held) begin
-        wr_exp_err.push_back(decode(m_aw_addr) == KindNone);
-      end
-      // The pin is a register of the status and enable before this edge
-      m_irq_expected = |(m_irq_status & m_rw[16'h01C][13:0]);
-      model_step();
-      if (databit_read) begin
-        databit_due.push_back(cycle + 2);
-        databit_want.push_back(databit_from_words(m_dactive[databit_prn]));
-        if (search_take) databit_take_reads++;
-      end
-      if (m_aw_held && m_w_held) begin
-        m_aw_held = 1'b0;
-        m_w_held  = 1'b0;
+      if (rd_active && rvalid && !rd_rvalid_seen) begin
+        rd_rvalid_seen  = 1'b1;
+        rd_rvalid_clock = cycle;
+        if (bank_address(rd_addr) && decode(rd_addr) != KindNone) begin
+          if (cycle > rd_ar_clock + ReadLatency) bank_reads_late++;
+          if (cycle - rd_ar_clock - ReadLatency > bank_read_worst) begin
+            bank_read_worst = cycle - rd_ar_clock - ReadLatency;
+          end
+          if (cycle > rd_ar_clock + ReadLatency + BankReadExtra) begin
+            fail($sformatf("read %h: RVALID %0d clocks after its address, bound %0d", rd_addr,
+                           cycle - rd_ar_clock, ReadLatency + BankReadExtra));
+          end
+        end else if (cycle != rd_ar_clock + ReadLatency) begin
+          fail($sformatf("read %h: RVALID %0d clocks after its address, expected %0d", rd_addr,
+                         cycle - rd_ar_clock, ReadLatency));
+        end
       end
 
       // Track the slave handshakes
       if (awvalid && awready) begin
         m_aw_held = 1'b1;
         m_aw_addr = awaddr;
+        wr_aw_clock = cycle;
         ->aw_accepted;
       end
       if (wvalid && wready) begin
         m_w_held = 1'b1;
         m_w_data = wdata;
         m_w_strb = wstrb;
+        wr_w_clock = cycle;
+      end
+      if ((awvalid && awready) || (wvalid && wready)) begin
+        wr_ready_clock = (m_aw_held && m_w_held) ?
+            ((wr_aw_clock > wr_w_clock) ? wr_aw_clock : wr_w_clock) + 1 : cycle + 1;
       end
       if (arvalid && arready) begin
-        m_rd_held = 1'b1;
-        m_rd_addr = araddr;
+        if (rd_active) fail("read address taken with a read in flight");
+        rd_active = 1'b1;
+        rd_rvalid_seen = 1'b0;
+        rd_addr = araddr;
+        rd_ar_clock = cycle;
+        rd_snaps.delete();
+        if (bank_address(araddr)) begin
+          bank_read_from = cycle;
+          bank_read_to = -1;
+        end
       end
 
       // Compare responses
       if (rvalid && rready) begin
-        if (rd_exp_data.size() == 0) begin
+        if (!rd_active || rd_snaps.size() == 0) begin
           fail("read response with no read performed");
         end else begin
-          d = rd_exp_data.pop_front();
-          m = rd_exp_mask.pop_front();
-          e = rd_exp_err.pop_front();
+          bit matched;
+          matched = 1'b0;
           checks++;
-          if (((rdata & m) != (d & m)) || (rresp != (e ? 2'b10 : 2'b00))) begin
-            fail($sformatf(
-                 "read %h: data %h resp %0d, model %h (mask %h) resp %0d",
-                 rd_exp_addr[0],
-                 rdata,
-                 rresp,
-                 d,
-                 m,
-                 e ? 2 : 0
-                 ));
+          foreach (rd_snaps[k]) begin
+            if ((rdata & rd_mask) == (rd_snaps[k] & rd_mask)) matched = 1'b1;
           end
-          void'(rd_exp_addr.pop_front());
+          if (matched && (rdata & rd_mask) != (rd_snaps[0] & rd_mask)) bank_reads_ambiguous++;
+          if (!matched || (rresp != (rd_err ? 2'b10 : 2'b00))) begin
+            fail($sformatf("read %h: data %h resp %0d, model %h (mask %h, %0d clocks) resp %0d",
+                           rd_addr, rdata, rresp, rd_snaps[0], rd_mask, rd_snaps.size(),
+                           rd_err ? 2 : 0));
+          end
         end
+        if (bank_address(rd_addr)) bank_read_to = cycle;
+        rd_active = 1'b0;
       end
       if (bvalid && bready) begin
         if (wr_exp_err.size() == 0) begin
@@ -1263,6 +1554,32 @@ module tb_host_if;
           if (bresp != (e ? 2'b10 : 2'b00)) fail($sformatf("write response %0d", bresp));
         end
       end
+      bvalid_q = bvalid;
+
+      // Inputs of this clock for the model at the next edge
+      prev_in = '{
+          bank_apply: bank_apply,
+          notch_apply: notch_apply,
+          notch_apply_generation: notch_apply_generation,
+          search_take: search_take,
+          handoff_valid: handoff_valid,
+          handoff_ready: handoff_ready,
+          handoff: handoff,
+          pool_busy: pool_busy,
+          cmd_done: cmd_done,
+          abort_done: abort_done,
+          time_mark_event: time_mark_event,
+          pps_event: pps_event,
+          epoch_event: epoch_event,
+          capture_done: capture_done,
+          capture_refused: capture_refused,
+          lock_lost: lock_lost,
+          fft_busy: fft_busy,
+          search_active: search_active,
+          databit_read: databit_read,
+          databit_prn: databit_prn
+      };
+      prev_in_valid = 1'b1;
     end
   end
 
@@ -1271,7 +1588,7 @@ module tb_host_if;
   // ---------------------------------------------------------------------------
   event sampled;
   logic s_aw, s_w, s_b, s_ar, s_r, s_cmd, s_result, s_dump, s_capout, s_capout_done;
-  logic s_capout_error, s_any_ready, s_awready, s_wready;
+  logic s_capout_error, s_any_ready, s_awready, s_wready, s_handoff;
   logic [31:0] s_rdata;
   logic [1:0] s_rresp, s_bresp;
   command_t s_command;
@@ -1290,6 +1607,7 @@ module tb_host_if;
     s_result = result_valid && result_ready;
     s_dump = dump_record_valid && dump_record_ready;
     s_capout = capout_valid && capout_ready;
+    s_handoff = handoff_valid && handoff_ready;
     s_capout_done = capout_done;
     s_capout_error = capout_error;
     s_awready = awready;
@@ -1418,33 +1736,42 @@ module tb_host_if;
 
   always @(negedge clk) begin
     clocks_out_of_reset = rst_n ? clocks_out_of_reset + 1 : 0;
-    active_read <= clocks_out_of_reset > 64 && $urandom_range(0, 99) < active_read_percent;
+    active_read <= clocks_out_of_reset > 64 && active_ready &&
+        $urandom_range(0, 99) < active_read_percent;
     active_channel <= ChanW'($urandom_range(0, NumChannels - 1));
   end
 
   // ---------------------------------------------------------------------------
-  // Lane model: apply pending banks at random code epochs
+  // Lane model: a DFE sample every 12 clocks, take point of slot s two clocks
+  // after the strobe plus s, and the lane reads the pending state in the clock
+  // after the take point and takes the bank if it is due
   // ---------------------------------------------------------------------------
-  bit auto_apply = 1'b0;
-  int apply_percent = 15;
-  bit force_apply = 1'b0;
-  int force_apply_channel = 0;
+  bit take_random = 1'b0;
+  int take_percent = 15;
+  bit take_every[NumChannels] = '{default: 1'b0};
+  bit take_next[NumChannels] = '{default: 1'b0};
+
+  function automatic longint take_point_at_or_after(int c, longint x);
+    longint phase = longint'(TakeOffset + c % SlotsPerLane) % SamplePeriod;
+    longint p = x - ((x % SamplePeriod) - phase + SamplePeriod) % SamplePeriod;
+    return (p < x) ? p + SamplePeriod : p;
+  endfunction
 
   always @(negedge clk) begin
     bank_apply_t [NumLanes-1:0] next;
+    int slot;
+    int c;
+    bit take;
+    // This negedge is in clock cycle + 1, and the take point was the clock before
+    slot = int'(((cycle - TakeOffset) % SamplePeriod + SamplePeriod) % SamplePeriod);
     next = '0;
-    if (rst_n) begin
+    if (rst_n && slot < SlotsPerLane) begin
       for (int l = 0; l < NumLanes; l++) begin
-        int c;
-        c = l * SlotsPerLane + $urandom_range(0, SlotsPerLane - 1);
-        if (force_apply && force_apply_channel / SlotsPerLane == l) begin
-          c = force_apply_channel;
-          if (chan_pending_valid[c]) begin
-            next[l] = '{valid: 1'b1, channel: ChanW'(c), generation: chan_pending_generation[c]};
-          end
-        end else if (auto_apply && $urandom_range(
-                0, 99
-            ) < apply_percent && chan_pending_valid[c]) begin
+        c = l * SlotsPerLane + slot;
+        take = take_every[c] || take_next[c] ||
+            (take_random && $urandom_range(0, 99) < take_percent);
+        take_next[c] = 1'b0;
+        if (take && chan_pending_valid[c]) begin
           next[l] = '{valid: 1'b1, channel: ChanW'(c), generation: chan_pending_generation[c]};
         end
       end
@@ -1737,9 +2064,11 @@ module tb_host_if;
   task automatic test_commits();
     logic [31:0] d;
     logic [15:0] gen = 16'h100;
-    $display("[%0d] test: channel commits under random applies", cycle);
-    auto_apply = 1'b1;
-    apply_percent = 60;
+    int applies_before = applies;
+    int replacements_before = replacements;
+    $display("[%0d] test: channel commits under random takes", cycle);
+    take_random  = 1'b1;
+    take_percent = 30;
     for (int k = 0; k < 40; k++) begin
       int n = $urandom_range(1, 4);
       for (int j = 0; j < n; j++) write_random_shadow($urandom_range(0, NumChannels - 1));
@@ -1752,37 +2081,122 @@ module tb_host_if;
         for (int o = 0; o <= 'h38; o += 4) axil_read(16'h4000 + 16'(128 * c + o), d);
         for (int o = 0; o <= 'h34; o += 4) axil_read(16'h6000 + 16'(128 * c + o), d);
       end
+      if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(100, 700));
     end
-    auto_apply = 1'b0;
-    apply_percent = 15;
+    wait_cycles(SetupWindow + 2 * SamplePeriod);
+    take_random  = 1'b0;
+    take_percent = 15;
+    $display("[%0d] commits: %0d takes, %0d replaced pending banks", cycle,
+             applies - applies_before, replacements - replacements_before);
+    expect_eq("takes under random commits", applies > applies_before, 1);
+    expect_eq("replacements under random commits", replacements > replacements_before, 1);
 
-    // Sweep an apply of channel 9 across the clock of a commit to it
-    $display("[%0d] test: commit in the same clock as an apply", cycle);
-    force_apply_channel = 9;
-    for (int delay = 0; delay < SlotsPerLane; delay++) begin
+    // Sweep a take of channel 9 across the clock of a commit that replaces its due bank
+    $display("[%0d] test: commit in the same clock as a take", cycle);
+    for (int delay = 0; delay < 2 * SamplePeriod; delay++) begin
       write_random_shadow(9);
       axil_write(16'h2000 + 16'(128 * 9 + 4 * 3), $urandom());
       gen++;
       axil_write(16'h008, 32'(gen));
+      wait_cycles(SetupWindow + 20);
       write_random_shadow(9);
       axil_write(16'h2000 + 16'(128 * 9 + 4 * 3), $urandom());
       gen++;
-      fork
-        axil_write(16'h008, 32'(gen));
-        begin
-          // Set the request at a clock edge so the lane model sees it at the next negedge
-          repeat (delay) @(sampled);
-          force_apply = 1'b1;
-          @(sampled);
-          force_apply = 1'b0;
-        end
-      join
-      wait_cycles(2);
-      force_apply = 1'b1;
-      wait_cycles(3);
-      force_apply = 1'b0;
+      wait_cycles(BankBusyBound + 4);
+      while (cycle % SamplePeriod != delay % SamplePeriod) wait_cycles(1);
+      take_next[9] = 1'b1;
+      axil_write(16'h008, 32'(gen));
+      take_every[9] = 1'b1;
+      wait_cycles(SetupWindow + 2 * SamplePeriod);
+      take_every[9] = 1'b0;
+      expect_eq("every commit of channel 9 taken", m_pvalid[9], 0);
     end
-    expect_eq("commit and apply met in one clock", commit_apply_coincidences > 0, 1);
+    expect_eq("commit and take met in one clock", commit_apply_coincidences > 0, 1);
+  endtask
+
+  // Commit to channel c once the banks are idle and return the clock of the write
+  task automatic commit_idle(int c, logic [15:0] gen, output longint t);
+    axil_write(16'h2000 + 16'(128 * c + 4 * 7), $urandom());
+    wait_cycles(BankBusyBound + 4);
+    axil_write(16'h008, 32'(gen));
+    expect_eq("COMMIT is the last write", last_perform_addr, 16'h008);
+    t = last_perform_clock;
+  endtask
+
+  // Take channel c at every take point until its pending bank is taken
+  task automatic take_until_applied(int c, longint after, longint limit, output longint a);
+    take_every[c] = 1'b1;
+    for (longint k = 0; k < limit && apply_clock[c] <= after; k++) wait_cycles(1);
+    take_every[c] = 1'b0;
+    a = apply_clock[c];
+    if (a <= after) fail($sformatf("channel %0d not taken within %0d clocks", c, limit));
+  endtask
+
+  // A COMMIT in clock t applies at the first take point at or after t + S
+  task automatic test_window_sweep();
+    int on_point = 0;
+    int past_point = 0;
+    logic [15:0] gen = 16'h0A00;
+    $display("[%0d] test: setup window, COMMIT swept over the clocks around S before a take", cycle);
+    foreach (take_every[c]) take_every[c] = 1'b0;
+    for (int c = 3; c < NumChannels; c += 13) begin
+      for (int offset = 0; offset < SamplePeriod + 2; offset++) begin
+        longint t;
+        longint a;
+        longint want;
+        wait_cycles(offset);
+        gen++;
+        commit_idle(c, gen, t);
+        want = take_point_at_or_after(c, t + SetupWindow) + 1;
+        if (want == t + SetupWindow + 1) on_point++;
+        if (want == t + SetupWindow + SamplePeriod) past_point++;
+        take_until_applied(c, t, SetupWindow + 3 * SamplePeriod, a);
+        expect_eq($sformatf("channel %0d COMMIT in clock %0d taken in clock", c, t), a, want);
+        expect_eq("taken generation", applied_generations[c][$], gen);
+      end
+    end
+    $display("[%0d] window sweep: %0d commits due on a take point, %0d one clock after one",
+             cycle, on_point, past_point);
+    expect_eq("a COMMIT at P - S seen", on_point > 0, 1);
+    expect_eq("a COMMIT at P - S + 1 seen", past_point > 0, 1);
+  endtask
+
+  // A replacing commit restarts the window and the older generation is never taken
+  task automatic test_replace();
+    $display("[%0d] test: replacing commits inside and after the window", cycle);
+    for (int c = 7; c < NumChannels; c += 12) begin
+      longint t1;
+      longint t2;
+      longint a;
+      int taken_before;
+      logic [15:0] gen = 16'h0B00 + 16'(16 * c);
+
+      // Inside the window, with the take points running
+      taken_before = applied_generations[c].size();
+      take_every[c] = 1'b1;
+      commit_idle(c, gen, t1);
+      wait_cycles($urandom_range(50, 400));
+      commit_idle(c, gen + 1, t2);
+      take_until_applied(c, t2, SetupWindow + 3 * SamplePeriod, a);
+      expect_eq("replacing commit taken at its own due take point", a,
+                take_point_at_or_after(c, t2 + SetupWindow) + 1);
+      expect_eq("one take for two commits", applied_generations[c].size(), taken_before + 1);
+      expect_eq("newer generation taken", applied_generations[c][$], gen + 1);
+
+      // After the older one is due, with no take point used in between
+      taken_before = applied_generations[c].size();
+      commit_idle(c, gen + 2, t1);
+      wait_cycles(SetupWindow + 30);
+      expect_eq("older bank due", chan_pending_valid[c], 1);
+      read_expect(16'h4038 + 16'(128 * c), 32'h3, "CH_PENDING_VALID due");
+      commit_idle(c, gen + 3, t2);
+      read_expect(16'h4038 + 16'(128 * c), 32'h1, "CH_PENDING_VALID after the replacement");
+      take_until_applied(c, t2, SetupWindow + 3 * SamplePeriod, a);
+      expect_eq("replacing commit after the due clock taken at its own due take point", a,
+                take_point_at_or_after(c, t2 + SetupWindow) + 1);
+      expect_eq("one take for the two commits", applied_generations[c].size(), taken_before + 1);
+      expect_eq("due generation never taken", applied_generations[c][$], gen + 3);
+    end
   endtask
 
   task automatic test_notch_bank();
@@ -1822,6 +2236,7 @@ module tb_host_if;
       axil_write(16'h008, 32'(gen));
       axil_write(16'h16C, $urandom());
       gen++;
+      wait_cycles(BankBusyBound + 4);
       fork
         axil_write(16'h008, 32'(gen));
         begin
@@ -1848,6 +2263,7 @@ module tb_host_if;
       axil_write(16'h008, 32'(gen));
       axil_write(16'h16C, $urandom());
       gen++;
+      wait_cycles(BankBusyBound + 4);
       fork
         axil_write(16'h008, 32'(gen));
         begin
@@ -1870,11 +2286,20 @@ module tb_host_if;
   endtask
 
   task automatic drain_pending();
-    auto_apply = 1'b1;
-    apply_percent = 100;
-    wait_reg(16'h00C, 32'h0, "every pending bank applied");
-    auto_apply = 1'b0;
-    apply_percent = 15;
+    foreach (take_every[c]) take_every[c] = 1'b1;
+    wait_reg(16'h00C, 32'h0, "every pending bank taken");
+    foreach (take_every[c]) take_every[c] = 1'b0;
+  endtask
+
+  // Offer a handoff and hold it until the unit takes it
+  task automatic offer_handoff(handoff_t h, output longint taken);
+    @(negedge clk);
+    handoff <= h;
+    handoff_valid <= 1'b1;
+    do @(sampled); while (!s_handoff);
+    taken = cycle;
+    @(negedge clk);
+    handoff_valid <= 1'b0;
   endtask
 
   task automatic test_refusal();
@@ -1905,24 +2330,23 @@ module tb_host_if;
 
   task automatic test_handoff();
     logic [31:0] d;
+    longint h;
+    longint t;
+    longint a;
     $display("[%0d] test: handoff and the shadow copy", cycle);
     // Channel 20 with a committed bank still pending
     axil_write(16'h2000 + 16'(128 * 20 + 'h1C), 32'h1234_5678);
     axil_write(16'h008, 32'h0300);
     axil_write(16'h2000 + 16'(128 * 20 + 'h2C), 32'h0BAD_F00D);
-    @(negedge clk);
-    handoff <= '{
-        channel: 5'd20,
-        prn: 5'd25,
-        start_sample: 32'h00AB_CDEF,
-        carrier_freq: -32'sd123456,
-        code_rate: 32'h2000_1234,
-        code_chip: 10'd604,
-        code_frac: 32'h8000_0000
-    };
-    handoff_valid <= 1'b1;
-    @(negedge clk);
-    handoff_valid <= 1'b0;
+    offer_handoff('{
+                  channel: 5'd20,
+                  prn: 5'd25,
+                  start_sample: 32'h00AB_CDEF,
+                  carrier_freq: -32'sd123456,
+                  code_rate: 32'h2000_1234,
+                  code_chip: 10'd604,
+                  code_frac: 32'h8000_0000
+                  }, h);
     read_expect(16'h4000 + 16'(128 * 20 + 'h1C), 32'h1234_5678, "handoff keeps pending fields");
     axil_read(16'h4000 + 16'(128 * 20 + 'h00), d);
     expect_eq("handoff control word", d & 32'h0000_1F07, 32'h0000_1905);
@@ -1931,40 +2355,145 @@ module tb_host_if;
     expect_eq("shadow takes the PRN", d & 32'h0000_1F07, 32'h0000_1901);
     read_expect(16'h2000 + 16'(128 * 20 + 'h14), 32'd604, "shadow takes the chip");
     read_expect(16'h038, 32'h0010_0000, "shadow dirty unchanged by the handoff");
-    // Handoff on a channel with nothing pending, in the clock of a commit to it
-    force_apply_channel = 20;
-    force_apply = 1'b1;
-    wait_cycles(3);
-    force_apply = 1'b0;
+    take_until_applied(20, h, HandoffDueDelay + 3 * SamplePeriod, a);
+    expect_eq("handoff generation taken", applied_generations[20][$], 16'h0300);
+
+    // A handoff is taken at the first take point at or after its due clock
+    for (int k = 0; k < SamplePeriod + 2; k++) begin
+      wait_cycles(BankBusyBound + k);
+      take_every[20] = 1'b1;
+      offer_handoff('{
+                    channel: 5'd20,
+                    prn: 5'(k),
+                    start_sample: 32'(k),
+                    carrier_freq: 32'sd0,
+                    code_rate: 32'h2000_0000,
+                    code_chip: 10'(k),
+                    code_frac: 32'h0
+                    }, h);
+      take_until_applied(20, h, HandoffDueDelay + 3 * SamplePeriod, a);
+      expect_eq($sformatf("handoff in clock %0d taken in clock", h), a,
+                take_point_at_or_after(20, h + HandoffDueDelay) + 1);
+    end
+
+    // A COMMIT that meets an offered handoff waits for it and then replaces it
     axil_write(16'h2000 + 16'(128 * 21 + 'h08), 32'h5555_0000);
+    wait_cycles(BankBusyBound + 4);
     fork
       axil_write(16'h008, 32'h0301);
       begin
         @(aw_accepted);
-        @(negedge clk);
-        handoff <= '{
-            channel: 5'd21,
-            prn: 5'd2,
-            start_sample: 32'h0000_1000,
-            carrier_freq: 32'sd1000,
-            code_rate: 32'h2000_0000,
-            code_chip: 10'd1,
-            code_frac: 32'h0
-        };
-        handoff_valid <= 1'b1;
-        @(negedge clk);
-        handoff_valid <= 1'b0;
+        offer_handoff('{
+                      channel: 5'd21,
+                      prn: 5'd2,
+                      start_sample: 32'h0000_1000,
+                      carrier_freq: 32'sd1000,
+                      code_rate: 32'h2000_0000,
+                      code_chip: 10'd1,
+                      code_frac: 32'h0
+                      }, h);
       end
     join
+    t = last_perform_clock;
+    expect_eq("COMMIT performed after the handoff", t > h, 1);
     axil_read(16'h010, d);
-    expect_eq("commit refused under a handoff", d[21], 1);
-    axil_read(16'h4000 + 16'(128 * 21 + 'h08), d);
-    axil_read(16'h4000 + 16'(128 * 21 + 'h34), d);
+    expect_eq("commit after a handoff not refused", d[21], 0);
+    axil_read(16'h4000 + 16'(128 * 21 + 'h00), d);
+    expect_eq("commit replaces the handoff bank", d & 32'h0000_1F05, 32'h0000_0201);
+    read_expect(16'h4000 + 16'(128 * 21 + 'h08), 32'h0000_1000, "handed-off start in the commit");
+    read_expect(16'h4000 + 16'(128 * 21 + 'h34), 32'h0301, "commit generation");
+    take_until_applied(21, t, SetupWindow + 3 * SamplePeriod, a);
+    expect_eq("commit after the handoff taken at its due take point", a,
+              take_point_at_or_after(21, t + SetupWindow) + 1);
     axil_write(16'h010, 32'hFF_FFFF);
+    axil_write(16'h018, 32'h0000_1000);
+  endtask
+
+  // A COMMIT of every bank copies in the background while writes, reads,
+  // handoffs and loop processor reads wait for it or pass it
+  task automatic test_copy();
+    logic [31:0] d;
+    longint t;
+    longint h;
+    int held_before = held_writes;
+    $display("[%0d] test: background copy, held writes, bank reads and a handoff", cycle);
+    drain_pending();
+    active_read_percent = 50;
+    for (int round = 0; round < 6; round++) begin
+      pool_busy = 24'h40_0000;
+      for (int c = 0; c < NumChannels; c++) begin
+        axil_write(16'h2000 + 16'(128 * c + 'h20), 32'h0700_0000 + 32'(256 * round + c));
+      end
+      axil_write(16'h800, $urandom());
+      axil_write(16'h1000 + 16'(16 * round), $urandom());
+      axil_write(16'h1800 + 16'(16 * round), $urandom());
+      wait_cycles(BankBusyBound + 4 + round);
+      fork
+        axil_write(16'h008, 32'h0700 + 32'(2 * round));
+        begin
+          @(aw_accepted);
+          repeat (round) @(negedge clk);
+          offer_handoff('{
+                        channel: 5'd22,
+                        prn: 5'(round),
+                        start_sample: 32'(round),
+                        carrier_freq: 32'sd2000,
+                        code_rate: 32'h2000_0000,
+                        code_chip: 10'(round),
+                        code_frac: 32'h0
+                        }, h);
+        end
+      join
+      t = last_perform_clock;
+      // Reads and writes right behind the COMMIT, in the order a driver gives them
+      case (round % 3)
+        0: begin
+          axil_read(16'h4000 + 16'(128 * 23 + 'h20), d);
+          expect_eq("pending bank read after the copy", d, 32'h0700_0000 + 32'(256 * round + 23));
+          axil_write(16'h2000 + 16'(128 * 5 + 'h24), $urandom());
+          axil_write(16'h008, 32'h0701 + 32'(2 * round));
+        end
+        1: begin
+          axil_write(16'h2000 + 16'(128 * 0 + 'h24), $urandom());
+          axil_write(16'h008, 32'h0701 + 32'(2 * round));
+          axil_read(16'h4000 + 16'(128 * 0 + 'h24), d);
+        end
+        default: begin
+          axil_write(16'h1004, $urandom());
+          axil_read(16'h0014, d);
+          axil_read(16'h0904, d);
+          axil_write(16'h008, 32'h0701 + 32'(2 * round));
+        end
+      endcase
+      pool_busy = '0;
+      read_expect(16'h4000 + 16'(128 * 12 + 'h20), 32'h0700_0000 + 32'(256 * round + 12),
+                  "pending bank of channel 12");
+      wait_cycles(CopyBound + BankBusyBound);
+      axil_read(16'h0014, d);
+      expect_eq("no copy after the bound", d[4], 0);
+      drain_pending();
+    end
+    active_read_percent = 10;
+
+    // Commit the refused banks and start a command, so that nothing stays pending
+    axil_write(16'h008, 32'h07F0);
+    drain_pending();
+    @(negedge clk);
+    search_take <= 1'b1;
+    @(negedge clk);
+    search_take <= 1'b0;
+    axil_write(16'h010, 32'hFF_FFFF);
+    axil_write(16'h018, 32'h0000_1000);
+    $display("[%0d] copy: %0d held writes, worst hold %0d clocks, worst handoff wait %0d clocks,",
+             cycle, held_writes - held_before, held_write_worst, handoff_wait_worst);
+    $display("[%0d] copy: %0d bank reads past the usual latency, worst by %0d clocks", cycle,
+             bank_reads_late, bank_read_worst);
+    expect_eq("writes held behind a copy", held_writes > held_before, 1);
   endtask
 
   task automatic test_pool_commit_all();
     logic [31:0] d;
+    longint handoff_clock;
     $display("[%0d] test: commit to every channel while a handoff command runs", cycle);
     drain_pending();
     axil_write(16'h008, 32'h0500);
@@ -1973,19 +2502,15 @@ module tb_host_if;
       axil_write(16'h2000 + 16'(128 * c + 'h20), 32'h0100_0000 + 32'(c));
     end
     // Hand channel 21 a satellite, then commit generation 0x501 to all
-    @(negedge clk);
-    handoff <= '{
-        channel: 5'd21,
-        prn: 5'd11,
-        start_sample: 32'h0001_0000,
-        carrier_freq: -32'sd4000,
-        code_rate: 32'h2000_0042,
-        code_chip: 10'd77,
-        code_frac: 32'h1234_0000
-    };
-    handoff_valid <= 1'b1;
-    @(negedge clk);
-    handoff_valid <= 1'b0;
+    offer_handoff('{
+                  channel: 5'd21,
+                  prn: 5'd11,
+                  start_sample: 32'h0001_0000,
+                  carrier_freq: -32'sd4000,
+                  code_rate: 32'h2000_0042,
+                  code_chip: 10'd77,
+                  code_frac: 32'h1234_0000
+                  }, handoff_clock);
     axil_write(16'h008, 32'h0501);
     read_expect(16'h010, 32'hF0_0000, "pool channels refused");
     read_expect(16'h00C, 32'h2F_FFFF, "every channel pending except the refused ones");
@@ -2015,9 +2540,9 @@ module tb_host_if;
     for (int p = 0; p < NumPrns; p += 7) begin
       for (int w = 0; w < 3; w++) axil_write(16'h1000 + 16'(16 * p + 4 * w), $urandom());
     end
-    read_expect(16'h014, 32'h0000_0004, "search dirty");
+    read_expect(16'h014, {16'(m_sagen), 16'h0004}, "search dirty");
     axil_write(16'h008, 32'h0400);
-    read_expect(16'h014, 32'h0000_0001, "search pending");
+    read_expect(16'h014, {16'(m_sagen), 16'h0001}, "search pending");
     @(negedge clk);
     search_take   <= 1'b1;
     search_active <= 1'b1;
@@ -2031,6 +2556,7 @@ module tb_host_if;
     axil_write(16'h804, 32'h0007_0064);
     axil_write(16'h008, 32'h0401);
     axil_write(16'h808, 32'h0000_1234);
+    wait_cycles(BankBusyBound + 4);
     fork
       axil_write(16'h008, 32'h0402);
       begin
@@ -2161,6 +2687,7 @@ module tb_host_if;
     // A commit in the clock of the next take stays pending
     write_databit_entry(9);
     takes_before = commit_take_coincidences;
+    wait_cycles(BankBusyBound + 4);
     fork
       axil_write(16'h008, 32'h0602);
       begin
@@ -2882,6 +3409,9 @@ module tb_host_if;
     test_commits();
     test_refusal();
     test_handoff();
+    test_window_sweep();
+    test_replace();
+    test_copy();
     test_pool_commit_all();
     test_search();
     test_databits();
@@ -2900,8 +3430,10 @@ module tb_host_if;
     test_events();
     wait_cycles(10);
     expect_eq("memory protocol errors", u_mem.protocol_errors, 0);
-    $display("tb_host_if: %0d checks, %0d errors, %0d commit-apply meetings, %0d refusals", checks,
-             errors, commit_apply_coincidences, commit_refusals);
+    $display("tb_host_if: %0d checks, %0d errors, %0d takes, %0d commit-take meetings, %0d refusals",
+             checks, errors, applies, commit_apply_coincidences, commit_refusals);
+    $display("tb_host_if: %0d handoffs, %0d replaced banks, %0d loop processor reads", handoffs,
+             replacements, active_reads);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
