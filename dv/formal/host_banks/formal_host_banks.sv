@@ -1,91 +1,94 @@
-// Host bank commit and apply properties
+// Channel bank setup window, take and copy properties
 
 module formal_host_banks
   import bul_pkg::*;
+  import bul_host_bank_pkg::*;
 (
     input logic                          clk_i,
     input logic                          rst_ni,
-    input logic                          next_wr_i,
-    input logic        [  AxilAddrW-1:0] next_wr_addr_i,
-    input logic        [  AxilDataW-1:0] next_wr_data_i,
-    input logic        [            3:0] next_wr_strb_i,
-    input logic        [  AxilAddrW-1:0] reg_rd_addr_i,
-    input bank_apply_t [   NumLanes-1:0] bank_apply_i,
-    input logic                          search_take_i,
-    input logic                          search_active_i,
-    input logic                          handoff_valid_i,
-    input handoff_t                      handoff_i,
+    input logic        [NumChannels-1:0] wr_chan_i,
+    input logic        [            4:0] wr_word_i,
+    input logic        [  AxilDataW-1:0] wr_data_i,
+    input logic        [            3:0] wr_strb_i,
+    input logic                          commit_i,
+    input logic        [       GenW-1:0] commit_gen_i,
     input logic        [NumChannels-1:0] pool_busy_i,
+    input logic                          rd_req_i,
+    input logic        [            1:0] rd_bank_i,
+    input logic        [      ChanW-1:0] rd_channel_i,
+    input logic        [            4:0] rd_word_i,
+    input logic                          handoff_take_i,
+    input handoff_t                      handoff_i,
+    input bank_apply_t [   NumLanes-1:0] bank_apply_i,
+    input logic                          active_read_i,
+    input logic        [      ChanW-1:0] active_channel_i,
     input logic        [      ChanW-1:0] watch_i
 );
 
-  localparam logic [AxilAddrW-1:0] AddrCommit = 16'h0008;
+  // A handoff is due this many clocks after its handshake
+  localparam int unsigned HandoffDue = 16;
 
-  logic wr_hit;
+  // The loop processor reads one bank per dump, and no more than this many
+  // reads are assumed to meet one copy
+  localparam int unsigned LoopReadsPerCopy = 16;
+
+  localparam int unsigned SinceW = 11;
+  localparam int unsigned CountW = 9;
+
+  logic [NumChannels-1:0] refuse;
+  logic busy;
+  logic copying;
+  logic rd_valid;
   logic [AxilDataW-1:0] rd_data;
-  logic rd_hit;
-  chan_cfg_t [NumChannels-1:0] chan_pending;
+  chan_take_t [NumChannels-1:0] chan_take;
   logic [NumChannels-1:0][GenW-1:0] chan_pending_generation;
-  logic [NumChannels-1:0] chan_pending_valid;
-  chan_cfg_t [NumChannels-1:0] chan_active;
-  search_cfg_t search_cfg;
-  assist_entry_t [NumPrns-1:0] assist;
-  logic [GenW-1:0] search_generation;
-  logic handoff_ready;
-  logic commit_refused;
+  logic [NumChannels-1:0] chan_pending_ready;
+  slot_return_t [NumLanes-1:0] slot_return;
+  logic active_ready;
+  chan_cfg_t active_cfg;
+  logic [NumChannels-1:0] dirty;
+  logic [NumChannels-1:0] pending_valid;
+  logic [NumChannels-1:0] pending_due;
+  logic [NumChannels-1:0][GenW-1:0] pending_gen;
+  logic [NumChannels-1:0][GenW-1:0] active_gen;
+  logic [GenW-1:0] last_gen_q;
 
-  // Hold each write for a clock after the slave takes it, as the slave does
-  logic reg_wr;
-  logic [AxilAddrW-1:0] reg_wr_addr;
-  logic [AxilDataW-1:0] reg_wr_data;
-  logic [3:0] reg_wr_strb;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_wr      <= 1'b0;
-      reg_wr_addr <= '0;
-      reg_wr_data <= '0;
-      reg_wr_strb <= '0;
-    end else begin
-      reg_wr      <= next_wr_i;
-      reg_wr_addr <= next_wr_addr_i;
-      reg_wr_data <= next_wr_data_i;
-      reg_wr_strb <= next_wr_strb_i;
-    end
-  end
-
-  bul_host_banks u_banks (
+  bul_host_chan_banks u_dut (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
-      .reg_wr_i                 (reg_wr),
-      .reg_wr_addr_i            (reg_wr_addr),
-      .reg_wr_data_i            (reg_wr_data),
-      .reg_wr_strb_i            (reg_wr_strb),
-      .aw_load_i                (next_wr_i),
-      .aw_addr_i                (next_wr_addr_i),
-      .w_load_i                 (next_wr_i),
-      .w_data_i                 (next_wr_data_i),
-      .w_strb_i                 (next_wr_strb_i),
-      .wr_hit_o                 (wr_hit),
-      .rd_start_i               (1'b0),
-      .hit_addr_i               (reg_rd_addr_i),
-      .rd_data_o                (rd_data),
-      .rd_hit_o                 (rd_hit),
-      .chan_pending_o           (chan_pending),
-      .chan_pending_generation_o(chan_pending_generation),
-      .chan_pending_valid_o     (chan_pending_valid),
-      .chan_active_o            (chan_active),
-      .bank_apply_i             (bank_apply_i),
-      .search_cfg_o             (search_cfg),
-      .assist_o                 (assist),
-      .search_generation_o      (search_generation),
-      .search_take_i            (search_take_i),
-      .search_active_i          (search_active_i),
-      .handoff_valid_i          (handoff_valid_i),
-      .handoff_ready_o          (handoff_ready),
-      .handoff_i                (handoff_i),
+      .wr_chan_i                (wr_chan_i),
+      .wr_word_i                (wr_word_i),
+      .wr_data_i                (wr_data_i),
+      .wr_strb_i                (wr_strb_i),
+      .commit_i                 (commit_i),
+      .commit_gen_i             (commit_gen_i),
+      .last_gen_i               (last_gen_q),
       .pool_busy_i              (pool_busy_i),
-      .commit_refused_o         (commit_refused)
+      .refuse_o                 (refuse),
+      .busy_o                   (busy),
+      .copying_o                (copying),
+      .rd_req_i                 (rd_req_i),
+      .rd_bank_i                (rd_bank_i),
+      .rd_channel_i             (rd_channel_i),
+      .rd_word_i                (rd_word_i),
+      .rd_valid_o               (rd_valid),
+      .rd_data_o                (rd_data),
+      .handoff_take_i           (handoff_take_i),
+      .handoff_i                (handoff_i),
+      .chan_take_o              (chan_take),
+      .chan_pending_generation_o(chan_pending_generation),
+      .chan_pending_ready_o     (chan_pending_ready),
+      .bank_apply_i             (bank_apply_i),
+      .slot_return_o            (slot_return),
+      .active_read_i            (active_read_i),
+      .active_channel_i         (active_channel_i),
+      .active_ready_o           (active_ready),
+      .active_cfg_o             (active_cfg),
+      .dirty_o                  (dirty),
+      .pending_valid_o          (pending_valid),
+      .pending_due_o            (pending_due),
+      .pending_gen_o            (pending_gen),
+      .active_gen_o             (active_gen)
   );
 
   // Start in reset
@@ -95,110 +98,232 @@ module formal_host_banks
     started_q <= 1'b1;
   end
 
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end
-  end
-
   // Watch one channel, chosen freely and held
   logic [ChanW-1:0] watch_q;
+  logic watch_lane;
 
   always_ff @(posedge clk_i) begin
     watch_q <= watch_i;
   end
 
+  assign watch_lane = watch_i >= ChanW'(SlotsPerLane);
+
+  // Events of the watched channel and of the copy
+  logic commit_here;
+  logic handoff_here;
+  logic apply_here;
+  logic commit_copies;
+
+  assign handoff_here = handoff_take_i && handoff_i.channel == watch_i;
+  assign commit_here = commit_i && dirty[watch_i] && !pool_busy_i[watch_i];
+  assign apply_here = bank_apply_i[watch_lane].valid && bank_apply_i[watch_lane].channel == watch_i;
+  assign commit_copies = commit_i && (dirty & ~pool_busy_i) != '0;
+
+  // Reference state: the newest pending event of the watched channel, the
+  // clocks since it, the generation taken last, and the clocks and loop
+  // processor reads since the last commit that copies
+  logic pending_q;
+  logic handoff_kind_q;
+  logic [GenW-1:0] generation_q;
+  logic [SinceW-1:0] since_q;
+  logic [GenW-1:0] active_generation_q;
+  logic [CountW-1:0] copy_since_q;
+  logic [CountW-1:0] loop_reads_q;
+  logic read_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q           <= 1'b0;
+      handoff_kind_q      <= 1'b0;
+      generation_q        <= '0;
+      since_q             <= '0;
+      active_generation_q <= '0;
+      copy_since_q        <= '0;
+      loop_reads_q        <= '0;
+      last_gen_q          <= '0;
+      read_open_q         <= 1'b0;
+    end else begin
+      if (since_q != '1) begin
+        since_q <= since_q + 1'b1;
+      end
+      if (apply_here) begin
+        pending_q           <= 1'b0;
+        active_generation_q <= generation_q;
+      end
+      if (commit_here || handoff_here) begin
+        pending_q      <= 1'b1;
+        handoff_kind_q <= handoff_here;
+        generation_q   <= handoff_here ? last_gen_q : commit_gen_i;
+        since_q        <= SinceW'(1);
+      end
+
+      if (copy_since_q != '1) begin
+        copy_since_q <= copy_since_q + 1'b1;
+      end
+      if (active_read_i && loop_reads_q != '1) begin
+        loop_reads_q <= loop_reads_q + 1'b1;
+      end
+      if (commit_copies) begin
+        copy_since_q <= CountW'(1);
+        loop_reads_q <= '0;
+      end
+
+      if (commit_i) begin
+        last_gen_q <= commit_gen_i;
+      end
+      if (rd_req_i) begin
+        read_open_q <= 1'b1;
+      end else if (rd_valid) begin
+        read_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Environment: the slave, the handoff port, the lanes and the loop processor
   always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
     assume (watch_i < ChanW'(NumChannels));
     if (started_q) begin
       assume (watch_i == watch_q);
     end
-  end
-
-  // Apply only a pending bank of the own lane with the generation read
-  always_comb begin
     if (rst_ni) begin
+      // The slave performs one write at a time, holds bank writes and COMMIT
+      // while the banks are busy or a handoff is offered, and issues one bank
+      // read at a time
+      assume ($onehot0(wr_chan_i));
+      assume (wr_word_i < 5'd21);
+      if (wr_chan_i != '0) begin
+        assume (!busy && !commit_i && !handoff_take_i);
+      end
+      if (commit_i) begin
+        assume (!busy && !handoff_take_i);
+      end
+      if (handoff_take_i) begin
+        assume (!busy && handoff_i.channel < ChanW'(NumChannels));
+      end
+      if (rd_req_i) begin
+        assume (!read_open_q && rd_channel_i < ChanW'(NumChannels) && rd_bank_i != 2'd3);
+        assume (rd_word_i < 5'd21);
+      end
+
+      // A lane takes a due bank of its own with the generation it read
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (bank_apply_i[l].valid) begin
           assume (bank_apply_i[l].channel < ChanW'(NumChannels));
           assume ((bank_apply_i[l].channel >= ChanW'(SlotsPerLane)) == (l == 1));
-          assume (chan_pending_valid[bank_apply_i[l].channel]);
+          assume (chan_pending_ready[bank_apply_i[l].channel]);
           assume (bank_apply_i[l].generation == chan_pending_generation[bank_apply_i[l].channel]);
         end
       end
-      if (handoff_valid_i) begin
-        assume (handoff_i.channel < ChanW'(NumChannels));
+
+      // The loop processor reads while the port is ready, and at most
+      // LoopReadsPerCopy reads meet one copy
+      if (active_read_i) begin
+        assume (active_ready && active_channel_i < ChanW'(NumChannels));
+        if (copying) begin
+          assume (loop_reads_q < CountW'(LoopReadsPerCopy));
+        end
       end
     end
   end
 
-  // Decode the events of the watched channel
-  logic commit;
-  logic commit_taken;
-  logic handoff_here;
-  logic apply_here;
-  logic [GenW-1:0] last_generation;
-
-  assign commit = reg_wr && reg_wr_addr == AddrCommit;
-  assign handoff_here = handoff_valid_i && handoff_ready && handoff_i.channel == watch_i;
-  assign commit_taken = commit && u_banks.dirty_q[watch_i] && !pool_busy_i[watch_i] &&
-      !handoff_here;
-  assign apply_here = (bank_apply_i[0].valid && bank_apply_i[0].channel == watch_i) ||
-      (bank_apply_i[1].valid && bank_apply_i[1].channel == watch_i);
-  assign last_generation = u_banks.last_gen_q;
-
-  // Remember the previous clock
-  logic past_valid_q;
-  logic past_pending_q;
-  logic [GenW-1:0] past_generation_q;
-  chan_cfg_t past_bank_q;
-  logic past_commit_q;
-  logic [GenW-1:0] past_commit_generation_q;
-  logic past_handoff_q;
-  logic [GenW-1:0] past_last_generation_q;
-  logic past_apply_q;
-
-  always_ff @(posedge clk_i) begin
-    past_valid_q <= rst_ni && started_q;
-    past_pending_q <= chan_pending_valid[watch_i];
-    past_generation_q <= chan_pending_generation[watch_i];
-    past_bank_q <= chan_pending[watch_i];
-    past_commit_q <= commit_taken;
-    past_commit_generation_q <= reg_wr_data[GenW-1:0];
-    past_handoff_q <= handoff_here;
-    past_last_generation_q <= last_generation;
-    past_apply_q <= apply_here;
-  end
-
-  // Check that a pending generation is applied or replaced, never dropped
-  logic pending;
-  logic [GenW-1:0] generation;
-
-  assign pending = chan_pending_valid[watch_i];
-  assign generation = chan_pending_generation[watch_i];
+  // Remaining clocks of each lane's copies when no read takes the port, and
+  // the reads that can still take it while they run
+  logic [NumLanes-1:0][CountW-1:0] copy_left;
+  logic [CountW-1:0] port_reads_left;
 
   always_comb begin
-    if (rst_ni && past_valid_q) begin
-      if (past_pending_q && !pending) begin
-        assert (past_apply_q);
-        assert (u_banks.active_gen_q[watch_i] == past_generation_q);
-        assert (chan_active[watch_i] == past_bank_q);
+    port_reads_left = CountW'(LoopReadsPerCopy) - loop_reads_q;
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      port_reads_left = port_reads_left + CountW'(pending_valid[c]);
+    end
+    port_reads_left = port_reads_left + CountW'(u_dut.lane_read_q[0]) +
+        CountW'(u_dut.lane_read_q[1]);
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_lanes
+    localparam int unsigned First = l * SlotsPerLane;
+    logic [3:0] copies;
+    logic [2:0] job;
+    logic [1:0] phase;
+
+    assign job   = 3'(u_dut.gen_lanes[l].job_q);
+    assign phase = 2'(u_dut.gen_lanes[l].phase_q);
+
+    always_comb begin
+      copies = '0;
+      for (int unsigned s = 0; s < SlotsPerLane; s++) begin
+        copies = copies + 4'(u_dut.copy_q[First+s]);
       end
-      if (past_pending_q && pending && generation != past_generation_q) begin
-        assert (past_commit_q || past_handoff_q);
+      copy_left[l] = CountW'(5) * CountW'(copies);
+      if (job == 3'd1 && copies != '0) begin
+        copy_left[l] = copy_left[l] - CountW'(5) + CountW'(3'd4 - 3'(phase));
       end
-      if (past_pending_q && pending && !past_commit_q && !past_handoff_q) begin
-        assert (generation == past_generation_q);
-        assert (chan_pending[watch_i] == past_bank_q);
+    end
+
+    // Copies run alone on the lane, one job at a time
+    always_comb begin
+      if (rst_ni && started_q && copying) begin
+        assert (u_dut.init_q[l] == 1'b0);
+        assert (job == 3'd0 || job == 3'd1 || job == 3'd5);
+        if (job == 3'd0) begin
+          assert (phase == 2'd0);
+        end
+        if (job == 3'd1) begin
+          assert (u_dut.copy_q[First+u_dut.gen_lanes[l].slot_q]);
+        end
+        if (job == 3'd5) begin
+          assert (copies == '0);
+        end
+        assert (copy_since_q + copy_left[l] + port_reads_left <= CountW'(CopyClocks));
       end
-      if (past_commit_q) begin
-        assert (pending && generation == past_commit_generation_q);
+    end
+  end
+
+  // Properties
+  logic [SinceW-1:0] due;
+
+  assign due = handoff_kind_q ? SinceW'(HandoffDue) : SinceW'(SetupWindow);
+
+  always_comb begin
+    if (rst_ni && started_q) begin
+      // The pending state, its generation and its due bit follow the newest
+      // commit or handoff of the channel, and the due bit rises in the clock
+      // after the due clock
+      assert (pending_valid[watch_i] == pending_q);
+      if (pending_q) begin
+        assert (pending_gen[watch_i] == generation_q);
+        assert (chan_pending_generation[watch_i] == generation_q);
       end
-      if (past_handoff_q) begin
-        assert (pending && generation == past_last_generation_q && chan_pending[watch_i].handoff);
+      assert (chan_pending_ready[watch_i] == (pending_q && since_q > due));
+      assert (pending_due[watch_i] == chan_pending_ready[watch_i]);
+
+      // A take comes at or after the due clock of the newest event, so a
+      // replaced generation is never taken, and the active generation is the
+      // one taken last
+      if (apply_here) begin
+        assert (pending_q && since_q > due);
       end
-      if (past_apply_q && (past_commit_q || past_handoff_q)) begin
-        assert (chan_active[watch_i] == past_bank_q);
+      assert (active_gen[watch_i] == active_generation_q);
+
+      // The setup counter runs from the newest event
+      if (pending_q && since_q <= due) begin
+        assert (u_dut.window_q[watch_i] == DueW'(due + 1'b1 - since_q));
+      end else begin
+        assert (u_dut.window_q[watch_i] == '0);
+      end
+      if (!pending_q) begin
+        assert (!u_dut.ready_q[watch_i]);
+      end
+
+      // A copy ends within its bound, and the banks are busy while it runs,
+      // so the slave holds every shadow write and COMMIT meanwhile
+      if (copying) begin
+        assert (busy);
+        assert (copy_since_q <= CountW'(CopyClocks));
+        assert (!u_dut.handoff_job_q && !u_dut.wr_job_q);
       end
     end
   end
