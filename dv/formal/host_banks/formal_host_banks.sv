@@ -192,7 +192,7 @@ module formal_host_banks
       // The slave performs one write at a time, holds bank writes and COMMIT
       // while the banks are busy or a handoff is offered, and issues one bank
       // read at a time
-      assume ($onehot0(wr_chan_i));
+      assume ((wr_chan_i & (wr_chan_i - 1'b1)) == '0);
       assume (wr_word_i < 5'd21);
       if (wr_chan_i != '0) begin
         assume (!busy && !commit_i && !handoff_take_i);
