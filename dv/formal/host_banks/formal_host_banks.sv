@@ -263,6 +263,24 @@ module formal_host_banks
       end
     end
 
+    // The job sequencer stays in its states
+    always_comb begin
+      if (rst_ni && started_q) begin
+        assert (job <= 3'd5);
+        if (job == 3'd0) begin
+          assert (phase == 2'd0);
+        end else begin
+          assert (u_dut.gen_lanes[l].slot_q < SlotW'(SlotsPerLane));
+        end
+        if (job == 3'd5) begin
+          assert (phase != 2'd3);
+        end
+        if (u_dut.init_q[l]) begin
+          assert (job == 3'd0);
+        end
+      end
+    end
+
     // Copies run alone on the lane, one job at a time
     always_comb begin
       if (rst_ni && started_q && copying) begin
