@@ -257,9 +257,13 @@ module formal_host_banks
       for (int unsigned s = 0; s < SlotsPerLane; s++) begin
         copies = copies + 4'(u_dut.copy_q[First+s]);
       end
+      // The phases also cycle with no job while the rows are walked after
+      // reset, so a lane can be up to three clocks from its next pick
       copy_left[l] = CountW'(5) * CountW'(copies);
       if (job == 3'd1 && copies != '0) begin
         copy_left[l] = copy_left[l] - CountW'(5) + CountW'(3'd4 - 3'(phase));
+      end else if (job == 3'd0 && phase != 2'd0) begin
+        copy_left[l] = copy_left[l] + CountW'(3'd4 - 3'(phase));
       end
     end
 
@@ -267,9 +271,7 @@ module formal_host_banks
     always_comb begin
       if (rst_ni && started_q) begin
         assert (job <= 3'd5);
-        if (job == 3'd0) begin
-          assert (phase == 2'd0);
-        end else begin
+        if (job != 3'd0) begin
           assert (u_dut.gen_lanes[l].slot_q < SlotW'(SlotsPerLane));
         end
         if (job == 3'd5) begin
@@ -286,9 +288,6 @@ module formal_host_banks
       if (rst_ni && started_q && copying) begin
         assert (u_dut.init_q[l] == 1'b0);
         assert (job == 3'd0 || job == 3'd1 || job == 3'd5);
-        if (job == 3'd0) begin
-          assert (phase == 2'd0);
-        end
         if (job == 3'd1) begin
           assert (u_dut.copy_q[First+u_dut.gen_lanes[l].slot_q]);
         end
