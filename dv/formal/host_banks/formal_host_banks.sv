@@ -306,6 +306,16 @@ module formal_host_banks
 
   always_comb begin
     if (rst_ni && started_q) begin
+      // Queued requests name a channel that exists
+      assert (u_dut.wr_channel_q < ChanW'(NumChannels));
+      assert (u_dut.rd_channel_q < ChanW'(NumChannels));
+      assert (u_dut.handoff_q.channel < ChanW'(NumChannels));
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        assert (u_dut.lane_read_slot_q[l] < SlotW'(SlotsPerLane));
+      end
+      assert (read_open_q == (u_dut.rd_job_q || u_dut.rd_valid != '0 ||
+                              u_dut.gen_lanes[0].job_q == 3'd5 || u_dut.gen_lanes[1].job_q == 3'd5));
+
       // The pending state, its generation and its due bit follow the newest
       // commit or handoff of the channel, and the due bit rises in the clock
       // after the due clock
