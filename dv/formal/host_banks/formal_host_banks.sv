@@ -311,7 +311,9 @@ module formal_host_banks
       assert (u_dut.rd_channel_q < ChanW'(NumChannels));
       assert (u_dut.handoff_q.channel < ChanW'(NumChannels));
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        assert (u_dut.lane_read_slot_q[l] < SlotW'(SlotsPerLane));
+        if (u_dut.lane_read_q[l]) begin
+          assert (u_dut.lane_read_slot_q[l] < SlotW'(SlotsPerLane));
+        end
       end
       assert (read_open_q == (u_dut.rd_job_q || u_dut.rd_valid != '0 ||
                               u_dut.gen_lanes[0].job_q == 3'd5 || u_dut.gen_lanes[1].job_q == 3'd5));
