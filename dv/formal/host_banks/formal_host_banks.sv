@@ -276,6 +276,7 @@ module formal_host_banks
         end
         if (job == 3'd5) begin
           assert (phase != 2'd3);
+          assert (u_dut.rd_job_q && (u_dut.rd_channel_q >= ChanW'(SlotsPerLane)) == (l == 1));
         end
         if (u_dut.init_q[l]) begin
           assert (job == 3'd0);
@@ -315,8 +316,7 @@ module formal_host_banks
           assert (u_dut.lane_read_slot_q[l] < SlotW'(SlotsPerLane));
         end
       end
-      assert (read_open_q == (u_dut.rd_job_q || u_dut.rd_valid != '0 ||
-                              u_dut.gen_lanes[0].job_q == 3'd5 || u_dut.gen_lanes[1].job_q == 3'd5));
+      assert (read_open_q == u_dut.rd_job_q);
 
       // The pending state, its generation and its due bit follow the newest
       // commit or handoff of the channel, and the due bit rises in the clock
