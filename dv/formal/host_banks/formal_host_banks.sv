@@ -318,6 +318,13 @@ module formal_host_banks
       end
       assert (read_open_q == u_dut.rd_job_q);
 
+      // A due bank is pending and its window has run out
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (u_dut.ready_q[c]) begin
+          assert (pending_valid[c] && u_dut.window_q[c] == '0);
+        end
+      end
+
       // The pending state, its generation and its due bit follow the newest
       // commit or handoff of the channel, and the due bit rises in the clock
       // after the due clock
@@ -352,6 +359,7 @@ module formal_host_banks
       if (copying) begin
         assert (busy);
         assert (copy_since_q <= CountW'(CopyClocks));
+        assert (loop_reads_q <= CountW'(LoopReadsPerCopy));
         assert (!u_dut.handoff_job_q && !u_dut.wr_job_q);
       end
     end
