@@ -473,6 +473,7 @@ module tb_host_if;
   int applies = 0;
   int replacements = 0;
   int handoffs = 0;
+  int handoff_take_coincidences = 0;
   longint last_copy_commit = -1000;
   longint last_bank_write = -1000;
   longint last_handoff = -1000;
@@ -1262,6 +1263,9 @@ module tb_host_if;
       base[5] = 32'(h.code_chip);
       base[6] = h.code_frac;
       if (old_pvalid[hc]) replacements++;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (in.bank_apply[l].valid && in.bank_apply[l].channel == hc) handoff_take_coincidences++;
+      end
       m_pending[hc] = base;
       m_pgen[hc] = old_last_gen;
       m_pvalid[hc] = 1'b1;
@@ -2409,6 +2413,122 @@ module tb_host_if;
     axil_write(16'h018, 32'h0000_1000);
   endtask
 
+  // A handoff in the clock in which the lane takes the channel's due bank is
+  // built on that bank
+  task automatic test_handoff_at_take();
+    longint t;
+    longint h;
+    longint a;
+    int before = handoff_take_coincidences;
+    $display("[%0d] test: handoff in the clock of a take", cycle);
+    for (int offset = 0; offset < SamplePeriod; offset++) begin
+      commit_idle(2, 16'h0C00 + 16'(offset), t);
+      wait_cycles(SetupWindow + 2 * SamplePeriod);
+      while (cycle % SamplePeriod != offset) wait_cycles(1);
+      take_next[2] = 1'b1;
+      offer_handoff('{
+                    channel: 5'd2,
+                    prn: 5'(offset + 3),
+                    start_sample: 32'(offset),
+                    carrier_freq: 32'sd500,
+                    code_rate: 32'h2000_0000,
+                    code_chip: 10'(offset),
+                    code_frac: 32'h0
+                    }, h);
+      take_until_applied(2, h, HandoffDueDelay + 3 * SamplePeriod, a);
+      take_until_applied(2, h, 3 * SamplePeriod, a);
+      expect_eq("channel 2 settled", m_pvalid[2], 0);
+    end
+    $display("[%0d] handoff at a take: %0d handoffs met a take of their channel", cycle,
+             handoff_take_coincidences - before);
+    expect_eq("handoff and take met in one clock", handoff_take_coincidences > before, 1);
+  endtask
+
+  // Handoffs back to back after a commit of every channel, with a bank read
+  // and a held write waiting behind them
+  task automatic test_handoff_burst();
+    logic [31:0] d;
+    longint h;
+    $display("[%0d] test: handoffs back to back behind a copy, with bank reads and held writes",
+             cycle);
+    drain_pending();
+    active_read_percent = 50;
+    for (int round = 0; round < 4; round++) begin
+      pool_busy = 24'h00_0700;
+      for (int c = 0; c < NumChannels; c++) begin
+        axil_write(16'h2000 + 16'(128 * c + 'h24), 32'h0900_0000 + 32'(256 * round + c));
+      end
+      wait_cycles(BankBusyBound + 4);
+      axil_write(16'h008, 32'h0900 + 32'(2 * round));
+      fork
+        begin
+          axil_read(16'h018, d);
+          axil_read(16'h4000 + 16'(128 * 13 + 'h24), d);
+          expect_eq("pending bank read behind handoffs", d, 32'h0900_0000 + 32'(256 * round + 13));
+          axil_write(16'h2000 + 16'(128 * 14 + 'h24), $urandom());
+          axil_write(16'h008, 32'h0901 + 32'(2 * round));
+          axil_read(16'h6000 + 16'(128 * 9 + 'h24), d);
+        end
+        begin
+          for (int k = 0; k < 3; k++) begin
+            offer_handoff('{
+                          channel: 5'(8 + k),
+                          prn: 5'(round + k),
+                          start_sample: 32'(k),
+                          carrier_freq: 32'sd100,
+                          code_rate: 32'h2000_0000,
+                          code_chip: 10'(k),
+                          code_frac: 32'h0
+                          }, h);
+          end
+        end
+      join
+      pool_busy = '0;
+      axil_write(16'h008, 32'h09F0);
+      drain_pending();
+    end
+    active_read_percent = 10;
+    axil_write(16'h010, 32'hFF_FFFF);
+    axil_write(16'h018, 32'h0000_1000);
+    $display("[%0d] handoff burst: worst hold %0d clocks, worst handoff wait %0d clocks,", cycle,
+             held_write_worst, handoff_wait_worst);
+    $display("[%0d] handoff burst: worst bank read %0d clocks past the usual latency", cycle,
+             bank_read_worst);
+  endtask
+
+  // A bank write presented in the first clock after reset, then read back
+  // and committed
+  task automatic test_bank_access_after_reset();
+    logic [31:0] d;
+    $display("[%0d] test: bank accesses from the first clock after reset", cycle);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n   <= 1'b1;
+    awaddr  <= 16'h2000 + 16'(128 * 11);
+    awvalid <= 1'b1;
+    wdata   <= 32'h0000_0701;
+    wstrb   <= 4'hF;
+    wvalid  <= 1'b1;
+    do @(sampled); while (!(s_aw && s_w));
+    @(negedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(sampled); while (!s_b);
+    @(negedge clk);
+    bready <= 1'b0;
+    read_expect(16'h2000 + 16'(128 * 11), 32'h0000_0701, "shadow write from the first clock");
+    read_expect(16'h6000 + 16'(128 * 11), 32'h0, "active bank after reset");
+    read_expect(16'h6000 + 16'(128 * 11) + 16'h10, 32'h2000_0000, "active code rate after reset");
+    read_expect(16'h0904, 32'h0, "active search word after reset");
+    read_expect(16'h1C00, 32'h0, "active data-bit word after reset");
+    axil_write(16'h008, 32'h0D00);
+    read_expect(16'h4000 + 16'(128 * 11), 32'h0000_0701, "pending bank after the first commit");
+    drain_pending();
+    read_expect(16'h6000 + 16'(128 * 11), 32'h0000_0701, "active bank after the first commit");
+  endtask
+
   // A COMMIT of every bank copies in the background while writes, reads,
   // handoffs and loop processor reads wait for it or pass it
   task automatic test_copy();
@@ -3412,6 +3532,8 @@ module tb_host_if;
     test_window_sweep();
     test_replace();
     test_copy();
+    test_handoff_at_take();
+    test_handoff_burst();
     test_pool_commit_all();
     test_search();
     test_databits();
@@ -3427,6 +3549,7 @@ module tb_host_if;
     test_capture_out();
     test_capture_out_abort();
     test_reset_in_dma();
+    test_bank_access_after_reset();
     test_events();
     wait_cycles(10);
     expect_eq("memory protocol errors", u_mem.protocol_errors, 0);
