@@ -2419,7 +2419,7 @@ module tb_host_if;
     longint t;
     longint h;
     longint a;
-    int before = handoff_take_coincidences;
+    int meetings_before = handoff_take_coincidences;
     $display("[%0d] test: handoff in the clock of a take", cycle);
     for (int offset = 0; offset < SamplePeriod; offset++) begin
       commit_idle(2, 16'h0C00 + 16'(offset), t);
@@ -2440,8 +2440,8 @@ module tb_host_if;
       expect_eq("channel 2 settled", m_pvalid[2], 0);
     end
     $display("[%0d] handoff at a take: %0d handoffs met a take of their channel", cycle,
-             handoff_take_coincidences - before);
-    expect_eq("handoff and take met in one clock", handoff_take_coincidences > before, 1);
+             handoff_take_coincidences - meetings_before);
+    expect_eq("handoff and take met in one clock", handoff_take_coincidences > meetings_before, 1);
   endtask
 
   // Handoffs back to back after a commit of every channel, with a bank read
