@@ -2456,14 +2456,14 @@ module tb_host_if;
     for (int round = 0; round < 4; round++) begin
       pool_busy = 24'h00_0700;
       for (int c = 0; c < NumChannels; c++) begin
-        axil_write(16'h2000 + 16'(128 * c + 'h24), 32'h0900_0000 + 32'(256 * round + c));
+        axil_write(16'h2000 + 16'(128 * c + 'h20), 32'h0900_0000 + 32'(256 * round + c));
       end
       wait_cycles(BankBusyBound + 4);
       axil_write(16'h008, 32'h0900 + 32'(2 * round));
       fork
         begin
           axil_read(16'h018, d);
-          axil_read(16'h4000 + 16'(128 * 13 + 'h24), d);
+          axil_read(16'h4000 + 16'(128 * 13 + 'h20), d);
           expect_eq("pending bank read behind handoffs", d, 32'h0900_0000 + 32'(256 * round + 13));
           axil_write(16'h2000 + 16'(128 * 14 + 'h24), $urandom());
           axil_write(16'h008, 32'h0901 + 32'(2 * round));
