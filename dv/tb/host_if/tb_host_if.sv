@@ -120,7 +120,11 @@ module tb_host_if;
   logic                                       dump_record_ready;
   dump_record_t                               dump_record = '0;
   search_cfg_t                                search_cfg;
-  assist_entry_t  [    NumPrns-1:0]           assist;
+  logic           [    NumPrns-1:0]           assist_enable;
+  logic                                       search_ready;
+  logic                                       assist_read = 1'b0;
+  logic           [       PrnW-1:0]           assist_prn = '0;
+  assist_entry_t                              assist_entry;
   logic           [       GenW-1:0]           search_generation;
   logic                                       search_take = 1'b0;
   logic                                       databit_read = 1'b0;
@@ -260,9 +264,13 @@ module tb_host_if;
       .dump_record_i             (dump_record),
       .dump_record_dropped_i     (dump_record_dropped),
       .search_cfg_o              (search_cfg),
-      .assist_o                  (assist),
+      .assist_enable_o           (assist_enable),
       .search_generation_o       (search_generation),
       .search_take_i             (search_take),
+      .search_ready_o            (search_ready),
+      .assist_read_i             (assist_read),
+      .assist_prn_i              (assist_prn),
+      .assist_entry_o            (assist_entry),
       .databit_read_i            (databit_read),
       .databit_prn_i             (databit_prn),
       .databit_entry_o           (databit_entry),
@@ -450,7 +458,8 @@ module tb_host_if;
   chan_words_t active_want[$];
   int active_reads = 0;
   int active_read_percent = 10;
-  int databit_take_reads = 0;
+  int search_takes = 0;
+  int assist_port_reads = 0;
   int commit_refusals = 0;
 
   // Setup window, copy and hold bounds of the banks in SRAM
@@ -462,6 +471,7 @@ module tb_host_if;
   localparam longint HandoffRowBound = 17;
   localparam longint BankBusyBound = 16;
   localparam longint InitClocks = 64;
+  localparam longint SearchInitClocks = 99;
   localparam longint ReadLatency = 5;
   localparam longint BankReadExtra = 250;
   localparam int SamplePeriod = 12;
@@ -498,6 +508,9 @@ module tb_host_if;
     logic                          notch_apply;
     logic [GenW-1:0]               notch_apply_generation;
     logic                          search_take;
+    logic                          search_ready;
+    logic                          assist_read;
+    logic [PrnW-1:0]               assist_prn;
     logic                          handoff_valid;
     logic                          handoff_ready;
     handoff_t                      handoff;
@@ -890,6 +903,8 @@ module tb_host_if;
   // Data-bit read port: each read is due two clocks after it and the entry
   // holds until the next one
   longint databit_due[$];
+  longint assist_due[$];
+  logic [31:0] assist_want[$][3];
   databit_entry_t databit_want[$];
   databit_entry_t m_dport = '0;
 
@@ -941,6 +956,10 @@ module tb_host_if;
   endfunction
 
   // Slot returns due after each take: clock, lane, channel and bank words
+  longint search_cfg_due[$];
+  logic [31:0] search_cfg_want[$][SearchWords];
+  int search_cfg_checks = 0;
+  longint search_take_clock = -1000;
   longint return_due[$];
   int return_lane[$];
   int return_channel[$];
@@ -1016,27 +1035,25 @@ module tb_host_if;
     if (notch_pending_valid != m_npvalid || notch_pending_generation != m_npgen) begin
       fail("pending notch valid or generation differs from the model");
     end
-    for (int w = 0; w < SearchWords; w++) begin
-      if (search_port_word(search_cfg, w) != m_sactive[w]) begin
-        fail(
-            $sformatf(
-            "active search word %0d: %h, model %h", w, search_port_word(search_cfg, w), m_sactive[w]
-            ));
+    if (search_cfg_due.size() > 0 && search_cfg_due[0] == cycle) begin
+      void'(search_cfg_due.pop_front());
+      for (int w = 0; w < SearchWords; w++) begin
+        if (search_port_word(search_cfg, w) != search_cfg_want[0][w]) begin
+          fail($sformatf("active search word %0d after a take: %h, model %h", w,
+                         search_port_word(search_cfg, w), search_cfg_want[0][w]));
+        end
       end
+      search_cfg_want.delete(0);
+      search_cfg_checks++;
+    end
+    if (!search_ready && cycle > reset_release + SearchInitClocks + 2 &&
+        cycle > last_copy_commit + CopyBound) begin
+      fail($sformatf("search_ready_o low in clock %0d, outside a copy", cycle));
     end
     for (int p = 0; p < NumPrns; p++) begin
-      for (int w = 0; w < 3; w++) begin
-        if (assist_port_word(assist[p], w) != m_aactive[p][w]) begin
-          fail($sformatf(
-               "active assist %0d word %0d: %h, model %h",
-               p,
-               w,
-               assist_port_word(
-                   assist[p], w
-               ),
-               m_aactive[p][w]
-               ));
-        end
+      if (assist_enable[p] != m_aactive[p][2][0]) begin
+        fail($sformatf("active assist enable %0d: %b, model %b", p, assist_enable[p],
+                       m_aactive[p][2][0]));
       end
     end
     if (search_generation != m_sagen) fail("search generation differs from the model");
@@ -1134,13 +1151,21 @@ module tb_host_if;
     end
 
     // Search take
-    if (in.search_take && m_spvalid) begin
+    if (in.search_take && in.search_ready) begin
+      search_take_clock = now;
+      search_takes++;
+    end
+    if (in.search_take && in.search_ready && m_spvalid) begin
       m_sactive = m_spending;
       m_aactive = m_apending;
       m_dactive = m_dpending;
       m_sagen   = m_spgen;
       m_spvalid = 1'b0;
       if (commit_now && m_sdirty) commit_take_coincidences++;
+    end
+    if (in.search_take && in.search_ready) begin
+      search_cfg_due.push_back(now + 2);
+      search_cfg_want.push_back(m_sactive);
     end
 
     // Register write
@@ -1340,7 +1365,7 @@ module tb_host_if;
   // write, bank read or handoff, or the reset walk of the rows
   function automatic bit banks_may_be_busy(longint x);
     return x <= last_copy_commit + CopyBound || x <= last_bank_write + BankBusyBound ||
-        x <= last_handoff + BankBusyBound || x <= reset_release + InitClocks + 2 ||
+        x <= last_handoff + BankBusyBound || x <= reset_release + SearchInitClocks + 2 ||
         (bank_read_from >= 0 && x >= bank_read_from && (bank_read_to < 0 || x <= bank_read_to));
   endfunction
 
@@ -1385,6 +1410,10 @@ module tb_host_if;
       wr_exp_err.delete();
       databit_due.delete();
       databit_want.delete();
+      assist_due.delete();
+      assist_want.delete();
+      search_cfg_due.delete();
+      search_cfg_want.delete();
       active_due.delete();
       active_want_channel.delete();
       active_want.delete();
@@ -1421,7 +1450,14 @@ module tb_host_if;
         if (prev_in.databit_read) begin
           databit_due.push_back(cycle + 1);
           databit_want.push_back(databit_from_words(m_dactive[prev_in.databit_prn]));
-          if (prev_in.search_take) databit_take_reads++;
+        end
+        if (prev_in.assist_read) begin
+          assist_due.push_back(cycle + 1);
+          assist_want.push_back(m_aactive[prev_in.assist_prn]);
+        end
+        if ((prev_in.databit_read || prev_in.assist_read) && prev_in.search_take &&
+            prev_in.search_ready) begin
+          fail("the testbench read a scheduler port in the clock of a take");
         end
       end
       if (performed) begin
@@ -1442,9 +1478,20 @@ module tb_host_if;
         void'(databit_due.pop_front());
         m_dport = databit_want.pop_front();
         databit_port_reads++;
+        if (databit_entry != m_dport) begin
+          fail($sformatf("data-bit read port %h, model %h", databit_entry, m_dport));
+        end
       end
-      if (databit_entry != m_dport) begin
-        fail($sformatf("data-bit read port %h, model %h", databit_entry, m_dport));
+      if (assist_due.size() > 0 && assist_due[0] == cycle) begin
+        void'(assist_due.pop_front());
+        for (int w = 0; w < 3; w++) begin
+          if (assist_port_word(assist_entry, w) != assist_want[0][w]) begin
+            fail($sformatf("assistance read port word %0d: %h, model %h", w,
+                           assist_port_word(assist_entry, w), assist_want[0][w]));
+          end
+        end
+        assist_want.delete(0);
+        assist_port_reads++;
       end
 
       // Compare the loop processor's read with the active bank of its clock
@@ -1566,6 +1613,9 @@ module tb_host_if;
           notch_apply: notch_apply,
           notch_apply_generation: notch_apply_generation,
           search_take: search_take,
+          search_ready: search_ready,
+          assist_read: assist_read,
+          assist_prn: assist_prn,
           handoff_valid: handoff_valid,
           handoff_ready: handoff_ready,
           handoff: handoff,
@@ -1592,7 +1642,7 @@ module tb_host_if;
   // ---------------------------------------------------------------------------
   event sampled;
   logic s_aw, s_w, s_b, s_ar, s_r, s_cmd, s_result, s_dump, s_capout, s_capout_done;
-  logic s_capout_error, s_any_ready, s_awready, s_wready, s_handoff;
+  logic s_capout_error, s_any_ready, s_awready, s_wready, s_handoff, s_take;
   logic [31:0] s_rdata;
   logic [1:0] s_rresp, s_bresp;
   command_t s_command;
@@ -1611,6 +1661,7 @@ module tb_host_if;
     s_result = result_valid && result_ready;
     s_dump = dump_record_valid && dump_record_ready;
     s_capout = capout_valid && capout_ready;
+    s_take = search_take && search_ready;
     s_handoff = handoff_valid && handoff_ready;
     s_capout_done = capout_done;
     s_capout_error = capout_error;
@@ -2598,10 +2649,7 @@ module tb_host_if;
     // Commit the refused banks and start a command, so that nothing stays pending
     axil_write(16'h008, 32'h07F0);
     drain_pending();
-    @(negedge clk);
-    search_take <= 1'b1;
-    @(negedge clk);
-    search_take <= 1'b0;
+    start_command(t);
     axil_write(16'h010, 32'hFF_FFFF);
     axil_write(16'h018, 32'h0000_1000);
     $display("[%0d] copy: %0d held writes, worst hold %0d clocks, worst handoff wait %0d clocks,",
@@ -2652,7 +2700,20 @@ module tb_host_if;
     axil_write(16'h018, 32'h0000_1000);
   endtask
 
+  // Start a command: hold the request until the unit takes the search bank
+  task automatic start_command(output longint taken);
+    @(negedge clk);
+    search_take <= 1'b1;
+    do @(sampled); while (!s_take);
+    taken = cycle;
+    @(negedge clk);
+    search_take <= 1'b0;
+  endtask
+
   task automatic test_search();
+    longint x;
+    longint t;
+    longint worst = 0;
     $display("[%0d] test: search bank commit and take", cycle);
     for (int w = 0; w < 5; w++) axil_write(16'h800 + 16'(4 * w), $urandom());
     axil_write(16'h820, $urandom());
@@ -2663,64 +2724,91 @@ module tb_host_if;
     read_expect(16'h014, {16'(m_sagen), 16'h0004}, "search dirty");
     axil_write(16'h008, 32'h0400);
     read_expect(16'h014, {16'(m_sagen), 16'h0001}, "search pending");
-    @(negedge clk);
-    search_take   <= 1'b1;
     search_active <= 1'b1;
-    @(negedge clk);
-    search_take <= 1'b0;
+    start_command(x);
     read_expect(16'h914, 32'h0400, "active search generation");
     read_expect(16'h920, m_sshadow[8], "active SEARCH_CHECK");
     read_expect(16'h924, m_sshadow[9], "active SEARCH_VERIFY");
     read_expect(16'h014, 32'h0400_0002, "search status after take");
-    // A take moves the pending bank while a commit in its clock stays pending
+
+    // A take in the clock of a commit leaves that commit pending
     axil_write(16'h804, 32'h0007_0064);
     axil_write(16'h008, 32'h0401);
     axil_write(16'h808, 32'h0000_1234);
-    wait_cycles(BankBusyBound + 4);
+    wait_cycles(CopyBound + BankBusyBound);
     fork
       axil_write(16'h008, 32'h0402);
       begin
         @(aw_accepted);
-        @(negedge clk);
-        search_take <= 1'b1;
-        @(negedge clk);
-        search_take <= 1'b0;
+        start_command(x);
       end
     join
     read_expect(16'h014, 32'h0401_0003, "commit beside a take stays pending");
     axil_read(16'h908, last_read_data);
-    @(negedge clk);
-    search_take <= 1'b1;
-    @(negedge clk);
-    search_take   <= 1'b0;
+    start_command(x);
     search_active <= 1'b0;
     read_expect(16'h904, 32'h0007_0064, "second take");
     read_expect(16'h908, 32'h0000_1234, "second take carries the later commit");
     read_expect(16'h914, 32'h0402, "second take generation");
     expect_eq("commit and take met in one clock", commit_take_coincidences, 1);
+
+    // A command that starts after the COMMIT write runs with it, waiting for its copy
+    for (int k = 0; k < 6; k++) begin
+      for (int p = 0; p < NumPrns; p += 1 + k) begin
+        axil_write(16'h1000 + 16'(16 * p + 4 * (k % 3)), $urandom());
+        if (k % 2 == 0) axil_write(16'h1800 + 16'(16 * p + 4 * (k % 3)), $urandom());
+      end
+      axil_write(16'h800 + 16'(4 * (k % 5)), $urandom());
+      wait_cycles(BankBusyBound + 4);
+      axil_write(16'h008, 32'h0410 + 32'(k));
+      t = last_perform_clock;
+      start_command(x);
+      expect_eq("command start after the COMMIT write takes its bank", m_sagen, 16'h0410 + 16'(k));
+      expect_eq("take after the COMMIT write", x > t, 1);
+      if (x - t > worst) worst = x - t;
+      for (int p = 0; p < NumPrns; p += 5) begin
+        scheduler_read(1'b1, p);
+        scheduler_read(1'b0, p);
+      end
+    end
+    $display("[%0d] search: %0d takes, %0d search field checks, latest take %0d clocks after its COMMIT",
+             cycle, search_takes, search_cfg_checks, worst);
   endtask
 
 
-  // Random reads of the data-bit port, one chance in two each clock
+  // Random reads of one scheduler port in three clocks out of four, never in
+  // the clock of a take
   bit databit_reads_on = 1'b0;
 
   initial begin
+    int pick;
     forever begin
       @(negedge clk);
       if (databit_reads_on) begin
-        databit_read <= $urandom_range(0, 1) == 1;
+        pick = $urandom_range(0, 3);
+        if (search_take && search_ready) pick = 0;
+        databit_read <= pick == 1 || pick == 3;
+        assist_read  <= pick == 2;
         databit_prn  <= PrnW'($urandom());
+        assist_prn   <= PrnW'($urandom());
       end
     end
   end
 
-  // Read one entry on the port in the next clock
-  task automatic databit_port_read(int p);
+  // Read one entry on a scheduler port in the next clock
+  task automatic scheduler_read(bit databit_port, int p);
     @(negedge clk);
-    databit_read <= 1'b1;
+    databit_read <= databit_port;
+    assist_read  <= !databit_port;
     databit_prn  <= PrnW'(p);
+    assist_prn   <= PrnW'(p);
     @(negedge clk);
     databit_read <= 1'b0;
+    assist_read  <= 1'b0;
+  endtask
+
+  task automatic databit_port_read(int p);
+    scheduler_read(1'b1, p);
   endtask
 
   task automatic write_databit_entry(int p);
@@ -2733,10 +2821,11 @@ module tb_host_if;
   task automatic test_databits();
     logic [31:0] d;
     logic [31:0] held[3];
+    longint x;
     int takes_before;
-    $display("[%0d] test: data-bit table writes, read-back, commit, take and read port", cycle);
+    $display("[%0d] test: data-bit table writes, read-back, commit, take and read ports", cycle);
 
-    // Fill the shadow table while the port reads at random
+    // Fill the shadow table while the ports read at random
     databit_reads_on = 1'b1;
     for (int p = 0; p < NumPrns; p++) write_databit_entry(p);
     axil_write(16'h1854, 32'h003F_07FF);
@@ -2758,36 +2847,35 @@ module tb_host_if;
     databit_reads_on = 1'b0;
     @(negedge clk);
     databit_read <= 1'b0;
+    assist_read  <= 1'b0;
 
-    // Commit, then read PRN 8 across the clock of the take
+    // Commit, start a command and read PRN 8 in the clock after the take
     axil_write(16'h008, 32'h0600);
     read_expect(16'h014, {16'(m_sagen), 16'h0001}, "data bits pending");
     held = m_dactive[7];
     databit_port_read(7);
-    @(negedge clk);
-    databit_read  <= 1'b1;
-    databit_prn   <= PrnW'(7);
-    search_take   <= 1'b1;
     search_active <= 1'b1;
-    @(negedge clk);
-    databit_read <= 1'b0;
-    search_take  <= 1'b0;
+    start_command(x);
+    databit_port_read(7);
     wait_cycles(2);
-    expect_eq("read in the take clock sees the new entry", databit_entry == databit_from_words(
-              m_dshadow[7]), 1);
-    expect_eq("entry changed at the take", databit_from_words(held) != databit_entry, 1);
+    expect_eq("read after the take sees the new entry", m_dport == databit_from_words(m_dshadow[7]),
+              1);
+    expect_eq("entry changed at the take", databit_from_words(held) != m_dport, 1);
     for (int p = 0; p < NumPrns; p++) begin
       for (int w = 0; w < 3; w++) axil_read(16'h1C00 + 16'(16 * p + 4 * w), d);
     end
 
-    // Back-to-back reads of every entry, entry two clocks after each read
-    for (int p = 0; p < NumPrns; p++) begin
+    // Back-to-back reads of every entry on both ports, entry two clocks after each read
+    for (int p = 0; p < 2 * NumPrns; p++) begin
       @(negedge clk);
-      databit_read <= 1'b1;
-      databit_prn  <= PrnW'(NumPrns - 1 - p);
+      databit_read <= p % 2 == 0;
+      assist_read  <= p % 2 == 1;
+      databit_prn  <= PrnW'(NumPrns - 1 - p / 2);
+      assist_prn   <= PrnW'(p / 2);
     end
     @(negedge clk);
     databit_read <= 1'b0;
+    assist_read  <= 1'b0;
     wait_cycles(3);
 
     // A write and commit during the command stay out of the active table
@@ -2798,45 +2886,39 @@ module tb_host_if;
     databit_reads_on = 1'b0;
     @(negedge clk);
     databit_read <= 1'b0;
+    assist_read  <= 1'b0;
     databit_port_read(3);
     wait_cycles(2);
-    expect_eq("entry unchanged during the command", databit_entry == databit_from_words(held), 1);
+    expect_eq("entry unchanged during the command", m_dport == databit_from_words(held), 1);
     read_expect(16'h1C04 + 16'(16 * 3), held[1],
                 "active data-bit word unchanged during the command");
 
     // A commit in the clock of the next take stays pending
     write_databit_entry(9);
     takes_before = commit_take_coincidences;
-    wait_cycles(BankBusyBound + 4);
+    wait_cycles(CopyBound + BankBusyBound);
     fork
       axil_write(16'h008, 32'h0602);
       begin
         @(aw_accepted);
-        @(negedge clk);
-        search_take <= 1'b1;
-        @(negedge clk);
-        search_take <= 1'b0;
+        start_command(x);
       end
     join
     expect_eq("commit and take met in one clock", commit_take_coincidences, takes_before + 1);
     databit_port_read(3);
     wait_cycles(2);
-    expect_eq("entry after the next take", databit_from_words(m_dshadow[3]) == databit_entry, 1);
+    expect_eq("entry after the next take", databit_from_words(m_dshadow[3]) == m_dport, 1);
     read_expect(16'h014, {16'h0601, 16'h0003}, "later commit pending beside the take");
     held = m_dactive[9];
     databit_port_read(9);
-    @(negedge clk);
-    search_take <= 1'b1;
-    @(negedge clk);
-    search_take   <= 1'b0;
+    start_command(x);
     search_active <= 1'b0;
     databit_port_read(9);
     wait_cycles(2);
-    expect_eq("entry 9 after the last take", databit_entry == databit_from_words(m_dshadow[9]), 1);
+    expect_eq("entry 9 after the last take", m_dport == databit_from_words(m_dshadow[9]), 1);
     read_expect(16'h014, {16'h0602, 16'h0000}, "search generation after the last take");
-    expect_eq("port reads in the clock of a take", databit_take_reads > 0, 1);
-    $display("[%0d] data-bit table: %0d writes, %0d port reads checked", cycle, databit_writes,
-             databit_port_reads);
+    $display("[%0d] scheduler ports: %0d data-bit table writes, %0d data-bit and %0d assistance reads checked",
+             cycle, databit_writes, databit_port_reads, assist_port_reads);
     $display("[%0d] active bank reads checked so far: %0d", cycle, active_reads);
   endtask
 
