@@ -7,7 +7,7 @@ rtl/host/bul_host_bank_pkg.sv
 rtl/host/bul_host_bank_decode.sv
 rtl/host/bul_host_chan_banks.sv
 rtl/host/bul_host_banks.sv
-rtl/host/bul_host_databits.sv
+rtl/host/bul_host_search_banks.sv
 rtl/host/bul_host_record_fifo.sv
 rtl/host/bul_host_ring_writer.sv
 rtl/host/bul_host_cmd_reader.sv
