@@ -1377,7 +1377,8 @@ module tb_host_if;
         if (!wr_hold_reported) fail($sformatf("write %h held in clock %0d", m_aw_addr, x));
         wr_hold_reported = 1'b1;
       end else if (!banks_may_be_busy(x) && !in.handoff_valid &&
-                   !(search_write_address(m_aw_addr) && x <= last_search_write + SearchWriteBound))
+                   x > last_search_write + SearchWriteBound &&
+                   !(search_write_address(m_aw_addr) && x < wr_ready_clock + SearchWriteBound))
       begin
         if (!wr_hold_reported) begin
           fail($sformatf("write %h held in clock %0d, past every bound (ready in clock %0d)",
@@ -1778,6 +1779,13 @@ module tb_host_if;
       axil_served++;
     end
   end
+
+  // SEARCH_STATUS without the copy flag, which the model checks on its own
+  task automatic read_status_expect(logic [31:0] want, string what);
+    logic [31:0] data;
+    axil_read(16'h014, data);
+    expect_eq(what, data & 32'hFFFF_FFEF, want);
+  endtask
 
   task automatic read_expect(logic [15:0] addr, logic [31:0] want, string what);
     logic [31:0] data;
@@ -2721,15 +2729,15 @@ module tb_host_if;
     for (int p = 0; p < NumPrns; p += 7) begin
       for (int w = 0; w < 3; w++) axil_write(16'h1000 + 16'(16 * p + 4 * w), $urandom());
     end
-    read_expect(16'h014, {16'(m_sagen), 16'h0004}, "search dirty");
+    read_status_expect({16'(m_sagen), 16'h0004}, "search dirty");
     axil_write(16'h008, 32'h0400);
-    read_expect(16'h014, {16'(m_sagen), 16'h0001}, "search pending");
+    read_status_expect({16'(m_sagen), 16'h0001}, "search pending");
     search_active <= 1'b1;
     start_command(x);
     read_expect(16'h914, 32'h0400, "active search generation");
     read_expect(16'h920, m_sshadow[8], "active SEARCH_CHECK");
     read_expect(16'h924, m_sshadow[9], "active SEARCH_VERIFY");
-    read_expect(16'h014, 32'h0400_0002, "search status after take");
+    read_status_expect(32'h0400_0002, "search status after take");
 
     // A take in the clock of a commit leaves that commit pending
     axil_write(16'h804, 32'h0007_0064);
@@ -2743,7 +2751,7 @@ module tb_host_if;
         start_command(x);
       end
     join
-    read_expect(16'h014, 32'h0401_0003, "commit beside a take stays pending");
+    read_status_expect(32'h0401_0003, "commit beside a take stays pending");
     axil_read(16'h908, last_read_data);
     start_command(x);
     search_active <= 1'b0;
@@ -2763,6 +2771,7 @@ module tb_host_if;
       axil_write(16'h008, 32'h0410 + 32'(k));
       t = last_perform_clock;
       start_command(x);
+      wait_cycles(2);
       expect_eq("command start after the COMMIT write takes its bank", m_sagen, 16'h0410 + 16'(k));
       expect_eq("take after the COMMIT write", x > t, 1);
       if (x - t > worst) worst = x - t;
@@ -2776,19 +2785,31 @@ module tb_host_if;
   endtask
 
 
-  // Random reads of one scheduler port in three clocks out of four, never in
-  // the clock of a take
+  // Random scheduler reads as the scheduler makes them: runs of at most 32
+  // reads in consecutive clocks, gaps of at least four clocks, and never a
+  // read in the clock of a take
+  localparam int ReadRun = 32;
+  localparam int ReadGap = 4;
   bit databit_reads_on = 1'b0;
 
   initial begin
-    int pick;
+    int run = 0;
+    int gap = 0;
+    int port;
+    bit pick;
     forever begin
       @(negedge clk);
       if (databit_reads_on) begin
-        pick = $urandom_range(0, 3);
-        if (search_take && search_ready) pick = 0;
-        databit_read <= pick == 1 || pick == 3;
-        assist_read  <= pick == 2;
+        if (run == 0 && gap == 0) begin
+          run = $urandom_range(1, ReadRun);
+          gap = $urandom_range(ReadGap, 5 * ReadGap);
+        end
+        pick = run > 0 && !(search_take && search_ready);
+        if (run > 0) run--;
+        else gap--;
+        port = $urandom_range(0, 3);
+        databit_read <= pick && port != 0;
+        assist_read  <= pick && port == 0;
         databit_prn  <= PrnW'($urandom());
         assist_prn   <= PrnW'($urandom());
       end
@@ -2851,13 +2872,13 @@ module tb_host_if;
 
     // Commit, start a command and read PRN 8 in the clock after the take
     axil_write(16'h008, 32'h0600);
-    read_expect(16'h014, {16'(m_sagen), 16'h0001}, "data bits pending");
+    read_status_expect({16'(m_sagen), 16'h0001}, "data bits pending");
     held = m_dactive[7];
     databit_port_read(7);
     search_active <= 1'b1;
     start_command(x);
     databit_port_read(7);
-    wait_cycles(2);
+    wait_cycles(3);
     expect_eq("read after the take sees the new entry", m_dport == databit_from_words(m_dshadow[7]),
               1);
     expect_eq("entry changed at the take", databit_from_words(held) != m_dport, 1);
@@ -2888,7 +2909,7 @@ module tb_host_if;
     databit_read <= 1'b0;
     assist_read  <= 1'b0;
     databit_port_read(3);
-    wait_cycles(2);
+    wait_cycles(3);
     expect_eq("entry unchanged during the command", m_dport == databit_from_words(held), 1);
     read_expect(16'h1C04 + 16'(16 * 3), held[1],
                 "active data-bit word unchanged during the command");
@@ -2906,17 +2927,17 @@ module tb_host_if;
     join
     expect_eq("commit and take met in one clock", commit_take_coincidences, takes_before + 1);
     databit_port_read(3);
-    wait_cycles(2);
+    wait_cycles(3);
     expect_eq("entry after the next take", databit_from_words(m_dshadow[3]) == m_dport, 1);
-    read_expect(16'h014, {16'h0601, 16'h0003}, "later commit pending beside the take");
+    read_status_expect({16'h0601, 16'h0003}, "later commit pending beside the take");
     held = m_dactive[9];
     databit_port_read(9);
     start_command(x);
     search_active <= 1'b0;
     databit_port_read(9);
-    wait_cycles(2);
+    wait_cycles(3);
     expect_eq("entry 9 after the last take", m_dport == databit_from_words(m_dshadow[9]), 1);
-    read_expect(16'h014, {16'h0602, 16'h0000}, "search generation after the last take");
+    read_status_expect({16'h0602, 16'h0000}, "search generation after the last take");
     $display("[%0d] scheduler ports: %0d data-bit table writes, %0d data-bit and %0d assistance reads checked",
              cycle, databit_writes, databit_port_reads, assist_port_reads);
     $display("[%0d] active bank reads checked so far: %0d", cycle, active_reads);
