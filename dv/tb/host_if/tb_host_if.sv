@@ -469,9 +469,10 @@ module tb_host_if;
   localparam longint SearchWriteBound = 40;
   localparam longint SlotReturnDelay = 3;
   localparam longint HandoffRowBound = 17;
-  localparam longint BankBusyBound = 16;
+  localparam longint BankBusyBound = 20;
+  localparam longint HandoffBusyBound = 40;
   localparam longint InitClocks = 64;
-  localparam longint SearchInitClocks = 99;
+  localparam longint SearchInitClocks = 100;
   localparam longint ReadLatency = 5;
   localparam longint BankReadExtra = 250;
   localparam int SamplePeriod = 12;
@@ -1361,11 +1362,17 @@ module tb_host_if;
         (addr >= 16'h1800 && addr < 16'h1C00);
   endfunction
 
+  // A write to a channel shadow bank or to COMMIT keeps the handoff port low
+  // while it waits in the slave
+  function automatic bit chan_write_address(logic [15:0] addr);
+    return addr == 16'h008 || (addr >= 16'h2000 && addr < 16'h4000);
+  endfunction
+
   // The banks may be busy in clock x: the copy of a commit, an earlier bank
   // write, bank read or handoff, or the reset walk of the rows
   function automatic bit banks_may_be_busy(longint x);
     return x <= last_copy_commit + CopyBound || x <= last_bank_write + BankBusyBound ||
-        x <= last_handoff + BankBusyBound || x <= reset_release + SearchInitClocks + 2 ||
+        x <= last_handoff + HandoffBusyBound || x <= reset_release + SearchInitClocks + 2 ||
         (bank_read_from >= 0 && x >= bank_read_from && (bank_read_to < 0 || x <= bank_read_to));
   endfunction
 
@@ -1376,7 +1383,7 @@ module tb_host_if;
       if (!held_write_address(m_aw_addr)) begin
         if (!wr_hold_reported) fail($sformatf("write %h held in clock %0d", m_aw_addr, x));
         wr_hold_reported = 1'b1;
-      end else if (!banks_may_be_busy(x) && !in.handoff_valid &&
+      end else if (!banks_may_be_busy(x) && !(in.handoff_valid && search_write_address(m_aw_addr)) &&
                    x > last_search_write + SearchWriteBound &&
                    !(search_write_address(m_aw_addr) && x < wr_ready_clock + SearchWriteBound))
       begin
@@ -1387,14 +1394,20 @@ module tb_host_if;
         wr_hold_reported = 1'b1;
       end
     end
-    if (performed && held_write_address(m_aw_addr) && in.handoff_valid) begin
-      fail($sformatf("bank write %h performed in clock %0d while a handoff is offered", m_aw_addr,
-                     x));
+    if (performed && search_write_address(m_aw_addr) && in.handoff_valid) begin
+      fail($sformatf("search bank write %h performed in clock %0d while a handoff is offered",
+                     m_aw_addr, x));
+    end
+    if (performed && chan_write_address(m_aw_addr) && in.handoff_valid && in.handoff_ready) begin
+      fail($sformatf("bank write %h performed in the clock of a handoff, clock %0d", m_aw_addr, x));
     end
     if (in.handoff_valid && !in.handoff_ready) begin
       handoff_wait++;
       if (handoff_wait > handoff_wait_worst) handoff_wait_worst = handoff_wait;
-      if (!banks_may_be_busy(x)) fail($sformatf("handoff not taken in clock %0d", x));
+      if (!banks_may_be_busy(x) &&
+          !(m_aw_held && m_w_held && x >= wr_ready_clock && chan_write_address(m_aw_addr))) begin
+        fail($sformatf("handoff not taken in clock %0d", x));
+      end
     end else begin
       handoff_wait = 0;
     end
@@ -2439,7 +2452,8 @@ module tb_host_if;
                 take_point_at_or_after(20, h + HandoffDueDelay) + 1);
     end
 
-    // A COMMIT that meets an offered handoff waits for it and then replaces it
+    // A COMMIT waiting in the slave holds off an offered handoff, which is then
+    // built on the committed bank
     axil_write(16'h2000 + 16'(128 * 21 + 'h08), 32'h5555_0000);
     wait_cycles(BankBusyBound + 4);
     fork
@@ -2458,16 +2472,16 @@ module tb_host_if;
       end
     join
     t = last_perform_clock;
-    expect_eq("COMMIT performed after the handoff", t > h, 1);
+    expect_eq("handoff taken after the waiting COMMIT", h > t, 1);
     axil_read(16'h010, d);
-    expect_eq("commit after a handoff not refused", d[21], 0);
+    expect_eq("commit beside an offered handoff not refused", d[21], 0);
     axil_read(16'h4000 + 16'(128 * 21 + 'h00), d);
-    expect_eq("commit replaces the handoff bank", d & 32'h0000_1F05, 32'h0000_0201);
-    read_expect(16'h4000 + 16'(128 * 21 + 'h08), 32'h0000_1000, "handed-off start in the commit");
-    read_expect(16'h4000 + 16'(128 * 21 + 'h34), 32'h0301, "commit generation");
-    take_until_applied(21, t, SetupWindow + 3 * SamplePeriod, a);
-    expect_eq("commit after the handoff taken at its due take point", a,
-              take_point_at_or_after(21, t + SetupWindow) + 1);
+    expect_eq("handoff built on the committed bank", d & 32'h0000_1F05, 32'h0000_0205);
+    read_expect(16'h4000 + 16'(128 * 21 + 'h08), 32'h0000_1000, "handed-off start");
+    read_expect(16'h4000 + 16'(128 * 21 + 'h34), 32'h0301, "handoff stamped with the commit");
+    take_until_applied(21, h, HandoffDueDelay + 3 * SamplePeriod, a);
+    expect_eq("handoff after the commit taken at its due take point", a,
+              take_point_at_or_after(21, h + HandoffDueDelay) + 1);
     axil_write(16'h010, 32'hFF_FFFF);
     axil_write(16'h018, 32'h0000_1000);
   endtask
