@@ -2479,9 +2479,11 @@ module tb_host_if;
     expect_eq("handoff built on the committed bank", d & 32'h0000_1F05, 32'h0000_0205);
     read_expect(16'h4000 + 16'(128 * 21 + 'h08), 32'h0000_1000, "handed-off start");
     read_expect(16'h4000 + 16'(128 * 21 + 'h34), 32'h0301, "handoff stamped with the commit");
-    take_until_applied(21, h, HandoffDueDelay + 3 * SamplePeriod, a);
-    expect_eq("handoff after the commit taken at its due take point", a,
-              take_point_at_or_after(21, h + HandoffDueDelay) + 1);
+    // The take points are used from here, after the reads
+    t = (cycle > h + HandoffDueDelay) ? cycle : h + HandoffDueDelay;
+    take_until_applied(21, h, 3 * SamplePeriod, a);
+    expect_eq("handoff after the commit taken at its first take point once due", a,
+              take_point_at_or_after(21, t) + 1);
     axil_write(16'h010, 32'hFF_FFFF);
     axil_write(16'h018, 32'h0000_1000);
   endtask
