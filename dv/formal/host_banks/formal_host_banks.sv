@@ -546,10 +546,10 @@ module formal_host_banks
       return_q      <= '0;
       return_want_q <= '0;
     end else begin
-      loop_read_q    <= {loop_read_q[0], active_read_i && active_channel_i == watch_i};
-      loop_want_q    <= {loop_want_q[0], ref_active_q};
-      return_q       <= {return_q[1:0], apply_here};
-      return_want_q  <= {return_want_q[1:0], ref_pending_q};
+      loop_read_q   <= {loop_read_q[0], active_read_i && active_channel_i == watch_i};
+      loop_want_q   <= {loop_want_q[0], ref_active_q};
+      return_q      <= {return_q[1:0], apply_here};
+      return_want_q <= {return_want_q[1:0], ref_pending_q};
     end
   end
 
@@ -682,26 +682,23 @@ module formal_host_banks
           if (handoff_queued) begin
             assert (u_dut.handoff_dst_q == pending_copy);
             assert (u_dut.handoff_src_q == 2'd1 || u_dut.handoff_src_q == 2'd2);
-            assert (handoff_bank(row_bank(lane_rows[watch_lane][u_dut.handoff_src_q]),
-                                 u_dut.handoff_q, 1'b1) == ref_pending_q);
+            assert (handoff_bank(
+                row_bank(lane_rows[watch_lane][u_dut.handoff_src_q]), u_dut.handoff_q, 1'b1
+            ) == ref_pending_q);
           end else begin
             assert (lane_dst[watch_lane] == pending_copy);
-            assert (lane_src[watch_lane] == 2'd1 ||
-                    lane_src[watch_lane] == 2'd2);
+            assert (lane_src[watch_lane] == 2'd1 || lane_src[watch_lane] == 2'd2);
             if (watch_phase == 2'd3) begin
               assert (lane_row[watch_lane] == bank_row(ref_pending_q));
             end else begin
-              assert (handoff_bank(
-                  row_bank(lane_rows[watch_lane][lane_src[watch_lane]]),
-                  u_dut.handoff_q, 1'b1) == ref_pending_q);
+              assert (handoff_bank(row_bank(lane_rows[watch_lane][lane_src[watch_lane]]),
+                                   u_dut.handoff_q, 1'b1) == ref_pending_q);
             end
             if (watch_phase == 2'd1) begin
-              assert (lane_rdata[watch_lane] ==
-                      lane_rows[watch_lane][lane_src[watch_lane]]);
+              assert (lane_rdata[watch_lane] == lane_rows[watch_lane][lane_src[watch_lane]]);
             end
             if (watch_phase == 2'd2) begin
-              assert (u_dut.out_q[watch_lane] ==
-                      lane_rows[watch_lane][lane_src[watch_lane]]);
+              assert (u_dut.out_q[watch_lane] == lane_rows[watch_lane][lane_src[watch_lane]]);
             end
           end
         end else if (pending_q) begin

@@ -505,29 +505,29 @@ module tb_host_if;
   // Inputs of one clock, applied to the model at the next edge once the slave
   // has shown whether it performed a write in that clock
   typedef struct {
-    bank_apply_t [NumLanes-1:0]    bank_apply;
-    logic                          notch_apply;
-    logic [GenW-1:0]               notch_apply_generation;
-    logic                          search_take;
-    logic                          search_ready;
-    logic                          assist_read;
-    logic [PrnW-1:0]               assist_prn;
-    logic                          handoff_valid;
-    logic                          handoff_ready;
-    handoff_t                      handoff;
-    logic [NumChannels-1:0]        pool_busy;
-    logic                          cmd_done;
-    logic                          abort_done;
-    logic                          time_mark_event;
-    logic                          pps_event;
-    logic                          epoch_event;
-    logic [NumRegions-1:0]         capture_done;
-    logic [NumRegions-1:0]         capture_refused;
-    logic [NumChannels-1:0]        lock_lost;
-    logic                          fft_busy;
-    logic                          search_active;
-    logic                          databit_read;
-    logic [PrnW-1:0]               databit_prn;
+    bank_apply_t [NumLanes-1:0] bank_apply;
+    logic                       notch_apply;
+    logic [GenW-1:0]            notch_apply_generation;
+    logic                       search_take;
+    logic                       search_ready;
+    logic                       assist_read;
+    logic [PrnW-1:0]            assist_prn;
+    logic                       handoff_valid;
+    logic                       handoff_ready;
+    handoff_t                   handoff;
+    logic [NumChannels-1:0]     pool_busy;
+    logic                       cmd_done;
+    logic                       abort_done;
+    logic                       time_mark_event;
+    logic                       pps_event;
+    logic                       epoch_event;
+    logic [NumRegions-1:0]      capture_done;
+    logic [NumRegions-1:0]      capture_refused;
+    logic [NumChannels-1:0]     lock_lost;
+    logic                       fft_busy;
+    logic                       search_active;
+    logic                       databit_read;
+    logic [PrnW-1:0]            databit_prn;
   } clock_in_t;
 
   clock_in_t prev_in;
@@ -933,7 +933,9 @@ module tb_host_if;
 
   // Slot fields as the words of a bank: spacing in word 0, offsets in word 1
   // and the start fields in words 2 to 6
-  const logic [31:0] SlotMask[7] = '{
+  const
+  logic [31:0]
+  SlotMask[7] = '{
       32'h0030_0000,
       32'h0000_1F1F,
       32'hFFFF_FFFF,
@@ -973,20 +975,38 @@ module tb_host_if;
     for (int c = 0; c < NumChannels; c++) begin
       logic due = m_pvalid[c] && cycle > m_due[c];
       if (chan_pending_valid[c] != due) begin
-        fail($sformatf("pending valid ch %0d: %b, model %b (pending %b, due clock %0d)", c,
-                       chan_pending_valid[c], due, m_pvalid[c], m_due[c]));
+        fail($sformatf(
+             "pending valid ch %0d: %b, model %b (pending %b, due clock %0d)",
+             c,
+             chan_pending_valid[c],
+             due,
+             m_pvalid[c],
+             m_due[c]
+             ));
       end
       if (due && chan_pending_generation[c] != m_pgen[c]) begin
         fail($sformatf(
              "pending generation ch %0d: %h, model %h", c, chan_pending_generation[c], m_pgen[c]));
       end
       if (due && take_word(chan_take[c]) != (m_pending[c][0] & TakeMask)) begin
-        fail($sformatf("take fields ch %0d: %h, pending bank %h", c, take_word(chan_take[c]),
-                       m_pending[c][0] & TakeMask));
+        fail($sformatf(
+             "take fields ch %0d: %h, pending bank %h",
+             c,
+             take_word(
+                 chan_take[c]
+             ),
+             m_pending[c][0] & TakeMask
+             ));
       end
       if (!m_pvalid[c] && take_word(chan_take[c]) != (m_active[c][0] & TakeMask)) begin
-        fail($sformatf("take fields ch %0d: %h, active bank %h", c, take_word(chan_take[c]),
-                       m_active[c][0] & TakeMask));
+        fail($sformatf(
+             "take fields ch %0d: %h, active bank %h",
+             c,
+             take_word(
+                 chan_take[c]
+             ),
+             m_active[c][0] & TakeMask
+             ));
       end
     end
     for (int l = 0; l < NumLanes; l++) begin
@@ -995,14 +1015,26 @@ module tb_host_if;
         if (return_due[k] == cycle && return_lane[k] == l) begin
           want = 1'b1;
           if (slot_return[l].slot != 4'(return_channel[k] % SlotsPerLane)) begin
-            fail($sformatf("slot return lane %0d: slot %0d, model %0d", l, slot_return[l].slot,
-                           return_channel[k] % SlotsPerLane));
+            fail($sformatf(
+                 "slot return lane %0d: slot %0d, model %0d",
+                 l,
+                 slot_return[l].slot,
+                 return_channel[k] % SlotsPerLane
+                 ));
           end
           for (int w = 0; w < 7; w++) begin
-            if (slot_return[l].valid &&
-                slot_word(slot_return[l].fields, w) != (return_want[k][w] & SlotMask[w])) begin
-              fail($sformatf("slot return ch %0d word %0d: %h, model %h", return_channel[k], w,
-                             slot_word(slot_return[l].fields, w), return_want[k][w] & SlotMask[w]));
+            if (slot_return[l].valid && slot_word(
+                    slot_return[l].fields, w
+                ) != (return_want[k][w] & SlotMask[w])) begin
+              fail($sformatf(
+                   "slot return ch %0d word %0d: %h, model %h",
+                   return_channel[k],
+                   w,
+                   slot_word(
+                       slot_return[l].fields, w
+                   ),
+                   return_want[k][w] & SlotMask[w]
+                   ));
             end
           end
           slot_returns++;
@@ -1040,8 +1072,14 @@ module tb_host_if;
       void'(search_cfg_due.pop_front());
       for (int w = 0; w < SearchWords; w++) begin
         if (search_port_word(search_cfg, w) != search_cfg_want[0][w]) begin
-          fail($sformatf("active search word %0d after a take: %h, model %h", w,
-                         search_port_word(search_cfg, w), search_cfg_want[0][w]));
+          fail($sformatf(
+               "active search word %0d after a take: %h, model %h",
+               w,
+               search_port_word(
+                   search_cfg, w
+               ),
+               search_cfg_want[0][w]
+               ));
         end
       end
       search_cfg_want.delete(0);
@@ -1053,8 +1091,8 @@ module tb_host_if;
     end
     for (int p = 0; p < NumPrns; p++) begin
       if (assist_enable[p] != m_aactive[p][2][0]) begin
-        fail($sformatf("active assist enable %0d: %b, model %b", p, assist_enable[p],
-                       m_aactive[p][2][0]));
+        fail($sformatf(
+             "active assist enable %0d: %b, model %b", p, assist_enable[p], m_aactive[p][2][0]));
       end
     end
     if (search_generation != m_sagen) fail("search generation differs from the model");
@@ -1123,15 +1161,21 @@ module tb_host_if;
       if (in.bank_apply[l].valid) begin
         int c = in.bank_apply[l].channel;
         if (!m_pvalid[c] || m_due[c] > now - 1 || in.bank_apply[l].generation != m_pgen[c]) begin
-          fail($sformatf("lane %0d took channel %0d generation %h in clock %0d, model %0s due %0d",
-                         l, c, in.bank_apply[l].generation, now,
-                         m_pvalid[c] ? "pending" : "not pending", m_due[c]));
+          fail($sformatf(
+               "lane %0d took channel %0d generation %h in clock %0d, model %0s due %0d",
+               l,
+               c,
+               in.bank_apply[l].generation,
+               now,
+               m_pvalid[c] ? "pending" : "not pending",
+               m_due[c]
+               ));
         end
         m_active[c] = old_pending[c];
         m_agen[c]   = m_pgen[c];
         m_pvalid[c] = 1'b0;
         applied_generations[c].push_back(m_pgen[c]);
-        apply_clock[c] = now;
+        apply_clock[c]   = now;
         last_apply_clock = now;
         return_due.push_back(now + SlotReturnDelay);
         return_lane.push_back(l);
@@ -1307,18 +1351,18 @@ module tb_host_if;
     end
 
     // Interrupt events the model sees at the ports
-    irq_set[4]   = in.cmd_done || m_refusal_event;
+    irq_set[4] = in.cmd_done || m_refusal_event;
     m_refusal_event = 1'b0;
-    irq_set[6]   = |in.lock_lost;
-    irq_set[7]   = in.time_mark_event;
-    irq_set[8]   = in.pps_event;
-    irq_set[9]   = in.epoch_event;
-    irq_set[10]  = |in.capture_done;
-    irq_set[11]  = |in.capture_refused;
-    irq_set[12]  = |refuse;
-    irq_set[13]  = in.abort_done;
+    irq_set[6] = |in.lock_lost;
+    irq_set[7] = in.time_mark_event;
+    irq_set[8] = in.pps_event;
+    irq_set[9] = in.epoch_event;
+    irq_set[10] = |in.capture_done;
+    irq_set[11] = |in.capture_refused;
+    irq_set[12] = |refuse;
+    irq_set[13] = in.abort_done;
     m_irq_status = (m_irq_status & ~irq_clear & 14'h3FD0) | irq_set;
-    m_lock_lost  = (m_lock_lost & ~lock_clear) | in.lock_lost;
+    m_lock_lost = (m_lock_lost & ~lock_clear) | in.lock_lost;
 
     // Performance counters
     if (perf_clear) begin
@@ -1383,20 +1427,27 @@ module tb_host_if;
       if (!held_write_address(m_aw_addr)) begin
         if (!wr_hold_reported) fail($sformatf("write %h held in clock %0d", m_aw_addr, x));
         wr_hold_reported = 1'b1;
-      end else if (!banks_may_be_busy(x) && !(in.handoff_valid && search_write_address(m_aw_addr)) &&
-                   x > last_search_write + SearchWriteBound &&
-                   !(search_write_address(m_aw_addr) && x < wr_ready_clock + SearchWriteBound))
-      begin
+      end else if (!banks_may_be_busy(
+              x
+          ) && !(in.handoff_valid && search_write_address(
+              m_aw_addr
+          )) && x > last_search_write + SearchWriteBound && !(search_write_address(
+              m_aw_addr
+          ) && x < wr_ready_clock + SearchWriteBound)) begin
         if (!wr_hold_reported) begin
-          fail($sformatf("write %h held in clock %0d, past every bound (ready in clock %0d)",
-                         m_aw_addr, x, wr_ready_clock));
+          fail($sformatf(
+               "write %h held in clock %0d, past every bound (ready in clock %0d)",
+               m_aw_addr,
+               x,
+               wr_ready_clock
+               ));
         end
         wr_hold_reported = 1'b1;
       end
     end
     if (performed && search_write_address(m_aw_addr) && in.handoff_valid) begin
-      fail($sformatf("search bank write %h performed in clock %0d while a handoff is offered",
-                     m_aw_addr, x));
+      fail($sformatf(
+           "search bank write %h performed in clock %0d while a handoff is offered", m_aw_addr, x));
     end
     if (performed && chan_write_address(m_aw_addr) && in.handoff_valid && in.handoff_ready) begin
       fail($sformatf("bank write %h performed in the clock of a handoff, clock %0d", m_aw_addr, x));
@@ -1404,8 +1455,11 @@ module tb_host_if;
     if (in.handoff_valid && !in.handoff_ready) begin
       handoff_wait++;
       if (handoff_wait > handoff_wait_worst) handoff_wait_worst = handoff_wait;
-      if (!banks_may_be_busy(x) &&
-          !(m_aw_held && m_w_held && x >= wr_ready_clock && chan_write_address(m_aw_addr))) begin
+      if (!banks_may_be_busy(
+              x
+          ) && !(m_aw_held && m_w_held && x >= wr_ready_clock && chan_write_address(
+              m_aw_addr
+          ))) begin
         fail($sformatf("handoff not taken in clock %0d", x));
       end
     end else begin
@@ -1418,7 +1472,7 @@ module tb_host_if;
     if (!rst_n) begin
       model_reset();
       m_aw_held = 1'b0;
-      m_w_held = 1'b0;
+      m_w_held  = 1'b0;
       rd_active = 1'b0;
       rd_snaps.delete();
       wr_exp_err.delete();
@@ -1500,8 +1554,14 @@ module tb_host_if;
         void'(assist_due.pop_front());
         for (int w = 0; w < 3; w++) begin
           if (assist_port_word(assist_entry, w) != assist_want[0][w]) begin
-            fail($sformatf("assistance read port word %0d: %h, model %h", w,
-                           assist_port_word(assist_entry, w), assist_want[0][w]));
+            fail($sformatf(
+                 "assistance read port word %0d: %h, model %h",
+                 w,
+                 assist_port_word(
+                     assist_entry, w
+                 ),
+                 assist_want[0][w]
+                 ));
           end
         end
         assist_want.delete(0);
@@ -1515,8 +1575,15 @@ module tb_host_if;
         void'(active_due.pop_front());
         for (int w = 0; w < ChanWords; w++) begin
           if (chan_port_word(active_cfg, w) != active_want[0][w]) begin
-            fail($sformatf("active read ch %0d word %0d: %h, model %h", c, w,
-                           chan_port_word(active_cfg, w), active_want[0][w]));
+            fail($sformatf(
+                 "active read ch %0d word %0d: %h, model %h",
+                 c,
+                 w,
+                 chan_port_word(
+                     active_cfg, w
+                 ),
+                 active_want[0][w]
+                 ));
           end
         end
         active_want.delete(0);
@@ -1532,7 +1599,9 @@ module tb_host_if;
       // Reads see the state of the fourth clock after the address handshake;
       // a bank read may be performed in any later clock before its RVALID
       if (rd_active && !rd_rvalid_seen && !rvalid &&
-          (cycle == rd_ar_clock + 3 || (cycle > rd_ar_clock + 3 && bank_address(rd_addr)))) begin
+          (cycle == rd_ar_clock + 3 || (cycle > rd_ar_clock + 3 && bank_address(
+              rd_addr
+          )))) begin
         model_read(rd_addr, d, m, e);
         rd_snaps.push_back(d);
         if (cycle == rd_ar_clock + 3) begin
@@ -1550,26 +1619,34 @@ module tb_host_if;
             bank_read_worst = cycle - rd_ar_clock - ReadLatency;
           end
           if (cycle > rd_ar_clock + ReadLatency + BankReadExtra) begin
-            fail($sformatf("read %h: RVALID %0d clocks after its address, bound %0d", rd_addr,
-                           cycle - rd_ar_clock, ReadLatency + BankReadExtra));
+            fail($sformatf(
+                 "read %h: RVALID %0d clocks after its address, bound %0d",
+                 rd_addr,
+                 cycle - rd_ar_clock,
+                 ReadLatency + BankReadExtra
+                 ));
           end
         end else if (cycle != rd_ar_clock + ReadLatency) begin
-          fail($sformatf("read %h: RVALID %0d clocks after its address, expected %0d", rd_addr,
-                         cycle - rd_ar_clock, ReadLatency));
+          fail($sformatf(
+               "read %h: RVALID %0d clocks after its address, expected %0d",
+               rd_addr,
+               cycle - rd_ar_clock,
+               ReadLatency
+               ));
         end
       end
 
       // Track the slave handshakes
       if (awvalid && awready) begin
-        m_aw_held = 1'b1;
-        m_aw_addr = awaddr;
+        m_aw_held   = 1'b1;
+        m_aw_addr   = awaddr;
         wr_aw_clock = cycle;
         ->aw_accepted;
       end
       if (wvalid && wready) begin
-        m_w_held = 1'b1;
-        m_w_data = wdata;
-        m_w_strb = wstrb;
+        m_w_held   = 1'b1;
+        m_w_data   = wdata;
+        m_w_strb   = wstrb;
         wr_w_clock = cycle;
       end
       if ((awvalid && awready) || (wvalid && wready)) begin
@@ -1585,7 +1662,7 @@ module tb_host_if;
         rd_snaps.delete();
         if (bank_address(araddr)) begin
           bank_read_from = cycle;
-          bank_read_to = -1;
+          bank_read_to   = -1;
         end
       end
 
@@ -1602,9 +1679,16 @@ module tb_host_if;
           end
           if (matched && (rdata & rd_mask) != (rd_snaps[0] & rd_mask)) bank_reads_ambiguous++;
           if (!matched || (rresp != (rd_err ? 2'b10 : 2'b00))) begin
-            fail($sformatf("read %h: data %h resp %0d, model %h (mask %h, %0d clocks) resp %0d",
-                           rd_addr, rdata, rresp, rd_snaps[0], rd_mask, rd_snaps.size(),
-                           rd_err ? 2 : 0));
+            fail($sformatf(
+                 "read %h: data %h resp %0d, model %h (mask %h, %0d clocks) resp %0d",
+                 rd_addr,
+                 rdata,
+                 rresp,
+                 rd_snaps[0],
+                 rd_mask,
+                 rd_snaps.size(),
+                 rd_err ? 2 : 0
+                 ));
           end
         end
         if (bank_address(rd_addr)) bank_read_to = cycle;
@@ -1812,8 +1896,9 @@ module tb_host_if;
 
   always @(negedge clk) begin
     clocks_out_of_reset = rst_n ? clocks_out_of_reset + 1 : 0;
-    active_read <= clocks_out_of_reset > 64 && active_ready &&
-        $urandom_range(0, 99) < active_read_percent;
+    active_read <= clocks_out_of_reset > 64 && active_ready && $urandom_range(
+        0, 99
+    ) < active_read_percent;
     active_channel <= ChanW'($urandom_range(0, NumChannels - 1));
   end
 
@@ -2213,7 +2298,8 @@ module tb_host_if;
     int on_point = 0;
     int past_point = 0;
     logic [15:0] gen = 16'h0A00;
-    $display("[%0d] test: setup window, COMMIT swept over the clocks around S before a take", cycle);
+    $display("[%0d] test: setup window, COMMIT swept over the clocks around S before a take",
+             cycle);
     foreach (take_every[c]) take_every[c] = 1'b0;
     for (int c = 3; c < NumChannels; c += 13) begin
       for (int offset = 0; offset < SamplePeriod + 2; offset++) begin
@@ -2231,8 +2317,8 @@ module tb_host_if;
         expect_eq("taken generation", applied_generations[c][$], gen);
       end
     end
-    $display("[%0d] window sweep: %0d commits due on a take point, %0d one clock after one",
-             cycle, on_point, past_point);
+    $display("[%0d] window sweep: %0d commits due on a take point, %0d one clock after one", cycle,
+             on_point, past_point);
     expect_eq("a COMMIT at P - S seen", on_point > 0, 1);
     expect_eq("a COMMIT at P - S + 1 seen", past_point > 0, 1);
   endtask
@@ -2248,14 +2334,14 @@ module tb_host_if;
       logic [15:0] gen = 16'h0B00 + 16'(16 * c);
 
       // Inside the window, with the take points running
-      taken_before = applied_generations[c].size();
+      taken_before  = applied_generations[c].size();
       take_every[c] = 1'b1;
       commit_idle(c, gen, t1);
       wait_cycles($urandom_range(50, 400));
       commit_idle(c, gen + 1, t2);
       take_until_applied(c, t2, SetupWindow + 3 * SamplePeriod, a);
-      expect_eq("replacing commit taken at its own due take point", a,
-                take_point_at_or_after(c, t2 + SetupWindow) + 1);
+      expect_eq("replacing commit taken at its own due take point", a, take_point_at_or_after(
+                c, t2 + SetupWindow) + 1);
       expect_eq("one take for two commits", applied_generations[c].size(), taken_before + 1);
       expect_eq("newer generation taken", applied_generations[c][$], gen + 1);
 
@@ -2414,15 +2500,17 @@ module tb_host_if;
     axil_write(16'h2000 + 16'(128 * 20 + 'h1C), 32'h1234_5678);
     axil_write(16'h008, 32'h0300);
     axil_write(16'h2000 + 16'(128 * 20 + 'h2C), 32'h0BAD_F00D);
-    offer_handoff('{
-                  channel: 5'd20,
-                  prn: 5'd25,
-                  start_sample: 32'h00AB_CDEF,
-                  carrier_freq: -32'sd123456,
-                  code_rate: 32'h2000_1234,
-                  code_chip: 10'd604,
-                  code_frac: 32'h8000_0000
-                  }, h);
+    offer_handoff(
+        '{
+            channel: 5'd20,
+            prn: 5'd25,
+            start_sample: 32'h00AB_CDEF,
+            carrier_freq: -32'sd123456,
+            code_rate: 32'h2000_1234,
+            code_chip: 10'd604,
+            code_frac: 32'h8000_0000
+        },
+        h);
     read_expect(16'h4000 + 16'(128 * 20 + 'h1C), 32'h1234_5678, "handoff keeps pending fields");
     axil_read(16'h4000 + 16'(128 * 20 + 'h00), d);
     expect_eq("handoff control word", d & 32'h0000_1F07, 32'h0000_1905);
@@ -2438,18 +2526,20 @@ module tb_host_if;
     for (int k = 0; k < SamplePeriod + 2; k++) begin
       wait_cycles(BankBusyBound + k);
       take_every[20] = 1'b1;
-      offer_handoff('{
-                    channel: 5'd20,
-                    prn: 5'(k),
-                    start_sample: 32'(k),
-                    carrier_freq: 32'sd0,
-                    code_rate: 32'h2000_0000,
-                    code_chip: 10'(k),
-                    code_frac: 32'h0
-                    }, h);
+      offer_handoff(
+          '{
+              channel: 5'd20,
+              prn: 5'(k),
+              start_sample: 32'(k),
+              carrier_freq: 32'sd0,
+              code_rate: 32'h2000_0000,
+              code_chip: 10'(k),
+              code_frac: 32'h0
+          },
+          h);
       take_until_applied(20, h, HandoffDueDelay + 3 * SamplePeriod, a);
-      expect_eq($sformatf("handoff in clock %0d taken in clock", h), a,
-                take_point_at_or_after(20, h + HandoffDueDelay) + 1);
+      expect_eq($sformatf("handoff in clock %0d taken in clock", h), a, take_point_at_or_after(
+                20, h + HandoffDueDelay) + 1);
     end
 
     // A COMMIT waiting in the slave holds off an offered handoff, which is then
@@ -2460,15 +2550,17 @@ module tb_host_if;
       axil_write(16'h008, 32'h0301);
       begin
         @(aw_accepted);
-        offer_handoff('{
-                      channel: 5'd21,
-                      prn: 5'd2,
-                      start_sample: 32'h0000_1000,
-                      carrier_freq: 32'sd1000,
-                      code_rate: 32'h2000_0000,
-                      code_chip: 10'd1,
-                      code_frac: 32'h0
-                      }, h);
+        offer_handoff(
+            '{
+                channel: 5'd21,
+                prn: 5'd2,
+                start_sample: 32'h0000_1000,
+                carrier_freq: 32'sd1000,
+                code_rate: 32'h2000_0000,
+                code_chip: 10'd1,
+                code_frac: 32'h0
+            },
+            h);
       end
     join
     t = last_perform_clock;
@@ -2501,15 +2593,17 @@ module tb_host_if;
       wait_cycles(SetupWindow + 2 * SamplePeriod);
       while (cycle % SamplePeriod != offset) wait_cycles(1);
       take_next[2] = 1'b1;
-      offer_handoff('{
-                    channel: 5'd2,
-                    prn: 5'(offset + 3),
-                    start_sample: 32'(offset),
-                    carrier_freq: 32'sd500,
-                    code_rate: 32'h2000_0000,
-                    code_chip: 10'(offset),
-                    code_frac: 32'h0
-                    }, h);
+      offer_handoff(
+          '{
+              channel: 5'd2,
+              prn: 5'(offset + 3),
+              start_sample: 32'(offset),
+              carrier_freq: 32'sd500,
+              code_rate: 32'h2000_0000,
+              code_chip: 10'(offset),
+              code_frac: 32'h0
+          },
+          h);
       take_until_applied(2, h, HandoffDueDelay + 3 * SamplePeriod, a);
       take_until_applied(2, h, 3 * SamplePeriod, a);
       expect_eq("channel 2 settled", m_pvalid[2], 0);
@@ -2546,15 +2640,17 @@ module tb_host_if;
         end
         begin
           for (int k = 0; k < 3; k++) begin
-            offer_handoff('{
-                          channel: 5'(8 + k),
-                          prn: 5'(round + k),
-                          start_sample: 32'(k),
-                          carrier_freq: 32'sd100,
-                          code_rate: 32'h2000_0000,
-                          code_chip: 10'(k),
-                          code_frac: 32'h0
-                          }, h);
+            offer_handoff(
+                '{
+                    channel: 5'(8 + k),
+                    prn: 5'(round + k),
+                    start_sample: 32'(k),
+                    carrier_freq: 32'sd100,
+                    code_rate: 32'h2000_0000,
+                    code_chip: 10'(k),
+                    code_frac: 32'h0
+                },
+                h);
           end
         end
       join
@@ -2628,15 +2724,17 @@ module tb_host_if;
         begin
           @(aw_accepted);
           repeat (round) @(negedge clk);
-          offer_handoff('{
-                        channel: 5'd22,
-                        prn: 5'(round),
-                        start_sample: 32'(round),
-                        carrier_freq: 32'sd2000,
-                        code_rate: 32'h2000_0000,
-                        code_chip: 10'(round),
-                        code_frac: 32'h0
-                        }, h);
+          offer_handoff(
+              '{
+                  channel: 5'd22,
+                  prn: 5'(round),
+                  start_sample: 32'(round),
+                  carrier_freq: 32'sd2000,
+                  code_rate: 32'h2000_0000,
+                  code_chip: 10'(round),
+                  code_frac: 32'h0
+              },
+              h);
         end
       join
       t = last_perform_clock;
@@ -2694,15 +2792,17 @@ module tb_host_if;
       axil_write(16'h2000 + 16'(128 * c + 'h20), 32'h0100_0000 + 32'(c));
     end
     // Hand channel 21 a satellite, then commit generation 0x501 to all
-    offer_handoff('{
-                  channel: 5'd21,
-                  prn: 5'd11,
-                  start_sample: 32'h0001_0000,
-                  carrier_freq: -32'sd4000,
-                  code_rate: 32'h2000_0042,
-                  code_chip: 10'd77,
-                  code_frac: 32'h1234_0000
-                  }, handoff_clock);
+    offer_handoff(
+        '{
+            channel: 5'd21,
+            prn: 5'd11,
+            start_sample: 32'h0001_0000,
+            carrier_freq: -32'sd4000,
+            code_rate: 32'h2000_0042,
+            code_chip: 10'd77,
+            code_frac: 32'h1234_0000
+        },
+        handoff_clock);
     axil_write(16'h008, 32'h0501);
     read_expect(16'h010, 32'hF0_0000, "pool channels refused");
     read_expect(16'h00C, 32'h2F_FFFF, "every channel pending except the refused ones");
@@ -2796,8 +2896,9 @@ module tb_host_if;
         scheduler_read(1'b0, p);
       end
     end
-    $display("[%0d] search: %0d takes, %0d search field checks, latest take %0d clocks after its COMMIT",
-             cycle, search_takes, search_cfg_checks, worst);
+    $display(
+        "[%0d] search: %0d takes, %0d search field checks, latest take %0d clocks after its COMMIT",
+        cycle, search_takes, search_cfg_checks, worst);
   endtask
 
 
@@ -2954,8 +3055,9 @@ module tb_host_if;
     wait_cycles(3);
     expect_eq("entry 9 after the last take", m_dport == databit_from_words(m_dshadow[9]), 1);
     read_status_expect({16'h0602, 16'h0000}, "search generation after the last take");
-    $display("[%0d] scheduler ports: %0d data-bit table writes, %0d data-bit and %0d assistance reads checked",
-             cycle, databit_writes, databit_port_reads, assist_port_reads);
+    $display(
+        "[%0d] scheduler ports: %0d data-bit table writes, %0d data-bit and %0d assistance reads checked",
+        cycle, databit_writes, databit_port_reads, assist_port_reads);
     $display("[%0d] active bank reads checked so far: %0d", cycle, active_reads);
   endtask
 
@@ -3357,8 +3459,8 @@ module tb_host_if;
                                 logic [31:0] consumer, string what);
     wait_reg(16'h450, producer + 1, {what, ": result PRODUCER after the refusal"});
     m_refusal_event = 1'b1;
-    expect_eq({what, ": refusal record"}, mem_record(32'h1800_0000 + 32'(64 * (producer % 8))) ==
-              refusal_record(command, seq), 1);
+    expect_eq({what, ": refusal record"}, mem_record(32'h1800_0000 + 32'(64 * (producer % 8))
+              ) == refusal_record(command, seq), 1);
     read_expect(16'h414, consumer, {what, ": command CONSUMER after the refusal"});
   endtask
 
@@ -3672,8 +3774,9 @@ module tb_host_if;
     test_events();
     wait_cycles(10);
     expect_eq("memory protocol errors", u_mem.protocol_errors, 0);
-    $display("tb_host_if: %0d checks, %0d errors, %0d takes, %0d commit-take meetings, %0d refusals",
-             checks, errors, applies, commit_apply_coincidences, commit_refusals);
+    $display(
+        "tb_host_if: %0d checks, %0d errors, %0d takes, %0d commit-take meetings, %0d refusals",
+        checks, errors, applies, commit_apply_coincidences, commit_refusals);
     $display("tb_host_if: %0d handoffs, %0d replaced banks, %0d loop processor reads", handoffs,
              replacements, active_reads);
     if (errors == 0 && checks > 0) begin
