@@ -2908,6 +2908,7 @@ module tb_host_if;
   localparam int ReadRun = 32;
   localparam int ReadGap = 4;
   bit databit_reads_on = 1'b0;
+  bit reads_at_most = 1'b0;
 
   initial begin
     int run = 0;
@@ -2918,8 +2919,8 @@ module tb_host_if;
       @(negedge clk);
       if (databit_reads_on) begin
         if (run == 0 && gap == 0) begin
-          run = $urandom_range(1, ReadRun);
-          gap = $urandom_range(ReadGap, 5 * ReadGap);
+          run = reads_at_most ? ReadRun : $urandom_range(1, ReadRun);
+          gap = reads_at_most ? ReadGap : $urandom_range(ReadGap, 5 * ReadGap);
         end
         pick = run > 0 && !(search_take && search_ready);
         if (run > 0) run--;
@@ -2954,6 +2955,37 @@ module tb_host_if;
       axil_write(16'h1800 + 16'(16 * p + 4 * w), $urandom(), 4'($urandom_range(1, 15)),
                  $urandom_range(0, 2));
     end
+  endtask
+
+  // The scheduler reads at the highest rate it may while the host writes the
+  // search tables, commits, writes again and aborts
+  task automatic test_reads_at_most();
+    longint x;
+    int held_before = held_writes;
+    $display("[%0d] test: scheduler reads at their highest rate beside commits and an abort",
+             cycle);
+    search_active <= 1'b1;
+    reads_at_most = 1'b1;
+    databit_reads_on = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      axil_write(16'h1004 + 16'(16 * (3 * k % NumPrns)), $urandom());
+      axil_write(16'h1808 + 16'(16 * (5 * k % NumPrns)), $urandom());
+      axil_write(16'h008, 32'h0E00 + 32'(k));
+      axil_write(16'h1000 + 16'(16 * k), $urandom());
+      axil_write(16'h024, 32'h1);
+      axil_write(16'h2000 + 16'(128 * k + 'h20), $urandom());
+    end
+    databit_reads_on = 1'b0;
+    reads_at_most = 1'b0;
+    @(negedge clk);
+    databit_read <= 1'b0;
+    assist_read  <= 1'b0;
+    start_command(x);
+    search_active <= 1'b0;
+    wait_cycles(4);
+    expect_eq("command after the last commit runs with it", m_sagen, 16'h0E07);
+    $display("[%0d] reads at the highest rate: %0d held writes, worst hold %0d clocks", cycle,
+             held_writes - held_before, held_write_worst);
   endtask
 
   task automatic test_databits();
@@ -3758,6 +3790,7 @@ module tb_host_if;
     test_pool_commit_all();
     test_search();
     test_databits();
+    test_reads_at_most();
     test_notch_bank();
     test_result_ring();
     test_dump_ring_error();
