@@ -36,6 +36,7 @@ module tb_top_commit_window;
     bit replacing;
     int replacing_offset;
     bit replacing_all;
+    bit exact;
   } case_t;
 
   commit_t commits[$];
@@ -92,7 +93,16 @@ module tb_top_commit_window;
     entry.replacing = replacing;
     entry.replacing_offset = replacing_offset;
     entry.replacing_all = replacing_all;
+    entry.exact = 0;
     cases.push_back(entry);
+  endfunction
+
+  // Add a case whose COMMIT is performed in the take point of a slot, the clock in which the
+  // slot runs the code epoch and the measurement latch of its channels
+  function automatic void add_epoch_case(int slot);
+    add_case($sformatf("committed in the epoch and latch clock of slot %0d", slot),
+             env.model.setup_window + 2 + slot);
+    cases[$].exact = 1;
   endfunction
 
   // Epoch of a case, 2 and 3 ms apart in turn so that it meets both phases of a 2 ms dump
@@ -138,6 +148,13 @@ module tb_top_commit_window;
     for (int channel = 0; channel < NumChannels; channel++) random_change(channel, 0);
     due_clock = strobe_clock(epoch_n) + c.due_offset;
     commit_at(c.label, due_clock - env.model.setup_window, epoch_n, all);
+    if (c.exact)
+      env.check(commits[$].clock == due_clock - env.model.setup_window, $sformatf(
+                "%s: COMMIT performed in clock %0d, aimed at %0d",
+                c.label,
+                commits[$].clock,
+                due_clock - env.model.setup_window
+                ));
     if (c.replacing) begin
       bit [NumChannels-1:0] channels;
       channels = c.replacing_all ? all : some;
@@ -313,6 +330,8 @@ module tb_top_commit_window;
     add_case("due, replaced on 8 channels before the epoch", -160, 1, -20, 0);
     add_case("due, replaced on all channels inside the epoch", -88, 1, 8, 1);
     add_case("partly due, replaced on all channels after the epoch", 5, 1, 60, 1);
+    add_epoch_case(0);
+    add_epoch_case(SlotsPerLane - 1);
     case_ms = FirstCaseMs + (5 * cases.size()) / 2 + 2;
 
     $display("top_commit_window: reset, then configure the DFE, epochs and rings");

@@ -17,6 +17,8 @@ module tb_top_handoff;
   localparam int AssistCenterHz = 1650;
   localparam int AssistHalfWidthHz = 500;
   localparam int TrackMs = 30;
+  localparam int SetupWindow = 512;
+  localparam int SampleClocks = 12;
   localparam int AfterCommitMs = 8;
   localparam int SettledMs = 8;
   localparam bit [31:0] CmdBase = 32'h0001_0000;
@@ -92,6 +94,7 @@ module tb_top_handoff;
   // Commit loop banks to both pool channels with the channels disabled
   task automatic setup_channels();
     bit [31:0] value;
+    longint commit_clock;
     int pool_channels[2];
     pool_channels = '{Channel, SpareChannel};
     foreach (pool_channels[i]) begin
@@ -101,10 +104,23 @@ module tb_top_handoff;
       axil.write(host.chan_reg(16'h2000, channel, 16'h00), env.control_word(0, 0, 1, settings));
     end
     axil.write(host.RegCommit, 32'(GenChannels));
-    clocks(200);
+    commit_clock = u_harness.cycle;
+
+    // Check the bank is not taken inside the setup window
+    axil.read(host.chan_reg(16'h6000, Channel, 16'h34), value);
+    env.check(u_harness.cycle < commit_clock + SetupWindow - 2 * SampleClocks,
+              "the read of the active bank ended after the setup window");
+    env.check(value[15:0] == 0, $sformatf(
+              "channel %0d active generation %0d inside the setup window, expected 0",
+              Channel,
+              value[15:0]
+              ));
+
+    // Wait for the first DFE sample of the disabled channel after its due clock
+    while (u_harness.cycle < commit_clock + SetupWindow + 3 * SampleClocks) clocks(1);
     axil.read(host.chan_reg(16'h6000, Channel, 16'h34), value);
     env.check(value[15:0] == GenChannels, $sformatf(
-              "channel %0d active generation %0d after the setup commit, expected %0d",
+              "channel %0d active generation %0d after the setup window, expected %0d",
               Channel,
               value[15:0],
               GenChannels
