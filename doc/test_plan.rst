@@ -450,12 +450,22 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes
    * - ``top_host``
      - Register access, reset values, SLVERR, first-clock accesses after two
-       resets, channel commits applied at the code epoch, three output rings
+       resets, channel commits applied at the first code epoch whose take
+       point is at or after the due clock, three output rings
        and the command ring through the memory model with backpressure and
        random latency, a stalled consumer with drops, SLVERR on a dump write,
        DECERR on a command read, refused and malformed commands, reset in
        mid-DMA with leftover responses
      - passes (31 ms of block time, about 150 s)
+   * - ``top_bank_reset``
+     - Accesses to the banks in SRAM from the first clock after a reset:
+       shadow writes to two channels (one the last row of lane 1), the search
+       bank and the assistance table read back, pending and active words at
+       their reset values, a COMMIT that the disabled channels take after the
+       setup window, a shadow write and COMMIT presented at once after a
+       reset, and the reset values of every bank after a reset that cuts a
+       copy short
+     - not yet run
    * - ``top_search``
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
@@ -813,7 +823,12 @@ Verilator command on the same file list) with the seeds in the tests.
        because their failure stops the run. Each release is timed
        against 8,192 clocks, the records before the aborted record must be
        the reference model's prediction, and the next predicted record must
-       belong to the phase aimed at. The whole command then runs once more.
+       belong to the phase aimed at. Before the abort in the search phase
+       the host commits the search bank again while the command runs and
+       writes a data-bit shadow word behind the copy, whose response must
+       come within 264 clocks of the ``COMMIT`` response (the 200-clock copy,
+       40 clocks behind the scheduler's table reads, 16 behind an earlier
+       bank access and the handshakes). The whole command then runs once more.
      - passes (search 1,110, check 759, verification 1,068 and capture-out
        114 clocks from the abort to the release)
    * - ``top_verify_handoff``
@@ -913,7 +928,9 @@ Design review findings
      - ``top_commits`` (20-clock sweep of the due clock around the epoch
        slot, once per millisecond), ``top_commit_window`` (due clock swept
        from 17 clocks before to 14 clocks after the take point of every slot
-       of both lanes, with a measurement latch on every epoch)
+       of both lanes, with a measurement latch on every epoch, and two
+       commits performed in the take point of slot 0 and of slot 11, the
+       clock of those channels' code epoch and measurement latch)
    * - 7
      - All 24 channels closing dumps on one sample
      - ``top_epoch24``
@@ -1004,7 +1021,11 @@ tests check the records and their own prediction against this log. A dump
 goes through the loop model as soon as it closes, and its NCO
 update is stored in the slot at once. This is exact because every update is
 applied 1,024 DFE samples later and the slot cannot close another dump in
-between.
+between. The model takes no handoffs, because the clock of a handoff
+handshake is not seen at the ports. The handoff tests check the handed-off
+pending and active banks through the registers and the records against the
+truth. The due clock of a handoff (16 clocks after its handshake) is not
+checked at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1114,14 +1135,27 @@ Costas loop removed.
        replace 8 or all 24 of them with a second commit, the two due clocks
        aimed at 88 before and 52 after the strobe, 160 and 20 before it, 88
        before and 8 after it, and 5 and 60 after it. The second commit lands
-       later where its shadow writes take longer than the gap. The test applies the specification's rule to the
+       later where its shadow writes take longer than the gap. Two more
+       cases perform the ``COMMIT`` write itself in the take point of slot 0
+       and of slot 11, the clock in which those channels run their code
+       epoch and measurement latch. The test measures the write latency on
+       ``IRQ_ENABLE`` first and fails the case if the write is performed in
+       any other clock. The latch of that epoch must report the state before
+       the commit, and the bank must apply one epoch later, since its due
+       clock is S after the epoch. Two replacing cases commit all channels
+       due 300 clocks before the strobe and replace 8 of them with a
+       ``COMMIT`` performed in the take point of slot 0 and of slot 11. The
+       due bank of the channels in that slot is replaced in the clock of its
+       take and never appears, and in the slot 11 case the channels of
+       earlier slots have taken it. The test applies the specification's rule to the
        clocks at which the commits were performed and gives each channel and
        generation its take epoch or marks it replaced.
      - the model's log must agree with the rule for every bank. For every
        channel, the first dump of a generation must follow the dump closed at
        its take epoch and the first measurement must be the next epoch's,
        and no replaced generation may appear. Both outcomes of the window and
-       a replacement must occur. Every record bit-exact.
+       a replacement must occur. The four commits aimed at a take point must
+       be performed in the aimed clock. Every record bit-exact.
    * - ``top_epoch24``
      - All 24 channels start on one sample with one code phase and rate, so
        they close dumps on one sample every millisecond. The code rate runs
@@ -1287,7 +1321,9 @@ Costas loop removed.
      - One satellite (PRN 7, 1,537 Hz, 3 Hz/s, 48 dB-Hz) is captured in one
        segment and found by an assisted search with handoff (K = 6 ms, 15
        fine bins 50 Hz apart, pool of channels 5 and 6, both disabled with
-       the ``top_track`` loop bank). A commit to pool channel 6 and to
+       the ``top_track`` loop bank). The loop bank of channel 5 must still be
+       inactive when a read issued right after its commit returns, and active
+       three DFE samples after its due clock. A commit to pool channel 6 and to
        channel 10 while the command runs must be refused for channel 6 only
        (``COMMIT_REFUSED``, interrupt bit 12, shadow still dirty). Channel 5
        must get the detection: pending and active banks with the PRN,

@@ -37,6 +37,7 @@ module tb_top_commit_window;
     int replacing_offset;
     bit replacing_all;
     bit exact;
+    bit exact_replacing;
   } case_t;
 
   commit_t commits[$];
@@ -94,6 +95,7 @@ module tb_top_commit_window;
     entry.replacing_offset = replacing_offset;
     entry.replacing_all = replacing_all;
     entry.exact = 0;
+    entry.exact_replacing = 0;
     cases.push_back(entry);
   endfunction
 
@@ -103,6 +105,15 @@ module tb_top_commit_window;
     add_case($sformatf("committed in the epoch and latch clock of slot %0d", slot),
              env.model.setup_window + 2 + slot);
     cases[$].exact = 1;
+  endfunction
+
+  // Add a case that commits all channels due long before the epoch and replaces 8 of them with
+  // a COMMIT performed in the take point of a slot. The channels of that slot have a due bank
+  // replaced in the clock of their take, the channels of earlier slots have taken theirs.
+  function automatic void add_replacing_epoch_case(int slot);
+    add_case($sformatf("due, replaced on 8 channels in the take point of slot %0d", slot), -300,
+             1, env.model.setup_window + 2 + slot, 0);
+    cases[$].exact_replacing = 1;
   endfunction
 
   // Epoch of a case, 2 and 3 ms apart in turn so that it meets both phases of a 2 ms dump
@@ -137,6 +148,23 @@ module tb_top_commit_window;
         epoch_n)), 2 * epoch_n);
   endtask
 
+  // Measure the write latency on a register that the slave never holds. The latency of the
+  // last COMMIT is too long when the slave held it behind shadow writes.
+  task automatic calibrate_latency();
+    bit [31:0] value;
+    longint called;
+    int saved;
+    axil.read(host.RegIrqEnable, value);
+    saved = axil.max_delay;
+    axil.max_delay = 0;
+    @(posedge u_harness.clk);
+    called = monitor.clock;
+    axil.write(host.RegIrqEnable, value);
+    axil.max_delay = saved;
+    latency = int'(monitor.writes[$].clock - called);
+    if (latency < 1 || latency > 8) latency = 3;
+  endtask
+
   // Run one case on the epoch of a DFE sample
   task automatic run_case(case_t c, longint epoch_n);
     longint due_clock;
@@ -147,6 +175,7 @@ module tb_top_commit_window;
     foreach (ReplacingChannels[i]) some[ReplacingChannels[i]] = 1;
     for (int channel = 0; channel < NumChannels; channel++) random_change(channel, 0);
     due_clock = strobe_clock(epoch_n) + c.due_offset;
+    if (c.exact) calibrate_latency();
     commit_at(c.label, due_clock - env.model.setup_window, epoch_n, all);
     if (c.exact)
       env.check(commits[$].clock == due_clock - env.model.setup_window, $sformatf(
@@ -163,8 +192,17 @@ module tb_top_commit_window;
       for (int channel = 0; channel < NumChannels; channel++)
       if (channels[channel]) random_change(channel, 1);
       axil.max_delay = saved;
+      if (c.exact_replacing) calibrate_latency();
       commit_at({c.label, ", replacing"}, strobe_clock(epoch_n
                 ) + c.replacing_offset - env.model.setup_window, epoch_n, channels);
+      if (c.exact_replacing)
+        env.check(commits[$].clock == strobe_clock(epoch_n) + c.replacing_offset
+                  - env.model.setup_window, $sformatf(
+                  "%s: replacing COMMIT performed in clock %0d, aimed at %0d",
+                  c.label,
+                  commits[$].clock,
+                  strobe_clock(epoch_n) + c.replacing_offset - env.model.setup_window
+                  ));
     end
   endtask
 
@@ -332,6 +370,8 @@ module tb_top_commit_window;
     add_case("partly due, replaced on all channels after the epoch", 5, 1, 60, 1);
     add_epoch_case(0);
     add_epoch_case(SlotsPerLane - 1);
+    add_replacing_epoch_case(0);
+    add_replacing_epoch_case(SlotsPerLane - 1);
     case_ms = FirstCaseMs + (5 * cases.size()) / 2 + 2;
 
     $display("top_commit_window: reset, then configure the DFE, epochs and rings");

@@ -11,6 +11,11 @@ module tb_top_search_abort;
   localparam bit [31:0] CaptureBase = 32'h0010_0000;
   localparam longint ReleaseBound = 8192;
 
+  // A shadow write held behind a search bank copy: the copy of 200 clocks, 40 clocks behind
+  // the scheduler's table reads, 16 clocks behind an earlier bank access, and the handshakes
+  localparam longint HeldWriteBound = 200 + 40 + 16 + 8;
+  localparam bit [15:0] SpareDataBits = 16'h1800 + 16'(31 * 16 + 8);
+
   bul_tb_harness #(.MaxCycles(64'd30_000_000)) u_harness ();
 
   bul_axil_driver axil;
@@ -133,6 +138,28 @@ module tb_top_search_abort;
     end
   endtask
 
+  // Commit the search bank again while the command reads its tables, hold a shadow write behind
+  // the copy and check its response time. The words are written with their own values, so the
+  // next command's bank is unchanged.
+  task automatic commit_while_running(string label);
+    longint committed, held;
+    axil.max_delay = 0;
+    axil.write(SpareDataBits, 32'h0);
+    axil.write(host.RegCommit, 32'(generation));
+    committed = u_harness.cycle;
+    axil.write(SpareDataBits, 32'h0);
+    held = u_harness.cycle - committed;
+    axil.max_delay = 3;
+    check(held <= HeldWriteBound, $sformatf(
+          "%s: shadow write after a COMMIT answered %0d clocks after it, bound %0d",
+          label,
+          held,
+          HeldWriteBound
+          ));
+    $display("top_search_abort: %s: shadow write after a COMMIT answered %0d clocks after it",
+             label, held);
+  endtask
+
   // Start a search, wait for a point in it, abort and check the outcome
   task automatic abort_search(string label, int phase_hit, int delay_clocks);
     result_record_t expected[$];
@@ -165,6 +192,7 @@ module tb_top_search_abort;
     else reached = 1;
     check(reached, $sformatf("%s: the command never reached phase %0d", label, phase_hit));
     clocks(delay_clocks);
+    if (phase_hit == 0) commit_while_running(label);
     abort_and_time(label);
     check_aborted(label, first, expected, phase_hit);
   endtask
