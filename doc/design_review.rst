@@ -290,11 +290,12 @@ carries its fix.
      - Each pending bank carries a due clock (COMMIT plus S, a handoff at its
        write), only a due bank applies, and a replacing commit restarts the
        window.
-     - ``top_commit_window``: four cases that commit all 24 channels and
+     - ``top_commit_window``: six cases that commit all 24 channels and
        replace 8 or all 24 of them with a second commit before, inside and
-       after the epoch, each generation checked against the take epoch that
-       the specification's rule gives from the clocks of the writes, or
-       against never appearing. ``top_commits`` replaces pending banks at
+       after the epoch, two of them with the replacing ``COMMIT`` performed
+       in the take point of slot 0 and of slot 11, each generation checked
+       against the take epoch that the specification's rule gives from the
+       clocks of the writes, or against never appearing. ``top_commits`` replaces pending banks at
        random about 1,000 times. Both pass on the channel banks in SRAM with
        S = 512, where the case of the finding ran as written (due 88 clocks
        before the strobe, replaced by a commit due 52 after it), and passed

@@ -983,7 +983,8 @@ Design review findings
    * - C4
      - Commit replaced inside its setup window, each generation applied at
        the epoch its due clock gives or never seen
-     - ``top_commit_window`` (four replacing cases), ``top_commits``
+     - ``top_commit_window`` (six replacing cases, two with the replacing
+       ``COMMIT`` in a take point), ``top_commits``
        (replacements at random)
    * - C5
      - Due commits on all 24 channels with their epochs on one DFE sample,

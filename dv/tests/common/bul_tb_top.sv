@@ -9,6 +9,7 @@ module bul_tb_top;
   // Top-level tests, one line each, instance named as its module
   tb_top_acq tb_top_acq ();
   tb_top_backdoor tb_top_backdoor ();
+  tb_top_bank_reset tb_top_bank_reset ();
   tb_top_bitsync tb_top_bitsync ();
   tb_top_cn0 tb_top_cn0 ();
   tb_top_code_jitter tb_top_code_jitter ();
