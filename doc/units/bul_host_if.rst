@@ -19,11 +19,11 @@ The unit is built from these modules:
    "bul_host_if", "top of the unit, register read pipeline and interrupt events"
    "bul_host_axil_slave", "AXI4-Lite protocol, one read and one write at a time"
    "bul_host_regs", "global, DFE, time base, region and ring registers, read multiplexer"
-   "bul_host_banks", "search bank, commit and take, global bank registers, read multiplexer"
+   "bul_host_banks", "commit, global bank registers, write holds, read multiplexer"
+   "bul_host_search_banks", "search bank, assistance and data-bit tables in SRAM, copy, take, scheduler reads"
    "bul_host_chan_banks", "channel banks in SRAM, copy, setup window, apply, handoff, loop processor read"
    "bul_host_bank_decode", "bank write selects and data copies, bank read decode"
    "bul_host_bank_pkg", "bank layout constants and word classes"
-   "bul_host_databits", "data-bit table of the search bank and its read port"
    "bul_host_notch_bank", "notch shadow, pending and active banks, DFE status words"
    "bul_host_manager", "AXI4 manager side, its rings and the capture-out refusal record"
    "bul_host_meas_packer", "measurement epoch buffer and measurement records"
@@ -59,17 +59,23 @@ the AXI4-Lite and AXI4 signals of the same names at the top level.
    "region_cmd_valid_o, region_cmd_region_o, region_cmd_o", "out", "logic, [1:0], region_cmd_e", "one-clock pulse per REGION_COMMAND write"
    "region_status_i", "in", "region_status_t [4]", "region state"
    "capture_done_i, capture_refused_i", "in", "logic [4]", "interrupt events, one bit per region"
-   "chan_pending_o, chan_pending_generation_o, chan_pending_valid_o", "out", "chan_cfg_t [24], [24][15:0], [24]", "pending channel banks"
-   "active_read_i, active_channel_i", "in", "logic, [4:0]", "the loop processor reads one channel's active bank"
-   "active_cfg_o", "out", "chan_cfg_t", "the bank read, two clocks after the read"
+   "chan_take_o, chan_pending_generation_o, chan_pending_valid_o", "out", "chan_take_t [24], [24][15:0], [24]", "take fields, generation and due bit of the pending channel banks"
    "bank_apply_i", "in", "bank_apply_t [2]", "a lane takes a pending bank"
+   "slot_return_o", "out", "slot_return_t [2]", "slot fields of the taken bank, three clocks after the take"
+   "active_read_i, active_channel_i", "in", "logic, [4:0]", "the loop processor reads one channel's active bank"
+   "active_ready_o", "out", "logic", "the loop processor may read in this clock"
+   "active_cfg_o", "out", "chan_cfg_t", "the bank read, two clocks after the read"
    "chan_status_i", "in", "chan_status_t [24]", "tracking state"
    "lock_lost_i", "in", "logic [24]", "one-clock loss-of-lock events"
    "meas_valid_i, meas_entry_i", "in", "logic [2], meas_entry_t [2]", "measurement entries, 12 per lane and epoch"
    "dump_record_valid_i, dump_record_ready_o, dump_record_i", "", "dump_record_t", "dump and soft-bit records"
    "dump_record_dropped_i", "in", "logic", "one-clock pulse per record the loop processor dropped"
-   "search_cfg_o, assist_o, search_generation_o", "out", "search_cfg_t, assist_entry_t [32], [15:0]", "active search bank"
-   "search_take_i", "in", "logic", "a command starts"
+   "search_take_i", "in", "logic", "a command asks to start"
+   "search_ready_o", "out", "logic", "the command start may take the search bank (no copy runs)"
+   "search_cfg_o", "out", "search_cfg_t", "active search fields, two clocks after the take"
+   "assist_enable_o, search_generation_o", "out", "logic [32], [15:0]", "active enable bits and generation"
+   "assist_read_i, assist_prn_i", "in", "logic, [4:0]", "read the active assistance entry of PRN ``assist_prn_i`` + 1"
+   "assist_entry_o", "out", "assist_entry_t", "the entry read, two clocks after the read"
    "databit_read_i, databit_prn_i", "in", "logic, [4:0]", "read the active data-bit entry of PRN ``databit_prn_i`` + 1"
    "databit_entry_o", "out", "databit_entry_t", "the entry read, two clocks after the read"
    "cmd_valid_o, cmd_ready_i, cmd_o", "", "command_t", "commands to the scheduler"
@@ -118,9 +124,9 @@ Banks
 
 Each of the 24 channels has a shadow bank and a pair of bank copies, one of
 which is the active bank and the other the pending bank, chosen by a select
-bit per channel in flops. The search engine has a shadow, a pending and an
-active search bank (``search_cfg_t`` and 32 ``assist_entry_t``) and the
-data-bit table, which stay in flops in this release. The host writes the
+bit per channel in flops. The search bank (``search_cfg_t``, 32
+``assist_entry_t`` and 32 ``databit_entry_t``) has a shadow copy and a pair
+chosen the same way by one select bit. The host writes the
 shadow banks, and a COMMIT write marks the dirty ones pending and copies
 them to their pending copies in the background, as the interface
 specification gives under Setup window.
@@ -134,9 +140,10 @@ registered before any logic, and each lane runs one job at a time on its port:
 a row read, a clock of macro access, a clock in which the registered row is
 merged, and a row write. The jobs, in priority order, are a handoff (its
 pending row, then its shadow row), the copy of one committed channel, a
-register read and a shadow write. The loop processor's read takes the port
-before any job, so its data is ready two clocks after the read, and a job
-whose read or write meets it waits a clock.
+register read and a shadow write. The lane's read of a taken bank has the port
+first and the loop processor's read second, so both return their data a fixed
+number of clocks after the read, and a job whose read or write meets one of
+them waits a clock.
 
 .. csv-table::
    :header: "job", "row read", "row written"
@@ -149,27 +156,47 @@ whose read or write meets it waits a clock.
    "register read", "the addressed copy", "none"
 
 A commit sets the pending valid bit, the generation and a setup counter of
-``S`` = 512 in the clock of the write and leaves the copy to the job. The lane
-fields of each channel's newest bank (``enable``, ``reload``, ``handoff``,
-``prn``, ``dump_len``, ``spacing``, the two offsets and the start fields) are
-kept in flops and loaded when the copy writes the pending row, so the lanes
-take them at the epoch without a macro read. ``chan_pending_valid_o`` is a
-register that rises in the clock after the due clock, so a lane's take point
-sees the bank only when it is due. The apply flips the select bit, copies the
-generation and clears the valid bit, and writes no RAM.
+``S`` = 512 in the clock of the write and leaves the copy to the job. The
+fields that decide a take (``chan_take_t``: ``enable``, ``reload``,
+``handoff``, ``prn`` and ``dump_len`` of each channel's newest bank) are kept
+in flops as part of the pending bank's state and loaded when the copy writes
+the pending row, so the lane decides the take without a macro read.
+``chan_pending_valid_o`` is a register that rises in the clock after the due
+clock, so a lane's take point sees the bank only when it is due. The apply
+flips the select bit, copies the generation and clears the valid bit, and
+writes no RAM. The rest of the lane's slot fields are read from the new
+active row after the take (see Channel apply).
+
+The channel state in flops is, per channel, the take fields (11 bits), the
+pending and active generations (2 x 16 bits), the setup counter (10 bits)
+and the dirty, pending valid, due, select and copy bits (5 bits), 58 bits in
+all and 1,392 bits for the 24 channels.
 
 While a job or a copy runs, the unit holds a shadow write or COMMIT in the
 slave and keeps ``handoff_ready_o`` low. The slave also holds a bank write
 while a handoff is offered, so a handoff and a commit never meet in one clock.
-A copy of 12 channels per lane takes 48 clocks and one clock more for each
-loop-processor read that meets it, well inside the bound of 200 clocks that
+A copy of 12 channels per lane takes 60 clocks (five per channel) and one
+clock more for each lane or loop-processor read that meets it. While a copy
+runs, commits are held and handoffs are not taken, so each channel takes a
+bank at most once during it, and its lane makes at most 12 reads. A copy
+therefore ends within about 100 clocks, inside the bound of 200 clocks that
 an assertion checks.
 
-Note that a handoff is due at its handshake while its pending row is written
-a few clocks later. A lane that takes the handoff at once flips the pair
-before the row is written, so the loop processor must not read the channel's
-active bank in those clocks. It only reads it then for the superseded dump of
-the old assignment, whose bank fields it does not use.
+A channel takes a bank at most once in 24 clocks. A bank that a commit
+writes is due 512 clocks later, and one that a handoff writes in the clock of
+a take or later is due 16 clocks after it, so the channel's next take is at
+least two passes (24 clocks) after the last. A lane therefore makes at most
+12 reads in any 24 clocks.
+
+A handoff is due 16 clocks after its handshake h. The job is chosen in clock
+h + 1 and reads its base row from h + 2, and its write comes at least three
+clocks after the read. While the job is queued or runs, ``active_ready_o`` is
+low, so only lane reads can delay its read and its write, by one clock each.
+There are at most 12 of them in the 16 clocks from h + 2, so the write is
+performed by h + 17. A take at the take point h + 16 is seen by the lane in
+h + 17, and the lane's row read comes in h + 18, one clock after the latest
+write. An assertion checks that a lane never reads the row of a handoff whose
+pending row is still to be written.
 
 Channel apply
 -------------
@@ -185,13 +212,34 @@ the other copy of the pair. A lane must apply only a channel of its own whose
 valid bit it read as set, with the generation it read, and the unit checks
 this with assertions.
 
+In the clock after an apply the unit reads the new active row of that channel
+on the lane's port, ahead of every other access, and in the clock after that
+it registers the macro output. ``slot_return_o[lane]`` carries ``valid``, the
+slot and the ``slot_fields_t`` of the row (``spacing``, the two offsets and
+the start fields) three clocks after the apply, and the lane writes its slot
+registers then. A lane applies at most one channel per clock and at most 12
+per DFE sample, so its reads never queue. For slot s of a sample strobed in
+clock T the take is in T + 3 + s, the row read in T + 4 + s and the return
+in T + 6 + s, and the slot's next pass starts in T + 13 + s, six clocks after
+the lane has written the fields.
+
+``chan_pending_valid_o``, ``chan_pending_generation_o`` and ``chan_take_o``
+are registers that hold the state after the writes of the previous clock. A
+commit or handoff that replaces a due bank in clock P therefore clears
+``chan_pending_valid_o`` in P + 1, and a lane whose take point is P does not
+take the replaced bank.
+
 Loop processor read
 -------------------
 
 When ``active_read_i`` is high in clock t, ``active_cfg_o`` gives the active
 bank of channel ``active_channel_i`` in clock t + 2, from the registered
-macro output. The read takes its lane's port in clock t whatever job runs,
-and reads can come in every clock. After reset the unit writes every row with
+macro output. The loop processor may read only in a clock where
+``active_ready_o`` is high, which an assertion checks. It is low in the clock
+after an apply on either lane, while that lane reads the taken bank, and while
+a handoff's pending row is queued or being written. The read takes its lane's
+port in clock t whatever job runs, and reads can come in every clock in which
+``active_ready_o`` is high. After reset the unit writes every row with
 the reset bank in its first 64 clocks, and the port must not be read before
 then, which an assertion checks. The loop processor has no dump to process
 that early.
@@ -199,9 +247,10 @@ that early.
 Handoff
 -------
 
-``handoff_ready_o`` is high outside reset, so a handoff is taken in the clock of
-``handoff_valid_i``. For channel c = ``handoff_i.channel`` the unit writes the
-pending bank of c with:
+``handoff_ready_o`` is high outside reset while no job, copy or queued request
+is in the banks, and a handoff is taken in a clock where both it and
+``handoff_valid_i`` are high. For channel c = ``handoff_i.channel`` the unit
+writes the pending bank of c with:
 
 * all fields of the pending bank of c if its valid bit is set, and otherwise of
   the active bank of c,
@@ -212,13 +261,15 @@ pending bank of c with:
   before the clock of the handoff, and the valid bit set.
 
 Taking the fields of a pending bank keeps a committed change that has not yet
-reached the channel. In the same clock the shadow bank of c takes ``prn``,
+reached the channel. The unit chooses the two rows in the clock of the
+handshake, so a handoff in the clock of an apply of channel c is built on the
+bank that the apply makes active and written into the other copy. The
+pending row is written first and the shadow row of c then takes ``prn``,
 ``start_sample``, ``carrier_freq``, ``code_rate``, ``code_chip`` and
 ``code_frac`` from the handoff and ``enable`` = 1, so the host's next commit
-keeps the channel on its new satellite. The dirty bit of c is not changed. When
-a host write to the same shadow word lands in the same clock, the handoff
-values win for the fields it copies. A host commit in the same clock is refused
-for channel c.
+keeps the channel on its new satellite. The dirty bit of c is not changed. The
+slave holds shadow writes and COMMIT while a handoff is offered or its jobs
+run, so neither meets a handoff.
 
 Pool refusal
 ------------
@@ -247,42 +298,88 @@ way the new bank applies at the following apply sample. The DFE must assert
 with an assertion, together with a generation that differs from the pending one
 only after a commit in the previous clock.
 
-Search take
+Search bank
 -----------
 
-The scheduler pulses ``search_take_i`` at each command start. If the pending
-search bank is valid, at the end of that clock it is copied to the active search
-bank and the active search generation, and the pending valid bit is cleared. A
-commit of the search bank in the same clock stays pending for the next command.
-``search_cfg_o``, ``assist_o`` and ``search_generation_o`` are the active bank
-from registers and change only at a take.
+The search bank is held in one macro set of three 256 x 64 single-port macros
+(``RM_IHPSG13_1P_256x64_c2_bm_bist`` behind ``bul_sram_1p``) side by side, so
+that a row of 192 bits is read at once. Row ``64 k + p`` holds copy k of PRN
+p + 1, its ``databit_entry_t`` in bits [80:0] and its ``assist_entry_t`` in
+bits [135:81], and row ``64 k + 32`` holds copy k of the ``search_cfg_t``
+(155 bits). Copy 0 is the shadow bank and copies 1 and 2 are the pair. The
+other rows are not used. After reset the unit writes the 99 rows in use with
+the reset bank in its first 99 clocks. ``search_ready_o`` is low and every
+register access to the tables is held or waits until then.
 
-Data-bit table
---------------
+Every macro output is registered, and one 155-bit register on the used bits
+of the row serves every read.
+Its contents are valid in exactly the second clock after the read, so each
+reader takes them in that clock. The scheduler's reads take the port first,
+and the unit runs one job at a time on the clocks that they leave: a row
+read, a clock of macro access and a row write from the registered row. The
+jobs, in priority order, are the copy of a commit, a register read and a
+shadow write. A scheduler read in the clock of a job's write sends the job
+back to its read.
 
-The data-bit table is part of the search bank. It has a shadow, a pending and
-an active copy of 32 ``databit_entry_t`` entries (81 bits each). A write to a
-shadow entry marks the search bank dirty. The commit that copies the search
-bank to its pending bank copies the shadow table to the pending table in the
-same clock, and the take that makes the pending search bank active copies the
-pending table to the active table in the same clock. A write or a commit
-during a command therefore never reaches the active table before the next
-take.
+.. csv-table::
+   :header: "job", "row read", "row written"
+   :widths: 20, 40, 40
 
-The scheduler reads one active entry at a time. When ``databit_read_i`` is
-high in clock t, ``databit_entry_o`` gives the active entry of PRN
-``databit_prn_i`` + 1 from clock t + 2, and holds it until the entry of the
-next read replaces it. Reads can come in every clock. The entry is taken from
-the active table at the end of clock t, so a read in the clock of a take
-returns the entry of the new generation. The first clock registers the PRN
-and the second registers the entry it indexes, so the output is a register.
+   "copy", "shadow, all 33 rows", "the copy that is not active"
+   "shadow write", "shadow", "shadow, with the addressed word merged by its strobes"
+   "register read", "shadow, or the active copy", "none"
 
-The three copies are flops. Each is 2,592 bits, under the 4,096 bits at
-which the design moves an array to a macro, and each is read or written whole
-in one clock: the shadow and pending tables at a commit, the pending and
-active tables at a take. A copy spread over the 32 entries would let a
-command start, or a commit land, part way through it and change the commit
-semantics at the ports, so no copy sits behind the RAM wrapper.
+A commit that finds the bank dirty sets the pending valid bit and the
+generation in the clock of the write and leaves the copy to the job. The copy
+takes one clock to start and three clocks a row, 100 clocks for the bank, and
+a scheduler read costs it at most one clock, or three when the read meets the
+clock of a row write. The scheduler reads the data-bit table in one run of at
+most 32 clocks per phase, and the assistance table once per search job, at
+least 13 clocks apart. A copy meets at most one run, because a command cannot
+start while a copy runs and its two runs are a search phase apart. A copy of
+200 clocks could therefore meet one run (at most 34 clocks) and 16 job reads
+(48 clocks), which gives at most 182 clocks, inside the bound of 200 that an
+assertion checks. A shadow write or a
+register read waits for the same run and takes three clocks.
+
+A register read of the active bank reads the copy that the select bit names
+in the clock of its row read, so a take between the read's address and its
+row read gives the contents after the take. A read and a shadow write queued
+together, for instance behind a copy, run read first.
+
+The state that stays in flops is the select bit, the dirty and pending valid
+bits, the pending and active generations (32 bits) and three copies of the
+32 assistance enable bits (96 bits): the shadow bits, which a write to word 2
+of an entry sets together with its row, and the pair, which a commit loads
+from the shadow bits in the clock of the write. A command start needs the
+enable bits of every PRN at once to form its PRN set, which a macro cannot
+give in one read.
+
+Search take
+~~~~~~~~~~~
+
+``search_ready_o`` is low while a copy runs and during the reset walk. The
+scheduler holds ``search_take_i`` high from its command start until it sees
+``search_ready_o``, and the take is the clock in which both are high. If the
+pending bank is valid, at the end of that clock the select bit flips, the
+pending generation becomes the active generation and the pending valid bit
+is cleared. A commit of the search bank in the same clock stays pending for
+the next command, and its copy runs into the copy that has just become
+pending. The take reads the search row of the copy that is active after it,
+and ``search_cfg_o`` gives it in the second clock after the take. The
+scheduler copies it in that clock. ``assist_enable_o`` and
+``search_generation_o`` are registers and change only at a take.
+
+Scheduler reads
+~~~~~~~~~~~~~~~
+
+When ``assist_read_i`` or ``databit_read_i`` is high in clock t,
+``assist_entry_o`` or ``databit_entry_o`` gives the active entry of the PRN
+read in clock t + 2, and is not held after that clock. Reads can come in
+every clock, the two ports are never used in one clock, and neither is used in
+the clock of a take, which assertions check. A read in the clock of a take
+would see the copy that was active before it. The scheduler reads only while
+a command runs, so a read never meets a take.
 
 AXI4 manager
 ============
@@ -523,4 +620,8 @@ measurement buffer, and ends every transfer. During reset the AXI4-Lite ready
 signals, every AXI4 manager valid signal, ``cmd_valid_o``, ``result_ready_o``,
 ``dump_record_ready_o``, ``handoff_ready_o``, ``capout_ready_o`` and
 ``dma_req_valid_o`` are low, and all pulses are low. After reset the rings are
-disabled and every bank is at its reset value.
+disabled and every bank is at its reset value. The channel-bank macros are
+written with the reset bank in the first 64 clocks after reset, and until
+then the slave holds every channel shadow write and COMMIT, a bank read
+waits for its job, and ``handoff_ready_o`` stays low, so every access sees
+the reset values.

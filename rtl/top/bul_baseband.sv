@@ -192,9 +192,13 @@ module bul_baseband
   logic cmd_done;
   logic search_active;
   search_cfg_t search_cfg;
-  assist_entry_t [NumPrns-1:0] assist;
+  logic [NumPrns-1:0] assist_enable;
   logic [GenW-1:0] search_generation;
   logic search_take;
+  logic search_ready;
+  logic assist_read;
+  logic [PrnW-1:0] assist_prn;
+  assist_entry_t assist_entry;
   logic databit_read;
   logic [PrnW-1:0] databit_prn;
   databit_entry_t databit_entry;
@@ -216,13 +220,15 @@ module bul_baseband
   logic [NumChannels-1:0] pool_busy;
 
   // Channel banks and tracking
-  chan_cfg_t [NumChannels-1:0] chan_pending;
+  chan_take_t [NumChannels-1:0] chan_take;
   logic [NumChannels-1:0][GenW-1:0] chan_pending_generation;
   logic [NumChannels-1:0] chan_pending_valid;
   logic active_read;
   logic [ChanW-1:0] active_channel;
+  logic active_ready;
   chan_cfg_t active_cfg;
   bank_apply_t [NumLanes-1:0] bank_apply;
+  slot_return_t [NumLanes-1:0] slot_return;
   logic nco_update_valid;
   nco_update_t nco_update;
   logic [NumLanes-1:0] dump_push_valid;
@@ -415,9 +421,13 @@ module bul_baseband
       .cmd_done_o          (cmd_done),
       .active_o            (search_active),
       .search_cfg_i        (search_cfg),
-      .assist_i            (assist),
+      .assist_enable_i     (assist_enable),
       .search_generation_i (search_generation),
       .search_take_o       (search_take),
+      .search_ready_i      (search_ready),
+      .assist_read_o       (assist_read),
+      .assist_prn_o        (assist_prn),
+      .assist_entry_i      (assist_entry),
       .databit_read_o      (databit_read),
       .databit_prn_o       (databit_prn),
       .databit_entry_i     (databit_entry),
@@ -476,10 +486,11 @@ module bul_baseband
       .dfe_valid_i         (dfe_valid),
       .dfe_sample_i        (dfe_sample),
       .sample_time_i       (sample_time),
-      .pending_cfg_i       (chan_pending[SlotsPerLane-1:0]),
+      .pending_take_i      (chan_take[SlotsPerLane-1:0]),
       .pending_generation_i(chan_pending_generation[SlotsPerLane-1:0]),
       .pending_valid_i     (chan_pending_valid[SlotsPerLane-1:0]),
       .apply_o             (bank_apply[0]),
+      .slot_return_i       (slot_return[0]),
       .nco_update_valid_i  (nco_update_valid),
       .nco_update_i        (nco_update),
       .dump_push_valid_o   (dump_push_valid[0]),
@@ -499,10 +510,11 @@ module bul_baseband
       .dfe_valid_i         (dfe_valid),
       .dfe_sample_i        (dfe_sample),
       .sample_time_i       (sample_time),
-      .pending_cfg_i       (chan_pending[NumChannels-1:SlotsPerLane]),
+      .pending_take_i      (chan_take[NumChannels-1:SlotsPerLane]),
       .pending_generation_i(chan_pending_generation[NumChannels-1:SlotsPerLane]),
       .pending_valid_i     (chan_pending_valid[NumChannels-1:SlotsPerLane]),
       .apply_o             (bank_apply[1]),
+      .slot_return_i       (slot_return[1]),
       .nco_update_valid_i  (nco_update_valid),
       .nco_update_i        (nco_update),
       .dump_push_valid_o   (dump_push_valid[1]),
@@ -523,6 +535,7 @@ module bul_baseband
       .dump_read_i          (dump_read),
       .active_read_o        (active_read),
       .active_channel_o     (active_channel),
+      .active_ready_i       (active_ready),
       .active_cfg_i         (active_cfg),
       .dfe_valid_i          (dfe_valid),
       .sample_time_i        (sample_time),
@@ -614,13 +627,15 @@ module bul_baseband
       .region_status_i           (region_status),
       .capture_done_i            (capture_done),
       .capture_refused_i         (capture_refused),
-      .chan_pending_o            (chan_pending),
+      .chan_take_o               (chan_take),
       .chan_pending_generation_o (chan_pending_generation),
       .chan_pending_valid_o      (chan_pending_valid),
       .active_read_i             (active_read),
       .active_channel_i          (active_channel),
+      .active_ready_o            (active_ready),
       .active_cfg_o              (active_cfg),
       .bank_apply_i              (bank_apply),
+      .slot_return_o             (slot_return),
       .chan_status_i             (chan_status),
       .lock_lost_i               (lock_lost),
       .meas_valid_i              (meas_valid),
@@ -630,9 +645,13 @@ module bul_baseband
       .dump_record_i             (dump_record),
       .dump_record_dropped_i     (dump_record_dropped),
       .search_cfg_o              (search_cfg),
-      .assist_o                  (assist),
+      .assist_enable_o           (assist_enable),
       .search_generation_o       (search_generation),
       .search_take_i             (search_take),
+      .search_ready_o            (search_ready),
+      .assist_read_i             (assist_read),
+      .assist_prn_i              (assist_prn),
+      .assist_entry_o            (assist_entry),
       .databit_read_i            (databit_read),
       .databit_prn_i             (databit_prn),
       .databit_entry_o           (databit_entry),
