@@ -319,10 +319,11 @@ carries its fix.
        sweep cases commits all 24 as well. Every channel's first dump under
        each new generation must follow the dump closed at its epoch and be
        bit-exact with the model, so a field read late shows as a difference.
-       Passing on the channel banks in SRAM with S = 512, and on the banks in
-       flops. The lanes take their fields from flops that hold each channel's
-       newest bank, so the 24 reads of the finding do not reach the macros,
-       and only the loop processor's reads of the active banks do.
+       The cases change spacing and early and late offsets, which the lane
+       reads back from the new active row after each take. Passing on the
+       channel banks in SRAM with the lanes' slot fields read back from the
+       macros after every take (24 reads on one DFE sample in every case),
+       and before that on the banks in flops.
 
 Review of the product stage and the measurement frames
 ------------------------------------------------------

@@ -465,7 +465,7 @@ Verilator command on the same file list) with the seeds in the tests.
        setup window, a shadow write and COMMIT presented at once after a
        reset, and the reset values of every bank after a reset that cuts a
        copy short
-     - not yet run
+     - passes (51 checks, under a second of processor time)
    * - ``top_search``
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
@@ -1432,8 +1432,10 @@ and build changes.
 ``top_track_reset`` was last run before that loop processor and the staged
 status were merged, and has not been run since. ``top_commits`` and
 ``top_commit_window`` were run in the combined build on the channel banks in
-SRAM with the model's setup window at 512 clocks, and passed before that on
-the banks in flops with the window at 0 (figures in parentheses).
+SRAM with the lanes' slot fields read back from the macros after each take,
+the search tables in SRAM and the model's setup window at 512 clocks, and
+passed before that on the banks in flops with the window at 0 (figures in
+parentheses).
 
 .. list-table::
    :header-rows: 1
@@ -1454,28 +1456,33 @@ the banks in flops with the window at 0 (figures in parentheses).
        chip on the new satellites.
      - passes
    * - ``top_commits``
-     - 1,000 commits, 708 banks taken (779), 1,080 replaced (1,009), 49
-       restarts (51), 147 dumps and 180 measurements (146 and 178) bit-exact,
-       each with the generation of the model's last take before it. Aimed
+     - 1,000 commits, 708 banks taken (779), 1,080 replaced (1,009), 147
+       dumps and 180 measurements (146 and 178) bit-exact, 327 records each
+       with the generation of the model's last take before it. Aimed
        commits due from 4 clocks before to 16 clocks after the epoch strobe,
        each clock at least once. The 10 due by the take point were taken at
        their epoch, and the 14 due later were not (all of them replaced before
        the next epoch). 96 dumps (95) of the committed channels without an
        epoch gap, and 51 dumps of the untouched channels equal the run without
-       commits. 120 s of processor time (144 s).
+       commits. 143 s of processor time on a loaded machine (144 s).
      - passes
    * - ``top_commit_window``
-     - 19 commits in 15 cases, 838 dumps (846) and 1,032 measurements
-       bit-exact. The model's log agrees with the rule for all 424 banks. 360
-       channel generations (398) first seen in the dump after their epoch and
-       in the next epoch's measurement, 214 of them (264) taken at the epoch
-       they were aimed at and 146 (134) one epoch later, and 64 (26) replaced
-       and never seen. The review case C4 ran as aimed: due 88 clocks before
-       the strobe, replaced on 8 channels by a commit due 52 after it, which
-       applied one epoch later while the first never appeared there. The
-       second commit of the two cases that replace all 24 channels came due
-       117 and 207 clocks after the strobe, later than aimed, because the
-       slave held its 24 shadow writes. 216 s of processor time (248 s).
+     - 25 commits in 19 cases, 1,044 dumps (846) and 1,272 measurements
+       (1,032) bit-exact. The model's log agrees with the rule for all 536
+       banks. 462 channel generations (398) first seen in the dump after their
+       epoch and in the next epoch's measurement, 252 of them (264) taken at
+       the epoch they were aimed at and 210 (134) one epoch later, and 74 (26)
+       replaced and never seen. The review case C4 ran as aimed: due 88 clocks
+       before the strobe, replaced on 8 channels by a commit due 52 after it,
+       which applied one epoch later while the first never appeared there.
+       The four commits aimed at a take point were performed in that clock:
+       in the epoch and latch clock of slot 0 (due 514 clocks after the
+       strobe) and of slot 11 (525), and the replacing commits in the take
+       point of slot 0 and of slot 11. The second commit of the two cases
+       that replace all 24 channels came due 117 and 207 clocks after the
+       strobe, later than aimed, because the slave held its 24 shadow
+       writes. 289 s of processor time on a loaded
+       machine, 237 s at a lower load (248 s).
      - passes
    * - ``top_epoch24``
      - 384 dumps and 432 measurements bit-exact. 16 samples closed 24 dumps
@@ -1537,14 +1544,14 @@ the banks in flops with the window at 0 (figures in parentheses).
      - passes (smoke)
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
-       hypothesis, so the refined Doppler is the same), cell 623 and 2/16,
+       hypothesis, so the refined Doppler is the same), cell 623 and 1/16,
        verification time tag 7, and the pending bank holds exactly the
-       handoff fields it gives (code phase 711.4982 chip, 0.168 chip from the
-       truth). 38 dumps of the handed-off channel checked, search, bank,
-       refusal and lock checks pass, PLL lock 18 ms after the start sample.
-       Mean carrier Doppler error -0.30 Hz over the 8 ms before the commit
-       and +1.76 Hz over the 8 ms after it. Own build, 275 s of processor
-       time.
+       handoff fields it gives (code phase 711.5304 chip, 0.199 chip from the
+       truth). 37 dumps of the handed-off channel checked, search, bank,
+       refusal and lock checks pass, PLL lock 17 ms after the start sample.
+       Mean carrier Doppler error +0.08 Hz over the 8 ms before the commit
+       and +1.79 Hz over the 8 ms after it. Combined build on the banks and
+       search tables in SRAM, 176 s of processor time on a loaded machine.
      - passes
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
