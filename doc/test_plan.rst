@@ -826,11 +826,12 @@ Verilator command on the same file list) with the seeds in the tests.
        belong to the phase aimed at. Before the abort in the search phase
        the host commits the search bank again while the command runs and
        writes a data-bit shadow word behind the copy, whose response must
-       come within 264 clocks of the ``COMMIT`` response (the 200-clock copy,
-       40 clocks behind the scheduler's table reads, 16 behind an earlier
+       come within 268 clocks of the ``COMMIT`` response (the 200-clock copy,
+       40 clocks behind the scheduler's table reads, 20 behind an earlier
        bank access and the handshakes). The whole command then runs once more.
-     - passes (search 1,110, check 759, verification 1,068 and capture-out
-       114 clocks from the abort to the release)
+     - passes (search 1,050, check 762, verification 1,026 and capture-out
+       126 clocks from the abort to the release, and the held shadow write
+       answered 101 clocks after the ``COMMIT``)
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of

@@ -12,8 +12,8 @@ module tb_top_search_abort;
   localparam longint ReleaseBound = 8192;
 
   // A shadow write held behind a search bank copy: the copy of 200 clocks, 40 clocks behind
-  // the scheduler's table reads, 16 clocks behind an earlier bank access, and the handshakes
-  localparam longint HeldWriteBound = 200 + 40 + 16 + 8;
+  // the scheduler's table reads, 20 clocks behind an earlier bank access, and the handshakes
+  localparam longint HeldWriteBound = 200 + 40 + 20 + 8;
   localparam bit [15:0] SpareDataBits = 16'h1800 + 16'(31 * 16 + 8);
 
   bul_tb_harness #(.MaxCycles(64'd30_000_000)) u_harness ();
