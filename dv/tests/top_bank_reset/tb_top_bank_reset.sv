@@ -42,8 +42,8 @@ module tb_top_bank_reset;
   task automatic expect_word(bit [15:0] address, bit [31:0] expected, string what);
     bit [31:0] value;
     axil.read(address, value);
-    check(value == expected, $sformatf("%s (%04h) reads %08h, expected %08h", what, address, value,
-                                       expected));
+    check(value == expected, $sformatf(
+          "%s (%04h) reads %08h, expected %08h", what, address, value, expected));
   endtask
 
   // Assert the reset and release it, leaving the caller to present an access in the first clock
@@ -90,9 +90,9 @@ module tb_top_bank_reset;
   initial begin
     u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd71);
-    mem  = new(u_harness.axi_if, 64'd72);
+    mem = new(u_harness.axi_if, 64'd72);
     host = new(axil, mem, 64'd73);
-    fe   = new(u_harness.fe_if, 64'd74);
+    fe = new(u_harness.fe_if, 64'd74);
     fe.keep_samples = 0;
     axil.idle();
     fork
@@ -114,8 +114,8 @@ module tb_top_bank_reset;
     expect_word(host.chan_reg(16'h2000, LastChannel, 16'h2C), LockLast, "shadow CH_LOCK");
     expect_word(16'h0800, Threshold, "shadow SEARCH_THRESHOLD");
     expect_word(16'h1000 + 16'(LastPrn * 16), AssistDoppler, "shadow ASSIST_DOPPLER");
-    expect_word(host.chan_reg(16'h6000, LastChannel, 16'h2C), 32'h0, "active CH_LOCK before COMMIT"
-                );
+    expect_word(host.chan_reg(16'h6000, LastChannel, 16'h2C), 32'h0,
+                "active CH_LOCK before COMMIT");
     expect_word(host.chan_reg(16'h6000, LastChannel, 16'h10), ResetCodeRate,
                 "active CH_CODE_RATE before COMMIT");
     expect_word(host.RegShadowDirty, (32'h1 << MiddleChannel) | (32'h1 << LastChannel),

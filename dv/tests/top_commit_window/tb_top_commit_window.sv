@@ -111,8 +111,8 @@ module tb_top_commit_window;
   // a COMMIT performed in the take point of a slot. The channels of that slot have a due bank
   // replaced in the clock of their take, the channels of earlier slots have taken theirs.
   function automatic void add_replacing_epoch_case(int slot);
-    add_case($sformatf("due, replaced on 8 channels in the take point of slot %0d", slot), -300,
-             1, env.model.setup_window + 2 + slot, 0);
+    add_case($sformatf("due, replaced on 8 channels in the take point of slot %0d", slot), -300, 1,
+             env.model.setup_window + 2 + slot, 0);
     cases[$].exact_replacing = 1;
   endfunction
 
@@ -186,22 +186,22 @@ module tb_top_commit_window;
                 ));
     if (c.replacing) begin
       bit [NumChannels-1:0] channels;
+      longint aimed;
       channels = c.replacing_all ? all : some;
+      aimed = strobe_clock(epoch_n) + c.replacing_offset - env.model.setup_window;
       saved = axil.max_delay;
       axil.max_delay = 0;
       for (int channel = 0; channel < NumChannels; channel++)
       if (channels[channel]) random_change(channel, 1);
       axil.max_delay = saved;
       if (c.exact_replacing) calibrate_latency();
-      commit_at({c.label, ", replacing"}, strobe_clock(epoch_n
-                ) + c.replacing_offset - env.model.setup_window, epoch_n, channels);
+      commit_at({c.label, ", replacing"}, aimed, epoch_n, channels);
       if (c.exact_replacing)
-        env.check(commits[$].clock == strobe_clock(epoch_n) + c.replacing_offset
-                  - env.model.setup_window, $sformatf(
+        env.check(commits[$].clock == aimed, $sformatf(
                   "%s: replacing COMMIT performed in clock %0d, aimed at %0d",
                   c.label,
                   commits[$].clock,
-                  strobe_clock(epoch_n) + c.replacing_offset - env.model.setup_window
+                  aimed
                   ));
     end
   endtask

@@ -224,15 +224,17 @@ module tb_top_host;
             "untouched channel %0d shows generation %0d", channel, new_generation));
       return;
     end
-    check(last_old_close >= commit_before + SetupSamples - SampleMargin
-          && last_old_close < commit_after + SetupSamples + SampleMargin + 16368, $sformatf(
-          "channel %0d switched at the epoch of sample %0d, commit between %0d and %0d, due %0d samples later",
-          channel,
-          last_old_close,
-          commit_before,
-          commit_after,
-          SetupSamples
-          ));
+    check(
+        last_old_close >= commit_before + SetupSamples - SampleMargin
+          && last_old_close < commit_after + SetupSamples + SampleMargin + 16368,
+        $sformatf(
+        "channel %0d switched at the epoch of sample %0d, commit between %0d and %0d, due %0d samples later",
+        channel,
+        last_old_close,
+        commit_before,
+        commit_after,
+        SetupSamples
+        ));
     check(first_new_close == last_old_close + 16368, $sformatf(
           "channel %0d first dump of generation %0d closes at %0d, previous at %0d",
           channel,
@@ -412,7 +414,8 @@ module tb_top_host;
     check_dumps(ChannelA, 7, 8, sample_before, sample_after, 1);
     check_dumps(ChannelB, 7, 8, sample_before, sample_after, 0);
     check_dumps(ChannelC, 7, 8, sample_before, sample_after, 0);
-    $display("top_host: commit of generation 8 applied at the channel's first code epoch after its window");
+    $display(
+        "top_host: commit of generation 8 applied at the channel's first code epoch after its window");
 
     // Stall the dump consumer so records drop, then fail one dump write
     host.consumer_run[host.RingDump] = 0;
