@@ -290,11 +290,12 @@ carries its fix.
      - Each pending bank carries a due clock (COMMIT plus S, a handoff at its
        write), only a due bank applies, and a replacing commit restarts the
        window.
-     - ``top_commit_window``: four cases that commit all 24 channels and
+     - ``top_commit_window``: six cases that commit all 24 channels and
        replace 8 or all 24 of them with a second commit before, inside and
-       after the epoch, each generation checked against the take epoch that
-       the specification's rule gives from the clocks of the writes, or
-       against never appearing. ``top_commits`` replaces pending banks at
+       after the epoch, two of them with the replacing ``COMMIT`` performed
+       in the take point of slot 0 and of slot 11, each generation checked
+       against the take epoch that the specification's rule gives from the
+       clocks of the writes, or against never appearing. ``top_commits`` replaces pending banks at
        random about 1,000 times. Both pass on the channel banks in SRAM with
        S = 512, where the case of the finding ran as written (due 88 clocks
        before the strobe, replaced by a commit due 52 after it), and passed
@@ -318,10 +319,11 @@ carries its fix.
        sweep cases commits all 24 as well. Every channel's first dump under
        each new generation must follow the dump closed at its epoch and be
        bit-exact with the model, so a field read late shows as a difference.
-       Passing on the channel banks in SRAM with S = 512, and on the banks in
-       flops. The lanes take their fields from flops that hold each channel's
-       newest bank, so the 24 reads of the finding do not reach the macros,
-       and only the loop processor's reads of the active banks do.
+       The cases change spacing and early and late offsets, which the lane
+       reads back from the new active row after each take. Passing on the
+       channel banks in SRAM with the lanes' slot fields read back from the
+       macros after every take (24 reads on one DFE sample in every case),
+       and before that on the banks in flops.
 
 Review of the product stage and the measurement frames
 ------------------------------------------------------

@@ -494,12 +494,22 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes
    * - ``top_host``
      - Register access, reset values, SLVERR, first-clock accesses after two
-       resets, channel commits applied at the code epoch, three output rings
+       resets, channel commits applied at the first code epoch whose take
+       point is at or after the due clock, three output rings
        and the command ring through the memory model with backpressure and
        random latency, a stalled consumer with drops, SLVERR on a dump write,
        DECERR on a command read, refused and malformed commands, reset in
        mid-DMA with leftover responses
      - passes (31 ms of block time, about 150 s)
+   * - ``top_bank_reset``
+     - Accesses to the banks in SRAM from the first clock after a reset:
+       shadow writes to two channels (one the last row of lane 1), the search
+       bank and the assistance table read back, pending and active words at
+       their reset values, a COMMIT that the disabled channels take after the
+       setup window, a shadow write and COMMIT presented at once after a
+       reset, and the reset values of every bank after a reset that cuts a
+       copy short
+     - passes (51 checks, under a second of processor time)
    * - ``top_search``
      - Snapshot capture of two satellites in noise, capture-out to host
        memory compared with the reference, an assisted search compared with
@@ -865,9 +875,15 @@ Verilator command on the same file list) with the seeds in the tests.
        because their failure stops the run. Each release is timed
        against 8,192 clocks, the records before the aborted record must be
        the reference model's prediction, and the next predicted record must
-       belong to the phase aimed at. The whole command then runs once more.
-     - passes (search 1,110, check 744, verification 1,032 and capture-out
-       78 clocks from the abort to the release)
+       belong to the phase aimed at. Before the abort in the search phase
+       the host commits the search bank again while the command runs and
+       writes a data-bit shadow word behind the copy, whose response must
+       come within 268 clocks of the ``COMMIT`` response (the 200-clock copy,
+       40 clocks behind the scheduler's table reads, 20 behind an earlier
+       bank access and the handshakes). The whole command then runs once more.
+     - passes (search 1,050, check 762, verification 1,026 and capture-out
+       126 clocks from the abort to the release, and the held shadow write
+       answered 101 clocks after the ``COMMIT``)
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
@@ -965,7 +981,9 @@ Design review findings
      - ``top_commits`` (20-clock sweep of the due clock around the epoch
        slot, once per millisecond), ``top_commit_window`` (due clock swept
        from 17 clocks before to 14 clocks after the take point of every slot
-       of both lanes, with a measurement latch on every epoch)
+       of both lanes, with a measurement latch on every epoch, and two
+       commits performed in the take point of slot 0 and of slot 11, the
+       clock of those channels' code epoch and measurement latch)
    * - 7
      - All 24 channels closing dumps on one sample
      - ``top_epoch24``
@@ -1016,7 +1034,8 @@ Design review findings
    * - C4
      - Commit replaced inside its setup window, each generation applied at
        the epoch its due clock gives or never seen
-     - ``top_commit_window`` (four replacing cases), ``top_commits``
+     - ``top_commit_window`` (six replacing cases, two with the replacing
+       ``COMMIT`` in a take point), ``top_commits``
        (replacements at random)
    * - C5
      - Due commits on all 24 channels with their epochs on one DFE sample,
@@ -1054,7 +1073,11 @@ tests check the records and their own prediction against this log. A dump
 goes through the loop model as soon as it closes, and its NCO
 update is stored in the slot at once. This is exact because every update is
 applied 1,024 DFE samples later and the slot cannot close another dump in
-between.
+between. The model takes no handoffs, because the clock of a handoff
+handshake is not seen at the ports. The handoff tests check the handed-off
+pending and active banks through the registers and the records against the
+truth. The due clock of a handoff (16 clocks after its handshake) is not
+checked at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -1164,14 +1187,27 @@ Costas loop removed.
        replace 8 or all 24 of them with a second commit, the two due clocks
        aimed at 88 before and 52 after the strobe, 160 and 20 before it, 88
        before and 8 after it, and 5 and 60 after it. The second commit lands
-       later where its shadow writes take longer than the gap. The test applies the specification's rule to the
+       later where its shadow writes take longer than the gap. Two more
+       cases perform the ``COMMIT`` write itself in the take point of slot 0
+       and of slot 11, the clock in which those channels run their code
+       epoch and measurement latch. The test measures the write latency on
+       ``IRQ_ENABLE`` first and fails the case if the write is performed in
+       any other clock. The latch of that epoch must report the state before
+       the commit, and the bank must apply one epoch later, since its due
+       clock is S after the epoch. Two replacing cases commit all channels
+       due 300 clocks before the strobe and replace 8 of them with a
+       ``COMMIT`` performed in the take point of slot 0 and of slot 11. The
+       due bank of the channels in that slot is replaced in the clock of its
+       take and never appears, and in the slot 11 case the channels of
+       earlier slots have taken it. The test applies the specification's rule to the
        clocks at which the commits were performed and gives each channel and
        generation its take epoch or marks it replaced.
      - the model's log must agree with the rule for every bank. For every
        channel, the first dump of a generation must follow the dump closed at
        its take epoch and the first measurement must be the next epoch's,
        and no replaced generation may appear. Both outcomes of the window and
-       a replacement must occur. Every record bit-exact.
+       a replacement must occur. The four commits aimed at a take point must
+       be performed in the aimed clock. Every record bit-exact.
    * - ``top_epoch24``
      - All 24 channels start on one sample with one code phase and rate, so
        they close dumps on one sample every millisecond. The code rate runs
@@ -1348,7 +1384,9 @@ Costas loop removed.
      - One satellite (PRN 7, 1,537 Hz, 3 Hz/s, 48 dB-Hz) is captured in one
        segment and found by an assisted search with handoff (K = 6 ms, 15
        fine bins 50 Hz apart, pool of channels 5 and 6, both disabled with
-       the ``top_track`` loop bank). A commit to pool channel 6 and to
+       the ``top_track`` loop bank). The loop bank of channel 5 must still be
+       inactive when a read issued right after its commit returns, and active
+       three DFE samples after its due clock. A commit to pool channel 6 and to
        channel 10 while the command runs must be refused for channel 6 only
        (``COMMIT_REFUSED``, interrupt bit 12, shadow still dirty). Channel 5
        must get the detection: pending and active banks with the PRN,
@@ -1456,8 +1494,10 @@ and build changes.
 ``top_track_reset`` was last run before that loop processor and the staged
 status were merged, and has not been run since. ``top_commits`` and
 ``top_commit_window`` were run in the combined build on the channel banks in
-SRAM with the model's setup window at 512 clocks, and passed before that on
-the banks in flops with the window at 0 (figures in parentheses).
+SRAM with the lanes' slot fields read back from the macros after each take,
+the search tables in SRAM and the model's setup window at 512 clocks, and
+passed before that on the banks in flops with the window at 0 (figures in
+parentheses).
 
 .. list-table::
    :header-rows: 1
@@ -1478,28 +1518,33 @@ the banks in flops with the window at 0 (figures in parentheses).
        chip on the new satellites.
      - passes
    * - ``top_commits``
-     - 1,000 commits, 708 banks taken (779), 1,080 replaced (1,009), 49
-       restarts (51), 147 dumps and 180 measurements (146 and 178) bit-exact,
-       each with the generation of the model's last take before it. Aimed
+     - 1,000 commits, 708 banks taken (779), 1,080 replaced (1,009), 147
+       dumps and 180 measurements (146 and 178) bit-exact, 327 records each
+       with the generation of the model's last take before it. Aimed
        commits due from 4 clocks before to 16 clocks after the epoch strobe,
        each clock at least once. The 10 due by the take point were taken at
        their epoch, and the 14 due later were not (all of them replaced before
        the next epoch). 96 dumps (95) of the committed channels without an
        epoch gap, and 51 dumps of the untouched channels equal the run without
-       commits. 120 s of processor time (144 s).
+       commits. 143 s of processor time on a loaded machine (144 s).
      - passes
    * - ``top_commit_window``
-     - 19 commits in 15 cases, 838 dumps (846) and 1,032 measurements
-       bit-exact. The model's log agrees with the rule for all 424 banks. 360
-       channel generations (398) first seen in the dump after their epoch and
-       in the next epoch's measurement, 214 of them (264) taken at the epoch
-       they were aimed at and 146 (134) one epoch later, and 64 (26) replaced
-       and never seen. The review case C4 ran as aimed: due 88 clocks before
-       the strobe, replaced on 8 channels by a commit due 52 after it, which
-       applied one epoch later while the first never appeared there. The
-       second commit of the two cases that replace all 24 channels came due
-       117 and 207 clocks after the strobe, later than aimed, because the
-       slave held its 24 shadow writes. 216 s of processor time (248 s).
+     - 25 commits in 19 cases, 1,044 dumps (846) and 1,272 measurements
+       (1,032) bit-exact. The model's log agrees with the rule for all 536
+       banks. 462 channel generations (398) first seen in the dump after their
+       epoch and in the next epoch's measurement, 252 of them (264) taken at
+       the epoch they were aimed at and 210 (134) one epoch later, and 74 (26)
+       replaced and never seen. The review case C4 ran as aimed: due 88 clocks
+       before the strobe, replaced on 8 channels by a commit due 52 after it,
+       which applied one epoch later while the first never appeared there.
+       The four commits aimed at a take point were performed in that clock:
+       in the epoch and latch clock of slot 0 (due 514 clocks after the
+       strobe) and of slot 11 (525), and the replacing commits in the take
+       point of slot 0 and of slot 11. The second commit of the two cases
+       that replace all 24 channels came due 117 and 207 clocks after the
+       strobe, later than aimed, because the slave held its 24 shadow
+       writes. 289 s of processor time on a loaded
+       machine, 237 s at a lower load (248 s).
      - passes
    * - ``top_epoch24``
      - 384 dumps and 432 measurements bit-exact. 16 samples closed 24 dumps
@@ -1569,14 +1614,14 @@ the banks in flops with the window at 0 (figures in parentheses).
      - passes (smoke), ``make jitter`` fails
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
-       hypothesis, so the refined Doppler is the same), cell 623 and 2/16,
+       hypothesis, so the refined Doppler is the same), cell 623 and 1/16,
        verification time tag 7, and the pending bank holds exactly the
-       handoff fields it gives (code phase 711.4982 chip, 0.168 chip from the
-       truth). 38 dumps of the handed-off channel checked, search, bank,
-       refusal and lock checks pass, PLL lock 18 ms after the start sample.
-       Mean carrier Doppler error -0.30 Hz over the 8 ms before the commit
-       and +1.76 Hz over the 8 ms after it. Own build, 275 s of processor
-       time.
+       handoff fields it gives (code phase 711.5304 chip, 0.199 chip from the
+       truth). 37 dumps of the handed-off channel checked, search, bank,
+       refusal and lock checks pass, PLL lock 17 ms after the start sample.
+       Mean carrier Doppler error +0.08 Hz over the 8 ms before the commit
+       and +1.79 Hz over the 8 ms after it. Combined build on the banks and
+       search tables in SRAM, 176 s of processor time on a loaded machine.
      - passes
    * - ``top_track_reset``
      - Records before the reset match the model up to the reset, the write
