@@ -16,31 +16,6 @@ Features not built
 
    * - Feature
      - State and reason
-   * - Configuration banks in SRAM
-     - The channel banks are in SRAM (``bul_host_chan_banks``, one set of
-       seven 64 x 64 macros per lane, a pointer-selected pending and active
-       pair, a due clock after the setup window of 512 clocks, the copy in
-       the background and the write hold of the slave), and the loop
-       processor reads one channel's active bank through its read port. The
-       search bank, the assistance table and the data-bit table are still
-       flops, and so is the scheduler's whole assistance table
-       (``assist_o``), so the read port for it is not built. The unit test
-       ``host_if`` and the proof ``host_banks`` still check the banks in
-       flops and fail on this RTL. The lane fields of each channel's newest
-       bank are kept in flops (161 bits a channel) so that the lanes take
-       them at the epoch unchanged. ``make synth DESIGN_NAME=bul_host_if``
-       was not run on this RTL, so the area is not known. The tracking model
-       in this tree still applies a commit at the next take point and logs a
-       write at its handshakes, so the top-level tests that commit fail here
-       until it follows the setup window and takes a write's clock from its
-       BVALID.
-   * - Handoff row written after its due clock
-     - A handoff is due at its handshake, and its pending row is written a few
-       clocks later. A lane that takes it at once flips the pair first, so a
-       loop processor read of that channel's active bank in those clocks
-       would get the old row. The loop processor only reads it then for the
-       superseded dump of the old assignment, whose bank fields it does not
-       use. No test covers it.
    * - Coverage target
      - ``make coverage`` (90% of lines and branches and the test plan's cover
        points) is not built.
@@ -59,11 +34,9 @@ Targets not met or not measured
    * - Timing at 98.208 MHz before placement
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
        ``repair_design``, after two attempts, on the data-bit reader's
-       coverage and usable flags. ``bul_host_if`` misses by 6.09 ns and by
-       0.51 ns after ``repair_design``, on two 32-bit statistics counters
-       fed straight from input ports. The whole design misses by 28.98 ns
-       and by 9.15 ns after ``repair_design``, with its worst path inside
-       the scheduler's check. Every other unit meets the clock after
+       coverage and usable flags (a unit figure on the RTL before this
+       release's assistance and data-bit read ports). WHOLE_DESIGN_TIMING
+       Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
    * - Carrier jitter at 25 dB-Hz
      - Fails after the second attempt. ``make jitter`` pooled two runs of
@@ -132,11 +105,6 @@ Targets not met or not measured
        clocks for its products. Check phases with many tracked channels at
        K = 20 ms fall to 59 to 69% by the same model, because a measurement
        runs alone. Neither is measured in RTL.
-   * - Bank area
-     - ``make synth DESIGN_NAME=bul_host_if`` gives 495,925 cells and
-       7.14 mm2 of cells before placement, mostly the three channel-bank
-       copies and the data-bit table in flops. The target is 3 mm2. The
-       SRAM banks above would remove most of it.
 
 Failing tests
 -------------
@@ -423,6 +391,57 @@ Host interface
    * - Ring rate over short runs
      - ``top_ring_rate`` measures the dump and result rings over 4 records,
        at the memory model's default worst latency of 40 clocks.
+   * - Bank area and the state left in flops
+     - ``make synth DESIGN_NAME=bul_host_if`` gives 169,892 cells and
+       2.31 mm2 of standard cells before placement, against the target of
+       3 mm2, with 23 ``RM_IHPSG13_1P_64x64`` macros apart (1.16 mm2: seven
+       per lane for the channel banks, three per copy for the search bank,
+       the assistance table and the data-bit table). The banks in flops
+       were 495,925 cells and 7.14 mm2. Of the 18,336 flops left, the
+       measurement packer holds 5,474 and the ring FIFOs 5,407; the channel
+       banks keep 58 bits a channel (take fields, two generations, the
+       setup counter and flags) and two 448-bit job write rows, which give
+       the handoff its fixed due clock. The search side keeps about 650
+       bits, most of them the registered macro rows.
+   * - Commit clock seen by the host
+     - A channel commit applies at the first allowed epoch at or after the
+       clock of its performed ``COMMIT`` write plus 512 clocks, and the slave
+       may hold that write behind a copy, a bank job or a handoff. The host
+       cannot read the clock of its commit or its due clock, so a commit
+       written a few hundred clocks before an epoch applies there or one
+       code period later, and only the records' generation tells which. A
+       register holding the due clock's sample count was proposed in the
+       design review (S6) and not built.
+   * - Bank register read in the clock of a ``COMMIT``
+     - A read of a valid pending channel bank requested in the clock in
+       which a ``COMMIT`` is performed returns the new commit's contents,
+       because that copy runs before the read's job (design review S7).
+   * - Handoff due clock
+     - A handoff is due 16 clocks after its handshake, by the argument in
+       the host interface document that its pending row is written by then
+       whatever the lane reads do. A random bench of the channel banks
+       (not kept) took the earliest handoff 16 clocks after its handshake and
+       fired the row assertion only with the due clock cut to 5, so random
+       stimulus does not reach the worst case, and the proof
+       ``host_banks`` assumes handoffs only while the banks are idle.
+   * - Loop processor bank port
+     - ``active_ready_o`` is shared by both lanes, so a take on either lane
+       holds the loop processor's read in the clock after it.
+   * - Checks of the bank bounds in ``host_if``
+     - The unit test lets the slave hold any write from 0x0800 to 0x7FFF,
+       where the specification names the shadow banks only; it accepts any
+       bank state between the read's sampling clock and RVALID for a delayed
+       bank read (the sampling clock is stated for the channel banks but
+       not checked); and it checks the 40-clock bound on search-table writes
+       only for its scheduler read pattern (runs of at most 32 reads at
+       least 4 clocks apart).
+   * - Assumptions of the proof ``host_banks``
+     - The proof of ``bul_host_chan_banks`` assumes writes, ``COMMIT`` and
+       handoffs only while the banks are idle, at most 16 loop-processor
+       reads per copy and none in the 4 clocks after the reset walk, and
+       models the macros only for the watched slot's rows. It checks the
+       bank word layout against the package functions that the RTL uses, so
+       a layout fault there is left to the unit test.
    * - Copies kept apart in the banks
      - ``bul_host_banks`` marks its write-data copies ``keep``. In a small
        Yosys test that attribute did not stop two equal registers from
@@ -456,6 +475,15 @@ Verification environment
        from the unit documents. The block's reference model under
        ``dv/models/`` was written from the documents by engineers who did
        not read the RTL, and the same engineers wrote its tests.
+   * - Surviving mutant M38
+     - The deliberate test bug M38 (``dv/mutants/mutants.tsv``, marked
+       survives) ends the loop processor's record wait one clock later, and
+       the ``loop_processor`` test passes with it. The loop processor
+       document says the wait ends when the dump has spent 384 clocks in
+       processing without naming the clock the count starts from, so a push
+       one clock later is within it. Once the document names that clock, a
+       pop-to-push check would kill it. ``make mutants`` reports the row and
+       does not fail on it.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each

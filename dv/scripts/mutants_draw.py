@@ -32,6 +32,8 @@ UNITS = [
     ("bul_fft", "fft"),
     ("bul_nca", "nca"),
     ("bul_search_scheduler", "search_scheduler"),
+    ("bul_search_leak_", "search_scheduler"),
+    ("bul_search_power_scale", "search_scheduler"),
     ("bul_search_", "search_datapath"),
     ("bul_ca_gen", "corr_lane"),
     ("bul_corr_lane", "corr_lane"),

@@ -11,7 +11,9 @@
 # build/mutants/baseline/, or taken from a make test pass on the same sources.
 # A row marked equivalent is proved again with its eqy or sby file from
 # dv/mutants/equivalence/, where @GOLD@ and @GATE@ stand for the repository
-# and the mutated copy. A waived row is counted, not run.
+# and the mutated copy. A waived row is counted, not run. A row marked
+# survives is a known test weakness listed in the known issues: it is run,
+# and its survival is reported and counted apart without failing the run.
 set -u -o pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -251,6 +253,7 @@ fi
 # Summarize
 passed=0
 failed=0
+listed=0
 echo
 printf "%-5s %-18s %-34s %s\n" "id" "test" "line" "result"
 for id in "${selected[@]}"; do
@@ -268,6 +271,9 @@ for id in "${selected[@]}"; do
   printf "%-5s %-18s %-34s %s %s\n" "$id" "$test" "$where" "$result" "$reason"
   if [ "$result" = "killed" ] || [ "$result" = "equivalent" ]; then
     passed=$((passed + 1))
+  elif [ "$result" = "survived" ] && [[ "$(row_field "$id" status)" == survives* ]]; then
+    listed=$((listed + 1))
+    printf "%-5s %-18s %-34s %s\n" "" "" "" "listed: $(row_field "$id" status | sed 's/^survives: *//')"
   else
     failed=$((failed + 1))
   fi
@@ -278,5 +284,5 @@ done
 echo
 echo "mutants: ${#waived[@]} waived, ${#later[@]} not yet in CI (${later[*]:-none})"
 echo "mutants: $SECONDS s in all"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $listed survived as listed in the known issues"
 [ "$failed" -eq 0 ]

@@ -22,9 +22,9 @@ and nothing crosses a clock boundary.
                                                                        C/N0, bit sync, soft bits)
                            bul_time_base (sample counter, epochs, time mark, PPS)
 
- bul_host_if: AXI4-Lite registers with shadow, pending and active banks, generation
- commits, AXI4 manager for the command, result, measurement and dump rings and
- capture-out, interrupts
+ bul_host_if: AXI4-Lite registers with shadow, pending and active banks in SRAM,
+ generation commits, AXI4 manager for the command, result, measurement and dump
+ rings and capture-out, interrupts
 ```
 
 ## Features
@@ -57,9 +57,12 @@ and nothing crosses a clock boundary.
   a 20-bin bit-edge histogram, soft-bit records, weak-signal tracking with
   20 ms coherent dumps, and simultaneous measurement of all channels.
 - Safe reconfiguration: every channel and search field is written to a
-  shadow bank and committed by one generation write. Channel changes apply at
-  the channel's next code epoch, search changes at the next command, and
-  every record carries its generation.
+  shadow bank and committed by one generation write. The banks are held in
+  single-port SRAM: a commit copies the written shadow banks in the
+  background, and pending and active form a pair that a pointer selects.
+  Channel changes apply at the channel's first code epoch at least 512
+  clocks (the setup window) after the commit, search changes at the next
+  command start, and every record carries its generation.
 
 The specification is in `doc/interface.rst` and `doc/registers.rst`, with one
 document per unit in `doc/units/`. The C register header is
