@@ -35,7 +35,10 @@ Targets not met or not measured
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
        ``repair_design``, after two attempts, on the data-bit reader's
        coverage and usable flags (a unit figure on the RTL before this
-       release's assistance and data-bit read ports). WHOLE_DESIGN_TIMING
+       release's assistance and data-bit read ports). The whole design misses by 25.82 ns and by 6.07 ns after
+       ``repair_design``, with its worst path inside the scheduler's check
+       (an integration state of this release, see Timing below).
+       ``bul_host_if`` meets the clock (+0.555 ns).
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
    * - Carrier jitter at 25 dB-Hz
@@ -506,13 +509,17 @@ The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
 ``keep`` attribute did not stop such a merge in a small Yosys test. ``make
-synth`` of the whole design, on the RTL before this release's search floor
-and file-split changes, took 82 minutes of Yosys and gave
-1,550,969 cells and 30.75 mm2 with the SRAM macros (the host interface
-492,129 cells and 7.38 mm2, the scheduler 231,408 and 3.66 mm2, each lane
-about 141,000 and 2.13 mm2). Its worst slack is -28.98 ns, on the check's PRN
-register in the scheduler, which drives 551 inputs, and -9.15 ns after
-``repair_design``, on the same register into the check's data-bit signs.
+synth`` of the whole design took about an hour of Yosys on an integration
+state of this release (the banks in SRAM with the search tables in one set of
+three 256 x 64 macros, before the search tables moved to one set of three
+64 x 64 macros per copy, the ring writer's one-hot beat select and the lane's
+file split) and gave 1,204,558 cells and 26.24 mm2 with the SRAM macros
+(9.53 mm2 of macros, so 16.71 mm2 of standard cells; the host interface
+167,531 cells and 3.34 mm2 with its macros, the scheduler 231,729 and
+3.49 mm2, each lane about 137,000 and 2.06 mm2). The release before, with the
+banks in flops, gave 1,550,969 cells and 30.75 mm2. The worst slack is
+-25.82 ns, on the check's PRN register in the scheduler, and -6.07 ns after
+``repair_design``, on the same register into the check's bit-edge counter.
 The unit figures below do not show this path, because the unit synthesis of
 the scheduler times its own inputs against the port budgets.
 
@@ -559,19 +566,15 @@ the scheduler times its own inputs against the port budgets.
        129,204 cells. Worst dump 355 clocks against the budget of 400.
    * - ``bul_corr_lane``
      - +0.33 ns
-     - Pending inputs to ``apply_o`` through the one-hot take.
+     - Pending inputs to ``apply_o`` through the one-hot take, on the RTL
+       before the slot fields came back from the bank SRAM after a take;
+       the lane was not synthesized alone since.
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag.
    * - ``bul_host_if``
-     - -6.09 ns, buffered -0.51 ns
-     - 495,925 cells, 7.14 mm2. After buffering the worst paths run from ``meas_valid_i``
-       and ``fft_busy_i``, at the 40% input budget, through the carry chains
-       of the measurement packer's ``epochs_dropped`` counter and the
-       ``PERF_FFT_BUSY`` counter (-0.51 and -0.49 ns), then from the ring
-       writers' beat registers into the write arbiter's two-beat buffer
-       (-0.32 ns). Registering those inputs before the counters and
-       splitting the beat select are the fixes and are not made. Before
-       buffering the worst path is the ring writer's beat index into the
-       write buffer. The figure is the best of the attempts, so the miss is
-       listed.
+     - +0.555 ns
+     - 169,892 cells, 2.31 mm2 of standard cells and 23 macros of 64 x 64
+       (1.16 mm2). The worst paths are the 32-bit ``PERF_FFT_BUSY`` and
+       ``epochs_dropped`` counters fed from input ports. The ring writers
+       select a record's beat by one-hot flops, one per record and beat.

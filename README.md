@@ -138,6 +138,9 @@ Figures are filled in only from runs of the named make target.
 | C/N0 estimate of the loop processor against the signal, in PLL, without bit sync | within three standard deviations of the estimator, about its stated mean error | 30, 45, 55 dB-Hz with 1 ms dumps: 31.71 (mean error +1.62 stated), 44.63, 55.29; 20, 30 dB-Hz with 20 ms dumps: 20.87 (+0.45 stated), 29.78; 50 dB-Hz with a 0.4 rad phase error: 50.24 | `make test-loop_processor` |
 | First C/N0 estimate at the top level, two channels each at 30, 40 and 50 dB-Hz with two more satellites at 45 dB-Hz, 1 ms dumps, bit sync, `cn0_average` 1, against a float correlation of the DFE output over the same code periods | within 0.5 dB plus three times 1.4 first-estimate standard deviations, plus 0.03 dB (5.70, 3.51 and 3.34 dB) | 28.48 and 28.84 against 27.69 and 30.35 dB-Hz, 37.51 and 37.84 against 38.10 and 38.62, 47.74 and 47.99 against 48.08 and 48.67, each over 33 code periods | `make test-top_cn0` |
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
+| Commit window: the `COMMIT` write swept over the clocks around the 512-clock setup window before an epoch, a `COMMIT` performed in the clock of a code epoch with a measurement latch on that sample, replacing commits inside the window (design review C4), all 24 channels due with epochs and latches on one DFE sample (C5) | each generation first seen at the epoch its due clock gives, or never if replaced; the latch reports the state before the commit; every record bit-exact | 19 cases, 536 banks taken at the epoch the rule gives, 74 replaced generations never seen, 1,044 dumps and 1,272 measurements bit-exact | `make test-top_commit_window` |
+| Bank accesses from the first clock after a reset, and a reset during a copy | every access completes with the reset or written values | passes | `make test-top_bank_reset` |
+| Standard-cell area of `bul_host_if` before placement, banks in SRAM | at most 3 mm2, macros apart | 2.31 mm2 (169,892 cells), with 23 macros of 64 x 64 (1.16 mm2) apart; +0.555 ns of slack at the slow corner (the banks in flops were 7.14 mm2) | `make synth DESIGN_NAME=bul_host_if` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.77 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00319 cycle | 0.00366 cycle, 95% interval 0.00350 to 0.00383 (ratio 1.096 to 1.200), passes at the bound; four runs of 420 to 700 ms, 37.1 channel-seconds after 100 ms of settling (the settling transient is in `doc/known_issues.rst`) | `make jitter` |
 | Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00370 chip | 0.00388 chip, 95% interval 0.00350 to 0.00436 (ratio 0.945 to 1.178), passes | `make jitter` |
@@ -153,11 +156,14 @@ Figures are filled in only from runs of the named make target.
 Not measured yet: lock hold over 2 s (`make lock-hold`, built, not run), and
 placement and routing. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
-the clock after buffering except `bul_search_scheduler` (-5.05 ns) and
-`bul_host_if` (-0.51 ns). The whole design (`make synth`, 1,550,969 cells,
-30.75 mm2 with the SRAM macros) misses by 9.15 ns after buffering, inside the
-scheduler's check. That figure is from the RTL before this release's floor and
-file-split changes.
+the clock after buffering except `bul_search_scheduler` (-5.05 ns); the
+correlator lane was not synthesized alone after this release's take change.
+The whole
+design (`make synth`, 1,204,558 cells, 26.24 mm2 with the SRAM macros, of
+which 16.71 mm2 are standard cells) misses by 6.07 ns after buffering, inside
+the scheduler's check. That figure is from an integration state of this
+release whose search tables still used three 256 x 64 macros (see the known
+issues).
 
 ## Known issues
 
