@@ -478,6 +478,15 @@ Verification environment
        from the unit documents. The block's reference model under
        ``dv/models/`` was written from the documents by engineers who did
        not read the RTL, and the same engineers wrote its tests.
+   * - Handoffs at the top level
+     - The tracking model has no handoff input, because the handoff
+       handshake is inside the block, so the handoff's due clock (16 clocks
+       after its handshake) is not checked at the top level. A handoff in the
+       clock of an apply and handoffs back to back with bank reads (design
+       review S4 and S5) are tested in the ``host_if`` unit test only, and
+       ``top_search_abort`` holds a search-table write behind a copy while
+       the command reads its tables at its own rate, not at the highest rate
+       the scheduler allows (S3).
    * - Surviving mutant M38
      - The deliberate test bug M38 (``dv/mutants/mutants.tsv``, marked
        survives) ends the loop processor's record wait one clock later, and
