@@ -557,8 +557,10 @@ was finished. It reported eight findings (S1 to S8).
        a register read of an active table can wait behind a data-bit run of
        at most 32 reads.
      - ``top_search_abort`` (a held shadow write behind a search bank copy,
-       bounded by the specification); assertions ``CopyEndsInTime`` and
-       ``PortNeverMeetsCopy`` in every top-level run.
+       bounded by the specification, while the command reads its tables at
+       its own rate, not the highest the scheduler allows); the ``host_if``
+       unit test (scheduler reads in runs of up to 32); assertions
+       ``CopyEndsInTime`` and ``PortNeverMeetsCopy`` in every top-level run.
    * - S4
      - (a) A handoff in the clock of an apply could build on the bank that
        the apply had just made inactive and lose the applied commit. (b) A
