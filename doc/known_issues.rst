@@ -35,9 +35,9 @@ Targets not met or not measured
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
        ``repair_design``, after two attempts, on the data-bit reader's
        coverage and usable flags (a unit figure on the RTL before this
-       release's assistance and data-bit read ports). The whole design misses by 25.82 ns and by 6.07 ns after
-       ``repair_design``, with its worst path inside the scheduler's check
-       (an integration state of this release, see Timing below).
+       release's assistance and data-bit read ports). The whole design misses by 26.22 ns and by 5.93 ns after
+       ``repair_design``, with its worst paths inside the scheduler (see
+       Timing below).
        ``bul_host_if`` meets the clock (+0.555 ns).
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
@@ -73,18 +73,20 @@ Targets not met or not measured
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90
-       minutes on two processors. A clean ``.ci/run`` of this release on the
-       8-core machine took 2,012 s (33.5 minutes): lint 9 s, elab 41 s,
-       ``make test`` 1,444 s (so ``make lint elab test`` took 24.9 minutes),
-       then ``make formal`` (109 s) and ``make mutants`` (518 s) side by
-       side. Neither 8-core aim is met. A clean ``.ci/run`` pinned to two
-       processors (``HOME= taskset -c 0,1 .ci/run``, every other process kept
-       off those two) took 4,858 s (81.0 minutes) on an integration state in
-       which the reference model did not yet follow the new search floor, so
-       20 search tests stopped at their first record mismatch, and which
-       lacked ``corr_lane_zero`` and ``top_commit_window``. Adding the
-       missing run time of those tests, scaled from the 8-core run, gives
-       about 88 to 90 minutes for this release, an estimate at the aim.
+       minutes on two processors. A ``.ci/run`` of this release in a fresh
+       clone on the 8-core machine took 1,773 s (29.6 minutes): lint 7 s, elab
+       15 s, ``make test`` 1,257 s (so ``make lint elab test`` took 21.3
+       minutes, against 15), then ``make formal`` (385 s) and ``make
+       mutants`` (494 s) side by side, while a whole-design synthesis of
+       three processes ran beside it for most of its time. The 2-core run was
+       not measured on this release. On the release before, a clean
+       ``.ci/run`` pinned to two processors (``HOME= taskset -c 0,1
+       .ci/run``, every other process kept off those two) took 4,858 s (81.0
+       minutes) on an integration state whose search tests stopped early on
+       a model mismatch, and about 88 to 90 minutes was estimated for that
+       release, at the aim; this release adds ``top_bank_reset`` (seconds)
+       and longer formal proofs (385 s against 109 s on 8 processors), so
+       its 2-core time is likely a few minutes more and is not known.
        Eight simulations at once run each about 1.7 times slower than two,
        so the 8-core figures gain less from the processors than their count
        suggests. Most of the time is the design's own simulation (84% in a
@@ -518,17 +520,15 @@ The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
 ``keep`` attribute did not stop such a merge in a small Yosys test. ``make
-synth`` of the whole design took about an hour of Yosys on an integration
-state of this release (the banks in SRAM with the search tables in one set of
-three 256 x 64 macros, before the search tables moved to one set of three
-64 x 64 macros per copy, the ring writer's one-hot beat select and the lane's
-file split) and gave 1,204,558 cells and 26.24 mm2 with the SRAM macros
-(9.53 mm2 of macros, so 16.71 mm2 of standard cells; the host interface
-167,531 cells and 3.34 mm2 with its macros, the scheduler 231,729 and
-3.49 mm2, each lane about 137,000 and 2.06 mm2). The release before, with the
-banks in flops, gave 1,550,969 cells and 30.75 mm2. The worst slack is
--25.82 ns, on the check's PRN register in the scheduler, and -6.07 ns after
-``repair_design``, on the same register into the check's bit-edge counter.
+synth`` of the whole design on this release's RTL took about an hour of
+Yosys and gave 1,204,373 cells and 26.23 mm2 with the SRAM macros (9.71 mm2
+of macros, so 16.53 mm2 of standard cells; the host interface 169,721 cells
+and 3.44 mm2 with its 23 bank macros, the scheduler 229,519 and 3.47 mm2,
+each lane about 137,000 and 2.03 mm2). The release before, with the banks in
+flops, gave 1,550,969 cells and 30.75 mm2. The worst slack is -26.22 ns, on
+the check's PRN register in the scheduler into the check's bit-edge counter,
+and -5.93 ns after ``repair_design``, from the scheduler's control state to
+its status register.
 The unit figures below do not show this path, because the unit synthesis of
 the scheduler times its own inputs against the port budgets.
 

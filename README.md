@@ -97,9 +97,9 @@ The suite runs one simulation per processor (`nproc`), so you measure the
 
 | Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 15 minutes | 24.9 minutes (lint 9 s, elab 41 s, `make test` 1,444 s, 66 tests passed), not met | the stage times of a clean `.ci/run` of this release with an empty `HOME`, nothing else running |
-| `.ci/run` on the 8-core machine | 30 minutes | 33.5 minutes (2,012 s, with `make formal` 109 s and `make mutants` 518 s side by side), not met | the same run |
-| `.ci/run` on two processors | 90 minutes | 81.0 minutes (4,858 s: lint 8 s, elab 23 s, `make test` 3,619 s, `make formal` 109 s, `make mutants` 1,099 s) measured on an integration state before the reference model followed the new search floor, so 20 search tests stopped at their first record mismatch and two later tests were not yet in it; about 88 to 90 minutes for this release by estimate | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors; the estimate adds the missing run time of those tests, scaled from the 8-core run |
+| `make lint elab test` on the 8-core machine | 15 minutes | 21.3 minutes (lint 7 s, elab 15 s, `make test` 1,257 s, 67 tests passed), not met | the stage times of a `.ci/run` of this release in a fresh clone with an empty `HOME`, while a whole-design synthesis (three processes) ran beside it for most of its time |
+| `.ci/run` on the 8-core machine | 30 minutes | 29.6 minutes (1,773 s, with `make formal` 385 s and `make mutants` 494 s side by side), met under that load | the same run |
+| `.ci/run` on two processors | 90 minutes | 81.0 minutes (4,858 s: lint 8 s, elab 23 s, `make test` 3,619 s, `make formal` 109 s, `make mutants` 1,099 s) measured on an integration state before the reference model followed the new search floor, so 20 search tests stopped at their first record mismatch and two later tests were not yet in it; about 88 to 90 minutes for the release before this one by estimate; not measured on this release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors; the estimate adds the missing run time of those tests, scaled from the 8-core run |
 
 ## Measured results
 
@@ -159,11 +159,9 @@ in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
 the clock after buffering except `bul_search_scheduler` (-5.05 ns); the
 correlator lane was not synthesized alone after this release's take change.
 The whole
-design (`make synth`, 1,204,558 cells, 26.24 mm2 with the SRAM macros, of
-which 16.71 mm2 are standard cells) misses by 6.07 ns after buffering, inside
-the scheduler's check. That figure is from an integration state of this
-release whose search tables still used three 256 x 64 macros (see the known
-issues).
+design (`make synth`, 1,204,373 cells, 26.23 mm2 with the SRAM macros, of
+which 16.53 mm2 are standard cells) misses by 5.93 ns after buffering, inside
+the scheduler.
 
 ## Known issues
 
