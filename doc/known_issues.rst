@@ -407,7 +407,10 @@ Host interface
        banks keep 58 bits a channel (take fields, two generations, the
        setup counter and flags) and two 448-bit job write rows, which give
        the handoff its fixed due clock. The search side keeps about 650
-       bits, most of them the registered macro rows.
+       bits, most of them the registered macro rows. About a third of the
+       flat figure (0.78 mm2) is buffers that ABC inserts; the same RTL
+       synthesized with its hierarchy kept (``SYNTH_HIERARCHICAL=1``) gives
+       1.76 mm2, and the cause inside ABC was not found.
    * - Commit clock seen by the host
      - A channel commit applies at the first allowed epoch at or after the
        clock of its performed ``COMMIT`` write plus 512 clocks, and the slave
