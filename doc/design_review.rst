@@ -459,7 +459,7 @@ the cases through by hand and with a small simulation of the C/A codes, so
 its figures are calculations and no make target measured them. It confirmed
 the 48-bit sum, the reciprocal division for every bin count, the 32-bit
 threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
-10\ :sup:`-4`), and reported four findings.
+10\ :sup:`-4`), and reported four findings (W1 to W4).
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +470,7 @@ threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - W1
      - The documents did not say when the pass sum S is cleared. An abort
        after block 12 of 24 in a 12-bin pass would leave about
        9.4 x 10\ :sup:`6` in S, and if S were cleared only when a floor is
@@ -482,7 +482,7 @@ threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
      - ``nca`` (an abort in mid-pass, then a pass whose floor the
        testbench checks) and ``top_search_abort`` (aborts in each phase,
        then a whole command whose records equal the model).
-   * - R2
+   * - W2
      - The dilution figures counted only the main lobe. A matched frame
        holds 2.8 to 3.0 P with its sidelobes, so one bin raises the floor by
        about P / 700, not P / 1,370. A strong signal's lower threshold then
@@ -492,14 +492,14 @@ threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
        corrected in the accumulator document. The verification of the
        strongest candidate is not affected.
      - None beyond the search tests, whose records equal the model.
-   * - R3
+   * - W3
      - A power clipped outside the code window enters S at its clipped
        value without setting ``saturated``, so the floor can read low.
      - low
      - Documented: the flag covers the kept cells. It needs a 2-bit input
        held at the resampler's limit for a whole 128 ms block.
      - None.
-   * - R4
+   * - W4
      - The interface specification said that a narrow-window peak does not
        raise the floor, against the accumulator document's figure, and it
        omitted the floor's 24-bit limit.
