@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal jitter lock-hold fft-busy detection clean list-tests
+.PHONY: all lint test elab synth mutants formal jitter lock-hold fft-busy detection gate clean list-tests
 
 all: lint elab test
 
@@ -53,6 +53,10 @@ fft-busy:
 # Float P_D sweep and 200 RTL trials at the C/N0 of P_D 0.95, hours, outside make test
 detection:
 	@bash dv/scripts/detection_run.sh
+
+# Units' netlists from X in Icarus and in a top-level test, outside CI
+gate:
+	@bash dv/scripts/gate_run.sh $(GATE_UNITS)
 
 # make synth DESIGN_NAME=bul_fft synthesizes and times one unit
 synth:
