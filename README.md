@@ -84,6 +84,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
+| `make gate` | Gate-level runs outside CI, for the units listed in `dv/gate/units.txt` (`GATE_UNITS` picks some): each unit's netlist from `make synth` (synthesized again when the RTL is newer) is started from X in Icarus with the PDK's cell models and every output not exempted in the list must be known once reset is released, and then runs the unit's named top-level test in Verilator in place of its RTL, with the cell functions read from the PDK's Liberty file. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`, `JITTER_FIRST_SEED`, `JITTER_OUT`, and `JITTER_POOL` for the error files of earlier runs on other seeds), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is a 60 ms smoke run). |
 | `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
