@@ -644,9 +644,15 @@ region was captured, and the best candidates of the other PRNs. The power of
 a tracked channel is measured in the same capture, by searching its latched
 PRN at its latched Doppler and code phase over the search span with the
 candidate's blocks and data-bit wipe-off. Its C/N0 only selects the channels
-that are measured. A source qualifies when it is stronger by
+that are measured. A candidate of another PRN whose data-bit wipe-off differs
+from the candidate's (either has host bits) is measured the same way on fine
+Doppler bins 1/(2K) apart across its own search bin, and its largest power
+counts. A source qualifies when it is stronger by
 ``check_margin`` and its Doppler differs from the candidate's by a whole
-number of kHz within ``doppler_tolerance_hz``. For each, the block predicts
+number of kHz within a tolerance, the larger of ``doppler_tolerance_hz`` and
+the error of the search grid (half a fine step for a tracked channel, a whole
+fine step for another PRN's candidate, and 1 kHz bins when ``FINE_STEPS`` is
+0 or 1). For each, the block predicts
 the cross-correlation leakage by running the source's replica through the FFT
 against the candidate's code, and rejects the candidate (status 6) when it
 does not exceed the leakage by ``leak_margin``, whose default is 36 (9 dB,
@@ -664,7 +670,12 @@ gives the exact rules.
 
 The capture of a region (the end of a snapshot or a ring freeze) latches the
 state of all channels for the check phase through a measurement epoch, whose
-records also enter the measurement ring. The latch holds each channel's PRN,
+records also enter the measurement ring. The epoch is never dropped: the
+time base serves the request with the next DFE sample, and every channel's
+entry is stored within 128 clocks of the request, even when the measurement
+ring drops that epoch's records. A channel is active in the latch only when it
+runs on the epoch sample, so a disabled, stopped or waiting channel and a
+pending handoff are not checked as tracked sources. The latch holds each channel's PRN,
 assignment count, code phase, Doppler and C/N0, and the check uses nothing
 else, so a channel reassigned after the capture is checked as the satellite
 it tracked then. For a ring region the block carries each channel's code
@@ -730,8 +741,8 @@ write within about 8,000 clocks. The host memory then holds a whole number of
 bursts from the start of the transfer, and the words after them are not
 written.
 The abort-done interrupt is raised when the regions are released. Handoffs
-that the host interface accepted before the abort stand, and no handoff
-follows the abort. Commands still queued behind the aborted one run normally.
+that the host interface accepted before the abort stand, one that it had not
+accepted is withdrawn, and no handoff follows the abort. Commands still queued behind the aborted one run normally.
 
 Tracking
 --------
@@ -960,10 +971,13 @@ the last owner on one clock        is refused
 Capture command on a capturing     The new command restarts the capture
 region
 Abort and handoff                  Handoffs accepted before the abort stand,
-                                   none follows it
+                                   one not yet accepted is withdrawn, none
+                                   follows it
 Back-to-back measurement epochs    One epoch is buffered. A newer epoch is
                                    dropped and counted while the previous
                                    epoch's records are still being queued.
+                                   The channel latch of a capture is not
+                                   affected.
 Ring full and FIFO full            New records are dropped and counted
 AXI error on one ring              Only that ring stops
 AXI responses in flight at reset   Discarded after reset

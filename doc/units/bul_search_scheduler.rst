@@ -104,7 +104,8 @@ Ports
    * - ``latch_request_o``
      - out
      - logic
-     - Measurement epoch request to the time base, one clock
+     - Latch request to the time base, one clock, held there until an
+       epoch serves it
    * - ``meas_valid_i``, ``meas_entry_i``
      - in
      - logic [1:0], ``meas_entry_t`` [1:0]
@@ -180,6 +181,7 @@ Ports
 
 Every valid/ready pair follows the usual rule: a transfer happens in a clock
 where both are high, and a valid output keeps its data until it is taken.
+The one exception is a handoff that an abort withdraws (see Abort).
 
 Commands
 --------
@@ -679,13 +681,29 @@ is tested on its own:
    measurement), and its log power is Λs = λ(Pm), where Pm is the measured
    power for the candidate's wipe-off set.
 #. The rank-0 candidates of the other PRNs of the command, in increasing PRN
-   order, whatever their own check outcome. Such a candidate with power Ps,
-   cell cs and Doppler Ds has the log power Λs = λ(Ps) and the replica phase
-   R = 1,023 x ((2,048 - cs) mod 2,048).
+   order, whatever their own check outcome. Such a candidate of PRN s with
+   power Ps, cell cs and Doppler Ds has the replica phase
+   R = 1,023 x ((2,048 - cs) mod 2,048). Its log power is Λs = λ(Ps) when
+   its wipe-off set equals the candidate's, which is the case exactly when
+   both sets are empty (see Tracked-source measurement). Otherwise its power
+   is measured in the capture with the candidate's wipe-off (see
+   Candidate-source measurement) and Λs = λ(Pm).
 
 With Δ = Ds - Dc and kq = floor((Δ + 500) / 1,000), the Doppler test passes
-when kq lies in -16 to 15 and \|Δ - 1,000 x kq\| <= ``doppler_tolerance_hz``.
-A source qualifies when the Doppler test passes and
+when kq lies in -16 to 15 and \|Δ - 1,000 x kq\| <= T, signed. The
+tolerance T is the larger of ``doppler_tolerance_hz`` and the error that the
+search grid alone allows. The candidate's Doppler is a bin centre, up to half
+a bin from the lobe it found, and a candidate source's Doppler is another bin
+centre, so with the bin width b = s (``fine_step_hz``) when F is above 1 and
+b = 1,000 Hz when F is 1:
+
+* T = max(``doppler_tolerance_hz``, (b + 1) >> 1) for a tracked source, and
+* T = max(``doppler_tolerance_hz``, b) for a candidate source.
+
+For the benchmark grid (s = 125 Hz, F = 8) T is at least 63 Hz for a tracked
+source and 125 Hz for a candidate source. With F = 1 every source passes the
+Doppler test, because a 1 kHz bin cannot tell a lobe's fine Doppler. A
+source qualifies when the Doppler test passes and
 Λs - λ(Pc) >= μ(``check_margin``), signed.
 
 The latched C/N0 of a channel only decides whether the channel is measured
@@ -792,6 +810,55 @@ so a command with no tracked channel near its candidates has no measurement
 and no extra cost (the benchmark command of Phase order and FFT load is such
 a command).
 
+Candidate-source measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A candidate source's own search power was summed with its own wipe-off set.
+When that set differs from the candidate's, the leakage into the candidate
+carries the product of the source's bits and the candidate's wipe-off, which
+the search power does not show: a strong PRN without host bits whose bits
+change inside the blocks can read 14 dB low in its own search while its
+leakage into a PRN with host bits stays whole. Such a source is therefore
+measured like a tracked source, with the candidate's blocks, N and wipe-off.
+Its Doppler is known only to its search bin, so it is measured on fine
+Doppler bins 1/(2K) apart across that bin, and its power is the largest.
+
+The source is measured when its Doppler test passes and its wipe-off set
+differs from the candidate's. Its own power selects nothing, because the
+cancellation of its bits has no bound. Each PRN is measured at most once per
+command for the empty set and at most once per candidate PRN for that PRN's
+own set, and the measurements are kept like those of the tracked channels.
+With K = ``k_ms`` and the bin width b of Stronger sources, the measurement
+has M sub-bins:
+
+* M = min(32, max(1, ceil(b x K / 500))), so that M sub-bins 500 / K Hz
+  apart span the bin, and the true Doppler is within 250 / K Hz of one of
+  them (0.9 dB of loss at most). A bin wider than 16,000 / K Hz is measured
+  only in its middle 32 sub-bins.
+* H = floor(2^19 / K), half the fine NCO step of 500 / K Hz.
+* Wc(i) = (((Ds x 137,438,953 + 2^15) >>> 16) + (2i - M + 1) x H) mod 2^32
+  for i = 0 to M - 1, the fine word of sub-bin i around the source's
+  Doppler Ds.
+
+For the benchmark (b = 125 Hz, K = 4) M is 1, and for a 25 Hz bin at
+K = 100 ms M is 5, at -10, -5, 0, 5 and 10 Hz from Ds.
+
+It runs where the source is reached in the walk of sources, after the
+leakage frames of the previous source are done, as a tracked-source
+measurement does. The measurement is M passes of one bin, run back to back
+in the order i = 0 to M - 1, each a tracked-source measurement pass as given in the table of
+Tracked-source measurement with these values: the source PRN s, the cell
+cm = cs, ``fine_freq0`` = ``fine_freq1`` = Wc(i), ``code_drift`` = -e(Ds)
+and the inverse ``cell_offset`` from e(Ds) for every sub-bin. The code frame
+is issued once, before the first pass, into the code bank given under
+Leakage pass, and every pass reads it. Spectrum banks continue the check
+phase's alternation with every forward frame. Each pass starts when the
+previous pass's result has been taken and its ``nca_pass_done_i`` seen. The
+measured power Pm is the largest over the passes of the largest peak power
+within cyclic distance 2 of cs, and the measurement is saturated when any of
+its passes is. A measurement costs M times the frames and sums of a
+tracked-source measurement plus one code frame.
+
 Leakage pass
 ~~~~~~~~~~~~
 
@@ -855,7 +922,7 @@ Echoes and the leak margin
 
 Λleak predicts the leakage of one path from the source's measured peak, the
 largest power within two cells of its code phase (a tracked channel's
-measurement, or a candidate source's own peak). Echoes within about a chip of
+measurement, a candidate source's measurement or its own peak). Echoes within about a chip of
 the direct path add to the leakage at some lobes more than they add to the
 peak, and an echo that arrives out of phase lowers the peak, so the real
 leakage can exceed Λleak by a few dB. The check does not predict from each
@@ -900,7 +967,8 @@ the cost of rejecting weak satellites within that margin of a leakage lobe.
      - 1 when the candidate passes
    * - ``saturated``
      - The ``saturated`` of the candidate's search pass, or of the
-       measurement of any channel selected for the candidate
+       measurement of any channel or candidate source measured for the
+       candidate
    * - ``time_tag_ms``
      - T0, as in the search records
    * - ``doppler_hz``, ``floor``, ``threshold``
@@ -915,8 +983,9 @@ the cost of rejecting weak satellites within that margin of a leakage lobe.
        the PRN's last, so every rank of the PRN was rejected), bit 31 set
        when a source qualified
    * - ``peaks[2]`` (word 6)
-     - Bits 23:0 the power of the source of Λmax (Pm of a channel, Ps of a
-       candidate source), bits 31:24 the latched assignment count of that
+     - Bits 23:0 the power of the source of Λmax (Pm of a channel or of a
+       measured candidate source, Ps of a candidate source with the
+       candidate's wipe-off set), bits 31:24 the latched assignment count of that
        channel (0 for a candidate source), both 0 when no source qualified
    * - ``peaks[3]``
      - 0
@@ -926,41 +995,51 @@ Channel latch
 
 When a region becomes valid (``capture_done_i``, at the end of a snapshot or
 at a ring freeze) the scheduler latches all 24 channels for that region. It
-pulses ``latch_request_o``, which the time base treats like a host request for
-a measurement epoch, and stores the 24 entries of the first epoch whose
-channel 0 entry reaches ``meas_valid_i`` in the clock after the request or
-later. Every entry is stored with
+pulses ``latch_request_o``, which the time base holds until it can serve it
+(see the time base document, Latch requests), and stores the 24 entries of the
+first epoch whose channel 0 entry reaches ``meas_valid_i`` in the clock after
+the request or later. Every entry is stored with
 the region: ``active``, ``prn``, ``assignment``, the low 32 bits of
 ``sample_count`` (S), ``code_chip``, ``code_frac_1024``, ``carrier_freq``,
 ``code_rate``, and the ``cn0`` of the channel's ``chan_status_i`` in the clock
 the entry arrives. The check phase reads nothing else about a channel, so a
 reassignment, a commit or a loss of lock after the capture does not change
 the check. Requests of several regions are served one at a time in region
-order, each with its own epoch. Because the latch epoch is an ordinary
-measurement epoch, its records also enter the measurement ring. A region's
-latch stays until the region becomes valid again, which cannot happen while a
+order, each with its own request and epoch. Because the latch epoch is an
+ordinary measurement epoch, its records also enter the measurement ring. The
+latch takes the lanes' entries directly, so a latch epoch that the
+measurement ring drops for lack of room is still latched. A region's latch
+stays until the region becomes valid again, which cannot happen while a
 command owns it. Before its first latch a region's entries are all inactive.
 
-The latch store does one thing at a time, and a read by the check phase
-waits while a latch waits for its epoch. A read that arrives while a request
-is pending but not yet started is served first, from the entries already
-stored. The time base can drop the latch epoch when the request comes while
-an earlier epoch's records are still being queued. The check phase then
-behaves as follows:
+An entry is active when its channel runs on the epoch sample: the channel
+tracks, or it starts its assignment on that sample. A disabled or stopped
+channel, a channel whose assignment waits for its start sample, and a
+disabled channel whose handoff is still pending are inactive, because their
+NCOs follow no satellite at the epoch. Such a channel is not a tracked source
+of the check. A satellite that an earlier command handed off to a channel
+that has not started yet is still checked as a candidate source when its PRN
+is searched by the command.
 
-* While the latch still waits for an epoch, the check phase stalls at its
-  first tracked channel until the time base delivers a later epoch (a
-  periodic epoch, a time mark or a ``MEAS_REQUEST`` epoch). It latches and
-  uses the entries of that epoch, so a channel reassigned in between is
-  checked as its new satellite. With no later epoch the command ends only by
-  an abort, which keeps its 8,192-clock bound.
-* When the latch of another region was waiting too, the region's own
-  request is still pending when its check reads. A read that finds the store
-  idle is then served before the request starts, so the check can take some
-  channels from the region's previous latch (inactive entries before its
-  first one, which skips them as sources) and the rest from a later epoch.
+The latch is never dropped and its time is bounded. The time base serves a
+request on the first DFE sample strobed at least one clock after it, whether
+or not a periodic epoch is due, so with the DFE strobing a sample every 12
+clocks the channel 0 entry arrives at most 16 clocks after the request. The
+12 entries of each lane then arrive in 12 clocks and are written to the store
+in 72 clocks. The region's entries are stored within 128 clocks of its
+``latch_request_o`` (LatchBound), which an assertion checks. A region whose
+``capture_done_i`` arrives while other regions wait is served after them, so
+every region is latched within 520 clocks of its ``capture_done_i`` (four
+latches and one read that had started).
 
-The check record does not show either case.
+The latch store does one thing at a time. A latch goes first: a read by the
+check phase waits while the latch of any region is pending or running, and is
+served in about five clocks once none is. The check therefore reads a
+region's entries only after that region's own latch has been stored,
+because the region became valid, and its latch was pending, before the
+command acquired it. A read waits at most 520 clocks plus its own five. An abort or the end
+of the command clears a read that waits or runs (see Abort), so no read is
+left in the store for a later command.
 
 The check phase carries each tracked channel's code phase from the latched
 sample back, or forward, to the first DFE sample of receiver ms T0 with the
@@ -1222,13 +1301,30 @@ once (no ``dp_op_valid_o`` and no ``nca_pass_valid_o`` from the clock after the
 pulse), pulses ``dp_abort_o`` in the clock after the pulse, and stops taking bin
 results. The abort works the same way in every phase of a search command: while the
 data bits are read or refusal records written, in the search phase, during a
-leakage pass or a measurement of the check phase and in the verification phase. It waits until ``dp_idle_i`` and ``nca_idle_i`` are both
-high and a handoff in flight has been taken. It then releases every region
-the command owns, one per clock, and pulses ``abort_done_o`` in the clock
-after the last release. For a search command the regions are released and
-``abort_done_o`` pulses within 8,192 clocks of ``abort_i``, which an
-assertion checks. The datapath's own drain (at most one frame being fed and
-the read requests already accepted) takes about 4,200 clocks of that bound.
+leakage pass, a measurement or a wait for a latch read of the check phase,
+and in the verification phase. It waits until ``dp_idle_i`` and
+``nca_idle_i`` are both high and no handoff is on the port. It then releases
+every region the command owns, one per clock, and pulses ``abort_done_o`` in
+the clock after the last release.
+
+For a search command the regions are released and ``abort_done_o`` pulses
+within 8,192 clocks of ``abort_i``, which an assertion checks. The
+datapath's own drain (at most one frame being fed and the read requests
+already accepted) takes about 4,200 clocks of that bound. Two rules keep the
+bound whatever the rest of the block does:
+
+* The engine clear, in the clock after ``abort_i`` (with ``dp_abort_o``),
+  also clears a latch read that the check phase has asked for and that waits
+  or runs in the latch store. The store drops it without a result, and it
+  never answers a later read. A latch of a region that waits or runs goes
+  on, because the latch belongs to the region and not to the command.
+* A handoff on the port that ``handoff_ready_i`` has not taken by the clock
+  of the engine clear is withdrawn: ``handoff_valid_o`` is low from the
+  second clock after ``abort_i``, and the handoff is not made. A handoff
+  taken in the clock of the abort or in the clock after it is made. The
+  abort therefore does not wait on ``handoff_ready_i``, and a handoff being
+  computed is dropped by the same clear. This is the one case in which
+  ``handoff_valid_o`` falls without a transfer.
 
 For a capture-out command that has presented ``capout_valid_o`` or whose
 transfer was accepted, ``capout_abort_o`` pulses in the clock after
@@ -1242,7 +1338,7 @@ After the release the command writes its final record with ``ResultAborted``
 (when a record is still waiting in the record register, that record leaves
 first). Records the accumulator had not delivered are dropped, and so are the
 refusal records not yet written, the rest of the grid, the rest of the check and verification phases and a handoff
-that had not reached the port.
+that had not been taken.
 ``cmd_done_o`` pulses when the aborted record is accepted. The queue is not
 affected, and the next command starts after that.
 

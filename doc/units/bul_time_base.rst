@@ -23,6 +23,7 @@ Port                   Direction  Type               Description
 ``rst_ni``             in         logic              Asynchronous active-low reset
 ``cfg_i``              in         ``time_cfg_t``     Epoch and PPS configuration
 ``meas_request_i``     in         logic              Host request for a measurement epoch, one-clock pulse
+``latch_request_i``    in         logic              Channel latch request of the search scheduler, one-clock pulse
 ``time_mark_i``        in         logic              Asynchronous time-mark pin
 ``dfe_valid_i``        in         logic              DFE sample strobe, one clock in twelve
 ``sample_time_o``      out        ``sample_time_t``  Time of the DFE sample strobed in this clock
@@ -71,6 +72,9 @@ Three sources request epochs:
   following sample.
 * A time mark, when ``cfg_i.epoch_on_time_mark`` is set, requests an epoch on
   the sample that latches the time mark (see below).
+* A latch request (``latch_request_i``) requests an epoch on the first DFE
+  sample whose strobe comes at least one clock after it, like a host request
+  (see Latch requests).
 
 Merge rule: all requests that are pending when a DFE sample is strobed, from
 any source and in any number, merge into a single epoch on that sample. The
@@ -84,6 +88,18 @@ after reset is number 0) and the counter increments with the strobe, so
 wraps at 2^32.
 ``epoch_event_o`` is asserted for one clock in the clock after the strobe of
 every epoch sample.
+
+Latch requests
+--------------
+
+The search scheduler pulses ``latch_request_i`` when a capture region
+becomes valid, and latches every channel's entry of the epoch that serves
+it. The request is held in its own register until a DFE sample is strobed,
+whatever else is pending, and that sample is an epoch whether or not a
+periodic epoch is due. Only that strobe or reset clears the register, so a
+latch request is never dropped. With the DFE strobing one clock in twelve the
+epoch sample is strobed 1 to 12 clocks after the request, and an assertion
+checks that every strobe while a latch request is held makes an epoch.
 
 Time mark
 ---------
@@ -158,6 +174,7 @@ Verification
 
 The unit testbench ``time_base`` (run with ``dv/scripts/run_test.sh time_base``)
 checks the counters against a model, the ``ms_start`` samples, periodic and
-requested epochs with the merge rule, the time-mark latch through the
+requested epochs with the merge rule, latch requests between periodic epochs
+and on the clock of a strobe, each served by the next strobe, the time-mark latch through the
 synchronizer, the PPS period, phase and width, a reset alone, a reset in
 mid-traffic, and a request in the first clock after reset.
