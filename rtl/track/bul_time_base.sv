@@ -7,6 +7,7 @@ module bul_time_base
     input  logic         rst_ni,
     input  time_cfg_t    cfg_i,
     input  logic         meas_request_i,
+    input  logic         latch_request_i,
     input  logic         time_mark_i,
     input  logic         dfe_valid_i,
     output sample_time_t sample_time_o,
@@ -34,6 +35,7 @@ module bul_time_base
   logic [PeriodW-1:0] period_pos_d, period_pos_q;
   logic [EpochCountW-1:0] epoch_number_d, epoch_number_q;
   logic request_d, request_q;
+  logic latch_held_d, latch_held_q;
   logic mark_armed_d, mark_armed_q;
   logic mark_prev_q;
   logic [SampleCountW-1:0] mark_count_d, mark_count_q;
@@ -68,7 +70,8 @@ module bul_time_base
   // Decode the next sample
   assign ms_start = (ms_pos_q == '0);
   assign period_epoch = cfg_i.epoch_enable & ms_start & (period_pos_q == '0);
-  assign epoch = period_epoch | request_q | (mark_armed_q & cfg_i.epoch_on_time_mark);
+  assign epoch = period_epoch | request_q | latch_held_q |
+      (mark_armed_q & cfg_i.epoch_on_time_mark);
   assign period_len = (cfg_i.epoch_period_ms == '0) ? PeriodStep : cfg_i.epoch_period_ms;
 
   // Compare the sample with the next PPS edge
@@ -84,6 +87,7 @@ module bul_time_base
     period_pos_d = period_pos_q;
     epoch_number_d = epoch_number_q;
     request_d = request_q | meas_request_i;
+    latch_held_d = latch_held_q | latch_request_i;
     mark_armed_d = mark_armed_q | mark_edge;
     mark_count_d = mark_count_q;
     mark_valid_d = mark_valid_q;
@@ -106,6 +110,7 @@ module bul_time_base
 
       // Merge every pending request into this sample
       request_d = meas_request_i;
+      latch_held_d = latch_request_i;
       if (epoch) begin
         epoch_number_d = epoch_number_q + EpochStep;
         epoch_event_d  = 1'b1;
@@ -151,6 +156,7 @@ module bul_time_base
       period_pos_q <= '0;
       epoch_number_q <= '0;
       request_q <= 1'b0;
+      latch_held_q <= 1'b0;
       mark_armed_q <= 1'b0;
       mark_prev_q <= 1'b0;
       mark_count_q <= '0;
@@ -168,6 +174,7 @@ module bul_time_base
       period_pos_q <= period_pos_d;
       epoch_number_q <= epoch_number_d;
       request_q <= request_d;
+      latch_held_q <= latch_held_d;
       mark_armed_q <= mark_armed_d;
       mark_prev_q <= mark_sync;
       mark_count_q <= mark_count_d;
@@ -203,6 +210,9 @@ module bul_time_base
   `BUL_ASSERT(MsPosInRange, ms_pos_q <= LastMsPos, clk_i, rst_ni)
   `BUL_ASSERT(CountEven, count_q[0] == 1'b0, clk_i, rst_ni)
   `BUL_ASSERT(PpsEventWithRise, pps_event_q |-> pps_q, clk_i, rst_ni)
+  `BUL_ASSERT(LatchServed, (latch_held_q && dfe_valid_i) |-> sample_time_o.meas_epoch, clk_i,
+              rst_ni)
+  `BUL_ASSERT(LatchHeld, (latch_held_q && !dfe_valid_i) |=> latch_held_q, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(SampleTimeKnown, sample_time_o, clk_i, rst_ni)
 
 endmodule

@@ -11,6 +11,7 @@ module tb_time_base;
   logic rst_n;
   time_cfg_t cfg;
   logic meas_request;
+  logic latch_request;
   logic time_mark;
   logic dfe_valid;
   sample_time_t sample_time;
@@ -25,6 +26,7 @@ module tb_time_base;
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .meas_request_i   (meas_request),
+      .latch_request_i  (latch_request),
       .time_mark_i      (time_mark),
       .dfe_valid_i      (dfe_valid),
       .sample_time_o    (sample_time),
@@ -47,6 +49,7 @@ module tb_time_base;
   int unsigned m_period_pos;
   longint unsigned m_epoch_number;
   bit m_request;
+  bit m_latch;
   bit m_mark_armed;
   bit m_sync0, m_sync1, m_mark_prev;
   longint unsigned m_mark_count;
@@ -65,6 +68,12 @@ module tb_time_base;
   int unsigned pps_skips;
   bit in_reset;
 
+  // Latch requests: clock of the request and clocks until the strobe that served it
+  longint unsigned latch_asked_at;
+  bit latch_waiting;
+  int unsigned latch_served;
+  int unsigned latch_worst;
+
   // Directed observations
   longint unsigned last_epoch_count;
   longint unsigned pps_rise_counts[$];
@@ -78,6 +87,7 @@ module tb_time_base;
     m_period_pos = 0;
     m_epoch_number = 0;
     m_request = 0;
+    m_latch = 0;
     m_mark_armed = 0;
     m_sync0 = 0;
     m_sync1 = 0;
@@ -119,7 +129,7 @@ module tb_time_base;
 
       period_len = (cfg.epoch_period_ms == 0) ? 1 : cfg.epoch_period_ms;
       period_epoch = cfg.epoch_enable && (m_pos == 0) && (m_period_pos == 0);
-      epoch = period_epoch || m_request || (m_mark_armed && cfg.epoch_on_time_mark);
+      epoch = period_epoch || m_request || m_latch || (m_mark_armed && cfg.epoch_on_time_mark);
       edge_seen = m_sync1 && !m_mark_prev;
 
       // Registered outputs every clock
@@ -157,6 +167,27 @@ module tb_time_base;
           m_epoch_event = 1;
         end
         m_request = meas_request;
+        if (m_latch) begin
+          if (!epoch) begin
+            errors++;
+            $display("ERROR cycle %0d: latch request held over a sample without an epoch", cycles);
+          end
+          if (latch_waiting) begin
+            latch_served++;
+            if (cycles - latch_asked_at > latch_worst) latch_worst = cycles - latch_asked_at;
+            if (cycles - latch_asked_at > 12) begin
+              errors++;
+              $display("ERROR cycle %0d: latch request served %0d clocks after it", cycles,
+                       cycles - latch_asked_at);
+            end
+            latch_waiting = 0;
+          end
+        end
+        m_latch = latch_request;
+        if (latch_request) begin
+          latch_asked_at = cycles;
+          latch_waiting  = 1;
+        end
 
         if (m_mark_armed) begin
           m_mark_count = m_count;
@@ -196,6 +227,11 @@ module tb_time_base;
         end
       end else begin
         m_request = m_request || meas_request;
+        m_latch   = m_latch || latch_request;
+        if (latch_request) begin
+          latch_asked_at = cycles;
+          latch_waiting  = 1;
+        end
         m_mark_armed = m_mark_armed || edge_seen;
       end
 
@@ -246,6 +282,13 @@ module tb_time_base;
     meas_request = 1'b0;
   endtask
 
+  task automatic latch_pulse();
+    @(negedge clk);
+    latch_request = 1'b1;
+    @(negedge clk);
+    latch_request = 1'b0;
+  endtask
+
   // Pulse the pin off the clock grid
   task automatic mark_pulse(realtime offset, realtime width);
     #(offset);
@@ -277,6 +320,10 @@ module tb_time_base;
     int unsigned rises;
     cfg = '0;
     meas_request = 1'b0;
+    latch_request = 1'b0;
+    latch_waiting = 0;
+    latch_served = 0;
+    latch_worst = 0;
     time_mark = 1'b0;
     rst_n = 1'b0;
     errors = 0;
@@ -341,11 +388,45 @@ module tb_time_base;
     end
     cfg.epoch_enable = 1'b0;
 
+    // Latch requests at every clock of the strobe period, between 5 ms periodic epochs, each
+    // served by the next strobe, and one beside a host request
+    $display("time_base: latch requests between periodic epochs");
+    cfg.epoch_enable = 1'b1;
+    cfg.epoch_period_ms = 16'd5;
+    cfg.epoch_on_time_mark = 1'b0;
+    for (int offset = 0; offset < 24; offset++) begin
+      int unsigned served_before;
+      @(posedge clk);
+      while (!dfe_valid) @(posedge clk);
+      repeat (offset % 12) @(negedge clk);
+      served_before = latch_served;
+      epochs_before = epochs_seen;
+      if (offset >= 12) begin
+        fork
+          latch_pulse();
+          request_pulse();
+        join
+      end else begin
+        latch_pulse();
+      end
+      wait_samples(2);
+      if (latch_served != served_before + 1 || epochs_seen - epochs_before < 1) begin
+        errors++;
+        $display("ERROR: latch request at offset %0d not served (%0d epochs)", offset,
+                 epochs_seen - epochs_before);
+      end
+    end
+    $display("time_base:   %0d latch requests served, at most %0d clocks after the request",
+             latch_served, latch_worst);
+    cfg.epoch_enable = 1'b0;
+
     // Requests on and between strobes
     $display("time_base: random requests and asynchronous time marks");
     for (int i = 0; i < 300; i++) begin
       repeat ($urandom_range(0, 40)) @(negedge clk);
-      if ($urandom_range(0, 1) == 0) begin
+      if ($urandom_range(0, 3) == 0) begin
+        latch_pulse();
+      end else if ($urandom_range(0, 1) == 0) begin
         request_pulse();
       end else begin
         mark_pulse(real'($urandom_range(1, 9000)) * 1ps, real'($urandom_range(30, 200)) * 1ns);
@@ -430,6 +511,12 @@ module tb_time_base;
 
     $display("time_base: %0d checks, %0d samples, %0d epochs, %0d marks, %0d PPS pulses", checks,
              samples_seen, epochs_seen, marks_seen, pps_seen);
+    $display("time_base: %0d latch requests served, at most %0d clocks after the request",
+             latch_served, latch_worst);
+    if (latch_served < 24) begin
+      errors++;
+      $display("ERROR: only %0d latch requests served", latch_served);
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
