@@ -501,6 +501,18 @@ Verification environment
        one clock later is within it. Once the document names that clock, a
        pop-to-push check would kill it. ``make mutants`` reports the row and
        does not fail on it.
+   * - Realignment and a second NCO update
+     - The lane writes realign from every NCO update that applies, so a
+       second update applied after the one that sets bit sync and before the
+       next code epoch clears realign, and that epoch then closes no dump.
+       The lane document sets realign only when bit sync goes from clear to
+       set. The loop processor sends one update per dump, so the case needs
+       two updates inside one code period. The dump interval proof
+       (``dv/formal/corr_lane_intervals``) assumes it does not happen, and
+       its induction fails without that assumption. By reasoning, such an
+       interval can hold a bit edge and, with 20-epoch intervals, reach more
+       than 31 epochs, where ``length_ms`` wraps. No simulation has run the
+       case.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each
