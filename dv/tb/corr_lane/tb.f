@@ -10,3 +10,7 @@ rtl/track/bul_corr_lane_take.sv
 rtl/track/bul_corr_lane_updates.sv
 rtl/track/bul_corr_lane.sv
 dv/tb/corr_lane/tb_corr_lane.sv
+dv/sva/bul_corr_lane_interval_check.sv
+dv/sva/bul_corr_lane_interval_checks.sv
+dv/sva/bul_corr_lane_accum_check.sv
+dv/sva/bul_corr_lane_accum_checks.sv
