@@ -1,3 +1,5 @@
+# Accumulators and dump register of any one slot, by induction. The products
+# are cut points, so every pass adds an arbitrary product.
 [tasks]
 prove
 

@@ -1,3 +1,5 @@
+# Dump intervals of any one slot of a lane, by induction. The code NCO sum
+# and chip are cut points, so any sample of a running slot may be a code epoch.
 [tasks]
 prove
 

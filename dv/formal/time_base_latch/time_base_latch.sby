@@ -1,3 +1,5 @@
+# Latch requests of the time base, by induction, with DFE strobes at most 12
+# clocks apart.
 [tasks]
 prove
 
