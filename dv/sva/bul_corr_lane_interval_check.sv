@@ -6,6 +6,7 @@ module bul_corr_lane_interval_check
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic [      SlotW-1:0] slot_i,
+    input logic                   dfe_valid_i,
     // Decision stage of a pass
     input logic                   decide_valid_i,
     input logic [      SlotW-1:0] decide_slot_i,
@@ -30,6 +31,20 @@ module bul_corr_lane_interval_check
 
   localparam int unsigned CountW = 8;
   localparam int unsigned MaxInterval = 21;
+
+  // Keep the strobes of the last clocks, the newest in bit 0
+  logic [SlotsPerLane+2:0] strobe_history_q;
+  logic pass_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_history_q <= '0;
+    end else begin
+      strobe_history_q <= {strobe_history_q[SlotsPerLane+1:0], dfe_valid_i};
+    end
+  end
+
+  assign pass_due = strobe_history_q[2+slot_i];
 
   // Follow the passes of the checked slot at the decision stage
   logic watched;
@@ -62,6 +77,7 @@ module bul_corr_lane_interval_check
   // Check each property as an immediate assertion for the proof
   always_comb begin
     if (rst_ni) begin
+      assert (watched == pass_due);
       if (watched && decide_restart_i) assert (!open_q);
       if (open_q) assert (running_i);
       if (watched && decide_running_i && decide_take_i) assert (decide_close_i);
@@ -80,6 +96,14 @@ module bul_corr_lane_interval_check
   end
 `else
   // Check each property as a concurrent assertion in simulation
+  PassPerSample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_due |-> watched)
+  else $error("slot %0d has no pass for a DFE sample", slot_i);
+
+  PassOnlyForSample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watched |-> pass_due)
+  else $error("slot %0d has a pass without a DFE sample", slot_i);
+
   RestartFindsNothingOpen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watched && decide_restart_i |-> !open_q)
   else $error("slot %0d restarted with samples not yet dumped", slot_i);

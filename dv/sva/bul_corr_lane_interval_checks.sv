@@ -5,6 +5,7 @@ module bul_corr_lane_interval_checks
 (
     input logic                    clk_i,
     input logic                    rst_ni,
+    input logic                    dfe_valid_i,
     input logic                    decide_valid_i,
     input logic [       SlotW-1:0] decide_slot_i,
     input logic                    decide_running_i,
@@ -31,6 +32,7 @@ module bul_corr_lane_interval_checks
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .slot_i              (SlotW'(slot)),
+        .dfe_valid_i         (dfe_valid_i),
         .decide_valid_i      (decide_valid_i),
         .decide_slot_i       (decide_slot_i),
         .decide_running_i    (decide_running_i),
@@ -57,6 +59,7 @@ endmodule
 bind bul_corr_lane bul_corr_lane_interval_checks u_interval_checks (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .dfe_valid_i(dfe_valid_i),
     .decide_valid_i(s2_valid_q),
     .decide_slot_i(s2_slot_q),
     .decide_running_i(s2_running),

@@ -136,6 +136,13 @@ module formal_corr_lane_intervals
   always_comb begin
     if (rst_ni) begin
       if (u_lane.run_q) assert (u_lane.slot_q < SlotW'(SlotsPerLane));
+      for (int unsigned slot = 0; slot < SlotsPerLane; slot++) begin
+        assert ((u_lane.run_q && u_lane.slot_q == SlotW'(slot)) == u_check.strobe_history_q[slot]);
+        assert ((u_lane.s1_valid_q && u_lane.s1_slot_q == SlotW'(slot)) ==
+                u_check.strobe_history_q[slot+1]);
+        assert ((u_lane.s2_valid_q && u_lane.s2_slot_q == SlotW'(slot)) ==
+                u_check.strobe_history_q[slot+2]);
+      end
       if (watch_running) begin
         assert (watch_phase <= 5'd19);
         if (!u_lane.first_seen_q[watch_slot_q]) assert (watch_phase == 5'd19 && watch_length == '0);
@@ -154,6 +161,7 @@ module formal_corr_lane_intervals
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .slot_i              (watch_slot_q),
+      .dfe_valid_i         (dfe_valid_i),
       .decide_valid_i      (u_lane.s2_valid_q),
       .decide_slot_i       (u_lane.s2_slot_q),
       .decide_running_i    (u_lane.s2_running),
