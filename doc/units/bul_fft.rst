@@ -183,7 +183,11 @@ frame. out_first_o is high with p = 0 and out_last_o with p = 2,047.
 The latency is fixed. out_first_o is high exactly 2,111 cycles after the cycle
 in which in_first_i is sampled high, and the output frame then takes 2,048
 consecutive cycles. Output frames leave in input order with the same spacing
-as the input frames, so back-to-back input gives back-to-back output.
+as the input frames, so back-to-back input gives back-to-back output. Every
+output sample is presented with the tag of its own frame, also when the next
+frame follows without a gap, so a user that keys its per-frame fields on the
+user field of the tag (the search datapath's pass tag) gets each frame's own
+fields.
 
 busy_o is high from the cycle after in_first_i is sampled through the cycle in
 which out_last_o is high. With back-to-back frames it stays high without a

@@ -4,9 +4,12 @@ bul_nca
 
 bul_nca is the non-coherent accumulator of the search engine. It adds the
 power samples of the inverse FFT frames into 2,048 cells of 24 bits, one
-read-modify-write per clock, and after the last block of a pass it reports the
-noise floor and detection threshold of the pass and the four strongest cells
-of every Doppler bin.
+read-modify-write per clock, and from the stream of the last block of a pass it
+forms the noise floor and detection threshold of the pass and the four
+strongest cells of every Doppler bin. Passes follow each other without a gap:
+the first frame of the next pass may enter in the clock after the last frame
+of the current one, while the current pass's results are still being formed
+and taken.
 
 A pass is a set of num_bins Doppler bins times W = 2\ :sup:`cells_log2` code
 cells, with W from 64 to 2,048 and num_bins x W at most 2,048. The search
@@ -40,7 +43,11 @@ Ports
    * - pass_valid_i
      - in
      - logic
-     - start a pass with pass_i, one clock
+     - open a pass with pass_i, one clock
+   * - pass_ready_o
+     - out
+     - logic
+     - a result set is free, so pass_valid_i is taken
    * - pass_i
      - in
      - nca_pass_t
@@ -60,21 +67,37 @@ Ports
    * - pass_done_o
      - out
      - logic
-     - one pulse after the last result of the pass has been taken
+     - one pulse after the last result of a pass has been taken
    * - idle_o
      - out
      - logic
-     - no pass active, no result waiting, pipeline empty
+     - no pass open, no result waiting, pipeline empty
 
 Pass
 ====
 
-pass_valid_i starts a pass. It is taken when the unit is not accumulating,
-that is before the first frame of the pass and after the last-block frame of
-every bin of the previous pass has entered, and it must come at least one
-clock before the first sample of the pass. Results of the previous pass may still be
-waiting. pass_valid_i while a pass is accumulating is ignored and reported by
-an assertion.
+The unit keeps two result sets, 0 and 1, used in turn from set 0 after reset
+and after an abort. A set holds the shape and threshold factor of its pass, the
+pass sum S, the saturated flag, the power scale and generation of the pass's
+frames and, once formed, the floor and threshold. A set is open from the clock
+in which pass_valid_i takes it until the last result of its pass has been taken
+(the pass_done_o pulse), and free otherwise.
+
+pass_valid_i opens a pass in the next set in turn. It is taken only when that
+set is free, which pass_ready_o shows, and an assertion reports pass_valid_i
+without pass_ready_o. It must come at least one clock before the first sample
+of the pass. So at most two passes are open: one whose frames are entering or
+whose results are being formed and taken, and the next one, which may already
+be accumulating. A consumer that opens a pass only while fewer than two of its
+passes are open (counting pass_valid_i pulses against pass_done_o pulses) never
+sees pass_ready_o low.
+
+Frames are assigned to passes in order. The frames of the oldest open pass
+whose last-block frames have not all entered belong to that pass, and the pass
+has entered when num_bins frames with last_block set have passed the input.
+The next frame then belongs to the next open pass, in any clock after, with no
+gap needed. A sample that arrives when no open pass is entering is ignored and
+reported by an assertion.
 
 .. list-table::
    :header-rows: 1
@@ -99,8 +122,14 @@ v = (c - window_start) mod 2,048. The sample is kept when v < W and then goes
 to cell a = k x W + v. Samples outside the window are not accumulated. They
 count only in the pass sum of the floor (see Bin results) and through
 frame_last. The datapath has already added the code-Doppler offset of the
-block to the code cell, so a peak that code Doppler carries along stays in one
-cell of the window, also across the wrap from 2,047 to 0.
+frame to the code cell, so a peak that code Doppler carries along stays in one
+cell of the window, also across the wrap from 2,047 to 0. Every frame carries
+the offset of its own bin, from that bin's own Doppler, and the offset is
+applied to the code cell before the window is taken. The offset is a rotation
+of the frame's 2,048 code cells, so every frame of a bin keeps exactly W
+samples and maps them one to one onto the bin's W cells k x W to k x W + W - 1.
+A bin's cells therefore never move into another bin, and every cell that a
+later frame reads was written by the bin's first-block frame.
 
 A kept sample with first_block set writes its power to cell a. A kept sample
 without first_block writes min(old + power, 2\ :sup:`24` - 1). The saturated
@@ -128,8 +157,19 @@ works on these pairs:
   memory, the newest one first. The same cell can therefore be hit by
   consecutive frames without error.
 
-The pair phase restarts with every pass and follows the frame, so frames may
-be separated by gaps of any length. Every frame must contain exactly 2,048
+Every sample is read, computed and queued in arrival order, at fixed stages,
+and each bank's queue writes in arrival order. The first-block frame of the
+next pass can write a cell a few clocks after the final read of that cell by
+the current pass, because the two passes' code-Doppler offsets and windows
+differ. The rule is read before write: the final read of the old pass comes
+first, the old pass's final value is written to the bank before the new pass's
+first value, and the final value goes to the results from the pipeline and not
+from the memory. An assertion checks that no value forwarded to a read comes
+from a sample that arrived after it, and another that each bank's writes leave
+in arrival order.
+
+The pair phase restarts after every frame_last sample and follows the frame,
+so frames may be separated by gaps of any length. Every frame must contain exactly 2,048
 consecutive samples in bit-reversed order, as the FFT delivers them.
 Assertions check that the two cells read in one clock are in different banks
 and that no write queue overflows.
@@ -137,15 +177,19 @@ and that no write queue overflows.
 Bin results
 ===========
 
-The unit adds the power of every sample of the pass into the pass sum S as
-the sample passes. The frames with last_block set are the last block of the
-pass. While such a frame passes, the unit keeps the bin's four largest final
-values. When the frame's frame_last sample has been processed, the bin's peaks
-and slot go into a result store of 32 entries. When the last-block frame of the last bin (the
-num_bins-th) has been processed, the unit forms the noise floor and the
-threshold of the pass and offers the stored results, one per clock while
-result_ready_i is high, in the order of the last-block frames. Every result of
-a pass carries the same floor, threshold and saturated flag.
+The unit adds the power of every sample of a pass into the pass sum S of the
+pass's set as the sample passes. The frames with last_block set are the last
+block of the pass. While such a frame passes, the unit keeps the bin's four
+largest final values. When the frame's frame_last sample has been processed,
+the bin's peaks and slot go into a result store of 32 entries, which is shared
+by the two sets and kept in arrival order. When the last-block frame of the
+last bin of the pass (the num_bins-th) has been processed, the unit forms the
+noise floor and the threshold of the pass in its set and offers the pass's
+stored results, one per clock while result_ready_i is high, in the order of
+the last-block frames. Results of the next pass follow those of the current
+one, and each waits until its own pass's floor is formed. Every result of a
+pass carries the same floor, threshold, saturated flag, power scale and
+generation.
 
 .. list-table::
    :header-rows: 1
@@ -166,13 +210,22 @@ a pass carries the same floor, threshold and saturated flag.
        peaks[0] the largest
    * - saturated
      - saturated flag of the pass, the same in every result of the pass
+   * - power_scale
+     - power_scale of the pass's last frame (the last-block frame of its last
+       bin)
+   * - generation
+     - generation of the pass's last frame
+
+The power scale and generation come with the frames (nca_sample_t), so a
+result always shows the values that its own frames were scaled and issued
+with, whatever the consumer has changed since.
 
 S is the sum of the sample powers as they arrive, before the accumulation,
 so a cell that saturates in the accumulator still counts with its full powers.
-S is cleared by reset, by clear_i and in the clock after the floor of a pass
-is formed, so a pass that is aborted leaves nothing in the next pass's floor.
-The scheduler starts the next pass only after nca_pass_done_o, so no sample
-of the next pass reaches S before the floor of the current one is formed.
+Each set's S is cleared by reset, by abort_i and when pass_valid_i opens a
+pass in the set, so a pass that is aborted leaves nothing in a later pass's
+floor. Because the two passes in flight use different sets, the first samples
+of the next pass never reach the current pass's S, even at N = 1.
 The saturated flag covers the cells that the accumulator keeps. A power that
 is clipped outside the code window enters S at its clipped value and sets no
 flag, so F can then read low. This needs a 2-bit input held at the
@@ -224,13 +277,13 @@ not excluded, so the main lobe of a strong signal can fill more than one entry,
 and a user of the list must pick distinct candidates itself.
 
 result_valid_o stays high until result_ready_i. pass_done_o pulses in the
-clock after the last result of the pass has been taken. The consumer must
-not wait for a result before it lets the remaining last-block frames of the
-pass through, because no result of a pass is offered before its last frame.
-The consumer must take every result of a pass before the first last-block
-frame of the next pass has been processed, which is at least 2,048 clocks
-after the first sample of that pass. An assertion checks that no stored
-result is overwritten before it has been taken.
+clock after the last result of a pass has been taken, and the pass's set is
+free from that clock. The consumer must not wait for a result before it lets
+the remaining last-block frames of the pass through, because no result of a
+pass is offered before its last frame. The store holds 32 bin results, so the
+consumer must keep at most 32 last-block frames between their entry and the
+take of their result (the scheduler counts them from the issue of the frame).
+An assertion checks that the store never overflows.
 
 Headroom
 ========
@@ -272,15 +325,18 @@ Timing
    * - odd-position input sample to the computed values of its pair
      - 3
    * - frame_last sample of the pass's last last-block frame on the input
-       to the first result_valid_o
+       to its pass's first result_valid_o, with no earlier result waiting
      - 14
+   * - last result of a pass taken to pass_done_o, and to pass_ready_o for
+       its set
+     - 1
 
 Abort
 =====
 
-abort_i clears the pass within one clock: the accumulation stops, samples are
-ignored until the next pass_valid_i, the result store is emptied and no
-pass_done_o is given. The write queues finish their writes, which are
+abort_i clears both sets within one clock: the accumulation stops, samples
+are ignored until the next pass_valid_i, the result store is emptied, no
+pass_done_o is given and the next pass opens in set 0. The write queues finish their writes, which are
 harmless, and idle_o rises when they are empty, at most 3 clocks later. The
 memory is not cleared because the next pass starts with first-block writes.
 
@@ -288,5 +344,5 @@ Reset
 =====
 
 rst_ni clears all control state. result_valid_o and pass_done_o are low in
-reset and idle_o is high after it. The memory is not cleared. A pass can start
+reset, pass_ready_o and idle_o are high after it. The memory is not cleared. A pass can start
 in the first clock after reset.

@@ -123,7 +123,7 @@ Sum, spectrum_bank and code_bank are 0).
        spectrum_bank
    * - DpOpInverse
      - spectrum_bank, code_bank, rotate_bins, bin_slot, cell_offset,
-       first_block, last_block, power_scale
+       first_block, last_block, power_scale, generation
      - one inverse frame, power samples to the accumulator
    * - DpOpReplica
      - prn, replica_phase, spectrum_bank
@@ -373,6 +373,12 @@ feed past its first 1,024 samples. The stage writes a bank in index order
 several clocks behind its reads, so it never meets the feed on a macro.
 Queued frames therefore still reach the FFT back to back.
 
+After a reset or an abort the next Inverse or Leak frame takes bank 0, both
+banks count as free and no frame counts as two frames back. This is safe
+because op_ready_o stays low after an abort until the feed has stopped (see
+Abort), so no frame from before the abort still reads either bank when the
+first product of the next frame is written.
+
 The one frame of look-ahead costs the following, against taking the bound from
 the stored maxima:
 
@@ -465,6 +471,9 @@ it in the saturated flag of the pass.
      - op fields
    * - frame_last
      - high on the frame's last output sample
+   * - power_scale, generation
+     - op fields, the pass tag that the accumulator reports with the pass's
+       results
 
 Samples leave in the FFT output order (bit-reversed index order), one per
 clock, exactly 8 clocks after the FFT output sample.
@@ -555,6 +564,14 @@ document (bul_nca, Headroom).
 
 FFT tag
 -------
+
+Every frame operation, with its pass tag (bin_slot, cell_offset, first_block,
+last_block, power_scale and generation), is kept in the datapath's frame
+record queue from its feed until its last output sample, and the power stage
+takes the fields of the frame at the head of that queue. A frame therefore
+always leaves with the fields it was issued with, whatever the issuer has
+issued since, and two frames of different passes can follow each other
+through the FFT without a gap. The FFT itself carries only its tag.
 
 The datapath uses the user field of the FFT tag for itself. Bits 15:12 hold an
 epoch that advances with every abort, so that the output of a frame fed before

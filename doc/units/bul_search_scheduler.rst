@@ -350,19 +350,32 @@ below allow it:
 * At most four frame operations are outstanding (issued and not done), so
   the datapath's frame queue always has room for the operation presented.
 * At most 32 inverse frames with ``last_block`` set are outstanding, counted
-  from their issue to the acceptance of their result record. The accumulator
-  offers no result of a pass before the pass's last frame, so the limit must
-  admit every bin of a pass (32 at most), and its result store of 32 entries
-  never overflows when the result ring stalls.
+  from their issue to the take of their bin result from the accumulator
+  (``nca_result_valid_i`` and ``nca_result_ready_o``). The count is the same
+  for search and verification passes, whether or not the bin result becomes a
+  record. The accumulator offers no result of a pass before the pass's last
+  frame, so the limit must admit every bin of a pass (32 at most), and its
+  result store of 32 entries, shared by the two passes it can hold, never
+  overflows when the result ring stalls.
 
 Sum banks alternate with every sum, spectrum banks with every forward frame and
 code banks with every code frame, each starting from bank 0 at every command
 start. A sum reads through the read port of its bank number, so two sums can
-run at once. The first inverse frame of a pass waits until the accumulator
-has no open pass (``nca_pass_done_i`` of the previous pass has been seen, so
-all its results have been taken), then
-``nca_pass_valid_o`` pulses for one clock with the pass, and the inverse frame
-follows at the earliest in the next clock.
+run at once.
+
+Passes of one phase follow each other without waiting for results. The
+accumulator holds two passes (bul_nca, Pass), so the first inverse frame of a
+pass waits only until fewer than two of the phase's passes are open, counting
+``nca_pass_valid_o`` pulses against ``nca_pass_done_i`` pulses. It can
+therefore be issued right behind the previous pass's last inverse frame, and
+the forward frames of the next pass are issued during the current pass's last
+inverse frames as the look-ahead above gives. The first pass of a phase (the
+first search pass of a command and the first verification pass) waits instead
+until no pass is open and ``nca_idle_i`` is high, so a command's first pass
+waits for the previous command's last result and the passes of two commands
+never overlap. When the pass may open, ``nca_pass_valid_o`` pulses for one
+clock with the pass, and the inverse frame follows at the earliest in the next
+clock.
 
 .. list-table:: Operation fields (fields not listed are 0)
    :header-rows: 1
@@ -385,7 +398,7 @@ follows at the earliest in the next clock.
      - ``spectrum_bank`` of its hypothesis, ``code_bank`` of the job, ``prn``,
        ``rotate_bins`` = r(k), ``bin_slot``, ``cell_offset``, ``first_block``
        = (b = 0), ``last_block`` = (b = N - 1), ``power_scale`` of K (see
-       Power scale)
+       Power scale), ``generation`` = the command's search generation
    * - ``DpOpReplica``
      - ``prn`` of the source, ``replica_phase`` = R, ``spectrum_bank``
    * - ``DpOpLeak``
@@ -401,7 +414,10 @@ Doppler terms are
 * ``code_drift`` = -e(Ds) modulo 2^32, because the datapath counts the drift
   as a growing code delay, which a positive Doppler makes negative
 * ``cell_offset`` = ((b x K x e(D(k, j)) + 2^20) >>> 21) mod 2,048, with
-  the Doppler of the inverse frame's own bin
+  the Doppler D(k, j) of the inverse frame's own bin, so every bin of a pass
+  has its own offset. The accumulator applies it to the code cell before it
+  takes the window, which keeps each bin's cells inside the bin (bul_nca,
+  Accumulation).
 
 A signal with positive Doppler has its correlation peak move to lower output
 indices by b x K x 2,048 x D / 1,575.42 MHz samples at block b, so adding this
@@ -437,6 +453,14 @@ scale because the datapath gives their power on its fixed leakage scale.
 
 The scheduler looks both scales up when a command starts and holds them for
 the command, so the table is off every timing path of the issue logic.
+
+The scale and the generation are the pass tag of every inverse frame. They
+travel with the frame through the datapath into the accumulator, which
+returns them with each bin result, and the record takes them from the bin
+result. A search commit that lands while a command runs can therefore never
+reach a frame already issued. Because the scale and generation are held for
+the command and passes of two commands never overlap, the values in the
+records are those given under Result records, which an assertion checks.
 
 Data bits
 ---------
@@ -515,7 +539,8 @@ search records of every bin (``phase`` 0), the check records (``phase`` 1) and
 the verification records (``phase`` 2). ``last_of_command`` is 1 on the last
 record of the command, whichever group it belongs to, and 0 on every other
 record. Every record has ``header.record_type`` = ``RecordResult``,
-``header.generation`` = the command's search generation,
+``header.generation`` = the command's search generation (a bin record takes
+it from the bin result's pass tag, which carries that value),
 ``header.seq_number`` = 0 (filled by the ring writer) and ``command_id`` from
 the command. Fields not listed below are 0.
 
@@ -589,7 +614,8 @@ bin result, which is taken without a record.
    * - ``saturated``
      - The bin result's ``saturated``, the flag of the whole pass
    * - ``power_scale_mult``, ``power_scale_shift``
-     - The power scale of K = ``k_ms`` (see Power scale)
+     - The power scale of K = ``k_ms`` (see Power scale), taken from the bin
+       result's pass tag
    * - ``time_tag_ms``
      - T0 = ``time_tag_ms`` of the search region + ``search_start_ms``, read
        when the region is acquired
@@ -1166,6 +1192,17 @@ in a product stage that forms one frame at a time, starting when the frame
 two before has been fed for 1,024 clocks), and measures the FFT input busy
 for 98.70% of the clocks from the command's start to its last record, check
 and verification phases included.
+The testbench also runs the one-bin-pass shape: an assisted search of 8 PRNs
+with one Doppler bin each (``doppler_half_width_hz`` 0, ``fine_steps`` 1) and
+a code window of all 2,048 cells (``code_half_width`` above 512), K = 2 and
+N = 4 in one case and N = 1 in another, with scripted accumulator results. A
+job is then one pass of one bin, and each block of it takes one sum, one
+forward and one inverse frame, so the FFT runs three frames (N = 1) or nine
+(N = 4) per PRN while the two read ports sum 4,096 clocks per block. The
+passes of consecutive PRNs follow each other without waiting for results.
+Both cases must keep the FFT input busy for at least 90% of the clocks from
+the first frame of the search phase to the last inverse frame's done pulse.
+
 The same testbench run with the plusarg ``+full_benchmark`` searches the 8
 PRNs with N = 24, Kv = 1, Nv = 32 and V = 3 and measured 99.29% of 20,098,359
 clocks. Both runs use scripted accumulator results, so the number of
@@ -1244,7 +1281,11 @@ first). Records the accumulator had not delivered are dropped, and so are the
 refusal records not yet written, the rest of the grid, the rest of the check and verification phases and a handoff
 that had not reached the port.
 ``cmd_done_o`` pulses when the aborted record is accepted. The queue is not
-affected, and the next command starts after that.
+affected, and the next command starts after that. Because a command's first
+pass waits for the previous command's last result (see Operation order),
+every frame in flight at an abort belongs to the aborted command, and the
+accumulator's abort clears both of its result sets. The next command's records
+are therefore exactly those it gives without the abort.
 
 The other cases are:
 
