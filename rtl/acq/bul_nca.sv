@@ -7,8 +7,9 @@ module bul_nca
     input logic rst_ni,
     input logic abort_i,
 
-    input logic      pass_valid_i,
-    input nca_pass_t pass_i,
+    input  logic      pass_valid_i,
+    output logic      pass_ready_o,
+    input  nca_pass_t pass_i,
 
     input logic        in_valid_i,
     input nca_sample_t in_sample_i,
@@ -28,6 +29,10 @@ module bul_nca
   localparam int unsigned RamW = 32;
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned HistoryDepth = 6;
+  localparam int unsigned NumSets = 2;
+  localparam int unsigned SeqW = 4;
+  localparam logic [SeqW-1:0] SeqWindow = SeqW'(8);
+  localparam int unsigned RecentClocks = 4;
   localparam logic [NcaW-1:0] PowerMax = '1;
 
   typedef struct packed {
@@ -37,7 +42,8 @@ module bul_nca
     logic [NcaW-1:0] power;
     logic clipped;
     logic keep;
-    logic generation;
+    logic set;
+    logic [SeqW-1:0] seq;
     logic pass_last;
     logic first_block;
     logic last_block;
@@ -46,22 +52,31 @@ module bul_nca
 
   typedef struct packed {
     logic [CellW-1:0] addr;
+    logic [SeqW-1:0]  seq;
     logic [NcaW-1:0]  value;
   } write_t;
 
-  // Pass state, two generations so that a pass can start while the last
-  // frame of the previous one is still in the pipeline
-  logic [BinSlotW:0] num_bins_q;
-  logic [CellW-1:0] window_start_q;
-  logic generation_q;
-  logic [1:0][3:0] cells_log2_q;
-  logic [1:0][15:0] factor_q;
-  logic accumulating_q;
+  // Result sets used in turn. A set is open from its pass_valid_i until the
+  // last result of its pass is taken, and entering until its last frame has
+  // passed the input, so the next pass can enter behind it without a gap.
+  logic [NumSets-1:0][BinSlotW:0] num_bins_q;
+  logic [NumSets-1:0][CellW-1:0] window_start_q;
+  logic [NumSets-1:0][3:0] cells_log2_q;
+  logic [NumSets-1:0][15:0] factor_q;
+  logic [NumSets-1:0] saturated_q;
+  logic [NumSets-1:0] open_q;
+  logic [NumSets-1:0] entering_q;
+  logic open_ptr_q;
+  logic close_ptr_q;
+  logic in_set_q;
   logic [BinSlotW:0] frames_done_q;
-  logic [1:0] saturated_q;
+  logic in_pass_last;
+  logic aborted_q;
   logic pass_start;
+  logic pass_close;
   logic input_accept;
   logic input_frame_end;
+  logic [SeqW-1:0] pair_seq_q;
 
   // Input pairing
   sample_t sample_d;
@@ -122,14 +137,20 @@ module bul_nca
   // Results
   logic frame_end;
   logic results_busy;
+  logic [NumSets-1:0] pass_open_set;
+  logic [NumSets-1:0] pass_close_set;
+  logic [SeqW-1:0] last_write_seq_q[NumBanks];
+  logic [NumBanks-1:0][RecentClocks-1:0] write_recent_q;
 
-  assign pass_start = pass_valid_i && !accumulating_q;
-  assign input_accept = in_valid_i && accumulating_q;
+  assign pass_ready_o = !open_q[open_ptr_q] || (pass_close && close_ptr_q == open_ptr_q);
+  assign pass_start = pass_valid_i && pass_ready_o;
+  assign input_accept = in_valid_i && entering_q[in_set_q];
   assign input_frame_end = input_accept && in_sample_i.frame_last && in_sample_i.last_block;
-  assign cells = (CellW + 1)'(1) << cells_log2_q[generation_q];
+  assign in_pass_last = frames_done_q + 1'b1 == num_bins_q[in_set_q];
+  assign cells = (CellW + 1)'(1) << cells_log2_q[in_set_q];
 
-  // Map the code cell into the window
-  assign window_offset = in_sample_i.code_cell - window_start_q;
+  // Map the code cell into the window of the entering pass
+  assign window_offset = in_sample_i.code_cell - window_start_q[in_set_q];
 
   always_comb begin
     sample_d.code_cell = in_sample_i.code_cell;
@@ -140,56 +161,97 @@ module bul_nca
     sample_d.last_block = in_sample_i.last_block;
     sample_d.frame_last = in_sample_i.frame_last;
     sample_d.keep = (CellW + 1)'(window_offset) < cells;
-    sample_d.generation = generation_q;
-    sample_d.pass_last = frames_done_q + 1'b1 == num_bins_q;
-    sample_d.addr = CellW'((CellW'(in_sample_i.bin_slot) << cells_log2_q[generation_q]) |
+    sample_d.set = in_set_q;
+    sample_d.seq = pair_seq_q;
+    sample_d.pass_last = in_pass_last;
+    sample_d.addr = CellW'((CellW'(in_sample_i.bin_slot) << cells_log2_q[in_set_q]) |
                            window_offset);
   end
 
-  // Pass control
+  // Open a pass in the next set, close the oldest set after its last result
+  always_comb begin
+    for (int k = 0; k < NumSets; k++) begin
+      pass_open_set[k]  = pass_start && open_ptr_q == k[0];
+      pass_close_set[k] = pass_close && close_ptr_q == k[0];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       num_bins_q <= '0;
       window_start_q <= '0;
-      generation_q <= 1'b0;
       cells_log2_q <= '0;
       factor_q <= '0;
-      accumulating_q <= 1'b0;
-      frames_done_q <= '0;
       saturated_q <= '0;
+      open_q <= '0;
+      entering_q <= '0;
+      open_ptr_q <= 1'b0;
+      close_ptr_q <= 1'b0;
+      in_set_q <= 1'b0;
+      frames_done_q <= '0;
+      aborted_q <= 1'b0;
     end else if (abort_i) begin
-      accumulating_q <= 1'b0;
-      frames_done_q  <= '0;
+      open_q <= '0;
+      entering_q <= '0;
+      open_ptr_q <= 1'b0;
+      close_ptr_q <= 1'b0;
+      in_set_q <= 1'b0;
+      frames_done_q <= '0;
+      aborted_q <= 1'b1;
     end else begin
-      if (pass_start) begin
-        num_bins_q <= pass_i.num_bins;
-        window_start_q <= pass_i.window_start;
-        generation_q <= !generation_q;
-        cells_log2_q[!generation_q] <= pass_i.cells_log2;
-        factor_q[!generation_q] <= pass_i.threshold_factor;
-        saturated_q[!generation_q] <= 1'b0;
-        accumulating_q <= 1'b1;
-        frames_done_q <= '0;
-      end else if (input_frame_end) begin
-        frames_done_q <= frames_done_q + 1'b1;
-        if (frames_done_q + 1'b1 == num_bins_q) begin
-          accumulating_q <= 1'b0;
+      for (int k = 0; k < NumSets; k++) begin
+        if (pass_open_set[k]) begin
+          num_bins_q[k] <= pass_i.num_bins;
+          window_start_q[k] <= pass_i.window_start;
+          cells_log2_q[k] <= pass_i.cells_log2;
+          factor_q[k] <= pass_i.threshold_factor;
+          saturated_q[k] <= 1'b0;
+          open_q[k] <= 1'b1;
+          entering_q[k] <= 1'b1;
+        end else begin
+          if (stream_valid && stream_saturated && stream.set == k[0]) begin
+            saturated_q[k] <= 1'b1;
+          end
+          if (pass_close_set[k]) begin
+            open_q[k] <= 1'b0;
+          end
+          if (input_frame_end && in_pass_last && in_set_q == k[0]) begin
+            entering_q[k] <= 1'b0;
+          end
         end
       end
-      if (stream_valid && stream_saturated) begin
-        saturated_q[stream.generation] <= 1'b1;
+      if (pass_start) begin
+        open_ptr_q <= !open_ptr_q;
+        aborted_q  <= 1'b0;
+      end
+      if (pass_close) begin
+        close_ptr_q <= !close_ptr_q;
+      end
+
+      // Move the input to the next set behind the last frame of the pass
+      if (input_frame_end) begin
+        if (in_pass_last) begin
+          frames_done_q <= '0;
+          in_set_q <= !in_set_q;
+        end else begin
+          frames_done_q <= frames_done_q + 1'b1;
+        end
       end
     end
   end
 
-  // Pair each even frame position with the next sample
+  // Pair each even frame position with the next sample, number the pairs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_phase_q <= 1'b0;
-    end else if (abort_i || pass_start) begin
+      pair_seq_q   <= '0;
+    end else if (abort_i) begin
       pair_phase_q <= 1'b0;
     end else if (input_accept) begin
       pair_phase_q <= !pair_phase_q;
+      if (pair_phase_q) begin
+        pair_seq_q <= pair_seq_q + 1'b1;
+      end
     end
   end
 
@@ -300,7 +362,9 @@ module bul_nca
   end
 
   always_ff @(posedge clk_i) begin
-    history_q[0] <= {{s3_q[1].addr, new_value[1]}, {s3_q[0].addr, new_value[0]}};
+    history_q[0] <= {
+      {s3_q[1].addr, s3_q[1].seq, new_value[1]}, {s3_q[0].addr, s3_q[0].seq, new_value[0]}
+    };
     for (int h = 1; h < HistoryDepth; h++) begin
       history_q[h] <= history_q[h-1];
     end
@@ -313,7 +377,11 @@ module bul_nca
     for (int k = 0; k < NumSlots; k++) begin
       if (s3_valid_q && s3_q[k].keep) begin
         queue_push[s3_q[k].addr[CellW-1]] = 1'b1;
-        queue_push_entry[s3_q[k].addr[CellW-1]] = '{addr: s3_q[k].addr, value: new_value[k]};
+        queue_push_entry[s3_q[k].addr[CellW-1]] = '{
+            addr: s3_q[k].addr,
+            seq: s3_q[k].seq,
+            value: new_value[k]
+        };
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
@@ -393,7 +461,21 @@ module bul_nca
 
   // Unused stream fields
   logic unused_fields;
-  assign unused_fields = ^{stream.addr, stream.clipped, stream.first_block};
+  assign unused_fields = ^{stream.addr, stream.clipped, stream.first_block, stream.seq};
+
+  // Keep the pass tag of the entering pass's last frame
+  power_scale_t [NumSets-1:0] tag_scale_q;
+  logic [NumSets-1:0][GenW-1:0] tag_generation_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_scale_q <= '0;
+      tag_generation_q <= '0;
+    end else if (input_frame_end && in_pass_last) begin
+      tag_scale_q[in_set_q] <= in_sample_i.power_scale;
+      tag_generation_q[in_set_q] <= in_sample_i.generation;
+    end
+  end
 
   // Collect the last block of each bin
   assign frame_end = stream_valid && stream.frame_last && stream.last_block;
@@ -402,35 +484,68 @@ module bul_nca
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (abort_i),
+      .open_i            (pass_start),
+      .open_set_i        (open_ptr_q),
       .power_valid_i     (stream_valid),
+      .power_set_i       (stream.set),
       .power_i           (stream.power),
       .value_valid_i     (stream_valid && stream.keep && stream.last_block),
       .value_i           (stream_value),
       .value_cell_i      (stream.code_cell),
       .frame_end_i       (frame_end),
       .frame_bin_i       (stream.bin),
-      .pass_saturated_i  (saturated_q[stream.generation] || stream_saturated),
+      .frame_set_i       (stream.set),
+      .pass_bins_i       (num_bins_q[stream.set]),
+      .pass_saturated_i  (saturated_q[stream.set] || stream_saturated),
       .frame_pass_last_i (stream.pass_last),
-      .threshold_factor_i(factor_q[stream.generation]),
+      .threshold_factor_i(factor_q[stream.set]),
+      .tag_scale_i       (tag_scale_q[stream.set]),
+      .tag_generation_i  (tag_generation_q[stream.set]),
       .result_valid_o    (result_valid_o),
       .result_ready_i    (result_ready_i),
       .result_o          (result_o),
-      .pass_done_o       (pass_done_o),
+      .pass_done_o       (pass_close),
       .busy_o            (results_busy)
   );
 
-  assign idle_o = !accumulating_q && !results_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+  assign pass_done_o = pass_close;
+  assign idle_o = open_q == '0 && !results_busy && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
       !s4_valid_q && !s5_valid_q && queue_full_q == '0;
 
-  `BUL_ASSERT(PassWhileAccumulating, !(pass_valid_i && accumulating_q), clk_i, rst_ni)
+  // Record the arrival order of each bank's recent writes. Pairs arrive at
+  // most every other clock, so the sequence numbers of writes a few clocks
+  // apart are well inside the comparison window.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_recent_q <= '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        last_write_seq_q[b] <= '0;
+      end
+    end else if (abort_i) begin
+      write_recent_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        write_recent_q[b] <= {write_recent_q[b][RecentClocks-2:0], queue_pop[b]};
+        if (queue_pop[b]) begin
+          last_write_seq_q[b] <= queue_q[b][0].seq;
+        end
+      end
+    end
+  end
+
+  `BUL_ASSERT(PassWithoutFreeSet, !(pass_valid_i && !pass_ready_o), clk_i, rst_ni)
   `BUL_ASSERT(
       PassShape,
       !pass_start || (pass_i.cells_log2 >= 4'd6 && pass_i.cells_log2 <= 4'd11 && pass_i.num_bins != '0 && (18'(pass_i.num_bins) << pass_i.cells_log2) <= 18'd2048),
       clk_i, rst_ni)
+  `BUL_ASSERT(SampleWithoutPass, !(in_valid_i && !entering_q[in_set_q] && !aborted_q), clk_i,
+              rst_ni)
+  `BUL_ASSERT(EnteringSetOpen, (entering_q & ~open_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(FrameLastOnOddPosition, !(input_accept && in_sample_i.frame_last) || pair_phase_q,
               clk_i, rst_ni)
-  `BUL_ASSERT(BinInPass, !(s1_valid_q && s1_q[0].keep) || {1'b0, s1_q[0].bin} < num_bins_q, clk_i,
-              rst_ni)
+  `BUL_ASSERT(BinInPass,
+              !(s1_valid_q && s1_q[0].keep) || {1'b0, s1_q[0].bin} < num_bins_q[s1_q[0].set],
+              clk_i, rst_ni)
   `BUL_ASSERT(PairBanksDiffer,
               !(slot_read[0] && slot_read[1] && s1_q[0].addr[CellW-1] == s1_q[1].addr[CellW-1]),
               clk_i, rst_ni)
@@ -442,9 +557,29 @@ module bul_nca
   for (genvar b = 0; b < NumBanks; b++) begin : gen_queue_assert
     `BUL_ASSERT(WriteQueueNoOverflow, !(queue_push[b] && !queue_pop[b] && queue_full_q[b][1]),
                 clk_i, rst_ni)
+    // Writes of a bank leave in arrival order, so a later pass's first write
+    // is never overwritten by the earlier pass's final value
+    `BUL_ASSERT(WriteInArrivalOrder,
+                !(queue_pop[b] && write_recent_q[b] != '0) ||
+                SeqW'(queue_q[b][0].seq - last_write_seq_q[b]) < SeqWindow,
+                clk_i, rst_ni)
+  end
+  // Read before write: a value forwarded to a read is always from an earlier sample
+  for (genvar k = 0; k < NumSlots; k++) begin : gen_forward_assert
+    for (genvar h = 0; h < HistoryDepth; h++) begin : gen_history
+      for (genvar j = 0; j < NumSlots; j++) begin : gen_slot
+        `BUL_ASSERT(ForwardFromEarlierSample,
+                    !(s3_valid_q && s3_q[k].keep && !s3_q[k].first_block &&
+                      history_valid_q[h][j] && history_q[h][j].addr == s3_q[k].addr) ||
+                    (SeqW'(s3_q[k].seq - history_q[h][j].seq) != '0 &&
+                     SeqW'(s3_q[k].seq - history_q[h][j].seq) < SeqWindow),
+                    clk_i, rst_ni)
+      end
+    end
   end
   `BUL_ASSERT_KNOWN(ResultValidKnown, result_valid_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(PassDoneKnown, pass_done_o, clk_i, rst_ni)
+  `BUL_ASSERT_KNOWN(PassReadyKnown, pass_ready_o, clk_i, rst_ni)
   `BUL_ASSERT_KNOWN(IdleKnown, idle_o, clk_i, rst_ni)
   `BUL_ASSERT(
       ResultStable, result_valid_o && !result_ready_i && !abort_i |=> result_valid_o && $stable

@@ -7,19 +7,28 @@ module bul_nca_bin_result
     input logic rst_ni,
     input logic clear_i,
 
+    // pass opened in a result set
+    input logic open_i,
+    input logic open_set_i,
+
     // every sample power of the pass, for the floor
     input logic            power_valid_i,
+    input logic            power_set_i,
     input logic [NcaW-1:0] power_i,
 
     // final values of a last-block frame
-    input logic                value_valid_i,
-    input logic [    NcaW-1:0] value_i,
-    input logic [   CellW-1:0] value_cell_i,
-    input logic                frame_end_i,
-    input logic [BinSlotW-1:0] frame_bin_i,
-    input logic                pass_saturated_i,
-    input logic                frame_pass_last_i,
-    input logic [        15:0] threshold_factor_i,
+    input logic                        value_valid_i,
+    input logic         [    NcaW-1:0] value_i,
+    input logic         [   CellW-1:0] value_cell_i,
+    input logic                        frame_end_i,
+    input logic         [BinSlotW-1:0] frame_bin_i,
+    input logic                        frame_set_i,
+    input logic         [  BinSlotW:0] pass_bins_i,
+    input logic                        pass_saturated_i,
+    input logic                        frame_pass_last_i,
+    input logic         [        15:0] threshold_factor_i,
+    input power_scale_t                tag_scale_i,
+    input logic         [    GenW-1:0] tag_generation_i,
 
     // results of the pass
     output logic            result_valid_o,
@@ -42,18 +51,24 @@ module bul_nca_bin_result
   localparam int unsigned SliceW = 16;
   localparam int unsigned ProductW = 64;
   localparam int unsigned FloorPipeDepth = 7;
+  localparam int unsigned NumSets = 2;
+  localparam int unsigned CountW = EntryPtrW + 1;
 
   typedef struct packed {
     logic [BinSlotW-1:0]  bin;
     peak_t [NumPeaks-1:0] peaks;
+    logic                 set;
+    logic                 pass_last;
   } entry_t;
 
-  // Running pass sum and peak list
+  // Running pass sums and peak list
   logic power_valid_q;
+  logic power_set_q;
   logic [NcaW-1:0] power_q;
   logic pass_end_q;
-  logic [TotalW-1:0] total_q;
-  logic [TotalW-1:0] total_next;
+  logic pass_end_set_q;
+  logic [NumSets-1:0][TotalW-1:0] total_q;
+  logic [NumSets-1:0][TotalW-1:0] total_next;
   peak_t [NumPeaks-1:0] peaks_q;
   peak_t [NumPeaks-1:0] peaks_next;
   logic [NumPeaks-1:0] greater;
@@ -61,18 +76,31 @@ module bul_nca_bin_result
   // Finished bin
   logic finish_valid_q;
   entry_t finish_entry_q;
-  logic finish_pass_last_q;
   logic finish_saturated_q;
   logic [15:0] finish_factor_q;
+  logic [BinsW-1:0] finish_bins_q;
+  power_scale_t finish_scale_q;
+  logic [GenW-1:0] finish_generation_q;
 
-  // Result store and pass sum
+  // Result store, shared by the sets in arrival order
   entry_t [MaxBins-1:0] store_q;
   logic [EntryPtrW-1:0] write_ptr_q;
+  logic [EntryPtrW-1:0] read_ptr_q;
+  logic [CountW-1:0] count_q;
+
+  // Pass being formed
   logic [TotalW-CellW-1:0] pass_mean_q;
   logic [BinsW-1:0] pass_bins_q;
-  logic [EntryPtrW-1:0] pass_last_entry_q;
-  logic pass_saturated_q;
   logic [15:0] pass_factor_q;
+  logic floor_set_q;
+
+  // Formed results per set
+  logic [NumSets-1:0] ready_q;
+  logic [NumSets-1:0][NcaW-1:0] set_floor_q;
+  logic [NumSets-1:0][31:0] set_threshold_q;
+  logic [NumSets-1:0] set_saturated_q;
+  power_scale_t [NumSets-1:0] set_scale_q;
+  logic [NumSets-1:0][GenW-1:0] set_generation_q;
 
   // Floor pipeline, stage 0 holds the completed pass sum
   logic [FloorPipeDepth-1:0] floor_stage_q;
@@ -92,17 +120,19 @@ module bul_nca_bin_result
   logic [39:0] threshold_full;
 
   // Drain
-  logic draining_q;
-  logic [EntryPtrW-1:0] read_ptr_q;
-  logic [EntryPtrW-1:0] last_entry_q;
   logic out_valid_q;
   entry_t out_entry_q;
   logic [31:0] out_floor_q;
   logic [31:0] out_threshold_q;
   logic out_saturated_q;
+  power_scale_t out_scale_q;
+  logic [GenW-1:0] out_generation_q;
   logic pass_done_q;
   logic result_pop;
-  logic drain_start;
+  logic floor_done;
+  entry_t head_entry;
+  logic head_load;
+  logic store_push;
 
   // Insert the new value below every entry of equal power
   always_comb begin
@@ -122,10 +152,12 @@ module bul_nca_bin_result
     if (!value_valid_i) begin
       peaks_next = peaks_q;
     end
-    total_next = total_q + (power_valid_q ? TotalW'(power_q) : '0);
+    for (int k = 0; k < NumSets; k++) begin
+      total_next[k] = total_q[k] + ((power_valid_q && power_set_q == k[0]) ? TotalW'(power_q) : '0);
+    end
   end
 
-  // Track the frame and the pass. The pass sum adds each power one clock after
+  // Track the frame and the pass. The pass sums add each power one clock after
   // it arrives, to keep the 48-bit adder off the input path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,26 +176,36 @@ module bul_nca_bin_result
       power_valid_q <= power_valid_i;
       pass_end_q <= frame_end_i && frame_pass_last_i;
       finish_valid_q <= frame_end_i;
-      total_q <= pass_end_q ? '0 : total_next;
+      for (int k = 0; k < NumSets; k++) begin
+        total_q[k] <= (open_i && open_set_i == k[0]) ? '0 : total_next[k];
+      end
       peaks_q <= frame_end_i ? '0 : peaks_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     power_q <= power_i;
+    power_set_q <= power_set_i;
     if (pass_end_q) begin
-      pass_mean_q <= total_next[TotalW-1:CellW];
+      pass_mean_q <= total_next[pass_end_set_q][TotalW-1:CellW];
     end
     if (frame_end_i) begin
+      pass_end_set_q <= frame_set_i;
       finish_entry_q.bin <= frame_bin_i;
       finish_entry_q.peaks <= peaks_next;
+      finish_entry_q.set <= frame_set_i;
+      finish_entry_q.pass_last <= frame_pass_last_i;
       finish_saturated_q <= pass_saturated_i;
-      finish_pass_last_q <= frame_pass_last_i;
       finish_factor_q <= threshold_factor_i;
+      finish_bins_q <= BinsW'(pass_bins_i);
+      finish_scale_q <= tag_scale_i;
+      finish_generation_q <= tag_generation_i;
     end
   end
 
-  // Store the bin
+  // Store the bin at the tail of the ring
+  assign store_push = finish_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q   <= '0;
@@ -172,22 +214,36 @@ module bul_nca_bin_result
       write_ptr_q   <= '0;
       floor_stage_q <= '0;
     end else begin
-      floor_stage_q <= {floor_stage_q[FloorPipeDepth-2:0], finish_valid_q && finish_pass_last_q};
-      if (finish_valid_q) begin
-        write_ptr_q <= finish_pass_last_q ? '0 : write_ptr_q + 1'b1;
+      floor_stage_q <= {
+        floor_stage_q[FloorPipeDepth-2:0], finish_valid_q && finish_entry_q.pass_last
+      };
+      if (store_push) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (finish_valid_q) begin
+    if (store_push) begin
       store_q[write_ptr_q] <= finish_entry_q;
     end
-    if (finish_valid_q && finish_pass_last_q) begin
-      pass_bins_q <= BinsW'(write_ptr_q) + 1'b1;
-      pass_last_entry_q <= write_ptr_q;
+    if (finish_valid_q && finish_entry_q.pass_last) begin
+      pass_bins_q   <= finish_bins_q;
       pass_factor_q <= finish_factor_q;
-      pass_saturated_q <= finish_saturated_q;
+      floor_set_q   <= finish_entry_q.set;
+    end
+  end
+
+  // Keep the flags and tag of a finished pass in its set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_saturated_q  <= '0;
+      set_scale_q      <= '0;
+      set_generation_q <= '0;
+    end else if (finish_valid_q && finish_entry_q.pass_last) begin
+      set_saturated_q[finish_entry_q.set]  <= finish_saturated_q;
+      set_scale_q[finish_entry_q.set]      <= finish_scale_q;
+      set_generation_q[finish_entry_q.set] <= finish_generation_q;
     end
   end
 
@@ -256,50 +312,65 @@ module bul_nca_bin_result
 
   assign threshold_full = {threshold_high_q, 16'h0000} + {8'h00, threshold_low_q};
 
-  // Offer the stored results of the pass in arrival order
-  assign drain_start = floor_stage_q[6];
+  // Hold the floor and threshold of a formed pass in its set
+  assign floor_done = floor_stage_q[6];
+
+  always_ff @(posedge clk_i) begin
+    if (floor_done) begin
+      set_floor_q[floor_set_q] <= floor_hold_q;
+      set_threshold_q[floor_set_q] <= 32'(threshold_full >> 8);
+    end
+  end
+
+  // Offer the stored results in arrival order, each once its pass is formed
   assign result_pop = out_valid_q && result_ready_i;
+  assign head_entry = store_q[read_ptr_q];
+  assign head_load  = count_q != '0 && ready_q[head_entry.set] && (!out_valid_q || result_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      draining_q   <= 1'b0;
-      read_ptr_q   <= '0;
-      last_entry_q <= '0;
-      out_valid_q  <= 1'b0;
-      pass_done_q  <= 1'b0;
-    end else if (clear_i) begin
-      draining_q   <= 1'b0;
-      read_ptr_q   <= '0;
-      last_entry_q <= '0;
-      out_valid_q  <= 1'b0;
-      pass_done_q  <= 1'b0;
-    end else begin
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+      ready_q     <= '0;
+      out_valid_q <= 1'b0;
       pass_done_q <= 1'b0;
-      if (drain_start) begin
-        draining_q   <= 1'b1;
-        read_ptr_q   <= '0;
-        last_entry_q <= pass_last_entry_q;
-        out_valid_q  <= 1'b1;
-      end else if (result_pop) begin
-        if (read_ptr_q == last_entry_q) begin
-          draining_q  <= 1'b0;
-          out_valid_q <= 1'b0;
-          pass_done_q <= 1'b1;
-        end else begin
-          read_ptr_q <= read_ptr_q + 1'b1;
+    end else if (clear_i) begin
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+      ready_q     <= '0;
+      out_valid_q <= 1'b0;
+      pass_done_q <= 1'b0;
+    end else begin
+      count_q <= count_q + CountW'(store_push) - CountW'(head_load);
+      if (head_load) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+
+      // Close the set with the last result of its pass
+      pass_done_q <= result_pop && out_entry_q.pass_last;
+      for (int k = 0; k < NumSets; k++) begin
+        if (floor_done && floor_set_q == k[0]) begin
+          ready_q[k] <= 1'b1;
+        end else if (result_pop && out_entry_q.pass_last && out_entry_q.set == k[0]) begin
+          ready_q[k] <= 1'b0;
         end
+      end
+      if (head_load) begin
+        out_valid_q <= 1'b1;
+      end else if (result_pop) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (drain_start) begin
-      out_entry_q <= store_q[0];
-      out_floor_q <= 32'(floor_hold_q);
-      out_threshold_q <= 32'(threshold_full >> 8);
-      out_saturated_q <= pass_saturated_q;
-    end else if (result_pop && read_ptr_q != last_entry_q) begin
-      out_entry_q <= store_q[read_ptr_q+1'b1];
+    if (head_load) begin
+      out_entry_q <= head_entry;
+      out_floor_q <= 32'(set_floor_q[head_entry.set]);
+      out_threshold_q <= set_threshold_q[head_entry.set];
+      out_saturated_q <= set_saturated_q[head_entry.set];
+      out_scale_q <= set_scale_q[head_entry.set];
+      out_generation_q <= set_generation_q[head_entry.set];
     end
   end
 
@@ -309,18 +380,24 @@ module bul_nca_bin_result
   assign result_o.threshold = out_threshold_q;
   assign result_o.peaks = out_entry_q.peaks;
   assign result_o.saturated = out_saturated_q;
+  assign result_o.power_scale = out_scale_q;
+  assign result_o.generation = out_generation_q;
   assign pass_done_o = pass_done_q;
-  assign busy_o = finish_valid_q || floor_stage_q != '0 || draining_q || pass_done_q;
+  assign busy_o = finish_valid_q || floor_stage_q != '0 || count_q != '0 || out_valid_q ||
+      pass_done_q;
 
-  `BUL_ASSERT(TotalNoOverflow, !(power_valid_q && total_next < total_q), clk_i, rst_ni)
+  `BUL_ASSERT(TotalNoOverflow, !(power_valid_q && total_next[power_set_q] < total_q[power_set_q]),
+              clk_i, rst_ni)
   `BUL_ASSERT(
       PeaksSorted,
       peaks_q[0].power >= peaks_q[1].power && peaks_q[1].power >= peaks_q[2].power && peaks_q[2].power >= peaks_q[3].power,
       clk_i, rst_ni)
-  `BUL_ASSERT(StoreNotOverwritten, !(finish_valid_q && (draining_q || floor_stage_q != '0)), clk_i,
+  `BUL_ASSERT(StoreNoOverflow, !(store_push && !head_load && count_q == CountW'(MaxBins)), clk_i,
               rst_ni)
-  `BUL_ASSERT(StoreNoWrap, !(finish_valid_q && !finish_pass_last_q && write_ptr_q == '1), clk_i,
-              rst_ni)
+  `BUL_ASSERT(FloorPipeFree, !(finish_valid_q && finish_entry_q.pass_last && floor_stage_q != '0),
+              clk_i, rst_ni)
+  `BUL_ASSERT(FormedSetFree, !(floor_done && ready_q[floor_set_q]), clk_i, rst_ni)
+  `BUL_ASSERT(OpenSetDrained, !(open_i && ready_q[open_set_i]), clk_i, rst_ni)
   `BUL_ASSERT(FloorFitsPower,
               !floor_stage_q[4] || (product_sum >> ReciprocalShift) <= ProductW'({NcaW{1'b1}}),
               clk_i, rst_ni)

@@ -44,6 +44,8 @@ module bul_search_power
     logic first_block;
     logic last_block;
     logic frame_last;
+    power_scale_t tag_scale;
+    logic [GenW-1:0] tag_generation;
     dp_done_t done;
   } info_t;
 
@@ -101,6 +103,8 @@ module bul_search_power
     info_d.first_block = op_i.first_block;
     info_d.last_block = op_i.last_block;
     info_d.frame_last = last_i;
+    info_d.tag_scale = op_i.power_scale;
+    info_d.tag_generation = op_i.generation;
     info_d.done = '{
         kind: op_i.kind,
         sum_bank: op_i.sum_bank,
@@ -208,6 +212,8 @@ module bul_search_power
     nca_sample_o.first_block <= info_q[Stages].first_block;
     nca_sample_o.last_block <= info_q[Stages].last_block;
     nca_sample_o.frame_last <= info_q[Stages].frame_last;
+    nca_sample_o.power_scale <= info_q[Stages].tag_scale;
+    nca_sample_o.generation <= info_q[Stages].tag_generation;
     nca_sample_o.clipped <= clipped;
     if (clipped) begin
       nca_sample_o.power <= '1;

@@ -395,7 +395,8 @@ module bul_search_scheduler
       .step_hz_i(step_hz),
       .step_word_i(step_word),
       .threshold_factor_i(cfg_q.threshold_factor),
-      .final_release_i(record_accept),
+      .generation_i(generation_q),
+      .final_release_i(nca_result_valid_i && results_ready),
       .dp_op_valid_o(issue_op_valid),
       .dp_op_ready_i(dp_op_ready_i && (state_q != CmdCross)),
       .dp_op_o(issue_op),
@@ -403,7 +404,8 @@ module bul_search_scheduler
       .dp_done_i(dp_done_i),
       .nca_pass_valid_o(issue_pass_valid),
       .nca_pass_o(issue_pass),
-      .nca_pass_done_i(nca_pass_done_i),
+      .nca_pass_done_i(nca_pass_done_i && (state_q != CmdCross)),
+      .nca_idle_i(nca_idle_i),
       .idle_o(issue_idle)
   );
 

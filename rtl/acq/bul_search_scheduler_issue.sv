@@ -21,6 +21,7 @@ module bul_search_scheduler_issue
     input logic signed  [        HzW-1:0] step_hz_i,
     input logic         [       NcoW-1:0] step_word_i,
     input logic         [           15:0] threshold_factor_i,
+    input logic         [       GenW-1:0] generation_i,
     input logic                           final_release_i,
 
     output logic     dp_op_valid_o,
@@ -32,6 +33,7 @@ module bul_search_scheduler_issue
     output logic      nca_pass_valid_o,
     output nca_pass_t nca_pass_o,
     input  logic      nca_pass_done_i,
+    input  logic      nca_idle_i,
 
     output logic idle_o
 );
@@ -40,6 +42,8 @@ module bul_search_scheduler_issue
 
   localparam int unsigned MaxFramesOut = 4;
   localparam int unsigned MaxFinalOut = 32;
+  localparam int unsigned NcaSets = 2;
+  localparam int unsigned OpenW = 2;
   localparam int unsigned OutW = 6;
   localparam int unsigned BlockMs = 16;
   localparam int unsigned SettleW = 3;
@@ -132,7 +136,9 @@ module bul_search_scheduler_issue
   logic [1:0] code_full_q;
   logic [OutW-1:0] frames_out_q;
   logic [OutW-1:0] final_out_q;
-  logic nca_open_q;
+  logic [OpenW-1:0] passes_open_q;
+  logic phase_first_q;
+  logic nca_set_free;
   logic nca_pass_valid_q;
   nca_pass_t nca_pass_q;
 
@@ -214,8 +220,12 @@ module bul_search_scheduler_issue
   assign fwd_build = (frame_state_q == FrameForward) && fwd_active_q && fwd_avail &&
       !fwd_need_code && sum_full_q[fwd_sum_bank_q] && !frame_valid_q &&
       (frames_out_q < OutW'(MaxFramesOut)) && !clear_i;
+  // A pass opens while the accumulator has a free result set. The first pass
+  // of a phase waits for the accumulator to be idle, so passes of two phases
+  // or two commands never overlap.
+  assign nca_set_free = phase_first_q ? nca_idle_i : (passes_open_q < OpenW'(NcaSets));
   assign pass_start = (frame_state_q == FrameInverse) && inv_pass_first && !pass_started_q &&
-      !nca_open_q && !clear_i;
+      nca_set_free && !clear_i;
   assign inv_build = (frame_state_q == FrameInverse) && (pass_started_q || !inv_pass_first) &&
       (inv_settle_q == '0) && spec_full_q[inv_spec_bank_q] && code_full_q[inv_code_bank_q] &&
       !frame_valid_q && (frames_out_q < OutW'(MaxFramesOut)) &&
@@ -384,6 +394,7 @@ module bul_search_scheduler_issue
         frame_op_q.first_block <= (inv_block_q == '0);
         frame_op_q.last_block <= inv_last_block;
         frame_op_q.power_scale <= power_scale_i;
+        frame_op_q.generation <= generation_i;
         inv_settle_q <= InvSettle;
         if (!inv_group_end) begin
           inv_coarse_q <= inv_coarse_q + 1'b1;
@@ -436,21 +447,23 @@ module bul_search_scheduler_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_busy_q   <= '0;
-      sum_full_q   <= '0;
-      spec_full_q  <= '0;
-      code_full_q  <= '0;
+      sum_busy_q <= '0;
+      sum_full_q <= '0;
+      spec_full_q <= '0;
+      code_full_q <= '0;
       frames_out_q <= '0;
-      final_out_q  <= '0;
-      nca_open_q   <= 1'b0;
+      final_out_q <= '0;
+      passes_open_q <= '0;
+      phase_first_q <= 1'b1;
     end else if (clear_i || start_i) begin
-      sum_busy_q   <= '0;
-      sum_full_q   <= '0;
-      spec_full_q  <= '0;
-      code_full_q  <= '0;
+      sum_busy_q <= '0;
+      sum_full_q <= '0;
+      spec_full_q <= '0;
+      code_full_q <= '0;
       frames_out_q <= '0;
-      final_out_q  <= '0;
-      nca_open_q   <= 1'b0;
+      final_out_q <= '0;
+      passes_open_q <= '0;
+      phase_first_q <= 1'b1;
     end else begin
       // Mark banks filled by completed operations
       if (dp_done_valid_i) begin
@@ -483,10 +496,12 @@ module bul_search_scheduler_issue
           OutW'(frame_done);
       final_out_q <= final_out_q + OutW'(inv_build && inv_last_block) - OutW'(final_release_i);
 
-      if (nca_pass_valid_q) begin
-        nca_open_q <= 1'b1;
-      end else if (nca_pass_done_i) begin
-        nca_open_q <= 1'b0;
+      // Count the phase's passes open in the accumulator
+      phase_first_q <= phase_first_q && !pass_start;
+      if (phase_first_q) begin
+        passes_open_q <= OpenW'(pass_start);
+      end else begin
+        passes_open_q <= passes_open_q + OpenW'(pass_start) - OpenW'(nca_pass_done_i);
       end
     end
   end
@@ -525,7 +540,9 @@ module bul_search_scheduler_issue
   `BUL_ASSERT(IssueFramesBound, frames_out_q <= OutW'(MaxFramesOut), clk_i, rst_ni)
   `BUL_ASSERT(IssueFinalBound, final_out_q <= OutW'(MaxFinalOut), clk_i, rst_ni)
   `BUL_ASSERT(IssueFrameDoneExpected, !frame_done || frames_out_q != '0 || clear_i, clk_i, rst_ni)
-  `BUL_ASSERT(IssuePassOrder, !nca_pass_valid_q || !nca_open_q, clk_i, rst_ni)
+  `BUL_ASSERT(IssuePassesOpen, passes_open_q <= OpenW'(NcaSets), clk_i, rst_ni)
+  `BUL_ASSERT(IssuePassDoneExpected, !(nca_pass_done_i && !phase_first_q) || passes_open_q != '0,
+              clk_i, rst_ni)
   `BUL_ASSERT(IssueRotateRange, !(frame_valid_q && frame_op_q.kind == DpOpInverse) || ($signed
               (frame_op_q.rotate_bins) >= -16 && $signed(frame_op_q.rotate_bins) <= 15), clk_i,
               rst_ni)

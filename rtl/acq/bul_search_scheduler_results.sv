@@ -107,13 +107,13 @@ module bul_search_scheduler_results
         record_q.verify <= desc.verify;
         record_q.record.header.flags <= ResultOk;
         record_q.record.header.record_type <= RecordResult;
-        record_q.record.header.generation <= generation_i;
+        record_q.record.header.generation <= nca_result_i.generation;
         record_q.record.command_id <= command_id_i;
         record_q.record.prn <= desc.prn;
         record_q.record.bin_slot <= 8'(nca_result_i.bin_slot);
         record_q.record.detected <= detected;
         record_q.record.saturated <= nca_result_i.saturated;
-        record_q.record.power_scale <= power_scale_i;
+        record_q.record.power_scale <= nca_result_i.power_scale;
         record_q.record.time_tag_ms <= time_tag_i;
         record_q.record.doppler_hz <= doppler;
         record_q.record.floor <= nca_result_i.floor;
@@ -153,5 +153,8 @@ module bul_search_scheduler_results
   `BUL_ASSERT(ResultsPassDoppler, !take || first_hz_q == desc.doppler_first, clk_i, rst_ni)
   `BUL_ASSERT(ResultsSlotOrder, !take || nca_result_i.bin_slot == slot_q, clk_i, rst_ni)
   `BUL_ASSERT(ResultsAcceptValid, !record_accept_i || record_valid_q, clk_i, rst_ni)
+  // The pass tag that came back with the bin result is the command's
+  `BUL_ASSERT(ResultsTagGeneration, !take || nca_result_i.generation == generation_i, clk_i, rst_ni)
+  `BUL_ASSERT(ResultsTagScale, !take || nca_result_i.power_scale == power_scale_i, clk_i, rst_ni)
 
 endmodule

@@ -256,6 +256,7 @@ package bul_pkg;
     logic first_block;
     logic last_block;
     power_scale_t power_scale;
+    logic [GenW-1:0] generation;  // pass tag returned with the bin results
   } dp_op_t;
 
   typedef struct packed {
@@ -274,6 +275,8 @@ package bul_pkg;
     logic first_block;
     logic last_block;
     logic frame_last;
+    power_scale_t power_scale;
+    logic [GenW-1:0] generation;
   } nca_sample_t;
 
   typedef struct packed {
@@ -294,6 +297,8 @@ package bul_pkg;
     logic [31:0] threshold;
     peak_t [3:0] peaks;  // peaks[0] strongest
     logic saturated;  // any kept power of the pass clipped
+    power_scale_t power_scale;  // tag of the pass's last frame
+    logic [GenW-1:0] generation;
   } nca_bin_result_t;
 
   // ---------------------------------------------------------------------------

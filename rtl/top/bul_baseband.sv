@@ -399,6 +399,10 @@ module bul_baseband
       .rst_ni        (rst_n),
       .abort_i       (search_abort),
       .pass_valid_i  (nca_pass_valid),
+      // The scheduler counts its open passes, and the unit asserts the ready
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pass_ready_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .pass_i        (nca_pass),
       .in_valid_i    (nca_in_valid),
       .in_sample_i   (nca_in_sample),

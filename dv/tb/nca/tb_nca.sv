@@ -14,12 +14,13 @@ module tb_nca;
     PowerPeak
   } power_mode_e;
 
-  localparam int unsigned ResultLatency = 14;
+  localparam int unsigned ResultLatency = 15;
 
   logic clk;
   logic rst_n;
   logic abort;
   logic pass_valid;
+  logic pass_ready;
   nca_pass_t pass_cfg;
   logic in_valid;
   nca_sample_t in_sample;
@@ -34,6 +35,7 @@ module tb_nca;
       .rst_ni        (rst_n),
       .abort_i       (abort),
       .pass_valid_i  (pass_valid),
+      .pass_ready_o  (pass_ready),
       .pass_i        (pass_cfg),
       .in_valid_i    (in_valid),
       .in_sample_i   (in_sample),
@@ -67,6 +69,11 @@ module tb_nca;
   int model_frames_done;
   longint unsigned model_pass_sum;
   peak_t model_peaks[4];
+  power_scale_t model_scale;
+  logic [GenW-1:0] model_generation;
+  // Tag driven with the frames of the current pass
+  power_scale_t tag_scale = '0;
+  logic [GenW-1:0] tag_generation = '0;
   nca_bin_result_t model_pending_q[$];
   longint unsigned pass_end_cycle = 0;
   bit pass_end_driven = 0;
@@ -108,6 +115,8 @@ module tb_nca;
     longint unsigned total;
     int unsigned value;
     int pos;
+    model_scale = s.power_scale;
+    model_generation = s.generation;
     // Every sample of the pass counts in the floor, in the window or not
     model_pass_sum += longint'(s.power);
     if (v < w) begin
@@ -155,6 +164,8 @@ module tb_nca;
           r.floor = 32'(floor_value);
           r.threshold = 32'((floor_value * longint'(model_factor)) >> 8);
           r.saturated = model_saturated;
+          r.power_scale = model_scale;
+          r.generation = model_generation;
           expected_q.push_back(r);
           expected_last_q.push_back(i == model_pending_q.size() - 1);
         end
@@ -187,18 +198,33 @@ module tb_nca;
     abort <= 1'b0;
   endtask
 
-  task automatic start_pass(int bin_count, int log2, int window_start, int factor, bit now = 0);
+  function automatic nca_pass_t make_pass(int bin_count, int log2, int window_start, int factor);
     nca_pass_t p;
     p.num_bins = 7'(bin_count);
     p.cells_log2 = 4'(log2);
     p.window_start = 11'(window_start);
     p.threshold_factor = 16'(factor);
+    return p;
+  endfunction
+
+  task automatic start_pass(int bin_count, int log2, int window_start, int factor, bit now = 0);
+    nca_pass_t p = make_pass(bin_count, log2, window_start, factor);
     if (!now) @(posedge clk);
+    while (!pass_ready) @(posedge clk);
     pass_valid <= 1'b1;
     pass_cfg   <= p;
     in_valid   <= 1'b0;
     model_start_pass(p);
     model_clear_frame();
+    @(posedge clk);
+    pass_valid <= 1'b0;
+  endtask
+
+  // Open a pass while the input keeps running; the model takes it later
+  task automatic open_pass(nca_pass_t p);
+    while (!pass_ready) @(posedge clk);
+    pass_valid <= 1'b1;
+    pass_cfg   <= p;
     @(posedge clk);
     pass_valid <= 1'b0;
   endtask
@@ -214,9 +240,10 @@ module tb_nca;
   // A chained frame starts on the cells where the previous frame ended, so the
   // first reads of a frame meet the last writes of the one before
   task automatic drive_frame(int bin, bit first, bit last, power_mode_e mode, int stop_at = Cells,
-                             bit chained = 0);
+                             bit chained = 0, int fixed_offset = -1);
     int offset = chained ? (last_offset + 1023) % Cells : $urandom_range(0, Cells - 1);
     nca_sample_t s;
+    if (fixed_offset >= 0) offset = fixed_offset;
     last_offset = offset;
     for (int p = 0; p < stop_at; p++) begin
       s.bin_slot = 6'(bin);
@@ -225,8 +252,10 @@ module tb_nca;
       s.clipped = bin == clip_bin && int'(s.code_cell) == clip_cell;
       if (s.clipped) s.power = '1;
       s.first_block = first;
-      s.last_block = last;
-      s.frame_last = p == Cells - 1;
+      s.last_block  = last;
+      s.frame_last  = p == Cells - 1;
+      s.power_scale = tag_scale;
+      s.generation  = tag_generation;
       in_valid  <= 1'b1;
       in_sample <= s;
       if (stop_at == Cells) model_sample(s);
@@ -263,6 +292,70 @@ module tb_nca;
     end
     in_valid <= 1'b0;
     if (wait_done) wait_results();
+  endtask
+
+  // Passes back to back: the next pass opens during the last frame of the
+  // current one and its first frame follows that frame without a gap. Every
+  // pass has its own tag, so a result showing another pass's tag fails.
+  task automatic run_gapless(int passes, int bin_count, int log2, int blocks, power_mode_e mode);
+    nca_pass_t next;
+    int order[$];
+    $display("[%0d] %0d gapless passes: %0d bins x %0d cells, %0d blocks, mode %s", cycle, passes,
+             bin_count, 1 << log2, blocks, mode.name());
+    start_pass(bin_count, log2, $urandom_range(0, Cells - 1), $urandom_range(256, 2048));
+    for (int q = 0; q < passes; q++) begin
+      tag_scale = power_scale_t'($urandom);
+      tag_generation = GenW'($urandom);
+      next = make_pass(bin_count, log2, $urandom_range(0, Cells - 1), $urandom_range(256, 2048));
+      for (int b = 0; b < blocks; b++) begin
+        order.delete();
+        for (int k = 0; k < bin_count; k++) order.push_back(k);
+        order.shuffle();
+        foreach (order[k]) begin
+          if (q + 1 < passes && b == blocks - 1 && k == bin_count - 1) begin
+            fork
+              open_pass(next);
+            join_none
+          end
+          drive_frame(order[k], b == 0, b == blocks - 1, mode);
+        end
+      end
+      if (q + 1 < passes) begin
+        model_start_pass(next);
+        model_clear_frame();
+      end
+    end
+    in_valid <= 1'b0;
+    wait_results();
+  endtask
+
+  // The next pass's first frame writes, one clock after the old pass's final
+  // read, the same cell, which holds the next pass's peak. Its second block
+  // reads that cell back, so an old final value written over the first-block
+  // value changes the next pass's peak.
+  task automatic run_hazard_pair();
+    nca_pass_t next;
+    int window_a = $urandom_range(0, Cells - 1);
+    int window_b = $urandom_range(0, Cells - 1);
+    int offset_a = $urandom_range(0, Cells - 1);
+    int shared_cell = (Cells - 1 + offset_a - window_a + Cells) % Cells;
+    $display("[%0d] first write one clock after the final read of cell %0d", cycle, shared_cell);
+    start_pass(1, 11, window_a, 512);
+    tag_scale = power_scale_t'($urandom);
+    tag_generation = GenW'($urandom);
+    next = make_pass(1, 11, window_b, 700);
+    drive_frame(0, 1, 0, PowerNoise);
+    fork
+      open_pass(next);
+    join_none
+    drive_frame(0, 0, 1, PowerNoise, Cells, 0, offset_a);
+    model_start_pass(next);
+    model_clear_frame();
+    tag_generation = tag_generation + 1'b1;
+    drive_frame(0, 1, 0, PowerPeak, Cells, 0, (window_b + shared_cell) % Cells);
+    drive_frame(0, 0, 1, PowerPeak);
+    in_valid <= 1'b0;
+    wait_results();
   endtask
 
   task automatic wait_results();
@@ -321,13 +414,13 @@ module tb_nca;
   end
 
   // Check the latency from the pass's last input sample to its first result
-  int latency_checked = 0;
-  int saturated_results = 0;
+  int   latency_checked = 0;
+  int   saturated_results = 0;
   logic result_valid_q = 1'b0;
   always @(posedge clk) begin
     result_valid_q <= result_valid;
     if (rst_n && in_valid && in_sample.frame_last && in_sample.last_block && pass_end_driven) begin
-      pass_end_cycle = cycle;
+      pass_end_cycle  = cycle;
       pass_end_driven = 0;
     end
     if (rst_n && result_valid && !result_valid_q && pass_end_cycle != 0) begin
@@ -426,6 +519,13 @@ module tb_nca;
     run_pass(1, 11, 2, PowerNoise, 0, 0);
     run_pass(8, 8, 2, PowerTies, 0);
 
+    // Passes without gaps, N = 1 and N = 2, with a tag per pass
+    clip_bin = -1;
+    run_gapless(6, 1, 11, 1, PowerNoise);
+    run_gapless(4, 4, 9, 1, PowerPeak);
+    run_gapless(3, 2, 10, 2, PowerNoise);
+    run_hazard_pair();
+
     // Random shapes
     for (int r = 0; r < 6; r++) begin
       int log2;
@@ -472,7 +572,7 @@ module tb_nca;
     abort <= 1'b0;
     expected_q.delete();
     expected_last_q.delete();
-    pass_end_cycle = 0;
+    pass_end_cycle  = 0;
     pass_end_driven = 0;
     @(posedge clk);
     if (result_valid) begin
@@ -481,6 +581,38 @@ module tb_nca;
     end
     release result_ready;
     check_idle(8);
+
+    // Both sets hold a pass: a third pass is refused until results are taken,
+    // and an abort frees both sets
+    $display("[%0d] abort with the next pass accumulating", cycle);
+    force result_ready = 1'b0;
+    start_pass(1, 11, 30, 400);
+    fork
+      open_pass(make_pass(1, 11, 900, 400));
+    join_none
+    drive_frame(0, 1, 1, PowerNoise);
+    drive_frame(0, 1, 1, PowerNoise, 1500);
+    repeat (ResultLatency + 2) @(posedge clk);
+    if (pass_ready || !result_valid) begin
+      $display("TEST FAILED: both sets held, pass_ready_o %0b result_valid_o %0b", pass_ready,
+               result_valid);
+      errors++;
+    end
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    expected_q.delete();
+    expected_last_q.delete();
+    pass_end_cycle  = 0;
+    pass_end_driven = 0;
+    @(posedge clk);
+    if (!pass_ready || result_valid) begin
+      $display("TEST FAILED: sets not freed by the abort");
+      errors++;
+    end
+    release result_ready;
+    check_idle(8);
+    run_gapless(2, 2, 10, 1, PowerNoise);
 
     // Reset in mid-traffic, then a pass in the first clock after reset
     $display("[%0d] reset in mid-pass", cycle);
@@ -491,7 +623,7 @@ module tb_nca;
     expected_q.delete();
     expected_last_q.delete();
     pass_done_due <= 0;
-    pass_end_cycle = 0;
+    pass_end_cycle  = 0;
     pass_end_driven = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -500,10 +632,11 @@ module tb_nca;
 
     repeat (20) @(posedge clk);
     $display("[%0d] %0d results checked, %0d passes done", cycle, results_checked, passes_done);
-    if (results_checked < 60 || passes_done != 23 || saturated_results == 0 ||
-        latency_checked != 24) begin
-      $display("TEST FAILED: coverage short (%0d results, %0d passes, %0d saturated, %0d latencies)",
-               results_checked, passes_done, saturated_results, latency_checked);
+    if (results_checked < 60 || passes_done != 40 || saturated_results == 0 ||
+        latency_checked != 42) begin
+      $display(
+          "TEST FAILED: coverage short (%0d results, %0d passes, %0d saturated, %0d latencies)",
+          results_checked, passes_done, saturated_results, latency_checked);
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

@@ -103,6 +103,11 @@ module tb_search_datapath;
 
   // Accumulator on the power samples, checked against the samples it saw
   logic nca_pass_valid;
+  logic nca_pass_ready;
+  // Only the frames of the one pass reach the accumulator, which asserts on
+  // samples outside a pass
+  logic nca_feed;
+  int nca_frames_fed = 0;
   nca_pass_t nca_pass;
   logic nca_result_valid;
   nca_bin_result_t nca_result;
@@ -114,8 +119,9 @@ module tb_search_datapath;
       .rst_ni        (rst_n),
       .abort_i       (abort),
       .pass_valid_i  (nca_pass_valid),
+      .pass_ready_o  (nca_pass_ready),
       .pass_i        (nca_pass),
-      .in_valid_i    (nca_valid),
+      .in_valid_i    (nca_valid && nca_feed),
       .in_sample_i   (nca_sample),
       .result_valid_o(nca_result_valid),
       .result_ready_i(1'b1),
@@ -374,8 +380,8 @@ module tb_search_datapath;
     period = position < full_scale_edge ? 0 : 1 + (position - full_scale_edge) / 40960;
     if (period > 7) period = 7;
     negative = full_scale_signs[period];
-    x.i.mag = 1'b1;
-    x.q.mag = 1'b1;
+    x.i.mag  = 1'b1;
+    x.q.mag  = 1'b1;
     x.i.sign = (table_value(p) < 0) ^ negative;
     x.q.sign = (table_value((p - 16) & 63) < 0) ^ negative;
     return x;
@@ -656,6 +662,8 @@ module tb_search_datapath;
       x.first_block = o.first_block;
       x.last_block = o.last_block;
       x.frame_last = p == Points - 1;
+      x.power_scale = o.power_scale;
+      x.generation = o.generation;
       expected_nca.push_back(x);
     end
   endfunction
@@ -742,10 +750,16 @@ module tb_search_datapath;
   localparam int PassWindowStart = 545;
   localparam int PassFactor = 600;
   bit pass_collect = 0;
+  assign nca_feed = pass_collect && nca_frames_fed < PassBins;
+  always @(posedge clk) begin
+    if (nca_valid && nca_feed && nca_sample.frame_last) nca_frames_fed <= nca_frames_fed + 1;
+  end
   longint pass_sum[PassBins];
   peak_t pass_peaks[PassBins][4];
   nca_bin_result_t pass_results[$];
   int pass_done_seen = 0;
+  power_scale_t pass_last_scale;
+  logic [GenW-1:0] pass_last_generation;
 
   always @(posedge clk) begin
     if (rst_n && nca_valid && pass_collect && int'(nca_sample.bin_slot) < PassBins) begin
@@ -764,6 +778,10 @@ module tb_search_datapath;
           pass_peaks[b][pos] = '{code_cell: nca_sample.code_cell, power: nca_sample.power};
         end
       end
+    end
+    if (rst_n && nca_valid && nca_feed && nca_sample.frame_last) begin
+      pass_last_scale = nca_sample.power_scale;
+      pass_last_generation = nca_sample.generation;
     end
     if (rst_n && nca_result_valid) pass_results.push_back(nca_result);
     if (rst_n && nca_pass_done) pass_done_seen++;
@@ -784,7 +802,8 @@ module tb_search_datapath;
       nca_bin_result_t r = pass_results[k];
       int b = int'(r.bin_slot);
       bit ok = r.floor == 32'(floor_value) &&
-          r.threshold == 32'((floor_value * PassFactor) >> 8) && !r.saturated;
+          r.threshold == 32'((floor_value * PassFactor) >> 8) && !r.saturated &&
+          r.power_scale == pass_last_scale && r.generation == pass_last_generation;
       for (int i = 0; i < 4; i++) ok &= r.peaks[i] == pass_peaks[b][i];
       $display("  accumulator bin %0d: floor %0d, threshold %0d, peak %0d at cell %0d", b, r.floor,
                r.threshold, r.peaks[0].power, r.peaks[0].code_cell);
@@ -797,7 +816,7 @@ module tb_search_datapath;
 
   // Find the strongest power sample of each bin and count the clipped ones
   int best_power[64];
-  int best_cell [64];
+  int best_cell[64];
   int seen_clipped[64];
   always @(posedge clk) begin
     if (rst_n && nca_valid && nca_sample.clipped) seen_clipped[nca_sample.bin_slot]++;
@@ -943,8 +962,9 @@ module tb_search_datapath;
         int in_phase = 3 * (abs_int(table_value(p)) + abs_int(table_value((p - 16) & 63)));
         if (model_sum[l][bank].re[c] != k * in_phase) out_of_phase++;
       end
-      $display("[%0d]   lane %0d largest component %0d, unsaturated bound %0d, %0d cells out of phase",
-               cycle, l, model_sum_max[l][bank], FullScaleMix * k, out_of_phase);
+      $display(
+          "[%0d]   lane %0d largest component %0d, unsaturated bound %0d, %0d cells out of phase",
+          cycle, l, model_sum_max[l][bank], FullScaleMix * k, out_of_phase);
       if (aligned && (model_sum_max[l][bank] != FullScaleMix * k || out_of_phase != 0)) begin
         $display("TEST FAILED: full-scale sum of lane %0d is %0d, not %0d, or not in phase", l,
                  model_sum_max[l][bank], FullScaleMix * k);
@@ -1014,6 +1034,8 @@ module tb_search_datapath;
 
   int scale_k = 4;
 
+  logic [GenW-1:0] frame_generation = 16'h5a00;
+
   function automatic dp_op_t frame_op(dp_op_kind_e kind, int lane, int sum_bank, int spectrum_bank,
                                       int code_bank, int rotate, int slot, int offset);
     dp_op_t o = '0;
@@ -1028,7 +1050,13 @@ module tb_search_datapath;
     o.cell_offset = 11'(offset);
     o.first_block = 1'b1;
     o.last_block = 1'b1;
-    if (kind == DpOpInverse) o.power_scale = model_power_scale(scale_k);
+    if (kind == DpOpInverse) begin
+      // Every inverse frame gets its own tag, so frames back to back show
+      // whether each sample leaves with the tag of its own frame
+      o.power_scale = model_power_scale(scale_k);
+      o.generation = frame_generation;
+      frame_generation = frame_generation + 16'd1;
+    end
     return o;
   endfunction
 
@@ -1400,25 +1428,25 @@ module tb_search_datapath;
     full_scale_edge = 0;
     full_scale_signs = '0;
     full_scale_sum(20, 0, 0, 0, 0);
-    full_scale_edge = 3 * Points + 517;
+    full_scale_edge  = 3 * Points + 517;
     full_scale_signs = 8'b1011_0110;
     full_scale_sum(128, 1, 8'b1011_0110, 3, 517);
 
     // Sign changes on the second and last sample of a ms and on a ms boundary,
     // then an edge one sample early, which must lose the full-scale sum
-    full_scale_edge = 1;
+    full_scale_edge  = 1;
     full_scale_signs = 8'b0000_0001;
     full_scale_sum(1, 0, 8'b0000_0001, 0, 1);
-    full_scale_edge = 2047;
+    full_scale_edge  = 2047;
     full_scale_signs = 8'b0000_0010;
     full_scale_sum(3, 1, 8'b0000_0010, 0, 2047);
-    full_scale_edge = 2 * Points;
+    full_scale_edge  = 2 * Points;
     full_scale_signs = 8'b0000_0101;
     full_scale_sum(3, 0, 8'b0000_0101, 2, 0);
-    full_scale_edge = 19 * Points + 2047;
+    full_scale_edge  = 19 * Points + 2047;
     full_scale_signs = 8'b0000_0010;
     full_scale_sum(20, 1, 8'b0000_0010, 19, 2047);
-    full_scale_edge = 2 * Points;
+    full_scale_edge  = 2 * Points;
     full_scale_signs = 8'b0000_0010;
     full_scale_sum(3, 0, 8'b0000_0010, 1, 2047, 0);
     full_scale_capture = 0;

@@ -7,7 +7,7 @@ module tb_search_scheduler;
   import bul_pkg::*;
   import tb_search_scheduler_ref::*;
 
-  localparam int unsigned Watchdog = 24_000_000;
+  localparam int unsigned Watchdog = 27_000_000;
   localparam int unsigned FullWatchdog = 40_000_000;
   localparam int unsigned MsClocks = 700;
   localparam int unsigned FftLatency = 2106;
@@ -366,6 +366,7 @@ module tb_search_scheduler;
   dp_op_t frame_queue[$];
   dp_op_t issued_sums[$];
   dp_op_t issued_frames[$];
+  int inverse_generations[$];
   bit sum_filled[2];
   bit spectrum_filled[2];
   bit code_filled[2];
@@ -474,8 +475,12 @@ module tb_search_scheduler;
             if (!code_filled[op.code_bank]) fail("leak before its code frame is done");
             // The code bank must still hold the candidate's own code spectrum
             if (code_prn[op.code_bank] != int'(op.prn))
-              fail($sformatf("leak of PRN %0d reads code bank %0d, which holds PRN %0d",
-                             op.prn, op.code_bank, code_prn[op.code_bank]));
+              fail($sformatf(
+                   "leak of PRN %0d reads code bank %0d, which holds PRN %0d",
+                   op.prn,
+                   op.code_bank,
+                   code_prn[op.code_bank]
+                   ));
             leak_bank_checks++;
             frame_queue.push_back(op);
             issued_frames.push_back(op);
@@ -488,6 +493,10 @@ module tb_search_scheduler;
             if (op.cell_offset != 0) shifted_offsets++;
             if (op.cell_offset >= 1024) wrapped_offsets++;
             frame_queue.push_back(op);
+            // Keep the pass tag's generation of search and verification frames
+            // apart, to compare with the command's generation
+            if (dut.state_q != dut.CmdCross) inverse_generations.push_back(int'(op.generation));
+            op.generation = '0;
             issued_frames.push_back(op);
           end
           default: fail("unexpected operation kind");
@@ -620,12 +629,17 @@ module tb_search_scheduler;
   // Accumulator model with scripted results
   // ---------------------------------------------------------------------------
 
-  bit nca_open;
-  int nca_bins;
-  int nca_last_frames;
-  int nca_taken;
+  // Two result sets: the open passes, oldest first, and the results of the
+  // entering pass, held until its last frame as the accumulator does
+  localparam int NcaSets = 2;
+  localparam int NcaStore = 32;
+  nca_pass_t nca_open_shape[$];
+  int nca_open_seq[$];
+  int nca_open_entered[$];
+  int nca_open_taken[$];
   int nca_pass_seq = 0;
-  nca_pass_t nca_current;
+  int nca_overlaps = 0;
+  nca_bin_result_t nca_held[$];
   nca_bin_result_t nca_queue[$];
   nca_bin_result_t nca_log[$];
   int detect_percent = 30;
@@ -667,52 +681,86 @@ module tb_search_scheduler;
   assign nca_result = nca_head_q;
   assign nca_idle = rst_n ? nca_idle_q : 1'b1;
 
+  function automatic int nca_entering();
+    foreach (nca_open_shape[i]) begin
+      if (nca_open_entered[i] < int'(nca_open_shape[i].num_bins)) return i;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     nca_pass_done <= 1'b0;
     if (!rst_n) begin
-      nca_open  = 0;
+      nca_open_shape = {};
+      nca_open_seq = {};
+      nca_open_entered = {};
+      nca_open_taken = {};
+      nca_held = {};
       nca_queue = {};
     end else begin
       if (nca_valid_q && nca_result_ready) begin
         void'(nca_queue.pop_front());
-        nca_taken++;
-        if (nca_taken == nca_bins) begin
-          nca_pass_done <= 1'b1;
-          nca_open = 0;
+        if (nca_open_shape.size() == 0) fail("accumulator result taken with no pass open");
+        else begin
+          nca_open_taken[0]++;
+          if (nca_open_taken[0] == int'(nca_open_shape[0].num_bins)) begin
+            nca_pass_done <= 1'b1;
+            void'(nca_open_shape.pop_front());
+            void'(nca_open_seq.pop_front());
+            void'(nca_open_entered.pop_front());
+            void'(nca_open_taken.pop_front());
+          end
         end
       end
       if (nca_pass_valid) begin
-        if (nca_open && nca_last_frames < nca_bins) fail("pass started while accumulating");
+        if (nca_open_shape.size() >= NcaSets) fail("pass opened with both result sets in use");
         if (nca_pass.num_bins == 0 || nca_pass.num_bins * (1 << nca_pass.cells_log2) > 2048)
           fail("pass shape out of range");
-        nca_open = 1;
-        nca_current = nca_pass;
-        nca_bins = nca_pass.num_bins;
-        nca_last_frames = 0;
-        nca_taken = 0;
+        if (nca_entering() >= 0) nca_overlaps++;
         nca_pass_seq++;
+        nca_open_shape.push_back(nca_pass);
+        nca_open_seq.push_back(nca_pass_seq);
+        nca_open_entered.push_back(0);
+        nca_open_taken.push_back(0);
       end
       while (nca_events.size() > 0) begin
         automatic event_t ev = nca_events.pop_front();
-        automatic
-        nca_bin_result_t
-        r = script_result(
-            ev.op.prn, ev.op.bin_slot, nca_pass_seq, nca_current
-        );
-        if (!nca_open) fail("inverse frame outside a pass");
-        nca_last_frames++;
-        nca_queue.push_back(r);
-        nca_log.push_back(r);
-        if (nca_queue.size() > 2) fail("accumulator result queue overflow");
+        automatic int k = nca_entering();
+        if (k < 0) fail("inverse frame outside a pass");
+        else begin
+          automatic
+          nca_bin_result_t
+          r = script_result(
+              ev.op.prn, ev.op.bin_slot, nca_open_seq[k], nca_open_shape[k]
+          );
+          nca_held.push_back(r);
+          nca_open_entered[k]++;
+          // Release the pass with the tag of its last frame
+          if (nca_open_entered[k] == int'(nca_open_shape[k].num_bins)) begin
+            foreach (nca_held[i]) begin
+              r = nca_held[i];
+              r.power_scale = ev.op.power_scale;
+              r.generation = ev.op.generation;
+              nca_queue.push_back(r);
+              nca_log.push_back(r);
+            end
+            nca_held = {};
+          end
+        end
+        if (nca_queue.size() > NcaStore) fail("accumulator result store overflow");
       end
       if (dp_abort) begin
-        nca_open  = 0;
+        nca_open_shape = {};
+        nca_open_seq = {};
+        nca_open_entered = {};
+        nca_open_taken = {};
+        nca_held = {};
         nca_queue = {};
       end
     end
     nca_valid_q <= nca_queue.size() > 0;
     nca_head_q  <= (nca_queue.size() > 0) ? nca_queue[0] : '0;
-    nca_idle_q  <= !nca_open && nca_queue.size() == 0;
+    nca_idle_q  <= nca_open_shape.size() == 0 && nca_queue.size() == 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -725,6 +773,46 @@ module tb_search_scheduler;
   longint handoff_high_ms[$];
   longint last_take_ms[$];
   int result_stall_percent = 20;
+
+  // Last-block frames of the search phase issued and not yet taken as bin results
+  bit limit_watch = 0;
+  int limit_out = 0;
+  int limit_peak = 0;
+
+  always @(posedge clk) begin
+    if (!limit_watch) begin
+      limit_out = 0;
+    end else if (dut.state_q == dut.CmdSearch) begin
+      if (dp_op_valid && dp_op_ready && dp_op.kind == DpOpInverse && dp_op.last_block) limit_out++;
+      if (nca_result_valid && nca_result_ready) limit_out--;
+      if (limit_out > limit_peak) limit_peak = limit_out;
+    end
+  end
+
+  // Search-phase window of an FFT-busy measurement: from the first frame
+  // accepted to the end of the search phase
+  bit phase_watch = 0;
+  longint busy_start_one;
+  longint phase_cycle_start;
+  longint phase_cycle_end;
+  longint phase_busy_start;
+  longint phase_busy_end;
+
+  always @(posedge clk) begin
+    if (!phase_watch) begin
+      phase_cycle_start <= 0;
+      phase_cycle_end   <= 0;
+    end else begin
+      if (phase_cycle_start == 0 && dp_op_valid && dp_op_ready && dp_op.kind != DpOpSum) begin
+        phase_cycle_start <= cycle;
+        phase_busy_start  <= fft_busy_cycles;
+      end
+      if (phase_cycle_start != 0 && phase_cycle_end == 0 && dut.state_q != dut.CmdSearch) begin
+        phase_cycle_end <= cycle;
+        phase_busy_end  <= fft_busy_cycles;
+      end
+    end
+  end
   int capout_delay = 200;
   bit capout_fail = 0;
   int capout_requests = 0;
@@ -1108,6 +1196,18 @@ module tb_search_scheduler;
            "%s: %0d data-bit reads, %0d expected", name, reads, $countones(prn_set) + survivors));
     foreach (vframes[i]) frames.push_back(vframes[i]);
     check_streams(name, sums, frames, 0);
+    foreach (inverse_generations[i]) begin
+      if (inverse_generations[i] != gen) begin
+        fail($sformatf(
+             "%s: inverse frame %0d carries generation %0d, expected %0d",
+             name,
+             i,
+             inverse_generations[i],
+             gen
+             ));
+        break;
+      end
+    end
 
     // Records in order
     if (records.size() != expected.size())
@@ -1196,6 +1296,7 @@ module tb_search_scheduler;
     nca_log = {};
     issued_sums = {};
     issued_frames = {};
+    inverse_generations = {};
   endtask
 
   // Run one search command against the reference plan
@@ -1520,25 +1621,34 @@ module tb_search_scheduler;
         while (abort_done_count == aborts) @(negedge clk);
         $display("[%0d] abort during refusal records done after %0d clocks, %0d still pending",
                  cycle, cycle - abort_at, $countones(dut.refuse_pending_q));
-        if (cycle - abort_at > 8192) fail("abort during refusal records took more than 8,192 clocks");
+        if (cycle - abort_at > 8192)
+          fail("abort during refusal records took more than 8,192 clocks");
         if (owned_total() != 0) fail("abort during refusal records: regions still owned");
-        if (dut.refuse_pending_q != '0) fail("abort during refusal records: refusals still pending");
+        if (dut.refuse_pending_q != '0)
+          fail("abort during refusal records: refusals still pending");
         while (done_count == dones) @(negedge clk);
         // Let any record that follows the end of the command arrive, so it is seen here
         repeat (64) @(negedge clk);
         foreach (records[i])
-          $display("[%0d] abort during refusal records: record %0d command %0d generation %0d %s",
-                   cycle, i, records[i].command_id, records[i].header.generation,
-                   record_text(records[i]));
+        $display(
+            "[%0d] abort during refusal records: record %0d command %0d generation %0d %s",
+            cycle,
+            i,
+            records[i].command_id,
+            records[i].header.generation,
+            record_text(
+                records[i]
+            )
+        );
         if (records.size() == 0 || records[$] !== status_record(64, ResultAborted, 9))
           fail("abort during refusal records: last record is not the aborted record");
         if (done_count != dones + 1)
           fail($sformatf("abort during refusal records: %0d command ends", done_count - dones));
         foreach (records[i])
-          if (i < records.size() - 1) begin
-            if (records[i].header.flags == ResultDataBitsMissing) refusals++;
-            else fail($sformatf("abort during refusal records: record %0d is not a refusal", i));
-          end
+        if (i < records.size() - 1) begin
+          if (records[i].header.flags == ResultDataBitsMissing) refusals++;
+          else fail($sformatf("abort during refusal records: record %0d is not a refusal", i));
+        end
         $display("[%0d] abort during refusal records: %0d refusal records before the aborted one",
                  cycle, refusals);
         if (refusals >= 8) fail("abort during refusal records: every refusal record written");
@@ -1757,13 +1867,27 @@ module tb_search_scheduler;
       if (i < records.size() - 1 && records[i].last_of_command) fail("abort: early last record");
       $display("[%0d] abort: %0d records before the aborted one", cycle, records.size() - 1);
       clear_logs();
+      reads_at_push = databit_reads;
       while (done_count < dones + 2) @(negedge clk);
       $display("[%0d] command after the abort finished with %0d records", cycle, records.size());
+      // The queued command's operations and records are exactly those of the
+      // reference, so no frame or result of the aborted command reached it
       begin
+        command_t c_next;
+        pass_t passes_next[$];
+        dp_op_t sums_next[$];
+        dp_op_t frames_next[$];
+        bin_t bins_next[$];
         int search_records = 0;
         foreach (records[i]) if (records[i].phase == 2'd0) search_records++;
         if (search_records != 8 || records[$].command_id != 16'd41 || !records[$].last_of_command)
           fail("command after the abort");
+        c_next =
+            search_command(41, CmdSearchAssisted, 0, 0, 20, 1, 2, 1, 0, 8, 32'h0000_0040, 1'b0);
+        plan(c_next, cfg_b, entries_b, passes_next);
+        streams(c_next, passes_next, sums_next, frames_next, bins_next);
+        check_command("command after the abort", c_next, cfg_b, bins_next, passes_next, 4, tags[0],
+                      verify_tags[c_next.verify_region], cfg_b.handoff_pool, 32'h0000_0040, '0);
       end
       repeat (4) @(posedge clk);
     end
@@ -1867,6 +1991,92 @@ module tb_search_scheduler;
       $display("[%0d] benchmark: FFT busy %0.2f%% of %0d clocks (whole command)", cycle, busy,
                clocks);
       if (busy < 90.0) fail("FFT busy below 90% on the benchmark shape");
+    end
+
+    // One-bin passes: 8 PRNs with one Doppler bin and all 2,048 cells, K = 2,
+    // N = 4 and N = 1. Each job is one pass, so the passes of consecutive PRNs
+    // follow each other without waiting for results.
+    for (int shape = 0; shape < 2; shape++) begin
+      search_cfg_t   cfg_o;
+      assist_entry_t entries_o  [NumPrns];
+      int            blocks;
+      real           busy;
+      real           phase_busy;
+      blocks = (shape == 0) ? 4 : 1;
+      $display("[%0d] one-bin passes, 8 PRNs, K = 2, N = %0d", cycle, blocks);
+      cfg_o = cfg_b;
+      cfg_o.fine_steps = 4'd1;
+      cfg_o.verify_steps = 4'd1;
+      foreach (entries_o[p]) entries_o[p] = '0;
+      for (int p = 0; p < 8; p++) begin
+        entries_o[3*p+2] = '{
+            enable: 1'b1,
+            doppler_center_hz: 16'(375 * p - 1500),
+            doppler_half_width_hz: 16'd0,
+            code_center: 11'(229 * p),
+            code_half_width: 11'd600
+        };
+      end
+      commit_bank(cfg_o, entries_o, 10 + shape);
+      result_stall_percent = 0;
+      nca_overlaps = 0;
+      busy_start_one = fft_busy_cycles;
+      phase_watch = 1;
+      c = search_command(63 + shape, CmdSearchAssisted, 2, 0, 2 * blocks, 2, blocks, 2, 96, 8,
+                         32'h0092_4924, 1'b0);
+      run_search(blocks == 4 ? "one-bin passes N = 4" : "one-bin passes N = 1", c, cfg_o, entries_o,
+                 10 + shape, tags[2], clocks);
+      phase_watch = 0;
+      busy = 100.0 * real'(fft_busy_cycles - busy_start_one) / real'(clocks);
+      phase_busy = 100.0 * real'(phase_busy_end - phase_busy_start) /
+          real'(phase_cycle_end - phase_cycle_start);
+      $display(
+          "[%0d] one-bin passes N = %0d: FFT busy %0.2f%% of %0d clocks (search phase), %0.2f%% of %0d clocks (whole command), %0d passes opened behind an entering pass",
+          cycle, blocks, phase_busy, phase_cycle_end - phase_cycle_start, busy, clocks,
+          nca_overlaps);
+      if (busy < 90.0) fail("FFT busy below 90% over a command of one-bin passes");
+      if (nca_overlaps < 7) fail("one-bin passes did not overlap in the accumulator");
+    end
+    result_stall_percent = 20;
+
+    // Result port stalled on passes of 32 bins: the limit of 32 last-block
+    // frames counts from the issue of a frame to the take of its bin result,
+    // also while that result's record waits in the record register
+    $display("[%0d] last-block limit with the result port stalled", cycle);
+    begin
+      search_cfg_t   cfg_s;
+      assist_entry_t entries_s[NumPrns];
+      cfg_s = cfg_b;
+      cfg_s.fine_steps = 4'd1;
+      cfg_s.verify_steps = 4'd1;
+      foreach (entries_s[p]) entries_s[p] = '0;
+      for (int p = 0; p < 2; p++) begin
+        entries_s[3*p+2] = '{
+            enable: 1'b1,
+            doppler_center_hz: 16'(700 * p - 300),
+            doppler_half_width_hz: 16'd16000,
+            code_center: 11'(500 + 300 * p),
+            code_half_width: 11'd20
+        };
+      end
+      commit_bank(cfg_s, entries_s, 12);
+      limit_watch = 1;
+      limit_peak  = 0;
+      fork
+        begin
+          result_stall_percent = 100;
+          repeat (150000) @(posedge clk);
+          result_stall_percent = 20;
+        end
+        begin
+          c = search_command(66, CmdSearchAssisted, 2, 0, 1, 1, 1, 2, 96, 8, 32'h0000_0024, 1'b0);
+          run_search("stalled results", c, cfg_s, entries_s, 12, tags[2], clocks);
+        end
+      join
+      limit_watch = 0;
+      $display("[%0d] stalled results: at most %0d last-block frames between issue and take",
+               cycle, limit_peak);
+      if (limit_peak != 32) fail("last-block limit not reached exactly with the port stalled");
     end
 
     // A Doppler window of zero width still gets one coarse bin
