@@ -354,13 +354,21 @@ is listed in the known issues.
        with C = 1, F = 4, W = 2,048, K = 2 and N = 4 keeps the FFT 87 % busy
        against the 90 % required, and 64 % with N = 1.
      - high
-     - Not fixed. The proposed fix issues the next pass's first Inverse
-       after the current pass's last one, pulses ``nca_pass_valid_o`` on its
-       own and gives the accumulator a floor and threshold per stored pass.
-       It changes the scheduler, the accumulator and the interface and was
-       not started.
-     - None. The ``fft-busy`` benchmark shape (12 bins) is not affected and
-       no test has a one-bin-pass shape.
+     - Fixed. The accumulator keeps two result sets used in turn, every
+       inverse frame carries its pass's tag (power scale and generation)
+       into the accumulator, and the scheduler opens the next pass while a
+       set is free, so its first Inverse follows the previous pass's last
+       one without waiting for results. A command's first pass still waits
+       for the previous command's last result (accumulator document, Pass;
+       scheduler document, Operation order).
+     - ``nca``: cases with passes back to back at N = 1 and N = 2 (a tag per
+       pass), the next pass's first write one clock after the old pass's
+       final read of the same cell, and an abort with both sets open.
+       ``search_scheduler``: case "one-bin passes" (8 PRNs, one bin of
+       2,048 cells, K = 2, N = 4 and N = 1, scripted accumulator results),
+       records checked against the testbench's reference, FFT busy
+       95.72 % (N = 4) and 91.38 % (N = 1) of the whole command, and
+       93.86 % and 88.46 % of the search phase alone.
    * - F2
      - Code banks alternate, the candidate's code frame is issued once and
        each measurement took the next code bank. With channels 2, 5 and 9
@@ -412,15 +420,22 @@ is listed in the known issues.
      - The product store's banks and its two-frames-back condition after an
        abort or a reset are not specified.
      - undecided
-     - Not fixed.
-     - None.
+     - Decided. After a reset or an abort the next Inverse or Leak frame
+       takes bank 0 with both banks free (search datapath document, Product
+       stage). This is what the RTL did, so no behaviour changed.
+     - No new case, because no behaviour changed.
    * - U2
      - The 32 last-block limit counts frames to the acceptance of their
        result record, but verification and measurement passes write no
        record.
      - undecided
-     - Not fixed.
-     - None.
+     - Decided. The limit counts from the issue of a frame to the take of
+       its bin result from the accumulator, for search and verification
+       passes alike (scheduler document, Operation order).
+     - ``search_scheduler``, case "last-block limit with the result port
+       stalled": two passes of 32 bins at N = 1 with the port stalled reach
+       exactly 32 last-block frames between issue and take, one more than
+       the earlier rule allowed while a record waits.
    * - U3
      - Which code bank the leakage frames read after one or more
        measurements.

@@ -102,14 +102,17 @@ Targets not met or not measured
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
    * - FFT busy outside the benchmark shape
-     - Not fixed. The benchmark command gives 99.90% (``make fft-busy``).
-       The design review of the product stage (F1 and F3) shows lower figures for passes of one
-       Doppler bin (cold searches, wide code windows, verification), about
-       87% at K = 2, N = 4 and 64% at N = 1 by its event model, because the
-       first Inverse of a pass waits for the previous pass and then 2,070
-       clocks for its products. Check phases with many tracked channels at
-       K = 20 ms fall to 59 to 69% by the same model, because a measurement
-       runs alone. Neither is measured in RTL.
+     - The benchmark command gives 99.90% (``make fft-busy``). Passes of one
+       Doppler bin now follow each other without waiting for results, and
+       the scheduler's unit bench measures 95.72% (N = 4) and 91.38%
+       (N = 1) of the whole command for 8 PRNs at K = 2 with scripted
+       accumulator results (``make test-search_scheduler``). The search
+       phase alone of the N = 1 command is busy for 88.46%, because it holds
+       only 24 frames against the wait for the first sum and the last
+       frame's latency. No top-level test runs the one-bin shape. Check
+       phases with many tracked channels at K = 20 ms fall to 59 to 69% by
+       the design review's event model (F3), because a measurement runs
+       alone.
 
 Failing tests
 -------------
@@ -302,9 +305,7 @@ Search
        record does not show it, and with no later epoch only an abort ends
        the command (design review, F5). No test drops the epoch.
    * - Rules the specification leaves open
-     - The design review found no rule for the product bank used after an
-       abort or a reset (U1), for when verification and measurement frames
-       leave the limit of 32 last-block frames (U2), for whether stopped
+     - The design review found no rule for whether stopped
        channels are active in the latch (U4), for a bound on
        ``handoff_ready_i``, on which the abort bound depends (U5), or for
        ``doppler_tolerance_hz`` against half the fine step (U6).

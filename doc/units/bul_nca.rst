@@ -96,8 +96,8 @@ Frames are assigned to passes in order. The frames of the oldest open pass
 whose last-block frames have not all entered belong to that pass, and the pass
 has entered when num_bins frames with last_block set have passed the input.
 The next frame then belongs to the next open pass, in any clock after, with no
-gap needed. A sample that arrives when no open pass is entering is ignored and
-reported by an assertion.
+gap needed. A sample that arrives when no open pass is entering is ignored,
+and outside the time after an abort an assertion reports it.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +326,7 @@ Timing
      - 3
    * - frame_last sample of the pass's last last-block frame on the input
        to its pass's first result_valid_o, with no earlier result waiting
-     - 14
+     - 15
    * - last result of a pass taken to pass_done_o, and to pass_ready_o for
        its set
      - 1
