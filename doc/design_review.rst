@@ -493,7 +493,10 @@ threshold and the false-alarm rate of a one-bin pass (1.02 to 1.15 times
      - medium
      - The accumulator document now states that S is cleared by reset, by
        ``clear_i`` and after the floor of each pass, and that the scheduler
-       starts the next pass only after ``nca_pass_done_o``.
+       starts the next pass only after ``nca_pass_done_o``. Since passes run
+       without gaps (F1 of the product-stage review), each of the two result
+       sets has its own S, cleared by reset, by an abort and when a pass
+       opens in the set.
      - ``nca`` (an abort in mid-pass, then a pass whose floor the
        testbench checks) and ``top_search_abort`` (aborts in each phase,
        then a whole command whose records equal the model).

@@ -557,9 +557,9 @@ the scheduler times its own inputs against the port budgets.
      - +0.49 ns
      - Twiddle multiply in two 16 x 8 halves. 123,801 cells, 2.32 mm2.
    * - ``bul_nca``
-     - +1.44 ns
-     - Input sample to the window offset. 43,028 cells, 1.04 mm2 with the
-       bank macros.
+     - +1.33 ns
+     - Input sample to the pair register through the window offset, with
+       the two result sets. 44,221 cells, 1.08 mm2 with the bank macros.
    * - ``bul_search_datapath``
      - +0.79 ns
      - ``op_i`` to ``op_ready_o`` against the port budgets. 94,080 cells,
