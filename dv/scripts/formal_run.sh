@@ -16,7 +16,7 @@ mkdir -p "$out"
 passed=0
 failed=0
 
-for tool in sby yosys yosys-smtbmc bitwuzla; do
+for tool in sby yosys yosys-smtbmc bitwuzla yices-smt2; do
   if ! command -v "$tool" >/dev/null; then
     echo "formal: $tool not found"
     echo "0 passed, 1 failed"
@@ -46,7 +46,7 @@ for sby_file in "${proofs[@]}"; do
   if grep -q "successful proof by k-induction" "$log"; then
     kind="unbounded, k-induction"
   elif grep -q "mode bmc" "$sby_file"; then
-    kind="bounded, depth $(awk '/depth/ {print $NF; exit}' "$sby_file")"
+    kind="bounded, depth $(awk '/^[^#]*depth [0-9]/ {print $NF; exit}' "$sby_file")"
   else
     kind="$(grep -m 1 -o 'summary: .*' "$log" | cut -c10-80)"
   fi
