@@ -276,7 +276,8 @@ module bul_baseband
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (time_cfg),
-      .meas_request_i   (meas_request || latch_request),
+      .meas_request_i   (meas_request),
+      .latch_request_i  (latch_request),
       .time_mark_i      (time_mark_i),
       .dfe_valid_i      (dfe_valid),
       .sample_time_o    (sample_time),
@@ -399,6 +400,10 @@ module bul_baseband
       .rst_ni        (rst_n),
       .abort_i       (search_abort),
       .pass_valid_i  (nca_pass_valid),
+      // The scheduler counts its open passes, and the unit asserts the ready
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pass_ready_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .pass_i        (nca_pass),
       .in_valid_i    (nca_in_valid),
       .in_sample_i   (nca_in_sample),
