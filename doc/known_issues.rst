@@ -492,15 +492,6 @@ Verification environment
        ``top_search_abort`` holds a search-table write behind a copy while
        the command reads its tables at its own rate, not at the highest rate
        the scheduler allows (S3).
-   * - Surviving mutant M38
-     - The deliberate test bug M38 (``dv/mutants/mutants.tsv``, marked
-       survives) ends the loop processor's record wait one clock later, and
-       the ``loop_processor`` test passes with it. The loop processor
-       document says the wait ends when the dump has spent 384 clocks in
-       processing without naming the clock the count starts from, so a push
-       one clock later is within it. Once the document names that clock, a
-       pop-to-push check would kill it. ``make mutants`` reports the row and
-       does not fail on it.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each

@@ -920,9 +920,12 @@ A dump that sends no NCO update (a stale dump, or a dump of a channel in
 ``TrackStopped``) takes only a few clocks, so a burst of them, for example
 when every channel is disabled at once, would overrun the FIFO. Such a dump
 therefore waits in its send step while the FIFO is full, and its record is
-pushed in the clock after the FIFO has room. The wait ends when the dump has
-spent 384 clocks in processing (the 400-clock budget less 16), and the record
-is then pushed and dropped as above. The dumps behind it in the queue keep
+pushed in the clock after the FIFO has room. The wait is counted from the
+clock in which the dump is popped from the queue (``active_read_o`` high),
+which is clock 0. The record is pushed in clock 385 at the latest (the
+400-clock budget less 15), and dropped as above if the FIFO is still full, so
+``dump_record_dropped_o`` of a record that waited the whole time is high in
+clock 386. The dumps behind it in the queue keep
 their budget, so their NCO updates still meet their apply samples. The reset
 status of a stale dump is staged when its record is pushed.
 
@@ -951,7 +954,8 @@ same sample, repeatedly, and prints the clocks used per dump against the
 budget. It also covers stale dumps, coefficient changes, partial dumps, a
 stalled dump ring with the drop pulses counted, 24 stale dumps against a dump
 ring that takes a record in 5% of clocks (none dropped) and against a stalled
-one (all but four dropped within the budget), reset in mid-processing, and a
+one (all but four dropped, each drop pulse in clock 386 from its dump's pop),
+reset in mid-processing, and a
 closed-loop run with a phase and frequency plant that pulls in with the FLL
 and locks the PLL. The shown status of all 24 channels is compared with the
 model four clocks after every DFE strobe.

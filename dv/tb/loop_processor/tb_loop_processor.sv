@@ -197,6 +197,27 @@ module tb_loop_processor;
     end
   end
 
+  // Time each dropped record of a waiting stale dump from the clock of its pop, which the
+  // document counts as clock 0: the push is in clock 385 and the drop pulse one clock later
+  localparam int unsigned DropPulseClock = 386;
+  bit time_drops;
+  int unsigned drop_clock;
+  int unsigned timed_drops;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_clock = 0;
+    end else begin
+      drop_clock++;
+      if (time_drops && record_dropped) begin
+        timed_drops++;
+        if (drop_clock != DropPulseClock)
+          fail($sformatf("stale record dropped %0d clocks after its pop, expected %0d",
+                         drop_clock, DropPulseClock));
+      end
+      if (active_read) drop_clock = 0;
+    end
+  end
+
   function automatic void check(string what, longint unsigned got, longint unsigned exp);
     checks++;
     if (got != exp) fail($sformatf("%s got 0x%0h expected 0x%0h", what, got, exp));
@@ -987,10 +1008,14 @@ module tb_loop_processor;
         dumps[c] = random_dump(c, assignment[c], next_close, 1);
         dumps[c].superseded = 1'b1;
       end
+      timed_drops = 0;
+      time_drops  = 1;
       push_burst(dumps, present, next_close);
       repeat (NumChannels * Budget) @(posedge clk);
-      $display("loop_processor:   %0d of %0d stale records dropped", drops_seen - drops_before,
-               NumChannels);
+      time_drops = 0;
+      $display("loop_processor:   %0d of %0d stale records dropped, %0d timed from their pop",
+               drops_seen - drops_before, NumChannels, timed_drops);
+      if (timed_drops != NumChannels - 4) fail("dropped stale records not timed");
       if (drops_seen - drops_before != NumChannels - 4)
         fail("stale records not dropped at the budget");
       foreach (expected[k]) if (k < 4) held.push_back(expected[k]);
