@@ -784,7 +784,8 @@ Stopped        none, only a commit that reassigns the channel
 
 In weak-signal mode the channel closes 20 ms coherent dumps on bit edges,
 whatever ``dump_len`` is, and its loops use ``weak_pll_k1``, ``weak_pll_k2``,
-``weak_dll_k1`` and ``weak_dll_k2`` in place of the PLL and DLL coefficients.
+``weak_dll_k1`` and ``weak_dll_k2`` in place of the PLL and DLL coefficients,
+with no FLL assistance (``fll_k1`` and ``fll_k2`` act as 0 there).
 The 20 ms intervals start where the NCO update of the dump that changed the
 mode applies, and end again where the update of the dump that leaves the mode
 applies. A loss of lock raises the loss-of-lock interrupt and sets

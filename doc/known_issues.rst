@@ -192,6 +192,20 @@ Tracking
        itself and reads high at low C/N0: +1.62 dB at 30 dB-Hz, +5.3 dB at 25
        and +10 dB at 20 (``dv/scripts/cn0_accuracy.py``, calculated). The
        document tells the host to give weak channels bit sync first.
+   * - FLL assistance in ``TrackPll`` below 40 dB-Hz
+     - The FLL discriminator folds when noise turns the prompt by more than
+       a quarter cycle between two dumps, and each fold leaves a step of
+       ``fll_k1 / 2`` carrier NCO units in the frequency integrator.
+       ``dv/scripts/loop_assist.py`` (a floating-point carrier loop, not the
+       RTL) gives the 15 Hz PLL on 1 ms dumps with ``fll_k1`` = 1,400 a carrier
+       jitter of 2.0 times the thermal figure at 35 dB-Hz and 4.4 times at
+       30 dB-Hz, against 1.04 and 1.10 without assistance. Weak-signal mode
+       no longer uses the assistance, and the loop processor document tells
+       the host to commit ``fll_k1`` and ``fll_k2`` of 0 in ``TrackPll``
+       below 40 dB-Hz. ``top_lock_hold`` (30 and 35 dB-Hz) and ``top_bitsync``
+       (35 dB-Hz with a 10 Hz FLL) still track there with the assistance, so
+       their lock figures include the folds. They were not rerun with the
+       rule.
    * - Lock at 25 dB-Hz on 1 ms dumps
      - The PLL metric of 1 ms dumps in lock averages 41 degrees against 45
        for noise, so no lock setting tells lock from noise there. A channel

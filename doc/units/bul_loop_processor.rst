@@ -113,7 +113,8 @@ following notation is used below.
   ``dll_k1`` and ``dll_k2`` are unsigned 16-bit values. In ``TrackWeak``,
   ``pll_k1``, ``pll_k2``, ``dll_k1`` and ``dll_k2`` are replaced by
   ``weak_pll_k1``, ``weak_pll_k2``, ``weak_dll_k1`` and ``weak_dll_k2``
-  everywhere below.
+  everywhere below, and ``fll_k1`` and ``fll_k2`` are taken as 0 (see Loop
+  filters).
 * ``P`` is the dump's ``epoch_phase``, the epoch count of its closing epoch
   modulo 20 (0 to 19). ``(x - y) mod 20`` is taken in 0 to 19.
 
@@ -287,6 +288,37 @@ from the FLL pull-in would act on the PLL as a frequency ramp that a
 second-order loop can only follow with a constant phase error. The DLL is
 second order (steps 7 and 8) around the carrier aiding.
 
+In ``TrackWeak`` the FLL assistance is off, because ``fll_k1`` and ``fll_k2``
+are taken as 0. The assistance sums to the PLL's proportional term only while
+``d_f`` equals the change of ``e_p``. On a weak 20 ms dump the noise can turn
+the prompt by more than a quarter cycle, and then ``d_f`` folds, differs from
+that change by half a cycle and leaves a lasting step of ``fll_k1 / 2`` carrier
+NCO units (1.33 Hz for ``fll_k1`` = 1,400) in ``freq``. The weak PLL then
+pulls the step out as a phase excursion of about 0.1 cycle over 100 to 200 ms,
+which can end the lock. The FLL metric is still formed from ``d_f``.
+
+The same fold happens in ``TrackPll`` on 1 ms dumps below about 40 dB-Hz. The
+table gives the carrier jitter over its thermal figure from
+``dv/scripts/loop_assist.py``, which runs the carrier loop in floating point
+(second order, T in ms), and the share of channels whose phase error passed
+0.1 cycle in the stated time.
+
+=========  ====  ==============================  ==============================
+C/N0       T     With ``fll_k1`` = 1,400         Without assistance
+=========  ====  ==============================  ==============================
+24.4       20    1.19, 50 of 500 in 2 s          1.04, 2 of 500 in 2 s
+30         1     4.43, 200 of 200 in 1.2 s       1.10, 11 of 200 in 1.2 s
+35         1     2.02, 9 of 200 in 1.2 s         1.04, none
+40         1     1.01, none                      1.00, none
+=========  ====  ==============================  ==============================
+
+The 20 ms row is the 5 Hz weak PLL (``weak_pll_k1`` 4,107 with the assistance
+and 5,507 without), the 1 ms rows the 15 Hz PLL (``pll_k1`` 18,652 with the
+assistance and 20,052 without). For a channel that must track below 40 dB-Hz
+in ``TrackPll`` you should therefore commit ``fll_k1`` and ``fll_k2`` of 0,
+with ``pll_k1`` designed without assistance, once ``chan_status_o`` shows
+``TrackPll``, and commit the pull-in values again on a loss of lock.
+
 The coefficients are per millisecond. Every integrator input that
 represents an error held over the dump is multiplied by L, so a partial dump of
 3 ms moves the integrators as three 1 ms dumps with the same error would. The
@@ -375,7 +407,7 @@ PLL, second order, ``fll_k1`` = 1,400  15 Hz,   ``pll_k1`` = 18,652, ``pll_k2`` 
                                        1 ms
 DLL, second order                      2 Hz,    ``dll_k1`` = 22,250, ``dll_k2`` = 60,392
                                        1 ms
-Weak PLL, ``fll_k1`` = 1,400           5 Hz,    ``weak_pll_k1`` = 4,107, ``weak_pll_k2`` = 462
+Weak PLL, without assistance           5 Hz,    ``weak_pll_k1`` = 5,507, ``weak_pll_k2`` = 462
                                        20 ms
 Weak DLL                               2 Hz,    ``weak_dll_k1`` = 20,181,
                                        20 ms    ``weak_dll_k2`` = 49,682
@@ -385,19 +417,16 @@ FLL                                    1 Hz     ``fll_k1`` = 1,400, ``fll_k2`` =
 FLL                                    10 Hz    ``fll_k1`` = 14,000, ``fll_k2`` = 11,950
 =====================================  =======  ===============================================
 
-The weak coefficients and ``fll_k1`` are used on 20 ms dumps in ``TrackWeak``,
-so design them for T = 20 ms with the ``fll_k1`` that is active then. The
-analog values without g give a wider loop: the weak PLL of 5 Hz with
-``fll_k1`` = 1,400 and 1,400 B in ``weak_pll_k1`` has a noise bandwidth of
-7.57 Hz on 20 ms dumps.
+The weak coefficients are used on 20 ms dumps in ``TrackWeak`` without FLL
+assistance, so design them for T = 20 ms with ``fll_k1`` and ``fll_k2`` of 0
+(the script's default). The analog values without g give a wider loop: the
+weak PLL of 5 Hz with 1,400 B in ``weak_pll_k1`` has a noise bandwidth of
+6.84 Hz on 20 ms dumps.
 
 Because the assistance is part of the PLL's proportional gain, a PLL exists
 for B and T only while ``fll_k1`` is at most 1,400 Bd (second order) or 1,605
-Bd (third order). A weak PLL of 5 Hz on 20 ms dumps needs ``fll_k1`` of 5,507
-or less, so you must commit an FLL of at most 3.9 Hz before the channel enters
-``TrackWeak``. With the 10 Hz FLL of the pull-in (``fll_k1`` = 14,000) the
-assistance alone, a first-order loop, has a noise bandwidth of 9.9 Hz on 20 ms
-dumps.
+Bd (third order). This bounds the FLL that you may leave committed in
+``TrackPll``, and not in ``TrackWeak``.
 
 NCO words
 ---------
@@ -846,9 +875,15 @@ this dump's update with ``stop`` set, and a stopped channel leaves
 
 In ``TrackWeak`` the lane closes a dump on every bit edge (20 ms coherent
 dumps) from the sample where the update with ``weak_mode`` set applies, and the
-loops use the weak coefficients from the first dump read after the mode
-change. Coefficients are per millisecond, so the 1 ms dumps that close before
-the lane switches are scaled correctly. The change of dump length restarts the
+loops use the weak coefficients without FLL assistance from the first dump
+read after the mode change. Coefficients are per millisecond, so the 1 ms
+dumps that close before the lane switches are scaled correctly. The weak PLL
+takes ``freq`` as the PLL leaves it. A channel that enters ``TrackWeak``
+while its PLL still settles from the start of PLL tracking (a time constant
+of 52 ms for the 15 Hz PLL on 1 ms dumps) carries that frequency error into
+the narrower weak loop, which turns it into a larger phase excursion. You
+should therefore let a channel track in ``TrackPll`` for about 250 ms before
+it may enter ``TrackWeak``, for example by committing ``weak_enable`` then. The change of dump length restarts the
 C/N0 averaging, and the next decision on C/N0 waits for ``64 >> cn0_average``
 pairs of the new
 length.

@@ -390,7 +390,7 @@ class bul_ref_loop;
     bit pll, third, fll_metric_updated, published, lost, prev_valid_before;
     bit pll_lock_before, fll_lock_before;
     bit [15:0] prev_angle_before;
-    bit [15:0] pll_k1, pll_k2, dll_k1, dll_k2;
+    bit [15:0] pll_k1, pll_k2, dll_k1, dll_k2, fll_k1, fll_k2;
     softbit_record_t bit_record;
 
     // Form the record
@@ -435,6 +435,8 @@ class bul_ref_loop;
     pll_k2 = s.mode == TrackWeak ? bank.weak_pll_k2 : bank.pll_k2;
     dll_k1 = s.mode == TrackWeak ? bank.weak_dll_k1 : bank.dll_k1;
     dll_k2 = s.mode == TrackWeak ? bank.weak_dll_k2 : bank.dll_k2;
+    fll_k1 = s.mode == TrackWeak ? 16'd0 : bank.fll_k1;
+    fll_k2 = s.mode == TrackWeak ? 16'd0 : bank.fll_k2;
 
     // Run the discriminators
     cordic(int'(dump.prompt.i), int'(dump.prompt.q), theta, mag_prompt);
@@ -461,9 +463,9 @@ class bul_ref_loop;
     // Update the loop filters
     pll = s.mode == TrackPll || s.mode == TrackWeak;
     third = bank.pll_third_order;
-    if (!pll || third) s.rate = int'(sat32(longint'(s.rate) + sp(d_f, bank.fll_k2, 2)));
+    if (!pll || third) s.rate = int'(sat32(longint'(s.rate) + sp(d_f, fll_k2, 2)));
     if (pll && third) s.rate = int'(sat32(longint'(s.rate) + sp(e_p * length, bank.pll_k3, 9)));
-    s.freq = int'(sat32(longint'(s.freq) + sp(d_f, bank.fll_k1, 8)));
+    s.freq = int'(sat32(longint'(s.freq) + sp(d_f, fll_k1, 8)));
     if (pll) s.freq = int'(sat32(longint'(s.freq) + sp(e_p * length, pll_k2, 12)));
     if (!pll || third) s.freq = int'(sat32(longint'(s.freq) + sp(s.rate, length, 12)));
     prop = pll ? sp(e_p, pll_k1, 16) : 0;

@@ -87,8 +87,13 @@ module bul_loop_intake
         dump_q <= fetched;
         bank_q <= active;
 
-        // A new assignment starts in FLL pull-in and never uses the weak set
+        // A new assignment starts in FLL pull-in and never uses the weak set.
+        // Weak-signal tracking takes no FLL assistance, because a fold of the
+        // FLL discriminator on a 20 ms dump would leave a lasting step of
+        // fll_k1 / 2 in the frequency integrator.
         if (stored_weak_i && stored_assignment_i == fetched.assignment) begin
+          bank_q.fll_k1 <= '0;
+          bank_q.fll_k2 <= '0;
           bank_q.pll_k1 <= active.weak_pll_k1;
           bank_q.pll_k2 <= active.weak_pll_k2;
           bank_q.dll_k1 <= active.weak_dll_k1;

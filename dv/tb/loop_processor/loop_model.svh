@@ -359,8 +359,10 @@ class loop_model;
       clear_tracking(s);
     end
 
-    // Weak-signal coefficients
+    // Weak-signal coefficients, without the FLL assistance
     if (s.mode == TrackWeak) begin
+      cfg.fll_k1 = '0;
+      cfg.fll_k2 = '0;
       cfg.pll_k1 = cfg.weak_pll_k1;
       cfg.pll_k2 = cfg.weak_pll_k2;
       cfg.dll_k1 = cfg.weak_dll_k1;

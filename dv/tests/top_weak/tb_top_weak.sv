@@ -18,8 +18,10 @@ module tb_top_weak;
   localparam int ExitCn0 = 4800;
   localparam int WeakCn0Average = 3;
 
-  // Weak-signal loops of 5 Hz (PLL) and 0.5 Hz (DLL) from the bandwidth table
-  localparam bit [15:0] WeakPllK1 = 16'd7000;
+  // Weak-signal loops of 5 Hz (PLL) and 0.5 Hz (DLL) from the bandwidth table. Weak-signal
+  // mode takes no FLL assistance, so the proportional gain holds the 14,000 of the 10 Hz FLL
+  // as well, the loop this test has always run.
+  localparam bit [15:0] WeakPllK1 = 16'd21000;
   localparam bit [15:0] WeakPllK2 = 16'd748;
   localparam bit [15:0] WeakDllK1 = 16'd5600;
   localparam bit [15:0] WeakDllK2 = 16'd3825;
