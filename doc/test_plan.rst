@@ -334,7 +334,13 @@ in vectorized form), ``float_search.py`` (the floating-point search map of a
 DLL resting points of three replicas against the chip-edge position, for a
 given front-end bandwidth) and ``loop_transient.py`` (the carrier Doppler
 error of the PLL with FLL assistance across a coefficient commit, with and
-without noise). A test's ``pre_run.sh`` runs the test's
+without noise), ``loop_assist.py`` (the carrier jitter and phase excursions of
+the PLL with and without FLL assistance, floating point) and
+``loop_replay.py`` (the loop trace of a ``top_jitter`` run, written with
+``JITTER_TRACE=1``, replayed through the document's loop in floating point,
+with the folds of the FLL discriminator, the falls back to FLL pull-in with
+the detector that fell, and the C/N0 of the traced sums). A test's
+``pre_run.sh`` runs the test's
 in vectorized form) and ``float_search.py`` (the floating-point search map of a
 2-bit capture with the ideal replica). For the cross-correlation tests
 ``float_search.py`` also builds the noiseless signal of the strong satellite
@@ -1296,8 +1302,9 @@ Costas loop removed.
        rounding of the 1/1024 fields is removed. Each loop takes the
        coefficients that the loop processor document (Coefficient design)
        gives for its bandwidth and dump length: PLL 15 Hz and DLL 2 Hz on
-       1 ms dumps, weak PLL 5 Hz and weak DLL 2 Hz on 20 ms dumps, the PLLs
-       with the FLL assistance of 1,400. The test computes the noise
+       1 ms dumps, weak PLL 5 Hz and weak DLL 2 Hz on 20 ms dumps, the 1 ms
+       PLL with the FLL assistance of 1,400 and the weak PLL without it,
+       because weak-signal mode takes none. The test computes the noise
        bandwidth of the sampled loop from the committed words (state update
        with the words applied 1,024 DFE samples after the closing epoch) and
        requires each within 0.5% of its configured value. The effective
@@ -2019,8 +2026,8 @@ them.
        of 1.
    * - 25 dB-Hz
      - 24
-     - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (4,107 and 462 with
-       ``fll_k1`` 1,400), weak DLL 2 Hz (20,181 and 49,682), the same lock
+     - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (5,507 and 462,
+       without FLL assistance), weak DLL 2 Hz (20,181 and 49,682), the same lock
        settings. The satellites start at 40 dB-Hz with data bits, the
        channels enter weak-signal mode at their first C/N0 estimate, and after
        100 ms every satellite drops to 25 dB-Hz.
@@ -2031,7 +2038,7 @@ rule of the loop processor document, and the smoke pass checks it within
 channels, so the thermal figures use the effective C/N0: the mean over the
 channels of the float correlation of the DFE output with each satellite's
 truth code, data and carrier (at 50 dB-Hz from the start, at 25 dB-Hz from
-100 ms after the drop). For comparison the script prints the figure of a
+the end of the settling time after the drop). For comparison the script prints the figure of a
 Gaussian model of the 2-bit quantizer with the other satellites as white
 noise, and that of a NumPy correlation of 400 ms of the same 2-bit front end
 without the DFE.
@@ -2044,9 +2051,10 @@ white discriminator noise, and takes from it the autocorrelation of the
 record errors. The samples of each channel are decimated to the lag past
 which that autocorrelation stays within 1/e (29 ms for the PLL, 215 ms for
 the DLL, 93 ms for the weak PLL and 222 ms for the weak DLL). Each channel's
-errors are taken from its start on the truth after 100 ms, or from 20 ms
-after the drop to 25 dB-Hz, and about the mean of those records. The error
-variance builds up from that start over the loop's time constant, and the
+errors are taken after a settling time of 960 ms, counted from its start on
+the truth at 50 dB-Hz and from the drop at 25 dB-Hz, and about the mean of
+those records. The error variance builds up from that origin over the loop's
+time constant, and the
 mean and the remaining correlation take a share of the sum of squares. The
 same loop model, run from a zero state with the same record selection, gives
 the expectation and the variance of each channel's sum of squares in units of
@@ -2055,6 +2063,18 @@ the stationary variance, and so both the estimate and its degrees of freedom
 that chi-square's. The rounding of the 1/1024 record fields is removed. On
 error series that the loop model itself produces at the thermal level, the
 script recovers the jitter of the discrete loop within its interval.
+
+The settling time comes from the loops' own time constants and is the same
+at both levels. A second-order loop with a damping of 0.707 takes an initial
+error down as exp(-0.707 w0 t), with w0 = Bd / 0.53 from the design rule of
+the loop processor document (Coefficient design). Its time constant is 52 ms
+for the 15 Hz PLL on 1 ms dumps and 191 ms for the 5 Hz weak PLL on 20 ms
+dumps, and the settling time is five time constants of the slower loop. A
+Costas loop can start tracking with up to a quarter cycle of phase error,
+which five time constants take below 0.002 cycle. The weak PLL takes over
+before the drop with the error that the 1 ms PLL has left after about 70 ms,
+and the drop is the later origin. The DLLs (time constants 377 and 416 ms)
+start on the truth code phase and have no comparable error to settle.
 
 A figure passes when its whole interval lies within 0.8 to 1.2 of the thermal
 figure and fails when it lies wholly outside. A record out of its mode or

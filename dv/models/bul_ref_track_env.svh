@@ -171,9 +171,11 @@ class bul_ref_track_env;
     fields[4] = 32'(longint'((phase - real'(whole)) * TwoTo32));
   endfunction
 
-  // Return the first start sample from a count on which the replica carrier meets the signal
-  function longint aligned_start(bul_sat sat, longint from_count, real tolerance = 0.02);
-    for (longint count = from_count - from_count % 2; count < from_count + 40000; count += 2) begin
+  // Return the first start sample from a count on which the replica carrier meets the signal.
+  // A satellite near 0 Hz needs a span of half a carrier cycle, 7.7 ms at 65 Hz.
+  function longint aligned_start(bul_sat sat, longint from_count, real tolerance = 0.02,
+                                 longint span = 40000);
+    for (longint count = from_count - from_count % 2; count < from_count + span; count += 2) begin
       real cycles;
       cycles = 2.0 * (truth_cycles(sat, count) + 0.25 * real'(fe_origin % 4));
       if (cycles - $floor(cycles + 0.5) < tolerance && $floor(cycles + 0.5) - cycles < tolerance)

@@ -7,11 +7,13 @@ cd "$root"
 
 # Each run is level:satellites[:milliseconds], with its own seed from JITTER_FIRST_SEED up,
 # and runs in parallel. JITTER_POOL names error files of earlier runs, on other seeds, to
-# pool with these.
+# pool with these. JITTER_SETTLE_MS is the test plan's settling time, and JITTER_TRACE=1
+# writes each run's loop trace for dv/scripts/loop_replay.py.
 run_ms="${JITTER_MS:-2000}"
 runs="${JITTER_RUNS:-50:24 25:24}"
 jobs="${JITTER_JOBS:-2}"
 first_seed="${JITTER_FIRST_SEED:-1}"
+settle_ms="${JITTER_SETTLE_MS:-960}"
 out="${JITTER_OUT:-build/jitter}"
 mkdir -p "$out"
 
@@ -43,6 +45,10 @@ for run in $runs; do
   length="${length:-$run_ms}"
   log="$out/run_${seed}.log"
   errors="$out/errors_${seed}.txt"
+  trace=()
+  if [ -n "${JITTER_TRACE:-}" ]; then
+    trace=(+jitter_loop_trace="$out/trace_${seed}.txt")
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     sleep 10
   done
@@ -52,7 +58,7 @@ for run in $runs; do
   # and the runs would otherwise split one share
   nice -n 10 setsid "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$out" +jitter_long \
     +jitter_no_model +jitter_seed="$seed" +jitter_errors="$errors" +jitter_ms="$length" \
-    +jitter_settle_ms=100 +jitter_cn0="$cn0" +jitter_sats="$sats" >"$log" 2>&1 &
+    +jitter_settle_ms="$settle_ms" +jitter_cn0="$cn0" +jitter_sats="$sats" "${trace[@]}" >"$log" 2>&1 &
   pids+=($!)
   logs+=("$log")
   files+=("$errors")
@@ -84,7 +90,8 @@ done
 if [ "${#pooled[@]}" -gt 0 ]; then
   echo "jitter_run: pooling ${#pooled[@]} earlier runs: ${pooled[*]}"
 fi
-if ! python3 dv/scripts/jitter_stats.py "${pooled[@]}" "${files[@]}" | tee "$out/stats.log"; then
+if ! python3 dv/scripts/jitter_stats.py --settle-ms "$settle_ms" "${pooled[@]}" "${files[@]}" \
+  | tee "$out/stats.log"; then
   status=1
 fi
 exit $status

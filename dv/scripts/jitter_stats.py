@@ -23,6 +23,10 @@ RESOLUTION = 1.0 / 1024.0
 TARGET_SHARE = 0.2
 RHO_LIMIT = math.exp(-1.0)
 
+# Records left out at the start, five time constants 1 / (zeta w0) of the slowest carrier
+# loop measured (the weak PLL of 5 Hz on 20 ms dumps, 190.6 ms), by the test plan
+SETTLE_MS = 960
+
 
 def read_run(path):
     """Return the parameters, satellites and error samples of one run."""
@@ -359,8 +363,8 @@ def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed,
             index = [round((e[1] - after[0][1]) / FE_PER_MS) for e in after] if after else []
             if len(set(index)) != len(index) or (index and index[-1] + 1 != len(index)):
                 sys.exit(f"jitter_stats: {path}: channel {channel} records are not 1 ms apart")
-            # The loops have settled before a drop, which leaves only the build-up of
-            # the error variance, and the loop model covers it
+            # The loops have settled by then, which leaves only the build-up of the error
+            # variance, and the loop model covers it
             pll_settle = weak_settle_ms if drop >= 0 else pll_settle_ms
             dll_settle = weak_settle_ms if drop >= 0 else dll_settle_ms
             for settle, step, model, values, column in (
@@ -407,10 +411,9 @@ def analyse(files, pll_settle_ms, dll_settle_ms, weak_settle_ms, check_ms, seed,
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("files", nargs="+", help="error files of top_jitter runs")
-    parser.add_argument("--pll-settle-ms", type=int, default=100)
-    parser.add_argument("--dll-settle-ms", type=int, default=100)
-    parser.add_argument("--weak-settle-ms", type=int, default=20,
-                        help="settling time after the drop of a weak-signal run")
+    parser.add_argument("--settle-ms", type=int, default=SETTLE_MS,
+                        help="records left out after a channel's start, or after the drop of a "
+                        "weak-signal run")
     parser.add_argument("--check-ms", type=int, default=400,
                         help="length of the float correlation that checks the effective C/N0")
     parser.add_argument("--seed", type=int, default=1, help="seed of the models' noise")
@@ -429,8 +432,8 @@ def main():
         groups[key].append((path, run))
     verdicts = []
     for key in sorted(groups, reverse=True):
-        verdicts += analyse(groups[key], args.pll_settle_ms, args.dll_settle_ms,
-                            args.weak_settle_ms, args.check_ms,
+        verdicts += analyse(groups[key], args.settle_ms, args.settle_ms,
+                            args.settle_ms, args.check_ms,
                             args.seed, args.locked_only)
     if args.locked_only:
         print("jitter_stats: DIAGNOSTIC ONLY (channels that lost lock left out), no verdict")

@@ -1,5 +1,11 @@
 // Carrier and code tracking jitter top-level test
 
+`ifdef BUL_TB_COMBINED
+`define TB_JITTER_LOOP `BUL_TB_DUT.u_loop_processor
+`else
+`define TB_JITTER_LOOP u_harness.`BUL_TB_DUT.u_loop_processor
+`endif
+
 module tb_top_jitter;
   import bul_pkg::*;
   import bul_dv_pkg::*;
@@ -14,18 +20,22 @@ module tb_top_jitter;
   localparam real WeakDllHz = 2.0;
 
   // Coefficients for these bandwidths by the loop processor document's design rule, the
-  // PLL words with the FLL assistance of 1,400
+  // PLL words with the FLL assistance of 1,400 and the weak words without assistance
   localparam bit [15:0] PllK1 = 16'd18652;
   localparam bit [15:0] PllK2 = 16'd6131;
   localparam bit [15:0] DllK1 = 16'd22250;
   localparam bit [15:0] DllK2 = 16'd60392;
-  localparam bit [15:0] WeakPllK1 = 16'd4107;
+  localparam bit [15:0] WeakPllK1 = 16'd5507;
   localparam bit [15:0] WeakPllK2 = 16'd462;
   localparam bit [15:0] WeakDllK1 = 16'd20181;
   localparam bit [15:0] WeakDllK2 = 16'd49682;
   localparam real SmokeFactor = 3.0;
   localparam real QuantizerLossDb = 0.55;
   localparam real ChipRate = 1.023e6;
+
+  // Search up to 10 ms for a start on the signal's carrier phase, so that the satellite
+  // near 0 Hz starts on it too and no channel starts with a phase error to settle
+  localparam longint StartSpan = 10 * FeSamplesPerMs;
 
   // New NCO words apply 1,024 DFE samples after the closing epoch
   localparam real ApplyDelayMs = 1024.0 / 8184.0;
@@ -62,6 +72,33 @@ module tb_top_jitter;
   int errors_written = 0;
   longint measure_from = -1;
   bit pattern[8] = '{1, 0, 1, 1, 0, 1, 0, 0};
+
+  // Record the loop processor's inputs and results of every live dump, one line each, with
+  // +jitter_loop_trace=<file>, for dv/scripts/loop_replay.py
+  int trace_fd = 0;
+  logic trace_save_q = 1'b0;
+
+  always @(posedge u_harness.clk) begin
+    dump_t traced;
+    traced = `TB_JITTER_LOOP.dump;
+    if (trace_fd != 0 && `TB_JITTER_LOOP.u_estimate.save_i && !trace_save_q)
+      $fdisplay(trace_fd,
+                "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                `TB_JITTER_LOOP.channel, traced.close_sample, traced.length_ms,
+                `TB_JITTER_LOOP.pll_mode_q, `TB_JITTER_LOOP.mode, `TB_JITTER_LOOP.pll_lock,
+                `TB_JITTER_LOOP.fll_lock, traced.prompt.i, traced.prompt.q, traced.early.i,
+                traced.early.q, traced.late.i, traced.late.q, `TB_JITTER_LOOP.theta_q,
+                `TB_JITTER_LOOP.phase_error_q, `TB_JITTER_LOOP.freq_error_q,
+                `TB_JITTER_LOOP.code_error_q, `TB_JITTER_LOOP.freq, `TB_JITTER_LOOP.rate,
+                `TB_JITTER_LOOP.code, `TB_JITTER_LOOP.carrier_word, `TB_JITTER_LOOP.code_word,
+                `TB_JITTER_LOOP.published, `TB_JITTER_LOOP.cn0);
+    if (trace_fd != 0 && `TB_JITTER_LOOP.u_mode.lock_i)
+      $fdisplay(trace_fd, "lock %0d %0d %0d %0d %0d %0d", `TB_JITTER_LOOP.channel,
+                `TB_JITTER_LOOP.u_mode.pll_metric_next, `TB_JITTER_LOOP.u_mode.fll_metric_next,
+                `TB_JITTER_LOOP.u_mode.pll_lock_next, `TB_JITTER_LOOP.u_mode.fll_lock_next,
+                `TB_JITTER_LOOP.u_mode.lock_lost);
+    trace_save_q <= `TB_JITTER_LOOP.u_estimate.save_i;
+  end
 
   // Return the noise bandwidth of the sampled second-order loop from its gains in 1/s and
   // 1/s^2, as the loop processor document defines it: the replica phase variance averaged
@@ -325,7 +362,7 @@ module tb_top_jitter;
     $fdisplay(errors_fd, "param spacing_chips %.4f", Spacing);
     $fdisplay(errors_fd, "param pll_hz %.4f", pll_hz);
     $fdisplay(errors_fd, "param dll_hz %.4f", dll_hz);
-    $fdisplay(errors_fd, "param fll_k1 %0d", words[0][15:0]);
+    $fdisplay(errors_fd, "param fll_k1 %0d", weak_run ? 16'd0 : words[0][15:0]);
     $fdisplay(errors_fd, "param pll_k1 %0d", words[1][15:0]);
     $fdisplay(errors_fd, "param pll_k2 %0d", words[1][31:16]);
     $fdisplay(errors_fd, "param dll_k1 %0d", words[3][15:0]);
@@ -360,6 +397,8 @@ module tb_top_jitter;
 
   initial begin
     bit [31:0] words[6], measured[6];
+    string trace_file;
+    int assist;
     real effective, predicted;
     longint now;
     real pll_hz, dll_hz, carrier_rms, code_rms, span_s;
@@ -383,6 +422,10 @@ module tb_top_jitter;
     fe = new(u_harness.fe_if, 64'd904 + 64'(seed) * 64'd1000);
     monitor = new(u_harness.fe_if, u_harness.axil_if);
     env = new("top_jitter", axil, host, fe, monitor);
+    if ($value$plusargs("jitter_loop_trace=%s", trace_file)) begin
+      trace_fd = $fopen(trace_file, "w");
+      env.check(trace_fd != 0, $sformatf("cannot open %s", trace_file));
+    end
     if (long_run)
       $display(
           "top_jitter: long run of %0d ms at %.1f dB-Hz on %0d channels, seed %0d, model %s",
@@ -455,12 +498,12 @@ module tb_top_jitter;
       measured[1] = {WeakPllK2, WeakPllK1};
       measured[3] = {WeakDllK2, WeakDllK1};
     end
-    pll_hz = pll_bandwidth(measured[1][15:0], measured[1][31:16], int'(words[0][15:0]),
-                           weak_run ? 20 : 1);
+    assist = weak_run ? 0 : int'(words[0][15:0]);
+    pll_hz = pll_bandwidth(measured[1][15:0], measured[1][31:16], assist, weak_run ? 20 : 1);
     dll_hz = dll_bandwidth(measured[3][15:0], measured[3][31:16], weak_run ? 20 : 1);
     $display(
-        "top_jitter: PLL %0d and %0d with FLL %0d, noise bandwidth %.3f Hz at %0d ms dumps; DLL %0d and %0d, %.3f Hz",
-        measured[1][15:0], measured[1][31:16], words[0][15:0], pll_hz, weak_run ? 20 : 1,
+        "top_jitter: PLL %0d and %0d with FLL assistance %0d, noise bandwidth %.3f Hz at %0d ms dumps; DLL %0d and %0d, %.3f Hz",
+        measured[1][15:0], measured[1][31:16], assist, pll_hz, weak_run ? 20 : 1,
         measured[3][15:0], measured[3][31:16], dll_hz);
     env.check(pll_hz > 0.995 * (weak_run ? WeakPllHz : PllHz)
               && pll_hz < 1.005 * (weak_run ? WeakPllHz : PllHz),
@@ -476,7 +519,7 @@ module tb_top_jitter;
     env.sample_count(now);
     foreach (sats[s]) begin
       longint start;
-      start = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 200 * s);
+      start = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 200 * s, 0.02, StartSpan);
       env.write_start(s, sats[s], start, 0.0, 0.0);
       for (int w = 0; w < 6; w++)
         axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
@@ -532,6 +575,7 @@ module tb_top_jitter;
       $fdisplay(errors_fd, "end %0d", samples);
       $fclose(errors_fd);
     end
+    if (trace_fd != 0) $fclose(trace_fd);
     $display(
         "top_jitter: %0d records over %.3f s of channel time, PLL noise bandwidth %.2f Hz with the FLL assistance, DLL %.2f Hz",
         samples, span_s, pll_hz, dll_hz);
