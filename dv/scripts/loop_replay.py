@@ -15,7 +15,8 @@ detectors' results. This script
 3. lists, per channel, the dumps of PLL tracking where the FLL assistance
    input differs from the change of the PLL error by half a cycle (a fold of
    the FLL discriminator, which leaves a lasting frequency step of fll_k1 / 2
-   carrier NCO units in the frequency integrator), with the frequency step;
+   carrier NCO units in the frequency integrator where the assistance is on),
+   with the frequency step;
 4. lists every fall back to FLL pull-in with the detector that fell, and,
    given the error file of the same run, the largest carrier error against
    the truth in the 200 ms before it;
@@ -134,17 +135,18 @@ def main():
     parser.add_argument("--fll-k2", type=int, default=120)
     parser.add_argument("--pll", type=int, nargs=2, default=[18652, 6131])
     parser.add_argument("--dll", type=int, nargs=2, default=[22250, 60392])
-    parser.add_argument("--weak-pll", type=int, nargs=2, default=[4107, 462])
+    parser.add_argument("--weak-pll", type=int, nargs=2, default=[5507, 462])
     parser.add_argument("--weak-dll", type=int, nargs=2, default=[20181, 49682])
     parser.add_argument("--spacing", type=int, default=1, help="spacing code, 1 for 1/2 chip")
-    parser.add_argument("--weak-no-assist", action="store_true",
-                        help="the RTL takes no FLL assistance in weak-signal mode")
+    parser.add_argument("--weak-assist", action="store_true",
+                        help="replay a trace of RTL that took the FLL assistance in weak-signal "
+                        "mode")
     args = parser.parse_args()
     coefs = {"fll_k1": args.fll_k1, "fll_k2": args.fll_k2, "pll_k1": args.pll[0],
              "pll_k2": args.pll[1], "dll_k1": args.dll[0], "dll_k2": args.dll[1],
              "weak_pll_k1": args.weak_pll[0], "weak_pll_k2": args.weak_pll[1],
              "weak_dll_k1": args.weak_dll[0], "weak_dll_k2": args.weak_dll[1],
-             "weak_no_assist": args.weak_no_assist}
+             "weak_no_assist": not args.weak_assist}
 
     dumps, locks = read_trace(args.trace)
     errors, params, meter = read_errors(args.errors)
@@ -172,8 +174,8 @@ def main():
                     jump = dump["d_f"] - (dump["e_p"] - previous_e_p)
                     if abs(jump) > HALF // 4:
                         sign = 1 if jump > 0 else -1
-                        wraps.append((n, dump["close"], sign * coefs["fll_k1"] / 2 * NCO_HZ,
-                                      MODES[mode]))
+                        assist = 0 if (mode == 2 and coefs["weak_no_assist"]) else coefs["fll_k1"]
+                        wraps.append((n, dump["close"], sign * assist / 2 * NCO_HZ, MODES[mode]))
 
             # Step 2: floating-point discriminators on the same sums
             theta, e_c = float_discriminators(dump, args.spacing)
@@ -197,8 +199,9 @@ def main():
             print(f"loop_replay: channel {channel}")
         for n, close, step_hz, mode_name in wraps:
             late = "" if close >= measure_from else " (before the measurement)"
+            effect = f"frequency step {step_hz:+.3f} Hz" if step_hz else "no step without assistance"
             print(f"loop_replay:   dump {n} at sample {close} in {mode_name}: FLL discriminator "
-                  f"fold, frequency step {step_hz:+.3f} Hz{late}")
+                  f"fold, {effect}{late}")
         for close, detector, pll_metric, fll_metric in falls:
             near = [abs(e) for s, e in errors[channel] if close - 200 * 16368 <= s <= close]
             worst = f", largest carrier error {max(near):.3f} cycle in the 200 ms before" \
