@@ -42,34 +42,37 @@ Targets not met or not measured
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
    * - Carrier jitter at 25 dB-Hz
-     - Fails after the second attempt. ``make jitter`` pooled two runs of
-       24 channels in weak-signal mode (seeds 2 and 3, 550 ms after the drop,
-       25.4 channel-seconds) at an effective C/N0 of 24.40 dB-Hz from the
-       float correlation of the DFE output: 0.04307 cycle against the thermal
-       0.02239 cycle, ratio 1.750 to 2.137 (95%). Three of the 48 channels
-       fell back to FLL pull-in 206, 246 and 421 ms after the drop. Before
-       each fall their carrier error had drifted from about 0.02 to
-       0.1 cycle over 100 to 150 ms, above the 6,000 (33 degree) PLL
-       threshold of the test's lock settings (lock count 1). Which detector
-       fell was not recorded. Their samples stay in the figure. Left out
-       (``jitter_stats.py --locked-only``, a diagnostic that is biased low
-       and gives no verdict), the other 45 give a ratio of 1.004 to 1.234.
-       A drift of 0.1 cycle is far beyond the thermal figure, and its cause
-       is not known. The code jitter at 25 dB-Hz passes (0.04619 chip
-       against 0.04748, ratio 0.862 to 1.116).
-   * - Carrier jitter at 50 dB-Hz at the bound
-     - Passes only at the bound. ``make jitter`` pooled four runs of 24
-       channels (seeds 1, 4, 5 and 6, 700 ms and three of 420 ms, 37.1
-       channel-seconds after 100 ms of settling) at an effective C/N0 of
-       45.77 dB-Hz: 0.00366 cycle against the thermal 0.00319 cycle, ratio
-       1.096 to 1.200 (95%). The carrier error still settles after 100 ms.
-       Its rms in 50 ms windows of all channels was 0.0050 and 0.0046 cycle
-       from 100 to 150 ms in two runs, against about 0.0030 cycle after
-       200 ms, and the 420 ms runs, which hold that window in a larger share,
-       gave higher ratios than the 700 ms run. With 200 ms of settling, a
-       choice made after the runs, the pooled ratio is 0.890 to 0.987. The
-       cause of the slow settling is not analysed. The code jitter at
-       50 dB-Hz passes (0.00388 chip against 0.00370, ratio 0.945 to 1.178).
+     - Fails. ``make jitter`` ran 24 channels in weak-signal mode (seed 2,
+       1,800 ms after the drop, 960 ms of settling, 20.1 channel-seconds) at
+       an effective C/N0 of 24.33 dB-Hz: 0.04439 cycle against the thermal
+       0.02258 cycle, ratio 1.777 to 2.200 (95%). Channel 10, whose float
+       C/N0 was the lowest, fell back to FLL pull-in 1,011 ms after the drop
+       when its FLL detector fell (metric 8,371 against the test's threshold
+       of 8,000 with a lock count of 1) at a carrier error of 0.027 cycle, and
+       did not hold the PLL again on 1 ms dumps. Its samples stay in the
+       figure. Left out (``jitter_stats.py --locked-only``), the other 23
+       give 1.034 to 1.286. The test keeps its pull-in lock settings in
+       weak-signal mode, which is not the loop processor document's rule for
+       weak signals (Weak signals), and it has not been run with that rule.
+       The drift of the earlier runs is removed. Their trace
+       (``dv/scripts/loop_replay.py``) showed a fold of the FLL discriminator
+       leaving a 1.33 Hz step (channel 0 of seed 2, PLL detector, 220 ms
+       after the fold), and channel 5 (65 Hz) starting 0.185 cycle off the
+       carrier phase (PLL detector). Weak-signal mode now takes no FLL
+       assistance, and the test starts every channel on the carrier phase.
+   * - Code jitter at 50 dB-Hz
+     - Not decided. ``make jitter`` (24 channels, seed 1, 1,900 ms, 960 ms of
+       settling, 22.5 channel-seconds) gave 0.00438 chip against the thermal
+       0.00373 chip, ratio 1.020 to 1.384 (95%). Channels 5 (65 Hz) and 20
+       (-210 Hz), whose code phase slides slowly over the DFE sample grid,
+       wandered by up to 0.028 and 0.009 chip over hundreds of ms (rms 0.0091
+       and 0.0054 chip after the settling time, about 0.0017 chip for the
+       others). The DLL's resting point depends on the chip-edge position
+       (see Soft replica edge width), and ``top_jitter`` has no front-end
+       filter, where ``code_resting_points.py --bandwidth 0`` gives a spread
+       of 0.089 chip at 1/8-chip spacing. Not analysed further, and the
+       correlator lane is unchanged. The carrier jitter at 50 dB-Hz passes
+       (0.00305 cycle against 0.00322, ratio 0.897 to 1.007).
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90
@@ -219,12 +222,20 @@ Tracking
    * - First C/N0 estimates below the float C/N0
      - In ``top_cn0`` the first estimates of the four channels at 40 and
        50 dB-Hz read 0.34 to 0.78 dB below the float correlation of the DFE
-       output over the same code periods (0.60 dB on average), and in
-       ``top_bitsync`` the 40 and 45 dB-Hz channels read 0.57 and 0.56 dB
-       below it. Each lies within the stated accuracy, but the offsets share
-       one sign, against a stated mean error below 0.5 dB. The float
-       correlation uses an exact replica, so a loss in the lane's replica
-       would show this way. The cause is not analysed.
+       output over the same code periods, and in ``top_bitsync`` the 40 and
+       45 dB-Hz channels read 0.57 and 0.56 dB below it. The estimator is not
+       biased on the lane's own sums. On the traced prompt sums of the
+       50 dB-Hz ``make jitter`` run (last 128 pairs of each of 24 channels)
+       the RTL's estimate, the document's pair estimator in floating point and
+       a moment estimate (mean of ``|I|`` against the spread of Q) agree
+       within 0.03 dB on average, 0.52 to 0.55 dB below the float correlation
+       over the whole run. At 400 ms the three read 0.04 to 0.35 dB below it,
+       and the first estimates (64 pairs) 0.28 dB below the float
+       correlation of the first 100 ms (standard error 0.13 dB). The offset is between the lane's sums and a float
+       correlation with an exact replica at the truth code phase, which
+       leaves out the carrier table (0.11 dB by calculation) and the DLL's
+       resting point off the peak, so it is not fixed in the estimator. Its
+       exact share of each is not measured.
    * - Bit sync at 30 dB-Hz on 1 ms dumps
      - With ``bit_sync_min_count`` 2 and ``bit_sync_threshold`` 255, as the
        top-level tests set them, about one dump in six changes sign on noise
