@@ -102,7 +102,7 @@ Targets not met or not measured
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
    * - FFT busy outside the benchmark shape
-     - The benchmark command gives 99.90% (``make fft-busy``). Passes of one
+     - The benchmark command gives 99.92% (``make fft-busy``). Passes of one
        Doppler bin now follow each other without waiting for results, and
        the scheduler's unit bench measures 95.72% (N = 4) and 91.38%
        (N = 1) of the whole command for 8 PRNs at K = 2 with scripted
