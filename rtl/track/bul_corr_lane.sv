@@ -554,7 +554,13 @@ module bul_corr_lane
           bit_sync_q[s2_slot_q] <= s2_update_bit_sync_q;
           bit_edge_q[s2_slot_q] <= s2_update_bit_edge_q;
           weak_q[s2_slot_q] <= s2_update_weak_q;
-          realign_q[s2_slot_q] <= s2_update_bit_sync_q && !bit_sync_q[s2_slot_q];
+
+          // Keep a pending realignment through a later update before the epoch
+          if (s2_update_bit_sync_q && !bit_sync_q[s2_slot_q]) begin
+            realign_q[s2_slot_q] <= 1'b1;
+          end else if (s2_epoch) begin
+            realign_q[s2_slot_q] <= 1'b0;
+          end
         end else if (s2_epoch) begin
           realign_q[s2_slot_q] <= 1'b0;
         end

@@ -106,14 +106,6 @@ module formal_corr_lane_intervals
         assume (u_lane.s1_update_bit_sync);
         assume (u_lane.s1_update_bit_edge == u_lane.bit_edge_q[u_lane.s1_slot_q]);
       end
-
-      // Apply no further update between the one that sets bit sync and the
-      // next epoch, as the loop processor sends one update per dump. The lane
-      // writes realign from every update that applies, so such an update
-      // would cancel the realignment before its epoch.
-      if (u_lane.realign_q[u_lane.s1_slot_q]) begin
-        assume (u_lane.s1_epoch || u_lane.s1_stop);
-      end
     end
   end
 
