@@ -396,18 +396,35 @@ is listed in the known issues.
        with host bits keeps full strength, so the leakage lobe passes the
        9 dB margin.
      - medium
-     - Not fixed. The proposed fix measures a candidate source like a
-       tracked one when the wipe-off sets differ.
-     - None.
+     - A candidate source whose wipe-off set differs from the candidate's
+       is measured like a tracked source, on sub-bins 1/(2K) apart across
+       its own search bin, and its largest power counts (scheduler
+       document, Candidate-source measurement).
+     - ``search_scheduler``, case "candidate source measured on fine bins"
+       (host bits on both PRNs, a 25 Hz bin at K = 100 ms, four sub-bins
+       per measurement, operations and records against the reference), and
+       "measured sources with data bits", whose candidate sources are now
+       measured.
    * - F5
      - The time base can drop the latch epoch, and the specification did not
        say what the check then uses.
      - medium
-     - Not fixed. The scheduler document (Channel latch) now states what the
-       check does: it stalls until a later epoch, or takes some channels
-       from the previous latch. The latch epoch can still be dropped, and
-       the record does not show it.
-     - None. Stated from reading the RTL, not tested.
+     - The time base holds a latch request in its own register until a
+       strobe serves it, the latch takes the lanes' entries directly (the
+       measurement ring's drop does not reach it), and every latch goes
+       before a read. While the DFE strobes, the entries are stored within
+       128 clocks of the request (an assertion checks that the serving
+       epoch's first entry follows its strobe within 4 clocks). With the
+       front end stopped the latch is given up after 1,024 clocks and the
+       check records flag it (scheduler document, Channel latch).
+     - ``time_base`` (latch requests at every clock of the strobe period
+       between 5 ms periodic epochs, and random ones, each served by the
+       next strobe, at most 12 clocks after the request).
+       ``search_scheduler``, cases "latch of another region during a latch
+       read" (the read waits for the other latch and returns its own
+       region's entries) and "latch given up without DFE samples", with
+       every latch of the run stored at most 98 clocks after its
+       request.
    * - U1
      - The product store's banks and its two-frames-back condition after an
        abort or a reset are not specified.
@@ -430,22 +447,36 @@ is listed in the known issues.
    * - U4
      - Whether stopped channels, or disabled channels with a pending
        handoff, are active in the latch.
-     - undecided
-     - Not fixed.
-     - None.
+     - decided
+     - A channel is active in the latch only when it runs on the epoch
+       sample. Disabled, stopped and waiting channels and a pending handoff
+       are inactive (scheduler document, Channel latch). The RTL already
+       behaved so.
+     - None beyond the existing latch cases, which latch inactive entries.
    * - U5
      - The abort waits for a handoff in flight to be taken, with no bound on
        ``handoff_ready_i``, so the 8,192-clock bound depends on it.
-     - undecided
-     - Not fixed.
-     - None.
+     - decided
+     - The engine clear of an abort withdraws a handoff that the port has
+       not taken, and clears a latch read that waits or runs in the latch
+       store (scheduler document, Abort).
+     - ``search_scheduler``, cases "abort with a handoff on the port"
+       (``handoff_ready_i`` held low, the handoff withdrawn two clocks after
+       the abort, no handoff made) and "abort during a latch read" (no read
+       answered after the abort, the next command's records against the
+       reference).
    * - U6
      - No rule ties ``doppler_tolerance_hz`` to half the fine step, although
        a lobe's strongest bin can lie up to half a fine step (62.5 Hz for the
        benchmark) from Ds - 1,000 kq.
-     - undecided
-     - Not fixed.
-     - None.
+     - decided
+     - The Doppler test uses the larger of ``doppler_tolerance_hz`` and half
+       the bin width for a tracked source, or the whole bin width for a
+       candidate source, with 1 kHz bins when F is 1 (scheduler document,
+       Stronger sources).
+     - ``search_scheduler``, case "grid tolerance of the Doppler test" (a
+       channel 200 Hz from the bins of a 500 Hz grid with a tolerance of 0
+       qualifies).
 
 Review of the whole-pass floor
 ------------------------------

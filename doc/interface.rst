@@ -498,9 +498,13 @@ Phase   Bits     Field            Meaning
 1       w5 30    exhausted        Rejected, and the PRN's last candidate:
                                   every rank of the PRN was rejected
 1       w5 31    any_source       At least one source qualified
+1       w5 32    latch_missing    The region's channel latch was given up
+                                  (front end stopped), no channel checked
 1       w6 23:0  source_power     Power of the source of the largest
-                                  leakage: measured power of a channel,
-                                  search power of a candidate (0 when none)
+                                  leakage: measured power of a channel or
+                                  of a candidate with another data-bit
+                                  wipe-off, else search power of a
+                                  candidate (0 when none)
 1       w6 31:24 source_assign    Latched assignment count of that channel
                                   (0 for a candidate or none)
 2       w4 39:35 code_frac        Refined code offset in 1/16 cell, signed,
@@ -646,8 +650,8 @@ PRN at its latched Doppler and code phase over the search span with the
 candidate's blocks and data-bit wipe-off. Its C/N0 only selects the channels
 that are measured. A candidate of another PRN whose data-bit wipe-off differs
 from the candidate's (either has host bits) is measured the same way on fine
-Doppler bins 1/(2K) apart across its own search bin, and its largest power
-counts. A source qualifies when it is stronger by
+Doppler bins 1/(2K) apart across its own search bin (at most four, over the
+middle 2/K of a wider bin), and its largest power counts. A source qualifies when it is stronger by
 ``check_margin`` and its Doppler differs from the candidate's by a whole
 number of kHz within a tolerance, the larger of ``doppler_tolerance_hz`` and
 the error of the search grid (half a fine step for a tracked channel, a whole
@@ -673,7 +677,10 @@ state of all channels for the check phase through a measurement epoch, whose
 records also enter the measurement ring. The epoch is never dropped: the
 time base serves the request with the next DFE sample, and every channel's
 entry is stored within 128 clocks of the request, even when the measurement
-ring drops that epoch's records. A channel is active in the latch only when it
+ring drops that epoch's records. When the front end has stopped
+(``fe_valid_i`` low) and no DFE sample comes for 1,024 clocks, the latch is
+given up, no tracked channel is checked for that region, and its check
+records say so (``latch_missing``). A channel is active in the latch only when it
 runs on the epoch sample, so a disabled, stopped or waiting channel and a
 pending handoff are not checked as tracked sources. The latch holds each channel's PRN,
 assignment count, code phase, Doppler and C/N0, and the check uses nothing

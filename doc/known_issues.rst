@@ -288,31 +288,10 @@ Search
 
    * - Item
      - State and reason
-   * - Candidate sources without the candidate's wipe-off
-     - Not fixed. A candidate source is judged by its own search power,
-       summed without the candidate's data-bit wipe-off. A strong untracked
-       PRN without host bits whose bits change inside the blocks can read up
-       to 14 dB low while its leakage into a PRN with host bits stays whole,
-       so a leakage lobe can pass the check (design review, F4). No test has
-       this case.
-   * - Dropped latch epoch
-     - Not fixed. The time base can drop a region's latch epoch, after which
-       the check stalls until a later epoch, or takes some channels from the
-       region's previous latch (scheduler document, Channel latch). The check
-       record does not show it, and with no later epoch only an abort ends
-       the command (design review, F5). No test drops the epoch.
    * - Rules the specification leaves open
      - The design review found no rule for the product bank used after an
-       abort or a reset (U1), for when verification and measurement frames
-       leave the limit of 32 last-block frames (U2), for whether stopped
-       channels are active in the latch (U4), for a bound on
-       ``handoff_ready_i``, on which the abort bound depends (U5), or for
-       ``doppler_tolerance_hz`` against half the fine step (U6).
-   * - Latch read after an abort
-     - An abort that lands while the check waits on a latch read leaves that
-       read request in the latch, which serves it at a later epoch. By
-       reading the RTL a later command still gets its own data, but this is
-       not fully analysed and no test covers it.
+       abort or a reset (U1), or for when verification and measurement frames
+       leave the limit of 32 last-block frames (U2).
    * - Sources seen through echoes of similar strength
      - The default ``leak_margin`` of 9 dB covers echoes up to 2.77 dB above
        the one-path prediction, as for the requirements' strong satellite.

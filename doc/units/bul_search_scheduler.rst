@@ -92,7 +92,8 @@ Ports
    * - ``time_status_i``
      - in
      - ``time_status_t``
-     - Live time counters (``ms_count`` is used)
+     - Live time counters (``ms_count``, and the low 8 bits of
+       ``sample_count`` that show the DFE strobes)
    * - ``region_status_i``
      - in
      - ``region_status_t`` [3:0]
@@ -821,7 +822,10 @@ change inside the blocks can read 14 dB low in its own search while its
 leakage into a PRN with host bits stays whole. Such a source is therefore
 measured like a tracked source, with the candidate's blocks, N and wipe-off.
 Its Doppler is known only to its search bin, so it is measured on fine
-Doppler bins 1/(2K) apart across that bin, and its power is the largest.
+Doppler bins 1/(2K) apart across that bin, and its power is the largest. The
+span is limited to the main lobe of the source's own coherent block, 1/K
+either side of the bin's frequency, because a source further from the bin's
+frequency would not have been detected there.
 
 The source is measured when its Doppler test passes and its wipe-off set
 differs from the candidate's. Its own power selects nothing, because the
@@ -831,17 +835,18 @@ own set, and the measurements are kept like those of the tracked channels.
 With K = ``k_ms`` and the bin width b of Stronger sources, the measurement
 has M sub-bins:
 
-* M = min(32, max(1, ceil(b x K / 500))), so that M sub-bins 500 / K Hz
-  apart span the bin, and the true Doppler is within 250 / K Hz of one of
-  them (0.9 dB of loss at most). A bin wider than 16,000 / K Hz is measured
-  only in its middle 32 sub-bins.
+* M = min(4, max(1, ceil(b x K / 500))), so that M sub-bins 500 / K Hz
+  apart span the bin, or its middle 2,000 / K Hz when the bin is wider, and
+  the true Doppler of a detected source is within 250 / K Hz of one of them
+  (0.9 dB of loss at most).
 * H = floor(2^19 / K), half the fine NCO step of 500 / K Hz.
 * Wc(i) = (((Ds x 137,438,953 + 2^15) >>> 16) + (2i - M + 1) x H) mod 2^32
   for i = 0 to M - 1, the fine word of sub-bin i around the source's
   Doppler Ds.
 
 For the benchmark (b = 125 Hz, K = 4) M is 1, and for a 25 Hz bin at
-K = 100 ms M is 5, at -10, -5, 0, 5 and 10 Hz from Ds.
+K = 100 ms M is 4, at -7.5, -2.5, 2.5 and 7.5 Hz from Ds. A source found
+10 Hz from the centre of that bin is then measured 2.5 Hz from its Doppler.
 
 It runs where the source is reached in the walk of sources, after the
 leakage frames of the previous source are done, as a tracked-source
@@ -857,7 +862,11 @@ previous pass's result has been taken and its ``nca_pass_done_i`` seen. The
 measured power Pm is the largest over the passes of the largest peak power
 within cyclic distance 2 of cs, and the measurement is saturated when any of
 its passes is. A measurement costs M times the frames and sums of a
-tracked-source measurement plus one code frame.
+tracked-source measurement plus one code frame. With F = 1 every source
+passes the Doppler test, so in a command whose PRNs all have host bits each
+candidate measures the best candidate of every other PRN, up to 31
+measurements of up to four passes. A fine grid keeps this to the few sources
+whose Doppler matches.
 
 Leakage pass
 ~~~~~~~~~~~~
@@ -981,7 +990,8 @@ the cost of rejecting weak satellites within that margin of a leakage lobe.
        Λmax (channel number 0 to 23, or 32 + PRN - 1 for a candidate source,
        0 when none), bit 30 ``exhausted`` (the candidate is rejected and is
        the PRN's last, so every rank of the PRN was rejected), bit 31 set
-       when a source qualified
+       when a source qualified, bit 32 ``latch_missing`` (the search region's
+       latch was given up, so no tracked channel was checked)
    * - ``peaks[2]`` (word 6)
      - Bits 23:0 the power of the source of Λmax (Pm of a channel or of a
        measured candidate source, Ps of a candidate source with the
@@ -1023,23 +1033,34 @@ is searched by the command.
 
 The latch is never dropped and its time is bounded. The time base serves a
 request on the first DFE sample strobed at least one clock after it, whether
-or not a periodic epoch is due, so with the DFE strobing a sample every 12
-clocks the channel 0 entry arrives at most 16 clocks after the request. The
+or not a periodic epoch is due. The scheduler sees each strobe in the low
+bits of ``time_status_i.sample_count``, and the channel 0 entry of the
+serving epoch arrives within 4 clocks of that, which an assertion checks. The
 12 entries of each lane then arrive in 12 clocks and are written to the store
-in 72 clocks. The region's entries are stored within 128 clocks of its
-``latch_request_o`` (LatchBound), which an assertion checks. A region whose
-``capture_done_i`` arrives while other regions wait is served after them, so
-every region is latched within 520 clocks of its ``capture_done_i`` (four
-latches and one read that had started).
+in 72 clocks. With the DFE strobing a sample every 12 clocks the region's
+entries are therefore stored within 128 clocks of its ``latch_request_o``. A
+region whose ``capture_done_i`` arrives while other regions wait is served
+after them, so every region is latched within 520 clocks of its
+``capture_done_i`` (four latches and one read that had started).
+
+When the front end has stopped (``fe_valid_i`` low, as after a capture in a
+short wake window) no epoch can come. A latch that has seen no DFE strobe
+1,024 clocks after its request is given up: the region's entries read as
+inactive, so the check runs with the candidate sources alone, and every
+check record of a command on that region has ``latch_missing`` set (word 5
+bit 32). The request stays in the time base and gives an ordinary epoch when
+samples return, which the latch does not take.
 
 The latch store does one thing at a time. A latch goes first: a read by the
 check phase waits while the latch of any region is pending or running, and is
 served in about five clocks once none is. The check therefore reads a
-region's entries only after that region's own latch has been stored,
-because the region became valid, and its latch was pending, before the
-command acquired it. A read waits at most 520 clocks plus its own five. An abort or the end
-of the command clears a read that waits or runs (see Abort), so no read is
-left in the store for a later command.
+region's entries only after that region's own latch has been stored or given
+up, because the region became valid, and its latch was pending, before the
+command acquired it. While the DFE strobes, a read waits at most 520 clocks
+plus its own five, and with the front end stopped at most four given-up
+latches of 1,024 clocks. An abort or the end of the command clears a read
+that waits or runs (see Abort), so no read is left in the store for a later
+command.
 
 The check phase carries each tracked channel's code phase from the latched
 sample back, or forward, to the first DFE sample of receiver ms T0 with the

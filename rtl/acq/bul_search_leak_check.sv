@@ -18,6 +18,8 @@ module bul_search_leak_check
     input logic [       7:0] check_margin_i,
     input logic [       7:0] leak_margin_i,
     input logic [      15:0] tolerance_hz_i,
+    input logic [       3:0] fine_steps_i,
+    input logic [      15:0] fine_step_hz_i,
 
     // Search span and data bits, for the measurement of tracked sources
     input logic          [    RegionW-1:0] region_i,
@@ -40,6 +42,7 @@ module bul_search_leak_check
     output logic         [ChanW-1:0] latch_channel_o,
     input  logic                     latch_read_done_i,
     input  latch_entry_t             latch_data_i,
+    input  logic                     latch_missing_i,
 
     // Datapath operations
     output logic                dp_op_valid_o,
@@ -113,7 +116,17 @@ module bul_search_leak_check
   logic signed [HzW-1:0] source_hz;
   logic [20:0] replica_phase;
   logic signed [5:0] rotate;
-  logic [CellW-1:0] tracked_cell;
+  logic [CellW-1:0] measure_cell;
+  logic other_differs;
+
+  // Grid tolerances and the sub-bins of a candidate-source measurement
+  logic subbins_ready;
+  logic [15:0] tracked_tolerance;
+  logic [15:0] candidate_tolerance;
+  logic [5:0] subbins;
+  logic [NcoW-1:0] subbin_offset;
+  logic [NcoW-1:0] subbin_step;
+  logic forward_parity;
   logic [NcoW-1:0] tracked_word;
 
   // Measurement of a tracked source for the candidate's wipe-off set
@@ -162,6 +175,9 @@ module bul_search_leak_check
   logic signed [SignedLogW:0] leak_headroom;
 
   assign other_prn = PrnW'(source_q - SourceW'(TrackedSources));
+
+  // A candidate source summed with other data bits than the candidate is measured
+  assign other_differs = own_set_q || (plans_i[other_prn].count != '0);
   assign check_done_valid = dp_done_valid_i && !measuring;
   assign exhausted = rejected_q && !(RankCountW'(rank_q) + 1'b1 < counts_i[prn_q]);
 
@@ -234,7 +250,8 @@ module bul_search_leak_check
 
         // Walk the PRNs that have candidates
         CheckPick: begin
-          if (counts_i[prn_q] != '0) begin
+          if (!subbins_ready) begin
+          end else if (counts_i[prn_q] != '0) begin
             rank_q <= '0;
             own_set_q <= (plans_i[prn_q].count != '0);
             read_pending_q <= 1'b1;
@@ -327,6 +344,13 @@ module bul_search_leak_check
               source_q <= source_q + 1'b1;
               state_q  <= CheckSource;
             end else if (stored) begin
+              state_q <= CheckMeasured;
+            end else begin
+              flush_measure_q <= 1'b1;
+              state_q <= CheckFlush;
+            end
+          end else if (doppler_match && other_differs) begin
+            if (stored) begin
               state_q <= CheckMeasured;
             end else begin
               flush_measure_q <= 1'b1;
@@ -426,7 +450,15 @@ module bul_search_leak_check
             record_q.peaks[0].peak.power <= candidate_q.power;
             record_q.peaks[0].reserved <= 29'(rank_q);
             record_q.peaks[1] <= {
-              32'd0, any_source, exhausted, max_id, 2'd0, sources, 3'd0, clamped_max
+              31'd0,
+              latch_missing_i,
+              any_source,
+              exhausted,
+              max_id,
+              2'd0,
+              sources,
+              3'd0,
+              clamped_max
             };
             record_q.peaks[2] <= any_source ? 64'({max_assign, max_power}) : '0;
             if (!rejected_q) begin
@@ -466,48 +498,49 @@ module bul_search_leak_check
       .SourceW   (SourceW),
       .SignedLogW(SignedLogW)
   ) u_source (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .clear_i            (clear_i),
-      .start_i            (start_i),
-      .state_i            (state_q),
-      .time_tag_i         (time_tag_i),
-      .k_ms_i             (k_ms_i),
-      .tolerance_hz_i     (tolerance_hz_i),
-      .prn_i              (prn_q),
-      .candidate_hz_i     (candidate_q.doppler_hz),
-      .candidate_floor_i  (candidate_q.floor),
-      .candidate_log_i    (candidate_log_q),
-      .check_log_i        (check_log_q),
-      .source_i           (source_q),
-      .other_prn_i        (other_prn),
-      .read_pending_i     (read_pending_q),
-      .own_set_i          (own_set_q),
-      .latch_read_done_i  (latch_read_done_i),
-      .latch_data_i       (latch_data_i),
-      .table_read_done_i  (table_read_done_i),
-      .table_read_data_i  (table_read_data_i),
-      .measure_done_i     (measure_done),
-      .measure_power_i    (measure_power),
-      .measure_saturated_i(measure_saturated),
-      .tracked_skip_o     (tracked_skip),
-      .tracked_done_o     (tracked_done),
-      .doppler_done_o     (doppler_done),
-      .doppler_match_o    (doppler_match),
-      .estimate_passes_o  (estimate_passes),
-      .power_passes_o     (power_passes),
-      .stored_o           (stored),
-      .stored_saturated_o (stored_saturated),
-      .source_prn_o       (source_prn),
-      .source_id_o        (source_id),
-      .source_log_o       (source_log),
-      .source_power_o     (source_power),
-      .source_assign_o    (source_assign),
-      .source_hz_o        (source_hz),
-      .replica_phase_o    (replica_phase),
-      .rotate_o           (rotate),
-      .tracked_cell_o     (tracked_cell),
-      .tracked_word_o     (tracked_word)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .clear_i              (clear_i),
+      .start_i              (start_i),
+      .state_i              (state_q),
+      .time_tag_i           (time_tag_i),
+      .k_ms_i               (k_ms_i),
+      .tracked_tolerance_i  (tracked_tolerance),
+      .candidate_tolerance_i(candidate_tolerance),
+      .prn_i                (prn_q),
+      .candidate_hz_i       (candidate_q.doppler_hz),
+      .candidate_floor_i    (candidate_q.floor),
+      .candidate_log_i      (candidate_log_q),
+      .check_log_i          (check_log_q),
+      .source_i             (source_q),
+      .other_prn_i          (other_prn),
+      .read_pending_i       (read_pending_q),
+      .own_set_i            (own_set_q),
+      .latch_read_done_i    (latch_read_done_i),
+      .latch_data_i         (latch_data_i),
+      .table_read_done_i    (table_read_done_i),
+      .table_read_data_i    (table_read_data_i),
+      .measure_done_i       (measure_done),
+      .measure_power_i      (measure_power),
+      .measure_saturated_i  (measure_saturated),
+      .tracked_skip_o       (tracked_skip),
+      .tracked_done_o       (tracked_done),
+      .doppler_done_o       (doppler_done),
+      .doppler_match_o      (doppler_match),
+      .estimate_passes_o    (estimate_passes),
+      .power_passes_o       (power_passes),
+      .stored_o             (stored),
+      .stored_saturated_o   (stored_saturated),
+      .source_prn_o         (source_prn),
+      .source_id_o          (source_id),
+      .source_log_o         (source_log),
+      .source_power_o       (source_power),
+      .source_assign_o      (source_assign),
+      .source_hz_o          (source_hz),
+      .replica_phase_o      (replica_phase),
+      .rotate_o             (rotate),
+      .measure_cell_o       (measure_cell),
+      .tracked_word_o       (tracked_word)
   );
 
   bul_search_leak_issue u_issue (
@@ -521,7 +554,7 @@ module bul_search_leak_check
       .source_prn_i   (source_prn),
       .replica_phase_i(replica_phase),
       .rotate_i       (rotate),
-      .odd_blocks_i   (blocks_i[0]),
+      .odd_forwards_i (forward_parity),
       .frames_room_i  (frames_room),
       .leaks_room_i   (leaks_room),
       .spectrum_full_i(spectrum_full),
@@ -588,9 +621,13 @@ module bul_search_leak_check
       .start_i           (measure_start_q),
       .source_prn_i      (source_prn),
       .prn_i             (prn_q),
-      .cell_i            (tracked_cell),
+      .cell_i            (measure_cell),
       .fine_word_i       (tracked_word),
       .doppler_hz_i      (source_hz),
+      .candidate_i       (source_q >= SourceW'(TrackedSources)),
+      .bins_i            (subbins),
+      .first_offset_i    (subbin_offset),
+      .step_i            (subbin_step),
       .bits_i            (own_set_q),
       .plan_i            (plans_i[prn_q]),
       .region_i          (region_i),
@@ -615,7 +652,25 @@ module bul_search_leak_check
       .busy_o            (measuring),
       .done_o            (measure_done),
       .power_o           (measure_power),
-      .saturated_o       (measure_saturated)
+      .saturated_o       (measure_saturated),
+      .forward_parity_o  (forward_parity)
+  );
+
+  bul_search_leak_subbins u_subbins (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .clear_i              (clear_i),
+      .start_i              (start_i),
+      .k_ms_i               (k_ms_i),
+      .fine_steps_i         (fine_steps_i),
+      .fine_step_hz_i       (fine_step_hz_i),
+      .tolerance_hz_i       (tolerance_hz_i),
+      .ready_o              (subbins_ready),
+      .tracked_tolerance_o  (tracked_tolerance),
+      .candidate_tolerance_o(candidate_tolerance),
+      .bins_o               (subbins),
+      .first_offset_o       (subbin_offset),
+      .step_o               (subbin_step)
   );
 
   assign dp_op_valid_o = measuring ? measure_op_valid : op_valid;
@@ -627,6 +682,10 @@ module bul_search_leak_check
   assign survivor_cell_o = survivor_cell_q;
   assign done_o = (state_q == CheckDone) && !record_valid_q;
 
+  `BUL_ASSERT(
+      CheckLatchReadOwned,
+      !latch_read_done_i || clear_i || (state_q == CheckSource && read_pending_q && source_q < SourceW'(TrackedSources)),
+      clk_i, rst_ni)
   `BUL_ASSERT(CheckQuietWhileMeasuring, !measuring || (!op_valid && results_idle), clk_i, rst_ni)
   `BUL_ASSERT(CheckRecordHeld,
               (record_valid_q && !record_ready_i && !clear_i) |=> (record_valid_q && $stable

@@ -17,7 +17,7 @@ module bul_search_leak_issue
     input logic        [ PrnW-1:0] source_prn_i,
     input logic        [     20:0] replica_phase_i,
     input logic signed [      5:0] rotate_i,
-    input logic                    odd_blocks_i,
+    input logic                    odd_forwards_i,
 
     // Frames in flight and the measurement
     input logic       frames_room_i,
@@ -113,7 +113,7 @@ module bul_search_leak_issue
             if (!code_issued_q) begin
               code_next_q <= !code_next_q;
             end
-            spectrum_bank_q <= spectrum_bank_q ^ odd_blocks_i;
+            spectrum_bank_q <= spectrum_bank_q ^ odd_forwards_i;
           end
         end
 

@@ -7,9 +7,14 @@ module bul_search_leak_latch
     input logic clk_i,
     input logic rst_ni,
 
-    // Latch request when a region becomes valid
+    // Engine clear, which drops a read of the check phase
+    input logic clear_i,
+
+    // Latch request when a region becomes valid, and the live sample count that shows
+    // whether the DFE still strobes
     input  logic [NumRegions-1:0] capture_done_i,
     output logic                  latch_request_o,
+    input  logic [           7:0] sample_count_i,
 
     // Entries of the measurement epoch
     input logic         [   NumLanes-1:0] meas_valid_i,
@@ -21,7 +26,8 @@ module bul_search_leak_latch
     input  logic         [RegionW-1:0] read_region_i,
     input  logic         [  ChanW-1:0] read_channel_i,
     output logic                       read_done_o,
-    output latch_entry_t               read_data_o
+    output latch_entry_t               read_data_o,
+    output logic                       read_missing_o
 );
 
   `include "bul_assert.svh"
@@ -38,6 +44,9 @@ module bul_search_leak_latch
   localparam int unsigned PackedBits = TableWords * AxiDataW;
   localparam int unsigned WordW = 2;
   localparam int unsigned StepW = 4;
+  localparam int unsigned WaitLimit = 1024;
+  localparam int unsigned WaitCountW = 10;
+  localparam int unsigned StrobeToEntry = 4;
 
   latch_state_e state_q;
   logic [NumRegions-1:0] pending_q;
@@ -58,6 +67,11 @@ module bul_search_leak_latch
   logic [PackedBits-1:0] read_packed_q;
   logic read_done_q;
   logic read_request_q;
+  logic [WaitCountW-1:0] wait_clocks_q;
+  logic [2:0] strobe_clocks_q;
+  logic strobe_seen_q;
+  logic [7:0] sample_prev_q;
+  logic [NumRegions-1:0] missing_q;
 
   logic ram_req;
   logic ram_we;
@@ -134,36 +148,67 @@ module bul_search_leak_latch
       read_packed_q <= '0;
       read_done_q <= 1'b0;
       read_request_q <= 1'b0;
+      wait_clocks_q <= '0;
+      strobe_clocks_q <= '0;
+      strobe_seen_q <= 1'b0;
+      sample_prev_q <= '0;
+      missing_q <= '0;
     end else begin
       request_q   <= 1'b0;
       read_done_q <= 1'b0;
       pending_q   <= pending_q | capture_done_i;
 
-      // Hold a read request until the store is idle
-      if (read_valid_i) begin
+      // Hold a read request until no latch waits or runs
+      if (read_valid_i && !clear_i) begin
         read_request_q <= 1'b1;
         read_region_q  <= read_region_i;
         read_channel_q <= read_channel_i;
+      end else if (clear_i) begin
+        read_request_q <= 1'b0;
+      end
+
+      // Watch for a DFE strobe that can serve the request, one strobed at least a clock
+      // after it, whose count is seen from the third clock of the wait on
+      sample_prev_q <= sample_count_i;
+      if (state_q != LatchWait) begin
+        wait_clocks_q   <= '0;
+        strobe_seen_q   <= 1'b0;
+        strobe_clocks_q <= '0;
+      end else begin
+        wait_clocks_q <= wait_clocks_q + 1'b1;
+        if (strobe_seen_q) begin
+          strobe_clocks_q <= strobe_clocks_q + 1'b1;
+        end else if (sample_count_i != sample_prev_q && wait_clocks_q >= WaitCountW'(2)) begin
+          strobe_seen_q <= 1'b1;
+        end
       end
 
       case (state_q)
+        // Serve every pending latch before a read, so a read never sees a stale region
         LatchIdle: begin
-          if (read_request_q) begin
-            read_request_q <= 1'b0;
-            read_step_q <= '0;
-            state_q <= LatchRead;
-          end else if (pending_q != '0) begin
+          if (pending_q != '0) begin
             region_q  <= next_region;
             request_q <= 1'b1;
             state_q   <= LatchWait;
+          end else if (read_request_q && !clear_i) begin
+            read_request_q <= 1'b0;
+            read_step_q <= '0;
+            state_q <= LatchRead;
           end
         end
 
-        // Take the first epoch whose slot 0 entry follows the request
+        // Take the first epoch whose slot 0 entry follows the request. Without a DFE
+        // sample for WaitLimit clocks the front end has stopped and no epoch can come, so
+        // give the latch up and leave the region's entries inactive.
         LatchWait: begin
           if (meas_valid_i[0] && meas_entry_i[0].channel == '0) begin
             step_q  <= StepW'(1);
             state_q <= LatchCapture;
+          end else if (!strobe_seen_q && wait_clocks_q == WaitCountW'(WaitLimit - 1)) begin
+            pending_q[region_q] <= capture_done_i[region_q];
+            missing_q[region_q] <= 1'b1;
+            latched_q[region_q] <= 1'b0;
+            state_q <= LatchIdle;
           end
         end
 
@@ -184,6 +229,7 @@ module bul_search_leak_latch
             channel_q <= channel_q + 1'b1;
             if (channel_q == ChanW'(NumChannels - 1)) begin
               latched_q[region_q] <= 1'b1;
+              missing_q[region_q] <= 1'b0;
               state_q <= LatchIdle;
             end
           end else begin
@@ -191,14 +237,17 @@ module bul_search_leak_latch
           end
         end
 
+        // Drop a read on the engine clear without its done pulse
         LatchRead: begin
           read_step_q <= read_step_q + 1'b1;
-          if (read_step_q != '0) begin
-            read_packed_q <= {ram_rdata, read_packed_q[PackedBits-1:AxiDataW]};
-          end
-          if (read_step_q == (WordW + 1)'(TableWords)) begin
+          if (clear_i) begin
+            state_q <= LatchIdle;
+          end else if (read_step_q == (WordW + 1)'(TableWords)) begin
             read_done_q <= 1'b1;
             state_q <= LatchIdle;
+          end
+          if (read_step_q != '0) begin
+            read_packed_q <= {ram_rdata, read_packed_q[PackedBits-1:AxiDataW]};
           end
         end
 
@@ -247,6 +296,7 @@ module bul_search_leak_latch
   end
 
   assign read_done_o = read_done_q;
+  assign read_missing_o = missing_q[read_region_i];
   assign latch_request_o = request_q;
 
   `BUL_ASSERT(
@@ -255,6 +305,10 @@ module bul_search_leak_latch
       clk_i, rst_ni)
   `BUL_ASSERT(LatchOneRead, !read_valid_i || (!read_request_q && state_q != LatchRead), clk_i,
               rst_ni)
+  `BUL_ASSERT(LatchEntryAfterStrobe, state_q != LatchWait || strobe_clocks_q < 3'(StrobeToEntry),
+              clk_i, rst_ni)
+  `BUL_ASSERT(LatchReadAfterLatches, (state_q == LatchRead && $past(state_q)
+                                     == LatchIdle) |-> $past(pending_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(LatchSecondLane,
               !(meas_valid_i[1]) || meas_entry_i[1].channel >= ChanW'(SlotsPerLane), clk_i, rst_ni)
 

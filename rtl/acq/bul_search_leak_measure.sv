@@ -16,6 +16,11 @@ module bul_search_leak_measure
     input logic          [      CellW-1:0] cell_i,
     input logic          [       NcoW-1:0] fine_word_i,
     input logic signed   [        HzW-1:0] doppler_hz_i,
+    // Sub-bins of a candidate source around its Doppler; a channel has one at its word
+    input logic                            candidate_i,
+    input logic          [            5:0] bins_i,
+    input logic          [       NcoW-1:0] first_offset_i,
+    input logic          [       NcoW-1:0] step_i,
     input logic                            bits_i,
     input databit_plan_t                   plan_i,
     input logic          [    RegionW-1:0] region_i,
@@ -51,16 +56,19 @@ module bul_search_leak_measure
     output logic            busy_o,
     output logic            done_o,
     output logic [NcaW-1:0] power_o,
-    output logic            saturated_o
+    output logic            saturated_o,
+    output logic            forward_parity_o
 );
 
   `include "bul_assert.svh"
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MeasureIdle,
     MeasureDrift,
     MeasureRound,
     MeasureStep,
+    MeasureWord,
+    MeasureWordRound,
     MeasureRun,
     MeasureResult,
     MeasureDone
@@ -70,7 +78,10 @@ module bul_search_leak_measure
   localparam int unsigned MaxFramesOut = 4;
   localparam int unsigned DriftConstW = 18;
   localparam logic [DriftConstW-1:0] DriftConst = 18'd178667;  // 2^48 / 1575.42 MHz
+  localparam int unsigned WordConstW = 28;
+  localparam logic [WordConstW-1:0] WordConst = 28'd137438953;  // 2^48 / 2.048 MHz
   localparam int unsigned ProductW = HzW + DriftConstW;
+  localparam int unsigned WordProductW = 48;
   localparam int unsigned StepCountW = 5;
   localparam int unsigned SettleW = 2;
   localparam logic [CellW-1:0] HalfWindow = CellW'(32);
@@ -81,7 +92,13 @@ module bul_search_leak_measure
   // Drift e(D) and its step per block, by shift and add
   logic signed [ProductW-1:0] product_q;
   logic signed [ProductW-1:0] addend_q;
-  logic [DriftConstW-1:0] multiplier_q;
+  logic [WordConstW-1:0] multiplier_q;
+  logic [WordProductW-1:0] word_product_q;
+  logic [WordProductW-1:0] word_addend_q;
+  logic [NcoW-1:0] word_q;
+  logic [5:0] pass_q;
+  logic pass_base_q;
+  logic forward_parity_q;
   logic [StepCountW-1:0] step_count_q;
   logic signed [HzW-1:0] drift_q;
   logic [NcoW-1:0] block_step_q;
@@ -188,6 +205,12 @@ module bul_search_leak_measure
       product_q <= '0;
       addend_q <= '0;
       multiplier_q <= '0;
+      word_product_q <= '0;
+      word_addend_q <= '0;
+      word_q <= '0;
+      pass_q <= '0;
+      pass_base_q <= 1'b0;
+      forward_parity_q <= 1'b0;
       step_count_q <= '0;
       drift_q <= '0;
       block_step_q <= '0;
@@ -234,7 +257,13 @@ module bul_search_leak_measure
           if (start_i) begin
             product_q <= '0;
             addend_q <= ProductW'(doppler_hz_i);
-            multiplier_q <= DriftConst;
+            multiplier_q <= WordConstW'(DriftConst);
+            word_addend_q <= WordProductW'(doppler_hz_i);
+            pass_q <= '0;
+            pass_base_q <= spectrum_bank_i;
+            forward_parity_q <= 1'b0;
+            power_q <= '0;
+            saturated_q <= 1'b0;
             step_count_q <= '0;
             code_issued_q <= 1'b0;
             code_full_q <= 1'b0;
@@ -273,7 +302,7 @@ module bul_search_leak_measure
         MeasureRound: begin
           drift_q <= HzW'((product_q + ProductW'(RoundShift16)) >>> 16);
           block_step_q <= '0;
-          multiplier_q <= DriftConstW'(k_ms_i);
+          multiplier_q <= WordConstW'(k_ms_i);
           step_count_q <= '0;
           state_q <= MeasureStep;
         end
@@ -285,8 +314,35 @@ module bul_search_leak_measure
           multiplier_q <= multiplier_q >> 1;
           step_count_q <= step_count_q + 1'b1;
           if (step_count_q == StepCountW'(7)) begin
-            state_q <= MeasureRun;
+            if (candidate_i) begin
+              word_product_q <= '0;
+              multiplier_q <= WordConst;
+              step_count_q <= '0;
+              state_q <= MeasureWord;
+            end else begin
+              word_q  <= fine_word_i;
+              state_q <= MeasureRun;
+            end
           end
+        end
+
+        // Fine word of a candidate source's Doppler, D x 2^48 / 2.048 MHz modulo 2^48
+        MeasureWord: begin
+          if (multiplier_q[0]) begin
+            word_product_q <= word_product_q + word_addend_q;
+          end
+          word_addend_q <= word_addend_q << 1;
+          multiplier_q  <= multiplier_q >> 1;
+          step_count_q  <= step_count_q + 1'b1;
+          if (step_count_q == StepCountW'(WordConstW - 1)) begin
+            state_q <= MeasureWordRound;
+          end
+        end
+
+        // Round to the word, then step down to sub-bin 0
+        MeasureWordRound: begin
+          word_q  <= NcoW'((word_product_q + WordProductW'(RoundShift16)) >> 16) - first_offset_i;
+          state_q <= MeasureRun;
         end
 
         MeasureRun: begin
@@ -307,7 +363,7 @@ module bul_search_leak_measure
             op_q.kind <= DpOpForward;
             op_q.sum_lane <= 1'b0;
             op_q.sum_bank <= fwd_block_q[0];
-            op_q.spectrum_bank <= spectrum_bank_i ^ fwd_block_q[0];
+            op_q.spectrum_bank <= pass_base_q ^ fwd_block_q[0];
             op_q.prn <= source_prn_i;
             fwd_block_q <= fwd_block_q + 1'b1;
           end
@@ -323,7 +379,7 @@ module bul_search_leak_measure
             op_valid_q <= 1'b1;
             op_q <= '0;
             op_q.kind <= DpOpInverse;
-            op_q.spectrum_bank <= spectrum_bank_i ^ inv_block_q[0];
+            op_q.spectrum_bank <= pass_base_q ^ inv_block_q[0];
             op_q.code_bank <= code_bank_i;
             op_q.prn <= source_prn_i;
             op_q.cell_offset <= CellW'((inv_offset_q + NcoW'(RoundShift21)) >> 21);
@@ -344,8 +400,8 @@ module bul_search_leak_measure
             op_q.start_offset <= sum_offset_q;
             op_q.k_ms <= k_ms_i;
             op_q.sum_bank <= sum_block_q[0];
-            op_q.fine_freq0 <= $signed(fine_word_i);
-            op_q.fine_freq1 <= $signed(fine_word_i);
+            op_q.fine_freq0 <= $signed(word_q);
+            op_q.fine_freq1 <= $signed(word_q);
             op_q.code_drift <= -drift_q;
             op_q.prn <= prn_i;
             op_q.data_signs <= data_signs_q;
@@ -369,14 +425,39 @@ module bul_search_leak_measure
         MeasureResult: begin
           if (nca_result_valid_i && !result_taken_q) begin
             result_taken_q <= 1'b1;
-            power_q <= near_power;
-            saturated_q <= nca_result_i.saturated;
+            if (near_power > power_q) begin
+              power_q <= near_power;
+            end
+            saturated_q <= saturated_q | nca_result_i.saturated;
           end
           if (nca_pass_done_i) begin
             pass_done_q <= 1'b1;
           end
+
+          // Run the next sub-bin with the same code frame, or finish
           if (result_taken_q && pass_done_q && frames_out_q == '0 && sums_out_q == '0) begin
-            state_q <= MeasureDone;
+            if (candidate_i && 6'(pass_q + 1'b1) < bins_i) begin
+              pass_q <= pass_q + 1'b1;
+              word_q <= word_q + step_i;
+              pass_base_q <= spectrum_bank_i ^ forward_parity_q;
+              sum_block_q <= '0;
+              fwd_block_q <= '0;
+              inv_block_q <= '0;
+              sum_busy_q <= '0;
+              sum_full_q <= '0;
+              spec_full_q <= '0;
+              pass_started_q <= 1'b0;
+              sum_offset_q <= span_offset_i;
+              inv_offset_q <= '0;
+              result_taken_q <= 1'b0;
+              pass_done_q <= 1'b0;
+              bit_index_q <= plan_i.index;
+              bit_ms_q <= plan_i.ms;
+              settle_q <= SettleW'(2);
+              state_q <= MeasureRun;
+            end else begin
+              state_q <= MeasureDone;
+            end
           end
         end
 
@@ -408,14 +489,15 @@ module bul_search_leak_measure
         sum_busy_q[op_q.sum_bank] <= 1'b1;
       end
       if (op_accept && op_q.kind == DpOpForward) begin
-        sum_busy_q[op_q.sum_bank]  <= 1'b0;
-        sum_full_q[op_q.sum_bank]  <= 1'b0;
+        forward_parity_q <= !forward_parity_q;
+        sum_busy_q[op_q.sum_bank] <= 1'b0;
+        sum_full_q[op_q.sum_bank] <= 1'b0;
         spec_full_q[op_q.sum_bank] <= 1'b0;
       end
       if (owned_done) begin
         case (dp_done_i.kind)
           DpOpSum: sum_full_q[dp_done_i.sum_bank] <= 1'b1;
-          DpOpForward: spec_full_q[dp_done_i.spectrum_bank^spectrum_bank_i] <= 1'b1;
+          DpOpForward: spec_full_q[dp_done_i.spectrum_bank^pass_base_q] <= 1'b1;
           DpOpCode: code_full_q <= 1'b1;
           default: begin
           end
@@ -433,6 +515,7 @@ module bul_search_leak_measure
   assign done_o = (state_q == MeasureDone);
   assign power_o = power_q;
   assign saturated_o = saturated_q;
+  assign forward_parity_o = forward_parity_q;
   assign dp_op_valid_o = op_valid_q;
   assign dp_op_o = op_q;
   assign nca_pass_valid_o = pass_valid_q;
@@ -456,6 +539,8 @@ module bul_search_leak_measure
   `BUL_ASSERT(MeasureDoneExpected, !frame_done || frames_out_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(MeasureSumDoneExpected,
               !(owned_done && dp_done_i.kind == DpOpSum) || sums_out_q != '0, clk_i, rst_ni)
+  `BUL_ASSERT(MeasurePassesInRange, (state_q == MeasureIdle) || !candidate_i || (pass_q < bins_i),
+              clk_i, rst_ni)
   `BUL_ASSERT(MeasureBlocks, (state_q == MeasureIdle) || (blocks_i != '0), clk_i, rst_ni)
 
 endmodule

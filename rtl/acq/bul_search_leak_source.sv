@@ -17,7 +17,8 @@ module bul_search_leak_source
     // Command fields
     input logic [MsW-1:0] time_tag_i,
     input logic [    7:0] k_ms_i,
-    input logic [   15:0] tolerance_hz_i,
+    input logic [   15:0] tracked_tolerance_i,
+    input logic [   15:0] candidate_tolerance_i,
 
     // Candidate and sequence position
     input logic        [   PrnW-1:0] prn_i,
@@ -60,7 +61,7 @@ module bul_search_leak_source
     output logic signed [       HzW-1:0] source_hz_o,
     output logic        [          20:0] replica_phase_o,
     output logic signed [           5:0] rotate_o,
-    output logic        [     CellW-1:0] tracked_cell_o,
+    output logic        [     CellW-1:0] measure_cell_o,
     output logic        [      NcoW-1:0] tracked_word_o
 );
 
@@ -109,6 +110,16 @@ module bul_search_leak_source
   logic [ChanW-1:0] channel;
   logic [NcaW-1:0] stored_power;
 
+  // Stored measurements of the candidate sources, with and without the candidate's data bits
+  logic [NumPrns-1:0] other_empty_valid_q;
+  logic [NumPrns-1:0] other_own_valid_q;
+  logic [NumPrns-1:0][NcaW-1:0] other_empty_power_q;
+  logic [NumPrns-1:0][NcaW-1:0] other_own_power_q;
+  logic [NumPrns-1:0] other_empty_saturated_q;
+  logic [NumPrns-1:0] other_own_saturated_q;
+  logic [NcaW-1:0] other_stored_power;
+  logic [CellW-1:0] tracked_cell;
+
   // Channel carried to the span start
   logic tracked_start_q;
   logic tracked_done;
@@ -122,7 +133,10 @@ module bul_search_leak_source
   assign channel = ChanW'(source_i);
   assign is_tracked = source_i < SourceW'(TrackedSources);
   assign candidate_read = (source_i <= SourceW'(LastSource)) && !is_tracked;
-  assign stored_power = own_set_i ? own_power_q[channel] : empty_power_q[channel];
+  assign other_stored_power = own_set_i ? other_own_power_q[other_prn_i] :
+      other_empty_power_q[other_prn_i];
+  assign stored_power = !is_tracked ? other_stored_power :
+      own_set_i ? own_power_q[channel] : empty_power_q[channel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,6 +164,12 @@ module bul_search_leak_source
       own_power_q <= '0;
       empty_saturated_q <= '0;
       own_saturated_q <= '0;
+      other_empty_valid_q <= '0;
+      other_own_valid_q <= '0;
+      other_empty_power_q <= '0;
+      other_own_power_q <= '0;
+      other_empty_saturated_q <= '0;
+      other_own_saturated_q <= '0;
       tracked_start_q <= 1'b0;
     end else if (clear_i) begin
       tracked_start_q <= 1'b0;
@@ -162,6 +182,7 @@ module bul_search_leak_source
         CheckIdle: begin
           if (start_i) begin
             empty_valid_q <= '0;
+            other_empty_valid_q <= '0;
             t0_samples_q <= (time_tag_i << 14) - (time_tag_i << 4);
             k_log_q <= log2_fixed(32'(k_ms_i));
           end
@@ -170,6 +191,7 @@ module bul_search_leak_source
         // Forget the measurements with data bits of the previous PRN
         CheckPick: begin
           own_valid_q <= '0;
+          other_own_valid_q <= '0;
         end
 
         CheckCandidateLogs: begin
@@ -235,7 +257,17 @@ module bul_search_leak_source
         end
 
         CheckMeasure: begin
-          if (measure_done_i) begin
+          if (measure_done_i && !is_tracked) begin
+            if (own_set_i) begin
+              other_own_valid_q[other_prn_i] <= 1'b1;
+              other_own_power_q[other_prn_i] <= measure_power_i;
+              other_own_saturated_q[other_prn_i] <= measure_saturated_i;
+            end else begin
+              other_empty_valid_q[other_prn_i] <= 1'b1;
+              other_empty_power_q[other_prn_i] <= measure_power_i;
+              other_empty_saturated_q[other_prn_i] <= measure_saturated_i;
+            end
+          end else if (measure_done_i) begin
             if (own_set_i) begin
               own_valid_q[channel] <= 1'b1;
               own_power_q[channel] <= measure_power_i;
@@ -270,7 +302,7 @@ module bul_search_leak_source
       .doppler_hz_o   (tracked_hz),
       .replica_phase_o(tracked_phase),
       .cn0_log_o      (tracked_cn0_log),
-      .cell_o         (tracked_cell_o),
+      .cell_o         (tracked_cell),
       .fine_word_o    (tracked_word_o)
   );
 
@@ -280,7 +312,7 @@ module bul_search_leak_source
       .clear_i       (clear_i),
       .start_i       (doppler_start_q),
       .delta_hz_i    (delta_full_q),
-      .tolerance_hz_i(tolerance_hz_i),
+      .tolerance_hz_i(is_tracked ? tracked_tolerance_i : candidate_tolerance_i),
       .done_o        (doppler_done),
       .match_o       (doppler_match),
       .rotate_o      (doppler_rotate)
@@ -301,8 +333,13 @@ module bul_search_leak_source
   ) >= $signed(
       {2'b0, check_log_i}
   );
-  assign stored_o = own_set_i ? own_valid_q[channel] : empty_valid_q[channel];
-  assign stored_saturated_o = own_set_i ? own_saturated_q[channel] : empty_saturated_q[channel];
+  assign stored_o = !is_tracked ?
+      (own_set_i ? other_own_valid_q[other_prn_i] : other_empty_valid_q[other_prn_i]) :
+      (own_set_i ? own_valid_q[channel] : empty_valid_q[channel]);
+  assign stored_saturated_o = !is_tracked ?
+      (own_set_i ? other_own_saturated_q[other_prn_i] : other_empty_saturated_q[other_prn_i]) :
+      (own_set_i ? own_saturated_q[channel] : empty_saturated_q[channel]);
+  assign measure_cell_o = is_tracked ? tracked_cell : other_q.code_cell;
 
   assign source_prn_o = source_prn_q;
   assign source_id_o = source_id_q;
@@ -313,7 +350,8 @@ module bul_search_leak_source
   assign replica_phase_o = replica_phase_q;
   assign rotate_o = rotate_q;
 
-  `BUL_ASSERT(SourceStoreInRange, !(state_i == CheckMeasure && measure_done_i) || is_tracked,
+  `BUL_ASSERT(SourceStoreInRange,
+              !(state_i == CheckMeasure && measure_done_i) || source_i <= SourceW'(LastSource),
               clk_i, rst_ni)
 
 endmodule

@@ -31,7 +31,7 @@ module bul_search_scheduler
     output logic                         databit_read_o,
     output logic           [   PrnW-1:0] databit_prn_o,
     input  databit_entry_t               databit_entry_i,
-    // Only the ms count of the time status is used
+    // Only the ms count and the low bits of the sample count of the time status are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  time_status_t                 time_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -124,6 +124,7 @@ module bul_search_scheduler
   logic [MsW-1:0] verify_time_tag_q;
   logic [15:0] search_kn;
   logic [15:0] verify_kn;
+  logic latch_missing;
   logic release_wait;
   logic verify_select;
   search_cfg_t cfg_q;
@@ -462,6 +463,8 @@ module bul_search_scheduler
       .check_margin_i    (cfg_q.check_margin),
       .leak_margin_i     (cfg_q.leak_margin),
       .tolerance_hz_i    (cfg_q.doppler_tolerance_hz),
+      .fine_steps_i      (cfg_q.fine_steps),
+      .fine_step_hz_i    (cfg_q.fine_step_hz),
       .region_i          (cmd_q.search_region),
       .span_offset_i     (BufferAddrW'({cmd_q.search_start_ms, 11'd0})),
       .blocks_i          (cmd_q.n),
@@ -478,6 +481,7 @@ module bul_search_scheduler
       .latch_channel_o   (latch_read_channel),
       .latch_read_done_i (latch_read_done),
       .latch_data_i      (latch_read_data),
+      .latch_missing_i   (latch_missing),
       .dp_op_valid_o     (check_op_valid),
       .dp_op_ready_i     (dp_op_ready_i && (state_q == CmdCross)),
       .dp_op_o           (check_op),
@@ -502,8 +506,10 @@ module bul_search_scheduler
   bul_search_leak_latch u_latch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .clear_i        (clear_q),
       .capture_done_i (capture_done_i),
       .latch_request_o(latch_request_o),
+      .sample_count_i (time_status_i.sample_count[7:0]),
       .meas_valid_i   (meas_valid_i),
       .meas_entry_i   (meas_entry_i),
       .chan_status_i  (chan_status_i),
@@ -511,7 +517,8 @@ module bul_search_scheduler
       .read_region_i  (cmd_q.search_region),
       .read_channel_i (latch_read_channel),
       .read_done_o    (latch_read_done),
-      .read_data_o    (latch_read_data)
+      .read_data_o    (latch_read_data),
+      .read_missing_o (latch_missing)
   );
 
   bul_search_scheduler_verify u_verify (

@@ -182,7 +182,8 @@ module bul_search_scheduler_handoff
     end else if (start_i) begin
       state_q <= HandoffIdle;
       used_q  <= '0;
-    end else if (clear_i && state_q != HandoffPresent) begin
+    end else if (clear_i && !(state_q == HandoffPresent && handoff_ready_i)) begin
+      // Withdraw an untaken handoff, so an abort never waits on the host interface
       state_q <= HandoffIdle;
     end else begin
       case (state_q)
@@ -302,10 +303,12 @@ module bul_search_scheduler_handoff
       };
   assign idle_o = (state_q == HandoffIdle);
 
-  `BUL_ASSERT(HandoffStable, (handoff_valid_o && !handoff_ready_i) |=> (handoff_valid_o && $stable
-                             (handoff_o)), clk_i, rst_ni)
+  `BUL_ASSERT(HandoffStable,
+              (handoff_valid_o && !handoff_ready_i && !clear_i) |=> (handoff_valid_o && $stable
+              (handoff_o)), clk_i, rst_ni)
   `BUL_ASSERT(HandoffChipRange, !handoff_valid_o || handoff_o.code_chip < ChipW'(CaChips), clk_i,
               rst_ni)
+  `BUL_ASSERT(HandoffWithdrawn, clear_i |=> !handoff_valid_o, clk_i, rst_ni)
   `BUL_ASSERT(HandoffPoolChannel, !handoff_valid_o || pool_i[handoff_o.channel], clk_i, rst_ni)
 
 endmodule

@@ -15,6 +15,7 @@ rtl/acq/bul_search_power_scale.sv
 rtl/acq/bul_search_scheduler_candidates.sv
 rtl/acq/bul_search_scheduler_verify.sv
 rtl/acq/bul_search_leak_doppler.sv
+rtl/acq/bul_search_leak_subbins.sv
 rtl/acq/bul_search_leak_tracked.sv
 rtl/acq/bul_search_leak_results.sv
 rtl/acq/bul_search_leak_measure.sv

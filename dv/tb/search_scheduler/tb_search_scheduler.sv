@@ -7,8 +7,8 @@ module tb_search_scheduler;
   import bul_pkg::*;
   import tb_search_scheduler_ref::*;
 
-  localparam int unsigned Watchdog = 24_000_000;
-  localparam int unsigned FullWatchdog = 40_000_000;
+  localparam int unsigned Watchdog = 64_000_000;
+  localparam int unsigned FullWatchdog = 84_000_000;
   localparam int unsigned MsClocks = 700;
   localparam int unsigned FftLatency = 2106;
   localparam int unsigned ProductClocks = 2059;
@@ -180,14 +180,29 @@ module tb_search_scheduler;
   int ms_divider = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_status <= '0;
-      ms_divider  <= 0;
+      time_status.ms_count <= '0;
+      ms_divider <= 0;
     end else if (ms_divider == MsClocks - 1) begin
       ms_divider <= 0;
       time_status.ms_count <= time_status.ms_count + 1;
-      time_status.sample_count <= time_status.sample_count + 16368;
     end else begin
       ms_divider <= ms_divider + 1;
+    end
+  end
+
+  // DFE strobes one clock in twelve, each advancing the sample count by 2, unless the
+  // front end is stopped
+  int strobe_phase = 0;
+  bit strobes_on = 1'b1;
+  logic dfe_strobe;
+  assign dfe_strobe = rst_n && strobes_on && (strobe_phase == 0);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_phase <= 0;
+      time_status.sample_count <= '0;
+    end else begin
+      strobe_phase <= (strobe_phase == 11) ? 0 : strobe_phase + 1;
+      if (dfe_strobe) time_status.sample_count <= time_status.sample_count + 2;
     end
   end
 
@@ -746,7 +761,8 @@ module tb_search_scheduler;
       handoff_high_ms.push_back(time_status.ms_count);
     end
   end
-  assign handoff_ready = rst_n;
+  bit handoff_hold = 1'b0;
+  assign handoff_ready = rst_n && !handoff_hold;
 
   // Finish a capture-out transfer after a delay
   initial begin
@@ -946,6 +962,15 @@ module tb_search_scheduler;
 
   // Channel latch stimulus: the entries the lanes give at the latch epoch
   latch_t latch_model[NumRegions][NumChannels];
+  bit latch_missing_model[NumRegions];
+
+  // Wait from a latch request seen in this clock to the clock in which the epoch's first
+  // entries reach the lanes' outputs: the first strobe at least a clock later, plus three
+  task automatic wait_latch_epoch();
+    @(negedge clk);
+    while (!dfe_strobe) @(negedge clk);
+    repeat (3) @(negedge clk);
+  endtask
 
   task automatic latch_region(int region, latch_t entries[NumChannels]);
     @(negedge clk);
@@ -953,7 +978,7 @@ module tb_search_scheduler;
     @(negedge clk);
     capture_done[region] = 1'b0;
     while (!latch_request) @(negedge clk);
-    repeat (30) @(negedge clk);
+    wait_latch_epoch();
     for (int slot = 0; slot < SlotsPerLane; slot++) begin
       for (int l = 0; l < NumLanes; l++) begin
         int ch = l * SlotsPerLane + slot;
@@ -975,6 +1000,7 @@ module tb_search_scheduler;
     meas_valid = '0;
     repeat (200) @(negedge clk);
     latch_model[region] = entries;
+    latch_missing_model[region] = 1'b0;
   endtask
 
   // Check the records, the check and verification operations and the handoffs of a command
@@ -1050,7 +1076,8 @@ module tb_search_scheduler;
     // Check phase from the table, the latch of the search region and the measurement results
     at = search_bins;
     check_expect(cands, counts, latch_model[c.search_region], cfg, c, gen, t0, databit_table,
-                 nca_log, at, check_ops, measure_sums, check_records, pass_set, chosen);
+                 nca_log, at, check_ops, measure_sums, check_records, pass_set, chosen,
+                 latch_missing_model[c.search_region]);
     foreach (check_records[i]) expected.push_back(check_records[i]);
 
     // Refuse the candidates whose long verification blocks the data bits do not cover
@@ -1259,6 +1286,7 @@ module tb_search_scheduler;
       region_valid[r] = (r != 3);
       verify_tags[r] = tags[r];
       foreach (latch_model[r][ch]) latch_model[r][ch] = '{default: 0};
+      latch_missing_model[r] = 1'b0;
     end
   endtask
 
@@ -1997,6 +2025,7 @@ module tb_search_scheduler;
     end
 
     run_check_cases();
+    run_latch_cases();
     $display("[%0d] %0d check records of PRNs rejected at every rank", cycle, exhausted_records);
     if (exhausted_records == 0) fail("no PRN rejected at every rank");
 

@@ -161,3 +161,312 @@
     detect_percent = 30;
     commit_bank(cfg_b, entries_b, 4);
   endtask
+
+  // Latch store reads while no check waits for one, and the longest latch from request to store
+  int stray_latch_reads = 0;
+  int latch_clocks_worst = 0;
+  longint latch_asked_at = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_latch.read_done_o &&
+        !(dut.u_check.state_q == bul_search_scheduler_pkg::CheckSource &&
+          dut.u_check.read_pending_q))
+      stray_latch_reads <= stray_latch_reads + 1;
+    if (rst_n && latch_request) latch_asked_at <= cycle;
+    if (rst_n && latch_asked_at >= 0 && dut.u_latch.state_q == dut.u_latch.LatchCopy &&
+        dut.u_latch.channel_q == ChanW'(NumChannels - 1) &&
+        dut.u_latch.word_q == 2'(bul_search_scheduler_pkg::TableWords - 1)) begin
+      if (int'(cycle - latch_asked_at) > latch_clocks_worst)
+        latch_clocks_worst <= int'(cycle - latch_asked_at);
+      latch_asked_at <= -1;
+    end
+  end
+
+  // Give the lanes' entries for a latch request that the scheduler made on its own, after
+  // waiting for the request unless it has been seen already
+  task automatic serve_latch(int region, latch_t entries[NumChannels], bit requested = 1'b0);
+    if (!requested) while (!latch_request) @(negedge clk);
+    wait_latch_epoch();
+    for (int slot = 0; slot < SlotsPerLane; slot++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        int ch = l * SlotsPerLane + slot;
+        meas_entry[l] = '0;
+        meas_entry[l].active = entries[ch].active;
+        meas_entry[l].channel = ChanW'(ch);
+        meas_entry[l].prn = PrnW'(entries[ch].prn);
+        meas_entry[l].assignment = AssignW'(entries[ch].assignment);
+        meas_entry[l].sample_count = SampleCountW'(entries[ch].sample_low);
+        meas_entry[l].code_chip = ChipW'(entries[ch].code_phase >> 10);
+        meas_entry[l].code_frac_1024 = 10'(entries[ch].code_phase);
+        meas_entry[l].carrier_freq = NcoW'(entries[ch].carrier_freq);
+        meas_entry[l].code_rate = NcoW'(entries[ch].code_rate);
+        chan_status[ch].cn0 = 16'(entries[ch].cn0);
+      end
+      meas_valid = '1;
+      @(negedge clk);
+    end
+    meas_valid = '0;
+    latch_model[region] = entries;
+    latch_missing_model[region] = 1'b0;
+  endtask
+
+  task automatic run_latch_cases();
+    search_cfg_t cfg_m;
+    latch_t entries[NumChannels];
+    latch_t other[NumChannels];
+    longint clocks;
+    command_t c;
+    int found;
+
+    cfg_m = cfg_a;
+    cfg_m.doppler_tolerance_hz = 16'd500;
+    cfg_m.check_margin = 8'd8;
+    cfg_m.leak_margin = 8'd36;
+    commit_bank(cfg_m, entries_a, 17);
+    measured_latch(tags[0] + 2, entries);
+    latch_region(0, entries);
+    measured_latch(tags[0] + 7, other);
+    foreach (other[ch]) other[ch].prn = (other[ch].prn + 3) % NumPrns;
+    detect_percent = 60;
+    measure_power  = 4000000;
+
+    // A latch of another region that starts while the check asks for a read goes first,
+    // and the read then returns the search region's own entries
+    $display("[%0d] latch of another region during a latch read", cycle);
+    begin
+      int stray_before = stray_latch_reads;
+      c = search_command(90, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b0);
+      fork
+        run_search("latch during a read", c, cfg_m, entries_a, 17, tags[0], clocks);
+        begin
+          while (!dut.u_check.latch_read_valid_o) @(negedge clk);
+          capture_done[3] = 1'b1;
+          @(negedge clk);
+          capture_done[3] = 1'b0;
+          if (!(dut.u_latch.pending_q[3] && dut.u_latch.read_request_q))
+            fail("latch during a read: the latch and the read are not both waiting");
+          serve_latch(3, other);
+        end
+      join
+      if (stray_latch_reads != stray_before) fail("latch during a read: a read answered no one");
+    end
+
+    // An abort while the check waits on a latch read leaves no read in the latch store
+    $display("[%0d] abort during a latch read", cycle);
+    begin
+      longint abort_at;
+      int dones = done_count;
+      int aborts = abort_done_count;
+      int stray_before = stray_latch_reads;
+      clear_logs();
+      c = search_command(91, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b0);
+      push_command(c);
+      while (!dut.u_check.latch_read_valid_o) @(negedge clk);
+      capture_done[3] = 1'b1;
+      @(negedge clk);
+      capture_done[3] = 1'b0;
+      while (!latch_request) @(negedge clk);
+      fork
+        serve_latch(3, other, 1'b1);
+        begin
+          @(negedge clk);
+          if (!(dut.u_check.state_q == bul_search_scheduler_pkg::CheckSource &&
+                dut.u_check.read_pending_q && dut.u_latch.read_request_q))
+            fail("abort during a latch read: the check does not wait on the read");
+          abort = 1'b1;
+          abort_at = cycle;
+          @(negedge clk);
+          abort = 1'b0;
+          while (abort_done_count == aborts && cycle - abort_at < 20000) @(negedge clk);
+        end
+      join
+      $display("[%0d] abort during a latch read done after %0d clocks", cycle, cycle - abort_at);
+      if (abort_done_count == aborts || cycle - abort_at > 8192)
+        fail("abort during a latch read took more than 8,192 clocks");
+      if (owned_total() != 0) fail("abort during a latch read: regions still owned");
+      if (dut.u_latch.read_request_q || dut.u_latch.state_q == dut.u_latch.LatchRead)
+        fail("abort during a latch read: the read is still in the latch store");
+      while (done_count == dones) @(negedge clk);
+      if (records.size() == 0 || records[$] !== status_record(91, ResultAborted, 17))
+        fail("abort during a latch read: last record is not the aborted record");
+      repeat (300) @(negedge clk);
+      if (stray_latch_reads != stray_before)
+        fail("abort during a latch read: the latch store answered a read after the abort");
+
+      // The next command on the same region reads its own entries
+      c = search_command(92, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b0);
+      run_search("after a latch read abort", c, cfg_m, entries_a, 17, tags[0], clocks);
+      measured_source_records(measure_power, entries, found);
+      if (found == 0) fail("after a latch read abort: no check record with a measured source");
+      if (stray_latch_reads != stray_before) fail("after a latch read abort: a read answered no one");
+    end
+    $display("[%0d] latches stored at most %0d clocks after their request", cycle,
+             latch_clocks_worst);
+    if (latch_clocks_worst == 0 || latch_clocks_worst > 128)
+      fail($sformatf("latch stored %0d clocks after its request, bound 128", latch_clocks_worst));
+
+    // With the front end stopped no epoch can serve the latch, which is given up after
+    // 1,024 clocks, and the check runs without tracked sources and says so
+    $display("[%0d] latch given up without DFE samples", cycle);
+    begin
+      longint asked_at;
+      int missing_records = 0;
+      strobes_on = 1'b0;
+      capture_done[0] = 1'b1;
+      @(negedge clk);
+      capture_done[0] = 1'b0;
+      while (!latch_request) @(negedge clk);
+      asked_at = cycle;
+      while (dut.u_latch.state_q != dut.u_latch.LatchIdle && cycle - asked_at < 5000)
+        @(negedge clk);
+      $display("[%0d] latch given up %0d clocks after its request", cycle, cycle - asked_at);
+      if (cycle - asked_at < 1000 || cycle - asked_at > 1100)
+        fail("latch given up: not given up after 1,024 clocks");
+      foreach (latch_model[0][ch]) latch_model[0][ch] = '{default: 0};
+      latch_missing_model[0] = 1'b1;
+      strobes_on = 1'b1;
+      c = search_command(96, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b0);
+      run_search("latch given up", c, cfg_m, entries_a, 17, tags[0], clocks);
+      foreach (records[i])
+        if (records[i].phase == 2'd1) begin
+          if (records[i].peaks[1][32]) missing_records++;
+          if (records[i].peaks[1][31] && records[i].peaks[1][29:24] < 6'd24)
+            fail("latch given up: a channel was checked");
+        end
+      $display("[%0d] latch given up: %0d check records flag the missing latch", cycle,
+               missing_records);
+      if (missing_records == 0) fail("latch given up: no check record flags the missing latch");
+      latch_region(0, entries);
+    end
+
+    // The Doppler test allows half a fine step for a tracked channel, whatever the tolerance:
+    // a channel at 450 Hz is 200 Hz from the nearest bins of a 500 Hz grid
+    $display("[%0d] grid tolerance of the Doppler test", cycle);
+    begin
+      search_cfg_t cfg_g;
+      int grid_sources = 0;
+      cfg_g = cfg_m;
+      cfg_g.doppler_tolerance_hz = 16'd0;
+      commit_bank(cfg_g, entries_a, 18);
+      foreach (entries[ch]) entries[ch] = '{default: 0};
+      entries[6] = '{
+          active: 1'b1,
+          prn: 29,
+          assignment: 5,
+          sample_low: ((tags[0] + 9) * 16368) & 64'hffff_ffff,
+          code_phase: 1024 * 300,
+          carrier_freq: 236167,
+          code_rate: longint'(1) << 29,
+          cn0: 0
+      };
+      latch_region(0, entries);
+      c = search_command(93, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0001_0014, 1'b0);
+      run_search("grid tolerance", c, cfg_g, entries_a, 18, tags[0], clocks);
+      foreach (records[i])
+      if (records[i].phase == 2'd1 && records[i].peaks[1][31] && records[i].peaks[1][29:24] == 6'd6)
+        grid_sources++;
+      $display("[%0d] grid tolerance: %0d check records with the 450 Hz channel as a source", cycle,
+               grid_sources);
+      if (grid_sources == 0) fail("grid tolerance: the channel never passed the Doppler test");
+    end
+
+    // A candidate source with other data bits is measured on sub-bins 1/(2K) apart across
+    // the middle 20 Hz of its 25 Hz bin, four of them at K = 100 ms
+    $display("[%0d] candidate source measured on fine bins", cycle);
+    begin
+      search_cfg_t cfg_f;
+      assist_entry_t entries_f[NumPrns];
+      int measured_before = candidate_measurements;
+      int passes_before = candidate_subbin_passes;
+      int candidate_sources = 0;
+      cfg_f = cfg_m;
+      cfg_f.fine_steps = 4'd2;
+      cfg_f.fine_step_hz = 16'd25;
+      cfg_f.doppler_tolerance_hz = 16'd0;
+      cfg_f.handoff_pool = '0;
+      foreach (entries_f[p]) entries_f[p] = '0;
+      for (int p = 0; p < 4; p++) begin
+        entries_f[p].enable = 1'b1;
+        entries_f[p].doppler_center_hz = 16'sd2500;
+        entries_f[p].doppler_half_width_hz = 16'd0;
+        entries_f[p].code_center = 11'(300 + 400 * p);
+        entries_f[p].code_half_width = 11'd20;
+      end
+      commit_bank(cfg_f, entries_f, 19);
+      foreach (databit_table[p]) databit_table[p] = '0;
+      databit_table[0] = '{
+          edge_ms: 32'd2990,
+          edge_sample: 11'd300,
+          bit_count: 6'd32,
+          signs: 32'h9C3A_51E7
+      };
+      databit_table[2] = '{
+          edge_ms: 32'd2985,
+          edge_sample: 11'd0,
+          bit_count: 6'd32,
+          signs: 32'h0F0F_0F0F
+      };
+      detect_percent = 100;
+      c = search_command(94, CmdSearchAssisted, 2, 0, 100, 100, 1, 0, 0, 32, 32'h0000_0005, 1'b0);
+      c.verify_k_ms = 8'd4;
+      c.verify_n = 8'd8;
+      run_search("candidate source on fine bins", c, cfg_f, entries_f, 19, tags[2], clocks);
+      foreach (records[i])
+      if (records[i].phase == 2'd1 && records[i].peaks[1][31] && records[i].peaks[1][29:24] >= 6'd32)
+        candidate_sources++;
+      $display(
+          "[%0d] fine bins: %0d measured candidate sources, %0d sub-bin passes, at most %0d sub-bins, %0d check records with a candidate source",
+          cycle, candidate_measurements - measured_before, candidate_subbin_passes - passes_before,
+          largest_subbins, candidate_sources);
+      if (candidate_measurements == measured_before) fail("fine bins: no candidate source measured");
+      if (largest_subbins != 4) fail("fine bins: a 25 Hz bin at K = 100 ms did not give 4 sub-bins");
+      if (candidate_sources == 0) fail("fine bins: no candidate source qualified");
+      foreach (databit_table[p]) databit_table[p] = '0;
+    end
+
+    // An abort withdraws a handoff that the host interface does not take
+    $display("[%0d] abort with a handoff on the port", cycle);
+    begin
+      search_cfg_t cfg_h;
+      longint abort_at;
+      int aborts = abort_done_count;
+      int dones = done_count;
+      int handoffs_before;
+      cfg_h = cfg_a;
+      cfg_h.check_margin = 8'd255;
+      cfg_h.verify_margin = 8'd0;
+      commit_bank(cfg_h, entries_a, 20);
+      detect_percent = 100;
+      measure_power  = -1;
+      clear_logs();
+      handoff_hold = 1'b1;
+      handoffs_before = handoffs.size();
+      c = search_command(95, CmdSearchCold, 0, 2, 20, 1, 3, 1, 0, 8, 32'h0000_0f0f, 1'b1);
+      push_command(c);
+      while (!handoff_valid && done_count == dones) @(negedge clk);
+      if (!handoff_valid) begin
+        fail("abort with a handoff: no handoff offered");
+      end else begin
+        repeat (200) @(negedge clk);
+        abort = 1'b1;
+        abort_at = cycle;
+        @(negedge clk);
+        abort = 1'b0;
+        @(negedge clk);
+        if (handoff_valid) fail("abort with a handoff: handoff still offered after the clear");
+        while (abort_done_count == aborts && cycle - abort_at < 20000) @(negedge clk);
+        $display("[%0d] abort with a handoff done after %0d clocks", cycle, cycle - abort_at);
+        if (abort_done_count == aborts || cycle - abort_at > 8192)
+          fail("abort with a handoff took more than 8,192 clocks");
+      end
+      handoff_hold = 1'b0;
+      while (done_count == dones) @(negedge clk);
+      if (records.size() == 0 || records[$] !== status_record(95, ResultAborted, 20))
+        fail("abort with a handoff: last record is not the aborted record");
+      if (handoffs.size() != handoffs_before) fail("abort with a handoff: a handoff was made");
+      repeat (4) @(posedge clk);
+    end
+    measure_power  = -1;
+    detect_percent = 30;
+    commit_bank(cfg_b, entries_b, 4);
+  endtask

@@ -548,6 +548,102 @@ package tb_search_scheduler_ref;
     measurements++;
   endfunction
 
+  // Candidate sources measured with the candidate's wipe-off, their sub-bin passes, and the
+  // largest sub-bin count seen
+  int candidate_measurements = 0;
+  int candidate_subbin_passes = 0;
+  int largest_subbins = 0;
+
+  // Bin width of the search grid, b = s when F is above 1 and 1 kHz otherwise
+  function automatic int grid_bin_hz(search_cfg_t cfg);
+    return (cfg.fine_steps >= 2) ? int'(cfg.fine_step_hz) : 1000;
+  endfunction
+
+  // Sub-bins of a candidate source, M = min(4, max(1, ceil(b K / 500)))
+  function automatic int subbin_count(search_cfg_t cfg, int k);
+    int m = (grid_bin_hz(cfg) * k + 499) / 500;
+    if (m < 1) m = 1;
+    if (m > 4) m = 4;
+    return m;
+  endfunction
+
+  // Operations of a candidate source's measurement: one code frame, then one pass per
+  // sub-bin, and the largest peak within two cells of its cell over the passes
+  function automatic void measure_candidate_expect(
+      input cand_t o, input int q, input int p, input command_t cmd, input search_cfg_t cfg,
+      input int code_bank, input int spectrum_bank, ref dp_op_t ops[$], ref dp_op_t msums[$],
+      input nca_bin_result_t results[$], inout int at, output int power, output bit clipped);
+    int k = int'(cmd.k_ms);
+    int n = int'(cmd.n);
+    int m = subbin_count(cfg, k);
+    longint h = (longint'(1) << 19) / k;
+    longint center = (longint'(o.doppler) * 137438953 + (longint'(1) << 15)) >>> 16;
+    longint drift = code_doppler(o.doppler);
+    dp_op_t op;
+    op = '0;
+    op.kind = DpOpCode;
+    op.prn = PrnW'(q);
+    op.code_bank = code_bank[0];
+    ops.push_back(op);
+    power   = 0;
+    clipped = 0;
+    for (int i = 0; i < m; i++) begin
+      longint word = (center + longint'(2 * i - m + 1) * h) & 64'hffff_ffff;
+      int base = spectrum_bank + i * n;
+      for (int t = 0; t <= n; t++) begin
+        if (t < n) begin
+          op = '0;
+          op.kind = DpOpForward;
+          op.sum_bank = t[0];
+          op.spectrum_bank = 1'(base + t);
+          op.prn = PrnW'(q);
+          ops.push_back(op);
+        end
+        if (t >= 1) begin
+          int b = t - 1;
+          op = '0;
+          op.kind = DpOpInverse;
+          op.spectrum_bank = 1'(base + b);
+          op.code_bank = code_bank[0];
+          op.prn = PrnW'(q);
+          op.cell_offset = CellW'((longint'(b * k) * drift + (longint'(1) <<< 20)) >>> 21);
+          op.first_block = (b == 0);
+          op.last_block = (b == n - 1);
+          op.power_scale = power_scale_of(k);
+          ops.push_back(op);
+        end
+      end
+      for (int b = 0; b < n; b++) begin
+        op = '0;
+        op.kind = DpOpSum;
+        op.read_port = b[0];
+        op.region = cmd.search_region;
+        op.start_offset = BufferAddrW'((int'(cmd.search_start_ms) + b * k) * 2048);
+        op.k_ms = 8'(k);
+        op.sum_bank = b[0];
+        op.fine_freq0 = NcoW'(word);
+        op.fine_freq1 = NcoW'(word);
+        op.code_drift = NcoW'(-drift);
+        op.prn = PrnW'(p);
+        msums.push_back(op);
+      end
+      if (at >= results.size()) begin
+        $display("measure_candidate_expect: measurement result %0d missing", at);
+      end else begin
+        for (int j = 0; j < 4; j++) begin
+          int d = int'(pos_mod(int'(results[at].peaks[j].code_cell) - o.peak_cell, 2048));
+          if ((d <= 2 || d >= 2046) && int'(results[at].peaks[j].power) > power)
+            power = int'(results[at].peaks[j].power);
+        end
+        clipped |= results[at].saturated;
+      end
+      at++;
+      candidate_subbin_passes++;
+    end
+    if (m > largest_subbins) largest_subbins = m;
+    candidate_measurements++;
+  endfunction
+
   // Expected check phase: operations, records and the candidates that pass. Measurement
   // results are taken from the accumulator's log from index at on.
   function automatic void check_expect(
@@ -555,7 +651,7 @@ package tb_search_scheduler_ref;
       input search_cfg_t cfg, input command_t cmd, input int gen, input longint t0,
       input databit_entry_t bits[NumPrns], input nca_bin_result_t results[$], inout int at,
       output dp_op_t ops[$], output dp_op_t msums[$], output result_record_t records[$],
-      output bit pass_set[NumPrns], output cand_t chosen[NumPrns]);
+      output bit pass_set[NumPrns], output cand_t chosen[NumPrns], input bit latch_missing = 1'b0);
     int code_bank = 0;
     int spectrum_bank = 0;
     int mu_check = mu(int'(cfg.check_margin));
@@ -563,17 +659,30 @@ package tb_search_scheduler_ref;
     bit empty_done[NumChannels];
     int empty_power[NumChannels];
     bit empty_saturated[NumChannels];
+    bit other_empty_done[NumPrns];
+    int other_empty_power[NumPrns];
+    bit other_empty_saturated[NumPrns];
+    int bin_hz = grid_bin_hz(cfg);
+    int tol_tracked = int'(cfg.doppler_tolerance_hz) > (bin_hz + 1) / 2 ?
+        int'(cfg.doppler_tolerance_hz) : (bin_hz + 1) / 2;
+    int tol_candidate = int'(cfg.doppler_tolerance_hz) > bin_hz ?
+        int'(cfg.doppler_tolerance_hz) : bin_hz;
     ops = {};
     msums = {};
     records = {};
     for (int ch = 0; ch < NumChannels; ch++) empty_done[ch] = 0;
+    for (int q = 0; q < NumPrns; q++) other_empty_done[q] = 0;
     for (int p = 0; p < NumPrns; p++) pass_set[p] = 0;
     for (int p = 0; p < NumPrns; p++) begin
       bit own_set = usable_bits(bits[p], t0);
       bit own_done[NumChannels];
       int own_power[NumChannels];
       bit own_saturated[NumChannels];
+      bit other_own_done[NumPrns];
+      int other_own_power[NumPrns];
+      bit other_own_saturated[NumPrns];
       for (int ch = 0; ch < NumChannels; ch++) own_done[ch] = 0;
+      for (int q = 0; q < NumPrns; q++) other_own_done[q] = 0;
       for (int r = 0; r < counts[p]; r++) begin
         cand_t c = cands[p][r];
         bit saturated = c.saturated;
@@ -607,6 +716,7 @@ package tb_search_scheduler_ref;
           int kq, resid;
           bit in_range;
           bit doppler_ok;
+          int tol = (s < NumChannels) ? tol_tracked : tol_candidate;
           if (s < NumChannels) begin
             latch_t e = latch[s];
             longint prod;
@@ -623,8 +733,7 @@ package tb_search_scheduler_ref;
             in_range = (delta <= 17000) && (delta >= -17000);
             kq = in_range ? floor_div(delta + 500, 1000) : 0;
             resid = int'(delta) - 1000 * kq;
-            doppler_ok = in_range && kq >= -16 && kq <= 15 &&
-                resid <= int'(cfg.doppler_tolerance_hz) && resid >= -int'(cfg.doppler_tolerance_hz);
+            doppler_ok = in_range && kq >= -16 && kq <= 15 && resid <= tol && resid >= -tol;
             if (!doppler_ok) continue;
             if (!(e.cn0 == 0 || estimate + 510 - lc >= mu_check)) continue;
             if (own_set ? !own_done[s] : !empty_done[s]) begin
@@ -684,6 +793,49 @@ package tb_search_scheduler_ref;
             sid = 32 + q;
             spower = o.power;
             sassign = 0;
+            delta = longint'(ds) - longint'(c.doppler);
+            in_range = (delta <= 17000) && (delta >= -17000);
+            kq = in_range ? floor_div(delta + 500, 1000) : 0;
+            resid = int'(delta) - 1000 * kq;
+            doppler_ok = in_range && kq >= -16 && kq <= 15 && resid <= tol && resid >= -tol;
+            // A source summed with other data bits is measured with the candidate's
+            if (doppler_ok && (own_set || usable_bits(bits[q], t0))) begin
+              if (own_set ? !other_own_done[q] : !other_empty_done[q]) begin
+                int power;
+                bit clipped;
+                if (have_pending) begin
+                  push_leaks(pending, c.peak_cell, ops);
+                  leaks.push_back(pending);
+                  logs.push_back(pending_log);
+                  ids.push_back(pending_id);
+                  powers.push_back(pending_power);
+                  assigns.push_back(pending_assign);
+                  have_pending = 0;
+                end
+                measure_candidate_expect(o, q, p, cmd, cfg,
+                                         code_done ? int'(!candidate_bank) : code_bank,
+                                         spectrum_bank, ops, msums, results, at, power, clipped);
+                if (code_done) begin
+                  if (after_code > 0) shared_bank_measurements++;
+                  after_code++;
+                end else begin
+                  code_bank++;
+                end
+                spectrum_bank += int'(cmd.n) * subbin_count(cfg, int'(cmd.k_ms));
+                if (own_set) begin
+                  other_own_done[q] = 1;
+                  other_own_power[q] = power;
+                  other_own_saturated[q] = clipped;
+                end else begin
+                  other_empty_done[q] = 1;
+                  other_empty_power[q] = power;
+                  other_empty_saturated[q] = clipped;
+                end
+              end
+              spower = own_set ? other_own_power[q] : other_empty_power[q];
+              saturated |= own_set ? other_own_saturated[q] : other_empty_saturated[q];
+              ls = lambda(longint'(spower));
+            end
           end
           delta = longint'(ds) - longint'(c.doppler);
           if ($test$plusargs("debug_check"))
@@ -700,8 +852,8 @@ package tb_search_scheduler_ref;
           in_range = (delta <= 17000) && (delta >= -17000);
           kq = in_range ? floor_div(delta + 500, 1000) : 0;
           resid = int'(delta) - 1000 * kq;
-          if (!(in_range && kq >= -16 && kq <= 15 && resid <= int'(cfg.doppler_tolerance_hz) &&
-                resid >= -int'(cfg.doppler_tolerance_hz) && ls - lc >= mu_check))
+          if (!(in_range && kq >= -16 && kq <= 15 && resid <= tol && resid >= -tol &&
+                ls - lc >= mu_check))
             continue;
           if (!code_done) begin
             dp_op_t op = '0;
@@ -785,7 +937,8 @@ package tb_search_scheduler_ref;
         rec.peaks[0].peak.power = NcaW'(c.power);
         rec.peaks[0].reserved = 29'(r);
         rec.peaks[1] = peak_word_t'({
-          32'd0,
+          31'd0,
+          latch_missing,
           any,
           rejected && r == counts[p] - 1,
           6'(max_id),
