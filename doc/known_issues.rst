@@ -109,7 +109,9 @@ Targets not met or not measured
        first Inverse of a pass waits for the previous pass and then 2,070
        clocks for its products. Check phases with many tracked channels at
        K = 20 ms fall to 59 to 69% by the same model, because a measurement
-       runs alone. Neither is measured in RTL.
+       runs alone. Candidate sources measured with another data-bit wipe-off
+       (up to four one-bin passes each) run alone in the same way. Neither is
+       measured in RTL.
 
 Failing tests
 -------------

@@ -393,6 +393,9 @@
         entries_f[p].code_half_width = 11'd20;
       end
       commit_bank(cfg_f, entries_f, 19);
+      // No channel tracks, so every qualifying source is another PRN's candidate
+      foreach (other[ch]) other[ch].active = 1'b0;
+      latch_region(2, other);
       foreach (databit_table[p]) databit_table[p] = '0;
       databit_table[0] = '{
           edge_ms: 32'd2990,
