@@ -26,8 +26,10 @@ module bul_search_leak_subbins
 
   `include "bul_assert.svh"
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SubbinsIdle,
+    SubbinsWidth,
+    SubbinsSpan,
     SubbinsCount,
     SubbinsOffset,
     SubbinsReady
@@ -37,12 +39,16 @@ module bul_search_leak_subbins
   localparam int unsigned QuotientW = 20;
   localparam int unsigned DivideStepW = 5;
   localparam int unsigned BinCountW = 6;
+  localparam int unsigned GapW = 21;
   localparam logic [15:0] CoarseBinHz = 16'd1000;
   localparam logic [SpanW-1:0] HalfKiloHz = 24'd500;
   localparam logic [BinCountW-1:0] MaxBins = 6'd4;
   localparam logic [QuotientW:0] HalfStepDividend = 21'd524288;  // 2^19
 
   subbins_state_e state_q;
+  logic fine_grid_q;
+  logic [15:0] step_hz_q;
+  logic [GapW-2:0] fine_span_q;
   logic [15:0] bin_hz_q;
   logic [15:0] tracked_tolerance_q;
   logic [15:0] candidate_tolerance_q;
@@ -59,8 +65,18 @@ module bul_search_leak_subbins
   logic [15:0] half_bin;
   logic [QuotientW:0] trial;
   logic [QuotientW:0] shifted;
+  logic signed [GapW-1:0] gap_hz;
+  logic bin_width_ok;
 
   assign half_bin = 16'(({1'b0, bin_hz_q} + 17'd1) >> 1);
+
+  // Gap between the last fine bin of one kHz and the first of the next, 1,000 - (F - 1) s
+  assign gap_hz = $signed({5'd0, CoarseBinHz}) - $signed({1'b0, fine_span_q});
+
+  // Check the width against the step
+  assign bin_width_ok = fine_grid_q ?
+      (bin_hz_q >= step_hz_q && (bin_hz_q == step_hz_q || bin_hz_q <= CoarseBinHz)) :
+      (bin_hz_q == CoarseBinHz);
 
   // Restoring division of 2^19 by K, one quotient bit per clock from the top
   assign shifted = {
@@ -71,6 +87,9 @@ module bul_search_leak_subbins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SubbinsIdle;
+      fine_grid_q <= 1'b0;
+      step_hz_q <= '0;
+      fine_span_q <= '0;
       bin_hz_q <= '0;
       tracked_tolerance_q <= '0;
       candidate_tolerance_q <= '0;
@@ -86,9 +105,9 @@ module bul_search_leak_subbins
     end else if (clear_i) begin
       state_q <= SubbinsIdle;
     end else if (start_i) begin
-      // Bin width of the search grid, b = s when F is above 1 and 1 kHz otherwise
-      bin_hz_q <= (fine_steps_i >= 4'd2) ? fine_step_hz_i : CoarseBinHz;
-      span_q <= SpanW'((fine_steps_i >= 4'd2) ? fine_step_hz_i : CoarseBinHz) * SpanW'(k_ms_i);
+      fine_grid_q <= (fine_steps_i >= 4'd2);
+      step_hz_q <= fine_step_hz_i;
+      fine_span_q <= (GapW - 1)'(fine_steps_i - 4'd1) * (GapW - 1)'(fine_step_hz_i);
       covered_q <= HalfKiloHz;
       bins_q <= BinCountW'(1);
       count_done_q <= 1'b0;
@@ -96,13 +115,32 @@ module bul_search_leak_subbins
       quotient_q <= '0;
       divide_step_q <= '0;
       divide_done_q <= 1'b0;
-      state_q <= SubbinsCount;
+      state_q <= SubbinsWidth;
     end else begin
       case (state_q)
         SubbinsIdle: begin
         end
 
-        // M = min(32, max(1, ceil(b K / 500))) by counting, and H = floor(2^19 / K)
+        // Widest spacing of adjacent bin centres, b = max(s, 1,000 - (F - 1) s) for F above 1
+        // and 1 kHz otherwise. Fine bins of F s below 1 kHz leave a gap wider than s, and a
+        // lobe in the gap is up to half of it from the nearest bin centre.
+        SubbinsWidth: begin
+          if (!fine_grid_q) begin
+            bin_hz_q <= CoarseBinHz;
+          end else if (gap_hz > $signed({5'd0, step_hz_q})) begin
+            bin_hz_q <= 16'(gap_hz);
+          end else begin
+            bin_hz_q <= step_hz_q;
+          end
+          state_q <= SubbinsSpan;
+        end
+
+        SubbinsSpan: begin
+          span_q  <= SpanW'(bin_hz_q) * SpanW'(k_ms_i);
+          state_q <= SubbinsCount;
+        end
+
+        // M = min(4, max(1, ceil(b K / 500))) by counting, and H = floor(2^19 / K)
         SubbinsCount: begin
           tracked_tolerance_q   <= (tolerance_hz_i > half_bin) ? tolerance_hz_i : half_bin;
           candidate_tolerance_q <= (tolerance_hz_i > bin_hz_q) ? tolerance_hz_i : bin_hz_q;
@@ -155,6 +193,7 @@ module bul_search_leak_subbins
   assign first_offset_o = first_offset_q;
   assign step_o = NcoW'({quotient_q, 1'b0});
 
+  `BUL_ASSERT(SubbinsBinWidth, (state_q != SubbinsCount) || bin_width_ok, clk_i, rst_ni)
   `BUL_ASSERT(SubbinsNonZeroK, (state_q != SubbinsCount) || (k_ms_i != '0), clk_i, rst_ni)
   `BUL_ASSERT(SubbinsBinsRange, !ready_o || (bins_o >= 6'd1 && bins_o <= MaxBins), clk_i, rst_ni)
 

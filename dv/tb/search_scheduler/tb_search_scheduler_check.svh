@@ -370,6 +370,65 @@
       if (grid_sources == 0) fail("grid tolerance: the channel never passed the Doppler test");
     end
 
+    // A 200 Hz step with F = 2 leaves an 800 Hz gap between bin pairs, so the Doppler test
+    // allows half the gap. The bins are at -400 and -200 Hz, a channel at -600 Hz is 200 Hz
+    // below the first, and one at 0 Hz is 200 Hz above the second.
+    $display("[%0d] gap tolerance of the Doppler test", cycle);
+    begin
+      search_cfg_t cfg_q;
+      assist_entry_t entries_q[NumPrns];
+      int gap_sources = 0;
+      int detect_before = detect_percent;
+      int measure_before = measure_power;
+      cfg_q = cfg_m;
+      cfg_q.fine_steps = 4'd2;
+      cfg_q.fine_step_hz = 16'd200;
+      cfg_q.doppler_tolerance_hz = 16'd0;
+      cfg_q.handoff_pool = '0;
+      foreach (entries_q[p]) entries_q[p] = '0;
+      entries_q[25].enable = 1'b1;
+      entries_q[25].doppler_center_hz = 16'sd0;
+      entries_q[25].doppler_half_width_hz = 16'd0;
+      entries_q[25].code_center = 11'd700;
+      entries_q[25].code_half_width = 11'd20;
+      commit_bank(cfg_q, entries_q, 21);
+      foreach (entries[ch]) entries[ch] = '{default: 0};
+      entries[9] = '{
+          active: 1'b1,
+          prn: 1,
+          assignment: 12,
+          sample_low: ((tags[2] + 7) * 16368) & 64'hffff_ffff,
+          code_phase: 1024 * 500,
+          carrier_freq: 0,
+          code_rate: longint'(1) << 29,
+          cn0: 0
+      };
+      entries[14] = '{
+          active: 1'b1,
+          prn: 5,
+          assignment: 30,
+          sample_low: ((tags[2] + 4) * 16368) & 64'hffff_ffff,
+          code_phase: 1024 * 200,
+          carrier_freq: -314882,
+          code_rate: longint'(1) << 29,
+          cn0: 0
+      };
+      latch_region(2, entries);
+      detect_percent = 100;
+      measure_power = 4000000;
+      c = search_command(97, CmdSearchAssisted, 2, 0, 20, 1, 3, 0, 0, 8, 32'h0200_0000, 1'b0);
+      run_search("gap tolerance", c, cfg_q, entries_q, 21, tags[2], clocks);
+      foreach (records[i])
+      if (records[i].phase == 2'd1 && records[i].peaks[1][31] &&
+          (records[i].peaks[1][29:24] == 6'd9 || records[i].peaks[1][29:24] == 6'd14))
+        gap_sources++;
+      $display("[%0d] gap tolerance: %0d check records with a channel in the gap as a source",
+               cycle, gap_sources);
+      if (gap_sources == 0) fail("gap tolerance: no channel in the gap passed the Doppler test");
+      measure_power  = measure_before;
+      detect_percent = detect_before;
+    end
+
     // A candidate source with other data bits is measured on sub-bins 1/(2K) apart across
     // the middle 20 Hz of its 25 Hz bin, four of them at K = 100 ms
     $display("[%0d] candidate source measured on fine bins", cycle);

@@ -554,9 +554,13 @@ package tb_search_scheduler_ref;
   int candidate_subbin_passes = 0;
   int largest_subbins = 0;
 
-  // Bin width of the search grid, b = s when F is above 1 and 1 kHz otherwise
+  // Largest spacing of adjacent bin centres, b = max(s, 1,000 - (F - 1) s) when F is above 1
+  // and 1 kHz otherwise
   function automatic int grid_bin_hz(search_cfg_t cfg);
-    return (cfg.fine_steps >= 2) ? int'(cfg.fine_step_hz) : 1000;
+    int gap;
+    if (cfg.fine_steps < 2) return 1000;
+    gap = 1000 - (int'(cfg.fine_steps) - 1) * int'(cfg.fine_step_hz);
+    return (gap > int'(cfg.fine_step_hz)) ? gap : int'(cfg.fine_step_hz);
   endfunction
 
   // Sub-bins of a candidate source, M = min(4, max(1, ceil(b K / 500)))
