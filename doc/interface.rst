@@ -747,9 +747,12 @@ so the bound holds for any ``capture_words`` as long as the memory answers a
 write within about 8,000 clocks. The host memory then holds a whole number of
 bursts from the start of the transfer, and the words after them are not
 written.
-The abort-done interrupt is raised when the regions are released. Handoffs
-that the host interface accepted before the abort stand, one that it had not
-accepted is withdrawn, and no handoff follows the abort. Commands still queued behind the aborted one run normally.
+The abort-done interrupt is raised when the regions are released. The write
+reaches the search engine in the next clock, and the engine is cleared in the
+clock after that. A handoff that the host interface accepts up to and
+including the clock of that clear stands, even one first offered in it. A
+handoff not accepted by then is withdrawn, and no handoff is offered after
+the clear. Commands still queued behind the aborted one run normally.
 
 Tracking
 --------
@@ -978,9 +981,10 @@ Capture command and release of     The command sees the region as owned and
 the last owner on one clock        is refused
 Capture command on a capturing     The new command restarts the capture
 region
-Abort and handoff                  Handoffs accepted before the abort stand,
-                                   one not yet accepted is withdrawn, none
-                                   follows it
+Abort and handoff                  Handoffs accepted up to the second clock
+                                   after the ``ABORT`` write stand, one not
+                                   accepted by then is withdrawn, none is
+                                   offered later
 Back-to-back measurement epochs    One epoch is buffered. A newer epoch is
                                    dropped and counted while the previous
                                    epoch's records are still being queued.

@@ -597,7 +597,12 @@ search record per bin, in the order jobs, passes, slots.
 ``nca_result_ready_o`` is high when the record register is free, the
 candidate table has finished the previous bin and the scheduler is in the
 search phase. In the check phase it is high while a measurement waits for its
-bin result, which is taken without a record.
+bin result, which is taken without a record. In the verification phase it is
+high when the bin register that feeds the verification is free. The
+verification takes a bin from that register only while it collects the bins
+of a job, so the results of the next job wait while it interpolates, forms
+the record of the previous one and requests its handoff. It is low in every
+other state of the command and in the clock of the engine clear.
 
 .. list-table:: Search record (phase 0)
    :header-rows: 1
@@ -719,16 +724,27 @@ is tested on its own:
 With Δ = Ds - Dc and kq = floor((Δ + 500) / 1,000), the Doppler test passes
 when kq lies in -16 to 15 and \|Δ - 1,000 x kq\| <= T, signed. The
 tolerance T is the larger of ``doppler_tolerance_hz`` and the error that the
-search grid alone allows. The candidate's Doppler is a bin centre, up to half
-a bin from the lobe it found, and a candidate source's Doppler is another bin
-centre, so with the bin width b = s (``fine_step_hz``) when F is above 1 and
-b = 1,000 Hz when F is 1:
+search grid alone allows. The candidate's Doppler is a bin centre, and the
+lobe it found can lie up to half the spacing to the next bin centre away. A
+candidate source's Doppler is another bin centre. The bin width b is
+therefore the largest spacing between adjacent bin centres of the grid, with
+s = ``fine_step_hz``:
+
+* b = max(s, 1,000 - (F - 1) x s) when F is above 1. When F x s is below
+  1 kHz, the F fine bins of one coarse index are followed by a gap of
+  1,000 - (F - 1) x s Hz before the first bin of the next one, and a lobe in
+  that gap is up to half of it from the nearest bin centre.
+* b = 1,000 Hz when F is 1.
+
+The tolerances are then:
 
 * T = max(``doppler_tolerance_hz``, (b + 1) >> 1) for a tracked source, and
 * T = max(``doppler_tolerance_hz``, b) for a candidate source.
 
-For the benchmark grid (s = 125 Hz, F = 8) T is at least 63 Hz for a tracked
-source and 125 Hz for a candidate source. With F = 1 every source passes the
+For the benchmark grid (s = 125 Hz, F = 8) b is 125 Hz, so T is at least
+63 Hz for a tracked source and 125 Hz for a candidate source. For F = 2 and
+s = 200 Hz, b is 800 Hz and T is at least 400 Hz for a tracked source, so a
+channel at 0 Hz passes against a candidate in the bin at -200 Hz. With F = 1 every source passes the
 Doppler test, because a 1 kHz bin cannot tell a lobe's fine Doppler. A
 source qualifies when the Doppler test passes and
 Λs - λ(Pc) >= μ(``check_margin``), signed.
@@ -862,9 +878,12 @@ With K = ``k_ms`` and the bin width b of Stronger sources, the measurement
 has M sub-bins:
 
 * M = min(4, max(1, ceil(b x K / 500))), so that M sub-bins 500 / K Hz
-  apart span the bin, or its middle 2,000 / K Hz when the bin is wider, and
-  the true Doppler of a detected source is within 250 / K Hz of one of them
-  (0.9 dB of loss at most).
+  apart span the bin, or its middle 2,000 / K Hz when the bin is wider.
+  When b is at most 2,000 / K Hz, the true Doppler of a source detected in
+  the bin is within 250 / K Hz of one of them (0.9 dB of loss at most). A
+  wider bin, such as the gap of a grid with F x s below 1 kHz, can hold a
+  source up to b / 2 from Ds and more than 1,000 / K Hz from every sub-bin,
+  and its measured power then reads low by more than that bound.
 * H = floor(2^19 / K), half the fine NCO step of 500 / K Hz.
 * Wc(i) = (((Ds x 137,438,953 + 2^15) >>> 16) + (2i - M + 1) x H) mod 2^32
   for i = 0 to M - 1, the fine word of sub-bin i around the source's
@@ -1055,7 +1074,10 @@ disabled channel whose handoff is still pending are inactive, because their
 NCOs follow no satellite at the epoch. Such a channel is not a tracked source
 of the check. A satellite that an earlier command handed off to a channel
 that has not started yet is still checked as a candidate source when its PRN
-is searched by the command.
+is searched by the command. The latch does not read such a channel's start
+values, so the host must keep the PRN of every handoff whose channel has not
+started by the capture in the mask of each later command on that region, or
+that satellite is not checked as a source of the command's candidates.
 
 The latch is never dropped and its time is bounded. The time base serves a
 request on the first DFE sample strobed at least one clock after it, whether
@@ -1302,8 +1324,9 @@ forward and one inverse frame, so the FFT runs three frames (N = 1) or nine
 passes of consecutive PRNs follow each other without waiting for results.
 Both cases must keep the FFT input busy for at least 90% of the clocks of the
 whole command, from its start to its last record, as for the benchmark shape.
-``make test-search_scheduler`` measured 95.72% of 468,580 clocks at N = 4 and
-91.38% of 163,603 clocks at N = 1. The search phase alone, from its first
+``make test-search_scheduler`` measured 93.43% of 265,232 clocks at N = 4 and
+86.70% of 205,511 clocks at N = 1, so the N = 1 case misses the figure (see
+the known issues). The search phase alone, from its first
 frame to its end, is busy for 93.86% and 88.46%. At N = 1 it holds only 24
 frames, so the wait for the first sum (4,096 clocks, of which the code frame
 fills 2,048) and the last frame's FFT latency weigh most, and every inverse
@@ -1372,6 +1395,14 @@ and in the verification phase. It waits until ``dp_idle_i`` and
 every region the command owns, one per clock, and pulses ``abort_done_o`` in
 the clock after the last release.
 
+The engine clear, in the clock after ``abort_i`` (with ``dp_abort_o``), zeroes
+the count of open passes, the count of outstanding frames and the count of
+outstanding last-block frames of Operation order, and the next phase opens
+its first pass under the first-pass rule. This is needed because the datapath
+gives no done for an operation that it drops and the accumulator gives no
+``nca_pass_done_i`` for a pass that its abort clears, so the counts would
+otherwise never return to 0 and the next command would never issue.
+
 For a search command the regions are released and ``abort_done_o`` pulses
 within 8,192 clocks of ``abort_i``, which an assertion checks. The
 datapath's own drain (at most one frame being fed and the read requests
@@ -1386,7 +1417,10 @@ bound whatever the rest of the block does:
 * A handoff on the port that ``handoff_ready_i`` has not taken by the clock
   of the engine clear is withdrawn: ``handoff_valid_o`` is low from the
   second clock after ``abort_i``, and the handoff is not made. A handoff
-  taken in the clock of the abort or in the clock after it is made. The
+  taken in the clock of ``abort_i`` or in the clock of the engine clear is
+  made. This includes a handoff first presented in the clock of the engine
+  clear, whose computation ended in the clock of ``abort_i``. No handoff is
+  presented after the engine clear. The
   abort therefore does not wait on ``handoff_ready_i``, and a handoff being
   computed is dropped by the same clear. This is the one case in which
   ``handoff_valid_o`` falls without a transfer.
