@@ -661,3 +661,149 @@ was finished. It reported eight findings (S1 to S8).
      - Corrected in the interface, the register map and the unit
        documents.
      - Documentation.
+
+Review of passes without gaps, the latch and candidate sources
+--------------------------------------------------------------
+
+The change that lets passes follow each other without gaps, never drops the
+channel latch, aborts latch reads and offered handoffs, sets the Doppler
+tolerance from the grid and measures candidate sources on sub-bins was
+reviewed from the requirements and the specification alone. The review
+worked its cases by hand, so its figures are calculations and no make
+target measured them. It reported seven findings (Q1 to Q7). The plan's own
+review of the change had reported four (P1 to P4) before the design, and
+their fixes are those of the architecture. A finding that is not fixed is listed in
+the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An assisted search at K = 1 ms and N = 1 gives one pass of 6 bins per
+       PRN. PRN 5's first inverse frame arrives a few clocks after PRN 4's
+       last, its cells are final at once, and they enter the floor sum and
+       top four before PRN 4's threshold is applied, so PRN 4's record
+       mixes two passes. A search commit that changes K between the two
+       reaches PRN 4's last frame, still in the FFT, with the wrong scale
+       and generation.
+     - high
+     - Every frame carries its pass's tag (scale, generation, first and last
+       frame) through the FFT and the accumulator, and the accumulator
+       keeps two result sets used in turn.
+     - ``top_search_passes`` (one-bin and many-bin passes at N = 1, a
+       search commit during a command); ``nca`` and ``search_datapath``
+       unit cases with a tag per pass.
+   * - P2
+     - Command A's last verification pass is followed without a gap by
+       command B's first pass, and A is aborted with frames of both in
+       flight. Dropping B's first frame, which only writes, makes B's second
+       frame add onto A's partial sums, so PRN 12's peak is reported as
+       PRN 1, or the drain drops A's last frame and A's result is lost.
+     - high
+     - Passes overlap only within a command. A command's first pass waits
+       for the previous command's last result, so an abort discards only
+       its own command's frames.
+     - ``top_abort_queued`` (abort during the last pass with the next
+       command queued); ``search_scheduler`` case "abort" (a command queued
+       behind an abort in mid-search).
+   * - P3
+     - PRN 26 with host bits at K = 100 ms beside PRN 1, found at 50 dB-Hz
+       in a 25 Hz bin 10 Hz from its true Doppler. Measured at that one
+       Doppler over blocks of 100 ms, PRN 1's sum cancels over a full
+       cycle, so PRN 1 does not qualify and the false 0 Hz, 109.05-chip
+       peak passes the check.
+     - high
+     - A candidate source measured like a tracked source is measured on
+       fine Doppler bins 1/(2K) apart across its own search bin, and the
+       largest power is taken.
+     - ``top_xcorr_offbin``.
+   * - P4
+     - Two sources at +4.5 and -4.5 kHz paired on the two summing lanes
+       become two bins of one pass with one code-Doppler offset. Their code
+       drifts differ by 0.56 chip over 96 ms, so one reads 1.3 to 2.6 dB
+       low, and with W below 2,048 a bin's edge cell moves into the next bin
+       or into cells that no first frame wrote.
+     - medium
+     - Each bin has its own code-Doppler offset from its own Doppler,
+       applied modulo W within the bin.
+     - ``top_search_coarse`` (one pass of 16 coarse shifts over a 96 ms
+       dwell).
+   * - Q1
+     - With F x s below 1 kHz the fine bins leave gaps that the Doppler test
+       ignored. Assisted search of PRN 26 alone, c = 4,000 Hz, half-width
+       4,500 Hz (C = 9), a code window of 2,048 cells, F = 2, s = 200 Hz
+       and ``doppler_tolerance_hz`` 0 gives bins at -400 + 1,000 k + {0,
+       200} Hz. The 0 Hz lobe of the tracked PRN 1 lands in the bin at
+       -200 Hz, so Δ = 200 against T = 100, no source qualifies and the
+       requirements' false peak at 0 Hz and 109.05 chips is confirmed.
+     - high
+     - Fixed. The bin width b is the largest spacing of adjacent bin
+       centres, max(s, 1,000 - (F - 1) x s) for F above 1 and 1,000 Hz for
+       F = 1, in the tolerance T and in the sub-bin count M (scheduler
+       document, Stronger sources).
+     - ``search_scheduler``, case "gap tolerance of the Doppler test"
+       (F = 2, s = 200 Hz, a channel at 0 Hz against a PRN searched at
+       -400 and -200 Hz). It fails on the RTL before the fix and passes
+       with it. ``top_xcorr_tracked`` passes with the fix.
+   * - Q2
+     - The specification did not say that the abort clears the counts of
+       open passes, outstanding frames and outstanding last-block frames.
+       These count pulses against pulses, and no pass done follows an
+       abort, so by the text a queued command waited for ever.
+     - medium
+     - The RTL already zeroes them in the engine clear. The scheduler
+       document, Abort, now says so.
+     - ``search_scheduler`` case "abort" (a command queued behind an abort
+       in mid-search runs to its end).
+   * - Q3
+     - ``nca_result_ready_o`` had no stated condition in the verification
+       phase.
+     - medium
+     - The rule the RTL implements is stated in the scheduler document,
+       Result records: high when the bin register feeding the verification
+       is free, which the verification empties only while it collects a
+       job's bins.
+     - None. The verification cases compare records, not the clocks of the
+       ready.
+   * - Q4
+     - A channel that waits for its start sample is inactive in the latch,
+       so a strong satellite handed off just before a freeze is not a
+       source of a later command on that region.
+     - medium
+     - Not changed in the RTL. The scheduler document, Channel latch,
+       requires the host to keep such a PRN in the command's mask, so that
+       it is checked as a candidate source (listed).
+     - None.
+   * - Q5
+     - Candidate-source sub-bins at (2i - M + 1) x 250 / K Hz with M of 4 at
+       most span 2,000 / K Hz, so the loss bound of 0.9 dB is false when
+       b is above 2,000 / K, as in the gaps of Q1's grid.
+     - medium
+     - Not fixed, because the tests compare the sub-bin records. The bound
+       is limited to b of at most 2,000 / K Hz (scheduler document,
+       Candidate-source measurement), and the weakness is listed.
+     - None.
+   * - Q6
+     - A command of one-bin passes at N = 1 with no candidate verified is
+       about 88 % busy against the 90 % required.
+     - low
+     - Not fixed. Listed with the FFT busy figures.
+     - ``search_scheduler`` case "one-bin passes" measures 88.46 % for the
+       search phase alone.
+   * - Q7
+     - The unit document made a handoff taken in the clock after
+       ``abort_i``, while the interface said that no handoff follows the
+       abort.
+     - low
+     - Both now state what the RTL does: a handoff taken up to the clock
+       of the engine clear, the second clock after the ``ABORT`` write, is
+       made, and none is offered after it.
+     - ``search_scheduler`` case "abort with a handoff on the port" (the
+       withdrawn handoff). No test takes a handoff in the clock of the
+       clear.

@@ -107,12 +107,16 @@ Targets not met or not measured
    * - FFT busy outside the benchmark shape
      - The benchmark command gives 99.92% (``make fft-busy``). Passes of one
        Doppler bin now follow each other without waiting for results, and
-       the scheduler's unit bench measures 95.72% (N = 4) and 91.38%
+       the scheduler's unit bench measures 93.43% (N = 4) and 86.70%
        (N = 1) of the whole command for 8 PRNs at K = 2 with scripted
-       accumulator results (``make test-search_scheduler``). The search
-       phase alone of the N = 1 command is busy for 88.46%, because it holds
-       only 24 frames against the wait for the first sum and the last
-       frame's latency. Check phases with many tracked channels at K = 20 ms
+       accumulator results (``make test-search_scheduler``). The bench
+       requires 90% of the whole command, so its N = 1 case fails. The
+       search phase alone is busy for 93.86% (N = 4) and 88.46% (N = 1),
+       because the N = 1 phase holds only 24 frames against the wait for
+       the first sum and the last frame's latency. A command of one-bin
+       passes at N = 1 is therefore below the requirements' 90% even when
+       none of its candidates is verified, and its check phase lowers the
+       figure further. Check phases with many tracked channels at K = 20 ms
        fall to 59 to 69% by the design review's event model (F3), because a
        measurement runs alone. Candidate sources measured with another
        data-bit wipe-off (up to four one-bin passes each) run alone in the
@@ -372,6 +376,21 @@ Search
      - The candidate table and the channel latch each use one 1024x64 macro,
        of which 384 and 288 words are used. The latch epoch is an ordinary
        measurement epoch and also writes measurement records.
+   * - Candidate-source sub-bins on wide bins
+     - A candidate source is measured on at most four sub-bins 500 / K Hz
+       apart, which span 2,000 / K Hz around its bin's Doppler. The stated
+       loss of 0.9 dB at most holds only for a bin width b of at most
+       2,000 / K Hz. A grid with F x s below 1 kHz has gap bins with b up to
+       1,000 - (F - 1) x s Hz (800 Hz for F = 2, s = 200 Hz, against 500 Hz
+       at K = 4), and a source in such a gap can be measured low and not
+       qualify. The sub-bin layout is kept, because the tests compare its
+       records. No test has such a source.
+   * - Handed-off satellite not yet started
+     - The channel latch reads a channel that waits for its start sample as
+       inactive, so a satellite handed off just before a capture is not a
+       tracked source of a later command on that region. It is checked only
+       when the host keeps its PRN in the command's mask, which the
+       scheduler document requires. No test has that case.
    * - Read requests near the region end, handoff Doppler range
      - A Sum's reads assume that the span does not wrap past its region's
        end, and the scheduler refuses such spans. The handoff arithmetic is
