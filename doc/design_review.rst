@@ -795,7 +795,8 @@ the known issues.
      - low
      - Not fixed. Listed with the FFT busy figures.
      - ``search_scheduler`` case "one-bin passes" measures 88.46 % for the
-       search phase alone.
+       search phase alone and 86.70 % for the whole command at N = 1, and
+       fails its check of 90 %.
    * - Q7
      - The unit document made a handoff taken in the clock after
        ``abort_i``, while the interface said that no handoff follows the
