@@ -496,18 +496,6 @@ Verification environment
        ``top_search_abort`` holds a search-table write behind a copy while
        the command reads its tables at its own rate, not at the highest rate
        the scheduler allows (S3).
-   * - Realignment and a second NCO update
-     - The lane writes realign from every NCO update that applies, so a
-       second update applied after the one that sets bit sync and before the
-       next code epoch clears realign, and that epoch then closes no dump.
-       The lane document sets realign only when bit sync goes from clear to
-       set. The loop processor sends one update per dump, so the case needs
-       two updates inside one code period. The dump interval proof
-       (``dv/formal/corr_lane_intervals``) assumes it does not happen, and
-       its induction fails without that assumption. By reasoning, such an
-       interval can hold a bit edge and, with 20-epoch intervals, reach more
-       than 31 epochs, where ``length_ms`` wraps. No simulation has run the
-       case.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each
