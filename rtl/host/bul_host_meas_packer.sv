@@ -70,6 +70,7 @@ module bul_host_meas_packer
   logic                                         held_q;
   stored_entry_t                                current_q;
   logic          [            31:0]             epochs_dropped_q;
+  logic                                         epoch_dropped_q;
   logic          [ EpochCountW-1:0]             epoch_number_q;
   logic          [SampleCountW-1:0]             sample_count_q;
   logic          [ EpochCountW-1:0]             first_epoch_number;
@@ -104,13 +105,15 @@ module bul_host_meas_packer
       load_q           <= 1'b0;
       held_q           <= 1'b0;
       epochs_dropped_q <= '0;
+      epoch_dropped_q  <= 1'b0;
     end else begin
+      // Count a dropped epoch one clock later, so the entry valids only reach a
+      // flop, and add the last one back at the output
+      epoch_dropped_q  <= opening && walk_q;
+      epochs_dropped_q <= epochs_dropped_o;
       if (opening) begin
         open_q <= 1'b1;
         drop_q <= walk_q;
-        if (walk_q) begin
-          epochs_dropped_q <= epochs_dropped_q + 32'd1;
-        end
       end
       count_q <= count_d;
       if (closing) begin
@@ -202,7 +205,7 @@ module bul_host_meas_packer
 
   assign rec_valid_o      = held_q && current_q.active;
   assign release_entry    = held_q && (!current_q.active || rec_ready_i);
-  assign epochs_dropped_o = epochs_dropped_q;
+  assign epochs_dropped_o = epochs_dropped_q + 32'(epoch_dropped_q);
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_checks
     `BUL_ASSERT(TwelvePerLane, meas_valid_i[l] |-> count_q[l] < CountW'(SlotsPerLane), clk_i,

@@ -176,6 +176,10 @@ module bul_host_regs
   logic                                        meas_request_q;
   logic        [           31:0]               perf_fft_busy_q;
   logic        [           31:0]               perf_search_active_q;
+  logic                                        fft_busy_q;
+  logic                                        search_active_q;
+  logic        [           31:0]               perf_fft_busy;
+  logic        [           31:0]               perf_search_active;
   logic        [   NumRings-1:0][AxiAddrW-1:6] ring_base_lo_q;
   logic        [   NumRings-1:0][        31:0] ring_base_hi_q;
   logic        [   NumRings-1:0][         4:0] ring_size_log2_q;
@@ -348,19 +352,30 @@ module bul_host_regs
     end
   end
 
-  // Count busy clocks
+  // Count busy clocks. The inputs are registered before the adders and added
+  // back where the counts are read, so a read sees every clock up to the one
+  // before it, as without the register, while the input ports only reach a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_fft_busy_q      <= '0;
       perf_search_active_q <= '0;
+      fft_busy_q           <= 1'b0;
+      search_active_q      <= 1'b0;
     end else if (reg_wr_i && reg_wr_addr_i == AddrPerfControl && reg_wr_data_i[0]) begin
       perf_fft_busy_q      <= '0;
       perf_search_active_q <= '0;
+      fft_busy_q           <= 1'b0;
+      search_active_q      <= 1'b0;
     end else begin
-      perf_fft_busy_q      <= perf_fft_busy_q + 32'(fft_busy_i);
-      perf_search_active_q <= perf_search_active_q + 32'(search_active_i);
+      perf_fft_busy_q      <= perf_fft_busy;
+      perf_search_active_q <= perf_search_active;
+      fft_busy_q           <= fft_busy_i;
+      search_active_q      <= search_active_i;
     end
   end
+
+  assign perf_fft_busy      = perf_fft_busy_q + 32'(fft_busy_q);
+  assign perf_search_active = perf_search_active_q + 32'(search_active_q);
 
   // Copy the sample count upper bits on a read of the lower word
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,8 +433,8 @@ module bul_host_regs
       AddrIrqStatus: rd_data_o = 32'(irq_status_q);
       AddrIrqEnable: rd_data_o = 32'(irq_enable_q);
       AddrLockLost: rd_data_o = 32'(lock_lost_q);
-      AddrPerfFftBusy: rd_data_o = perf_fft_busy_q;
-      AddrPerfSearchActive: rd_data_o = perf_search_active_q;
+      AddrPerfFftBusy: rd_data_o = perf_fft_busy;
+      AddrPerfSearchActive: rd_data_o = perf_search_active;
       AddrDfeControl: rd_data_o = dfe_control_q;
       AddrIfFreq: rd_data_o = if_freq_q;
       AddrBlankerThreshold: rd_data_o = 32'(blanker_threshold_q);

@@ -49,6 +49,8 @@ module bul_host_ring_writer
   logic                   ready_enable_q;
   logic    [        31:0] producer_q;
   logic    [        31:0] sequence_q;
+  logic    [         1:0] sequence_step_q;
+  logic    [        31:0] sequence_number;
   logic    [        31:0] dropped_q;
   logic                   stopped_q;
   logic    [         1:0] resp_q;
@@ -115,9 +117,11 @@ module bul_host_ring_writer
   // A record the source dropped itself takes the number after the one taken
   assign dropped_outside = rec_dropped_i && enable_i;
 
+  assign sequence_number = sequence_q + 32'(sequence_step_q);
+
   always_comb begin
     numbered = rec_i;
-    numbered[31:0] = sequence_q;
+    numbered[31:0] = sequence_number;
   end
 
   // Responses arrive in burst order on the ring's own ID. After an error the
@@ -191,31 +195,35 @@ module bul_host_ring_writer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_enable_q <= 1'b0;
-      producer_q     <= '0;
-      sequence_q     <= '0;
-      dropped_q      <= '0;
-      drop_count_q   <= '0;
-      stopped_q      <= 1'b0;
-      resp_q         <= RespOkay;
-      issued_q       <= '0;
-      discard_q      <= '0;
-      held_q         <= '0;
-      aw_pending_q   <= 1'b0;
-      w_active_q     <= 1'b0;
-      beat_q         <= '0;
-      slot_q         <= '0;
-      read_select_q  <= '0;
-      addr_q         <= '0;
-      progress_q     <= 1'b0;
-      error_q        <= 1'b0;
+      ready_enable_q  <= 1'b0;
+      producer_q      <= '0;
+      sequence_q      <= '0;
+      sequence_step_q <= '0;
+      dropped_q       <= '0;
+      drop_count_q    <= '0;
+      stopped_q       <= 1'b0;
+      resp_q          <= RespOkay;
+      issued_q        <= '0;
+      discard_q       <= '0;
+      held_q          <= '0;
+      aw_pending_q    <= 1'b0;
+      w_active_q      <= 1'b0;
+      beat_q          <= '0;
+      slot_q          <= '0;
+      read_select_q   <= '0;
+      addr_q          <= '0;
+      progress_q      <= 1'b0;
+      error_q         <= 1'b0;
     end else begin
-      ready_enable_q <= 1'b1;
-      progress_q     <= response_ok;
-      error_q        <= response_error;
+      ready_enable_q  <= 1'b1;
+      progress_q      <= response_ok;
+      error_q         <= response_error;
 
-      // Number every record offered to an enabled ring
-      sequence_q     <= sequence_q + 32'(take && enable_i) + 32'(dropped_outside);
+      // Number every record offered to an enabled ring. The step is added one
+      // clock later, so the offered valid only reaches a flop, and the current
+      // number adds it back.
+      sequence_q      <= sequence_number;
+      sequence_step_q <= 2'(take && enable_i) + 2'(dropped_outside);
 
       // Start a burst at the next free index
       if (start) begin
@@ -296,7 +304,7 @@ module bul_host_ring_writer
   assign stopped_o  = stopped_q;
   assign resp_o     = resp_q;
   assign dropped_o  = dropped_q;
-  assign sequence_o = sequence_q;
+  assign sequence_o = sequence_number;
   assign progress_o = progress_q;
   assign error_o    = error_q;
 
