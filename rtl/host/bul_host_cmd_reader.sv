@@ -44,6 +44,7 @@ module bul_host_cmd_reader
   localparam int unsigned OutstandingW = 8;
 
   logic     [            31:0] consumer_q;
+  logic     [            31:0] consumer;
   logic                        stopped_q;
   logic     [             1:0] resp_q;
   logic                        ar_pending_q;
@@ -80,7 +81,10 @@ module bul_host_cmd_reader
       command.capture_address[63:AxiAddrW] != '0;
   assign given = cmd_valid_o && cmd_ready_i;
   assign refuse_taken = refuse_valid_q && refuse_ready_i;
-  assign start = enable_i && !stopped_q && !restart_i && producer_i != consumer_q &&
+  // Advance the consumer index one clock after the handshake, so the ready
+  // input only reaches a flop, and add the step back wherever it is used
+  assign consumer = consumer_q + 32'(consumed_q);
+  assign start = enable_i && !stopped_q && !restart_i && producer_i != consumer &&
       !ar_pending_q && !reading_q && !cmd_valid_q;
 
   // Collect beats of the read in flight, discard any other
@@ -114,7 +118,7 @@ module bul_host_cmd_reader
         reading_q    <= 1'b1;
         beat_q       <= '0;
         beat_error_q <= 1'b0;
-        addr_q       <= base_i + ((consumer_q & index_mask) << 6);
+        addr_q       <= base_i + ((consumer & index_mask) << 6);
       end
       if (ar_valid_o && ar_ready_i) begin
         ar_pending_q <= 1'b0;
@@ -140,9 +144,9 @@ module bul_host_cmd_reader
           cmd_valid_q <= 1'b1;
         end
       end
+      consumer_q <= consumer;
       if (given || refuse_taken) begin
         cmd_valid_q <= 1'b0;
-        consumer_q  <= consumer_q + 32'd1;
       end
       if (restart_i) begin
         stopped_q <= 1'b0;
@@ -200,7 +204,7 @@ module bul_host_cmd_reader
   assign refused_o      = refused_q;
 
   assign cmd_o          = command;
-  assign consumer_o     = consumer_q;
+  assign consumer_o     = consumer;
   assign stopped_o      = stopped_q;
   assign resp_o         = resp_q;
   assign consumed_o     = consumed_q;
