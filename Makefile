@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal jitter lock-hold fft-busy detection clean list-tests
+.PHONY: all lint test elab synth pnr mutants formal jitter lock-hold fft-busy detection clean list-tests
 
 all: lint elab test
 
@@ -57,6 +57,10 @@ detection:
 # make synth DESIGN_NAME=bul_fft synthesizes and times one unit
 synth:
 	@DESIGN_NAME=$(DESIGN_NAME) bash syn/synth.sh
+
+# Layout of the units in PNR_UNITS (see README), hours, outside CI
+pnr:
+	@bash syn/pnr.sh
 
 clean:
 	rm -rf $(BUILD)

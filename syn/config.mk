@@ -37,3 +37,14 @@ export CORNERS = slow fast
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 0.2
+
+# Layout (make pnr), one unit at a time
+export PDN_TCL = $(BUL_ROOT)/syn/pdn.tcl
+export POST_FINAL_REPORT_TCL = $(BUL_ROOT)/syn/corner_report.tcl
+export MACRO_PLACE_HALO = 40 40
+export TNS_END_PERCENT = 100
+
+# Pack the macro-bound units tighter, because the macros dominate their area
+ifeq ($(DESIGN_NAME),bul_capture_buffer)
+  export CORE_UTILIZATION = 60
+endif

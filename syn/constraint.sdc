@@ -12,13 +12,34 @@ set_false_path -from [get_ports rst_ni]
 # The time mark enters through a two-flop synchronizer
 set_false_path -from [get_ports time_mark_i]
 
-# Separate minimum and maximum delays on the other ports
 set data_inputs [all_inputs]
 foreach port_name {clk_i rst_ni time_mark_i} {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports $port_name]]
 }
-set_input_delay -max [expr {0.40 * $clk_period}] -clock $clk_name $data_inputs
-set_input_delay -min 0.20 -clock $clk_name $data_inputs
-set_output_delay -max [expr {0.40 * $clk_period}] -clock $clk_name [all_outputs]
-set_output_delay -min 0.20 -clock $clk_name [all_outputs]
+
+# Port budgets. The same constraints serve the whole design and each unit
+# alone, and a unit's data ports face registers in its neighbours. The
+# neighbour and the wire between take 40% of the period, so a unit keeps 60%
+# for its own side of a port path. Two units that both spend their 60% on one
+# path miss, so such a path must be registered on one side, which only the
+# whole-design timing shows. For hold, a neighbour's register changes its
+# output no earlier than its fast-corner clock-to-output delay, 0.10 ns, so an
+# input is held that long and an output must keep its old value for as long.
+set port_budget_max [expr {0.40 * $clk_period}]
+set port_hold_min 0.10
+
+# A neighbour's registers hang on the same balanced clock tree, so the port
+# delays count from the clock at a register of this design, not from the clock
+# port. Before the tree is built that clock is ideal and the reference changes
+# nothing. After it, an input no longer appears a whole insertion delay early.
+set port_clock_pin [lindex [all_registers -clock_pins -edge_triggered] 0]
+
+set_input_delay -max $port_budget_max -clock $clk_name -reference_pin $port_clock_pin \
+  $data_inputs
+set_input_delay -min $port_hold_min -clock $clk_name -reference_pin $port_clock_pin \
+  $data_inputs
+set_output_delay -max $port_budget_max -clock $clk_name -reference_pin $port_clock_pin \
+  [all_outputs]
+set_output_delay -min [expr {-$port_hold_min}] -clock $clk_name \
+  -reference_pin $port_clock_pin [all_outputs]
 set_load 0.01 [all_outputs]

@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+"""Per-unit layout summary from the OpenROAD flow reports."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "ihp-sg13g2"
+SLACK_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
+SECTION_LINE = re.compile(r"^=== corner (\S+) (setup|hold)$")
+ROUTED_LINE = re.compile(r"^=== routed ([01])$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    return metrics[key]
+
+
+def corner_slacks(path):
+    """Return {(corner, check): slack} and the routed flag from the corner report."""
+    slacks = {}
+    routed = None
+    section = None
+    for line in read_text(path).splitlines():
+        match = SECTION_LINE.match(line)
+        if match:
+            section = (match.group(1), match.group(2))
+            if section in slacks:
+                raise ReportError(f"{path}: section {section} twice")
+            slacks[section] = None
+            continue
+        match = ROUTED_LINE.match(line)
+        if match:
+            routed = match.group(1) == "1"
+            section = None
+            continue
+        if "slack (" in line:
+            match = SLACK_LINE.match(line)
+            if not match or section is None or slacks[section] is not None:
+                raise ReportError(f"{path}: unparsed line: {line.strip()}")
+            slacks[section] = float(match.group(1))
+        elif line.startswith("==="):
+            raise ReportError(f"{path}: unparsed line: {line.strip()}")
+    for section, slack in slacks.items():
+        if slack is None:
+            raise ReportError(f"{path}: no slack for {section[0]} {section[1]}")
+    if routed is None:
+        raise ReportError(f"{path}: no routed line")
+    return slacks, routed
+
+
+def drc_count(path):
+    """Count the violations of the detailed router's final DRC report."""
+    count = 0
+    for line in read_text(path).splitlines():
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not re.match(r"^\s+(srcs|bbox|layer|comment)", line):
+            raise ReportError(f"{path}: unparsed line: {line.strip()}")
+    return count
+
+
+def summarize(build, unit, corners):
+    logs = build / unit / "logs" / PLATFORM / unit / "base"
+    reports = build / unit / "reports" / PLATFORM / unit / "base"
+    final_json = logs / "6_report.json"
+    final = json.loads(read_text(final_json))
+    route_json = logs / "5_2_route.json"
+    route = json.loads(read_text(route_json))
+    slacks, routed = corner_slacks(reports / "6_corners.rpt")
+    drc = drc_count(reports / "5_route_drc.rpt")
+    if drc != metric(route, "detailedroute__route__drc_errors", route_json):
+        raise ReportError(f"{unit}: DRC report and route metrics disagree")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{unit}: no {check} slack at the {corner} corner")
+    return {
+        "cells": metric(final, "finish__design__instance__count__stdcell", final_json),
+        "area": metric(final, "finish__design__instance__area__stdcell", final_json),
+        "macros": metric(final, "finish__design__instance__count__macros", final_json),
+        "macro_area": metric(final, "finish__design__instance__area__macros", final_json),
+        "slacks": slacks,
+        "routed": routed,
+        "drc": drc,
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, required=True, help="build/pnr folder")
+    parser.add_argument("--corners", default="slow fast")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    corners = args.corners.split()
+
+    header = ["unit", "cells", "area_um2", "macros"]
+    for corner in corners:
+        header += [f"setup_{corner}", f"hold_{corner}"]
+    header += ["drc", "routed"]
+    print(" ".join(f"{name:>12}" for name in header))
+
+    failed = False
+    for unit in args.units:
+        try:
+            result = summarize(args.build, unit, corners)
+        except (ReportError, json.JSONDecodeError) as error:
+            print(f"pnr_report: {unit}: {error}")
+            failed = True
+            continue
+        row = [unit, str(result["cells"]), f"{result['area']:.0f}", str(result["macros"])]
+        for corner in corners:
+            row += [f"{result['slacks'][(corner, 'setup')]:.3f}",
+                    f"{result['slacks'][(corner, 'hold')]:.3f}"]
+        row += [str(result["drc"]), "yes" if result["routed"] else "no"]
+        print(" ".join(f"{value:>12}" for value in row))
+        worst = min(result["slacks"].values())
+        if worst < 0 or result["drc"] or not result["routed"]:
+            print(f"pnr_report: {unit}: FAILED (worst slack {worst:.3f} ns, "
+                  f"{result['drc']} DRC violations, routed {result['routed']})")
+            failed = True
+    if failed:
+        print("pnr_report: FAILED")
+        return 1
+    print("pnr_report: every unit routed and met timing")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
