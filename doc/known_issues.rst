@@ -19,8 +19,6 @@ Features not built
    * - Coverage target
      - ``make coverage`` (90% of lines and branches and the test plan's cover
        points) is not built.
-   * - Placement and routing
-     - ``make pnr`` is not built, and no layout has been run.
 
 Targets not met or not measured
 -------------------------------
@@ -31,6 +29,33 @@ Targets not met or not measured
 
    * - Target
      - State and reason
+   * - Placement and routing
+     - ``make pnr`` lays out the units in ``PNR_UNITS`` one at a time with
+       the OpenROAD flow, from ``syn/config.mk`` and ``syn/constraint.sdc``,
+       and ``syn/pnr_report.py`` checks each against the targets. One unit
+       has been laid out: ``bul_time_base``, 4,020 cells and 0.055 mm2
+       after layout (644 of them hold buffers added after clock-tree
+       synthesis), every net routed, no DRC violation, setup slack
+       +0.139 ns (slow) and +1.094 ns (fast), hold slack +0.662 ns (slow)
+       and +0.150 ns (fast), in 15 minutes
+       (``PNR_UNITS=bul_time_base make pnr``). ``bul_capture_buffer`` (16
+       macros of 1024 x 64, 16,304 cells, 60% core utilization, a 2.79 mm
+       die) stopped in global routing after 77 minutes with 7,370
+       overflowed routing edges at 19% average use. The overflow sits at
+       the macros' pin edges and over the macros, where Metal5 is the only
+       free layer and the pairs of macro straps, 2 um wide and 3 um apart
+       every 25 um, cover whole routing cells. A lower utilization and
+       narrower straps at a wider pitch were not tried.
+       ``bul_acq_resampler`` (720 cells) stopped in the hold repair after
+       clock-tree synthesis when the resizer reached its buffer limit
+       (RSZ-0060) after 174 hold buffers, with -0.040 ns left, most of the
+       violations on output ports. Each output must
+       hold for 0.10 ns plus the 0.25 ns clock uncertainty and the 0.2 ns
+       margin after the clock at the reference register. No other unit was
+       run, because at about 30,000 cells an hour on the shared machine
+       each needs two to five hours (``bul_fft`` 123,801 cells,
+       ``bul_search_datapath`` 94,080). No synthesized or routed netlist
+       has been simulated in Icarus.
    * - Timing at 98.208 MHz before placement
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
        ``repair_design``, after two attempts, on the data-bit reader's
@@ -38,7 +63,7 @@ Targets not met or not measured
        release's assistance and data-bit read ports). The whole design misses by 26.22 ns and by 5.93 ns after
        ``repair_design``, with its worst paths inside the scheduler (see
        Timing below).
-       ``bul_host_if`` meets the clock (+0.555 ns).
+       ``bul_host_if`` meets the clock (+2.325 ns).
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
    * - Carrier jitter at 25 dB-Hz
@@ -397,20 +422,21 @@ Host interface
      - ``top_ring_rate`` measures the dump and result rings over 4 records,
        at the memory model's default worst latency of 40 clocks.
    * - Bank area and the state left in flops
-     - ``make synth DESIGN_NAME=bul_host_if`` gives 169,892 cells and
-       2.31 mm2 of standard cells before placement, against the target of
+     - ``make synth DESIGN_NAME=bul_host_if`` gives 170,118 cells and
+       2.30 mm2 of standard cells before placement, against the target of
        3 mm2, with 23 ``RM_IHPSG13_1P_64x64`` macros apart (1.16 mm2: seven
        per lane for the channel banks, three per copy for the search bank,
        the assistance table and the data-bit table). The banks in flops
-       were 495,925 cells and 7.14 mm2. Of the 18,336 flops left, the
-       measurement packer holds 5,474 and the ring FIFOs 5,407; the channel
+       were 495,925 cells and 7.14 mm2. Of the 18,343 flops left, the
+       measurement packer holds 5,475 and the ring FIFOs 5,407; the channel
        banks keep 58 bits a channel (take fields, two generations, the
        setup counter and flags) and two 448-bit job write rows, which give
        the handoff its fixed due clock. The search side keeps about 650
        bits, most of them the registered macro rows. About a third of the
        flat figure (0.78 mm2) is buffers that ABC inserts; the same RTL
        synthesized with its hierarchy kept (``SYNTH_HIERARCHICAL=1``) gives
-       1.76 mm2, and the cause inside ABC was not found.
+       1.75 mm2 (83,381 cells, 12,808 of them buffers), and the cause
+       inside ABC was not found.
    * - Commit clock seen by the host
      - A channel commit applies at the first allowed epoch at or after the
        clock of its performed ``COMMIT`` write plus 512 clocks, and the slave
@@ -534,6 +560,10 @@ and -5.93 ns after ``repair_design``, from the scheduler's control state to
 its status register.
 The unit figures below do not show this path, because the unit synthesis of
 the scheduler times its own inputs against the port budgets.
+The cell kinds per submodule come from a synthesis with the submodules kept
+(``SYNTH_HIERARCHICAL=1``), counted by ``syn/synth_breakdown.py``. Mapped
+cells do not show which gates form an adder, so arithmetic is given as the
+cells of the submodule that holds it.
 
 .. list-table::
    :header-rows: 1
@@ -577,16 +607,23 @@ the scheduler times its own inputs against the port budgets.
        worst path is the C/N0 unit's product register into its partial sum.
        129,204 cells. Worst dump 355 clocks against the budget of 400.
    * - ``bul_corr_lane``
-     - +0.33 ns
-     - Pending inputs to ``apply_o`` through the one-hot take, on the RTL
-       before the slot fields came back from the bank SRAM after a take;
-       the lane was not synthesized alone since.
+     - +0.331 ns, buffered +0.331 ns
+     - Pending inputs to ``apply_o`` through the one-hot take, on this
+       release's RTL. 136,333 cells, 2.06 mm2, of which 77,075 are buffers
+       that the flat synthesis leaves in the netlist. Synthesized with its
+       submodules kept, the lane has 83,682 cells (1.58 mm2): 16,525 flops,
+       10,184 multiplexers, and 55,359 cells in the accumulators.
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag.
    * - ``bul_host_if``
-     - +0.555 ns
-     - 169,892 cells, 2.31 mm2 of standard cells and 23 macros of 64 x 64
-       (1.16 mm2). The worst paths are the 32-bit ``PERF_FFT_BUSY`` and
-       ``epochs_dropped`` counters fed from input ports. The ring writers
-       select a record's beat by one-hot flops, one per record and beat.
+     - +2.325 ns, buffered +2.325 ns
+     - 170,118 cells, 2.30 mm2 of standard cells and 23 macros of 64 x 64
+       (1.16 mm2). The worst paths run from ``handoff_valid_i``, which holds
+       a register write during a handoff, into the written registers. The
+       counters fed from input ports (``PERF_FFT_BUSY``,
+       ``PERF_SEARCH_ACTIVE``, ``EPOCHS_DROPPED``, the ring sequence numbers
+       and the command ring's CONSUMER) register their step and add it back
+       where they are read, so an input only reaches a flop. They were the
+       worst paths at +0.555 ns before. The ring writers select a record's
+       beat by one-hot flops, one per record and beat.
