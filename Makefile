@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth mutants formal jitter lock-hold fft-busy detection clean list-tests
+.PHONY: all lint test coverage elab synth mutants formal jitter lock-hold fft-busy detection clean list-tests
 
 all: lint elab test
 
@@ -27,6 +27,10 @@ elab:
 
 test:
 	@bash dv/scripts/run_suite.sh $(TESTS)
+
+# Merge and report the coverage that the last make test wrote
+coverage:
+	@bash dv/scripts/coverage_run.sh $(TESTS)
 
 mutants:
 	@bash dv/scripts/mutants_run.sh

@@ -2165,6 +2165,82 @@ Two runs are kept out of ``make test`` because they take too long:
   ``make test`` runs ``top_detection`` as a smoke run of two trials, which says
   so in its log.
 
+Coverage
+--------
+
+Every build of ``make test`` counts the RTL's lines and branches
+(``--coverage-line``) and the cover points of the testbench
+(``--coverage-user``), and every run writes its own
+``build/test/<name>/coverage.dat``. ``make coverage`` then merges the files of
+the tests that passed in the last ``make test`` with ``verilator_coverage``,
+writes annotated sources to ``build/coverage/annotated`` and prints, per unit,
+the share of lines and branches hit. ``build/coverage/report.txt`` lists
+every line and branch that no test reached. Only files under ``rtl/`` are
+counted. The testbenches are left out by ``dv/coverage/coverage.vlt``, and
+``COVERAGE=0`` builds a test without counters.
+
+Verilator marks the arms of an outer ``if`` or ``case`` as line points and
+the arms of nested ``if`` statements and of ``?:`` as branch points. The
+report counts every arm of either kind as a branch, and a line as hit when a
+point that holds it was hit. Points are merged over instances, so a line of
+``bul_corr_lane`` is hit when either lane ran it. A generate branch that no
+build elaborates has no points and is not in the figures.
+
+An exclusion is a row of ``dv/coverage/exclusions.txt`` with the file, a text
+on the excluded line and the reason. Code that is reachable and specified
+gets a test instead. A row that matches no point fails ``make coverage``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are in ``dv/coverage/bul_cover_points.sv``, a monitor
+bound into ``bul_baseband`` that sees the register slave and the signals
+between the units, never a unit's internals. The names are listed in
+``dv/coverage/cover_points.txt``. ``make coverage`` prints each one's count
+and fails when a listed point was never hit, unless
+``dv/coverage/known_misses.txt`` lists it with its reason. The monitor
+applies these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Rule of the monitor
+   * - Commit on an epoch and a latch
+     - The ``COMMIT`` write completes 2 + s clocks after a DFE strobe, the
+       take point of slot s, and within 24 clocks one lane pushes a dump of
+       slot s and latches a measurement of the same channel.
+   * - Replacing commit in the setup window
+     - A ``COMMIT`` completes less than 512 clocks after the previous one,
+       while a channel bank is pending and no bank was taken since.
+   * - Bit edge in a coherent block
+     - A Sum operation whose data signs change at an edge strictly inside
+       its K ms block.
+   * - Peak across the wrap
+     - A detected result record whose strongest peak is on cell 2,047 or
+       cell 0.
+   * - Reset during capture or DMA
+     - ``rst_ni`` falls while a region is capturing, or between a DMA request
+       of the capture buffer and its last word.
+   * - Abort in each phase
+     - An abort reaches the scheduler while a command runs. The phase is
+       capture-out for a capture-out command and search from the start of a
+       search. A leakage operation or a check record moves it to check, and a
+       verification record, or a Sum after a check record, to verification.
+   * - Ring full
+     - For the result, measurement and dump rings, a read of ``PRODUCER``
+       that is ``2^SIZE_LOG2`` ahead of the last ``CONSUMER`` written. For
+       the command ring, a ``PRODUCER`` written ``2^SIZE_LOG2`` ahead of the
+       last ``CONSUMER`` read.
+   * - Result status
+     - The status of every result record that leaves the scheduler, one bin
+       for each of the nine codes.
+   * - Tracking mode and mode change
+     - The mode of a channel when a lane latches its measurement, and every
+       change of ``chan_status.mode`` that the tracking-mode table of the
+       loop processor allows, including a restart of a stopped channel.
+
 Open points
 -----------
 

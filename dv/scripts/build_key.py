@@ -43,6 +43,12 @@ def main():
     digest = hashlib.sha1(top.encode())
     expand(file_list, digest, set())
     digest.update(" ".join(options).encode())
+
+    # Add the files that coverage options name, such as its configuration
+    for option in options:
+        if os.path.isfile(option):
+            with open(option, "rb") as data:
+                digest.update(data.read())
     print(digest.hexdigest()[:16])
 
 

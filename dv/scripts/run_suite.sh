@@ -51,8 +51,11 @@ unit=()
 top=()
 for t in "$@"; do
   if is_top_level "$t"; then top+=("$t"); else unit+=("$t"); fi
-  rm -f "build/test/$t.status" "build/test/$t.seconds"
+  rm -f "build/test/$t.status" "build/test/$t.seconds" "build/test/$t/coverage.dat"
 done
+
+# Name the tests of this run for make coverage
+printf '%s\n' "$@" >build/test/suite_tests.txt
 mapfile -t unit < <(printf '%s\n' "${unit[@]}" | longest_first)
 mapfile -t top < <(printf '%s\n' "${top[@]}" | longest_first)
 echo "run_suite: $# tests ($((${#top[@]})) in the combined top-level build), $jobs at a time, longest first"

@@ -77,6 +77,19 @@ else
   options+=(--output-groups "${BUILD_GROUPS:-0}")
 fi
 
+# Count RTL lines and branches and the testbench's cover points, unless
+# COVERAGE=0. Each run writes its own coverage.dat for make coverage.
+# The cover point monitor binds into the top, so it follows the file list.
+coverage="${COVERAGE:-1}"
+coverage_files=()
+if [ "$coverage" != "0" ]; then
+  options+=(--coverage-line --coverage-user)
+  coverage_files+=(dv/coverage/coverage.vlt)
+  if [ -n "$harness" ]; then
+    coverage_files+=(dv/coverage/bul_cover_points.sv)
+  fi
+fi
+
 # Compile through one cache under build/, so that Verilator's runtime is
 # compiled once for every build and the mutant copies reuse the unit builds
 if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
@@ -89,7 +102,7 @@ if [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null; then
 fi
 
 # Share one build among tests with the same top, sources and options
-key="$(python3 dv/scripts/build_key.py "$top" "$file_list" "${options[@]}")" || {
+key="$(python3 dv/scripts/build_key.py "$top" "$file_list" "${options[@]}" "${coverage_files[@]}")" || {
   echo "run_test: $name: TEST FAILED (cannot read the file list)"
   exit 1
 }
@@ -102,7 +115,7 @@ if [ ! -x "$obj/sim" ]; then
   build_start=$SECONDS
   if ! verilator "${options[@]}" -j "$jobs" \
     --top-module "$top" -Mdir "$obj" -o sim \
-    -f "$file_list" >"$obj/build.log" 2>&1; then
+    -f "$file_list" "${coverage_files[@]}" >"$obj/build.log" 2>&1; then
     cp "$obj/build.log" "$build/build.log"
     tail -n 30 "$build/build.log"
     rm -f "$obj/sim"
@@ -119,9 +132,11 @@ if [ -n "${BUILD_ONLY:-}" ]; then
   exit 0
 fi
 
-# Give pre_run.sh a simulator that already selects this test
+# Give pre_run.sh a simulator that already selects this test. Its runs only
+# prepare inputs, so their coverage goes to a file that make coverage skips.
 selection="+test=${module#tb_}"
-printf '#!/usr/bin/env bash\nexec "%s" %s "$@"\n' "$root/$obj/sim" "$selection" >"$build/sim"
+printf '#!/usr/bin/env bash\nexec "%s" %s +verilator+coverage+file+%s "$@"\n' "$root/$obj/sim" \
+  "$selection" "$root/$build/pre_run_coverage.dat" >"$build/sim"
 chmod +x "$build/sim"
 
 if [ -f "$dir/pre_run.sh" ]; then
@@ -142,9 +157,10 @@ plusargs="$plusargs ${PLUSARGS:-}"
 
 echo "run_test: $name: running (seed $seed)"
 run_start=$SECONDS
+rm -f "$build/coverage.dat"
 # shellcheck disable=SC2086
 "$obj/sim" "$selection" +verilator+rand+reset+2 +verilator+seed+"$seed" +build="$build" \
-  $plusargs 2>&1 | tee "$log"
+  +verilator+coverage+file+"$build/coverage.dat" $plusargs 2>&1 | tee "$log"
 status=${PIPESTATUS[0]}
 timing="run $((SECONDS - run_start)) s, total $((SECONDS - start)) s"
 

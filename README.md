@@ -76,10 +76,11 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs them, with `make formal` beside `make mutants` on machines with four or more processors. Its run time is given below. |
+| `make lint elab test coverage formal mutants` | The CI checks. `.ci/run` installs what they need and runs them, with `make formal` beside `make mutants` on machines with four or more processors. Its run time is given below. |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. `make test TESTS="fft top_search"` runs a few. Builds compile through ccache in `build/ccache`. |
+| `make coverage` | Merges the line and branch coverage of the RTL and the cover points that every passing test of the last `make test` wrote (each build counts them, `COVERAGE=0` builds without), prints each unit's share of lines and branches and each cover point's count, and writes every line and branch not hit to `build/coverage/report.txt`. It fails on a listed cover point never hit or a missed 90% target, unless `dv/coverage/known_misses.txt` lists it. Exclusions and their reasons are in `dv/coverage/exclusions.txt`. |
 | `make test-NAME` | One test, for example `make test-fft`. The top-level tests share one build and choose the test at run time; `TEST_BUILD=own make test-NAME` builds one alone. |
 | `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
