@@ -16,9 +16,6 @@ Features not built
 
    * - Feature
      - State and reason
-   * - Coverage target
-     - ``make coverage`` (90% of lines and branches and the test plan's cover
-       points) is not built.
    * - Placement and routing
      - ``make pnr`` is not built, and no layout has been run.
 
@@ -93,6 +90,36 @@ Targets not met or not measured
        perf profile of ``top_weak``, with the host interface's banks about a
        quarter of it), so only fewer simulated clocks or a cheaper design
        shorten the suite.
+   * - Coverage, 90% of lines and branches and the cover points
+     - Lines and branches not measured over the whole of ``make test``, and
+       20 of the 35 cover points hit. ``make coverage`` over 18 tests (the 13
+       unit tests and ``top_search_drift``, ``top_search_bits``,
+       ``top_search_abort``, ``top_acq`` and ``top_commit_window``) gave
+       96.6% of the lines (8,882 of 9,197) and 92.1% of the branches (3,383
+       of 3,672) of the RTL, with no exclusion, so the whole suite gives at
+       least that. The lowest units were ``bul_nca`` (84.2% of branches, the
+       reciprocal table) and ``bul_search_scheduler`` (85.5%, much of it the
+       power-scale table, entries for K and N that no test uses). Tables of
+       this kind are reachable and need tests, not exclusions. Three cover
+       points are listed in ``dv/coverage/known_misses.txt``: result status 8
+       (data bits missing), because no test issues such a command, and two
+       whose monitor rule misses the case that the test runs. A replacing
+       commit is counted only if no bank was taken since the first
+       ``COMMIT``, which ``top_commit_window`` does not meet, and the check
+       phase starts only at a leakage operation, after the check abort of
+       ``top_search_abort``. The ring-full rule also starts from
+       ``SIZE_LOG2`` 0, while the register resets to 4, so it counts the
+       command and result rings as full when they are not. Those points
+       cannot be trusted until the rule is fixed. The other 12 points not
+       hit belong to tests that were not run here (``top_host``,
+       ``top_host_rings``, ``top_weak``). Measured, every test build runs
+       slower with its counters: ``top_search_drift`` 38.5 s of processor
+       time against 21.6 s without (1.78 times), ``capture_buffer`` 20.7 s
+       against 19.6 s (1.05 times), each pair side by side. The instrumented
+       combined build took 58 minutes of processor time and 88 minutes on the
+       loaded shared machine, most of it one compiler process. ``.ci/run``
+       on two processors is therefore expected well beyond its 90 minutes.
+       This was not measured.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not
