@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test elab synth pnr mutants formal jitter lock-hold fft-busy detection gate clean list-tests
+.PHONY: all lint test coverage elab synth pnr mutants formal jitter lock-hold fft-busy detection gate clean list-tests
 
 all: lint elab test
 
@@ -27,6 +27,11 @@ elab:
 
 test:
 	@bash dv/scripts/run_suite.sh $(TESTS)
+
+# Run the suite with coverage counters, then merge and report their coverage
+coverage:
+	@suite=0; COVERAGE=1 bash dv/scripts/run_suite.sh $(TESTS) || suite=1; \
+	bash dv/scripts/coverage_run.sh $(TESTS) && [ $$suite -eq 0 ]
 
 mutants:
 	@bash dv/scripts/mutants_run.sh
