@@ -76,14 +76,15 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 | Command | What it does |
 | --- | --- |
-| `make lint elab test coverage formal mutants` | The CI checks. `.ci/run` installs what they need and runs them, with `make formal` beside `make mutants` on machines with four or more processors. Its run time is given below. |
+| `make lint elab test formal mutants` | The CI checks. `.ci/run` installs what they need and runs them, with `make formal` beside `make mutants` on machines with four or more processors. Its run time is given below. |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build. Waivers are in `syn/lint_waivers.vlt` with their reasons. |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Every testbench under `dv/tb/` (units) and `dv/tests/` (top level), each from random initial state with assertions on. Tests listed in `dv/known_failures.txt` run but do not fail the suite. The longest tests start first, by the seconds in `dv/test_seconds.txt`, and the summary gives each test's wall time. `make test TESTS="fft top_search"` runs a few. Builds compile through ccache in `build/ccache`. |
-| `make coverage` | Merges the line and branch coverage of the RTL and the cover points that every passing test of the last `make test` wrote (each build counts them, `COVERAGE=0` builds without), prints each unit's share of lines and branches and each cover point's count, and writes every line and branch not hit to `build/coverage/report.txt`. It fails on a listed cover point never hit or a missed 90% target, unless `dv/coverage/known_misses.txt` lists it. Exclusions and their reasons are in `dv/coverage/exclusions.txt`. |
+| `make coverage` | The whole suite again with coverage counters in every build (`COVERAGE=1`), then the line and branch coverage of the RTL and the testbench's cover points merged over the passing tests, each unit's share of lines and branches and each cover point's count printed, and every line and branch not hit written to `build/coverage/report.txt`. It fails on a listed cover point never hit or a missed 90% target, unless `dv/coverage/known_misses.txt` lists it. Exclusions and their reasons are in `dv/coverage/exclusions.txt` (none today). It is not in CI, because the counters make a top-level run 1.78 times slower. |
 | `make test-NAME` | One test, for example `make test-fft`. The top-level tests share one build and choose the test at run time; `TEST_BUILD=own make test-NAME` builds one alone. |
-| `make formal` | SymbiYosys proofs of buffer ownership, the dump queue and the commit protocol (`dv/formal/`). |
+| `make formal` | SymbiYosys proofs (`dv/formal/`) of buffer ownership, the dump queue, the commit protocol, the correlator lane's dump intervals and accumulators, the time base's latch requests and the accumulator's read-modify-write order; an undecided proof fails. The lane, time-base and accumulator properties also run as bound concurrent assertions (`dv/sva/`) in their unit tests. |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
+| `make pnr` | Layout of the units in `PNR_UNITS` (default `bul_capture_buffer bul_fft bul_search_datapath`) with the stock OpenROAD flow for IHP SG13G2, one config (`syn/config.mk`) and one SDC with port budgets, then `syn/pnr_report.py` prints per unit the cells, the area, the setup and hold slack at the slow and fast corners and the DRC count, and fails on a missing report, an unparsed line, negative slack, a DRC violation or an unrouted net. Hours, outside CI. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
 | `make gate` | Gate-level runs outside CI, for the units listed in `dv/gate/units.txt` (`GATE_UNITS` picks some): each unit's netlist from `make synth` (synthesized again when the RTL is newer) is started from X in Icarus with the PDK's cell models and every output not exempted in the list must be known once reset is released, and then runs the unit's named top-level test in Verilator in place of its RTL, with the cell functions read from the PDK's Liberty file. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`, `JITTER_FIRST_SEED`, `JITTER_OUT`, and `JITTER_POOL` for the error files of earlier runs on other seeds), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
@@ -142,7 +143,7 @@ Figures are filled in only from runs of the named make target.
 | Random commits under traffic | 1,000, no epoch or dump lost or duplicated, untouched channels unchanged | 1,000, none lost, untouched channels equal to a run without commits | `make test-top_commits` |
 | Commit window: the `COMMIT` write swept over the clocks around the 512-clock setup window before an epoch, a `COMMIT` performed in the clock of a code epoch with a measurement latch on that sample, replacing commits inside the window (design review C4), all 24 channels due with epochs and latches on one DFE sample (C5) | each generation first seen at the epoch its due clock gives, or never if replaced; the latch reports the state before the commit; every record bit-exact | 19 cases, 536 banks taken at the epoch the rule gives, 74 replaced generations never seen, 1,044 dumps and 1,272 measurements bit-exact | `make test-top_commit_window` |
 | Bank accesses from the first clock after a reset, and a reset during a copy | every access completes with the reset or written values | passes | `make test-top_bank_reset` |
-| Standard-cell area of `bul_host_if` before placement, banks in SRAM | at most 3 mm2, macros apart | 2.31 mm2 (169,892 cells), with 23 macros of 64 x 64 (1.16 mm2) apart; +0.555 ns of slack at the slow corner (the banks in flops were 7.14 mm2) | `make synth DESIGN_NAME=bul_host_if` |
+| Standard-cell area of `bul_host_if` before placement, banks in SRAM | at most 3 mm2, macros apart | 2.30 mm2 (170,118 cells), with 23 macros of 64 x 64 (1.16 mm2) apart; +2.325 ns of slack at the slow corner after its counters were registered (the banks in flops were 7.14 mm2) | `make synth DESIGN_NAME=bul_host_if` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
 | Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.77 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00319 cycle | 0.00366 cycle, 95% interval 0.00350 to 0.00383 (ratio 1.096 to 1.200), passes at the bound; four runs of 420 to 700 ms, 37.1 channel-seconds after 100 ms of settling (the settling transient is in `doc/known_issues.rst`) | `make jitter` |
 | Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00370 chip | 0.00388 chip, 95% interval 0.00350 to 0.00436 (ratio 0.945 to 1.178), passes | `make jitter` |
@@ -154,6 +155,9 @@ Figures are filled in only from runs of the named make target.
 | Narrowband jammer that prevents lock without the notch | the notch finds it and a 50 dB-Hz channel locks and holds | without the notch 0 of 15 records locked; with it locked after 12 ms, mean Doppler error -1.19 Hz | `make test-top_dfe_notch` |
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
+| Proofs | unbounded, or a stated depth with its reason | buffer ownership, the dump queue, the commit protocol, the lane's dump intervals (k-induction, depth 8, no assumption on the number of NCO updates per code period), the lane's accumulators (k-induction, depth 2), the time base's latch requests (every request served by the first strobe after it, within 12 clocks; k-induction, depth 4) and the accumulator's read-modify-write order across a pass boundary (bounded, depth 16 from reset: a value goes from its read to its last use within about 11 clocks, and the rest covers filling the write queues); every proof passes | `make formal` |
+| Deliberate test bugs (mutants), 30 one-line faults across the units | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M13 by SymbiYosys, M33 by EQY), 2 waived with their reasons, none surviving | `make mutants` |
+| Gate-level runs of units' netlists | every output known after reset from X in Icarus, and the unit's top-level test passes with the netlist in place of its RTL | `bul_acq_resampler`: 4 of 4 outputs known, `top_acq` passes; `bul_time_base`: 6 of 6 outputs known, `top_track` passes; no other unit has been run at gate level | `make gate` |
 
 Not measured yet: lock hold over 2 s (`make lock-hold`, built, not run), and
 placement and routing. The slow-corner slack of each unit before placement is
