@@ -135,9 +135,11 @@ Targets not met or not measured
        time against 21.6 s without (1.78 times), ``capture_buffer`` 20.7 s
        against 19.6 s (1.05 times), each pair side by side. The instrumented
        combined build took 58 minutes of processor time and 88 minutes on the
-       loaded shared machine, most of it one compiler process. ``.ci/run``
-       on two processors is therefore expected well beyond its 90 minutes.
-       This was not measured.
+       loaded shared machine, most of it one compiler process. With the
+       counters in every build, ``.ci/run`` on two processors would run far
+       beyond its 90 minutes, so ``make test`` builds without them and
+       ``make coverage`` runs the suite again with them, outside CI. Neither
+       the whole-suite coverage nor its run time was measured.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
      - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
        weak-signal lock rule, then a vanished signal) is built and has not
