@@ -664,6 +664,93 @@ class bul_ref_search;
     return best;
   endfunction
 
+  // Bin width of the search grid in Hz: the fine step, or 1 kHz with one fine step
+  static function int bin_width(search_cfg_t cfg);
+    return cfg.fine_steps > 1 ? int'(cfg.fine_step_hz) : 1000;
+  endfunction
+
+  // Sub-bins of a candidate-source measurement, 500 / K Hz apart across a bin of b Hz
+  static function int sub_bins(int b, int k_ms);
+    int count;
+    count = (b * k_ms + 499) / 500;
+    if (count < 1) count = 1;
+    return count > 32 ? 32 : count;
+  endfunction
+
+  // Fine word of sub-bin i of M around the Doppler of a candidate source
+  static function bit [31:0] sub_bin_word(int doppler_hz, int k_ms, int i, int count);
+    longint half_step;
+    half_step = (longint'(1) << 19) / longint'(k_ms);
+    return 32'(((longint'(doppler_hz) * 137438953 + 32768) >>> 16)
+               + longint'(2 * i - count + 1) * half_step);
+  endfunction
+
+  int source_measure_count = 0;  // candidate-source measurements of the last command
+  int source_measure_passes = 0;  // their passes
+
+  // Power of a candidate source with another wipe-off set. Only SourceMeasured is the block's
+  // rule; the others let a test show what an earlier rule would report.
+  localparam int SourceMeasured = 0;
+  localparam int SourceSearchPower = 1;  // its own search power
+  localparam int SourceOneDoppler = 2;  // measured at its bin centre alone
+  int source_rule = SourceMeasured;
+
+  // Measure a candidate source of PRN s with cell cs and Doppler Ds in the capture: M passes of
+  // one bin over the search span on the sub-bins around Ds, with the wipe-off of the candidate's
+  // PRN when own_bits is set, and return the largest peak within two cells of cs. clipped tells
+  // whether any of the passes saturated.
+  function longint measure_source(int source_prn, int cs, int ds, int candidate_prn, bit own_bits,
+                                  int start_ms, bit [31:0] t0, int k_ms, int blocks, int b,
+                                  output bit clipped);
+    bul_job_plan_t job;
+    bul_databit_t kept;
+    int count;
+    longint best;
+    count = source_rule == SourceOneDoppler ? 1 : sub_bins(b, k_ms);
+    job = '{default: 0};
+    job.prn = source_prn;
+    job.fine_steps = 1;
+    job.cells_log2 = 6;
+    job.window_start = (cs + 2048 - 32) % 2048;
+    kept = databits[source_prn-1];
+    databits[source_prn-1] = own_bits ? databits[candidate_prn-1] : '{default: 0};
+    code(source_prn);
+    best = 0;
+    clipped = 0;
+    for (int i = 0; i < count; i++) begin
+      nca_bin_result_t results[32];
+      bit [31:0] words[$];
+      int dopplers[$][$];
+      int rotations[$];
+      int drift_dopplers[$];
+      int row[$];
+      words.push_back(sub_bin_word(ds, k_ms, i, count));
+      words.push_back(words[0]);
+      row.push_back(ds);
+      dopplers.push_back(row);
+      rotations.push_back(0);
+      drift_dopplers.push_back(ds);
+      run_pass(start_ms, t0, k_ms, blocks, job, 1, 1, words, dopplers, rotations, drift_dopplers,
+               results);
+      if (pass_saturated) clipped = 1;
+      for (int p = 0; p < 4; p++)
+      if (cyclic_distance(int'(results[0].peaks[p].code_cell), cs) <= 2 &&
+          longint'(results[0].peaks[p].power) > best)
+        best = longint'(results[0].peaks[p].power);
+      source_measure_passes++;
+      if (verbose > 0)
+        $display("ref search: source PRN %0d sub-bin %0d of %0d, word %08h: peak %0d cell %0d",
+                 source_prn, i, count, words[0], results[0].peaks[0].power,
+                 results[0].peaks[0].code_cell);
+    end
+    databits[source_prn-1] = kept;
+    source_measure_count++;
+    if (verbose > 0)
+      $display("ref search: measured candidate source PRN %0d at cell %0d, %0d Hz, %0d sub-bins, own bits %0d: %0d",
+               source_prn, cs, ds, count, own_bits, best);
+    return best;
+  endfunction
+
   // Derive the wipe-off fields of one summed block from the PRN's data bits. The block starts
   // block_sample samples after the first sample of a span at receiver ms span_tag. Return 1
   // when the bits cover the block, and zero fields otherwise.
@@ -698,6 +785,12 @@ class bul_ref_search;
       signs[p] = entry.signs[n];
     end
     return 1;
+  endfunction
+
+  // Tell whether a PRN's wipe-off set is its own: it has bits with an edge within 4,095 ms of T0
+  function bit own_set(int prn, bit [31:0] t0);
+    return databits[prn-1].bit_count != 0 && $signed(databits[prn-1].edge_ms - t0) <= 4095 &&
+        $signed(databits[prn-1].edge_ms - t0) >= -4095;
   endfunction
 
   // Tell whether every block of a span is covered by the PRN's data bits
@@ -890,25 +983,42 @@ class bul_ref_search;
 
     // Check phase
     measure_count = 0;
+    source_measure_count = 0;
+    source_measure_passes = 0;
     begin
       bul_candidate_t passed[32];
       bit has_passed[32];
       bit measured_empty[24];
       longint power_empty[24];
       bit clipped_empty[24];
+      bit source_measured_empty[32];
+      longint source_power_empty[32];
+      bit source_clipped_empty[32];
+      int width, tracked_tolerance, source_tolerance;
+
+      // Widen the Doppler tolerance to the error of the search grid
+      width = bin_width(cfg);
+      tracked_tolerance = (width + 1) >> 1;
+      if (int'(cfg.doppler_tolerance_hz) > tracked_tolerance)
+        tracked_tolerance = int'(cfg.doppler_tolerance_hz);
+      source_tolerance = width;
+      if (int'(cfg.doppler_tolerance_hz) > source_tolerance)
+        source_tolerance = int'(cfg.doppler_tolerance_hz);
       foreach (has_passed[p]) has_passed[p] = 0;
       foreach (measured_empty[c]) measured_empty[c] = 0;
+      foreach (source_measured_empty[p]) source_measured_empty[p] = 0;
       for (int prn = 1; prn <= 32; prn++) begin
         bit measured_own[24];
         longint power_own[24];
         bit clipped_own[24];
+        bit source_measured_own[32];
+        longint source_power_own[32];
+        bit source_clipped_own[32];
         bit own_bits;
 
-        // Take the PRN's own wipe-off set when it has bits with an edge near the span
-        own_bits = databits[prn-1].bit_count != 0 &&
-            $signed(databits[prn-1].edge_ms - t0) <= 4095 &&
-            $signed(databits[prn-1].edge_ms - t0) >= -4095;
+        own_bits = own_set(prn, t0);
         foreach (measured_own[c]) measured_own[c] = 0;
+        foreach (source_measured_own[p]) source_measured_own[p] = 0;
         for (int rank = 0; rank < candidates[prn-1].size(); rank++) begin
           bul_candidate_t candidate;
           result_record_t record;
@@ -948,7 +1058,7 @@ class bul_ref_search;
             kq = int'((difference + 500 - ((difference + 500) % 1000 + 1000) % 1000) / 1000);
             if (kq < -16 || kq > 15) continue;
             if ((difference - 1000 * kq > 0 ? difference - 1000 * kq : 1000 * kq - difference)
-                > longint'(cfg.doppler_tolerance_hz))
+                > longint'(s < 24 ? tracked_tolerance : source_tolerance))
               continue;
 
             // Select a channel by its latched C/N0 with 6 dB allowed, then measure it once per
@@ -973,8 +1083,32 @@ class bul_ref_search;
               end
               source_power = own_bits ? power_own[s] : power_empty[s];
               if (own_bits ? clipped_own[s] : clipped_empty[s]) measure_clipped = 1;
-            end else begin
+            end else if (!own_bits && !own_set(source_prn, t0) ||
+                         source_rule == SourceSearchPower) begin
               source_power = candidates[source_prn-1][0].power;
+            end else begin
+              // Measure a candidate source with another wipe-off set on the sub-bins of its bin,
+              // once per command for the empty set and once per PRN for the PRN's own set
+              if (own_bits && !source_measured_own[source_prn-1]) begin
+                source_power_own[source_prn-1] = measure_source(
+                    source_prn, candidates[source_prn-1][0].code_cell, doppler_source, prn, 1,
+                    int'(command.search_start_ms), t0, k_ms, blocks, width,
+                    source_clipped_own[source_prn-1]);
+                source_measured_own[source_prn-1] = 1;
+                code(prn);
+              end
+              if (!own_bits && !source_measured_empty[source_prn-1]) begin
+                source_power_empty[source_prn-1] = measure_source(
+                    source_prn, candidates[source_prn-1][0].code_cell, doppler_source, prn, 0,
+                    int'(command.search_start_ms), t0, k_ms, blocks, width,
+                    source_clipped_empty[source_prn-1]);
+                source_measured_empty[source_prn-1] = 1;
+                code(prn);
+              end
+              source_power = own_bits ? source_power_own[source_prn-1] :
+                  source_power_empty[source_prn-1];
+              if (own_bits ? source_clipped_own[source_prn-1] : source_clipped_empty[source_prn-1])
+                measure_clipped = 1;
             end
             strength = lambda(source_power);
             if (strength - own < mu(int'(cfg.check_margin))) continue;

@@ -183,6 +183,94 @@ class bul_search_scenario;
     xcorr_command(0, 1);
   endfunction
 
+  // Give both satellites of the cross-correlation case the same alternating data bits with
+  // their edges edge_ms after the region start, so that the strong satellite's leakage through
+  // the weak PRN's wipe-off keeps its whole amplitude
+  function void same_bits(real edge_ms);
+    foreach (fe.sats[i]) begin
+      bul_sat sat;
+      real chips;
+      sat = fe.sats[i];
+      sat.data_bits = '{1'b0, 1'b1};
+      sat.data_enable = 1;
+      chips = code_chips_at(sat, start_ms, 0.0) + 1023.0 * edge_ms;
+      sat.data_offset_ms = int'($floor(chips / 1023.0 + 0.5)) % 20;
+    end
+  endfunction
+
+  // Give both PRNs of the case a window of one coarse bin from center_hz and 64 cells around
+  // a cell, and the fine grid of the command
+  function void xcorr_window(int prn, int center_hz, real window_cell);
+    assist[prn-1].enable = 1;
+    assist[prn-1].doppler_center_hz = 16'(center_hz);
+    assist[prn-1].doppler_half_width_hz = 16'd500;
+    assist[prn-1].code_center = CellW'(int'($floor(window_cell + 0.5)) % 2048);
+    assist[prn-1].code_half_width = CellW'(32);
+  endfunction
+
+  // Search the strong PRN without host bits and the weak one with them in 20 ms blocks, on a
+  // grid of 125 Hz bins with one centred on the strong satellite's Doppler. The bits change 8 ms
+  // into every block, so the strong PRN's own sums keep a fifth of their amplitude.
+  function void xcorr_source_bits_scenario();
+    num_segments = 8;
+    same_bits(8.0);
+    cfg.threshold_factor = 16'd1505;  // chi-square factor 5.88 for 10^-4 per cell, N = 2
+    cfg.fine_steps = 8;
+    cfg.fine_step_hz = 125;
+    foreach (assist[p]) assist[p] = '0;
+    command = '0;
+    command.opcode = CmdSearchAssisted;
+    command.command_id = 16'hC5B0;
+    command.prn_mask = (32'h1 << (weak_prn - 1)) | (32'h1 << (strong_prn - 1));
+    command.search_region = RegionW'(region);
+    command.verify_region = RegionW'(region);
+    command.verify_enable = 1;
+    command.search_start_ms = 0;
+    command.search_length_ms = 40;
+    command.verify_start_ms = 40;
+    command.verify_length_ms = 20;
+    command.k_ms = 20;
+    command.n = 2;
+    command.verify_k_ms = 20;
+    command.verify_n = 1;
+    xcorr_window(strong_prn, int'(strong_doppler_hz) + 63, expected_cell(0));
+    xcorr_window(weak_prn, int'(strong_doppler_hz) + 63,
+                 cell_of(weak_prn, false_peak_chips(), strong_doppler_hz));
+  endfunction
+
+  // Search both PRNs with host bits in one 100 ms block, on 25 Hz bins. The weak PRN has a bin
+  // on the strong satellite's Doppler, and the strong PRN's nearest bin is offset_hz away.
+  function void xcorr_offbin_scenario(int offset_hz);
+    first_segment = 0;
+    num_segments = 15;
+    same_bits(10.0);
+    cfg.threshold_factor = 16'd2358;  // exponential factor 9.21 for 10^-4 per cell, N = 1
+    cfg.fine_steps = 4;
+    cfg.fine_step_hz = 25;
+    foreach (assist[p]) assist[p] = '0;
+    command = '0;
+    command.opcode = CmdSearchAssisted;
+    command.command_id = 16'hC0FB;
+    command.prn_mask = (32'h1 << (weak_prn - 1)) | (32'h1 << (strong_prn - 1));
+    command.search_region = RegionW'(region);
+    command.verify_region = RegionW'(region);
+    command.verify_enable = 1;
+    command.search_start_ms = 0;
+    command.search_length_ms = 100;
+    command.verify_start_ms = 100;
+    command.verify_length_ms = 20;
+    command.k_ms = 100;
+    command.n = 1;
+    command.verify_k_ms = 20;
+    command.verify_n = 1;
+
+    // Place bins at -42, -17, 8 and 33 Hz from the strong Doppler for the strong PRN and at
+    // -50, -25, 0 and 25 Hz for the weak one, with 8 Hz as offset_hz
+    xcorr_window(strong_prn, int'(strong_doppler_hz) + 438 + offset_hz, expected_cell(0));
+    xcorr_window(weak_prn, int'(strong_doppler_hz) + 438,
+                 cell_of(weak_prn, false_peak_chips(), strong_doppler_hz));
+  endfunction
+
   // Set the strong satellite's bits over the first block of the span so that their sum cancels
   // without the weak PRN's wipe-off. The bit that holds the span start may already be on air,
   // so only the two after it are changed.

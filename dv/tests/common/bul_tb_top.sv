@@ -32,6 +32,7 @@ module bul_tb_top;
   tb_top_host_rings tb_top_host_rings ();
   tb_top_host_notch tb_top_host_notch ();
   tb_top_host_restart tb_top_host_restart ();
+  tb_top_latch_queue tb_top_latch_queue ();
   tb_top_jitter tb_top_jitter ();
   tb_top_lock_hold tb_top_lock_hold ();
   tb_top_reassign tb_top_reassign ();

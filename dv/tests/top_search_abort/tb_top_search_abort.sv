@@ -29,6 +29,7 @@ module tb_top_search_abort;
   bit [15:0] generation = 16'd40;
   int errors = 0;
   int checks = 0;
+  bit latch_done;
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -160,6 +161,136 @@ module tb_top_search_abort;
              label, held);
   endtask
 
+  // Read PRODUCER of the result ring every few clocks until it reaches a count, and give the
+  // clock at which it did
+  task automatic time_written(bit [31:0] target, int max_clocks, output longint seen_clock);
+    bit [31:0] count;
+    longint start;
+    start = u_harness.cycle;
+    seen_clock = -1;
+    axil.max_delay = 0;
+    do begin
+      result_count(count);
+      if (count >= target) seen_clock = u_harness.cycle;
+    end while (seen_clock < 0 && u_harness.cycle - start < max_clocks);
+    axil.max_delay = 3;
+  endtask
+
+  // Run a whole command and compare every record with the reference model
+  task automatic whole_command(string label, bit [15:0] command_id,
+                               output longint check_gap);
+    result_record_t expected[$];
+    bit [31:0] written_before;
+    longint search_done, check_seen;
+    int first, search_records;
+    generation++;
+    scenario.command.command_id = command_id;
+    scenario.write_bank(host, generation);
+    ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation,
+                                 time_tag, expected);
+    search_records = 0;
+    foreach (expected[r]) search_records += expected[r].phase == 2'd0;
+    first = host.received[host.RingResult].size();
+    result_count(written_before);
+    host.push_command(scenario.command);
+    time_written(written_before + 32'(search_records), 3_000_000, search_done);
+    time_written(written_before + 32'(search_records + 1), 3_000_000, check_seen);
+    check_gap = check_seen - search_done;
+    $display("top_search_abort: %s: first check record written %0d clocks after the last search record",
+             label, check_gap);
+    scenario.wait_last(host, first, 3_000_000);
+    check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
+          "%s: %0d records, expected %0d", label, host.received[host.RingResult].size() - first,
+          expected.size()));
+    for (int r = first; r < host.received[host.RingResult].size(); r++)
+    if (r - first < expected.size())
+      result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
+                           $sformatf("%s record %0d", label, r - first));
+  endtask
+
+  // Hold the front end, so that the latch of a second region waits for its epoch and the check
+  // phase of a command on the first region waits on its latch read, then abort in that wait
+  task automatic abort_latch_wait(longint check_gap);
+    localparam int LatchRegion = 2;
+    localparam int LatchSegment = 12;
+    result_record_t expected[$];
+    logic [63:0] words[$];
+    bit [31:0] written_before, count;
+    bit reached;
+    int first, search_records;
+    longint search_done, wait_clocks;
+    generation++;
+    scenario.command.command_id = 16'hAB20;
+    scenario.write_bank(host, generation);
+    ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation,
+                                 time_tag, expected);
+    search_records = 0;
+    foreach (expected[r]) search_records += expected[r].phase == 2'd0;
+    check(expected.size() > search_records + 1 && expected[search_records].phase == 2'd1,
+          "latch wait: the reference model predicts no check record");
+    for (int w = 0; w < 1024; w++) words.push_back(ref_model.region_word(scenario.start_ms, w));
+    host.region_command(LatchRegion, LatchSegment, 1, RegionCmdSnapshot, u_harness.BackdoorParkMs);
+    first = host.received[host.RingResult].size();
+    result_count(written_before);
+    host.push_command(scenario.command);
+
+    // Stop the front end in the search phase and make the second region valid, so that its
+    // latch request waits for a DFE sample
+    wait_written(written_before + 32'(search_records / 2), 3_000_000, reached);
+    check(reached, "latch wait: the search phase did not start");
+    fe.hold = 1;
+    clocks(50);
+    latch_done = 0;
+    fork
+      begin
+        u_harness.backdoor_region(LatchRegion, 32'(scenario.start_ms), words);
+        latch_done = 1;
+      end
+    join_none
+    $display("top_search_abort: latch wait: front end held, region %0d valid with its latch waiting",
+             LatchRegion);
+
+    // Wait well past the normal start of the check records, and see none
+    time_written(written_before + 32'(search_records), 3_000_000, search_done);
+    check(search_done >= 0, "latch wait: the search records were not written");
+    wait_clocks = 3 * check_gap + 20_000;
+    clocks(int'(wait_clocks));
+    result_count(count);
+    check(count == written_before + 32'(search_records), $sformatf(
+          "latch wait: %0d check records written while a latch waited for its epoch",
+          count - written_before - 32'(search_records)));
+    $display("top_search_abort: latch wait: no check record %0d clocks after the last search record",
+             u_harness.cycle - search_done);
+    abort_and_time("latch wait");
+    check_aborted("latch wait", first, expected, 1);
+
+    // Let the front end run again so that the waiting latch is served
+    fe.hold = 0;
+    begin
+      int waited;
+      waited = 0;
+      while (!latch_done && waited < 2_000) begin
+        clocks(1);
+        waited++;
+      end
+      check(latch_done, "latch wait: the waiting latch was not stored after the front end resumed");
+      $display("top_search_abort: latch wait: the waiting latch was stored %0d clocks after the front end resumed",
+               waited);
+    end
+  endtask
+
+  // Check the abort-done interrupt, give the verdict and end the run
+  task automatic finish();
+    bit [31:0] value;
+    axil.read(host.RegIrqStatus, value);
+    check(value[13], "abort-done interrupt bit not set");
+    errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
+    $display("top_search_abort: %0d checks, %0d records matched", checks, result_board.matched);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  endtask
+
   // Start a search, wait for a point in it, abort and check the outcome
   task automatic abort_search(string label, int phase_hit, int delay_clocks);
     result_record_t expected[$];
@@ -255,6 +386,15 @@ module tb_top_search_abort;
           "reference capture is short");
     fe.keep_samples = 0;
 
+    // Abort in a wait of the check phase on a latch read, between two whole commands
+    if ($test$plusargs("latch_wait")) begin
+      longint gap, gap_after;
+      whole_command("before the latch wait", 16'hAB1F, gap);
+      abort_latch_wait(gap);
+      whole_command("after the latch wait", 16'hAB21, gap_after);
+      finish();
+    end
+
     // Abort in a leakage pass of the check phase, when no Sum reads the buffer
     abort_search("check phase", 1, 1500);
 
@@ -312,13 +452,6 @@ module tb_top_search_abort;
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
                              $sformatf("whole command record %0d", r - first));
     end
-    axil.read(host.RegIrqStatus, value);
-    check(value[13], "abort-done interrupt bit not set");
-
-    errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
-    $display("top_search_abort: %0d checks, %0d records matched", checks, result_board.matched);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d errors)", errors);
-    $finish;
+    finish();
   end
 endmodule

@@ -32,6 +32,7 @@ module tb_top_xcorr;
   real float_ratio_limit;
   real truth_hz;
   bit expect_truth;  // the weak satellite must be confirmed at its truth
+  bit expect_rejected;  // a check record of the weak PRN must reject the false peak
   longint strongest_candidate;  // power of the weak PRN's first checked candidate
   int errors = 0;
   int checks = 0;
@@ -93,14 +94,17 @@ module tb_top_xcorr;
   endfunction
 
   // Give the host the weak PRN's data bits over the region and the model the same table
-  function automatic void give_bits();
-    scenario.give_bits(1, scenario.start_ms, 4);
+  function automatic void give_bits(int count = 4, bit strong_too = 0);
+    for (int i = strong_too ? 0 : 1; i < 2; i++) begin
+      int prn;
+      scenario.give_bits(i, scenario.start_ms, count);
+      prn = fe.sats[i].prn;
+      $display("top_xcorr: host bits of PRN %0d from ms %0d sample %0d: %0d bits, signs %08b",
+               prn, $signed(scenario.databits[prn-1].edge_ms),
+               scenario.databits[prn-1].edge_sample, scenario.databits[prn-1].bit_count,
+               scenario.databits[prn-1].signs[7:0]);
+    end
     ref_model.search.databits = scenario.databits;
-    $display("top_xcorr: host bits of PRN %0d from ms %0d sample %0d: %0d bits, signs %04b",
-             scenario.weak_prn, $signed(scenario.databits[scenario.weak_prn-1].edge_ms),
-             scenario.databits[scenario.weak_prn-1].edge_sample,
-             scenario.databits[scenario.weak_prn-1].bit_count,
-             scenario.databits[scenario.weak_prn-1].signs[3:0]);
   endfunction
 
   // Run the NumPy search of the region on one grid
@@ -218,6 +222,22 @@ module tb_top_xcorr;
     return cell_distance(real'(record.peaks[0].peak.code_cell), false_cell) <= CellTolerance &&
         real'($signed(record.doppler_hz)) <= scenario.strong_doppler_hz + DopplerToleranceHz &&
         real'($signed(record.doppler_hz)) >= scenario.strong_doppler_hz - DopplerToleranceHz;
+  endfunction
+
+  // Tell whether a check record rejects a candidate of the weak PRN on the false peak
+  function automatic bit rejects_false_peak(const ref result_record_t records[$]);
+    foreach (records[r])
+    if (records[r].phase == 2'd1 && on_false_peak(records[r]) &&
+        records[r].header.flags == 8'(ResultCrossRejected))
+      return 1;
+    return 0;
+  endfunction
+
+  // Tell whether a candidate of the weak PRN on the false peak passes the check
+  function automatic bit passes_false_peak(const ref result_record_t records[$]);
+    foreach (records[r])
+    if (records[r].phase == 2'd1 && on_false_peak(records[r]) && records[r].detected) return 1;
+    return 0;
   endfunction
 
   // Say what became of the weak PRN's true peak in each phase
@@ -349,12 +369,17 @@ module tb_top_xcorr;
     ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation + 1,
                                  time_tag, expected);
     $display(
-        "top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames, %0d measurements",
-        label, expected.size(), ref_model.search.leak_frames, ref_model.search.measure_count);
+        "top_xcorr: %s: reference model predicts %0d result records, %0d leakage frames, %0d channel measurements, %0d candidate-source measurements in %0d passes",
+        label, expected.size(), ref_model.search.leak_frames, ref_model.search.measure_count,
+        ref_model.search.source_measure_count, ref_model.search.source_measure_passes);
     if (ref_model.search.candidates[scenario.weak_prn-1].size() > 0)
       strongest_candidate = ref_model.search.candidates[scenario.weak_prn-1][0].power;
     false_predicted = summarize(expected, {label, " (reference)"});
-    if (expect_false)
+    if (expect_false && expect_rejected)
+      check(passes_false_peak(expected), $sformatf(
+            "%s: the reference model rejects every candidate of PRN %0d on the false peak", label,
+            scenario.weak_prn));
+    else if (expect_false)
       check(false_predicted > 0, $sformatf(
             "%s: the reference model reports no false peak of PRN %0d with the check disabled",
             label,
@@ -367,6 +392,10 @@ module tb_top_xcorr;
             false_predicted,
             scenario.weak_prn
             ));
+    if (expect_rejected && !expect_false)
+      check(rejects_false_peak(expected), $sformatf(
+            "%s: the reference model rejects no candidate of PRN %0d on the false peak", label,
+            scenario.weak_prn));
     if (model_only) return;
 
     generation++;
@@ -393,6 +422,10 @@ module tb_top_xcorr;
             "%s: %0d false reports of PRN %0d", label, false_seen, scenario.weak_prn));
     describe_truth(seen_records, label);
     report_truth(seen_records, label);
+    if (expect_rejected && !expect_false)
+      check(rejects_false_peak(seen_records), $sformatf(
+            "%s: no check record rejects a candidate of PRN %0d on the false peak", label,
+            scenario.weak_prn));
 
     // Check that the false peak at the strong satellite's Doppler is never confirmed
     foreach (seen_records[r])
@@ -567,7 +600,8 @@ module tb_top_xcorr;
   endtask
 
   initial begin
-    bit ok, swap, model_only, tracked, ring, clear, reassign, bits, backdoor;
+    bit ok, swap, model_only, tracked, ring, clear, reassign, bits, backdoor, source_bits, offbin;
+    int offbin_hz;
     real strong_dbhz, strong_hz;
     bit [31:0] time_tag;
     string paths, form;
@@ -582,8 +616,12 @@ module tb_top_xcorr;
     clear = $test$plusargs("clear");
     reassign = $test$plusargs("reassign");
     bits = $test$plusargs("bits");
+    source_bits = $test$plusargs("source_bits");
+    offbin = $test$plusargs("offbin");
+    if (!$value$plusargs("offbin_hz=%d", offbin_hz)) offbin_hz = 8;
     backdoor = $test$plusargs("backdoor") && !tracked;
     expect_truth = clear;
+    expect_rejected = source_bits || offbin;
 
     // Place the requirements' case, or a direct weak satellite at an unrelated code phase
     fe = new(u_harness.fe_if, FeSeed + 64'(swap));
@@ -597,6 +635,8 @@ module tb_top_xcorr;
     end
     scenario.xcorr_scenario(swap, strong_dbhz, strong_hz);
     if (bits) scenario.xcorr_bits_scenario();
+    if (source_bits) scenario.xcorr_source_bits_scenario();
+    if (offbin) scenario.xcorr_offbin_scenario(offbin_hz);
     truth_hz = strong_hz + scenario.weak_offset_hz;
     fe.start_gap = 400;
     float_ratio_limit = real'(scenario.cfg.threshold_factor) / 256.0;
@@ -613,6 +653,14 @@ module tb_top_xcorr;
       $display(
           "top_xcorr: both satellites carry data bits, PRN %0d's edges 5 ms after PRN %0d's, one %0d ms block with host bits for PRN %0d only",
           scenario.strong_prn, scenario.weak_prn, scenario.long_k_ms, scenario.weak_prn);
+    if (source_bits)
+      $display(
+          "top_xcorr: both satellites carry the same alternating bits with edges 8 ms into every 20 ms block, PRN %0d searched without host bits and PRN %0d with them",
+          scenario.strong_prn, scenario.weak_prn);
+    if (offbin)
+      $display(
+          "top_xcorr: both PRNs searched with host bits in one 100 ms block on 25 Hz bins, PRN %0d's nearest bin %0d Hz from its Doppler",
+          scenario.strong_prn, offbin_hz);
 
     if (model_only) begin
       time_tag = 32'(scenario.start_ms);
@@ -620,6 +668,8 @@ module tb_top_xcorr;
       check(scenario.prepare(), "reference capture is short");
       if (tracked) truth_latch(time_tag);
       if (bits) give_bits();
+      if (source_bits) give_bits(4);
+      if (offbin) give_bits(7, 1);
     end else begin
       axil = new(u_harness.axil_if, 64'd61);
       mem = new(u_harness.axi_if, 64'd62);
@@ -696,6 +746,8 @@ module tb_top_xcorr;
       if (tracked) read_latch(time_tag);
       if (reassign) reassign_channel(ReassignPrn);
       if (bits) give_bits();
+      if (source_bits) give_bits(4);
+      if (offbin) give_bits(7, 1);
       if (!backdoor) begin
         ref_model.consume(fe.produced);
         check(ref_model.load_region(scenario.start_ms, scenario.num_segments),
@@ -704,26 +756,41 @@ module tb_top_xcorr;
       fe.keep_samples = 0;
     end
 
-    // Search the captured region in floating point. Without a tracked channel the requirements'
-    // case must show its false peak there, and the direct weak satellite must lead at its truth.
-    scenario.xcorr_command(ring, 1);
-    run_float();
-    check_float("float_weak.txt", !tracked && !clear, clear);
+    // Show that the earlier rule for a candidate source with another wipe-off reports the false
+    // peak, then run the command under the block's rule
+    if (source_bits || offbin) begin
+      command_t command;
+      command = scenario.command;
+      ref_model.search.source_rule = source_bits ? bul_ref_search::SourceSearchPower :
+          bul_ref_search::SourceOneDoppler;
+      scenario.command.command_id[15:8] = 8'hEE;
+      run_command(time_tag, source_bits ? "model taking the strong PRN's own search power" :
+                  "model measuring the strong PRN at its bin centre alone", 1, 1);
+      ref_model.search.source_rule = bul_ref_search::SourceMeasured;
+      scenario.command = command;
+      run_command(time_tag, source_bits ? "source bits" : "off-bin source", 0, model_only);
+    end else begin
+      // Search the captured region in floating point. Without a tracked channel the requirements'
+      // case must show its false peak there, and the direct weak satellite must lead at its truth.
+      scenario.xcorr_command(ring, 1);
+      run_float();
+      check_float("float_weak.txt", !tracked && !clear, clear);
 
-    // Search cold and with assistance, the weak PRN alone when the strong one is tracked. The
-    // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz. The
-    // review cases run the assisted command alone.
-    if (!ring && !reassign && !bits) begin
-      scenario.xcorr_command(0, !tracked);
-      run_command(time_tag, "cold", 0, model_only);
-    end
-    scenario.xcorr_command(1, !tracked);
-    run_command(time_tag, "assisted", 0, model_only);
-    if (!tracked && !clear) begin
-      scenario.xcorr_command(0, 1);
-      scenario.command.command_id[12] = 1'b1;
-      scenario.cfg.check_margin = 8'd255;
-      run_command(time_tag, "cold with no source qualifying", 1, model_only);
+      // Search cold and with assistance, the weak PRN alone when the strong one is tracked. The
+      // cold grid of 1 kHz bins holds the Dopplers only when the strong satellite is at 0 Hz. The
+      // review cases run the assisted command alone.
+      if (!ring && !reassign && !bits) begin
+        scenario.xcorr_command(0, !tracked);
+        run_command(time_tag, "cold", 0, model_only);
+      end
+      scenario.xcorr_command(1, !tracked);
+      run_command(time_tag, "assisted", 0, model_only);
+      if (!tracked && !clear) begin
+        scenario.xcorr_command(0, 1);
+        scenario.command.command_id[12] = 1'b1;
+        scenario.cfg.check_margin = 8'd255;
+        run_command(time_tag, "cold with no source qualifying", 1, model_only);
+      end
     end
 
     // Show that the strong channel measured without the weak PRN's wipe-off would not qualify as
