@@ -40,8 +40,10 @@ module tb_top_latch_queue;
   endtask
 
   // Put a channel on the strong satellite from the truth, with every loop gain zero, so that its
-  // NCO words never change and its code phase grows by exactly 1/16 chip per front-end sample
-  task automatic start_channel();
+  // NCO words never change and its code phase grows by exactly 1/16 chip per front-end sample.
+  // Every other channel runs on the searched PRN, so that each epoch gives 24 records while
+  // the check has the one source.
+  task automatic start_channels();
     bul_loop_settings_t settings;
     bit [31:0] words[6];
     bit [31:0] ms;
@@ -57,57 +59,66 @@ module tb_top_latch_queue;
     settings.pll_lock_threshold = 0;
     settings.lock_count = 255;
     bul_ref_track_env::loop_words(settings, words);
-    for (int w = 0; w < 6; w++)
-      axil.write(host.chan_reg(16'h2000, Channel, 16'(16'h1C + 4 * w)), words[w]);
     axil.read(host.RegMsCount, ms);
     start = (longint'(ms) + 2) * 16368;
     phase = fe.code_chips(sat, start - longint'(bul_ref_track_env::FilterDelay)) -
         bul_ref_track_env::ReplicaCentre;
     phase = phase - 1023.0 * $floor(phase / 1023.0);
-    axil.write(host.chan_reg(16'h2000, Channel, 16'h08), 32'(start));
-    axil.write(host.chan_reg(16'h2000, Channel, 16'h0C), 32'h0);
-    axil.write(host.chan_reg(16'h2000, Channel, 16'h10), 32'd536870912);
-    axil.write(host.chan_reg(16'h2000, Channel, 16'h14), 32'(longint'($floor(phase))));
-    axil.write(host.chan_reg(16'h2000, Channel, 16'h18), 32'h0);
-    axil.write(host.chan_reg(16'h2000, Channel, 16'h00), bul_ref_track_env::control_word(
-               1, 0, scenario.strong_prn, settings));
+    for (int c = 0; c < 24; c++) begin
+      longint chip;
+      chip = c == Channel ? longint'($floor(phase)) : longint'(37 * c + 11);
+      for (int w = 0; w < 6; w++)
+        axil.write(host.chan_reg(16'h2000, c, 16'(16'h1C + 4 * w)), words[w]);
+      axil.write(host.chan_reg(16'h2000, c, 16'h08), 32'(start));
+      axil.write(host.chan_reg(16'h2000, c, 16'h0C), 32'h0);
+      axil.write(host.chan_reg(16'h2000, c, 16'h10), 32'd536870912);
+      axil.write(host.chan_reg(16'h2000, c, 16'h14), 32'(chip));
+      axil.write(host.chan_reg(16'h2000, c, 16'h18), 32'h0);
+      axil.write(host.chan_reg(16'h2000, c, 16'h00), bul_ref_track_env::control_word(
+                 1, 0, c == Channel ? scenario.strong_prn : scenario.weak_prn, settings));
+    end
     axil.write(host.RegCommit, 32'd2);
     $display("top_latch_queue: channel %0d on PRN %0d from sample %0d at chip %0d, loop gains zero",
              Channel, scenario.strong_prn, start, longint'($floor(phase)));
   endtask
 
-  // Find the channel's record of one epoch in the measurement ring
-  function automatic bit find_record(bit [31:0] epoch, output meas_record_t record);
+  // Find the channel's record of index k in the measurement ring
+  function automatic bit find_record(int index, output meas_record_t record);
+    int seen;
+    seen = 0;
     foreach (host.received[host.RingMeas][r]) begin
       meas_record_t candidate;
       candidate = meas_record_t'(host.received[host.RingMeas][r]);
-      if (int'(candidate.channel) == Channel && candidate.epoch_number == EpochCountW'(epoch)) begin
+      if (int'(candidate.channel) != Channel) continue;
+      if (seen == index) begin
         record = candidate;
         return 1;
       end
+      seen++;
     end
     return 0;
   endfunction
 
-  // Request an epoch and give its number once EPOCH_NUMBER shows it
-  task automatic request_epoch(output bit [31:0] number);
+  // Request an epoch and read EPOCH_NUMBER before and after it
+  task automatic request_epoch(output bit [31:0] count_before, output bit [31:0] count_after);
+    axil.read(host.RegEpochNumber, count_before);
     axil.write(host.RegMeasRequest, 32'h1);
     clocks(40);
-    axil.read(host.RegEpochNumber, number);
+    axil.read(host.RegEpochNumber, count_after);
   endtask
 
-  // Wait for the channel's record of an epoch
-  task automatic wait_record(bit [31:0] epoch, output meas_record_t record, output bit found);
+  // Wait for the channel's record of index k
+  task automatic wait_record(int index, output meas_record_t record, output bit found);
     found = 0;
-    for (int waited = 0; waited < 200 && !found; waited++) begin
+    for (int waited = 0; waited < 400 && !found; waited++) begin
       clocks(500);
-      found = find_record(epoch, record);
+      found = find_record(index, record);
     end
   endtask
 
   initial begin
     bit ok;
-    bit [31:0] ms, first_epoch, latch_epoch, last_epoch, value, dropped_before, dropped_after;
+    bit [31:0] ms, before_epoch, first_epoch, latch_epoch, last_epoch, dropped_before, dropped_after;
     bit [31:0] time_tag;
     longint valid_clock, epoch_clock, phase_step;
     meas_record_t first_record, last_record;
@@ -151,7 +162,7 @@ module tb_top_latch_queue;
       host.consume(host.RingResult);
       host.consume(host.RingMeas);
     join_none
-    start_channel();
+    start_channels();
 
     // Capture the region after the channel has started
     axil.read(host.RegMsCount, ms);
@@ -169,8 +180,11 @@ module tb_top_latch_queue;
     end while (longint'(ms) < scenario.start_ms + 8 * scenario.num_segments - 1);
     axil.read(host.ring_reg(host.RingMeas, 16'h24), dropped_before);
     mem.ready_percent = 0;
-    request_epoch(first_epoch);
-    $display("top_latch_queue: memory stalled, epoch %0d requested at ms %0d", first_epoch, ms);
+    request_epoch(before_epoch, first_epoch);
+    check(first_epoch == before_epoch + 1, $sformatf(
+          "EPOCH_NUMBER went from %0d to %0d on a requested epoch", before_epoch, first_epoch));
+    $display("top_latch_queue: memory stalled, epoch requested at ms %0d, EPOCH_NUMBER %0d", ms,
+             first_epoch);
 
     // Time the region's latch epoch from the region becoming valid
     axil.max_delay = 0;
@@ -195,22 +209,25 @@ module tb_top_latch_queue;
     $display("top_latch_queue: region seen valid at clock %0d, latch epoch %0d seen %0d clocks later",
              valid_clock, latch_epoch, epoch_clock - valid_clock);
 
-    // Release the memory, then take a last epoch once the ring has drained
+    // Release the memory, then take a last epoch once the ring has drained. The ring drops the
+    // latch epoch, whose records would have followed those still queued.
     clocks(StallClocks);
     mem.ready_percent = 70;
-    wait_record(first_epoch, first_record, found);
-    check(found, $sformatf("no record of channel %0d for epoch %0d", Channel, first_epoch));
+    wait_record(0, first_record, found);
+    check(found, $sformatf("no record of channel %0d after the memory stall", Channel));
+    clocks(20_000);
     axil.read(host.ring_reg(host.RingMeas, 16'h24), dropped_after);
-    check(!find_record(latch_epoch, last_record), $sformatf(
-          "the latch epoch %0d reached the ring although the epoch before it was still queued",
-          latch_epoch));
     check(dropped_after == dropped_before + 1, $sformatf(
-          "EPOCHS_DROPPED went from %0d to %0d", dropped_before, dropped_after));
-    $display("top_latch_queue: the ring dropped the latch epoch, EPOCHS_DROPPED %0d",
-             dropped_after);
-    request_epoch(last_epoch);
-    wait_record(last_epoch, last_record, found);
-    check(found, $sformatf("no record of channel %0d for epoch %0d", Channel, last_epoch));
+          "EPOCHS_DROPPED went from %0d to %0d over the latch epoch", dropped_before,
+          dropped_after));
+    request_epoch(latch_epoch, last_epoch);
+    wait_record(1, last_record, found);
+    check(found, $sformatf("no record of channel %0d for the epoch after the latch", Channel));
+    check(last_record.epoch_number == first_record.epoch_number + 2, $sformatf(
+          "channel %0d records of epochs %0d and %0d around the latch epoch", Channel,
+          first_record.epoch_number, last_record.epoch_number));
+    $display("top_latch_queue: records of epochs %0d and %0d, the latch epoch between them dropped by the ring, EPOCHS_DROPPED %0d",
+             first_record.epoch_number, last_record.epoch_number, dropped_after);
 
     // The channel's words stay put, so the latch must hold the first record's words and a code
     // phase that the first record carries at 1/16 chip per sample. The check carries the phase
@@ -227,7 +244,8 @@ module tb_top_latch_queue;
           "the channel's state is not constant between the epochs around the latch");
     $display(
         "top_latch_queue: channel %0d at epochs %0d and %0d: PRN %0d, mode %0d, C/N0 %0d, code phase %0d and %0d",
-        Channel, first_epoch, last_epoch, int'(first_record.prn) + 1, first_record.mode,
+        Channel, first_record.epoch_number, last_record.epoch_number,
+        int'(first_record.prn) + 1, first_record.mode,
         first_record.cn0, first_record.code_phase_1024, last_record.code_phase_1024);
     entry.active = 1;
     entry.prn = int'(first_record.prn);

@@ -193,10 +193,10 @@ module tb_top_search_abort;
     first = host.received[host.RingResult].size();
     result_count(written_before);
     host.push_command(scenario.command);
-    time_written(written_before + 32'(search_records), 3_000_000, search_done);
-    time_written(written_before + 32'(search_records + 1), 3_000_000, check_seen);
+    time_written(written_before + 32'(search_records - 1), 3_000_000, search_done);
+    time_written(written_before + 32'(search_records), 3_000_000, check_seen);
     check_gap = check_seen - search_done;
-    $display("top_search_abort: %s: first check record written %0d clocks after the last search record",
+    $display("top_search_abort: %s: last search record written %0d clocks after the one before it",
              label, check_gap);
     scenario.wait_last(host, first, 3_000_000);
     check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
@@ -250,16 +250,17 @@ module tb_top_search_abort;
     $display("top_search_abort: latch wait: front end held, region %0d valid with its latch waiting",
              LatchRegion);
 
-    // Wait well past the normal start of the check records, and see none
-    time_written(written_before + 32'(search_records), 3_000_000, search_done);
+    // The last search record stays in the output stage until the first check record follows
+    // it, so wait well past its normal time and see it held
+    time_written(written_before + 32'(search_records - 1), 3_000_000, search_done);
     check(search_done >= 0, "latch wait: the search records were not written");
-    wait_clocks = 3 * check_gap + 20_000;
+    wait_clocks = 2 * check_gap + 10_000;
     clocks(int'(wait_clocks));
     result_count(count);
-    check(count == written_before + 32'(search_records), $sformatf(
-          "latch wait: %0d check records written while a latch waited for its epoch",
-          count - written_before - 32'(search_records)));
-    $display("top_search_abort: latch wait: no check record %0d clocks after the last search record",
+    check(count == written_before + 32'(search_records - 1), $sformatf(
+          "latch wait: %0d records after the last search record but one while a latch waited for its epoch",
+          count - written_before - 32'(search_records - 1)));
+    $display("top_search_abort: latch wait: the last search record still held %0d clocks after the one before it",
              u_harness.cycle - search_done);
     abort_and_time("latch wait");
     check_aborted("latch wait", first, expected, 1);
