@@ -40,6 +40,7 @@ module bul_tb_top;
   tb_top_search tb_top_search ();
   tb_top_search_abort tb_top_search_abort ();
   tb_top_search_bits tb_top_search_bits ();
+  tb_top_search_coarse tb_top_search_coarse ();
   tb_top_search_range tb_top_search_range ();
   tb_top_track tb_top_track ();
   tb_top_track_reset tb_top_track_reset ();
