@@ -211,8 +211,14 @@ the latch of a channel that tracks the same samples at the pins.
      - 16 segments, one bin over the whole buffer
    * - ``top_xcorr``, ``top_xcorr_swap``
      - 6 segments, the cross-correlation case of the requirements
+   * - ``top_xcorr_source_bits``
+     - 8 segments, the cross-correlation case with data bits in 20 ms blocks
+   * - ``top_xcorr_offbin``
+     - 15 segments, the cross-correlation case in one 100 ms block
    * - ``top_xcorr_clear``
      - 6 segments, a weak satellite away from the leakage lobes
+   * - ``top_search_coarse``
+     - 16 segments, one pass of 16 coarse shifts over 96 ms
    * - ``top_false_alarm``
      - noise only, 96 bins
    * - ``top_false_alarm_hs``, ``top_false_alarm_bench``
@@ -224,6 +230,8 @@ the latch of a channel that tracks the same samples at the pins.
        ``DETECTION_BACKDOOR=1`` is set)
    * - ``top_search_abort``
      - aborts in every phase of a command
+   * - ``top_abort_latch``
+     - an abort while the check waits on a latch read
 
 Models
 ------
@@ -291,7 +299,9 @@ the interfaces, the device and the port assertions.
        power scaling, accumulator with window, floor, threshold and top-four
        peaks, the candidate table, the check phase (stronger sources
        selected by C/N0, the measurement of tracked sources in the capture
-       with the candidate's wipe-off, the log-domain measures, replica and
+       with the candidate's wipe-off, the measurement of candidate sources
+       with another wipe-off on sub-bins 500 / K Hz apart, the Doppler
+       tolerance widened to the grid error, the log-domain measures, replica and
        leakage frames, the channel latch with PRN and assignment count
        carried to the time tag, the exhausted flag), the verification pass with its
        interpolation, the handoff fields from the refined values, and the
@@ -598,6 +608,17 @@ Verilator command on the same file list) with the seeds in the tests.
        component 18,501. The largest peak is 0.42 x 2^24. The region is
        filled by backdoor (49 s of processor time, against 644 s with the
        128 ms capture through the RTL, which gave the same records).
+   * - ``top_search_coarse``
+     - Review case P4: PRN 7 at 7,020 Hz and PRN 19 at -6,990 Hz, 45 dB-Hz,
+       each searched in one pass of 16 coarse shifts (-8,000 to 7,000 Hz,
+       1 kHz bins) with a 64-cell window, K = 4 ms and N = 24, and verified
+       on the last 32 ms, so each satellite lies 8 kHz from the Doppler whose
+       code drift its sums use. Every record is compared with the reference
+       model, each satellite's bin must detect it within one cell of its
+       truth at the region start, and both must be confirmed.
+     - passes (36 records equal, 43 s of processor time). PRN 7 peaks at
+       cell 423 (truth 423.20) in slot 15, PRN 19 at cell 1,469 (truth
+       1,469.25) in slot 1.
    * - ``top_search_drift``
      - The corner case of a peak that code Doppler carries across the
        1,023-chip wrap during a 128 ms dwell. PRN 21 at 23 dB-Hz and
@@ -860,6 +881,62 @@ Verilator command on the same file list) with the seeds in the tests.
        its time tag is ms 3. The latched phase carried back to it is
        0.0015 chip from the truth, and all four PRN 26 candidates are
        rejected against channel 3 (power 100,305).
+   * - ``top_xcorr_source_bits``
+     - Review case F4: the cross-correlation case with PRN 1 at 55 dB-Hz and
+       both satellites carrying the same alternating data bits, their edges
+       8 ms into every 20 ms block, so that PRN 1's own sums keep a fifth of
+       their amplitude while its leakage through PRN 26's wipe-off stays
+       whole. One assisted command of both PRNs (K = 20 ms, N = 2, eight
+       125 Hz bins with one on 0 Hz, 64-cell windows on PRN 1's peak and on
+       the false peak, verified on 20 ms) with host bits for PRN 26 only, so
+       PRN 1 is a candidate source with another wipe-off set and is measured
+       on sub-bins with PRN 26's bits. Every record is compared with the
+       reference model, a check record must reject PRN 26 on the false
+       peak, and no confirmed record may lie on it. The reference model run
+       with PRN 1's own search power as its source power must let the false
+       peak pass the check.
+     - fails until the block measures candidate sources (20 records
+       predicted, 17 equal: see the known issues). The model measures PRN 1
+       at 342,705 against its own search power of 18,091 and rejects both
+       PRN 26 candidates (0 Hz cells 220 and 247, the last with
+       ``exhausted`` set). The block takes 18,091, passes the candidate at
+       0 Hz cell 220 and confirms it there, as the model does with the own
+       search power.
+   * - ``top_xcorr_offbin``
+     - Review case P3: the cross-correlation case with the same data bits on
+       both satellites, both PRNs searched with host bits in one 100 ms block
+       (threshold factor 9.21 for N = 1, verified on 20 ms) on four 25 Hz
+       bins. PRN 26 has a bin on PRN 1's Doppler, and PRN 1's nearest bin is
+       8 Hz away from it (``+offbin_hz`` sets the offset), so PRN 1 is a
+       candidate source found off its bin centre. Every record is compared
+       with the reference model, a check record must reject PRN 26 on the
+       false peak, and no confirmed record may lie on it. The reference
+       model run with PRN 1 measured at its bin centre alone must let the
+       false peak pass the check.
+     - fails until the block measures candidate sources (13 records
+       predicted, 12 written, 9 equal: see the known issues). The model
+       finds PRN 1 at 8 Hz (17,386), measures it at 277,259 on five sub-bins
+       (17,436 at the bin centre alone) and rejects all three PRN 26
+       candidates. The block takes 17,386 and confirms PRN 26 at 0 Hz,
+       cell 220.
+   * - ``top_latch_queue``
+     - Review case F5: channel 3 on PRN 1 from the truth and the other 23
+       channels on PRN 26, all with zero loop gains, so every epoch gives 24
+       records and channel 3's code phase grows by exactly 1/16 chip per
+       sample. A 16 ms snapshot of the cross-correlation pair. In the
+       snapshot's last millisecond the memory model stops answering and the
+       host requests an epoch, whose records then wait in the measurement
+       ring's FIFO. The channel latch epoch must come within 128 clocks of
+       the region being seen valid (EPOCH_NUMBER polled), the ring must drop
+       that epoch (EPOCHS_DROPPED plus one, channel 3's records of the epochs
+       before and after it two apart), and channel 3 must keep its words and
+       carry its phase exactly between those two epochs. Its entry is then
+       taken from the earlier record, which gives the same carried phase as
+       the latch, and an assisted command of PRN 26 must measure channel 3,
+       every record equal to the reference model.
+     - passes (6 records equal, 56 s of processor time). The latch epoch
+       is seen 12 clocks after the region, EPOCHS_DROPPED goes to 1 and
+       the records around it are epochs 0 and 2.
    * - ``top_detection``
      - SMOKE RUN in ``make test`` of two trials of the detection test (see
        Long tests), every record compared with the reference model
@@ -884,6 +961,23 @@ Verilator command on the same file list) with the seeds in the tests.
      - passes (search 1,050, check 762, verification 1,026 and capture-out
        126 clocks from the abort to the release, and the held shadow write
        answered 101 clocks after the ``COMMIT``)
+   * - ``top_abort_latch``
+     - ``top_search_abort``'s command run whole, then run with the front end
+       held from the middle of its search phase and a second region made
+       valid by backdoor, so that its latch waits for a DFE sample and the
+       check phase waits on its latch read. The last search record stays in
+       the output stage until a check record follows it, so the test waits
+       twice the normal time from the record before it plus 10,000 clocks,
+       sees it still held, and aborts. The region must be released within
+       8,192 clocks and the records before the aborted record must be the
+       prediction up to the check phase. The front end then runs again, the
+       waiting latch must be stored within 2,000 clocks, and the whole
+       command runs again with every record equal to the reference model.
+     - passes (34 records equal, 25 s of processor time). The last search
+       record is written 279 clocks after the one before it in a whole run
+       and is still held 10,567 clocks after it in the held run. The region
+       is released 6 clocks after the abort, and the waiting latch is
+       stored 105 clocks after the front end resumes.
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
@@ -1024,6 +1118,24 @@ Design review findings
      - unit test ``search_scheduler`` (op stream against the reference, and
        every leakage frame must read a code bank holding its candidate's
        code)
+   * - F4
+     - Strong untracked PRN without host bits, its bits changing inside the
+       blocks, as a source of a weak PRN searched with host bits
+     - ``top_xcorr_source_bits`` (fails until the block measures candidate
+       sources, listed in the known issues)
+   * - F5
+     - Latch request while an earlier epoch's records are still queued, and
+       an abort while the check waits on a latch read
+     - ``top_latch_queue`` (passes), ``top_abort_latch`` (passes)
+   * - P3
+     - Strong untracked PRN found 8 Hz from its bin centre in 25 Hz bins at
+       K = 100 ms as a source of PRN 26 with host bits
+     - ``top_xcorr_offbin`` (fails until the block measures candidate
+       sources, listed in the known issues)
+   * - P4
+     - Search pass of many coarse shifts over a long dwell
+     - ``top_search_coarse`` (passes). Two sources 9 kHz apart measured in
+       one read are not run at the top level.
    * - C1
      - Strong channel reassigned between the capture and the check
      - ``top_xcorr_reassign`` (passes)

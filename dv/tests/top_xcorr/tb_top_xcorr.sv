@@ -285,7 +285,7 @@ module tb_top_xcorr;
           label, scenario.weak_prn, $signed(records[r].doppler_hz),
           records[r].peaks[0].peak.code_cell, truth_hz, truth_cell);
     end
-    if (!found) begin
+    if (!found && !expect_rejected) begin
       ratio = truth_ratio();
       $display(
           "top_xcorr: %s: PRN %0d not detected; the float search gives peak to mean %0.2f within 1.5 cells of its truth (%0.0f Hz, cell %0.1f) against a threshold of %0.2f",
