@@ -156,8 +156,10 @@ class bul_ref_search;
   longint pass_total;  // sum of the powers of every sample of the running pass
   int verbose = 0;  // frames to describe
 
-  // Channel latch of the search region, inactive unless a test sets it
+  // Channel latch of the search region, inactive unless a test sets it, and whether the block
+  // gave the latch up for lack of DFE samples
   bul_latch_entry_t latch[24];
+  bit latch_missing = 0;
 
   // Outcome of the last command
   bul_candidate_t candidates[32][$];
@@ -669,12 +671,13 @@ class bul_ref_search;
     return cfg.fine_steps > 1 ? int'(cfg.fine_step_hz) : 1000;
   endfunction
 
-  // Sub-bins of a candidate-source measurement, 500 / K Hz apart across a bin of b Hz
+  // Sub-bins of a candidate-source measurement, 500 / K Hz apart across a bin of b Hz or its
+  // middle 2,000 / K Hz
   static function int sub_bins(int b, int k_ms);
     int count;
     count = (b * k_ms + 499) / 500;
     if (count < 1) count = 1;
-    return count > 32 ? 32 : count;
+    return count > 4 ? 4 : count;
   endfunction
 
   // Fine word of sub-bin i of M around the Doppler of a candidate source
@@ -1043,7 +1046,7 @@ class bul_ref_search;
             bul_cplx_t spectrum[2048];
             int exponent, spectrum_bits;
             if (s < 24) begin
-              if (!latch[s].active || latch[s].prn == prn - 1) continue;
+              if (latch_missing || !latch[s].active || latch[s].prn == prn - 1) continue;
               doppler_source = int'((longint'($signed(latch[s].carrier_freq)) * 8184000 +
                                      (longint'(1) << 31)) >>> 32);
               phase = latch_phase(latch[s], t0);
@@ -1165,7 +1168,7 @@ class bul_ref_search;
           field = best < 0 ? 0 : (best > 8191 ? 8191 : best);
           record.peaks[1] = 64'(field[12:0]) | (64'(sources) << 16) | (64'(best_source) << 24)
               | (64'(!record.detected && rank == candidates[prn-1].size() - 1) << 30)
-              | (64'(any) << 31);
+              | (64'(any) << 31) | (64'(latch_missing) << 32);
           record.peaks[2] = 64'(best_power[23:0]) | (64'(best_assignment[7:0]) << 24);
           records.push_back(record);
           if (record.detected) begin

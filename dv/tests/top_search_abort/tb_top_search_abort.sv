@@ -29,7 +29,10 @@ module tb_top_search_abort;
   bit [15:0] generation = 16'd40;
   int errors = 0;
   int checks = 0;
-  bit latch_done;
+  bit cycling;
+  bit cycle_done;
+  int latch_fills;
+  logic [63:0] latch_words[$];
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -208,17 +211,43 @@ module tb_top_search_abort;
                            $sformatf("%s record %0d", label, r - first));
   endtask
 
-  // Hold the front end, so that the latch of a second region waits for its epoch and the check
-  // phase of a command on the first region waits on its latch read, then abort in that wait
+  // Make the other three regions valid by backdoor over and over, each as soon as its last
+  // latch is stored, so that a channel latch is always pending or running. A latch goes ahead
+  // of a read of the latch store, so the check phase of a command waits on its latch read.
+  task automatic cycle_latches();
+    int regions[3] = '{0, 2, 3};
+    bit busy[3];
+    latch_fills = 0;
+    cycle_done = 0;
+    foreach (busy[i]) busy[i] = 0;
+    while (cycling) begin
+      for (int i = 0; i < 3; i++) begin
+        if (busy[i] || !cycling) continue;
+        host.region_command(regions[i], 12 + i, 1, RegionCmdSnapshot, u_harness.BackdoorParkMs);
+        busy[i] = 1;
+        fork
+          automatic int index = i;
+          begin
+            u_harness.backdoor_region(regions[index], 32'(scenario.start_ms), latch_words);
+            latch_fills++;
+            busy[index] = 0;
+          end
+        join_none
+      end
+      @(posedge u_harness.clk);
+    end
+    wait (busy[0] == 0 && busy[1] == 0 && busy[2] == 0);
+    cycle_done = 1;
+  endtask
+
+  // Keep channel latches coming from the end of the search phase on, so that the check phase
+  // waits on its latch read, then abort in that wait
   task automatic abort_latch_wait(longint check_gap);
-    localparam int LatchRegion = 2;
-    localparam int LatchSegment = 12;
     result_record_t expected[$];
-    logic [63:0] words[$];
     bit [31:0] written_before, count;
     bit reached;
     int first, search_records;
-    longint search_done, wait_clocks;
+    longint search_done;
     generation++;
     scenario.command.command_id = 16'hAB20;
     scenario.write_bank(host, generation);
@@ -228,56 +257,39 @@ module tb_top_search_abort;
     foreach (expected[r]) search_records += expected[r].phase == 2'd0;
     check(expected.size() > search_records + 1 && expected[search_records].phase == 2'd1,
           "latch wait: the reference model predicts no check record");
-    for (int w = 0; w < 1024; w++) words.push_back(ref_model.region_word(scenario.start_ms, w));
-    host.region_command(LatchRegion, LatchSegment, 1, RegionCmdSnapshot, u_harness.BackdoorParkMs);
+    latch_words.delete();
+    for (int w = 0; w < 1024; w++)
+    latch_words.push_back(ref_model.region_word(scenario.start_ms, w));
     first = host.received[host.RingResult].size();
     result_count(written_before);
     host.push_command(scenario.command);
 
-    // Stop the front end in the search phase and make the second region valid, so that its
-    // latch request waits for a DFE sample
-    wait_written(written_before + 32'(search_records / 2), 3_000_000, reached);
-    check(reached, "latch wait: the search phase did not start");
-    fe.hold = 1;
-    clocks(50);
-    latch_done = 0;
+    // Start the latches two search records before the end of the search phase
+    wait_written(written_before + 32'(search_records - 2), 3_000_000, reached);
+    check(reached, "latch wait: the search phase did not reach its last pass");
+    cycling = 1;
     fork
-      begin
-        u_harness.backdoor_region(LatchRegion, 32'(scenario.start_ms), words);
-        latch_done = 1;
-      end
+      cycle_latches();
     join_none
-    $display("top_search_abort: latch wait: front end held, region %0d valid with its latch waiting",
-             LatchRegion);
+    $display("top_search_abort: latch wait: latches of three other regions kept coming from search record %0d on",
+             search_records - 2);
 
     // The last search record stays in the output stage until the first check record follows
     // it, so wait well past its normal time and see it held
     time_written(written_before + 32'(search_records - 1), 3_000_000, search_done);
     check(search_done >= 0, "latch wait: the search records were not written");
-    wait_clocks = 2 * check_gap + 10_000;
-    clocks(int'(wait_clocks));
+    clocks(int'(2 * check_gap) + 2_000);
     result_count(count);
     check(count == written_before + 32'(search_records - 1), $sformatf(
-          "latch wait: %0d records after the last search record but one while a latch waited for its epoch",
+          "latch wait: %0d records after the last search record but one while latches kept coming",
           count - written_before - 32'(search_records - 1)));
-    $display("top_search_abort: latch wait: the last search record still held %0d clocks after the one before it",
-             u_harness.cycle - search_done);
+    $display("top_search_abort: latch wait: the last search record still held %0d clocks after the one before it, %0d latches so far",
+             u_harness.cycle - search_done, latch_fills);
     abort_and_time("latch wait");
+    cycling = 0;
     check_aborted("latch wait", first, expected, 1);
-
-    // Let the front end run again so that the waiting latch is served
-    fe.hold = 0;
-    begin
-      int waited;
-      waited = 0;
-      while (!latch_done && waited < 2_000) begin
-        clocks(1);
-        waited++;
-      end
-      check(latch_done, "latch wait: the waiting latch was not stored after the front end resumed");
-      $display("top_search_abort: latch wait: the waiting latch was stored %0d clocks after the front end resumed",
-               waited);
-    end
+    wait (cycle_done);
+    $display("top_search_abort: latch wait: %0d latches of the other regions stored in all", latch_fills);
   endtask
 
   // Check the abort-done interrupt, give the verdict and end the run
