@@ -31,6 +31,7 @@ module tb_top_search_abort;
   int checks = 0;
   bit cycling;
   bit cycle_done;
+  bit latch_busy[3];
   int latch_fills;
   logic [63:0] latch_words[$];
 
@@ -216,27 +217,26 @@ module tb_top_search_abort;
   // of a read of the latch store, so the check phase of a command waits on its latch read.
   task automatic cycle_latches();
     int regions[3] = '{0, 2, 3};
-    bit busy[3];
     latch_fills = 0;
     cycle_done = 0;
-    foreach (busy[i]) busy[i] = 0;
+    foreach (latch_busy[i]) latch_busy[i] = 0;
     while (cycling) begin
       for (int i = 0; i < 3; i++) begin
-        if (busy[i] || !cycling) continue;
+        if (latch_busy[i] || !cycling) continue;
         host.region_command(regions[i], 12 + i, 1, RegionCmdSnapshot, u_harness.BackdoorParkMs);
-        busy[i] = 1;
+        latch_busy[i] = 1;
         fork
           automatic int index = i;
           begin
             u_harness.backdoor_region(regions[index], 32'(scenario.start_ms), latch_words);
             latch_fills++;
-            busy[index] = 0;
+            latch_busy[index] = 0;
           end
         join_none
       end
       @(posedge u_harness.clk);
     end
-    wait (busy[0] == 0 && busy[1] == 0 && busy[2] == 0);
+    while (latch_busy[0] || latch_busy[1] || latch_busy[2]) @(posedge u_harness.clk);
     cycle_done = 1;
   endtask
 
@@ -288,7 +288,7 @@ module tb_top_search_abort;
     abort_and_time("latch wait");
     cycling = 0;
     check_aborted("latch wait", first, expected, 1);
-    wait (cycle_done);
+    while (!cycle_done) @(posedge u_harness.clk);
     $display("top_search_abort: latch wait: %0d latches of the other regions stored in all", latch_fills);
   endtask
 
