@@ -231,7 +231,8 @@ the latch of a channel that tracks the same samples at the pins.
    * - ``top_search_abort``
      - aborts in every phase of a command
    * - ``top_abort_latch``
-     - an abort while the check waits on a latch read
+     - an abort while the check waits on a latch read, with three other
+       regions filled over and over
 
 Models
 ------
@@ -895,13 +896,12 @@ Verilator command on the same file list) with the seeds in the tests.
        peak, and no confirmed record may lie on it. The reference model run
        with PRN 1's own search power as its source power must let the false
        peak pass the check.
-     - fails until the block measures candidate sources (20 records
-       predicted, 17 equal: see the known issues). The model measures PRN 1
-       at 342,705 against its own search power of 18,091 and rejects both
-       PRN 26 candidates (0 Hz cells 220 and 247, the last with
-       ``exhausted`` set). The block takes 18,091, passes the candidate at
-       0 Hz cell 220 and confirms it there, as the model does with the own
-       search power.
+     - passes (20 records equal, 22 s of processor time). PRN 1 is measured
+       at 277,891 on four sub-bins against its own search power of 18,091,
+       and both PRN 26 candidates (0 Hz cells 220 and 247) are rejected, the
+       last with ``exhausted`` set. With the own search power the model
+       passes the candidate at 0 Hz cell 220 and confirms it there, which is
+       also what the block did before it measured candidate sources.
    * - ``top_xcorr_offbin``
      - Review case P3: the cross-correlation case with the same data bits on
        both satellites, both PRNs searched with host bits in one 100 ms block
@@ -913,12 +913,12 @@ Verilator command on the same file list) with the seeds in the tests.
        false peak, and no confirmed record may lie on it. The reference
        model run with PRN 1 measured at its bin centre alone must let the
        false peak pass the check.
-     - fails until the block measures candidate sources (13 records
-       predicted, 12 written, 9 equal: see the known issues). The model
-       finds PRN 1 at 8 Hz (17,386), measures it at 277,259 on five sub-bins
-       (17,436 at the bin centre alone) and rejects all three PRN 26
-       candidates. The block takes 17,386 and confirms PRN 26 at 0 Hz,
-       cell 220.
+     - passes (13 records equal, 51 s of processor time). PRN 1 is found at
+       8 Hz (17,386), measured at 316,232 on four sub-bins (17,436 at the bin
+       centre alone), and all three PRN 26 candidates (0 Hz cells 220, 242
+       and 189) are rejected. Measured at the bin centre alone, the model
+       confirms PRN 26 at 0 Hz, cell 220, which is also what the block did
+       before it measured candidate sources.
    * - ``top_latch_queue``
      - Review case F5: channel 3 on PRN 1 from the truth and the other 23
        channels on PRN 26, all with zero loop gains, so every epoch gives 24
@@ -962,22 +962,23 @@ Verilator command on the same file list) with the seeds in the tests.
        126 clocks from the abort to the release, and the held shadow write
        answered 101 clocks after the ``COMMIT``)
    * - ``top_abort_latch``
-     - ``top_search_abort``'s command run whole, then run with the front end
-       held from the middle of its search phase and a second region made
-       valid by backdoor, so that its latch waits for a DFE sample and the
-       check phase waits on its latch read. The last search record stays in
-       the output stage until a check record follows it, so the test waits
-       twice the normal time from the record before it plus 10,000 clocks,
+     - ``top_search_abort``'s command run whole, then run again while the
+       other three regions are made valid by backdoor over and over from two
+       search records before the end of the search phase, each again as soon
+       as its channel latch is stored, so that a latch is always pending or
+       running and the check phase waits on its latch read. No capture can
+       make a region valid that often, so this holds the read longer than
+       the 520-clock bound of captures. The last search record stays in the
+       output stage until a check record follows it, so the test waits twice
+       the whole run's time from the record before it plus 2,000 clocks,
        sees it still held, and aborts. The region must be released within
        8,192 clocks and the records before the aborted record must be the
-       prediction up to the check phase. The front end then runs again, the
-       waiting latch must be stored within 2,000 clocks, and the whole
+       prediction up to the check phase. The latches then stop, and the whole
        command runs again with every record equal to the reference model.
-     - passes (34 records equal, 25 s of processor time). The last search
-       record is written 279 clocks after the one before it in a whole run
-       and is still held 10,567 clocks after it in the held run. The region
-       is released 6 clocks after the abort, and the waiting latch is
-       stored 105 clocks after the front end resumes.
+     - passes (34 records equal, 19 s of processor time). The last search
+       record is written 312 clocks after the one before it in the whole run
+       and is still held 2,637 clocks after it in the held run, after 199
+       latches. The region is released 6 clocks after the abort.
    * - ``top_verify_handoff``
      - PRN 14 at 44 dB-Hz and 1,510 Hz, 240 Hz from the nearest bin of a cold
        search with 500 Hz bins (K = 1 ms, N = 8), verified with 13 steps of
@@ -1121,8 +1122,7 @@ Design review findings
    * - F4
      - Strong untracked PRN without host bits, its bits changing inside the
        blocks, as a source of a weak PRN searched with host bits
-     - ``top_xcorr_source_bits`` (fails until the block measures candidate
-       sources, listed in the known issues)
+     - ``top_xcorr_source_bits`` (passes)
    * - F5
      - Latch request while an earlier epoch's records are still queued, and
        an abort while the check waits on a latch read
@@ -1130,8 +1130,7 @@ Design review findings
    * - P3
      - Strong untracked PRN found 8 Hz from its bin centre in 25 Hz bins at
        K = 100 ms as a source of PRN 26 with host bits
-     - ``top_xcorr_offbin`` (fails until the block measures candidate
-       sources, listed in the known issues)
+     - ``top_xcorr_offbin`` (passes)
    * - P4
      - Search pass of many coarse shifts over a long dwell
      - ``top_search_coarse`` (passes). Two sources 9 kHz apart measured in
