@@ -29,6 +29,11 @@ module tb_top_search_abort;
   bit [15:0] generation = 16'd40;
   int errors = 0;
   int checks = 0;
+  bit cycling;
+  bit cycle_done;
+  bit latch_busy[3];
+  int latch_fills;
+  logic [63:0] latch_words[$];
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -160,6 +165,145 @@ module tb_top_search_abort;
              label, held);
   endtask
 
+  // Read PRODUCER of the result ring every few clocks until it reaches a count, and give the
+  // clock at which it did
+  task automatic time_written(bit [31:0] target, int max_clocks, output longint seen_clock);
+    bit [31:0] count;
+    longint start;
+    start = u_harness.cycle;
+    seen_clock = -1;
+    axil.max_delay = 0;
+    do begin
+      result_count(count);
+      if (count >= target) seen_clock = u_harness.cycle;
+    end while (seen_clock < 0 && u_harness.cycle - start < max_clocks);
+    axil.max_delay = 3;
+  endtask
+
+  // Run a whole command and compare every record with the reference model
+  task automatic whole_command(string label, bit [15:0] command_id,
+                               output longint check_gap);
+    result_record_t expected[$];
+    bit [31:0] written_before;
+    longint search_done, check_seen;
+    int first, search_records;
+    generation++;
+    scenario.command.command_id = command_id;
+    scenario.write_bank(host, generation);
+    ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation,
+                                 time_tag, expected);
+    search_records = 0;
+    foreach (expected[r]) search_records += expected[r].phase == 2'd0;
+    first = host.received[host.RingResult].size();
+    result_count(written_before);
+    host.push_command(scenario.command);
+    time_written(written_before + 32'(search_records - 1), 3_000_000, search_done);
+    time_written(written_before + 32'(search_records), 3_000_000, check_seen);
+    check_gap = check_seen - search_done;
+    $display("top_search_abort: %s: last search record written %0d clocks after the one before it",
+             label, check_gap);
+    scenario.wait_last(host, first, 3_000_000);
+    check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
+          "%s: %0d records, expected %0d", label, host.received[host.RingResult].size() - first,
+          expected.size()));
+    for (int r = first; r < host.received[host.RingResult].size(); r++)
+    if (r - first < expected.size())
+      result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
+                           $sformatf("%s record %0d", label, r - first));
+  endtask
+
+  // Make the other three regions valid by backdoor over and over, each as soon as its last
+  // latch is stored, so that a channel latch is always pending or running. A latch goes ahead
+  // of a read of the latch store, so the check phase of a command waits on its latch read.
+  task automatic cycle_latches();
+    int regions[3] = '{0, 2, 3};
+    latch_fills = 0;
+    cycle_done = 0;
+    foreach (latch_busy[i]) latch_busy[i] = 0;
+    while (cycling) begin
+      for (int i = 0; i < 3; i++) begin
+        if (latch_busy[i] || !cycling) continue;
+        host.region_command(regions[i], 12 + i, 1, RegionCmdSnapshot, u_harness.BackdoorParkMs);
+        latch_busy[i] = 1;
+        fork
+          automatic int index = i;
+          begin
+            u_harness.backdoor_region(regions[index], 32'(scenario.start_ms), latch_words);
+            latch_fills++;
+            latch_busy[index] = 0;
+          end
+        join_none
+      end
+      @(posedge u_harness.clk);
+    end
+    while (latch_busy[0] || latch_busy[1] || latch_busy[2]) @(posedge u_harness.clk);
+    cycle_done = 1;
+  endtask
+
+  // Keep channel latches coming from the end of the search phase on, so that the check phase
+  // waits on its latch read, then abort in that wait
+  task automatic abort_latch_wait(longint check_gap);
+    result_record_t expected[$];
+    bit [31:0] written_before, count;
+    bit reached;
+    int first, search_records;
+    longint search_done;
+    generation++;
+    scenario.command.command_id = 16'hAB20;
+    scenario.write_bank(host, generation);
+    ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation,
+                                 time_tag, expected);
+    search_records = 0;
+    foreach (expected[r]) search_records += expected[r].phase == 2'd0;
+    check(expected.size() > search_records + 1 && expected[search_records].phase == 2'd1,
+          "latch wait: the reference model predicts no check record");
+    latch_words.delete();
+    for (int w = 0; w < 1024; w++)
+    latch_words.push_back(ref_model.region_word(scenario.start_ms, w));
+    first = host.received[host.RingResult].size();
+    result_count(written_before);
+    host.push_command(scenario.command);
+
+    // Start the latches two search records before the end of the search phase
+    wait_written(written_before + 32'(search_records - 2), 3_000_000, reached);
+    check(reached, "latch wait: the search phase did not reach its last pass");
+    cycling = 1;
+    fork
+      cycle_latches();
+    join_none
+    $display("top_search_abort: latch wait: latches of three other regions kept coming from search record %0d on",
+             search_records - 2);
+
+    // The last search record stays in the output stage until the first check record follows
+    // it, so wait well past its normal time and see it held
+    time_written(written_before + 32'(search_records - 1), 3_000_000, search_done);
+    check(search_done >= 0, "latch wait: the search records were not written");
+    clocks(int'(2 * check_gap) + 2_000);
+    result_count(count);
+    check(count == written_before + 32'(search_records - 1), $sformatf(
+          "latch wait: %0d records after the last search record but one while latches kept coming",
+          count - written_before - 32'(search_records - 1)));
+    $display("top_search_abort: latch wait: the last search record still held %0d clocks after the one before it, %0d latches so far",
+             u_harness.cycle - search_done, latch_fills);
+    abort_and_time("latch wait");
+    cycling = 0;
+    check_aborted("latch wait", first, expected, 1);
+    while (!cycle_done) @(posedge u_harness.clk);
+    $display("top_search_abort: latch wait: %0d latches of the other regions stored in all", latch_fills);
+  endtask
+
+  // Check the abort-done interrupt, give the verdict and end the run
+  task automatic finish();
+    bit [31:0] value;
+    axil.read(host.RegIrqStatus, value);
+    check(value[13], "abort-done interrupt bit not set");
+    errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
+    $display("top_search_abort: %0d checks, %0d records matched", checks, result_board.matched);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  endtask
+
   // Start a search, wait for a point in it, abort and check the outcome
   task automatic abort_search(string label, int phase_hit, int delay_clocks);
     result_record_t expected[$];
@@ -255,6 +399,15 @@ module tb_top_search_abort;
           "reference capture is short");
     fe.keep_samples = 0;
 
+    // Abort in a wait of the check phase on a latch read, between two whole commands
+    if ($test$plusargs("latch_wait")) begin
+      longint gap, gap_after;
+      whole_command("before the latch wait", 16'hAB1F, gap);
+      abort_latch_wait(gap);
+      whole_command("after the latch wait", 16'hAB21, gap_after);
+      finish();
+    end
+
     // Abort in a leakage pass of the check phase, when no Sum reads the buffer
     abort_search("check phase", 1, 1500);
 
@@ -312,13 +465,6 @@ module tb_top_search_abort;
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
                              $sformatf("whole command record %0d", r - first));
     end
-    axil.read(host.RegIrqStatus, value);
-    check(value[13], "abort-done interrupt bit not set");
-
-    errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
-    $display("top_search_abort: %0d checks, %0d records matched", checks, result_board.matched);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d errors)", errors);
-    $finish;
+    finish();
   end
 endmodule
