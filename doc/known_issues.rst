@@ -141,13 +141,20 @@ Targets not met or not measured
        ``make coverage`` runs the suite again with them, outside CI. Neither
        the whole-suite coverage nor its run time was measured.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
-     - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
-       weak-signal lock rule, then a vanished signal) is built and has not
-       been run. The rule's figures (no loss to noise in 2,400 s at 28 dB-Hz,
-       a lost signal found within 1,000 dumps) are calculated by
-       ``dv/scripts/lock_metrics.py`` on a white-noise model. Channels in the
-       top-level tests show more phase error than that model, which leaves
-       about 2 dB of margin at 30 dB-Hz.
+     - Fails at 30 dB-Hz, first attempt. ``make lock-hold`` on the RTL at
+       the start of this release (the loop RTL of the release differs only
+       in weak-signal mode, which the run does not use) held both 35 dB-Hz
+       channels for the 2,000 ms, but both 30 dB-Hz channels lost lock
+       (``LOCK_LOST`` 000003, 1,351 records without PLL lock), the first
+       about 360 ms into the hold. After the signals of one channel of each
+       level vanished, the 35 dB-Hz channel lost lock 371 dumps later, within
+       the rule's 1,000. The 30 dB-Hz channel had lost lock before its
+       signal vanished, so its loss time means nothing. The test tracks with
+       an FLL assistance of ``fll_k1`` = 1,400, which the loop processor
+       document now tells the host not to use below 40 dB-Hz (see FLL
+       assistance in ``TrackPll`` below 40 dB-Hz), and the floating-point
+       loop gives 4.4 times the thermal jitter at 30 dB-Hz with it, so the
+       folds are the likely cause. It was not rerun with the rule.
    * - FFT busy outside the benchmark shape
      - The benchmark command gives 99.92% (``make fft-busy``). Passes of one
        Doppler bin now follow each other without waiting for results, and
