@@ -162,8 +162,9 @@ Figures are filled in only from runs of the named make target.
 
 Not measured yet: placement and routing of every unit but `bul_time_base`. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
-the clock after buffering except `bul_search_scheduler` (-5.05 ns); the
-correlator lane was not synthesized alone after this release's take change.
+the clock after buffering except `bul_search_scheduler` (-5.05 ns, on the RTL
+before this release's search changes); the correlator lane meets it by
++0.331 ns (136,333 cells).
 The whole
 design (`make synth`, 1,204,373 cells, 26.23 mm2 with the SRAM macros, of
 which 16.53 mm2 are standard cells) misses by 5.93 ns after buffering, inside
