@@ -7,21 +7,6 @@ test listed under Failing tests is also in ``dv/known_failures.txt``, so it
 runs in ``make test`` without failing it. A figure called an estimate was
 not measured.
 
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Feature
-     - State and reason
-   * - Coverage target
-     - ``make coverage`` (90% of lines and branches and the test plan's cover
-       points) is not built.
-   * - Placement and routing
-     - ``make pnr`` is not built, and no layout has been run.
-
 Targets not met or not measured
 -------------------------------
 
@@ -31,6 +16,33 @@ Targets not met or not measured
 
    * - Target
      - State and reason
+   * - Placement and routing
+     - ``make pnr`` lays out the units in ``PNR_UNITS`` one at a time with
+       the OpenROAD flow, from ``syn/config.mk`` and ``syn/constraint.sdc``,
+       and ``syn/pnr_report.py`` checks each against the targets. One unit
+       has been laid out: ``bul_time_base``, 4,020 cells and 0.055 mm2
+       after layout (644 of them hold buffers added after clock-tree
+       synthesis), every net routed, no DRC violation, setup slack
+       +0.139 ns (slow) and +1.094 ns (fast), hold slack +0.662 ns (slow)
+       and +0.150 ns (fast), in 15 minutes
+       (``PNR_UNITS=bul_time_base make pnr``). ``bul_capture_buffer`` (16
+       macros of 1024 x 64, 16,304 cells, 60% core utilization, a 2.79 mm
+       die) stopped in global routing after 77 minutes with 7,370
+       overflowed routing edges at 19% average use. The overflow sits at
+       the macros' pin edges and over the macros, where Metal5 is the only
+       free layer and the pairs of macro straps, 2 um wide and 3 um apart
+       every 25 um, cover whole routing cells. A lower utilization and
+       narrower straps at a wider pitch were not tried.
+       ``bul_acq_resampler`` (720 cells) stopped in the hold repair after
+       clock-tree synthesis when the resizer reached its buffer limit
+       (RSZ-0060) after 174 hold buffers, with -0.040 ns left, most of the
+       violations on output ports. Each output must
+       hold for 0.10 ns plus the 0.25 ns clock uncertainty and the 0.2 ns
+       margin after the clock at the reference register. No other unit was
+       run, because at about 30,000 cells an hour on the shared machine
+       each needs two to five hours (``bul_fft`` 123,801 cells,
+       ``bul_search_datapath`` 94,080). No synthesized or routed netlist
+       has been simulated in Icarus.
    * - Timing at 98.208 MHz before placement
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
        ``repair_design``, after two attempts, on the data-bit reader's
@@ -38,7 +50,7 @@ Targets not met or not measured
        release's assistance and data-bit read ports). The whole design misses by 26.22 ns and by 5.93 ns after
        ``repair_design``, with its worst paths inside the scheduler (see
        Timing below).
-       ``bul_host_if`` meets the clock (+0.555 ns).
+       ``bul_host_if`` meets the clock (+2.325 ns).
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
    * - Carrier jitter at 25 dB-Hz
@@ -96,14 +108,53 @@ Targets not met or not measured
        perf profile of ``top_weak``, with the host interface's banks about a
        quarter of it), so only fewer simulated clocks or a cheaper design
        shorten the suite.
+   * - Coverage, 90% of lines and branches and the cover points
+     - Lines and branches not measured over the whole of ``make test``, and
+       20 of the 35 cover points hit. ``make coverage`` over 18 tests (the 13
+       unit tests and ``top_search_drift``, ``top_search_bits``,
+       ``top_search_abort``, ``top_acq`` and ``top_commit_window``) gave
+       96.6% of the lines (8,882 of 9,197) and 92.1% of the branches (3,383
+       of 3,672) of the RTL, with no exclusion, so the whole suite gives at
+       least that. The lowest units were ``bul_nca`` (84.2% of branches, the
+       reciprocal table) and ``bul_search_scheduler`` (85.5%, much of it the
+       power-scale table, entries for K and N that no test uses). Tables of
+       this kind are reachable and need tests, not exclusions. Three cover
+       points are listed in ``dv/coverage/known_misses.txt``: result status 8
+       (data bits missing), because no test issues such a command, and two
+       whose monitor rule misses the case that the test runs. A replacing
+       commit is counted only if no bank was taken since the first
+       ``COMMIT``, which ``top_commit_window`` does not meet, and the check
+       phase starts only at a leakage operation, after the check abort of
+       ``top_search_abort``. The ring-full rule also starts from
+       ``SIZE_LOG2`` 0, while the register resets to 4, so it counts the
+       command and result rings as full when they are not. Those points
+       cannot be trusted until the rule is fixed. The other 12 points not
+       hit belong to tests that were not run here (``top_host``,
+       ``top_host_rings``, ``top_weak``). Measured, every test build runs
+       slower with its counters: ``top_search_drift`` 38.5 s of processor
+       time against 21.6 s without (1.78 times), ``capture_buffer`` 20.7 s
+       against 19.6 s (1.05 times), each pair side by side. The instrumented
+       combined build took 58 minutes of processor time and 88 minutes on the
+       loaded shared machine, most of it one compiler process. With the
+       counters in every build, ``.ci/run`` on two processors would run far
+       beyond its 90 minutes, so ``make test`` builds without them and
+       ``make coverage`` runs the suite again with them, outside CI. Neither
+       the whole-suite coverage nor its run time was measured.
    * - Lock hold at 30 and 35 dB-Hz over 2 s
-     - ``make lock-hold`` (2 s of PLL lock on 1 ms dumps under the
-       weak-signal lock rule, then a vanished signal) is built and has not
-       been run. The rule's figures (no loss to noise in 2,400 s at 28 dB-Hz,
-       a lost signal found within 1,000 dumps) are calculated by
-       ``dv/scripts/lock_metrics.py`` on a white-noise model. Channels in the
-       top-level tests show more phase error than that model, which leaves
-       about 2 dB of margin at 30 dB-Hz.
+     - Fails at 30 dB-Hz, first attempt. ``make lock-hold`` on the RTL at
+       the start of this release (the loop RTL of the release differs only
+       in weak-signal mode, which the run does not use) held both 35 dB-Hz
+       channels for the 2,000 ms, but both 30 dB-Hz channels lost lock
+       (``LOCK_LOST`` 000003, 1,351 records without PLL lock), the first
+       about 360 ms into the hold. After the signals of one channel of each
+       level vanished, the 35 dB-Hz channel lost lock 371 dumps later, within
+       the rule's 1,000. The 30 dB-Hz channel had lost lock before its
+       signal vanished, so its loss time means nothing. The test tracks with
+       an FLL assistance of ``fll_k1`` = 1,400, which the loop processor
+       document now tells the host not to use below 40 dB-Hz (see FLL
+       assistance in ``TrackPll`` below 40 dB-Hz), and the floating-point
+       loop gives 4.4 times the thermal jitter at 30 dB-Hz with it, so the
+       folds are the likely cause. It was not rerun with the rule.
    * - FFT busy outside the benchmark shape
      - The benchmark command gives 99.92% (``make fft-busy``). Passes of one
        Doppler bin now follow each other without waiting for results, and
@@ -420,20 +471,21 @@ Host interface
      - ``top_ring_rate`` measures the dump and result rings over 4 records,
        at the memory model's default worst latency of 40 clocks.
    * - Bank area and the state left in flops
-     - ``make synth DESIGN_NAME=bul_host_if`` gives 169,892 cells and
-       2.31 mm2 of standard cells before placement, against the target of
+     - ``make synth DESIGN_NAME=bul_host_if`` gives 170,118 cells and
+       2.30 mm2 of standard cells before placement, against the target of
        3 mm2, with 23 ``RM_IHPSG13_1P_64x64`` macros apart (1.16 mm2: seven
        per lane for the channel banks, three per copy for the search bank,
        the assistance table and the data-bit table). The banks in flops
-       were 495,925 cells and 7.14 mm2. Of the 18,336 flops left, the
-       measurement packer holds 5,474 and the ring FIFOs 5,407; the channel
+       were 495,925 cells and 7.14 mm2. Of the 18,343 flops left, the
+       measurement packer holds 5,475 and the ring FIFOs 5,407; the channel
        banks keep 58 bits a channel (take fields, two generations, the
        setup counter and flags) and two 448-bit job write rows, which give
        the handoff its fixed due clock. The search side keeps about 650
        bits, most of them the registered macro rows. About a third of the
        flat figure (0.78 mm2) is buffers that ABC inserts; the same RTL
        synthesized with its hierarchy kept (``SYNTH_HIERARCHICAL=1``) gives
-       1.76 mm2, and the cause inside ABC was not found.
+       1.75 mm2 (83,381 cells, 12,808 of them buffers), and the cause
+       inside ABC was not found.
    * - Commit clock seen by the host
      - A channel commit applies at the first allowed epoch at or after the
        clock of its performed ``COMMIT`` write plus 512 clocks, and the slave
@@ -515,18 +567,6 @@ Verification environment
        ``top_search_abort`` holds a search-table write behind a copy while
        the command reads its tables at its own rate, not at the highest rate
        the scheduler allows (S3).
-   * - Realignment and a second NCO update
-     - The lane writes realign from every NCO update that applies, so a
-       second update applied after the one that sets bit sync and before the
-       next code epoch clears realign, and that epoch then closes no dump.
-       The lane document sets realign only when bit sync goes from clear to
-       set. The loop processor sends one update per dump, so the case needs
-       two updates inside one code period. The dump interval proof
-       (``dv/formal/corr_lane_intervals``) assumes it does not happen, and
-       its induction fails without that assumption. By reasoning, such an
-       interval can hold a bit edge and, with 20-epoch intervals, reach more
-       than 31 epochs, where ``length_ms`` wraps. No simulation has run the
-       case.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each
@@ -560,6 +600,10 @@ and -5.93 ns after ``repair_design``, from the scheduler's control state to
 its status register.
 The unit figures below do not show this path, because the unit synthesis of
 the scheduler times its own inputs against the port budgets.
+The cell kinds per submodule come from a synthesis with the submodules kept
+(``SYNTH_HIERARCHICAL=1``), counted by ``syn/synth_breakdown.py``. Mapped
+cells do not show which gates form an adder, so arithmetic is given as the
+cells of the submodule that holds it.
 
 .. list-table::
    :header-rows: 1
@@ -603,16 +647,23 @@ the scheduler times its own inputs against the port budgets.
        worst path is the C/N0 unit's product register into its partial sum.
        129,204 cells. Worst dump 355 clocks against the budget of 400.
    * - ``bul_corr_lane``
-     - +0.33 ns
-     - Pending inputs to ``apply_o`` through the one-hot take, on the RTL
-       before the slot fields came back from the bank SRAM after a take;
-       the lane was not synthesized alone since.
+     - +0.331 ns, buffered +0.331 ns
+     - Pending inputs to ``apply_o`` through the one-hot take, on this
+       release's RTL. 136,333 cells, 2.06 mm2, of which 77,075 are buffers
+       that the flat synthesis leaves in the netlist. Synthesized with its
+       submodules kept, the lane has 83,682 cells (1.58 mm2): 16,525 flops,
+       10,184 multiplexers, and 55,359 cells in the accumulators.
    * - ``bul_time_base``
      - +1.11 ns
      - Configuration to the epoch flag.
    * - ``bul_host_if``
-     - +0.555 ns
-     - 169,892 cells, 2.31 mm2 of standard cells and 23 macros of 64 x 64
-       (1.16 mm2). The worst paths are the 32-bit ``PERF_FFT_BUSY`` and
-       ``epochs_dropped`` counters fed from input ports. The ring writers
-       select a record's beat by one-hot flops, one per record and beat.
+     - +2.325 ns, buffered +2.325 ns
+     - 170,118 cells, 2.30 mm2 of standard cells and 23 macros of 64 x 64
+       (1.16 mm2). The worst paths run from ``handoff_valid_i``, which holds
+       a register write during a handoff, into the written registers. The
+       counters fed from input ports (``PERF_FFT_BUSY``,
+       ``PERF_SEARCH_ACTIVE``, ``EPOCHS_DROPPED``, the ring sequence numbers
+       and the command ring's CONSUMER) register their step and add it back
+       where they are read, so an input only reaches a flop. They were the
+       worst paths at +0.555 ns before. The ring writers select a record's
+       beat by one-hot flops, one per record and beat.
