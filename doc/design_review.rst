@@ -367,8 +367,10 @@ is listed in the known issues.
        ``search_scheduler``: case "one-bin passes" (8 PRNs, one bin of
        2,048 cells, K = 2, N = 4 and N = 1, scripted accumulator results),
        records checked against the testbench's reference, FFT busy
-       95.72 % (N = 4) and 91.38 % (N = 1) of the whole command, and
-       93.86 % and 88.46 % of the search phase alone.
+       93.43 % (N = 4) and 86.70 % (N = 1) of the whole command with the
+       check's later rules, and 93.86 % and 88.46 % of the search phase
+       alone. The N = 1 figure misses the 90 % and is listed in the known
+       issues.
    * - F2
      - Code banks alternate, the candidate's code frame is issued once and
        each measurement took the next code bank. With channels 2, 5 and 9
