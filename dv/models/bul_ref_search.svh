@@ -666,9 +666,15 @@ class bul_ref_search;
     return best;
   endfunction
 
-  // Bin width of the search grid in Hz: the fine step, or 1 kHz with one fine step
+  // Bin width of the search grid in Hz: the largest spacing between adjacent
+  // bin centres, which includes the gap after the last fine bin of a coarse
+  // index when the fine bins do not fill the kHz, or 1 kHz with one fine step
   static function int bin_width(search_cfg_t cfg);
-    return cfg.fine_steps > 1 ? int'(cfg.fine_step_hz) : 1000;
+    int step, gap;
+    if (cfg.fine_steps <= 1) return 1000;
+    step = int'(cfg.fine_step_hz);
+    gap  = 1000 - (int'(cfg.fine_steps) - 1) * step;
+    return gap > step ? gap : step;
   endfunction
 
   // Sub-bins of a candidate-source measurement, 500 / K Hz apart across a bin of b Hz or its
