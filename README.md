@@ -120,7 +120,7 @@ Figures are filled in only from runs of the named make target.
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
 | Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
 | Peak carried across the 1,023-chip wrap by code Doppler during a 127 ms block with host bits, 23 dB-Hz, -9,500 Hz, truth from cell 2,047.20 to 0.77 | detected at the truth, within 1 dB of a NumPy search of the same capture, records bit-exact with the model, and missed without host bits | detected at cell 2,047, 10.72 dB over the floor (NumPy 10.76 dB, threshold 9.64 dB); without host bits NumPy gives 1.16 dB (six 20 ms blocks) and 0.16 dB (127 blocks of 1 ms) at the truth; 7 of 7 records bit-exact | `make test-top_search_drift` |
-| Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the floor, the mean of all 2,048 cells of the pass) | at least 0.90 | 190 of 200 (0.95) at 40.3 dB-Hz, met; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz, and the NumPy search of the trials' own 200 captures detected 190 with the block's decision in all 200; every record bit-exact with the model; regions filled by backdoor (`DETECTION_CN0=40.3 DETECTION_BACKDOOR=1 DETECTION_JOBS=4`), so the capture path is not in the figure | `make detection` |
+| Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the floor, the mean of all 2,048 cells of the pass) | at least 0.90 | 190 of 200 (0.95) at 40.3 dB-Hz on this release's RTL, met; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz (an earlier release), and the NumPy search of the trials' own 200 captures detected 190 with the block's decision in all 200; every record bit-exact with the model; regions filled by backdoor (`DETECTION_CN0=40.3 DETECTION_BACKDOOR=1 DETECTION_JOBS=3`), so the capture path is not in the figure | `make detection` |
 | FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, default 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
