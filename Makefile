@@ -46,9 +46,10 @@ test-%:
 lock-hold:
 	@PLUSARGS="+lock_long +hold_ms=2000" bash dv/scripts/run_test.sh top_lock_hold
 
-# The benchmark command of the FFT load target, about 20 minutes, outside make test
+# FFT load on the benchmark command, the benchmark with tracked sources and
+# one-bin passes at N = 4 and N = 1, one simulation each, outside make test
 fft-busy:
-	@PLUSARGS=+benchmark bash dv/scripts/run_test.sh top_fft_busy
+	@bash dv/scripts/fft_busy_run.sh
 
 # Float P_D sweep and 200 RTL trials at the C/N0 of P_D 0.95, hours, outside make test
 detection:

@@ -102,14 +102,15 @@ Targets not met or not measured
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
    * - FFT busy outside the benchmark shape
-     - Not fixed. The benchmark command gives 99.90% (``make fft-busy``).
-       The design review of the product stage (F1 and F3) shows lower figures for passes of one
-       Doppler bin (cold searches, wide code windows, verification), about
-       87% at K = 2, N = 4 and 64% at N = 1 by its event model, because the
-       first Inverse of a pass waits for the previous pass and then 2,070
-       clocks for its products. Check phases with many tracked channels at
-       K = 20 ms fall to 59 to 69% by the same model, because a measurement
-       runs alone. Neither is measured in RTL.
+     - Measured in RTL on four shapes by ``make fft-busy``, with the regions
+       filled by backdoor: the benchmark command 99.90%, the benchmark with
+       eight tracked channels as sources 99.59%, and 8 PRNs in one-bin
+       passes at K = 2 ms 99.54% at N = 4 and 97.82% at N = 1, every record
+       equal to the reference model. These figures are from the RTL before
+       passes without gaps. In the tracked shape the channels are latched
+       before their C/N0 is published, so the choice of channels by C/N0 is
+       not part of that figure. Check phases with many tracked channels at
+       K = 20 ms are not measured in RTL.
 
 Failing tests
 -------------

@@ -218,7 +218,14 @@ the latch of a channel that tracks the same samples at the pins.
    * - ``top_false_alarm_hs``, ``top_false_alarm_bench``
      - noise only, 96 bins at K = 20 ms and at K = 4 ms with N = 24
    * - ``top_fft_busy``
-     - the two-PRN smoke run of the FFT load figure, and ``make fft-busy``
+     - the two-PRN smoke run of the FFT load figure, and the four shapes of
+       ``make fft-busy``
+   * - ``top_search_onebin``
+     - 1 segment, four PRNs in one-bin passes at K = 2 ms, N = 1
+   * - ``top_search_passes``
+     - 1 segment, one-bin and six-bin passes at N = 1
+   * - ``top_abort_queued``
+     - 6 segments, filled twice into two regions
    * - ``top_detection``
      - each smoke trial (``make detection`` captures through the RTL unless
        ``DETECTION_BACKDOOR=1`` is set)
@@ -927,21 +934,71 @@ Verilator command on the same file list) with the seeds in the tests.
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of
-       verification in a 24 ms snapshot. ``make fft-busy``
-       runs the benchmark itself: 8 PRNs, 96 ms search and 32 ms
-       verification span of a full-buffer snapshot, ±1.5 kHz in 125 Hz steps,
-       ±32 chips, K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The FFT-busy share is
-       PERF_FFT_BUSY over PERF_SEARCH_ACTIVE, cleared before the command and
-       read after its last record, and must be at least 90% in the benchmark
-       run. Every record is compared with the reference model and every
-       satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 642,234 of 651,784
-       clocks, 98.53%, 32 ms of block time, 292 s of processor time in the
-       combined build, against 562 s for the earlier N = 6 smoke run).
-       ``make fft-busy`` ran to its end on the RTL before the per-pass
-       power scale and the measurement of tracked sources: 208 records
-       equal, 8 satellites confirmed, FFT busy 14,110,438 of 14,124,819
-       clocks, 99.90%, 2,017 s of run time.
+       verification. ``+shape=`` selects a shape of ``make fft-busy``. The
+       benchmark: 8 PRNs at 45 dB-Hz, 96 ms search and 32 ms verification
+       span of a full-buffer snapshot, ±1.5 kHz in 125 Hz steps, ±32 chips,
+       K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The tracked shape adds 8
+       satellites at 54 dB-Hz on other PRNs, each 1 kHz from the bin of one
+       searched satellite (which is placed 10 Hz above its bin), tracked by
+       channels 0 to 7 from the truth. Once all 8 are in PLL tracking the
+       region is filled and latched, the channels are disabled (the check
+       uses only the latch), and the model must measure all 8 as sources.
+       Its region is drawn from a second front-end model with the same
+       satellites, so that the stream at the pins stays in step with the
+       channels. The one-bin shapes search 8 PRNs, each in one bin of 250 Hz
+       with all 2,048 cells, at K = 2 and N = 4 or N = 1 (threshold factors
+       3.98 and 9.21), verified on the next 2N ms with Kv = 2, Nv = N. Every
+       region is filled by backdoor. The FFT-busy share is PERF_FFT_BUSY over
+       PERF_SEARCH_ACTIVE, cleared before the command and read after its last
+       record, and must be at least 90% in every shape but the smoke run. The
+       counters are also read once the search phase's last record is in the
+       ring, which gives the search phase alone, polled every 100 clocks and
+       not held to the target. Every record is compared with the reference
+       model and every searched satellite must be confirmed.
+     - smoke run passes (52 records equal, FFT busy 98.53%).
+       ``make fft-busy`` on the RTL of this release before passes without
+       gaps, every record equal: benchmark 99.90% (14,110,438 of 14,124,669
+       clocks, 208 records, 1,194 s of run time), tracked 99.59% (15,311,382
+       of 15,374,905 clocks, 208 records, 8 measurements and 40 leakage
+       frames, the channels in PLL tracking at ms 11 and latched with C/N0
+       not yet published, 1,369 s), one-bin N = 4 99.54% (872,624 of 876,666
+       clocks, 24 records, search phase 99.46%), one-bin N = 1 97.82%
+       (260,314 of 266,116 clocks, 24 records, search phase 95.45%).
+   * - ``top_search_onebin``
+     - ``top_fft_busy`` with ``+shape=onebin +prns=4 +n=1 +smoke``: an
+       assisted search of PRNs 2, 5, 9 and 12 in one-bin passes of 2,048
+       cells at K = 2, N = 1, region filled by backdoor, every record
+       compared with the reference model. The busy figure is printed and
+       not held to the target.
+     - passes (12 records equal, FFT busy 97.31%, search phase 92.48%)
+   * - ``top_search_passes``
+     - Passes without gaps at N = 1 (design review P1). Four satellites at
+       47 dB-Hz, PRNs 4 and 5 searched in six-bin passes of 256 cells and
+       PRNs 7 and 11 in one-bin passes of 2,048 cells, so that a six-bin
+       pass follows a six-bin pass, a one-bin pass follows a six-bin pass and
+       a one-bin pass follows a one-bin pass. The first command runs at
+       K = 1 ms under generation 50. Once its first record is in the ring,
+       the host commits generation 51 with another threshold factor and fine
+       step, checks that the command still runs, and queues a second
+       command at K = 2 ms behind it. Every record of both commands is
+       compared with the reference model, and each record's generation and
+       power scale must be those of its own command.
+     - passes (22 and 22 records equal, the commit performed after 5 of
+       the first command's 22 records)
+   * - ``top_abort_queued``
+     - Abort during the last pass of a command with the next one queued
+       (design review P2). Two PRNs at K = 4, N = 4, each verified with
+       Kv = 4, Nv = 8, in two regions filled with the same capture. The
+       command runs once alone to time it from its push to its last record.
+       It is then pushed with a second command on the other region queued
+       behind it, and ABORT is written 5,000 clocks before the first would
+       end, which must still be running. The release of its region is timed
+       against 8,192 clocks, its records before the aborted record must be
+       the model's prediction, and every record of the queued command must
+       equal the model's.
+     - passes (the abort after 50 of 52 records, 51 written before the
+       aborted record, region released 12 clocks after the write, 52
+       records of the queued command equal)
 
 Design review findings
 ----------------------
@@ -2119,9 +2176,12 @@ times.
 
 Two runs are kept out of ``make test`` because they take too long:
 
-* ``make fft-busy`` runs ``top_fft_busy`` with ``+benchmark``: a 128 ms
-  capture and the benchmark command of the architecture, about 20 minutes on
-  an idle machine. ``make test`` runs the same test as a smoke run of two PRNs,
+* ``make fft-busy`` runs ``dv/scripts/fft_busy_run.sh``, which runs the four
+  shapes of ``top_fft_busy`` in parallel, one simulation each with its log in
+  ``build/test/top_fft_busy-<shape>``, and prints one line per shape with its
+  busy figure and the target's pass or miss. The benchmark and the tracked
+  shape each take about 20 minutes on a loaded machine, the one-bin shapes
+  under a minute. ``make test`` runs the same test as a smoke run of two PRNs,
   which says so in its log and does not apply the 90% target.
 * ``make detection`` runs ``dv/scripts/detection_run.sh``. It generates 100
   captures of PRN 9 at each C/N0 from 37 to 43 dB-Hz with the front-end and

@@ -2,6 +2,8 @@
 # Build and run one testbench with Verilator
 #
 # Usage: dv/scripts/run_test.sh <name>, with BUILD_ONLY=1 to build and stop.
+# RUN_LABEL=<label> keeps the run's files in build/test/<name>-<label>, so that
+# several runs of one test can go at once.
 # A top-level test (a folder under dv/tests whose tb.f names the harness) runs
 # in the combined build of every top-level test, with +test=<name> choosing
 # its module. TEST_BUILD=own builds it alone instead. Unit testbenches and
@@ -22,7 +24,7 @@ else
   exit 2
 fi
 
-build="build/test/$name"
+build="build/test/$name${RUN_LABEL:+-$RUN_LABEL}"
 mkdir -p "$build" build/test/_obj
 log="$build/run.log"
 seed="${SEED:-1}"
