@@ -107,9 +107,7 @@ Targets not met or not measured
        eight tracked channels as sources 99.59%, and 8 PRNs in one-bin
        passes at K = 2 ms 99.54% at N = 4 and 97.82% at N = 1, every record
        equal to the reference model. These figures are from the RTL before
-       passes without gaps. In the tracked shape the channels are latched
-       before their C/N0 is published, so the choice of channels by C/N0 is
-       not part of that figure. Check phases with many tracked channels at
+       passes without gaps. Check phases with many tracked channels at
        K = 20 ms are not measured in RTL.
 
 Failing tests

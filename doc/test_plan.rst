@@ -940,8 +940,9 @@ Verilator command on the same file list) with the seeds in the tests.
        K = 4, N = 24, Kv = 4, Nv = 8, V = 2. The tracked shape adds 8
        satellites at 54 dB-Hz on other PRNs, each 1 kHz from the bin of one
        searched satellite (which is placed 10 Hz above its bin), tracked by
-       channels 0 to 7 from the truth. Once all 8 are in PLL tracking the
-       region is filled and latched, the channels are disabled (the check
+       channels 0 to 7 from the truth with a C/N0 average of 16 dumps. Once
+       all 8 are in PLL tracking with a published C/N0 the region is filled
+       and latched, the channels are disabled (the check
        uses only the latch), and the model must measure all 8 as sources.
        Its region is drawn from a second front-end model with the same
        satellites, so that the stream at the pins stays in step with the
@@ -959,9 +960,9 @@ Verilator command on the same file list) with the seeds in the tests.
        ``make fft-busy`` on the RTL of this release before passes without
        gaps, every record equal: benchmark 99.90% (14,110,438 of 14,124,669
        clocks, 208 records, 1,194 s of run time), tracked 99.59% (15,311,382
-       of 15,374,905 clocks, 208 records, 8 measurements and 40 leakage
-       frames, the channels in PLL tracking at ms 11 and latched with C/N0
-       not yet published, 1,369 s), one-bin N = 4 99.54% (872,624 of 876,666
+       of 15,374,890 clocks, 208 records, 8 measurements and 40 leakage
+       frames, the channels latched at ms 20 with C/N0 from 46.7 to 53.3
+       dB-Hz, 472 s), one-bin N = 4 99.54% (872,624 of 876,666
        clocks, 24 records, search phase 99.46%), one-bin N = 1 97.82%
        (260,314 of 266,116 clocks, 24 records, search phase 95.45%).
    * - ``top_search_onebin``

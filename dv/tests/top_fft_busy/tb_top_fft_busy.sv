@@ -130,6 +130,9 @@ module tb_top_fft_busy;
     settings.fll_lock_threshold = 8000;
     settings.lock_count = 1;
     bul_ref_track_env::loop_words(settings, words);
+
+    // Average C/N0 over 16 dumps, so that it is published within a few ms of PLL tracking
+    words[5] |= 32'd3 << 12;
     axil.read(host.RegMsCount, ms);
     start = (longint'(ms) + 3) * 16368;
     for (int c = 0; c < TrackedCount; c++) begin
@@ -157,7 +160,7 @@ module tb_top_fft_busy;
              TrackedPrns, start);
   endtask
 
-  // Wait until every tracked channel is in PLL tracking
+  // Wait until every tracked channel is in PLL tracking with its C/N0 published
   task automatic wait_pll();
     bit [31:0] status, ms;
     int polls, tracking;
@@ -167,14 +170,14 @@ module tb_top_fft_busy;
       tracking = 0;
       for (int c = 0; c < TrackedCount; c++) begin
         axil.read(16'h8000 + 16'(c * 16), status);
-        tracking += status[1:0] == 2'(TrackPll);
+        tracking += status[1:0] == 2'(TrackPll) && status[31:16] != 0;
       end
       polls++;
     end while (tracking < TrackedCount && polls < 2000);
     axil.read(host.RegMsCount, ms);
     check(tracking == TrackedCount, $sformatf(
-          "%0d of %0d channels in PLL tracking by ms %0d", tracking, TrackedCount, ms));
-    $display("top_fft_busy: %0d channels in PLL tracking at ms %0d", tracking, ms);
+          "%0d of %0d channels in PLL tracking with a C/N0 by ms %0d", tracking, TrackedCount, ms));
+    $display("top_fft_busy: %0d channels in PLL tracking with a C/N0 at ms %0d", tracking, ms);
   endtask
 
   // Take the channel latch of the region from the measurement records of its epoch
@@ -222,6 +225,7 @@ module tb_top_fft_busy;
 
   initial begin
     bit ok, full, tracked, backdoor;
+    string verdict, fill;
     int prns, blocks, search_records;
     bit [31:0] time_tag, busy, active, produced;
     result_record_t expected[$];
@@ -400,9 +404,10 @@ module tb_top_fft_busy;
     $display("top_fft_busy: %s: FFT busy %0d of %0d clocks with the command active, %0.2f%%",
              shape, busy, active, 100.0 * ratio);
     if (full) begin
+      verdict = ratio >= BusyTarget ? "pass" : "MISS";
+      fill = backdoor ? "region filled by backdoor" : "region captured through the RTL";
       $display("top_fft_busy: %s: FFT busy %0.2f%%, target %0.0f%%: %s, %s", shape, 100.0 * ratio,
-               100.0 * BusyTarget, ratio >= BusyTarget ? "pass" : "MISS",
-               backdoor ? "region filled by backdoor" : "region captured through the RTL");
+               100.0 * BusyTarget, verdict, fill);
       check(ratio >= BusyTarget, $sformatf(
             "FFT busy %0.2f%% over the %s command, target %0.0f%%",
             100.0 * ratio,
