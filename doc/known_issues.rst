@@ -102,13 +102,12 @@ Targets not met or not measured
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
    * - FFT busy outside the benchmark shape
-     - Measured in RTL on four shapes by ``make fft-busy``, with the regions
-       filled by backdoor: the benchmark command 99.90%, the benchmark with
-       eight tracked channels as sources 99.59%, and 8 PRNs in one-bin
-       passes at K = 2 ms 99.54% at N = 4 and 97.82% at N = 1, every record
-       equal to the reference model. These figures are from the RTL before
-       passes without gaps. Check phases with many tracked channels at
-       K = 20 ms are not measured in RTL.
+     - Measured at the top level by ``make fft-busy``, with the regions
+       filled by backdoor and every record equal to the reference model. With
+       passes without gaps the benchmark command gives 99.92%, the benchmark
+       with eight tracked channels as sources 99.60%, and 8 PRNs in one-bin
+       passes at K = 2 ms 99.61% at N = 4 and 98.65% at N = 1. Check phases
+       with many tracked channels at K = 20 ms are not measured in RTL.
 
 Failing tests
 -------------

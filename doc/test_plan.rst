@@ -956,22 +956,27 @@ Verilator command on the same file list) with the seeds in the tests.
        ring, which gives the search phase alone, polled every 100 clocks and
        not held to the target. Every record is compared with the reference
        model and every searched satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 98.53%).
-       ``make fft-busy`` on the RTL of this release before passes without
-       gaps, every record equal: benchmark 99.90% (14,110,438 of 14,124,669
-       clocks, 208 records, 1,194 s of run time), tracked 99.59% (15,311,382
-       of 15,374,890 clocks, 208 records, 8 measurements and 40 leakage
-       frames, the channels latched at ms 20 with C/N0 from 46.7 to 53.3
-       dB-Hz, 472 s), one-bin N = 4 99.54% (872,624 of 876,666
-       clocks, 24 records, search phase 99.46%), one-bin N = 1 97.82%
-       (260,314 of 266,116 clocks, 24 records, search phase 95.45%).
+     - smoke run passes (52 records equal, FFT busy 98.53%, 98.59% with
+       passes without gaps). ``make fft-busy``, every record equal and every
+       searched satellite confirmed, on the RTL with passes without gaps:
+       benchmark 99.92% (14,064,288 of 14,075,871 clocks, 208 records, search
+       phase 99.96%), tracked 99.60% (15,265,232 of 15,326,093 clocks, 208
+       records, 8 measurements and 40 leakage frames, the channels latched at
+       ms 20 with C/N0 from 46.7 to 53.3 dB-Hz), one-bin N = 4 99.61%
+       (844,344 of 847,682 clocks, 24 records, search phase 99.59%), one-bin
+       N = 1 98.65% (245,514 of 248,880 clocks, 24 records, search phase
+       98.86%). On the RTL before passes without gaps: benchmark 99.90%,
+       tracked 99.59%, one-bin N = 4 99.54% (search phase 99.46%), one-bin
+       N = 1 97.82% (search phase 95.45%). The benchmark and the tracked
+       shape each ran 6 to 23 minutes on the loaded machine.
    * - ``top_search_onebin``
      - ``top_fft_busy`` with ``+shape=onebin +prns=4 +n=1 +smoke``: an
        assisted search of PRNs 2, 5, 9 and 12 in one-bin passes of 2,048
        cells at K = 2, N = 1, region filled by backdoor, every record
        compared with the reference model. The busy figure is printed and
        not held to the target.
-     - passes (12 records equal, FFT busy 97.31%, search phase 92.48%)
+     - passes (12 records equal, FFT busy 98.82%, search phase 98.40%, and
+       97.31% and 92.48% before passes without gaps)
    * - ``top_search_passes``
      - Passes without gaps at N = 1 (design review P1). Four satellites at
        47 dB-Hz, PRNs 4 and 5 searched in six-bin passes of 256 cells and
