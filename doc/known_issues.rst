@@ -106,8 +106,16 @@ Targets not met or not measured
        filled by backdoor and every record equal to the reference model. With
        passes without gaps the benchmark command gives 99.92%, the benchmark
        with eight tracked channels as sources 99.60%, and 8 PRNs in one-bin
-       passes at K = 2 ms 99.61% at N = 4 and 98.65% at N = 1. Check phases
-       with many tracked channels at K = 20 ms are not measured in RTL.
+       passes at K = 2 ms 99.61% at N = 4 and 98.65% at N = 1. The
+       scheduler's unit bench counts the clocks in which the FFT takes a
+       sample and measures 95.72% (N = 4) and 91.38% (N = 1) of the whole
+       command with scripted accumulator results (``make
+       test-search_scheduler``). The search phase alone of the N = 1 command
+       is busy for 88.46% there, because it holds only 24 frames against the
+       wait for the first sum and the last frame's latency. Check phases with
+       many tracked channels at K = 20 ms are not measured in RTL and fall to
+       59 to 69% by the design review's event model (F3), because a
+       measurement runs alone.
 
 Failing tests
 -------------
@@ -300,9 +308,7 @@ Search
        record does not show it, and with no later epoch only an abort ends
        the command (design review, F5). No test drops the epoch.
    * - Rules the specification leaves open
-     - The design review found no rule for the product bank used after an
-       abort or a reset (U1), for when verification and measurement frames
-       leave the limit of 32 last-block frames (U2), for whether stopped
+     - The design review found no rule for whether stopped
        channels are active in the latch (U4), for a bound on
        ``handoff_ready_i``, on which the abort bound depends (U5), or for
        ``doppler_tolerance_hz`` against half the fine step (U6).
@@ -554,9 +560,9 @@ the scheduler times its own inputs against the port budgets.
      - +0.49 ns
      - Twiddle multiply in two 16 x 8 halves. 123,801 cells, 2.32 mm2.
    * - ``bul_nca``
-     - +1.44 ns
-     - Input sample to the window offset. 43,028 cells, 1.04 mm2 with the
-       bank macros.
+     - +1.33 ns
+     - Input sample to the pair register through the window offset, with
+       the two result sets. 44,221 cells, 1.08 mm2 with the bank macros.
    * - ``bul_search_datapath``
      - +0.79 ns
      - ``op_i`` to ``op_ready_o`` against the port budgets. 94,080 cells,
