@@ -296,18 +296,6 @@ Search
 
    * - Item
      - State and reason
-   * - Rules the specification leaves open
-     - The design review found no rule for the product bank used after an
-       abort or a reset (U1), for when verification and measurement frames
-       leave the limit of 32 last-block frames (U2), for whether stopped
-       channels are active in the latch (U4), for a bound on
-       ``handoff_ready_i``, on which the abort bound depends (U5), or for
-       ``doppler_tolerance_hz`` against half the fine step (U6).
-   * - Latch read after an abort
-     - An abort that lands while the check waits on a latch read leaves that
-       read request in the latch, which serves it at a later epoch. By
-       reading the RTL a later command still gets its own data, but this is
-       not fully analysed and no test covers it.
    * - Sources seen through echoes of similar strength
      - The default ``leak_margin`` of 9 dB covers echoes up to 2.77 dB above
        the one-path prediction, as for the requirements' strong satellite.
