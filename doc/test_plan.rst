@@ -1044,12 +1044,21 @@ Verilator command on the same file list) with the seeds in the tests.
        channels. The one-bin shapes search 8 PRNs, each in one bin of 250 Hz
        with all 2,048 cells, at K = 2 and N = 4 or N = 1 (threshold factors
        3.98 and 9.21), verified on the next 2N ms with Kv = 2, Nv = N. Every
-       region is filled by backdoor. The FFT-busy share is PERF_FFT_BUSY over
-       PERF_SEARCH_ACTIVE, cleared before the command and read after its last
-       record, and must be at least 90% in every shape but the smoke run. The
-       counters are also read once the search phase's last record is in the
-       ring, which gives the search phase alone, polled every 100 clocks and
-       not held to the target. Every record is compared with the reference
+       region is filled by backdoor. Two shares of PERF_SEARCH_ACTIVE are
+       taken over the command, from the clear of the counters before it to
+       the read after its last record. The input share counts the clocks in
+       which the FFT takes an input sample, seen by the testbench at the
+       in_valid_i and in_first_i ports of the FFT instance (a frame being the
+       2,048 clocks from an in_first_i outside a frame). The PERF_FFT_BUSY
+       share counts the clocks with a frame inside the FFT, which an input gap
+       shorter than the FFT latency does not lower. The target of at least
+       90% is judged on the input share, the stricter of the two, in every
+       shape but the smoke run, and a miss fails the shape. The test also
+       checks that every frame the FFT took had 2,048 samples and that
+       in_valid_i was never high outside a frame. The counters are also read
+       once the search phase's last record is in the ring, which gives the
+       search phase alone, polled every 100 clocks and not held to the
+       target. Every record is compared with the reference
        model and every searched satellite must be confirmed.
      - smoke run passes (52 records equal, FFT busy 98.53%, 98.59% with
        passes without gaps). ``make fft-busy``, every record equal and every
@@ -2296,7 +2305,8 @@ Two runs are kept out of ``make test`` because they take too long:
 * ``make fft-busy`` runs ``dv/scripts/fft_busy_run.sh``, which runs the four
   shapes of ``top_fft_busy`` in parallel, one simulation each with its log in
   ``build/test/top_fft_busy-<shape>``, and prints one line per shape with its
-  busy figure and the target's pass or miss. The benchmark and the tracked
+  input and PERF_FFT_BUSY figures and the pass or miss of the 90% target,
+  which is judged on the input figure. The benchmark and the tracked
   shape each take about 20 minutes on a loaded machine, the one-bin shapes
   under a minute. ``make test`` runs the same test as a smoke run of two PRNs,
   which says so in its log and does not apply the 90% target.

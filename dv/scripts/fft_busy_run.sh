@@ -1,6 +1,10 @@
 #!/usr/bin/env bash
 # Measure FFT busy on the shapes of the budget, one simulation per shape
 #
+# Each shape gives two figures over the command: the clocks in which the FFT
+# takes an input sample (input) and the clocks with a frame in its pipeline
+# (PERF_FFT_BUSY). The 90% target is judged on the input figure.
+#
 # Usage: dv/scripts/fft_busy_run.sh [shape ...], shapes benchmark, tracked,
 # onebin4 and onebin1, all four by default. Each shape's log is
 # build/test/top_fft_busy-<shape>/run.log.
@@ -53,10 +57,10 @@ for shape in "${shapes[@]}"; do
   wait "${pids[$shape]}"
   status=$?
   log="build/test/top_fft_busy-$shape/run.log"
-  figure="$(grep -h "FFT busy .*, target" "$log" 2>/dev/null | tail -n 1 | sed 's/^top_fft_busy: //')"
+  figure="$(grep -h "input .*, target" "$log" 2>/dev/null | tail -n 1 | sed 's/^top_fft_busy: //')"
   result="$(tail -n 1 "build/test/fft_busy_$shape.out" | sed 's/^run_test: //')"
   if [ -z "$figure" ]; then
-    figure="no busy figure"
+    figure="no input figure"
     status=1
   fi
   if [ "$status" -ne 0 ]; then
@@ -65,8 +69,8 @@ for shape in "${shapes[@]}"; do
   echo "fft_busy_run: $shape: $figure; $result"
 done
 if [ "$failed" -ne 0 ]; then
-  echo "fft_busy_run: $failed of ${#shapes[@]} shapes failed"
+  echo "fft_busy_run: $failed of ${#shapes[@]} shapes failed, the 90% target being judged on the input figure"
   exit 1
 fi
-echo "fft_busy_run: every shape reached the target"
+echo "fft_busy_run: every shape reached the 90% target on the input figure"
 exit 0

@@ -9,6 +9,7 @@
 `define BUL_TB_BUFFER `BUL_TB_DUT.u_capture_buffer
 `define BUL_TB_REGION(r) `BUL_TB_BUFFER.u_regions.gen_region[r]
 `define BUL_TB_LATCH `BUL_TB_DUT.u_search_scheduler.u_latch
+`define BUL_TB_FFT `BUL_TB_DUT.u_fft
 
 // Close a parked capture as a finished one, from the locals of finish_region
 `define BUL_TB_FINISH_REGION(r) \
@@ -181,6 +182,11 @@ module bul_tb_harness #(
       #1 rst_n = 1'b0;
     end
   end
+
+  // Probe the FFT's input valid and first sample at its ports
+  function automatic logic [1:0] fft_input();
+    return {`BUL_TB_FFT.in_first_i, `BUL_TB_FFT.in_valid_i};
+  endfunction
 
   // Capture-buffer backdoor
   localparam int BufferWordAddrW = $clog2(bul_pkg::SegmentWords);

@@ -18,6 +18,7 @@ module tb_top_fft_busy;
   localparam int TrackedCount = 8;
   localparam int TrackedPrns[TrackedCount] = '{1, 3, 6, 10, 13, 17, 22, 27};
   localparam real TrackedDbhz = 54.0;
+  localparam int FrameSamples = 2048;
 
   bul_tb_harness #(.MaxCycles(64'd80_000_000)) u_harness ();
 
@@ -33,6 +34,34 @@ module tb_top_fft_busy;
   string label;
   int errors = 0;
   int checks = 0;
+
+  // FFT input counts over the command
+  bit counting = 0;
+  int frame_left = 0;
+  longint fft_samples = 0;
+  longint fft_valid_clocks = 0;
+  longint fft_frames = 0;
+
+  // Count the samples that the FFT takes. By its input rules a frame is the 2,048 clocks that
+  // start at an in_first_i outside a frame, and in_valid_i counts only inside a frame.
+  always @(posedge u_harness.clk) begin
+    logic [1:0] fft_in;
+    if (u_harness.selected) begin
+      fft_in = u_harness.fft_input();
+      if (!u_harness.rst_n) frame_left = 0;
+      else begin
+        if (frame_left == 0 && fft_in == 2'b11) begin
+          frame_left = FrameSamples;
+          if (counting) fft_frames++;
+        end
+        if (counting) begin
+          fft_valid_clocks += longint'(fft_in[0]);
+          if (frame_left > 0) fft_samples += longint'(fft_in[0]);
+        end
+        if (frame_left > 0) frame_left--;
+      end
+    end
+  end
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -230,7 +259,7 @@ module tb_top_fft_busy;
     bit [31:0] time_tag, busy, active, produced;
     result_record_t expected[$];
     int confirmed;
-    real ratio;
+    real ratio, input_ratio;
     u_harness.wait_selected();
     shape = "smoke";
     if ($test$plusargs("benchmark")) shape = "benchmark";
@@ -372,6 +401,7 @@ module tb_top_fft_busy;
     search_records = 0;
     foreach (expected[r]) search_records += expected[r].phase == 2'd0;
     axil.write(host.RegPerfControl, 32'h1);
+    counting = 1;
     host.push_command(scenario.command);
     produced = 0;
     for (int waited = 0; waited < 60_000_000 && produced < 32'(search_records); waited += 100) begin
@@ -381,10 +411,13 @@ module tb_top_fft_busy;
     axil.read(host.RegPerfFftBusy, busy);
     axil.read(host.RegPerfSearchActive, active);
     $display(
-        "top_fft_busy: %s: search phase, to the write of its last record (polled): FFT busy %0d of %0d clocks, %0.2f%%",
-        shape, busy, active, active == 0 ? 0.0 : 100.0 * real'(busy) / real'(active));
+        "top_fft_busy: %s: search phase, to the write of its last record (polled): input %0d, PERF_FFT_BUSY %0d, of %0d clocks, %0.2f%% and %0.2f%%",
+        shape, fft_samples, busy, active,
+        active == 0 ? 0.0 : 100.0 * real'(fft_samples) / real'(active),
+        active == 0 ? 0.0 : 100.0 * real'(busy) / real'(active));
     scenario.wait_last(host, 0, 60_000_000);
     clocks(200);
+    counting = 0;
     axil.read(host.RegPerfFftBusy, busy);
     axil.read(host.RegPerfSearchActive, active);
     check(host.received[host.RingResult].size() == expected.size(), $sformatf(
@@ -398,25 +431,38 @@ module tb_top_fft_busy;
     check(confirmed == prns_of(), $sformatf(
           "%0d of %0d satellites confirmed by the reference model", confirmed, prns_of()));
 
-    // Compare the FFT load with the target over the whole command
+    // Check that the FFT took whole frames only, as its input rules require
+    check(fft_frames > 0, "the FFT took no frame during the command");
+    check(fft_samples == FrameSamples * fft_frames, $sformatf(
+          "%0d samples taken in %0d frames, a frame missed samples", fft_samples, fft_frames));
+    check(fft_valid_clocks == fft_samples, $sformatf(
+          "in_valid_i high in %0d clocks, %0d of them inside a frame", fft_valid_clocks, fft_samples
+          ));
+
+    // Compare the FFT load with the target over the whole command, judged on the input samples
     ratio = active == 0 ? 0.0 : real'(busy) / real'(active);
+    input_ratio = active == 0 ? 0.0 : real'(fft_samples) / real'(active);
     check(active > 0, "PERF_SEARCH_ACTIVE did not count");
-    $display("top_fft_busy: %s: FFT busy %0d of %0d clocks with the command active, %0.2f%%",
-             shape, busy, active, 100.0 * ratio);
+    $display(
+        "top_fft_busy: %s: %0d frames, input %0d and PERF_FFT_BUSY %0d of %0d clocks with the command active",
+        shape, fft_frames, fft_samples, busy, active);
     if (full) begin
-      verdict = ratio >= BusyTarget ? "pass" : "MISS";
+      verdict = input_ratio >= BusyTarget ? "pass" : "MISS";
       fill = backdoor ? "region filled by backdoor" : "region captured through the RTL";
-      $display("top_fft_busy: %s: FFT busy %0.2f%%, target %0.0f%%: %s, %s", shape, 100.0 * ratio,
-               100.0 * BusyTarget, verdict, fill);
-      check(ratio >= BusyTarget, $sformatf(
-            "FFT busy %0.2f%% over the %s command, target %0.0f%%",
-            100.0 * ratio,
+      $display(
+          "top_fft_busy: %s: input %0.2f%%, PERF_FFT_BUSY %0.2f%%, target %0.0f%% on the input: %s, %s",
+          shape, 100.0 * input_ratio, 100.0 * ratio, 100.0 * BusyTarget, verdict, fill);
+      check(input_ratio >= BusyTarget, $sformatf(
+            "FFT input %0.2f%% over the %s command, target %0.0f%%",
+            100.0 * input_ratio,
             shape,
             100.0 * BusyTarget
             ));
     end else
       $display(
-          "top_fft_busy: SMOKE RUN, the busy figure of a short command is not held to the target"
+          "top_fft_busy: SMOKE RUN: input %0.2f%%, PERF_FFT_BUSY %0.2f%%, a short command is not held to the target",
+          100.0 * input_ratio,
+          100.0 * ratio
       );
 
     errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;
