@@ -103,21 +103,22 @@ Targets not met or not measured
        about 2 dB of margin at 30 dB-Hz.
    * - FFT busy outside the benchmark shape
      - Measured at the top level by ``make fft-busy``, with the regions
-       filled by backdoor and every record equal to the reference model. With
-       passes without gaps the benchmark command gives 99.92%, the benchmark
-       with eight tracked channels as sources 99.60%, and 8 PRNs in one-bin
-       passes at K = 2 ms 99.61% at N = 4 and 98.65% at N = 1. The
-       scheduler's unit bench counts the clocks in which the FFT takes a
-       sample and measures 95.72% (N = 4) and 91.38% (N = 1) of the whole
-       command with scripted accumulator results (``make
-       test-search_scheduler``). The search phase alone of the N = 1 command
-       is busy for 88.46% there, because it holds only 24 frames against the
-       wait for the first sum and the last frame's latency. Check phases with
-       many tracked channels at K = 20 ms fall to 59 to 69% by the design
-       review's event model (F3), because a measurement runs alone.
-       Candidate sources measured with another data-bit wipe-off (up to four
-       one-bin passes each) run alone in the same way. Neither is measured in
-       RTL.
+       filled by backdoor and every record equal to the reference model. The
+       target is judged on the clocks in which the FFT takes an input sample,
+       and PERF_FFT_BUSY (a frame inside the FFT) is given second. The
+       benchmark command gives 98.94% (99.92%), the benchmark with eight
+       tracked channels as sources 96.85% (99.60%), and 8 PRNs in one-bin
+       passes at K = 2 ms 96.64% (99.61%) at N = 4 and 92.16% (98.65%) at
+       N = 1. The search phase alone of the N = 1 command takes samples in
+       87.49% of its clocks, because it holds only 24 frames against the wait
+       for the first sum and the last frame's latency. The scheduler's unit
+       bench, with scripted accumulator results, gives 95.72% (N = 4) and
+       91.38% (N = 1) of the whole command on the same count (``make
+       test-search_scheduler``). Check phases with many tracked channels at
+       K = 20 ms fall to 59 to 69% by the design review's event model (F3),
+       because a measurement runs alone. Candidate sources measured with
+       another data-bit wipe-off (up to four one-bin passes each) run alone in
+       the same way. Neither is measured in RTL.
 
 Failing tests
 -------------

@@ -1060,27 +1060,32 @@ Verilator command on the same file list) with the seeds in the tests.
        search phase alone, polled every 100 clocks and not held to the
        target. Every record is compared with the reference
        model and every searched satellite must be confirmed.
-     - smoke run passes (52 records equal, FFT busy 98.53%, 98.59% with
-       passes without gaps). ``make fft-busy``, every record equal and every
-       searched satellite confirmed, on the RTL with passes without gaps:
-       benchmark 99.92% (14,064,288 of 14,075,871 clocks, 208 records, search
-       phase 99.96%), tracked 99.60% (15,265,232 of 15,326,093 clocks, 208
-       records, 8 measurements and 40 leakage frames, the channels latched at
-       ms 20 with C/N0 from 46.7 to 53.3 dB-Hz), one-bin N = 4 99.61%
-       (844,344 of 847,682 clocks, 24 records, search phase 99.59%), one-bin
-       N = 1 98.65% (245,514 of 248,880 clocks, 24 records, search phase
-       98.86%). On the RTL before passes without gaps: benchmark 99.90%,
-       tracked 99.59%, one-bin N = 4 99.54% (search phase 99.46%), one-bin
-       N = 1 97.82% (search phase 95.45%). The benchmark and the tracked
-       shape each ran 6 to 23 minutes on the loaded machine.
+     - smoke run passes (52 records equal, 300 frames, input 95.57% and
+       PERF_FFT_BUSY 98.59%). ``make fft-busy`` passes every shape, every
+       record equal and every searched satellite confirmed. Input share first,
+       PERF_FFT_BUSY share second: benchmark 98.94% and 99.92% (6,800
+       frames, 13,926,400 and 14,064,288 of 14,075,871 clocks, 208 records,
+       search phase 99.91% and 99.96%), tracked 96.85% and 99.60% (7,248
+       frames, 14,843,904 and 15,265,232 of 15,326,093 clocks, 208 records,
+       8 measurements and 40 leakage frames, the channels latched at ms 20
+       with C/N0 from 46.7 to 53.3 dB-Hz), one-bin N = 4 96.64% and 99.61%
+       (400 frames, 819,200 and 844,344 of 847,682 clocks, 24 records, search
+       phase 93.45% and 99.59%), one-bin N = 1 92.16% and 98.65% (112
+       frames, 229,376 and 245,514 of 248,880 clocks, 24 records, search
+       phase 87.49% and 98.86%). On the RTL before passes without gaps, with
+       PERF_FFT_BUSY only: benchmark 99.90%, tracked 99.59%, one-bin N = 4
+       99.54% (search phase 99.46%), one-bin N = 1 97.82% (search phase
+       95.45%). The benchmark and the tracked shape ran 6 and 7 minutes, and
+       up to 23 minutes on a more loaded machine.
    * - ``top_search_onebin``
      - ``top_fft_busy`` with ``+shape=onebin +prns=4 +n=1 +smoke``: an
        assisted search of PRNs 2, 5, 9 and 12 in one-bin passes of 2,048
        cells at K = 2, N = 1, region filled by backdoor, every record
        compared with the reference model. The busy figure is printed and
        not held to the target.
-     - passes (12 records equal, FFT busy 98.82%, search phase 98.40%, and
-       97.31% and 92.48% before passes without gaps)
+     - passes (12 records equal, 56 frames, input 87.11% and PERF_FFT_BUSY
+       98.82%, search phase 78.11% and 98.40%, and PERF_FFT_BUSY 97.31% and
+       92.48% before passes without gaps)
    * - ``top_search_passes``
      - Passes without gaps at N = 1 (design review P1). Four satellites at
        47 dB-Hz, PRNs 4 and 5 searched in six-bin passes of 256 cells and
