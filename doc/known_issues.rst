@@ -102,23 +102,27 @@ Targets not met or not measured
        top-level tests show more phase error than that model, which leaves
        about 2 dB of margin at 30 dB-Hz.
    * - FFT busy outside the benchmark shape
-     - Measured at the top level by ``make fft-busy``, with the regions
-       filled by backdoor and every record equal to the reference model. The
-       target is judged on the clocks in which the FFT takes an input sample,
-       and PERF_FFT_BUSY (a frame inside the FFT) is given second. The
-       benchmark command gives 98.94% (99.92%), the benchmark with eight
-       tracked channels as sources 96.85% (99.60%), and 8 PRNs in one-bin
-       passes at K = 2 ms 96.64% (99.61%) at N = 4 and 92.16% (98.65%) at
-       N = 1. The search phase alone of the N = 1 command takes samples in
-       87.49% of its clocks, because it holds only 24 frames against the wait
-       for the first sum and the last frame's latency. The scheduler's unit
-       bench, with scripted accumulator results, gives 95.72% (N = 4) and
-       91.38% (N = 1) of the whole command on the same count (``make
-       test-search_scheduler``). Check phases with many tracked channels at
-       K = 20 ms fall to 59 to 69% by the design review's event model (F3),
-       because a measurement runs alone. Candidate sources measured with
-       another data-bit wipe-off (up to four one-bin passes each) run alone in
-       the same way. Neither is measured in RTL.
+     - Measured at the top level by ``make fft-busy``, with the regions filled
+       by backdoor and every record equal to the reference model. The target is
+       judged on the clocks in which the FFT takes an input sample, and
+       PERF_FFT_BUSY (a frame inside the FFT) is given second. The benchmark
+       command gives 98.94% (99.92%), the benchmark with eight tracked channels
+       as sources 96.85% (99.60%), and 8 PRNs in one-bin passes at K = 2 ms
+       96.64% (99.61%) at N = 4 and 92.16% (98.65%) at N = 1. The search phase
+       alone of the N = 1 command takes samples in 87.49% of its clocks,
+       because it holds only 24 frames against the wait for the first sum and
+       the last frame's latency. The scheduler's unit bench, with scripted
+       accumulator results, gave 95.72% (N = 4) and 91.38% (N = 1) of the whole
+       command on the same count with passes without gaps alone. On this
+       release's RTL, which adds the bounded channel latch and the measurement
+       of candidate sources with another wipe-off, it gives 93.43% and 86.70%
+       (search phase 93.86% and 88.46%), so ``make test-search_scheduler``
+       fails its 90% check on N = 1. Why its whole command takes longer is not
+       analysed. Check phases with many tracked channels at K = 20 ms fall to
+       59 to 69% by the design review's event model (F3), because a measurement
+       runs alone. Candidate sources measured with another data-bit wipe-off
+       (up to four one-bin passes each) run alone in the same way. Neither is
+       measured in RTL.
 
 Failing tests
 -------------
