@@ -117,12 +117,13 @@ Targets not met or not measured
        release's RTL, which adds the bounded channel latch and the measurement
        of candidate sources with another wipe-off, it gives 93.43% and 86.70%
        (search phase 93.86% and 88.46%), so ``make test-search_scheduler``
-       fails its 90% check on N = 1. Why its whole command takes longer is not
-       analysed. Check phases with many tracked channels at K = 20 ms fall to
-       59 to 69% by the design review's event model (F3), because a measurement
-       runs alone. Candidate sources measured with another data-bit wipe-off
-       (up to four one-bin passes each) run alone in the same way. Neither is
-       measured in RTL.
+       fails its 90% check on N = 1. Its search phases are unchanged. Its N = 1
+       command now writes three check records against one and takes 205,509
+       clocks against 163,603, and why is not analysed. Check phases with many
+       tracked channels at K = 20 ms fall to 59 to 69% by the design review's
+       event model (F3), because a measurement runs alone. Candidate sources
+       measured with another data-bit wipe-off (up to four one-bin passes each)
+       run alone in the same way. Neither is measured in RTL.
 
 Failing tests
 -------------
