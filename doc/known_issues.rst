@@ -156,24 +156,29 @@ Targets not met or not measured
        loop gives 4.4 times the thermal jitter at 30 dB-Hz with it, so the
        folds are the likely cause. It was not rerun with the rule.
    * - FFT busy outside the benchmark shape
-     - The benchmark command gives 99.92% (``make fft-busy``). Passes of one
-       Doppler bin now follow each other without waiting for results, and
-       the scheduler's unit bench measures 93.43% (N = 4) and 86.70%
-       (N = 1) of the whole command for 8 PRNs at K = 2 with scripted
-       accumulator results (``make test-search_scheduler``), both counted
-       as clocks in which the FFT takes an input sample. The bench requires
-       90% of the whole command at N = 4 and fails below it; its N = 1 case
-       misses, and the bench prints it as a known miss without failing. The
-       search phase alone is busy for 93.86% (N = 4) and 88.46% (N = 1),
-       because the N = 1 phase holds only 24 frames against the wait for
-       the first sum and the last frame's latency. A command of one-bin
-       passes at N = 1 is therefore below the requirements' 90% even when
-       none of its candidates is verified, and its check phase lowers the
-       figure further. Check phases with many tracked channels at K = 20 ms
-       fall to 59 to 69% by the design review's event model (F3), because a
-       measurement runs alone. Candidate sources measured with another
-       data-bit wipe-off (up to four one-bin passes each) run alone in the
-       same way.
+     - The four shapes of the requirement meet it at the top level
+       (``make fft-busy``, regions filled by backdoor, every record equal to
+       the reference model), judged on the clocks in which the FFT takes an
+       input sample, with PERF_FFT_BUSY (a frame inside the FFT) in
+       parentheses: the benchmark 98.94% (99.92%), the benchmark with eight
+       tracked channels as sources 96.85% (99.60%), and 8 PRNs in one-bin
+       passes at K = 2 ms 96.64% (99.61%) at N = 4 and 92.16% (98.65%) at
+       N = 1. Other shapes miss. The search phase alone of the N = 1 command
+       takes samples in 87.49% of its clocks, because it holds only 24 frames
+       against the wait for the first sum and the last frame's latency, and
+       ``top_search_onebin`` (4 PRNs at N = 1) gives 87.11%. The scheduler's
+       unit bench, with scripted accumulator results and tracked channels that
+       qualify as sources, gives 93.43% (N = 4) and 86.70% (N = 1) of the
+       whole command on the same count (``make test-search_scheduler``). With
+       passes without gaps alone it gave 95.72% and 91.38%; the bounded latch
+       and the measurement of candidate sources added two check records and
+       about 42,000 clocks to its N = 1 command, and why is not analysed. The
+       bench fails below 90% at N = 4 and prints its N = 1 miss as a known
+       miss without failing. Check phases with many tracked channels at
+       K = 20 ms fall to 59 to 69% by the design review's event model (F3),
+       because a measurement runs alone, and candidate sources measured with
+       another data-bit wipe-off (up to four one-bin passes each) run alone in
+       the same way. Neither is measured in RTL.
 
 Failing tests
 -------------
