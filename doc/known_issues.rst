@@ -155,7 +155,7 @@ Targets not met or not measured
        assistance in ``TrackPll`` below 40 dB-Hz), and the floating-point
        loop gives 4.4 times the thermal jitter at 30 dB-Hz with it, so the
        folds are the likely cause. It was not rerun with the rule.
-   * - FFT busy outside the benchmark shape
+   * - FFT busy outside the four shapes of the requirement
      - The four shapes of the requirement meet it at the top level
        (``make fft-busy``, regions filled by backdoor, every record equal to
        the reference model), judged on the clocks in which the FFT takes an

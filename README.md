@@ -89,7 +89,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make gate` | Gate-level runs outside CI, for the units listed in `dv/gate/units.txt` (`GATE_UNITS` picks some): each unit's netlist from `make synth` (synthesized again when the RTL is newer) is started from X in Icarus with the PDK's cell models and every output not exempted in the list must be known once reset is released, and then runs the unit's named top-level test in Verilator in place of its RTL, with the cell functions read from the PDK's Liberty file. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`, `JITTER_FIRST_SEED`, `JITTER_OUT`, and `JITTER_POOL` for the error files of earlier runs on other seeds), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is a 60 ms smoke run). |
-| `make fft-busy` | The benchmark command of the architecture (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) at the top level with FFT busy counted over the whole command, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
+| `make fft-busy` | FFT busy at the top level over a whole command on the four shapes of the architecture's budget (the benchmark, the benchmark with eight tracked channels as sources, and 8 PRNs in one-bin passes at K = 2, N = 4 and N = 1), one simulation each in parallel, regions filled by backdoor; each shape is judged on the clocks in which the FFT takes an input sample and also prints PERF_FFT_BUSY, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95 under the block's detection rule, then 200 RTL trials at that C/N0 on their own seeds in parallel, with the NumPy search of the trials' own captures and the non-central chi-square prediction beside them, outside CI. It takes hours when the trials capture through the RTL, and about half an hour with `DETECTION_BACKDOOR=1` and `DETECTION_JOBS=3` (`top_detection` in `make test` is a two-trial smoke run). |
 
 ### CI run time
@@ -121,7 +121,7 @@ Figures are filled in only from runs of the named make target.
 | Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
 | Peak carried across the 1,023-chip wrap by code Doppler during a 127 ms block with host bits, 23 dB-Hz, -9,500 Hz, truth from cell 2,047.20 to 0.77 | detected at the truth, within 1 dB of a NumPy search of the same capture, records bit-exact with the model, and missed without host bits | detected at cell 2,047, 10.72 dB over the floor (NumPy 10.76 dB, threshold 9.64 dB); without host bits NumPy gives 1.16 dB (six 20 ms blocks) and 0.16 dB (127 blocks of 1 ms) at the truth; 7 of 7 records bit-exact | `make test-top_search_drift` |
 | Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the floor, the mean of all 2,048 cells of the pass) | at least 0.90 | 190 of 200 (0.95) at 40.3 dB-Hz on this release's RTL, met; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz (an earlier release), and the NumPy search of the trials' own 200 captures detected 190 with the block's decision in all 200; every record bit-exact with the model; regions filled by backdoor (`DETECTION_CN0=40.3 DETECTION_BACKDOOR=1 DETECTION_JOBS=3`), so the capture path is not in the figure | `make detection` |
-| FFT busy over a whole command of the benchmark shape with check and verification (2 PRNs, N = 12, and 8 PRNs, N = 24), scripted accumulator results | at least 90% | 98.70% and 99.29% | `make test-search_scheduler` |
+| FFT busy over a whole command with check and verification, scripted accumulator results, clocks with an input sample: the benchmark shape (2 PRNs, N = 12, and 8 PRNs, N = 24) and 8 PRNs in one-bin passes at K = 2 (N = 4 and N = 1) | at least 90% | benchmark shape 98.70% and 99.29% (before this release's check changes); one-bin 93.43% at N = 4, 86.70% at N = 1, a listed miss | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, default 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
 | The same case with the strong PRN tracked, capture started with the channel's pull-in, both PRN orders | no leakage lobe of the strong PRN reported for the weak one | none reported: the strong channel is measured in the capture (latched in PLL, C/N0 0) and every weak-PRN candidate is rejected, 24 records equal to the model in each order | `make test-top_xcorr_tracked`, `make test-top_xcorr_tracked_swap` |
@@ -131,8 +131,11 @@ Figures are filled in only from runs of the named make target.
 | Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
 | Abort to region release | within 8,192 clocks | 36 clocks | `make test-top_acq` |
 | Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,110, check (during a leakage pass) 744, verification 1,032, capture-out 78 clocks | `make test-top_search_abort` |
-| FFT busy over the benchmark command at the top level (8 PRNs, 96 ms search and 32 ms verification span, K = 4, N = 24), check and verification included | at least 90% | 99.90% (14,110,438 of 14,124,819 clocks), 208 records bit-exact with the model, 8 of 8 satellites confirmed, 2,017 s of run time; run on the RTL before this release's search changes (power scale, output stage, measurement of tracked sources) and with a leak margin of 12 where the scenario now sets the default 36; the command has no tracked channel, so it has no measurement | `make fft-busy` |
-| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 98.53%, 52 records bit-exact with the model | `make test-top_fft_busy` |
+| FFT busy at the top level over a whole command, check and verification included, counted as clocks in which the FFT takes an input sample (PERF_FFT_BUSY, a frame inside the FFT, in parentheses), regions filled by backdoor: the benchmark (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) | at least 90% | 98.94% (99.92%), 208 records bit-exact with the model, 8 of 8 satellites confirmed | `make fft-busy` |
+| The same, the benchmark with eight tracked channels (54 dB-Hz, in PLL at the capture's latch) that qualify as sources of its candidates | at least 90% | 96.85% (99.60%), 208 records bit-exact, 8 measurements | `make fft-busy` |
+| The same, an assisted search of 8 PRNs in one-bin passes (one Doppler bin, all 2,048 cells), K = 2, N = 4 | at least 90% | 96.64% (99.61%), 24 records bit-exact | `make fft-busy` |
+| The same at N = 1 | at least 90% | 92.16% (98.65%), 24 records bit-exact; the search phase alone 87.49% | `make fft-busy` |
+| FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 95.57% of clocks with an input sample (98.59% PERF_FFT_BUSY), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks | 4 / (L + 16) records per clock, 1/10 at most | 0.0755 and 0.0188 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
