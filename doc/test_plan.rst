@@ -2027,10 +2027,39 @@ them.
    * - 25 dB-Hz
      - 24
      - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (5,507 and 462,
-       without FLL assistance), weak DLL 2 Hz (20,181 and 49,682), the same lock
-       settings. The satellites start at 40 dB-Hz with data bits, the
-       channels enter weak-signal mode at their first C/N0 estimate, and after
-       100 ms every satellite drops to 25 dB-Hz.
+       without FLL assistance), weak DLL 2 Hz (20,181 and 49,682). The
+       satellites start at 40 dB-Hz with data bits and the pull-in lock
+       settings above, and the channels enter weak-signal mode at their
+       first C/N0 estimate. Once every channel shows ``TrackWeak``, the test
+       commits the weak-signal lock rule of the loop processor document
+       (Weak signals) for 20 ms dumps: ``lock_average`` 2,
+       ``pll_lock_threshold`` 7,400, ``lock_count`` 16 and
+       ``fll_lock_threshold`` 65,535. After 100 ms every satellite drops to
+       25 dB-Hz.
+
+Both levels pass the signals through the 2 MHz band-limiting filter of the
+front-end model. A real L1 front end has such a filter, and the correlator
+lane's replica is designed for it (see the analysis of ``top_code_jitter``
+above). Without it every code edge is sampled on a 1/16-chip grid, and even an
+exact floating-point correlator rests where that grid puts it, by up to
+0.089 chip at 1/8-chip spacing (``code_resting_points.py --bandwidth 0``), so
+a channel whose code phase slides slowly over the grid carries a wander that
+the stimulus makes and that no thermal expression contains. The figures keep
+the standard thermal DLL expression for an unlimited bandwidth. With a
+double-sided bandwidth B of 2 MHz the 1/2-chip spacing lies just below
+1/(B Tc) = 0.51 chip, where the band-limited form of the expression takes
+0.51 chip for the spacing and 1 for the squaring term's 2/(2 - d), and its
+figure differs from the unlimited one by about 1% at both levels.
+
+The weak-signal rule applies at 25 dB-Hz with 20 ms dumps, although the
+document's first rule reaches down to that level, because a real channel
+has more phase error than the white-noise model of the first rule's table
+(the document puts it at 2 to 4 dB lower C/N0), and the weak rule's table
+covers 18 to 25 dB-Hz on 20 ms dumps. The first rule at 25 dB-Hz would keep
+``lock_average`` 0 and an FLL threshold of 5,638, which is 2.5 standard
+deviations above the white-noise mean. The test does not commit the pull-in
+values again on a loss of lock, because a channel that loses lock stays in
+the figure anyway.
 
 Every bandwidth is the noise bandwidth of the discrete loop, by the design
 rule of the loop processor document, and the smoke pass checks it within
@@ -2041,7 +2070,9 @@ truth code, data and carrier (at 50 dB-Hz from the start, at 25 dB-Hz from
 the end of the settling time after the drop). For comparison the script prints the figure of a
 Gaussian model of the 2-bit quantizer with the other satellites as white
 noise, and that of a NumPy correlation of 400 ms of the same 2-bit front end
-without the DFE.
+without the DFE. Both take the filter, which scales the correlation of the
+wanted satellite with its unfiltered replica by 0.902 (0.90 dB) and changes
+the other satellites' share of the noise by less than 0.02 dB.
 
 The error samples are independent only over the loop's correlation time. The
 script runs a floating-point model of the loop processor's filters (the

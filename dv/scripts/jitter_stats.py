@@ -56,6 +56,28 @@ def read_run(path):
     return params, sats, errors, complete
 
 
+def filter_impulse(band_limit_hz, steps):
+    """Return the front-end model's band-limiting filter, a Blackman-windowed sinc over
+    +-4 chips with a gain of 0.5 at half the double-sided bandwidth, at steps points a chip
+    and with a gain of 1 at the carrier."""
+    points = 2 * 4 * steps + 1
+    index = np.arange(points)
+    chips = (index - 4 * steps) / steps
+    window = (0.42 - 0.5 * np.cos(2 * np.pi * index / (points - 1))
+              + 0.08 * np.cos(4 * np.pi * index / (points - 1)))
+    impulse = window * np.sinc(band_limit_hz / CHIP_RATE * chips)
+    return chips, impulse / impulse.sum()
+
+
+def filter_gain(band_limit_hz):
+    """Return the correlation of the filtered code with the unfiltered replica at zero delay,
+    the filter's impulse response weighted by the triangle of the code's autocorrelation."""
+    if band_limit_hz <= 0:
+        return 1.0
+    chips, impulse = filter_impulse(band_limit_hz, 256)
+    return float(np.sum(impulse * np.clip(1.0 - np.abs(chips), 0.0, None)))
+
+
 def effective_cn0(params, sats, index):
     """Return the C/N0 of one satellite after the 2-bit quantizer, with the others as noise.
 
@@ -63,10 +85,12 @@ def effective_cn0(params, sats, index):
     The output is its linear part g x plus a distortion uncorrelated with x
     (Bussgang), and the distortion is taken as white. The other satellites pass
     with the gain g and add C_j kappa to the noise density, with kappa = 2 / (3
-    R_c) the spectral separation of two rectangular-chip codes.
+    R_c) the spectral separation of two rectangular-chip codes. A band-limiting
+    filter scales the wanted satellite's correlation by filter_gain(); it changes
+    kappa by less than 0.02 dB at 2 MHz, which is left out.
     """
-    if params.get("three_bit", 0) or params.get("band_limit_hz", 0) > 0:
-        sys.exit("jitter_stats: only the 2-bit front end without a band-limiting filter is modelled")
+    if params.get("three_bit", 0):
+        sys.exit("jitter_stats: only the 2-bit front end is modelled")
     sigma = params["noise_sigma"]
     rate = params["sample_rate"]
     n0 = 2.0 * sigma**2 / rate
@@ -81,7 +105,8 @@ def effective_cn0(params, sats, index):
     kappa = 2.0 / (3.0 * CHIP_RATE)
     others = sum(p for j, p in enumerate(powers) if j != index)
     noise = n0 + 2.0 * distortion / (gain**2 * rate) + kappa * others
-    return 10 * math.log10(powers[index] / noise)
+    wanted = powers[index] * filter_gain(params.get("band_limit_hz", 0)) ** 2
+    return 10 * math.log10(wanted / noise)
 
 
 def float_cn0(params, sats, length_ms, rng):
@@ -93,7 +118,14 @@ def float_cn0(params, sats, length_ms, rng):
     phase, and is correlated over 1 ms with each satellite's own truth code
     and carrier. With the carrier phase known, the signal lies in I and Q
     holds noise only, so C/N0 = E[I]^2 / (2 var(Q) T), pooled over the channels.
+    A band-limiting filter is applied to the code at the sample rate.
     """
+    band_limit_hz = params.get("band_limit_hz", 0)
+    margin = 0
+    if band_limit_hz > 0:
+        steps = int(round(params["sample_rate"] / CHIP_RATE))
+        _, impulse = filter_impulse(band_limit_hz, steps)
+        margin = 4 * steps
     codes = [1.0 - 2.0 * c for c in ca_codes()]
     sigma = params["noise_sigma"]
     rate = params["sample_rate"]
@@ -108,11 +140,14 @@ def float_cn0(params, sats, length_ms, rng):
         t = (block * per_ms + np.arange(per_ms)) / rate
         carriers, replicas = [], []
         x = sigma * rng.standard_normal(per_ms)
+        wide = (block * per_ms + np.arange(-margin, per_ms + margin)) / rate
         for j, sat in enumerate(sats):
-            chips = CHIP_RATE * (t + sat["doppler_hz"] * t / CARRIER_HZ) - delays[j]
+            chips = CHIP_RATE * (wide + sat["doppler_hz"] * wide / CARRIER_HZ) - delays[j]
             code = codes[sat["prn"] - 1][np.floor(chips).astype(np.int64) % 1023]
+            sent = np.convolve(code, impulse, mode="valid") if margin else code
+            code = code[margin:margin + per_ms]
             cycles = 2 * np.pi * ((IF_HZ + sat["doppler_hz"]) * t + phases[j])
-            x += amplitudes[j] * code * np.cos(cycles)
+            x += amplitudes[j] * sent * np.cos(cycles)
             carriers.append(cycles)
             replicas.append(code)
         y = np.sign(x) * np.where(np.abs(x) > threshold, 3.0, 1.0)
@@ -428,7 +463,8 @@ def main():
         run = read_run(path)
         params = run[0]
         key = tuple(params.get(k) for k in ("cn0_dbhz", "sats", "dump_ms", "spacing_chips",
-                                             "fll_k1", "pll_k1", "pll_k2", "dll_k1", "dll_k2"))
+                                             "fll_k1", "pll_k1", "pll_k2", "dll_k1", "dll_k2",
+                                             "band_limit_hz"))
         groups[key].append((path, run))
     verdicts = []
     for key in sorted(groups, reverse=True):

@@ -47,6 +47,16 @@ module tb_top_jitter;
   localparam int EnterCn0 = 4200;
   localparam int ExitCn0 = 4800;
 
+  // Weak-signal lock rule of the loop processor document for 20 ms dumps
+  localparam bit [15:0] WeakPllLockThreshold = 16'd7400;
+  localparam bit [15:0] WeakFllLockThreshold = 16'd65535;
+  localparam bit [7:0] WeakLockCount = 8'd16;
+  localparam bit [2:0] WeakLockAverage = 3'd2;
+
+  // Band-limit the signals as the 2 MHz RF filter of an L1 front end does, because an
+  // unfiltered code edge makes the DLL rest where the sample grid puts it
+  localparam real BandLimitHz = 2.0e6;
+
   bul_tb_harness #(.MaxCycles(64'd20_000_000)) u_harness ();
 
   bul_axil_driver axil;
@@ -82,21 +92,45 @@ module tb_top_jitter;
     dump_t traced;
     traced = `TB_JITTER_LOOP.dump;
     if (trace_fd != 0 && `TB_JITTER_LOOP.u_estimate.save_i && !trace_save_q)
-      $fdisplay(trace_fd,
-                "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-                `TB_JITTER_LOOP.channel, traced.close_sample, traced.length_ms,
-                `TB_JITTER_LOOP.pll_mode_q, `TB_JITTER_LOOP.mode, `TB_JITTER_LOOP.pll_lock,
-                `TB_JITTER_LOOP.fll_lock, traced.prompt.i, traced.prompt.q, traced.early.i,
-                traced.early.q, traced.late.i, traced.late.q, `TB_JITTER_LOOP.theta_q,
-                `TB_JITTER_LOOP.phase_error_q, `TB_JITTER_LOOP.freq_error_q,
-                `TB_JITTER_LOOP.code_error_q, `TB_JITTER_LOOP.freq, `TB_JITTER_LOOP.rate,
-                `TB_JITTER_LOOP.code, `TB_JITTER_LOOP.carrier_word, `TB_JITTER_LOOP.code_word,
-                `TB_JITTER_LOOP.published, `TB_JITTER_LOOP.cn0);
+      $fdisplay(
+          trace_fd,
+          "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+          `TB_JITTER_LOOP.channel,
+          traced.close_sample,
+          traced.length_ms,
+          `TB_JITTER_LOOP.pll_mode_q,
+          `TB_JITTER_LOOP.mode,
+          `TB_JITTER_LOOP.pll_lock,
+          `TB_JITTER_LOOP.fll_lock,
+          traced.prompt.i,
+          traced.prompt.q,
+          traced.early.i,
+          traced.early.q,
+          traced.late.i,
+          traced.late.q,
+          `TB_JITTER_LOOP.theta_q,
+          `TB_JITTER_LOOP.phase_error_q,
+          `TB_JITTER_LOOP.freq_error_q,
+          `TB_JITTER_LOOP.code_error_q,
+          `TB_JITTER_LOOP.freq,
+          `TB_JITTER_LOOP.rate,
+          `TB_JITTER_LOOP.code,
+          `TB_JITTER_LOOP.carrier_word,
+          `TB_JITTER_LOOP.code_word,
+          `TB_JITTER_LOOP.published,
+          `TB_JITTER_LOOP.cn0
+      );
     if (trace_fd != 0 && `TB_JITTER_LOOP.u_mode.lock_i)
-      $fdisplay(trace_fd, "lock %0d %0d %0d %0d %0d %0d", `TB_JITTER_LOOP.channel,
-                `TB_JITTER_LOOP.u_mode.pll_metric_next, `TB_JITTER_LOOP.u_mode.fll_metric_next,
-                `TB_JITTER_LOOP.u_mode.pll_lock_next, `TB_JITTER_LOOP.u_mode.fll_lock_next,
-                `TB_JITTER_LOOP.u_mode.lock_lost);
+      $fdisplay(
+          trace_fd,
+          "lock %0d %0d %0d %0d %0d %0d",
+          `TB_JITTER_LOOP.channel,
+          `TB_JITTER_LOOP.u_mode.pll_metric_next,
+          `TB_JITTER_LOOP.u_mode.fll_metric_next,
+          `TB_JITTER_LOOP.u_mode.pll_lock_next,
+          `TB_JITTER_LOOP.u_mode.fll_lock_next,
+          `TB_JITTER_LOOP.u_mode.lock_lost
+      );
     trace_save_q <= `TB_JITTER_LOOP.u_estimate.save_i;
   end
 
@@ -321,8 +355,8 @@ module tb_top_jitter;
       env.advance();
       if (m % report_ms == 0 || m == ms) begin
         write_errors();
-        $display("top_jitter: %0d of %0d ms, %0d measurement records, model off, DFE model on",
-                 m, ms, host.received[host.RingMeas].size());
+        $display("top_jitter: %0d of %0d ms, %0d measurement records, model off, DFE model on", m,
+                 ms, host.received[host.RingMeas].size());
       end
     end
   endtask
@@ -381,7 +415,7 @@ module tb_top_jitter;
   // Return the mean of the float C/N0 of all channels in dB-Hz, or -99 before any
   function automatic real effective_cn0();
     real total;
-    int count;
+    int  count;
     total = 0.0;
     count = 0;
     if (env.meter == null) return -99.0;
@@ -393,6 +427,21 @@ module tb_top_jitter;
       count++;
     end
     return count > 0 ? 10.0 * $log10(total / real'(count)) : -99.0;
+  endfunction
+
+  // Return the loss of the filtered code against the unfiltered replica at zero delay, the
+  // integral of the step response s(u) - s(-u) over the first chip; the other satellites'
+  // share of the noise changes by less than 0.02 dB and is left as it is
+  function automatic real filter_loss_db();
+    int  centre;
+    real sum;
+    if (fe.band_limit_hz <= 0.0) return 0.0;
+    fe.build_filter();
+    centre = bul_fe_model::FilterHalfChips * bul_fe_model::FilterSteps;
+    sum = 0.0;
+    for (int i = 1; i <= bul_fe_model::FilterSteps; i++)
+    sum += fe.filter_step[centre+i] - fe.filter_step[centre-i];
+    return -20.0 * $log10(sum / real'(bul_fe_model::FilterSteps));
   endfunction
 
   initial begin
@@ -463,6 +512,7 @@ module tb_top_jitter;
       sats.push_back(sat);
       fe.add_sat(sat);
     end
+    fe.band_limit_hz = BandLimitHz;
     fe.keep_samples = 0;
     fe.truth_interval = 0;
     fe.start_gap = 400;
@@ -505,12 +555,14 @@ module tb_top_jitter;
         "top_jitter: PLL %0d and %0d with FLL assistance %0d, noise bandwidth %.3f Hz at %0d ms dumps; DLL %0d and %0d, %.3f Hz",
         measured[1][15:0], measured[1][31:16], assist, pll_hz, weak_run ? 20 : 1,
         measured[3][15:0], measured[3][31:16], dll_hz);
-    env.check(pll_hz > 0.995 * (weak_run ? WeakPllHz : PllHz)
+    env.check(
+        pll_hz > 0.995 * (weak_run ? WeakPllHz : PllHz)
               && pll_hz < 1.005 * (weak_run ? WeakPllHz : PllHz),
-              $sformatf("PLL noise bandwidth %.3f Hz of the designed words", pll_hz));
-    env.check(dll_hz > 0.995 * (weak_run ? WeakDllHz : DllHz)
+        $sformatf("PLL noise bandwidth %.3f Hz of the designed words", pll_hz));
+    env.check(
+        dll_hz > 0.995 * (weak_run ? WeakDllHz : DllHz)
               && dll_hz < 1.005 * (weak_run ? WeakDllHz : DllHz),
-              $sformatf("DLL noise bandwidth %.3f Hz of the designed words", dll_hz));
+        $sformatf("DLL noise bandwidth %.3f Hz of the designed words", dll_hz));
     if (errors_file != "") begin
       errors_fd = $fopen(errors_file, "w");
       env.check(errors_fd != 0, $sformatf("cannot open %s", errors_file));
@@ -522,7 +574,7 @@ module tb_top_jitter;
       start = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 200 * s, 0.02, StartSpan);
       env.write_start(s, sats[s], start, 0.0, 0.0);
       for (int w = 0; w < 6; w++)
-        axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
+      axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
       if (weak_run) begin
         axil.write(host.chan_reg(16'h2000, s, 16'h40), {8'd0, 8'd255, 16'd2});
         axil.write(host.chan_reg(16'h2000, s, 16'h44), 32'd1);
@@ -543,6 +595,7 @@ module tb_top_jitter;
     // Enter weak-signal mode strong, then drop every satellite to the measured level
     if (weak_run) begin
       int weak_channels;
+      bit [31:0] weak_lock;
       run_for(WeakEntryMs, long_run ? 50 : 5);
       weak_channels = 0;
       foreach (sats[s]) begin
@@ -556,6 +609,18 @@ module tb_top_jitter;
                 sats.size(),
                 WeakEntryMs
                 ));
+
+      // Commit the weak-signal lock rule, which leaves a lost signal to the PLL detector
+      weak_lock = {WeakFllLockThreshold, WeakPllLockThreshold};
+      foreach (sats[s]) begin
+        axil.write(host.chan_reg(16'h2000, s, 16'h2C), weak_lock);
+        axil.write(host.chan_reg(16'h2000, s, 16'h30), {21'd0, WeakLockAverage, WeakLockCount});
+      end
+      axil.write(16'h0008, 32'd2);
+      $display(
+          "top_jitter: weak-signal lock rule committed, PLL threshold %0d, FLL %0d, count %0d, average %0d",
+          WeakPllLockThreshold, WeakFllLockThreshold, WeakLockCount, WeakLockAverage);
+
       env.sample_count(measure_from);
       measure_from += longint'(settle_ms) * FeSamplesPerMs;
       env.meter = new(fe, env.fe_origin, sats);
@@ -583,15 +648,15 @@ module tb_top_jitter;
     $display(
         "top_jitter: effective C/N0 %.2f dB-Hz from a float correlation of the DFE output over %0d samples, nominal %.1f",
         effective, env.meter.samples, cn0_dbhz);
-    predicted = cn0_dbhz - QuantizerLossDb
-        - 10.0 * $log10(1.0 + 2.0 / 3.0 * real'(sat_count - 1) * $pow(10.0, cn0_dbhz / 10.0)
-                        / ChipRate);
+    predicted = cn0_dbhz - QuantizerLossDb - filter_loss_db() - 10.0 *
+        $log10(1.0 + 2.0 / 3.0 * real'(sat_count - 1) * $pow(10.0, cn0_dbhz / 10.0) / ChipRate);
     $display(
-        "top_jitter: the Gaussian model of the 2-bit quantizer and the other satellites predicts %.2f dB-Hz",
-        predicted);
-    env.check(effective > predicted - (long_run ? 1.0 : 2.0)
-              && effective < predicted + (long_run ? 1.0 : 2.0), $sformatf(
-              "effective C/N0 %.2f dB-Hz against %.2f predicted", effective, predicted));
+        "top_jitter: the Gaussian model of the 2-bit quantizer and the other satellites, with the %.2f dB loss of the %.1f MHz filter, predicts %.2f dB-Hz",
+        filter_loss_db(), fe.band_limit_hz / 1.0e6, predicted);
+    env.check(
+        effective > predicted - (long_run ? 1.0 : 2.0)
+              && effective < predicted + (long_run ? 1.0 : 2.0),
+        $sformatf("effective C/N0 %.2f dB-Hz against %.2f predicted", effective, predicted));
     if (effective > -90.0) cn0_dbhz = effective;
     judge("carrier phase", "cycle", carrier_rms, 1.0 / 1024.0, pll_thermal(
           pll_hz, weak_run ? 0.02 : 1.0e-3), 4.0 * pll_hz * span_s);
