@@ -600,6 +600,12 @@ For a channel that must hold lock below 40 dB-Hz with 1 ms dumps, or below
    so it cannot tell a lost signal from noise. Commit the pull-in value again
    on a loss of lock.
 
+You should commit this rule for every channel in ``TrackWeak``, including one
+that must hold lock only down to 25 dB-Hz, once ``chan_status_o`` shows that
+mode. The first rule's 25 dB-Hz row with 20 ms dumps leaves no room for the
+larger phase error of a real channel, which matches the table about 2 to 4 dB
+lower (see below).
+
 ``dv/scripts/lock_metrics.py`` gives these figures for the rule, with the
 white-noise model of the table (mean and 99th percentile of the dumps from the
 loss of the signal to the fall of ``pll_lock``):
