@@ -1296,7 +1296,10 @@ Costas loop removed.
        expressions. Each channel tracks its own satellite (1 ms dumps, PLL
        15 Hz with a 1 Hz FLL assistance, DLL 2 Hz, 1/2-chip spacing), started
        on the truth, and the satellites are spread in Doppler so that their
-       codes slide over the sample grid. After the settling time every
+       codes slide over the sample grid, behind the 2 MHz filter of the
+       front-end model. Weak-signal runs commit the weak-signal lock rule of
+       the loop processor document once every channel shows ``TrackWeak``.
+       After the settling time every
        measurement record is compared with the truth, the carrier phase
        folded to half a cycle, each channel about its own mean, and the
        rounding of the 1/1024 fields is removed. Each loop takes the
@@ -1311,7 +1314,8 @@ Costas loop removed.
        C/N0 is measured by a floating-point correlation of the reference
        DFE model's output with the truth code, data and carrier over the
        measured samples, and must lie within 1 dB (2 dB in the smoke run) of
-       the Gaussian model of the 2-bit quantizer and the other satellites.
+       the Gaussian model of the 2-bit quantizer and the other satellites,
+       less the filter's loss of the wanted satellite's correlation.
        In ``make test`` it is a smoke run of 14 ms on three channels that
        checks the records and the arithmetic of the measurement but not the
        target. The long runs of ``make jitter`` run the DFE model without the
