@@ -41,38 +41,36 @@ Targets not met or not measured
        ``bul_host_if`` meets the clock (+0.555 ns).
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
-   * - Carrier jitter at 25 dB-Hz
-     - Fails. ``make jitter`` ran 24 channels in weak-signal mode (seed 2,
-       1,800 ms after the drop, 960 ms of settling, 20.1 channel-seconds) at
-       an effective C/N0 of 24.33 dB-Hz: 0.04439 cycle against the thermal
-       0.02258 cycle, ratio 1.777 to 2.200 (95%). Channel 10, whose float
-       C/N0 was the lowest, fell back to FLL pull-in 1,011 ms after the drop
-       when its FLL detector fell (metric 8,371 against the test's threshold
-       of 8,000 with a lock count of 1) at a carrier error of 0.027 cycle, and
-       did not hold the PLL again on 1 ms dumps. Its samples stay in the
-       figure. Left out (``jitter_stats.py --locked-only``), the other 23
-       give 1.034 to 1.286. The test keeps its pull-in lock settings in
-       weak-signal mode, which is not the loop processor document's rule for
-       weak signals (Weak signals), and it has not been run with that rule.
-       The drift of the earlier runs is removed. Their trace
-       (``dv/scripts/loop_replay.py``) showed a fold of the FLL discriminator
-       leaving a 1.33 Hz step (channel 0 of seed 2, PLL detector, 220 ms
-       after the fold), and channel 5 (65 Hz) starting 0.185 cycle off the
-       carrier phase (PLL detector). Weak-signal mode now takes no FLL
-       assistance, and the test starts every channel on the carrier phase.
    * - Code jitter at 50 dB-Hz
-     - Not decided. ``make jitter`` (24 channels, seed 1, 1,900 ms, 960 ms of
-       settling, 22.5 channel-seconds) gave 0.00438 chip against the thermal
-       0.00373 chip, ratio 1.020 to 1.384 (95%). Channels 5 (65 Hz) and 20
-       (-210 Hz), whose code phase slides slowly over the DFE sample grid,
-       wandered by up to 0.028 and 0.009 chip over hundreds of ms (rms 0.0091
-       and 0.0054 chip after the settling time, about 0.0017 chip for the
-       others). The DLL's resting point depends on the chip-edge position
-       (see Soft replica edge width), and ``top_jitter`` has no front-end
-       filter, where ``code_resting_points.py --bandwidth 0`` gives a spread
-       of 0.089 chip at 1/8-chip spacing. Not analysed further, and the
-       correlator lane is unchanged. The carrier jitter at 50 dB-Hz passes
-       (0.00305 cycle against 0.00322, ratio 0.897 to 1.007).
+     - Fails below the target. ``make jitter`` (24 channels, seed 3, 1,450
+       ms, 960 ms of settling, 11.7 channel-seconds, 2 MHz front-end filter)
+       gave 0.00252 chip against the thermal 0.00402 chip at the effective
+       45.08 dB-Hz, ratio 0.520 to 0.788 (95%, 46 degrees of freedom). The
+       filter removed the wander of the earlier run without it. Channels 5
+       (65 Hz) and 20 (-210 Hz) now have an rms error of 0.0027 and 0.0019
+       chip over the run, against 0.0139 and 0.0053 chip before, and lie among
+       the others (0.0012 to 0.0037 chip). The other channels of the run
+       without the filter were already as low (about 0.0017 chip after the
+       settling time), so the low figure does not come from the filter. Its
+       cause is not analysed. Each channel holds only about two DLL
+       correlation times (215 ms) after the settling time, so the figure
+       rests on the loop model's correction for the removed channel mean, and
+       a discriminator gain below the one the design rule assumes would
+       narrow the DLL in the same way. The carrier jitter at 50 dB-Hz passes
+       (0.00311 cycle against 0.00346 cycle, ratio 0.830 to 0.976).
+   * - Code jitter at 25 dB-Hz
+     - Not decided. ``make jitter`` (24 channels in weak-signal mode, seed 4,
+       1,350 ms after the drop, 960 ms of settling, 9.3 channel-seconds, 2 MHz
+       front-end filter) gave 0.03911 chip against the thermal 0.05326 chip
+       at the effective 23.58 dB-Hz, ratio 0.596 to 0.957 (95%, 35 degrees of
+       freedom). It is low like the 50 dB-Hz figure, with the same open
+       cause. The carrier jitter at 25 dB-Hz now passes (0.02482 cycle
+       against 0.02483 cycle, ratio 0.865 to 1.184). The test commits the
+       loop processor document's weak-signal lock rule once its channels
+       show ``TrackWeak``, and no channel lost lock after the drop. Before,
+       with the pull-in lock settings kept in weak-signal mode, channel 10
+       fell to FLL pull-in by its FLL detector and gave a ratio of 1.777 to
+       2.200.
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90

@@ -1610,18 +1610,16 @@ parentheses).
        at 4.3 kHz over 20 epochs. 139 s of processor time.
      - passes
    * - ``top_jitter``
-     - Smoke run in its own build (56 s of processor time) with the
-       design-rule loops: 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
-       committed words, every record bit-exact. ``make jitter`` in two
-       invocations, the second pooling the first (``JITTER_POOL``): at
-       50 dB-Hz seeds 1, 4, 5 and 6 (700 ms and three of 420 ms, 37.1
-       channel-seconds), carrier 0.00366 cycle (ratio 1.096 to 1.200, 95%,
-       passes at the bound) and code 0.00388 chip (0.945 to 1.178, passes);
-       at 25 dB-Hz seeds 2 and 3 (550 ms after the drop, 25.4
-       channel-seconds), carrier 0.04307 cycle (1.750 to 2.137, fails) and
-       code 0.04619 chip (0.862 to 1.116, passes). Three of the 48 weak
-       channels fell back to FLL pull-in, so the run fails (see *Known
-       issues*).
+     - Smoke run in its own build (26 s) with the design-rule loops:
+       15.000 Hz (PLL) and 2.000 Hz (DLL) from the committed words, every
+       record bit-exact. ``make jitter`` with the 2 MHz front-end filter and
+       960 ms of settling, one run a level: at 50 dB-Hz seed 3 (1,450 ms,
+       11.7 channel-seconds), carrier 0.00311 cycle (ratio 0.830 to 0.976,
+       95%, passes) and code 0.00252 chip (0.520 to 0.788, fails below); at
+       25 dB-Hz with the weak-signal lock rule seed 4 (1,350 ms after the
+       drop, 9.3 channel-seconds), carrier 0.02482 cycle (0.865 to 1.184,
+       passes) and code 0.03911 chip (0.596 to 0.957, not decided). No
+       channel lost lock after the settling time (see *Known issues*).
      - passes (smoke), ``make jitter`` fails
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
