@@ -1484,7 +1484,10 @@ Costas loop removed.
        expressions. Each channel tracks its own satellite (1 ms dumps, PLL
        15 Hz with a 1 Hz FLL assistance, DLL 2 Hz, 1/2-chip spacing), started
        on the truth, and the satellites are spread in Doppler so that their
-       codes slide over the sample grid. After the settling time every
+       codes slide over the sample grid, behind the 2 MHz filter of the
+       front-end model. Weak-signal runs commit the weak-signal lock rule of
+       the loop processor document once every channel shows ``TrackWeak``.
+       After the settling time every
        measurement record is compared with the truth, the carrier phase
        folded to half a cycle, each channel about its own mean, and the
        rounding of the 1/1024 fields is removed. Each loop takes the
@@ -1499,7 +1502,8 @@ Costas loop removed.
        C/N0 is measured by a floating-point correlation of the reference
        DFE model's output with the truth code, data and carrier over the
        measured samples, and must lie within 1 dB (2 dB in the smoke run) of
-       the Gaussian model of the 2-bit quantizer and the other satellites.
+       the Gaussian model of the 2-bit quantizer and the other satellites,
+       less the filter's loss of the wanted satellite's correlation.
        In ``make test`` it is a smoke run of 14 ms on three channels that
        checks the records and the arithmetic of the measurement but not the
        target. The long runs of ``make jitter`` run the DFE model without the
@@ -1794,18 +1798,16 @@ parentheses).
        at 4.3 kHz over 20 epochs. 139 s of processor time.
      - passes
    * - ``top_jitter``
-     - Smoke run in its own build (56 s of processor time) with the
-       design-rule loops: 15.000 Hz (PLL) and 2.000 Hz (DLL) from the
-       committed words, every record bit-exact. ``make jitter`` in two
-       invocations, the second pooling the first (``JITTER_POOL``): at
-       50 dB-Hz seeds 1, 4, 5 and 6 (700 ms and three of 420 ms, 37.1
-       channel-seconds), carrier 0.00366 cycle (ratio 1.096 to 1.200, 95%,
-       passes at the bound) and code 0.00388 chip (0.945 to 1.178, passes);
-       at 25 dB-Hz seeds 2 and 3 (550 ms after the drop, 25.4
-       channel-seconds), carrier 0.04307 cycle (1.750 to 2.137, fails) and
-       code 0.04619 chip (0.862 to 1.116, passes). Three of the 48 weak
-       channels fell back to FLL pull-in, so the run fails (see *Known
-       issues*).
+     - Smoke run in its own build (26 s) with the design-rule loops:
+       15.000 Hz (PLL) and 2.000 Hz (DLL) from the committed words, every
+       record bit-exact. ``make jitter`` with the 2 MHz front-end filter and
+       960 ms of settling, one run a level: at 50 dB-Hz seed 3 (1,450 ms,
+       11.7 channel-seconds), carrier 0.00311 cycle (ratio 0.830 to 0.976,
+       95%, passes) and code 0.00252 chip (0.520 to 0.788, fails below); at
+       25 dB-Hz with the weak-signal lock rule seed 4 (1,350 ms after the
+       drop, 9.3 channel-seconds), carrier 0.02482 cycle (0.865 to 1.184,
+       passes) and code 0.03911 chip (0.596 to 0.957, not decided). No
+       channel lost lock after the settling time (see *Known issues*).
      - passes (smoke), ``make jitter`` fails
    * - ``top_handoff``
      - The reference model verifies the candidate at 1,525 Hz (one
@@ -2215,10 +2217,39 @@ them.
    * - 25 dB-Hz
      - 24
      - Weak-signal mode with 20 ms dumps, weak PLL 5 Hz (5,507 and 462,
-       without FLL assistance), weak DLL 2 Hz (20,181 and 49,682), the same lock
-       settings. The satellites start at 40 dB-Hz with data bits, the
-       channels enter weak-signal mode at their first C/N0 estimate, and after
-       100 ms every satellite drops to 25 dB-Hz.
+       without FLL assistance), weak DLL 2 Hz (20,181 and 49,682). The
+       satellites start at 40 dB-Hz with data bits and the pull-in lock
+       settings above, and the channels enter weak-signal mode at their
+       first C/N0 estimate. Once every channel shows ``TrackWeak``, the test
+       commits the weak-signal lock rule of the loop processor document
+       (Weak signals) for 20 ms dumps: ``lock_average`` 2,
+       ``pll_lock_threshold`` 7,400, ``lock_count`` 16 and
+       ``fll_lock_threshold`` 65,535. After 100 ms every satellite drops to
+       25 dB-Hz.
+
+Both levels pass the signals through the 2 MHz band-limiting filter of the
+front-end model. A real L1 front end has such a filter, and the correlator
+lane's replica is designed for it (see the analysis of ``top_code_jitter``
+above). Without it every code edge is sampled on a 1/16-chip grid, and even an
+exact floating-point correlator rests where that grid puts it, by up to
+0.089 chip at 1/8-chip spacing (``code_resting_points.py --bandwidth 0``), so
+a channel whose code phase slides slowly over the grid carries a wander that
+the stimulus makes and that no thermal expression contains. The figures keep
+the standard thermal DLL expression for an unlimited bandwidth. With a
+double-sided bandwidth B of 2 MHz the 1/2-chip spacing lies just below
+1/(B Tc) = 0.51 chip, where the band-limited form of the expression takes
+0.51 chip for the spacing and 1 for the squaring term's 2/(2 - d), and its
+figure differs from the unlimited one by about 1% at both levels.
+
+The weak-signal rule applies at 25 dB-Hz with 20 ms dumps, although the
+document's first rule reaches down to that level, because a real channel
+has more phase error than the white-noise model of the first rule's table
+(the document puts it at 2 to 4 dB lower C/N0), and the weak rule's table
+covers 18 to 25 dB-Hz on 20 ms dumps. The first rule at 25 dB-Hz would keep
+``lock_average`` 0 and an FLL threshold of 5,638, which is 2.5 standard
+deviations above the white-noise mean. The test does not commit the pull-in
+values again on a loss of lock, because a channel that loses lock stays in
+the figure anyway.
 
 Every bandwidth is the noise bandwidth of the discrete loop, by the design
 rule of the loop processor document, and the smoke pass checks it within
@@ -2229,7 +2260,9 @@ truth code, data and carrier (at 50 dB-Hz from the start, at 25 dB-Hz from
 the end of the settling time after the drop). For comparison the script prints the figure of a
 Gaussian model of the 2-bit quantizer with the other satellites as white
 noise, and that of a NumPy correlation of 400 ms of the same 2-bit front end
-without the DFE.
+without the DFE. Both take the filter, which scales the correlation of the
+wanted satellite with its unfiltered replica by 0.902 (0.90 dB) and changes
+the other satellites' share of the noise by less than 0.02 dB.
 
 The error samples are independent only over the loop's correlation time. The
 script runs a floating-point model of the loop processor's filters (the
