@@ -148,10 +148,10 @@ Figures are filled in only from runs of the named make target.
 | Bank accesses from the first clock after a reset, and a reset during a copy | every access completes with the reset or written values | passes | `make test-top_bank_reset` |
 | Standard-cell area of `bul_host_if` before placement, banks in SRAM | at most 3 mm2, macros apart | 2.30 mm2 (170,118 cells), with 23 macros of 64 x 64 (1.16 mm2) apart; +2.325 ns of slack at the slow corner after its counters were registered (the banks in flops were 7.14 mm2) | `make synth DESIGN_NAME=bul_host_if` |
 | Tracking after FLL pull-in and PLL lock, 8 ms window | within the stated tolerances | code error at most 0.026 chip, mean Doppler error -0.56 Hz | `make test-top_track` |
-| Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.77 dB-Hz by a float correlation of the DFE output), PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00319 cycle | 0.00366 cycle, 95% interval 0.00350 to 0.00383 (ratio 1.096 to 1.200), passes at the bound; four runs of 420 to 700 ms, 37.1 channel-seconds after 100 ms of settling (the settling transient is in `doc/known_issues.rst`) | `make jitter` |
-| Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00370 chip | 0.00388 chip, 95% interval 0.00350 to 0.00436 (ratio 0.945 to 1.178), passes | `make jitter` |
-| Carrier-phase jitter at 25 dB-Hz in weak-signal mode, 20 ms dumps, 24 satellites (effective 24.40 dB-Hz), weak PLL 5 Hz noise bandwidth of the discrete loop | within 20% of the thermal figure, 0.02239 cycle | 0.04307 cycle, 95% interval 0.03918 to 0.04783 (ratio 1.750 to 2.137), fails; two runs of 550 ms after the drop, 25.4 channel-seconds, 3 of 48 channels lost lock | `make jitter` |
-| Code jitter at 25 dB-Hz in weak-signal mode, weak DLL 2 Hz | within 20% of the thermal figure, 0.04748 chip | 0.04619 chip, 95% interval 0.04094 to 0.05299 (ratio 0.862 to 1.116), passes | `make jitter` |
+| Carrier-phase jitter at 50 dB-Hz, 24 satellites (effective 45.08 dB-Hz by a float correlation of the DFE output), 2 MHz front-end filter, PLL 15 Hz noise bandwidth of the discrete loop, 1 ms dumps | within 20% of the thermal figure, 0.00346 cycle | 0.00311 cycle, 95% interval 0.00287 to 0.00338 (ratio 0.830 to 0.976), passes; one run of 1,450 ms, 11.7 channel-seconds after the 960 ms settling that the test plan fixes from the loops' time constants | `make jitter` |
+| Code jitter at 50 dB-Hz, same channels, DLL 2 Hz, 1/2-chip spacing | within 20% of the thermal figure, 0.00402 chip | 0.00252 chip, 95% interval 0.00209 to 0.00317 (ratio 0.520 to 0.788), fails below the figure; cause not found (see the known issues) | `make jitter` |
+| Carrier-phase jitter at 25 dB-Hz in weak-signal mode, 20 ms dumps, 24 satellites (effective 23.58 dB-Hz), weak PLL 5 Hz noise bandwidth of the discrete loop without FLL assistance, the weak-signal lock rule | within 20% of the thermal figure, 0.02483 cycle | 0.02482 cycle, 95% interval 0.02147 to 0.02940 (ratio 0.865 to 1.184), passes; one run of 1,350 ms after the drop, 9.3 channel-seconds, no channel lost lock | `make jitter` |
+| Code jitter at 25 dB-Hz in weak-signal mode, weak DLL 2 Hz | within 20% of the thermal figure, 0.05326 chip | 0.03911 chip, 95% interval 0.03175 to 0.05095 (ratio 0.596 to 0.957), not decided | `make jitter` |
 | DLL resting point against the chip-edge position, 50 dB-Hz, 1/8-chip spacing, 2 MHz front-end filter, float truth over each dump's own DFE samples, held carriers in the middle of a carrier table sector | spread below half the thermal jitter, 0.00075 chip | 0.00054 chip, passes (the lane's zero lies within 0.00004 chip of the float zero on the same samples) | `make test-top_code_jitter` |
 | Weak-signal mode at 25 dB-Hz after entry at 40 dB-Hz, 20 ms dumps | every record in weak-signal mode with PLL lock for 45 ms after the drop | 45 of 45 records in weak-signal mode with PLL lock after the drop, two 20 ms dumps on bit edges, two soft bits, every record bit-exact | `make test-top_weak` |
 | Four notch retunes (frequency, bandwidth, rate) while a 50 dB-Hz channel tracks | no loss of lock, no carrier phase step beyond the thermal jitter (bound 0.0145 cycle) | lock held, largest change across a retune 0.0034 cycle, every record bit-exact | `make test-top_dfe_retune` |
