@@ -86,26 +86,22 @@ Targets not met or not measured
    * - CI run time
      - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
        within 30 minutes on the 8-core machine, and ``.ci/run`` within 90
-       minutes on two processors. A ``.ci/run`` of this release in a fresh
-       clone on the 8-core machine took 1,773 s (29.6 minutes): lint 7 s, elab
-       15 s, ``make test`` 1,257 s (so ``make lint elab test`` took 21.3
-       minutes, against 15), then ``make formal`` (385 s) and ``make
-       mutants`` (494 s) side by side, while a whole-design synthesis of
-       three processes ran beside it for most of its time. The 2-core run was
-       not measured on this release. On the release before, a clean
-       ``.ci/run`` pinned to two processors (``HOME= taskset -c 0,1
-       .ci/run``, every other process kept off those two) took 4,858 s (81.0
-       minutes) on an integration state whose search tests stopped early on
-       a model mismatch, and about 88 to 90 minutes was estimated for that
-       release, at the aim; this release adds ``top_bank_reset`` (seconds)
-       and longer formal proofs (385 s against 109 s on 8 processors), so
-       its 2-core time is likely a few minutes more and is not known.
-       Eight simulations at once run each about 1.7 times slower than two,
-       so the 8-core figures gain less from the processors than their count
-       suggests. Most of the time is the design's own simulation (84% in a
-       perf profile of ``top_weak``, with the host interface's banks about a
-       quarter of it), so only fewer simulated clocks or a cheaper design
-       shorten the suite.
+       minutes on two processors. A ``.ci/run`` of this release's
+       integration state in a fresh clone on the 8-core machine took 2,443 s
+       (40.7 minutes): lint 5 s, elab 11 s, ``make test`` 1,771 s with 72
+       tests (so ``make lint elab test`` took 29.8 minutes, against 15), then
+       ``make formal`` (457 s) and ``make mutants`` (656 s) side by side,
+       while about five long simulations and a layout ran beside it. The
+       released state adds three short top-level tests, which were run on
+       their own. The 2-core run was not measured on this release. It is
+       likely beyond its 90 minutes, because this release adds eight
+       top-level tests, four proofs and a scheduler unit test that runs
+       about 41 million clocks against 24 million, to a suite estimated at
+       88 to 90 minutes before it. Eight simulations at once run each about
+       1.7 times slower than two, so the 8-core figures gain less from the
+       processors than their count suggests. Most of the time is the
+       design's own simulation (84% in a perf profile of ``top_weak``), so
+       only fewer simulated clocks or a cheaper design shorten the suite.
    * - Coverage, 90% of lines and branches and the cover points
      - Lines and branches not measured over the whole of ``make test``, and
        20 of the 35 cover points hit. ``make coverage`` over 18 tests (the 13

@@ -100,9 +100,9 @@ The suite runs one simulation per processor (`nproc`), so you measure the
 
 | Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 15 minutes | 21.3 minutes (lint 7 s, elab 15 s, `make test` 1,257 s, 67 tests passed), not met | the stage times of a `.ci/run` of this release in a fresh clone with an empty `HOME`, while a whole-design synthesis (three processes) ran beside it for most of its time |
-| `.ci/run` on the 8-core machine | 30 minutes | 29.6 minutes (1,773 s, with `make formal` 385 s and `make mutants` 494 s side by side), met under that load | the same run |
-| `.ci/run` on two processors | 90 minutes | 81.0 minutes (4,858 s: lint 8 s, elab 23 s, `make test` 3,619 s, `make formal` 109 s, `make mutants` 1,099 s) measured on an integration state before the reference model followed the new search floor, so 20 search tests stopped at their first record mismatch and two later tests were not yet in it; about 88 to 90 minutes for the release before this one by estimate; not measured on this release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors; the estimate adds the missing run time of those tests, scaled from the 8-core run |
+| `make lint elab test` on the 8-core machine | 15 minutes | 29.8 minutes (lint 5 s, elab 11 s, `make test` 1,771 s, 72 tests passed), not met | the stage times of a `.ci/run` of this release's integration state in a fresh clone with an empty `HOME`, while long jitter, FFT-busy and layout runs (about five processes) ran beside it; the released state adds `top_search_onebin`, `top_search_passes` and `top_abort_queued`, the FFT input probe in the harness and changes to `top_fft_busy` and `top_jitter`, which were run on their own and pass |
+| `.ci/run` on the 8-core machine | 30 minutes | 40.7 minutes (2,443 s, with `make formal` 457 s and `make mutants` 656 s side by side), not met under that load | the same run |
+| `.ci/run` on two processors | 90 minutes | not measured on this release, and likely beyond the aim, because this release adds eight top-level tests, four proofs and a longer scheduler unit test to a suite estimated at 88 to 90 minutes before it; 81.0 minutes (4,858 s) was measured on an integration state of an earlier release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
 
 ## Measured results
 
