@@ -93,11 +93,12 @@ Targets not met or not measured
        ``make formal`` (457 s) and ``make mutants`` (656 s) side by side,
        while about five long simulations and a layout ran beside it. The
        released state adds three short top-level tests, which were run on
-       their own. The 2-core run was not measured on this release. It is
-       likely beyond its 90 minutes, because this release adds eight
-       top-level tests, four proofs and a scheduler unit test that runs
-       about 41 million clocks against 24 million, to a suite estimated at
-       88 to 90 minutes before it. Eight simulations at once run each about
+       their own. The 2-core run was not measured on this release. By estimate it
+       takes about 90 minutes: ``make test`` about 3,500 s (the summed wall
+       times of the 8-core run's tests, 11,849 s, divided by the contention
+       factor below and by two processors), plus about 1,300 s of mutants and
+       450 s of proofs, one after the other. That is at the aim, with little
+       margin, and the estimate is rough. Eight simulations at once run each about
        1.7 times slower than two, so the 8-core figures gain less from the
        processors than their count suggests. Most of the time is the
        design's own simulation (84% in a perf profile of ``top_weak``), so
