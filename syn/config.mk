@@ -44,7 +44,12 @@ export POST_FINAL_REPORT_TCL = $(BUL_ROOT)/syn/corner_report.tcl
 export MACRO_PLACE_HALO = 40 40
 export TNS_END_PERCENT = 100
 
-# Pack the macro-bound units tighter, because the macros dominate their area
+# Floorplan the capture buffer by hand. Its 16 RAMs face two channels and a
+# central block of logic, and the ports sit at the sides of that block.
 ifeq ($(DESIGN_NAME),bul_capture_buffer)
-  export CORE_UTILIZATION = 60
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 3700 2230
+  export CORE_AREA = 20 20 3680 2210
+  export MACRO_PLACEMENT_TCL = $(BUL_ROOT)/syn/capture_buffer_macros.tcl
+  export IO_CONSTRAINTS = $(BUL_ROOT)/syn/capture_buffer_pins.tcl
 endif

@@ -28,10 +28,12 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # Strap the SRAM macros. Their VDD!, VDDARRAY! and VSS! pins are Metal4
 # columns, and the VDD! columns of the periphery end 38.8 um above the macro
-# edge, so the Metal5 pairs repeat every 25 um to cross that strip too.
+# edge, so a 4 um Metal5 pair every 30 um always lies across that strip too.
+# The straps are kept narrow because Metal5 is the only signal layer that
+# crosses a macro.
 define_pdn_grid -macro -default -name {sram} -voltage_domains {CORE} \
   -halo {0 0} -starts_with POWER -grid_over_boundary
-add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -spacing {3.0} -pitch {25.0} \
+add_pdn_stripe -grid {sram} -layer {Metal5} -width {1.0} -spacing {2.0} -pitch {30.0} \
   -offset {5.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
