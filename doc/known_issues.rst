@@ -39,13 +39,34 @@ Targets not met or not measured
        +0.139 ns (slow) and +1.094 ns (fast), hold slack +0.662 ns (slow)
        and +0.150 ns (fast), in 15 minutes
        (``PNR_UNITS=bul_time_base make pnr``). ``bul_capture_buffer`` (16
-       macros of 1024 x 64, 16,304 cells, 60% core utilization, a 2.79 mm
-       die) stopped in global routing after 77 minutes with 7,370
-       overflowed routing edges at 19% average use. The overflow sits at
-       the macros' pin edges and over the macros, where Metal5 is the only
-       free layer and the pairs of macro straps, 2 um wide and 3 um apart
-       every 25 um, cover whole routing cells. A lower utilization and
-       narrower straps at a wider pitch were not tried.
+       macros of 1024 x 64, 16,304 cells after synthesis) does not close
+       after two attempts. The first, with the macros placed by the flow in
+       a 2.79 mm square die at 60% core utilization, stopped in global
+       routing with 7,370 overflowed routing edges at the macros' pin edges
+       and over the macros, where Metal5 is the only free layer. The second
+       places the macros by ``syn/capture_buffer_macros.tcl`` in four rows
+       of four in a 3.70 x 2.23 mm die (57% core utilization) with every
+       pin edge facing a channel: a central channel of 389 um for the logic
+       and the ports, two outer channels of 200 um and 157 um between the
+       columns. The macro straps are 1 um wide, 2 um apart, every 30 um.
+       Global routing then has no overflow (13.6% average use, 4.78 m of
+       wire against 6.07 m). Timing got worse (the first attempt met setup
+       after clock-tree synthesis by +0.004 ns), because the wider die puts
+       the logic farther from the ports and the clock insertion delay reaches
+       2.2 ns. Setup slack after global routing is -1.180 ns at 29,377 cells
+       (0.505 mm2), with 782 failing endpoints, and hold slack +0.140 ns,
+       the worst of both corners. The worst paths run from
+       ``region_cmd_region_i`` to the region pointers and from
+       ``acquire_region_i`` to ``acquire_ok_o``. The port placement puts
+       the inputs on the left edge and the outputs on the right, so the
+       second path crosses the die.
+       Detailed routing was stopped after four of its 64 iterations, about
+       50 minutes, with 2,713 violations left (25,818, 12,583 and 11,848
+       after the first three), nearly all of them Metal2 and Metal3
+       spacing and shorts. Where they sit was not recorded,
+       because the router writes its first DRC report after five
+       iterations. So the unit has neither a DRC-clean layout nor routed
+       timing (``PNR_UNITS=bul_capture_buffer make pnr``).
        ``bul_acq_resampler`` (720 cells) stopped in the hold repair after
        clock-tree synthesis when the resizer reached its buffer limit
        (RSZ-0060) after 174 hold buffers, with -0.040 ns left, most of the
