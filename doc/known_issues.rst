@@ -47,9 +47,9 @@ Targets not met or not measured
        ``acquire_region_i`` to ``acquire_ok_o``. The port placement puts
        the inputs on the left edge and the outputs on the right, so the
        second path crosses the die.
-       Detailed routing was stopped after four of its 64 iterations, about
-       50 minutes, with 2,713 violations left (25,818, 12,583 and 11,848
-       after the first three), nearly all of them Metal2 and Metal3
+       Detailed routing was stopped when the time ran out, 80% into its
+       fifth iteration with 749 violations left (25,818, 12,583, 11,848 and
+       2,713 after the first four), nearly all of them Metal2 and Metal3
        spacing and shorts. Where they sit was not recorded,
        because the router writes its first DRC report after five
        iterations. So the unit has neither a DRC-clean layout nor routed
