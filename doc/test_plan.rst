@@ -1977,12 +1977,13 @@ stream stands for a bit-exact DFE stream over the channels' spans. The gain
 code is observed on ``fe_gain_o`` in every clock, and each change must come in
 the clock and with the value of the model (clock 7 of the completing sample
 for an AGC step, the second clock after the ``DFE_CONTROL`` write for the
-manual gain). The status registers are read while samples run, and a read
-is taken as performed in the fourth clock after its address handshake, as
-*bul_host_if* gives it. The unit document gives the clock of each status
-update inside the DFE but not the delay from ``status_o`` to the register
-read, so a read must equal a value that the model held within the 30 clocks
-before the read was performed. The histograms are
+manual gain). The status registers are read while samples run. The unit
+document gives the clock of each status update inside the DFE but not the
+delay from ``status_o`` to the register read, so a read must equal a value
+that the model held within the 30 clocks up to the clock in which the read is
+taken as performed. *bul_host_if* performs a read in the third clock after
+its address handshake, but the testbench takes the fourth, so it also accepts
+a value that the model reached one clock after the read. The histograms are
 also read between two reads of ``AGC_STATUS`` with the same window count and
 compared with that window of the model.
 

@@ -101,20 +101,19 @@ end of that clock. The slave takes no new write address or data until the
 response has been accepted.
 
 Reads pass through a pipeline. In the first clock after the address handshake
-the address is held. In the second the address is decoded, and the part of the
-unit that owns the register registers its decode. The channel, search and
-assistance banks register the kind of read, the bank copy, the channel or
-entry and the word, and the other parts register a copy of the address. In
-the third clock the banks move their decode one register on and the other
-parts copy the address again. In the fourth clock the read is performed, that
-is, every part selects its register and registers the value at the end of the
-clock. The banks index the addressed word once, and a part that is not
-addressed registers zero. In the fifth clock the slave registers the data and the response, and
-RVALID is high from the end of that clock. ARREADY stays low from the address
+the address is held and decoded, and the part of the unit that owns the
+register registers its decode. The channel, search and assistance banks
+register the kind of read, the bank copy, the channel or entry and the word,
+and the other parts register a copy of the address. In the second clock the
+banks move their decode one register on and the other parts copy the address
+again. In the third clock the read is performed, that is, every part selects
+its register and registers the value at the end of the clock. The banks index
+the addressed word once, and a part that is not addressed registers zero. In
+the fourth clock the slave registers the data and the response, and RVALID is
+high from the end of that clock. ARREADY stays low from the address
 handshake until RDATA has been accepted, so one read is in the pipeline at a
-time. A read and a write
-performed in the same clock are independent, and the read returns the value
-from before the write.
+time. A read and a write performed in the same clock are independent, and the
+read returns the value from before the write.
 
 AWREADY, WREADY and ARREADY are low while ``rst_ni`` is low and in the first
 clock after it rises. BVALID and RVALID are low in reset.
