@@ -222,7 +222,7 @@ correlator dumps. Each ring holds 2^SIZE_LOG2 records of 64 bytes.
    "+0x18", "STATUS", "RO", "2:0", "0", "``stopped`` [0], response code of the error [2:1]"
    "+0x1C", "DROPPED", "RO", "31:0", "00000000", "records dropped (rings 1 to 3)"
    "+0x20", "SEQUENCE", "RO", "31:0", "00000000", "next sequence number (rings 1 to 3)"
-   "+0x24", "EPOCHS_DROPPED", "RO", "31:0", "00000000", "measurement epochs dropped (ring 2 only)"
+   "+0x24", "EPOCHS_DROPPED", "RO", "31:0", "00000000", "measurement epochs dropped; ring 2 only, unmapped in rings 0, 1 and 3"
 
 Record k of a ring is at BASE_LO + (k mod 2^SIZE_LOG2) x 64. SIZE_LOG2 reads back
 as written. A value of 0 acts as 1 and a value above 16 acts as 16. A ring is
@@ -230,10 +230,10 @@ full when PRODUCER - CONSUMER (modulo 2^32) is 2^SIZE_LOG2 or more.
 
 For ring 0 the host writes PRODUCER and the block advances CONSUMER. For rings 1
 to 3 the block advances PRODUCER and the host writes CONSUMER. The byte strobes
-apply to the RW half of CONTROL and to the writable index. DROPPED, SEQUENCE
-and EPOCHS_DROPPED read 0 where the ring does not use them, and the three
-counters wrap at 2^32. You should change BASE_LO, SIZE_LOG2 and the indices only
-while the ring is disabled and no record is in flight.
+apply to the RW half of CONTROL and to the writable index. DROPPED and
+SEQUENCE read 0 in ring 0, and the three counters wrap at 2^32. You should
+change BASE_LO, SIZE_LOG2 and the indices only while the ring is disabled and
+no record is in flight.
 
 A ring that receives an error response stops and sets STATUS. Writing 1 to
 ``restart`` clears STATUS and empties the ring's record FIFO. The record
