@@ -106,11 +106,12 @@ Responses in flight
 
 When ``rst_ni`` is asserted while the manager has transactions outstanding,
 those transactions are forgotten. You should reset the interconnect and the
-memory together with the block. If the interconnect still delivers a B or R
-response after reset, the manager accepts it with ready high and discards it
-because no transaction with that ID is outstanding. A ring that was being
-written at the time of reset restarts from the reset values of its registers,
-so the host must set it up again.
+memory together with the block. ``m_axi_bready_o`` and ``m_axi_rready_o`` are
+high from the second clock after the logic leaves reset. If the interconnect
+still delivers a B or R response after reset, the manager accepts it and
+discards it because no transaction with that ID is outstanding. A ring that was
+being written at the time of reset restarts from the reset values of its
+registers, so the host must set it up again.
 
 Register access
 ---------------

@@ -420,8 +420,8 @@ The capture-out stream holds up to two DMA words in a buffer of its own, and
 straight from the buffer DMA port to the AXI4 port. Other sources can be granted while earlier
 bursts wait for their responses. Responses are routed by ID from a register,
 so a B response reaches its source one clock after the handshake. BREADY and
-RREADY are high outside reset, because every source can always take its
-responses.
+RREADY are high from the second clock after the logic leaves reset, because
+every source can always take its responses.
 
 Responses left over from before a reset
 ---------------------------------------
