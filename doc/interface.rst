@@ -845,10 +845,14 @@ After a reassignment the status of the old assignment is shown until
 status (FLL pull-in, no flags, C/N0 zero) after that until the new
 assignment's first update applies.
 
-The block buffers one epoch's measurements. When a new epoch arrives before
-all records of the previous one have entered the measurement ring's FIFO,
-the new epoch is dropped and counted, and the epoch numbers in the records
-show the gap.
+The block buffers one epoch's measurements and passes its 24 entries to the
+measurement ring one by one, two clocks each unless the ring holds a record
+back. It offers a record for each active entry and skips the others. When a
+new epoch arrives before or in the clock in which the last entry of the
+previous one is taken by the ring or skipped, the new epoch is dropped and
+counted, and the epoch numbers in the records show the gap. An epoch in which no channel is active is
+passed through like any other, so an epoch that arrives meanwhile is also
+dropped and counted.
 
 Time mark and PPS
 ~~~~~~~~~~~~~~~~~
@@ -988,8 +992,9 @@ Abort and handoff                  Handoffs accepted up to the second clock
                                    offered later
 Back-to-back measurement epochs    One epoch is buffered. A newer epoch is
                                    dropped and counted while the previous
-                                   epoch's records are still being queued.
-                                   The channel latch of a capture is not
+                                   epoch's entries are still being passed
+                                   on, even when none of them is active. The
+                                   channel latch of a capture is not
                                    affected.
 Ring full and FIFO full            New records are dropped and counted
 AXI error on one ring              Only that ring stops

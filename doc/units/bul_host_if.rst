@@ -544,7 +544,8 @@ one ``meas_record_t`` for each entry whose ``active`` bit is set and offers it
 to the measurement ring as above. An entry whose ``active`` bit is clear is
 skipped in its offer clock. While the FIFO is full and the ring drains, the
 record waits in the record register and the rest of the epoch in the buffer.
-The epoch counts as buffered until its last record has been taken.
+The epoch counts as buffered up to and including the clock in which its last
+entry is taken or skipped.
 
 .. csv-table::
    :header: "record field", "value"
@@ -561,11 +562,12 @@ The epoch counts as buffered until its last record has been taken.
    "carrier_phase_1024", "``carrier_phase_1024`` sign-extended to 64 bits"
    "reserved fields", "0"
 
-If an epoch begins before every record of the previous epoch has been offered to
-the ring, the whole new epoch is dropped. EPOCHS_DROPPED counts it, no sequence
-number is used, and the gap shows in the ``epoch_number`` of the records. Epochs
-closer together than the time taken to write the previous epoch's records are
-therefore not all reported.
+If an epoch begins while the previous epoch is buffered, the whole new epoch is
+dropped. EPOCHS_DROPPED counts it, no sequence number is used, and the gap
+shows in the ``epoch_number`` of the records. An epoch whose entries are all
+inactive is walked like any other, so an epoch that begins during that walk is
+also dropped and counted. Epochs closer together than the time taken to walk
+the previous epoch are therefore not all reported.
 
 Command ring
 ------------
