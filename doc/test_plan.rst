@@ -392,8 +392,8 @@ Checks and invariants
      - SVA in ``bul_port_checks``
      - ``top_host``, ``top_search``
    * - AXI4 manager valids low in reset, AW, W and AR held with stable
-       payload until taken, BREADY and RREADY high outside reset, WLAST on
-       the last beat of every burst
+       payload until taken, BREADY and RREADY high from the second clock
+       after the logic leaves reset, WLAST on the last beat of every burst
      - SVA and a beat counter in ``bul_port_checks``
      - ``top_host``, ``top_search``
    * - ``irq_o`` and ``pps_o`` low in reset
