@@ -101,20 +101,19 @@ end of that clock. The slave takes no new write address or data until the
 response has been accepted.
 
 Reads pass through a pipeline. In the first clock after the address handshake
-the address is held. In the second the address is decoded, and the part of the
-unit that owns the register registers its decode. The channel, search and
-assistance banks register the kind of read, the bank copy, the channel or
-entry and the word, and the other parts register a copy of the address. In
-the third clock the banks move their decode one register on and the other
-parts copy the address again. In the fourth clock the read is performed, that
-is, every part selects its register and registers the value at the end of the
-clock. The banks index the addressed word once, and a part that is not
-addressed registers zero. In the fifth clock the slave registers the data and the response, and
-RVALID is high from the end of that clock. ARREADY stays low from the address
+the address is held and decoded, and the part of the unit that owns the
+register registers its decode. The channel, search and assistance banks
+register the kind of read, the bank copy, the channel or entry and the word,
+and the other parts register a copy of the address. In the second clock the
+banks move their decode one register on and the other parts copy the address
+again. In the third clock the read is performed, that is, every part selects
+its register and registers the value at the end of the clock. The banks index
+the addressed word once, and a part that is not addressed registers zero. In
+the fourth clock the slave registers the data and the response, and RVALID is
+high from the end of that clock. ARREADY stays low from the address
 handshake until RDATA has been accepted, so one read is in the pipeline at a
-time. A read and a write
-performed in the same clock are independent, and the read returns the value
-from before the write.
+time. A read and a write performed in the same clock are independent, and the
+read returns the value from before the write.
 
 AWREADY, WREADY and ARREADY are low while ``rst_ni`` is low and in the first
 clock after it rises. BVALID and RVALID are low in reset.
@@ -421,8 +420,8 @@ The capture-out stream holds up to two DMA words in a buffer of its own, and
 straight from the buffer DMA port to the AXI4 port. Other sources can be granted while earlier
 bursts wait for their responses. Responses are routed by ID from a register,
 so a B response reaches its source one clock after the handshake. BREADY and
-RREADY are high outside reset, because every source can always take its
-responses.
+RREADY are high from the second clock after the logic leaves reset, because
+every source can always take its responses.
 
 Responses left over from before a reset
 ---------------------------------------
@@ -545,7 +544,8 @@ one ``meas_record_t`` for each entry whose ``active`` bit is set and offers it
 to the measurement ring as above. An entry whose ``active`` bit is clear is
 skipped in its offer clock. While the FIFO is full and the ring drains, the
 record waits in the record register and the rest of the epoch in the buffer.
-The epoch counts as buffered until its last record has been taken.
+The epoch counts as buffered up to and including the clock in which its last
+entry is taken or skipped.
 
 .. csv-table::
    :header: "record field", "value"
@@ -562,11 +562,12 @@ The epoch counts as buffered until its last record has been taken.
    "carrier_phase_1024", "``carrier_phase_1024`` sign-extended to 64 bits"
    "reserved fields", "0"
 
-If an epoch begins before every record of the previous epoch has been offered to
-the ring, the whole new epoch is dropped. EPOCHS_DROPPED counts it, no sequence
-number is used, and the gap shows in the ``epoch_number`` of the records. Epochs
-closer together than the time taken to write the previous epoch's records are
-therefore not all reported.
+If an epoch begins while the previous epoch is buffered, the whole new epoch is
+dropped. EPOCHS_DROPPED counts it, no sequence number is used, and the gap
+shows in the ``epoch_number`` of the records. An epoch whose entries are all
+inactive is walked like any other, so an epoch that begins during that walk is
+also dropped and counted. Epochs closer together than the time taken to walk
+the previous epoch are therefore not all reported.
 
 Command ring
 ------------
