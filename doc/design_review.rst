@@ -190,8 +190,9 @@ Second reading
        almost a chip.
      - medium
      - Verification searches a fine Doppler grid around each candidate and
-       interpolates the peak to within 25 Hz. Handoff propagates from the
-       refined values.
+       interpolates the peak to within 25 Hz under the stated conditions
+       (scheduler document, Handoff). Handoff propagates from the refined
+       values.
      - ``search_scheduler``: verification grid around each candidate,
        Doppler and code interpolation, confirmation, and handoff fields
        computed from the refined Doppler and code fraction. Passing, with

@@ -1224,12 +1224,27 @@ and the handoff of the last one is completed before the command's last record
 is presented.
 
 A handoff is meant to place the channel within 25 Hz and 0.1 chip of the
-satellite at ``start_sample``, for a candidate confirmed by a verification
-peak at least ``verify_margin`` over the floor and with ``verify_step_hz`` of
-at most 100 Hz, however long the command took. The code phase is carried
-from the verification span with the refined Doppler, so a Doppler error of
-25 Hz moves it by 0.016 chip per second between the span and
-``start_sample``.
+satellite at ``start_sample``, however long the command took. The refined
+Doppler is within 25 Hz in a calculated 95 % of the handoffs of confirmed
+candidates when the verification meets all of these conditions:
+
+* ``verify_steps`` x ``verify_step_hz`` is at least b / 2 +
+  ``verify_step_hz``, with b the bin width of the search grid (see Stronger
+  sources), so that the satellite lies inside the verification grid. A peak
+  in the first or last slot is not interpolated and is handed off at the
+  Doppler of that slot.
+* ``verify_k_ms`` is at least 4, and ``verify_step_hz`` x ``verify_k_ms`` is
+  at most 400 (100 Hz steps at 4 ms, 50 Hz at 8 ms). With shorter blocks the
+  noise sets the error, and with coarser steps the slots beside the peak lie
+  too far down the main lobe for the interpolation.
+* The verification peak is at least 20 dB over the floor when ``verify_n``
+  is 1, 17 dB when it is 2 or 3, and 14 dB when it is 4 or more. A
+  ``verify_margin`` of 80, 68 or 56 enforces this to within the 0.26 dB
+  error of λ.
+
+The code phase is carried from the verification span with the refined
+Doppler, so a Doppler error of 25 Hz moves it by 0.016 chip per second
+between the span and ``start_sample``.
 
 The fields are computed from the refined Doppler D = Dr (Hz), the cell c = c*
 with the fraction δc, the verification span's time tag T0 = Tv, and Tn, the
