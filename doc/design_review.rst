@@ -59,7 +59,7 @@ Findings
        both PRN orders, with the strong PRN in the command (``top_xcorr``,
        ``top_xcorr_swap``) and tracked (``top_xcorr_tracked``,
        ``top_xcorr_tracked_swap``), and no leakage lobe of the strong PRN is
-       reported with the default 9 dB leak margin. ``top_xcorr_clear``
+       reported with the recommended 9 dB leak margin. ``top_xcorr_clear``
        confirms a weak satellite 10 dB below a strong one that is not a
        leakage lobe. Passing.
    * - 3

@@ -659,8 +659,9 @@ fine step for another PRN's candidate, and 1 kHz bins when ``FINE_STEPS`` is
 0 or 1). For each, the block predicts
 the cross-correlation leakage by running the source's replica through the FFT
 against the candidate's code, and rejects the candidate (status 6) when it
-does not exceed the leakage by ``leak_margin``, whose default is 36 (9 dB,
-which allows for echoes of the source within about a chip). The PRN's next
+does not exceed the leakage by ``leak_margin`` (36, that is 9 dB, is
+recommended and allows for echoes of the source within about a chip). The
+PRN's next
 candidate is then tried. A PRN whose candidates are all rejected is not
 verified, and its last check record has ``exhausted`` set. The
 verification phase searches each surviving candidate again on the

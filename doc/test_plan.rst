@@ -839,10 +839,10 @@ Verilator command on the same file list) with the seeds in the tests.
        away and at 150.3 chips, where PRN 1's leakage within two cells is
        about -25 dB (the median cell of that bin is -26 dB, the largest lobe
        -20 dB). The cold and the assisted command of ``top_xcorr`` with both
-       PRNs and the default margin. PRN 1 qualifies as a source and its
-       leakage pass runs, and PRN 26 must be confirmed at its truth in both
-       commands, every record equal to the reference model. The NumPy search
-       must put PRN 26's best peak at its truth.
+       PRNs and the recommended leak margin. PRN 1 qualifies as a source
+       and its leakage pass runs, and PRN 26 must be confirmed at its truth
+       in both commands, every record equal to the reference model. The
+       NumPy search must put PRN 26's best peak at its truth.
      - passes with the region filled by backdoor (40 records equal, 69 s of
        processor time). PRN 26's candidate at 3,000 Hz, cell 301 has a log
        power of 3,179 against a predicted leakage of 1,797 from PRN 1

@@ -983,8 +983,10 @@ leakage can exceed Λleak by a few dB. The check does not predict from each
 resolved peak, because echoes closer than a chip are not resolved at two
 cells a chip. It allows for them in the margin instead.
 
-The default ``leak_margin`` is 36 (9 dB), and every test uses it. It is 6 dB
-for the noise in the candidate's power plus 3 dB for echoes. The 3 dB is the
+The recommended ``leak_margin`` is 36 (9 dB), which the cross-correlation
+tests use. The field has no default and resets to 0 with the rest of the
+search bank. The 9 dB are 6 dB for the noise in the candidate's power plus
+3 dB for echoes. The 3 dB is the
 worst excess of the real leakage over Λleak, rounded up to a whole dB, that
 ``dv/tb/search_scheduler/leakage_echoes.py`` finds for the strong satellite
 of the requirements' cross-correlation case, which is the worst echo case
@@ -995,14 +997,14 @@ code delays and Doppler offsets of -5 to 5 kHz, at every leakage lobe within
 3 dB of the largest of its search. A weak satellite that is not a leakage
 lobe of a stronger one lies 10 dB or more below it and at an unrelated code
 phase. Its headroom over the largest C/A cross-correlation at whole-kHz
-offsets (about -21 dB) is then about 11 dB, which the default leaves room
-for.
+offsets (about -21 dB) is then about 11 dB, which the recommended margin
+leaves room for.
 
 A source seen only through echoes of similar strength is not covered. For a
 first ray followed by echoes of 0.4 chip at -4 dB and 1.1 chips at -9 dB the
 script finds up to 7.3 dB of excess, and a leakage lobe of such a source can
-pass the check with the default margin. A larger ``leak_margin`` covers it at
-the cost of rejecting weak satellites within that margin of a leakage lobe.
+pass the check with the recommended margin. A larger ``leak_margin`` covers it
+at the cost of rejecting weak satellites within that margin of a leakage lobe.
 
 .. list-table:: Check record (phase 1), one per checked candidate
    :header-rows: 1
