@@ -159,6 +159,13 @@ makes it active at the apply sample given in the bul_dfe unit document. The
 active bank at 0x180 is the bank the DFE took at that sample, and
 NOTCH_GENERATION is the generation the DFE reports as applied.
 
+AGC_STATUS, AGC_HIST0 to AGC_HIST7, BLANKED_COUNT, NOTCH_GENERATION and
+NOTCH0_FOUND to NOTCH1_POWER return the DFE status of the clock in which the
+read is performed (see bul_host_if, AXI4-Lite slave). The first clock that
+shows each new value is given in the bul_dfe unit document, under Status.
+No snapshot is taken, so AGC_STATUS and a histogram read one after the other
+can belong to different windows.
+
 Time base registers (0x0200)
 ============================
 

@@ -504,10 +504,12 @@ Status
 
    * - Field
      - Value
-     - Updated
+     - First clock with the new value
    * - ``gain``
      - AGC gain register
-     - With ``fe_gain_o``
+     - Clock 7 of the front-end sample that completes the window. While
+       ``agc_enable`` is 0, every clock shows the ``manual_gain`` of the
+       clock before.
    * - ``window_count``
      - Completed AGC windows, wraps at 2^16
      - Clock 2 of the completing front-end sample
@@ -530,9 +532,10 @@ Status
 
 The clock of a front-end sample counts from the clock in which
 ``fe_valid_i`` carries it. The clocks of DFE sample n count from the clock
-in which ``fe_valid_i`` carries front-end sample 2n + 1. For the AGC, the
-new gain appears on ``fe_gain_o`` in clock 7 of the front-end sample
-that completes the window.
+in which ``fe_valid_i`` carries front-end sample 2n + 1. ``status_o`` is
+driven straight from the registers, with no further stage, so each field
+shows its new value from the clock in the table until its next update.
+``fe_gain_o`` changes in the same clock as ``gain``.
 
 Timing
 ------
