@@ -59,7 +59,7 @@ Findings
        both PRN orders, with the strong PRN in the command (``top_xcorr``,
        ``top_xcorr_swap``) and tracked (``top_xcorr_tracked``,
        ``top_xcorr_tracked_swap``), and no leakage lobe of the strong PRN is
-       reported with the default 9 dB leak margin. ``top_xcorr_clear``
+       reported with the recommended 9 dB leak margin. ``top_xcorr_clear``
        confirms a weak satellite 10 dB below a strong one that is not a
        leakage lobe. Passing.
    * - 3
@@ -190,8 +190,9 @@ Second reading
        almost a chip.
      - medium
      - Verification searches a fine Doppler grid around each candidate and
-       interpolates the peak to within 25 Hz. Handoff propagates from the
-       refined values.
+       interpolates the peak to within 25 Hz under the stated conditions
+       (scheduler document, Handoff). Handoff propagates from the refined
+       values.
      - ``search_scheduler``: verification grid around each candidate,
        Doppler and code interpolation, confirmation, and handoff fields
        computed from the refined Doppler and code fraction. Passing, with

@@ -983,8 +983,10 @@ leakage can exceed Λleak by a few dB. The check does not predict from each
 resolved peak, because echoes closer than a chip are not resolved at two
 cells a chip. It allows for them in the margin instead.
 
-The default ``leak_margin`` is 36 (9 dB), and every test uses it. It is 6 dB
-for the noise in the candidate's power plus 3 dB for echoes. The 3 dB is the
+The recommended ``leak_margin`` is 36 (9 dB), which the cross-correlation
+tests use. The field has no default and resets to 0 with the rest of the
+search bank. The 9 dB are 6 dB for the noise in the candidate's power plus
+3 dB for echoes. The 3 dB is the
 worst excess of the real leakage over Λleak, rounded up to a whole dB, that
 ``dv/tb/search_scheduler/leakage_echoes.py`` finds for the strong satellite
 of the requirements' cross-correlation case, which is the worst echo case
@@ -995,14 +997,14 @@ code delays and Doppler offsets of -5 to 5 kHz, at every leakage lobe within
 3 dB of the largest of its search. A weak satellite that is not a leakage
 lobe of a stronger one lies 10 dB or more below it and at an unrelated code
 phase. Its headroom over the largest C/A cross-correlation at whole-kHz
-offsets (about -21 dB) is then about 11 dB, which the default leaves room
-for.
+offsets (about -21 dB) is then about 11 dB, which the recommended margin
+leaves room for.
 
 A source seen only through echoes of similar strength is not covered. For a
 first ray followed by echoes of 0.4 chip at -4 dB and 1.1 chips at -9 dB the
 script finds up to 7.3 dB of excess, and a leakage lobe of such a source can
-pass the check with the default margin. A larger ``leak_margin`` covers it at
-the cost of rejecting weak satellites within that margin of a leakage lobe.
+pass the check with the recommended margin. A larger ``leak_margin`` covers it
+at the cost of rejecting weak satellites within that margin of a leakage lobe.
 
 .. list-table:: Check record (phase 1), one per checked candidate
    :header-rows: 1
@@ -1224,12 +1226,27 @@ and the handoff of the last one is completed before the command's last record
 is presented.
 
 A handoff is meant to place the channel within 25 Hz and 0.1 chip of the
-satellite at ``start_sample``, for a candidate confirmed by a verification
-peak at least ``verify_margin`` over the floor and with ``verify_step_hz`` of
-at most 100 Hz, however long the command took. The code phase is carried
-from the verification span with the refined Doppler, so a Doppler error of
-25 Hz moves it by 0.016 chip per second between the span and
-``start_sample``.
+satellite at ``start_sample``, however long the command took. The refined
+Doppler is within 25 Hz in a calculated 95 % of the handoffs of confirmed
+candidates when the verification meets all of these conditions:
+
+* ``verify_steps`` x ``verify_step_hz`` is at least b / 2 +
+  ``verify_step_hz``, with b the bin width of the search grid (see Stronger
+  sources), so that the satellite lies inside the verification grid. A peak
+  in the first or last slot is not interpolated and is handed off at the
+  Doppler of that slot.
+* ``verify_k_ms`` is at least 4, and ``verify_step_hz`` x ``verify_k_ms`` is
+  at most 400 (100 Hz steps at 4 ms, 50 Hz at 8 ms). With shorter blocks the
+  noise sets the error, and with coarser steps the slots beside the peak lie
+  too far down the main lobe for the interpolation.
+* The verification peak is at least 20 dB over the floor when ``verify_n``
+  is 1, 17 dB when it is 2 or 3, and 14 dB when it is 4 or more. A
+  ``verify_margin`` of 80, 68 or 56 enforces this to within the 0.26 dB
+  error of λ.
+
+The code phase is carried from the verification span with the refined
+Doppler, so a Doppler error of 25 Hz moves it by 0.016 chip per second
+between the span and ``start_sample``.
 
 The fields are computed from the refined Doppler D = Dr (Hz), the cell c = c*
 with the fraction δc, the verification span's time tag T0 = Tv, and Tn, the
