@@ -6,14 +6,31 @@ set clk_name clk_i
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 0.25 [get_clocks $clk_name]
 
-# Reset is released through the reset synchronizer
-set_false_path -from [get_ports rst_ni]
-
 # The time mark enters through a two-flop synchronizer
 set_false_path -from [get_ports time_mark_i]
 
+# Only the whole design takes rst_ni into the reset synchronizer, whose
+# release is asynchronous, so only that path is cut. A unit's rst_ni comes
+# from the synchronizer's output register and is timed as a data input, so
+# recovery and removal are checked at every reset pin of the unit.
+set whole_design [expr {[current_design] eq "bul_baseband"}]
+set untimed_inputs {clk_i time_mark_i}
+if {$whole_design} {
+  set reset_sync_cells {}
+  foreach register [all_registers -cells] {
+    if {[string match *u_reset_sync* [get_full_name $register]]} {
+      lappend reset_sync_cells $register
+    }
+  }
+  if {[llength $reset_sync_cells] == 0} {
+    error "constraint.sdc: no reset synchronizer cells in [current_design]"
+  }
+  set_false_path -from [get_ports rst_ni] -to $reset_sync_cells
+  lappend untimed_inputs rst_ni
+}
+
 set data_inputs [all_inputs]
-foreach port_name {clk_i rst_ni time_mark_i} {
+foreach port_name $untimed_inputs {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports $port_name]]
 }
 
