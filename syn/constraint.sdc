@@ -9,10 +9,11 @@ set_clock_uncertainty 0.25 [get_clocks $clk_name]
 # The time mark enters through a two-flop synchronizer
 set_false_path -from [get_ports time_mark_i]
 
-# Only the whole design takes rst_ni into the reset synchronizer, whose
-# release is asynchronous, so only that path is cut. A unit's rst_ni comes
-# from the synchronizer's output register and is timed as a data input, so
-# recovery and removal are checked at every reset pin of the unit.
+# Only the whole design takes rst_ni into the reset synchronizer, and only
+# that asynchronous path is cut. A unit's rst_ni comes from the synchronizer's
+# output register, so it is timed as a data input and recovery and removal are
+# checked at every reset pin of the unit. The design name tells the two apart,
+# because synthesis flattens the synchronizer into bul_baseband.
 set whole_design [expr {[current_design] eq "bul_baseband"}]
 set untimed_inputs {clk_i time_mark_i}
 if {$whole_design} {
