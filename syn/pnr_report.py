@@ -13,7 +13,7 @@ ASYNC_GROUP = "asynchronous"
 SLACK_LINE = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
 SECTION_LINE = re.compile(r"^=== corner (\S+) (max|min)$")
 ROUTED_LINE = re.compile(r"^=== routed ([01])$")
-ENDPOINT_LINE = re.compile(r"^Endpoint: .*\((recovery|removal) check against")
+CHECK_TEXT = re.compile(r"\((recovery|removal) check against")
 LIBRARY_LINE = re.compile(r"^\s*-?\d+\.\d+\s+-?\d+\.\d+\s+library (\w+) time$")
 
 
@@ -80,9 +80,13 @@ def corner_slacks(path):
             if fields:
                 raise ReportError(f"{path}: path without slack before: {line.strip()}")
             fields = {"start": line}
-        elif line.startswith("Endpoint:"):
-            match = ENDPOINT_LINE.match(line)
-            fields["endpoint"] = match.group(1) if match else ""
+        elif line.startswith("Endpoint:") or (line.startswith("  ") and "endpoint" in fields
+                                               and "group" not in fields):
+            # Take the check from the endpoint line or from its continuation,
+            # because a long endpoint name pushes the check to a line of its own
+            match = CHECK_TEXT.search(line)
+            if match or "endpoint" not in fields:
+                fields["endpoint"] = match.group(1) if match else ""
         elif line.startswith("Path Group:"):
             fields["group"] = line.split(":", 1)[1].strip()
         elif line.startswith("Path Type:"):
