@@ -19,21 +19,33 @@ Targets not met or not measured
    * - Placement and routing
      - ``make pnr`` lays out the units in ``PNR_UNITS`` one at a time with
        the OpenROAD flow, from ``syn/config.mk`` and ``syn/constraint.sdc``,
-       and ``syn/pnr_report.py`` checks each against the targets. One unit
-       has been laid out: ``bul_time_base``, 4,020 cells and 0.055 mm2
-       after layout (644 of them hold buffers added after clock-tree
-       synthesis), every net routed, no DRC violation, setup slack
-       +0.139 ns (slow) and +1.094 ns (fast), hold slack +0.662 ns (slow)
-       and +0.150 ns (fast), in 15 minutes
-       (``PNR_UNITS=bul_time_base make pnr``). ``bul_capture_buffer`` (16
-       macros of 1024 x 64, 16,304 cells after synthesis) does not close
-       after two attempts. The first, with the macros placed by the flow in
+       and ``syn/pnr_report.py`` checks each against the targets. In the
+       whole design ``rst_ni`` enters the reset synchronizer, and only that
+       path is cut. Each unit takes its ``rst_ni`` from the synchronizer's
+       output register, so a unit layout gives ``rst_ni`` the port budgets
+       of a data input, and recovery and removal are checked at every reset
+       pin and counted in the worst slack. One unit has been laid out this
+       way: ``bul_time_base``, 3,987 cells and 0.055 mm2 after layout (220
+       of them hold buffers added after clock-tree synthesis), every net
+       routed, no DRC violation, in 32 minutes on the shared machine
+       (``PNR_UNITS=bul_time_base make pnr``). Its worst slack is setup
+       +0.337 ns (slow) and +1.211 ns (fast), hold +0.663 ns and +0.184 ns,
+       recovery +3.412 ns and +4.908 ns, and removal +0.749 ns and
+       +0.199 ns. The worst recovery path runs from ``rst_ni`` through six
+       buffers of the reset tree, 2.15 ns at the slow corner.
+       ``bul_capture_buffer`` and ``bul_acq_resampler`` were laid out
+       before the reset was timed, when ``rst_ni`` was cut in every unit,
+       and both runs stopped before a routed result. The figures that
+       follow come from those runs. No ECO or metal-change script exists in
+       the tree, so every layout figure comes from a full run of ``make
+       pnr``. ``bul_capture_buffer`` (16 macros of 1024 x 64, 16,304 cells
+       after synthesis) does not close after two attempts. The first, with the macros placed by the flow in
        a 2.79 mm square die at 60% core utilization, stopped in global
        routing with 7,370 overflowed routing edges at the macros' pin edges
        and over the macros, where Metal5 is the only free layer. The second
        places the macros by ``syn/capture_buffer_macros.tcl`` in four rows
        of four in a 3.70 x 2.23 mm die (57% core utilization) with every
-       pin edge facing a channel: a central channel of 389 um for the logic
+       pin edge facing a channel: a central channel of 394 um for the logic
        and the ports, two outer channels of 200 um and 157 um between the
        columns. The macro straps are 1 um wide, 2 um apart, every 30 um.
        Global routing then has no overflow (13.6% average use, 4.78 m of
@@ -62,8 +74,8 @@ Targets not met or not measured
        margin after the clock at the reference register. No other unit was
        run, because at about 30,000 cells an hour on the shared machine
        each needs two to five hours (``bul_fft`` 123,801 cells,
-       ``bul_search_datapath`` 94,080). No synthesized or routed netlist
-       has been simulated in Icarus.
+       ``bul_search_datapath`` 94,080). No routed netlist has been
+       simulated in Icarus.
    * - Timing at 98.208 MHz before placement
      - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
        ``repair_design``, after two attempts, on the data-bit reader's
@@ -607,6 +619,10 @@ the slow corner (1.08 V, 125 C) before placement, data pins only, by ``make
 synth DESIGN_NAME=<unit>``, against the port budgets of ``syn/``. The first
 figure times the Yosys netlist as it is. The buffered figure times it after
 OpenROAD ``repair_design``, with no wire delay, because nothing is placed.
+Reset pins are left out because the reset net is not buffered before
+placement. A unit's ``rst_ni`` port has no driver there, and in the whole
+design one synchronizer register drives every reset pin, so a recovery or
+removal figure would mean nothing. ``make pnr`` checks recovery and removal.
 
 The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers

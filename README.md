@@ -84,7 +84,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make test-NAME` | One test, for example `make test-fft`. The top-level tests share one build and choose the test at run time; `TEST_BUILD=own make test-NAME` builds one alone. |
 | `make formal` | SymbiYosys proofs (`dv/formal/`) of buffer ownership, the dump queue, the commit protocol, the correlator lane's dump intervals and accumulators, the time base's latch requests and the accumulator's read-modify-write order; an undecided proof fails. The lane, time-base and accumulator properties also run as bound concurrent assertions (`dv/sva/`) in their unit tests. |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
-| `make pnr` | Layout of the units in `PNR_UNITS` (default `bul_capture_buffer bul_fft bul_search_datapath`) with the stock OpenROAD flow for IHP SG13G2, one config (`syn/config.mk`) and one SDC with port budgets, then `syn/pnr_report.py` prints per unit the cells, the area, the setup and hold slack at the slow and fast corners and the DRC count, and fails on a missing report, an unparsed line, negative slack, a DRC violation or an unrouted net. Hours, outside CI. |
+| `make pnr` | Layout of the units in `PNR_UNITS` (default `bul_capture_buffer bul_fft bul_search_datapath`) with the stock OpenROAD flow for IHP SG13G2, one config (`syn/config.mk`) and one SDC with port budgets, then `syn/pnr_report.py` prints per unit the cells, the area, the setup, hold, recovery and removal slack at the slow and fast corners and the DRC count, and fails on a missing report, an unparsed line, a missing check, negative slack, a DRC violation or an unrouted net. A unit's `rst_ni` carries the port budgets of a data input, because the reset synchronizer drives it from a register. Hours, outside CI. |
 | `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
 | `make gate` | Gate-level runs outside CI, for the units listed in `dv/gate/units.txt` (`GATE_UNITS` picks some): each unit's netlist from `make synth` (synthesized again when the RTL is newer) is started from X in Icarus with the PDK's cell models and every output not exempted in the list must be known once reset is released, and then runs the unit's named top-level test in Verilator in place of its RTL, with the cell functions read from the PDK's Liberty file. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`, `JITTER_FIRST_SEED`, `JITTER_OUT`, and `JITTER_POOL` for the error files of earlier runs on other seeds), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
@@ -159,7 +159,7 @@ Figures are filled in only from runs of the named make target.
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 | Lock hold over 2 s of PLL lock on 1 ms dumps at 30 and 35 dB-Hz, then a vanished signal | no loss of lock, the loss found within the rule's 1,000 dumps | fails: both 35 dB-Hz channels held and the vanished one was found after 371 dumps, but both 30 dB-Hz channels lost lock during the hold (1,351 records without lock), with the FLL assistance that the loop processor document now rules out below 40 dB-Hz; run on the loop RTL before this release's weak-signal change | `make lock-hold` |
-| Layout of `bul_time_base` at 98.208 MHz with the stock OpenROAD flow | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 4,020 cells, 0.055 mm2, setup +0.139 ns (slow) and +1.094 ns (fast), hold +0.662 ns and +0.150 ns, 0 DRC, every net routed; `bul_capture_buffer` does not close after two attempts and `bul_acq_resampler` stopped in hold repair (see the known issues) | `PNR_UNITS=bul_time_base make pnr` |
+| Layout of `bul_time_base` at 98.208 MHz with the stock OpenROAD flow | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 3,987 cells, 0.055 mm2, setup +0.337 ns (slow) and +1.211 ns (fast), hold +0.663 ns and +0.184 ns, recovery +3.412 ns and +4.908 ns, removal +0.749 ns and +0.199 ns, 0 DRC, every net routed; `bul_capture_buffer` does not close after two attempts and `bul_acq_resampler` stopped in hold repair, both in runs before the reset was timed (see the known issues) | `PNR_UNITS=bul_time_base make pnr` |
 | Proofs | unbounded, or a stated depth with its reason | buffer ownership, the dump queue, the commit protocol, the lane's dump intervals (k-induction, depth 8, no assumption on the number of NCO updates per code period), the lane's accumulators (k-induction, depth 2), the time base's latch requests (every request served by the first strobe after it, within 12 clocks; k-induction, depth 4) and the accumulator's read-modify-write order across a pass boundary (bounded, depth 16 from reset: a value goes from its read to its last use within about 11 clocks, and the rest covers filling the write queues); every proof passes | `make formal` |
 | Deliberate test bugs (mutants), 30 one-line faults across the units | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M13 by SymbiYosys, M33 by EQY), 2 waived with their reasons, none surviving | `make mutants` |
 | Gate-level runs of units' netlists | every output known after reset from X in Icarus, and the unit's top-level test passes with the netlist in place of its RTL | `bul_acq_resampler`: 4 of 4 outputs known, `top_acq` passes; `bul_time_base`: 6 of 6 outputs known, `top_track` passes; no other unit has been run at gate level | `make gate` |
