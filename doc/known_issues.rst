@@ -396,7 +396,7 @@ Search
    * - Item
      - State and reason
    * - Sources seen through echoes of similar strength
-     - The default ``leak_margin`` of 9 dB covers echoes up to 2.77 dB above
+     - The recommended ``leak_margin`` of 36 (9 dB) covers echoes up to 2.77 dB above
        the one-path prediction, as for the requirements' strong satellite.
        A source with echoes of 0.4 chip at -4 dB and 1.1 chips at -9 dB leaks
        up to 7.3 dB above it (``leakage_echoes.py``), so its lobes can pass.
@@ -590,6 +590,19 @@ Verification environment
        ``top_search_abort`` holds a search-table write behind a copy while
        the command reads its tables at its own rate, not at the highest rate
        the scheduler allows (S3).
+   * - Clock of a DFE status read in the testbench
+     - The DFE tests' model takes a status register read as performed in the
+       fourth clock after its address handshake, while the host interface
+       performs it in the third. Their check therefore also accepts a value
+       that the model reached one clock after the read. The host interface
+       unit test checks the read clock of every register exactly.
+   * - Handoff accuracy conditions
+     - The verification settings under which the scheduler document puts the
+       refined Doppler within 25 Hz come from a Monte Carlo calculation of
+       the documented interpolation on an ideal correlation with noise
+       (without 2-bit quantization, code straddle or data bits), not from a
+       test. The top-level handoff tests use ``verify_k_ms`` = 4 and do not
+       run the conditions at their limits.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each
