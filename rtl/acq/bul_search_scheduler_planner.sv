@@ -58,7 +58,7 @@ module bul_search_scheduler_planner
   localparam logic [3:0] VerifyCellsLog2 = 4'd6;
 
   localparam int unsigned TargetW = 18;
-  localparam int unsigned ScaleW = 18;
+  localparam int unsigned ScaleW = 20;
   localparam int unsigned SliceW = 7;
   localparam int unsigned PartialW = ScaleW + SliceW + 1;
   localparam int unsigned PairW = ScaleW + 2 * SliceW + 1;
@@ -72,6 +72,7 @@ module bul_search_scheduler_planner
       (SliceW + 1)'(FineWordPerHz[27:21])
   };
   localparam int unsigned BaseWait = 4;
+  localparam int unsigned SpreadW = 20;
 
   plan_state_e state_q, state_d;
   logic assisted_q;
@@ -121,6 +122,7 @@ module bul_search_scheduler_planner
   logic [NcoW-1:0] word_q[2];
   logic signed [HzW-1:0] d0_q, d0_d;
   logic signed [HzW-1:0] center_hz_q;
+  logic [SpreadW-1:0] fine_spread_hz_q;
   logic signed [HzW-1:0] edge_hz_q;
   logic signed [HzW-1:0] half_span_hz_q;
   logic [NcoW-1:0] step_word;
@@ -244,6 +246,7 @@ module bul_search_scheduler_planner
       group_step_hz_q <= '0;
       group_step_word_q <= '0;
       center_hz_q <= '0;
+      fine_spread_hz_q <= '0;
       edge_hz_q <= '0;
       half_span_hz_q <= '0;
     end else begin
@@ -265,12 +268,16 @@ module bul_search_scheduler_planner
         group_step_word_q <= step_word;
       end
 
+      // Form the fine spread (F - 1) s
+      fine_spread_hz_q <= step_hz_q * SpreadW'(fine_total - 1'b1);
+
+      // Centre the fine bins on each coarse index and the coarse indices on c
       if (state_q == PlanCoarse) begin
         center_hz_q <= assisted_q ? HzW'(doppler_center) : 32'sd0;
       end
       if (state_q == PlanQuotient) begin
-        edge_hz_q <= center_hz_q + (step_hz >>> 1);
-        half_span_hz_q <= HalfCoarseHz * hz_count(coarse_total_q);
+        edge_hz_q <= center_hz_q - $signed(HzW'(fine_spread_hz_q >> 1));
+        half_span_hz_q <= HalfCoarseHz * hz_count(coarse_total_q - 1'b1);
       end
     end
   end
