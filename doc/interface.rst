@@ -631,6 +631,9 @@ became active at its start. Each PRN is searched over a grid of Doppler bins
 and code cells. The bins of a cold search cover ±``COLD_RANGE`` in 1 kHz
 rotations of the spectrum plus ``FINE_STEPS`` fine frequencies. An assisted
 search takes the Doppler and code windows of the PRN's assistance entry.
+The grid is centred on 0 Hz for a cold search and on the entry's
+``doppler_center_hz`` for an assisted one, and the fine frequencies of each
+1 kHz rotation are centred on that rotation, ``fine_step_hz`` apart.
 Detection compares the strongest peak of each bin with the noise floor of the
 pass times ``THRESHOLD_FACTOR``. The floor is the mean power of a code cell
 summed over the blocks of the pass, rounded down. It is taken over all 2,048

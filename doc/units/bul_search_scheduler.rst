@@ -294,7 +294,7 @@ computes:
 * If C <= B: Cp = C, and Fp = min(F, floor(B / C)). If Fp is then less than F
   and at least 2, it is rounded down to an even number. If C > B: Cp = B and
   Fp = 1.
-* D0 = c - 500 x C + (s >> 1), and h0 = floor((C - 1) / 2).
+* D0 = c - 500 x (C - 1) - (((F - 1) x s) >> 1), and h0 = floor((C - 1) / 2).
 
 Bin (k, j), with coarse index k from 0 to C - 1 and fine index j from 0 to
 F - 1, has the Doppler D(k, j) = D0 + 1000 x k + s x j Hz. It is searched with
@@ -307,9 +307,17 @@ index j is
 * Bf = ((D0 + 1000 x h0) x 137,438,953 + 2^15) >>> 16
 * fine word(j) = Bf + j x Sf, modulo 2^32
 
-which is f(j) x 2^32 / 2.048 MHz rounded. For the benchmark search (assisted,
-F = 8, s = 125, C = 3, W = 128) B is 16, Cp is 3 and Fp is 4, and each job
-makes two passes of 12 bins with D0 = -1,438 Hz and h0 = 1.
+which is f(j) x 2^32 / 2.048 MHz rounded.
+
+The grid is centred on c, which is 0 Hz for a cold search. Coarse index k is
+centred on c + 1000 x k - 500 x (C - 1), and the F fine bins of every coarse
+index are centred on it, s apart. When (F - 1) x s is odd, the shift rounds
+the offset down and every bin lies 0.5 Hz above these centres. A cold search
+with ``cold_range_hz`` = 2,000 has C = 4 and coarse centres at -1,500, -500,
+500 and 1,500 Hz, so its bins cover ±2,000 Hz. For the benchmark search
+(assisted, F = 8, s = 125, C = 3, W = 128) B is 16, Cp is 3 and Fp is 4, and
+each job makes two passes of 12 bins with h0 = 1. With c = 0, D0 is
+-1,437 Hz and the 24 bins run from -1,437 to 1,438 Hz, 125 Hz apart.
 
 The passes of a job are taken in the order fine group outer, coarse group
 inner. Fine group g holds the fine indices from j = g x Fp up to but not
