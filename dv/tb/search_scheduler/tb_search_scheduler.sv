@@ -2292,6 +2292,93 @@ module tb_search_scheduler;
       repeat (4) @(posedge clk);
       detect_percent = 30;
     end
+
+    // Grids centred on their window when F x s is not 1 kHz: one bin at the assistance
+    // centre, a cold search of ±2 kHz with 1 kHz bins, and 25 Hz bins inside ±100 Hz
+    for (int shape = 0; shape < 3; shape++) begin
+      search_cfg_t cfg_e;
+      assist_entry_t entries_e[NumPrns];
+      int center_hz;
+      int span_hz;
+      int bin_total;
+      int found;
+      int low_hz;
+      int high_hz;
+      cfg_e = cfg_b;
+      foreach (entries_e[p]) entries_e[p] = '0;
+      entries_e[6] = '{
+          enable: 1'b1,
+          doppler_center_hz: 16'sd1500,
+          doppler_half_width_hz: 16'd0,
+          code_center: 11'd900,
+          code_half_width: 11'd20
+      };
+      center_hz = 1500;
+      span_hz = 0;
+      bin_total = 1;
+      cfg_e.fine_steps = 4'd0;
+      cfg_e.fine_step_hz = 16'd0;
+      if (shape == 1) begin
+        cfg_e.cold_range_hz = 16'd2000;
+        center_hz = 0;
+        span_hz = 3000;
+        bin_total = 4;
+      end else if (shape == 2) begin
+        cfg_e.fine_steps = 4'd8;
+        cfg_e.fine_step_hz = 16'd25;
+        entries_e[6].doppler_center_hz = -16'sd2345;
+        entries_e[6].doppler_half_width_hz = 16'd100;
+        center_hz = -2345;
+        span_hz = 175;
+        bin_total = 8;
+      end
+      $display("[%0d] centred grid %0d: %0d bins around %0d Hz", cycle, shape, bin_total,
+               center_hz);
+      commit_bank(cfg_e, entries_e, 22 + shape);
+      c = search_command(
+          67 + shape,
+          (shape == 1) ? CmdSearchCold : CmdSearchAssisted,
+          0,
+          2,
+          20,
+          1,
+          3,
+          1,
+          0,
+          8,
+          32'h0000_0040,
+          1'b0
+      );
+      run_search("centred grid", c, cfg_e, entries_e, 22 + shape, tags[0], clocks);
+
+      // Check the bins of PRN 7 against the window, independently of the plan model
+      found   = 0;
+      low_hz  = 0;
+      high_hz = 0;
+      foreach (records[i]) begin
+        int hz;
+        if (records[i].phase != 2'd0 || records[i].prn != PrnW'(6)) continue;
+        hz = int'(records[i].doppler_hz);
+        if (found == 0 || hz < low_hz) low_hz = hz;
+        if (found == 0 || hz > high_hz) high_hz = hz;
+        found++;
+      end
+      $display("[%0d] centred grid %0d: %0d bins from %0d to %0d Hz", cycle, shape, found, low_hz,
+               high_hz);
+      if (found != bin_total)
+        fail($sformatf("centred grid %0d: %0d bins, not %0d", shape, found, bin_total));
+      if (high_hz - low_hz != span_hz)
+        fail($sformatf(
+             "centred grid %0d: bins span %0d Hz, not %0d", shape, high_hz - low_hz, span_hz));
+      if (low_hz + high_hz != 2 * center_hz && low_hz + high_hz != 2 * center_hz + 1)
+        fail($sformatf(
+             "centred grid %0d: bins %0d to %0d Hz not centred on %0d Hz",
+             shape,
+             low_hz,
+             high_hz,
+             center_hz
+             ));
+    end
     commit_bank(cfg_b, entries_b, 4);
 
     // Require sources whose largest leakage is beside the candidate's cell

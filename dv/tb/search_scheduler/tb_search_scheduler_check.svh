@@ -339,8 +339,8 @@
       latch_region(0, entries);
     end
 
-    // The Doppler test allows half a fine step for a tracked channel, whatever the tolerance:
-    // a channel at 450 Hz is 200 Hz from the nearest bins of a 500 Hz grid
+    // The Doppler test allows half a bin for a tracked channel, whatever the tolerance: a
+    // channel at 700 Hz is 200 Hz from the nearest bin of the 1 kHz grid at -500 and 500 Hz
     $display("[%0d] grid tolerance of the Doppler test", cycle);
     begin
       search_cfg_t cfg_g;
@@ -355,7 +355,7 @@
           assignment: 5,
           sample_low: ((tags[0] + 9) * 16368) & 64'hffff_ffff,
           code_phase: 1024 * 300,
-          carrier_freq: 236167,
+          carrier_freq: 367367,
           code_rate: longint'(1) << 29,
           cn0: 0
       };
@@ -365,14 +365,14 @@
       foreach (records[i])
       if (records[i].phase == 2'd1 && records[i].peaks[1][31] && records[i].peaks[1][29:24] == 6'd6)
         grid_sources++;
-      $display("[%0d] grid tolerance: %0d check records with the 450 Hz channel as a source", cycle,
+      $display("[%0d] grid tolerance: %0d check records with the 700 Hz channel as a source", cycle,
                grid_sources);
       if (grid_sources == 0) fail("grid tolerance: the channel never passed the Doppler test");
     end
 
     // A 200 Hz step with F = 2 leaves an 800 Hz gap between bin pairs, so the Doppler test
-    // allows half the gap. The bins are at -400 and -200 Hz, a channel at -600 Hz is 200 Hz
-    // below the first, and one at 0 Hz is 200 Hz above the second.
+    // allows half the gap. The window centred on -300 Hz has its bins at -400 and -200 Hz, a
+    // channel at -600 Hz is 200 Hz below the first, and one at 0 Hz is 200 Hz above the second.
     $display("[%0d] gap tolerance of the Doppler test", cycle);
     begin
       search_cfg_t cfg_q;
@@ -387,7 +387,7 @@
       cfg_q.handoff_pool = '0;
       foreach (entries_q[p]) entries_q[p] = '0;
       entries_q[25].enable = 1'b1;
-      entries_q[25].doppler_center_hz = 16'sd0;
+      entries_q[25].doppler_center_hz = -16'sd300;
       entries_q[25].doppler_half_width_hz = 16'd0;
       entries_q[25].code_center = 11'd700;
       entries_q[25].code_half_width = 11'd20;

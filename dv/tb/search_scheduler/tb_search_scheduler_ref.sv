@@ -132,7 +132,7 @@ package tb_search_scheduler_ref;
         cp = bin_list;
         fp = 1;
       end
-      d0 = c - 500 * cc + (s >> 1);
+      d0 = c - 500 * (cc - 1) - (((f_total - 1) * s) >> 1);
       h0 = (cc - 1) / 2;
       for (int j0 = 0; j0 < f_total; j0 += fp) begin
         for (int k0 = 0; k0 < cc; k0 += cp) begin
