@@ -465,7 +465,10 @@ class bul_ref_search;
       job.coarse_per_pass = job.pass_bins;
       job.fine_per_pass   = 1;
     end
-    job.d0 = int'(center) - 500 * job.coarse_bins + (job.step_hz >> 1);
+
+    // Centre the grid on c
+    job.d0 = int'(center) - 500 * (job.coarse_bins - 1)
+        - (((job.fine_steps - 1) * job.step_hz) >>> 1);
     job.h0 = (job.coarse_bins - 1) / 2;
     job.fine_step_word = 32'((longint'(job.step_hz) * 137438953 + 32768) >>> 16);
     job.fine_base = 32'((longint'(job.d0 + 1000 * job.h0) * 137438953 + 32768) >>> 16);
