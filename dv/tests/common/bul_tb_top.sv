@@ -43,6 +43,8 @@ module bul_tb_top;
   tb_top_search_bits tb_top_search_bits ();
   tb_top_search_passes tb_top_search_passes ();
   tb_top_search_coarse tb_top_search_coarse ();
+  tb_top_search_centre tb_top_search_centre ();
+  tb_top_search_cold_centre tb_top_search_cold_centre ();
   tb_top_search_range tb_top_search_range ();
   tb_top_track tb_top_track ();
   tb_top_track_reset tb_top_track_reset ();
