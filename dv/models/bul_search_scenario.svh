@@ -116,9 +116,6 @@ class bul_search_scenario;
     num_segments = 6;
     cfg = '0;
     cfg.threshold_factor = 16'd1018;  // chi-square factor 3.98 for 10^-4 per cell, N = 4
-    cfg.fine_steps = 1;
-    cfg.fine_step_hz = 0;
-    cfg.cold_range_hz = 5000;
     cfg.check_margin = 8'd24;
     cfg.verify_margin = 8'd30;
     cfg.doppler_tolerance_hz = 16'd60;
@@ -158,12 +155,19 @@ class bul_search_scenario;
       command.verify_n = 1;
     end
 
+    // Search 1 kHz bins. A cold grid of coarse bins is centred between its two middle bins and
+    // has no bin at 0 Hz, so the cold command takes one coarse bin with nine 1 kHz fine steps,
+    // from -4 to +4 kHz.
+    cfg.cold_range_hz = 0;
+    cfg.fine_steps = assisted ? 1 : 9;
+    cfg.fine_step_hz = assisted ? 0 : 1000;
+
     // Give both PRNs a 6 kHz window that holds both Dopplers, and the whole code period
     if (assisted)
       foreach (assist[p]) begin
         if (p != strong_prn - 1 && p != weak_prn - 1) continue;
         assist[p].enable = 1;
-        assist[p].doppler_center_hz = 16'(int'(strong_doppler_hz) + 2000);
+        assist[p].doppler_center_hz = 16'(int'(strong_doppler_hz) + 1500);
         assist[p].doppler_half_width_hz = 16'd3000;
         assist[p].code_center = CellW'(1024);
         assist[p].code_half_width = CellW'(1024);
@@ -233,8 +237,8 @@ class bul_search_scenario;
     command.n = 2;
     command.verify_k_ms = 20;
     command.verify_n = 1;
-    xcorr_window(strong_prn, int'(strong_doppler_hz) + 63, expected_cell(0));
-    xcorr_window(weak_prn, int'(strong_doppler_hz) + 63,
+    xcorr_window(strong_prn, int'(strong_doppler_hz) + 62, expected_cell(0));
+    xcorr_window(weak_prn, int'(strong_doppler_hz) + 62,
                  cell_of(weak_prn, false_peak_chips(), strong_doppler_hz));
   endfunction
 
@@ -266,8 +270,8 @@ class bul_search_scenario;
 
     // Place bins at -42, -17, 8 and 33 Hz from the strong Doppler for the strong PRN and at
     // -50, -25, 0 and 25 Hz for the weak one, with 8 Hz as offset_hz
-    xcorr_window(strong_prn, int'(strong_doppler_hz) + 438 + offset_hz, expected_cell(0));
-    xcorr_window(weak_prn, int'(strong_doppler_hz) + 438,
+    xcorr_window(strong_prn, int'(strong_doppler_hz) - 13 + offset_hz, expected_cell(0));
+    xcorr_window(weak_prn, int'(strong_doppler_hz) - 13,
                  cell_of(weak_prn, false_peak_chips(), strong_doppler_hz));
   endfunction
 
@@ -339,7 +343,7 @@ class bul_search_scenario;
       command.prn_mask |= 32'h1 << (prn - 1);
       cell_position = expected_cell(i);
       assist[prn-1].enable = 1;
-      assist[prn-1].doppler_center_hz = 16'(int'(sat.doppler_hz) - 230 + 90 * i);
+      assist[prn-1].doppler_center_hz = 16'(int'(sat.doppler_hz) - 231 + 90 * i);
       assist[prn-1].doppler_half_width_hz = 16'd1500;
       assist[prn-1].code_center = CellW'((int'(cell_position) + 2048 + 9 - 3 * i) % 2048);
       assist[prn-1].code_half_width = CellW'(64);
@@ -347,13 +351,13 @@ class bul_search_scenario;
   endfunction
 
   // Place a short version of the cross-correlation case for the abort tests: a 16 ms region,
-  // four 1 kHz bins and a low threshold, so that the weak PRN has candidates whose check runs
-  // leakage passes against the strong one
+  // five 1 kHz bins from -2 to +2 kHz and a low threshold, so that the weak PRN has candidates
+  // whose check runs leakage passes against the strong one
   function void abort_scenario();
     xcorr_scenario(0);
     num_segments = 2;
     cfg.threshold_factor = 16'd400;
-    cfg.cold_range_hz = 2000;
+    cfg.fine_steps = 5;
     command.command_id = 16'hAB00;
     command.search_length_ms = 8;
     command.verify_start_ms = 8;
