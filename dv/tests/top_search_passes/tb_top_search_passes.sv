@@ -70,14 +70,14 @@ module tb_top_search_passes;
       fe.add_sat(sat);
       scenario.assist[p].enable = 1;
       if (ManyBins[i]) begin
-        // Six bins from centre - 2,750 Hz, the satellite in the fourth
-        scenario.assist[p].doppler_center_hz = 16'(int'(Dopplers[i]) - 280);
+        // Six bins from centre - 2,500 Hz, the satellite in the fourth
+        scenario.assist[p].doppler_center_hz = 16'(int'(Dopplers[i]) - 530);
         scenario.assist[p].doppler_half_width_hz = 16'd3000;
         scenario.assist[p].code_center = CellW'(int'(scenario.expected_cell(i)) % 2048);
         scenario.assist[p].code_half_width = CellW'(100);
       end else begin
-        // One bin at centre - 250 Hz
-        scenario.assist[p].doppler_center_hz = 16'(int'(Dopplers[i]) + 220);
+        // One bin at the centre
+        scenario.assist[p].doppler_center_hz = 16'(int'(Dopplers[i]) - 30);
         scenario.assist[p].doppler_half_width_hz = 16'd250;
         scenario.assist[p].code_center = CellW'(1024);
         scenario.assist[p].code_half_width = CellW'(1024);
@@ -203,8 +203,9 @@ module tb_top_search_passes;
     check(search_records > many_bin_records + 1,
           "the first command has fewer than two one-bin passes");
 
-    // Start it, and commit a search bank of another threshold and fine step once it has written
-    // its first record
+    // Start it, and commit a search bank of another threshold and fine grid once it has written
+    // its first record. The second bank has two fine steps, since the step size alone does not
+    // change a grid of one fine step.
     host.push_command(first_command);
     produced = 0;
     for (int waited = 0; waited < 2_000_000 && produced < 1; waited += 20) begin
@@ -213,6 +214,7 @@ module tb_top_search_passes;
     end
     check(produced >= 1, "the first command wrote no record");
     scenario.cfg.threshold_factor = 16'd2600;
+    scenario.cfg.fine_steps = 2;
     scenario.cfg.fine_step_hz = 250;
     scenario.write_bank(host, SecondGeneration);
     axil.read(host.ring_reg(host.RingResult, 16'h10), produced);
