@@ -59,7 +59,7 @@ module tb_top_detection;
     scenario.cfg.check_margin = 8'd24;
     foreach (scenario.assist[p]) scenario.assist[p] = '0;
     scenario.assist[Prn-1].enable = 1;
-    scenario.assist[Prn-1].doppler_center_hz = 16'sd2500;  // one bin at 2,000 Hz
+    scenario.assist[Prn-1].doppler_center_hz = 16'sd2000;
     scenario.assist[Prn-1].doppler_half_width_hz = 16'd0;
     scenario.assist[Prn-1].code_half_width = CellW'(32);
     scenario.command = '0;

@@ -96,12 +96,11 @@ module tb_top_fft_busy;
     s.command.verify_k_ms = 2;
     s.command.verify_n = 8'(blocks);
 
-    // Put each bin within 20 Hz of its satellite, the bin being 375 Hz below the centre
+    // Put each bin within 20 Hz of its satellite
     for (int i = 0; i < prns; i++) begin
       int prn;
       prn = prn_list[i];
-      s.assist[prn-1].doppler_center_hz =
-          16'(int'(s.fe.sats[i].doppler_hz) + 375 + 20 * (i % 3) - 20);
+      s.assist[prn-1].doppler_center_hz = 16'(int'(s.fe.sats[i].doppler_hz) + 20 * (i % 3) - 20);
       s.assist[prn-1].doppler_half_width_hz = 16'd250;
       s.assist[prn-1].code_center = CellW'(1024);
       s.assist[prn-1].code_half_width = CellW'(1024);

@@ -14,7 +14,7 @@ module tb_top_handoff;
   localparam int StartMs = 1;
   localparam int FineStepHz = 50;
   localparam int FineSteps = 15;
-  localparam int AssistCenterHz = 1650;
+  localparam int AssistCenterHz = 1525;
   localparam int AssistHalfWidthHz = 500;
   localparam int TrackMs = 30;
   localparam int SetupWindow = 512;

@@ -171,7 +171,7 @@ module tb_top_search;
     if (sat.code_delay_chips < 0.0) sat.code_delay_chips += 1023.0;
     scenario.cfg.fine_steps = 1;
     scenario.cfg.fine_step_hz = 0;
-    scenario.assist[6].doppler_center_hz = 16'sd19500;
+    scenario.assist[6].doppler_center_hz = 16'sd19000;
     scenario.assist[6].doppler_half_width_hz = 0;
     scenario.assist[6].code_center = 0;
     scenario.assist[6].code_half_width = 32;

@@ -72,7 +72,7 @@ module tb_top_search_bits;
     scenario.cfg.verify_steps = 4'd2;
     foreach (scenario.assist[p]) scenario.assist[p] = '0;
     scenario.assist[Prn-1].enable = 1;
-    scenario.assist[Prn-1].doppler_center_hz = 16'sd1700;  // one bin at 1,200 Hz
+    scenario.assist[Prn-1].doppler_center_hz = 16'sd1200;
     scenario.assist[Prn-1].code_center = CellW'(int'(scenario.expected_cell(0)));
     scenario.assist[Prn-1].code_half_width = CellW'(1024);
     scenario.command = '0;
@@ -111,7 +111,7 @@ module tb_top_search_bits;
     if (sat.code_delay_chips < 0.0) sat.code_delay_chips += 1023.0;
     scenario.assist[Prn-1] = '0;
     scenario.assist[LongPrn-1].enable = 1;
-    scenario.assist[LongPrn-1].doppler_center_hz = 16'sd5500;  // one bin at 5,000 Hz
+    scenario.assist[LongPrn-1].doppler_center_hz = 16'sd5000;
     scenario.assist[LongPrn-1].code_center = CellW'(0);
     scenario.assist[LongPrn-1].code_half_width = CellW'(1024);
     scenario.command.prn_mask = 32'h1 << (LongPrn - 1);

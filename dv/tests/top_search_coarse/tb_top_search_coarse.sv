@@ -93,7 +93,8 @@ module tb_top_search_coarse;
       int prn;
       prn = Prns[i];
       scenario.assist[prn-1].enable = 1;
-      scenario.assist[prn-1].doppler_center_hz = 16'sd0;
+      // Sixteen bins from -8,000 to 7,000 Hz
+      scenario.assist[prn-1].doppler_center_hz = -16'sd500;
       scenario.assist[prn-1].doppler_half_width_hz = 16'd8000;
       scenario.assist[prn-1].code_center = CellW'(int'($floor(scenario.expected_cell(i) + 0.5))
                                                  % 2048);

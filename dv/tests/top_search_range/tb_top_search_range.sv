@@ -82,8 +82,7 @@ module tb_top_search_range;
     scenario.cfg.verify_steps = 4'd2;
     foreach (scenario.assist[p]) scenario.assist[p] = '0;
     scenario.assist[prn-1].enable = 1;
-    // One coarse bin of 1 kHz starts 500 Hz below the center, so the bin sits on the truth
-    scenario.assist[prn-1].doppler_center_hz = 16'(int'(doppler_hz) + 500);
+    scenario.assist[prn-1].doppler_center_hz = 16'(int'(doppler_hz));
     scenario.assist[prn-1].code_half_width = CellW'(1024);
     scenario.command = '0;
     scenario.command.opcode = CmdSearchAssisted;
