@@ -230,6 +230,8 @@ the latch of a channel that tracks the same samples at the pins.
      - 1 segment, four PRNs in one-bin passes at K = 2 ms, N = 1
    * - ``top_search_passes``
      - 1 segment, one-bin and six-bin passes at N = 1
+   * - ``top_search_cold_centre``
+     - 1 segment, cold search of two PRNs with one fine step of 0 Hz
    * - ``top_abort_queued``
      - 6 segments, filled twice into two regions
    * - ``top_detection``
@@ -1106,6 +1108,29 @@ Verilator command on the same file list) with the seeds in the tests.
        power scale must be those of its own command.
      - passes (22 and 22 records equal, the commit performed after 5 of
        the first command's 22 records)
+   * - ``top_search_centre``
+     - Grid centre of an assisted one-bin search. PRN 7 at 1,500 Hz and
+       about 53 dB-Hz, captured through the RTL into a snapshot of one
+       segment. ``SEARCH_FINE`` keeps its reset value (one fine step of
+       0 Hz), and the assistance entry gives 1,500 Hz with a half width of
+       0 Hz and 40 cells around the satellite. The command searches 0 to
+       4 ms at K = 2 ms, N = 2 and verifies on 4 to 8 ms at K = 4 ms, N = 1.
+       The one search record must lie at 1,500 Hz, the grid rule's bin
+       computed in the test, and detect the satellite at its cell, and every
+       record is compared with the reference model.
+     - passes (3 records equal, search peak 14,141 at cell 601 against a
+       threshold of 540, truth 601.38, confirmed)
+   * - ``top_search_cold_centre``
+     - Grid centre of a cold search. PRNs 7 and 19 at +520 and -1,470 Hz,
+       50 dB-Hz, ``COLD_RANGE`` 2,000 Hz with one fine step of 0 Hz, search
+       0 to 4 ms at K = 2 ms, N = 2, verification on 4 to 8 ms at K = 4 ms,
+       N = 1, region filled by backdoor. The record Dopplers of each PRN must
+       be the four bins of the grid rule (-1,500, -500, 500 and 1,500 Hz),
+       each bin's mirror about 0 Hz must be searched too, each satellite must
+       be detected at its cell in its nearest bin, and every record is
+       compared with the reference model.
+     - passes (12 records equal, PRN 7 at 500 Hz peak 6,148 at cell 601,
+       PRN 19 at -1,500 Hz peak 6,567 at cell 1,625, both confirmed)
    * - ``top_abort_queued``
      - Abort during the last pass of a command with the next one queued
        (design review P2). Two PRNs at K = 4, N = 4, each verified with
