@@ -665,9 +665,8 @@ the cross-correlation leakage by running the source's replica through the FFT
 against the candidate's code, and rejects the candidate (status 6) when it
 does not exceed the leakage by ``leak_margin`` (36, that is 9 dB, is
 recommended and allows for echoes of the source within about a chip). The
-PRN's next
-candidate is then tried. A PRN whose candidates are all rejected is not
-verified, and its last check record has ``exhausted`` set. The
+PRN's next candidate is then tried. A PRN whose candidates are all rejected
+is not verified, and its last check record has ``exhausted`` set. The
 verification phase searches each surviving candidate again on the
 verification span over ±``verify_steps`` steps of ``verify_step_hz``,
 interpolates the peak in Doppler and code phase, and confirms it when the peak
@@ -854,9 +853,9 @@ measurement ring one by one, two clocks each unless the ring holds a record
 back. It offers a record for each active entry and skips the others. When a
 new epoch arrives before or in the clock in which the last entry of the
 previous one is taken by the ring or skipped, the new epoch is dropped and
-counted, and the epoch numbers in the records show the gap. An epoch in which no channel is active is
-passed through like any other, so an epoch that arrives meanwhile is also
-dropped and counted.
+counted, and the epoch numbers in the records show the gap. An epoch in which
+no channel is active is passed through like any other, so an epoch that
+arrives meanwhile is also dropped and counted.
 
 Time mark and PPS
 ~~~~~~~~~~~~~~~~~

@@ -994,8 +994,8 @@ cells a chip. It allows for them in the margin instead.
 The recommended ``leak_margin`` is 36 (9 dB), which the cross-correlation
 tests use. The field has no default and resets to 0 with the rest of the
 search bank. The 9 dB are 6 dB for the noise in the candidate's power plus
-3 dB for echoes. The 3 dB is the
-worst excess of the real leakage over Λleak, rounded up to a whole dB, that
+3 dB for echoes. The 3 dB is the worst excess of the real leakage over
+Λleak, rounded up to a whole dB, that
 ``dv/tb/search_scheduler/leakage_echoes.py`` finds for the strong satellite
 of the requirements' cross-correlation case, which is the worst echo case
 among the channel studies' cases that the tests use for a strong source:
