@@ -766,10 +766,13 @@ Verilator command on the same file list) with the seeds in the tests.
        0 Hz, 608.27 chips with echoes at +0.25 chip (-9 dB) and +0.9 chip
        (-12 dB), and PRN 26 at 25 dB-Hz, 4,000 Hz, 604.03 chips received
        through three echoes only, in a 48 ms snapshot. A cold and an assisted
-       command of both PRNs (1 kHz bins from -5 to +4 kHz, K = 8 ms, N = 4,
-       verification on the last 16 ms), so PRN 1 is a stronger candidate of
+       command of both PRNs (K = 8 ms, N = 4, verification on the last 16 ms;
+       the cold command takes one coarse bin with nine fine steps of 1 kHz
+       from -4 to +4 kHz, so that a bin lies on the false peak's 0 Hz, and
+       the assisted command six 1 kHz bins from -1 to +4 kHz around PRN 1's
+       Doppler), so PRN 1 is a stronger candidate of
        the same command, then the cold command with ``check_margin`` 255 so
-       that no source qualifies. Every command uses the default
+       that no source qualifies. Every command uses the recommended
        ``leak_margin`` of 36. Every record is compared with the reference
        model. A report is a confirmed verification record, and PRN 26 must
        never be reported away from its truth, which rules out the false
@@ -781,13 +784,12 @@ Verilator command on the same file list) with the seeds in the tests.
        must report a false peak. For each command the log says whether PRN
        26 is detected at its truth, and if not, gives the NumPy peak to mean
        within 1.5 cells of the truth against the threshold.
-     - passes with the region filled by backdoor (68 records equal to the
-       reference model, 149 s of processor time). The cold command rejects
-       all four PRN 26 candidates against PRN 1 as a candidate source
-       (2,000 Hz cell 461, log power 2,802 against a largest leakage of
-       2,353, then -1,000 Hz cell 301, 1,000 Hz cells 1,624 and 993), and the
-       last check record has ``exhausted`` set, so PRN 26 gets no
-       verification record. The assisted command likewise rejects all four.
+     - passes with the region filled by backdoor (64 records equal to the
+       reference model). The cold command rejects every PRN 26 candidate
+       against PRN 1 as a candidate source (the first with a log power of
+       2,629 against a largest leakage of 2,063), and the last check record
+       has ``exhausted`` set, so PRN 26 gets no verification record. The
+       assisted command likewise rejects every candidate.
        The NumPy search finds PRN 26's best peak at 2,000 Hz, cell 461, peak
        to mean 8.47 against 3.98, explained by PRN 1's leakage alone. With
        the check disabled PRN 26 is confirmed at 2,000 Hz, cell 461. PRN 26
@@ -959,7 +961,8 @@ Verilator command on the same file list) with the seeds in the tests.
        the second trial detected by the block and the model alike
    * - ``top_search_abort``
      - A 16 ms capture of the cross-correlation pair and a cold search of
-       both PRNs with four 1 kHz bins and a low threshold, aborted during a
+       both PRNs with five 1 kHz fine steps from -2 to +2 kHz and a low
+       threshold, aborted during a
        leakage pass of the check phase (1,500 clocks after the last search
        record reaches the ring), then a capture-out aborted in mid-stream
        with a slow memory, then the search aborted in the search phase and

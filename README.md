@@ -120,8 +120,8 @@ Figures are filled in only from runs of the named make target.
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
 | Strong input over the 128 ms buffer, six 20 ms blocks and one 120 ms block with host bits | as above | 27.13 dB (NumPy 27.11) and 27.15 dB (NumPy 27.13), none saturated, 7 of 7 records bit-exact | `make test-top_search_long` |
 | Peak carried across the 1,023-chip wrap by code Doppler during a 127 ms block with host bits, 23 dB-Hz, -9,500 Hz, truth from cell 2,047.20 to 0.77 | detected at the truth, within 1 dB of a NumPy search of the same capture, records bit-exact with the model, and missed without host bits | detected at cell 2,047, 10.72 dB over the floor (NumPy 10.76 dB, threshold 9.64 dB); without host bits NumPy gives 1.16 dB (six 20 ms blocks) and 0.16 dB (127 blocks of 1 ms) at the truth; 7 of 7 records bit-exact | `make test-top_search_drift` |
-| Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the floor, the mean of all 2,048 cells of the pass) | at least 0.90 | 190 of 200 (0.95) at 40.3 dB-Hz on this release's RTL, met; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz (an earlier release), and the NumPy search of the trials' own 200 captures detected 190 with the block's decision in all 200; every record bit-exact with the model; regions filled by backdoor (`DETECTION_CN0=40.3 DETECTION_BACKDOOR=1 DETECTION_JOBS=3`), so the capture path is not in the figure | `make detection` |
-| FFT busy over a whole command with check and verification, scripted accumulator results, clocks with an input sample: the benchmark shape (2 PRNs, N = 12, and 8 PRNs, N = 24) and 8 PRNs in one-bin passes at K = 2 (N = 4 and N = 1) | at least 90% | benchmark shape 98.70% and 99.29% (before this release's check changes); one-bin 93.43% at N = 4, 86.70% at N = 1, a listed miss | `make test-search_scheduler` |
+| Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the floor, the mean of all 2,048 cells of the pass) | at least 0.90 | 190 of 200 (0.95) at 40.3 dB-Hz, met, on the RTL before the Doppler grid was centred, with the assistance centre at 2,500 Hz, which gave the same bin and fine word (one bin at 2,000 Hz) that the centred grid now gives for a centre of 2,000 Hz; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz (an earlier release), and the NumPy search of the trials' own 200 captures detected 190 with the block's decision in all 200; every record bit-exact with the model; regions filled by backdoor (`DETECTION_CN0=40.3 DETECTION_BACKDOOR=1 DETECTION_JOBS=3`), so the capture path is not in the figure | `make detection` |
+| FFT busy over a whole command with check and verification, scripted accumulator results, clocks with an input sample: the benchmark shape (2 PRNs, N = 12, and 8 PRNs, N = 24) and 8 PRNs in one-bin passes at K = 2 (N = 4 and N = 1) | at least 90% | benchmark shape 98.94% (2 PRNs, N = 12; the 8-PRN shape, `+full_benchmark`, gave 99.29% on an earlier release and was not run again); one-bin 93.43% at N = 4, 86.70% at N = 1, a listed miss | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 14 Hz from the truth (1,496 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, recommended 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
 | The same case with the strong PRN tracked, capture started with the channel's pull-in, both PRN orders | no leakage lobe of the strong PRN reported for the weak one | none reported: the strong channel is measured in the capture (latched in PLL, C/N0 0) and every weak-PRN candidate is rejected, 24 records equal to the model in each order | `make test-top_xcorr_tracked`, `make test-top_xcorr_tracked_swap` |
@@ -129,6 +129,8 @@ Figures are filled in only from runs of the named make target.
 | Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
 | High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 32,179 with the weak PRN's wipe-off and 715 without it, 8 records equal to the model | `make test-top_xcorr_bits` |
 | Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
+| Grid centre of an assisted one-bin search, PRN 7 at 1,500 Hz and about 53 dB-Hz, assistance centre 1,500 Hz, one fine step of 0 Hz, K = 2 ms, N = 2 | one bin at the assisted Doppler, satellite detected, records bit-exact with the model | one bin at 1,500 Hz, peak 14,141 at cell 601 (truth 601.38) against a threshold of 540, confirmed, 3 of 3 records bit-exact | `make test-top_search_centre` |
+| Grid centre of a cold search over ±2 kHz with one fine step of 0 Hz, two PRNs | bins symmetric about 0 Hz as the grid rule gives them, each satellite detected in its nearest bin, records bit-exact with the model | bins at -1,500, -500, 500 and 1,500 Hz for each PRN, both satellites detected at their cells and confirmed, 12 of 12 records bit-exact | `make test-top_search_cold_centre` |
 | Abort to region release | within 8,192 clocks | 36 clocks | `make test-top_acq` |
 | Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,110, check (during a leakage pass) 744, verification 1,032, capture-out 78 clocks | `make test-top_search_abort` |
 | FFT busy at the top level over a whole command, check and verification included, counted as clocks in which the FFT takes an input sample (PERF_FFT_BUSY, a frame inside the FFT, in parentheses), regions filled by backdoor: the benchmark (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) | at least 90% | 98.94% (99.92%), 208 records bit-exact with the model, 8 of 8 satellites confirmed | `make fft-busy` |
