@@ -1006,10 +1006,10 @@ Verilator command on the same file list) with the seeds in the tests.
        0.1 chip of the truth, and PLL lock within 40 ms, still held 8 ms
        after it is first seen. The test ends there.
      - passes (10 records equal. The best search bin is 240 Hz from the
-       truth, the verification refines it to 1,496 Hz, 14 Hz from the truth,
+       truth, the verification refines it to 1,500 Hz, 10 Hz from the truth,
        the active bank equals the model's handoff, the code phase is
        0.075 chip from the truth, and the channel is in PLL lock after
-       17 ms and still 8 ms later. 47 ms of block time, 450 s of processor
+       16 ms and still 8 ms later. 47 ms of block time, 450 s of processor
        time in the combined build, against 776 s with the fixed 40 ms)
    * - ``top_handoff_cold``
      - Design review case R5 at its smallest: PRN 14 at 1,500 Hz and PRN 22
