@@ -194,7 +194,7 @@ Targets not met or not measured
        N = 1. Other shapes miss. The search phase alone of the N = 1 command
        takes samples in 87.49% of its clocks, because it holds only 24 frames
        against the wait for the first sum and the last frame's latency, and
-       ``top_search_onebin`` (4 PRNs at N = 1) gives 87.11%. The scheduler's
+       ``top_search_onebin`` (4 PRNs at N = 1) gives 87.10%. The scheduler's
        unit bench, with scripted accumulator results and tracked channels that
        qualify as sources, gives 93.43% (N = 4) and 86.70% (N = 1) of the
        whole command on the same count (``make test-search_scheduler``). With

@@ -667,8 +667,8 @@ Verilator command on the same file list) with the seeds in the tests.
        of 2,048 cells (196,608 cells) on a 24 ms noise capture, threshold
        from the exponential law for 10^-4 per cell
      - passes with the power scale of K = 20 (134, shift 54) and the region
-       filled by backdoor (14 of 96 bins, about 0.77 x 10^-4 per cell, the
-       reference predicts 14, window 10 to 32, all 102 records equal to the
+       filled by backdoor (19 of 96 bins, about 1.08 x 10^-4 per cell, the
+       reference predicts 19, window 10 to 32, all 102 records equal to the
        reference model, 75 s of processor time)
    * - ``top_false_alarm_bench``
      - The ``top_false_alarm`` testbench at the benchmark's K = 4 ms and
@@ -679,8 +679,8 @@ Verilator command on the same file list) with the seeds in the tests.
        0.5 to 2 times 10^-4 per cell. It checks that the power scale of K = 4
        (167, shift 52, about 32 units of noise per frame) keeps the cell
        statistics of 24 summed frames.
-     - passes (17 of 96 bins, about 0.95 x 10^-4 per cell, the reference
-       predicts 17, window 10 to 32, all 102 records equal to the reference
+     - passes (20 of 96 bins, about 1.14 x 10^-4 per cell, the reference
+       predicts 20, window 10 to 32, all 102 records equal to the reference
        model, both with the capture through the RTL and with the region
        filled by backdoor). With the backdoor fill it takes 541 s of
        processor time (1,044 s with the capture), far over the three-minute
@@ -715,7 +715,7 @@ Verilator command on the same file list) with the seeds in the tests.
        2,048 cells, N = 2), records compared with the reference, alarm count
        against the chi-square window
      - passes with the pass floor, the product stage and five leakage frames
-       per source (18 of 96 bins, the reference predicts 18, window 10 to
+       per source (25 of 96 bins, the reference predicts 25, window 10 to
        32, all 102 records equal to the reference model, 409 s on a loaded
        machine)
    * - ``top_host_rings``
@@ -825,14 +825,14 @@ Verilator command on the same file list) with the seeds in the tests.
      - both pass. The snapshot covers ms 4 to 51. The channel latches in
        ``TrackPll`` with a C/N0 of 0 (no estimate yet), so it is always
        measured. Its phase carried to the time tag is 0.0098 chip from the
-       truth. In ``top_xcorr_tracked`` (24 records equal, 61 ms of signal)
+       truth. In ``top_xcorr_tracked`` (23 records equal, 61 ms of signal)
        the measurement gives PRN 1 a power of 96,173, and both commands
        reject all four PRN 26 candidates (2,000 Hz cell 461, log power 2,808
        against a predicted leakage of 2,407 from channel 3, then 1,000 Hz
        cell 1,624 and -1,000 Hz cells 301 and 1,534), the last with
        ``exhausted`` set. PRN 26 is not detected (NumPy peak to mean 2.21
        within 1.5 cells of its truth against 3.98). In
-       ``top_xcorr_tracked_swap`` (24 records equal, 61 ms) the latched phase
+       ``top_xcorr_tracked_swap`` (23 records equal, 61 ms) the latched phase
        is 0.0010 chip from the truth, PRN 26 measures 102,974, both commands
        reject all four PRN 1 candidates (among them -2,000 Hz cell 1,975, log
        power 2,669 against 2,407, and in the assisted command 3,000 Hz cell
@@ -976,9 +976,9 @@ Verilator command on the same file list) with the seeds in the tests.
        come within 268 clocks of the ``COMMIT`` response (the 200-clock copy,
        40 clocks behind the scheduler's table reads, 20 behind an earlier
        bank access and the handshakes). The whole command then runs once more.
-     - passes (search 1,050, check 762, verification 1,026 and capture-out
-       126 clocks from the abort to the release, and the held shadow write
-       answered 101 clocks after the ``COMMIT``)
+     - passes (search 1,062, check 780, verification 1,014 and capture-out
+       78 clocks from the abort to the release, and the held shadow write
+       answered 36 clocks after the ``COMMIT``)
    * - ``top_abort_latch``
      - ``top_search_abort``'s command run whole, then run again while the
        other three regions are made valid by backdoor over and over from two
@@ -1094,8 +1094,8 @@ Verilator command on the same file list) with the seeds in the tests.
        cells at K = 2, N = 1, region filled by backdoor, every record
        compared with the reference model. The busy figure is printed and
        not held to the target.
-     - passes (12 records equal, 56 frames, input 87.11% and PERF_FFT_BUSY
-       98.82%, search phase 78.11% and 98.40%, and PERF_FFT_BUSY 97.31% and
+     - passes (12 records equal, 56 frames, input 87.10% and PERF_FFT_BUSY
+       98.81%, search phase 78.11% and 98.40%, and PERF_FFT_BUSY 97.31% and
        92.48% before passes without gaps)
    * - ``top_search_passes``
      - Passes without gaps at N = 1 (design review P1). Four satellites at

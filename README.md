@@ -112,9 +112,9 @@ Figures are filled in only from runs of the named make target.
 | --- | --- | --- | --- |
 | FFT output error against a float FFT | bound of 22 LSB per component, 1.0 LSB rms | worst 2.74 LSB, worst frame 0.674 LSB rms, bit-exact with the model | `make test-fft` |
 | Assisted search records at the top level, with check and verification records | bit-exact with the reference model, best bin and cell equal to a NumPy float search | 14 of 14 records bit-exact with the power scale (12 bins of one pass share floor 145), best bin 1,375 Hz cell 601 in both | `make test-top_search` |
-| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 18 bins, about 1.0 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
-| False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 14 bins, about 0.77 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
-| False alarms on noise at the benchmark's K = 4 ms, N = 24, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 17 bins, about 0.95 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_bench` |
+| False alarms on noise, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 25 bins, about 1.47 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm` |
+| False alarms on noise at K = 20 ms, N = 1, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 19 bins, about 1.08 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_hs` |
+| False alarms on noise at the benchmark's K = 4 ms, N = 24, 96 bins of 2,048 cells | 0.5 to 2 times the configured 10^-4 per cell (10 to 32 bins alarmed) | 20 bins, about 1.14 x 10^-4 per cell, every record equal to the model | `make test-top_false_alarm_bench` |
 | Data-bit wipe-off with a bit edge 5 ms into a 20 ms block, K = 20 | peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | without host bits 13.54 dB (NumPy 13.52), with them 20.22 dB (NumPy 20.27), all 9 records bit-exact | `make test-top_search_bits` |
 | Strongest 2-bit input (80 dB-Hz) at K = 1, 20 and 127 ms with host bits, each at N = 1 and the largest N of the 128 ms buffer | no saturated record, peak over the floor within 1 dB of a NumPy search of the same capture, records bit-exact with the model | none saturated, 15 of 15 records bit-exact, 27.24 to 27.61 dB against NumPy 27.20 to 27.57 dB (at most 0.06 dB apart), largest peak 0.42 x 2^24 | `make test-top_search_range` |
 | Strong input (80 dB-Hz) at K = 20, N = 1 | as above | 27.60 dB (NumPy 27.57 dB), none saturated, 3 of 3 records bit-exact | `make test-top_search_strong` |
@@ -124,15 +124,15 @@ Figures are filled in only from runs of the named make target.
 | FFT busy over a whole command with check and verification, scripted accumulator results, clocks with an input sample: the benchmark shape (2 PRNs, N = 12, and 8 PRNs, N = 24) and 8 PRNs in one-bin passes at K = 2 (N = 4 and N = 1) | at least 90% | benchmark shape 98.94% (2 PRNs, N = 12; the 8-PRN shape, `+full_benchmark`, gave 99.29% on an earlier release and was not run again); one-bin 93.43% at N = 4, 86.70% at N = 1, a listed miss | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 10 Hz from the truth (1,500 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
 | The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, recommended 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
-| The same case with the strong PRN tracked, capture started with the channel's pull-in, both PRN orders | no leakage lobe of the strong PRN reported for the weak one | none reported: the strong channel is measured in the capture (latched in PLL, C/N0 0) and every weak-PRN candidate is rejected, 24 records equal to the model in each order | `make test-top_xcorr_tracked`, `make test-top_xcorr_tracked_swap` |
+| The same case with the strong PRN tracked, capture started with the channel's pull-in, both PRN orders | no leakage lobe of the strong PRN reported for the weak one | none reported: the strong channel is measured in the capture (latched in PLL, C/N0 0) and every weak-PRN candidate is rejected, 23 records equal to the model in each order | `make test-top_xcorr_tracked`, `make test-top_xcorr_tracked_swap` |
 | Weak satellite 10 dB below a strong one, 3 kHz away at an unrelated code phase, recommended leak margin | confirmed at its truth | confirmed at 3,000 Hz, cell 301 (truth 300.9) in the cold and the assisted command, 16.2 dB over the predicted leakage against the 9 dB margin | `make test-top_xcorr_clear` |
 | Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
 | High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 32,179 with the weak PRN's wipe-off and 715 without it, 8 records equal to the model | `make test-top_xcorr_bits` |
 | Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
 | Grid centre of an assisted one-bin search, PRN 7 at 1,500 Hz and about 53 dB-Hz, assistance centre 1,500 Hz, one fine step of 0 Hz, K = 2 ms, N = 2 | one bin at the assisted Doppler, satellite detected, records bit-exact with the model | one bin at 1,500 Hz, peak 14,141 at cell 601 (truth 601.38) against a threshold of 540, confirmed, 3 of 3 records bit-exact | `make test-top_search_centre` |
 | Grid centre of a cold search over ±2 kHz with one fine step of 0 Hz, two PRNs | bins symmetric about 0 Hz as the grid rule gives them, each satellite detected in its nearest bin, records bit-exact with the model | bins at -1,500, -500, 500 and 1,500 Hz for each PRN, both satellites detected at their cells and confirmed, 12 of 12 records bit-exact | `make test-top_search_cold_centre` |
-| Abort to region release | within 8,192 clocks | 36 clocks | `make test-top_acq` |
-| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,110, check (during a leakage pass) 744, verification 1,032, capture-out 78 clocks | `make test-top_search_abort` |
+| Abort to region release | within 8,192 clocks | 84 clocks | `make test-top_acq` |
+| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,062, check (during a leakage pass) 780, verification 1,014, capture-out 78 clocks | `make test-top_search_abort` |
 | FFT busy at the top level over a whole command, check and verification included, counted as clocks in which the FFT takes an input sample (PERF_FFT_BUSY, a frame inside the FFT, in parentheses), regions filled by backdoor: the benchmark (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) | at least 90% | 98.94% (99.92%), 208 records bit-exact with the model, 8 of 8 satellites confirmed | `make fft-busy` |
 | The same, the benchmark with eight tracked channels (54 dB-Hz, in PLL at the capture's latch) that qualify as sources of its candidates | at least 90% | 96.85% (99.60%), 208 records bit-exact, 8 measurements | `make fft-busy` |
 | The same, an assisted search of 8 PRNs in one-bin passes (one Doppler bin, all 2,048 cells), K = 2, N = 4 | at least 90% | 96.64% (99.61%), 24 records bit-exact | `make fft-busy` |
