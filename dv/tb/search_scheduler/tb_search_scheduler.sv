@@ -9,6 +9,9 @@ module tb_search_scheduler;
 
   localparam int unsigned Watchdog = 64_000_000;
   localparam int unsigned FullWatchdog = 84_000_000;
+  localparam int MaxErrors = 20;
+  localparam longint StallClocks = 6_000_000;
+  localparam longint FullStallClocks = 24_000_000;
   localparam int unsigned MsClocks = 700;
   localparam int unsigned FftLatency = 2106;
   localparam int unsigned ProductClocks = 2059;
@@ -153,6 +156,12 @@ module tb_search_scheduler;
   task automatic fail(string msg);
     $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
     errors++;
+
+    // Stop once the failure is plain, because a check can fail every clock
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -895,6 +904,22 @@ module tb_search_scheduler;
           issued_frames.size(),
           records.size()
       );
+  end
+
+  // Stop a run whose record count stands still five times longer than the
+  // longest gap of the passing run, so that a hung scheduler fails in minutes
+  int stall_records = 0;
+  longint stall_since = 0;
+  always @(posedge clk) begin
+    if (records.size() != stall_records) begin
+      stall_records <= records.size();
+      stall_since   <= cycle;
+    end else if (cycle - stall_since >
+                 ($test$plusargs("full_benchmark") ? FullStallClocks : StallClocks)) begin
+      $display("TEST FAILED: no new record for %0d clocks, state %0d", cycle - stall_since,
+               dut.state_q);
+      $finish;
+    end
   end
 
   // ---------------------------------------------------------------------------
