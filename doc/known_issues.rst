@@ -117,25 +117,34 @@ Targets not met or not measured
        fell to FLL pull-in by its FLL detector and gave a ratio of 1.777 to
        2.200.
    * - CI run time
-     - The aims are ``make lint elab test`` within 15 minutes and ``.ci/run``
-       within 30 minutes on the 8-core machine, and ``.ci/run`` within 90
-       minutes on two processors. A ``.ci/run`` of this release's
-       integration state in a fresh clone on the 8-core machine took 2,443 s
-       (40.7 minutes): lint 5 s, elab 11 s, ``make test`` 1,771 s with 72
-       tests (so ``make lint elab test`` took 29.8 minutes, against 15), then
-       ``make formal`` (457 s) and ``make mutants`` (656 s) side by side,
-       while about five long simulations and a layout ran beside it. The
-       released state adds three short top-level tests, which were run on
-       their own. The 2-core run was not measured on this release. By estimate it
-       takes about 90 minutes: ``make test`` about 3,500 s (the summed wall
-       times of the 8-core run's tests, 11,849 s, divided by the contention
-       factor below and by two processors), plus about 1,300 s of mutants and
-       450 s of proofs, one after the other. That is at the aim, with little
-       margin, and the estimate is rough. Eight simulations at once run each about
-       1.7 times slower than two, so the 8-core figures gain less from the
-       processors than their count suggests. Most of the time is the
-       design's own simulation (84% in a perf profile of ``top_weak``), so
-       only fewer simulated clocks or a cheaper design shorten the suite.
+     - The requirements aim at ten minutes for ``make lint elab test`` and
+       half an hour for the whole CI. The project's own aim for ``.ci/run``
+       on two processors is 90 minutes. A ``.ci/run`` of this release in a
+       fresh clone on the 8-core machine took 2,943 s (49.0 minutes):
+       lint 7 s, elab 17 s, ``make test`` 2,084 s with 77 tests (so
+       ``make lint elab test`` took 35.1 minutes, against 10), then
+       ``make formal`` (608 s) and ``make mutants`` (834 s) side by
+       side. Both aims are missed. The 2-core run was not measured on this
+       release. By estimate it takes about 110 minutes: ``make test`` about
+       4,800 s (the summed wall times of this run's tests, 16,359 s, divided
+       by the contention factor below and by two processors), plus about
+       1,300 s of mutants and 610 s of proofs, one after the other. That
+       misses the project's aim, and the estimate is rough and high, because
+       three mutant runs shared the processors for the first 15 minutes of
+       this run's tests.
+       Eight simulations at once run each about 1.7 times slower than two,
+       so the 8-core figures gain less from the processors than their count
+       suggests. Most of the time is the design's own simulation (84% in a
+       perf profile of ``top_weak``), so only fewer simulated clocks or a
+       cheaper design shorten the suite.
+   * - Scheduler mutants and the time limit
+     - Each mutant of the scheduler builds the scheduler testbench again
+       (285 to 400 s on a loaded 8-core machine) and runs it for up to about
+       200 s, against the 600 s limit of ``make mutants``. The testbench
+       stops after 20 errors or when no record comes for 6,000,000 clocks, so
+       a failing or hung run ends early, but a mutant caught only by the
+       last checks of the run ends about 550 s after its start under that
+       load.
    * - Coverage, 90% of lines and branches and the cover points
      - Lines and branches not measured over the whole of ``make test``, and
        20 of the 35 cover points hit. ``make coverage`` over 18 tests (the 13

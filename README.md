@@ -96,13 +96,15 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 
 The suite runs one simulation per processor (`nproc`), so you measure the
 2-core figure by pinning the whole run, for example
-`HOME= taskset -c 0,1 .ci/run` in a fresh clone. The aims are the project's.
+`HOME= taskset -c 0,1 .ci/run` in a fresh clone. The requirements set the
+first two aims: ten minutes for `make lint elab test` and half an hour for
+the whole CI. The 90-minute aim on two processors is the project's own.
 
 | Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 15 minutes | 29.8 minutes (lint 5 s, elab 11 s, `make test` 1,771 s, 72 tests passed), not met | the stage times of a `.ci/run` of this release's integration state in a fresh clone with an empty `HOME`, while long jitter, FFT-busy and layout runs (about five processes) ran beside it; the released state adds `top_search_onebin`, `top_search_passes` and `top_abort_queued`, the FFT input probe in the harness and changes to `top_fft_busy` and `top_jitter`, which were run on their own and pass |
-| `.ci/run` on the 8-core machine | 30 minutes | 40.7 minutes (2,443 s, with `make formal` 457 s and `make mutants` 656 s side by side), not met under that load | the same run |
-| `.ci/run` on two processors | 90 minutes | not measured on this release; about 90 minutes by estimate (`make test` about 3,500 s, the summed wall times of this release's 8-core test runs, 11,849 s, divided by the 1.7 contention of eight simulations against two and by two processors, plus about 1,300 s of mutants and 450 s of proofs); 81.0 minutes (4,858 s) was measured on an integration state of an earlier release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
+| `make lint elab test` on the 8-core machine | 10 minutes | 35.1 minutes (lint 7 s, elab 17 s, `make test` 2,084 s, 77 tests passed), not met | the stage times of a `.ci/run` of this release in a fresh clone with an empty `HOME`, with three mutant runs of the scheduler testbench beside it for its first 15 minutes |
+| `.ci/run` on the 8-core machine | 30 minutes | 49.0 minutes (2,943 s, with `make formal` 608 s and `make mutants` 834 s side by side), not met | the same run |
+| `.ci/run` on two processors | 90 minutes | not measured on this release; about 110 minutes by the estimate of the known issues, over the aim; 81.0 minutes (4,858 s) was measured on an integration state of an earlier release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
 
 ## Measured results
 
