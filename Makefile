@@ -12,7 +12,7 @@ SYN_F := rtl/bul_syn.f
 # Every folder holding a testbench top is a test
 TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/tb/*/tb.f dv/tests/*/tb.f))))
 
-.PHONY: all lint test coverage elab synth pnr mutants formal jitter lock-hold fft-busy detection gate clean list-tests
+.PHONY: all lint test coverage elab synth pnr mutants formal jitter lock-hold fft-busy detection handoff-accuracy gate clean list-tests
 
 all: lint elab test
 
@@ -59,6 +59,11 @@ fft-busy:
 # Float P_D sweep and 200 RTL trials at the C/N0 of P_D 0.95, hours, outside make test
 detection:
 	@bash dv/scripts/detection_run.sh
+
+# Monte Carlo of the handoff's Doppler and code phase at the verification limits,
+# about a minute, outside make test
+handoff-accuracy:
+	@python3 dv/scripts/handoff_accuracy.py
 
 # Units' netlists from X in Icarus and in a top-level test, outside CI
 gate:
