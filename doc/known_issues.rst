@@ -404,8 +404,22 @@ Tracking
      - Each lane holds 4,332 bits of dump registers in flops, because a
        two-port macro would need the loop processor's read one clock earlier.
    * - Handoff code phase offset
-     - About 0.06 chip of the handed-off code phase may be an offset between
-       the search cell and the replica centre. It is not analysed.
+     - The handoff places the prompt phase on the received code, and a locked
+       prompt sits 1/16 chip behind it, so a channel starts 0.063 chip ahead
+       of its lock point on average. This is the offset of about 0.06 chip
+       in the code errors that the top-level tests measure from the locked
+       prompt (0.075 and -0.051 chip in ``top_handoff_cold``, 0.075 chip in
+       ``top_verify_handoff``). The peak interpolation adds an error that
+       depends on the sub-cell position, up to ±0.11 chip without noise and
+       with a mean near 0, and with the noise it accounts for the spread of
+       those values. At the verification limits 95 % of the handoffs are
+       within 0.109 to 0.125 chip of the received code at the span and within
+       0.16 to 0.17 chip of the lock point, so the scheduler document's aim
+       of 0.1 chip is missed, and a 25 Hz Doppler error adds 0.016 chip per
+       second. For the top-level tests' settings at an ideal 44 dB-Hz the
+       calculation gives 5 % to 95 % of -0.043 to +0.168 chip from the locked
+       prompt. These figures are calculated by ``make handoff-accuracy``,
+       not measured.
 
 Search
 ~~~~~~
@@ -619,11 +633,18 @@ Verification environment
        unit test checks the read clock of every register exactly.
    * - Handoff accuracy conditions
      - The verification settings under which the scheduler document puts the
-       refined Doppler within 25 Hz come from a Monte Carlo calculation of
-       the documented interpolation on an ideal correlation with noise
-       (without 2-bit quantization, code straddle or data bits), not from a
-       test. The top-level handoff tests use ``verify_k_ms`` = 4 and do not
-       run the conditions at their limits.
+       refined Doppler within 25 Hz, and its code-phase figures, come from
+       ``make handoff-accuracy``, a Monte Carlo calculation of the documented
+       integer interpolation and confirmation rule. Its correlation model
+       covers the front-end filter, the DFE half-band filter, the resampler
+       intervals, code straddle, correlated noise and 50 bit/s data bits. It
+       leaves out the 2-bit quantization of the capture, the DFE
+       requantization, the NCO tables, the FFT rounding and code Doppler,
+       takes the noise of the window cells away from the peak as independent
+       over the slots, and uses the code of PRN 1 only. The conditions are calculated, not
+       tested at the top level: the top-level handoff tests use
+       ``verify_k_ms`` = 4 and do not run the conditions at their limits or
+       with data bits.
    * - Long tests
      - ``top_false_alarm_bench``, ``top_weak``, ``top_bitsync``,
        ``top_weak_commits`` and ``top_lock_hold`` take 240 to 640 s each

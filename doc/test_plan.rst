@@ -1024,10 +1024,13 @@ Verilator command on the same file list) with the seeds in the tests.
        test then carries each handoff 2 s further with the model's handoff
        rule (bit-exact with the block at the real start), as a handoff made
        seconds after the capture would be, and requires the code phase
-       there within the same 0.1 chip, which the scheduler document states
-       for a handoff however long the command took. For comparison it prints
-       the same handoff from the search bin alone. The 2 s are not
-       simulated, and no 32-PRN search is run.
+       there within the same 0.1 chip, the scheduler document's aim for a
+       handoff. The document's calculation (``make handoff-accuracy``) puts
+       95 % of handoffs only within 0.109 to 0.125 chip of the received code
+       at the span, growing by 0.016 chip per second with a 25 Hz Doppler
+       error, so the test checks two handoffs and not that figure. For
+       comparison it prints the same handoff from the search bin alone. The
+       2 s are not simulated, and no 32-PRN search is run.
      - passes (30 records equal, 270 s of processor time). Both best search
        bins are 250 Hz from the truth (1,250 and -1,250 Hz). The
        verification refines PRN 14 to 1,500 Hz and PRN 22 to -985 Hz, the

@@ -1234,9 +1234,9 @@ and the handoff of the last one is completed before the command's last record
 is presented.
 
 A handoff is meant to place the channel within 25 Hz and 0.1 chip of the
-satellite at ``start_sample``, however long the command took. The refined
-Doppler is within 25 Hz in a calculated 95 % of the handoffs of confirmed
-candidates when the verification meets all of these conditions:
+satellite at ``start_sample``. The refined Doppler is within 25 Hz in a
+calculated 95 % or more of the handoffs of confirmed candidates when the
+verification meets all of these conditions:
 
 * ``verify_steps`` x ``verify_step_hz`` is at least b / 2 +
   ``verify_step_hz``, with b the bin width of the search grid (see Stronger
@@ -1251,10 +1251,67 @@ candidates when the verification meets all of these conditions:
   is 1, 17 dB when it is 2 or 3, and 14 dB when it is 4 or more. A
   ``verify_margin`` of 80, 68 or 56 enforces this to within the 0.26 dB
   error of λ.
+* ``verify_n`` is at least 2, or no data-bit transition of the satellite
+  falls inside a verification block, or every block of the verification
+  span is covered by the PRN's data-bit entry (*Bulrush-GPS interface
+  specification*, Data bits for high-sensitivity search).
 
-The code phase is carried from the verification span with the refined
-Doppler, so a Doppler error of 25 Hz moves it by 0.016 chip per second
-between the span and ``start_sample``.
+At the limits of the first three conditions, without data bits, 97.4 to
+97.8 % of the handoffs are within 25 Hz at ``verify_k_ms`` 4 and 100 % at
+8 ms. The last condition is needed because a sign change inside a block
+splits the block's Doppler response into two lobes either side of the
+satellite (140 to 190 Hz away at 4 ms), each 3 to 4 dB below the peak it
+would have had. With one block the largest slot then lies on a lobe and the
+interpolation refines toward it. For a satellite that sends 50 bit/s data
+and has no covering entry, 93 % of the confirmed handoffs are within 25 Hz
+at ``verify_k_ms`` 4 and ``verify_n`` 1, and 87 % at ``verify_k_ms`` 8, when
+the peak is 10 dB or more above the limit. With two or more blocks the
+other blocks keep the largest slot at the satellite, because the split
+response is symmetric about it, and at least 97 % are within 25 Hz. At the
+limit itself most of the blocks with a sign change fail the confirmation
+instead.
+
+The code phase at the verification span comes from c* + δc / 16 through P0
+below, which places it on the received code. The interpolation fits a
+parabola to the powers of a peak that falls off over two cells on each
+side, so it pulls the estimate toward the centre of cell c*. Without noise
+the error depends on where the code epoch lies within the cell and ranges
+from -0.11 to +0.11 chip (0.059 chip rms) with no front-end filter and from
+-0.074 to +0.078 chip (0.048 chip rms) behind a 2 MHz filter, with a mean of
+0.002 chip. At the limits above, 95 % of the handoffs are within 0.121 to
+0.125 chip of the received code at the span with no front-end filter and
+within 0.109 to 0.113 chip behind a 2 MHz filter, and only 86 to 92 % are
+within 0.1 chip. The 0.1 chip is therefore not reached in 95 % of the
+handoffs, even at the span.
+
+The code phase is carried from the verification span to ``start_sample``
+with the refined Doppler, so a Doppler error of 25 Hz moves it by 0.016 chip
+per second. The bound that 95 % of the handoffs meet grows to 0.13 to
+0.14 chip 2 s after the span and to 0.175 to 0.19 chip 5 s after it.
+
+A locked prompt sits 1/16 chip behind the received code, because the soft
+replica of the correlator lane covers the 1/8 chip after the prompt phase.
+A handed-off channel therefore starts with its prompt 0.063 chip ahead of
+the phase at which it will lock, on average, and 95 % of the handoffs at the
+limits are within 0.16 to 0.17 chip of that phase.
+
+``make handoff-accuracy`` computes these figures by Monte Carlo, 20,000
+trials per setting. It applies the interpolation and the confirmation rule
+of Peak and interpolation, in their integer form, to a correlation model.
+The code of PRN 1 passes through the band-limiting filter of the test front
+end (none, or 2 MHz), the mixer and half-band filter of the DFE and the
+intervals of the acquisition resampler, and is correlated with the search
+replica. Each block adds complex Gaussian noise, correlated over the slots
+as the block's frequency response gives and over neighbouring cells as the
+replica and the interval sums give, and the floor adds the signal energy of
+every frame to the mean noise. The satellite's Doppler is uniform over a
+1 kHz search bin, its code epoch uniform within a cell, and data-bit edges
+uniform relative to the blocks with a sign change at each edge with
+probability 1/2. The signal is set so that the mean peak over the floor is
+at the limit, and only confirmed candidates are counted. The 2-bit
+quantization of the capture, the NCO tables and the FFT rounding are not
+modelled. The script fails when the share within 25 Hz is below 95 % at any
+limit without data bits.
 
 The fields are computed from the refined Doppler D = Dr (Hz), the cell c = c*
 with the fraction δc, the verification span's time tag T0 = Tv, and Tn, the

@@ -132,7 +132,8 @@ module tb_top_handoff_cold;
   // Compare a handed-off active bank with the model and the truth, then carry the same handoff
   // LaterMs further with the model's rule, once from the refined Doppler and once from the
   // search bin, as a handoff made seconds after the capture would be. The refined one must stay
-  // within the same 0.1 chip, which the handoff is meant to hold however long the command took.
+  // within the same 0.1 chip, the handoff's aim, from which a 25 Hz Doppler error drifts by
+  // 0.016 chip per second.
   task automatic check_handoff(int index, bul_verified_t outcome, int bin_hz);
     bit [31:0] words[7];
     bit [31:0] carrier, rate, chip, frac, ts, later;

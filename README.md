@@ -131,6 +131,7 @@ Figures are filled in only from runs of the named make target.
 | Strong channel reassigned between the capture and the check (review case C1) | the check uses the latched PRN | PRN 1 measured and every leakage candidate rejected after channel 3 was reassigned to PRN 12, 10 records equal to the model | `make test-top_xcorr_reassign` |
 | High-sensitivity command with host bits for the weak PRN only, strong PRN tracked with bit edges 5 ms later (review case C2) | the leakage is rejected | every leakage candidate rejected, the strong PRN measured 32,179 with the weak PRN's wipe-off and 715 without it, 8 records equal to the model | `make test-top_xcorr_bits` |
 | Handoff after a cold search with 500 Hz bins, two satellites 250 Hz from the nearest bins (design review R5) | Doppler within 25 Hz and code phase within 0.1 chip of the truth, PLL lock | 0 and 15 Hz, 0.075 and 0.051 chip from the truth, 0.075 and 0.033 chip when carried 2 s further by the model's rule (0.25 and 0.38 chip from the bins alone), PLL lock after 24 and 22 ms | `make test-top_handoff_cold` |
+| Handoff accuracy at the verification limits, Monte Carlo of the scheduler's interpolation (calculated) | refined Doppler within 25 Hz in 95 % of confirmed handoffs; code phase within 0.1 chip | Doppler 97.4 to 100 % without data bits; with 50 bit/s data 10 dB over the limit 93 % (4 ms) and 87 % (8 ms) at `verify_n` 1, at least 97 % at 2 and 4; code phase 95 % within 0.109 to 0.125 chip at the span, a miss | `make handoff-accuracy` |
 | Grid centre of an assisted one-bin search, PRN 7 at 1,500 Hz and about 53 dB-Hz, assistance centre 1,500 Hz, one fine step of 0 Hz, K = 2 ms, N = 2 | one bin at the assisted Doppler, satellite detected, records bit-exact with the model | one bin at 1,500 Hz, peak 14,141 at cell 601 (truth 601.38) against a threshold of 540, confirmed, 3 of 3 records bit-exact | `make test-top_search_centre` |
 | Grid centre of a cold search over ±2 kHz with one fine step of 0 Hz, two PRNs | bins symmetric about 0 Hz as the grid rule gives them, each satellite detected in its nearest bin, records bit-exact with the model | bins at -1,500, -500, 500 and 1,500 Hz for each PRN, both satellites detected at their cells and confirmed, 12 of 12 records bit-exact | `make test-top_search_cold_centre` |
 | Abort to region release | within 8,192 clocks | 84 clocks | `make test-top_acq` |
