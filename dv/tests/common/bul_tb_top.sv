@@ -51,6 +51,7 @@ module bul_tb_top;
   tb_top_weak tb_top_weak ();
   tb_top_weak_commits tb_top_weak_commits ();
   tb_top_verify_handoff tb_top_verify_handoff ();
+  tb_top_verify_bits tb_top_verify_bits ();
   tb_top_xcorr tb_top_xcorr ();
 
   // Fail a run whose +test names no test of this build
