@@ -431,10 +431,22 @@ Search
        error and hands off at once. The handoff seconds after the capture is
        checked by carrying the block's handoff 2 s further with the model's
        rule, not by simulating 2 s, and a 32-PRN cold search is not run.
-   * - Status 8 in the verification phase
-     - No top-level test refuses a PRN in the verification phase for missing
-       data bits. The scheduler unit test has the case
-       (``make test-search_scheduler``).
+   * - Bit edge in a verification block without host bits
+     - A verification block of up to 20 ms that a data-bit edge splits and
+       that no data-bit entry covers is summed without wipe-off. Its Doppler
+       response then has two lobes either side of the satellite, and the
+       interpolation refines toward one of them. In ``make
+       test-top_verify_bits`` (Kv = 4 ms, edges near the middle of the block)
+       PRN 17 without bits is refined 175 Hz from the truth and not
+       confirmed, and the reference model confirms PRN 9 without its bits
+       147 Hz from the truth although the handoff conditions of the
+       scheduler document are met. The 25 Hz figure of that document can
+       therefore not be relied on when a bit edge falls inside a block that
+       the PRN's entry does not cover. The same test
+       covers the wipe-off of a covered block in the verification phase
+       (PRN 9 refined 12 Hz from the truth) and status 8 in the verification
+       phase at Kv = 21 ms for an entry with too few bits, which the
+       scheduler unit test also has (``make test-search_scheduler``).
    * - Saturated flag at the top level
      - No top-level test clips a power. Clipping needs nearly every
        component at magnitude 3 and K N above about 99 ms, which the

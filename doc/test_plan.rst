@@ -1037,6 +1037,34 @@ Verilator command on the same file list) with the seeds in the tests.
        truth, against -0.253 and -0.380 chip from the search bins alone.
        Both channels are in PLL lock after 24 and 22 ms and still 8 ms
        later.
+   * - ``top_verify_bits``
+     - PRN 9 at 1,372 Hz, PRN 17 at -2,097 Hz and PRN 23 at 3,040 Hz, each
+       at 50 dB-Hz with alternating data bits whose edges fall 5 ms after
+       the start of a 24 ms region filled by backdoor. Two assisted commands
+       search the first 3 ms (K = 3 ms, N = 1, four bins 250 Hz apart around
+       each assistance centre) and verify from 3 ms on. The first verifies
+       PRNs 9 and 17 with Kv = 4 ms, Nv = 1 and nine steps of 50 Hz, so that
+       each edge lies in the middle half of the block, and hands off to
+       channel 5. PRN 9 has a data-bit entry of two bits over the span and
+       PRN 17 none. Every record is compared with the reference model, PRN 9
+       must be confirmed with its refined Doppler within 25 Hz of the truth,
+       and the active bank must equal the model's handoff. PRN 17's refined
+       Doppler error is printed but not checked, because no accuracy is
+       stated for a block that a bit edge splits. The model alone must then
+       refine PRN 9 without its entry more than 25 Hz from the truth (or not
+       confirm it), so that the checks depend on the wipe-off. The second
+       command commits 25 Hz steps and verifies PRNs 9 and 23 with
+       Kv = 21 ms over 3 to 24 ms. PRN 23 passes the check but its entry of
+       one bit ends inside the span, so it must get status 8, and PRN 9 must
+       be confirmed, every record equal to the model.
+     - passes (24 records equal, 8.4 s of processor time in the combined
+       build). The edges fall at 55, 38 and 45 % of the first block. PRN 9
+       is refined to 1,384 Hz (12 Hz from the truth, peak 22.6 dB over the
+       floor) and handed off with that Doppler. Without its bits the model
+       confirms it at 1,225 Hz, 147 Hz from the truth. PRN 17 is not
+       confirmed (status 7, 19.7 dB) and refined to -1,922 Hz, 175 Hz from
+       the truth. At Kv = 21 ms PRN 23 gets status 8 and PRN 9 is refined
+       to 1,373 Hz.
    * - ``top_fft_busy``
      - SMOKE RUN in ``make test``: the benchmark command's shape with 2 PRNs
        at 45 dB-Hz, K = 4, N = 4 (threshold factor 3.98) and 8 ms of

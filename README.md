@@ -125,6 +125,7 @@ Figures are filled in only from runs of the named make target.
 | Detection probability, 200 RTL trials at the C/N0 where the NumPy search of the same 2-bit captures reaches P_D 0.95 (assisted command, K = 1 ms, N = 4, one bin of 64 cells; detected when the peak within 1.5 cells of the truth exceeds 1018/256 of the floor, the mean of all 2,048 cells of the pass) | at least 0.90 | 190 of 200 (0.95) at 40.3 dB-Hz, met, on the RTL before the Doppler grid was centred, with the assistance centre at 2,500 Hz, which gave the same bin and fine word (one bin at 2,000 Hz) that the centred grid now gives for a centre of 2,000 Hz; the NumPy sweep of 100 captures per level gave 0.93 at 40 and 1.00 at 41 dB-Hz (an earlier release), and the NumPy search of the trials' own 200 captures detected 190 with the block's decision in all 200; every record bit-exact with the model; regions filled by backdoor (`DETECTION_CN0=40.3 DETECTION_BACKDOOR=1 DETECTION_JOBS=3`), so the capture path is not in the figure | `make detection` |
 | FFT busy over a whole command with check and verification, scripted accumulator results, clocks with an input sample: the benchmark shape (2 PRNs, N = 12, and 8 PRNs, N = 24) and 8 PRNs in one-bin passes at K = 2 (N = 4 and N = 1) | at least 90% | benchmark shape 98.94% (2 PRNs, N = 12; the 8-PRN shape, `+full_benchmark`, gave 99.29% on an earlier release and was not run again); one-bin 93.43% at N = 4, 86.70% at N = 1, a listed miss | `make test-search_scheduler` |
 | Handoff after a cold search with 500 Hz bins, satellite 240 Hz from the nearest bin | Doppler within 25 Hz of the truth | 10 Hz from the truth (1,500 against 1,510 Hz), code phase 0.075 chip from the truth, PLL lock | `make test-top_verify_handoff` |
+| Refined Doppler at Kv = 4 ms with a data-bit edge near the middle of the verification block, 50 dB-Hz, host bits over the span | Doppler within 25 Hz of the truth, records bit-exact with the model | 12 Hz from the truth (1,384 against 1,372 Hz), handed off with it, 24 of 24 records bit-exact; a PRN without host bits is refined 175 Hz from the truth and not confirmed | `make test-top_verify_bits` |
 | The requirements' cross-correlation case, cold and assisted, PRN 1 strong and searched in the same command, both PRN orders, recommended 9 dB leak margin | no leakage lobe of the strong PRN reported for the weak one | none reported: every weak-PRN candidate rejected (4 of 4 in each command, the last marked exhausted), every record equal to the model. The weak PRN is not detected (NumPy peak to mean 1.65 at its truth against 3.98) | `make test-top_xcorr`, `make test-top_xcorr_swap` |
 | The same case with the strong PRN tracked, capture started with the channel's pull-in, both PRN orders | no leakage lobe of the strong PRN reported for the weak one | none reported: the strong channel is measured in the capture (latched in PLL, C/N0 0) and every weak-PRN candidate is rejected, 23 records equal to the model in each order | `make test-top_xcorr_tracked`, `make test-top_xcorr_tracked_swap` |
 | Weak satellite 10 dB below a strong one, 3 kHz away at an unrelated code phase, recommended leak margin | confirmed at its truth | confirmed at 3,000 Hz, cell 301 (truth 300.9) in the cold and the assisted command, 16.2 dB over the predicted leakage against the 9 dB margin | `make test-top_xcorr_clear` |
