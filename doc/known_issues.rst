@@ -450,17 +450,18 @@ Search
        that no data-bit entry covers is summed without wipe-off. Its Doppler
        response then has two lobes either side of the satellite, and the
        interpolation refines toward one of them. In ``make
-       test-top_verify_bits`` (Kv = 4 ms, edges near the middle of the block)
-       PRN 17 without bits is refined 175 Hz from the truth and not
-       confirmed, and the reference model confirms PRN 9 without its bits
-       147 Hz from the truth although the handoff conditions of the
-       scheduler document are met. The 25 Hz figure of that document can
-       therefore not be relied on when a bit edge falls inside a block that
-       the PRN's entry does not cover. The same test
-       covers the wipe-off of a covered block in the verification phase
-       (PRN 9 refined 12 Hz from the truth) and status 8 in the verification
-       phase at Kv = 21 ms for an entry with too few bits, which the
-       scheduler unit test also has (``make test-search_scheduler``).
+       test-top_verify_bits`` (Kv = 4 ms, Nv = 1, edges near the middle of
+       the block) PRN 17 without bits is refined 175 Hz from the truth and
+       not confirmed, and the reference model confirms PRN 9 without its
+       bits 147 Hz from the truth. Such a verification lies outside the
+       handoff conditions of the scheduler document (Handoff), which ask for
+       ``verify_n`` of at least 2, no transition inside a block or a covering
+       entry, and for which ``make handoff-accuracy`` gives 93 % of the
+       handoffs within 25 Hz at 4 ms and 87 % at 8 ms. The same test covers
+       the wipe-off of a covered block in the verification phase (PRN 9
+       refined 12 Hz from the truth) and status 8 in the verification phase
+       at Kv = 21 ms for an entry with too few bits, which the scheduler
+       unit test also has (``make test-search_scheduler``).
    * - Saturated flag at the top level
      - No top-level test clips a power. Clipping needs nearly every
        component at magnitude 3 and K N above about 99 ms, which the
