@@ -1596,8 +1596,8 @@ module tb_host_if;
         active_want.push_back(m_active[active_channel]);
       end
 
-      // Reads see the state of the fourth clock after the address handshake;
-      // a bank read may be performed in any later clock before its RVALID
+      // Model the read in the third clock after the address handshake, where it is performed
+      // A bank read can also be performed in any later clock before its RVALID.
       if (rd_active && !rd_rvalid_seen && !rvalid &&
           (cycle == rd_ar_clock + 3 || (cycle > rd_ar_clock + 3 && bank_address(
               rd_addr
