@@ -519,7 +519,7 @@ response latency (``make test-host_if``):
    "12", "100%", "0.100", "0.100"
    "40", "100%", "0.071", "0.0741"
    "200", "100%", "0.0185", "0.0187"
-   "200", "70%", "0.0130 (70% of R)", "0.0183"
+   "200", "70%", "0.0130 (70% of R)", "0.0182"
 
 The rings share the write channels, so one ring never waits for another ring's
 response.
