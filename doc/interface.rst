@@ -543,7 +543,7 @@ epoch.
 Word   Bits    Field              Meaning
 ====== ======= ================== =========================================
 0      63:56   flags              Zero
-1      31:0    epoch_number       Measurement epoch count
+1      31:0    epoch_number       Epoch number, 0 for the first after reset
 1      39:32   channel            Channel 0 to 23
 1      47:40   prn                PRN number minus one
 1      55:48   assignment         Assignment count

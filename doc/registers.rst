@@ -183,7 +183,7 @@ Time base registers (0x0200)
    "0x21C", "MS_COUNT", "RO", "31:0", "0", "receiver millisecond count"
    "0x220", "TIME_MARK_LO", "RO", "31:0", "0", "time-mark sample count [31:0]"
    "0x224", "TIME_MARK_HI", "RO", "31, 15:0", "0", "valid [31], time-mark sample count [47:32] in [15:0]"
-   "0x228", "EPOCH_NUMBER", "RO", "31:0", "0", "number of the last measurement epoch"
+   "0x228", "EPOCH_NUMBER", "RO", "31:0", "0", "number of measurement epochs since reset, 0 before the first epoch and n after the n-th, which is the number the next epoch will carry"
 
 The RO values come from the time base status as it is in the clock of the read.
 

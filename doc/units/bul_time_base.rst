@@ -84,8 +84,10 @@ requests. Requests never queue past one sample.
 ``epoch_number`` starts at 0 after reset. On an epoch sample
 ``sample_time_o.epoch_number`` is the number of that epoch (the first epoch
 after reset is number 0) and the counter increments with the strobe, so
-``status_o.epoch_number`` is the number of epochs since reset. The counter
-wraps at 2^32.
+``status_o.epoch_number`` is the number of measurement epochs since reset, 0
+before the first epoch and n after the n-th, which is the number the next
+epoch will carry. The host reads it as ``EPOCH_NUMBER``. The counter wraps at
+2^32.
 ``epoch_event_o`` is asserted for one clock in the clock after the strobe of
 every epoch sample.
 
@@ -158,7 +160,7 @@ Field of ``status_o``  Value
 ``ms_count``           ``ms_count`` of the next DFE sample
 ``time_mark_count``    count latched by the last time mark
 ``time_mark_valid``    set by the first time mark after reset
-``epoch_number``       number of epochs since reset
+``epoch_number``       number of measurement epochs since reset
 =====================  ==================================================
 
 Reset

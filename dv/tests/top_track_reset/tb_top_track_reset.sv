@@ -56,6 +56,7 @@ module tb_top_track_reset;
   initial begin
     int saved;
     real error_a, error_b;
+    longint request_count, strobed_count;
     u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd601);
     mem = new(u_harness.axi_if, 64'd602);
@@ -102,6 +103,21 @@ module tb_top_track_reset;
               ));
     axil.expect_read(16'h0100, 32'h0000_0500, '1, "DFE_CONTROL written in the first clock");
     axil.expect_read(16'h0228, 32'h0, '1, "EPOCH_NUMBER after the reset");
+
+    // Request the first epoch and wait for two DFE samples after it
+    axil.write(16'h0028, 32'h1);
+    env.sample_count(request_count);
+    strobed_count = request_count;
+    for (int polls = 0; polls < 200 && strobed_count < request_count + 4; polls++) begin
+      repeat (20) @(posedge u_harness.clk);
+      env.sample_count(strobed_count);
+    end
+    env.check(strobed_count >= request_count + 4, "no DFE sample after the epoch request");
+
+    // Read the count of the requested epoch
+    axil.expect_read(16'h0228, 32'h1, '1, "EPOCH_NUMBER after the first epoch");
+    $display("top_track_reset: EPOCH_NUMBER read after the first epoch, at sample count %0d",
+             strobed_count);
     axil.expect_read(host.chan_reg(16'h6000, ChannelA, 16'h00), 32'h0, '1,
                      "active CH_CONTROL after the reset");
     axil.expect_read(host.ring_reg(host.RingDump, 16'h20), 32'h0, '1, "dump SEQUENCE after reset");
