@@ -268,7 +268,9 @@ module tb_corr_lane;
       if (apply.valid) begin
         return_pipe[0].valid <= 1'b1;
         return_pipe[0].slot <= SlotW'(int'(apply.channel) - LaneUnderTest * Slots);
-        return_pipe[0].fields <= bank_slot_fields(pending_cfg[int'(apply.channel) - LaneUnderTest * Slots]);
+        return_pipe[0].fields <= bank_slot_fields(
+            pending_cfg[int'(apply.channel)-LaneUnderTest*Slots]
+        );
       end
       return_pipe[1] <= return_pipe[0];
       return_pipe[2] <= return_pipe[1];

@@ -404,8 +404,8 @@ class loop_model;
     s.pll_metric = 16'(longint'(s.pll_metric) +
                        ((abs64(e_p) - longint'(s.pll_metric)) >>> metric_shift(cfg.lock_average)));
     if (had_prev) begin
-      s.fll_metric = 16'(longint'(s.fll_metric) +
-                         ((abs64(d_f) - longint'(s.fll_metric)) >>> metric_shift(cfg.lock_average)));
+      s.fll_metric = 16'(longint'(s.fll_metric) + ((abs64(d_f) - longint'(s.fll_metric)) >>>
+                                                   metric_shift(cfg.lock_average)));
     end
     sign_change = had_prev && (((theta - s.prev_angle) & 16'hc000) == 16'h4000 ||
                                ((theta - s.prev_angle) & 16'hc000) == 16'h8000);
@@ -444,8 +444,8 @@ class loop_model;
         end else begin
           foreach (s.hist[k]) s.hist[k] = 0;
           s.hist_total = 0;
-          s.hist_max = 0;
-          s.hist_bin = 0;
+          s.hist_max   = 0;
+          s.hist_bin   = 0;
         end
       end
     end

@@ -211,8 +211,11 @@ module tb_loop_processor;
       if (time_drops && record_dropped) begin
         timed_drops++;
         if (drop_clock != DropPulseClock)
-          fail($sformatf("stale record dropped %0d clocks after its pop, expected %0d",
-                         drop_clock, DropPulseClock));
+          fail($sformatf(
+               "stale record dropped %0d clocks after its pop, expected %0d",
+               drop_clock,
+               DropPulseClock
+               ));
       end
       if (active_read) drop_clock = 0;
     end
@@ -249,12 +252,14 @@ module tb_loop_processor;
           16'(s.fll_metric), 8'(s.pll_count), 8'(s.fll_count)});
     check($sformatf("ch%0d carrier word", channel), ram_word(channel, 5), u32(s.carrier_word));
     check($sformatf("ch%0d code word", channel), ram_word(channel, 6), u32(s.code_word));
-    check($sformatf("ch%0d signal sum", channel), {ram_word(channel, 9)[23:0], ram_word(channel, 8)[31:0]},
+    check($sformatf("ch%0d signal sum", channel), {
+          ram_word(channel, 9) [23:0], ram_word(channel, 8) [31:0]},
           64'(s.signal_sum) & 64'h00ff_ffff_ffff_ffff);
-    check($sformatf("ch%0d power sum", channel), {ram_word(channel, 11)[23:0], ram_word(channel, 10)[31:0]},
-          s.power_sum);
-    check($sformatf("ch%0d previous prompt", channel), {ram_word(channel, 27)[23:0], ram_word(channel, 26)[23:0]},
-          {24'(s.prev_prompt_q), 24'(s.prev_prompt_i)});
+    check($sformatf("ch%0d power sum", channel), {
+          ram_word(channel, 11) [23:0], ram_word(channel, 10) [31:0]}, s.power_sum);
+    check($sformatf("ch%0d previous prompt", channel), {
+          ram_word(channel, 27) [23:0], ram_word(channel, 26) [23:0]}, {
+          24'(s.prev_prompt_q), 24'(s.prev_prompt_i)});
   endfunction
 
   // Match the outputs against the model, in dump order
@@ -1076,7 +1081,8 @@ module tb_loop_processor;
 
     // The shortest average publishes after 8 pairs, its standard deviation 2 dB
     cn0_point(4, 40.0, 1, 0.26, 6.0, 0.0, 2'd3, 16);
-    if (model.chan[4].cn0_count < 8 || model.chan[4].cn0 == 0) fail("short C/N0 average not published");
+    if (model.chan[4].cn0_count < 8 || model.chan[4].cn0 == 0)
+      fail("short C/N0 average not published");
 
     // Closed loop with a simple plant
     $display("loop_processor: closed loop, FLL pull-in then PLL");

@@ -201,8 +201,8 @@ module tb_search_scheduler;
 
   // DFE strobes one clock in twelve, each advancing the sample count by 2, unless the
   // front end is stopped
-  int strobe_phase = 0;
-  bit strobes_on = 1'b1;
+  int   strobe_phase = 0;
+  bit   strobes_on = 1'b1;
   logic dfe_strobe;
   assign dfe_strobe = rst_n && strobes_on && (strobe_phase == 0);
   always @(posedge clk) begin
@@ -914,8 +914,9 @@ module tb_search_scheduler;
     if (records.size() != stall_records) begin
       stall_records <= records.size();
       stall_since   <= cycle;
-    end else if (cycle - stall_since >
-                 ($test$plusargs("full_benchmark") ? FullStallClocks : StallClocks)) begin
+    end else if (cycle - stall_since > ($test$plusargs(
+            "full_benchmark"
+        ) ? FullStallClocks : StallClocks)) begin
       $display("TEST FAILED: no new record for %0d clocks, state %0d", cycle - stall_since,
                dut.state_q);
       $finish;
@@ -2090,8 +2091,9 @@ module tb_search_scheduler;
       // Report the N = 1 shape's miss without failing the bench, because it
       // is a listed known issue, while N = 4 must meet the figure
       if (busy < 90.0 && blocks == 1) begin
-        $display("[%0d] KNOWN MISS: FFT busy %0.2f%% below 90%% over a command of one-bin passes at N = 1",
-                 cycle, busy);
+        $display(
+            "[%0d] KNOWN MISS: FFT busy %0.2f%% below 90%% over a command of one-bin passes at N = 1",
+            cycle, busy);
       end else if (busy < 90.0) begin
         fail("FFT busy below 90% over a command of one-bin passes");
       end

@@ -53,8 +53,9 @@ module tb_top_backdoor;
       if (seen !== expected) begin
         mismatches++;
         if (mismatches <= 5)
-          $display("ERROR top_backdoor: %s word %0d is %016h, expected %016h", what, w, seen,
-                   expected);
+          $display(
+              "ERROR top_backdoor: %s word %0d is %016h, expected %016h", what, w, seen, expected
+          );
       end
     end
     $display("top_backdoor: %s: %0d words compared with the reference capture, %0d differ", what,
@@ -70,8 +71,17 @@ module tb_top_backdoor;
       if (u_harness.buffer_read(first, a) !== u_harness.buffer_read(second, a)) begin
         mismatches++;
         if (mismatches <= 5)
-          $display("ERROR top_backdoor: %s address %0d is %016h, RTL capture %016h", what, a,
-                   u_harness.buffer_read(second, a), u_harness.buffer_read(first, a));
+          $display(
+              "ERROR top_backdoor: %s address %0d is %016h, RTL capture %016h",
+              what,
+              a,
+              u_harness.buffer_read(
+                  second, a
+              ),
+              u_harness.buffer_read(
+                  first, a
+              )
+          );
       end
     end
     $display("top_backdoor: %s: %0d addresses compared with the RTL capture, %0d differ", what,
@@ -127,8 +137,11 @@ module tb_top_backdoor;
     mismatches = 0;
     foreach (expected[w]) if (w >= seen.size() || seen[w] !== expected[w]) mismatches++;
     check(seen.size() == RegionWords && mismatches == 0, $sformatf(
-          "%s capture-out differs from the RTL capture in %0d of %0d words", what, mismatches,
-          RegionWords));
+          "%s capture-out differs from the RTL capture in %0d of %0d words",
+          what,
+          mismatches,
+          RegionWords
+          ));
     $display("top_backdoor: %s: capture-out of %0d words compared with the RTL capture, %0d differ",
              what, RegionWords, mismatches);
   endtask
@@ -170,8 +183,9 @@ module tb_top_backdoor;
     join_none
 
     // Capture a ring and a snapshot region through the RTL
-    $display("top_backdoor: capturing a ring in region %0d and a snapshot from ms %0d in region %0d",
-             RingRegion, SnapshotStartMs, SnapshotRegion);
+    $display(
+        "top_backdoor: capturing a ring in region %0d and a snapshot from ms %0d in region %0d",
+        RingRegion, SnapshotStartMs, SnapshotRegion);
     host.region_command(RingRegion, RingSegment, 1, RegionCmdRing);
     host.region_command(SnapshotRegion, SnapshotSegment, 1, RegionCmdSnapshot,
                         32'(SnapshotStartMs));
@@ -197,7 +211,7 @@ module tb_top_backdoor;
 
     // Fill a snapshot region by backdoor from the same stimulus and compare it
     for (int w = 0; w < RegionWords; w++)
-      snapshot_words.push_back(ref_model.region_word(SnapshotStartMs, w));
+    snapshot_words.push_back(ref_model.region_word(SnapshotStartMs, w));
     host.region_command(FilledSnapshotRegion, FilledSnapshotSegment, 1, RegionCmdSnapshot,
                         u_harness.BackdoorParkMs);
     u_harness.backdoor_region(FilledSnapshotRegion, 32'(SnapshotStartMs), snapshot_words);
@@ -207,7 +221,7 @@ module tb_top_backdoor;
 
     // Fill a ring region with the same time tag and wrap offset and compare it
     for (int w = 0; w < RegionWords; w++)
-      ring_words.push_back(ref_model.region_word(longint'(ring_tag), w));
+    ring_words.push_back(ref_model.region_word(longint'(ring_tag), w));
     host.region_command(FilledRingRegion, FilledRingSegment, 1, RegionCmdSnapshot,
                         u_harness.BackdoorParkMs);
     u_harness.backdoor_region(FilledRingRegion, ring_tag, ring_words, int'(ring_wrap) / 16);

@@ -318,8 +318,8 @@ module tb_top_bitsync;
       bound = FirstMeanDb + Sigmas * cn0_sigma(expected) + RoundingDb;
       $display(
           "top_bitsync: channel %0d at %.1f dB-Hz: C/N0 %.2f dB-Hz, float correlation of the DFE output %.2f over %0d periods (Gaussian model %.2f), bound +/-%.2f dB",
-          LevelChannel[level], LevelCn0[level], seen, expected, blocks,
-          effective_cn0(LevelCn0[level], level_sats[level]), bound);
+          LevelChannel[level], LevelCn0[level], seen, expected, blocks, effective_cn0(
+          LevelCn0[level], level_sats[level]), bound);
       env.check(seen > expected - bound && seen < expected + bound, $sformatf(
                 "channel %0d C/N0 %.2f dB-Hz, expected %.2f +/- %.2f",
                 LevelChannel[level],

@@ -70,8 +70,8 @@ module tb_top_cn0;
   // Return the epoch count modulo 20 of a channel's epochs that end a data bit
   function automatic int expected_edge(int channel);
     longint period;
-    period = longint'($floor(
-        (env.truth_chips(sats[channel], starts[channel]) - env.ReplicaCentre) / 1023.0));
+    period = longint
+        '($floor((env.truth_chips(sats[channel], starts[channel]) - env.ReplicaCentre) / 1023.0));
     return int'(((longint'(sats[channel].data_offset_ms) - period) % 20 + 20) % 20);
   endfunction
 
@@ -95,8 +95,12 @@ module tb_top_cn0;
       bul_sat sat;
       real level;
       level = s < Tracked ? LevelCn0[s/PerLevel] : OtherCn0;
-      sat = new(3 + 2 * s, 57.0 + 131.7 * real'(s), -1900.0 + 710.0 * real'(s),
-                level < SyncCn0 ? SyncCn0 : level);
+      sat = new(
+          3 + 2 * s,
+          57.0 + 131.7 * real'(s),
+          -1900.0 + 710.0 * real'(s),
+          level < SyncCn0 ? SyncCn0 : level
+      );
       sat.carrier_phase_cycles = 0.17 * real'(s);
       foreach (pattern[b]) sat.data_bits.push_back(pattern[b]);
       sat.data_enable = 1;
@@ -135,11 +139,11 @@ module tb_top_cn0;
     env.sample_count(now);
     for (int s = 0; s < Tracked; s++) begin
       starts[s] = env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 150 * s);
-      sats[s].data_offset_ms = int'($floor(env.truth_chips(sats[s], starts[s]) / 1023.0))
-          + EdgeLeadMs;
+      sats[s].data_offset_ms = int'($floor(env.truth_chips(sats[s], starts[s]) / 1023.0)) +
+          EdgeLeadMs;
       env.write_start(s, sats[s], starts[s], 0.0, 0.0);
       for (int w = 0; w < 6; w++)
-        axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
+      axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
       axil.write(host.chan_reg(16'h2000, s, 16'h40), {
                  8'd0, 8'(BitSyncThreshold), 16'(BitSyncMinCount)});
       axil.write(host.chan_reg(16'h2000, s, 16'h00), env.control_word(1, 0, sats[s].prn, settings));
@@ -178,7 +182,9 @@ module tb_top_cn0;
                       "channel %0d: bit edge %0d, the data bits end on epochs %0d mod 20",
                       s,
                       value[12:8],
-                      expected_edge(s)
+                      expected_edge(
+                          s
+                      )
                       ));
             sats[s].cn0_dbhz = LevelCn0[s/PerLevel];
             axil.write(host.chan_reg(16'h2000, s, 16'h2C), {16'd65535, 16'd0});
@@ -215,7 +221,7 @@ module tb_top_cn0;
       if (!first_estimate(s, estimate, pll_from)) continue;
       seen = real'(estimate.cn0) / 100.0;
       expected = env.meter.window_dbhz(s, pll_from, longint'(estimate.sample_count), blocks);
-      bound = FirstMeanDb + Sigmas * AverageFactor * FirstSd[s / PerLevel] + RoundingDb;
+      bound = FirstMeanDb + Sigmas * AverageFactor * FirstSd[s/PerLevel] + RoundingDb;
       $display(
           "top_cn0: channel %0d at %.0f dB-Hz: first estimate %.2f dB-Hz at sample %0d, float C/N0 %.2f over %0d periods, bound +/-%.2f dB",
           s, sats[s].cn0_dbhz, seen, estimate.sample_count, expected, blocks, bound);

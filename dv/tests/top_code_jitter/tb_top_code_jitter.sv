@@ -131,7 +131,7 @@ module tb_top_code_jitter;
                                       output int count);
     real sum;
     longint first;
-    sum = 0.0;
+    sum   = 0.0;
     count = 0;
     first = start;
     foreach (host.received[host.RingDump][r]) begin
@@ -139,9 +139,16 @@ module tb_top_code_jitter;
       dump = dump_record_t'(host.received[host.RingDump][r]);
       if (dump.header.record_type != RecordDump) continue;
       if (int'(dump.channel) != channel || dump.header.flags[0]) continue;
-      sum += float_model.dump_discriminator(sat, offset, Spacing, first,
-                                            longint'(dump.close_sample), env.model.dfe_count,
-                                            env.model.dfe_out_i, env.model.dfe_out_q);
+      sum += float_model.dump_discriminator(
+          sat,
+          offset,
+          Spacing,
+          first,
+          longint'(dump.close_sample),
+          env.model.dfe_count,
+          env.model.dfe_out_i,
+          env.model.dfe_out_q
+      );
       first = longint'(dump.close_sample) + 1;
       count++;
     end
@@ -152,8 +159,8 @@ module tb_top_code_jitter;
   // of its measurement records
   function automatic real replica_offset(int channel, bul_sat sat, real offset);
     real sum;
-    int count;
-    sum = 0.0;
+    int  count;
+    sum   = 0.0;
     count = 0;
     foreach (host.received[host.RingMeas][r]) begin
       meas_record_t record;
@@ -251,8 +258,8 @@ module tb_top_code_jitter;
     last = longint'(fe.produced.size());
     for (int i = 0; i < NumDelays; i++) begin
       for (int j = 0; j < NumOffsets; j++) begin
-        float_means[j] = float_dumps(NumOffsets * i + j, sat_static[i], offsets[j], start + 64 * j,
-                                     periods);
+        float_means[j] =
+            float_dumps(NumOffsets * i + j, sat_static[i], offsets[j], start + 64 * j, periods);
         env.check(periods >= RunMs - 4, $sformatf(
                   "float correlator has %0d dumps at delay %0d", periods, i));
       end

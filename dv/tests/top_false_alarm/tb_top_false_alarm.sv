@@ -58,8 +58,9 @@ module tb_top_false_alarm;
       $finish;
     end
     $fclose(fd);
-    $display("top_false_alarm: K = %0d ms, N = %0d, threshold factor %0d/256, %0d to %0d bins of 96 may alarm",
-             k_ms, blocks, factor, bins_low, bins_high);
+    $display(
+        "top_false_alarm: K = %0d ms, N = %0d, threshold factor %0d/256, %0d to %0d bins of 96 may alarm",
+        k_ms, blocks, factor, bins_low, bins_high);
 
     fe = new(u_harness.fe_if, 64'd4242);
     fe.start_gap = 400;
@@ -102,7 +103,7 @@ module tb_top_false_alarm;
       words.delete();
       $display("top_false_alarm: filling the region by backdoor");
       while (fe.sample_index < (longint'(StartMs) + 8 * segments + 1) * 16368 + 64)
-        void'(fe.next_sample());
+      void'(fe.next_sample());
       ref_model.consume(fe.produced);
       for (int w = 0; w < 1024 * segments; w++) words.push_back(ref_model.region_word(StartMs, w));
       u_harness.backdoor_region(Region, 32'(StartMs), words);

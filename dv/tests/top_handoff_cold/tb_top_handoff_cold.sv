@@ -112,20 +112,19 @@ module tb_top_handoff_cold;
     bul_ref_track_env::loop_words(settings, words);
     for (int i = 0; i < Satellites; i++) begin
       for (int w = 0; w < 6; w++)
-        axil.write(host.chan_reg(16'h2000, FirstChannel + i, 16'(16'h1C + 4 * w)), words[w]);
-      axil.write(host.chan_reg(16'h2000, FirstChannel + i, 16'h00),
-                 bul_ref_track_env::control_word(0, 0, 1, settings));
+      axil.write(host.chan_reg(16'h2000, FirstChannel + i, 16'(16'h1C + 4 * w)), words[w]);
+      axil.write(host.chan_reg(16'h2000, FirstChannel + i, 16'h00), bul_ref_track_env::control_word(
+                 0, 0, 1, settings));
     end
     axil.write(host.RegCommit, 32'(GenChannels));
   endtask
 
   // Code phase error of handoff fields against the truth at their start, in chips
-  function automatic real code_error(int index, bit [31:0] start, bit [31:0] chip,
-                                     bit [31:0] frac);
+  function automatic real code_error(int index, bit [31:0] start, bit [31:0] chip, bit [31:0] frac);
     real phase, truth;
     phase = real'(chip) + real'(frac) / 4294967296.0;
-    truth = fe.code_chips(sats[index], longint'(start) - longint'(bul_ref_track_env::FilterDelay))
-        - bul_ref_track_env::ReplicaCentre;
+    truth = fe.code_chips(sats[index], longint'(start) - longint'(bul_ref_track_env::FilterDelay)) -
+        bul_ref_track_env::ReplicaCentre;
     return wrap_chips(phase - truth);
   endfunction
 
@@ -142,24 +141,33 @@ module tb_top_handoff_cold;
     channel = FirstChannel + index;
     for (int w = 0; w < 7; w++) axil.read(host.chan_reg(16'h6000, channel, 16'(4 * w)), words[w]);
     check(words[0][0] && words[0][2] && words[0][12:8] == 5'(Prns[index] - 1), $sformatf(
-          "channel %0d active control %08h, expected enable, handoff and PRN field %0d", channel,
-          words[0], Prns[index] - 1));
+          "channel %0d active control %08h, expected enable, handoff and PRN field %0d",
+          channel,
+          words[0],
+          Prns[index] - 1
+          ));
     check(words[2] % 16368 == 0, $sformatf("start sample %0d is not a whole ms", words[2]));
     ts = words[2] / 16368;
     bul_ref_search::handoff_fields(outcome, outcome.time_tag, ts, carrier, rate, chip, frac);
     check(words[3] == carrier && words[4] == rate && words[5] == chip && words[6] == frac,
           $sformatf("channel %0d handoff fields differ from the model's refined handoff", channel));
     doppler = real'($signed(words[3])) * 8.184e6 / 4294967296.0;
-    error = code_error(index, words[2], words[5], words[6]);
+    error   = code_error(index, words[2], words[5], words[6]);
     $display(
         "top_handoff_cold: PRN %0d on channel %0d from ms %0d, %0d ms after the verification span: Doppler %.2f Hz (truth %.0f), code phase %.4f chip from the truth",
         Prns[index], channel, ts, ts - outcome.time_tag, doppler, TruthHz[index], error);
     check(abs_real(doppler - TruthHz[index]) <= DopplerTolerance, $sformatf(
-          "PRN %0d handoff Doppler %.2f Hz is more than %.0f Hz from the truth", Prns[index],
-          doppler, DopplerTolerance));
+          "PRN %0d handoff Doppler %.2f Hz is more than %.0f Hz from the truth",
+          Prns[index],
+          doppler,
+          DopplerTolerance
+          ));
     check(abs_real(error) <= CodeTolerance, $sformatf(
-          "PRN %0d handoff code phase %.4f chip from the truth, limit %.2f", Prns[index], error,
-          CodeTolerance));
+          "PRN %0d handoff code phase %.4f chip from the truth, limit %.2f",
+          Prns[index],
+          error,
+          CodeTolerance
+          ));
 
     // Carry the handoff LaterMs further, refined and from the bin alone
     later = ts + LaterMs;
@@ -168,14 +176,18 @@ module tb_top_handoff_cold;
     coarse = outcome;
     coarse.refined_doppler = bin_hz;
     bul_ref_search::handoff_fields(coarse, outcome.time_tag, later, carrier, rate, chip, frac);
-    bin_error = code_error(index, later * 16368, chip, frac);
+    bin_error   = code_error(index, later * 16368, chip, frac);
     later_limit = CodeTolerance;
     $display(
         "top_handoff_cold: PRN %0d handed off %0d ms later: code phase %.4f chip from the truth with the refined Doppler (limit %.4f), %.4f chip with the %0d Hz bin",
         Prns[index], LaterMs, later_error, later_limit, bin_error, bin_hz);
     check(abs_real(later_error) <= later_limit, $sformatf(
-          "PRN %0d handoff %0d ms later is %.4f chip from the truth, limit %.4f", Prns[index],
-          LaterMs, later_error, later_limit));
+          "PRN %0d handoff %0d ms later is %.4f chip from the truth, limit %.4f",
+          Prns[index],
+          LaterMs,
+          later_error,
+          later_limit
+          ));
   endtask
 
   initial begin
@@ -218,8 +230,11 @@ module tb_top_handoff_cold;
 
     // Capture, then search three PRNs cold with 500 Hz bins and hand off the two present
     for (int i = 0; i < Satellites; i++)
-      $display("top_handoff_cold: PRN %0d at 44 dB-Hz and %.0f Hz, 250 Hz from two bins",
-               Prns[i], TruthHz[i]);
+    $display(
+        "top_handoff_cold: PRN %0d at 44 dB-Hz and %.0f Hz, 250 Hz from two bins",
+        Prns[i],
+        TruthHz[i]
+    );
     host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                         RegionCmdSnapshot, 32'(scenario.start_ms));
     scenario.write_bank(host, GenSearch);
@@ -256,8 +271,10 @@ module tb_top_handoff_cold;
           outcomes[i].refined_doppler, outcomes[i].peak_cell, outcomes[i].code_frac);
       check(confirmed[i], $sformatf("the reference model does not confirm PRN %0d", Prns[i]));
       check(abs_real(real'(best_bins[i]) - TruthHz[i]) >= 240.0, $sformatf(
-            "PRN %0d's best bin is %.0f Hz from the truth, not the worst case", Prns[i],
-            real'(best_bins[i]) - TruthHz[i]));
+            "PRN %0d's best bin is %.0f Hz from the truth, not the worst case",
+            Prns[i],
+            real'(best_bins[i]) - TruthHz[i]
+            ));
     end
     first = host.received[host.RingResult].size();
     host.push_command(scenario.command);
@@ -273,7 +290,8 @@ module tb_top_handoff_cold;
 
     // Check the banks once the disabled channels have taken the handoffs
     clocks(2000);
-    for (int i = 0; i < Satellites; i++) if (confirmed[i]) check_handoff(i, outcomes[i], best_bins[i]);
+    for (int i = 0; i < Satellites; i++)
+    if (confirmed[i]) check_handoff(i, outcomes[i], best_bins[i]);
 
     // Let both channels pull in within TrackMs, then check that they hold the lock for HoldMs
     foreach (locked_ms[i]) locked_ms[i] = -1;
@@ -295,9 +313,10 @@ module tb_top_handoff_cold;
       axil.read(16'h8000 + 16'((FirstChannel + i) * 16), value);
       $display("top_handoff_cold: %0d ms later channel %0d mode %0d PLL lock %0d FLL lock %0d",
                HoldMs, FirstChannel + i, value[1:0], value[4], value[5]);
-      check(value[1:0] == 2'(TrackPll) && value[4], $sformatf(
-            "channel %0d lost the lock within %0d ms: CH_STATUS %08h", FirstChannel + i, HoldMs,
-            value));
+      check(
+          value[1:0] == 2'(TrackPll) && value[4], $sformatf(
+          "channel %0d lost the lock within %0d ms: CH_STATUS %08h", FirstChannel + i, HoldMs, value
+          ));
     end
 
     errors += axil.errors + mem.protocol_errors + result_board.errors + ref_model.errors;

@@ -67,8 +67,8 @@ module tb_top_host_notch;
     // Two DFE samples apply both commits
     clocks(60);
     axil.read(RegNotchPending, value);
-    check(value == 0, $sformatf("offset %0d: NOTCH_PENDING %0d after two DFE samples", offset,
-                                value));
+    check(value == 0, $sformatf("offset %0d: NOTCH_PENDING %0d after two DFE samples", offset, value
+          ));
     axil.read(RegNotchGeneration, value);
     check(value == 32'(second), $sformatf(
           "offset %0d: NOTCH_GENERATION %04h, expected %04h", offset, value, second));
@@ -80,9 +80,9 @@ module tb_top_host_notch;
   initial begin
     u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd311);
-    mem  = new(u_harness.axi_if, 64'd312);
+    mem = new(u_harness.axi_if, 64'd312);
     host = new(axil, mem, 64'd313);
-    fe   = new(u_harness.fe_if, 64'd314);
+    fe = new(u_harness.fe_if, 64'd314);
     fe.keep_samples = 0;
     axil.idle();
     fork

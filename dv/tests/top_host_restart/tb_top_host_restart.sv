@@ -85,8 +85,9 @@ module tb_top_host_restart;
   // Wait for bursts to start and for the memory to hold their responses
   task automatic wait_bursts(int bursts, int held, string what);
     int waited = 0;
-    while ((result_addresses.size() < bursts || mem.held_responses(ResultId) < held) &&
-           waited < 100000) begin
+    while ((result_addresses.size() < bursts || mem.held_responses(
+        ResultId
+    ) < held) && waited < 100000) begin
       clocks(10);
       waited += 10;
     end
@@ -94,7 +95,9 @@ module tb_top_host_restart;
           "%s: %0d bursts started and %0d responses held, expected %0d and %0d",
           what,
           result_addresses.size(),
-          mem.held_responses(ResultId),
+          mem.held_responses(
+              ResultId
+          ),
           bursts,
           held
           ));
@@ -127,15 +130,17 @@ module tb_top_host_restart;
     wait_ring(16'h18, 32'h0000_0005, 20000, "STATUS after SLVERR");
     check(mem.held_responses(ResultId) == InFlight - 1, $sformatf(
           "%0d responses held after the error, expected %0d",
-          mem.held_responses(ResultId),
+          mem.held_responses(
+              ResultId
+          ),
           InFlight - 1
           ));
     expect_ring(16'h10, 32'd0, "PRODUCER after the error");
     expect_ring(16'h1C, dropped, "DROPPED after the error");
 
     // Restart: only the failed record leaves the FIFO now
-    $display("top_host_restart: restart with %0d discarded bursts in flight",
-             mem.held_responses(ResultId));
+    $display("top_host_restart: restart with %0d discarded bursts in flight", mem.held_responses(
+             ResultId));
     axil.write(host.ring_reg(host.RingResult, 16'h0C), 32'h3);
     expect_ring(16'h18, 32'h0, "STATUS after the restart");
     expect_ring(16'h1C, dropped + 1, "DROPPED after the restart");
@@ -145,7 +150,8 @@ module tb_top_host_restart;
     push_malformed(after[0]);
     wait_bursts(InFlight + 1, InFlight, "after the restart");
     check(result_addresses[InFlight] == ResultBase, $sformatf(
-          "burst after the restart at %08h, expected %08h", result_addresses[InFlight], ResultBase));
+          "burst after the restart at %08h, expected %08h", result_addresses[InFlight], ResultBase
+          ));
     clocks(500);
     expect_ring(16'h10, 32'd0, "PRODUCER while the discarded bursts wait");
     expect_ring(16'h1C, dropped + 1, "DROPPED while the discarded bursts wait");
@@ -172,17 +178,18 @@ module tb_top_host_restart;
     wait_ring(16'h10, 32'd2, 20000, "PRODUCER after one more record");
     record = host.read_record(ResultBase + 32'd64);
     check(record == status_record(after[1].command_id, seq + 5), "slot 1 after the restart");
-    check(result_addresses.size() == InFlight + 2 && result_addresses[InFlight+1] == ResultBase + 64,
-          "the next burst did not go to slot 1");
+    check(
+        result_addresses.size() == InFlight + 2 && result_addresses[InFlight+1] == ResultBase + 64,
+        "the next burst did not go to slot 1");
     $display("top_host_restart: DROPPED %0d, PRODUCER 2, SEQUENCE %0d", dropped + 4, seq + 6);
   endtask
 
   initial begin
     u_harness.wait_selected();
     axil = new(u_harness.axil_if, 64'd301);
-    mem  = new(u_harness.axi_if, 64'd302);
+    mem = new(u_harness.axi_if, 64'd302);
     host = new(axil, mem, 64'd303);
-    fe   = new(u_harness.fe_if, 64'd304);
+    fe = new(u_harness.fe_if, 64'd304);
     fe.keep_samples = 0;
     mem.min_latency = 20;
     mem.max_latency = 60;

@@ -68,7 +68,7 @@ module tb_top_latch_queue;
       longint chip;
       chip = c == Channel ? longint'($floor(phase)) : longint'(37 * c + 11);
       for (int w = 0; w < 6; w++)
-        axil.write(host.chan_reg(16'h2000, c, 16'(16'h1C + 4 * w)), words[w]);
+      axil.write(host.chan_reg(16'h2000, c, 16'(16'h1C + 4 * w)), words[w]);
       axil.write(host.chan_reg(16'h2000, c, 16'h08), 32'(start));
       axil.write(host.chan_reg(16'h2000, c, 16'h0C), 32'h0);
       axil.write(host.chan_reg(16'h2000, c, 16'h10), 32'd536870912);
@@ -118,7 +118,8 @@ module tb_top_latch_queue;
 
   initial begin
     bit ok;
-    bit [31:0] ms, before_epoch, first_epoch, latch_epoch, last_epoch, dropped_before, dropped_after;
+    bit [31:0]
+        ms, before_epoch, first_epoch, latch_epoch, last_epoch, dropped_before, dropped_after;
     bit [31:0] time_tag;
     longint valid_clock, epoch_clock, phase_step;
     meas_record_t first_record, last_record;
@@ -205,9 +206,12 @@ module tb_top_latch_queue;
           "epoch %0d after the region became valid, expected %0d", latch_epoch, first_epoch + 1));
     check(epoch_clock - valid_clock <= LatchBound, $sformatf(
           "latch epoch seen %0d clocks after the region was seen valid, bound %0d",
-          epoch_clock - valid_clock, LatchBound));
-    $display("top_latch_queue: region seen valid at clock %0d, latch epoch %0d seen %0d clocks later",
-             valid_clock, latch_epoch, epoch_clock - valid_clock);
+          epoch_clock - valid_clock,
+          LatchBound
+          ));
+    $display(
+        "top_latch_queue: region seen valid at clock %0d, latch epoch %0d seen %0d clocks later",
+        valid_clock, latch_epoch, epoch_clock - valid_clock);
 
     // Release the memory, then take a last epoch once the ring has drained. The ring drops the
     // latch epoch, whose records would have followed those still queued.
@@ -218,35 +222,40 @@ module tb_top_latch_queue;
     clocks(20_000);
     axil.read(host.ring_reg(host.RingMeas, 16'h24), dropped_after);
     check(dropped_after == dropped_before + 1, $sformatf(
-          "EPOCHS_DROPPED went from %0d to %0d over the latch epoch", dropped_before,
-          dropped_after));
+          "EPOCHS_DROPPED went from %0d to %0d over the latch epoch", dropped_before, dropped_after
+          ));
     request_epoch(latch_epoch, last_epoch);
     wait_record(1, last_record, found);
     check(found, $sformatf("no record of channel %0d for the epoch after the latch", Channel));
     check(last_record.epoch_number == first_record.epoch_number + 2, $sformatf(
-          "channel %0d records of epochs %0d and %0d around the latch epoch", Channel,
-          first_record.epoch_number, last_record.epoch_number));
-    $display("top_latch_queue: records of epochs %0d and %0d, the latch epoch between them dropped by the ring, EPOCHS_DROPPED %0d",
-             first_record.epoch_number, last_record.epoch_number, dropped_after);
+          "channel %0d records of epochs %0d and %0d around the latch epoch",
+          Channel,
+          first_record.epoch_number,
+          last_record.epoch_number
+          ));
+    $display(
+        "top_latch_queue: records of epochs %0d and %0d, the latch epoch between them dropped by the ring, EPOCHS_DROPPED %0d",
+        first_record.epoch_number, last_record.epoch_number, dropped_after);
 
     // The channel's words stay put, so the latch must hold the first record's words and a code
     // phase that the first record carries at 1/16 chip per sample. The check carries the phase
     // to T0 at that same rate, so the first record gives the latch's carried phase exactly.
     phase_step = ((longint'(last_record.sample_count) - longint'(first_record.sample_count)) * 64)
         % PhaseModulus;
-    check(first_record.mode == last_record.mode && first_record.cn0 == last_record.cn0 &&
+    check(
+        first_record.mode == last_record.mode && first_record.cn0 == last_record.cn0 &&
               first_record.carrier_freq == last_record.carrier_freq &&
               first_record.code_rate == last_record.code_rate &&
               first_record.assignment == last_record.assignment &&
               first_record.prn == last_record.prn &&
               (longint'(first_record.code_phase_1024) + phase_step) % PhaseModulus ==
               longint'(last_record.code_phase_1024),
-          "the channel's state is not constant between the epochs around the latch");
+        "the channel's state is not constant between the epochs around the latch");
     $display(
         "top_latch_queue: channel %0d at epochs %0d and %0d: PRN %0d, mode %0d, C/N0 %0d, code phase %0d and %0d",
-        Channel, first_record.epoch_number, last_record.epoch_number,
-        int'(first_record.prn) + 1, first_record.mode,
-        first_record.cn0, first_record.code_phase_1024, last_record.code_phase_1024);
+        Channel, first_record.epoch_number, last_record.epoch_number, int'(first_record.prn) + 1,
+        first_record.mode, first_record.cn0, first_record.code_phase_1024,
+        last_record.code_phase_1024);
     entry.active = 1;
     entry.prn = int'(first_record.prn);
     entry.assignment = int'(first_record.assignment);
@@ -276,9 +285,10 @@ module tb_top_latch_queue;
     first = host.received[host.RingResult].size();
     host.push_command(scenario.command);
     scenario.wait_last(host, first, 4_000_000);
-    check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
-          "%0d records, expected %0d", host.received[host.RingResult].size() - first,
-          expected.size()));
+    check(
+        host.received[host.RingResult].size() == first + expected.size(), $sformatf(
+        "%0d records, expected %0d", host.received[host.RingResult].size() - first, expected.size()
+        ));
     for (int r = first; r < host.received[host.RingResult].size(); r++) begin
       result_record_t record;
       record = result_record_t'(host.received[host.RingResult][r]);
@@ -287,8 +297,8 @@ module tb_top_latch_queue;
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
                              $sformatf("record %0d", r - first));
       $display("top_latch_queue: PRN %0d phase %0d status %0d %0d Hz cell %0d detected %0d",
-               int'(record.prn) + 1, record.phase, record.header.flags,
-               $signed(record.doppler_hz), record.peaks[0].peak.code_cell, record.detected);
+               int'(record.prn) + 1, record.phase, record.header.flags, $signed(record.doppler_hz),
+               record.peaks[0].peak.code_cell, record.detected);
     end
     host.region_status(scenario.region, state, owners, refused);
     check(state == RegionValid && owners == 0, $sformatf(

@@ -47,8 +47,13 @@ module tb_top_lock_hold;
     for (int m = 1; m <= ms; m++) begin
       repeat (98208) @(posedge u_harness.clk);
       if (m % (long_run ? 100 : 20) == 0 || m == ms)
-        $display("top_lock_hold: %s, %0d of %0d ms, %0d measurement records", what, m, ms,
-                 host.received[host.RingMeas].size());
+        $display(
+            "top_lock_hold: %s, %0d of %0d ms, %0d measurement records",
+            what,
+            m,
+            ms,
+            host.received[host.RingMeas].size()
+        );
     end
   endtask
 
@@ -59,8 +64,7 @@ module tb_top_lock_hold;
     for (int r = checked_records; r < host.received[host.RingMeas].size(); r++) begin
       meas_record_t record;
       record = meas_record_t'(host.received[host.RingMeas][r]);
-      if (int'(record.channel) >= Channels || longint'(record.sample_count) < from_sample)
-        continue;
+      if (int'(record.channel) >= Channels || longint'(record.sample_count) < from_sample) continue;
       if (record.mode != TrackPll || !record.pll_lock) begin
         losses++;
         if (losses <= 8)
@@ -99,7 +103,8 @@ module tb_top_lock_hold;
     else
       $display(
           "top_lock_hold: smoke run of %0d ms of lock hold, which checks the settings, the hold over that time and the loss of a vanished signal, but not the 2 s of the target (make lock-hold)",
-          hold_ms);
+          hold_ms
+      );
 
     // Send two satellites at each level with data bits
     foreach (sats[s]) begin
@@ -137,13 +142,13 @@ module tb_top_lock_hold;
       env.write_start(s, sats[s], env.aligned_start(sats[s], now + 2 * FeSamplesPerMs + 170 * s),
                       0.0, 0.0);
       for (int w = 0; w < 6; w++)
-        axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
+      axil.write(host.chan_reg(16'h2000, s, 16'(16'h1C + 4 * w)), words[w]);
       axil.write(host.chan_reg(16'h2000, s, 16'h00), env.control_word(1, 0, sats[s].prn, settings));
     end
     axil.write(host.RegCommit, 32'd1);
 
     // Commit each level's own lock settings once every channel tracks in PLL mode
-    elapsed = 0;
+    elapsed  = 0;
     tracking = 0;
     while (elapsed < PullInLimitMs && tracking < Channels) begin
       run_for(1, "pull-in");
@@ -183,14 +188,15 @@ module tb_top_lock_hold;
     // Switch off one satellite of each level and time the loss of lock in dumps, in the
     // long run only, because it takes up to 1,000 dumps
     if (!long_run) begin
-      $display("top_lock_hold: smoke run, the loss of a vanished signal is timed by make lock-hold");
+      $display(
+          "top_lock_hold: smoke run, the loss of a vanished signal is timed by make lock-hold");
       if (env.total_errors() == 0 && env.checks > 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", env.total_errors());
       $finish;
     end
     env.sample_count(vanish_sample);
     for (int level = 0; level < Levels; level++) begin
-      sats[level * PerLevel].enable = 0;
+      sats[level*PerLevel].enable = 0;
       lost_sample[level] = -1;
     end
     $display("top_lock_hold: satellites of channels 0 and %0d switched off at sample %0d",

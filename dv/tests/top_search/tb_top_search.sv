@@ -271,7 +271,7 @@ module tb_top_search;
       write_search_bank(16'd5);
       check(scenario.prepare(), "reference capture is short");
       for (int w = 0; w < 1024 * scenario.num_segments; w++)
-        words.push_back(ref_model.region_word(scenario.start_ms, w));
+      words.push_back(ref_model.region_word(scenario.start_ms, w));
       u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
     end else begin
       host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,

@@ -181,8 +181,7 @@ module tb_top_search_abort;
   endtask
 
   // Run a whole command and compare every record with the reference model
-  task automatic whole_command(string label, bit [15:0] command_id,
-                               output longint check_gap);
+  task automatic whole_command(string label, bit [15:0] command_id, output longint check_gap);
     result_record_t expected[$];
     bit [31:0] written_before;
     longint search_done, check_seen;
@@ -204,12 +203,15 @@ module tb_top_search_abort;
              label, check_gap);
     scenario.wait_last(host, first, 3_000_000);
     check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
-          "%s: %0d records, expected %0d", label, host.received[host.RingResult].size() - first,
-          expected.size()));
+          "%s: %0d records, expected %0d",
+          label,
+          host.received[host.RingResult].size() - first,
+          expected.size()
+          ));
     for (int r = first; r < host.received[host.RingResult].size(); r++)
-    if (r - first < expected.size())
-      result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
-                           $sformatf("%s record %0d", label, r - first));
+      if (r - first < expected.size())
+        result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
+                             $sformatf("%s record %0d", label, r - first));
   endtask
 
   // Make the other three regions valid by backdoor over and over, each as soon as its last
@@ -218,7 +220,7 @@ module tb_top_search_abort;
   task automatic cycle_latches();
     int regions[3] = '{0, 2, 3};
     latch_fills = 0;
-    cycle_done = 0;
+    cycle_done  = 0;
     foreach (latch_busy[i]) latch_busy[i] = 0;
     while (cycling) begin
       for (int i = 0; i < 3; i++) begin
@@ -259,7 +261,7 @@ module tb_top_search_abort;
           "latch wait: the reference model predicts no check record");
     latch_words.delete();
     for (int w = 0; w < 1024; w++)
-    latch_words.push_back(ref_model.region_word(scenario.start_ms, w));
+      latch_words.push_back(ref_model.region_word(scenario.start_ms, w));
     first = host.received[host.RingResult].size();
     result_count(written_before);
     host.push_command(scenario.command);
@@ -271,8 +273,9 @@ module tb_top_search_abort;
     fork
       cycle_latches();
     join_none
-    $display("top_search_abort: latch wait: latches of three other regions kept coming from search record %0d on",
-             search_records - 2);
+    $display(
+        "top_search_abort: latch wait: latches of three other regions kept coming from search record %0d on",
+        search_records - 2);
 
     // The last search record stays in the output stage until the first check record follows
     // it, so wait well past its normal time and see it held
@@ -282,14 +285,17 @@ module tb_top_search_abort;
     result_count(count);
     check(count == written_before + 32'(search_records - 1), $sformatf(
           "latch wait: %0d records after the last search record but one while latches kept coming",
-          count - written_before - 32'(search_records - 1)));
-    $display("top_search_abort: latch wait: the last search record still held %0d clocks after the one before it, %0d latches so far",
-             u_harness.cycle - search_done, latch_fills);
+          count - written_before - 32'(search_records - 1)
+          ));
+    $display(
+        "top_search_abort: latch wait: the last search record still held %0d clocks after the one before it, %0d latches so far",
+        u_harness.cycle - search_done, latch_fills);
     abort_and_time("latch wait");
     cycling = 0;
     check_aborted("latch wait", first, expected, 1);
     while (!cycle_done) @(posedge u_harness.clk);
-    $display("top_search_abort: latch wait: %0d latches of the other regions stored in all", latch_fills);
+    $display("top_search_abort: latch wait: %0d latches of the other regions stored in all",
+             latch_fills);
   endtask
 
   // Check the abort-done interrupt, give the verdict and end the run

@@ -159,10 +159,11 @@ module tb_top_search_bits;
     // Take the reference model's search record when no block runs
     if (model_only) begin
       search_record = expected[0];
-      $display("top_search_bits: command %04h, reference model alone, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
-               command_id, expected.size(), search_record.peaks[0].peak.power,
-               search_record.peaks[0].peak.code_cell, search_record.floor,
-               peak_db(search_record), ref_model.search.largest_sum);
+      $display(
+          "top_search_bits: command %04h, reference model alone, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
+          command_id, expected.size(), search_record.peaks[0].peak.power,
+          search_record.peaks[0].peak.code_cell, search_record.floor, peak_db(search_record),
+          ref_model.search.largest_sum);
       return;
     end
     first = host.received[host.RingResult].size();
@@ -182,24 +183,25 @@ module tb_top_search_bits;
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),
                              $sformatf("command %04h record %0d", command_id, r - first));
       if (check_saturation)
-        check(!seen.saturated, $sformatf(
-              "command %04h record %0d saturated", command_id, r - first));
+        check(!seen.saturated, $sformatf("command %04h record %0d saturated", command_id, r - first
+              ));
       if (r == first) search_record = seen;
     end
     foreach (expected[r])
-    if (check_saturation)
-      check(!expected[r].saturated, $sformatf(
-          "command %04h: reference record %0d saturated", command_id, r));
-    $display("top_search_bits: command %04h, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
-             command_id, expected.size(), search_record.peaks[0].peak.power,
-             search_record.peaks[0].peak.code_cell, search_record.floor, peak_db(search_record),
-             ref_model.search.largest_sum);
+      if (check_saturation)
+        check(!expected[r].saturated, $sformatf(
+              "command %04h: reference record %0d saturated", command_id, r));
+    $display(
+        "top_search_bits: command %04h, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
+        command_id, expected.size(), search_record.peaks[0].peak.power,
+        search_record.peaks[0].peak.code_cell, search_record.floor, peak_db(search_record),
+        ref_model.search.largest_sum);
   endtask
 
   // Compare a search record's peak with the float search of the same capture
-  function automatic void check_float(result_record_t record, string file, string name,
-                                      real truth, output real float_db);
-    int float_cell;
+  function automatic void check_float(result_record_t record, string file, string name, real truth,
+                                      output real float_db);
+    int  float_cell;
     real ratio;
     float_db = 0.0;
     if (!scenario.read_probe({build_dir, "/", file}, 0, float_cell, ratio)) begin
@@ -207,16 +209,19 @@ module tb_top_search_bits;
       return;
     end
     float_db = 10.0 * $log10(ratio);
-    $display("top_search_bits: %s: peak %0.2f dB over the floor at cell %0d, float %0.2f dB at cell %0d",
-             name, peak_db(record), record.peaks[0].peak.code_cell, float_db, float_cell);
+    $display(
+        "top_search_bits: %s: peak %0.2f dB over the floor at cell %0d, float %0.2f dB at cell %0d",
+        name, peak_db(record), record.peaks[0].peak.code_cell, float_db, float_cell);
     check(cell_distance(int'(record.peaks[0].peak.code_cell), truth) <= CellTolerance, $sformatf(
           "%s: peak cell %0d is not at the truth %0.2f", name, record.peaks[0].peak.code_cell, truth
           ));
-    check(peak_db(record) - float_db <= PowerToleranceDb &&
-              float_db - peak_db(record) <= PowerToleranceDb, $sformatf(
+    check(peak_db(record) - float_db <= PowerToleranceDb && float_db - peak_db(record
+          ) <= PowerToleranceDb, $sformatf(
           "%s: peak %0.2f dB differs from the float search's %0.2f dB by more than %0.1f dB",
           name,
-          peak_db(record),
+          peak_db(
+              record
+          ),
           float_db,
           PowerToleranceDb
           ));
@@ -257,7 +262,7 @@ module tb_top_search_bits;
                           RegionCmdSnapshot, u_harness.BackdoorParkMs);
       check(scenario.prepare(), "reference capture is short");
       for (int w = 0; w < 1024 * scenario.num_segments; w++)
-        words.push_back(ref_model.region_word(scenario.start_ms, w));
+      words.push_back(ref_model.region_word(scenario.start_ms, w));
       u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
     end else begin
       host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
@@ -298,10 +303,14 @@ module tb_top_search_bits;
     $display("top_search_bits: mode %s, PRN %0d at %0.1f dB-Hz, cell %0.2f, K = %0d ms", mode,
              scenario.target_prn, fe.sats[0].cn0_dbhz, truth, scenario.command.k_ms);
     if (mode != "strong")
-      $display("top_search_bits: host bits from ms %0d sample %0d, signs %b",
-               $signed(scenario.databits[scenario.target_prn-1].edge_ms),
-               scenario.databits[scenario.target_prn-1].edge_sample,
-               scenario.databits[scenario.target_prn-1].signs[7:0]);
+      $display(
+          "top_search_bits: host bits from ms %0d sample %0d, signs %b",
+          $signed(
+              scenario.databits[scenario.target_prn-1].edge_ms
+          ),
+          scenario.databits[scenario.target_prn-1].edge_sample,
+          scenario.databits[scenario.target_prn-1].signs[7:0]
+      );
 
     // Write the capture and the grids for the float search and stop
     if ($test$plusargs("gen_search")) begin
@@ -342,11 +351,12 @@ module tb_top_search_bits;
       run_command(16'hB102, 16'd23, time_tag, 1, inverted);
       // Expect the same peak from either polarity, within the FFT's rounding, which is not
       // symmetric about zero
-      check(inverted.peaks[0].peak.code_cell == wiped.peaks[0].peak.code_cell &&
-                peak_db(inverted) - peak_db(wiped) <= 0.1 && peak_db(wiped) - peak_db(inverted) <= 0.1,
-            $sformatf(
+      check(inverted.peaks[0].peak.code_cell == wiped.peaks[0].peak.code_cell && peak_db(inverted
+            ) - peak_db(wiped) <= 0.1 && peak_db(wiped) - peak_db(inverted) <= 0.1, $sformatf(
             "the peak with inverted bits (%0.2f dB, cell %0d) differs from the one with the bits",
-            peak_db(inverted),
+            peak_db(
+                inverted
+            ),
             inverted.peaks[0].peak.code_cell
             ));
 
@@ -356,9 +366,10 @@ module tb_top_search_bits;
       $display("top_search_bits: wipe-off gain %0.2f dB, float %0.2f dB", wiped_db - plain_db,
                float_wiped_db - float_plain_db);
       check(wiped_db - plain_db >= 3.0, "the host bits do not raise the peak by 3 dB");
-      check((wiped_db - plain_db) - (float_wiped_db - float_plain_db) <= PowerToleranceDb &&
+      check(
+          (wiped_db - plain_db) - (float_wiped_db - float_plain_db) <= PowerToleranceDb &&
                 (float_wiped_db - float_plain_db) - (wiped_db - plain_db) <= PowerToleranceDb,
-            "the wipe-off gain differs from the float search's");
+          "the wipe-off gain differs from the float search's");
       check(wiped.detected, "the search with host bits does not detect");
     end else if (mode == "long") begin
       result_record_t blocks, coherent, refused;
@@ -366,8 +377,13 @@ module tb_top_search_bits;
 
       // Follow the code drift over six 20 ms blocks without host bits
       for (int b = 0; b < 6; b++)
-      $display("top_search_bits: block %0d cell offset %0d", b,
-               int'(((longint'(b * 20) * bul_ref_search::e_of(5000) + (1 << 20)) >>> 21) & 2047));
+      $display(
+          "top_search_bits: block %0d cell offset %0d",
+          b,
+          int'(((longint'(b * 20) * bul_ref_search::e_of(
+              5000
+          ) + (1 << 20)) >>> 21) & 2047)
+      );
       scenario.databits[LongPrn-1].bit_count = 0;
       long_command(0);
       run_command(16'hB300, 16'd25, time_tag, 1, blocks);

@@ -52,8 +52,8 @@ module tb_top_search_centre;
   endfunction
 
   // List the bin Dopplers of a job from the grid rule of the scheduler's Grid planning
-  function automatic void rule_dopplers(int centre_hz, int coarse_bins, int fine_steps,
-                                        int step_hz, ref int dopplers[$]);
+  function automatic void rule_dopplers(int centre_hz, int coarse_bins, int fine_steps, int step_hz,
+                                        ref int dopplers[$]);
     int d0;
     d0 = centre_hz - 500 * (coarse_bins - 1) - (((fine_steps - 1) * step_hz) >>> 1);
     dopplers.delete();
@@ -100,8 +100,8 @@ module tb_top_search_centre;
     scenario.assist[Prn-1].enable = 1;
     scenario.assist[Prn-1].doppler_center_hz = 16'(CentreHz);
     scenario.assist[Prn-1].doppler_half_width_hz = 16'd0;
-    scenario.assist[Prn-1].code_center = CellW'(int'($floor(scenario.expected_cell(0) + 0.5))
-                                               % 2048);
+    scenario.assist[Prn-1].code_center =
+        CellW'(int'($floor(scenario.expected_cell(0) + 0.5)) % 2048);
     scenario.assist[Prn-1].code_half_width = CellW'(40);
   endfunction
 
@@ -113,11 +113,11 @@ module tb_top_search_centre;
                32'(scenario.cfg.check_margin) | (32'(scenario.cfg.verify_margin) << 8));
     axil.write(RegSearchVerify,
                32'(scenario.cfg.verify_step_hz) | (32'(scenario.cfg.verify_steps) << 16));
-    axil.write(16'h1000 + 16'((Prn - 1) * 16), {
-               scenario.assist[Prn-1].doppler_half_width_hz,
-               scenario.assist[Prn-1].doppler_center_hz
-               });
-    axil.write(16'h1004 + 16'((Prn - 1) * 16), (32'(scenario.assist[Prn-1].code_half_width) << 16)
+    axil.write(
+        16'h1000 + 16'((Prn - 1) * 16), {
+        scenario.assist[Prn-1].doppler_half_width_hz, scenario.assist[Prn-1].doppler_center_hz});
+    axil.write(16'h1004 + 16'((Prn - 1) * 16),
+               (32'(scenario.assist[Prn-1].code_half_width) << 16)
                | 32'(scenario.assist[Prn-1].code_center));
     axil.write(16'h1008 + 16'((Prn - 1) * 16), 32'(scenario.assist[Prn-1].enable));
     axil.write(host.RegCommit, 32'(Generation));
@@ -140,17 +140,26 @@ module tb_top_search_centre;
           records[r].peaks[0].peak.power, records[r].peaks[0].peak.code_cell, records[r].floor,
           records[r].threshold, records[r].detected, truth);
       check($signed(records[r].doppler_hz) == rule[0], $sformatf(
-            "%s: search record at %0d Hz, the rule gives %0d Hz", label,
-            $signed(records[r].doppler_hz), rule[0]));
+            "%s: search record at %0d Hz, the rule gives %0d Hz",
+            label,
+            $signed(
+                records[r].doppler_hz
+            ),
+            rule[0]
+            ));
       check(records[r].detected && 32'(records[r].peaks[0].peak.power) > records[r].threshold,
-            $sformatf("%s: peak %0d not over the threshold %0d", label,
-                      records[r].peaks[0].peak.power, records[r].threshold));
+            $sformatf(
+            "%s: peak %0d not over the threshold %0d",
+            label,
+            records[r].peaks[0].peak.power,
+            records[r].threshold
+            ));
       check(cell_distance(int'(records[r].peaks[0].peak.code_cell), truth) <= CellTolerance,
-            $sformatf("%s: peak at cell %0d, truth %0.2f", label,
-                      records[r].peaks[0].peak.code_cell, truth));
+            $sformatf(
+            "%s: peak at cell %0d, truth %0.2f", label, records[r].peaks[0].peak.code_cell, truth));
     end
-    check(search_count == 1, $sformatf("%s: %0d search records, expected exactly one", label,
-                                       search_count));
+    check(search_count == 1, $sformatf(
+          "%s: %0d search records, expected exactly one", label, search_count));
   endfunction
 
   initial begin
@@ -164,8 +173,8 @@ module tb_top_search_centre;
     scenario = new(fe, ref_model);
     place();
     fe.start_gap = 400;
-    $display("top_search_centre: PRN %0d at %0.0f dB-Hz and %0.0f Hz, assisted centre %0d Hz",
-             Prn, Cn0Dbhz, DopplerHz, CentreHz);
+    $display("top_search_centre: PRN %0d at %0.0f dB-Hz and %0.0f Hz, assisted centre %0d Hz", Prn,
+             Cn0Dbhz, DopplerHz, CentreHz);
 
     // Start the device and the host
     axil = new(u_harness.axil_if, 64'd91);
@@ -225,9 +234,10 @@ module tb_top_search_centre;
       result_record_t record;
       record = result_record_t'(host.received[host.RingResult][r]);
       seen.push_back(record);
-      $display("top_search_centre: record %0d phase %0d, %0d Hz, peak %0d at cell %0d, detected %0d",
-               r, record.phase, $signed(record.doppler_hz), record.peaks[0].peak.power,
-               record.peaks[0].peak.code_cell, record.detected);
+      $display(
+          "top_search_centre: record %0d phase %0d, %0d Hz, peak %0d at cell %0d, detected %0d", r,
+          record.phase, $signed(record.doppler_hz), record.peaks[0].peak.power,
+          record.peaks[0].peak.code_cell, record.detected);
       void'(result_board.check_header(host.received[host.RingResult][r]));
       if (r < expected.size())
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r]), $sformatf(

@@ -96,8 +96,8 @@ module tb_top_search_coarse;
       // Sixteen bins from -8,000 to 7,000 Hz
       scenario.assist[prn-1].doppler_center_hz = -16'sd500;
       scenario.assist[prn-1].doppler_half_width_hz = 16'd8000;
-      scenario.assist[prn-1].code_center = CellW'(int'($floor(scenario.expected_cell(i) + 0.5))
-                                                 % 2048);
+      scenario.assist[prn-1].code_center =
+          CellW'(int'($floor(scenario.expected_cell(i) + 0.5)) % 2048);
       scenario.assist[prn-1].code_half_width = CellW'(32);
     end
   endfunction
@@ -130,7 +130,7 @@ module tb_top_search_coarse;
                         RegionCmdSnapshot, u_harness.BackdoorParkMs);
     check(scenario.prepare(), "reference capture is short");
     for (int w = 0; w < 1024 * scenario.num_segments; w++)
-    words.push_back(ref_model.region_word(scenario.start_ms, w));
+      words.push_back(ref_model.region_word(scenario.start_ms, w));
     u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
     axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
     check(time_tag == 32'(scenario.start_ms), $sformatf(
@@ -142,7 +142,7 @@ module tb_top_search_coarse;
   function automatic void check_truth(const ref result_record_t records[$], input string label);
     for (int i = 0; i < NumSats; i++) begin
       real truth;
-      int expected_bin;
+      int  expected_bin;
       bit found, confirmed;
       truth = scenario.expected_cell(i);
       expected_bin = int'($floor(DopplersHz[i] / 1000.0)) * 1000;
@@ -152,19 +152,23 @@ module tb_top_search_coarse;
         if (int'(records[r].prn) != Prns[i] - 1) continue;
         if (records[r].phase == 2'd0 && $signed(records[r].doppler_hz) == expected_bin) begin
           found = 1;
-          $display("top_search_coarse: %s: PRN %0d bin %0d Hz (slot %0d): peak %0d at cell %0d over floor %0d, truth cell %0.2f",
-                   label, Prns[i], expected_bin, records[r].bin_slot,
-                   records[r].peaks[0].peak.power, records[r].peaks[0].peak.code_cell,
-                   records[r].floor, truth);
-          check(records[r].detected && cell_distance(int'(records[r].peaks[0].peak.code_cell),
-                                                      truth) <= CellTolerance, $sformatf(
-                "%s: PRN %0d bin %0d Hz does not detect the truth at cell %0.2f", label,
-                Prns[i], expected_bin, truth));
+          $display(
+              "top_search_coarse: %s: PRN %0d bin %0d Hz (slot %0d): peak %0d at cell %0d over floor %0d, truth cell %0.2f",
+              label, Prns[i], expected_bin, records[r].bin_slot, records[r].peaks[0].peak.power,
+              records[r].peaks[0].peak.code_cell, records[r].floor, truth);
+          check(records[r].detected && cell_distance(int'(records[r].peaks[0].peak.code_cell), truth
+                ) <= CellTolerance, $sformatf(
+                "%s: PRN %0d bin %0d Hz does not detect the truth at cell %0.2f",
+                label,
+                Prns[i],
+                expected_bin,
+                truth
+                ));
         end
         if (records[r].phase == 2'd2 && records[r].detected) confirmed = 1;
       end
-      check(found, $sformatf("%s: no search record of PRN %0d at %0d Hz", label, Prns[i],
-                             expected_bin));
+      check(found, $sformatf(
+            "%s: no search record of PRN %0d at %0d Hz", label, Prns[i], expected_bin));
       check(confirmed, $sformatf("%s: PRN %0d is not confirmed", label, Prns[i]));
     end
   endfunction
@@ -182,8 +186,14 @@ module tb_top_search_coarse;
     place();
     fe.start_gap = 400;
     for (int i = 0; i < NumSats; i++)
-      $display("top_search_coarse: PRN %0d at 45 dB-Hz and %0.0f Hz, cell %0.2f, window of 16 coarse shifts from -8,000 Hz",
-               Prns[i], DopplersHz[i], scenario.expected_cell(i));
+    $display(
+        "top_search_coarse: PRN %0d at 45 dB-Hz and %0.0f Hz, cell %0.2f, window of 16 coarse shifts from -8,000 Hz",
+        Prns[i],
+        DopplersHz[i],
+        scenario.expected_cell(
+            i
+        )
+    );
     if (model_only) begin
       check(scenario.prepare(), "reference capture is short");
       time_tag = 32'(StartMs);
@@ -199,8 +209,10 @@ module tb_top_search_coarse;
       host.push_command(scenario.command);
       scenario.wait_last(host, first, 6_000_000);
       check(host.received[host.RingResult].size() == first + expected.size(), $sformatf(
-            "%0d records, expected %0d", host.received[host.RingResult].size() - first,
-            expected.size()));
+            "%0d records, expected %0d",
+            host.received[host.RingResult].size() - first,
+            expected.size()
+            ));
       for (int r = first; r < host.received[host.RingResult].size(); r++)
       if (r - first < expected.size())
         result_board.compare(host.received[host.RingResult][r], record_t'(expected[r-first]),

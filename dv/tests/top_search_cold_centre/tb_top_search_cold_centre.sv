@@ -146,7 +146,7 @@ module tb_top_search_cold_centre;
                         RegionCmdSnapshot, u_harness.BackdoorParkMs);
     check(scenario.prepare(), "reference capture is short");
     for (int w = 0; w < 1024 * scenario.num_segments; w++)
-    words.push_back(ref_model.region_word(scenario.start_ms, w));
+      words.push_back(ref_model.region_word(scenario.start_ms, w));
     u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
     axil.read(host.region_reg(scenario.region, 16'h10), time_tag);
     check(time_tag == 32'(scenario.start_ms), $sformatf(
@@ -159,10 +159,10 @@ module tb_top_search_cold_centre;
     int rule[$];
     rule_dopplers(ColdRangeHz, 1, 0, rule);
     for (int i = 0; i < NumSats; i++) begin
-      int dopplers[$];
-      int nearest;
+      int  dopplers[$];
+      int  nearest;
       real truth;
-      bit found;
+      bit  found;
       foreach (records[r])
       if (records[r].phase == 2'd0 && int'(records[r].prn) == Prns[i] - 1)
         dopplers.push_back($signed(records[r].doppler_hz));
@@ -171,21 +171,35 @@ module tb_top_search_cold_centre;
 
       // Compare the set of Dopplers with the rule's bins
       check(dopplers.size() == rule.size(), $sformatf(
-            "%s: PRN %0d has %0d search records, the rule gives %0d bins", label, Prns[i],
-            dopplers.size(), rule.size()));
+            "%s: PRN %0d has %0d search records, the rule gives %0d bins",
+            label,
+            Prns[i],
+            dopplers.size(),
+            rule.size()
+            ));
       foreach (rule[b]) begin
         int hits[$];
         hits = dopplers.find_index with (item == rule[b]);
-        check(hits.size() == 1, $sformatf("%s: PRN %0d has %0d records at the rule's bin %0d Hz",
-                                          label, Prns[i], hits.size(), rule[b]));
+        check(hits.size() == 1, $sformatf(
+              "%s: PRN %0d has %0d records at the rule's bin %0d Hz",
+              label,
+              Prns[i],
+              hits.size(),
+              rule[b]
+              ));
       end
 
       // Check that the set is symmetric about 0 Hz
       foreach (dopplers[d]) begin
         int mirror[$];
         mirror = dopplers.find_index with (item == -dopplers[d]);
-        check(mirror.size() == 1, $sformatf("%s: PRN %0d bin %0d Hz has no mirror at %0d Hz",
-                                            label, Prns[i], dopplers[d], -dopplers[d]));
+        check(mirror.size() == 1, $sformatf(
+              "%s: PRN %0d bin %0d Hz has no mirror at %0d Hz",
+              label,
+              Prns[i],
+              dopplers[d],
+              -dopplers[d]
+              ));
       end
 
       // Check the satellite in its nearest bin
@@ -196,18 +210,23 @@ module tb_top_search_cold_centre;
       truth = scenario.expected_cell(i);
       found = 0;
       foreach (records[r]) begin
-        if (records[r].phase != 2'd0 || int'(records[r].prn) != Prns[i] - 1 ||
-            $signed(records[r].doppler_hz) != nearest)
+        if (records[r].phase != 2'd0 || int'(records[r].prn) != Prns[i] - 1 || $signed(
+                records[r].doppler_hz
+            ) != nearest)
           continue;
         found = 1;
         $display(
             "top_search_cold_centre: %s: PRN %0d bin %0d Hz: peak %0d at cell %0d, floor %0d, threshold %0d, truth cell %0.2f",
             label, Prns[i], nearest, records[r].peaks[0].peak.power,
             records[r].peaks[0].peak.code_cell, records[r].floor, records[r].threshold, truth);
-        check(records[r].detected && cell_distance(int'(records[r].peaks[0].peak.code_cell), truth)
-              <= CellTolerance, $sformatf(
-              "%s: PRN %0d bin %0d Hz does not detect the truth at cell %0.2f", label, Prns[i],
-              nearest, truth));
+        check(records[r].detected && cell_distance(int'(records[r].peaks[0].peak.code_cell), truth
+              ) <= CellTolerance, $sformatf(
+              "%s: PRN %0d bin %0d Hz does not detect the truth at cell %0.2f",
+              label,
+              Prns[i],
+              nearest,
+              truth
+              ));
       end
       check(found, $sformatf("%s: no search record of PRN %0d at %0d Hz", label, Prns[i], nearest));
     end
@@ -225,8 +244,15 @@ module tb_top_search_cold_centre;
     place();
     fe.start_gap = 400;
     for (int i = 0; i < NumSats; i++)
-      $display("top_search_cold_centre: PRN %0d at %0.0f dB-Hz and %0.0f Hz, cell %0.2f", Prns[i],
-               Cn0Dbhz, DopplersHz[i], scenario.expected_cell(i));
+    $display(
+        "top_search_cold_centre: PRN %0d at %0.0f dB-Hz and %0.0f Hz, cell %0.2f",
+        Prns[i],
+        Cn0Dbhz,
+        DopplersHz[i],
+        scenario.expected_cell(
+            i
+        )
+    );
     $display("top_search_cold_centre: cold search over %0d Hz, fine_steps %0d, fine_step_hz %0d",
              ColdRangeHz, scenario.cfg.fine_steps, scenario.cfg.fine_step_hz);
     if (model_only) begin
@@ -258,8 +284,8 @@ module tb_top_search_cold_centre;
             record.detected);
         void'(result_board.check_header(host.received[host.RingResult][r]));
         if (r < expected.size())
-          result_board.compare(host.received[host.RingResult][r], record_t'(expected[r]),
-                               $sformatf("record %0d", r));
+          result_board.compare(host.received[host.RingResult][r], record_t'(expected[r]), $sformatf(
+                               "record %0d", r));
       end
       check_grid(seen, "device");
       errors += axil.errors + mem.protocol_errors + result_board.errors;

@@ -168,16 +168,16 @@ module tb_top_search_range;
     ref_model.search.run_command(scenario.command, scenario.cfg, scenario.assist, generation,
                                  time_tag, expected);
     foreach (expected[r])
-    check(!expected[r].saturated, $sformatf(
-          "command %04h: reference record %0d saturated", command_id, r));
+      check(!expected[r].saturated, $sformatf(
+            "command %04h: reference record %0d saturated", command_id, r));
 
     // Take the reference model's search record when no block runs
     if (model_only) begin
       search_record = expected[0];
-      $display("top_search_range: command %04h, reference model alone, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB)",
-               command_id, expected.size(), search_record.peaks[0].peak.power,
-               search_record.peaks[0].peak.code_cell, search_record.floor,
-               peak_db(search_record));
+      $display(
+          "top_search_range: command %04h, reference model alone, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB)",
+          command_id, expected.size(), search_record.peaks[0].peak.power,
+          search_record.peaks[0].peak.code_cell, search_record.floor, peak_db(search_record));
       return;
     end
     first = host.received[host.RingResult].size();
@@ -199,10 +199,11 @@ module tb_top_search_range;
       check(!seen.saturated, $sformatf("command %04h record %0d saturated", command_id, r - first));
       if (r == first) search_record = seen;
     end
-    $display("top_search_range: command %04h, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
-             command_id, expected.size(), search_record.peaks[0].peak.power,
-             search_record.peaks[0].peak.code_cell, search_record.floor, peak_db(search_record),
-             ref_model.search.largest_sum);
+    $display(
+        "top_search_range: command %04h, %0d records, peak %0d at cell %0d over floor %0d (%0.2f dB), largest sum component %0d",
+        command_id, expected.size(), search_record.peaks[0].peak.power,
+        search_record.peaks[0].peak.code_cell, search_record.floor, peak_db(search_record),
+        ref_model.search.largest_sum);
   endtask
 
   // Compare a search record's peak with the float search of the same capture
@@ -217,30 +218,40 @@ module tb_top_search_range;
       return;
     end
     float_db = 10.0 * $log10(ratio);
-    $display("top_search_range: %s: peak %0.2f dB over the floor at cell %0d, float %0.2f dB at cell %0d, truth %0.2f",
-             search.name, peak_db(record), record.peaks[0].peak.code_cell, float_db, float_cell,
-             truth);
+    $display(
+        "top_search_range: %s: peak %0.2f dB over the floor at cell %0d, float %0.2f dB at cell %0d, truth %0.2f",
+        search.name, peak_db(record), record.peaks[0].peak.code_cell, float_db, float_cell, truth);
     // Require a comparison case to miss the truth, in the float search and in the block
     if (!search.must_detect) begin
       check(ratio < real'(search.threshold_q88) / 256.0, $sformatf(
-            "%s: the float search reaches the threshold at the truth (%0.2f dB)", search.name,
-            float_db));
+            "%s: the float search reaches the threshold at the truth (%0.2f dB)",
+            search.name,
+            float_db
+            ));
       for (int i = 0; i < 4; i++)
-      check(!(cell_distance(int'(record.peaks[i].peak.code_cell), truth) <= CellTolerance &&
-                  32'(record.peaks[i].peak.power) > record.threshold), $sformatf(
-            "%s: peak %0d at cell %0d is above the threshold at the truth", search.name, i,
-            record.peaks[i].peak.code_cell));
+      check(!(cell_distance(int'(record.peaks[i].peak.code_cell), truth
+            ) <= CellTolerance && 32'(record.peaks[i].peak.power) > record.threshold), $sformatf(
+            "%s: peak %0d at cell %0d is above the threshold at the truth",
+            search.name,
+            i,
+            record.peaks[i].peak.code_cell
+            ));
       return;
     end
     check(record.detected, $sformatf("%s: the search does not detect", search.name));
     check(cell_distance(int'(record.peaks[0].peak.code_cell), truth) <= CellTolerance, $sformatf(
-          "%s: peak cell %0d is not at the truth %0.2f", search.name,
-          record.peaks[0].peak.code_cell, truth));
-    check(peak_db(record) - float_db <= PowerToleranceDb &&
-              float_db - peak_db(record) <= PowerToleranceDb, $sformatf(
+          "%s: peak cell %0d is not at the truth %0.2f",
+          search.name,
+          record.peaks[0].peak.code_cell,
+          truth
+          ));
+    check(peak_db(record) - float_db <= PowerToleranceDb && float_db - peak_db(record
+          ) <= PowerToleranceDb, $sformatf(
           "%s: peak %0.2f dB differs from the float search's %0.2f dB by more than %0.1f dB",
           search.name,
-          peak_db(record),
+          peak_db(
+              record
+          ),
           float_db,
           PowerToleranceDb
           ));
@@ -328,9 +339,9 @@ module tb_top_search_range;
     scenario.assist[scenario.target_prn-1].code_center = CellW'(int'(truth + 0.5) % 2048);
     scenario.give_bits(0, StartMs, 8);
     given_bits = scenario.databits[scenario.target_prn-1];
-    $display("top_search_range: mode %s, PRN %0d at %0.1f dB-Hz and %0.0f Hz, cell %0.2f at the region start, %0.2f after 127 ms",
-             mode, scenario.target_prn, fe.sats[0].cn0_dbhz, fe.sats[0].doppler_hz, truth,
-             end_cell);
+    $display(
+        "top_search_range: mode %s, PRN %0d at %0.1f dB-Hz and %0.0f Hz, cell %0.2f at the region start, %0.2f after 127 ms",
+        mode, scenario.target_prn, fe.sats[0].cn0_dbhz, fe.sats[0].doppler_hz, truth, end_cell);
     $display("top_search_range: host bits from ms %0d sample %0d, signs %b",
              $signed(given_bits.edge_ms), given_bits.edge_sample, given_bits.signs[7:0]);
 

@@ -44,21 +44,23 @@ module tb_top_weak_commits;
   task automatic write_channel(int channel, bul_sat sat, longint start, bit reload);
     env.write_start(channel, sat, start, 0.0, 0.0);
     env.write_loop(channel, settings);
-    axil.write(host.chan_reg(16'h2000, channel, 16'h30), {18'd0, 2'(Cn0Average), 2'd0, 2'd0,
-                                                           8'(settings.lock_count)});
+    axil.write(host.chan_reg(16'h2000, channel, 16'h30), {
+               18'd0, 2'(Cn0Average), 2'd0, 2'd0, 8'(settings.lock_count)});
     axil.write(host.chan_reg(16'h2000, channel, 16'h40), {
                8'd0, 8'(BitSyncThreshold), 16'(BitSyncMinCount)});
     axil.write(host.chan_reg(16'h2000, channel, 16'h44), 32'd1);
     axil.write(host.chan_reg(16'h2000, channel, 16'h48), {16'(ExitCn0), 16'(EnterCn0)});
     axil.write(host.chan_reg(16'h2000, channel, 16'h4C), {WeakPllK2, WeakPllK1});
     axil.write(host.chan_reg(16'h2000, channel, 16'h50), {WeakDllK2, WeakDllK1});
-    axil.write(host.chan_reg(16'h2000, channel, 16'h00), env.control_word(1, reload, sat.prn,
-                                                                           settings));
+    axil.write(host.chan_reg(16'h2000, channel, 16'h00), env.control_word(
+               1, reload, sat.prn, settings));
   endtask
 
   // Write one random change of the loop words that keeps the dump length
   task automatic random_change(int channel);
-    case (rng.range(0, 3))
+    case (rng.range(
+        0, 3
+    ))
       0:
       axil.write(host.chan_reg(16'h2000, channel, 16'h4C), {
                  16'(rng.range(300, 700)), 16'(rng.range(2000, 6000))});
@@ -215,16 +217,19 @@ module tb_top_weak_commits;
       begin
         for (int c = 0; c < CommitCount; c++) begin
           int changes;
-          repeat (rng.range(20000, 2 * CommitMs * 98208 / CommitCount - 20000))
-            @(posedge u_harness.clk);
+          repeat (rng.range(
+              20000, 2 * CommitMs * 98208 / CommitCount - 20000
+          ))
+          @(posedge u_harness.clk);
           changes = rng.range(1, 2);
           for (int k = 0; k < changes; k++) random_change(Committed[rng.range(0, 2)]);
           if (c == CommitCount / 2) begin
             env.sample_count(now);
             reassign_sample = now;
             write_channel(Reassigned, sats[4], now + 3 * FeSamplesPerMs / 2, 0);
-            $display("top_weak_commits: channel %0d reassigned from PRN %0d to PRN %0d at sample %0d",
-                     Reassigned, sats[3].prn, sats[4].prn, now);
+            $display(
+                "top_weak_commits: channel %0d reassigned from PRN %0d to PRN %0d at sample %0d",
+                Reassigned, sats[3].prn, sats[4].prn, now);
           end
           generation++;
           axil.write(host.RegCommit, 32'(generation));
@@ -238,7 +243,7 @@ module tb_top_weak_commits;
 
     // Check every record stream and count the split dumps and bits
     total_partial = 0;
-    total_split = 0;
+    total_split   = 0;
     foreach (Committed[k]) begin
       check_streams(Committed[k], partial_dumps, split_bits, weak_dumps);
       $display(
@@ -270,15 +275,15 @@ module tb_top_weak_commits;
         if (dump.header.flags[0]) stale++;
         if (int'(dump.prn) == sats[4].prn - 1) begin
           env.check(dump.length_ms == 1 || new_dumps == 0 || new_dumps >= 20, $sformatf(
-                    "new assignment's dump at %0d holds %0d ms", dump.close_sample, dump.length_ms));
+                    "new assignment's dump at %0d holds %0d ms", dump.close_sample, dump.length_ms
+                    ));
           new_dumps++;
         end
       end
-      env.check(stale == 1 && new_dumps >= AfterMs, $sformatf(
-                "reassigned channel: %0d stale dumps, %0d dumps of the new assignment",
-                stale,
-                new_dumps
-                ));
+      env.check(
+          stale == 1 && new_dumps >= AfterMs, $sformatf(
+          "reassigned channel: %0d stale dumps, %0d dumps of the new assignment", stale, new_dumps
+          ));
     end
     begin
       bit found;

@@ -99,10 +99,9 @@ module tb_top_xcorr;
       int prn;
       scenario.give_bits(i, scenario.start_ms, count);
       prn = fe.sats[i].prn;
-      $display("top_xcorr: host bits of PRN %0d from ms %0d sample %0d: %0d bits, signs %08b",
-               prn, $signed(scenario.databits[prn-1].edge_ms),
-               scenario.databits[prn-1].edge_sample, scenario.databits[prn-1].bit_count,
-               scenario.databits[prn-1].signs[7:0]);
+      $display("top_xcorr: host bits of PRN %0d from ms %0d sample %0d: %0d bits, signs %08b", prn,
+               $signed(scenario.databits[prn-1].edge_ms), scenario.databits[prn-1].edge_sample,
+               scenario.databits[prn-1].bit_count, scenario.databits[prn-1].signs[7:0]);
     end
     ref_model.search.databits = scenario.databits;
   endfunction
@@ -110,9 +109,18 @@ module tb_top_xcorr;
   // Run the NumPy search of the region on one grid
   function automatic bit float_search(string grid, string out);
     int status;
-    status = $system($sformatf(
-                     "python3 dv/scripts/float_search.py --slip --capture %s/capture.txt --grid %s/%s --out %s/%s > %s/%s.log 2>&1",
-                     build_dir, build_dir, grid, build_dir, out, build_dir, out));
+    status = $system(
+        $sformatf(
+            "python3 dv/scripts/float_search.py --slip --capture %s/capture.txt --grid %s/%s --out %s/%s > %s/%s.log 2>&1",
+            build_dir,
+            build_dir,
+            grid,
+            build_dir,
+            out,
+            build_dir,
+            out
+        )
+    );
     check(status == 0, $sformatf("float search of %s failed with status %0d", grid, status));
     return status == 0;
   endfunction
@@ -122,8 +130,8 @@ module tb_top_xcorr;
   task automatic run_float();
     scenario.write_capture(build_dir, "capture.txt");
     scenario.write_grid(build_dir, "grid_weak.json", scenario.weak_prn, scenario.cell_of(
-                        scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz
-                        ), 0, 1);
+                        scenario.weak_prn, scenario.false_peak_chips(), scenario.strong_doppler_hz),
+                        0, 1);
     scenario.write_grid(build_dir, "grid_truth.json", scenario.weak_prn, scenario.cell_of(
                         scenario.weak_prn, scenario.weak_delay_chips, truth_hz), 0, 1);
     void'(float_search("grid_weak.json", "float_weak.txt"));
@@ -219,16 +227,21 @@ module tb_top_xcorr;
     if (int'(record.prn) != scenario.weak_prn - 1) return 0;
     false_cell = scenario.cell_of(scenario.weak_prn, scenario.false_peak_chips(),
                                   scenario.strong_doppler_hz);
-    return cell_distance(real'(record.peaks[0].peak.code_cell), false_cell) <= CellTolerance &&
-        real'($signed(record.doppler_hz)) <= scenario.strong_doppler_hz + DopplerToleranceHz &&
-        real'($signed(record.doppler_hz)) >= scenario.strong_doppler_hz - DopplerToleranceHz;
+    return cell_distance(
+        real'(record.peaks[0].peak.code_cell), false_cell
+    ) <= CellTolerance && real'($signed(
+        record.doppler_hz
+    )) <= scenario.strong_doppler_hz + DopplerToleranceHz && real'($signed(
+        record.doppler_hz
+    )) >= scenario.strong_doppler_hz - DopplerToleranceHz;
   endfunction
 
   // Tell whether a check record rejects a candidate of the weak PRN on the false peak
   function automatic bit rejects_false_peak(const ref result_record_t records[$]);
     foreach (records[r])
-    if (records[r].phase == 2'd1 && on_false_peak(records[r]) &&
-        records[r].header.flags == 8'(ResultCrossRejected))
+    if (records[r].phase == 2'd1 && on_false_peak(
+            records[r]
+        ) && records[r].header.flags == 8'(ResultCrossRejected))
       return 1;
     return 0;
   endfunction
@@ -243,15 +256,18 @@ module tb_top_xcorr;
   // Say what became of the weak PRN's true peak in each phase
   function automatic void describe_truth(const ref result_record_t records[$], input string label);
     real truth_cell;
-    int near_peaks;
+    int  near_peaks;
     truth_cell = scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips, truth_hz);
     near_peaks = 0;
     foreach (records[r]) begin
       result_record_t record;
       record = records[r];
       if (int'(record.prn) != scenario.weak_prn - 1) continue;
-      if (real'($signed(record.doppler_hz)) > truth_hz + DopplerToleranceHz ||
-          real'($signed(record.doppler_hz)) < truth_hz - DopplerToleranceHz)
+      if (real'($signed(
+              record.doppler_hz
+          )) > truth_hz + DopplerToleranceHz || real'($signed(
+              record.doppler_hz
+          )) < truth_hz - DopplerToleranceHz)
         continue;
       for (int i = 0; i < 4; i++) begin
         if (cell_distance(real'(record.peaks[i].peak.code_cell), truth_cell) > CellTolerance)
@@ -267,7 +283,11 @@ module tb_top_xcorr;
     if (near_peaks == 0)
       $display(
           "top_xcorr: %s: the true peak of PRN %0d (%0.0f Hz, cell %0.1f) is among no record's four peaks",
-          label, scenario.weak_prn, truth_hz, truth_cell);
+          label,
+          scenario.weak_prn,
+          truth_hz,
+          truth_cell
+      );
   endfunction
 
   // Say whether the weak PRN is confirmed at its truth, and if not, how the float search sees it
@@ -278,7 +298,9 @@ module tb_top_xcorr;
     found = 0;
     foreach (records[r])
     if (int'(records[r].prn) == scenario.weak_prn - 1 && records[r].phase == 2'd2 &&
-        records[r].detected && !false_report(records[r])) begin
+        records[r].detected && !false_report(
+            records[r]
+        )) begin
       found = 1;
       $display(
           "top_xcorr: %s: PRN %0d detected at its truth: %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
@@ -292,7 +314,8 @@ module tb_top_xcorr;
           label, scenario.weak_prn, ratio, truth_hz, truth_cell, float_ratio_limit);
     end
     if (expect_truth)
-      check(found, $sformatf("%s: PRN %0d is not confirmed at its truth", label, scenario.weak_prn));
+      check(found, $sformatf("%s: PRN %0d is not confirmed at its truth", label, scenario.weak_prn
+            ));
   endfunction
 
   // Count the false reports among a command's records and say what became of the truth
@@ -342,8 +365,8 @@ module tb_top_xcorr;
         $display(
             "top_xcorr: %s: PRN %0d phase %0d reported at %0d Hz cell %0d, truth %0.0f Hz cell %0.1f",
             label, scenario.weak_prn, record.phase, $signed(record.doppler_hz),
-            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(scenario.weak_prn, scenario.weak_delay_chips,
-                                                                       truth_hz));
+            record.peaks[0].peak.code_cell, truth_hz, scenario.cell_of(
+            scenario.weak_prn, scenario.weak_delay_chips, truth_hz));
       end
     end
     foreach (ref_model.search.verified[v])
@@ -377,8 +400,10 @@ module tb_top_xcorr;
     false_predicted = summarize(expected, {label, " (reference)"});
     if (expect_false && expect_rejected)
       check(passes_false_peak(expected), $sformatf(
-            "%s: the reference model rejects every candidate of PRN %0d on the false peak", label,
-            scenario.weak_prn));
+            "%s: the reference model rejects every candidate of PRN %0d on the false peak",
+            label,
+            scenario.weak_prn
+            ));
     else if (expect_false)
       check(false_predicted > 0, $sformatf(
             "%s: the reference model reports no false peak of PRN %0d with the check disabled",
@@ -394,8 +419,10 @@ module tb_top_xcorr;
             ));
     if (expect_rejected && !expect_false)
       check(rejects_false_peak(expected), $sformatf(
-            "%s: the reference model rejects no candidate of PRN %0d on the false peak", label,
-            scenario.weak_prn));
+            "%s: the reference model rejects no candidate of PRN %0d on the false peak",
+            label,
+            scenario.weak_prn
+            ));
     if (model_only) return;
 
     generation++;
@@ -424,15 +451,23 @@ module tb_top_xcorr;
     report_truth(seen_records, label);
     if (expect_rejected && !expect_false)
       check(rejects_false_peak(seen_records), $sformatf(
-            "%s: no check record rejects a candidate of PRN %0d on the false peak", label,
-            scenario.weak_prn));
+            "%s: no check record rejects a candidate of PRN %0d on the false peak",
+            label,
+            scenario.weak_prn
+            ));
 
     // Check that the false peak at the strong satellite's Doppler is never confirmed
     foreach (seen_records[r])
-    if (!expect_false && seen_records[r].phase == 2'd2 && seen_records[r].detected)
-      check(!on_false_peak(seen_records[r]), $sformatf(
-            "%s: PRN %0d confirmed on the false peak at %0d Hz cell %0d", label, scenario.weak_prn,
-            $signed(seen_records[r].doppler_hz), seen_records[r].peaks[0].peak.code_cell));
+      if (!expect_false && seen_records[r].phase == 2'd2 && seen_records[r].detected)
+        check(!on_false_peak(seen_records[r]), $sformatf(
+              "%s: PRN %0d confirmed on the false peak at %0d Hz cell %0d",
+              label,
+              scenario.weak_prn,
+              $signed(
+                  seen_records[r].doppler_hz
+              ),
+              seen_records[r].peaks[0].peak.code_cell
+              ));
   endtask
 
   // Put a channel on the strong satellite a few ms ahead, starting from the truth
@@ -486,8 +521,8 @@ module tb_top_xcorr;
       polls++;
     end while (status[1:0] != 2'(TrackPll) && polls < 2000);
     axil.read(host.RegMsCount, ms);
-    check(status[1:0] == 2'(TrackPll), $sformatf("channel %0d is not in PLL tracking by ms %0d",
-                                                 Channel, ms));
+    check(status[1:0] == 2'(TrackPll), $sformatf(
+          "channel %0d is not in PLL tracking by ms %0d", Channel, ms));
     $display("top_xcorr: channel %0d in PLL tracking at ms %0d, C/N0 %0d", Channel, ms,
              status[31:16]);
   endtask
@@ -515,8 +550,11 @@ module tb_top_xcorr;
       polls++;
     end while (control[12:8] != 5'(prn - 1) && polls < 100);
     check(control[12:8] == 5'(prn - 1), $sformatf(
-          "channel %0d active bank holds PRN field %0d after the reassignment to PRN %0d", Channel,
-          control[12:8], prn));
+          "channel %0d active bank holds PRN field %0d after the reassignment to PRN %0d",
+          Channel,
+          control[12:8],
+          prn
+          ));
     $display("top_xcorr: channel %0d reassigned to PRN %0d after the capture", Channel, prn);
   endtask
 
@@ -565,8 +603,8 @@ module tb_top_xcorr;
     end
     check(found, "no measurement record of the region's channel latch");
     if (!found) return;
-    check(record.mode == TrackPll, $sformatf("channel %0d latched in mode %0d, not in PLL tracking",
-                                             Channel, record.mode));
+    check(record.mode == TrackPll, $sformatf(
+          "channel %0d latched in mode %0d, not in PLL tracking", Channel, record.mode));
     entry.active = 1;
     entry.prn = int'(record.prn);
     entry.assignment = int'(record.assignment);
@@ -591,8 +629,7 @@ module tb_top_xcorr;
     $display(
         "top_xcorr: latch of channel %0d at sample %0d: PRN %0d, assignment %0d, chip %0d + %0d/1024, C/N0 %0d, carried to ms %0d: %0.4f chip from the truth",
         Channel, entry.sample, entry.prn + 1, entry.assignment, entry.code_chip,
-        entry.code_frac_1024, entry.cn0, time_tag,
-        real'(error) / 2048.0);
+        entry.code_frac_1024, entry.cn0, time_tag, real'(error) / 2048.0);
     check(
         error <= 100 && error >= -100, $sformatf(
         "latched phase carried to the time tag is %0.4f chip from the truth", real'(error) / 2048.0
@@ -652,15 +689,23 @@ module tb_top_xcorr;
     if (bits)
       $display(
           "top_xcorr: both satellites carry data bits, PRN %0d's edges 5 ms after PRN %0d's, one %0d ms block with host bits for PRN %0d only",
-          scenario.strong_prn, scenario.weak_prn, scenario.long_k_ms, scenario.weak_prn);
+          scenario.strong_prn,
+          scenario.weak_prn,
+          scenario.long_k_ms,
+          scenario.weak_prn
+      );
     if (source_bits)
       $display(
           "top_xcorr: both satellites carry the same alternating bits with edges 8 ms into every 20 ms block, PRN %0d searched without host bits and PRN %0d with them",
-          scenario.strong_prn, scenario.weak_prn);
+          scenario.strong_prn,
+          scenario.weak_prn
+      );
     if (offbin)
       $display(
           "top_xcorr: both PRNs searched with host bits in one 100 ms block on 25 Hz bins, PRN %0d's nearest bin %0d Hz from its Doppler",
-          scenario.strong_prn, offbin_hz);
+          scenario.strong_prn,
+          offbin_hz
+      );
 
     if (model_only) begin
       time_tag = 32'(scenario.start_ms);
@@ -722,7 +767,7 @@ module tb_top_xcorr;
         // Fill the region from the reference chain instead of capturing it
         check(scenario.prepare(), "reference capture is short");
         for (int w = 0; w < 1024 * scenario.num_segments; w++)
-          words.push_back(ref_model.region_word(scenario.start_ms, w));
+        words.push_back(ref_model.region_word(scenario.start_ms, w));
         host.region_command(scenario.region, scenario.first_segment, scenario.num_segments,
                             RegionCmdSnapshot, u_harness.BackdoorParkMs);
         u_harness.backdoor_region(scenario.region, 32'(scenario.start_ms), words);
@@ -764,8 +809,10 @@ module tb_top_xcorr;
       ref_model.search.source_rule = source_bits ? bul_ref_search::SourceSearchPower :
           bul_ref_search::SourceOneDoppler;
       scenario.command.command_id[15:8] = 8'hEE;
-      run_command(time_tag, source_bits ? "model taking the strong PRN's own search power" :
-                  "model measuring the strong PRN at its bin centre alone", 1, 1);
+      run_command(time_tag,
+                  source_bits ? "model taking the strong PRN's own search power" :
+                  "model measuring the strong PRN at its bin centre alone",
+                  1, 1);
       ref_model.search.source_rule = bul_ref_search::SourceMeasured;
       scenario.command = command;
       run_command(time_tag, source_bits ? "source bits" : "off-bin source", 0, model_only);
@@ -804,12 +851,12 @@ module tb_top_xcorr;
       candidate = strongest_candidate;
       $display(
           "top_xcorr: PRN %0d measured %0d without PRN %0d's wipe-off and %0d with it, against the candidate's %0d and a check margin of %0d",
-          scenario.strong_prn, plain, scenario.weak_prn, wiped, candidate,
-          bul_ref_search::mu(int'(scenario.cfg.check_margin)));
-      check(bul_ref_search::lambda(plain) - bul_ref_search::lambda(candidate) <
-                bul_ref_search::mu(int'(scenario.cfg.check_margin)) &&
-                bul_ref_search::lambda(wiped) - bul_ref_search::lambda(candidate) >=
-                bul_ref_search::mu(int'(scenario.cfg.check_margin)),
+          scenario.strong_prn, plain, scenario.weak_prn, wiped, candidate, bul_ref_search::mu(
+          int'(scenario.cfg.check_margin)));
+      check(bul_ref_search::lambda(plain) - bul_ref_search::lambda(candidate) < bul_ref_search::mu(
+            int'(scenario.cfg.check_margin)) && bul_ref_search::lambda(wiped
+            ) - bul_ref_search::lambda(candidate) >= bul_ref_search::mu(
+            int'(scenario.cfg.check_margin)),
             "the strong channel qualifies alike with and without the weak PRN's wipe-off");
     end
 
