@@ -617,7 +617,7 @@ time to send the remaining beats of one burst plus the write response latency
 of the memory for the last burst, and it does not depend on the length of the
 stream. The unit test measures it with the memory model at a response latency of
 up to 200 clocks and 30% ready (``make test-host_if``): the worst case seen was
-199 clocks. A pulse while no stream runs has no effect.
+209 clocks. A pulse while no stream runs has no effect.
 
 Interrupts and counters
 =======================

@@ -142,7 +142,7 @@ Figures are filled in only from runs of the named make target.
 | The same, an assisted search of 8 PRNs in one-bin passes (one Doppler bin, all 2,048 cells), K = 2, N = 4 | at least 90% | 96.64% (99.61%), 24 records bit-exact | `make fft-busy` |
 | The same at N = 1 | at least 90% | 92.16% (98.65%), 24 records bit-exact; the search phase alone 87.49% | `make fft-busy` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 95.57% of clocks with an input sample (98.59% PERF_FFT_BUSY), 52 records bit-exact with the model | `make test-top_fft_busy` |
-| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 199 clocks at most | `make test-host_if` |
+| Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 209 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks, W always ready | 4 / (L + 16) records per clock, 1/10 at most | 0.0741 and 0.0187 records per clock | `make test-host_if` |
 | Ring record rate at a write response latency of 41 clocks, W always ready | at least R(L) = min(1/10, 4/(L + 16)) records per clock, at most 14.2 clocks per record | measurement ring 12.8 clocks per record over 24 records, dump and result rings 10.0 over 4 | `make test-top_ring_rate` |
 | 24 channels with 1 ms dumps and epochs, a search and a capture-out at once | no record lost | none lost: 196 dump, 168 measurement and 27 result records, DROPPED 0 on every ring | `make test-top_ring_rate` |
