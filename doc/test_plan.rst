@@ -1637,6 +1637,8 @@ Costas loop removed.
        least two clocks after the release and take effect. After the channels
        are assigned again, every record is bit-exact with a model that
        restarted at the reset, and both channels follow their satellites.
+       ``EPOCH_NUMBER`` must read 0 after the reset and 1 once a requested
+       epoch has passed.
      - code error below 0.06 chip
    * - ``top_handoff``
      - One satellite (PRN 7, 1,537 Hz, 3 Hz/s, 48 dB-Hz) is captured in one
@@ -1749,8 +1751,8 @@ lane with the 6-bit replica weight, ``top_track``, ``top_bitsync``,
 ``top_code_jitter`` and ``top_jitter`` (combined build) were last run on the
 lane with the 8-bit weight, ``top_jitter`` after the last merge of the host
 and build changes.
-``top_track_reset`` was last run before that loop processor and the staged
-status were merged, and has not been run since. ``top_commits`` and
+``top_track_reset`` passed on this release's RTL with its EPOCH_NUMBER
+checks. ``top_commits`` and
 ``top_commit_window`` were run in the combined build on the channel banks in
 SRAM with the lanes' slot fields read back from the macros after each take,
 the search tables in SRAM and the model's setup window at 512 clocks, and
