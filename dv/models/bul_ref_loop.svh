@@ -142,8 +142,8 @@ class bul_ref_loop;
     longint d, v;
     if (signal_sum <= 0) return 0;
     if (power_sum <= longint'(signal_sum)) return 65535;
-    d = longint'(lg(longint'(signal_sum))) - longint'(lg(power_sum - longint'(signal_sum)))
-        - longint'(lg(longint'(length)));
+    d = longint'(lg(longint'(signal_sum))) - longint'(lg(power_sum - longint'(signal_sum))) -
+        longint'(lg(longint'(length)));
     v = ((d * Cn0Scale + 8192) >>> 14) + Cn0Offset;
     return v < 0 ? 0 : (v > 65535 ? 65535 : int'(v));
   endfunction
@@ -274,8 +274,8 @@ class bul_ref_loop;
       return 0;
     end
     if (!s.cn0_pair) begin
-      s.prev_i = int'(i);
-      s.prev_q = int'(q);
+      s.prev_i   = int'(i);
+      s.prev_q   = int'(q);
       s.cn0_pair = 1;
       return 0;
     end

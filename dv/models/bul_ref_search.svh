@@ -621,8 +621,8 @@ class bul_ref_search;
   // Measure a latched channel's power in the capture: one pass of one bin over the search span
   // at the channel's Doppler and code phase carried to T0, with the wipe-off of the candidate's
   // PRN when own_bits is set, and return the largest peak within two cells of that phase
-  function longint measure(bul_latch_entry_t entry, int candidate_prn, bit own_bits,
-                           int start_ms, bit [31:0] t0, int k_ms, int blocks);
+  function longint measure(bul_latch_entry_t entry, int candidate_prn, bit own_bits, int start_ms,
+                           bit [31:0] t0, int k_ms, int blocks);
     bul_job_plan_t job;
     nca_bin_result_t results[32];
     bul_databit_t kept;
@@ -634,8 +634,8 @@ class bul_ref_search;
     int carried_cell, doppler_source;
     longint best;
     carried_cell = int'((2048 - (latch_phase(entry, t0) + 511) / 1023) % 2048);
-    doppler_source = int'((longint'($signed(entry.carrier_freq)) * 8184000 +
-                           (longint'(1) << 31)) >>> 32);
+    doppler_source =
+        int'((longint'($signed(entry.carrier_freq)) * 8184000 + (longint'(1) << 31)) >>> 32);
     job = '{default: 0};
     job.prn = entry.prn + 1;
     job.fine_steps = 1;
@@ -659,13 +659,20 @@ class bul_ref_search;
     // Take the largest of the four peaks near the carried phase
     best = 0;
     for (int i = 0; i < 4; i++)
-    if (cyclic_distance(int'(results[0].peaks[i].code_cell), carried_cell) <= 2 &&
-        longint'(results[0].peaks[i].power) > best)
+    if (cyclic_distance(
+            int'(results[0].peaks[i].code_cell), carried_cell
+        ) <= 2 && longint'(results[0].peaks[i].power) > best)
       best = longint'(results[0].peaks[i].power);
     measure_count++;
     if (verbose > 0)
-      $display("ref search: measured channel PRN %0d at carried_cell %0d, %0d Hz, own bits %0d: %0d",
-               job.prn, carried_cell, doppler_source, own_bits, best);
+      $display(
+          "ref search: measured channel PRN %0d at carried_cell %0d, %0d Hz, own bits %0d: %0d",
+          job.prn,
+          carried_cell,
+          doppler_source,
+          own_bits,
+          best
+      );
     return best;
   endfunction
 
@@ -697,7 +704,7 @@ class bul_ref_search;
                + longint'(2 * i - count + 1) * half_step);
   endfunction
 
-  int source_measure_count = 0;  // candidate-source measurements of the last command
+  int source_measure_count  = 0;  // candidate-source measurements of the last command
   int source_measure_passes = 0;  // their passes
 
   // Power of a candidate source with another wipe-off set. Only SourceMeasured is the block's
@@ -746,20 +753,34 @@ class bul_ref_search;
                results);
       if (pass_saturated) clipped = 1;
       for (int p = 0; p < 4; p++)
-      if (cyclic_distance(int'(results[0].peaks[p].code_cell), cs) <= 2 &&
-          longint'(results[0].peaks[p].power) > best)
+      if (cyclic_distance(
+              int'(results[0].peaks[p].code_cell), cs
+          ) <= 2 && longint'(results[0].peaks[p].power) > best)
         best = longint'(results[0].peaks[p].power);
       source_measure_passes++;
       if (verbose > 0)
-        $display("ref search: source PRN %0d sub-bin %0d of %0d, word %08h: peak %0d cell %0d",
-                 source_prn, i, count, words[0], results[0].peaks[0].power,
-                 results[0].peaks[0].code_cell);
+        $display(
+            "ref search: source PRN %0d sub-bin %0d of %0d, word %08h: peak %0d cell %0d",
+            source_prn,
+            i,
+            count,
+            words[0],
+            results[0].peaks[0].power,
+            results[0].peaks[0].code_cell
+        );
     end
     databits[source_prn-1] = kept;
     source_measure_count++;
     if (verbose > 0)
-      $display("ref search: measured candidate source PRN %0d at cell %0d, %0d Hz, %0d sub-bins, own bits %0d: %0d",
-               source_prn, cs, ds, count, own_bits, best);
+      $display(
+          "ref search: measured candidate source PRN %0d at cell %0d, %0d Hz, %0d sub-bins, own bits %0d: %0d",
+          source_prn,
+          cs,
+          ds,
+          count,
+          own_bits,
+          best
+      );
     return best;
   endfunction
 
@@ -816,9 +837,8 @@ class bul_ref_search;
   endfunction
 
   // Record of a PRN that a phase does not search for lack of data bits
-  static function result_record_t bits_missing_record(command_t command, bit [15:0] generation,
-                                                      int prn, bit [1:0] phase,
-                                                      bit [31:0] time_tag);
+  static function result_record_t bits_missing_record(
+      command_t command, bit [15:0] generation, int prn, bit [1:0] phase, bit [31:0] time_tag);
     result_record_t record;
     record = blank_record(command, generation);
     record.header.flags = StatusDataBitsMissing;
@@ -843,8 +863,9 @@ class bul_ref_search;
       int edge_ms, edge_sample;
 
       // Wipe off the data bits of a covered block, leave any other block as it is
-      void'(block_bits(job.prn, span_tag, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms,
-                       edge_sample));
+      void'(block_bits(
+          job.prn, span_tag, 2048 * longint'(b * k_ms), k_ms, signs, edge_ms, edge_sample
+      ));
       for (int u = 0; u < (fine_count + 1) / 2; u++) begin
         bul_cplx_t lane_a[2048];
         bul_cplx_t lane_b[2048];
@@ -869,8 +890,8 @@ class bul_ref_search;
                 int'(((longint'(b * k_ms) * e_of(dopplers[h][m]) + (1 << 20)) >>> 21) & 2047);
             inverse(spectrum, exponent, spectrum_bits, rotations[m], scale, power, clipped,
                     time_index);
-            accumulate(power, clipped, time_index, slot, cell_offset, b == 0, b == blocks - 1,
-                       job, results[slot]);
+            accumulate(power, clipped, time_index, slot, cell_offset, b == 0, b == blocks - 1, job,
+                       results[slot]);
           end
         end
       end
@@ -970,7 +991,7 @@ class bul_ref_search;
             for (int i = 0; i < 4; i++) record.peaks[i].peak = results[slot].peaks[i];
             record.saturated = results[slot].saturated;
             record.power_scale = power_scale(k_ms);
-            record.detected  = 32'(results[slot].peaks[0].power) > record.threshold;
+            record.detected = 32'(results[slot].peaks[0].power) > record.threshold;
             records.push_back(record);
 
             // Offer the bin's peaks to the candidate list
@@ -1080,40 +1101,59 @@ class bul_ref_search;
                   2548;
               if (latch[s].cn0 != 0 && estimate + 510 - own < mu(int'(cfg.check_margin))) continue;
               if (own_bits && !measured_own[s]) begin
-                power_own[s] = measure(latch[s], prn, 1, int'(command.search_start_ms), t0, k_ms,
-                                       blocks);
+                power_own[s] =
+                    measure(latch[s], prn, 1, int'(command.search_start_ms), t0, k_ms, blocks);
                 measured_own[s] = 1;
                 clipped_own[s] = pass_saturated;
                 code(prn);
               end
               if (!own_bits && !measured_empty[s]) begin
-                power_empty[s] = measure(latch[s], prn, 0, int'(command.search_start_ms), t0,
-                                         k_ms, blocks);
+                power_empty[s] =
+                    measure(latch[s], prn, 0, int'(command.search_start_ms), t0, k_ms, blocks);
                 measured_empty[s] = 1;
                 clipped_empty[s] = pass_saturated;
                 code(prn);
               end
               source_power = own_bits ? power_own[s] : power_empty[s];
               if (own_bits ? clipped_own[s] : clipped_empty[s]) measure_clipped = 1;
-            end else if (!own_bits && !own_set(source_prn, t0) ||
-                         source_rule == SourceSearchPower) begin
+            end else if (!own_bits && !own_set(
+                    source_prn, t0
+                ) || source_rule == SourceSearchPower) begin
               source_power = candidates[source_prn-1][0].power;
             end else begin
               // Measure a candidate source with another wipe-off set on the sub-bins of its bin,
               // once per command for the empty set and once per PRN for the PRN's own set
               if (own_bits && !source_measured_own[source_prn-1]) begin
                 source_power_own[source_prn-1] = measure_source(
-                    source_prn, candidates[source_prn-1][0].code_cell, doppler_source, prn, 1,
-                    int'(command.search_start_ms), t0, k_ms, blocks, width,
-                    source_clipped_own[source_prn-1]);
+                    source_prn,
+                    candidates[source_prn-1][0].code_cell,
+                    doppler_source,
+                    prn,
+                    1,
+                    int'(command.search_start_ms),
+                    t0,
+                    k_ms,
+                    blocks,
+                    width,
+                    source_clipped_own[source_prn-1]
+                );
                 source_measured_own[source_prn-1] = 1;
                 code(prn);
               end
               if (!own_bits && !source_measured_empty[source_prn-1]) begin
                 source_power_empty[source_prn-1] = measure_source(
-                    source_prn, candidates[source_prn-1][0].code_cell, doppler_source, prn, 0,
-                    int'(command.search_start_ms), t0, k_ms, blocks, width,
-                    source_clipped_empty[source_prn-1]);
+                    source_prn,
+                    candidates[source_prn-1][0].code_cell,
+                    doppler_source,
+                    prn,
+                    0,
+                    int'(command.search_start_ms),
+                    t0,
+                    k_ms,
+                    blocks,
+                    width,
+                    source_clipped_empty[source_prn-1]
+                );
                 source_measured_empty[source_prn-1] = 1;
                 code(prn);
               end
@@ -1208,12 +1248,15 @@ class bul_ref_search;
         // verification record
         if (command.verify_k_ms > 20 && !span_covered(
                 prn,
-                verify_time_tag(command, region_time_tag),
+                verify_time_tag(
+                    command, region_time_tag
+                ),
                 int'(command.verify_k_ms),
                 int'(command.verify_n)
             )) begin
           records.insert(verify_first + refused, bits_missing_record(
-                         command, generation, prn, 2'd2, verify_time_tag(command, region_time_tag)));
+                         command, generation, prn, 2'd2, verify_time_tag(command, region_time_tag)
+                         ));
           refused++;
           continue;
         end

@@ -330,7 +330,8 @@ class bul_ref_track_env;
   // Hand the logged DFE output to the C/N0 meter
   function void feed_meter();
     if (meter == null) return;
-    foreach (model.dfe_count[i]) meter.add(model.dfe_count[i], model.dfe_out_i[i], model.dfe_out_q[i]);
+    foreach (model.dfe_count[i])
+    meter.add(model.dfe_count[i], model.dfe_out_i[i], model.dfe_out_q[i]);
     model.dfe_count.delete();
     model.dfe_out_i.delete();
     model.dfe_out_q.delete();

@@ -245,11 +245,11 @@ class bul_cn0_meter;
           block_q.push_back(open_q[s]);
           block_end.push_back(sample_count);
         end
-        whole[s] = started[s];
+        whole[s]   = started[s];
         started[s] = 1;
-        period[s] = this_period;
-        open_i[s] = 0.0;
-        open_q[s] = 0.0;
+        period[s]  = this_period;
+        open_i[s]  = 0.0;
+        open_q[s]  = 0.0;
       end
 
       // Wipe off the code, the data bit and the carrier

@@ -238,15 +238,15 @@ class bul_search_scenario;
     command.verify_k_ms = 20;
     command.verify_n = 1;
     xcorr_window(strong_prn, int'(strong_doppler_hz) + 62, expected_cell(0));
-    xcorr_window(weak_prn, int'(strong_doppler_hz) + 62,
-                 cell_of(weak_prn, false_peak_chips(), strong_doppler_hz));
+    xcorr_window(weak_prn, int'(strong_doppler_hz) + 62, cell_of(
+                 weak_prn, false_peak_chips(), strong_doppler_hz));
   endfunction
 
   // Search both PRNs with host bits in one 100 ms block, on 25 Hz bins. The weak PRN has a bin
   // on the strong satellite's Doppler, and the strong PRN's nearest bin is offset_hz away.
   function void xcorr_offbin_scenario(int offset_hz);
     first_segment = 0;
-    num_segments = 15;
+    num_segments  = 15;
     same_bits(10.0);
     cfg.threshold_factor = 16'd2358;  // exponential factor 9.21 for 10^-4 per cell, N = 1
     cfg.fine_steps = 4;
@@ -271,8 +271,8 @@ class bul_search_scenario;
     // Place bins at -42, -17, 8 and 33 Hz from the strong Doppler for the strong PRN and at
     // -50, -25, 0 and 25 Hz for the weak one, with 8 Hz as offset_hz
     xcorr_window(strong_prn, int'(strong_doppler_hz) - 13 + offset_hz, expected_cell(0));
-    xcorr_window(weak_prn, int'(strong_doppler_hz) - 13,
-                 cell_of(weak_prn, false_peak_chips(), strong_doppler_hz));
+    xcorr_window(weak_prn, int'(strong_doppler_hz) - 13, cell_of(
+                 weak_prn, false_peak_chips(), strong_doppler_hz));
   endfunction
 
   // Set the strong satellite's bits over the first block of the span so that their sum cancels
@@ -285,8 +285,8 @@ class bul_search_scenario;
     bit held;
     sat = fe.sats[0];
     size = sat.data_bits.size();
-    first = longint'($floor((code_chips_at(sat, start_ms, 0.0) - 1023.0 * sat.data_offset_ms)
-                            / 20460.0));
+    first = longint
+        '($floor((code_chips_at(sat, start_ms, 0.0) - 1023.0 * sat.data_offset_ms) / 20460.0));
     index = int'((first % size + size) % size);
     held = sat.data_bits[index];
     sat.data_bits[(index+1)%size] = !held;
@@ -453,9 +453,12 @@ class bul_search_scenario;
   function real code_chips_at(bul_sat sat, longint ms, real position);
     real dfe_sample, fe_sample;
     dfe_sample = 8184.0 * real'(ms) + (1023.0 * position + 511.0) / 256.0;
-    fe_sample = 2.0 * dfe_sample - 4.0;
-    return fe.code_chips(sat, longint'($floor(fe_sample))) +
-        (fe_sample - $floor(fe_sample)) * 1.023e6 / 16.368e6;
+    fe_sample  = 2.0 * dfe_sample - 4.0;
+    return fe.code_chips(
+        sat, longint'($floor(fe_sample))
+    ) + (fe_sample - $floor(
+        fe_sample
+    )) * 1.023e6 / 16.368e6;
   endfunction
 
   // Acquisition sample, counted from the start of receiver ms ms, at which the satellite's
@@ -552,9 +555,8 @@ class bul_search_scenario;
 
     // Give the host data bits on the capture's samples
     if (with_bits && databits[prn-1].bit_count > 0) begin
-      $fwrite(fd, "\"bit_edge\": %0d, \"bit_signs\": [",
-              2048 * longint'($signed(databits[prn-1].edge_ms - 32'(start_ms)))
-              + databits[prn-1].edge_sample);
+      $fwrite(fd, "\"bit_edge\": %0d, \"bit_signs\": [", 2048 * longint'($signed
+              (databits[prn-1].edge_ms - 32'(start_ms))) + databits[prn-1].edge_sample);
       for (int j = 0; j < databits[prn-1].bit_count; j++)
       $fwrite(fd, "%s%0d", j == 0 ? "" : ", ", databits[prn-1].signs[j]);
       $fwrite(fd, "], ");

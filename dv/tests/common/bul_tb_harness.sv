@@ -36,10 +36,10 @@ module bul_tb_harness #(
   // Follow the clock of the one device in every copy of the combined build, so
   // that all the tests' clock edges share a single trigger in the simulator
 `ifdef BUL_TB_COMBINED
-  wire    clk = bul_tb_top.u_device.device_clk;
-  logic   device_clk = 1'b0;
+  wire  clk = bul_tb_top.u_device.device_clk;
+  logic device_clk = 1'b0;
 `else
-  logic   clk = 1'b0;
+  logic clk = 1'b0;
 `endif
   logic   rst_n;
   longint cycle = 0;
@@ -249,9 +249,11 @@ module bul_tb_harness #(
     status = `BUL_TB_DUT.region_status[region];
     words = int'(status.num_segments) * bul_pkg::SegmentWords;
     physical = (word + int'(status.wrap_offset) / bul_pkg::SamplesPerWord) % words;
-    return buffer_read((int'(`BUL_TB_BUFFER.u_regions.first_q[region]) +
+    return buffer_read(
+        (int'(`BUL_TB_BUFFER.u_regions.first_q[region]) +
                         physical / bul_pkg::SegmentWords) % bul_pkg::NumSegments,
-                       physical % bul_pkg::SegmentWords);
+        physical % bul_pkg::SegmentWords
+    );
   endfunction
 
   // Check that a region waits for the park start and has not begun to write
@@ -298,9 +300,9 @@ module bul_tb_harness #(
     total = int'(status.num_segments) * bul_pkg::SegmentWords;
 
     // Check that the region is parked and the words fit it
-    if (!rst_n || status.state != bul_pkg::RegionCapturing ||
-        !parked(region) ||
-        words.size() != total || wrap_words < 0 || wrap_words >= total) begin
+    if (!rst_n || status.state != bul_pkg::RegionCapturing || !parked(
+            region
+        ) || words.size() != total || wrap_words < 0 || wrap_words >= total) begin
       $display("harness: backdoor fill of region %0d refused: state %0d, %0d words for %0d",
                region, status.state, words.size(), total);
       $display("TEST FAILED");
