@@ -93,8 +93,15 @@ module bul_search_scheduler
 
   `include "bul_assert.svh"
 
+  localparam int unsigned RecordW = $bits(result_record_t);
+
   // Command control
   cmd_state_e state_q;
+  cmd_flags_t flags_q;
+  // Only the record states of the inverted copy are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_flags_t flags_n_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The host sequence and reserved words of a command are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   command_t cmd_q;
@@ -202,6 +209,7 @@ module bul_search_scheduler
   logic output_room;
   logic output_idle;
   logic status_sent_q;
+  result_record_t cross_record;
   logic status_pending;
   logic final_ready;
 
@@ -271,6 +279,8 @@ module bul_search_scheduler
       .dp_abort_o           (dp_abort_o),
       .pool_busy_o          (pool_busy_o),
       .state_o              (state_q),
+      .flags_o              (flags_q),
+      .flags_n_o            (flags_n_q),
       .cmd_o                (cmd_q),
       .status_o             (status_q),
       .generation_o         (generation_q),
@@ -306,7 +316,7 @@ module bul_search_scheduler
       search_scale_q <= '0;
       verify_scale_q <= '0;
     end else begin
-      if (state_q == CmdCheck) begin
+      if (flags_q.check) begin
         cfg_q <= search_cfg_i;
       end
       search_scale_q <= search_scale;
@@ -331,7 +341,7 @@ module bul_search_scheduler
       .scale_o(verify_scale)
   );
 
-  assign engine_run = (state_q == CmdSearch) || (state_q == CmdCross) || (state_q == CmdVerify);
+  assign engine_run = flags_q.search || flags_q.cross_check || flags_q.verify;
 
   // Data bits of the search phase's PRNs, then of the candidates to verify
 
@@ -399,13 +409,13 @@ module bul_search_scheduler
       .generation_i(generation_q),
       .final_release_i(nca_result_valid_i && results_ready),
       .dp_op_valid_o(issue_op_valid),
-      .dp_op_ready_i(dp_op_ready_i && (state_q != CmdCross)),
+      .dp_op_ready_i(dp_op_ready_i && !flags_q.cross_check),
       .dp_op_o(issue_op),
-      .dp_done_valid_i(dp_done_valid_i && (state_q != CmdCross)),
+      .dp_done_valid_i(dp_done_valid_i && !flags_q.cross_check),
       .dp_done_i(dp_done_i),
       .nca_pass_valid_o(issue_pass_valid),
       .nca_pass_o(issue_pass),
-      .nca_pass_done_i(nca_pass_done_i && (state_q != CmdCross)),
+      .nca_pass_done_i(nca_pass_done_i && !flags_q.cross_check),
       .nca_idle_i(nca_idle_i),
       .idle_o(issue_idle)
   );
@@ -415,7 +425,7 @@ module bul_search_scheduler
       .rst_ni            (rst_ni),
       .clear_i           (clear_q),
       .start_i           (verify_start),
-      .enable_i          ((state_q == CmdSearch) || (state_q == CmdVerify)),
+      .enable_i          (flags_q.search || flags_q.verify),
       .ring_i            (ring),
       .result_ptr_o      (result_ptr),
       .step_hz_i         (step_hz),
@@ -433,7 +443,7 @@ module bul_search_scheduler
 
   // Search records go to the host and the table, verification bins to the verify unit
   assign record_accept = record_valid && (verify_phase_q ? verify_bin_ready :
-      (in_take && (state_q == CmdSearch)));
+      (in_take && flags_q.search));
 
   bul_search_scheduler_candidates u_candidates (
       .clk_i           (clk_i),
@@ -485,17 +495,17 @@ module bul_search_scheduler
       .latch_data_i      (latch_read_data),
       .latch_missing_i   (latch_missing),
       .dp_op_valid_o     (check_op_valid),
-      .dp_op_ready_i     (dp_op_ready_i && (state_q == CmdCross)),
+      .dp_op_ready_i     (dp_op_ready_i && flags_q.cross_check),
       .dp_op_o           (check_op),
-      .dp_done_valid_i   (dp_done_valid_i && (state_q == CmdCross)),
+      .dp_done_valid_i   (dp_done_valid_i && flags_q.cross_check),
       .dp_done_i         (dp_done_i),
       .leak_power_i      (dp_leak_power_i),
       .nca_pass_valid_o  (check_pass_valid),
       .nca_pass_o        (check_pass),
-      .nca_result_valid_i(nca_result_valid_i && (state_q == CmdCross)),
+      .nca_result_valid_i(nca_result_valid_i && flags_q.cross_check),
       .nca_result_ready_o(check_result_ready),
       .nca_result_i      (nca_result_i),
-      .nca_pass_done_i   (nca_pass_done_i && (state_q == CmdCross)),
+      .nca_pass_done_i   (nca_pass_done_i && flags_q.cross_check),
       .record_valid_o    (check_record_valid),
       .record_ready_i    (check_record_ready),
       .record_o          (check_record),
@@ -563,12 +573,12 @@ module bul_search_scheduler
   );
 
   // Operations leave from the issue streams or the check, never while aborting
-  assign dp_op_valid_o = engine_run && ((state_q == CmdCross) ? check_op_valid : issue_op_valid);
-  assign dp_op_o = (state_q == CmdCross) ? check_op : issue_op;
-  assign nca_pass_valid_o = engine_run && ((state_q == CmdCross) ? check_pass_valid :
+  assign dp_op_valid_o = engine_run && (flags_q.cross_check ? check_op_valid : issue_op_valid);
+  assign dp_op_o = flags_q.cross_check ? check_op : issue_op;
+  assign nca_pass_valid_o = engine_run && (flags_q.cross_check ? check_pass_valid :
       issue_pass_valid);
-  assign nca_pass_o = (state_q == CmdCross) ? check_pass : issue_pass;
-  assign nca_result_ready_o = (state_q == CmdCross) ? check_result_ready : results_ready;
+  assign nca_pass_o = flags_q.cross_check ? check_pass : issue_pass;
+  assign nca_result_ready_o = flags_q.cross_check ? check_result_ready : results_ready;
 
   // ---------------------------------------------------------------------------
   // Result records
@@ -603,46 +613,32 @@ module bul_search_scheduler
   end
 
   // Pick the record source of the phase
-  assign status_pending = (state_q == CmdFinal) && !final_search_q && !status_sent_q;
+  assign status_pending = flags_q.final_record && !final_search_q && !status_sent_q;
+  assign in_valid = (flags_q.search && record_valid && !verify_phase_q) ||
+      (flags_q.refuse && (refuse_pending_q != '0)) || (flags_q.cross_check && check_record_valid) ||
+      (flags_q.verify && verify_record_valid) || status_pending;
+
+  // Select the record with the inverted flags. A record outside these states
+  // is never taken, so it may read as zero.
   always_comb begin
-    in_valid  = 1'b0;
-    in_record = status_record;
-    case (state_q)
-      CmdSearch: begin
-        in_valid  = record_valid && !verify_phase_q;
-        in_record = bin_record.record;
-      end
-      CmdRefuse: begin
-        in_valid  = (refuse_pending_q != '0);
-        in_record = refuse_record_q;
-      end
-      CmdCross: begin
-        in_valid = check_record_valid;
-        in_record = check_record;
-        in_record.power_scale = search_scale_q;
-      end
-      CmdVerify: begin
-        in_valid  = verify_record_valid;
-        in_record = verify_record;
-      end
-      CmdFinal: begin
-        in_valid  = status_pending;
-        in_record = status_record;
-      end
-      default: begin
-      end
-    endcase
+    cross_record = check_record;
+    cross_record.power_scale = search_scale_q;
+    in_record = ({RecordW{!flags_n_q.search}} & bin_record.record) |
+        ({RecordW{!flags_n_q.refuse}} & refuse_record_q) |
+        ({RecordW{!flags_n_q.cross_check}} & cross_record) |
+        ({RecordW{!flags_n_q.verify}} & verify_record) |
+        ({RecordW{!flags_n_q.final_record}} & status_record);
   end
 
-  assign final_ready = (state_q == CmdFinal) && !status_pending;
-  assign in_take = in_valid && output_room && ((state_q != CmdSearch) || table_ready);
-  assign check_record_ready = in_take && (state_q == CmdCross);
-  assign verify_record_ready = in_take && (state_q == CmdVerify);
+  assign final_ready = flags_q.final_record && !status_pending;
+  assign in_take = in_valid && output_room && (!flags_q.search || table_ready);
+  assign check_record_ready = in_take && flags_q.cross_check;
+  assign verify_record_ready = in_take && flags_q.verify;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_sent_q <= 1'b0;
-    end else if (state_q == CmdFinal && in_take) begin
+    end else if (flags_q.final_record && in_take) begin
       status_sent_q <= 1'b1;
     end else if (state_q == CmdIdle) begin
       status_sent_q <= 1'b0;

@@ -61,6 +61,8 @@ module bul_search_scheduler_control
 
     // Command state
     output cmd_state_e                   state_o,
+    output cmd_flags_t                   flags_o,
+    output cmd_flags_t                   flags_n_o,
     output command_t                     cmd_o,
     output result_status_e               status_o,
     output logic           [   GenW-1:0] generation_o,
@@ -96,6 +98,8 @@ module bul_search_scheduler_control
   localparam logic [7:0] MaxUncoveredMs = 8'd20;
 
   cmd_state_e state_q, state_d;
+  cmd_flags_t flags_q, flags_d;
+  cmd_flags_t flags_n_q;
   command_t cmd_q;
   logic queue_pop;
   logic own_search_q, own_search_d;
@@ -139,8 +143,8 @@ module bul_search_scheduler_control
   logic [SpanW-1:0] verify_region_ms;
   logic [SpanW-1:0] search_end;
   logic [SpanW-1:0] verify_end;
-  logic [15:0] search_kn;
-  logic [15:0] verify_kn;
+  logic [15:0] search_kn_q;
+  logic [15:0] verify_kn_q;
   logic search_malformed;
   logic verify_malformed;
   logic capture_malformed;
@@ -165,8 +169,6 @@ module bul_search_scheduler_control
   assign verify_region_ms = SpanW'({region_status_i[cmd_q.verify_region].num_segments, 3'd0});
   assign search_end = SpanW'(cmd_q.search_start_ms) + SpanW'(cmd_q.search_length_ms);
   assign verify_end = SpanW'(cmd_q.verify_start_ms) + SpanW'(cmd_q.verify_length_ms);
-  assign search_kn = cmd_q.k_ms * cmd_q.n;
-  assign verify_kn = cmd_q.verify_k_ms * cmd_q.verify_n;
 
   // Check a span against a region's size only once a capture has given it one.
   // An idle region has no size yet, and its acquire is refused as not valid.
@@ -175,10 +177,10 @@ module bul_search_scheduler_control
 
   assign search_malformed = (cmd_q.k_ms == '0) || (cmd_q.n == '0) ||
       (cmd_q.search_length_ms == '0) || (search_sized && (search_end > search_region_ms)) ||
-      (search_kn > cmd_q.search_length_ms) || (prn_set == '0);
+      (search_kn_q > cmd_q.search_length_ms) || (prn_set == '0);
   assign verify_malformed = (cmd_q.verify_k_ms == '0) || (cmd_q.verify_n == '0) ||
       (cmd_q.verify_length_ms == '0) || (verify_sized && (verify_end > verify_region_ms)) ||
-      (verify_kn > cmd_q.verify_length_ms) || (same_region &&
+      (verify_kn_q > cmd_q.verify_length_ms) || (same_region &&
       !((verify_end <= SpanW'(cmd_q.search_start_ms)) ||
         (search_end <= SpanW'(cmd_q.verify_start_ms))));
   assign capture_end = 35'(cmd_q.search_start_ms) * 35'(WordsPerMs) + 35'(cmd_q.capture_words);
@@ -250,6 +252,7 @@ module bul_search_scheduler_control
         generation_d = search_generation_i;
         assisted_d = is_assisted;
         prn_set_d = prn_set;
+        bits_verify_d = 1'b0;
         if (abort_seen_q) begin
           status_d = ResultAborted;
           abort_done_d = 1'b1;
@@ -275,18 +278,18 @@ module bul_search_scheduler_control
         end
       end
 
-      // Own the search region, then the verification region
+      // Own the search region, then the verification region. The tags are
+      // taken whatever the answer, to keep acquire_ok_i off their enables.
       CmdAcquireSearch: begin
+        region_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
+        verify_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
         if (acquire_ok_i) begin
           own_search_d = 1'b1;
-          region_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
-          verify_tag_d = region_status_i[cmd_q.search_region].time_tag_ms;
           if (is_search && !same_region) begin
             state_d = CmdAcquireVerify;
           end else if (is_search) begin
             state_d = CmdBits;
             bits_start = 1'b1;
-            bits_verify_d = 1'b0;
           end else begin
             state_d = CmdCapture;
           end
@@ -297,12 +300,11 @@ module bul_search_scheduler_control
       end
 
       CmdAcquireVerify: begin
+        verify_tag_d = region_status_i[cmd_q.verify_region].time_tag_ms;
         if (acquire_ok_i) begin
           own_verify_d = 1'b1;
-          verify_tag_d = region_status_i[cmd_q.verify_region].time_tag_ms;
           state_d = CmdBits;
           bits_start = 1'b1;
-          bits_verify_d = 1'b0;
         end else begin
           status_d = ResultRegionNotValid;
           state_d  = CmdRelease;
@@ -441,16 +443,16 @@ module bul_search_scheduler_control
           state_d = CmdFinal;
           handoff_cmd_d = 1'b0;
         end
+        // Only a refused search acquire goes to the final record from these
+        // states. No refusal record is pending before the data bits are read.
         CmdAcquireSearch, CmdAcquireVerify, CmdBits, CmdRefuse, CmdSearch, CmdCross, CmdVerify: begin
-          if (state_d == CmdFinal) begin
+          if (state_q == CmdAcquireSearch && !acquire_ok_i) begin
             abort_done_d = 1'b1;
           end else begin
             status_d = ResultAborted;
             abort_seen_d = 1'b1;
             final_search_d = 1'b0;
             dp_abort_d = 1'b1;
-            // Drop the refusal records that have not been written
-            refuse_pending_d = '0;
             state_d = CmdAbortDrain;
           end
         end
@@ -475,6 +477,34 @@ module bul_search_scheduler_control
     if (cmd_done_i) begin
       handoff_cmd_d = 1'b0;
     end
+
+    // Drop the refusal records that an abort leaves unwritten
+    if (abort_i && (state_q == CmdBits || state_q == CmdRefuse)) begin
+      refuse_pending_d = '0;
+    end
+  end
+
+  // Decode the next state into flags, so that no wide select hangs on a state compare
+  always_comb begin
+    flags_d = '0;
+    flags_d.check = (state_d == CmdCheck);
+    flags_d.refuse = (state_d == CmdRefuse);
+    flags_d.search = (state_d == CmdSearch);
+    flags_d.cross_check = (state_d == CmdCross);
+    flags_d.verify = (state_d == CmdVerify);
+    flags_d.final_record = (state_d == CmdFinal);
+  end
+
+  // Keep an inverted copy for the record select. Synthesis merges equal
+  // registers, and the copy gives the select its own drivers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q   <= '0;
+      flags_n_q <= '1;
+    end else begin
+      flags_q   <= flags_d;
+      flags_n_q <= ~flags_d;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,6 +527,8 @@ module bul_search_scheduler_control
       verify_tag_q <= '0;
       time_tag_q <= '0;
       verify_time_tag_q <= '0;
+      search_kn_q <= '0;
+      verify_kn_q <= '0;
       clear_q <= 1'b0;
       verify_phase_q <= 1'b0;
       cross_started_q <= 1'b0;
@@ -536,6 +568,10 @@ module bul_search_scheduler_control
       time_tag_q <= region_tag_q + MsW'(cmd_q.search_start_ms);
       verify_time_tag_q <= verify_tag_q + MsW'(cmd_q.verify_start_ms);
 
+      // Multiply the span lengths out in the clock after the pop, before the checks
+      search_kn_q <= cmd_q.k_ms * cmd_q.n;
+      verify_kn_q <= cmd_q.verify_k_ms * cmd_q.verify_n;
+
       // Clear the search engine a clock after an abort or the last record
       clear_q <= dp_abort_d || cmd_done_i;
       if (clear_q) begin
@@ -573,6 +609,8 @@ module bul_search_scheduler_control
 
   assign queue_pop_o = queue_pop;
   assign state_o = state_q;
+  assign flags_o = flags_q;
+  assign flags_n_o = flags_n_q;
   assign cmd_o = cmd_q;
   assign status_o = status_q;
   assign generation_o = generation_q;
@@ -594,8 +632,8 @@ module bul_search_scheduler_control
   assign engine_started_o = engine_started_q;
   assign time_tag_o = time_tag_q;
   assign verify_time_tag_o = verify_time_tag_q;
-  assign search_kn_o = search_kn;
-  assign verify_kn_o = verify_kn;
+  assign search_kn_o = search_kn_q;
+  assign verify_kn_o = verify_kn_q;
 
   // ---------------------------------------------------------------------------
   // Abort bound
@@ -623,6 +661,10 @@ module bul_search_scheduler_control
               == CmdTake, clk_i, rst_ni)
   `BUL_ASSERT(SchedNoAcquireOwned,
               !(acquire_valid_o && state_q == CmdAcquireSearch) || !own_search_q, clk_i, rst_ni)
+  `BUL_ASSERT(
+      SchedFlagsMatchState,
+      flags_q.check == (state_q == CmdCheck) && flags_q.refuse == (state_q == CmdRefuse) && flags_q.search == (state_q == CmdSearch) && flags_q.cross_check == (state_q == CmdCross) && flags_q.verify == (state_q == CmdVerify) && flags_q.final_record == (state_q == CmdFinal) && flags_n_q == ~flags_q,
+      clk_i, rst_ni)
   `BUL_ASSERT(SchedRefusalsPending, (refuse_pending_q & ~refused_q) == '0, clk_i, rst_ni)
   `BUL_ASSERT(SchedNoRefusalOutside, (state_q == CmdRefuse) || (refuse_pending_q == '0), clk_i,
               rst_ni)

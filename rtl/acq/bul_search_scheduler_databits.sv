@@ -27,7 +27,7 @@ module bul_search_scheduler_databits
 
   `include "bul_assert.svh"
 
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 8;
   localparam int unsigned OffsetW = 14;
   localparam int unsigned QuotientW = 10;
   localparam logic signed [MsW-1:0] NearestMs = 32'sd4095;
@@ -48,6 +48,7 @@ module bul_search_scheduler_databits
   logic [PrnW-1:0] prn_q[Stages];
 
   // Entry terms
+  databit_entry_t entry_q;
   logic usable_q;
   logic [OffsetW-1:0] offset_q;
   logic [CellW-1:0] edge_sample_q[2];
@@ -60,10 +61,10 @@ module bul_search_scheduler_databits
   logic [4:0] rest;
   databit_plan_t start_q;
   logic [9:0] span_end;
-  logic signed [BitIndexW-1:0] last_bit;
+  logic [9:0] span_end_q;
   logic signed [BitIndexW-1:0] last_bit_q;
-  logic signed [BitIndexW-1:0] first_index_q;
-  logic [BitCountW-1:0] cover_count_q;
+  logic signed [BitIndexW-1:0] first_index_q[2];
+  logic [BitCountW-1:0] cover_count_q[2];
 
   databit_plan_t [NumPrns-1:0] plan_q;
   logic [NumPrns-1:0] covered_q;
@@ -93,11 +94,14 @@ module bul_search_scheduler_databits
       walking_q <= 1'b0;
       valid_q <= '0;
     end else begin
-      if (start_i) begin
+      // Follow the PRN set until a walk starts, so that the start only sets one flop
+      if (!walking_q) begin
         remaining_q <= set_i;
-        walking_q   <= 1'b1;
       end else if (read) begin
         remaining_q <= remaining_q & ~(32'd1 << lowest_prn);
+      end
+      if (start_i) begin
+        walking_q <= 1'b1;
       end
       if (walking_q && remaining_q == '0 && valid_q == '0) begin
         walking_q <= 1'b0;
@@ -123,7 +127,6 @@ module bul_search_scheduler_databits
   // Blocks end in bit j + floor((ms + span - 1) / 20) for u = 0 ms and sample
   assign span_end = (span_ms_i > 16'(SpanLimit - 10'd20)) ? SpanLimit :
       10'(start_q.ms) + 10'(span_ms_i) - 10'(start_q.sample == '0);
-  assign last_bit = start_q.index + BitIndexW'(per_bit(span_end));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,23 +141,30 @@ module bul_search_scheduler_databits
         count_q[s] <= '0;
         signs_q[s] <= '0;
       end
+      entry_q <= '0;
       plan_q <= '0;
       covered_q <= '0;
+      span_end_q <= '0;
       last_bit_q <= '0;
-      first_index_q <= '0;
-      cover_count_q <= '0;
+      for (int unsigned s = 0; s < 2; s++) begin
+        first_index_q[s] <= '0;
+        cover_count_q[s] <= '0;
+      end
     end else begin
-      // Take the entry two clocks after its read
+      // Register the entry two clocks after its read, before any arithmetic
+      entry_q <= databit_entry_i;
+
+      // Place the entry against the span's time tag
       begin
         logic signed [MsW-1:0] delta;
         logic [BitCountW-1:0] count;
-        delta = $signed(time_tag_i - databit_entry_i.edge_ms);
-        count = (databit_entry_i.bit_count > MaxBits) ? MaxBits : databit_entry_i.bit_count;
+        delta = $signed(time_tag_i - entry_q.edge_ms);
+        count = (entry_q.bit_count > MaxBits) ? MaxBits : entry_q.bit_count;
         usable_q <= (delta <= NearestMs) && (delta >= FarthestMs) && (count != '0);
         offset_q <= OffsetW'(delta) + OffsetMs;
-        edge_sample_q[0] <= databit_entry_i.edge_sample;
+        edge_sample_q[0] <= entry_q.edge_sample;
         count_q[0] <= count;
-        signs_q[0] <= databit_entry_i.signs & ~({32{1'b1}} << count);
+        signs_q[0] <= entry_q.signs & ~({32{1'b1}} << count);
       end
 
       // Multiply by the reciprocal of 20
@@ -182,16 +192,22 @@ module bul_search_scheduler_databits
         start_q.sample <= CellW'(SamplesPerMs - (CellW + 1)'(edge_sample_q[1]));
       end
 
-      // Store the PRN's plan, then whether every block of the phase is covered
-      if (valid_q[4]) begin
-        plan_q[prn_q[4]] <= start_q;
-        last_bit_q <= last_bit;
-        first_index_q <= start_q.index;
-        cover_count_q <= start_q.count;
-      end
+      // Store the PRN's plan, find the bit of the span's last sample, then
+      // whether every block of the phase is covered
       if (valid_q[5]) begin
-        covered_q[prn_q[5]] <= (cover_count_q != '0) && (first_index_q >= 0) &&
-            (last_bit_q < $signed({4'd0, cover_count_q}));
+        plan_q[prn_q[5]] <= start_q;
+        span_end_q <= span_end;
+        first_index_q[0] <= start_q.index;
+        cover_count_q[0] <= start_q.count;
+      end
+      if (valid_q[6]) begin
+        last_bit_q <= first_index_q[0] + BitIndexW'(per_bit(span_end_q));
+        first_index_q[1] <= first_index_q[0];
+        cover_count_q[1] <= cover_count_q[0];
+      end
+      if (valid_q[7]) begin
+        covered_q[prn_q[7]] <= (cover_count_q[1] != '0) && (first_index_q[1] >= 0) &&
+            (last_bit_q < $signed({4'd0, cover_count_q[1]}));
       end
     end
   end
@@ -202,8 +218,9 @@ module bul_search_scheduler_databits
   assign covered_o = covered_q;
   assign done_o = !walking_q && !start_i;
 
+  `BUL_ASSERT(DatabitsStartIdle, !start_i || !walking_q, clk_i, rst_ni)
   `BUL_ASSERT(DatabitsOneReadPerPrn, !read || remaining_q[lowest_prn], clk_i, rst_ni)
-  `BUL_ASSERT(DatabitsRestRange, !valid_q[3] || rest < MsPerBit, clk_i, rst_ni)
-  `BUL_ASSERT(DatabitsStartRange, !valid_q[4] || (start_q.ms < MsPerBit), clk_i, rst_ni)
+  `BUL_ASSERT(DatabitsRestRange, !valid_q[4] || rest < MsPerBit, clk_i, rst_ni)
+  `BUL_ASSERT(DatabitsStartRange, !valid_q[5] || (start_q.ms < MsPerBit), clk_i, rst_ni)
 
 endmodule

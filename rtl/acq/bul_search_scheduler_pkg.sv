@@ -24,6 +24,16 @@ package bul_search_scheduler_pkg;
     CmdFinal
   } cmd_state_e;
 
+  // One-hot flags of the command states that the datapath selects on
+  typedef struct packed {
+    logic check;
+    logic refuse;
+    logic search;
+    logic cross_check;
+    logic verify;
+    logic final_record;
+  } cmd_flags_t;
+
   // Check phase states
   typedef enum logic [5:0] {
     CheckIdle,
@@ -40,6 +50,7 @@ package bul_search_scheduler_pkg;
     CheckQualify,
     CheckMeasureStart,
     CheckMeasure,
+    CheckStored,
     CheckMeasured,
     CheckMeasuredQualify,
     CheckIssueCode,
