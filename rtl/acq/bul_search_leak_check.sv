@@ -84,6 +84,7 @@ module bul_search_leak_check
 
   check_state_e state_q;
   logic [PrnW-1:0] prn_q;
+  databit_plan_t plan_q;
   logic [RankW-1:0] rank_q;
   candidate_t candidate_q;
   logic [LogW-1:0] candidate_log_q;
@@ -175,6 +176,15 @@ module bul_search_leak_check
   logic signed [SignedLogW:0] leak_headroom;
 
   assign other_prn = PrnW'(source_q - SourceW'(TrackedSources));
+
+  // Hold the candidate's data-bit plan, so the measurement's arithmetic does not start at the PRN select
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_q <= '0;
+    end else begin
+      plan_q <= plans_i[prn_q];
+    end
+  end
 
   // A candidate source summed with other data bits than the candidate is measured
   assign other_differs = own_set_q || (plans_i[other_prn].count != '0);
@@ -344,14 +354,14 @@ module bul_search_leak_check
               source_q <= source_q + 1'b1;
               state_q  <= CheckSource;
             end else if (stored) begin
-              state_q <= CheckMeasured;
+              state_q <= CheckStored;
             end else begin
               flush_measure_q <= 1'b1;
               state_q <= CheckFlush;
             end
           end else if (doppler_match && other_differs) begin
             if (stored) begin
-              state_q <= CheckMeasured;
+              state_q <= CheckStored;
             end else begin
               flush_measure_q <= 1'b1;
               state_q <= CheckFlush;
@@ -373,8 +383,13 @@ module bul_search_leak_check
 
         CheckMeasure: begin
           if (measure_done) begin
-            state_q <= CheckMeasured;
+            state_q <= CheckStored;
           end
+        end
+
+        // Let the source unit register the stored power
+        CheckStored: begin
+          state_q <= CheckMeasured;
         end
 
         CheckMeasured: begin
@@ -629,7 +644,7 @@ module bul_search_leak_check
       .first_offset_i    (subbin_offset),
       .step_i            (subbin_step),
       .bits_i            (own_set_q),
-      .plan_i            (plans_i[prn_q]),
+      .plan_i            (plan_q),
       .region_i          (region_i),
       .span_offset_i     (span_offset_i),
       .k_ms_i            (k_ms_i),
@@ -686,6 +701,7 @@ module bul_search_leak_check
       CheckLatchReadOwned,
       !latch_read_done_i || clear_i || (state_q == CheckSource && read_pending_q && source_q < SourceW'(TrackedSources)),
       clk_i, rst_ni)
+  `BUL_ASSERT(CheckPlanHeld, !measuring || plan_q == plans_i[prn_q], clk_i, rst_ni)
   `BUL_ASSERT(CheckQuietWhileMeasuring, !measuring || (!op_valid && results_idle), clk_i, rst_ni)
   `BUL_ASSERT(CheckRecordHeld,
               (record_valid_q && !record_ready_i && !clear_i) |=> (record_valid_q && $stable

@@ -69,6 +69,7 @@ module bul_search_leak_measure
     MeasureStep,
     MeasureWord,
     MeasureWordRound,
+    MeasureWordOffset,
     MeasureRun,
     MeasureResult,
     MeasureDone
@@ -84,6 +85,7 @@ module bul_search_leak_measure
   localparam int unsigned WordProductW = 48;
   localparam int unsigned StepCountW = 5;
   localparam int unsigned SettleW = 2;
+  localparam int unsigned BitSettle = 3;
   localparam logic [CellW-1:0] HalfWindow = CellW'(32);
   localparam logic [3:0] WindowLog2 = 4'd6;
 
@@ -129,10 +131,12 @@ module bul_search_leak_measure
   logic signed [BitIndexW-1:0] bit_index_q;
   logic [BitMsW-1:0] bit_ms_q;
   logic [SettleW-1:0] settle_q;
-  logic [9:0] bit_ms_next;
-  logic [5:0] bit_carry;
+  logic [7:0] k_ms_q;
+  logic [CellW-1:0] cell_q;
+  logic [9:0] bit_ms_next_q;
+  logic [5:0] bit_carry_q;
   logic [9:0] bit_span_end;
-  logic signed [BitIndexW-1:0] bit_last;
+  logic signed [BitIndexW-1:0] bit_last_q;
   logic bit_at_edge;
   logic bit_covered;
   logic [5:0] bit_shift;
@@ -152,6 +156,13 @@ module bul_search_leak_measure
   logic sum_build;
   logic frame_build;
   logic running;
+
+  // Near power of the bin result: registered peaks, then pair maxima
+  peak_t [3:0] peaks_q;
+  logic peaks_valid_q;
+  logic [3:0][NcaW-1:0] qualified;
+  logic [1:0][NcaW-1:0] pair_power_q;
+  logic pair_valid_q;
   logic [NcaW-1:0] near_power;
 
   assign op_accept = op_valid_q && dp_op_ready_i;
@@ -160,12 +171,9 @@ module bul_search_leak_measure
   assign running = (state_q == MeasureRun) && !clear_i;
 
   // Place the block in the candidate's bits, as the search phase does
-  assign bit_ms_next = 10'(bit_ms_q) + 10'(k_ms_i);
-  assign bit_carry = per_bit(bit_ms_next);
   assign bit_at_edge = (bit_ms_q == '0) && (plan_i.sample == '0);
-  assign bit_span_end = bit_ms_next - 10'(plan_i.sample == '0);
-  assign bit_last = bit_index_q + BitIndexW'(per_bit(bit_span_end));
-  assign bit_covered = bits_i && (plan_i.count != '0) && (bit_index_q >= 0) && (bit_last < $signed(
+  assign bit_span_end = bit_ms_next_q - 10'(plan_i.sample == '0);
+  assign bit_covered = bits_i && (plan_i.count != '0) && (bit_index_q >= 0) && (bit_last_q < $signed(
       {4'd0, plan_i.count}
   ));
   assign bit_shift = 6'(bit_index_q) + 6'(!bit_at_edge);
@@ -186,18 +194,17 @@ module bul_search_leak_measure
   assign sum_build = running && !frame_build && (sum_block_q < blocks_i) &&
       !sum_busy_q[sum_block_q[0]] && (settle_q == '0) && !op_valid_q;
 
-  // Largest peak within two cells of the carried cell
+  // Keep the peaks within two cells of the carried cell
   always_comb begin
-    near_power = '0;
     for (int unsigned i = 0; i < 4; i++) begin
       logic [CellW-1:0] distance;
-      distance = nca_result_i.peaks[i].code_cell - cell_i;
-      if ((distance <= CellW'(NearCells) || distance >= -CellW'(NearCells)) &&
-          nca_result_i.peaks[i].power > near_power) begin
-        near_power = nca_result_i.peaks[i].power;
-      end
+      distance = peaks_q[i].code_cell - cell_q;
+      qualified[i] = (distance <= CellW'(NearCells) || distance >= -CellW'(NearCells)) ?
+          peaks_q[i].power : '0;
     end
   end
+
+  assign near_power = (pair_power_q[1] > pair_power_q[0]) ? pair_power_q[1] : pair_power_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,8 +241,17 @@ module bul_search_leak_measure
       pass_done_q <= 1'b0;
       power_q <= '0;
       saturated_q <= 1'b0;
+      peaks_q <= '0;
+      peaks_valid_q <= 1'b0;
+      pair_power_q <= '0;
+      pair_valid_q <= 1'b0;
       bit_index_q <= '0;
       bit_ms_q <= '0;
+      k_ms_q <= '0;
+      cell_q <= '0;
+      bit_ms_next_q <= '0;
+      bit_carry_q <= '0;
+      bit_last_q <= '0;
       settle_q <= '0;
       data_signs_q <= '0;
       bit_edge_ms_q <= '0;
@@ -246,8 +262,21 @@ module bul_search_leak_measure
       pass_valid_q <= 1'b0;
       frames_out_q <= '0;
       sums_out_q <= '0;
+      peaks_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
     end else begin
-      pass_valid_q <= 1'b0;
+      pass_valid_q  <= 1'b0;
+
+      // Take the largest near peak two clocks after the bin result
+      peaks_valid_q <= 1'b0;
+      pair_valid_q  <= peaks_valid_q;
+      for (int unsigned h = 0; h < 2; h++) begin
+        pair_power_q[h] <= (qualified[2*h+1] > qualified[2*h]) ? qualified[2*h+1] : qualified[2*h];
+      end
+      if (pair_valid_q && near_power > power_q) begin
+        power_q <= near_power;
+      end
+
       if (op_accept) begin
         op_valid_q <= 1'b0;
       end
@@ -280,7 +309,7 @@ module bul_search_leak_measure
             pass_done_q <= 1'b0;
             bit_index_q <= plan_i.index;
             bit_ms_q <= plan_i.ms;
-            settle_q <= SettleW'(2);
+            settle_q <= SettleW'(BitSettle);
             state_q <= MeasureDrift;
           end
         end
@@ -298,9 +327,11 @@ module bul_search_leak_measure
           end
         end
 
-        // Round e(D), then form K e(D), the cell drift of one block, modulo 2^32
+        // Round e(D), then form K e(D), the cell drift of one block, modulo 2^32.
+        // The addend carries e(D) shifted to the multiplier bit.
         MeasureRound: begin
           drift_q <= HzW'((product_q + ProductW'(RoundShift16)) >>> 16);
+          addend_q <= ProductW'(signed'(HzW'((product_q + ProductW'(RoundShift16)) >>> 16)));
           block_step_q <= '0;
           multiplier_q <= WordConstW'(k_ms_i);
           step_count_q <= '0;
@@ -309,8 +340,9 @@ module bul_search_leak_measure
 
         MeasureStep: begin
           if (multiplier_q[0]) begin
-            block_step_q <= block_step_q + (NcoW'(drift_q) << step_count_q);
+            block_step_q <= block_step_q + NcoW'(addend_q);
           end
+          addend_q <= addend_q <<< 1;
           multiplier_q <= multiplier_q >> 1;
           step_count_q <= step_count_q + 1'b1;
           if (step_count_q == StepCountW'(7)) begin
@@ -341,7 +373,12 @@ module bul_search_leak_measure
 
         // Round to the word, then step down to sub-bin 0
         MeasureWordRound: begin
-          word_q  <= NcoW'((word_product_q + WordProductW'(RoundShift16)) >> 16) - first_offset_i;
+          word_q  <= NcoW'((word_product_q + WordProductW'(RoundShift16)) >> 16);
+          state_q <= MeasureWordOffset;
+        end
+
+        MeasureWordOffset: begin
+          word_q  <= word_q - first_offset_i;
           state_q <= MeasureRun;
         end
 
@@ -409,9 +446,9 @@ module bul_search_leak_measure
             op_q.bit_edge_sample <= bit_edge_sample_q;
             sum_block_q <= sum_block_q + 1'b1;
             sum_offset_q <= sum_offset_q + BufferAddrW'({k_ms_i, 11'd0});
-            bit_index_q <= bit_index_q + BitIndexW'(bit_carry);
-            bit_ms_q <= BitMsW'(bit_ms_next - 10'(bit_carry) * 10'(MsPerBit));
-            settle_q <= SettleW'(2);
+            bit_index_q <= bit_index_q + BitIndexW'(bit_carry_q);
+            bit_ms_q <= BitMsW'(bit_ms_next_q - 10'(bit_carry_q) * 10'(MsPerBit));
+            settle_q <= SettleW'(BitSettle);
           end else if (settle_q != '0) begin
             settle_q <= settle_q - 1'b1;
           end
@@ -425,17 +462,17 @@ module bul_search_leak_measure
         MeasureResult: begin
           if (nca_result_valid_i && !result_taken_q) begin
             result_taken_q <= 1'b1;
-            if (near_power > power_q) begin
-              power_q <= near_power;
-            end
+            peaks_q <= nca_result_i.peaks;
+            peaks_valid_q <= 1'b1;
             saturated_q <= saturated_q | nca_result_i.saturated;
           end
           if (nca_pass_done_i) begin
             pass_done_q <= 1'b1;
           end
 
-          // Run the next sub-bin with the same code frame, or finish
-          if (result_taken_q && pass_done_q && frames_out_q == '0 && sums_out_q == '0) begin
+          // Run the next sub-bin with the same code frame, or finish, once the power has settled
+          if (result_taken_q && !peaks_valid_q && !pair_valid_q && pass_done_q &&
+              frames_out_q == '0 && sums_out_q == '0) begin
             if (candidate_i && 6'(pass_q + 1'b1) < bins_i) begin
               pass_q <= pass_q + 1'b1;
               word_q <= word_q + step_i;
@@ -453,7 +490,7 @@ module bul_search_leak_measure
               pass_done_q <= 1'b0;
               bit_index_q <= plan_i.index;
               bit_ms_q <= plan_i.ms;
-              settle_q <= SettleW'(2);
+              settle_q <= SettleW'(BitSettle);
               state_q <= MeasureRun;
             end else begin
               state_q <= MeasureDone;
@@ -470,7 +507,13 @@ module bul_search_leak_measure
         end
       endcase
 
-      // Settle the data-bit fields of the block at the sum cursor
+      // Settle the data-bit fields of the block at the sum cursor over three
+      // clocks: the end of its K ms, the bits it carries over, then the fields
+      k_ms_q <= k_ms_i;
+      cell_q <= cell_i;
+      bit_ms_next_q <= 10'(bit_ms_q) + 10'(k_ms_q);
+      bit_carry_q <= per_bit(bit_ms_next_q);
+      bit_last_q <= bit_index_q + BitIndexW'(per_bit(bit_span_end));
       data_signs_q <= bit_covered ? {bit_signs_shifted[7:1], bit_signs_shifted[0] && !bit_at_edge} :
           '0;
       if (!bit_covered || bit_at_edge) begin
@@ -525,7 +568,7 @@ module bul_search_leak_measure
     nca_pass_o = '0;
     nca_pass_o.num_bins = (BinSlotW + 1)'(1);
     nca_pass_o.cells_log2 = WindowLog2;
-    nca_pass_o.window_start = cell_i - HalfWindow;
+    nca_pass_o.window_start = cell_q - HalfWindow;
     nca_pass_o.threshold_factor = threshold_factor_i;
   end
 
@@ -541,6 +584,10 @@ module bul_search_leak_measure
               !(owned_done && dp_done_i.kind == DpOpSum) || sums_out_q != '0, clk_i, rst_ni)
   `BUL_ASSERT(MeasurePassesInRange, (state_q == MeasureIdle) || !candidate_i || (pass_q < bins_i),
               clk_i, rst_ni)
+  `BUL_ASSERT(MeasureCarrySettled,
+              !sum_build || (bit_ms_next_q == 10'(bit_ms_q) + 10'(k_ms_i) && bit_carry_q == per_bit(
+              bit_ms_next_q) && cell_q == cell_i), clk_i, rst_ni)
+  `BUL_ASSERT(MeasurePowerSettled, !done_o || (!peaks_valid_q && !pair_valid_q), clk_i, rst_ni)
   `BUL_ASSERT(MeasureBlocks, (state_q == MeasureIdle) || (blocks_i != '0), clk_i, rst_ni)
 
 endmodule

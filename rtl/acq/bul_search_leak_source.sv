@@ -130,13 +130,33 @@ module bul_search_leak_source
   logic is_tracked;
   logic candidate_read;
 
+  // Store selects, registered a clock after the source, which the check holds for many clocks
+  logic store_tracked_q;
+  logic [ChanW-1:0] store_channel_q;
+  logic [PrnW-1:0] store_prn_q;
+  logic [NcaW-1:0] stored_power_q;
+
   assign channel = ChanW'(source_i);
   assign is_tracked = source_i < SourceW'(TrackedSources);
   assign candidate_read = (source_i <= SourceW'(LastSource)) && !is_tracked;
-  assign other_stored_power = own_set_i ? other_own_power_q[other_prn_i] :
-      other_empty_power_q[other_prn_i];
-  assign stored_power = !is_tracked ? other_stored_power :
-      own_set_i ? own_power_q[channel] : empty_power_q[channel];
+  assign other_stored_power = own_set_i ? other_own_power_q[store_prn_q] :
+      other_empty_power_q[store_prn_q];
+  assign stored_power = !store_tracked_q ? other_stored_power :
+      own_set_i ? own_power_q[store_channel_q] : empty_power_q[store_channel_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_tracked_q <= 1'b0;
+      store_channel_q <= '0;
+      store_prn_q <= '0;
+      stored_power_q <= '0;
+    end else begin
+      store_tracked_q <= is_tracked;
+      store_channel_q <= channel;
+      store_prn_q <= other_prn_i;
+      stored_power_q <= stored_power;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,32 +277,33 @@ module bul_search_leak_source
         end
 
         CheckMeasure: begin
-          if (measure_done_i && !is_tracked) begin
+          if (measure_done_i && !store_tracked_q) begin
             if (own_set_i) begin
-              other_own_valid_q[other_prn_i] <= 1'b1;
-              other_own_power_q[other_prn_i] <= measure_power_i;
-              other_own_saturated_q[other_prn_i] <= measure_saturated_i;
+              other_own_valid_q[store_prn_q] <= 1'b1;
+              other_own_power_q[store_prn_q] <= measure_power_i;
+              other_own_saturated_q[store_prn_q] <= measure_saturated_i;
             end else begin
-              other_empty_valid_q[other_prn_i] <= 1'b1;
-              other_empty_power_q[other_prn_i] <= measure_power_i;
-              other_empty_saturated_q[other_prn_i] <= measure_saturated_i;
+              other_empty_valid_q[store_prn_q] <= 1'b1;
+              other_empty_power_q[store_prn_q] <= measure_power_i;
+              other_empty_saturated_q[store_prn_q] <= measure_saturated_i;
             end
           end else if (measure_done_i) begin
             if (own_set_i) begin
-              own_valid_q[channel] <= 1'b1;
-              own_power_q[channel] <= measure_power_i;
-              own_saturated_q[channel] <= measure_saturated_i;
+              own_valid_q[store_channel_q] <= 1'b1;
+              own_power_q[store_channel_q] <= measure_power_i;
+              own_saturated_q[store_channel_q] <= measure_saturated_i;
             end else begin
-              empty_valid_q[channel] <= 1'b1;
-              empty_power_q[channel] <= measure_power_i;
-              empty_saturated_q[channel] <= measure_saturated_i;
+              empty_valid_q[store_channel_q] <= 1'b1;
+              empty_power_q[store_channel_q] <= measure_power_i;
+              empty_saturated_q[store_channel_q] <= measure_saturated_i;
             end
           end
         end
 
+        // Take the stored power registered in the clock before
         CheckMeasured: begin
-          source_power_q <= stored_power;
-          source_log_q   <= SignedLogW'({1'b0, log2_fixed(32'(stored_power))});
+          source_power_q <= stored_power_q;
+          source_log_q   <= SignedLogW'({1'b0, log2_fixed(32'(stored_power_q))});
         end
 
         default: begin
@@ -333,12 +354,12 @@ module bul_search_leak_source
   ) >= $signed(
       {2'b0, check_log_i}
   );
-  assign stored_o = !is_tracked ?
-      (own_set_i ? other_own_valid_q[other_prn_i] : other_empty_valid_q[other_prn_i]) :
-      (own_set_i ? own_valid_q[channel] : empty_valid_q[channel]);
-  assign stored_saturated_o = !is_tracked ?
-      (own_set_i ? other_own_saturated_q[other_prn_i] : other_empty_saturated_q[other_prn_i]) :
-      (own_set_i ? own_saturated_q[channel] : empty_saturated_q[channel]);
+  assign stored_o = !store_tracked_q ?
+      (own_set_i ? other_own_valid_q[store_prn_q] : other_empty_valid_q[store_prn_q]) :
+      (own_set_i ? own_valid_q[store_channel_q] : empty_valid_q[store_channel_q]);
+  assign stored_saturated_o = !store_tracked_q ?
+      (own_set_i ? other_own_saturated_q[store_prn_q] : other_empty_saturated_q[store_prn_q]) :
+      (own_set_i ? own_saturated_q[store_channel_q] : empty_saturated_q[store_channel_q]);
   assign measure_cell_o = is_tracked ? tracked_cell : other_q.code_cell;
 
   assign source_prn_o = source_prn_q;
@@ -350,6 +371,10 @@ module bul_search_leak_source
   assign replica_phase_o = replica_phase_q;
   assign rotate_o = rotate_q;
 
+  `BUL_ASSERT(
+      SourceStoreSelects,
+      !(state_i == CheckQualify || state_i == CheckMeasure || state_i == CheckStored || state_i == CheckMeasured) || (store_tracked_q == is_tracked && store_channel_q == channel && store_prn_q == other_prn_i),
+      clk_i, rst_ni)
   `BUL_ASSERT(SourceStoreInRange,
               !(state_i == CheckMeasure && measure_done_i) || source_i <= SourceW'(LastSource),
               clk_i, rst_ni)

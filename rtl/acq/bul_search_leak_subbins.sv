@@ -30,6 +30,7 @@ module bul_search_leak_subbins
     SubbinsIdle,
     SubbinsWidth,
     SubbinsSpan,
+    SubbinsSpanSum,
     SubbinsCount,
     SubbinsOffset,
     SubbinsReady
@@ -53,6 +54,9 @@ module bul_search_leak_subbins
   logic [15:0] tracked_tolerance_q;
   logic [15:0] candidate_tolerance_q;
   logic [SpanW-1:0] span_q;
+  logic [15:0] span_low_q;
+  logic [15:0] span_high_q;
+  logic [BinCountW-1:0] below_first;
   logic [SpanW-1:0] covered_q;
   logic [BinCountW-1:0] bins_q;
   logic count_done_q;
@@ -69,6 +73,7 @@ module bul_search_leak_subbins
   logic bin_width_ok;
 
   assign half_bin = 16'(({1'b0, bin_hz_q} + 17'd1) >> 1);
+  assign below_first = bins_q - 1'b1;
 
   // Gap between the last fine bin of one kHz and the first of the next, 1,000 - (F - 1) s
   assign gap_hz = $signed({5'd0, CoarseBinHz}) - $signed({1'b0, fine_span_q});
@@ -94,6 +99,8 @@ module bul_search_leak_subbins
       tracked_tolerance_q <= '0;
       candidate_tolerance_q <= '0;
       span_q <= '0;
+      span_low_q <= '0;
+      span_high_q <= '0;
       covered_q <= '0;
       bins_q <= '0;
       count_done_q <= 1'b0;
@@ -135,8 +142,15 @@ module bul_search_leak_subbins
           state_q <= SubbinsSpan;
         end
 
+        // Multiply b K as two 8 x 8 halves, then add them
         SubbinsSpan: begin
-          span_q  <= SpanW'(bin_hz_q) * SpanW'(k_ms_i);
+          span_low_q <= 16'(bin_hz_q[7:0]) * 16'(k_ms_i);
+          span_high_q <= 16'(bin_hz_q[15:8]) * 16'(k_ms_i);
+          state_q <= SubbinsSpanSum;
+        end
+
+        SubbinsSpanSum: begin
+          span_q  <= (SpanW'(span_high_q) << 8) + SpanW'(span_low_q);
           state_q <= SubbinsCount;
         end
 
@@ -170,9 +184,10 @@ module bul_search_leak_subbins
           end
         end
 
-        // Offset of sub-bin 0 below the source's Doppler, (M - 1) H
+        // Offset of sub-bin 0 below the source's Doppler, (M - 1) H, with M - 1 from 0 to 3
         SubbinsOffset: begin
-          first_offset_q <= NcoW'(bins_q - 1'b1) * NcoW'(quotient_q);
+          first_offset_q <= (below_first[0] ? NcoW'(quotient_q) : '0) +
+              (below_first[1] ? NcoW'({quotient_q, 1'b0}) : '0);
           state_q <= SubbinsReady;
         end
 
@@ -195,6 +210,7 @@ module bul_search_leak_subbins
 
   `BUL_ASSERT(SubbinsBinWidth, (state_q != SubbinsCount) || bin_width_ok, clk_i, rst_ni)
   `BUL_ASSERT(SubbinsNonZeroK, (state_q != SubbinsCount) || (k_ms_i != '0), clk_i, rst_ni)
+  `BUL_ASSERT(SubbinsOffsetTerms, (state_q != SubbinsOffset) || (below_first < 6'd4), clk_i, rst_ni)
   `BUL_ASSERT(SubbinsBinsRange, !ready_o || (bins_o >= 6'd1 && bins_o <= MaxBins), clk_i, rst_ni)
 
 endmodule
