@@ -40,6 +40,7 @@ module bul_search_scheduler_handoff
 
   localparam int unsigned DopplerW = 17;
   localparam int unsigned PhaseW = 64;
+  localparam int unsigned PositionW = 28;  // (2,047 x 16 + 15) x 1,023 + 8,176 fits
   localparam int unsigned RateW = 30;
   localparam int unsigned MultiplyW = 6;
   localparam logic [PhaseW-1:0] CodePeriod = 64'd1023 << 32;
@@ -75,6 +76,10 @@ module bul_search_scheduler_handoff
   logic [CellW-1:0] cell_q;
   logic signed [FracStepW-1:0] frac_step_q;
   logic signed [PhaseW-1:0] epoch_position;
+  logic signed [PositionW-1:0] epoch_position_q;
+  logic signed [PhaseW-1:0] epoch_wide;
+  logic epoch_negative_q;
+  logic [PhaseW-1:0] epoch_folded_q;
   logic [MsW-1:0] start_ms_q;
   logic [MsW-1:0] delta_ms_q;
   logic [MsW/2:0] delta_low_q;
@@ -132,7 +137,8 @@ module bul_search_scheduler_handoff
   // Place the code epoch of cell c plus sixteenths at the first DFE sample of the ms
   assign epoch_position = ((signed'(PhaseW'(cell_q)) <<< 4) + PhaseW'(frac_step_q)) *
       64'sd1023 + 64'sd8176;
-  assign epoch_delay = $unsigned(epoch_position <<< 17);
+  assign epoch_wide = {{(PhaseW - PositionW) {epoch_position_q[PositionW-1]}}, epoch_position_q};
+  assign epoch_delay = $unsigned(epoch_wide <<< 17);
   assign epoch_folded = (epoch_delay >= CodePeriod) ? epoch_delay - CodePeriod : epoch_delay;
 
   // Reduce whole chips modulo 1023 by folding 10-bit digits
@@ -170,6 +176,9 @@ module bul_search_scheduler_handoff
       end
       rate_per_ms_q <= '0;
       epoch_phase_q <= '0;
+      epoch_position_q <= '0;
+      epoch_negative_q <= 1'b0;
+      epoch_folded_q <= '0;
       phase_q <= '0;
       multiplier_q <= '0;
       multiplicand_q <= '0;
@@ -208,17 +217,16 @@ module bul_search_scheduler_handoff
             end
           end
           delta_low_q <= {1'b0, start_ms_q[MsW/2-1:0]} - {1'b0, time_tag_i[MsW/2-1:0]};
-          if (epoch_position < 0) begin
-            epoch_phase_q <= $unsigned(-(epoch_position <<< 17));
-          end else begin
-            epoch_phase_q <= (epoch_folded == '0) ? '0 : CodePeriod - epoch_folded;
-          end
+          epoch_position_q <= PositionW'(epoch_position);
           sample_low_q <= {1'b0, sample_major[StartSampleW/2-1:0]} -
               {1'b0, sample_minor[StartSampleW/2-1:0]};
           state_q <= HandoffPairs;
         end
 
+        // Place the epoch over two clocks: fold it into one code period, then count back
         HandoffPairs: begin
+          epoch_negative_q <= (epoch_wide < 0);
+          epoch_folded_q   <= (epoch_wide < 0) ? $unsigned(-(epoch_wide <<< 17)) : epoch_folded;
           for (int unsigned w = 0; w < 2; w++) begin
             pair_q[w] <= (PairW'(partial_q[w][1]) <<< SliceW) + PairW'(partial_q[w][0]);
             top_q[w]  <= partial_q[w][2];
@@ -236,6 +244,11 @@ module bul_search_scheduler_handoff
         end
 
         HandoffScale: begin
+          if (epoch_negative_q) begin
+            epoch_phase_q <= epoch_folded_q;
+          end else begin
+            epoch_phase_q <= (epoch_folded_q == '0) ? '0 : CodePeriod - epoch_folded_q;
+          end
           carrier_q <= NcoW'(carrier_sum >>> 16);
           rate_offset_q <= NcoW'(rate_sum >>> 24);
           state_q <= HandoffPhase;
@@ -310,5 +323,7 @@ module bul_search_scheduler_handoff
               rst_ni)
   `BUL_ASSERT(HandoffWithdrawn, clear_i |=> !handoff_valid_o, clk_i, rst_ni)
   `BUL_ASSERT(HandoffPoolChannel, !handoff_valid_o || pool_i[handoff_o.channel], clk_i, rst_ni)
+  `BUL_ASSERT(HandoffPositionFits, (state_q != HandoffPairs) || (epoch_wide == epoch_position),
+              clk_i, rst_ni)
 
 endmodule

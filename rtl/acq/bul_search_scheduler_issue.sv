@@ -48,14 +48,16 @@ module bul_search_scheduler_issue
   localparam int unsigned BlockMs = 16;
   localparam int unsigned SettleW = 3;
   localparam logic [SettleW-1:0] InvSettle = 3'd7;
-  localparam int unsigned SliceW = 9;
+  localparam int unsigned SliceW = 6;
+  localparam int unsigned Slices = 3;
   localparam int unsigned HalfW = HzW / 2;
   localparam int unsigned PartialW = HalfW + SliceW + 2;
-  localparam int unsigned HalfSumW = HalfW + 2 * SliceW + 2;
-  localparam int unsigned DriftSumW = HzW + 2 * SliceW + 1;
-  localparam logic signed [SliceW:0] DriftSlice[2] = '{
-      (SliceW + 1)'(CodeDriftPerHz[8:0]),
-      (SliceW + 1)'(CodeDriftPerHz[17:9])
+  localparam int unsigned HalfSumW = HalfW + Slices * SliceW + 2;
+  localparam int unsigned DriftSumW = HzW + Slices * SliceW + 1;
+  localparam logic signed [SliceW:0] DriftSlice[Slices] = '{
+      (SliceW + 1)'(CodeDriftPerHz[5:0]),
+      (SliceW + 1)'(CodeDriftPerHz[11:6]),
+      (SliceW + 1)'(CodeDriftPerHz[17:12])
   };
 
   typedef enum logic [1:0] {
@@ -105,7 +107,7 @@ module bul_search_scheduler_issue
   logic [SettleW-1:0] inv_settle_q;
   logic signed [HzW-1:0] inv_first_hz_q;
   logic signed [HalfW:0] inv_doppler_half[2];
-  logic signed [PartialW-1:0] inv_partial_q[2][2];
+  logic signed [PartialW-1:0] inv_partial_q[2][Slices];
   logic signed [HalfSumW-1:0] inv_half_q[2];
   logic signed [DriftSumW-1:0] inv_drift_sum;
   logic [HzW-1:0] inv_offset_part_q[4];
@@ -259,8 +261,9 @@ module bul_search_scheduler_issue
       inv_drift_q <= '0;
       inv_first_hz_q <= '0;
       for (int unsigned h = 0; h < 2; h++) begin
-        inv_partial_q[h][0] <= '0;
-        inv_partial_q[h][1] <= '0;
+        for (int unsigned k = 0; k < Slices; k++) begin
+          inv_partial_q[h][k] <= '0;
+        end
         inv_half_q[h] <= '0;
       end
       for (int unsigned k = 0; k < 4; k++) begin
@@ -309,10 +312,11 @@ module bul_search_scheduler_issue
       inv_first_hz_q <= inv_desc.doppler_first;
       inv_doppler_q <= inv_first_hz_q + inv_bin_hz_q;
       for (int unsigned h = 0; h < 2; h++) begin
-        for (int unsigned k = 0; k < 2; k++) begin
+        for (int unsigned k = 0; k < Slices; k++) begin
           inv_partial_q[h][k] <= inv_doppler_half[h] * DriftSlice[k];
         end
-        inv_half_q[h] <= (HalfSumW'(inv_partial_q[h][1]) <<< SliceW) + HalfSumW'(inv_partial_q[h][0]);
+        inv_half_q[h] <= (HalfSumW'(inv_partial_q[h][2]) <<< (2 * SliceW)) +
+            (HalfSumW'(inv_partial_q[h][1]) <<< SliceW) + HalfSumW'(inv_partial_q[h][0]);
       end
       inv_drift_q <= HzW'(inv_drift_sum >>> 16);
       for (int unsigned k = 0; k < 4; k++) begin

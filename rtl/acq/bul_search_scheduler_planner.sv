@@ -48,6 +48,7 @@ module bul_search_scheduler_planner
     PlanCoarse,
     PlanQuotient,
     PlanShape,
+    PlanSelect,
     PlanVerify,
     PlanBase,
     PlanEmit,
@@ -85,6 +86,9 @@ module bul_search_scheduler_planner
   logic [NumPrns-1:0] lowest_select;
   logic [NumPrns-1:0] pick_select_q;
   databit_plan_t databit_plan;
+  databit_plan_t databit_plan_q;
+  logic signed [HzW-1:0] verify_doppler_q;
+  logic [CellW-1:0] verify_cell_q;
   logic signed [15:0] doppler_center_q;
   logic [CellW-1:0] code_center_q;
   logic [CellW-1:0] code_half_width_q;
@@ -123,6 +127,7 @@ module bul_search_scheduler_planner
   logic signed [HzW-1:0] d0_q, d0_d;
   logic signed [HzW-1:0] center_hz_q;
   logic [SpreadW-1:0] fine_spread_hz_q;
+  logic [FineCountW-1:0] fine_less_q;
   logic signed [HzW-1:0] edge_hz_q;
   logic signed [HzW-1:0] half_span_hz_q;
   logic [NcoW-1:0] step_word;
@@ -177,6 +182,19 @@ module bul_search_scheduler_planner
           (databit_plan_i[p] & {$bits(databit_plan_t) {pick_select_q[p]}});
       verify_doppler = verify_doppler | (verify_doppler_i[p] & {HzW{pick_select_q[p]}});
       verify_cell = verify_cell | (verify_cell_i[p] & {CellW{pick_select_q[p]}});
+    end
+  end
+
+  // Register the picked PRN's entries a clock after the one-hot pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      databit_plan_q <= '0;
+      verify_doppler_q <= '0;
+      verify_cell_q <= '0;
+    end else begin
+      databit_plan_q <= databit_plan;
+      verify_doppler_q <= verify_doppler;
+      verify_cell_q <= verify_cell;
     end
   end
 
@@ -247,6 +265,7 @@ module bul_search_scheduler_planner
       group_step_word_q <= '0;
       center_hz_q <= '0;
       fine_spread_hz_q <= '0;
+      fine_less_q <= '0;
       edge_hz_q <= '0;
       half_span_hz_q <= '0;
     end else begin
@@ -269,7 +288,8 @@ module bul_search_scheduler_planner
       end
 
       // Form the fine spread (F - 1) s
-      fine_spread_hz_q <= step_hz_q * SpreadW'(fine_total - 1'b1);
+      fine_less_q <= fine_total - 1'b1;
+      fine_spread_hz_q <= step_hz_q * SpreadW'(fine_less_q);
 
       // Centre the fine bins on each coarse index and the coarse indices on c
       if (state_q == PlanCoarse) begin
@@ -297,7 +317,7 @@ module bul_search_scheduler_planner
 
   always_comb begin
     desc = '0;
-    desc.bits = databit_plan;
+    desc.bits = databit_plan_q;
     desc.verify = verify_q;
     desc.prn = prn_q;
     desc.job_first = (fine_index_q == '0) && (coarse_index_q == '0);
@@ -386,7 +406,7 @@ module bul_search_scheduler_planner
         end else begin
           prn_d = lowest_prn;
           remaining_d = remaining_q & ~(32'd1 << lowest_prn);
-          state_d = verify_q ? PlanVerify : PlanRead;
+          state_d = verify_q ? PlanSelect : PlanRead;
         end
       end
 
@@ -460,15 +480,20 @@ module bul_search_scheduler_planner
         state_d = PlanBase;
       end
 
+      // Wait for the candidate's registered entries
+      PlanSelect: begin
+        state_d = PlanVerify;
+      end
+
       // One pass of 2V + 1 fine hypotheses and one coarse shift around the candidate
       PlanVerify: begin
         coarse_total_d = CoarseW'(1);
         coarse_half_d = '0;
         cells_log2_d = VerifyCellsLog2;
-        window_start_d = verify_cell - CellW'(VerifyHalfCells);
+        window_start_d = verify_cell_q - CellW'(VerifyHalfCells);
         coarse_per_pass_d = CoarseW'(1);
         fine_per_pass_d = verify_fine;
-        d0_d = verify_doppler - verify_span_hz_q;
+        d0_d = verify_doppler_q - verify_span_hz_q;
         fine_group_hz_d = '0;
         fine_group_word_d = '0;
         base_wait_d = 3'(BaseWait);

@@ -38,14 +38,16 @@ module bul_search_scheduler_sums
   // The descriptor register, the word and drift pipeline and the two data-bit
   // stages all settle within five clocks of a new descriptor, pair or block
   localparam logic [SettleW-1:0] SumSettle = 3'd5;
-  localparam int unsigned SliceW = 9;
+  localparam int unsigned SliceW = 6;
+  localparam int unsigned Slices = 3;
   localparam int unsigned HalfW = HzW / 2;
   localparam int unsigned PartialW = HalfW + SliceW + 2;
-  localparam int unsigned HalfSumW = HalfW + 2 * SliceW + 2;
-  localparam int unsigned DriftSumW = HzW + 2 * SliceW + 1;
-  localparam logic signed [SliceW:0] DriftSlice[2] = '{
-      (SliceW + 1)'(CodeDriftPerHz[8:0]),
-      (SliceW + 1)'(CodeDriftPerHz[17:9])
+  localparam int unsigned HalfSumW = HalfW + Slices * SliceW + 2;
+  localparam int unsigned DriftSumW = HzW + Slices * SliceW + 1;
+  localparam logic signed [SliceW:0] DriftSlice[Slices] = '{
+      (SliceW + 1)'(CodeDriftPerHz[5:0]),
+      (SliceW + 1)'(CodeDriftPerHz[11:6]),
+      (SliceW + 1)'(CodeDriftPerHz[17:12])
   };
 
   // Cursor
@@ -69,7 +71,7 @@ module bul_search_scheduler_sums
   logic [NcoW-1:0] sum_word_next_q;
   logic signed [HzW-1:0] sum_doppler_r_q;
   logic signed [HalfW:0] sum_doppler_half[2];
-  logic signed [PartialW-1:0] sum_partial_q[2][2];
+  logic signed [PartialW-1:0] sum_partial_q[2][Slices];
   logic signed [HalfSumW-1:0] sum_half_q[2];
   logic signed [DriftSumW-1:0] sum_drift_sum;
   logic [NcoW-1:0] sum_drift_q;
@@ -119,7 +121,7 @@ module bul_search_scheduler_sums
   assign sum_word = (sum_pair_q == '0) ? sum_desc_q.fine_word_first : sum_word_q;
   assign sum_doppler = (sum_pair_q == '0) ? sum_desc_q.doppler_sum_first : sum_doppler_q;
   // Scale the Doppler to the code drift over four clocks, from 16-bit halves of
-  // the Doppler times 9-bit slices of the constant
+  // the Doppler times 6-bit slices of the constant
   assign sum_doppler_half[0] = $signed({1'b0, sum_doppler_r_q[HalfW-1:0]});
   assign sum_doppler_half[1] = $signed({sum_doppler_r_q[HzW-1], sum_doppler_r_q[HzW-1:HalfW]});
   assign sum_drift_sum = (DriftSumW'(sum_half_q[1]) <<< HalfW) + DriftSumW'(sum_half_q[0]) +
@@ -131,8 +133,9 @@ module bul_search_scheduler_sums
       sum_word_next_q <= '0;
       sum_doppler_r_q <= '0;
       for (int unsigned h = 0; h < 2; h++) begin
-        sum_partial_q[h][0] <= '0;
-        sum_partial_q[h][1] <= '0;
+        for (int unsigned k = 0; k < Slices; k++) begin
+          sum_partial_q[h][k] <= '0;
+        end
         sum_half_q[h] <= '0;
       end
       sum_drift_q <= '0;
@@ -141,10 +144,11 @@ module bul_search_scheduler_sums
       sum_word_next_q <= sum_word_r_q + step_word_i;
       sum_doppler_r_q <= sum_doppler;
       for (int unsigned h = 0; h < 2; h++) begin
-        for (int unsigned k = 0; k < 2; k++) begin
+        for (int unsigned k = 0; k < Slices; k++) begin
           sum_partial_q[h][k] <= sum_doppler_half[h] * DriftSlice[k];
         end
-        sum_half_q[h] <= (HalfSumW'(sum_partial_q[h][1]) <<< SliceW) + HalfSumW'(sum_partial_q[h][0]);
+        sum_half_q[h] <= (HalfSumW'(sum_partial_q[h][2]) <<< (2 * SliceW)) +
+            (HalfSumW'(sum_partial_q[h][1]) <<< SliceW) + HalfSumW'(sum_partial_q[h][0]);
       end
       sum_drift_q <= $unsigned(NcoW'(-(sum_drift_sum >>> 16)));
     end
