@@ -77,12 +77,14 @@ Targets not met or not measured
        ``bul_search_datapath`` 94,080). No routed netlist has been
        simulated in Icarus.
    * - Timing at 98.208 MHz before placement
-     - ``bul_search_scheduler`` misses by 5.15 ns, 5.05 ns after
-       ``repair_design``, after two attempts, on the data-bit reader's
-       coverage and usable flags (a unit figure on the RTL before this
-       release's assistance and data-bit read ports). The whole design misses by 26.22 ns and by 5.93 ns after
-       ``repair_design``, with its worst paths inside the scheduler (see
-       Timing below).
+     - ``bul_search_scheduler`` misses by 28.83 ns, 11.25 ns after
+       ``repair_design``, on this release's RTL after three attempts. The
+       worst paths start at the check's registered PRN select of the stored
+       source powers, a register bit that drives 732 inputs and that
+       ``repair_design`` leaves unbuffered. The whole design misses by
+       26.22 ns and by 5.93 ns after ``repair_design``, with its worst paths
+       inside the scheduler, on the scheduler RTL before the third attempt
+       (see Timing below).
        ``bul_host_if`` meets the clock (+2.325 ns).
        Every other unit meets the clock after
        ``repair_design``. See Timing below (``make synth``).
@@ -695,11 +697,14 @@ cells of the submodule that holds it.
      - ``op_i`` to ``op_ready_o`` against the port budgets. 94,080 cells,
        3.99 mm2 with the macros.
    * - ``bul_search_scheduler``
-     - -5.15 ns, buffered -5.05 ns
-     - Second attempt on this release's RTL, 205,120 cells (3.28 mm2). The
-       worst paths end in the data-bit reader's coverage and usable flags,
-       from ``databit_entry_i`` (40% input budget) and the command register.
-       The output stage no longer appears among them. Not met.
+     - -28.83 ns, buffered -11.25 ns
+     - Third attempt on this release's RTL, 254,642 cells (3.99 mm2). The
+       worst paths start at bit 0 of the check's registered PRN select of
+       the stored source powers (``store_prn_q``), which drives 732 inputs
+       and which ``repair_design`` leaves unbuffered (15 ns on that net
+       alone), and end in the store and the check's state. The attempt
+       registers the data-bit entry, the bin result's peaks and the state
+       decodes that select records and operations. Not met.
    * - ``bul_loop_processor``
      - -34.59 ns, buffered +0.63 ns
      - Before buffering, bit 2 of the intake's channel register drives 424

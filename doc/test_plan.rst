@@ -976,8 +976,8 @@ Verilator command on the same file list) with the seeds in the tests.
        come within 268 clocks of the ``COMMIT`` response (the 200-clock copy,
        40 clocks behind the scheduler's table reads, 20 behind an earlier
        bank access and the handshakes). The whole command then runs once more.
-     - passes (search 1,062, check 780, verification 1,014 and capture-out
-       78 clocks from the abort to the release, and the held shadow write
+     - passes (search 1,050, check 786, verification 1,008 and capture-out
+       96 clocks from the abort to the release, and the held shadow write
        answered 36 clocks after the ``COMMIT``)
    * - ``top_abort_latch``
      - ``top_search_abort``'s command run whole, then run again while the

@@ -1316,7 +1316,7 @@ frame, and issues its code, replica and leakage frames with one frame of
 look-ahead. The verification phase plans its passes from the table and
 issues them through the search streams, so its first sum starts within a few
 tens of clocks of the last check record (the data-bit reads take one clock
-per PRN and about eight more), and its frames follow each other like those of
+per PRN and about ten more), and its frames follow each other like those of
 a search pass.
 
 For the benchmark command (8 PRNs, 96 ms search span and 32 ms verification
@@ -1349,8 +1349,8 @@ forward and one inverse frame, so the FFT runs three frames (N = 1) or nine
 passes of consecutive PRNs follow each other without waiting for results.
 Both cases must keep the FFT input busy for at least 90% of the clocks of the
 whole command, from its start to its last record, as for the benchmark shape.
-``make test-search_scheduler`` measured 93.43% of 265,232 clocks at N = 4 and
-86.70% of 205,511 clocks at N = 1, so the N = 1 case misses the figure (see
+``make test-search_scheduler`` measured 93.43% of 265,238 clocks at N = 4 and
+86.70% of 205,517 clocks at N = 1, so the N = 1 case misses the figure (see
 the known issues). The search phase alone, from its first
 frame to its end, is busy for 93.86% and 88.46%. At N = 1 it holds only 24
 frames, so the wait for the first sum (4,096 clocks, of which the code frame

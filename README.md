@@ -134,7 +134,7 @@ Figures are filled in only from runs of the named make target.
 | Grid centre of an assisted one-bin search, PRN 7 at 1,500 Hz and about 53 dB-Hz, assistance centre 1,500 Hz, one fine step of 0 Hz, K = 2 ms, N = 2 | one bin at the assisted Doppler, satellite detected, records bit-exact with the model | one bin at 1,500 Hz, peak 14,141 at cell 601 (truth 601.38) against a threshold of 540, confirmed, 3 of 3 records bit-exact | `make test-top_search_centre` |
 | Grid centre of a cold search over ±2 kHz with one fine step of 0 Hz, two PRNs | bins symmetric about 0 Hz as the grid rule gives them, each satellite detected in its nearest bin, records bit-exact with the model | bins at -1,500, -500, 500 and 1,500 Hz for each PRN, both satellites detected at their cells and confirmed, 12 of 12 records bit-exact | `make test-top_search_cold_centre` |
 | Abort to region release | within 8,192 clocks | 84 clocks | `make test-top_acq` |
-| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,062, check (during a leakage pass) 780, verification 1,014, capture-out 78 clocks | `make test-top_search_abort` |
+| Abort to region release in each phase of a command, region filled by backdoor | within 8,192 clocks | search 1,050, check (during a leakage pass) 786, verification 1,008, capture-out 96 clocks | `make test-top_search_abort` |
 | FFT busy at the top level over a whole command, check and verification included, counted as clocks in which the FFT takes an input sample (PERF_FFT_BUSY, a frame inside the FFT, in parentheses), regions filled by backdoor: the benchmark (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) | at least 90% | 98.94% (99.92%), 208 records bit-exact with the model, 8 of 8 satellites confirmed | `make fft-busy` |
 | The same, the benchmark with eight tracked channels (54 dB-Hz, in PLL at the capture's latch) that qualify as sources of its candidates | at least 90% | 96.85% (99.60%), 208 records bit-exact, 8 measurements | `make fft-busy` |
 | The same, an assisted search of 8 PRNs in one-bin passes (one Doppler bin, all 2,048 cells), K = 2, N = 4 | at least 90% | 96.64% (99.61%), 24 records bit-exact | `make fft-busy` |
@@ -170,8 +170,8 @@ Figures are filled in only from runs of the named make target.
 
 Not measured yet: placement and routing of every unit but `bul_time_base`. The slow-corner slack of each unit before placement is
 in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
-the clock after buffering except `bul_search_scheduler` (-5.05 ns, on the RTL
-before this release's search changes); the correlator lane meets it by
+the clock after buffering except `bul_search_scheduler` (-11.25 ns, from one
+register of the check that drives 732 inputs unbuffered); the correlator lane meets it by
 +0.331 ns (136,333 cells).
 The whole
 design (`make synth`, 1,204,373 cells, 26.23 mm2 with the SRAM macros, of
