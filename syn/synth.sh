@@ -82,8 +82,10 @@ link_design $design
 read_sdc $root/syn/constraint.sdc
 set_false_path -to [get_pins -hierarchical */RESET_B]
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
-puts "buffering: repair_design"
-repair_design
+# Buffer by gain before placement, because plain repair_design leaves some
+# nets of several hundred loads unbuffered in an unplaced netlist
+puts "buffering: repair_design -pre_placement"
+repair_design -pre_placement
 report_design_area
 puts "worst setup slack after buffering:"
 report_worst_slack -max -digits 3
@@ -91,7 +93,7 @@ report_tns -digits 3
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 3
 TCL
 
-echo "synth: buffering with repair_design, no wire RC"
+echo "synth: buffering with repair_design -pre_placement, no wire RC"
 if ! openroad -no_init -exit "$work/buffer.tcl" >"$work/buffered.rpt" 2>&1; then
   tail -n 40 "$work/buffered.rpt"
   echo "synth: BUFFERING FAILED"
@@ -106,7 +108,7 @@ stat="$work/reports/ihp-sg13g2/$design/base/synth_stat.txt"
 plain=$(grep -A1 "^worst setup slack at the slow corner" "$work/timing.rpt" | tail -n 1)
 buffered=$(grep -A1 "^worst setup slack after buffering" "$work/buffered.rpt" | tail -n 1)
 echo "synth: worst slack, synthesized netlist without buffering: $plain"
-echo "synth: worst slack after repair_design, no wire RC: $buffered"
+echo "synth: worst slack after repair_design -pre_placement, no wire RC: $buffered"
 grep -E "Inserted|Design area" "$work/buffered.rpt" || true
 # Report the whole hierarchy where units were kept as modules
 summary="$work/synth_summary.txt"
