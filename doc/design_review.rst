@@ -434,7 +434,7 @@ is listed in the known issues.
        ``search_scheduler``, cases "latch of another region during a latch
        read" (the read waits for the other latch and returns its own
        region's entries) and "latch given up without DFE samples", with
-       every latch of the run stored at most 98 clocks after its
+       every latch of the run stored at most 95 clocks after its
        request.
    * - U1
      - The product store's banks and its two-frames-back condition after an

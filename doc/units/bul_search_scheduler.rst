@@ -1394,7 +1394,7 @@ PRNs and N = 12 against a datapath model that feeds frames back to back,
 except that an inverse or leakage frame waits for its products (2,059 clocks
 in a product stage that forms one frame at a time, starting when the frame
 two before has been fed for 1,024 clocks), and measures the FFT input busy
-for 98.70% of the clocks from the command's start to its last record, check
+for 98.94% of the clocks from the command's start to its last record, check
 and verification phases included.
 The testbench also runs the one-bin-pass shape: an assisted search of 8 PRNs
 with one Doppler bin each (``doppler_half_width_hz`` 0, ``fine_steps`` 1) and
