@@ -147,27 +147,43 @@ Targets not met or not measured
        load.
    * - Coverage, 90% of lines and branches and the cover points
      - Lines and branches not measured over the whole of ``make test``, and
-       20 of the 35 cover points hit. ``make coverage`` over 18 tests (the 13
-       unit tests and ``top_search_drift``, ``top_search_bits``,
-       ``top_search_abort``, ``top_acq`` and ``top_commit_window``) gave
-       96.6% of the lines (8,882 of 9,197) and 92.1% of the branches (3,383
-       of 3,672) of the RTL, with no exclusion, so the whole suite gives at
-       least that. The lowest units were ``bul_nca`` (84.2% of branches, the
-       reciprocal table) and ``bul_search_scheduler`` (85.5%, much of it the
-       power-scale table, entries for K and N that no test uses). Tables of
-       this kind are reachable and need tests, not exclusions. Three cover
-       points are listed in ``dv/coverage/known_misses.txt``: result status 8
-       (data bits missing), because no test issues such a command, and two
-       whose monitor rule misses the case that the test runs. A replacing
-       commit is counted only if no bank was taken since the first
-       ``COMMIT``, which ``top_commit_window`` does not meet, and the check
-       phase starts only at a leakage operation, after the check abort of
-       ``top_search_abort``. The ring-full rule also starts from
-       ``SIZE_LOG2`` 0, while the register resets to 4, so it counts the
-       command and result rings as full when they are not. Those points
-       cannot be trusted until the rule is fixed. The other 12 points not
-       hit belong to tests that were not run here (``top_host``,
-       ``top_host_rings``, ``top_weak``). Measured, every test build runs
+       the cover points not counted over the whole suite with the present
+       monitor rules. ``make coverage`` over 18 tests (the 13 unit tests and
+       ``top_search_drift``, ``top_search_bits``, ``top_search_abort``,
+       ``top_acq`` and ``top_commit_window``) gave 96.6% of the lines (8,882
+       of 9,197) and 92.1% of the branches (3,383 of 3,672) of the RTL, with
+       no exclusion, so the whole suite gives at least that. The lowest units
+       were ``bul_nca`` (84.2% of branches, the reciprocal table) and
+       ``bul_search_scheduler`` (85.5%, much of it the power-scale table,
+       entries for K and N that no test uses). Tables of this kind are
+       reachable and need tests, not exclusions. That run counted 20 of the
+       35 cover points with earlier rules for a full ring, a replacing commit
+       and the check phase, which did not follow the specifications. The
+       rules now follow the register map and the interface specification
+       (see the test plan, Cover points). Six tests were run with them one
+       at a time, each with ``COVERAGE=1 dv/scripts/run_test.sh <name>`` in
+       the combined build and its coverage file given to
+       ``dv/scripts/coverage_report.py``. ``top_commit_window`` counts 6
+       replacing commits, one for each of its replacing cases.
+       ``top_search_abort`` counts one abort in each of the search, check,
+       verification and capture-out phases, and ``top_abort_queued`` its
+       abort in the verification phase with the next command queued.
+       ``top_host_rings`` counts the result ring full 11 times and the
+       measurement ring 7 times. Each rule also stays at zero where its case
+       is absent: ``top_bank_reset`` commits without replacing, and
+       ``top_search_abort`` fills no ring. Three cover points are listed in
+       ``dv/coverage/known_misses.txt``. Result status 8 (data bits missing)
+       is missed because no test issues such a command, and the command ring
+       full because neither ring test writes ``PRODUCER`` a whole ring ahead
+       of ``CONSUMER``. The dump ring full is missed because the monitor sees
+       an output ring's ``PRODUCER`` only when the host reads it, and
+       ``top_ring_rate`` holds its dump and result rings full without such a
+       read, so that test counts no full ring. A refused capture-out command
+       advances the command ring's ``CONSUMER`` without a command on
+       ``cmd_o``, and the monitor corrects its count only at the host's next
+       read of ``CONSUMER``, so until then it can count that ring full one
+       record early. The other points not hit belong to tests that were not
+       run with counters. Measured, every test build runs
        slower with its counters: ``top_search_drift`` 38.5 s of processor
        time against 21.6 s without (1.78 times), ``capture_buffer`` 20.7 s
        against 19.6 s (1.05 times), each pair side by side. The instrumented

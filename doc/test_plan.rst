@@ -2485,9 +2485,13 @@ applies these rules.
      - The ``COMMIT`` write completes 2 + s clocks after a DFE strobe, the
        take point of slot s, and within 24 clocks one lane pushes a dump of
        slot s and latches a measurement of the same channel.
-   * - Replacing commit in the setup window
-     - A ``COMMIT`` completes less than 512 clocks after the previous one,
-       while a channel bank is pending and no bank was taken since.
+   * - Replacing commit
+     - A ``COMMIT`` reaches a channel whose earlier generation, from a
+       commit or a handoff, is still pending and not taken. A commit reaches
+       every channel whose shadow bank was written since its last commit and
+       that is not in the busy handoff pool, and a take in the clock of the
+       commit leaves nothing to replace. Writes count in the clock in which
+       the slave performs them, which the monitor takes from ``BVALID``.
    * - Bit edge in a coherent block
      - A Sum operation whose data signs change at an edge strictly inside
        its K ms block.
@@ -2498,15 +2502,25 @@ applies these rules.
      - ``rst_ni`` falls while a region is capturing, or between a DMA request
        of the capture buffer and its last word.
    * - Abort in each phase
-     - An abort reaches the scheduler while a command runs. The phase is
-       capture-out for a capture-out command and search from the start of a
-       search. A leakage operation or a check record moves it to check, and a
-       verification record, or a Sum after a check record, to verification.
+     - An abort reaches the scheduler while a command runs. A command starts
+       when ``search_take`` rises, in the order in which the scheduler
+       accepted the commands, in the capture-out phase for a capture-out
+       command and in the search phase otherwise. The check phase starts with
+       the end of the last search pass, which is the accumulator's pass done
+       that leaves no pass open while no forward frame waits for its inverse
+       frames. The verification phase starts with the first Sum outside the
+       search span, or with a verification record.
    * - Ring full
-     - For the result, measurement and dump rings, a read of ``PRODUCER``
-       that is ``2^SIZE_LOG2`` ahead of the last ``CONSUMER`` written. For
-       the command ring, a ``PRODUCER`` written ``2^SIZE_LOG2`` ahead of the
-       last ``CONSUMER`` read.
+     - ``PRODUCER - CONSUMER`` equals the ring's size, ``2^SIZE_LOG2``
+       records with the register's reset value of 4 and every write that the
+       slave performs (0 acts as 1 and above 16 as 16). For the command ring
+       the written ``PRODUCER`` is compared in every clock with ``CONSUMER``,
+       which advances with every command that the scheduler accepts and is
+       corrected by each read of it. For the result, measurement and dump
+       rings it is a read of ``PRODUCER``, compared with ``CONSUMER`` as
+       written before that read, and counted once until ``CONSUMER`` or
+       ``SIZE_LOG2`` is written again. A ring that fills and drains between
+       two such reads is not counted.
    * - Result status
      - The status of every result record that leaves the scheduler, one bin
        for each of the nine codes.
