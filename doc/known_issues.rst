@@ -175,7 +175,8 @@ Targets not met or not measured
        is absent: ``top_bank_reset`` commits without replacing, and
        ``top_search_abort`` fills no ring. Three cover points are listed in
        ``dv/coverage/known_misses.txt``. Result status 8 (data bits missing)
-       is missed because no test issues such a command, and the command ring
+       is listed because ``top_verify_bits``, the one test whose command
+       ends with such a record, has not been run with counters, and the command ring
        full because neither ring test writes ``PRODUCER`` a whole ring ahead
        of ``CONSUMER``. The dump ring full is missed because the monitor sees
        an output ring's ``PRODUCER`` only when the host reads it, and
