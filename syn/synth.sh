@@ -59,11 +59,15 @@ fi
 grep -A2 "worst setup slack" "$work/timing.rpt"
 grep -E "^tns" "$work/timing.rpt" || true
 
-# Buffer the netlist as physical synthesis would before placement. Nothing is
-# placed, so the nets carry no wire RC and the figure only shows what the
-# fanout of the unbuffered netlist costs.
+# Buffer the netlist as physical synthesis would before placement, once with
+# repair_design and once with its gain buffering for unplaced netlists, because
+# each leaves paths that the other closes. Nothing is placed, so the nets carry
+# no wire RC and the figures only show what the fanout of the unbuffered
+# netlist costs.
 platform="$FLOW_HOME/platforms/ihp-sg13g2"
-cat >"$work/buffer.tcl" <<TCL
+buffer_pass() {
+  local name="$1" command="$2"
+  cat >"$work/$name.tcl" <<TCL
 read_lef $platform/lef/sg13g2_tech.lef
 read_lef $platform/lef/sg13g2_stdcell.lef
 foreach lef [glob $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef] {
@@ -82,10 +86,8 @@ link_design $design
 read_sdc $root/syn/constraint.sdc
 set_false_path -to [get_pins -hierarchical */RESET_B]
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
-# Buffer by gain before placement, because plain repair_design leaves some
-# nets of several hundred loads unbuffered in an unplaced netlist
-puts "buffering: repair_design -pre_placement"
-repair_design -pre_placement
+puts "buffering: $command"
+$command
 report_design_area
 puts "worst setup slack after buffering:"
 report_worst_slack -max -digits 3
@@ -93,23 +95,28 @@ report_tns -digits 3
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 3
 TCL
 
-echo "synth: buffering with repair_design -pre_placement, no wire RC"
-if ! openroad -no_init -exit "$work/buffer.tcl" >"$work/buffered.rpt" 2>&1; then
-  tail -n 40 "$work/buffered.rpt"
-  echo "synth: BUFFERING FAILED"
-  exit 1
-fi
-if ! grep -q "worst setup slack after buffering" "$work/buffered.rpt"; then
-  echo "synth: buffered report incomplete"
-  exit 1
-fi
+  echo "synth: buffering with $command, no wire RC"
+  if ! openroad -no_init -exit "$work/$name.tcl" >"$work/$name.rpt" 2>&1; then
+    tail -n 40 "$work/$name.rpt"
+    echo "synth: BUFFERING FAILED ($command)"
+    exit 1
+  fi
+  if ! grep -q "worst setup slack after buffering" "$work/$name.rpt"; then
+    echo "synth: buffered report $work/$name.rpt incomplete"
+    exit 1
+  fi
+}
+buffer_pass buffered "repair_design"
+buffer_pass buffered_gain "repair_design -pre_placement"
 
 stat="$work/reports/ihp-sg13g2/$design/base/synth_stat.txt"
 plain=$(grep -A1 "^worst setup slack at the slow corner" "$work/timing.rpt" | tail -n 1)
 buffered=$(grep -A1 "^worst setup slack after buffering" "$work/buffered.rpt" | tail -n 1)
+gain=$(grep -A1 "^worst setup slack after buffering" "$work/buffered_gain.rpt" | tail -n 1)
 echo "synth: worst slack, synthesized netlist without buffering: $plain"
-echo "synth: worst slack after repair_design -pre_placement, no wire RC: $buffered"
-grep -E "Inserted|Design area" "$work/buffered.rpt" || true
+echo "synth: worst slack after repair_design, no wire RC: $buffered"
+echo "synth: worst slack after repair_design -pre_placement, no wire RC: $gain"
+grep -E "Inserted|Design area" "$work/buffered.rpt" "$work/buffered_gain.rpt" || true
 # Report the whole hierarchy where units were kept as modules
 summary="$work/synth_summary.txt"
 if grep -q "=== design hierarchy ===" "$stat"; then
@@ -122,4 +129,4 @@ if ! grep -E "Chip area for (top )?module|^ +[0-9]+ +[0-9.e+]+ cells$" "$summary
   exit 1
 fi
 grep -E "Chip area for (top )?module|^ +[0-9]+ +[0-9.e+]+ cells$" "$summary" | head -n 2
-echo "synth: reports in $work/timing.rpt and $work/buffered.rpt"
+echo "synth: reports in $work/timing.rpt, $work/buffered.rpt and $work/buffered_gain.rpt"
