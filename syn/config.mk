@@ -43,6 +43,10 @@ export PDN_TCL = $(BUL_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BUL_ROOT)/syn/corner_report.tcl
 export MACRO_PLACE_HALO = 40 40
 export TNS_END_PERCENT = 100
+# Let hold repair after clock-tree synthesis and after global routing insert
+# more buffers than the resizer's default limit
+export PRE_CTS_TCL = $(BUL_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BUL_ROOT)/syn/hold_repair.tcl
 
 # Floorplan the capture buffer by hand. Its 16 RAMs face two channels and a
 # central block of logic, and the ports sit at the sides of that block.
