@@ -57,3 +57,12 @@ ifeq ($(DESIGN_NAME),bul_capture_buffer)
   export MACRO_PLACEMENT_TCL = $(BUL_ROOT)/syn/capture_buffer_macros.tcl
   export IO_CONSTRAINTS = $(BUL_ROOT)/syn/capture_buffer_pins.tcl
 endif
+
+# Place the two bank RAMs of the NCA by hand with their pin edges facing the
+# logic, and keep the ports off the bottom edge that the RAMs line. The core
+# is filled more than the default to keep the logic near the RAM pins.
+ifeq ($(DESIGN_NAME),bul_nca)
+  export CORE_UTILIZATION = 50
+  export MACRO_PLACEMENT_TCL = $(BUL_ROOT)/syn/nca_macros.tcl
+  export PLACE_PINS_ARGS = -exclude bottom:*
+endif
