@@ -24,55 +24,106 @@ Targets not met or not measured
        path is cut. Each unit takes its ``rst_ni`` from the synchronizer's
        output register, so a unit layout gives ``rst_ni`` the port budgets
        of a data input, and recovery and removal are checked at every reset
-       pin and counted in the worst slack. One unit has been laid out this
-       way: ``bul_time_base``, 3,987 cells and 0.055 mm2 after layout (220
-       of them hold buffers added after clock-tree synthesis), every net
-       routed, no DRC violation, in 32 minutes on the shared machine
-       (``PNR_UNITS=bul_time_base make pnr``). Its worst slack is setup
-       +0.337 ns (slow) and +1.211 ns (fast), hold +0.663 ns and +0.184 ns,
-       recovery +3.412 ns and +4.908 ns, and removal +0.749 ns and
-       +0.199 ns. The worst recovery path runs from ``rst_ni`` through six
-       buffers of the reset tree, 2.15 ns at the slow corner.
-       ``bul_capture_buffer`` and ``bul_acq_resampler`` were laid out
-       before the reset was timed, when ``rst_ni`` was cut in every unit,
-       and both runs stopped before a routed result. The figures that
-       follow come from those runs. No ECO or metal-change script exists in
-       the tree, so every layout figure comes from a full run of ``make
-       pnr``. ``bul_capture_buffer`` (16 macros of 1024 x 64, 16,304 cells
-       after synthesis) does not close after two attempts. The first, with the macros placed by the flow in
-       a 2.79 mm square die at 60% core utilization, stopped in global
-       routing with 7,370 overflowed routing edges at the macros' pin edges
-       and over the macros, where Metal5 is the only free layer. The second
-       places the macros by ``syn/capture_buffer_macros.tcl`` in four rows
-       of four in a 3.70 x 2.23 mm die (57% core utilization) with every
-       pin edge facing a channel: a central channel of 394 um for the logic
-       and the ports, two outer channels of 200 um and 157 um between the
-       columns. The macro straps are 1 um wide, 2 um apart, every 30 um.
-       Global routing then has no overflow (13.6% average use, 4.78 m of
-       wire against 6.07 m). Timing got worse (the first attempt met setup
-       after clock-tree synthesis by +0.004 ns), because the wider die puts
-       the logic farther from the ports and the clock insertion delay reaches
-       2.2 ns. Setup slack after global routing is -1.180 ns at 29,377 cells
-       (0.505 mm2), with 782 failing endpoints, and hold slack +0.140 ns,
-       the worst of both corners. The worst paths run from
-       ``region_cmd_region_i`` to the region pointers and from
-       ``acquire_region_i`` to ``acquire_ok_o``. The port placement puts
-       the inputs on the left edge and the outputs on the right, so the
-       second path crosses the die.
-       Detailed routing was stopped when the time ran out, 80% into its
-       fifth iteration with 749 violations left (25,818, 12,583, 11,848 and
-       2,713 after the first four), nearly all of them Metal2 and Metal3
-       spacing and shorts. Where they sit was not recorded,
-       because the router writes its first DRC report after five
-       iterations. So the unit has neither a DRC-clean layout nor routed
-       timing (``PNR_UNITS=bul_capture_buffer make pnr``).
-       ``bul_acq_resampler`` (720 cells) stopped in the hold repair after
-       clock-tree synthesis when the resizer reached its buffer limit
-       (RSZ-0060) after 174 hold buffers, with -0.040 ns left, most of the
-       violations on output ports. Each output must
-       hold for 0.10 ns plus the 0.25 ns clock uncertainty and the 0.2 ns
-       margin after the clock at the reference register. No other unit was
-       run, because at about 30,000 cells an hour on the shared machine
+       pin and counted in the worst slack. Hold repair may add buffers up
+       to 50% of the instances (``syn/hold_repair.tcl``), because the
+       resizer's default limit of 20% stops the flow in a small unit before
+       the hold margin is reached. Three units have been laid out this way,
+       each by ``PNR_UNITS=<unit> make pnr`` on the shared machine
+       (``NUM_CORES=3`` for ``bul_nca``, 2 for the others). In all three
+       every net is routed and no DRC violation is left. Two close, and
+       ``bul_nca`` misses hold. Slack is in ns, slow corner first, and the
+       area is that of the standard cells.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Unit
+            - Cells
+            - Cell area
+            - Setup
+            - Hold
+            - Recovery
+            - Removal
+            - Run time
+          * - ``bul_time_base``
+            - 3,987
+            - 0.055 mm2
+            - +0.337, +1.211
+            - +0.663, +0.184
+            - +3.412, +4.908
+            - +0.749, +0.199
+            - 32 min
+          * - ``bul_acq_resampler``
+            - 1,207
+            - 0.022 mm2
+            - +1.468, +4.133
+            - +0.689, +0.181
+            - +3.323, +4.849
+            - +0.895, +0.276
+            - 5 min
+          * - ``bul_nca``
+            - 52,194
+            - 0.954 mm2, 2 RAMs of 0.140 mm2
+            - +0.374, +3.802
+            - -0.228, -0.191
+            - +2.895, +4.678
+            - +1.446, +0.447
+            - 95 min
+
+       ``bul_time_base`` has 220 hold buffers added after clock-tree
+       synthesis. Its worst recovery path runs from ``rst_ni`` through six
+       buffers of the reset tree, 2.15 ns at the slow corner. Its run was
+       made before the hold buffer limit was raised, and it stays below the
+       old limit. ``bul_acq_resampler`` needs 340 hold buffers after
+       clock-tree synthesis and none after global routing, and its worst
+       setup path runs from ``sample_time_i`` to ``dump_ms_q``.
+
+       ``bul_nca`` places its two bank RAMs by ``syn/nca_macros.tcl`` side
+       by side at the bottom of a 1.51 mm square die (50% core utilization),
+       with their pin edges facing the logic and no ports on the bottom
+       edge. Hold repair adds 608 buffers after clock-tree synthesis and 36
+       after global routing, and the resizer's estimate then leaves
+       +0.200 ns at every endpoint. After detailed routing the final report
+       counts 47 endpoints that fail hold. The final database was also read
+       into OpenSTA by hand, outside ``make pnr``. Every failing endpoint
+       there (47 at the fast corner, 25 at the slow corner) is a data or
+       address pin of the two RAMs, whose hold time at a data pin is
+       0.784 ns at the slow corner. The flow repairs no hold after detailed
+       routing, and the cause of the drop from the estimate has not been
+       analysed. The unit has had one attempt.
+
+       ``bul_capture_buffer`` (16 macros of 1024 x 64, 16,304 cells after
+       synthesis) was laid out before the reset was timed, when ``rst_ni`` was
+       cut in every unit, and does not close after two attempts. The first,
+       with the macros placed by the flow in a 2.79 mm square die at 60% core
+       utilization, stopped in global routing with 7,370 overflowed routing
+       edges at the macros' pin edges and over the macros, where Metal5 is the
+       only free layer. The second places the macros by
+       ``syn/capture_buffer_macros.tcl`` in four rows of four in a
+       3.70 x 2.23 mm die (57% core utilization) with every pin edge facing a
+       channel: a central channel of 394 um for the logic and the ports, two
+       outer channels of 200 um and 157 um between the columns. The macro
+       straps are 1 um wide, 2 um apart, every 30 um. Global routing then has
+       no overflow (13.6% average use, 4.78 m of wire against 6.07 m). Timing
+       got worse (the first attempt met setup after clock-tree synthesis by
+       +0.004 ns), because the wider die puts the logic farther from the ports
+       and the clock insertion delay reaches 2.2 ns. Setup slack after global
+       routing is -1.180 ns at 29,377 cells (0.505 mm2), with 782 failing
+       endpoints, and hold slack +0.140 ns, the worst of both corners. The
+       worst paths run from ``region_cmd_region_i`` to the region pointers and
+       from ``acquire_region_i`` to ``acquire_ok_o``. The port placement puts
+       the inputs on the left edge and the outputs on the right, so the second
+       path crosses the die. Detailed routing was stopped when the time ran
+       out, 80% into its fifth iteration with 749 violations left (25,818,
+       12,583, 11,848 and 2,713 after the first four), nearly all of them
+       Metal2 and Metal3 spacing and shorts. Where they sit was not recorded,
+       because the router writes its first DRC report after five iterations.
+       So the unit has neither a DRC-clean layout nor routed timing
+       (``PNR_UNITS=bul_capture_buffer make pnr``).
+
+       No ECO or metal-change script exists in the tree, so every
+       layout figure comes from a full run of ``make pnr``. No other unit
+       was run, because at about 30,000 cells an hour on the shared machine
        each needs two to five hours (``bul_fft`` 123,801 cells,
        ``bul_search_datapath`` 94,080). No routed netlist has been
        simulated in Icarus.

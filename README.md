@@ -163,7 +163,7 @@ Figures are filled in only from runs of the named make target.
 | AGC settling on noise, 2- and 3-bit input at +12, 0 and -12 dB | within 2 codes of the code for the target share | all six within 1 code, every gain change bit-exact | `make test-top_dfe_agc` |
 | Acquisition with pulses, blanker on | detection and a blanked count equal to the model | PRN 7 detected at cell 1,454 (truth 1,453.8), count equal to the model | `make test-top_dfe_pulses` |
 | Lock hold over 2 s of PLL lock on 1 ms dumps at 30 and 35 dB-Hz, then a vanished signal | no loss of lock, the loss found within the rule's 1,000 dumps | fails: both 35 dB-Hz channels held and the vanished one was found after 371 dumps, but both 30 dB-Hz channels lost lock during the hold (1,351 records without lock), with the FLL assistance that the loop processor document now rules out below 40 dB-Hz; run on the loop RTL before this release's weak-signal change | `make lock-hold` |
-| Layout of `bul_time_base` at 98.208 MHz with the stock OpenROAD flow | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 3,987 cells, 0.055 mm2, setup +0.337 ns (slow) and +1.211 ns (fast), hold +0.663 ns and +0.184 ns, recovery +3.412 ns and +4.908 ns, removal +0.749 ns and +0.199 ns, 0 DRC, every net routed; `bul_capture_buffer` does not close after two attempts and `bul_acq_resampler` stopped in hold repair, both in runs before the reset was timed (see the known issues) | `PNR_UNITS=bul_time_base make pnr` |
+| Layout of units at 98.208 MHz with the stock OpenROAD flow | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `bul_time_base` closes: 3,987 cells, 0.055 mm2, setup +0.337 ns (slow) and +1.211 ns (fast), hold +0.663 ns and +0.184 ns, recovery +3.412 ns and +4.908 ns, removal +0.749 ns and +0.199 ns, 0 DRC, every net routed; `bul_acq_resampler` closes: 1,207 cells, 0.022 mm2, setup +1.468 ns and +4.133 ns, hold +0.689 ns and +0.181 ns, recovery +3.323 ns and +4.849 ns, removal +0.895 ns and +0.276 ns, 0 DRC, every net routed; `bul_nca` fails hold: 52,194 cells, 0.954 mm2 and two RAMs, setup +0.374 ns and +3.802 ns, hold -0.228 ns and -0.191 ns at the RAMs' data and address pins, recovery +2.895 ns and +4.678 ns, removal +1.446 ns and +0.447 ns, 0 DRC, every net routed; `bul_capture_buffer` does not close after two attempts, in runs before the reset was timed (see the known issues) | `PNR_UNITS=bul_time_base make pnr`, `PNR_UNITS=bul_acq_resampler make pnr`, `PNR_UNITS=bul_nca make pnr` |
 | Proofs | unbounded, or a stated depth with its reason | buffer ownership, the dump queue, the commit protocol, the lane's dump intervals (k-induction, depth 8, no assumption on the number of NCO updates per code period), the lane's accumulators (k-induction, depth 2), the time base's latch requests (every request served by the first strobe after it, within 12 clocks; k-induction, depth 4) and the accumulator's read-modify-write order across a pass boundary (bounded, depth 16 from reset: a value goes from its read to its last use within about 11 clocks, and the rest covers filling the write queues); every proof passes | `make formal` |
 | Deliberate test bugs (mutants), 30 one-line faults across the units | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M13 by SymbiYosys, M33 by EQY), 2 waived with their reasons, none surviving | `make mutants` |
 | Gate-level runs of units' netlists | every output known after reset from X in Icarus, and the unit's top-level test passes with the netlist in place of its RTL | `bul_acq_resampler`: 4 of 4 outputs known, `top_acq` passes; `bul_time_base`: 6 of 6 outputs known, `top_track` passes; no other unit has been run at gate level | `make gate` |
