@@ -43,6 +43,10 @@ export PDN_TCL = $(BUL_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BUL_ROOT)/syn/corner_report.tcl
 export MACRO_PLACE_HALO = 40 40
 export TNS_END_PERCENT = 100
+# Let hold repair after clock-tree synthesis and after global routing insert
+# more buffers than the resizer's default limit
+export PRE_CTS_TCL = $(BUL_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BUL_ROOT)/syn/hold_repair.tcl
 
 # Floorplan the capture buffer by hand. Its 16 RAMs face two channels and a
 # central block of logic, and the ports sit at the sides of that block.
@@ -52,4 +56,13 @@ ifeq ($(DESIGN_NAME),bul_capture_buffer)
   export CORE_AREA = 20 20 3680 2210
   export MACRO_PLACEMENT_TCL = $(BUL_ROOT)/syn/capture_buffer_macros.tcl
   export IO_CONSTRAINTS = $(BUL_ROOT)/syn/capture_buffer_pins.tcl
+endif
+
+# Place the two bank RAMs of the NCA by hand with their pin edges facing the
+# logic, and keep the ports off the bottom edge that the RAMs line. The core
+# is filled more than the default to keep the logic near the RAM pins.
+ifeq ($(DESIGN_NAME),bul_nca)
+  export CORE_UTILIZATION = 50
+  export MACRO_PLACEMENT_TCL = $(BUL_ROOT)/syn/nca_macros.tcl
+  export PLACE_PINS_ARGS = -exclude bottom:*
 endif
