@@ -269,7 +269,7 @@ Targets not met or not measured
        input sample, with PERF_FFT_BUSY (a frame inside the FFT) in
        parentheses: the benchmark 98.94% (99.92%), the benchmark with eight
        tracked channels as sources 96.85% (99.60%), and 8 PRNs in one-bin
-       passes at K = 2 ms 96.64% (99.61%) at N = 4 and 92.16% (98.65%) at
+       passes at K = 2 ms 96.64% (99.61%) at N = 4 and 92.16% (98.64%) at
        N = 1. Other shapes miss. The search phase alone of the N = 1 command
        takes samples in 87.49% of its clocks, because it holds only 24 frames
        against the wait for the first sum and the last frame's latency, and

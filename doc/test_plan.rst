@@ -1106,19 +1106,20 @@ Verilator command on the same file list) with the seeds in the tests.
        PERF_FFT_BUSY 98.59%). ``make fft-busy`` passes every shape, every
        record equal and every searched satellite confirmed. Input share first,
        PERF_FFT_BUSY share second: benchmark 98.94% and 99.92% (6,800
-       frames, 13,926,400 and 14,064,288 of 14,075,871 clocks, 208 records,
+       frames, 13,926,400 and 14,064,288 of 14,075,874 clocks, 208 records,
        search phase 99.91% and 99.96%), tracked 96.85% and 99.60% (7,248
-       frames, 14,843,904 and 15,265,232 of 15,326,093 clocks, 208 records,
+       frames, 14,843,904 and 15,265,232 of 15,326,122 clocks, 208 records,
        8 measurements and 40 leakage frames, the channels latched at ms 20
        with C/N0 from 46.7 to 53.3 dB-Hz), one-bin N = 4 96.64% and 99.61%
-       (400 frames, 819,200 and 844,344 of 847,682 clocks, 24 records, search
-       phase 93.45% and 99.59%), one-bin N = 1 92.16% and 98.65% (112
-       frames, 229,376 and 245,514 of 248,880 clocks, 24 records, search
+       (400 frames, 819,200 and 844,344 of 847,690 clocks, 24 records, search
+       phase 93.45% and 99.59%), one-bin N = 1 92.16% and 98.64% (112
+       frames, 229,376 and 245,514 of 248,888 clocks, 24 records, search
        phase 87.49% and 98.86%). On the RTL before passes without gaps, with
        PERF_FFT_BUSY only: benchmark 99.90%, tracked 99.59%, one-bin N = 4
        99.54% (search phase 99.46%), one-bin N = 1 97.82% (search phase
-       95.45%). The benchmark and the tracked shape ran 6 and 7 minutes, and
-       up to 23 minutes on a more loaded machine.
+       95.45%). The benchmark and the tracked shape ran 7 and 9 minutes on the
+       pipelined scheduler with other runs sharing the machine, and up to
+       23 minutes on a more loaded machine.
    * - ``top_search_onebin``
      - ``top_fft_busy`` with ``+shape=onebin +prns=4 +n=1 +smoke``: an
        assisted search of PRNs 2, 5, 9 and 12 in one-bin passes of 2,048

@@ -140,7 +140,7 @@ Figures are filled in only from runs of the named make target.
 | FFT busy at the top level over a whole command, check and verification included, counted as clocks in which the FFT takes an input sample (PERF_FFT_BUSY, a frame inside the FFT, in parentheses), regions filled by backdoor: the benchmark (8 PRNs, 96 ms search and 32 ms verification span, ±1.5 kHz, ±32 chips, K = 4, N = 24) | at least 90% | 98.94% (99.92%), 208 records bit-exact with the model, 8 of 8 satellites confirmed | `make fft-busy` |
 | The same, the benchmark with eight tracked channels (54 dB-Hz, in PLL at the capture's latch) that qualify as sources of its candidates | at least 90% | 96.85% (99.60%), 208 records bit-exact, 8 measurements | `make fft-busy` |
 | The same, an assisted search of 8 PRNs in one-bin passes (one Doppler bin, all 2,048 cells), K = 2, N = 4 | at least 90% | 96.64% (99.61%), 24 records bit-exact | `make fft-busy` |
-| The same at N = 1 | at least 90% | 92.16% (98.65%), 24 records bit-exact; the search phase alone 87.49% | `make fft-busy` |
+| The same at N = 1 | at least 90% | 92.16% (98.64%), 24 records bit-exact; the search phase alone 87.49% | `make fft-busy` |
 | FFT busy over a whole two-PRN command (N = 4) at the top level, check and verification included, region filled by backdoor (smoke run, not the benchmark) | at least 90% on the benchmark command | 95.57% of clocks with an input sample (98.59% PERF_FFT_BUSY), 52 records bit-exact with the model | `make test-top_fft_busy` |
 | Capture-out stream, abort to done, memory latency up to 200 clocks | within 8,192 clocks | 209 clocks at most | `make test-host_if` |
 | Output ring record rate, one ring, memory latency 40 and 200 clocks, W always ready | 4 / (L + 16) records per clock, 1/10 at most | 0.0741 and 0.0187 records per clock | `make test-host_if` |
