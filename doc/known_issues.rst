@@ -128,17 +128,18 @@ Targets not met or not measured
        ``bul_search_datapath`` 94,080). No routed netlist has been
        simulated in Icarus.
    * - Timing at 98.208 MHz before placement
-     - ``bul_search_scheduler`` misses by 28.83 ns, 11.25 ns after
-       ``repair_design``, on this release's RTL after three attempts. The
-       worst paths start at the check's registered PRN select of the stored
-       source powers, a register bit that drives 732 inputs and that
-       ``repair_design`` leaves unbuffered. The whole design misses by
-       26.22 ns and by 5.93 ns after ``repair_design``, with its worst paths
-       inside the scheduler, on the scheduler RTL before the third attempt
-       (see Timing below).
-       ``bul_host_if`` meets the clock (+2.325 ns).
-       Every other unit meets the clock after
-       ``repair_design``. See Timing below (``make synth``).
+     - Every unit meets the clock before placement in at least one of the
+       two buffered timings of ``make synth DESIGN_NAME=<unit>``, but two
+       units meet it in only one. ``bul_search_scheduler``, after three
+       attempts, misses by 28.83 ns as synthesized and by 11.25 ns after
+       ``repair_design``, from one select register of the check that drives
+       732 inputs unbuffered, and meets by +0.548 ns after gain buffering.
+       ``bul_corr_lane`` meets by +0.331 ns as synthesized and after
+       ``repair_design`` and misses by 0.867 ns after gain buffering, from
+       its stage 1 slot register. The whole design (``make synth``) misses by
+       50.98 ns as synthesized, by 22.22 ns after ``repair_design`` and by
+       1.511 ns after gain buffering, the last in correlator lane 0 (see
+       Timing below).
    * - Code jitter at 50 dB-Hz
      - Fails below the target. ``make jitter`` (24 channels, seed 3, 1,450
        ms, 960 ms of settling, 11.7 channel-seconds, 2 MHz front-end filter)
@@ -742,29 +743,39 @@ Timing
 
 Each unit is synthesized with the OpenROAD flow for IHP SG13G2 and timed at
 the slow corner (1.08 V, 125 C) before placement, data pins only, by ``make
-synth DESIGN_NAME=<unit>``, against the port budgets of ``syn/``. The first
-figure times the Yosys netlist as it is. The buffered figure times it after
-OpenROAD ``repair_design``, with no wire delay, because nothing is placed.
-Reset pins are left out because the reset net is not buffered before
-placement. A unit's ``rst_ni`` port has no driver there, and in the whole
-design one synchronizer register drives every reset pin, so a recovery or
-removal figure would mean nothing. ``make pnr`` checks recovery and removal.
+synth DESIGN_NAME=<unit>``, against the port budgets of ``syn/``. Three
+figures are given. The first times the Yosys netlist as it is. The second
+times it after OpenROAD ``repair_design`` and the third after ``repair_design
+-pre_placement``, which buffers by gain. Nothing is placed, so neither
+buffered figure has wire delay. The two buffering runs disagree where a net
+has several hundred loads. Plain ``repair_design`` leaves some such nets
+unbuffered, and the gain buffering puts buffers on paths that had no fanout
+problem, so each one closes paths that the other leaves. Only a layout shows
+which of the two a unit will get. Reset pins are left out because the reset
+net is not buffered before placement. A unit's ``rst_ni`` port has no driver
+there, and in the whole design one synchronizer register drives every reset
+pin, so a recovery or removal figure would mean nothing. ``make pnr`` checks
+recovery and removal.
 
 The whole design is synthesized hierarchically. Under ``BUL_SYNTH`` every
 unit instance of ``bul_baseband`` carries ``keep_hierarchy``, so registers
 that a unit duplicates for fanout cannot merge with those of another unit. A
-``keep`` attribute did not stop such a merge in a small Yosys test. ``make
-synth`` of the whole design on this release's RTL took about an hour of
-Yosys and gave 1,204,373 cells and 26.23 mm2 with the SRAM macros (9.71 mm2
-of macros, so 16.53 mm2 of standard cells; the host interface 169,721 cells
-and 3.44 mm2 with its 23 bank macros, the scheduler 229,519 and 3.47 mm2,
-each lane about 137,000 and 2.03 mm2). The release before, with the banks in
-flops, gave 1,550,969 cells and 30.75 mm2. The worst slack is -26.22 ns, on
-the check's PRN register in the scheduler into the check's bit-edge counter,
-and -5.93 ns after ``repair_design``, from the scheduler's control state to
-its status register.
-The unit figures below do not show this path, because the unit synthesis of
-the scheduler times its own inputs against the port budgets.
+``keep`` attribute did not stop such a merge in a small Yosys test.
+``make synth`` of the whole design on this release's RTL took 39 minutes on
+the shared machine and gave 1,259,316 cells and 27.10 mm2 with the SRAM
+macros (the host interface 169,497 cells and 3.44 mm2 with its 23 bank
+macros, the scheduler 256,828 and 4.01 mm2, each lane about 138,000 and
+2.05 mm2). The worst slack is -50.98 ns as synthesized and -22.22 ns after
+``repair_design``, both on bit 0 of the read pointer of the accumulator's
+bin-result store, which drives 1,187 inputs that ``repair_design`` leaves
+unbuffered. After gain buffering the worst slack is -1.511 ns (TNS
+-289 ns), from the slot register of stage 1 of correlator lane 0 into its
+stage 2 epoch counts, the path that also misses in the lane's own synthesis
+after gain buffering. The accumulator has 67,733 cells in the whole design
+against 44,221 in its own synthesis, and its own synthesis shows no such
+read-pointer path. The cause of the difference has not been found. The
+report lists the ten worst paths only, so paths of other units that fail by
+less are not named.
 The cell kinds per submodule come from a synthesis with the submodules kept
 (``SYNTH_HIERARCHICAL=1``), counted by ``syn/synth_breakdown.py``. Mapped
 cells do not show which gates form an adder, so arithmetic is given as the
@@ -772,66 +783,70 @@ cells of the submodule that holds it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 56
+   :widths: 24 22 54
 
    * - Unit
-     - Worst slack
+     - Worst slack: as synthesized, after ``repair_design``, after gain
+       buffering
      - Worst path and note
    * - ``bul_dfe``
-     - +0.09 ns
-     - Notch 1 gradient product, whose operand flops drive about 49 inputs
-       each. About 138,000 cells, 1.60 mm2.
+     - +0.092, +0.564, +1.681 ns
+     - As synthesized, the notch 1 gradient product, whose operand flops
+       drive about 49 inputs each. After gain buffering, the configuration
+       register into the AGC target product. 138,067 cells, 1.60 mm2.
    * - ``bul_acq_resampler``
-     - +3.79 ns
-     - Interval sum.
+     - +3.793, +3.793, +3.720 ns
+     - Interval sum. 720 cells.
    * - ``bul_capture_buffer``
-     - +0.64 ns
-     - Acquire request to grant.
+     - +0.671, +0.671, +0.637 ns
+     - Acquire request to grant. 16,304 cells, 4.55 mm2 with the 16 macros.
    * - ``bul_fft``
-     - +0.49 ns
+     - +0.491, +0.491, +0.601 ns
      - Twiddle multiply in two 16 x 8 halves. 123,801 cells, 2.32 mm2.
    * - ``bul_nca``
-     - +1.33 ns
+     - +1.330, +1.330, +1.331 ns
      - Input sample to the pair register through the window offset, with
        the two result sets. 44,221 cells, 1.08 mm2 with the bank macros.
    * - ``bul_search_datapath``
-     - +0.79 ns
-     - ``op_i`` to ``op_ready_o`` against the port budgets. 94,080 cells,
-       3.99 mm2 with the macros.
+     - +0.822, +0.822, +0.822 ns
+     - ``op_i`` to ``op_ready_o`` against the port budgets. 95,711 cells,
+       4.01 mm2 with the macros.
    * - ``bul_search_scheduler``
-     - -28.83 ns, buffered -11.25 ns
-     - Third attempt on this release's RTL, 254,642 cells (3.99 mm2). The
-       worst paths start at bit 0 of the check's registered PRN select of
-       the stored source powers (``store_prn_q``), which drives 732 inputs
-       and which ``repair_design`` leaves unbuffered (15 ns on that net
-       alone), and end in the store and the check's state. The attempt
-       registers the data-bit entry, the bin result's peaks and the state
-       decodes that select records and operations. Not met.
+     - -28.833, -11.254, +0.548 ns
+     - Third attempt, 254,642 cells (3.99 mm2). It registers the data-bit
+       entry, the bin result's peaks, the span lengths and the state decodes
+       that select records and operations, and splits the check, planner,
+       sub-bin, handoff, sum and issue arithmetic over more clocks. As
+       synthesized and after ``repair_design`` the worst paths start at
+       bit 0 of the check's registered PRN select of the stored source
+       powers (``store_prn_q``), which drives 732 inputs and which
+       ``repair_design`` leaves unbuffered (15 ns on that net alone). After
+       gain buffering the worst path runs from ``time_status_i`` to the
+       handoff's start millisecond. Met after gain buffering only.
    * - ``bul_loop_processor``
-     - -34.59 ns, buffered +0.63 ns
-     - Before buffering, bit 2 of the intake's channel register drives 424
-       inputs, among them the state RAM address, and the netlist leaves it
-       unbuffered (the other bits carry 2 loads each). After buffering the
-       worst path is the C/N0 unit's product register into its partial sum.
-       129,204 cells. Worst dump 355 clocks against the budget of 400.
+     - +0.443, +0.443, +0.443 ns
+     - ``active_ready_i`` to ``active_read_o`` against the port budgets.
+       112,828 cells, 1.74 mm2. Worst dump 355 clocks against the budget of
+       400.
    * - ``bul_corr_lane``
-     - +0.331 ns, buffered +0.331 ns
-     - Pending inputs to ``apply_o`` through the one-hot take, on this
-       release's RTL. 136,333 cells, 2.06 mm2, of which 77,075 are buffers
-       that the flat synthesis leaves in the netlist. Synthesized with its
-       submodules kept, the lane has 83,682 cells (1.58 mm2): 16,525 flops,
-       10,184 multiplexers, and 55,359 cells in the accumulators.
+     - +0.331, +0.331, -0.867 ns
+     - As synthesized, pending inputs to ``apply_o`` through the one-hot
+       take. After gain buffering the slot register of stage 1 into the
+       boundary flag of stage 2, which misses. 136,945 cells, 2.08 mm2.
+       An earlier synthesis with the submodules kept gave 83,682 cells
+       (1.58 mm2): 16,525 flops, 10,184 multiplexers, and 55,359 cells in
+       the accumulators.
    * - ``bul_time_base``
-     - +1.11 ns
-     - Configuration to the epoch flag.
+     - +1.335, +1.335, +1.335 ns
+     - Configuration to the sample time. 3,114 cells.
    * - ``bul_host_if``
-     - +2.325 ns, buffered +2.325 ns
+     - +2.325, +2.325, +2.377 ns
      - 170,118 cells, 2.30 mm2 of standard cells and 23 macros of 64 x 64
        (1.16 mm2). The worst paths run from ``handoff_valid_i``, which holds
        a register write during a handoff, into the written registers. The
        counters fed from input ports (``PERF_FFT_BUSY``,
        ``PERF_SEARCH_ACTIVE``, ``EPOCHS_DROPPED``, the ring sequence numbers
        and the command ring's CONSUMER) register their step and add it back
-       where they are read, so an input only reaches a flop. They were the
-       worst paths at +0.555 ns before. The ring writers select a record's
-       beat by one-hot flops, one per record and beat.
+       where they are read, so an input only reaches a flop. The ring
+       writers select a record's beat by one-hot flops, one per record and
+       beat.

@@ -85,7 +85,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make formal` | SymbiYosys proofs (`dv/formal/`) of buffer ownership, the dump queue, the commit protocol, the correlator lane's dump intervals and accumulators, the time base's latch requests and the accumulator's read-modify-write order; an undecided proof fails. The lane, time-base and accumulator properties also run as bound concurrent assertions (`dv/sva/`) in their unit tests. |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each applied to a copy and run against the fastest test that kills it, for the units listed in `dv/mutants/units_in_ci.txt`. The copies reuse the compiled files of `make test` through ccache. |
 | `make pnr` | Layout of the units in `PNR_UNITS` (default `bul_capture_buffer bul_fft bul_search_datapath`) with the stock OpenROAD flow for IHP SG13G2, one config (`syn/config.mk`) and one SDC with port budgets, then `syn/pnr_report.py` prints per unit the cells, the area, the setup, hold, recovery and removal slack at the slow and fast corners and the DRC count, and fails on a missing report, an unparsed line, a missing check, negative slack, a DRC violation or an unrouted net. A unit's `rst_ni` carries the port budgets of a data input, because the reset synchronizer drives it from a register. Hours, outside CI. |
-| `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, first of the synthesized netlist as it is and then after OpenROAD `repair_design` has buffered it. Nothing is placed, so the buffered figure has no wire RC and shows only what buffering the fanout recovers. |
+| `make synth` | Synthesis with the OpenROAD flow for IHP SG13G2 and timing at the slow corner, data pins only, of the synthesized netlist as it is, after OpenROAD `repair_design` and after `repair_design -pre_placement` (gain buffering). Nothing is placed, so the buffered figures have no wire RC and show only what buffering the fanout recovers. |
 | `make gate` | Gate-level runs outside CI, for the units listed in `dv/gate/units.txt` (`GATE_UNITS` picks some): each unit's netlist from `make synth` (synthesized again when the RTL is newer) is started from X in Icarus with the PDK's cell models and every output not exempted in the list must be known once reset is released, and then runs the unit's named top-level test in Verilator in place of its RTL, with the cell functions read from the PDK's Liberty file. |
 | `make jitter` | Long carrier and code jitter runs of `top_jitter` at 50 and 25 dB-Hz on 24 channels each, in parallel runs with their own seeds (`JITTER_RUNS`, `JITTER_MS`, `JITTER_JOBS`, `JITTER_FIRST_SEED`, `JITTER_OUT`, and `JITTER_POOL` for the error files of earlier runs on other seeds), pooled by `dv/scripts/jitter_stats.py` into figures with 95% intervals against the thermal-noise expressions at each channel's effective C/N0, outside CI, hours of simulation. |
 | `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is a 60 ms smoke run). |
@@ -170,15 +170,17 @@ Figures are filled in only from runs of the named make target.
 | Deliberate test bugs (mutants), 30 one-line faults across the units | each killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M13 by SymbiYosys, M33 by EQY), 2 waived with their reasons, none surviving | `make mutants` |
 | Gate-level runs of units' netlists | every output known after reset from X in Icarus, and the unit's top-level test passes with the netlist in place of its RTL | `bul_acq_resampler`: 4 of 4 outputs known, `top_acq` passes; `bul_time_base`: 6 of 6 outputs known, `top_track` passes; no other unit has been run at gate level | `make gate` |
 
-Not measured yet: placement and routing of every unit but `bul_time_base`. The slow-corner slack of each unit before placement is
-in `doc/known_issues.rst` (`make synth DESIGN_NAME=<unit>`). Every unit meets
-the clock after buffering except `bul_search_scheduler` (-11.25 ns, from one
-register of the check that drives 732 inputs unbuffered); the correlator lane meets it by
-+0.331 ns (136,333 cells).
-The whole
-design (`make synth`, 1,204,373 cells, 26.23 mm2 with the SRAM macros, of
-which 16.53 mm2 are standard cells) misses by 5.93 ns after buffering, inside
-the scheduler.
+Not measured yet: placement and routing of every unit but `bul_time_base`,
+`bul_acq_resampler` and `bul_nca` (which misses hold). The slow-corner slack
+of each unit before placement, as synthesized, after `repair_design` and after
+its gain buffering for unplaced netlists, is in `doc/known_issues.rst` (`make
+synth DESIGN_NAME=<unit>`). Every unit meets the clock in at least one of the
+buffered timings. `bul_search_scheduler` meets it only after gain buffering
+(+0.548 ns, -11.25 ns after `repair_design`), and `bul_corr_lane` only without
+it (+0.331 ns, -0.867 ns after gain buffering). The whole design (`make
+synth`, 1,259,316 cells, 27.10 mm2 with the SRAM macros) misses by 22.22 ns
+after `repair_design`, on an unbuffered read pointer of the accumulator, and
+by 1.511 ns after gain buffering, in correlator lane 0.
 
 ## Known issues
 
