@@ -91,6 +91,7 @@ platform (`FLOW_HOME`, `PDK_ROOT`).
 | `make lock-hold` | 2 s of PLL lock at 30 and 35 dB-Hz on 1 ms dumps under the weak-signal lock rule, then a vanished signal timed to its loss, outside CI (`top_lock_hold` in `make test` is a 60 ms smoke run). |
 | `make fft-busy` | FFT busy at the top level over a whole command on the four shapes of the architecture's budget (the benchmark, the benchmark with eight tracked channels as sources, and 8 PRNs in one-bin passes at K = 2, N = 4 and N = 1), one simulation each in parallel, regions filled by backdoor; each shape is judged on the clocks in which the FFT takes an input sample and also prints PERF_FFT_BUSY, outside CI (`top_fft_busy` in `make test` is a two-PRN smoke run). |
 | `make detection` | NumPy P_D sweep to find the C/N0 of P_D 0.95 under the block's detection rule, then 200 RTL trials at that C/N0 on their own seeds in parallel, with the NumPy search of the trials' own captures and the non-central chi-square prediction beside them, outside CI. It takes hours when the trials capture through the RTL, and about half an hour with `DETECTION_BACKDOOR=1` and `DETECTION_JOBS=3` (`top_detection` in `make test` is a two-trial smoke run). |
+| `make handoff-accuracy` | Monte Carlo of the scheduler's verification interpolation and confirmation rule (`dv/scripts/handoff_accuracy.py`, about a minute): the share of confirmed handoffs within 25 Hz at the limits of the Handoff conditions, with and without 50 bit/s data, and the code phase at the verification span. Fails when the share without data bits is below 95% at any limit. A calculation, not a test of the RTL. |
 
 ### CI run time
 
