@@ -174,18 +174,20 @@ Targets not met or not measured
      - The requirements aim at ten minutes for ``make lint elab test`` and
        half an hour for the whole CI. The project's own aim for ``.ci/run``
        on two processors is 90 minutes. A ``.ci/run`` of this release in a
-       fresh clone on the 8-core machine took 2,943 s (49.0 minutes):
-       lint 7 s, elab 17 s, ``make test`` 2,084 s with 77 tests (so
-       ``make lint elab test`` took 35.1 minutes, against 10), then
-       ``make formal`` (608 s) and ``make mutants`` (834 s) side by
-       side. Both aims are missed. The 2-core run was not measured on this
-       release. By estimate it takes about 110 minutes: ``make test`` about
-       4,800 s (the summed wall times of this run's tests, 16,359 s, divided
-       by the contention factor below and by two processors), plus about
-       1,300 s of mutants and 610 s of proofs, one after the other. That
-       misses the project's aim, and the estimate is rough and high, because
-       three mutant runs shared the processors for the first 15 minutes of
-       this run's tests.
+       fresh clone on the 8-core machine took 2,170 s (36.2 minutes):
+       lint 6 s, elab 12 s, ``make test`` 1,603 s with 78 tests (so
+       ``make lint elab test`` took 27.0 minutes, against 10), then
+       ``make formal`` (414 s) and ``make mutants`` (549 s) side by
+       side. A whole-design ``make synth`` on three processors and ``make
+       fft-busy`` with four simulations shared the machine for about the
+       first 25 minutes of the tests. Both aims are missed. The 2-core run
+       was not measured on this release. By estimate it takes about 85
+       minutes: ``make test`` about 3,100 s (the summed wall times of this
+       run's tests, 10,436 s, divided by the contention factor below and by
+       two processors), plus about 1,300 s of mutants and 610 s of proofs,
+       one after the other. That is inside the project's aim, but the
+       estimate is rough, and the shared machine makes this run's test
+       times high.
        Eight simulations at once run each about 1.7 times slower than two,
        so the 8-core figures gain less from the processors than their count
        suggests. Most of the time is the design's own simulation (84% in a

@@ -103,9 +103,9 @@ the whole CI. The 90-minute aim on two processors is the project's own.
 
 | Figure | Aim | Measured | How it was measured |
 | --- | --- | --- | --- |
-| `make lint elab test` on the 8-core machine | 10 minutes | 35.1 minutes (lint 7 s, elab 17 s, `make test` 2,084 s, 77 tests passed), not met | the stage times of a `.ci/run` of this release in a fresh clone with an empty `HOME`, with three mutant runs of the scheduler testbench beside it for its first 15 minutes |
-| `.ci/run` on the 8-core machine | 30 minutes | 49.0 minutes (2,943 s, with `make formal` 608 s and `make mutants` 834 s side by side), not met | the same run |
-| `.ci/run` on two processors | 90 minutes | not measured on this release; about 110 minutes by the estimate of the known issues, over the aim; 81.0 minutes (4,858 s) was measured on an integration state of an earlier release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
+| `make lint elab test` on the 8-core machine | 10 minutes | 27.0 minutes (lint 6 s, elab 12 s, `make test` 1,603 s, 78 tests passed), not met | the stage times of a `.ci/run` of this release in a fresh clone with an empty `HOME`, with a whole-design `make synth` (3 processors) and `make fft-busy` (4 simulations) beside it for about its first 25 minutes |
+| `.ci/run` on the 8-core machine | 30 minutes | 36.2 minutes (2,170 s, with `make formal` 414 s and `make mutants` 549 s side by side), not met | the same run |
+| `.ci/run` on two processors | 90 minutes | not measured on this release; about 85 minutes by the rough estimate of the known issues; 81.0 minutes (4,858 s) was measured on an integration state of an earlier release | a clean `.ci/run` pinned by `taskset -c 0,1` with every other process kept off those processors |
 
 ## Measured results
 
